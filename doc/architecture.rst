@@ -1,0 +1,525 @@
+Rovuma-RTR microarchitecture
+============================
+
+Rovuma-RTR is an input-queued, virtual cut-through router with a hierarchical
+switch. Each input holds its packets in a four-bank SRAM buffer and works out
+the route while the header is being written. Packets then cross a row bus into
+a tile, wait in a row pool, cross a column channel to the output, wait in a
+column pool and leave once the output has granted them a VC with room
+downstream for the whole packet. All logic runs on one clock at 450 MHz.
+
+The radix must be the square of a power of two. Port ``p`` sits in tile row
+``p[PORT_BITS-1:TILE_BITS]`` and tile column ``p[TILE_BITS-1:0]``.
+
+.. list-table:: Build sizes
+   :header-rows: 1
+
+   * - parameter
+     - product
+     - layout
+     - fast tests
+     - formal
+   * - ``RADIX``
+     - 64
+     - 16
+     - 4
+     - 4
+   * - ``TILE_DIM``
+     - 8
+     - 4
+     - 2
+     - 2
+   * - ``BUF_FLITS``
+     - 512
+     - 128
+     - 128
+     - small
+   * - pool flits (``POOL_FLITS``)
+     - 64
+     - 64
+     - 64
+     - small
+   * - reserved flits per VC in a pool (``POOL_RSV``)
+     - 4
+     - 4
+     - 4
+     - 1 or more
+
+Conventions
+-----------
+
+Modules are named ``rvr_<unit>`` or ``rvr_<unit>_<part>``. A signal produced
+by a unit starts with the unit's prefix. Its suffix is the pipeline stage that
+registered it (``_s1`` to ``_s11``, the cycle numbers of the latency budget
+below), ``_q`` for other registers, and nothing for combinational nets. Ports
+take the name of the signal they carry, so a unit's outputs carry its own
+prefix and its inputs the prefix of the unit that drives them.
+
+.. list-table:: Unit prefixes
+   :header-rows: 1
+
+   * - prefix
+     - unit
+     - directory
+   * - ``rvr_``
+     - top-level ports
+     - ``rtl/top``
+   * - ``inp_``
+     - input port
+     - ``rtl/inport``
+   * - ``rte_``
+     - route lookup, escalation and selection
+     - ``rtl/route``
+   * - ``til_``
+     - tile (row pools, row arbitration, column channels)
+     - ``rtl/switch``
+   * - ``dep_``
+     - departure notice network
+     - ``rtl/switch``
+   * - ``out_``
+     - output port (column pools, VC allocation, column arbitration, link transmit)
+     - ``rtl/outport``
+   * - ``cfg_``
+     - control plane registers and table commands
+     - ``rtl/ctrl``
+   * - ``lnk_``
+     - link state, usable mask and route version
+     - ``rtl/ctrl``
+   * - ``sta_``
+     - event totals
+     - ``rtl/ctrl``
+
+Shared constants are in ``rtl/include/rvr_defs.vh`` (formats and encodings),
+``rtl/include/rvr_sizes.vh`` (sizes derived from ``RADIX`` and
+``BUF_FLITS``) and ``rtl/include/rvr_regs.vh`` (register map). They are
+included inside module bodies. RAMs are used only through
+``rvr_sram_sp`` (single port) and ``rvr_rf_1r1w`` (one read and one write
+port), and the reset synchronizer is ``rvr_reset_sync``.
+
+Latency budget
+--------------
+
+The budget counts clock edges between the input pins and the output pins. A
+header on ``rvr_in_flit_*`` in cycle 0 is in the ingress register in cycle 1
+and on ``rvr_out_flit_*`` in cycle 11.
+
+.. list-table:: Zero-load pipeline
+   :header-rows: 1
+
+   * - edge
+     - unit
+     - register
+   * - 1
+     - input port
+     - ingress register
+   * - 2
+     - input port, route
+     - CRC, buffer write, table read
+   * - 3
+     - route
+     - candidates, legality filter, selection and escalation
+   * - 4
+     - input port
+     - list append
+   * - 5
+     - input port
+     - read scheduling, SRAM read or bypass
+   * - 6
+     - input port
+     - header rewrite, row bus register (``inp_row_*_s6``)
+   * - 7
+     - tile
+     - row pool write or bypass, row arbitration, pool read
+   * - 8
+     - tile
+     - column channel register (``til_col_*_s8``)
+   * - 9
+     - output port
+     - column pool write or bypass, VC allocation
+   * - 10
+     - output port
+     - column arbitration, pool read
+   * - 11
+     - output port
+     - output register (``rvr_out_flit_*``)
+
+Each unit keeps its share: the input port 6 edges from its pins to
+``inp_row_*_s6``, the tile 2 edges from ``inp_row_*_s6`` to
+``til_col_*_s8``, and the output 3 edges from ``til_col_*_s8`` to the pins.
+Empty pools and lists are bypassed so the budget holds at zero load.
+
+Unit interfaces
+---------------
+
+The units and their connections are fixed by the port lists below. Widths use
+the names of ``rvr_defs.vh`` and ``rvr_sizes.vh``. ``[N]`` means a vector with
+one bit (or field) per member, packed as ``[i*W +: W]``.
+
+Input port ``rvr_inport #(RADIX, BUF_FLITS, PORT_ID)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One per port. It contains the ingress stage, CRC and framing checks, the
+buffer, the packet lists, the read scheduler, the discard path, fillers,
+the header rewrite, credit return and the per-VC packet counts. It
+instantiates its own ``rvr_route``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronized reset
+   * - ``rvr_link_up``
+     - in
+     - 1
+     - this port's link state
+   * - ``rvr_in_flit_valid``, ``_data``, ``_vc``, ``_head``, ``_tail``, ``_pool``, ``_stomp``
+     - in
+     - 1, FLIT_BITS, VC_BITS, 1, 1, 1, 1
+     - receive flit channel (pins)
+   * - ``inp_crd_valid_q``, ``inp_crd_vc_q``, ``inp_crd_pool_q``, ``inp_crd_count_q``
+     - out
+     - 1, VC_BITS, 1, CRD_COUNT_BITS
+     - credit channel (registered, to pins)
+   * - ``inp_vc_empty_q``
+     - out
+     - VCS
+     - VC-empty vector (registered, to pins)
+   * - ``inp_row_valid_s6``
+     - out
+     - 1
+     - a flit on this input's row bus lane
+   * - ``inp_row_data_s6``
+     - out
+     - FLIT_BITS
+     - flit, header already rewritten
+   * - ``inp_row_col_s6``
+     - out
+     - TILE_BITS
+     - tile column of the output (the tile that takes the flit)
+   * - ``inp_row_orow_s6``
+     - out
+     - TILE_BITS
+     - tile row of the output (its column channel inside the tile)
+   * - ``inp_row_vc_s6``
+     - out
+     - VC_BITS
+     - input VC (row pool queue)
+   * - ``inp_row_level_s6``, ``inp_row_class_s6``
+     - out
+     - 2, 2
+     - level of the next hop and traffic class (``inp_row_col_s6``, ``inp_row_orow_s6``, ``inp_row_level_s6`` and ``inp_row_class_s6`` are driven on every flit of a packet)
+   * - ``inp_row_head_s6``, ``inp_row_tail_s6``, ``inp_row_stomp_s6``
+     - out
+     - 1 each
+     - framing; stomp only on a tail
+   * - ``inp_row_pool_s6``
+     - out
+     - 1
+     - row pool credit used by this flit (0 reserved for the VC, 1 shared)
+   * - ``til_rcrd_valid``, ``til_rcrd_vc``, ``til_rcrd_pool``
+     - in
+     - [TILE_DIM] of 1, VC_BITS, 1
+     - one row pool credit per cycle from each tile of this row, index = tile column
+   * - ``dep_all``, ``dep_c0``
+     - in
+     - [VCS] of PORT_BITS+1
+     - per input VC, the number of this input's packets (all classes; class 0 only) whose departure was reported this cycle
+   * - ``cfg_own_group``, ``cfg_own_router``
+     - in
+     - 10, 5
+     - own numbers
+   * - ``cfg_port_role``
+     - in
+     - [RADIX] of 2
+     - role of every port (candidate hop types; this port's own role)
+   * - ``lnk_usable``
+     - in
+     - RADIX
+     - usable mask
+   * - ``lnk_version``
+     - in
+     - VERSION_BITS
+     - route version
+   * - ``cfg_hop_limit``
+     - in
+     - 4
+     - largest hop count accepted
+   * - ``cfg_rsv_vc``
+     - in
+     - VCS
+     - this port's reserved VC set (sampled at a rising link_up)
+   * - ``cfg_bank_state``
+     - in
+     - [BANKS] of 2
+     - bank states
+   * - ``cfg_tbl_wr_valid``, ``_sel``, ``_bank``, ``_index``, ``_data``
+     - in
+     - 1, 2, 1, 10, TBL_DATA_BITS
+     - table write broadcast (registered in ``rvr_ctrl``)
+   * - ``cfg_tbl_rd_valid``, ``_sel``, ``_bank``, ``_index``
+     - in
+     - 1, 2, 1, 10
+     - table read request (only port 0's answer is used)
+   * - ``rte_tbl_rd_valid_q``, ``rte_tbl_rd_data_q``
+     - out
+     - 1, TBL_DATA_BITS
+     - read-back answer, a fixed number of cycles after the request
+   * - ``rte_init_done_q``
+     - out
+     - 1
+     - group tables cleared after reset
+   * - ``inp_ing_evt_valid_q``, ``inp_ing_evt_code_q``
+     - out
+     - 1, EVT_BITS
+     - ingress event (overflow, framing, stomp arrived, fill, CRC stomp)
+   * - ``inp_rd_evt_valid_q``, ``inp_rd_evt_code_q``
+     - out
+     - 1, EVT_BITS
+     - read-side event (drop reasons, reroute)
+   * - ``rte_evt_valid_q``, ``rte_evt_code_q``
+     - out
+     - 1, EVT_BITS
+     - route event (restamp)
+
+Route lookup ``rvr_route #(RADIX, PORT_ID)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One per input port, instantiated by it. It takes one header per cycle with no
+stall and answers exactly two cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``inp_rte_valid_s1``
+     - in
+     - 1
+     - a header to route (new, or a re-route of a waiting packet)
+   * - ``inp_rte_hdr_s1``
+     - in
+     - 64
+     - header bits 63:0 as received (invariant part and routing word)
+   * - ``inp_rte_reroute_s1``
+     - in
+     - 1
+     - the header is a re-route (no restamp event is counted twice; the misroute and hop-limit checks are not repeated)
+   * - ``rte_res_valid_s3``
+     - out
+     - 1
+     - result of the request made two cycles earlier
+   * - ``rte_res_port_s3``
+     - out
+     - PORT_BITS
+     - chosen output
+   * - ``rte_res_level_s3``
+     - out
+     - 2
+     - level of the hop
+   * - ``rte_res_drop_s3``, ``rte_res_reason_s3``
+     - out
+     - 1, EVT_BITS
+     - contained, with its event code
+   * - ``rte_res_rw_s3``
+     - out
+     - 32
+     - routing word to write on the read path
+   * - ``rte_res_version_s3``
+     - out
+     - VERSION_BITS
+     - route version used by the decision
+   * - config, table and event ports
+     - 
+     - 
+     - as listed for the input port
+
+A request registered in cycle 1 (``_s1``) is answered by registers loaded at
+the end of cycle 3 (``_s3``), so the input port appends the packet in cycle 4.
+
+Tile ``rvr_tile #(RADIX, ROW, COL)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TILE_DIM by TILE_DIM tiles. Tile (ROW, COL) takes the row bus lanes of the
+inputs ``ROW*TILE_DIM + i`` and drives one column channel to each output
+``j*TILE_DIM + COL``. It holds one row pool per input lane, queued by input VC,
+and one column channel per output, which carries at most one packet per
+(class, level) at a time, header to tail, with flits of different (class,
+level) interleaved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``inp_row_*_s6``
+     - in
+     - [TILE_DIM] of each row lane field
+     - the row bus lanes of this row; the tile takes flits with ``inp_row_col_s6 == COL``
+   * - ``til_rcrd_valid_q``, ``til_rcrd_vc_q``, ``til_rcrd_pool_q``
+     - out
+     - [TILE_DIM] of 1, VC_BITS, 1
+     - row pool credit to input lane i
+   * - ``til_col_valid_s8``
+     - out
+     - [TILE_DIM]
+     - a flit on the column channel to output j
+   * - ``til_col_data_s8``
+     - out
+     - [TILE_DIM] of FLIT_BITS
+     - flit
+   * - ``til_col_head_s8``, ``til_col_tail_s8``, ``til_col_stomp_s8``
+     - out
+     - [TILE_DIM] of 1
+     - framing
+   * - ``til_col_ql_s8``
+     - out
+     - [TILE_DIM] of 4
+     - column pool queue, class*3 + level
+   * - ``til_col_pool_s8``
+     - out
+     - [TILE_DIM] of 1
+     - column pool credit used (0 reserved for the queue, 1 shared)
+   * - ``til_col_inport_s8``, ``til_col_invc_s8``
+     - out
+     - [TILE_DIM] of PORT_BITS, VC_BITS
+     - input port and input VC of the packet (for the departure notice)
+   * - ``out_ccrd_valid_q``, ``out_ccrd_ql_q``, ``out_ccrd_pool_q``
+     - in
+     - [TILE_DIM] of 1, 4, 1
+     - column pool credit from output j for this tile row's pool
+
+Departure network ``rvr_depart #(RADIX)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+It carries every output's departure notices back to the inputs. An output
+reports at most one notice per cycle. The network adds them up per input and
+VC with a fixed latency, so no notice is lost however many meet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``out_dep_valid_q``, ``out_dep_inport_q``, ``out_dep_invc_q``, ``out_dep_class0_q``
+     - in
+     - [RADIX] of 1, PORT_BITS, VC_BITS, 1
+     - a packet's tail left output o, or output o dropped the packet
+   * - ``dep_all_q``, ``dep_c0_q``
+     - out
+     - [RADIX] of [VCS] of PORT_BITS+1
+     - per input and VC, notices this cycle, all classes and class 0
+
+Output port ``rvr_outport #(RADIX, PORT_ID)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One per port. It holds TILE_DIM column pools (one per tile row) queued by
+(class, level), the VC allocator, the column arbiter, the downstream credit
+counters and the link transmit register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``til_col_*_s8``
+     - in
+     - [TILE_DIM] of each column channel field
+     - column channel from tile (r, PORT_ID's column), index = tile row r
+   * - ``out_ccrd_valid_q``, ``out_ccrd_ql_q``, ``out_ccrd_pool_q``
+     - out
+     - [TILE_DIM] of 1, 4, 1
+     - column pool credit back to tile row r
+   * - ``rvr_out_flit_*``
+     - out
+     - as the pins
+     - transmit flit channel, registered
+   * - ``rvr_out_crd_*``, ``rvr_out_vc_empty``, ``rvr_link_up``
+     - in
+     - as the pins
+     - credit channel and link state of this port
+   * - ``cfg_vc_map``
+     - in
+     - 12 of 4
+     - (class, level) to VC map of this port
+   * - ``out_dep_valid_q``, ``out_dep_inport_q``, ``out_dep_invc_q``, ``out_dep_class0_q``
+     - out
+     - 1, PORT_BITS, VC_BITS, 1
+     - departure notice
+   * - ``out_evt_valid_q``, ``out_evt_code_q``
+     - out
+     - 1, EVT_BITS
+     - event (link-down drop)
+   * - ``out_vc_empty_q``
+     - out
+     - VCS
+     - last VC-empty vector received (status)
+
+Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One instance. It holds the AXI4-Lite slave, the register file, the bank state
+and table command sequencing, the link state unit (usable mask and route
+version), the event totals and the interrupts. Its outputs are registered and
+fan out to every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``rvr_axi_*``
+     - 
+     - 
+     - AXI4-Lite slave (pins)
+   * - ``rvr_irq_error``, ``rvr_irq_link``, ``rvr_irq_reconfig``
+     - out
+     - 1 each
+     - interrupt lines (pins)
+   * - ``rvr_link_up``
+     - in
+     - RADIX
+     - link states (pins)
+   * - ``cfg_link_en_q``
+     - out
+     - RADIX
+     - link enables (to pins, already gated with reset and table init)
+   * - ``cfg_own_group_q``, ``cfg_own_router_q``, ``cfg_port_role_q``, ``cfg_hop_limit_q``, ``cfg_rsv_vc_q``, ``cfg_vc_map_q``, ``cfg_bank_state_q``
+     - out
+     - 10, 5, [RADIX] of 2, 4, [RADIX] of 12, [RADIX] of 48, [BANKS] of 2
+     - configuration
+   * - ``lnk_usable_q``, ``lnk_version_q``
+     - out
+     - RADIX, VERSION_BITS
+     - usable mask and route version
+   * - ``cfg_tbl_wr_*``, ``cfg_tbl_rd_*``
+     - out
+     - as listed for the input port
+     - table broadcast and read request
+   * - ``rte_tbl_rd_valid_q``, ``rte_tbl_rd_data_q``, ``rte_init_done_q``
+     - in
+     - 1, TBL_DATA_BITS, 1
+     - from port 0's route lookup (init done from every port, ANDed at the top)
+   * - ``inp_ing_evt_*``, ``inp_rd_evt_*``, ``rte_evt_*``, ``out_evt_*``
+     - in
+     - [RADIX] of 1, EVT_BITS
+     - events of every port
+   * - ``out_vc_empty_q``
+     - in
+     - [RADIX] of VCS
+     - received VC-empty vectors (status)

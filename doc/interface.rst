@@ -1,0 +1,791 @@
+Rovuma-RTR interface specification
+===================================
+
+Rovuma-RTR is a dragonfly router with RADIX ports, each with a 512-bit flit
+channel and a credit channel in each direction, and one AXI4-Lite control port.
+Everything runs on one clock, ``clk``, at 450 MHz (2.222 ns), so one flit per
+cycle is 230.4 Gb/s per port. This document describes what can be seen at the
+pins and through the registers. It is the reference for the testbench and the
+transaction-level model, and it decides wherever the RTL and a test disagree.
+
+The product build has RADIX 64 and 512-flit input buffers. The same RTL is
+built at RADIX 16 with 128-flit buffers (layout) and at RADIX 4 with 128-flit
+buffers (fast tests). Formal proofs use RADIX 4 with smaller buffers. Sizes below that depend on the build
+are written with the parameter names ``RADIX`` and ``BUF_FLITS``.
+
+Ports
+-----
+
+Per-port signals are packed vectors. Port ``p`` owns bits
+``[p*W +: W]`` of a vector whose per-port width is ``W``.
+
+.. list-table:: Top-level ports of ``rvr_router``
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - name
+     - dir
+     - width per port
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 450 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside
+   * - ``rvr_in_flit_valid``
+     - in
+     - 1
+     - a flit is on the receive channel this cycle
+   * - ``rvr_in_flit_data``
+     - in
+     - 512
+     - flit contents
+   * - ``rvr_in_flit_vc``
+     - in
+     - 4
+     - virtual channel, 0 to 11
+   * - ``rvr_in_flit_head``
+     - in
+     - 1
+     - first flit of a packet (the header)
+   * - ``rvr_in_flit_tail``
+     - in
+     - 1
+     - last flit of a packet (set together with head on a one-flit packet)
+   * - ``rvr_in_flit_pool``
+     - in
+     - 1
+     - 0 reserved, 1 shared: the receive pool this flit was counted against
+   * - ``rvr_in_flit_stomp``
+     - in
+     - 1
+     - on a tail, the packet is known bad; ignored on other flits
+   * - ``rvr_in_crd_valid``
+     - out
+     - 1
+     - a credit message is on the credit channel this cycle
+   * - ``rvr_in_crd_vc``
+     - out
+     - 4
+     - VC of the credits (ignored by the sender for shared credits)
+   * - ``rvr_in_crd_pool``
+     - out
+     - 1
+     - 0 reserved credits of ``rvr_in_crd_vc``, 1 shared credits
+   * - ``rvr_in_crd_count``
+     - out
+     - 10
+     - number of flit credits, 1 or more
+   * - ``rvr_in_vc_empty``
+     - out
+     - 12
+     - bit v set when no packet received on VC v remains in the router; valid every cycle
+   * - ``rvr_out_flit_valid`` ... ``rvr_out_flit_stomp``
+     - out
+     - as the receive channel
+     - transmit flit channel, same fields as ``rvr_in_flit_*``
+   * - ``rvr_out_crd_valid``, ``rvr_out_crd_vc``, ``rvr_out_crd_pool``, ``rvr_out_crd_count``
+     - in
+     - 1, 4, 1, 10
+     - credit messages from the next router's input
+   * - ``rvr_out_vc_empty``
+     - in
+     - 12
+     - VC-empty vector of the next router's input
+   * - ``rvr_link_up``
+     - in
+     - 1
+     - the link layer has a trained link
+   * - ``rvr_link_en``
+     - out
+     - 1
+     - the router allows the link to come up
+   * - ``rvr_axi_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data (see below)
+   * - ``rvr_irq_error``
+     - out
+     - 1 (not per port)
+     - level, credit overflow or framing error pending and enabled
+   * - ``rvr_irq_link``
+     - out
+     - 1 (not per port)
+     - level, a link came up or went down
+   * - ``rvr_irq_reconfig``
+     - out
+     - 1 (not per port)
+     - level, a reconfiguration finished or was aborted
+
+The AXI4-Lite port has the usual channels with the ``rvr_axi_`` prefix:
+``awvalid``, ``awready``, ``awaddr[15:0]``, ``awprot[2:0]``, ``wvalid``,
+``wready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``bvalid``, ``bready``,
+``bresp[1:0]``, ``arvalid``, ``arready``, ``araddr[15:0]``, ``arprot[2:0]``,
+``rvalid``, ``rready``, ``rdata[31:0]`` and ``rresp[1:0]``. ``awprot`` and
+``arprot`` are ignored.
+
+Link channels
+-------------
+
+The flit channel has no ready signal. The link layer sends a flit only when it
+holds a credit for it, and the router accepts every flit that arrives while
+``rvr_link_up`` is high. Flits of different VCs may interleave on the link,
+but the flits of one packet on one VC arrive in order, header first. Flits
+that arrive while ``rvr_link_up`` is low are ignored and return no credit.
+
+The credit channel carries at most one message per cycle, with a VC, a pool
+bit and a count of 1 to 1,023 flits. Reserved credits belong to one VC.
+Shared credits belong to the port, so the VC field of a shared message carries
+no meaning. ``rvr_in_vc_empty`` is driven every cycle. The link layer delays the
+credit channel and the VC-empty vector by the same number of cycles, so the
+vector stays in order with the credits.
+
+``rvr_link_en`` is low during reset and whenever the port's ``link_en``
+register bit is clear. The link layer keeps ``rvr_link_up`` low while
+``rvr_link_en`` is low and may raise it at any time after ``rvr_link_en``
+rises. ``rvr_link_up`` can fall at any time, including in the middle of a
+packet in either direction.
+
+Packet format
+-------------
+
+A packet is one header flit followed by 0 to 8 payload flits (1 to 9 flits).
+Bit ``i`` of a flit is bit ``i`` of ``*_flit_data``. Byte ``k`` of a flit is
+bits ``[8k+7:8k]``.
+
+.. list-table:: Header flit
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - bits
+     - field
+     - meaning
+   * - 4:0
+     - terminal
+     - destination terminal (endpoint) at its router
+   * - 9:5
+     - router
+     - destination router within its group
+   * - 19:10
+     - group
+     - destination group (0 to 1,023; a fabric uses up to 513)
+   * - 21:20
+     - class
+     - traffic class 0 to 3
+   * - 25:22
+     - length
+     - packet length in flits, header included, 1 to 9
+   * - 31:26
+     - reserved
+     - sent as zero, not checked
+   * - 63:32
+     - routing word
+     - rewritten by every router, see below; excluded from the CRC
+   * - 479:64
+     - header payload
+     - end-to-end data, carried unchanged
+   * - 511:480
+     - CRC
+     - on a one-flit packet, the packet CRC; otherwise header payload
+
+The 20-bit destination endpoint is bits 19:0. It is read as group, router
+and terminal, so every table index is a bit field.
+
+.. list-table:: Routing word (header bits 63:32; bit numbers below are within the word)
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - meaning
+   * - 1:0
+     - phase
+     - global hops taken so far, 0 to 2
+   * - 2
+     - local
+     - a local hop has been taken in the current phase
+   * - 3
+     - nonmin
+     - the packet follows a Valiant path; set once at the source router
+   * - 13:4
+     - Valiant group
+     - intermediate group of a non-minimal packet
+   * - 14
+     - epoch
+     - route table bank that the packet is routed with
+   * - 18:15
+     - hops
+     - router-to-router links taken so far
+   * - 20:19
+     - hint
+     - congestion level of one global slot of the sending router
+   * - 24:21
+     - hint slot
+     - the global slot that ``hint`` describes
+   * - 25
+     - fence
+     - reserved for the VC remap fence; sent as zero in this release
+   * - 29:26
+     - fence VC
+     - reserved for the VC remap fence; sent as zero in this release
+   * - 31:30
+     - reserved
+     - sent as zero
+
+An endpoint injects a packet with a routing word of zero. The hop type of the
+next hop is not a header field of its own. It follows from the phase, the local
+flag and the port role of the chosen output.
+
+The tail flit (the header itself on a one-flit packet) carries the CRC-32 in
+bits 511:480, least significant byte in byte 60. The CRC is the common CRC-32
+of IEEE 802.3: polynomial 0x04C11DB7, reflected input and output, initial value
+0xFFFFFFFF and final XOR 0xFFFFFFFF (the check value of the ASCII string
+"123456789" is 0xCBF43926). It is computed over the bytes of the packet in
+order, flit by flit and byte 0 first, with two changes: bytes 4 to 7 of the
+header (the routing word) are taken as zero, and the four CRC bytes 60 to 63
+of the tail are left out. A 9-flit packet therefore covers 8 x 64 + 60 = 572
+bytes.
+
+Credit protocol
+---------------
+
+Each input has a buffer of ``BUF_FLITS`` flits. A reserved pool of
+``MAX_PKT`` = 9 flits belongs to each VC of the port's reserved set (register
+``PORT_RSV_VC``, all 12 VCs after reset), and the rest of the buffer is the
+shared pool. With every VC reserved, the shared pool is 404 flits at 512 and
+20 flits at 128.
+
+A sender allocates a whole packet before it sends the header. The packet uses
+its VC's reserved credits when they cover its length and the shared credits
+otherwise, and every flit of the packet carries the matching pool bit. The
+receiving input allocates the packet's whole length from the pool named by
+the header's pool bit when the header arrives. Space that a packet has
+allocated counts as used until each flit is read out, so a packet that is cut
+short still holds its whole length until the input has finished it. Each flit
+slot that is freed returns one credit to the pool it came from. The input
+returns credits as they free, at up to one message per cycle, and merges the
+credits of one pool into one message where several are waiting.
+
+When ``rvr_link_up`` rises, the input advertises its free space: one reserved
+message for each VC of the reserved set that has free reserved flits, and one
+shared message for the free shared flits, sent one per cycle. Later frees are
+returned as usual. Credits that freed while the link was down are part of the
+advertisement and are never sent twice.
+
+When ``rvr_link_up`` falls, the output sets every credit counter of the port
+to zero. A credit message that arrives in the same cycle as the fall, or while
+the link is down, is ignored. The input stops returning credits while the
+link is down.
+
+Credit conservation holds at every cycle while the link is up and no credit
+overflow has happened. For each reserved VC, the reserved credits held by the
+sender plus the reserved flits allocated in the input plus the reserved flits
+and credits in flight equal 9. For the shared pool the same sum equals the
+shared size.
+
+The reserved space bounds what one VC alone can keep in flight. With all 12
+VCs reserved at 512 flits, one VC can use its 9 reserved and 404 shared flits,
+413 flits or 0.92 us, against 1.14 us for the credit round trip of a 100 m
+cable and the pipeline. A single VC therefore reaches line rate on links up
+to about 78 m and about 81% of line rate at 100 m. A port that carries fewer
+VCs can reserve fewer and give the shared pool the difference (8 reserved VCs
+give 440 flits to one VC).
+
+Input framing and errors
+------------------------
+
+The input follows each VC's packet framing with the header's length. The
+table gives the outcome of every case. An event with a code is counted in the
+event totals (see Statistics).
+
+.. list-table:: Input outcomes
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - case
+     - outcome
+     - event
+   * - header whose length fits the free space of the pool named by its pool bit
+     - accepted, whole length allocated
+     - none
+   * - header whose length does not fit its pool
+     - the whole packet (header and the flits that follow on that VC up to the tail or the length) is dropped without storing it; no credit is returned for it; error interrupt
+     - ``DROP_OVERFLOW``
+   * - header with length 0 or above 9
+     - the flit and the flits that follow on that VC until the next header are stray
+     - ``FRAMING`` per flit
+   * - flit without head on a VC with no packet in progress
+     - stray: discarded, its credit returned to the pool named by its pool bit, error interrupt
+     - ``FRAMING``
+   * - header on a VC whose packet is not finished
+     - the unfinished packet is cut short and finished with fillers (below); the new header is then handled as a header
+     - ``FRAMING`` and ``STOMP_FILL``
+   * - tail bit set before the packet's length is reached
+     - the flit is stored, the packet is cut short and finished with fillers
+     - ``FRAMING`` and ``STOMP_FILL``
+   * - flit at the packet's length without the tail bit
+     - the flit is stored as the tail, and the tail leaves stomped
+     - ``FRAMING`` and ``STOMP_FILL``
+   * - ``rvr_link_up`` falls while a packet is partly received
+     - the packet is finished with fillers
+     - ``STOMP_FILL``
+   * - tail with the stomp bit set
+     - forwarded with the stomp bit; its CRC is not checked
+     - ``STOMP_ARRIVED``
+   * - tail CRC fails and the header has not been read toward the switch
+     - the packet is dropped
+     - ``DROP_CRC``
+   * - tail CRC fails after the header has been read toward the switch
+     - the tail leaves with the stomp bit set
+     - ``STOMP_CRC``
+
+Which of the last two applies depends on timing inside the router. The
+testbench accepts either for a packet whose CRC was corrupted, provided
+exactly one of them happens.
+
+A packet that is finished with fillers leaves the router with its full
+length. Fillers are flits of all-zero data sent in place of the missing
+flits, and the last flit leaves with the tail and stomp bits set. A packet
+cut short after its tail was received but before it was read is not affected.
+
+Routing
+-------
+
+A router knows its own group and router numbers (register ``OWN_ID``) and the
+role of each port: terminal, local, global or disabled. A port is usable when
+its ``enable`` bit is set, its role is not disabled and its link is up.
+
+The target group is the Valiant group while a non-minimal packet is in
+phase 0, and the destination group otherwise. The candidates come from one
+table, read in the bank named by the packet's epoch:
+
+* target group other than our own: the group table entry of the target group
+  (up to 4 candidates, each a port and the global slot it reaches at the next
+  router);
+* our own group, destination router other than our own: the router table
+  entry of the destination router (up to 4 ports);
+* our own router: the terminal table entry of the destination terminal (one
+  port).
+
+A candidate is legal when it is valid, its port number is below ``RADIX``,
+the port is usable and the hop is allowed by escalation:
+
+* a hop to a local port is allowed when the local flag is clear;
+* a hop to a global port is allowed when the phase is below 1 for a minimal
+  packet and below 2 for a non-minimal packet;
+* a hop to a terminal port is allowed only when the destination group and
+  router are our own.
+
+The output is one of the legal candidates. Class 0 always uses deterministic
+minimal routing, and in this release every class does. The choice among the
+legal candidates is a fixed function of the destination and the legal set,
+so a flow keeps one path while the usable set is unchanged. The testbench
+accepts any legal candidate. A packet with no legal candidate is contained
+(below).
+
+The level of a hop is the packet's phase before the hop. The packet leaves on
+the VC that the output's map gives for its (class, level), entry
+``class*3 + level`` of ``PORT_VC_MAP``. Every hop moves to a higher channel
+in the order local level 0, global level 0, local level 1, global level 1,
+local level 2, terminal, so no cycle of channel dependencies can form,
+whatever the tables hold, as long as every physical VC of a port carries one
+level only. The control plane refuses a map that gives two levels one VC.
+
+On the way out, the router rewrites the routing word. The hop count grows by
+one on a local or global hop. A local hop sets the local flag. A global hop
+adds one to the phase and clears the local flag. A terminal hop leaves them
+unchanged. The epoch bit is the bank the packet was routed with. The nonmin
+flag and Valiant group are carried unchanged. The hint fields are zero in this
+release.
+
+Containment
+-----------
+
+A packet is contained when it cannot go on. It is read out of the input buffer
+at line rate, never enters the switch, and is counted with its reason.
+
+.. list-table:: Containment
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - case
+     - event
+     - note
+   * - no legal candidate
+     - ``DROP_NOROUTE``
+     - also an invalid or empty table entry
+   * - arrives over a global port in a group that is neither its Valiant group (non-minimal in phase 1) nor its destination group
+     - ``DROP_MISROUTE``
+     - checked only at global inputs
+   * - hop count on arrival above ``HOP_LIMIT``
+     - ``DROP_HOPLIMIT``
+     - checked first
+   * - header whose epoch names an open bank
+     - ``RESTAMP``
+     - routed with the active bank and re-stamped; never dropped
+
+Epochs and table banks
+----------------------
+
+Each table has two banks, and the bank that routes a packet is its epoch bit.
+A bank is active, standby or open. Exactly one bank is active, and after
+reset bank 0 is active and bank 1 is standby, both with every entry invalid.
+A header that arrives on a terminal port is stamped with the active bank.
+A header from another router keeps its epoch if that bank is active or
+standby, and is routed with the active bank and re-stamped if its bank is open.
+A packet keeps one bank for its whole decision in a router.
+
+Software opens a bank, writes it, and closes it, which makes it standby.
+Commit makes the standby bank active and the old active bank standby. A
+commit takes effect at the next header on each input. A packet whose header
+has been routed keeps that result.
+
+.. list-table:: Bank commands (register ``BANK_CMD``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - command
+     - allowed when
+     - result
+   * - open bank b
+     - b is standby
+     - b is open; headers of epoch b are re-stamped from now on
+   * - close bank b
+     - b is open
+     - b is standby
+   * - commit
+     - the other bank is standby
+     - it becomes active, the old active bank standby; the route version grows by one
+
+A refused command returns SLVERR and changes nothing. Table entries can be
+written and read only in an open bank.
+
+Class 0 order
+-------------
+
+Class 0 packets that enter on one input port and VC and go to one destination
+leave the router in the order they arrived, through every change of the
+usable mask and every commit. A route version, an 8-bit count of usable-mask
+changes and commits (register ``ROUTE_VERSION``), tags every class 0 packet
+at its route decision. An input lets a class 0 packet into the switch only
+when every older class 0 packet of its VC that is still in the switch carries
+the same tag. A class 0 packet whose output became unusable while it waited is
+routed again in its place in the queue. Classes 1 to 3 carry no order.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a synchronizer.
+While it is asserted and for two cycles after it is released, every
+``rvr_link_en`` is low, no credit is sent, every AXI ready signal is low and
+arriving flits are ignored. After release every register holds its reset
+value, the link-enable outputs follow the ``link_en`` register bits (all clear
+after reset), and the first AXI access after release completes normally.
+After reset the router clears its group tables, which takes 1,024 cycles.
+Until ``BANK_STATUS.init_done`` is set, ``rvr_link_en`` stays low and table
+commands return SLVERR. Register accesses work at once. A reset in the middle
+of traffic loses every packet inside the router. Because the links go down,
+the neighbours drop their credits and wait for a new advertisement.
+
+Registers
+---------
+
+All registers are 32 bits at 4-byte aligned byte addresses. A read of an
+address that holds no register returns DECERR and zero. A write to such an
+address, or to a read-only register, returns DECERR and changes nothing.
+Writes honour ``wstrb`` byte by byte, except that command registers
+(``BANK_CMD``, ``TBL_CMD``, ``STATS_CTRL``) act only on a write with all four
+strobes set and otherwise return SLVERR. Unused bits read as zero.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x52565231
+     - block identifier
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] RADIX, [19:8] BUF_FLITS, [23:20] number of VCs (12)
+   * - 0x0008
+     - ``OWN_ID``
+     - RW
+     - 0
+     - [9:0] own group, [20:16] own router
+   * - 0x000C
+     - ``HOP_LIMIT``
+     - RW
+     - 5
+     - [3:0] largest hop count accepted on arrival
+   * - 0x0010
+     - ``QUIESCE_BOUND``
+     - RW
+     - 256
+     - [8:0] remap quiesce bound in cycles (stored; used by reconfiguration)
+   * - 0x0014
+     - ``CLASS_MODE``
+     - RW
+     - 0
+     - [2c+1:2c] routing mode of class c (0 deterministic, 1 minimal adaptive, 2 UGAL, 3 Valiant); class 0 bits read as zero; stored, routing is deterministic in this release
+   * - 0x0018
+     - ``CLASS_BIAS``
+     - RW
+     - 0
+     - [8c+7:8c] UGAL bias of class c (stored)
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] credit overflow, [1] framing error, [2] link change, [3] reconfiguration abort, [4] reconfiguration done
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x0028
+     - ``ROUTE_VERSION``
+     - RO
+     - 0
+     - [7:0] route version
+   * - 0x002C
+     - ``STATS_CTRL``
+     - WO
+     - 
+     - write 1 to clear every event total
+   * - 0x0030
+     - ``BANK_CMD``
+     - WO
+     - 
+     - [1:0] command (1 open, 2 close, 3 commit), [4] bank for open and close
+   * - 0x0034
+     - ``BANK_STATUS``
+     - RO
+     - 0x0000_0004
+     - [1:0] state of bank 0, [3:2] state of bank 1 (0 active, 1 standby, 2 open), [4] active bank, [8] init_done
+   * - 0x0038
+     - ``TBL_ADDR``
+     - RW
+     - 0
+     - [9:0] entry index, [17:16] table (0 group, 1 router, 2 terminal), [20] bank
+   * - 0x003C
+     - ``TBL_DATA0``
+     - RW
+     - 0
+     - entry bits 31:0
+   * - 0x0040
+     - ``TBL_DATA1``
+     - RW
+     - 0
+     - [11:0] entry bits 43:32
+   * - 0x0044
+     - ``TBL_CMD``
+     - WO
+     - 
+     - 1 write the entry at ``TBL_ADDR`` from ``TBL_DATA``, 2 read it into ``TBL_DATA``
+   * - 0x0048
+     - ``ERR_CAPTURE``
+     - RO
+     - 0
+     - [5:0] port of the first error since the error bits were cleared, [11:8] its event code, [31] valid; cleared when ``IRQ_STATUS`` bits 1:0 are both clear
+   * - 0x0100 + 8e
+     - ``EVT_TOTAL[e]``
+     - RO
+     - 0
+     - 64-bit total of event code e over every port, low word at +0, high word at +4; reading the low word latches the high word for the next read of +4
+
+``BANK_STATUS`` after reset reads bank 0 active (0), bank 1 standby (1), so
+bits [3:0] are 0x4, and bit 8 sets once the tables are clear.
+
+A ``TBL_CMD`` write completes (its B response is sent) only after the table
+operation has finished, so a read of ``TBL_DATA`` after a read command returns
+the entry. A table command is refused with SLVERR when the bank named in
+``TBL_ADDR`` is not open, when the table field is 3, when the index is out of
+range for the table (above 31 for the router and terminal tables), or before
+``init_done``. Entries are written to every input's copy of the table and read
+back from port 0's copy.
+
+.. list-table:: Table entries (``TBL_DATA1``:``TBL_DATA0`` bits)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - table
+     - layout
+   * - group
+     - four candidates k = 0 to 3 at bits [11k+10:11k]: [11k+5:11k] port, [11k+9:11k+6] global slot at the next router, [11k+10] valid
+   * - router
+     - four candidates k = 0 to 3 at bits [7k+6:7k]: [7k+5:7k] port, [7k+6] valid
+   * - terminal
+     - [5:0] port, [6] valid
+
+.. list-table:: Per-port registers, at 0x1000 + 0x20*p for port p below RADIX
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - +0x00
+     - ``PORT_CFG``
+     - RW
+     - 0
+     - [1:0] role (0 disabled, 1 terminal, 2 local, 3 global), [4] enable, [5] link_en, [11:8] global slot number of this port
+   * - +0x04
+     - ``PORT_RSV_VC``
+     - RW
+     - 0xFFF
+     - [11:0] reserved VC set of this input; takes effect at the next rising ``rvr_link_up`` at which the input holds no packet (until then the previous set stays in force)
+   * - +0x08
+     - ``PORT_VC_MAP0``
+     - RW
+     - 0x76543210
+     - map entries 0 to 7, 4 bits each; entry i = class*3 + level holds the output VC
+   * - +0x0C
+     - ``PORT_VC_MAP1``
+     - RW
+     - 0x0000BA98
+     - [15:0] map entries 8 to 11
+   * - +0x10
+     - ``PORT_STATUS``
+     - RO
+     - 0
+     - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router
+
+A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0`` or ``PORT_VC_MAP1`` is refused
+with SLVERR while the port's ``link_en`` bit is set. A map write is also
+refused with SLVERR when the resulting map gives one VC to two different
+levels, or maps any entry to VC 12 to 15. ``PORT_CFG`` can be written at any
+time. Clearing ``enable`` or setting the role to disabled takes the port out
+of the usable set at once. Packets already in the switch toward it still
+leave while the link is up, and packets waiting at inputs are routed again.
+Every change of the usable set grows the route version by one and sets the
+link change interrupt bit when it was caused by ``rvr_link_up``.
+
+Interrupts
+----------
+
+Each interrupt line is the OR of its ``IRQ_STATUS`` bits that are enabled in
+``IRQ_ENABLE``: ``rvr_irq_error`` bits 1:0, ``rvr_irq_link`` bit 2 and
+``rvr_irq_reconfig`` bits 4:3. A status bit is set by its event and cleared
+by writing 1. When an event and a clearing write meet in one cycle, the bit
+stays set.
+
+Statistics
+----------
+
+The router counts events in 64-bit totals summed over every port, one per
+event code. Every drop counts one packet. ``FRAMING`` counts stray flits and
+framing faults, ``STOMP_FILL`` counts packets finished with fillers,
+``RESTAMP`` counts re-stamped headers and ``REROUTE`` counts waiting packets
+routed again.
+
+.. list-table:: Event codes
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - code
+     - name
+     - counted when
+   * - 1
+     - ``DROP_CRC``
+     - a packet is dropped for a failed CRC
+   * - 2
+     - ``DROP_OVERFLOW``
+     - a header does not fit its pool
+   * - 3
+     - ``DROP_NOROUTE``
+     - a packet has no legal candidate
+   * - 4
+     - ``DROP_MISROUTE``
+     - a packet arrives in a wrong group
+   * - 5
+     - ``DROP_HOPLIMIT``
+     - a packet arrives over the hop limit
+   * - 6
+     - ``DROP_LINKDOWN``
+     - an output drops a packet because its link went down
+   * - 7
+     - ``STOMP_CRC``
+     - a tail leaves stomped after a failed CRC
+   * - 8
+     - ``STOMP_ARRIVED``
+     - a tail arrives stomped
+   * - 9
+     - ``STOMP_FILL``
+     - a cut packet is finished with fillers
+   * - 10
+     - ``FRAMING``
+     - a stray flit or a framing fault
+   * - 11
+     - ``RESTAMP``
+     - a header naming an open bank is re-stamped
+   * - 12
+     - ``REROUTE``
+     - a waiting packet is routed again
+
+Link down at an output
+----------------------
+
+When ``rvr_link_up`` of a port falls, the output zeroes its credits and drops
+the rest of every packet it has started on that link. While the link is down,
+every packet that reaches the output is dropped whole. Each dropped packet is
+counted once as ``DROP_LINKDOWN``. A packet that was sent whole before the
+fall is not counted, and the link layer may lose it. When the link comes up
+again, the output waits for the credit advertisement.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome where two requests meet on one resource
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - credit message in the same cycle as the fall of ``rvr_link_up``
+     - ignored
+   * - credit message in the first cycle of ``rvr_link_up`` high
+     - accepted (the link layer sends none before the advertisement)
+   * - table write against a lookup
+     - never in one bank: writes go only to an open bank and lookups never use an open bank
+   * - table read-back against a lookup
+     - read-back reads only an open bank, so they never meet
+   * - commit against a header in progress
+     - the header keeps the bank its route decision used; the commit applies from the next header on that input
+   * - open of a bank against a header of that epoch in the route pipeline
+     - a header routed before the open keeps its result; later headers are re-stamped
+   * - two requests for one output VC in one cycle
+     - one is granted, by age class and then round robin; the order is free
+   * - two outputs returning departures for one input in one cycle
+     - both are counted; nothing is lost
+   * - buffer write and read on one SRAM bank
+     - the write goes to another bank unless the other three are full; then the write is done and the read waits one cycle
+   * - VC map write against a packet holding the VC
+     - cannot meet in this release: map writes are refused while the link is enabled
+   * - AXI read and write to one register in one cycle
+     - the read returns the value before the write
+   * - interrupt event and a clearing write in one cycle
+     - the status bit stays set
+   * - ``STATS_CTRL`` clear and an event in one cycle
+     - the total restarts at zero and the event is lost from it
+
+Zero-load latency
+-----------------
+
+A header that arrives at an idle router, on an idle input and for an idle
+output with credits, leaves 11 cycles after it arrived: if it is on
+``rvr_in_flit_*`` in cycle t, it is on ``rvr_out_flit_*`` in cycle t + 11.
+The requirement is at most 12 cycles.

@@ -1,0 +1,66 @@
+// Register map, byte offsets on the AXI4-Lite port (sw/rvr_regs.h mirrors it)
+
+localparam integer AXI_ADDR_BITS = 16;
+localparam integer AXI_DATA_BITS = 32;
+localparam [1:0] AXI_RESP_OKAY = 2'b00;
+localparam [1:0] AXI_RESP_SLVERR = 2'b10;
+localparam [1:0] AXI_RESP_DECERR = 2'b11;
+
+// global registers
+localparam [15:0] REG_ID = 16'h0000;
+localparam [15:0] REG_BUILD = 16'h0004;
+localparam [15:0] REG_OWN_ID = 16'h0008;
+localparam [15:0] REG_HOP_LIMIT = 16'h000C;
+localparam [15:0] REG_QUIESCE_BOUND = 16'h0010;
+localparam [15:0] REG_CLASS_MODE = 16'h0014;
+localparam [15:0] REG_CLASS_BIAS = 16'h0018;
+localparam [15:0] REG_IRQ_STATUS = 16'h0020;
+localparam [15:0] REG_IRQ_ENABLE = 16'h0024;
+localparam [15:0] REG_ROUTE_VERSION = 16'h0028;
+localparam [15:0] REG_STATS_CTRL = 16'h002C;
+localparam [15:0] REG_BANK_CMD = 16'h0030;
+localparam [15:0] REG_BANK_STATUS = 16'h0034;
+localparam [15:0] REG_TBL_ADDR = 16'h0038;
+localparam [15:0] REG_TBL_DATA0 = 16'h003C;
+localparam [15:0] REG_TBL_DATA1 = 16'h0040;
+localparam [15:0] REG_TBL_CMD = 16'h0044;
+localparam [15:0] REG_ERR_CAPTURE = 16'h0048;
+
+// event totals, 64 bits each, low word first
+localparam [15:0] REG_EVT_BASE = 16'h0100;
+localparam integer REG_EVT_STRIDE = 8;
+
+// per-port blocks
+localparam [15:0] REG_PORT_BASE = 16'h1000;
+localparam integer REG_PORT_STRIDE = 32;
+localparam [4:0] PREG_CFG = 5'h00;
+localparam [4:0] PREG_RSV_VC = 5'h04;
+localparam [4:0] PREG_VC_MAP0 = 5'h08;
+localparam [4:0] PREG_VC_MAP1 = 5'h0C;
+localparam [4:0] PREG_STATUS = 5'h10;
+
+// register fields
+localparam [31:0] ID_VALUE = 32'h5256_5231;
+localparam integer OWN_GROUP_LSB = 0;
+localparam integer OWN_ROUTER_LSB = 16;
+localparam [3:0] HOP_LIMIT_RESET = 4'd5;
+localparam integer QUIESCE_BITS = 9;
+localparam [8:0] QUIESCE_RESET = 9'd256;
+localparam integer CFG_ROLE_LSB = 0;
+localparam integer CFG_ENABLE_BIT = 4;
+localparam integer CFG_LINK_EN_BIT = 5;
+localparam integer CFG_SLOT_LSB = 8;
+localparam integer IRQ_ERR_OVERFLOW = 0;
+localparam integer IRQ_ERR_FRAMING = 1;
+localparam integer IRQ_LINK_CHANGE = 2;
+localparam integer IRQ_RECONFIG_ABORT = 3;
+localparam integer IRQ_RECONFIG_DONE = 4;
+localparam integer IRQ_BITS = 5;
+localparam [1:0] BANK_CMD_OPEN = 2'd1;
+localparam [1:0] BANK_CMD_CLOSE = 2'd2;
+localparam [1:0] BANK_CMD_COMMIT = 2'd3;
+localparam integer BANK_CMD_BANK_BIT = 4;
+localparam [1:0] TBL_CMD_WRITE = 2'd1;
+localparam [1:0] TBL_CMD_READ = 2'd2;
+localparam integer TBL_ADDR_SEL_LSB = 16;
+localparam integer TBL_ADDR_BANK_BIT = 20;
