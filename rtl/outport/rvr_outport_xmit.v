@@ -1,0 +1,278 @@
+// Output column arbitration and link transmit.
+// Every cycle the column arbiter picks one flit among the VCs whose granted packet
+// has its next flit at the head of its column pool queue, and pops it. The popped
+// flit goes to the output register the cycle after, unless its packet is being
+// dropped for a link-down, and its column credit, departure notice and drop event
+// are registered with it.
+module rvr_outport_xmit #(
+    parameter integer TILE_DIM  = 8,
+    parameter integer PORT_BITS = 6
+) (
+    clk,
+    rst_n,
+    rvr_link_up,
+    out_link_up_q,
+    out_vc_ready,
+    out_vc_row_q,
+    out_vc_ql_q,
+    out_vc_pool_q,
+    out_vc_drop_q,
+    out_pick_gnt,
+    out_pop_valid,
+    out_pop_ql,
+    out_pool_valid,
+    out_pool_data,
+    out_pool_head,
+    out_pool_tail,
+    out_pool_stomp,
+    out_pool_cpool,
+    out_pool_inport,
+    out_pool_invc,
+    out_ccrd_valid_q,
+    out_ccrd_ql_q,
+    out_ccrd_pool_q,
+    rvr_out_flit_valid,
+    rvr_out_flit_data,
+    rvr_out_flit_vc,
+    rvr_out_flit_head,
+    rvr_out_flit_tail,
+    rvr_out_flit_pool,
+    rvr_out_flit_stomp,
+    out_dep_valid_q,
+    out_dep_inport_q,
+    out_dep_invc_q,
+    out_dep_class0_q,
+    out_evt_valid_q,
+    out_evt_code_q
+);
+
+  `include "rvr_defs.vh"
+
+  localparam integer TILE_BITS = (TILE_DIM > 1) ? $clog2(TILE_DIM) : 1;
+  localparam integer QL_BITS = 4;
+  localparam [QL_BITS-1:0] CLASS0_QUEUES = LEVELS[QL_BITS-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire rvr_link_up;
+  input wire out_link_up_q;
+
+  // VC ownership
+  input wire [VCS-1:0] out_vc_ready;
+  input wire [VCS*TILE_BITS-1:0] out_vc_row_q;
+  input wire [VCS*QL_BITS-1:0] out_vc_ql_q;
+  input wire [VCS-1:0] out_vc_pool_q;
+  input wire [VCS-1:0] out_vc_drop_q;
+
+  // pick and pop
+  output wire [VCS-1:0] out_pick_gnt;
+  output reg [TILE_DIM-1:0] out_pop_valid;
+  output reg [TILE_DIM*QL_BITS-1:0] out_pop_ql;
+
+  // popped flits, the cycle after the pop
+  input wire [TILE_DIM-1:0] out_pool_valid;
+  input wire [TILE_DIM*FLIT_BITS-1:0] out_pool_data;
+  input wire [TILE_DIM-1:0] out_pool_head;
+  input wire [TILE_DIM-1:0] out_pool_tail;
+  input wire [TILE_DIM-1:0] out_pool_stomp;
+  input wire [TILE_DIM-1:0] out_pool_cpool;
+  input wire [TILE_DIM*PORT_BITS-1:0] out_pool_inport;
+  input wire [TILE_DIM*VC_BITS-1:0] out_pool_invc;
+
+  // column credits
+  output reg [TILE_DIM-1:0] out_ccrd_valid_q;
+  output reg [TILE_DIM*QL_BITS-1:0] out_ccrd_ql_q;
+  output reg [TILE_DIM-1:0] out_ccrd_pool_q;
+
+  // transmit flit channel
+  output reg rvr_out_flit_valid;
+  output reg [FLIT_BITS-1:0] rvr_out_flit_data;
+  output reg [VC_BITS-1:0] rvr_out_flit_vc;
+  output reg rvr_out_flit_head;
+  output reg rvr_out_flit_tail;
+  output reg rvr_out_flit_pool;
+  output reg rvr_out_flit_stomp;
+
+  // departure notice and event
+  output reg out_dep_valid_q;
+  output reg [PORT_BITS-1:0] out_dep_inport_q;
+  output reg [VC_BITS-1:0] out_dep_invc_q;
+  output reg out_dep_class0_q;
+  output reg out_evt_valid_q;
+  output reg [EVT_BITS-1:0] out_evt_code_q;
+
+  // column arbitration
+  wire pick_any;
+
+  rvr_arb #(
+      .N(VCS)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(out_vc_ready),
+      .accept(pick_any),
+      .gnt(out_pick_gnt),
+      .gnt_any(pick_any)
+  );
+
+  // picked VC fields
+  reg [VC_BITS-1:0] pick_vc;
+  reg [TILE_BITS-1:0] pick_row;
+  reg [QL_BITS-1:0] pick_ql;
+  reg pick_pool;
+  reg pick_drop;
+
+  always @(*) begin : b_pick_fields
+    integer v;
+
+    pick_vc   = {VC_BITS{1'b0}};
+    pick_row  = {TILE_BITS{1'b0}};
+    pick_ql   = {QL_BITS{1'b0}};
+    pick_pool = 1'b0;
+    pick_drop = !out_link_up_q;
+    for (v = 0; v < VCS; v = v + 1) begin
+      if (out_pick_gnt[v]) begin
+        pick_vc   = pick_vc | v[VC_BITS-1:0];
+        pick_row  = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
+        pick_ql   = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
+        pick_pool = pick_pool | out_vc_pool_q[v];
+        pick_drop = pick_drop | out_vc_drop_q[v];
+      end
+    end
+  end
+
+  // pop
+  always @(*) begin : b_pop
+    integer r;
+
+    for (r = 0; r < TILE_DIM; r = r + 1) begin
+      out_pop_valid[r] = pick_any && (pick_row == r[TILE_BITS-1:0]);
+      out_pop_ql[r*QL_BITS+:QL_BITS] = pick_ql;
+    end
+  end
+
+  // pick register, alongside the pool read
+  reg                 pick_valid_s10;
+  reg                 pick_send_s10;
+  reg [  VC_BITS-1:0] pick_vc_s10;
+  reg [TILE_BITS-1:0] pick_row_s10;
+  reg [  QL_BITS-1:0] pick_ql_s10;
+  reg                 pick_pool_s10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_s10 <= 1'b0;
+      pick_send_s10  <= 1'b0;
+      pick_vc_s10    <= {VC_BITS{1'b0}};
+      pick_row_s10   <= {TILE_BITS{1'b0}};
+      pick_ql_s10    <= {QL_BITS{1'b0}};
+      pick_pool_s10  <= POOL_RESERVED;
+    end else begin
+      pick_valid_s10 <= pick_any;
+      if (pick_any) begin
+        pick_send_s10 <= !pick_drop;
+        pick_vc_s10   <= pick_vc;
+        pick_row_s10  <= pick_row;
+        pick_ql_s10   <= pick_ql;
+        pick_pool_s10 <= pick_pool;
+      end
+    end
+  end
+
+  // popped flit of the picked pool
+  reg [FLIT_BITS-1:0] sel_data;
+  reg sel_head;
+  reg sel_tail;
+  reg sel_stomp;
+  reg [PORT_BITS-1:0] sel_inport;
+  reg [VC_BITS-1:0] sel_invc;
+
+  always @(*) begin : b_select
+    integer r;
+
+    sel_data   = {FLIT_BITS{1'b0}};
+    sel_head   = 1'b0;
+    sel_tail   = 1'b0;
+    sel_stomp  = 1'b0;
+    sel_inport = {PORT_BITS{1'b0}};
+    sel_invc   = {VC_BITS{1'b0}};
+    for (r = 0; r < TILE_DIM; r = r + 1) begin
+      if (pick_row_s10 == r[TILE_BITS-1:0]) begin
+        sel_data   = out_pool_data[r*FLIT_BITS+:FLIT_BITS];
+        sel_head   = out_pool_head[r];
+        sel_tail   = out_pool_tail[r];
+        sel_stomp  = out_pool_stomp[r];
+        sel_inport = out_pool_inport[r*PORT_BITS+:PORT_BITS];
+        sel_invc   = out_pool_invc[r*VC_BITS+:VC_BITS];
+      end
+    end
+  end
+
+  // A flit enters the output register only if the link has stayed up since it was
+  // picked. Otherwise a flit picked before a short down and up of the link could
+  // reach the next router after the link came back, ahead of the new credits.
+  wire flit_send;
+
+  assign flit_send = pick_valid_s10 && pick_send_s10 && out_link_up_q && rvr_link_up;
+
+  // output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvr_out_flit_valid <= 1'b0;
+      rvr_out_flit_vc    <= {VC_BITS{1'b0}};
+      rvr_out_flit_head  <= 1'b0;
+      rvr_out_flit_tail  <= 1'b0;
+      rvr_out_flit_pool  <= POOL_RESERVED;
+      rvr_out_flit_stomp <= 1'b0;
+    end else begin
+      rvr_out_flit_valid <= flit_send;
+      if (flit_send) begin
+        rvr_out_flit_vc    <= pick_vc_s10;
+        rvr_out_flit_head  <= sel_head;
+        rvr_out_flit_tail  <= sel_tail;
+        rvr_out_flit_pool  <= pick_pool_s10;
+        rvr_out_flit_stomp <= sel_tail && sel_stomp;
+      end
+    end
+  end
+
+  // Flit data is not reset, because the valid bit qualifies it.
+  always @(posedge clk) begin
+    if (flit_send) begin
+      rvr_out_flit_data <= sel_data;
+    end
+  end
+
+  // column credit back to the tile row
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ccrd_valid_q <= {TILE_DIM{1'b0}};
+      out_ccrd_ql_q    <= {(TILE_DIM * QL_BITS) {1'b0}};
+      out_ccrd_pool_q  <= {TILE_DIM{POOL_RESERVED}};
+    end else begin
+      out_ccrd_valid_q <= out_pool_valid;
+      out_ccrd_ql_q    <= {TILE_DIM{pick_ql_s10}};
+      out_ccrd_pool_q  <= out_pool_cpool;
+    end
+  end
+
+  // departure notice and link-down drop count, both at the tail
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_dep_valid_q  <= 1'b0;
+      out_dep_inport_q <= {PORT_BITS{1'b0}};
+      out_dep_invc_q   <= {VC_BITS{1'b0}};
+      out_dep_class0_q <= 1'b0;
+      out_evt_valid_q  <= 1'b0;
+      out_evt_code_q   <= EVT_NONE;
+    end else begin
+      out_dep_valid_q  <= pick_valid_s10 && sel_tail;
+      out_dep_inport_q <= sel_inport;
+      out_dep_invc_q   <= sel_invc;
+      out_dep_class0_q <= (pick_ql_s10 < CLASS0_QUEUES);
+      out_evt_valid_q  <= pick_valid_s10 && sel_tail && !flit_send;
+      out_evt_code_q   <= (pick_valid_s10 && sel_tail && !flit_send) ? EVT_DROP_LINKDOWN : EVT_NONE;
+    end
+  end
+
+endmodule
