@@ -143,6 +143,11 @@ and on ``rvr_out_flit_*`` in cycle 11.
      - output port
      - output register (``rvr_out_flit_*``)
 
+The output registers its credit channel and ``rvr_link_up`` once before use,
+which adds one cycle to the link credit loop, and returns a column pool credit
+two cycles after the pop, so the column credit loop is three cycles, within
+``POOL_RSV``.
+
 Each unit keeps its share: the input port 6 edges from its pins to
 ``inp_row_*_s6``, the tile 2 edges from ``inp_row_*_s6`` to
 ``til_col_*_s8``, and the output 3 edges from ``til_col_*_s8`` to the pins.
@@ -523,3 +528,46 @@ fan out to every port.
      - in
      - [RADIX] of VCS
      - received VC-empty vectors (status)
+
+Class 0 ordering inside the router
+----------------------------------
+
+An input keeps the class 0 packets of each VC in one ordered list, whatever
+their target column, and the packets of classes 1 to 3 in lists per VC and
+column. The per-column lists remove head-of-line blocking for the unordered
+classes. The ordered list costs class 0 some of that, and we accept it
+because a class 0 packet that has to be routed again must stay ahead of
+newer packets of its VC. With per-column lists it would be appended behind a
+newer packet in another list, and the version fence would then either hang
+both or let the newer one pass.
+
+Each input VC keeps the version of the last class 0 packet it sent into the
+switch and the number of those packets whose departure has not yet been
+reported. The head of the ordered list is sent only when that number is zero
+or its version matches. When the head's output has become unusable, the
+header is read again and routed in place, and it takes the current version.
+The older packets of the old version are either delivered or dropped by
+their output, and both send a departure notice, so the fence always opens.
+
+Reconfiguration rules for later units
+-------------------------------------
+
+The reconfiguration controller and adaptive selection are later work. Their
+rules are fixed here so that the units built now leave room for them.
+
+* Bank reuse. Each router keeps a sticky flag per epoch that is set whenever
+  a header of that epoch is routed. After a fabric-wide commit, software
+  clears the flags of the old epoch on every router, waits longer than the
+  longest link delay plus the largest time a packet can stay in a router,
+  and reopens the old bank only if every router's flag is still clear. A
+  status bit that only says that this router holds no packet of the epoch is
+  not enough, because packets of that epoch can still be on a cable or in a
+  neighbour.
+* Valiant prefetch. The prefetched Valiant entry keeps the bank it was read
+  from and is cleared at every commit. A packet uses it only when it is
+  routed with that bank. Otherwise the packet has no Valiant candidate for
+  that decision and is routed minimally, so one decision never mixes banks.
+* VC maps. A port's map may give a physical VC to one level only, and every
+  mapped VC must have reserved space at the peer. The control plane checks
+  the first rule on every map write. The second needs the peer's reserved
+  set and is checked by the reconfiguration controller.

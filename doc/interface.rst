@@ -498,7 +498,10 @@ address that holds no register returns DECERR and zero. A write to such an
 address, or to a read-only register, returns DECERR and changes nothing.
 Writes honour ``wstrb`` byte by byte, except that command registers
 (``BANK_CMD``, ``TBL_CMD``, ``STATS_CTRL``) act only on a write with all four
-strobes set and otherwise return SLVERR. Unused bits read as zero.
+strobes set and otherwise return SLVERR. Unused bits read as zero and ignore
+writes. The two low address bits are ignored, so any byte address inside a
+register names that register. A read of a write-only register returns zero
+with OKAY.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -606,15 +609,24 @@ strobes set and otherwise return SLVERR. Unused bits read as zero.
      - 64-bit total of event code e over every port, low word at +0, high word at +4; reading the low word latches the high word for the next read of +4
 
 ``BANK_STATUS`` after reset reads bank 0 active (0), bank 1 standby (1), so
-bits [3:0] are 0x4, and bit 8 sets once the tables are clear.
+bits [3:0] are 0x4, and bit 8 sets once the tables are clear. A ``BANK_CMD``
+write with command 0 is refused with SLVERR, and commit ignores the bank bit.
+Bank commands do not wait for ``init_done``.
 
 A ``TBL_CMD`` write completes (its B response is sent) only after the table
 operation has finished, so a read of ``TBL_DATA`` after a read command returns
 the entry. A table command is refused with SLVERR when the bank named in
 ``TBL_ADDR`` is not open, when the table field is 3, when the index is out of
 range for the table (above 31 for the router and terminal tables), or before
-``init_done``. Entries are written to every input's copy of the table and read
-back from port 0's copy.
+``init_done``. A ``TBL_CMD`` value other than 1 or 2 is refused with SLVERR.
+Entries are written to every input's copy of the table and read back from
+port 0's copy.
+
+``EVT_TOTAL[e]`` exists for the event codes e = 1 to 12, at 0x0108 to 0x0167.
+Offsets 0x0100 to 0x0107 and 0x0168 to 0x01FF hold no register. A read of the
+high word returns the value latched by the last read of the same total's low
+word, and zero after reset or a clear, so software reads the low word first.
+``STATS_CTRL`` acts on bit 0 only, and a write of 0 there changes nothing.
 
 .. list-table:: Table entries (``TBL_DATA1``:``TBL_DATA0`` bits)
    :header-rows: 1
@@ -671,8 +683,10 @@ levels, or maps any entry to VC 12 to 15. ``PORT_CFG`` can be written at any
 time. Clearing ``enable`` or setting the role to disabled takes the port out
 of the usable set at once. Packets already in the switch toward it still
 leave while the link is up, and packets waiting at inputs are routed again.
-Every change of the usable set grows the route version by one and sets the
-link change interrupt bit when it was caused by ``rvr_link_up``.
+``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes
+or a commit is accepted, and by one only when both happen in the same cycle.
+For example, a commit accepted in the cycle in which a usable port's link
+goes down adds one.
 
 Interrupts
 ----------
@@ -681,7 +695,37 @@ Each interrupt line is the OR of its ``IRQ_STATUS`` bits that are enabled in
 ``IRQ_ENABLE``: ``rvr_irq_error`` bits 1:0, ``rvr_irq_link`` bit 2 and
 ``rvr_irq_reconfig`` bits 4:3. A status bit is set by its event and cleared
 by writing 1. When an event and a clearing write meet in one cycle, the bit
-stays set.
+stays set. A write of 1 acts only in the bytes whose strobe is set.
+
+.. list-table:: Interrupt status events
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - credit overflow
+     - any input reports ``DROP_OVERFLOW``
+   * - 1
+     - framing error
+     - any input reports ``FRAMING``
+   * - 2
+     - link change
+     - any ``rvr_link_up`` rises or falls, whether or not the port is usable
+   * - 3
+     - reconfiguration abort
+     - never in this release, because VC maps change only while the link is disabled
+   * - 4
+     - reconfiguration done
+     - a ``BANK_CMD`` commit is accepted
+
+``ERR_CAPTURE`` loads the port and code of the error that sets bit 0 or 1
+while both were clear. When several inputs report an error in the same
+cycle, the lowest-numbered port is captured. It keeps that value while
+either bit stays set, and later errors do not change it, even one that meets
+the clearing write of the earlier one. Once both bits are clear it reads as
+zero.
 
 Statistics
 ----------
@@ -691,6 +735,15 @@ event code. Every drop counts one packet. ``FRAMING`` counts stray flits and
 framing faults, ``STOMP_FILL`` counts packets finished with fillers,
 ``RESTAMP`` counts re-stamped headers and ``REROUTE`` counts waiting packets
 routed again.
+
+Each port reports up to four events per cycle, one from its ingress, its
+read side, its route lookup and its output, so the totals take up to
+4 x RADIX events per cycle (256 at RADIX 64). The events are summed in a
+pipeline, so a total includes an event only from the fourth cycle after the
+cycle in which the port reported it. A read whose address is accepted in
+that cycle or later sees the event. A clear through ``STATS_CTRL`` also
+discards the events still in the pipeline. A read of the low word in the
+same cycle as a clear returns, and latches, the value before the clear.
 
 .. list-table:: Event codes
    :header-rows: 1
@@ -740,9 +793,11 @@ Link down at an output
 ----------------------
 
 When ``rvr_link_up`` of a port falls, the output zeroes its credits and drops
-the rest of every packet it has started on that link. While the link is down,
+the rest of every packet it has started on that link. No flit leaves after
+the cycle in which ``rvr_link_up`` is first seen low. While the link is down,
 every packet that reaches the output is dropped whole. Each dropped packet is
-counted once as ``DROP_LINKDOWN``. A packet that was sent whole before the
+counted once as ``DROP_LINKDOWN``, when its last flit has drained through the
+output, which can be well after the fall. A packet whose tail left before the
 fall is not counted, and the link layer may lose it. When the link comes up
 again, the output waits for the credit advertisement.
 

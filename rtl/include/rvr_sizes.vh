@@ -1,8 +1,7 @@
 // Sizes derived from the RADIX and BUF_FLITS parameters of the including module
 
-localparam integer PORT_BITS = $clog2(RADIX);
-localparam integer TILE_BITS = PORT_BITS / 2;
-localparam integer TILE_DIM = 1 << TILE_BITS;
+`include "rvr_radix.vh"
+
 localparam integer BUF_ADDR_BITS = $clog2(BUF_FLITS);
 localparam integer BUF_BANKS = 4;
 localparam integer BANK_ADDR_BITS = BUF_ADDR_BITS - 2;

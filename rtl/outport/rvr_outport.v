@@ -46,10 +46,8 @@ module rvr_outport #(
 );
 
   `include "rvr_defs.vh"
+  `include "rvr_radix.vh"
 
-  localparam integer PORT_BITS = $clog2(RADIX);
-  localparam integer TILE_BITS = PORT_BITS >> 1;
-  localparam integer TILE_DIM = 1 << TILE_BITS;
   localparam integer ROW_BITS = (TILE_DIM > 1) ? TILE_BITS : 1;
   localparam integer QL_BITS = 4;
   localparam integer QUEUES = CLASSES * LEVELS;

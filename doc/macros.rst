@@ -1,0 +1,156 @@
+RAM macros
+==========
+
+Every RAM in the design is an instance of ``rvr_sram_sp`` (one port, read or
+write) or ``rvr_rf_1r1w`` (one write port and one read port). Both return read
+data one cycle after the read. ``rvr_sram_sp`` holds its read data until the
+next read, and a read of ``rvr_rf_1r1w`` in the cycle of a write to the same
+word returns the old word. Storage is never reset.
+
+In simulation, and for any array of 4,096 bits or fewer, the wrapper is a flop
+array. The synthesis flow defines ``RVR_ASAP7``, and then an array over 4,096
+bits is built from ASAP7 macros instead. That limit is the flow's own limit for
+inferred memories. The wrapper picks the macro from the depth alone, puts as
+many columns side by side as the width needs and stacks rows when the depth is
+larger than the macro. The high address bits enable one row, and the row of the
+last read selects the output. The units never name a macro.
+
+Macro choice
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - depth
+     - macro
+     - bits per macro
+     - area per macro (um\ :sup:`2`)
+   * - ``rvr_sram_sp``
+     - up to 32
+     - ``fakeram_32x46``
+     - 32 x 46
+     - 68
+   * - ``rvr_sram_sp``
+     - 33 to 128
+     - ``fakeram7_128x64``
+     - 128 x 64
+     - 361
+   * - ``rvr_sram_sp``
+     - over 128
+     - ``fakeram_256x64``, in rows of 256 words
+     - 256 x 64
+     - 702
+   * - ``rvr_rf_1r1w``
+     - up to 32
+     - ``fakeregfile_32x46``
+     - 32 x 46
+     - 102
+   * - ``rvr_rf_1r1w``
+     - 33 to 64
+     - ``fakeregfile_64x64``
+     - 64 x 64
+     - 234
+   * - ``rvr_rf_1r1w``
+     - over 64
+     - ``fakeregfile_128x64``, in rows of 128 words
+     - 128 x 64
+     - 281
+
+We chose the narrow macros because they store more bits per area than the wide
+ones and waste less at our widths. A 128 by 512 buffer bank, for example, takes
+8 ``fakeram7_128x64`` (2,890 um\ :sup:`2`) against 4 ``fakeram7_64x256``
+(6,224 um\ :sup:`2`). A 32-word bank takes 12 ``fakeram_32x46``
+(817 um\ :sup:`2`) where two ``fakeram7_64x256`` would leave half their words
+empty (3,112 um\ :sup:`2`). A 1,024 by 44 group table fits 4
+``fakeram_256x64`` (2,809 um\ :sup:`2`), while the 39-bit ``fakeram7_2048x39``
+would need two columns at half depth (6,774 um\ :sup:`2`).
+
+Uses in the design
+------------------
+
+The widths below are those of the units' current port lists. A sideband field
+that pushes a word past a multiple of the macro width adds one column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - wrapper, depth x width
+     - macros per array
+     - unused bits
+     - arrays at radix 64
+     - arrays at radix 16
+   * - input buffer bank, 512-flit buffer
+     - ``rvr_sram_sp``, 128 x 512 to 576
+     - 8 to 9 ``fakeram7_128x64``
+     - up to 63 per word
+     - 256
+     -
+   * - input buffer bank, 128-flit buffer
+     - ``rvr_sram_sp``, 32 x 512 to 552
+     - 12 ``fakeram_32x46``
+     - up to 40 per word
+     -
+     - 64
+   * - group table bank
+     - ``rvr_sram_sp``, 1,024 x 44
+     - 4 ``fakeram_256x64``
+     - 20 per word
+     - 128
+     - 32
+   * - row or column pool
+     - ``rvr_rf_1r1w``, 64 x 513 to 576
+     - 9 ``fakeregfile_64x64``
+     - up to 63 per word
+     - 1,024
+     - 128
+   * - descriptor store, 512-flit buffer
+     - ``rvr_rf_1r1w``, 512 x up to 64
+     - 4 ``fakeregfile_128x64`` (rows)
+     - width dependent
+     - 64
+     -
+   * - descriptor store, 128-flit buffer
+     - ``rvr_rf_1r1w``, 128 x up to 64
+     - 1 ``fakeregfile_128x64``
+     - width dependent
+     -
+     - 16
+
+At radix 64 the pools alone are 9,216 register-file macros, so the pool width
+is the first thing to trim if the macro count matters.
+
+Simulation models
+-----------------
+
+The PDK gives the macros as LEF and Liberty views only, so the models in
+``rtl/common/asap7/`` are our own. They are used only by tests that define
+``RVR_ASAP7`` (``make test-wrappers``). Synthesis reads them too, but the flow
+replaces each one with its Liberty cell. The models assume the following, and
+the wrappers depend on it.
+
+* A read (``ce_in`` high, ``we_in`` low) loads ``rd_out`` at the clock edge, and
+  ``rd_out`` holds through writes and idle cycles. A macro that drove unknown
+  data while idle would need a hold register in ``rvr_sram_sp``.
+* A ``wmask_in`` bit of 1 writes its data bit. The wrappers tie every mask bit
+  to 1.
+* On the register files, a read and a write of the same word at one edge
+  return the old word.
+
+The Liberty views of the macros have a single corner, so the flow times them
+with the same view at the slow and the fast corner.
+
+Checks
+------
+
+``dv/checkers/rvr_sram_sp_chk.sv`` and ``dv/checkers/rvr_rf_1r1w_chk.sv`` are
+bound to every instance. They require known enables, and known addresses within
+the depth whenever a port is enabled, from the third clock edge on. The X checks
+only have an effect in a four-state simulator, because Verilator has no X.
+
+``make test-wrappers`` drives random traffic into the shapes listed above, and
+into a few odd ones, in the flop build and in the macro build, and compares
+every read with an array model in the testbench. It also checks that
+``rvr_reset_sync`` asserts its output without a clock and releases it on the
+second clock edge.

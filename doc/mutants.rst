@@ -1,0 +1,111 @@
+Mutants
+=======
+
+A mutant is a deliberate test bug: one line of RTL changed by one fault
+operator. We apply it to a copy of the RTL, never to the RTL itself, and run the
+test that should catch it. A mutant that the test does not catch shows a gap in
+that test. The table ``dv/mutants/mutants.tsv`` holds every mutant, and it is
+committed before any of its rows is run.
+
+Drawing rows
+------------
+
+``dv/mutants/draw.sh UNIT RTL_SUBDIR COUNT SEED [TEST]`` adds ``COUNT`` rows
+for one unit. It lists the unit's RTL lines, leaving out comments, blank lines,
+declarations, loop headers, structure (``begin``, ``end``, ``else``), conditions
+on parameters only and the bare reset condition. ``shuf`` puts the list in an
+order fixed by the seed, and the script walks it, taking a line only when a
+fault operator changes it. Half of the rows are control lines and half are
+data lines. A control line is an ``if`` or ``case`` condition, or an
+assignment to a signal whose name contains state, valid, ready, credit, crd,
+grant, gnt, req, full, empty, busy, stall or fence. Every other line is data.
+Lines already in the table are skipped, so a later draw only adds rows. For
+example, the command below adds six rows for the input port, three of them in
+control logic, to be caught by ``make test-inport``.
+
+::
+
+   dv/mutants/draw.sh inport rtl/inport 6 1 test-inport
+
+The first operator in this list that changes the line is applied, once, at its
+first place on the line. Part-selects and replication counts are never
+changed, and on an assignment only the right-hand side is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - change
+   * - eq-to-ne, ne-to-eq
+     - ``==`` and ``!=`` swapped
+   * - and-to-or, or-to-and
+     - ``&&`` and ``||`` swapped
+   * - lt-to-le, gt-to-ge, le-to-lt, ge-to-gt
+     - comparison bound moved by one
+   * - plus-one-to-minus, minus-one-to-plus
+     - ``+ 1`` and ``- 1`` swapped
+   * - zero-to-one, one-to-zero
+     - ``1'b0`` and ``1'b1`` swapped
+   * - bitand-to-bitor, bitor-to-bitand
+     - ``&`` and ``|`` swapped
+   * - drop-not, drop-lognot
+     - a ``~`` or a ``!`` removed
+   * - invert-condition
+     - ``if (c)`` becomes ``if (!(c))``
+
+The table has one row per mutant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - content
+   * - ``id``
+     - ``M`` and a number, never reused
+   * - ``unit``, ``file``, ``line``
+     - where the fault is
+   * - ``old``, ``new``
+     - the line without its comment, before and after
+   * - ``class``
+     - ``control`` or ``data``
+   * - ``test``
+     - the make target that must catch it
+   * - ``status``
+     - ``drawn``, ``ci`` once the unit's share runs in CI, ``removed: does not
+       build``, ``removed: line gone``, or ``waived:`` with its reason
+
+Running rows
+------------
+
+``make mutants`` runs every row that is drawn or in CI, and ``make mutants-ci``
+runs the rows in CI. For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
+``build/mutants/<id>/rtl``, changes the line there and runs the row's test with
+``RTL_DIR`` and ``BUILD`` pointing at the copy. The outcome is one of these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+   * - killed
+     - the test failed, including by its own cycle watchdog
+   * - survived
+     - the test passed
+   * - does not build
+     - the test's build target failed, and the row is marked removed
+   * - line gone
+     - the old text is no longer in the file, and the row is marked removed
+   * - timeout
+     - the test ran past ``MUTANT_TIMEOUT`` seconds of wall-clock time (900 by
+       default), which is not a kill
+   * - no build target
+     - the test has no ``-build`` target, so a build error could not be told
+       from a kill
+
+When the old text has moved to another line, the copy nearest to the recorded
+line is changed. The results go to ``build/mutants/results.tsv``. Both targets
+fail unless every row they run is killed, so a row that was removed must be
+committed as removed before the next run passes.
+
+A survivor gets a new test, or is shown to be equivalent to the original RTL
+and marked ``waived:`` with the reason. At most two rows are waived.
