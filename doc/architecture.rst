@@ -348,6 +348,18 @@ stall and answers exactly two cycles later.
 
 A request registered in cycle 1 (``_s1``) is answered by registers loaded at
 the end of cycle 3 (``_s3``), so the input port appends the packet in cycle 4.
+The first cycle reads the group table and works out the bank, the table, the
+hop-limit and misroute checks and a legal-hop bit per port. The second filters
+the candidates, chooses one, rewrites the routing word and registers the
+result. A ``RESTAMP`` event comes out in the same cycle as its result. On a
+drop the port, level and routing word carry no meaning, and on a forward the
+reason is ``EVT_NONE``. A table read-back is answered two cycles after
+``cfg_tbl_rd_valid``.
+
+The deterministic choice starts at the candidate named by the XOR of the ten
+2-bit slices of the destination and takes the first legal candidate going
+round in order. It sits in its own module (``rvr_route_select``) so that the
+adaptive modes can replace it.
 
 Tile ``rvr_tile #(RADIX, ROW, COL)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -395,7 +395,7 @@ whatever the tables hold, as long as every physical VC of a port carries one
 level only. The control plane refuses a map that gives two levels one VC.
 
 On the way out, the router rewrites the routing word. The hop count grows by
-one on a local or global hop. A local hop sets the local flag. A global hop
+one on a local or global hop and stays at 15 once it gets there. A local hop sets the local flag. A global hop
 adds one to the phase and clears the local flag. A terminal hop leaves them
 unchanged. The epoch bit is the bank the packet was routed with. The nonmin
 flag and Valiant group are carried unchanged. The hint fields are zero in this
@@ -733,8 +733,8 @@ Statistics
 The router counts events in 64-bit totals summed over every port, one per
 event code. Every drop counts one packet. ``FRAMING`` counts stray flits and
 framing faults, ``STOMP_FILL`` counts packets finished with fillers,
-``RESTAMP`` counts re-stamped headers and ``REROUTE`` counts waiting packets
-routed again.
+``RESTAMP`` counts re-stamped headers, including a header that is then
+contained, and ``REROUTE`` counts waiting packets routed again.
 
 Each port reports up to four events per cycle, one from its ingress, its
 read side, its route lookup and its output, so the totals take up to

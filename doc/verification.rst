@@ -1,0 +1,333 @@
+Rovuma-RTR top-level verification
+=================================
+
+The top-level testbench checks ``rvr_router`` from its pins, against
+``doc/interface.rst`` alone. It is split in two, as the requirements ask. Every
+port has a lower tester, a link model that stands for the link layer and the
+neighbour router. One upper tester drives the AXI4-Lite port the way software
+would. A transaction-level reference model predicts each packet's legal exits
+or its drop reason, a scoreboard holds the router to that prediction, and a
+checker bound to ``rvr_router`` watches the invariants at the pins. The
+testbench is plain module-based SystemVerilog with tasks, and it was written
+without reading the RTL.
+
+.. list-table:: Testbench files
+   :header-rows: 1
+   :widths: 34 66
+
+   * - file
+     - contents
+   * - ``dv/top/rvr_tb_top.sv``
+     - the router, one link model per port, the upper tester, the watchdog and the ``bind`` of the checker
+   * - ``dv/top/rvr_tb_tests.svh``
+     - bring-up, traffic generation, end-of-test checks and the tests, selected with ``+TEST=``
+   * - ``dv/top/rvr_tb_pkg.sv``
+     - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
+   * - ``dv/bfm/rvr_link_bfm.sv``
+     - link model (lower tester)
+   * - ``dv/bfm/rvr_upper_tester.sv``
+     - register, table and bank sequences and the script runner (upper tester), on ``rvr_axil_master``
+   * - ``dv/checkers/rvr_router_chk.sv``
+     - pin-level invariants, bound to ``rvr_router``
+   * - ``dv/top/rvr_bfm_loop_tb.sv``
+     - self-test of the link model, two models back to back
+   * - ``dv/tests/cases/reconfig_r4.txt``, ``reconfig_r16.txt``
+     - reconfiguration scripts
+   * - ``dv/top/top.mk``
+     - ``test-top``, ``latency`` and ``throughput``
+
+Link model
+----------
+
+The link model runs on the router clock and drives both directions of one
+port. Toward the router input it sends packets from one queue per VC. A packet
+is allocated whole before its header goes out: it takes the VC's reserved
+credits when they cover its length and the shared credits otherwise, and every
+flit carries the matching pool bit. Packets of different VCs interleave flit by
+flit when interleaving is on. The model keeps the credits it is given and flags
+a reserved count above 9 or a shared count above the buffer. Each packet goes
+out with a correct CRC-32 in its tail unless the test asks for a fault.
+
+Toward the router output the model is the input of a modelled Rovuma router.
+Its buffer has the build's ``BUF_FLITS``, 9 reserved flits for each VC of its
+reserved set and the rest shared. On a rising ``rvr_link_up`` it advertises one
+reserved message per VC with free space and one shared message. It allocates a
+packet's whole length from the pool named by the header, and reports an error
+when the router sends a packet that its credits did not cover. It checks the
+framing (head, length, tail, pool bit steady within the packet) and the CRC of
+every tail that is not stomped. Each flit slot is freed an exact number of
+cycles after the flit arrived (``crd_delay``, from 0 up to 513 for the 100 m
+round trip) and returned to the pool it came from, merged per pool, one message
+per cycle. A delay of 0 puts the credit on the wire at the edge that samples the
+flit, so the router sees it one cycle later. The VC-empty vector it drives is
+derived from the same counts, so it travels in order with the credits.
+
+The link follows ``rvr_link_en``. ``rvr_link_up`` stays low while link enable is
+low and rises ``up_delay`` cycles after it goes high. A test can drop the link
+for a number of cycles at once, in the middle of a packet the model is sending,
+or in the middle of one it is receiving.
+
+.. list-table:: Faults a link model can inject
+   :header-rows: 1
+   :widths: 30 70
+
+   * - fault
+     - what goes on the wire
+   * - bad CRC
+     - one bit of the tail CRC inverted
+   * - stomped tail
+     - stomp bit set on the tail
+   * - early tail
+     - tail bit on flit k of a longer packet, nothing after it
+   * - missing tail
+     - no tail bit on the flit at the packet length
+   * - early header
+     - the packet stops after k flits and the next header on the same VC follows
+   * - stray flit
+     - non-head flits on a VC with no packet in progress, each with a credit of its own
+   * - bad length
+     - a header with length 0 followed by a stray flit
+   * - overflow
+     - a header in the reserved pool of a VC outside the router's reserved set
+   * - link drop
+     - ``rvr_link_up`` low for a given time, at once or in the middle of a packet in either direction
+
+Upper tester
+------------
+
+The upper tester wraps the AXI4-Lite master and offers the operations
+software uses: register reads and writes with the expected response, port
+configuration, reserved sets, bank open, close and commit, table writes and
+read-back through the indirect window, and the event totals. Every operation
+also updates the reference model, and the response it expects comes from the
+model. A refused bank command, for example, is expected to return SLVERR
+exactly when the model's bank states say so. One process owns the master and
+callers queue their requests, which keeps the compiled testbench small.
+
+Reconfiguration scripts are text files with one command per line. A ``#``
+starts a comment.
+
+.. list-table:: Script commands
+   :header-rows: 1
+   :widths: 36 44 20
+
+   * - command
+     - action
+     - status
+   * - ``wait N``
+     - N cycles
+     - runs
+   * - ``own G R``
+     - own group and router
+     - runs
+   * - ``hop_limit N``
+     - hop limit
+     - runs
+   * - ``port P ROLE [enable E] [link_en E] [slot S]``
+     - ``PORT_CFG`` of port P (ROLE is terminal, local, global or disabled)
+     - runs
+   * - ``enable P E``, ``disable P``
+     - port enable bit
+     - runs
+   * - ``link_en P E``
+     - link enable bit
+     - runs
+   * - ``open B``, ``close B``, ``commit``
+     - bank commands
+     - runs
+   * - ``group B G P:S ...``
+     - group table entry G of bank B, up to four port:slot candidates, ``-`` for an empty one
+     - runs
+   * - ``router B R P ...``, ``terminal B T P``
+     - router and terminal table entries
+     - runs
+   * - ``linkdrop P N``
+     - the link model of port P drops its link for N cycles
+     - runs
+   * - ``rsv_vc P MASK``
+     - reserved VC set (hexadecimal), only while link enable is clear
+     - runs
+   * - ``quiesce_bound N``, ``class_bias C N``
+     - stored registers
+     - runs
+   * - ``class_mode C M``
+     - class routing mode; the register is written, routing stays deterministic
+     - not built
+   * - ``vc_remap P E VC``
+     - VC map change under traffic
+     - not built
+
+A command that is not built is parsed, skipped and listed at the end of the
+test.
+
+Reference model and scoreboard
+------------------------------
+
+The model mirrors what software has programmed: own identity, roles, enables,
+link state from the pins, VC maps, bank states and both banks of every table.
+For each header it applies the rules of the Routing, Containment and Epochs
+sections in order. The hop limit is checked first, then a misroute at a global
+input, then the bank (a header from a terminal port takes the active bank, a
+header naming an open bank takes the active bank and counts a re-stamp). The
+candidates come from one table and go through the legality filter. The result
+is either a drop reason or the set of legal ports, each with its output VC
+(entry ``class*3 + level`` of the port's map) and the rewritten routing word.
+
+The link model calls the scoreboard when a header goes out and when a packet
+comes in. Each packet carries a unique number in header payload bits 127:64,
+so an exit is matched without any knowledge of the route. The scoreboard checks
+the following.
+
+* The exit port, VC and routing word are one of the predicted candidates.
+* The packet leaves exactly once, with its length, and every flit is unchanged
+  apart from the routing word. A packet that was cut at the input carries
+  all-zero fillers after the cut and leaves stomped.
+* A packet leaves stomped only when it had a bad CRC, arrived stomped, was cut
+  or had no tail bit, and it must leave stomped in the last three cases.
+* Class 0 packets of one input, VC and destination leave in injection order.
+  The check is on header order and tolerates dropped packets.
+* At the end of each test the ``EVT_TOTAL`` registers equal the model's counts
+  for every code except ``REROUTE``.
+
+The usable set and the banks change at times the pins cannot show exactly, so
+a packet whose header went in within 32 cycles of such a change, or that was in
+the router while one happened, is judged against the union of both banks with
+link state and enables relaxed. If such a packet does not leave, it counts
+toward ``DROP_NOROUTE`` or ``DROP_LINKDOWN``, whichever the router chose, and
+the sum of the two is checked. A bad-CRC packet is accepted as either
+``DROP_CRC`` or ``STOMP_CRC``, but the totals must match what was seen.
+``RESTAMP`` is checked exactly except in the reconfiguration test, where a bank
+opens under traffic.
+
+Bound checker
+-------------
+
+``rvr_router_chk`` is bound to ``rvr_router`` and sees only its ports. Credit
+counts are kept per port, VC and pool from the link-up edge, with a header
+taking its whole length.
+
+.. list-table:: Checker properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - property
+     - rule
+   * - ``a_rsv_bound``
+     - the sender never holds more than 9 reserved credits of one VC
+   * - ``a_total_bound``
+     - the sender never holds more credits than ``BUF_FLITS``
+   * - ``a_credits_back``
+     - after 2,048 cycles without a flit on any port, every input has returned all ``BUF_FLITS`` credits
+   * - ``a_crd_count``
+     - a credit message has a count of 1 or more and a VC below 12 when reserved
+   * - ``a_crd_link_down``
+     - no credit message once the link has been down for 3 cycles
+   * - ``a_out_credit``
+     - an output never sends a header that its credits for the pool do not cover
+   * - ``a_out_credits_back``
+     - at quiescence an output holds at least as many credits as it ever held in this link session
+   * - ``a_out_no_interleave``
+     - no header inside an unfinished packet of the same output VC, no body flit outside one
+   * - ``a_out_header_length``, ``a_out_tail_at_length``
+     - output framing: length 1 to 9, tail exactly at the length
+   * - ``a_out_vc_range``
+     - output VC below 12
+   * - ``a_out_link_down``
+     - no output flit once the link has been down for 3 cycles
+   * - ``a_link_up_needs_en``
+     - a link model never raises the link while link enable is low
+   * - ``a_link_en_reset``, ``a_axi_ready_reset``, ``a_no_credit_reset``
+     - link enable, AXI ready and credits stay low in reset and for two cycles after it
+   * - ``a_axi_resp_reset``
+     - no AXI response while reset is asserted
+
+Credit conservation is suspended on a port between a credit overflow and the
+next link-up, as the Credit protocol section allows. The 3-cycle grace after a
+link falls is the checker's own assumption, because the interface does not
+state how soon the router stops. A watchdog in the testbench fails a test after
+6,000 cycles without a flit or an AXI response while packets are queued or
+still expected.
+
+Tests
+-----
+
+Every test starts from random initial state (``-x-assign unique -x-initial
+unique`` and ``+verilator+rand+reset+2``) with assertions on, resets the
+router, reads ``ID`` in the first cycle after the release and brings the router
+up as software would: wait for ``init_done``, set the identity and the port
+roles, write the tables into bank 1, commit, write the same tables into bank 0
+and close it, then set link enable. Ports take the roles terminal, local,
+global, terminal in turn, so every tile row and column carries every role, and
+at RADIX 16 and up the last port is disabled. Packets from terminal ports have a
+zero routing word. Packets from local and global ports carry a Valiant routing
+word (non-minimal, phase 1, Valiant group our own) that makes every next hop
+legal.
+
+.. list-table:: Top-level tests (``+TEST=``)
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - test
+     - stimulus and checks
+     - cover points
+   * - ``regs``
+     - reset values of every global register and a sample of port registers, DECERR on holes, read-only registers and ports above RADIX, field widths, byte strobes, command registers with partial strobes, bank command refusals, table writes, refusals and read-back, map and reserved-set refusals while link enable is set, interrupt clear
+     - every register, every bank command outcome
+   * - ``basic``
+     - one packet at a time from every input to every output at zero load, header latency measured, then random traffic from every input
+     - every input role to every output role, own-router terminal, own-group router and remote-group destinations, lengths 1 to 9, all classes
+   * - ``random``
+     - random traffic on every port with multi-candidate tables, credit delays from 0 to 64, random gaps and interleaving
+     - legality filter (disabled port, terminal hop to another router, global hops), interleaved VCs on input and output
+   * - ``backpressure``
+     - as ``random`` with some outputs at the full 100 m credit delay of 513 cycles
+     - long credit round trip, shared pool exhaustion
+   * - ``errors``
+     - bad CRC, stomped tail, early tail, missing tail, early header, stray flits, bad length on every input, then an overflow; interrupt status and error capture
+     - every row of the input outcome table
+   * - ``linkdrop``
+     - every link dropped under traffic, alternately while the model sends and while it receives, one 10-cycle flap in three
+     - link down mid-packet in both directions, re-advertisement, re-routing
+   * - ``reset``
+     - reset in the middle of traffic with the links otherwise up, an AXI read in the first cycle after release, full bring-up and traffic again
+     - reset under traffic, links and credits coming back
+   * - ``contain``
+     - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set, then headers naming an open bank
+     - every containment reason, re-stamp, escalation filter
+   * - ``reconfig``
+     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: port disable and enable, role change to disabled, table rewrite and commit in both banks, link drops; longest input stall reported
+     - commits and mask changes under traffic
+   * - ``throughput``
+     - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
+     - accepted throughput
+
+``make test-top`` builds RADIX 4, 16 and 64 and runs every test above but
+``throughput`` at RADIX 4 and 16 on seed 1, ``basic`` at RADIX 64 as the smoke
+test, and the link model self-test. A run passes when it prints ``PASS`` and
+exits with status 0. ``TOP_SEED`` changes the seed.
+
+Measured figures
+----------------
+
+.. list-table:: Figures
+   :header-rows: 1
+   :widths: 22 18 22 38
+
+   * - figure
+     - target
+     - measured
+     - make target and conditions
+   * - zero-load latency, header in to header out
+     - at most 12 cycles
+     - see results below
+     - ``make latency``: RADIX 64, ``basic`` test, 4 random outputs per input, one packet in the router at a time
+   * - accepted throughput
+     - at least 85% of port bandwidth
+     - see results below
+     - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up
+
+Results
+-------
+
+Known issues
+------------

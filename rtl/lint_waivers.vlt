@@ -1,0 +1,19 @@
+`verilator_config
+
+// The top bits of the last macro column pad the word to the macro width, so nothing
+// reads them. Seen only in the ASAP7 build of the RAM wrappers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rvr_sram_sp.v" -match "*macro_rdata*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rvr_rf_1r1w.v" -match "*macro_rdata*"
+
+// The shared constant files are included whole into every module body, so each module
+// leaves most of their constants unused. The waiver is global because Verilator applies
+// a waiver by file only to the first module that includes the file.
+lint_off -rule UNUSEDPARAM
+
+// The route reads the destination and the routing word of a header. Deterministic
+// routing has no use for the class, length and reserved bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/route/rvr_route.v" -match "*inp_rte_hdr_s1*"
+
+// Every input keeps a copy of the tables and can answer a read-back, but the control
+// plane reads port 0's copy only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rvr_router.v" -match "*rte_tbl_rd_*"

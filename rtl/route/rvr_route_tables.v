@@ -1,0 +1,220 @@
+// Route tables of one input port. Each bank of the group table is its own single-port
+// RAM, and the router and terminal tables are flops, so a table write into an open bank
+// never meets a lookup, which only reads active or standby banks. After reset both
+// group RAMs are cleared in parallel, one entry per cycle, before init_done is set.
+// A read-back request is answered two cycles later.
+module rvr_route_tables (
+    clk,
+    rst_n,
+    rte_lkp_valid,
+    rte_lkp_group_valid,
+    rte_lkp_bank,
+    rte_lkp_group,
+    rte_lkp_router,
+    rte_lkp_terminal,
+    rte_group_entry_s2,
+    rte_router_entry_s2,
+    rte_term_entry_s2,
+    cfg_tbl_wr_valid,
+    cfg_tbl_wr_sel,
+    cfg_tbl_wr_bank,
+    cfg_tbl_wr_index,
+    cfg_tbl_wr_data,
+    cfg_tbl_rd_valid,
+    cfg_tbl_rd_sel,
+    cfg_tbl_rd_bank,
+    cfg_tbl_rd_index,
+    rte_tbl_rd_valid_q,
+    rte_tbl_rd_data_q,
+    rte_init_done_q
+);
+
+  `include "rvr_defs.vh"
+
+  localparam integer LOCAL_ENTRIES = BANKS * ROUTERS;
+  localparam [GROUP_IDX_BITS-1:0] LAST_GROUP = {GROUP_IDX_BITS{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // lookup, first cycle
+  input wire rte_lkp_valid;
+  input wire rte_lkp_group_valid;
+  input wire rte_lkp_bank;
+  input wire [GROUP_IDX_BITS-1:0] rte_lkp_group;
+  input wire [LOCAL_IDX_BITS-1:0] rte_lkp_router;
+  input wire [LOCAL_IDX_BITS-1:0] rte_lkp_terminal;
+
+  // lookup entries, second cycle
+  output wire [GROUP_ENTRY_BITS-1:0] rte_group_entry_s2;
+  output reg [ROUTER_ENTRY_BITS-1:0] rte_router_entry_s2;
+  output reg [TERM_ENTRY_BITS-1:0] rte_term_entry_s2;
+
+  // table write broadcast
+  input wire cfg_tbl_wr_valid;
+  input wire [TBL_SEL_BITS-1:0] cfg_tbl_wr_sel;
+  input wire cfg_tbl_wr_bank;
+  input wire [GROUP_IDX_BITS-1:0] cfg_tbl_wr_index;
+  input wire [TBL_DATA_BITS-1:0] cfg_tbl_wr_data;
+
+  // table read-back
+  input wire cfg_tbl_rd_valid;
+  input wire [TBL_SEL_BITS-1:0] cfg_tbl_rd_sel;
+  input wire cfg_tbl_rd_bank;
+  input wire [GROUP_IDX_BITS-1:0] cfg_tbl_rd_index;
+  output reg rte_tbl_rd_valid_q;
+  output reg [TBL_DATA_BITS-1:0] rte_tbl_rd_data_q;
+
+  output reg rte_init_done_q;
+
+  // clear sequence after reset
+  reg [GROUP_IDX_BITS-1:0] rte_clear_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rte_clear_index_q <= {GROUP_IDX_BITS{1'b0}};
+      rte_init_done_q   <= 1'b0;
+    end else if (!rte_init_done_q) begin
+      rte_clear_index_q <= rte_clear_index_q + 1'b1;
+      if (rte_clear_index_q == LAST_GROUP) rte_init_done_q <= 1'b1;
+    end
+  end
+
+  // group table, one RAM per bank
+  wire [GROUP_ENTRY_BITS-1:0] rte_group_rdata[0:BANKS-1];
+  reg rte_lkp_bank_s2;
+
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_group_bank
+      localparam [0:0] BANK_INDEX = b;
+      wire rte_wr_hit;
+      wire rte_lkp_hit;
+      wire rte_rd_hit;
+      wire rte_ram_ce;
+      wire rte_ram_we;
+      reg [GROUP_IDX_BITS-1:0] rte_ram_addr;
+      wire [GROUP_ENTRY_BITS-1:0] rte_ram_wdata;
+
+      assign rte_wr_hit = cfg_tbl_wr_valid && (cfg_tbl_wr_sel == TBL_GROUP) &&
+          (cfg_tbl_wr_bank == BANK_INDEX);
+      assign rte_lkp_hit = rte_lkp_group_valid && (rte_lkp_bank == BANK_INDEX);
+      assign rte_rd_hit = cfg_tbl_rd_valid && (cfg_tbl_rd_sel == TBL_GROUP) &&
+          (cfg_tbl_rd_bank == BANK_INDEX);
+
+      assign rte_ram_ce = !rte_init_done_q || rte_wr_hit || rte_lkp_hit || rte_rd_hit;
+      assign rte_ram_we = !rte_init_done_q || rte_wr_hit;
+      assign rte_ram_wdata = rte_init_done_q ? cfg_tbl_wr_data[GROUP_ENTRY_BITS-1:0] :
+          {GROUP_ENTRY_BITS{1'b0}};
+
+      // Table commands run one at a time on an open bank and lookups never read an open
+      // bank, so at most one of these hits a bank in a cycle. The checker asserts it.
+      always @(*) begin
+        if (!rte_init_done_q) rte_ram_addr = rte_clear_index_q;
+        else if (rte_wr_hit) rte_ram_addr = cfg_tbl_wr_index;
+        else if (rte_lkp_hit) rte_ram_addr = rte_lkp_group;
+        else rte_ram_addr = cfg_tbl_rd_index;
+      end
+
+      rvr_sram_sp #(
+          .DEPTH(GROUPS),
+          .WIDTH(GROUP_ENTRY_BITS)
+      ) u_group_ram (
+          .clk  (clk),
+          .ce   (rte_ram_ce),
+          .we   (rte_ram_we),
+          .addr (rte_ram_addr),
+          .wdata(rte_ram_wdata),
+          .rdata(rte_group_rdata[b])
+      );
+    end
+  endgenerate
+
+  assign rte_group_entry_s2 = rte_group_rdata[rte_lkp_bank_s2];
+
+  // router and terminal tables, both banks in flops
+  wire rte_router_wr = cfg_tbl_wr_valid && cfg_tbl_wr_sel == TBL_ROUTER;
+  wire rte_term_wr = cfg_tbl_wr_valid && cfg_tbl_wr_sel == TBL_TERMINAL;
+  wire [LOCAL_IDX_BITS:0] rte_wr_entry = {cfg_tbl_wr_bank, cfg_tbl_wr_index[LOCAL_IDX_BITS-1:0]};
+  wire [ROUTER_ENTRY_BITS-1:0] rte_router_table[0:LOCAL_ENTRIES-1];
+  wire [TERM_ENTRY_BITS-1:0] rte_term_table[0:LOCAL_ENTRIES-1];
+
+  genvar e;
+  generate
+    for (e = 0; e < LOCAL_ENTRIES; e = e + 1) begin : g_local_entry
+      localparam [LOCAL_IDX_BITS:0] ENTRY_INDEX = e;
+      reg [ROUTER_ENTRY_BITS-1:0] rte_router_q;
+      reg [  TERM_ENTRY_BITS-1:0] rte_term_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rte_router_q <= {ROUTER_ENTRY_BITS{1'b0}};
+        end else if (rte_router_wr && rte_wr_entry == ENTRY_INDEX) begin
+          rte_router_q <= cfg_tbl_wr_data[ROUTER_ENTRY_BITS-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rte_term_q <= {TERM_ENTRY_BITS{1'b0}};
+        end else if (rte_term_wr && rte_wr_entry == ENTRY_INDEX) begin
+          rte_term_q <= cfg_tbl_wr_data[TERM_ENTRY_BITS-1:0];
+        end
+      end
+
+      assign rte_router_table[e] = rte_router_q;
+      assign rte_term_table[e]   = rte_term_q;
+    end
+  endgenerate
+
+  // lookup registers
+  always @(posedge clk) begin
+    if (rte_lkp_valid) begin
+      rte_lkp_bank_s2 <= rte_lkp_bank;
+      rte_router_entry_s2 <= rte_router_table[{rte_lkp_bank, rte_lkp_router}];
+      rte_term_entry_s2 <= rte_term_table[{rte_lkp_bank, rte_lkp_terminal}];
+    end
+  end
+
+  // read-back, RAM or flops in the first cycle, answer register in the second
+  reg rte_rd_pending_q;
+  reg [TBL_SEL_BITS-1:0] rte_rd_sel_q;
+  reg rte_rd_bank_q;
+  reg [LOCAL_IDX_BITS-1:0] rte_rd_index_q;
+  reg [TBL_DATA_BITS-1:0] rte_rd_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rte_rd_pending_q   <= 1'b0;
+      rte_tbl_rd_valid_q <= 1'b0;
+    end else begin
+      rte_rd_pending_q   <= cfg_tbl_rd_valid;
+      rte_tbl_rd_valid_q <= rte_rd_pending_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cfg_tbl_rd_valid) begin
+      rte_rd_sel_q   <= cfg_tbl_rd_sel;
+      rte_rd_bank_q  <= cfg_tbl_rd_bank;
+      rte_rd_index_q <= cfg_tbl_rd_index[LOCAL_IDX_BITS-1:0];
+    end
+  end
+
+  always @(*) begin
+    rte_rd_data = {TBL_DATA_BITS{1'b0}};
+    case (rte_rd_sel_q)
+      TBL_GROUP: rte_rd_data[GROUP_ENTRY_BITS-1:0] = rte_group_rdata[rte_rd_bank_q];
+      TBL_ROUTER:
+      rte_rd_data[ROUTER_ENTRY_BITS-1:0] = rte_router_table[{rte_rd_bank_q, rte_rd_index_q}];
+      TBL_TERMINAL:
+      rte_rd_data[TERM_ENTRY_BITS-1:0] = rte_term_table[{rte_rd_bank_q, rte_rd_index_q}];
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rte_rd_pending_q) rte_tbl_rd_data_q <= rte_rd_data;
+  end
+
+endmodule
