@@ -69,8 +69,11 @@ would need two columns at half depth (6,774 um\ :sup:`2`).
 Uses in the design
 ------------------
 
-The widths below are those of the units' current port lists. A sideband field
-that pushes a word past a multiple of the macro width adds one column.
+The table gives the arrays of the current RTL. The macro counts were read back
+from Yosys with the ``RVR_ASAP7`` define, reading ``rvr_inport``, ``rvr_tile``
+and ``rvr_outport`` one at a time at radix 16 and at radix 64. An input port
+then holds 58 macros at radix 16 and 48 at radix 64, and a tile or an output
+port holds 8 per pool.
 
 .. list-table::
    :header-rows: 1
@@ -78,48 +81,43 @@ that pushes a word past a multiple of the macro width adds one column.
    * - array
      - wrapper, depth x width
      - macros per array
-     - unused bits
      - arrays at radix 64
      - arrays at radix 16
    * - input buffer bank, 512-flit buffer
-     - ``rvr_sram_sp``, 128 x 512 to 576
-     - 8 to 9 ``fakeram7_128x64``
-     - up to 63 per word
+     - ``rvr_sram_sp``, 128 x 512
+     - 8 ``fakeram7_128x64``
      - 256
      -
    * - input buffer bank, 128-flit buffer
-     - ``rvr_sram_sp``, 32 x 512 to 552
-     - 12 ``fakeram_32x46``
-     - up to 40 per word
+     - ``rvr_sram_sp``, 32 x 512
+     - 12 ``fakeram_32x46`` (40 bits unused)
      -
      - 64
    * - group table bank
      - ``rvr_sram_sp``, 1,024 x 44
-     - 4 ``fakeram_256x64``
-     - 20 per word
+     - 4 ``fakeram_256x64`` (20 bits unused)
      - 128
      - 32
    * - row or column pool
-     - ``rvr_rf_1r1w``, 64 x 513 to 576
-     - 9 ``fakeregfile_64x64``
-     - up to 63 per word
+     - ``rvr_rf_1r1w``, 64 x 512
+     - 8 ``fakeregfile_64x64``
      - 1,024
      - 128
    * - descriptor store, 512-flit buffer
-     - ``rvr_rf_1r1w``, 512 x up to 64
-     - 4 ``fakeregfile_128x64`` (rows)
-     - width dependent
+     - ``rvr_rf_1r1w``, 512 x 118
+     - 8 ``fakeregfile_128x64``, 4 rows of 2 (10 bits unused)
      - 64
      -
    * - descriptor store, 128-flit buffer
-     - ``rvr_rf_1r1w``, 128 x up to 64
-     - 1 ``fakeregfile_128x64``
-     - width dependent
+     - ``rvr_rf_1r1w``, 128 x 118
+     - 2 ``fakeregfile_128x64`` (10 bits unused)
      -
      - 16
 
-At radix 64 the pools alone are 9,216 register-file macros, so the pool width
-is the first thing to trim if the macro count matters.
+A field added to one of these words adds a column once the word passes a
+multiple of the macro width, so a pool word of 513 bits would take 9 macros.
+At radix 64 the pools alone are 8,192 register-file macros, beside 3,072 macros
+in the input ports.
 
 Simulation models
 -----------------

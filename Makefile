@@ -1,0 +1,147 @@
+# Rovuma-RTR build, test and implementation targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := ci
+
+# Outputs go under BUILD. Tests read the RTL from RTL_DIR, so every test fragment
+# must take its sources from $(RTL_DIR) and write only under $(BUILD). The mutant
+# runner points both at a changed copy of the RTL.
+BUILD ?= build
+RTL_DIR ?= rtl
+TOP := rvr_router
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+# shipped builds
+RADIX_r4 := 4
+BUF_FLITS_r4 := 128
+RADIX_r16 := 16
+BUF_FLITS_r16 := 128
+RADIX_r64 := 64
+BUF_FLITS_r64 := 512
+
+# The file lists name their files from the directory above rtl/, so the tools run
+# there. That keeps a copy of the tree (RTL_DIR=<copy>/rtl) reading its own files. A
+# test fragment that reads a file list does the same, for example
+#   cd $(RTL_ROOT) && $(VERILATOR) ... -f $(call flist,r16) $(abspath <its own files>)
+RTL_ROOT = $(abspath $(RTL_DIR)/..)
+RTL_NAME = $(notdir $(abspath $(RTL_DIR)))
+flist = $(RTL_NAME)/$(TOP)_$(1).f
+vparams = -GRADIX=$(RADIX_$(1)) -GBUF_FLITS=$(BUF_FLITS_$(1))
+sparams = -G RADIX=$(RADIX_$(1)) -G BUF_FLITS=$(BUF_FLITS_$(1))
+
+.PHONY: ci lint lint-r64-full elab test model mutants mutants-ci synth pnr clean help
+
+help:
+	@echo "CI:      ci lint elab test mutants-ci"
+	@echo "others:  model mutants lint-r64-full synth pnr clean"
+
+# CI: lint and elab in parallel, then the tests, then the mutants that joined CI
+CI_JOBS ?= 4
+ci:
+	$(MAKE) -k -j$(CI_JOBS) lint elab
+	$(MAKE) -j$(CI_JOBS) test
+	$(MAKE) mutants-ci MUTANT_JOBS=$(CI_JOBS)
+
+# The radix-64 build is too large for Verilator and Yosys to read whole within the CI
+# time (Verilator lint alone takes about 11 minutes). These checks therefore read its
+# top level once (slang whole, Yosys with the units as black boxes) and each unit alone
+# at the product sizes. lint-r64-full runs Verilator on the whole build, outside CI.
+R64_UNITS := rvr_inport rvr_tile rvr_outport rvr_depart rvr_ctrl
+R64_PARAMS_rvr_inport := RADIX=64 BUF_FLITS=512 PORT_ID=63
+R64_PARAMS_rvr_tile := RADIX=64 ROW=7 COL=7
+R64_PARAMS_rvr_outport := RADIX=64 PORT_ID=63
+R64_PARAMS_rvr_depart := RADIX=64
+R64_PARAMS_rvr_ctrl := RADIX=64 BUF_FLITS=512
+unit_vparams = $(addprefix -G,$(R64_PARAMS_$(1)))
+unit_sparams = $(foreach p,$(R64_PARAMS_$(1)),-G $(p))
+
+# lint: Verilator -Wall and slang on each shipped build, any warning fails
+VERILATOR_LINT = $(VERILATOR) --lint-only --quiet -Wall $(RTL_NAME)/lint_waivers.vlt
+SLANG_LINT = $(SLANG) -q -Wextra -Werror
+
+lint: lint-r4 lint-r16 lint-r64
+
+lint-r4 lint-r16: lint-%:
+	cd $(RTL_ROOT) && $(VERILATOR_LINT) --top-module $(TOP) $(call vparams,$*) \
+	  -f $(call flist,$*)
+	cd $(RTL_ROOT) && $(SLANG_LINT) --top $(TOP) $(call sparams,$*) -f $(call flist,$*)
+	@echo "lint $*: no warnings"
+
+lint-r64: $(R64_UNITS:%=lint-r64-%)
+	cd $(RTL_ROOT) && $(SLANG_LINT) --top $(TOP) $(call sparams,r64) -f $(call flist,r64)
+	@echo "lint r64: no warnings (slang on the whole build, Verilator unit by unit)"
+
+$(R64_UNITS:%=lint-r64-%): lint-r64-%:
+	cd $(RTL_ROOT) && $(VERILATOR_LINT) --top-module $* $(call unit_vparams,$*) \
+	  -f $(call flist,r64)
+
+lint-r64-full:
+	cd $(RTL_ROOT) && $(VERILATOR_LINT) --top-module $(TOP) $(call vparams,r64) \
+	  -f $(call flist,r64)
+	@echo "lint r64, whole build: no warnings"
+
+# elab: Yosys reads each build and fails on a latch, a combinational loop, an
+# undriven or multiply driven net, or an array over 4,096 bits outside the RAM wrappers.
+# The unroll limit is raised because rvr_depart loops over every input and VC at once.
+ELAB_OUT = $(abspath $(BUILD))/elab
+ELAB_UNROLL := --unroll-limit 1000000
+
+# $(call run_elab,build,top,parameters,black boxes,name)
+define run_elab
+@mkdir -p $(ELAB_OUT)
+cd $(RTL_ROOT) && ELAB_TOP=$(2) ELAB_PARAMS="$(3) $(ELAB_UNROLL)" ELAB_BLACKBOX="$(4)" \
+  ELAB_FLIST=$(call flist,$(1)) ELAB_STAT=$(ELAB_OUT)/$(5).stat \
+  $(YOSYS) -q -l $(ELAB_OUT)/$(5).log -c $(CURDIR)/syn/elab.tcl
+@awk -v name="$(5) ($(2))" '/ cells$$/ {c = $$1} \
+  END {if (c == "") {print "elab " name ": no cell count in the statistics"; exit 1} \
+  print "elab " name ": " c " cells, no latch, loop, undriven or multiply driven net, " \
+  "no large array outside the RAM wrappers"}' $(ELAB_OUT)/$(5).stat
+endef
+
+elab: elab-r4 elab-r16 elab-r64
+
+elab-r4 elab-r16: elab-%:
+	$(call run_elab,$*,$(TOP),$(call sparams,$*),,$*)
+
+elab-r64: elab-r64-top $(R64_UNITS:%=elab-r64-%)
+	@echo "elab r64: top level with units as black boxes and $(words $(R64_UNITS)) units passed"
+
+elab-r64-top:
+	$(call run_elab,r64,$(TOP),$(call sparams,r64),$(R64_UNITS),r64-top)
+
+$(R64_UNITS:%=elab-r64-%): elab-r64-%:
+	$(call run_elab,r64,$*,$(call unit_sparams,$*),,r64-$*)
+
+# Test fragments add their targets to TEST_TARGETS. For every target test-foo a
+# fragment also defines test-foo-build, which only compiles, so that the mutant
+# runner can tell a build error from a failing test.
+TEST_TARGETS :=
+-include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
+
+test: $(TEST_TARGETS)
+	@echo "test: $(words $(TEST_TARGETS)) targets passed"
+
+# The Murphi models bring their own fragment, dv/model/model.mk.
+ifeq ($(wildcard dv/model/model.mk),)
+model:
+	@echo "model: dv/model/model.mk is missing"; exit 1
+endif
+
+# mutants: deliberate one-line faults applied to copies of the RTL
+MUTANT_JOBS ?= 4
+mutants:
+	MUTANT_BUILD=$(abspath $(BUILD))/mutants dv/mutants/run.sh --jobs $(MUTANT_JOBS)
+
+mutants-ci:
+	MUTANT_BUILD=$(abspath $(BUILD))/mutants dv/mutants/run.sh --ci --jobs $(MUTANT_JOBS)
+
+# synthesis and layout with the OpenROAD flow, outside CI
+include syn/flow.mk
+
+clean:
+	rm -rf $(BUILD)

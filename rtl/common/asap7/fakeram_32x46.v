@@ -1,0 +1,22 @@
+// Simulation model of the ASAP7 fakeram_32x46 single-port macro
+module fakeram_32x46 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 4:0] addr_in,
+    input  wire [45:0] wd_in,
+    output reg  [45:0] rd_out
+);
+
+  reg [45:0] mem[0:31];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+  end
+
+  // The output is assumed to hold through writes and idle cycles.
+  always @(posedge clk) begin
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
+
+endmodule

@@ -1,0 +1,51 @@
+# OpenROAD flow configuration for Rovuma-RTR on ASAP7, shared by every block
+#
+# Set by syn/flow.mk: DESIGN_NAME, RVR_RTL (the RTL tree), RVR_FLIST (the file list of
+# the build) and RVR_PARAMS (top-level parameters as name value pairs).
+RVR_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+RVR_RTL ?= $(RVR_ROOT)/rtl
+RVR_FLIST ?= $(RVR_RTL)/rvr_router_r16.f
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= rvr_router
+
+# The sources are those of the file list, named from the directory above rtl/. The
+# macro simulation models are read too, and the flow blackboxes them by their Liberty
+# cells.
+RVR_SOURCES := $(shell sed -n 's/^[[:space:]]*\([^-+[:space:]][^[:space:]]*\.s\{0,1\}v\)[[:space:]]*$$/\1/p' \
+                 $(RVR_FLIST))
+export VERILOG_FILES = $(addprefix $(abspath $(RVR_RTL)/..)/,$(RVR_SOURCES)) \
+                       $(sort $(wildcard $(RVR_RTL)/common/asap7/*.v))
+RVR_INCLUDES := $(shell sed -n 's/^[[:space:]]*\(-I\|+incdir+\)[[:space:]]*\([^[:space:]]*\)[[:space:]]*$$/\2/p' \
+                  $(RVR_FLIST))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(abspath $(RVR_RTL)/..)/,$(RVR_INCLUDES))
+export VERILOG_DEFINES = -D RVR_ASAP7
+export VERILOG_TOP_PARAMS = $(RVR_PARAMS)
+export SDC_FILE = $(RVR_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# rvr_depart loops over every input and VC at once, past slang's default unroll limit
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000
+
+# macros used by rvr_sram_sp and rvr_rf_1r1w
+RVR_MACROS = fakeram_32x46 fakeram7_128x64 fakeram_256x64 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(RVR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RVR_MACROS),$(LIB_DIR)/$(m).lib)
+
+# The macro libraries have one corner only, so both corners read the same views.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE =
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# The top level takes rst_n asynchronously, and a block takes it from the synchronizer.
+export RVR_ASYNC_RESET = $(if $(filter rvr_router,$(DESIGN_NAME)),1,0)

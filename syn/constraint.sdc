@@ -1,0 +1,21 @@
+# One 450 MHz clock, with minimum and maximum delays on every other port
+current_design $::env(DESIGN_NAME)
+
+set clk_period 2222
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# A neighbouring block keeps a quarter of the cycle for its own logic on each side.
+set io_max [expr {0.25 * $clk_period}]
+set io_min [expr {0.02 * $clk_period}]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock core_clock $inputs
+set_input_delay -min $io_min -clock core_clock $inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# At the top level rst_n only reaches rvr_reset_sync, which asserts asynchronously and
+# releases on the clock, so the pin has no timing relation with the clock.
+if {[info exists ::env(RVR_ASYNC_RESET)] && $::env(RVR_ASYNC_RESET)} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -1,0 +1,36 @@
+# OpenROAD flow runs, outside CI: make synth takes the whole router at radix 64, and
+# make pnr lays out each block of PNR_UNITS at radix 16 with 128-flit buffers, all from
+# syn/config.mk and syn/constraint.sdc. Results go to $(BUILD)/syn/<variant>.
+
+SYN_WORK = $(abspath $(BUILD))/syn
+SYNTH_PARAMS = RADIX 64 BUF_FLITS 512
+
+PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
+PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
+PNR_PARAMS_rvr_inport = RADIX 16 BUF_FLITS 128 PORT_ID 0
+PNR_PARAMS_rvr_tile = RADIX 16 ROW 0 COL 0
+PNR_PARAMS_rvr_outport = RADIX 16 PORT_ID 0
+
+# $(call orfs,variant,design,parameters)
+orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) \
+  DESIGN_NAME=$(2) RVR_PARAMS="$(3)" RVR_RTL=$(abspath $(RTL_DIR)) \
+  RVR_FLIST=$(abspath $(RTL_DIR))/$(TOP)_$(1).f
+
+.PHONY: flow-home
+flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+
+synth: flow-home
+	$(call orfs,r64,$(TOP),$(SYNTH_PARAMS)) synth
+	$(call orfs,r64,$(TOP),$(SYNTH_PARAMS)) run \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
+	syn/report.sh $(SYN_WORK) r64 $(TOP)
+
+pnr: $(PNR_UNITS:%=pnr-%)
+
+pnr-%: flow-home
+	@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
+	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) finish
+	syn/report.sh $(SYN_WORK) r16 $*
