@@ -1,0 +1,61 @@
+// Bound checker for rvr_arb
+module rvr_arb_chk #(
+    parameter integer N = 8,
+    parameter integer AGE_T3 = 16
+) (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [N-1:0] req,
+    input wire         accept,
+    input wire [N-1:0] gnt,
+    input wire         gnt_any
+);
+
+  localparam integer BOUND = AGE_T3 + N - 1;
+
+  // grants
+  a_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt));
+  a_only_requester :
+  assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0);
+  a_grant_when_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (req != '0) |-> (gnt != '0));
+  a_any :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_any == (req != '0));
+
+  // Starvation bound: grants accepted for others while a request stays asserted.
+  integer passed[N];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < N; i++) passed[i] <= 0;
+    end else begin
+      for (i = 0; i < N; i++) begin
+        if (!req[i] || (accept && gnt[i])) passed[i] <= 0;
+        else if (accept && gnt_any) passed[i] <= passed[i] + 1;
+      end
+    end
+  end
+
+  generate
+    genvar g;
+    for (g = 0; g < N; g++) begin : g_bound
+      a_starvation :
+      assert property (@(posedge clk) disable iff (!rst_n) passed[g] <= BOUND);
+    end
+  endgenerate
+
+endmodule
+
+bind rvr_arb rvr_arb_chk #(
+    .N(N),
+    .AGE_T3(AGE_T3)
+) u_rvr_arb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req(req),
+    .accept(accept),
+    .gnt(gnt),
+    .gnt_any(gnt_any)
+);

@@ -1,0 +1,109 @@
+// Bound checker for rvr_pool
+module rvr_pool_chk #(
+    parameter integer DEPTH = 64,
+    parameter integer QUEUES = 12,
+    parameter integer DATA_BITS = 512,
+    parameter integer SIDE_BITS = 8
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        wr_valid,
+    input wire [  $clog2(QUEUES)-1:0] wr_queue,
+    input wire [       DATA_BITS-1:0] wr_data,
+    input wire [       SIDE_BITS-1:0] wr_side,
+    input wire [          QUEUES-1:0] head_valid,
+    input wire [QUEUES*SIDE_BITS-1:0] head_side,
+    input wire                        pop_valid,
+    input wire [  $clog2(QUEUES)-1:0] pop_queue,
+    input wire                        out_valid,
+    input wire [       DATA_BITS-1:0] out_data,
+    input wire [       SIDE_BITS-1:0] out_side
+);
+
+  localparam integer SIGN_BITS = 64;
+
+  // per-queue model of the stored flits, data folded to a signature
+  reg [SIGN_BITS+SIDE_BITS-1:0] model[QUEUES][$];
+  reg [SIGN_BITS+SIDE_BITS-1:0] expect_q;
+  reg expect_valid_q;
+  integer stored;
+
+  function automatic [SIGN_BITS-1:0] fold(input [DATA_BITS-1:0] data);
+    integer k;
+    fold = '0;
+    for (k = 0; k < DATA_BITS; k++) fold[k%SIGN_BITS] ^= data[k];
+  endfunction
+
+  wire bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && (model[wr_queue].size() == 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < QUEUES; q++) model[q].delete();
+      stored <= 0;
+      expect_valid_q <= 1'b0;
+    end else begin
+      expect_valid_q <= pop_valid;
+      if (bypass) begin
+        expect_q <= {fold(wr_data), wr_side};
+      end else begin
+        if (pop_valid && model[pop_queue].size() != 0) expect_q <= model[pop_queue].pop_front();
+        if (wr_valid) model[wr_queue].push_back({fold(wr_data), wr_side});
+        stored <= stored + (wr_valid ? 1 : 0) - (pop_valid ? 1 : 0);
+      end
+    end
+  end
+
+  // the sender's credits keep the pool from overflowing
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && !bypass) |-> (stored < DEPTH));
+
+  // pops only from a queue with a head
+  a_pop_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid[pop_queue]);
+
+  // head view and output in FIFO order
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (model[pop_queue].size() != 0) |-> head_valid[pop_queue]);
+  a_out_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == expect_valid_q);
+  a_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ({fold(
+      out_data
+  ), out_side} == expect_q));
+
+  generate
+    genvar g;
+    for (g = 0; g < QUEUES; g++) begin : g_queue
+      a_head_side :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (model[g].size() != 0) |->
+          (head_valid[g] && head_side[g*SIDE_BITS+:SIDE_BITS] == model[g][0][SIDE_BITS-1:0]));
+    end
+  endgenerate
+
+  a_depth_power_of_two :
+  assert property (@(posedge clk) (DEPTH & (DEPTH - 1)) == 0);
+
+endmodule
+
+bind rvr_pool rvr_pool_chk #(
+    .DEPTH(DEPTH),
+    .QUEUES(QUEUES),
+    .DATA_BITS(DATA_BITS),
+    .SIDE_BITS(SIDE_BITS)
+) u_rvr_pool_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_valid(wr_valid),
+    .wr_queue(wr_queue),
+    .wr_data(wr_data),
+    .wr_side(wr_side),
+    .head_valid(head_valid),
+    .head_side(head_side),
+    .pop_valid(pop_valid),
+    .pop_queue(pop_queue),
+    .out_valid(out_valid),
+    .out_data(out_data),
+    .out_side(out_side)
+);

@@ -1,0 +1,208 @@
+// Bound checkers for rvr_tile and its row allocator
+
+// Column channel framing: one packet per (column channel, class-level) lane at a time
+module rvr_tile_chk #(
+    parameter integer TILE_DIM  = 4,
+    parameter integer PORT_BITS = 4,
+    parameter integer VC_BITS   = 4,
+    parameter integer QL_BITS   = 4,
+    parameter integer QUEUES    = 12
+) (
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire [          TILE_DIM-1:0] til_col_valid_s8,
+    input wire [          TILE_DIM-1:0] til_col_head_s8,
+    input wire [          TILE_DIM-1:0] til_col_tail_s8,
+    input wire [          TILE_DIM-1:0] til_col_stomp_s8,
+    input wire [  TILE_DIM*QL_BITS-1:0] til_col_ql_s8,
+    input wire [TILE_DIM*PORT_BITS-1:0] til_col_inport_s8,
+    input wire [  TILE_DIM*VC_BITS-1:0] til_col_invc_s8
+);
+
+  reg                         owned       [TILE_DIM][QUEUES];
+  reg [PORT_BITS+VC_BITS-1:0] owner       [TILE_DIM][QUEUES];
+  reg                         violation_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < TILE_DIM; j++) for (int q = 0; q < QUEUES; q++) owned[j][q] <= 1'b0;
+      violation_q <= 1'b0;
+    end else begin
+      violation_q <= 1'b0;
+      for (int j = 0; j < TILE_DIM; j++) begin
+        if (til_col_valid_s8[j]) begin
+          automatic int ql = til_col_ql_s8[j*QL_BITS+:QL_BITS];
+          automatic
+          logic [PORT_BITS+VC_BITS-1:0]
+          who = {
+            til_col_inport_s8[j*PORT_BITS+:PORT_BITS], til_col_invc_s8[j*VC_BITS+:VC_BITS]
+          };
+          if (ql >= QUEUES) begin
+            violation_q <= 1'b1;
+          end else if (til_col_head_s8[j]) begin
+            if (owned[j][ql]) violation_q <= 1'b1;
+            owned[j][ql] <= !til_col_tail_s8[j];
+            owner[j][ql] <= who;
+          end else begin
+            if (!owned[j][ql] || owner[j][ql] != who) violation_q <= 1'b1;
+            if (til_col_tail_s8[j]) owned[j][ql] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_lane_not_interleaved :
+  assert property (@(posedge clk) disable iff (!rst_n) !violation_q);
+
+  a_stomp_on_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (til_col_valid_s8 & til_col_stomp_s8 & ~til_col_tail_s8) == '0);
+
+endmodule
+
+// Allocator: exclusivity, lanes and column credits
+module rvr_tile_alloc_chk #(
+    parameter integer TILE_DIM    = 4,
+    parameter integer QUEUES      = 12,
+    parameter integer RSV_BITS    = 3,
+    parameter integer SHARED_BITS = 5,
+    parameter integer POOL_RSV    = 4,
+    parameter integer SHARED      = 16,
+    parameter integer QUEUE_BITS  = 4,
+    parameter integer QL_BITS     = 4
+) (
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire [                 TILE_DIM-1:0] til_pop_valid,
+    input wire [      TILE_DIM*QUEUE_BITS-1:0] til_pop_queue,
+    input wire [                   QUEUES-1:0] eligible        [TILE_DIM],
+    input wire [                 TILE_DIM-1:0] column_head,
+    input wire [                  QL_BITS-1:0] column_ql       [TILE_DIM],
+    input wire [          TILE_DIM*QUEUES-1:0] lane_busy_q,
+    input wire [                 TILE_DIM-1:0] til_launch_valid,
+    input wire [TILE_DIM*$clog2(TILE_DIM)-1:0] til_launch_pool,
+    input wire [                 TILE_DIM-1:0] til_launch_cpool,
+    input wire [ TILE_DIM*QUEUES*RSV_BITS-1:0] rsv_credit_q,
+    input wire [     TILE_DIM*SHARED_BITS-1:0] shared_credit_q
+);
+
+  localparam integer TILE_BITS = $clog2(TILE_DIM);
+
+  // every popped pool feeds exactly one column channel
+  logic [TILE_DIM-1:0] launched_pools;
+  logic                pool_twice;
+
+  always_comb begin
+    launched_pools = '0;
+    pool_twice = 1'b0;
+    for (int j = 0; j < TILE_DIM; j++) begin
+      if (til_launch_valid[j]) begin
+        automatic int p = til_launch_pool[j*TILE_BITS+:TILE_BITS];
+        if (launched_pools[p]) pool_twice = 1'b1;
+        launched_pools[p] = 1'b1;
+      end
+    end
+  end
+
+  a_one_column_per_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) !pool_twice);
+  a_pops_match_launches :
+  assert property (@(posedge clk) disable iff (!rst_n) launched_pools == til_pop_valid);
+
+  // longest run of cycles an eligible head waits, reported by the testbench
+  int run[TILE_DIM][QUEUES];
+  int worst_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < TILE_DIM; p++) for (int q = 0; q < QUEUES; q++) run[p][q] <= 0;
+      worst_wait <= 0;
+    end else begin
+      for (int p = 0; p < TILE_DIM; p++) begin
+        for (int q = 0; q < QUEUES; q++) begin
+          if (eligible[p][q] && !(til_pop_valid[p] && til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] == q)) begin
+            run[p][q] <= run[p][q] + 1;
+            if (run[p][q] + 1 > worst_wait) worst_wait <= run[p][q] + 1;
+          end else begin
+            run[p][q] <= 0;
+          end
+        end
+      end
+    end
+  end
+
+  // a header takes a free lane only
+  generate
+    genvar lane;
+    for (lane = 0; lane < TILE_DIM; lane++) begin : g_lane
+      a_header_free_lane :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (til_launch_valid[lane] && column_head[lane]) |->
+          !lane_busy_q[lane*QUEUES+column_ql[lane]]);
+    end
+  endgenerate
+
+  // column pool credits stay between zero and full, so an underflow shows as out of range
+  generate
+    genvar j, q;
+    for (j = 0; j < TILE_DIM; j++) begin : g_column
+      a_shared_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          shared_credit_q[j*SHARED_BITS+:SHARED_BITS] <= SHARED);
+      a_shared_not_negative :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (til_launch_valid[j] && til_launch_cpool[j]) |->
+          (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != 0));
+      for (q = 0; q < QUEUES; q++) begin : g_queue
+        a_rsv_in_range :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            rsv_credit_q[(j*QUEUES+q)*RSV_BITS+:RSV_BITS] <= POOL_RSV);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind rvr_tile rvr_tile_chk #(
+    .TILE_DIM (TILE_DIM),
+    .PORT_BITS(PORT_BITS),
+    .VC_BITS  (VC_BITS),
+    .QL_BITS  (QL_BITS),
+    .QUEUES   (QUEUES)
+) u_rvr_tile_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .til_col_valid_s8(til_col_valid_s8),
+    .til_col_head_s8(til_col_head_s8),
+    .til_col_tail_s8(til_col_tail_s8),
+    .til_col_stomp_s8(til_col_stomp_s8),
+    .til_col_ql_s8(til_col_ql_s8),
+    .til_col_inport_s8(til_col_inport_s8),
+    .til_col_invc_s8(til_col_invc_s8)
+);
+
+bind rvr_tile_alloc rvr_tile_alloc_chk #(
+    .TILE_DIM(TILE_DIM),
+    .QUEUES(QUEUES),
+    .RSV_BITS(RSV_BITS),
+    .SHARED_BITS(SHARED_BITS),
+    .POOL_RSV(POOL_RSV),
+    .SHARED(SHARED_FLITS),
+    .QUEUE_BITS(QUEUE_BITS),
+    .QL_BITS(QL_BITS)
+) u_rvr_tile_alloc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .til_pop_valid(til_pop_valid),
+    .til_pop_queue(til_pop_queue),
+    .eligible(eligible),
+    .column_head(column_head),
+    .column_ql(column_ql),
+    .lane_busy_q(lane_busy_q),
+    .til_launch_valid(til_launch_valid),
+    .til_launch_pool(til_launch_pool),
+    .til_launch_cpool(til_launch_cpool),
+    .rsv_credit_q(rsv_credit_q),
+    .shared_credit_q(shared_credit_q)
+);

@@ -1,0 +1,63 @@
+# Switch unit tests: pool and arbiter, tiles at radix 16 and 4, departure network
+
+SWITCH_DIR := dv/unit/switch
+SWITCH_BUILD = $(BUILD)/switch
+# Radix 4 runs three seeds and the slower radix 16 build one. Module inlining and
+# loop unrolling are turned down because the radix 16 model is otherwise too large to
+# compile in CI time.
+SWITCH_RUNS := parts/Vtb_parts:1 parts/Vtb_parts:2 r4/Vtb_switch:1 r4/Vtb_switch:2 \
+	r4/Vtb_switch:3 r16/Vtb_switch:1 dep16/Vtb_depart:1 dep64/Vtb_depart:1
+SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 3 \
+	--output-split 20000 -fno-inline --unroll-count 4 -I$(RTL_DIR)/include
+SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
+	$(RTL_DIR)/common/rvr_pool.v $(RTL_DIR)/switch/rvr_tile_alloc.v \
+	$(RTL_DIR)/switch/rvr_tile.v
+SWITCH_CHK := dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv \
+	dv/checkers/rvr_tile_chk.sv
+SWITCH_RUN := +verilator+rand+reset+2
+SWITCH_BINS = $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r16/Vtb_switch \
+	$(SWITCH_BUILD)/r4/Vtb_switch $(SWITCH_BUILD)/dep16/Vtb_depart \
+	$(SWITCH_BUILD)/dep64/Vtb_depart
+
+TEST_TARGETS += test-switch
+
+.PHONY: test-switch test-switch-build
+test-switch-build: $(SWITCH_BINS)
+
+# Each run must print its PASS line; a crash, an assertion or a missing line fails.
+test-switch: test-switch-build
+	@for run in $(SWITCH_RUNS); do \
+	  b=$${run%%:*}; s=$${run##*:}; log=$(SWITCH_BUILD)/$$(dirname $$b).$$s.log; \
+	  $(SWITCH_BUILD)/$$b $(SWITCH_RUN) +verilator+seed+$$s +seed=$$s >$$log 2>&1 || true; \
+	  grep -v "^- \|^\[" $$log; \
+	  grep -q "^PASS" $$log || { tail -20 $$log; exit 1; }; \
+	done
+
+$(SWITCH_BUILD)/parts/Vtb_parts: $(SWITCH_DIR)/tb_parts.sv $(SWITCH_RTL) $(SWITCH_CHK)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SWITCH_FLAGS) --top-module tb_parts --Mdir $(@D) \
+	  $(SWITCH_DIR)/tb_parts.sv $(SWITCH_RTL) $(SWITCH_CHK) >$(@D)/build.log 2>&1 || \
+	  { cat $(@D)/build.log; exit 1; }
+
+$(SWITCH_BUILD)/r%/Vtb_switch: $(SWITCH_DIR)/tb_switch.sv $(SWITCH_RTL) $(SWITCH_CHK)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SWITCH_FLAGS) -GRADIX=$* --top-module tb_switch --Mdir $(@D) \
+	  $(SWITCH_DIR)/tb_switch.sv $(SWITCH_RTL) $(SWITCH_CHK) >$(@D)/build.log 2>&1 || \
+	  { cat $(@D)/build.log; exit 1; }
+
+$(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SWITCH_FLAGS) -GRADIX=$* --top-module tb_depart --Mdir $(@D) \
+	  $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v >$(@D)/build.log 2>&1 || \
+	  { cat $(@D)/build.log; exit 1; }
+
+# Proof of the tile allocator at radix 4, outside TEST_TARGETS like the other proofs.
+# sby exits non-zero on a failed or undecided proof.
+.PHONY: formal-switch
+formal-switch:
+	@mkdir -p $(SWITCH_BUILD)
+	TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_tile_alloc $(SWITCH_DIR)/fv_tile_alloc.sby \
+	  >$(SWITCH_BUILD)/fv_tile_alloc.log 2>&1 || \
+	  { tail -20 $(SWITCH_BUILD)/fv_tile_alloc.log; echo "formal-switch: FAIL or undecided"; exit 1; }
+	@grep -q '^PASS' $(SWITCH_BUILD)/fv_tile_alloc/status || { cat $(SWITCH_BUILD)/fv_tile_alloc/status; exit 1; }
+	@echo "formal-switch: tile allocator proved by k-induction"

@@ -1,0 +1,214 @@
+// Flit pool with per-queue linked lists.
+// Flit data sits in one register file, and the per-flit sideband, the next pointers
+// and a FIFO of free slots sit in flops. Every queue keeps its head slot, the slot
+// after it and the head sideband in registers, so a pop only moves the second slot up
+// and reads one next pointer, and back-to-back pops of one queue run at full rate.
+// A flit written to an empty queue is its head in the same cycle and is passed
+// straight to the output register when it is popped at once. DEPTH must be a power
+// of two, because the free-slot pointers wrap by overflow.
+module rvr_pool #(
+    parameter integer DEPTH = 64,
+    parameter integer QUEUES = 12,
+    parameter integer DATA_BITS = 512,
+    parameter integer SIDE_BITS = 8
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        wr_valid,
+    input  wire [  $clog2(QUEUES)-1:0] wr_queue,
+    input  wire [       DATA_BITS-1:0] wr_data,
+    input  wire [       SIDE_BITS-1:0] wr_side,
+    output wire [          QUEUES-1:0] head_valid,
+    output wire [QUEUES*SIDE_BITS-1:0] head_side,
+    input  wire                        pop_valid,
+    input  wire [  $clog2(QUEUES)-1:0] pop_queue,
+    output reg                         out_valid,
+    output wire [       DATA_BITS-1:0] out_data,
+    output reg  [       SIDE_BITS-1:0] out_side
+);
+
+  localparam integer ADDR_BITS = $clog2(DEPTH);
+  localparam integer QUEUE_BITS = $clog2(QUEUES);
+  localparam integer COUNT_BITS = $clog2(DEPTH + 1);
+  localparam [COUNT_BITS-1:0] COUNT_ONE = 1;
+  localparam [COUNT_BITS-1:0] COUNT_TWO = 2;
+
+  // per-queue list state
+  reg     [COUNT_BITS-1:0] queue_count_q [0:QUEUES-1];
+  reg     [ ADDR_BITS-1:0] head_addr_q   [0:QUEUES-1];
+  reg     [ ADDR_BITS-1:0] second_addr_q [0:QUEUES-1];
+  reg     [ ADDR_BITS-1:0] tail_addr_q   [0:QUEUES-1];
+  reg     [ SIDE_BITS-1:0] head_side_q   [0:QUEUES-1];
+
+  // per-slot storage, written before it is read
+  reg     [ ADDR_BITS-1:0] next_mem      [ 0:DEPTH-1];
+  reg     [ SIDE_BITS-1:0] side_mem      [ 0:DEPTH-1];
+
+  // free slots
+  reg     [ ADDR_BITS-1:0] free_mem      [ 0:DEPTH-1];
+  reg     [ ADDR_BITS-1:0] free_rd_q;
+  reg     [ ADDR_BITS-1:0] free_wr_q;
+  reg     [COUNT_BITS-1:0] used_q;
+
+  reg                      bypass_q;
+  reg     [ DATA_BITS-1:0] bypass_data_q;
+  wire    [ DATA_BITS-1:0] rf_rdata;
+
+  integer                  q;
+  integer                  s;
+
+  // head view with write bypass
+  wire    [    QUEUES-1:0] queue_empty;
+  wire    [    QUEUES-1:0] write_hit;
+  wire    [    QUEUES-1:0] pop_hit;
+  wire    [ SIDE_BITS-1:0] head_side_view[0:QUEUES-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < QUEUES; g = g + 1) begin : g_head
+      localparam [QUEUE_BITS-1:0] QUEUE_ID = g;
+
+      assign queue_empty[g] = (queue_count_q[g] == {COUNT_BITS{1'b0}});
+      assign write_hit[g] = wr_valid && (wr_queue == QUEUE_ID);
+      assign pop_hit[g] = pop_valid && (pop_queue == QUEUE_ID);
+      assign head_valid[g] = !queue_empty[g] || write_hit[g];
+      assign head_side_view[g] = queue_empty[g] ? wr_side : head_side_q[g];
+      assign head_side[g*SIDE_BITS+:SIDE_BITS] = head_side_view[g];
+    end
+  endgenerate
+
+  // slot allocation and release
+  wire                 bypass;
+  wire                 alloc;
+  wire                 release_slot;
+  wire [ADDR_BITS-1:0] alloc_addr;
+  wire [ADDR_BITS-1:0] release_addr;
+  wire [ADDR_BITS-1:0] pop_second;
+  wire [SIDE_BITS-1:0] refill_side;
+  wire [ADDR_BITS-1:0] refill_next;
+
+  assign bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && queue_empty[wr_queue];
+  assign alloc = wr_valid && !bypass;
+  assign release_slot = pop_valid && !bypass;
+  assign alloc_addr = free_mem[free_rd_q];
+  assign release_addr = head_addr_q[pop_queue];
+  assign pop_second = second_addr_q[pop_queue];
+  assign refill_side = side_mem[pop_second];
+  assign refill_next = next_mem[pop_second];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_rd_q <= {ADDR_BITS{1'b0}};
+      free_wr_q <= {ADDR_BITS{1'b0}};
+      used_q    <= {COUNT_BITS{1'b0}};
+      for (s = 0; s < DEPTH; s = s + 1) begin
+        free_mem[s] <= s[ADDR_BITS-1:0];
+      end
+    end else begin
+      if (alloc) begin
+        free_rd_q <= free_rd_q + 1'b1;
+      end
+      if (release_slot) begin
+        free_mem[free_wr_q] <= release_addr;
+        free_wr_q <= free_wr_q + 1'b1;
+      end
+      used_q <= used_q + {{(COUNT_BITS - 1) {1'b0}}, alloc} - {{(COUNT_BITS - 1) {1'b0}}, release_slot};
+    end
+  end
+
+  // slot sideband and links
+  always @(posedge clk) begin
+    if (alloc) begin
+      side_mem[alloc_addr] <= wr_side;
+      if (!queue_empty[wr_queue]) begin
+        next_mem[tail_addr_q[wr_queue]] <= alloc_addr;
+      end
+    end
+  end
+
+  // list update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        queue_count_q[q] <= {COUNT_BITS{1'b0}};
+        head_addr_q[q]   <= {ADDR_BITS{1'b0}};
+        second_addr_q[q] <= {ADDR_BITS{1'b0}};
+        tail_addr_q[q]   <= {ADDR_BITS{1'b0}};
+        head_side_q[q]   <= {SIDE_BITS{1'b0}};
+      end
+    end else begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        if (!bypass || !write_hit[q]) begin
+          queue_count_q[q] <= queue_count_q[q]
+              + {{(COUNT_BITS - 1) {1'b0}}, write_hit[q]}
+              - {{(COUNT_BITS - 1) {1'b0}}, pop_hit[q]};
+
+          if (write_hit[q]) begin
+            tail_addr_q[q] <= alloc_addr;
+          end
+
+          if (pop_hit[q]) begin
+            if (queue_count_q[q] == COUNT_ONE) begin
+              head_addr_q[q] <= alloc_addr;
+              head_side_q[q] <= wr_side;
+            end else begin
+              head_addr_q[q] <= second_addr_q[q];
+              head_side_q[q] <= refill_side;
+              if (queue_count_q[q] == COUNT_TWO) begin
+                second_addr_q[q] <= alloc_addr;
+              end else begin
+                second_addr_q[q] <= refill_next;
+              end
+            end
+          end else if (write_hit[q]) begin
+            if (queue_empty[q]) begin
+              head_addr_q[q] <= alloc_addr;
+              head_side_q[q] <= wr_side;
+            end else if (queue_count_q[q] == COUNT_ONE) begin
+              second_addr_q[q] <= alloc_addr;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // flit data
+  rvr_rf_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_BITS)
+  ) u_data (
+      .clk(clk),
+      .we(alloc),
+      .waddr(alloc_addr),
+      .wdata(wr_data),
+      .re(release_slot),
+      .raddr(release_addr),
+      .rdata(rf_rdata)
+  );
+
+  // output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_side  <= {SIDE_BITS{1'b0}};
+      bypass_q  <= 1'b0;
+    end else begin
+      out_valid <= pop_valid;
+      bypass_q  <= bypass;
+      if (pop_valid) begin
+        out_side <= head_side_view[pop_queue];
+      end
+    end
+  end
+
+  // The bypass copy needs no reset, because bypass_q selects it only after a write.
+  always @(posedge clk) begin
+    if (bypass) begin
+      bypass_data_q <= wr_data;
+    end
+  end
+
+  assign out_data = bypass_q ? bypass_data_q : rf_rdata;
+
+endmodule

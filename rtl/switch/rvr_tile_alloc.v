@@ -1,0 +1,267 @@
+// Row arbitration of one tile.
+// A separable allocator matches row-pool queue heads to column channels every cycle.
+// Each pool first picks one eligible queue, then each column channel picks one of the
+// pools whose pick targets it, and a pool's pointer moves only when its pick wins.
+// A head is eligible when its column channel holds a column pool credit for its
+// (class, level) and, for a header, the channel's lane for that (class, level) is
+// free. A header that is not also the tail takes the lane and its tail frees it. The
+// column pool bit is chosen per head beside the eligibility check, so nothing reads
+// the credits again after the column arbiters.
+module rvr_tile_alloc #(
+    parameter integer TILE_DIM = 4,
+    parameter integer TILE_BITS = 2,
+    parameter integer QUEUES = 12,
+    parameter integer QUEUE_BITS = 4,
+    parameter integer QL_BITS = 4,
+    parameter integer POOL_FLITS = 64,
+    parameter integer POOL_RSV = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // row pool heads, index pool*QUEUES + queue
+    input wire [          TILE_DIM*QUEUES-1:0] til_head_valid,
+    input wire [          TILE_DIM*QUEUES-1:0] til_head_head,
+    input wire [          TILE_DIM*QUEUES-1:0] til_head_tail,
+    input wire [TILE_DIM*QUEUES*TILE_BITS-1:0] til_head_orow,
+    input wire [  TILE_DIM*QUEUES*QL_BITS-1:0] til_head_ql,
+
+    // pops, one per pool
+    output wire [           TILE_DIM-1:0] til_pop_valid,
+    output wire [TILE_DIM*QUEUE_BITS-1:0] til_pop_queue,
+
+    // launches, one per column channel
+    output wire [          TILE_DIM-1:0] til_launch_valid,
+    output wire [TILE_DIM*TILE_BITS-1:0] til_launch_pool,
+    output wire [          TILE_DIM-1:0] til_launch_cpool,
+
+    // column pool credits from the outputs
+    input wire [        TILE_DIM-1:0] out_ccrd_valid_q,
+    input wire [TILE_DIM*QL_BITS-1:0] out_ccrd_ql_q,
+    input wire [        TILE_DIM-1:0] out_ccrd_pool_q
+);
+
+  localparam integer SHARED_FLITS = POOL_FLITS - QUEUES * POOL_RSV;
+  localparam integer RSV_BITS = $clog2(POOL_RSV + 1);
+  localparam integer SHARED_BITS = $clog2(SHARED_FLITS + 1);
+  localparam [RSV_BITS-1:0] RSV_FULL = POOL_RSV[RSV_BITS-1:0];
+  localparam [SHARED_BITS-1:0] SHARED_FULL = SHARED_FLITS[SHARED_BITS-1:0];
+  localparam CPOOL_RESERVED = 1'b0;
+  localparam CPOOL_SHARED = 1'b1;
+
+  genvar p, j, q;
+
+  // column state: lane per (class, level) and column pool credits
+  reg  [         TILE_DIM*QUEUES-1:0] lane_busy_q;
+  wire [                  QUEUES-1:0] lane_busy       [0:TILE_DIM-1];
+  reg  [TILE_DIM*QUEUES*RSV_BITS-1:0] rsv_credit_q;
+  reg  [    TILE_DIM*SHARED_BITS-1:0] shared_credit_q;
+  wire [                  QUEUES-1:0] rsv_ready       [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] shared_ready;
+
+  // eligible heads and the pick of every pool
+  wire [                  QUEUES-1:0] eligible        [0:TILE_DIM-1];
+  wire [                  QUEUES-1:0] pool_pick       [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] pool_pick_any;
+  wire [               TILE_BITS-1:0] pool_pick_orow  [0:TILE_DIM-1];
+  wire [                 QL_BITS-1:0] pool_pick_ql    [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] pool_pick_head;
+  wire [                TILE_DIM-1:0] pool_pick_tail;
+  wire [                TILE_DIM-1:0] pool_pick_cpool;
+  wire [                TILE_DIM-1:0] pool_win;
+
+  // column choice
+  wire [                TILE_DIM-1:0] column_req      [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] column_gnt      [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] column_any;
+  wire [                 QL_BITS-1:0] column_ql       [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] column_head;
+  wire [                TILE_DIM-1:0] column_tail;
+
+  generate
+    for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pool
+      wire    [TILE_BITS-1:0] orow_of    [0:QUEUES-1];
+      wire    [  QL_BITS-1:0] ql_of      [0:QUEUES-1];
+      wire    [   QUEUES-1:0] cpool_of;
+      reg     [TILE_BITS-1:0] pick_orow;
+      reg     [  QL_BITS-1:0] pick_ql;
+      reg                     pick_head;
+      reg                     pick_tail;
+      reg                     pick_cpool;
+      integer                 k;
+
+      for (q = 0; q < QUEUES; q = q + 1) begin : g_head
+        localparam integer IDX = p * QUEUES + q;
+        wire lane_free;
+        wire credit;
+
+        assign orow_of[q] = til_head_orow[IDX*TILE_BITS+:TILE_BITS];
+        assign ql_of[q] = til_head_ql[IDX*QL_BITS+:QL_BITS];
+        assign lane_free = !lane_busy[orow_of[q]][ql_of[q]];
+        assign credit = rsv_ready[orow_of[q]][ql_of[q]] || shared_ready[orow_of[q]];
+        assign cpool_of[q] = rsv_ready[orow_of[q]][ql_of[q]] ? CPOOL_RESERVED : CPOOL_SHARED;
+        assign eligible[p][q] = til_head_valid[IDX] && credit && (!til_head_head[IDX] || lane_free);
+      end
+
+      // queue pick
+      rvr_arb #(
+          .N(QUEUES)
+      ) u_pool_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req(eligible[p]),
+          .accept(pool_win[p]),
+          .gnt(pool_pick[p]),
+          .gnt_any(pool_pick_any[p])
+      );
+
+      always @(*) begin
+        pick_orow = {TILE_BITS{1'b0}};
+        pick_ql = {QL_BITS{1'b0}};
+        pick_head = 1'b0;
+        pick_tail = 1'b0;
+        pick_cpool = 1'b0;
+        for (k = 0; k < QUEUES; k = k + 1) begin
+          pick_orow = pick_orow | ({TILE_BITS{pool_pick[p][k]}} & orow_of[k]);
+          pick_ql = pick_ql | ({QL_BITS{pool_pick[p][k]}} & ql_of[k]);
+          pick_head = pick_head | (pool_pick[p][k] & til_head_head[p*QUEUES+k]);
+          pick_tail = pick_tail | (pool_pick[p][k] & til_head_tail[p*QUEUES+k]);
+          pick_cpool = pick_cpool | (pool_pick[p][k] & cpool_of[k]);
+        end
+      end
+
+      assign pool_pick_orow[p] = pick_orow;
+      assign pool_pick_ql[p] = pick_ql;
+      assign pool_pick_head[p] = pick_head;
+      assign pool_pick_tail[p] = pick_tail;
+      assign pool_pick_cpool[p] = pick_cpool;
+    end
+
+    // column pick
+    for (j = 0; j < TILE_DIM; j = j + 1) begin : g_column
+      localparam [TILE_BITS-1:0] COLUMN_ID = j;
+      reg     [TILE_BITS-1:0] pool_index;
+      reg     [  QL_BITS-1:0] ql;
+      reg                     head;
+      reg                     tail;
+      reg                     cpool;
+      integer                 k;
+
+      for (p = 0; p < TILE_DIM; p = p + 1) begin : g_req
+        assign column_req[j][p] = pool_pick_any[p] && (pool_pick_orow[p] == COLUMN_ID);
+      end
+
+      // Every grant is taken, so the arbiter's pointer moves on each grant.
+      rvr_arb #(
+          .N(TILE_DIM)
+      ) u_column_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req(column_req[j]),
+          .accept(1'b1),
+          .gnt(column_gnt[j]),
+          .gnt_any(column_any[j])
+      );
+
+      always @(*) begin
+        pool_index = {TILE_BITS{1'b0}};
+        ql = {QL_BITS{1'b0}};
+        head = 1'b0;
+        tail = 1'b0;
+        cpool = 1'b0;
+        for (k = 0; k < TILE_DIM; k = k + 1) begin
+          pool_index = pool_index | ({TILE_BITS{column_gnt[j][k]}} & k[TILE_BITS-1:0]);
+          ql = ql | ({QL_BITS{column_gnt[j][k]}} & pool_pick_ql[k]);
+          head = head | (column_gnt[j][k] & pool_pick_head[k]);
+          tail = tail | (column_gnt[j][k] & pool_pick_tail[k]);
+          cpool = cpool | (column_gnt[j][k] & pool_pick_cpool[k]);
+        end
+      end
+
+      assign column_ql[j] = ql;
+      assign column_head[j] = head;
+      assign column_tail[j] = tail;
+      assign til_launch_valid[j] = column_any[j];
+      assign til_launch_pool[j*TILE_BITS+:TILE_BITS] = pool_index;
+      assign til_launch_cpool[j] = cpool;
+    end
+
+    // pops
+    for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pop
+      reg     [  TILE_DIM-1:0] won;
+      reg     [QUEUE_BITS-1:0] queue_index;
+      integer                  k;
+
+      always @(*) begin
+        won = {TILE_DIM{1'b0}};
+        queue_index = {QUEUE_BITS{1'b0}};
+        for (k = 0; k < TILE_DIM; k = k + 1) begin
+          won[k] = column_gnt[k][p];
+        end
+        for (k = 0; k < QUEUES; k = k + 1) begin
+          queue_index = queue_index | ({QUEUE_BITS{pool_pick[p][k]}} & k[QUEUE_BITS-1:0]);
+        end
+      end
+
+      assign pool_win[p] = |won;
+      assign til_pop_valid[p] = pool_win[p];
+      assign til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] = queue_index;
+    end
+
+    // lane and credit state per column channel
+    for (j = 0; j < TILE_DIM; j = j + 1) begin : g_state
+      wire    [QL_BITS-1:0] return_ql;
+      wire                  return_rsv;
+      wire                  return_shared;
+      wire                  take_rsv;
+      wire                  take_shared;
+      wire    [ QUEUES-1:0] lane_mask;
+      integer               k;
+
+      assign return_ql = out_ccrd_ql_q[j*QL_BITS+:QL_BITS];
+      assign return_rsv = out_ccrd_valid_q[j] && (out_ccrd_pool_q[j] == CPOOL_RESERVED);
+      assign return_shared = out_ccrd_valid_q[j] && (out_ccrd_pool_q[j] == CPOOL_SHARED);
+      assign take_rsv = column_any[j] && (til_launch_cpool[j] == CPOOL_RESERVED);
+      assign take_shared = column_any[j] && (til_launch_cpool[j] == CPOOL_SHARED);
+
+      for (q = 0; q < QUEUES; q = q + 1) begin : g_ready
+        assign rsv_ready[j][q] = (rsv_credit_q[(j*QUEUES+q)*RSV_BITS+:RSV_BITS] != {RSV_BITS{1'b0}});
+      end
+      assign shared_ready[j] = (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != {SHARED_BITS{1'b0}});
+
+      assign lane_busy[j] = lane_busy_q[j*QUEUES+:QUEUES];
+      assign lane_mask = {{(QUEUES - 1) {1'b0}}, 1'b1} << column_ql[j];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_busy_q[j*QUEUES+:QUEUES] <= {QUEUES{1'b0}};
+        end else if (column_any[j]) begin
+          if (column_tail[j]) begin
+            lane_busy_q[j*QUEUES+:QUEUES] <= lane_busy[j] & ~lane_mask;
+          end else if (column_head[j]) begin
+            lane_busy_q[j*QUEUES+:QUEUES] <= lane_busy[j] | lane_mask;
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (k = 0; k < QUEUES; k = k + 1) begin
+            rsv_credit_q[(j*QUEUES+k)*RSV_BITS+:RSV_BITS] <= RSV_FULL;
+          end
+          shared_credit_q[j*SHARED_BITS+:SHARED_BITS] <= SHARED_FULL;
+        end else begin
+          for (k = 0; k < QUEUES; k = k + 1) begin
+            rsv_credit_q[(j*QUEUES+k)*RSV_BITS+:RSV_BITS] <= rsv_credit_q[(j*QUEUES+k)*RSV_BITS+:RSV_BITS]
+                + {{(RSV_BITS - 1) {1'b0}}, (return_rsv && (return_ql == k[QL_BITS-1:0]))}
+                - {{(RSV_BITS - 1) {1'b0}}, (take_rsv && (column_ql[j] == k[QL_BITS-1:0]))};
+          end
+          shared_credit_q[j*SHARED_BITS+:SHARED_BITS] <= shared_credit_q[j*SHARED_BITS+:SHARED_BITS]
+              + {{(SHARED_BITS - 1) {1'b0}}, return_shared}
+              - {{(SHARED_BITS - 1) {1'b0}}, take_shared};
+        end
+      end
+    end
+  endgenerate
+
+endmodule
