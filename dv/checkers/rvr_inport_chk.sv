@@ -1,0 +1,320 @@
+// Bound checkers of the input port and its parts
+
+// handshakes between the parts, at the input port's own level
+module rvr_inport_chk #(
+    parameter int RADIX = 64,
+    parameter int BUF_FLITS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ing_link_s1,
+    input logic ing_wr_valid,
+    input logic [$clog2(BUF_FLITS)-1:0] buf_wr_slot,
+    input logic lst_rd_valid,
+    input logic [$clog2(BUF_FLITS)-1:0] lst_rd_slot,
+    input logic inp_rte_valid_s1,
+    input logic rte_res_valid_s3,
+    input logic trk_valid_s3,
+    input logic inp_crd_valid_q,
+    input logic [9:0] inp_crd_count_q,
+    input logic inp_row_valid_s6,
+    input logic inp_row_head_s6,
+    input logic inp_row_tail_s6,
+    input logic inp_row_stomp_s6,
+    input logic lst_out_valid_s5,
+    input logic lst_out_fill_s5,
+    input logic rr_issue,
+    input logic ing_pin_hdr
+);
+
+  localparam int ADDR_BITS = $clog2(BUF_FLITS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // one SRAM access per bank per cycle
+  a_bank_one_access :
+  assert property (ing_wr_valid && lst_rd_valid |-> buf_wr_slot[ADDR_BITS-1-:2] != lst_rd_slot[ADDR_BITS-1-:2]);
+
+  // the route answers every request exactly two cycles later
+  a_route_latency :
+  assert property (inp_rte_valid_s1 |-> ##2 rte_res_valid_s3);
+  a_route_no_stray :
+  assert property (rte_res_valid_s3 |-> $past(inp_rte_valid_s1, 2));
+  a_track_answered :
+  assert property (trk_valid_s3 |-> rte_res_valid_s3);
+
+  // a re-route never takes the cycle of a new header
+  a_reroute_free_cycle :
+  assert property (rr_issue |-> !ing_pin_hdr);
+
+  // credit messages carry credits, and only while the link is up
+  a_credit_count :
+  assert property (inp_crd_valid_q |-> inp_crd_count_q != 0);
+  a_credit_link_up :
+  assert property (inp_crd_valid_q |-> $past(ing_link_s1));
+
+  // row lane framing
+  a_stomp_on_tail :
+  assert property (inp_row_valid_s6 && inp_row_stomp_s6 |-> inp_row_tail_s6);
+  a_fill_not_head :
+  assert property (lst_out_valid_s5 && lst_out_fill_s5 |-> ##1 !inp_row_head_s6);
+
+endmodule
+
+// buffer: a free slot for every write, bank counts in range
+module rvr_inport_buf_chk #(
+    parameter int BUF_FLITS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ing_wr_valid,
+    input logic buf_force_valid,
+    input logic [1:0] buf_force_bank,
+    input logic lst_rd_valid,
+    input logic [$clog2(BUF_FLITS)-1:0] lst_rd_slot,
+    input logic lst_free_valid,
+    input logic [$clog2(BUF_FLITS)-1:0] lst_free_slot,
+    input logic [$clog2(BUF_FLITS)-1:0] buf_wr_slot,
+    input logic [$clog2(BUF_FLITS/4):0] fl_count_q[4]
+);
+
+  localparam int ADDR_BITS = $clog2(BUF_FLITS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_write_has_slot :
+  assert property (ing_wr_valid |-> fl_count_q[buf_wr_slot[ADDR_BITS-1-:2]] != 0);
+  a_forced_bank_not_read :
+  assert property (buf_force_valid && lst_rd_valid |-> lst_rd_slot[ADDR_BITS-1-:2] != buf_force_bank);
+  a_free_not_full :
+  assert property (lst_free_valid |-> fl_count_q[lst_free_slot[ADDR_BITS-1-:2]] < BUF_FLITS / 4);
+
+  // a slot is never handed out twice: track written and freed slots
+  bit [BUF_FLITS-1:0] used;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used <= '0;
+    end else begin
+      if (lst_free_valid) begin
+        a_free_used : assert (used[lst_free_slot]);
+        used[lst_free_slot] <= 1'b0;
+      end
+      if (ing_wr_valid) begin
+        a_write_unused :
+        assert (!used[buf_wr_slot] || (lst_free_valid && lst_free_slot == buf_wr_slot));
+        used[buf_wr_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // free-space accounting: slots in use plus free slots fill the buffer
+  int in_use;
+  always_comb begin
+    in_use = 0;
+    for (int i = 0; i < BUF_FLITS; i++) in_use += used[i];
+  end
+  a_slot_accounting :
+  assert property (in_use + fl_count_q[0] + fl_count_q[1] + fl_count_q[2] + fl_count_q[3] == BUF_FLITS);
+
+endmodule
+
+// lists and scheduler
+module rvr_inport_lists_chk #(
+    parameter int NLISTS = 36,
+    parameter int VCS = 12,
+    parameter int C0_BASE = 24
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NLISTS-1:0] gnt_onehot,
+    input logic [NLISTS-1:0] lst_req,
+    input logic [NLISTS-1:0] lst_valid_q,
+    input logic [NLISTS-1:0] hd_ready_q,
+    input logic [NLISTS-1:0] hd_rr_q,
+    input logic gnt_launch_c0,
+    input logic gnt_fill,
+    input logic gnt_any,
+    input logic lst_rd_valid,
+    input logic trk_ap_valid,
+    input logic trk_up_valid,
+    input logic ld_valid_q,
+    input logic adv_valid_q,
+    input logic rr_pop_valid,
+    input logic lst_rr_pop_ack,
+    input logic [3:0] gnt_vc,
+    input logic [7:0] gnt_version,
+    input logic [7:0] fence_version_q[VCS],
+    input logic [11:0] fence_inflight_q[VCS]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_grant_onehot :
+  assert property ($onehot0(gnt_onehot));
+  a_grant_requested :
+  assert property ((gnt_onehot & ~lst_req) == '0);
+  a_grant_ready :
+  assert property ((gnt_onehot & ~(lst_valid_q & hd_ready_q & ~hd_rr_q)) == '0);
+  a_ready_valid :
+  assert property ((hd_ready_q & ~lst_valid_q) == '0);
+  a_fill_no_read :
+  assert property (gnt_any && gnt_fill |-> !lst_rd_valid);
+  a_append_or_update :
+  assert property (!(trk_ap_valid && trk_up_valid));
+  a_pop_after_advance :
+  assert property (rr_pop_valid && lst_rr_pop_ack |-> !adv_valid_q);
+
+  // class 0 fence: launch only with nothing older in flight or the same version
+  a_fence :
+  assert property (gnt_launch_c0 |->
+                   fence_inflight_q[gnt_vc] == 0 || fence_version_q[gnt_vc] == gnt_version);
+
+  // the in-flight count never wraps
+  generate
+    for (genvar v = 0; v < VCS; v++) begin : g_vc
+      a_inflight_range :
+      assert property (fence_inflight_q[v] < 12'd2048);
+    end
+  endgenerate
+
+endmodule
+
+// credit accounting
+module rvr_inport_credit_chk #(
+    parameter int BUF_FLITS = 512,
+    parameter int VCS = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] crd_alloc_rsv_q[VCS],
+    input logic [$clog2(BUF_FLITS):0] crd_alloc_sh_q,
+    input logic [$clog2(BUF_FLITS):0] crd_sh_size_q,
+    input logic [VCS-1:0] crd_rsv_set_q,
+    input logic [9:0] crd_pend_q[VCS+1],
+    input logic [$clog2(BUF_FLITS)+2:0] crd_pkt_q[VCS]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_shared_alloc :
+  assert property (crd_alloc_sh_q <= crd_sh_size_q);
+  a_shared_size :
+  assert property (crd_sh_size_q <= BUF_FLITS);
+
+  generate
+    for (genvar v = 0; v < VCS; v++) begin : g_vc
+      a_rsv_alloc :
+      assert property (crd_alloc_rsv_q[v] <= (crd_rsv_set_q[v] ? 9 : 0));
+      a_rsv_pending :
+      assert property (crd_pend_q[v] <= 9);
+      a_pkt_count :
+      assert property (crd_pkt_q[v] < 2 * BUF_FLITS);
+    end
+  endgenerate
+  a_shared_pending :
+  assert property (crd_pend_q[VCS] <= crd_sh_size_q);
+
+endmodule
+
+// event queue never overflows
+module rvr_inport_evtq_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic evq_overflow
+);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !evq_overflow);
+endmodule
+
+bind rvr_inport rvr_inport_chk #(
+    .RADIX    (RADIX),
+    .BUF_FLITS(BUF_FLITS)
+) u_inport_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ing_link_s1     (ing_link_s1),
+    .ing_wr_valid    (ing_wr_valid),
+    .buf_wr_slot     (buf_wr_slot),
+    .lst_rd_valid    (lst_rd_valid),
+    .lst_rd_slot     (lst_rd_slot),
+    .inp_rte_valid_s1(inp_rte_valid_s1),
+    .rte_res_valid_s3(rte_res_valid_s3),
+    .trk_valid_s3    (trk_valid_s3),
+    .inp_crd_valid_q (inp_crd_valid_q),
+    .inp_crd_count_q (inp_crd_count_q),
+    .inp_row_valid_s6(inp_row_valid_s6),
+    .inp_row_head_s6 (inp_row_head_s6),
+    .inp_row_tail_s6 (inp_row_tail_s6),
+    .inp_row_stomp_s6(inp_row_stomp_s6),
+    .lst_out_valid_s5(lst_out_valid_s5),
+    .lst_out_fill_s5 (lst_out_fill_s5),
+    .rr_issue        (rr_issue),
+    .ing_pin_hdr     (ing_pin_hdr)
+);
+
+bind rvr_inport_buf rvr_inport_buf_chk #(
+    .BUF_FLITS(BUF_FLITS)
+) u_buf_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ing_wr_valid   (ing_wr_valid),
+    .buf_force_valid(buf_force_valid),
+    .buf_force_bank (buf_force_bank),
+    .lst_rd_valid   (lst_rd_valid),
+    .lst_rd_slot    (lst_rd_slot),
+    .lst_free_valid (lst_free_valid),
+    .lst_free_slot  (lst_free_slot),
+    .buf_wr_slot    (buf_wr_slot),
+    .fl_count_q     (fl_count_q)
+);
+
+bind rvr_inport_lists rvr_inport_lists_chk #(
+    .NLISTS (NLISTS),
+    .VCS    (VCS),
+    .C0_BASE(C0_BASE)
+) u_lists_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .gnt_onehot      (gnt_onehot),
+    .lst_req         (lst_req),
+    .lst_valid_q     (lst_valid),
+    .hd_ready_q      (hd_ready_q),
+    .hd_rr_q         (hd_rr_q),
+    .gnt_launch_c0   (gnt_launch_c0),
+    .gnt_fill        (gnt_fill),
+    .gnt_any         (gnt_any),
+    .lst_rd_valid    (lst_rd_valid),
+    .trk_ap_valid    (trk_ap_valid),
+    .trk_up_valid    (trk_up_valid),
+    .ld_valid_q      (ld_valid_q),
+    .adv_valid_q     (adv_valid_q),
+    .rr_pop_valid    (rr_pop_valid),
+    .lst_rr_pop_ack  (lst_rr_pop_ack),
+    .gnt_vc          (gnt_vc),
+    .gnt_version     (hd_version_q[gnt_list]),
+    .fence_version_q (fence_version_q),
+    .fence_inflight_q(fence_inflight_q)
+);
+
+bind rvr_inport_credit rvr_inport_credit_chk #(
+    .BUF_FLITS(BUF_FLITS),
+    .VCS      (VCS)
+) u_credit_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .crd_alloc_rsv_q(crd_alloc_rsv_q),
+    .crd_alloc_sh_q (crd_alloc_sh_q),
+    .crd_sh_size_q  (crd_sh_size_q),
+    .crd_rsv_set_q  (crd_rsv_set_q),
+    .crd_pend_q     (crd_pend_q),
+    .crd_pkt_q      (crd_pkt_q)
+);
+
+bind rvr_inport_evtq rvr_inport_evtq_chk u_evtq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .evq_overflow(evq_overflow)
+);

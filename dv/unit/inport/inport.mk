@@ -1,0 +1,32 @@
+# Input port unit testbench
+TEST_TARGETS += test-inport
+
+INPORT_DIR := dv/unit/inport
+INPORT_BUILD = $(BUILD)/inport
+INPORT_TB = $(INPORT_DIR)/inport_tb_pkg.sv $(INPORT_DIR)/tb_inport.sv dv/checkers/rvr_inport_chk.sv
+INPORT_RTL = $(wildcard $(RTL_DIR)/inport/*.v) $(wildcard $(RTL_DIR)/route/*.v) \
+  $(RTL_DIR)/common/rvr_arb.v $(RTL_DIR)/common/rvr_sram_sp.v $(RTL_DIR)/common/rvr_rf_1r1w.v
+INPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+  -x-assign unique -x-initial unique --timescale 1ns/1ps --top-module tb_inport \
+  -I$(RTL_DIR)/include -I$(RTL_DIR)/inport -I$(INPORT_DIR)
+
+# test name and seed
+INPORT_RUNS := smoke:1 random:1 random:2 random:3 bank:1 early_hdr:1 crc:1 crc:2 overflow:1 \
+  fill:1 link_flap:1 advert:1 localhop:1 reroute:1 reroute:2 reset:1
+
+.PHONY: test-inport test-inport-build
+test-inport-build: $(INPORT_BUILD)/Vtb_inport
+
+$(INPORT_BUILD)/Vtb_inport: $(INPORT_TB) $(INPORT_RTL) $(INPORT_DIR)/inport_tests.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(INPORT_FLAGS) --Mdir $(@D) $(INPORT_RTL) $(INPORT_TB) >$(@D)/build.log 2>&1 || \
+	  { cat $(@D)/build.log; exit 1; }
+
+test-inport: test-inport-build
+	@for run in $(INPORT_RUNS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; \
+	  $(INPORT_BUILD)/Vtb_inport +TEST=$$name +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    >$(INPORT_BUILD)/$$name.$$seed.log 2>&1 || { tail -30 $(INPORT_BUILD)/$$name.$$seed.log; \
+	    echo "test-inport: $$name seed $$seed failed"; exit 1; }; \
+	  grep -h "^PASS\|bank conflict\|zero-load\|CRC outcome" $(INPORT_BUILD)/$$name.$$seed.log; \
+	done

@@ -1,0 +1,353 @@
+// Test cases of the input port testbench, included in tb_inport
+
+// one header at an idle input, then every class and length
+task automatic test_smoke();
+  int id;
+  start();
+  id = new_packet(0, 1, OWN_GROUP, OWN_ROUTER, 4, 1, 32'd0, MODE_NORMAL);
+  drain("latency");
+  // the pins carry the flit from the edge of inject_cycle, and the sink samples the
+  // row lane one edge after it is registered
+  if (first_row_cycle[id] - pkts[id].inject_cycle - 1 != 6)
+    fail($sformatf(
+         "zero-load latency %0d edges, expected 6", first_row_cycle[id] - pkts[id].inject_cycle - 1
+         ));
+  else $display("zero-load latency: 6 edges from the pins to inp_row_*_s6");
+  for (int len = 1; len <= MAX_PKT; len++) begin
+    for (int cls = 0; cls < 4; cls++) void'(random_packet((len + cls) % VCS, cls));
+  end
+  expect_modes();
+  finish_test("smoke");
+endtask
+
+// random traffic with row backpressure and link credit delay
+task automatic test_random(int packets);
+  start();
+  fork
+    begin
+      while (1) begin
+        wait_cycles($urandom_range(5, 60));
+        tile_hold = TILE_DIM'($urandom_range(0, (1 << TILE_DIM) - 1));
+        row_delay = $urandom_range(0, 12);
+        send_idle_pct = $urandom_range(0, 40);
+      end
+    end
+  join_none
+  crd_delay = $urandom_range(0, 8);
+  for (int i = 0; i < packets; i++) begin
+    int vc = $urandom_range(0, VCS - 1);
+    int cls = $urandom_range(0, 3);
+    int id = random_packet(vc, cls);
+    int r = $urandom_range(0, 99);
+    if (r < 4) pkts[id].mode = MODE_CORRUPT;
+    else if (r < 7) pkts[id].mode = MODE_STOMP;
+    if (i % 50 == 49) while (vcq[vc].size() >= 4) wait_cycles(1);
+  end
+  while (!all_sent()) wait_cycles(10);
+  disable fork;
+  tile_hold = '0;
+  send_idle_pct = 0;
+  expect_modes();
+  finish_test("random");
+endtask
+
+function automatic bit all_sent();
+  for (int v = 0; v < VCS; v++) if (cur_act[v] || vcq[v].size() > 0) return 0;
+  return 1;
+endfunction
+
+// stop the row lane until the buffer is nearly full, then read it at a limited rate
+task automatic test_bank();
+  start();
+  tile_hold = '1;
+  // short packets, so no pool is left with a fragment too small for the next packet
+  for (int i = 0; i < 400; i++) begin
+    int id = random_packet(i % VCS, 1 + i % 3);
+    pkts[id].len = 1 + i % 3;
+    pkts[id].sent_len = pkts[id].len;
+    pkts[id].hdr[25:22] = 4'(pkts[id].len);
+    pkts[id].crc = packet_crc(id, pkts[id].len, pkts[id].hdr);
+  end
+  while (BUF_FLITS - free_slots() < BUF_FLITS * 8 / 10 && !all_sent()) wait_cycles(1);
+  measure = 1;
+  fork
+    begin
+      while (!all_sent()) begin
+        tile_hold = TILE_DIM'($urandom_range(0, (1 << TILE_DIM) - 1));
+        wait_cycles($urandom_range(1, 6));
+      end
+    end
+  join
+  measure   = 0;
+  tile_hold = '0;
+  $display(
+      "bank conflict: %0d of %0d read cycles lost (%0.2f%%) above 80%% fill, peak fill %0d of %0d",
+      lost_cycles, read_cycles, read_cycles ? 100.0 * lost_cycles / read_cycles : 0.0, fill_max,
+      BUF_FLITS);
+  expect_modes();
+  finish_test("bank");
+endtask
+
+// a header arrives on a VC whose packet has already started toward the switch
+task automatic test_early_hdr();
+  int a, b;
+  start();
+  for (int v = 0; v < 4; v++) begin
+    a = new_packet(v, 9, OWN_GROUP, OWN_ROUTER, v, 1, 32'd0, MODE_CUT, 2 + v);
+    while (pkts[a].inject_cycle < 0 || cur_act[v]) wait_cycles(1);
+    wait_cycles(20);
+    if (!dut.u_lists.rd_started_q[0] && !dut.u_lists.rd_started_q[1] && first_row_cycle.exists(
+            a
+        ) == 0)
+      fail($sformatf("packet %0d did not start before the early header", a));
+    b = random_packet(v, 1);
+    void'(random_packet(v, 2));
+  end
+  for (int i = 0; i < 100; i++)
+    void'(random_packet($urandom_range(0, VCS - 1), $urandom_range(0, 3)));
+  expect_modes();
+  finish_test("early_hdr");
+endtask
+
+// corrupted CRCs at every distance between header launch and tail
+task automatic test_crc();
+  int drops, stomps;
+  start();
+  for (int round = 0; round < 40; round++) begin
+    send_idle_pct = (round % 8) * 12;
+    tile_hold = (round % 3 == 0) ? '1 : '0;
+    for (int i = 0; i < 6; i++) begin
+      int id = random_packet($urandom_range(0, VCS - 1), $urandom_range(0, 3));
+      if (i % 2 == 0) pkts[id].mode = MODE_CORRUPT;
+      else if (i == 3) pkts[id].mode = MODE_STOMP;
+    end
+    wait_cycles($urandom_range(5, 40));
+    tile_hold = '0;
+    while (!all_sent()) wait_cycles(5);
+  end
+  send_idle_pct = 0;
+  expect_modes();
+  finish_test("crc");
+  drops  = evt_total(EVT_DROP_CRC);
+  stomps = evt_total(EVT_STOMP_CRC);
+  $display("CRC outcome: %0d dropped, %0d stomped", drops, stomps);
+  if (drops == 0 || stomps == 0) $fatal(1, "CRC test did not reach both outcomes");
+endtask
+
+// headers that do not fit their pool, with the row lane stopped so no space frees
+task automatic test_overflow();
+  int id;
+  start();
+  tile_hold = '1;
+  for (int i = 0; i < 60; i++) void'(random_packet(i % VCS, 1 + i % 3));
+  wait_cycles(400);
+  // a reserved-pool header longer than the VC's free reserved space
+  id = new_packet(5, 9, OWN_GROUP, OWN_ROUTER, 1, 1, 32'd0, MODE_OVERFLOW);
+  wait_cycles(50);
+  // a shared-pool header longer than the free shared space
+  id = new_packet(6, 9, OWN_GROUP, OWN_ROUTER, 2, 1, 32'd0, MODE_OVERFLOW);
+  wait_cycles(50);
+  tile_hold = '0;
+  for (int i = 0; i < 50; i++) void'(random_packet(i % VCS, i % 4));
+  expect_modes();
+  finish_test("overflow");
+endtask
+
+// framing faults: early tail, missing tail, stray flits and bad lengths
+task automatic send_stray(int vc, bit head, int len);
+  bit [511:0] f = raw_flit(9999, 1, 64'd0);
+  if (head) f[25:22] = 4'(len);
+  while (sh_crd == 0) wait_cycles(1);
+  sh_crd--;
+  force_data = f;
+  force_vc = 4'(vc);
+  force_head = head;
+  force_tail = 1'b0;
+  force_pool = 1'b1;
+  force_stomp = 1'b0;
+  force_valid = 1;
+  while (force_valid) wait_cycles(1);
+  expect_evt[EVT_FRAMING]++;
+endtask
+
+task automatic test_fill();
+  start();
+  void'(new_packet(0, 6, OWN_GROUP, OWN_ROUTER, 1, 1, 32'd0, MODE_EARLY_TAIL, 3));
+  void'(new_packet(1, 4, OWN_GROUP, OWN_ROUTER, 2, 2, 32'd0, MODE_NOTAIL));
+  void'(new_packet(2, 1, OWN_GROUP, OWN_ROUTER, 3, 0, 32'd0, MODE_NOTAIL));
+  void'(new_packet(3, 5, OWN_GROUP, OWN_ROUTER, 3, 0, 32'd0, MODE_EARLY_TAIL, 1));
+  while (!all_sent()) wait_cycles(2);
+  send_stray(4, 1'b0, 0);
+  send_stray(5, 1'b1, 0);
+  send_stray(6, 1'b1, 12);
+  for (int i = 0; i < 40; i++) void'(random_packet(i % VCS, i % 4));
+  expect_modes();
+  finish_test("fill");
+endtask
+
+// link drops with a partial packet on every VC, comes back after 10 cycles
+task automatic drop_link(int cycles);
+  // stop the sender a cycle first, so no flit is on the pins as the link falls
+  send_en = 0;
+  wait_cycles(1);
+  link_up = 1'b0;
+  for (int v = 0; v < VCS; v++) begin
+    if (cur_act[v]) begin
+      pkts[cur_id[v]].mode = MODE_LINKCUT;
+      pkts[cur_id[v]].sent_len = cur_idx[v];
+      cur_act[v] = 0;
+    end
+  end
+  wait_cycles(cycles);
+  link_up = 1'b1;
+  send_en = 1;
+endtask
+
+task automatic test_link_flap();
+  start();
+  crd_delay = 0;
+  for (int round = 0; round < 3; round++) begin
+    for (int v = 0; v < VCS; v++)
+    void'(new_packet(v, 9, OWN_GROUP, OWN_ROUTER, v, v / 3, 32'd0, MODE_NORMAL));
+    send_idle_pct = 60;
+    wait_cycles(40);
+    @(posedge clk);
+    drop_link(10);
+    send_idle_pct = 0;
+    while (!all_sent()) wait_cycles(5);
+    drain("link flap");
+  end
+  for (int i = 0; i < 100; i++) void'(random_packet(i % VCS, i % 4));
+  expect_modes();
+  finish_test("link_flap");
+endtask
+
+// credit advertisement at a rising link_up, and a new reserved set
+int adv_msgs;
+int adv_rsv[VCS];
+int adv_sh;
+bit adv_watch = 0;
+always @(posedge clk) begin
+  if (adv_watch && crd_valid) begin
+    adv_msgs++;
+    if (crd_pool) adv_sh += crd_count;
+    else adv_rsv[crd_vc] += crd_count;
+  end
+end
+
+task automatic test_advert();
+  start();
+  // buffer empty: one message per reserved VC and one shared
+  link_up = 1'b0;
+  wait_cycles(5);
+  adv_msgs = 0;
+  adv_sh   = 0;
+  foreach (adv_rsv[v]) adv_rsv[v] = 0;
+  adv_watch = 1;
+  link_up   = 1'b1;
+  wait_cycles(30);
+  adv_watch = 0;
+  if (adv_msgs != VCS + 1) fail($sformatf("advertisement took %0d messages", adv_msgs));
+  foreach (adv_rsv[v])
+    if (adv_rsv[v] != MAX_PKT) fail($sformatf("VC %0d advertised %0d", v, adv_rsv[v]));
+  if (adv_sh != BUF_FLITS - VCS * MAX_PKT) fail($sformatf("shared advertised %0d", adv_sh));
+
+  // packets held in the buffer count as used
+  tile_hold = '1;
+  for (int i = 0; i < 30; i++) void'(random_packet(i % VCS, 1 + i % 3));
+  while (!all_sent()) wait_cycles(5);
+  wait_cycles(30);
+  drop_link(6);
+  tile_hold = '0;
+  drain("advert");
+  check_conservation();
+
+  // a new reserved set takes effect at a rising link_up with the buffer empty
+  rsv_vc = 12'h00f;
+  drop_link(6);
+  wait_cycles(30);
+  if (dut.u_credit.crd_rsv_set_q != 12'h00f) fail("reserved set not taken");
+  for (int i = 0; i < 80; i++) void'(random_packet(i % VCS, i % 4));
+  expect_modes();
+  finish_test("advert");
+endtask
+
+// a packet that arrived over a local hop may only take the global port of its entry
+task automatic test_localhop();
+  bit [31:0] rw = '0;
+  start();
+  rw[2] = 1'b1;
+  rw[18:15] = 4'd1;
+  for (int i = 0; i < 40; i++) begin
+    int id = new_packet(i % VCS, 1 + i % MAX_PKT, 3 + 4 * (i % 3), i % 32, i % 32, i % 4, rw,
+                        MODE_NORMAL);
+  end
+  expect_modes();
+  finish_test("localhop");
+  foreach (pkts[i])
+    if (pkts[i].delivered_port != 2)
+      fail($sformatf("packet %0d left on port %0d", i, pkts[i].delivered_port));
+  if (errors != 0) $fatal(1, "FAIL localhop");
+endtask
+
+// class 0 order through a re-route: the head's output becomes unusable while it waits
+task automatic test_reroute();
+  int a, c, port;
+  start();
+  tile_hold = '1;
+  for (int i = 0; i < 5; i++) void'(new_packet(0, 5, 1, 0, 0, 0, 32'd0, MODE_NORMAL));
+  for (int i = 0; i < 3; i++) void'(new_packet(4, 4, 1, 0, 0, 1, 32'd0, MODE_NORMAL));
+  wait_cycles(200);
+  a = new_packet(0, 3, 1, 0, 0, 0, 32'd0, MODE_NORMAL);
+  c = new_packet(0, 2, 1, 0, 0, 0, 32'd0, MODE_NORMAL);
+  wait_cycles(100);
+  port = pkts[0].delivered_port;
+  if (port < 0) port = 2;
+  usable[port] = 1'b0;
+  version = version + 1;
+  wait_cycles(5);
+  tile_hold = '0;
+  drain("reroute");
+  if (!pkts[a].delivered || !pkts[c].delivered) fail("packet A or C did not leave");
+  else if (first_row_cycle[a] > first_row_cycle[c]) fail("packet C left before packet A");
+  if (evt_total(EVT_REROUTE) == 0) fail("no re-route counted");
+  $display("re-routes counted: %0d", evt_total(EVT_REROUTE));
+  usable[port] = 1'b1;
+  version = version + 1;
+  for (int i = 0; i < 60; i++) void'(random_packet(i % VCS, i % 4));
+  expect_modes();
+  finish_test("reroute");
+endtask
+
+// reset in the middle of traffic, then traffic again
+task automatic test_reset();
+  start();
+  for (int i = 0; i < 200; i++) void'(random_packet(i % VCS, i % 4));
+  wait_cycles(300);
+  rst_n   = 1'b0;
+  link_up = 1'b0;
+  foreach (pkts[i]) pkts[i].inject_cycle = -1;
+  reset_models();
+  wait_cycles(3);
+  foreach (evt_ing[e]) begin
+    evt_ing[e] = 0;
+    evt_rd[e]  = 0;
+  end
+  rst_n = 1'b1;
+  while (!init_done) wait_cycles(1);
+  load_tables();
+  link_up = 1'b1;
+  for (int i = 0; i < 200; i++) void'(random_packet(i % VCS, i % 4));
+  foreach (pkts[i]) if (i < 200) pkts[i].mode = MODE_NORMAL;
+  expect_modes_from(200);
+  finish_test("reset");
+endtask
+
+function automatic void expect_modes_from(int first);
+  foreach (pkts[i]) begin
+    int reason;
+    if (i < first) continue;
+    void'(legal_ports(pkts[i].hdr, '1, reason));
+    if (reason != 0) expect_evt[reason]++;
+  end
+endfunction

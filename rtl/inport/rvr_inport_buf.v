@@ -1,0 +1,237 @@
+// Input buffer: four single-port SRAM banks with a free list each, and the per-slot
+// sideband that chains the flits of a packet. A write goes to the emptiest bank that
+// the read side is not using this cycle. Only when three banks are full must the
+// write take the last one, and the read side is then told to keep off that bank.
+module rvr_inport_buf #(
+    parameter integer RADIX = 64,
+    parameter integer BUF_FLITS = 512
+) (
+    clk,
+    rst_n,
+    ing_valid_s1,
+    ing_wr_valid,
+    ing_wr_data,
+    ing_wr_tail,
+    ing_wr_stomp,
+    ing_wr_crcbad,
+    ing_wr_cut,
+    ing_wr_link_sb,
+    ing_wr_prev,
+    buf_wr_slot,
+    buf_force_valid,
+    buf_force_bank,
+    lst_rd_valid,
+    lst_rd_slot,
+    buf_rd_data,
+    lst_free_valid,
+    lst_free_slot,
+    ing_cut_sb,
+    ing_cut_slot,
+    lst_lk_slot,
+    buf_lk_next,
+    buf_lk_nextv,
+    buf_lk_tail,
+    buf_lk_stomp,
+    buf_lk_crcbad,
+    buf_lk_cut
+);
+
+  `include "rvr_defs.vh"
+  `include "rvr_sizes.vh"
+
+  localparam integer BANK_DEPTH = BUF_FLITS / BUF_BANKS;
+  localparam integer BANK_BITS = 2;
+  localparam integer BANK_CNT_BITS = BANK_ADDR_BITS + 1;
+  localparam [BANK_CNT_BITS-1:0] BANK_FULL_FREE = BANK_DEPTH[BANK_CNT_BITS-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // write side
+  input wire ing_valid_s1;
+  input wire ing_wr_valid;
+  input wire [FLIT_BITS-1:0] ing_wr_data;
+  input wire ing_wr_tail;
+  input wire ing_wr_stomp;
+  input wire ing_wr_crcbad;
+  input wire ing_wr_cut;
+  input wire ing_wr_link_sb;
+  input wire [BUF_ADDR_BITS-1:0] ing_wr_prev;
+  output wire [BUF_ADDR_BITS-1:0] buf_wr_slot;
+  output wire buf_force_valid;
+  output wire [BANK_BITS-1:0] buf_force_bank;
+
+  // read side
+  input wire lst_rd_valid;
+  input wire [BUF_ADDR_BITS-1:0] lst_rd_slot;
+  output wire [FLIT_BITS-1:0] buf_rd_data;
+  input wire lst_free_valid;
+  input wire [BUF_ADDR_BITS-1:0] lst_free_slot;
+
+  // cut marks
+  input wire [VCS-1:0] ing_cut_sb;
+  input wire [VCS*BUF_ADDR_BITS-1:0] ing_cut_slot;
+
+  // sideband lookup
+  input wire [BUF_ADDR_BITS-1:0] lst_lk_slot;
+  output wire [BUF_ADDR_BITS-1:0] buf_lk_next;
+  output wire buf_lk_nextv;
+  output wire buf_lk_tail;
+  output wire buf_lk_stomp;
+  output wire buf_lk_crcbad;
+  output wire buf_lk_cut;
+
+  // free lists, one ring per bank holding the free slot indexes
+
+  reg [BANK_ADDR_BITS-1:0] fl_ring_q[0:BUF_BANKS-1][0:BANK_DEPTH-1];
+  reg [BANK_ADDR_BITS-1:0] fl_head_q[0:BUF_BANKS-1];
+  reg [BANK_ADDR_BITS-1:0] fl_tail_q[0:BUF_BANKS-1];
+  reg [BANK_CNT_BITS-1:0] fl_count_q[0:BUF_BANKS-1];
+
+  // bank choice
+  reg [BUF_BANKS-1:0] buf_nonfull;
+  reg [2:0] buf_nonfull_count;
+  reg [BANK_BITS-1:0] buf_last_nonfull;
+  reg [BANK_BITS-1:0] buf_best_all;
+  reg [BANK_BITS-1:0] buf_best_excl[0:BUF_BANKS-1];
+  integer b;
+  integer b_1;
+  integer b_2;
+  integer r;
+
+  always @(*) begin
+    buf_nonfull_count = 3'd0;
+    buf_last_nonfull  = {BANK_BITS{1'b0}};
+    for (b = 0; b < BUF_BANKS; b = b + 1) begin
+      buf_nonfull[b] = (fl_count_q[b] != {BANK_CNT_BITS{1'b0}});
+      buf_nonfull_count = buf_nonfull_count + {2'b00, buf_nonfull[b]};
+      if (buf_nonfull[b]) buf_last_nonfull = b[BANK_BITS-1:0];
+    end
+  end
+
+  // emptiest bank, lowest index on a tie
+  always @(*) begin
+    buf_best_all = {BANK_BITS{1'b0}};
+    for (b_1 = 1; b_1 < BUF_BANKS; b_1 = b_1 + 1) begin
+      if (fl_count_q[b_1] > fl_count_q[buf_best_all]) buf_best_all = b_1[BANK_BITS-1:0];
+    end
+    for (r = 0; r < BUF_BANKS; r = r + 1) begin
+      buf_best_excl[r] = (r == 0) ? 2'd1 : 2'd0;
+      for (b_1 = 0; b_1 < BUF_BANKS; b_1 = b_1 + 1) begin
+        if (b_1 != r && fl_count_q[b_1] > fl_count_q[buf_best_excl[r]]) begin
+          buf_best_excl[r] = b_1[BANK_BITS-1:0];
+        end
+      end
+    end
+  end
+
+  wire buf_forced = (buf_nonfull_count == 3'd1);
+  wire [BANK_BITS-1:0] buf_rd_bank = lst_rd_slot[BUF_ADDR_BITS-1-:BANK_BITS];
+  wire [BANK_BITS-1:0] buf_wr_bank = buf_forced ? buf_last_nonfull :
+      lst_rd_valid ? buf_best_excl[buf_rd_bank] : buf_best_all;
+  wire [BANK_ADDR_BITS-1:0] buf_wr_index = fl_ring_q[buf_wr_bank][fl_head_q[buf_wr_bank]];
+
+  assign buf_force_valid = ing_valid_s1 && buf_forced;
+  assign buf_force_bank = buf_last_nonfull;
+  assign buf_wr_slot = {buf_wr_bank, buf_wr_index};
+
+  // free list update
+  wire [BANK_BITS-1:0] buf_free_bank = lst_free_slot[BUF_ADDR_BITS-1-:BANK_BITS];
+  wire [BANK_ADDR_BITS-1:0] buf_free_index = lst_free_slot[BANK_ADDR_BITS-1:0];
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b_2 = 0; b_2 < BUF_BANKS; b_2 = b_2 + 1) begin
+        fl_head_q[b_2]  <= {BANK_ADDR_BITS{1'b0}};
+        fl_tail_q[b_2]  <= {BANK_ADDR_BITS{1'b0}};
+        fl_count_q[b_2] <= BANK_FULL_FREE;
+        for (i = 0; i < BANK_DEPTH; i = i + 1) begin
+          fl_ring_q[b_2][i] <= i[BANK_ADDR_BITS-1:0];
+        end
+      end
+    end else begin
+      for (b_2 = 0; b_2 < BUF_BANKS; b_2 = b_2 + 1) begin
+        if (ing_wr_valid && buf_wr_bank == b_2[BANK_BITS-1:0]) begin
+          fl_head_q[b_2] <= fl_head_q[b_2] + 1'b1;
+        end
+        if (lst_free_valid && buf_free_bank == b_2[BANK_BITS-1:0]) begin
+          fl_tail_q[b_2] <= fl_tail_q[b_2] + 1'b1;
+          fl_ring_q[b_2][fl_tail_q[b_2]] <= buf_free_index;
+        end
+        fl_count_q[b_2] <= fl_count_q[b_2] + {{BANK_ADDR_BITS{1'b0}}, lst_free_valid && buf_free_bank == b_2[BANK_BITS-1:0]} -
+            {{BANK_ADDR_BITS{1'b0}}, ing_wr_valid && buf_wr_bank == b_2[BANK_BITS-1:0]};
+      end
+    end
+  end
+
+  // SRAM banks
+
+  wire [FLIT_BITS-1:0] buf_bank_rdata[0:BUF_BANKS-1];
+  reg  [BANK_BITS-1:0] buf_rd_bank_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < BUF_BANKS; g = g + 1) begin : g_bank
+      wire bank_write = ing_wr_valid && (buf_wr_bank == g);
+      wire bank_read = lst_rd_valid && (buf_rd_bank == g);
+
+      rvr_sram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(FLIT_BITS)
+      ) u_bank (
+          .clk  (clk),
+          .ce   (bank_write || bank_read),
+          .we   (bank_write),
+          .addr (bank_write ? buf_wr_index : lst_rd_slot[BANK_ADDR_BITS-1:0]),
+          .wdata(ing_wr_data),
+          .rdata(buf_bank_rdata[g])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rd_bank_q <= {BANK_BITS{1'b0}};
+    end else if (lst_rd_valid) begin
+      buf_rd_bank_q <= buf_rd_bank;
+    end
+  end
+
+  assign buf_rd_data = buf_bank_rdata[buf_rd_bank_q];
+
+  // Slot sideband is written when the slot is written and read only for written
+  // slots, so it has no reset.
+  reg [BUF_ADDR_BITS-1:0] sb_next_q[0:BUF_FLITS-1];
+  reg [BUF_FLITS-1:0] sb_nextv_q;
+  reg [BUF_FLITS-1:0] sb_tail_q;
+  reg [BUF_FLITS-1:0] sb_stomp_q;
+  reg [BUF_FLITS-1:0] sb_crcbad_q;
+  reg [BUF_FLITS-1:0] sb_cut_q;
+  integer v;
+
+  always @(posedge clk) begin
+    if (ing_wr_valid) begin
+      sb_nextv_q[buf_wr_slot]  <= 1'b0;
+      sb_tail_q[buf_wr_slot]   <= ing_wr_tail;
+      sb_stomp_q[buf_wr_slot]  <= ing_wr_stomp;
+      sb_crcbad_q[buf_wr_slot] <= ing_wr_crcbad;
+      sb_cut_q[buf_wr_slot]    <= ing_wr_cut;
+    end
+    if (ing_wr_valid && ing_wr_link_sb) begin
+      sb_next_q[ing_wr_prev]  <= buf_wr_slot;
+      sb_nextv_q[ing_wr_prev] <= 1'b1;
+    end
+    for (v = 0; v < VCS; v = v + 1) begin
+      if (ing_cut_sb[v]) sb_cut_q[ing_cut_slot[v*BUF_ADDR_BITS+:BUF_ADDR_BITS]] <= 1'b1;
+    end
+  end
+
+  assign buf_lk_next = sb_next_q[lst_lk_slot];
+  assign buf_lk_nextv = sb_nextv_q[lst_lk_slot];
+  assign buf_lk_tail = sb_tail_q[lst_lk_slot];
+  assign buf_lk_stomp = sb_stomp_q[lst_lk_slot];
+  assign buf_lk_crcbad = sb_crcbad_q[lst_lk_slot];
+  assign buf_lk_cut = sb_cut_q[lst_lk_slot];
+
+endmodule

@@ -1,0 +1,633 @@
+// Packet lists and read scheduler of the input port. Packets with a known route wait
+// in lists per (input VC, target column) for classes 1 to 3 and in one ordered list
+// per input VC for class 0. Each list head keeps its own read position, so the
+// scheduler interleaves packets of different lists flit by flit, and picks one list
+// per cycle by age class and round robin among heads that hold a row pool credit,
+// have their next flit written (or owe a filler) and, for a class 0 header, pass the
+// ordering fence. Contained packets are walked and freed at the same rate.
+module rvr_inport_lists #(
+    parameter integer RADIX = 64,
+    parameter integer BUF_FLITS = 512
+) (
+    clk,
+    rst_n,
+    trk_ap_valid,
+    trk_ap_list,
+    trk_ap_slot,
+    trk_ap_desc,
+    trk_up_valid,
+    trk_up_list,
+    trk_up_desc,
+    lst_rf_re,
+    lst_rf_raddr,
+    rf_rdata,
+    lst_rr_cand_valid,
+    lst_rr_cand_list,
+    lst_rr_cand_slot,
+    rr_mark_valid,
+    rr_mark_list,
+    rr_rf_req,
+    rr_rf_slot,
+    lst_rr_rf_ack,
+    rr_pop_valid,
+    rr_pop_list,
+    lst_rr_pop_ack,
+    ev_link_valid,
+    ev_link_vc,
+    ev_link_prev,
+    ev_link_new,
+    ev_cut_valid,
+    ev_cut_slot,
+    ev_bad_valid,
+    ev_bad_slot,
+    ev_bad_value,
+    buf_force_valid,
+    buf_force_bank,
+    lst_rd_valid,
+    lst_rd_slot,
+    lst_lk_slot,
+    buf_lk_next,
+    buf_lk_nextv,
+    buf_lk_tail,
+    buf_lk_stomp,
+    buf_lk_crcbad,
+    buf_lk_cut,
+    lst_free_valid,
+    lst_free_slot,
+    lnk_usable,
+    dep_c0,
+    til_rcrd_valid,
+    til_rcrd_vc,
+    til_rcrd_pool,
+    lst_out_valid_s5,
+    lst_out_fill_s5,
+    lst_out_head_s5,
+    lst_out_tail_s5,
+    lst_out_stomp_s5,
+    lst_out_col_s5,
+    lst_out_orow_s5,
+    lst_out_vc_s5,
+    lst_out_level_s5,
+    lst_out_class_s5,
+    lst_out_pool_s5,
+    lst_out_rw_s5,
+    lst_ret_valid_q,
+    lst_ret_pool_q,
+    lst_ret_vc_q,
+    lst_drop_valid_q,
+    lst_drop_vc_q,
+    lst_evt_inc_q
+);
+
+  `include "rvr_defs.vh"
+  `include "rvr_sizes.vh"
+  `include "rvr_inport_desc.vh"
+
+  localparam integer NLISTS = VCS * (TILE_DIM + 1);
+  localparam integer C0_BASE = VCS * TILE_DIM;
+  localparam integer LIST_BITS = $clog2(NLISTS);
+  localparam integer BANK_BITS = 2;
+  localparam integer DEP_BITS = PORT_BITS + 1;
+  localparam integer INFLIGHT_BITS = 12;
+  localparam integer RSV_CRD_BITS = 3;
+  localparam integer SH_CRD_BITS = POOL_CNT_BITS;
+  localparam [RSV_CRD_BITS-1:0] ROW_RSV_INIT = POOL_RSV[RSV_CRD_BITS-1:0];
+  localparam integer ROW_SH_FLITS = POOL_FLITS - VCS * POOL_RSV;
+  localparam [SH_CRD_BITS-1:0] ROW_SH_INIT = ROW_SH_FLITS[SH_CRD_BITS-1:0];
+  localparam [EVT_INC_BITS-1:0] EVT_ONE = 1;
+  localparam [BUF_CNT_BITS-1:0] ONE_PACKET = 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // append of a routed packet, and in-place update of a class 0 head
+  input wire trk_ap_valid;
+  input wire [LIST_BITS-1:0] trk_ap_list;
+  input wire [BUF_ADDR_BITS-1:0] trk_ap_slot;
+  input wire [DESC_BITS-1:0] trk_ap_desc;
+  input wire trk_up_valid;
+  input wire [LIST_BITS-1:0] trk_up_list;
+  input wire [DESC_BITS-1:0] trk_up_desc;
+
+  // descriptor store read
+  output wire lst_rf_re;
+  output wire [BUF_ADDR_BITS-1:0] lst_rf_raddr;
+  input wire [DESC_BITS-1:0] rf_rdata;
+
+  // re-route engine
+  output wire lst_rr_cand_valid;
+  output reg [LIST_BITS-1:0] lst_rr_cand_list;
+  output wire [BUF_ADDR_BITS-1:0] lst_rr_cand_slot;
+  input wire rr_mark_valid;
+  input wire [LIST_BITS-1:0] rr_mark_list;
+  input wire rr_rf_req;
+  input wire [BUF_ADDR_BITS-1:0] rr_rf_slot;
+  output wire lst_rr_rf_ack;
+  input wire rr_pop_valid;
+  input wire [LIST_BITS-1:0] rr_pop_list;
+  output wire lst_rr_pop_ack;
+
+  // ingress events, one cycle after the write
+  input wire ev_link_valid;
+  input wire [VC_BITS-1:0] ev_link_vc;
+  input wire [BUF_ADDR_BITS-1:0] ev_link_prev;
+  input wire [BUF_ADDR_BITS-1:0] ev_link_new;
+  input wire [VCS-1:0] ev_cut_valid;
+  input wire [VCS*BUF_ADDR_BITS-1:0] ev_cut_slot;
+  input wire ev_bad_valid;
+  input wire [BUF_ADDR_BITS-1:0] ev_bad_slot;
+  input wire ev_bad_value;
+
+  // buffer
+  input wire buf_force_valid;
+  input wire [BANK_BITS-1:0] buf_force_bank;
+  output wire lst_rd_valid;
+  output wire [BUF_ADDR_BITS-1:0] lst_rd_slot;
+  output wire [BUF_ADDR_BITS-1:0] lst_lk_slot;
+  input wire [BUF_ADDR_BITS-1:0] buf_lk_next;
+  input wire buf_lk_nextv;
+  input wire buf_lk_tail;
+  input wire buf_lk_stomp;
+  input wire buf_lk_crcbad;
+  input wire buf_lk_cut;
+  output reg lst_free_valid;
+  output reg [BUF_ADDR_BITS-1:0] lst_free_slot;
+
+  // switch side
+  input wire [RADIX-1:0] lnk_usable;
+  input wire [VCS*DEP_BITS-1:0] dep_c0;
+  input wire [TILE_DIM-1:0] til_rcrd_valid;
+  input wire [TILE_DIM*VC_BITS-1:0] til_rcrd_vc;
+  input wire [TILE_DIM-1:0] til_rcrd_pool;
+
+  // flit toward the row bus, one cycle after the pick
+  output reg lst_out_valid_s5;
+  output reg lst_out_fill_s5;
+  output reg lst_out_head_s5;
+  output reg lst_out_tail_s5;
+  output reg lst_out_stomp_s5;
+  output reg [TILE_BITS-1:0] lst_out_col_s5;
+  output reg [TILE_BITS-1:0] lst_out_orow_s5;
+  output reg [VC_BITS-1:0] lst_out_vc_s5;
+  output reg [RW_PHASE_BITS-1:0] lst_out_level_s5;
+  output reg [HDR_CLASS_BITS-1:0] lst_out_class_s5;
+  output reg lst_out_pool_s5;
+  output reg [HDR_RW_BITS-1:0] lst_out_rw_s5;
+
+  // freed space and read-side events
+  output reg lst_ret_valid_q;
+  output reg lst_ret_pool_q;
+  output reg [VC_BITS-1:0] lst_ret_vc_q;
+  output reg lst_drop_valid_q;
+  output reg [VC_BITS-1:0] lst_drop_vc_q;
+  output reg [EVT_CODES*EVT_INC_BITS-1:0] lst_evt_inc_q;
+
+  // list state
+
+  // A packet's header slot is freed when the header is read, so the link out of a
+  // started head cannot live in pkt_next_q and is kept per list in lst_hd_next_q.
+  reg [BUF_CNT_BITS-1:0] lst_count_q[0:NLISTS-1];
+  wire [NLISTS-1:0] lst_valid;
+  reg [BUF_ADDR_BITS-1:0] lst_tail_q[0:NLISTS-1];
+  reg [BUF_ADDR_BITS-1:0] lst_hd_next_q[0:NLISTS-1];
+  reg [BUF_ADDR_BITS-1:0] pkt_next_q[0:BUF_FLITS-1];
+  reg [BUF_FLITS-1:0] slot_bad_q;
+
+  // head packet
+  reg [NLISTS-1:0] hd_ready_q;
+  reg [NLISTS-1:0] hd_rr_q;
+  reg [NLISTS-1:0] hd_bad_q;
+  reg [NLISTS-1:0] hd_drop_q;
+  reg [NLISTS-1:0] hd_pool_q;
+  reg [BUF_ADDR_BITS-1:0] hd_slot_q[0:NLISTS-1];
+  reg [PORT_BITS-1:0] hd_port_q[0:NLISTS-1];
+  reg [RW_PHASE_BITS-1:0] hd_level_q[0:NLISTS-1];
+  reg [HDR_RW_BITS-1:0] hd_rw_q[0:NLISTS-1];
+  reg [VERSION_BITS-1:0] hd_version_q[0:NLISTS-1];
+  reg [EVT_BITS-1:0] hd_reason_q[0:NLISTS-1];
+  reg [HDR_CLASS_BITS-1:0] hd_class_q[0:NLISTS-1];
+  reg [LEN_BITS-1:0] hd_len_q[0:NLISTS-1];
+
+  // read position of the head packet
+  reg [NLISTS-1:0] rd_ok_q;
+  reg [NLISTS-1:0] rd_fill_q;
+  reg [NLISTS-1:0] rd_started_q;
+  reg [NLISTS-1:0] rd_discard_q;
+  reg [BUF_ADDR_BITS-1:0] rd_slot_q[0:NLISTS-1];
+  reg [LEN_BITS-1:0] rd_sent_q[0:NLISTS-1];
+
+  // class 0 fence per input VC
+  reg [VERSION_BITS-1:0] fence_version_q[0:VCS-1];
+  reg [INFLIGHT_BITS-1:0] fence_inflight_q[0:VCS-1];
+
+  // row pool credits per tile column
+  reg [RSV_CRD_BITS-1:0] row_rsv_q[0:TILE_DIM*VCS-1];
+  reg [SH_CRD_BITS-1:0] row_sh_q[0:TILE_DIM-1];
+
+  // eligibility per list
+
+  wire [NLISTS-1:0] lst_disc;
+  wire [NLISTS-1:0] lst_usable;
+  wire [NLISTS-1:0] lst_cand;
+  wire [NLISTS-1:0] lst_req;
+  wire [NLISTS-1:0] lst_need_rr;
+  wire [NLISTS*VC_BITS-1:0] lst_vc_table;
+
+  genvar l;
+  generate
+    for (l = 0; l < NLISTS; l = l + 1) begin : g_list
+      localparam integer LIST_VC = (l < C0_BASE) ? (l / TILE_DIM) : (l - C0_BASE);
+      localparam integer LIST_COL = (l < C0_BASE) ? (l % TILE_DIM) : 0;
+      localparam [TILE_BITS-1:0] COL_CONST = LIST_COL[TILE_BITS-1:0];
+      localparam [VC_BITS-1:0] VC_CONST = LIST_VC[VC_BITS-1:0];
+      wire [TILE_BITS-1:0] list_orow = hd_port_q[l][PORT_BITS-1:TILE_BITS];
+      wire [TILE_BITS-1:0] list_col;
+      wire list_crd;
+      wire list_fence;
+      wire list_active;
+      wire list_hdr;
+      wire list_sram;
+
+      if (l < C0_BASE) begin : g_c123
+        assign list_col   = COL_CONST;
+        assign list_fence = 1'b1;
+      end else begin : g_c0
+        assign list_col = hd_port_q[l][TILE_BITS-1:0];
+        assign list_fence = (fence_inflight_q[LIST_VC] == {INFLIGHT_BITS{1'b0}}) ||
+            (fence_version_q[LIST_VC] == hd_version_q[l]);
+      end
+
+      assign lst_vc_table[l*VC_BITS+:VC_BITS] = VC_CONST;
+      assign lst_valid[l] = (lst_count_q[l] != {BUF_CNT_BITS{1'b0}});
+      assign lst_usable[l] = lnk_usable[{list_orow, list_col}];
+      assign list_crd = (row_rsv_q[list_col*VCS+LIST_VC] != {RSV_CRD_BITS{1'b0}}) ||
+          (row_sh_q[list_col] != {SH_CRD_BITS{1'b0}});
+      assign lst_disc[l] = rd_discard_q[l] || (!rd_started_q[l] && (hd_drop_q[l] || hd_bad_q[l]));
+      assign list_active = lst_valid[l] && hd_ready_q[l] && !hd_rr_q[l] && (rd_ok_q[l] || rd_fill_q[l]);
+      assign list_hdr = !rd_started_q[l];
+      assign list_sram = !rd_fill_q[l] && !lst_disc[l];
+      assign lst_cand[l] = list_active &&
+          (lst_disc[l] || (list_crd && (!list_hdr || (lst_usable[l] && list_fence))));
+      assign lst_req[l] = lst_cand[l] &&
+          !(buf_force_valid && list_sram && rd_slot_q[l][BUF_ADDR_BITS-1-:BANK_BITS] == buf_force_bank);
+      assign lst_need_rr[l] = lst_valid[l] && hd_ready_q[l] && !hd_rr_q[l] && list_hdr &&
+          !lst_disc[l] && !lst_usable[l];
+    end
+  endgenerate
+
+  // pick
+
+  wire [NLISTS-1:0] gnt_onehot;
+  wire gnt_any;
+
+  rvr_arb #(
+      .N(NLISTS)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (lst_req),
+      .accept (1'b1),
+      .gnt    (gnt_onehot),
+      .gnt_any(gnt_any)
+  );
+
+  reg [LIST_BITS-1:0] gnt_list;
+  integer i;
+  integer i_1;
+  integer i_2;
+  integer i_3;
+
+  always @(*) begin
+    gnt_list = {LIST_BITS{1'b0}};
+    for (i = 0; i < NLISTS; i = i + 1) begin
+      if (gnt_onehot[i]) gnt_list = gnt_list | i[LIST_BITS-1:0];
+    end
+  end
+
+  // granted list fields
+  wire gnt_c0 = (gnt_list >= C0_BASE[LIST_BITS-1:0]);
+  wire [VC_BITS-1:0] gnt_vc = list_vc_of(gnt_list);
+  wire [PORT_BITS-1:0] gnt_port = hd_port_q[gnt_list];
+  wire [TILE_BITS-1:0] gnt_col = gnt_c0 ? gnt_port[TILE_BITS-1:0] : gnt_list[TILE_BITS-1:0];
+  wire [BUF_ADDR_BITS-1:0] gnt_slot = rd_slot_q[gnt_list];
+  wire gnt_fill = rd_fill_q[gnt_list];
+  wire gnt_disc = lst_disc[gnt_list];
+  wire gnt_hdr = !rd_started_q[gnt_list];
+  wire [LEN_BITS-1:0] gnt_sent_next = rd_sent_q[gnt_list] + 1'b1;
+  wire gnt_last = gnt_fill ? (gnt_sent_next == hd_len_q[gnt_list]) : buf_lk_tail;
+  wire gnt_lane = gnt_any && !gnt_disc;
+  wire gnt_launch_c0 = gnt_lane && gnt_hdr && gnt_c0;
+  wire gnt_rsv_ok = (row_rsv_q[row_index(gnt_col, gnt_vc)] != {RSV_CRD_BITS{1'b0}});
+
+  function automatic integer row_index;
+    input [TILE_BITS-1:0] col;
+    input [VC_BITS-1:0] vc;
+    begin
+      row_index = {28'd0, col} * VCS + {28'd0, vc};
+    end
+  endfunction
+
+  function automatic [VC_BITS-1:0] list_vc_of;
+    input [LIST_BITS-1:0] index;
+    begin
+      list_vc_of = lst_vc_table[index*VC_BITS+:VC_BITS];
+    end
+  endfunction
+
+  assign lst_lk_slot  = gnt_slot;
+  assign lst_rd_valid = gnt_lane && !gnt_fill;
+  assign lst_rd_slot  = gnt_slot;
+
+  // head advance: a finished packet, or a class 1-3 head taken out for re-routing
+
+  reg adv_valid_q;
+  reg [LIST_BITS-1:0] adv_list_q;
+  reg ld_valid_q;
+  reg [LIST_BITS-1:0] ld_list_q;
+  reg [BUF_ADDR_BITS-1:0] ld_slot_q;
+
+  wire adv_valid = adv_valid_q || rr_pop_valid;
+  wire [LIST_BITS-1:0] adv_list = adv_valid_q ? adv_list_q : rr_pop_list;
+  wire adv_collapse = (lst_count_q[adv_list] == ONE_PACKET);
+  wire adv_read = adv_valid && !adv_collapse;
+  wire [BUF_ADDR_BITS-1:0] adv_next = lst_hd_next_q[adv_list];
+  wire adv_bypass = adv_valid && adv_collapse && trk_ap_valid && (trk_ap_list == adv_list);
+
+  assign lst_rr_pop_ack = rr_pop_valid && !adv_valid_q;
+  assign lst_rr_rf_ack = rr_rf_req && !adv_read;
+  assign lst_rf_re = adv_read || rr_rf_req;
+  assign lst_rf_raddr = adv_read ? adv_next : rr_rf_slot;
+
+  // append into an empty list loads the head at once
+  wire ap_empty = !lst_valid[trk_ap_list] || adv_bypass;
+
+  // CRC flag of a header slot, forwarding the write in flight
+  wire ap_bad = (ev_bad_valid && ev_bad_slot == trk_ap_slot) ? ev_bad_value : slot_bad_q[trk_ap_slot];
+  wire ld_bad = (ev_bad_valid && ev_bad_slot == ld_slot_q) ? ev_bad_value : slot_bad_q[ld_slot_q];
+
+  // re-route candidate, lowest index first
+  reg rr_found;
+
+  always @(*) begin
+    rr_found = 1'b0;
+    lst_rr_cand_list = {LIST_BITS{1'b0}};
+    for (i_1 = NLISTS - 1; i_1 >= 0; i_1 = i_1 - 1) begin
+      if (lst_need_rr[i_1]) begin
+        rr_found = 1'b1;
+        lst_rr_cand_list = i_1[LIST_BITS-1:0];
+      end
+    end
+  end
+
+  assign lst_rr_cand_valid = rr_found;
+  assign lst_rr_cand_slot  = hd_slot_q[lst_rr_cand_list];
+
+  // list state update
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
+        lst_count_q[i_2] <= {BUF_CNT_BITS{1'b0}};
+      end
+      hd_ready_q <= {NLISTS{1'b0}};
+      hd_rr_q <= {NLISTS{1'b0}};
+      hd_bad_q <= {NLISTS{1'b0}};
+      rd_ok_q <= {NLISTS{1'b0}};
+      rd_fill_q <= {NLISTS{1'b0}};
+      rd_started_q <= {NLISTS{1'b0}};
+      rd_discard_q <= {NLISTS{1'b0}};
+      adv_valid_q <= 1'b0;
+      adv_list_q <= {LIST_BITS{1'b0}};
+      ld_valid_q <= 1'b0;
+      ld_list_q <= {LIST_BITS{1'b0}};
+      ld_slot_q <= {BUF_ADDR_BITS{1'b0}};
+    end else begin
+      // wake-ups of heads waiting for the writer
+      for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
+        if (rd_started_q[i_2] && !rd_ok_q[i_2] && !rd_fill_q[i_2]) begin
+          if (ev_link_valid && ev_link_vc == lst_vc_table[i_2*VC_BITS+:VC_BITS] && ev_link_prev == rd_slot_q[i_2]) begin
+            rd_ok_q[i_2] <= 1'b1;
+          end
+          if (ev_cut_valid[lst_vc_table[i_2*VC_BITS+:VC_BITS]] &&
+              ev_cut_slot[lst_vc_table[i_2*VC_BITS+:VC_BITS]*BUF_ADDR_BITS+:BUF_ADDR_BITS] == rd_slot_q[i_2]) begin
+            rd_fill_q[i_2] <= 1'b1;
+          end
+        end
+        if (ev_bad_valid && ev_bad_value && ev_bad_slot == hd_slot_q[i_2]) hd_bad_q[i_2] <= 1'b1;
+      end
+
+      // granted list
+      if (gnt_any) begin
+        rd_started_q[gnt_list] <= 1'b1;
+        if (gnt_hdr && gnt_disc) rd_discard_q[gnt_list] <= 1'b1;
+        if (gnt_last) begin
+          hd_ready_q[gnt_list] <= 1'b0;
+        end else if (!gnt_fill && buf_lk_cut) begin
+          rd_fill_q[gnt_list] <= 1'b1;
+        end else if (!gnt_fill && !buf_lk_nextv) begin
+          rd_ok_q[gnt_list] <= 1'b0;
+        end
+      end
+      adv_valid_q <= gnt_any && gnt_last;
+      adv_list_q  <= gnt_list;
+
+      // advance
+      ld_valid_q  <= adv_read;
+      ld_list_q   <= adv_list;
+      ld_slot_q   <= adv_next;
+      if (adv_valid) hd_ready_q[adv_list] <= 1'b0;
+
+      // packets per list
+      for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
+        lst_count_q[i_2] <= lst_count_q[i_2] +
+            {{(BUF_CNT_BITS - 1) {1'b0}}, trk_ap_valid && trk_ap_list == i_2[LIST_BITS-1:0]} -
+            {{(BUF_CNT_BITS - 1) {1'b0}}, adv_valid && adv_list == i_2[LIST_BITS-1:0]};
+      end
+
+      // head load from the descriptor store
+      if (ld_valid_q) begin
+        hd_ready_q[ld_list_q] <= 1'b1;
+        hd_rr_q[ld_list_q] <= 1'b0;
+        hd_bad_q[ld_list_q] <= ld_bad;
+        rd_ok_q[ld_list_q] <= 1'b1;
+        rd_fill_q[ld_list_q] <= 1'b0;
+        rd_started_q[ld_list_q] <= 1'b0;
+        rd_discard_q[ld_list_q] <= 1'b0;
+      end
+
+      // append
+      if (trk_ap_valid) begin
+        if (ap_empty) begin
+          hd_ready_q[trk_ap_list] <= 1'b1;
+          hd_rr_q[trk_ap_list] <= 1'b0;
+          hd_bad_q[trk_ap_list] <= ap_bad;
+          rd_ok_q[trk_ap_list] <= 1'b1;
+          rd_fill_q[trk_ap_list] <= 1'b0;
+          rd_started_q[trk_ap_list] <= 1'b0;
+          rd_discard_q[trk_ap_list] <= 1'b0;
+        end
+      end
+
+      // re-route marks and in-place results
+      if (rr_mark_valid) hd_rr_q[rr_mark_list] <= 1'b1;
+      if (trk_up_valid) hd_rr_q[trk_up_list] <= 1'b0;
+    end
+  end
+
+
+  // Head fields and pointers hold no reset, because the valid and ready bits above
+  // guard every read of them.
+  always @(posedge clk) begin
+    if (gnt_any && !gnt_last) begin
+      rd_sent_q[gnt_list] <= gnt_sent_next;
+      if (!gnt_fill && !buf_lk_cut && buf_lk_nextv) rd_slot_q[gnt_list] <= buf_lk_next;
+    end
+
+    for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
+      if (rd_started_q[i_3] && !rd_ok_q[i_3] && !rd_fill_q[i_3] && ev_link_valid &&
+          ev_link_vc == lst_vc_table[i_3*VC_BITS+:VC_BITS] && ev_link_prev == rd_slot_q[i_3]) begin
+        rd_slot_q[i_3] <= ev_link_new;
+      end
+    end
+
+    if (ld_valid_q) begin
+      hd_slot_q[ld_list_q] <= ld_slot_q;
+      if (lst_count_q[ld_list_q] != ONE_PACKET) lst_hd_next_q[ld_list_q] <= pkt_next_q[ld_slot_q];
+      load_desc(ld_list_q, rf_rdata);
+      rd_slot_q[ld_list_q] <= ld_slot_q;
+      rd_sent_q[ld_list_q] <= {LEN_BITS{1'b0}};
+    end
+
+    if (trk_ap_valid) begin
+      lst_tail_q[trk_ap_list] <= trk_ap_slot;
+      if (ap_empty) begin
+        hd_slot_q[trk_ap_list] <= trk_ap_slot;
+        load_desc(trk_ap_list, trk_ap_desc);
+        rd_slot_q[trk_ap_list] <= trk_ap_slot;
+        rd_sent_q[trk_ap_list] <= {LEN_BITS{1'b0}};
+      end else if (lst_count_q[trk_ap_list] == ONE_PACKET) begin
+        lst_hd_next_q[trk_ap_list] <= trk_ap_slot;
+      end else begin
+        pkt_next_q[lst_tail_q[trk_ap_list]] <= trk_ap_slot;
+      end
+    end
+
+    if (trk_up_valid) begin
+      load_desc(trk_up_list, trk_up_desc);
+    end
+
+    if (ev_bad_valid) slot_bad_q[ev_bad_slot] <= ev_bad_value;
+  end
+
+  task automatic load_desc;
+    input [LIST_BITS-1:0] index;
+    input [DESC_BITS-1:0] desc;
+    begin
+      hd_port_q[index] <= desc[DESC_PORT_LSB+:PORT_BITS];
+      hd_level_q[index] <= desc[DESC_LEVEL_LSB+:DESC_LEVEL_BITS];
+      hd_rw_q[index] <= desc[DESC_RW_LSB+:HDR_RW_BITS];
+      hd_version_q[index] <= desc[DESC_VERSION_LSB+:VERSION_BITS];
+      hd_drop_q[index] <= desc[DESC_DROP_BIT];
+      hd_reason_q[index] <= desc[DESC_REASON_LSB+:EVT_BITS];
+      hd_pool_q[index] <= desc[DESC_POOL_BIT];
+      hd_class_q[index] <= desc[DESC_HDR_LSB+HDR_CLASS_LSB+:HDR_CLASS_BITS];
+      hd_len_q[index] <= desc[DESC_HDR_LSB+HDR_LEN_LSB+:LEN_BITS];
+    end
+  endtask
+
+  // class 0 fence
+  integer v;
+  integer v_1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        fence_version_q[v]  <= {VERSION_BITS{1'b0}};
+        fence_inflight_q[v] <= {INFLIGHT_BITS{1'b0}};
+      end
+    end else begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        fence_inflight_q[v] <= fence_inflight_q[v] +
+            {{(INFLIGHT_BITS - 1) {1'b0}}, gnt_launch_c0 && gnt_vc == v[VC_BITS-1:0]} -
+            {{(INFLIGHT_BITS - DEP_BITS) {1'b0}}, dep_c0[v*DEP_BITS+:DEP_BITS]};
+      end
+      if (gnt_launch_c0) fence_version_q[gnt_vc] <= hd_version_q[gnt_list];
+    end
+  end
+
+  // row pool credits
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < TILE_DIM; c = c + 1) begin
+        row_sh_q[c] <= ROW_SH_INIT;
+        for (v_1 = 0; v_1 < VCS; v_1 = v_1 + 1) begin
+          row_rsv_q[c*VCS+v_1] <= ROW_RSV_INIT;
+        end
+      end
+    end else begin
+      for (c = 0; c < TILE_DIM; c = c + 1) begin
+        row_sh_q[c] <= row_sh_q[c] +
+            {{(SH_CRD_BITS - 1) {1'b0}}, til_rcrd_valid[c] && til_rcrd_pool[c] == POOL_SHARED} -
+            {{(SH_CRD_BITS - 1) {1'b0}}, gnt_lane && !gnt_rsv_ok && gnt_col == c[TILE_BITS-1:0]};
+        for (v_1 = 0; v_1 < VCS; v_1 = v_1 + 1) begin
+          row_rsv_q[c*VCS+v_1] <= row_rsv_q[c*VCS+v_1] +
+              {{(RSV_CRD_BITS - 1) {1'b0}}, til_rcrd_valid[c] && til_rcrd_pool[c] == POOL_RESERVED &&
+               til_rcrd_vc[c*VC_BITS+:VC_BITS] == v_1[VC_BITS-1:0]} -
+              {{(RSV_CRD_BITS - 1) {1'b0}}, gnt_lane && gnt_rsv_ok &&
+               gnt_col == c[TILE_BITS-1:0] && gnt_vc == v_1[VC_BITS-1:0]};
+        end
+      end
+    end
+  end
+
+  // flit toward the row bus
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lst_out_valid_s5 <= 1'b0;
+      lst_free_valid <= 1'b0;
+      lst_ret_valid_q <= 1'b0;
+      lst_drop_valid_q <= 1'b0;
+      lst_evt_inc_q <= {(EVT_CODES * EVT_INC_BITS) {1'b0}};
+    end else begin
+      lst_out_valid_s5 <= gnt_lane;
+      lst_free_valid <= gnt_any && !gnt_fill;
+      lst_ret_valid_q <= gnt_any;
+      lst_drop_valid_q <= gnt_any && gnt_disc && gnt_last;
+      lst_evt_inc_q <= {(EVT_CODES * EVT_INC_BITS) {1'b0}};
+      if (gnt_any && gnt_last && gnt_disc) begin
+        lst_evt_inc_q[evt_code(gnt_list)*EVT_INC_BITS+:EVT_INC_BITS] <= EVT_ONE;
+      end else if (gnt_lane && gnt_last && !gnt_fill && buf_lk_crcbad) begin
+        lst_evt_inc_q[EVT_STOMP_CRC*EVT_INC_BITS+:EVT_INC_BITS] <= EVT_ONE;
+      end
+    end
+  end
+
+  function automatic [EVT_BITS-1:0] evt_code;
+    input [LIST_BITS-1:0] index;
+    begin
+      evt_code = hd_drop_q[index] ? hd_reason_q[index] : EVT_DROP_CRC;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    lst_out_fill_s5 <= gnt_fill;
+    lst_out_head_s5 <= gnt_hdr;
+    lst_out_tail_s5 <= gnt_last;
+    lst_out_stomp_s5 <= gnt_last && (gnt_fill || buf_lk_stomp || buf_lk_crcbad);
+    lst_out_col_s5 <= gnt_col;
+    lst_out_orow_s5 <= gnt_port[PORT_BITS-1:TILE_BITS];
+    lst_out_vc_s5 <= gnt_vc;
+    lst_out_level_s5 <= hd_level_q[gnt_list];
+    lst_out_class_s5 <= hd_class_q[gnt_list];
+    lst_out_pool_s5 <= gnt_rsv_ok ? POOL_RESERVED : POOL_SHARED;
+    lst_out_rw_s5 <= hd_rw_q[gnt_list];
+    lst_free_slot <= gnt_slot;
+    lst_ret_pool_q <= hd_pool_q[gnt_list];
+    lst_ret_vc_q <= gnt_vc;
+    lst_drop_vc_q <= gnt_vc;
+  end
+
+endmodule
