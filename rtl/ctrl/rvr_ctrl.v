@@ -1,0 +1,294 @@
+// Control plane: AXI4-Lite slave, register file, bank and table commands, link
+// state, event totals and interrupts. The AXI front end presents one write and one
+// read per cycle on an internal register bus, and each part decodes its own
+// addresses. An address that no part claims answers DECERR.
+module rvr_ctrl #(
+    parameter integer RADIX = 64,
+    parameter integer BUF_FLITS = 512
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite slave
+    input wire rvr_axi_awvalid,
+    output wire rvr_axi_awready,
+    input wire [15:0] rvr_axi_awaddr,
+    input wire [2:0] rvr_axi_awprot,
+    input wire rvr_axi_wvalid,
+    output wire rvr_axi_wready,
+    input wire [31:0] rvr_axi_wdata,
+    input wire [3:0] rvr_axi_wstrb,
+    output wire rvr_axi_bvalid,
+    input wire rvr_axi_bready,
+    output wire [1:0] rvr_axi_bresp,
+    input wire rvr_axi_arvalid,
+    output wire rvr_axi_arready,
+    input wire [15:0] rvr_axi_araddr,
+    input wire [2:0] rvr_axi_arprot,
+    output wire rvr_axi_rvalid,
+    input wire rvr_axi_rready,
+    output wire [31:0] rvr_axi_rdata,
+    output wire [1:0] rvr_axi_rresp,
+
+    // interrupts
+    output wire rvr_irq_error,
+    output wire rvr_irq_link,
+    output wire rvr_irq_reconfig,
+
+    // link state
+    input  wire [RADIX-1:0] rvr_link_up,
+    output wire [RADIX-1:0] cfg_link_en_q,
+
+    // configuration
+    output wire [9:0] cfg_own_group_q,
+    output wire [4:0] cfg_own_router_q,
+    output wire [RADIX*2-1:0] cfg_port_role_q,
+    output wire [3:0] cfg_hop_limit_q,
+    output wire [RADIX*12-1:0] cfg_rsv_vc_q,
+    output wire [RADIX*48-1:0] cfg_vc_map_q,
+    output wire [3:0] cfg_bank_state_q,
+    output wire [RADIX-1:0] lnk_usable_q,
+    output wire [7:0] lnk_version_q,
+
+    // table broadcast and read-back
+    output wire cfg_tbl_wr_valid,
+    output wire [1:0] cfg_tbl_wr_sel,
+    output wire cfg_tbl_wr_bank,
+    output wire [9:0] cfg_tbl_wr_index,
+    output wire [43:0] cfg_tbl_wr_data,
+    output wire cfg_tbl_rd_valid,
+    output wire [1:0] cfg_tbl_rd_sel,
+    output wire cfg_tbl_rd_bank,
+    output wire [9:0] cfg_tbl_rd_index,
+    input wire rte_tbl_rd_valid_q,
+    input wire [43:0] rte_tbl_rd_data_q,
+    input wire rte_init_done_q,
+
+    // events and status of every port
+    input wire [RADIX-1:0] inp_ing_evt_valid_q,
+    input wire [RADIX*4-1:0] inp_ing_evt_code_q,
+    input wire [RADIX-1:0] inp_rd_evt_valid_q,
+    input wire [RADIX*4-1:0] inp_rd_evt_code_q,
+    input wire [RADIX-1:0] rte_evt_valid_q,
+    input wire [RADIX*4-1:0] rte_evt_code_q,
+    input wire [RADIX-1:0] out_evt_valid_q,
+    input wire [RADIX*4-1:0] out_evt_code_q,
+    input wire [RADIX*12-1:0] out_vc_empty_q
+);
+
+  `include "rvr_regs.vh"
+
+  // The protection bits carry no meaning for this slave.
+  wire unused_prot = ^{rvr_axi_awprot, rvr_axi_arprot};
+
+  wire cfg_bus_wr_valid;
+  wire [15:2] cfg_bus_wr_addr;
+  wire [31:0] cfg_bus_wr_data;
+  wire [3:0] cfg_bus_wr_strb;
+  wire cfg_bus_wr_done;
+  wire [1:0] cfg_bus_wr_resp;
+  wire cfg_bus_rd_valid;
+  wire [15:2] cfg_bus_rd_addr;
+  wire [31:0] cfg_bus_rd_data;
+  wire [1:0] cfg_bus_rd_resp;
+
+  wire cfg_glb_wr_hit;
+  wire [1:0] cfg_glb_wr_resp;
+  wire cfg_glb_rd_hit;
+  wire [31:0] cfg_glb_rd_data;
+  wire cfg_port_wr_hit;
+  wire [1:0] cfg_port_wr_resp;
+  wire cfg_port_rd_hit;
+  wire [31:0] cfg_port_rd_data;
+  wire cfg_tab_wr_hit;
+  wire cfg_tab_wr_done;
+  wire [1:0] cfg_tab_wr_resp;
+  wire cfg_tab_rd_hit;
+  wire [31:0] cfg_tab_rd_data;
+  wire sta_wr_hit;
+  wire [1:0] sta_wr_resp;
+  wire sta_rd_hit;
+  wire [31:0] sta_rd_data;
+
+  wire [RADIX-1:0] cfg_port_enable_q;
+  wire [RADIX-1:0] cfg_port_link_en_q;
+  wire [RADIX-1:0] lnk_link_up_q;
+  wire cfg_bank_commit;
+  wire lnk_change;
+
+  // AXI front end
+  rvr_ctrl_axil u_axil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rvr_axi_awvalid(rvr_axi_awvalid),
+      .rvr_axi_awready(rvr_axi_awready),
+      .rvr_axi_awaddr(rvr_axi_awaddr),
+      .rvr_axi_wvalid(rvr_axi_wvalid),
+      .rvr_axi_wready(rvr_axi_wready),
+      .rvr_axi_wdata(rvr_axi_wdata),
+      .rvr_axi_wstrb(rvr_axi_wstrb),
+      .rvr_axi_bvalid(rvr_axi_bvalid),
+      .rvr_axi_bready(rvr_axi_bready),
+      .rvr_axi_bresp(rvr_axi_bresp),
+      .rvr_axi_arvalid(rvr_axi_arvalid),
+      .rvr_axi_arready(rvr_axi_arready),
+      .rvr_axi_araddr(rvr_axi_araddr),
+      .rvr_axi_rvalid(rvr_axi_rvalid),
+      .rvr_axi_rready(rvr_axi_rready),
+      .rvr_axi_rdata(rvr_axi_rdata),
+      .rvr_axi_rresp(rvr_axi_rresp),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_wr_done(cfg_bus_wr_done),
+      .cfg_bus_wr_resp(cfg_bus_wr_resp),
+      .cfg_bus_rd_valid(cfg_bus_rd_valid),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .cfg_bus_rd_data(cfg_bus_rd_data),
+      .cfg_bus_rd_resp(cfg_bus_rd_resp)
+  );
+
+  // response merge; every part drives zero when it is not addressed
+  wire wr_hit = cfg_glb_wr_hit | cfg_port_wr_hit | cfg_tab_wr_hit | sta_wr_hit;
+  wire rd_hit = cfg_glb_rd_hit | cfg_port_rd_hit | cfg_tab_rd_hit | sta_rd_hit;
+  wire [1:0] wr_part_resp = ({2{cfg_glb_wr_hit}} & cfg_glb_wr_resp) |
+      ({2{cfg_port_wr_hit}} & cfg_port_wr_resp) | ({2{cfg_tab_wr_hit}} & cfg_tab_wr_resp) |
+      ({2{sta_wr_hit}} & sta_wr_resp);
+
+  assign cfg_bus_wr_done = !cfg_tab_wr_hit || cfg_tab_wr_done;
+  assign cfg_bus_wr_resp = wr_hit ? wr_part_resp : AXI_RESP_DECERR;
+  assign cfg_bus_rd_data = cfg_glb_rd_data | cfg_port_rd_data | cfg_tab_rd_data | sta_rd_data;
+  assign cfg_bus_rd_resp = rd_hit ? AXI_RESP_OKAY : AXI_RESP_DECERR;
+
+  // global registers and interrupts
+  rvr_ctrl_regs #(
+      .RADIX(RADIX),
+      .BUF_FLITS(BUF_FLITS)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .cfg_glb_wr_hit(cfg_glb_wr_hit),
+      .cfg_glb_wr_resp(cfg_glb_wr_resp),
+      .cfg_glb_rd_hit(cfg_glb_rd_hit),
+      .cfg_glb_rd_data(cfg_glb_rd_data),
+      .inp_ing_evt_valid_q(inp_ing_evt_valid_q),
+      .inp_ing_evt_code_q(inp_ing_evt_code_q),
+      .lnk_change(lnk_change),
+      .cfg_bank_commit(cfg_bank_commit),
+      .lnk_version_q(lnk_version_q),
+      .cfg_own_group_q(cfg_own_group_q),
+      .cfg_own_router_q(cfg_own_router_q),
+      .cfg_hop_limit_q(cfg_hop_limit_q),
+      .rvr_irq_error(rvr_irq_error),
+      .rvr_irq_link(rvr_irq_link),
+      .rvr_irq_reconfig(rvr_irq_reconfig)
+  );
+
+  // per-port registers
+  rvr_ctrl_ports #(
+      .RADIX(RADIX)
+  ) u_ports (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .cfg_port_wr_hit(cfg_port_wr_hit),
+      .cfg_port_wr_resp(cfg_port_wr_resp),
+      .cfg_port_rd_hit(cfg_port_rd_hit),
+      .cfg_port_rd_data(cfg_port_rd_data),
+      .lnk_link_up_q(lnk_link_up_q),
+      .lnk_usable_q(lnk_usable_q),
+      .cfg_link_en_q(cfg_link_en_q),
+      .out_vc_empty_q(out_vc_empty_q),
+      .cfg_port_role_q(cfg_port_role_q),
+      .cfg_port_enable_q(cfg_port_enable_q),
+      .cfg_port_link_en_q(cfg_port_link_en_q),
+      .cfg_rsv_vc_q(cfg_rsv_vc_q),
+      .cfg_vc_map_q(cfg_vc_map_q)
+  );
+
+  // banks and table commands
+  rvr_ctrl_tables u_tables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .cfg_tab_wr_hit(cfg_tab_wr_hit),
+      .cfg_tab_wr_done(cfg_tab_wr_done),
+      .cfg_tab_wr_resp(cfg_tab_wr_resp),
+      .cfg_tab_rd_hit(cfg_tab_rd_hit),
+      .cfg_tab_rd_data(cfg_tab_rd_data),
+      .cfg_bank_state_q(cfg_bank_state_q),
+      .cfg_bank_commit(cfg_bank_commit),
+      .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
+      .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
+      .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
+      .cfg_tbl_wr_index(cfg_tbl_wr_index),
+      .cfg_tbl_wr_data(cfg_tbl_wr_data),
+      .cfg_tbl_rd_valid(cfg_tbl_rd_valid),
+      .cfg_tbl_rd_sel(cfg_tbl_rd_sel),
+      .cfg_tbl_rd_bank(cfg_tbl_rd_bank),
+      .cfg_tbl_rd_index(cfg_tbl_rd_index),
+      .rte_tbl_rd_valid_q(rte_tbl_rd_valid_q),
+      .rte_tbl_rd_data_q(rte_tbl_rd_data_q),
+      .rte_init_done_q(rte_init_done_q)
+  );
+
+  // link state
+  rvr_ctrl_link #(
+      .RADIX(RADIX)
+  ) u_link (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rvr_link_up(rvr_link_up),
+      .cfg_port_role_q(cfg_port_role_q),
+      .cfg_port_enable_q(cfg_port_enable_q),
+      .cfg_port_link_en_q(cfg_port_link_en_q),
+      .rte_init_done_q(rte_init_done_q),
+      .cfg_bank_commit(cfg_bank_commit),
+      .cfg_link_en_q(cfg_link_en_q),
+      .lnk_link_up_q(lnk_link_up_q),
+      .lnk_usable_q(lnk_usable_q),
+      .lnk_version_q(lnk_version_q),
+      .lnk_change(lnk_change)
+  );
+
+  // event totals
+  rvr_ctrl_stats #(
+      .RADIX(RADIX)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_valid(cfg_bus_rd_valid),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .sta_wr_hit(sta_wr_hit),
+      .sta_wr_resp(sta_wr_resp),
+      .sta_rd_hit(sta_rd_hit),
+      .sta_rd_data(sta_rd_data),
+      .inp_ing_evt_valid_q(inp_ing_evt_valid_q),
+      .inp_ing_evt_code_q(inp_ing_evt_code_q),
+      .inp_rd_evt_valid_q(inp_rd_evt_valid_q),
+      .inp_rd_evt_code_q(inp_rd_evt_code_q),
+      .rte_evt_valid_q(rte_evt_valid_q),
+      .rte_evt_code_q(rte_evt_code_q),
+      .out_evt_valid_q(out_evt_valid_q),
+      .out_evt_code_q(out_evt_code_q)
+  );
+
+endmodule

@@ -1,0 +1,256 @@
+// Global registers, interrupt status and error capture of the control plane.
+// Error events from every input are registered first, then ORed into the status
+// bits and priority-encoded (lowest port first) into ERR_CAPTURE. A status bit
+// that is set by an event in the same cycle as a clearing write stays set.
+module rvr_ctrl_regs #(
+    parameter integer RADIX = 64,
+    parameter integer BUF_FLITS = 512
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // register bus
+    input wire cfg_bus_wr_valid,
+    input wire [15:2] cfg_bus_wr_addr,
+    input wire [31:0] cfg_bus_wr_data,
+    input wire [3:0] cfg_bus_wr_strb,
+    input wire [15:2] cfg_bus_rd_addr,
+    output wire cfg_glb_wr_hit,
+    output wire [1:0] cfg_glb_wr_resp,
+    output wire cfg_glb_rd_hit,
+    output reg [31:0] cfg_glb_rd_data,
+
+    // interrupt sources
+    input wire [RADIX-1:0] inp_ing_evt_valid_q,
+    input wire [RADIX*4-1:0] inp_ing_evt_code_q,
+    input wire lnk_change,
+    input wire cfg_bank_commit,
+    input wire [7:0] lnk_version_q,
+
+    // configuration
+    output reg [9:0] cfg_own_group_q,
+    output reg [4:0] cfg_own_router_q,
+    output reg [3:0] cfg_hop_limit_q,
+    output reg rvr_irq_error,
+    output reg rvr_irq_link,
+    output reg rvr_irq_reconfig
+);
+
+  `include "rvr_defs.vh"
+  `include "rvr_regs.vh"
+
+  localparam [31:0] BUILD_VALUE = (RADIX << BUILD_RADIX_LSB) | (BUF_FLITS << BUILD_BUF_LSB) |
+      (VCS << BUILD_VCS_LSB);
+  localparam integer MODE_FIELD_BITS = CLASSES * MODE_BITS;
+
+  // byte-wise write merge
+  function automatic [31:0] merge;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strb;
+    integer b;
+    begin
+      merge = old_value;
+      for (b = 0; b < 4; b = b + 1) begin
+        if (strb[b]) merge[8*b+:8] = new_value[8*b+:8];
+      end
+    end
+  endfunction
+
+  reg [QUIESCE_BITS-1:0] cfg_quiesce_q;
+  reg [MODE_FIELD_BITS-1:MODE_BITS] cfg_class_mode_q;
+  reg [31:0] cfg_class_bias_q;
+  reg [IRQ_BITS-1:0] cfg_irq_status_q;
+  reg [IRQ_BITS-1:0] cfg_irq_enable_q;
+  reg [RADIX-1:0] cfg_err_overflow_q;
+  reg [RADIX-1:0] cfg_err_framing_q;
+  reg cfg_err_valid_q;
+  reg [5:0] cfg_err_port_q;
+  reg [EVT_BITS-1:0] cfg_err_code_q;
+
+  // register images as read
+  wire [31:0] own_id_image = {11'd0, cfg_own_router_q, 6'd0, cfg_own_group_q};
+  wire [31:0] hop_limit_image = {28'd0, cfg_hop_limit_q};
+  wire [31:0] quiesce_image = {{(32 - QUIESCE_BITS) {1'b0}}, cfg_quiesce_q};
+  wire [31:0] class_mode_image = {24'd0, cfg_class_mode_q, {MODE_BITS{1'b0}}};
+  wire [31:0] irq_status_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_status_q};
+  wire [31:0] irq_enable_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_enable_q};
+  wire [31:0] version_image = {{(32 - VERSION_BITS) {1'b0}}, lnk_version_q};
+  reg [31:0] err_image;
+
+  always @(*) begin
+    err_image = 32'd0;
+    err_image[ERR_PORT_LSB+:6] = cfg_err_port_q;
+    err_image[ERR_CODE_LSB+:EVT_BITS] = cfg_err_code_q;
+    err_image[ERR_VALID_BIT] = cfg_err_valid_q;
+  end
+
+  // write decode
+  wire wr_own_id = (cfg_bus_wr_addr == REG_OWN_ID[15:2]);
+  wire wr_hop_limit = (cfg_bus_wr_addr == REG_HOP_LIMIT[15:2]);
+  wire wr_quiesce = (cfg_bus_wr_addr == REG_QUIESCE_BOUND[15:2]);
+  wire wr_class_mode = (cfg_bus_wr_addr == REG_CLASS_MODE[15:2]);
+  wire wr_class_bias = (cfg_bus_wr_addr == REG_CLASS_BIAS[15:2]);
+  wire wr_irq_status = (cfg_bus_wr_addr == REG_IRQ_STATUS[15:2]);
+  wire wr_irq_enable = (cfg_bus_wr_addr == REG_IRQ_ENABLE[15:2]);
+  wire wr_read_only = (cfg_bus_wr_addr == REG_ID[15:2]) ||
+      (cfg_bus_wr_addr == REG_BUILD[15:2]) ||
+      (cfg_bus_wr_addr == REG_ROUTE_VERSION[15:2]) ||
+      (cfg_bus_wr_addr == REG_ERR_CAPTURE[15:2]);
+  wire wr_writable = wr_own_id | wr_hop_limit | wr_quiesce | wr_class_mode | wr_class_bias |
+      wr_irq_status | wr_irq_enable;
+
+  assign cfg_glb_wr_hit  = wr_writable | wr_read_only;
+  assign cfg_glb_wr_resp = wr_read_only ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+
+  reg [31:0] wr_image;
+
+  // W1C merges into zero, so bytes without a strobe clear nothing
+  always @(*) begin
+    case (cfg_bus_wr_addr)
+      REG_OWN_ID[15:2]: wr_image = own_id_image;
+      REG_HOP_LIMIT[15:2]: wr_image = hop_limit_image;
+      REG_QUIESCE_BOUND[15:2]: wr_image = quiesce_image;
+      REG_CLASS_MODE[15:2]: wr_image = class_mode_image;
+      REG_CLASS_BIAS[15:2]: wr_image = cfg_class_bias_q;
+      REG_IRQ_ENABLE[15:2]: wr_image = irq_enable_image;
+      default: wr_image = 32'd0;
+    endcase
+  end
+
+  wire [31:0] wr_merged = merge(wr_image, cfg_bus_wr_data, cfg_bus_wr_strb);
+
+  // plain registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_own_group_q <= 10'd0;
+      cfg_own_router_q <= 5'd0;
+      cfg_hop_limit_q <= HOP_LIMIT_RESET;
+      cfg_quiesce_q <= QUIESCE_RESET;
+      cfg_class_mode_q <= {(MODE_FIELD_BITS - MODE_BITS) {1'b0}};
+      cfg_class_bias_q <= 32'd0;
+      cfg_irq_enable_q <= {IRQ_BITS{1'b0}};
+    end else if (cfg_bus_wr_valid) begin
+      if (wr_own_id) begin
+        cfg_own_group_q  <= wr_merged[OWN_GROUP_LSB+:10];
+        cfg_own_router_q <= wr_merged[OWN_ROUTER_LSB+:5];
+      end
+      if (wr_hop_limit) cfg_hop_limit_q <= wr_merged[3:0];
+      if (wr_quiesce) cfg_quiesce_q <= wr_merged[QUIESCE_BITS-1:0];
+      if (wr_class_mode) cfg_class_mode_q <= wr_merged[MODE_FIELD_BITS-1:MODE_BITS];
+      if (wr_class_bias) cfg_class_bias_q <= wr_merged;
+      if (wr_irq_enable) cfg_irq_enable_q <= wr_merged[IRQ_BITS-1:0];
+    end
+  end
+
+  // error events, registered per port
+  genvar g;
+
+  generate
+    for (g = 0; g < RADIX; g = g + 1) begin : g_err
+      wire [EVT_BITS-1:0] code = inp_ing_evt_code_q[g*EVT_BITS+:EVT_BITS];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cfg_err_overflow_q[g] <= 1'b0;
+          cfg_err_framing_q[g]  <= 1'b0;
+        end else begin
+          cfg_err_overflow_q[g] <= inp_ing_evt_valid_q[g] && (code == EVT_DROP_OVERFLOW);
+          cfg_err_framing_q[g]  <= inp_ing_evt_valid_q[g] && (code == EVT_FRAMING);
+        end
+      end
+    end
+  endgenerate
+
+  // lowest port with an error
+  wire [RADIX-1:0] err_any = cfg_err_overflow_q | cfg_err_framing_q;
+  reg [5:0] err_first_port;
+  reg err_first_overflow;
+  integer e;
+
+  always @(*) begin
+    err_first_port = 6'd0;
+    err_first_overflow = 1'b0;
+    for (e = RADIX - 1; e >= 0; e = e - 1) begin
+      if (err_any[e]) begin
+        err_first_port = e[5:0];
+        err_first_overflow = cfg_err_overflow_q[e];
+      end
+    end
+  end
+
+  // interrupt status
+  wire [IRQ_BITS-1:0] irq_set;
+  wire [IRQ_BITS-1:0] irq_clear = (cfg_bus_wr_valid && wr_irq_status) ?
+      wr_merged[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
+  wire [IRQ_BITS-1:0] irq_status_next = (cfg_irq_status_q & ~irq_clear) | irq_set;
+  wire [IRQ_BITS-1:0] irq_enable_eff = (cfg_bus_wr_valid && wr_irq_enable) ?
+      wr_merged[IRQ_BITS-1:0] : cfg_irq_enable_q;
+  wire [IRQ_BITS-1:0] irq_pending = irq_status_next & irq_enable_eff;
+
+  assign irq_set[IRQ_ERR_OVERFLOW] = |cfg_err_overflow_q;
+  assign irq_set[IRQ_ERR_FRAMING] = |cfg_err_framing_q;
+  assign irq_set[IRQ_LINK_CHANGE] = lnk_change;
+  assign irq_set[IRQ_RECONFIG_ABORT] = 1'b0;
+  assign irq_set[IRQ_RECONFIG_DONE] = cfg_bank_commit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_irq_status_q <= {IRQ_BITS{1'b0}};
+      rvr_irq_error <= 1'b0;
+      rvr_irq_link <= 1'b0;
+      rvr_irq_reconfig <= 1'b0;
+    end else begin
+      cfg_irq_status_q <= irq_status_next;
+      rvr_irq_error <= irq_pending[IRQ_ERR_OVERFLOW] | irq_pending[IRQ_ERR_FRAMING];
+      rvr_irq_link <= irq_pending[IRQ_LINK_CHANGE];
+      rvr_irq_reconfig <= irq_pending[IRQ_RECONFIG_ABORT] | irq_pending[IRQ_RECONFIG_DONE];
+    end
+  end
+
+  // error capture, held while either error bit is set
+  wire err_bits_set = |irq_status_next[IRQ_ERR_FRAMING:IRQ_ERR_OVERFLOW];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_err_valid_q <= 1'b0;
+      cfg_err_port_q  <= 6'd0;
+      cfg_err_code_q  <= EVT_NONE;
+    end else if (!err_bits_set) begin
+      cfg_err_valid_q <= 1'b0;
+      cfg_err_port_q  <= 6'd0;
+      cfg_err_code_q  <= EVT_NONE;
+    end else if (!cfg_err_valid_q && (|err_any)) begin
+      cfg_err_valid_q <= 1'b1;
+      cfg_err_port_q  <= err_first_port;
+      cfg_err_code_q  <= err_first_overflow ? EVT_DROP_OVERFLOW : EVT_FRAMING;
+    end
+  end
+
+  // read mux
+  reg rd_hit;
+
+  always @(*) begin
+    rd_hit = 1'b1;
+    case (cfg_bus_rd_addr)
+      REG_ID[15:2]: cfg_glb_rd_data = ID_VALUE;
+      REG_BUILD[15:2]: cfg_glb_rd_data = BUILD_VALUE;
+      REG_OWN_ID[15:2]: cfg_glb_rd_data = own_id_image;
+      REG_HOP_LIMIT[15:2]: cfg_glb_rd_data = hop_limit_image;
+      REG_QUIESCE_BOUND[15:2]: cfg_glb_rd_data = quiesce_image;
+      REG_CLASS_MODE[15:2]: cfg_glb_rd_data = class_mode_image;
+      REG_CLASS_BIAS[15:2]: cfg_glb_rd_data = cfg_class_bias_q;
+      REG_IRQ_STATUS[15:2]: cfg_glb_rd_data = irq_status_image;
+      REG_IRQ_ENABLE[15:2]: cfg_glb_rd_data = irq_enable_image;
+      REG_ROUTE_VERSION[15:2]: cfg_glb_rd_data = version_image;
+      REG_ERR_CAPTURE[15:2]: cfg_glb_rd_data = err_image;
+      default: begin
+        rd_hit = 1'b0;
+        cfg_glb_rd_data = 32'd0;
+      end
+    endcase
+  end
+
+  assign cfg_glb_rd_hit = rd_hit;
+
+endmodule
