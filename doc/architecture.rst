@@ -282,11 +282,11 @@ instantiates its own ``rvr_route``.
    * - ``inp_ing_evt_valid_q``, ``inp_ing_evt_code_q``
      - out
      - 1, EVT_BITS
-     - ingress event (overflow, framing, stomp arrived, fill, CRC stomp)
+     - ingress event (overflow, framing, stomp arrived, fill)
    * - ``inp_rd_evt_valid_q``, ``inp_rd_evt_code_q``
      - out
      - 1, EVT_BITS
-     - read-side event (drop reasons, reroute)
+     - read-side event (drop reasons, CRC stomp, reroute)
    * - ``rte_evt_valid_q``, ``rte_evt_code_q``
      - out
      - 1, EVT_BITS
@@ -415,12 +415,32 @@ level) interleaved.
      - [TILE_DIM] of 1, 4, 1
      - column pool credit from output j for this tile row's pool
 
+The row allocator is separable. Each row pool first picks one of its
+eligible queues, then each column channel picks one of the pools that chose
+it, and a pool's round-robin pointer moves only when it wins. A queue head is
+eligible when it holds a column pool credit for its (output, class, level),
+reserved or shared, and either its packet already owns the column channel's
+lane for that (class, level) or the flit is a header and the lane is free.
+The row credit loop through the tile is one cycle.
+
+Every arbiter (``rvr_arb``) ages a request with a wait counter that counts
+while the request is asserted and not served, holds while it is low, and
+clears when it is served. The age class steps at 4, 8 and 16 waiting cycles,
+and requests of the oldest class win, round robin among equals. A request
+that stays asserted therefore sees at most 16 + N - 1 grants to others
+before its own: 27 for the 12 VCs of an output, 23 for 8 requesters and 111
+for the 96 queues of a radix-64 column arbiter. A tile's row-pool head has no
+proven bound of its own, because a pool's request to one column channel can
+come and go as its other queues gain or lose eligibility. The switch test
+prints the longest wait it sees.
+
 Departure network ``rvr_depart #(RADIX)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 It carries every output's departure notices back to the inputs. An output
 reports at most one notice per cycle. The network adds them up per input and
-VC with a fixed latency, so no notice is lost however many meet.
+VC with a fixed latency of two cycles, so no notice is lost however many
+meet.
 
 .. list-table::
    :header-rows: 1

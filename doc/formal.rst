@@ -1,0 +1,191 @@
+Formal
+======
+
+We prove the properties that simulation misses most easily with SymbiYosys, on
+the units themselves at radix 4. Each proof is a property wrapper in
+``dv/formal`` that instantiates the unit, drives every input freely except
+where an input contract says otherwise, and keeps a few ghost registers that
+count what the specification counts. The properties are immediate assertions
+over those registers and the unit's own state, which is what Yosys can prove.
+Every run starts in reset, and rst_n is free after the first cycle, so a
+reset in mid-operation is part of every proof.
+The same properties are written again as concurrent SVA in the bound checkers
+``dv/checkers/rvr_fv_*_chk.sv``, which run in the unit testbenches under
+Verilator.
+
+``make formal`` runs every sby task and the checkers in simulation, and fails
+when a property fails, a proof is undecided, a cover is not reached or a
+simulation run fails. It writes under ``build/formal``. It is not part of
+``make test``.
+
+Proofs
+------
+
+A proof by k-induction holds for every reachable state, so it is unbounded.
+Where it needs helper invariants, they are proved alongside it in the same
+run. A bounded check covers every behaviour of the stated number of cycles
+after reset and nothing beyond. The run times are wall-clock times of
+``make formal`` on the shared build machine, measured with other builds
+running. The whole of ``make -j3 formal`` took about 7 minutes, most of it in
+the two Verilator builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 36 16 14
+
+   * - make target
+     - unit and size
+     - properties
+     - result
+     - engine, time
+   * - ``formal-arb-n4``, ``formal-arb-n8``
+     - ``rvr_arb``, N = 4 and 8
+     - grant one-hot or zero, only to a requester, some grant whenever there
+       is a request, a lone request granted, and the starvation bound of the
+       file header (at most AGE_T3 + N - 1 grants accepted for others while a
+       request stays asserted)
+     - unbounded, k-induction depth 4
+     - smtbmc yices, 2 s each
+   * - ``formal-outport-alloc``
+     - ``rvr_outport``, RADIX 4, whole unit with its column pools
+     - no output VC granted to a second packet before the tail of the first
+       is picked, and per pool (12 reserved, 1 shared) the unit's credit
+       counter equals the ghost count of credits received while the link is
+       up minus credits taken at grant, is never negative and is zero two
+       cycles after link_up falls, and credits are taken only while the link
+       is up
+     - unbounded, k-induction depth 3
+     - smtbmc yices, 20 to 60 s
+   * - ``formal-outport_link-bmc``
+     - ``rvr_outport_vcalloc``, ``rvr_outport_xmit`` and
+       ``rvr_outport_credit`` at TILE_DIM 2, column pools replaced by their
+       contract
+     - on every link VC the flits the next router sees while the link is up
+       are whole packets, a header exactly when no packet is open, and the
+       column arbiter pops only queues that hold a flit
+     - bounded, 25 cycles, narrowed input (below)
+     - abc bmc3, 2 to 4 min
+   * - ``formal-inport_credit-prove``
+     - ``rvr_inport_credit``, RADIX 4, BUF_FLITS 128
+     - per pool, sender credits + allocated flits + pending returns + the
+       credit message on the wire = pool size while the link is up, the unit's
+       free space = pool size - allocated, allocated flits never exceed the
+       pool, and the sender holds no credit while the link is down
+     - unbounded, k-induction depth 3
+     - smtbmc yices, 30 to 90 s
+
+Each sby file has a ``cover`` task (``formal-arb-cover``,
+``formal-outport-cover``, ``formal-outport_link-cover``,
+``formal-inport_credit-cover``) that must reach a few states deep enough to
+show that the assumptions leave the interesting behaviour possible, for
+example a grant to a VC in the cycle its tail is picked, a grant from the
+shared pool, two packets in a row on one link VC, and a rising link_up while
+flits are still allocated.
+
+We checked that the runs can fail by repeating them on copies of the RTL with
+one-line faults. Each fault below made its proof fail or stay undecided, so
+``make formal`` would fail, and a bounded run of the same wrapper found the
+counterexample at the cycle given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault, in a copy of
+     - failing run
+     - counterexample
+   * - ``rvr_outport_vcalloc``: commit a grant without waiting for the tail pick of a busy VC
+     - ``outport-alloc``
+     - cycle 4, a second packet on a VC
+   * - ``rvr_outport_vcalloc``: shared credits cover a packet one flit longer than they hold
+     - ``outport-alloc``
+     - cycle 3, shared credits below zero
+   * - ``rvr_outport_xmit``: a flit picked while the registered link state is down is not dropped
+     - ``outport_link-bmc``
+     - cycle 7, a body flit on a VC with no packet open
+   * - ``rvr_inport_credit``: the advertisement at a rising link_up ignores allocated flits
+     - ``inport_credit-prove``
+     - cycle 7, credits exceed the pool size
+   * - ``rvr_arb``: the oldest age class needs a wait above AGE_T3
+     - ``arb-n4``
+     - cycle 17, a helper invariant of the age classes
+
+Ghosts and input contracts
+--------------------------
+
+Starvation bound
+   The wrapper counts, per request, the grants accepted for other requests
+   while the request stays asserted, and clears the count when the request
+   drops or is served. With ``accept`` high every cycle this is the wait in
+   cycles. The induction needs three helper invariants: the age class is a
+   function of the wait counter, a waiting request below the oldest class has
+   seen at most as many grants as its wait count, and in the oldest class the
+   count plus the round-robin distance to the request is at most the bound.
+   The bound is not tight. A bounded run at N = 4 found no request passed
+   over more than 6 times within 30 cycles, and we have not proved a smaller
+   figure.
+
+Output credits
+   The ghost follows the unit's one-cycle input register on the credit channel,
+   so a credit message at the pins in cycle t counts in cycle t + 2, and a
+   message in a cycle where link_up is low never counts. Credits are taken
+   from the grant the unit makes (``out_take_*``). The only input contract is
+   that the next router never holds more than 512 credits in one pool and
+   that every VC map entry names one of the 12 VCs. VC exclusivity is stated
+   with a ghost count per VC of packets granted and not yet finished, which
+   must stay at 0 or 1.
+
+Whole packets at the link
+   The ghost is one open bit per VC, set by a flit that is not a tail, cleared
+   by a tail and cleared in every cycle where link_up is low, because the next
+   router then drops its partial packets. The column pools are replaced by
+   their contract: a queue head stays until it is popped, the popped flit
+   appears at the pool output the cycle after, and the flits popped from one
+   queue are whole packets with a header length from 1 to 9. The bounded run
+   is narrowed to the identity VC map and two queues (0 and 1) in each of the
+   two tile rows, so two requesters meet on each of two VCs. With an
+   arbitrary map or all 24 queues, and on the whole unit with its real pools,
+   the same check reached only 6 to 9 cycles in three minutes.
+
+Input credits
+   The wrapper keeps, per pool, the credits the sender holds (credit messages
+   sent while the link is up, minus flits the sender used), the flits
+   allocated in the buffer and the pool size taken from ``cfg_rsv_vc`` at the
+   last rising link_up with an empty buffer. A stray flit counts as one credit
+   used by the sender and one pending return. The input contract is that
+   link_rise is the rising edge of link_s1, that flits arrive only while the
+   link is up, that the sender spends only credits it holds (a header's whole
+   length, or one credit for a stray flit), that a header and a stray flit
+   never come in the same cycle, that a header length is 1 to 9,
+   and that the reader frees only allocated flits. A sender that breaks its
+   credits is outside this proof. The ingress drops a header that does not
+   fit, but it sees the free space, not the sender's credits.
+
+Bound checkers in simulation
+----------------------------
+
+``make formal-sva`` builds the output port testbench at radix 4 and 16 and the
+input port testbench with ``rvr_fv_arb_chk``, ``rvr_fv_outport_chk`` and
+``rvr_fv_inport_credit_chk`` bound in, and runs the tests of those
+testbenches. In simulation the input contracts of the input credit proof are
+assertions, so the simulation also checks that the ingress and the read side
+keep them. The arbiter checker binds to every ``rvr_arb`` in those
+testbenches, the VC allocator (N = 24 at radix 4) and the column arbiter
+(N = 12) among them. The output port checker states the link property for the
+whole unit with its real pools and every VC map the tests use, which the
+bounded formal run does not.
+
+Not covered
+-----------
+
+* The quiesce bound is not proved. The reconfiguration controller, which owns
+  it, is not built yet, so there is no sby task for it.
+* The whole-packet property of the output port is bounded and narrowed as
+  described above, and it assumes the column pools keep their contract. The
+  pools themselves (``rvr_pool``, nothing lost or duplicated, FIFO order per
+  queue) are not proved.
+* The input port is proved only in its credit-return part. Allocation and
+  freeing are free inputs under the contract above, and the ingress, the
+  lists and the read side are not in the proof.
+* The input credit proof runs with BUF_FLITS 128, the smallest power of two
+  that holds the default reserved set of 12 VCs of 9 flits.
+* Class 0 ordering and the route-version fence are not proved here.

@@ -1,0 +1,372 @@
+Protocol models
+===============
+
+Two Murphi models check the rules that the router's correctness rests on
+before the RTL that implements them is trusted. ``dv/model/credit_link.m``
+holds the link credit protocol between one output and the next router's
+input, as messages. ``dv/model/ordering.m`` holds the class 0 ordering
+pipeline of one router and its next router, cycle by cycle. ``make model``
+runs every configuration below outside CI. Each run is translated by Rumur
+(the Debian package ``rumur``), compiled with ``-O2 -mcx16`` and stopped after
+five minutes, and a run that does not finish counts as failed. A configuration
+either must pass or must report one named counterexample, so the runs that
+reproduce a rejected design stay useful as regressions.
+
+``dv/model/run.sh`` runs one configuration. It copies the model into
+``build/model/``, overrides its constants there and compares the verifier's
+result with the expected one. For example, the run below must end with a
+hang.
+
+::
+
+   sh dv/model/run.sh dv/model/ordering.m build/model order_columns_hang \
+     "the routers do not drain" IN1_TRAFFIC=0 R_LIST=1 REMAPS=0 \
+     LIST_DESIGN=1 RETAG=0 CHECK_ORDER=0
+
+Results
+-------
+
+All figures below come from one ``make model`` run on the project machine
+with two verifier threads.
+
+.. list-table:: ``make model`` configurations
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - target
+     - what it checks
+     - expected and seen
+   * - ``model-credit``
+     - credit protocol, one reserved VC, MAX_PKT 2, 2 reserved and 2 shared flits
+     - pass
+   * - ``model-order``
+     - ordered lists with mask and epoch changes, two changes, two packets of buffer
+     - pass
+   * - ``model-order-buf3``
+     - the same with three packets of buffer
+     - pass
+   * - ``model-order-columns``
+     - lists per column, a re-routed packet keeps its tag
+     - reorder at the router
+   * - ``model-order-columns-retag``
+     - lists per column, a re-routed packet is re-tagged
+     - reorder at the router
+   * - ``model-order-columns-hang``
+     - lists per column, tag kept, order check off
+     - hang
+   * - ``model-remap-drain``
+     - remap that waits for the old VC to drain, two remaps
+     - pass
+   * - ``model-remap-drain-flap``
+     - the same with two link changes on the remapped port
+     - pass
+   * - ``model-remap-first``
+     - header fence on the first packet, next router waits for an empty old VC
+     - hang
+   * - ``model-remap-first-snapshot``
+     - header fence on the first packet, next router waits for a snapshot
+     - pass
+   * - ``model-remap-first-snapshot-flap``
+     - the same with two link changes
+     - reorder at the next router
+   * - ``model-remap-until``
+     - header fence until the old VC drains, next router waits for an empty old VC
+     - hang
+   * - ``model-remap-until-snapshot``
+     - header fence until the old VC drains, snapshot
+     - pass
+   * - ``model-remap-until-snapshot-flap``
+     - the same with two link changes
+     - pass
+
+State counts and run times are printed by each run and are not repeated here,
+because they change with the model.
+
+Credit model
+------------
+
+The model has one sender (the output port of a router) and one receiver (the
+input port of the next router), a flit channel and a credit channel. Both
+channels are in-order queues, and every step of either end is its own rule,
+so any link and credit delay is covered. The sizes are the smallest at which
+the pools collide: one VC in the reserved set with 2 reserved flits, a shared
+pool of 2 flits and packets of 1 or 2 flits. Two 1-flit packets can then sit
+in the reserved pool and a third in the shared pool, and a 2-flit packet finds
+its reserved space taken.
+
+The sender allocates a whole packet at its header from the VC's reserved
+credits if they cover the length and from the shared credits otherwise, and
+every flit carries that pool bit. The receiver allocates the whole length at
+the header from the named pool. It reads flits into its switch and frees one
+slot per flit or filler read, and the packet leaves the router later, when its
+departure notice comes back. Each freed slot returns one credit to its pool.
+Credit messages carry a VC, a pool bit, a count and the VC-empty vector of
+the moment they were sent. A message with a count of zero is sent whenever
+the vector changes.
+
+The physical link fails in one rule, and each end sees the failure later in a
+rule of its own. A down sender zeroes its credits, drops the rest of the
+packet it was sending and ignores every credit message. A down receiver loses
+the flits still on the link, drops its pending credit returns, and finishes a
+packet cut short with fillers on the read side. The link trains again only
+after both ends have seen it down, and each end then sees it up in its own
+rule. On link up the receiver sends one message per reserved VC with its free
+reserved flits and one with its free shared flits, and space allocated to a
+packet but not yet written counts as used.
+
+A message that a state does not expect stops the run. That covers a header
+on a VC whose packet is still open, a body flit with no open packet, a flit
+with the wrong index or pool bit, a tail bit that disagrees with the length,
+a header that does not fit its pool (credit overflow) and a credit count
+above the pool size at the sender.
+
+.. list-table:: Credit model properties
+   :header-rows: 1
+   :widths: 35 65
+
+   * - property
+     - statement
+   * - reserved credit conservation
+     - while the link and both ends are up, the sender's reserved credits, the reserved flits allocated at the receiver, the length of every reserved packet whose header is on the link, the reserved credits on the credit channel and the reserved credits waiting to be returned add up to the reserved size
+   * - shared credit conservation
+     - the same sum for the shared pool adds up to the shared size
+   * - no lost or duplicated flit
+     - while the receiver has not seen the link down, packets arrive in sequence and the flits of each in order
+   * - drained VC
+     - when the sender counts a VC as drained, the receiver holds none of its packets and none of its flits is on the link
+   * - return to idle (liveness)
+     - from every state, a state can be reached with the link up, both channels empty, the receiver empty and every credit at the sender
+
+A packet counts in the conservation sums by its whole length until its header
+is allocated at the receiver. After that its body flits on the link are
+already part of the receiver's allocation. The sums hold only while the link
+and both ends are up, because a down sender holds no credits while the
+receiver still holds allocated space.
+
+The sender counts a VC as drained when the VC is idle, its reserved credits
+are all home, every shared credit of the port is home and a VC-empty vector
+with the VC's bit set arrives with or after that point. This is the test that
+the remap handshake of the architecture needs.
+
+The properties were also run against five deliberate faults of the protocol,
+each applied to a copy of the model and not kept in the project: a sender
+that takes credits while down, a receiver that keeps its pending returns
+across a link drop, a VC-empty bit that forgets packets in the switch, a cut
+packet that is not finished with fillers, and an advertisement that counts
+only written flits as used. Each one failed a property.
+
+Ordering model
+--------------
+
+The model is one router with two inputs and two outputs (``X`` and ``Y``) and
+the next router behind ``X``, stepped one clock at a time. Each step reads the
+registered state of the last cycle and writes the next one, and the
+environment chooses in every cycle the arrivals, at most one reconfiguration
+event and which packet each output takes, if any. Every class 0 packet goes to
+one destination, which both outputs reach minimally. When both are usable
+the destination hashes to ``X`` in bank 0 and to ``Y`` in bank 1, so an epoch
+commit moves the route. When one is usable the packet takes it, and when none
+is the packet is discarded as unroutable.
+
+.. list-table:: Ordering model pipeline
+   :header-rows: 1
+   :widths: 25 75
+
+   * - stage
+     - behaviour
+   * - arrival
+     - a header enters the route stage queue of its input if the buffer has room
+   * - route stage
+     - one decision per input and cycle, with the mask, epoch and version of the last cycle. Re-routing the ordered list's head goes ahead of a new header. The packet is tagged with the current version and appended to its list
+   * - read scheduler
+     - one list head per input and cycle. A head whose output is unusable is marked for re-routing and routed again in place in the next cycle. Otherwise it is launched when the fence is open and its switch queue has room, and then ``inflight0`` grows by one and ``launched_version`` takes its tag
+   * - switch
+     - one queue per input and output, one packet deep, which stands for the row and column pools
+   * - output
+     - takes the head of either input's queue, or nothing. With its link down it drops the packet. Otherwise the packet leaves, and ``X`` needs a credit for the VC its class 0 level maps to. Either way a departure notice reaches the input one cycle later
+   * - link to the next router
+     - one cycle each way. Credits and the VC-empty vector come back in one slot. On a link drop the packet on the link is lost and the output's credits go to zero. On link up the output gets the free list space of the next router as credits
+   * - next router
+     - one ordered list per VC with one packet of credit each, one row pool per VC, and an output that takes either row pool or neither
+
+Usable-mask changes (port enable or link, for either output) and epoch commits
+each add one to the route version and take effect in the next cycle. A run
+allows two of them, so the version never wraps.
+
+Order is checked on pairs. The environment may mark any class 0 packet of
+input 0 as the first of a pair and a later one as the second. The run fails
+when the second leaves the router while the first is still in it, or leaves
+the next router while the first is still on the link or in the next router.
+Packets that are dropped leave the check.
+
+Progress is checked with a drain watchdog. At any point the environment may
+stop arrivals and events for good, and from then on every output takes a
+packet whenever it holds one and the next router's output takes its first
+non-empty row pool. The routers must then be empty within 48 cycles, or the
+run reports that they do not drain.
+
+Remap handshakes
+~~~~~~~~~~~~~~~~
+
+The class 0 level at output ``X`` uses VC ``a`` or VC ``b`` on the link. With
+the drain handshake (``REMAP_MODE`` 0) a remap request stops ``X`` from sending
+class 0, and the map swaps once every credit of the old VC is home and a
+VC-empty bit of 1 for it has come back in the same slot or later. The
+environment may abort the request at any time, which stands for the quiesce
+bound.
+
+With the header fence (``REMAP_MODE`` 1) the map swaps at once, because the
+model's packets are one flit and the old VC's last tail has always been sent.
+The next class 0 packet sent on the new VC carries the fence flag and the old
+VC as its fence VC. ``FENCE_MARK`` 0 marks only that first packet. With
+``FENCE_MARK`` 1 the output keeps marking until the old VC is drained in the
+sense of the drain handshake. At the next router a marked packet waits at the
+head of its list. With ``SNAPSHOT`` 0 it waits until the router holds no packet
+of the fence VC. With ``SNAPSHOT`` 1 the router records, when the marked packet
+arrives, how many packets of the fence VC it holds, counts that number down
+as they leave, and lets the marked packet go at zero. A new remap request may
+come while a fence is pending, including one that maps the level back.
+
+Findings
+--------
+
+The ordered list with re-tagging keeps class 0 in order through mask changes
+and epoch commits, and the router always drains (``model-order``,
+``model-order-buf3``). Lists per VC and target column break in both ways the
+plan feared, and in one more.
+
+* With a re-tagged packet, the newer packet passes, as the architecture's
+  ordering section says it would. A waits in the column ``X`` list with tag 0, then ``X`` is disabled
+  and the version goes to 2 after a commit. C arrives, is routed to ``Y``
+  with tag 2 and goes into the empty ``Y`` list. A reaches its head, is routed
+  again, takes tag 2 and is appended behind C, so C leaves first.
+* With the tag kept and the order check off, the same case hangs: C waits
+  for the older A, which waits behind C.
+* With the tag kept, a re-routed packet can also pass an older one. Z is in
+  the switch toward ``X`` with tag 0 when ``X`` is disabled (link still up).
+  A, routed to ``X`` before the change, is routed again to ``Y`` and keeps tag
+  0, the fence sees the same version as Z and lets A go, and A leaves ``Y``
+  before Z leaves ``X``. A re-routed packet must therefore take the current
+  version in any list design, which is what the ordered list does.
+
+The drain handshake keeps order and always completes in the model, with and
+without link drops. The model does not measure time. By the architecture's
+own figures its wait is at least one credit round trip (about 513 cycles on a
+100 m link), longer than the 256-cycle quiesce bound, and the credit model
+adds that the wait must include every shared credit of the port, because a
+shared credit names no VC. Under load the port may never have all its shared
+credits home, so this handshake will often abort.
+
+The header fence needs two things that the first proposal did not have.
+
+* The next router must wait for a snapshot. Waiting until it holds no packet
+  of the fence VC hangs when the level is mapped back before the fence clears
+  (``model-remap-first``, ``model-remap-until``). B, the first class 0
+  packet on ``b``, waits for every packet on ``a``. The level is mapped back,
+  and F, the first packet on ``a`` after that, carries fence VC ``b`` and waits
+  for B. With a snapshot taken when B arrives, B waits only for packets that
+  arrived on ``a`` before it. Every later packet on ``a`` is itself held behind
+  a fence, so the countdown cannot be reached early, and no wait can point at
+  a newer packet.
+* The output must keep marking until the old VC has drained. If only the
+  first packet carries the flag, a link drop can lose it on the cable, and the
+  next packet on the new VC passes packets that the next router still holds
+  on the old VC (``model-remap-first-snapshot-flap``). In the trace the level
+  is mapped from ``a`` to ``b`` and back, the marked packet on ``a`` is sent in
+  the cycle the link drops, and after link up an unmarked packet on ``a``
+  leaves the next router before an older packet it holds on ``b``.
+
+With both, the header fence keeps order, survives link drops and remaps back,
+and always drains (``model-remap-until-snapshot``,
+``model-remap-until-snapshot-flap``). The swap itself waits only for the old
+VC's last tail, so it fits the quiesce bound. The next router can keep the
+snapshot as a target rather than a count per packet. It stores, with the
+marked packet, the number of departures of the fence VC so far plus the
+number of its packets present, and opens the fence when the departure count
+reaches that target.
+
+Decisions
+---------
+
+These choices were made while writing the models. Each one is either a rule
+the specification must state or a limit of the models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 95
+
+   * - id
+     - decision
+   * - M1
+     - Both ends of a link see every drop, and the link trains again only after both have seen it down. A credit message of the old link session can still reach the sender until it sees the drop. It is taken while the sender is up and ignored after.
+   * - M2
+     - No message of a new link session reaches an end before that end's ``rvr_link_up`` has risen. Otherwise the advertisement can be lost and the sender keeps zero credits for good.
+   * - M3
+     - The conservation sums count a packet by its whole length until its header is allocated, and hold only while the link and both ends are up.
+   * - M4
+     - The VC-empty bit covers a packet from its header's arrival until its departure notice, in the buffer and in the switch.
+   * - M5
+     - A sender cannot count shared credits per VC. A first version of the model tried, and after a link drop the credits for space held across the drop came back after the advertisement and were taken as returns of new flits. The drain test therefore needs every shared credit of the port home.
+   * - M6
+     - The sender does not need to tell the advertisement from credit returns. Both add credits.
+   * - O1
+     - Packets are one flit long. A departure notice is sent when the packet leaves or is dropped at its output, and reaches the input one cycle later. The fence reads the registered count, which can be one too high for a cycle.
+   * - O2
+     - The route stage makes one decision per input and cycle, and re-routing the list head goes before a new header. A re-routed packet takes the current epoch and version.
+   * - O3
+     - A mask change or commit and its version step take effect together, in the cycle after the event.
+   * - O4
+     - The order check covers input 0 and the pairs of its packets. Input 1 is in the model, but its traffic is off in every run in ``make model``, because with it the ``model-order`` run had not finished after five minutes (810,000 states at 208 s). Its only effect on input 0 is a stall at an output, and the outputs already stall in every pattern.
+   * - O5
+     - The next router gives each VC reserved space for one packet and has no shared pool, so the drain handshake's credit test is exact in the ordering model. The credit model covers the shared pool.
+   * - O6
+     - The quiesce bound is an abort that the environment may choose at any time.
+   * - O7
+     - The next router may launch the heads of both VC lists in one cycle. This allows more orders than the RTL, never fewer.
+
+What the models leave out
+-------------------------
+
+* The credit model runs one VC. With two VCs (1-flit packets, one reserved
+  flit each and two shared) it had not finished after five minutes, at 36
+  million states, so interleaving of two VCs on the link is not checked.
+* Neither model covers CRC, stomping (the stomp of a cut packet's last
+  filler is not modelled), reset, classes 1 to 3, multi-flit packets in the
+  ordering model, route changes in the next router or a second class 0 level.
+* The ordering model allows two version steps, so the 8-bit wrap of the route
+  version is not modelled. A class 0 packet that stays in the switch while the
+  version moves on by exactly 256 would compare equal to a newer tag, and the
+  fence would let a newer packet pass it.
+* Times are not modelled. The quiesce bound and the round-trip figure above
+  come from the architecture, not from a run.
+
+Directed tests
+--------------
+
+Each counterexample is to become a directed test of the router.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - id
+     - stimulus
+     - expected
+   * - D1
+     - Class 0 packets A then C on one input VC to one destination with two minimal ports. A waits for port X (held by a stalled packet ahead of it). Clear X's enable (link stays up) and commit an epoch, then send C.
+     - A leaves before C, through the other port, and both leave within the watchdog. ``ROUTE_VERSION`` grows by two.
+   * - D2
+     - Class 0 Z is in the switch toward X and X's link partner returns no credits. A, queued for X behind it, is routed again when X's enable is cleared.
+     - A does not leave the other port before Z leaves X. Z leaves once credits return, because the link stays up.
+   * - D3
+     - The next router holds a class 0 packet on VC a that cannot leave. Remap the level at this port from a to b, send one class 0 packet, remap back to a, send another, then let the next router drain.
+     - Every packet arrives and in injection order, and nothing hangs. With the drain handshake the remaps abort at the bound and are reported.
+   * - D4
+     - As D3, but drop this port's link in the cycle the first class 0 packet after the remap back is sent, then bring it up and send more class 0 packets on the same flow.
+     - The packets after the drop still carry the fence flag, and none leaves the next router before the older packet it holds on the other VC.
+   * - D5
+     - An input receives a class 0 packet with the fence flag on VC b, fence VC a, while it holds two class 0 packets on VC a, and then a third packet on VC a.
+     - The marked packet leaves after the two older packets on VC a and is not held by the third.
+   * - D6
+     - Drop a link while the next router holds a shared-pool packet of VC v, bring it up, and request a remap of v's level.
+     - The output's shared credit count never exceeds the shared size, and the drain test for v does not pass before every shared credit is home.
