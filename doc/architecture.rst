@@ -33,17 +33,17 @@ The radix must be the square of a power of two. Port ``p`` sits in tile row
      - 512
      - 128
      - 128
-     - small
+     - 128
    * - pool flits (``POOL_FLITS``)
      - 64
      - 64
      - 64
-     - small
+     - 64
    * - reserved flits per VC in a pool (``POOL_RSV``)
      - 4
      - 4
      - 4
-     - 1 or more
+     - 4
 
 Conventions
 -----------

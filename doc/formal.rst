@@ -8,8 +8,7 @@ where an input contract says otherwise, and keeps a few ghost registers that
 count what the specification counts. The properties are immediate assertions
 over those registers and the unit's own state, which is what Yosys can prove.
 Every run starts in reset, and rst_n is free after the first cycle, so a
-reset in mid-operation is part of every proof.
-The same properties are written again as concurrent SVA in the bound checkers
+reset in mid-operation is part of every proof. The same properties are written again as concurrent SVA in the bound checkers
 ``dv/checkers/rvr_fv_*_chk.sv``, which run in the unit testbenches under
 Verilator.
 
@@ -21,13 +20,12 @@ simulation run fails. It writes under ``build/formal``. It is not part of
 Proofs
 ------
 
-A proof by k-induction holds for every reachable state, so it is unbounded.
-Where it needs helper invariants, they are proved alongside it in the same
-run. A bounded check covers every behaviour of the stated number of cycles
-after reset and nothing beyond. The run times are wall-clock times of
-``make formal`` on the shared build machine, measured with other builds
-running. The whole of ``make -j3 formal`` took about 7 minutes, most of it in
-the two Verilator builds.
+Every property below is proved by k-induction, which holds for every
+reachable state, so none of the proofs is bounded. Where the induction needs
+helper invariants, they are proved alongside it in the same run. The run
+times are wall-clock times of ``make formal`` on the shared build machine,
+measured with other builds running. The whole of ``make -j3 formal`` took
+about 7 minutes, most of it in the two Verilator builds.
 
 .. list-table::
    :header-rows: 1
@@ -56,15 +54,15 @@ the two Verilator builds.
        is up
      - unbounded, k-induction depth 3
      - smtbmc yices, 20 to 60 s
-   * - ``formal-outport_link-bmc``
+   * - ``formal-outport_link-prove``
      - ``rvr_outport_vcalloc``, ``rvr_outport_xmit`` and
        ``rvr_outport_credit`` at TILE_DIM 2, column pools replaced by their
        contract
      - on every link VC the flits the next router sees while the link is up
        are whole packets, a header exactly when no packet is open, and the
        column arbiter pops only queues that hold a flit
-     - bounded, 25 cycles, narrowed input (below)
-     - abc bmc3, 2 to 4 min
+     - unbounded, k-induction depth 2
+     - smtbmc bitwuzla, 40 to 70 s
    * - ``formal-inport_credit-prove``
      - ``rvr_inport_credit``, RADIX 4, BUF_FLITS 128
      - per pool, sender credits + allocated flits + pending returns + the
@@ -100,8 +98,9 @@ counterexample at the cycle given.
      - ``outport-alloc``
      - cycle 3, shared credits below zero
    * - ``rvr_outport_xmit``: a flit picked while the registered link state is down is not dropped
-     - ``outport_link-bmc``
-     - cycle 7, a body flit on a VC with no packet open
+     - ``outport_link-prove``
+     - cycle 7, a body flit on a VC with no packet open (bounded run with the
+       VC map fixed to identity and two live queues per tile row)
    * - ``rvr_inport_credit``: the advertisement at a rising link_up ignores allocated flits
      - ``inport_credit-prove``
      - cycle 7, credits exceed the pool size
@@ -140,11 +139,16 @@ Whole packets at the link
    router then drops its partial packets. The column pools are replaced by
    their contract: a queue head stays until it is popped, the popped flit
    appears at the pool output the cycle after, and the flits popped from one
-   queue are whole packets with a header length from 1 to 9. The bounded run
-   is narrowed to the identity VC map and two queues (0 and 1) in each of the
-   two tile rows, so two requesters meet on each of two VCs. With an
-   arbitrary map or all 24 queues, and on the whole unit with its real pools,
-   the same check reached only 6 to 9 cycles in three minutes.
+   queue are whole packets with a header length from 1 to 9. The VC map is
+   free. The induction needs helper invariants that follow the link state back
+   through the output register and the pick register to the picks themselves:
+   queue ownership matches the busy VCs, an open queue is owned, and wherever
+   the state the link has seen differs from the state of the picks, the packet
+   in progress is already being dropped. A bounded search of the same property
+   on the whole unit with its real pools reached only 6 to 9 cycles in three
+   minutes, which is why the pools are replaced. The yices solver did not
+   finish the induction step in 15 minutes, so this task uses bitwuzla, which
+   finishes it in about a minute.
 
 Input credits
    The wrapper keeps, per pool, the credits the sender holds (credit messages
@@ -155,8 +159,8 @@ Input credits
    link_rise is the rising edge of link_s1, that flits arrive only while the
    link is up, that the sender spends only credits it holds (a header's whole
    length, or one credit for a stray flit), that a header and a stray flit
-   never come in the same cycle, that a header length is 1 to 9,
-   and that the reader frees only allocated flits. A sender that breaks its
+   never come in the same cycle, that a header length is 1 to 9, and that the
+   reader frees only allocated flits. A sender that breaks its
    credits is outside this proof. The ingress drops a header that does not
    fit, but it sees the free space, not the sender's credits.
 
@@ -171,18 +175,17 @@ assertions, so the simulation also checks that the ingress and the read side
 keep them. The arbiter checker binds to every ``rvr_arb`` in those
 testbenches, the VC allocator (N = 24 at radix 4) and the column arbiter
 (N = 12) among them. The output port checker states the link property for the
-whole unit with its real pools and every VC map the tests use, which the
-bounded formal run does not.
+whole unit with its real pools, which the formal proof replaces by their
+contract.
 
 Not covered
 -----------
 
 * The quiesce bound is not proved. The reconfiguration controller, which owns
   it, is not built yet, so there is no sby task for it.
-* The whole-packet property of the output port is bounded and narrowed as
-  described above, and it assumes the column pools keep their contract. The
-  pools themselves (``rvr_pool``, nothing lost or duplicated, FIFO order per
-  queue) are not proved.
+* The whole-packet property of the output port assumes that the column pools
+  keep their contract. The pools themselves (``rvr_pool``, nothing lost or
+  duplicated, FIFO order per queue) are not proved.
 * The input port is proved only in its credit-return part. Allocation and
   freeing are free inputs under the contract above, and the ingress, the
   lists and the read side are not in the proof.

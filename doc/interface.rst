@@ -10,7 +10,7 @@ transaction-level model, and it decides wherever the RTL and a test disagree.
 
 The product build has RADIX 64 and 512-flit input buffers. The same RTL is
 built at RADIX 16 with 128-flit buffers (layout) and at RADIX 4 with 128-flit
-buffers (fast tests). Formal proofs use RADIX 4 with smaller buffers. Sizes below that depend on the build
+buffers (fast tests and formal proofs). Sizes below that depend on the build
 are written with the parameter names ``RADIX`` and ``BUF_FLITS``.
 
 Ports

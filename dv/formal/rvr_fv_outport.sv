@@ -1,0 +1,248 @@
+// Property wrapper for rvr_outport: output VC exclusivity, whole packets on each
+// link VC and downstream credit conservation
+module rvr_fv_outport #(
+    parameter integer RADIX = 4
+) (
+    clk,
+    rst_n,
+    til_col_valid_s8,
+    til_col_data_s8,
+    til_col_head_s8,
+    til_col_tail_s8,
+    til_col_stomp_s8,
+    til_col_ql_s8,
+    til_col_pool_s8,
+    til_col_inport_s8,
+    til_col_invc_s8,
+    rvr_out_crd_valid,
+    rvr_out_crd_vc,
+    rvr_out_crd_pool,
+    rvr_out_crd_count,
+    rvr_out_vc_empty,
+    rvr_link_up,
+    cfg_vc_map
+);
+
+  `include "rvr_defs.vh"
+  `include "rvr_radix.vh"
+
+  localparam integer QL_BITS = 4;
+  localparam integer QUEUES = CLASSES * LEVELS;
+  localparam integer POOLS = VCS + 1;
+  localparam integer SHARED_INDEX = VCS;
+
+  // Credits the next router can hold in one pool, the largest buffer of the product.
+  localparam integer PEER_FLITS = 512;
+  localparam integer GHOST_BITS = CRD_COUNT_BITS + 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // column channels, index = tile row
+  input wire [TILE_DIM-1:0] til_col_valid_s8;
+  input wire [TILE_DIM*FLIT_BITS-1:0] til_col_data_s8;
+  input wire [TILE_DIM-1:0] til_col_head_s8;
+  input wire [TILE_DIM-1:0] til_col_tail_s8;
+  input wire [TILE_DIM-1:0] til_col_stomp_s8;
+  input wire [TILE_DIM*QL_BITS-1:0] til_col_ql_s8;
+  input wire [TILE_DIM-1:0] til_col_pool_s8;
+  input wire [TILE_DIM*PORT_BITS-1:0] til_col_inport_s8;
+  input wire [TILE_DIM*VC_BITS-1:0] til_col_invc_s8;
+
+  // credit channel, link state and map
+  input wire rvr_out_crd_valid;
+  input wire [VC_BITS-1:0] rvr_out_crd_vc;
+  input wire rvr_out_crd_pool;
+  input wire [CRD_COUNT_BITS-1:0] rvr_out_crd_count;
+  input wire [VCS-1:0] rvr_out_vc_empty;
+  input wire rvr_link_up;
+  input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
+
+  rvr_outport #(
+      .RADIX  (RADIX),
+      .PORT_ID(0)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .til_col_valid_s8(til_col_valid_s8),
+      .til_col_data_s8(til_col_data_s8),
+      .til_col_head_s8(til_col_head_s8),
+      .til_col_tail_s8(til_col_tail_s8),
+      .til_col_stomp_s8(til_col_stomp_s8),
+      .til_col_ql_s8(til_col_ql_s8),
+      .til_col_pool_s8(til_col_pool_s8),
+      .til_col_inport_s8(til_col_inport_s8),
+      .til_col_invc_s8(til_col_invc_s8),
+      .out_ccrd_valid_q(),
+      .out_ccrd_ql_q(),
+      .out_ccrd_pool_q(),
+      .rvr_out_flit_valid(),
+      .rvr_out_flit_data(),
+      .rvr_out_flit_vc(),
+      .rvr_out_flit_head(),
+      .rvr_out_flit_tail(),
+      .rvr_out_flit_pool(),
+      .rvr_out_flit_stomp(),
+      .rvr_out_crd_valid(rvr_out_crd_valid),
+      .rvr_out_crd_vc(rvr_out_crd_vc),
+      .rvr_out_crd_pool(rvr_out_crd_pool),
+      .rvr_out_crd_count(rvr_out_crd_count),
+      .rvr_out_vc_empty(rvr_out_vc_empty),
+      .rvr_link_up(rvr_link_up),
+      .cfg_vc_map(cfg_vc_map),
+      .out_dep_valid_q(),
+      .out_dep_inport_q(),
+      .out_dep_invc_q(),
+      .out_dep_class0_q(),
+      .out_evt_valid_q(),
+      .out_evt_code_q(),
+      .out_vc_empty_q()
+  );
+
+  // start in reset
+  reg started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started_q) assume (!rst_n);
+  end
+
+  // grant, take and tail pick as the unit sees them
+  wire commit = dut.u_vcalloc.commit;
+  wire take_valid = dut.out_take_valid;
+  wire [VC_BITS-1:0] take_vc = dut.out_take_vc;
+  wire take_pool = dut.out_take_pool;
+  wire [LEN_BITS-1:0] take_len = dut.out_take_len;
+  wire [VCS-1:0] tail_pick = dut.out_pick_gnt & dut.u_vcalloc.out_vc_last;
+  wire [VCS-1:0] vc_busy = dut.u_vcalloc.out_vc_busy_q;
+
+  // map entries name a VC
+  integer s;
+
+  always @(*) begin
+    for (s = 0; s < QUEUES; s = s + 1) begin
+      assume (cfg_vc_map[s*VC_BITS+:VC_BITS] < VCS);
+    end
+  end
+
+  // Credit ghost: credits received while the link is up, minus credits taken at
+  // grant, cleared after a link fall. It follows the unit's one-cycle input register.
+  reg link_d1_q;
+  reg link_d2_q;
+  reg crd_d1_valid_q;
+  reg [VC_BITS-1:0] crd_d1_vc_q;
+  reg crd_d1_pool_q;
+  reg [CRD_COUNT_BITS-1:0] crd_d1_count_q;
+  reg signed [GHOST_BITS-1:0] ghost_q[0:POOLS-1];
+  reg signed [GHOST_BITS-1:0] ghost_next[0:POOLS-1];
+  reg [CRD_COUNT_BITS-1:0] unit_crd[0:POOLS-1];
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < POOLS; p = p + 1) begin
+      unit_crd[p] = (p == SHARED_INDEX) ? dut.out_shr_crd_q :
+          dut.out_rsv_crd_q[p*CRD_COUNT_BITS+:CRD_COUNT_BITS];
+      ghost_next[p] = ghost_q[p];
+      if (crd_d1_valid_q && ((p == SHARED_INDEX) ? crd_d1_pool_q == POOL_SHARED :
+          crd_d1_pool_q == POOL_RESERVED && crd_d1_vc_q == p)) begin
+        ghost_next[p] = ghost_next[p] + $signed({2'b00, crd_d1_count_q});
+      end
+      if (take_valid && ((p == SHARED_INDEX) ? take_pool == POOL_SHARED :
+          take_pool == POOL_RESERVED && take_vc == p)) begin
+        ghost_next[p] = ghost_next[p] - $signed({{(GHOST_BITS - LEN_BITS) {1'b0}}, take_len});
+      end
+    end
+  end
+
+  // the next router never holds more than its buffer in one pool
+  always @(*) begin
+    for (p = 0; p < POOLS; p = p + 1) begin
+      if (rst_n && link_d1_q) assume (ghost_next[p] <= PEER_FLITS);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_d1_q <= 1'b0;
+      link_d2_q <= 1'b0;
+      crd_d1_valid_q <= 1'b0;
+      crd_d1_vc_q <= {VC_BITS{1'b0}};
+      crd_d1_pool_q <= POOL_RESERVED;
+      crd_d1_count_q <= {CRD_COUNT_BITS{1'b0}};
+      for (p = 0; p < POOLS; p = p + 1) ghost_q[p] <= {GHOST_BITS{1'b0}};
+    end else begin
+      link_d1_q <= rvr_link_up;
+      link_d2_q <= link_d1_q;
+      crd_d1_valid_q <= rvr_out_crd_valid && rvr_link_up;
+      crd_d1_vc_q <= rvr_out_crd_vc;
+      crd_d1_pool_q <= rvr_out_crd_pool;
+      crd_d1_count_q <= rvr_out_crd_count;
+      for (p = 0; p < POOLS; p = p + 1) begin
+        ghost_q[p] <= link_d1_q ? ghost_next[p] : {GHOST_BITS{1'b0}};
+      end
+    end
+  end
+
+  // packets granted each VC and not yet finished
+  reg [1:0] vc_pkts_q[0:VCS-1];
+  integer v;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (v = 0; v < VCS; v = v + 1) vc_pkts_q[v] <= 2'd0;
+    end else begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        if ((commit && take_vc == v) && !tail_pick[v]) begin
+          vc_pkts_q[v] <= (vc_pkts_q[v] == 2'd3) ? 2'd3 : vc_pkts_q[v] + 2'd1;
+        end else if (!(commit && take_vc == v) && tail_pick[v]) begin
+          vc_pkts_q[v] <= vc_pkts_q[v] - 2'd1;
+        end
+      end
+    end
+  end
+
+  // properties
+  always @(*) begin
+    if (rst_n) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        assert (vc_pkts_q[v] <= 2'd1);
+      end
+      for (p = 0; p < POOLS; p = p + 1) begin
+        assert (ghost_q[p] >= 0);
+        assert (unit_crd[p] == ghost_q[p][CRD_COUNT_BITS-1:0]);
+        assert (link_d2_q || unit_crd[p] == {CRD_COUNT_BITS{1'b0}});
+      end
+      assert (!take_valid || dut.out_link_up_q);
+    end
+  end
+
+  // reachability: grants from both pools, and a grant to a VC in the cycle its tail
+  // is picked
+  always @(*) begin
+    if (rst_n) begin
+      cover (take_valid && take_pool == POOL_RESERVED && take_len == MAX_PKT);
+      cover (take_valid && take_pool == POOL_SHARED && ghost_q[SHARED_INDEX] > MAX_PKT);
+      cover (commit && vc_busy[take_vc] && tail_pick[take_vc]);
+    end
+  end
+
+  // helper invariants for induction
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.out_link_up_q == link_d1_q);
+      if (link_d1_q) begin
+        assert (dut.u_credit.out_crd_valid_q == crd_d1_valid_q);
+        assert (dut.u_credit.out_crd_vc_q == crd_d1_vc_q);
+        assert (dut.u_credit.out_crd_pool_q == crd_d1_pool_q);
+        assert (dut.u_credit.out_crd_count_q == crd_d1_count_q);
+      end
+      for (v = 0; v < VCS; v = v + 1) begin
+        assert (vc_pkts_q[v] == {1'b0, vc_busy[v]});
+      end
+    end
+  end
+
+endmodule
