@@ -1,8 +1,8 @@
 Protocol models
 ===============
 
-Two Murphi models check the rules that the router's correctness rests on
-before the RTL that implements them is trusted. ``dv/model/credit_link.m``
+Two Murphi models check the link credit protocol and the class 0 ordering
+rules at the smallest sizes at which requests collide. ``dv/model/credit_link.m``
 holds the link credit protocol between one output and the next router's
 input, as messages. ``dv/model/ordering.m`` holds the class 0 ordering
 pipeline of one router and its next router, cycle by cycle. ``make model``
@@ -26,61 +26,97 @@ hang.
 Results
 -------
 
-All figures below come from one ``make model`` run on the project machine
-with two verifier threads.
+Every configuration gave its expected result in one ``make model`` run on the
+project machine, with two verifier threads. The states and seconds below are
+that run's, for the verifier alone. Where a run ends with a counterexample,
+the states explored before it vary from run to run with the timing of the two
+threads. The whole target took 29 minutes, most of
+it compiling the generated C while other builds shared the machine.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 27 39 18 9 7
 
    * - target
      - what it checks
      - expected and seen
+     - states
+     - s
    * - ``model-credit``
      - credit protocol, one reserved VC, MAX_PKT 2, 2 reserved and 2 shared flits
      - pass
+     - 804,452
+     - 10
    * - ``model-order``
      - ordered lists with mask and epoch changes, two changes, two packets of buffer
      - pass
+     - 161,351
+     - 7
    * - ``model-order-buf3``
      - the same with three packets of buffer
      - pass
+     - 505,422
+     - 24
    * - ``model-order-columns``
      - lists per column, a re-routed packet keeps its tag
      - reorder at the router
+     - 5,567
+     - 0
    * - ``model-order-columns-retag``
      - lists per column, a re-routed packet is re-tagged
      - reorder at the router
+     - 34,489
+     - 1
    * - ``model-order-columns-hang``
      - lists per column, tag kept, order check off
      - hang
+     - 678,601
+     - 28
    * - ``model-remap-drain``
      - remap that waits for the old VC to drain, two remaps
      - pass
+     - 11,583
+     - 1
    * - ``model-remap-drain-flap``
-     - the same with two link changes on the remapped port
+     - the same with two link changes on either output
      - pass
+     - 307,372
+     - 16
    * - ``model-remap-first``
      - header fence on the first packet, next router waits for an empty old VC
      - hang
+     - 17,101
+     - 1
    * - ``model-remap-first-snapshot``
      - header fence on the first packet, next router waits for a snapshot
      - pass
+     - 19,450
+     - 1
    * - ``model-remap-first-snapshot-flap``
      - the same with two link changes
      - reorder at the next router
+     - 226,709
+     - 10
    * - ``model-remap-until``
      - header fence until the old VC drains, next router waits for an empty old VC
      - hang
+     - 16,626
+     - 1
    * - ``model-remap-until-snapshot``
      - header fence until the old VC drains, snapshot
      - pass
+     - 19,826
+     - 1
    * - ``model-remap-until-snapshot-flap``
      - the same with two link changes
      - pass
-
-State counts and run times are printed by each run and are not repeated here,
-because they change with the model.
+     - 563,144
+     - 27
+   * - ``model-order-remap``
+     - ordered lists and header fence with snapshot together, every event kind, two changes and one remap
+     - pass
+     - 836,084
+     - 43
 
 Credit model
 ------------
@@ -88,11 +124,15 @@ Credit model
 The model has one sender (the output port of a router) and one receiver (the
 input port of the next router), a flit channel and a credit channel. Both
 channels are in-order queues, and every step of either end is its own rule,
-so any link and credit delay is covered. The sizes are the smallest at which
-the pools collide: one VC in the reserved set with 2 reserved flits, a shared
+so any link and credit delay is covered. We use the smallest sizes at which
+the pools collide, which are one VC in the reserved set with 2 reserved flits, a shared
 pool of 2 flits and packets of 1 or 2 flits. Two 1-flit packets can then sit
 in the reserved pool and a third in the shared pool, and a 2-flit packet finds
-its reserved space taken.
+its reserved space taken. The flit channel holds up to four flits, which is
+every credit there is, and the credit channel up to four messages. The
+receiver keeps its returns while the credit channel is full. Its switch holds
+two packets per VC and stalls the read side when full, and packets carry a
+sequence number modulo 4.
 
 The sender allocates a whole packet at its header from the VC's reserved
 credits if they cover the length and from the shared credits otherwise, and
@@ -179,7 +219,7 @@ is the packet is discarded as unroutable.
    * - route stage
      - one decision per input and cycle, with the mask, epoch and version of the last cycle. Re-routing the ordered list's head goes ahead of a new header. The packet is tagged with the current version and appended to its list
    * - read scheduler
-     - one list head per input and cycle. A head whose output is unusable is marked for re-routing and routed again in place in the next cycle. Otherwise it is launched when the fence is open and its switch queue has room, and then ``inflight0`` grows by one and ``launched_version`` takes its tag
+     - one list head per input and cycle. A head whose output is unusable is marked for re-routing and routed again in place in the next cycle. Otherwise it is launched when the fence is open and its switch queue has room. The fence is open when ``inflight0``, the count of the VC's class 0 packets launched and not yet reported gone, is zero or the head's tag equals ``launched_version``, the tag of the last one launched. A launch adds one to ``inflight0`` and sets ``launched_version``
    * - switch
      - one queue per input and output, one packet deep, which stands for the row and column pools
    * - output
@@ -232,16 +272,16 @@ Findings
 
 The ordered list with re-tagging keeps class 0 in order through mask changes
 and epoch commits, and the router always drains (``model-order``,
-``model-order-buf3``). Lists per VC and target column break in both ways the
-plan feared, and in one more.
+``model-order-buf3``). Lists per VC and target column break in both ways that
+the architecture describes, and in a third.
 
-* With a re-tagged packet, the newer packet passes, as the architecture's
-  ordering section says it would. A waits in the column ``X`` list with tag 0, then ``X`` is disabled
-  and the version goes to 2 after a commit. C arrives, is routed to ``Y``
+* With a re-tagged packet, the newer packet passes. A waits in the column
+  ``X`` list with tag 0, a commit and the disable of ``X`` take the version to
+  2, and C arrives, is routed to ``Y``
   with tag 2 and goes into the empty ``Y`` list. A reaches its head, is routed
   again, takes tag 2 and is appended behind C, so C leaves first.
-* With the tag kept and the order check off, the same case hangs: C waits
-  for the older A, which waits behind C.
+* With the tag kept and the order check off, the same case hangs. C waits
+  for the older A, and A waits behind C.
 * With the tag kept, a re-routed packet can also pass an older one. Z is in
   the switch toward ``X`` with tag 0 when ``X`` is disabled (link still up).
   A, routed to ``X`` before the change, is routed again to ``Y`` and keeps tag
@@ -257,7 +297,7 @@ adds that the wait must include every shared credit of the port, because a
 shared credit names no VC. Under load the port may never have all its shared
 credits home, so this handshake will often abort.
 
-The header fence needs two things that the first proposal did not have.
+The header fence works only with two additions.
 
 * The next router must wait for a snapshot. Waiting until it holds no packet
   of the fence VC hangs when the level is mapped back before the fence clears
@@ -278,7 +318,8 @@ The header fence needs two things that the first proposal did not have.
 
 With both, the header fence keeps order, survives link drops and remaps back,
 and always drains (``model-remap-until-snapshot``,
-``model-remap-until-snapshot-flap``). The swap itself waits only for the old
+``model-remap-until-snapshot-flap``), also together with mask changes and
+commits on the ordered list (``model-order-remap``). The swap itself waits only for the old
 VC's last tail, so it fits the quiesce bound. The next router can keep the
 snapshot as a target rather than a count per packet. It stores, with the
 marked packet, the number of departures of the fence VC so far plus the
@@ -316,7 +357,7 @@ the specification must state or a limit of the models.
    * - O3
      - A mask change or commit and its version step take effect together, in the cycle after the event.
    * - O4
-     - The order check covers input 0 and the pairs of its packets. Input 1 is in the model, but its traffic is off in every run in ``make model``, because with it the ``model-order`` run had not finished after five minutes (810,000 states at 208 s). Its only effect on input 0 is a stall at an output, and the outputs already stall in every pattern.
+     - The order check covers input 0 and the pairs of its packets. Input 1 is in the model, but its traffic is off in every run in ``make model``, because with it the ``model-order`` configuration had not finished after five minutes (2.8 million states explored at 296 s, 470,000 still queued). Its only effect on input 0 is a stall at an output or a packet ahead at the next router, and the free output picks and input 0's own unmarked packets already produce both.
    * - O5
      - The next router gives each VC reserved space for one packet and has no shared pool, so the drain handshake's credit test is exact in the ordering model. The credit model covers the shared pool.
    * - O6
@@ -336,7 +377,9 @@ What the models leave out
 * The ordering model allows two version steps, so the 8-bit wrap of the route
   version is not modelled. A class 0 packet that stays in the switch while the
   version moves on by exactly 256 would compare equal to a newer tag, and the
-  fence would let a newer packet pass it.
+  fence would let a newer packet pass it. The specification has to close
+  this, for example by keeping a VC's fence closed until ``inflight0`` is zero
+  once the version has moved 128 or more past ``launched_version``.
 * Times are not modelled. The quiesce bound and the round-trip figure above
   come from the architecture, not from a run.
 

@@ -1,0 +1,89 @@
+# Murphi models of the link credit protocol and class 0 ordering, outside CI
+
+MODEL_DIR := dv/model
+MODEL_BUILD = $(abspath $(BUILD))/model
+MODEL_RUN = sh $(MODEL_DIR)/run.sh
+
+# ordering runs: input 1 idle, one packet of space per VC at the next router
+ORDER_BASE := IN1_TRAFFIC=0 R_LIST=1
+REMAP_BASE := $(ORDER_BASE) REMAPS=2 ALLOW_ENABLE=0 ALLOW_EPOCH=0
+
+MODEL_RUNS := model-credit model-order model-order-buf3 model-order-columns \
+	model-order-columns-retag model-order-columns-hang model-remap-drain \
+	model-remap-drain-flap model-remap-first model-remap-first-snapshot \
+	model-remap-first-snapshot-flap model-remap-until model-remap-until-snapshot \
+	model-remap-until-snapshot-flap model-order-remap
+
+.PHONY: model $(MODEL_RUNS)
+
+model:
+	@status=0; for run in $(MODEL_RUNS); do \
+	  $(MAKE) --no-print-directory $$run || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "model: some runs failed"; exit 1; fi; \
+	echo "model: $(words $(MODEL_RUNS)) runs gave their expected result"
+
+model-credit:
+	@$(MODEL_RUN) $(MODEL_DIR)/credit_link.m $(MODEL_BUILD) credit pass
+
+model-order:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order pass \
+	  $(ORDER_BASE) REMAPS=0
+
+model-order-buf3:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_buf3 pass \
+	  $(ORDER_BASE) REMAPS=0 BUF=3
+
+model-order-columns:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_columns \
+	  "class 0 order broken at the router" \
+	  $(ORDER_BASE) REMAPS=0 LIST_DESIGN=1 RETAG=0
+
+model-order-columns-retag:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_columns_retag \
+	  "class 0 order broken at the router" \
+	  $(ORDER_BASE) REMAPS=0 LIST_DESIGN=1 RETAG=1
+
+model-order-columns-hang:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_columns_hang \
+	  "the routers do not drain" \
+	  $(ORDER_BASE) REMAPS=0 LIST_DESIGN=1 RETAG=0 CHECK_ORDER=0
+
+model-remap-drain:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_drain pass \
+	  $(REMAP_BASE) CHANGES=0 REMAP_MODE=0
+
+model-remap-drain-flap:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_drain_flap pass \
+	  $(REMAP_BASE) CHANGES=2 REMAP_MODE=0
+
+model-remap-first:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_first \
+	  "the routers do not drain" \
+	  $(REMAP_BASE) CHANGES=0 REMAP_MODE=1 FENCE_MARK=0 SNAPSHOT=0
+
+model-remap-first-snapshot:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_first_snapshot pass \
+	  $(REMAP_BASE) CHANGES=0 REMAP_MODE=1 FENCE_MARK=0 SNAPSHOT=1
+
+model-remap-first-snapshot-flap:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_first_snapshot_flap \
+	  "class 0 order broken at the next router" \
+	  $(REMAP_BASE) CHANGES=2 REMAP_MODE=1 FENCE_MARK=0 SNAPSHOT=1
+
+model-remap-until:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_until \
+	  "the routers do not drain" \
+	  $(REMAP_BASE) CHANGES=0 REMAP_MODE=1 FENCE_MARK=1 SNAPSHOT=0
+
+model-remap-until-snapshot:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_until_snapshot pass \
+	  $(REMAP_BASE) CHANGES=0 REMAP_MODE=1 FENCE_MARK=1 SNAPSHOT=1
+
+model-remap-until-snapshot-flap:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_until_snapshot_flap pass \
+	  $(REMAP_BASE) CHANGES=2 REMAP_MODE=1 FENCE_MARK=1 SNAPSHOT=1
+
+model-order-remap:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_remap pass \
+	  $(ORDER_BASE) REMAPS=1 CHANGES=2 REMAP_MODE=1 FENCE_MARK=1 SNAPSHOT=1

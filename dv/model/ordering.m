@@ -1,0 +1,794 @@
+-- Class 0 ordering pipeline of one router and the next router, cycle by cycle
+
+const
+  -- sizes
+  BUF : 2;
+  SW_DEPTH : 1;
+  R_LIST : 2;
+  R_POOL : 1;
+
+  -- budgets of reconfiguration events in one run
+  CHANGES : 2;
+  REMAPS : 0;
+
+  -- 0 leaves the order assertions out, to show a hang that a reorder would hide
+  CHECK_ORDER : 1;
+
+  -- traffic from input 1
+  IN1_TRAFFIC : 1;
+
+  -- enabled event kinds
+  ALLOW_ENABLE : 1;
+  ALLOW_LINK : 1;
+  ALLOW_EPOCH : 1;
+
+  -- 0: one ordered list per input VC, 1: lists per VC and target column
+  LIST_DESIGN : 0;
+  -- per-column lists only: 1 re-tags a re-routed packet with the current version
+  RETAG : 0;
+  -- 0: wait for the old VC to drain before the swap, 1: header fence
+  REMAP_MODE : 1;
+  -- header fence: 0 marks the first packet on the new VC, 1 marks until the old VC drains
+  FENCE_MARK : 1;
+  -- header fence: 0 waits for the old VC to be empty, 1 waits for a snapshot of it
+  SNAPSHOT : 1;
+
+  VMAX : CHANGES;
+  PICKS : 1 + IN1_TRAFFIC;
+  AGE_MOD : 8;
+  DRAIN_LIMIT : 48;
+  PORT_X : 0;
+  PORT_Y : 1;
+
+type
+  port_t : 0 .. 1;
+  in_t : 0 .. 1;
+  vc_t : 0 .. 1;
+  list_t : 0 .. 1;
+  pick_t : 0 .. PICKS;
+  event_t : enum { EV_NONE, EV_ENABLE_X, EV_ENABLE_Y, EV_LINK_X, EV_LINK_Y, EV_EPOCH, EV_REMAP, EV_ABORT };
+  ver_t : 0 .. VMAX;
+  age_t : 0 .. AGE_MOD - 1;
+  mark_t : enum { PLAIN, FIRST, SECOND };
+  where_t : enum { IN_ROUTER, TO_NEXT, GONE };
+  remap_t : enum { REMAP_IDLE, REMAP_QUIESCE };
+
+  upkt_t : record
+    mark : mark_t;
+    port : port_t;
+    tag : ver_t;
+    reroute : boolean;
+    age : age_t;
+  end;
+
+  ulist_t : record
+    n : 0 .. BUF;
+    e : array [0 .. BUF - 1] of upkt_t;
+  end;
+
+  arrival_t : record
+    n : 0 .. BUF;
+    e : array [0 .. BUF - 1] of mark_t;
+    age : array [0 .. BUF - 1] of age_t;
+  end;
+
+  sw_t : record
+    n : 0 .. SW_DEPTH;
+    e : array [0 .. SW_DEPTH - 1] of mark_t;
+  end;
+
+  rpkt_t : record
+    mark : mark_t;
+    fence : boolean;
+    fence_vc : vc_t;
+    snap : 0 .. R_LIST + R_POOL;
+  end;
+
+  rlist_t : record
+    n : 0 .. R_LIST;
+    e : array [0 .. R_LIST - 1] of rpkt_t;
+  end;
+
+  rpool_t : record
+    n : 0 .. R_POOL;
+    e : array [0 .. R_POOL - 1] of rpkt_t;
+  end;
+
+  wire_t : record
+    valid : boolean;
+    vc : vc_t;
+    pkt : rpkt_t;
+  end;
+
+  state_t : record
+    -- input ports
+    arrivals : array [in_t] of arrival_t;
+    lists : array [in_t] of array [list_t] of ulist_t;
+    inflight : array [in_t] of 0 .. BUF + 2 * SW_DEPTH;
+    launched : array [in_t] of ver_t;
+    notice : array [in_t] of 0 .. 2;
+    next_age : array [in_t] of age_t;
+
+    -- switch toward each output
+    sw : array [in_t] of array [port_t] of sw_t;
+
+    -- usable mask, epoch and route version
+    enabled : array [port_t] of boolean;
+    link : array [port_t] of boolean;
+    epoch : 0 .. 1;
+    version : ver_t;
+    changes_left : 0 .. CHANGES;
+
+    -- output X toward the next router
+    map_vc : vc_t;
+    remap : remap_t;
+    remaps_left : 0 .. REMAPS;
+    fence_pending : boolean;
+    fence_vc : vc_t;
+    credit : array [vc_t] of 0 .. R_LIST;
+    credit_wire : array [vc_t] of 0 .. 1;
+    empty_wire : array [vc_t] of boolean;
+    wire : wire_t;
+
+    -- next router input and output
+    rlist : array [vc_t] of rlist_t;
+    rpool : array [vc_t] of rpool_t;
+
+    -- arrivals and events have stopped and every output takes what it holds
+    drain : boolean;
+    drain_cycles : 0 .. DRAIN_LIMIT;
+
+    -- pair of class 0 packets of input 0 whose order is checked
+    marks : 0 .. 2;
+    first_at : where_t;
+    second_gone : boolean;
+  end;
+
+var
+  s : state_t;
+
+-- queues
+
+procedure ulist_pop(var q : ulist_t);
+begin
+  for i : 0 .. BUF - 1 do
+    if i + 1 < q.n then
+      q.e[i] := q.e[i + 1];
+    end;
+  end;
+  undefine q.e[q.n - 1];
+  q.n := q.n - 1;
+end;
+
+procedure ulist_push(var q : ulist_t; p : upkt_t);
+begin
+  assert q.n < BUF "input list overflow";
+  q.e[q.n] := p;
+  q.n := q.n + 1;
+end;
+
+procedure arrival_pop(var q : arrival_t);
+begin
+  for i : 0 .. BUF - 1 do
+    if i + 1 < q.n then
+      q.e[i] := q.e[i + 1];
+      q.age[i] := q.age[i + 1];
+    end;
+  end;
+  undefine q.e[q.n - 1];
+  undefine q.age[q.n - 1];
+  q.n := q.n - 1;
+end;
+
+procedure sw_pop(var q : sw_t);
+begin
+  for i : 0 .. SW_DEPTH - 1 do
+    if i + 1 < q.n then
+      q.e[i] := q.e[i + 1];
+    end;
+  end;
+  undefine q.e[q.n - 1];
+  q.n := q.n - 1;
+end;
+
+procedure rlist_pop(var q : rlist_t);
+begin
+  for i : 0 .. R_LIST - 1 do
+    if i + 1 < q.n then
+      q.e[i] := q.e[i + 1];
+    end;
+  end;
+  undefine q.e[q.n - 1];
+  q.n := q.n - 1;
+end;
+
+procedure rpool_pop(var q : rpool_t);
+begin
+  for i : 0 .. R_POOL - 1 do
+    if i + 1 < q.n then
+      q.e[i] := q.e[i + 1];
+    end;
+  end;
+  undefine q.e[q.n - 1];
+  q.n := q.n - 1;
+end;
+
+-- order bookkeeping of the marked pair
+
+procedure pair_reset(var n : state_t);
+begin
+  if n.marks = 2 & n.first_at = GONE & n.second_gone then
+    n.marks := 0;
+    undefine n.first_at;
+    n.second_gone := false;
+  elsif n.marks = 1 & n.first_at = GONE then
+    n.marks := 0;
+    undefine n.first_at;
+  end;
+end;
+
+procedure pair_dropped(var n : state_t; m : mark_t);
+begin
+  if m = FIRST then
+    n.first_at := GONE;
+  elsif m = SECOND then
+    n.second_gone := true;
+  end;
+  pair_reset(n);
+end;
+
+procedure pair_leaves_router(var n : state_t; m : mark_t; o : port_t);
+begin
+  if m = FIRST then
+    n.first_at := (o = PORT_X) ? TO_NEXT : GONE;
+  elsif m = SECOND then
+    assert CHECK_ORDER = 0 | n.first_at != IN_ROUTER "class 0 order broken at the router";
+    if o = PORT_Y then
+      n.second_gone := true;
+    end;
+  end;
+  pair_reset(n);
+end;
+
+procedure pair_leaves_next(var n : state_t; m : mark_t);
+begin
+  if m = FIRST then
+    n.first_at := GONE;
+  elsif m = SECOND then
+    assert CHECK_ORDER = 0 | n.first_at != TO_NEXT "class 0 order broken at the next router";
+    n.second_gone := true;
+  end;
+  pair_reset(n);
+end;
+
+-- route decision
+
+function usable(o : port_t) : boolean;
+begin
+  return s.enabled[o] & s.link[o];
+end;
+
+function any_usable() : boolean;
+begin
+  return usable(PORT_X) | usable(PORT_Y);
+end;
+
+-- the destination hashes to X in bank 0 and to Y in bank 1 when both are usable
+function route_port() : port_t;
+begin
+  if usable(PORT_X) & usable(PORT_Y) then
+    return (s.epoch = 0) ? PORT_X : PORT_Y;
+  elsif usable(PORT_X) then
+    return PORT_X;
+  else
+    return PORT_Y;
+  end;
+end;
+
+function list_total(i : in_t) : 0 .. 2 * BUF;
+begin
+  return s.lists[i][0].n + s.lists[i][1].n;
+end;
+
+-- per-column lists: an older packet of the VC with another tag holds the head
+function older_other_tag(i : in_t; p : upkt_t) : boolean;
+begin
+  for l : list_t do
+    for k : 0 .. BUF - 1 do
+      if k < s.lists[i][l].n then
+        if s.lists[i][l].e[k].tag != p.tag
+           & s.lists[i][l].e[k].age != p.age
+           & (p.age + AGE_MOD - s.lists[i][l].e[k].age) % AGE_MOD < AGE_MOD / 2 then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function fence_open(i : in_t; l : list_t; p : upkt_t) : boolean;
+begin
+  if s.inflight[i] > 0 then
+    if s.launched[i] != p.tag then
+      return false;
+    end;
+  end;
+  if LIST_DESIGN = 1 then
+    return !older_other_tag(i, p);
+  end;
+  return true;
+end;
+
+-- next router
+
+function r_present(v : vc_t) : 0 .. R_LIST + R_POOL;
+begin
+  return s.rlist[v].n + s.rpool[v].n;
+end;
+
+function n_present(var n : state_t; v : vc_t) : 0 .. R_LIST + R_POOL;
+begin
+  return n.rlist[v].n + n.rpool[v].n;
+end;
+
+function r_fence_open(p : rpkt_t) : boolean;
+begin
+  if !p.fence then
+    return true;
+  elsif SNAPSHOT = 1 then
+    return p.snap = 0;
+  else
+    return r_present(p.fence_vc) = 0;
+  end;
+end;
+
+-- one clock cycle
+
+procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t; pr : 0 .. 2)
+  var n : state_t;
+  var m : mark_t;
+  var o : port_t;
+  var p : upkt_t;
+  var r : rpkt_t;
+  var v : vc_t;
+  var launched : boolean;
+  var taken : boolean;
+  var drained : array [vc_t] of boolean;
+  begin
+    n := s;
+
+    -- departure notices from the last cycle
+    for i : in_t do
+      n.inflight[i] := s.inflight[i] - s.notice[i];
+      n.notice[i] := 0;
+    end;
+
+    -- output Y
+    if py != 0 then
+      m := s.sw[py - 1][PORT_Y].e[0];
+      sw_pop(n.sw[py - 1][PORT_Y]);
+      n.notice[py - 1] := n.notice[py - 1] + 1;
+      if !s.link[PORT_Y] then
+        pair_dropped(n, m);
+      else
+        pair_leaves_router(n, m, PORT_Y);
+      end;
+    end;
+
+    -- output X, whose class 0 level uses VC map_vc on the link
+    n.wire.valid := false;
+    undefine n.wire.vc;
+    undefine n.wire.pkt;
+    if px != 0 then
+      m := s.sw[px - 1][PORT_X].e[0];
+      v := s.map_vc;
+      if !s.link[PORT_X] then
+        sw_pop(n.sw[px - 1][PORT_X]);
+        n.notice[px - 1] := n.notice[px - 1] + 1;
+        pair_dropped(n, m);
+      elsif s.remap = REMAP_IDLE & s.credit[v] > 0 then
+        sw_pop(n.sw[px - 1][PORT_X]);
+        n.notice[px - 1] := n.notice[px - 1] + 1;
+        n.credit[v] := n.credit[v] - 1;
+        r.mark := m;
+        r.fence := REMAP_MODE = 1 & s.fence_pending;
+        if r.fence then
+          r.fence_vc := s.fence_vc;
+          if FENCE_MARK = 0 then
+            n.fence_pending := false;
+            undefine n.fence_vc;
+          end;
+        else
+          undefine r.fence_vc;
+        end;
+        undefine r.snap;
+        n.wire.valid := true;
+        n.wire.vc := v;
+        n.wire.pkt := r;
+        pair_leaves_router(n, m, PORT_X);
+      end;
+    end;
+
+    -- read scheduler: one list head per input per cycle
+    for i : in_t do
+      launched := false;
+      for l : list_t do
+        if !launched & s.lists[i][l].n > 0 then
+          p := s.lists[i][l].e[0];
+          if !p.reroute then
+            if !usable(p.port) then
+              n.lists[i][l].e[0].reroute := true;
+            elsif fence_open(i, l, p) & s.sw[i][p.port].n < SW_DEPTH then
+              launched := true;
+              ulist_pop(n.lists[i][l]);
+              n.sw[i][p.port].e[n.sw[i][p.port].n] := p.mark;
+              n.sw[i][p.port].n := n.sw[i][p.port].n + 1;
+              n.inflight[i] := n.inflight[i] + 1;
+              n.launched[i] := p.tag;
+            end;
+          end;
+        end;
+      end;
+    end;
+
+    -- route stage: a re-route of a list head goes ahead of a new header
+    for i : in_t do
+      taken := false;
+      for l : list_t do
+        if !taken & s.lists[i][l].n > 0 then
+          if s.lists[i][l].e[0].reroute then
+            taken := true;
+            p := s.lists[i][l].e[0];
+            if !any_usable() then
+              ulist_pop(n.lists[i][l]);
+              pair_dropped(n, p.mark);
+            elsif LIST_DESIGN = 0 then
+              n.lists[i][l].e[0].port := route_port();
+              n.lists[i][l].e[0].tag := s.version;
+              n.lists[i][l].e[0].reroute := false;
+            else
+              ulist_pop(n.lists[i][l]);
+              p.port := route_port();
+              if RETAG = 1 then
+                p.tag := s.version;
+              end;
+              p.reroute := false;
+              ulist_push(n.lists[i][p.port], p);
+            end;
+          end;
+        end;
+      end;
+      if !taken & s.arrivals[i].n > 0 then
+        p.mark := s.arrivals[i].e[0];
+        p.age := s.arrivals[i].age[0];
+        arrival_pop(n.arrivals[i]);
+        if !any_usable() then
+          pair_dropped(n, p.mark);
+        else
+          p.port := route_port();
+          p.tag := s.version;
+          p.reroute := false;
+          if LIST_DESIGN = 0 then
+            ulist_push(n.lists[i][0], p);
+          else
+            ulist_push(n.lists[i][p.port], p);
+          end;
+        end;
+      end;
+    end;
+
+    -- arrivals
+    if a0 != 0 then
+      -- the first of the pair may have been dropped in this cycle
+      m := (a0 = 2) ? FIRST : ((a0 = 3 & n.marks = 1) ? SECOND : PLAIN);
+      n.arrivals[0].e[n.arrivals[0].n] := m;
+      n.arrivals[0].age[n.arrivals[0].n] := s.next_age[0];
+      n.arrivals[0].n := n.arrivals[0].n + 1;
+      if m = FIRST then
+        n.marks := 1;
+        n.first_at := IN_ROUTER;
+      elsif m = SECOND then
+        n.marks := 2;
+      end;
+    end;
+    if a1 != 0 then
+      n.arrivals[1].e[n.arrivals[1].n] := PLAIN;
+      n.arrivals[1].age[n.arrivals[1].n] := s.next_age[1];
+      n.arrivals[1].n := n.arrivals[1].n + 1;
+    end;
+    if LIST_DESIGN = 1 then
+      for i : in_t do
+        if (i = 0 & a0 != 0) | (i = 1 & a1 != 0) then
+          n.next_age[i] := (s.next_age[i] + 1) % AGE_MOD;
+        end;
+      end;
+    end;
+
+    -- next router output, then its departure notices update the snapshots
+    if pr != 0 then
+      v := pr - 1;
+      r := s.rpool[v].e[0];
+      rpool_pop(n.rpool[v]);
+      pair_leaves_next(n, r.mark);
+      if SNAPSHOT = 1 then
+        for w : vc_t do
+          for j : 0 .. R_LIST - 1 do
+            if j < n.rlist[w].n then
+              if n.rlist[w].e[j].fence then
+                if n.rlist[w].e[j].fence_vc = v & n.rlist[w].e[j].snap > 0 then
+                  n.rlist[w].e[j].snap := n.rlist[w].e[j].snap - 1;
+                end;
+              end;
+            end;
+          end;
+        end;
+      end;
+    end;
+
+    -- next router read scheduler, one credit back per packet read
+    for w : vc_t do
+      n.credit_wire[w] := 0;
+      if s.rlist[w].n > 0 then
+        r := s.rlist[w].e[0];
+        if r_fence_open(r) & s.rpool[w].n < R_POOL then
+          rlist_pop(n.rlist[w]);
+          n.rpool[w].e[n.rpool[w].n] := r;
+          n.rpool[w].n := n.rpool[w].n + 1;
+          if s.link[PORT_X] then
+            n.credit_wire[w] := 1;
+          end;
+        end;
+      end;
+    end;
+
+    -- link into the next router
+    if s.wire.valid then
+      r := s.wire.pkt;
+      if !s.link[PORT_X] then
+        pair_dropped(n, r.mark);
+      else
+        v := s.wire.vc;
+        assert n.rlist[v].n < R_LIST "credit overflow at the next router";
+        if r.fence & SNAPSHOT = 1 then
+          r.snap := n_present(n, r.fence_vc);
+        end;
+        n.rlist[v].e[n.rlist[v].n] := r;
+        n.rlist[v].n := n.rlist[v].n + 1;
+      end;
+    end;
+
+    -- credits and the VC-empty vector arrive in one slot
+    for w : vc_t do
+      drained[w] := false;
+      if s.link[PORT_X] then
+        n.credit[w] := n.credit[w] + s.credit_wire[w];
+        drained[w] := n.credit[w] = R_LIST & s.empty_wire[w];
+      end;
+    end;
+    for w : vc_t do
+      n.empty_wire[w] := n_present(n, w) = 0;
+    end;
+
+    -- remap completion
+    if REMAP_MODE = 0 & s.remap = REMAP_QUIESCE & drained[s.map_vc] then
+      n.map_vc := 1 - s.map_vc;
+      n.remap := REMAP_IDLE;
+    end;
+    if REMAP_MODE = 1 & FENCE_MARK = 1 & n.fence_pending then
+      if drained[n.fence_vc] then
+        n.fence_pending := false;
+        undefine n.fence_vc;
+      end;
+    end;
+
+    -- reconfiguration events
+    switch ev
+    case EV_ENABLE_X, EV_ENABLE_Y:
+      o := (ev = EV_ENABLE_X) ? PORT_X : PORT_Y;
+      n.enabled[o] := !s.enabled[o];
+      n.version := s.version + 1;
+      n.changes_left := s.changes_left - 1;
+    case EV_LINK_X, EV_LINK_Y:
+      o := (ev = EV_LINK_X) ? PORT_X : PORT_Y;
+      n.link[o] := !s.link[o];
+      n.version := s.version + 1;
+      n.changes_left := s.changes_left - 1;
+      if o = PORT_X then
+        if s.link[PORT_X] then
+          for w : vc_t do
+            n.credit[w] := 0;
+            n.credit_wire[w] := 0;
+          end;
+          if n.wire.valid then
+            pair_dropped(n, n.wire.pkt.mark);
+            n.wire.valid := false;
+            undefine n.wire.vc;
+            undefine n.wire.pkt;
+          end;
+        else
+          -- advertisement: space held in the list counts as used
+          for w : vc_t do
+            n.credit[w] := R_LIST - n.rlist[w].n;
+            n.credit_wire[w] := 0;
+          end;
+        end;
+      end;
+    case EV_EPOCH:
+      n.epoch := 1 - s.epoch;
+      n.version := s.version + 1;
+      n.changes_left := s.changes_left - 1;
+    case EV_REMAP:
+      n.remaps_left := s.remaps_left - 1;
+      if REMAP_MODE = 0 then
+        n.remap := REMAP_QUIESCE;
+      else
+        n.fence_vc := n.map_vc;
+        n.fence_pending := true;
+        n.map_vc := 1 - n.map_vc;
+      end;
+    case EV_ABORT:
+      n.remap := REMAP_IDLE;
+    end;
+
+    for i : in_t do
+      if n.inflight[i] = 0 then
+        undefine n.launched[i];
+      end;
+    end;
+
+    s := n;
+  end;
+
+function drained_all() : boolean;
+begin
+  for i : in_t do
+    if s.arrivals[i].n != 0 | list_total(i) != 0 then
+      return false;
+    end;
+    for o : port_t do
+      if s.sw[i][o].n != 0 then
+        return false;
+      end;
+    end;
+  end;
+  for w : vc_t do
+    if s.rlist[w].n != 0 | s.rpool[w].n != 0 then
+      return false;
+    end;
+  end;
+  return !s.wire.valid;
+end;
+
+-- environment choices of one cycle: arrivals, one event, output picks
+function choices_ok(a0 : 0 .. 3; a1 : 0 .. 1; px : pick_t; py : pick_t; pr : 0 .. 2) : boolean;
+begin
+  return (px = 0 | s.sw[px - 1][PORT_X].n > 0)
+         & (py = 0 | s.sw[py - 1][PORT_Y].n > 0)
+         & (pr = 0 | s.rpool[pr - 1].n > 0)
+         & (a0 = 0 | s.arrivals[0].n + s.lists[0][0].n + s.lists[0][1].n < BUF)
+         & (a0 != 2 | s.marks = 0)
+         & (a0 != 3 | s.marks = 1)
+         & (a1 = 0 | s.arrivals[1].n + s.lists[1][0].n + s.lists[1][1].n < BUF);
+end;
+
+ruleset a0 : 0 .. 3; a1 : 0 .. IN1_TRAFFIC; px : pick_t; py : pick_t; pr : 0 .. 2 do
+  rule "clock"
+    !s.drain & choices_ok(a0, a1, px, py, pr)
+  ==>
+  begin
+    clock(a0, a1, EV_NONE, px, py, pr);
+  end;
+
+  ruleset o : port_t do
+    rule "clock with a port enable change"
+      !s.drain & ALLOW_ENABLE = 1 & s.changes_left > 0 & choices_ok(a0, a1, px, py, pr)
+    ==>
+    begin
+      clock(a0, a1, (o = PORT_X) ? EV_ENABLE_X : EV_ENABLE_Y, px, py, pr);
+    end;
+
+    rule "clock with a link change"
+      !s.drain & ALLOW_LINK = 1 & s.changes_left > 0 & choices_ok(a0, a1, px, py, pr)
+    ==>
+    begin
+      clock(a0, a1, (o = PORT_X) ? EV_LINK_X : EV_LINK_Y, px, py, pr);
+    end;
+  end;
+
+  rule "clock with an epoch commit"
+    !s.drain & ALLOW_EPOCH = 1 & s.changes_left > 0 & choices_ok(a0, a1, px, py, pr)
+  ==>
+  begin
+    clock(a0, a1, EV_EPOCH, px, py, pr);
+  end;
+
+  rule "clock with a remap request"
+    !s.drain & s.remaps_left > 0 & s.remap = REMAP_IDLE & choices_ok(a0, a1, px, py, pr)
+  ==>
+  begin
+    clock(a0, a1, EV_REMAP, px, py, pr);
+  end;
+
+  rule "clock with a remap abort"
+    !s.drain & REMAP_MODE = 0 & s.remap = REMAP_QUIESCE & choices_ok(a0, a1, px, py, pr)
+  ==>
+  begin
+    clock(a0, a1, EV_ABORT, px, py, pr);
+  end;
+end;
+
+-- progress: once traffic and events stop, the routers must empty within the limit
+rule "stop traffic and events"
+  !s.drain
+==>
+begin
+  s.drain := true;
+  s.drain_cycles := 0;
+end;
+
+rule "clock while draining"
+  s.drain & !drained_all()
+==>
+var px : pick_t;
+var py : pick_t;
+var pr : 0 .. 2;
+begin
+  assert s.drain_cycles < DRAIN_LIMIT "the routers do not drain";
+  px := (s.sw[0][PORT_X].n > 0) ? 1 : ((IN1_TRAFFIC = 1 & s.sw[1][PORT_X].n > 0) ? 2 : 0);
+  py := (s.sw[0][PORT_Y].n > 0) ? 1 : ((IN1_TRAFFIC = 1 & s.sw[1][PORT_Y].n > 0) ? 2 : 0);
+  pr := (s.rpool[0].n > 0) ? 1 : ((s.rpool[1].n > 0) ? 2 : 0);
+  clock(0, 0, EV_NONE, px, py, pr);
+  s.drain_cycles := s.drain_cycles + 1;
+end;
+
+startstate
+begin
+  for i : in_t do
+    s.arrivals[i].n := 0;
+    undefine s.arrivals[i].e;
+    undefine s.arrivals[i].age;
+    for l : list_t do
+      s.lists[i][l].n := 0;
+      undefine s.lists[i][l].e;
+    end;
+    s.inflight[i] := 0;
+    undefine s.launched[i];
+    s.notice[i] := 0;
+    s.next_age[i] := 0;
+    for o : port_t do
+      s.sw[i][o].n := 0;
+      undefine s.sw[i][o].e;
+    end;
+  end;
+  for o : port_t do
+    s.enabled[o] := true;
+    s.link[o] := true;
+  end;
+  s.epoch := 0;
+  s.version := 0;
+  s.changes_left := CHANGES;
+  s.map_vc := 0;
+  s.remap := REMAP_IDLE;
+  s.remaps_left := REMAPS;
+  s.fence_pending := false;
+  undefine s.fence_vc;
+  for w : vc_t do
+    s.credit[w] := R_LIST;
+    s.credit_wire[w] := 0;
+    s.empty_wire[w] := true;
+    s.rlist[w].n := 0;
+    undefine s.rlist[w].e;
+    s.rpool[w].n := 0;
+    undefine s.rpool[w].e;
+  end;
+  s.wire.valid := false;
+  undefine s.wire.vc;
+  undefine s.wire.pkt;
+  s.marks := 0;
+  undefine s.first_at;
+  s.second_gone := false;
+  s.drain := false;
+  s.drain_cycles := 0;
+end;
+
