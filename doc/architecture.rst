@@ -581,6 +581,12 @@ header is read again and routed in place, and it takes the current version.
 The older packets of the old version are either delivered or dropped by
 their output, and both send a departure notice, so the fence always opens.
 
+The version compare is an 8-bit equality. A class 0 packet that stays in
+the switch while the version moves through exactly a multiple of 256 would
+let a newer packet with the same tag pass it. The intended fix is a sticky
+per-VC bit that closes the fence until the in-flight count reaches zero once
+the version has moved 128 past the last launched version. It is not built.
+
 Reconfiguration rules for later units
 -------------------------------------
 
@@ -599,6 +605,20 @@ rules are fixed here so that the units built now leave room for them.
   from and is cleared at every commit. A packet uses it only when it is
   routed with that bank. Otherwise the packet has no Valiant candidate for
   that decision and is routed minimally, so one decision never mixes banks.
+* VC remap. The ordering model shows that waiting for every credit of the
+  old VC cannot meet the 256-cycle bound on a 100 m link, and that shared
+  credits, which carry no VC, would all have to come home. The remap uses a
+  header fence instead. Once the old VC a has no packet in progress at the
+  output, the map swaps, and every class 0 packet of that level sent on the
+  new VC b carries the fence flag and fence VC a until VC a has drained
+  (its reserved credits home, every shared credit home and a VC-empty bit
+  of 1 received after them). Marking only the first packet is not enough,
+  because a link drop can lose it. The next router stores with a fenced
+  packet a snapshot target, the number of class 0 departures of VC a so far
+  plus the class 0 packets of VC a present, and holds the packet at the head
+  of its ordered list until the departure count reaches the target. Waiting
+  for VC a to be empty instead deadlocks when the level is remapped back
+  before the fence opens. With the snapshot, remapping back is allowed.
 * VC maps. A port's map may give a physical VC to one level only, and every
   mapped VC must have reserved space at the peer. The control plane checks
   the first rule on every map write. The second needs the peer's reserved

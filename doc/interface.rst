@@ -147,7 +147,11 @@ vector stays in order with the credits.
 register bit is clear. The link layer keeps ``rvr_link_up`` low while
 ``rvr_link_en`` is low and may raise it at any time after ``rvr_link_en``
 rises. ``rvr_link_up`` can fall at any time, including in the middle of a
-packet in either direction.
+packet in either direction. The link layer must show every drop to both
+ends, retrain only after both ends have seen the link down, and deliver no
+flit or credit of a new link session to an end before that end's
+``rvr_link_up`` has risen. Otherwise an advertisement can be lost and the
+sender stays at zero credits.
 
 Packet format
 -------------
@@ -280,11 +284,13 @@ to zero. A credit message that arrives in the same cycle as the fall, or while
 the link is down, is ignored. The input stops returning credits while the
 link is down.
 
-Credit conservation holds at every cycle while the link is up and no credit
-overflow has happened. For each reserved VC, the reserved credits held by the
-sender plus the reserved flits allocated in the input plus the reserved flits
-and credits in flight equal 9. For the shared pool the same sum equals the
-shared size.
+Credit conservation holds at every cycle while the link and both ends are
+up and no credit overflow has happened. For each reserved VC, the reserved
+credits held by the sender plus the reserved flits allocated in the input
+plus the reserved flits and credits in flight equal 9. For the shared pool
+the same sum equals the shared size. A packet counts by its whole length from
+the moment the sender allocates it until its header is allocated in the
+input, and from then on as allocated space.
 
 The reserved space bounds what one VC alone can keep in flight. With all 12
 VCs reserved at 512 flits, one VC can use its 9 reserved and 404 shared flits,

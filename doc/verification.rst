@@ -194,7 +194,9 @@ a packet whose header went in within 32 cycles of such a change, or that was in
 the router while one happened, is judged against the union of both banks with
 link state and enables relaxed. If such a packet does not leave, it counts
 toward ``DROP_NOROUTE`` or ``DROP_LINKDOWN``, whichever the router chose, and
-the sum of the two is checked. A bad-CRC packet is accepted as either
+the sum of the two is checked. A packet whose tail was on the wire in the very
+cycle its output link fell was sent whole by the router, so it may also go
+uncounted, as the Link down at an output section allows. A bad-CRC packet is accepted as either
 ``DROP_CRC`` or ``STOMP_CRC``, but the totals must match what was seen.
 ``RESTAMP`` is checked exactly except in the reconfiguration test, where a bank
 opens under traffic.
@@ -225,7 +227,7 @@ taking its whole length.
    * - ``a_out_credit``
      - an output never sends a header that its credits for the pool do not cover
    * - ``a_out_credits_back``
-     - at quiescence an output holds at least as many credits as it ever held in this link session
+     - at quiescence an output holds at least as many credits as it held at any time since the link came up
    * - ``a_out_no_interleave``
      - no header inside an unfinished packet of the same output VC, no body flit outside one
    * - ``a_out_header_length``, ``a_out_tail_at_length``
@@ -319,15 +321,67 @@ Measured figures
      - make target and conditions
    * - zero-load latency, header in to header out
      - at most 12 cycles
-     - see results below
-     - ``make latency``: RADIX 64, ``basic`` test, 4 random outputs per input, one packet in the router at a time
+     - 11 cycles (min, max and mean over 240 packets)
+     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 11 cycles at RADIX 4 (``top-run-r4-basic``)
    * - accepted throughput
      - at least 85% of port bandwidth
-     - see results below
-     - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up
+     - not measured at RADIX 64 (see known issues); 96.6% at RADIX 16 as an indication only
+     - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
+   * - longest input stall in the reconfiguration script
+     - at most 256 cycles
+     - 822 cycles at RADIX 16 (missed), 163 cycles at RADIX 4
+     - ``top-run-r16-reconfig`` and ``top-run-r4-reconfig``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
 
 Results
 -------
 
+The runs below used seed 1 unless noted, on the RTL of the current tree.
+
+.. list-table:: Runs
+   :header-rows: 1
+   :widths: 40 60
+
+   * - run
+     - result
+   * - ``make test-top-loop``
+     - pass (link model back to back, 2,006 packets, credit delays 0, 5 and 513 checked to the cycle)
+   * - ``top-run-r4-*``, all nine tests
+     - pass
+   * - ``top-run-r16-*``, all nine tests
+     - pass
+   * - RADIX 4, seeds 2 to 9, all nine tests
+     - pass
+   * - ``top-run-r64-basic``
+     - not run, the RADIX 64 binary was not built (see known issues)
+   * - ``make throughput``
+     - not run, as above
+
 Known issues
 ------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - issue
+     - reason
+   * - RADIX 64 figures not measured
+     - the Verilator build of the RADIX 64 testbench did not finish: its C++ compile ran out of memory at three jobs and had not completed after 25 minutes, so ``make throughput`` and ``top-run-r64-basic`` have no result yet
+   * - reconfiguration stall limit missed at RADIX 16
+     - one input waited 822 cycles with packets queued (limit 256); whether the reconfiguration or credit back-pressure under 80% uniform load causes it has not been analysed; the run prints the figure and does not fail
+   * - class mode changes not built
+     - ``class_mode`` lines write the register, routing stays deterministic as the interface states for this release
+   * - VC remap under traffic not built
+     - ``vc_remap`` lines are parsed and skipped; the VC-empty vector the link models drive is therefore not yet used by any test
+   * - adaptive routing target not tested
+     - UGAL is not in this release
+   * - single-VC reach at the full round trip not measured
+     - no test streams one VC at a 513-cycle credit delay yet
+   * - cover points are listed, not collected
+     - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
+   * - interrupt pins not checked
+     - the tests read ``IRQ_STATUS`` and ``ERR_CAPTURE``; the ``rvr_irq_*`` lines are not compared with them
+   * - disabled role as an input not tested
+     - the interface does not say how an input with the disabled role treats arriving packets, so no test sends to one
+   * - output credit check at quiescence is weak
+     - the pins do not show the downstream buffer size, so ``a_out_credits_back`` compares with the largest count since the link came up rather than with the advertisement

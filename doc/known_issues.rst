@@ -1,0 +1,76 @@
+Known issues
+============
+
+This is the one list of what is missing, failing or unmet in this release.
+Each line gives the reason. A release needs every feature below built and
+no known data corruption or hang.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - feature
+     - state
+   * - adaptive selection
+     - Minimal adaptive, UGAL and Valiant modes, the Valiant prefetch and the congestion hints are not built. Class modes and biases are stored, and every class is routed deterministically. The adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is therefore not measured.
+   * - reconfiguration controller
+     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap fence of the second review are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
+   * - per-port statistics
+     - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
+   * - reserved space at the peer
+     - The rule that every mapped VC needs reserved space at the peer is not checked by hardware.
+
+Unmet checks and runs
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - state
+   * - make synth, make pnr
+     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
+   * - gate-level reset check
+     - The synthesized netlist has not been simulated from X in Icarus.
+   * - coverage
+     - The coverage target (90% of lines and branches) is not built yet.
+   * - Verilator lint of the whole radix-64 build
+     - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
+   * - ordering model size
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap.
+   * - model directed tests
+     - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests. D3 to D6 need the reconfiguration controller.
+   * - formal scope
+     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is not proved because the reconfiguration controller is not built.
+   * - RAM macro idle output
+     - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - weakness
+     - state
+   * - one list's packet rate
+     - An input list leaves two idle cycles between its packets while the next head loads. Other lists fill those cycles, but one list alone sends at most one packet every length + 2 cycles.
+   * - same-queue gap at the output
+     - Back-to-back packets from one column pool queue on one output VC leave a one-cycle gap (0.751 flits per cycle measured with 3-flit packets by ``make test-outport``), because the pool shows only each queue's head.
+   * - tile head starvation bound
+     - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
+   * - re-route rate
+     - An input re-routes one packet at a time, in about six cycles each.
+   * - output credit counters
+     - The downstream credit counters do not saturate. A peer that returns more credits than it was given makes them wrap. A bound checker flags it.
+   * - event queue depth
+     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
+   * - route version wrap
+     - The class 0 fence compares 8-bit route versions for equality. A packet held in the switch while the version moves through exactly a multiple of 256 would let a newer packet with the same tag pass it. The fix (a sticky per-VC bit, see the microarchitecture) is not built.
+   * - table read after write
+     - A table read issued on the cycle after a table write to the same entry could return the old entry. The AXI path cannot issue them that close, so this has not been seen.
