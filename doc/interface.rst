@@ -151,7 +151,14 @@ packet in either direction. The link layer must show every drop to both
 ends, retrain only after both ends have seen the link down, and deliver no
 flit or credit of a new link session to an end before that end's
 ``rvr_link_up`` has risen. Otherwise an advertisement can be lost and the
-sender stays at zero credits.
+sender stays at zero credits. From the third cycle after ``rvr_link_up``
+falls, the router sends no flit and no credit on that port. A flit that is on
+the wire when the link falls may be lost by the link layer, and the router
+does not count it.
+
+An input whose role is disabled still receives and routes what arrives
+while its link is up. The role only takes the port out of the usable set as
+an output. Software keeps ``link_en`` low on a port it does not use.
 
 Packet format
 -------------
@@ -365,7 +372,9 @@ role of each port: terminal, local, global or disabled. A port is usable when
 its ``enable`` bit is set, its role is not disabled and its link is up.
 
 The target group is the Valiant group while a non-minimal packet is in
-phase 0, and the destination group otherwise. The candidates come from one
+phase 0, and the destination group otherwise. The rule is applied as written
+even when the Valiant group is our own group, which a correct source never
+produces. The candidates come from one
 table, read in the bank named by the packet's epoch:
 
 * target group other than our own: the group table entry of the target group
@@ -486,8 +495,9 @@ Reset
 
 ``rst_n`` is asserted asynchronously and released through a synchronizer.
 While it is asserted and for two cycles after it is released, every
-``rvr_link_en`` is low, no credit is sent, every AXI ready signal is low and
-arriving flits are ignored. After release every register holds its reset
+``rvr_link_en`` is low, no credit is sent, every AXI ready and response valid
+signal (including ``bvalid`` and ``rvalid``) is low and arriving flits are
+ignored. After release every register holds its reset
 value, the link-enable outputs follow the ``link_en`` register bits (all clear
 after reset), and the first AXI access after release completes normally.
 After reset the router clears its group tables, which takes 1,024 cycles.
@@ -680,7 +690,7 @@ word, and zero after reset or a clear, so software reads the low word first.
      - ``PORT_STATUS``
      - RO
      - 0
-     - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router
+     - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
 
 A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0`` or ``PORT_VC_MAP1`` is refused
 with SLVERR while the port's ``link_en`` bit is set. A map write is also

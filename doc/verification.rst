@@ -349,8 +349,12 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
      - pass
    * - ``top-run-r16-*``, all nine tests
      - pass
-   * - RADIX 4, seeds 2 to 9, all nine tests
+   * - RADIX 4, seeds 2 to 6, all nine tests
      - pass
+   * - RADIX 16, seeds 2 and 3, ``random``, ``errors``, ``linkdrop`` and ``reset``
+     - pass
+   * - ``make latency``
+     - pass, 11 cycles
    * - ``top-run-r64-basic``
      - not run, the RADIX 64 binary was not built (see known issues)
    * - ``make throughput``

@@ -1,0 +1,457 @@
+// Upper tester: software sequences on the AXI4-Lite port, mirrored into the model
+module rvr_upper_tester
+  import rvr_tb_pkg::*;
+#(
+    parameter integer RADIX = 16,
+    parameter integer BUF_FLITS = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    output logic        awvalid,
+    input  wire         awready,
+    output logic [15:0] awaddr,
+    output logic [ 2:0] awprot,
+    output logic        wvalid,
+    input  wire         wready,
+    output logic [31:0] wdata,
+    output logic [ 3:0] wstrb,
+    input  wire         bvalid,
+    output logic        bready,
+    input  wire  [ 1:0] bresp,
+    output logic        arvalid,
+    input  wire         arready,
+    output logic [15:0] araddr,
+    output logic [ 2:0] arprot,
+    input  wire         rvalid,
+    output logic        rready,
+    input  wire  [31:0] rdata,
+    input  wire  [ 1:0] rresp
+);
+
+  rvr_axil_master #(
+      .ADDR_BITS(AXI_ADDR_BITS),
+      .DATA_BITS(AXI_DATA_BITS)
+  ) u_master (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awaddr(awaddr),
+      .awprot(awprot),
+      .wvalid(wvalid),
+      .wready(wready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .bvalid(bvalid),
+      .bready(bready),
+      .bresp(bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .araddr(araddr),
+      .arprot(arprot),
+      .rvalid(rvalid),
+      .rready(rready),
+      .rdata(rdata),
+      .rresp(rresp)
+  );
+
+  int accesses;
+  int not_built;
+  string not_built_list[$];
+
+  function automatic string resp_name(logic [1:0] r);
+    case (r)
+      AXI_RESP_OKAY: return "OKAY";
+      AXI_RESP_SLVERR: return "SLVERR";
+      AXI_RESP_DECERR: return "DECERR";
+      default: return $sformatf("%b", r);
+    endcase
+  endfunction
+
+  // One process owns the master. Callers queue a request and wait for its
+  // ticket, which keeps the inlined code of every call site small.
+  typedef struct {
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } request_t;
+
+  request_t requests[$];
+  int issued;
+  int served;
+  logic [31:0] answer_data[int];
+  logic [1:0] answer_resp[int];
+  bit answer_lost[int];
+
+  initial begin
+    request_t r;
+    logic [31:0] data;
+    logic [1:0] resp;
+    forever begin
+      wait (requests.size() > 0);
+      r = requests.pop_front();
+      data = '0;
+      if (r.write) u_master.write(r.addr, r.data, r.strb, resp);
+      else u_master.read(r.addr, data, resp);
+      if (u_master.timed_out) tb_error($sformatf("AXI access to %h timed out", r.addr));
+      answer_data[served] = data;
+      answer_resp[served] = resp;
+      answer_lost[served] = u_master.aborted || u_master.timed_out;
+      served++;
+    end
+  end
+
+  task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata,
+                          output logic [1:0] resp, output bit lost);
+    int ticket = issued++;
+    requests.push_back('{write, addr, data, strb});
+    wait (served > ticket);
+    rdata = answer_data[ticket];
+    resp  = answer_resp[ticket];
+    lost  = answer_lost[ticket];
+    answer_data.delete(ticket);
+    answer_resp.delete(ticket);
+    answer_lost.delete(ticket);
+    accesses++;
+  endtask
+
+  task automatic wr_strb(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                         input logic [1:0] expect_resp);
+    logic [31:0] unused;
+    logic [1:0] resp;
+    bit lost;
+    transfer(1, addr, data, strb, unused, resp, lost);
+    if (!lost && resp !== expect_resp)
+      tb_error($sformatf(
+               "AXI write %h data %h strb %b: %s, expected %s",
+               addr,
+               data,
+               strb,
+               resp_name(
+                   resp
+               ),
+               resp_name(
+                   expect_resp
+               )
+               ));
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data,
+                    input logic [1:0] expect_resp = AXI_RESP_OKAY);
+    wr_strb(addr, data, 4'hF, expect_resp);
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data,
+                    input logic [1:0] expect_resp = AXI_RESP_OKAY);
+    logic [1:0] resp;
+    bit lost;
+    transfer(0, addr, '0, '0, data, resp, lost);
+    if (!lost && resp !== expect_resp)
+      tb_error($sformatf(
+               "AXI read %h: %s, expected %s", addr, resp_name(resp), resp_name(expect_resp)));
+  endtask
+
+  task automatic rd_expect(input logic [15:0] addr, input logic [31:0] expect_data,
+                           input logic [31:0] mask = '1, input string what = "");
+    logic [31:0] data;
+    logic [1:0] resp;
+    bit lost;
+    transfer(0, addr, '0, '0, data, resp, lost);
+    if (lost) return;
+    if (resp !== AXI_RESP_OKAY) tb_error($sformatf("%s read %h: %s", what, addr, resp_name(resp)));
+    else if ((data & mask) !== (expect_data & mask))
+      tb_error($sformatf(
+               "%s read %h = %h, expected %h (mask %h)", what, addr, data, expect_data, mask));
+  endtask
+
+  function automatic logic [15:0] port_reg(int p, logic [4:0] offset);
+    return REG_PORT_BASE + 16'(p * REG_PORT_STRIDE) + 16'(offset);
+  endfunction
+
+  // wait for the group table clear after reset
+  task automatic wait_init_done(int limit = 4000);
+    logic [31:0] data;
+    for (int i = 0; i < limit; i += 16) begin
+      rd(REG_BANK_STATUS, data);
+      if (data[8]) return;
+      repeat (16) @(posedge clk);
+    end
+    tb_error("BANK_STATUS.init_done never set");
+  endtask
+
+  task automatic set_own(int group, int router);
+    wr(REG_OWN_ID, (32'(group) << OWN_GROUP_LSB) | (32'(router) << OWN_ROUTER_LSB));
+    model.own_group  = group;
+    model.own_router = router;
+  endtask
+
+  task automatic set_hop_limit(int limit);
+    wr(REG_HOP_LIMIT, 32'(limit));
+    model.hop_limit = limit;
+  endtask
+
+  // port configuration as software writes it
+  task automatic port_cfg(int p, int role, bit enable, bit link_en, int slot);
+    bit was = model.enable[p] && model.role[p] != ROLE_DISABLED && model.link_up[p];
+    bit now;
+    wr(port_reg(p, PREG_CFG),
+       (32'(role) << CFG_ROLE_LSB) | (32'(enable) << CFG_ENABLE_BIT) |
+       (32'(link_en) << CFG_LINK_EN_BIT) | (32'(slot) << CFG_SLOT_LSB));
+    model.role[p] = role;
+    model.enable[p] = enable;
+    model.link_en[p] = link_en;
+    model.slot[p] = slot;
+    now = model.enable[p] && model.role[p] != ROLE_DISABLED && model.link_up[p];
+    if (was != now) begin
+      model.mask_changed();
+      model.route_version = (model.route_version + 1) % 256;
+    end
+  endtask
+
+  task automatic set_enable(int p, bit enable);
+    port_cfg(p, model.role[p], enable, model.link_en[p], model.slot[p]);
+  endtask
+
+  task automatic set_link_en(int p, bit link_en);
+    port_cfg(p, model.role[p], model.enable[p], link_en, model.slot[p]);
+  endtask
+
+  task automatic set_rsv_vc(int p, bit [11:0] set);
+    logic [1:0] expect_resp = model.link_en[p] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    wr(port_reg(p, PREG_RSV_VC), 32'(set), expect_resp);
+    if (expect_resp == AXI_RESP_OKAY) model.rsv_vc[p] = set;
+  endtask
+
+  // bank commands, with the refusals the model predicts
+  task automatic bank_cmd(int cmd, int bank);
+    logic [1:0] expect_resp = AXI_RESP_OKAY;
+    int other = 1 - model.active_bank;
+    case (cmd)
+      BANK_CMD_OPEN: if (model.bank_state[bank] != BANK_STANDBY) expect_resp = AXI_RESP_SLVERR;
+      BANK_CMD_CLOSE: if (model.bank_state[bank] != BANK_OPEN) expect_resp = AXI_RESP_SLVERR;
+      default: if (model.bank_state[other] != BANK_STANDBY) expect_resp = AXI_RESP_SLVERR;
+    endcase
+    wr(REG_BANK_CMD, 32'(cmd) | (32'(bank) << BANK_CMD_BANK_BIT), expect_resp);
+    if (expect_resp != AXI_RESP_OKAY) return;
+    case (cmd)
+      BANK_CMD_OPEN:  model.bank_state[bank] = BANK_OPEN;
+      BANK_CMD_CLOSE: model.bank_state[bank] = BANK_STANDBY;
+      default: begin
+        model.bank_state[other] = BANK_ACTIVE;
+        model.bank_state[model.active_bank] = BANK_STANDBY;
+        model.active_bank = other;
+        model.route_version = (model.route_version + 1) % 256;
+      end
+    endcase
+    model.table_changed();
+  endtask
+
+  task automatic check_bank_status();
+    logic [31:0] expect_data;
+    expect_data = 32'(model.bank_state[0]) | (32'(model.bank_state[1]) << 2) |
+        (32'(model.active_bank) << 4) | 32'h100;
+    rd_expect(REG_BANK_STATUS, expect_data, 32'h1FF, "BANK_STATUS");
+  endtask
+
+  // one table entry through the indirect window
+  task automatic tbl_write(int table_sel, int bank, int index, logic [TBL_DATA_BITS-1:0] entry);
+    logic [1:0] expect_resp = AXI_RESP_OKAY;
+    int limit = (table_sel == TBL_GROUP) ? GROUPS : ROUTERS;
+    if (model.bank_state[bank] != BANK_OPEN || table_sel > TBL_TERMINAL || index >= limit)
+      expect_resp = AXI_RESP_SLVERR;
+    wr(REG_TBL_ADDR,
+       32'(index) | (32'(table_sel) << TBL_ADDR_SEL_LSB) | (32'(bank) << TBL_ADDR_BANK_BIT));
+    wr(REG_TBL_DATA0, entry[31:0]);
+    wr(REG_TBL_DATA1, 32'(entry[TBL_DATA_BITS-1:32]));
+    wr(REG_TBL_CMD, 32'(TBL_CMD_WRITE), expect_resp);
+    if (expect_resp != AXI_RESP_OKAY) return;
+    case (table_sel)
+      TBL_GROUP: model.group_tbl[bank][index] = entry;
+      TBL_ROUTER: model.router_tbl[bank][index] = entry[ROUTER_ENTRY_BITS-1:0];
+      default: model.term_tbl[bank][index] = entry[TERM_ENTRY_BITS-1:0];
+    endcase
+  endtask
+
+  task automatic tbl_read(int table_sel, int bank, int index,
+                          output logic [TBL_DATA_BITS-1:0] entry);
+    logic [31:0] lo, hi;
+    wr(REG_TBL_ADDR,
+       32'(index) | (32'(table_sel) << TBL_ADDR_SEL_LSB) | (32'(bank) << TBL_ADDR_BANK_BIT));
+    wr(REG_TBL_CMD, 32'(TBL_CMD_READ));
+    rd(REG_TBL_DATA0, lo);
+    rd(REG_TBL_DATA1, hi);
+    entry = {hi[TBL_DATA_BITS-33:0], lo};
+  endtask
+
+  // event totals
+  task automatic read_evt(int code, output longint unsigned total);
+    logic [31:0] lo, hi;
+    logic [15:0] addr = REG_EVT_BASE + 16'(code * REG_EVT_STRIDE);
+    rd(addr, lo);
+    rd(addr + 16'd4, hi);
+    total = {hi, lo};
+  endtask
+
+  task automatic read_all_evt(output longint unsigned totals[EVT_CODES]);
+    totals[0] = 0;
+    for (int e = 1; e < EVT_CODES; e++) read_evt(e, totals[e]);
+  endtask
+
+  // Reconfiguration scripts: one command per line, '#' starts a comment.
+  function automatic int role_code(string name);
+    case (name)
+      "terminal": return ROLE_TERMINAL;
+      "local": return ROLE_LOCAL;
+      "global": return ROLE_GLOBAL;
+      "disabled": return ROLE_DISABLED;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void mark_not_built(string line);
+    not_built++;
+    not_built_list.push_back(line);
+    tb_note($sformatf("script: not built, skipped: %s", line));
+  endfunction
+
+  // one candidate word "port:slot", "port" or "-"
+  function automatic bit parse_cand(string word, output int port, output int slot);
+    int colon = -1;
+    port = 0;
+    slot = 0;
+    if (word == "-") return 0;
+    for (int i = 0; i < word.len(); i++) if (word[i] == ":") colon = i;
+    if (colon < 0) port = word.atoi();
+    else begin
+      port = word.substr(0, colon - 1).atoi();
+      slot = word.substr(colon + 1, word.len() - 1).atoi();
+    end
+    return 1;
+  endfunction
+
+  function automatic void split(string line, ref string words[$]);
+    string w = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") break;
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r") begin
+        if (w.len() > 0) words.push_back(w);
+        w = "";
+      end else w = {w, string'(line[i])};
+    end
+    if (w.len() > 0) words.push_back(w);
+  endfunction
+
+  task automatic run_line(string line, int line_no, string path);
+    string words[$];
+    string cmd;
+    int n;
+    int p;
+    int slot;
+    logic [TBL_DATA_BITS-1:0] entry;
+    split(line, words);
+    if (words.size() == 0) return;
+    cmd = words[0];
+    n   = words.size();
+    case (cmd)
+      "wait": repeat (words[1].atoi()) @(posedge clk);
+      "own": set_own(words[1].atoi(), words[2].atoi());
+      "hop_limit": set_hop_limit(words[1].atoi());
+      "port": begin
+        int role = role_code(words[2]);
+        bit en = model.enable[words[1].atoi()];
+        bit le = model.link_en[words[1].atoi()];
+        int sl = model.slot[words[1].atoi()];
+        if (role < 0) tb_error($sformatf("%s:%0d: unknown role %s", path, line_no, words[2]));
+        for (int i = 3; i + 1 < n; i += 2)
+        case (words[i])
+          "enable": en = words[i+1].atoi();
+          "link_en": le = words[i+1].atoi();
+          "slot": sl = words[i+1].atoi();
+          default: tb_error($sformatf("%s:%0d: unknown port field %s", path, line_no, words[i]));
+        endcase
+        port_cfg(words[1].atoi(), role, en, le, sl);
+      end
+      "enable": set_enable(words[1].atoi(), words[2].atoi());
+      "disable": set_enable(words[1].atoi(), 0);
+      "link_en": set_link_en(words[1].atoi(), words[2].atoi());
+      "open": bank_cmd(BANK_CMD_OPEN, words[1].atoi());
+      "close": bank_cmd(BANK_CMD_CLOSE, words[1].atoi());
+      "commit": bank_cmd(BANK_CMD_COMMIT, 0);
+      "group": begin
+        entry = '0;
+        for (int k = 0; k < CANDIDATES && k + 3 < n; k++)
+        if (parse_cand(words[k+3], p, slot)) begin
+          entry[GCAND_BITS*k+GCAND_PORT_LSB+:PORT_ID_BITS] = p[PORT_ID_BITS-1:0];
+          entry[GCAND_BITS*k+GCAND_SLOT_LSB+:SLOT_BITS] = slot[SLOT_BITS-1:0];
+          entry[GCAND_BITS*k+GCAND_VALID_BIT] = 1;
+        end
+        tbl_write(TBL_GROUP, words[1].atoi(), words[2].atoi(), entry);
+      end
+      "router": begin
+        entry = '0;
+        for (int k = 0; k < CANDIDATES && k + 3 < n; k++)
+        if (parse_cand(words[k+3], p, slot)) begin
+          entry[RCAND_BITS*k+:PORT_ID_BITS]   = p[PORT_ID_BITS-1:0];
+          entry[RCAND_BITS*k+RCAND_VALID_BIT] = 1;
+        end
+        tbl_write(TBL_ROUTER, words[1].atoi(), words[2].atoi(), entry);
+      end
+      "terminal": begin
+        entry = '0;
+        if (n > 3 && parse_cand(words[3], p, slot)) begin
+          entry[PORT_ID_BITS-1:0] = p[PORT_ID_BITS-1:0];
+          entry[RCAND_VALID_BIT]  = 1;
+        end
+        tbl_write(TBL_TERMINAL, words[1].atoi(), words[2].atoi(), entry);
+      end
+      "linkdrop": begin
+        p = words[1].atoi();
+        if (p < RADIX) port_ctl(p).drop(words[2].atoi(), 0);
+      end
+      "class_mode": begin
+        // stored only: routing is deterministic in this release
+        logic [31:0] modes;
+        rd(REG_CLASS_MODE, modes);
+        modes[2*words[1].atoi()+:2] = words[2].atoi();
+        wr(REG_CLASS_MODE, modes);
+        mark_not_built({line, " (mode stored, routing stays deterministic)"});
+      end
+      "class_bias": begin
+        logic [31:0] bias;
+        rd(REG_CLASS_BIAS, bias);
+        bias[8*words[1].atoi()+:8] = words[2].atoi();
+        wr(REG_CLASS_BIAS, bias);
+      end
+      "quiesce_bound": wr(REG_QUIESCE_BOUND, words[1].atoi());
+      "vc_remap": mark_not_built(line);
+      "rsv_vc": set_rsv_vc(words[1].atoi(), words[2].atohex());
+      default: tb_error($sformatf("%s:%0d: unknown command %s", path, line_no, cmd));
+    endcase
+  endtask
+
+  task automatic run_script(string path);
+    int fd;
+    string line;
+    int line_no = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open script %s", path));
+      return;
+    end
+    tb_note($sformatf("script %s", path));
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_no++;
+      run_line(line, line_no, path);
+    end
+    $fclose(fd);
+  endtask
+
+endmodule

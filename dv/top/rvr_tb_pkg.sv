@@ -1,0 +1,797 @@
+// Top-level testbench: packets, reference model, scoreboard and link controls
+package rvr_tb_pkg;
+
+  `include "rvr_defs.vh"
+  `include "rvr_regs.vh"
+
+  localparam integer MAX_PORTS = 64;
+  localparam integer MASK_SETTLE = 32;
+
+  typedef bit [FLIT_BITS-1:0] flit_t;
+
+  // framing faults a link model can put on the wire
+  typedef enum int {
+    FRAME_NONE,
+    FRAME_EARLY_TAIL,
+    FRAME_MISSING_TAIL,
+    FRAME_HEADER_EARLY,
+    FRAME_STRAY,
+    FRAME_BAD_LENGTH
+  } frame_kind_t;
+
+  // shared state of the testbench
+  longint unsigned cycle;
+  int errors;
+  int error_limit = 20;
+  bit quiet;
+
+  function automatic void tb_error(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+    if (errors >= error_limit) begin
+      $display("ERROR: %0d errors, stopping", errors);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic void tb_note(string msg);
+    if (!quiet) $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  // CRC-32 of IEEE 802.3, reflected, table driven
+  bit [31:0] crc_table[256];
+  bit crc_table_ready;
+
+  function automatic void crc_init();
+    bit [31:0] c;
+    for (int i = 0; i < 256; i++) begin
+      c = i;
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+      crc_table[i] = c;
+    end
+    crc_table_ready = 1;
+  endfunction
+
+  function automatic bit [31:0] crc_byte(bit [31:0] crc, bit [7:0] data);
+    return crc_table[(crc[7:0]^data)] ^ (crc >> 8);
+  endfunction
+
+  // check value of the common CRC-32
+  function automatic bit crc_self_test();
+    string s = "123456789";
+    bit [31:0] c = 32'hFFFF_FFFF;
+    if (!crc_table_ready) crc_init();
+    for (int i = 0; i < s.len(); i++) c = crc_byte(c, s[i]);
+    return (~c) == 32'hCBF4_3926;
+  endfunction
+
+  // header field access
+  function automatic int hdr_len(flit_t h);
+    return int'(h[HDR_LEN_LSB+:LEN_BITS]);
+  endfunction
+
+  function automatic int hdr_class(flit_t h);
+    return int'(h[HDR_CLASS_LSB+:HDR_CLASS_BITS]);
+  endfunction
+
+  function automatic bit [HDR_DEST_BITS-1:0] hdr_dest(flit_t h);
+    return h[HDR_DEST_LSB+:HDR_DEST_BITS];
+  endfunction
+
+  function automatic bit [31:0] hdr_rw(flit_t h);
+    return h[HDR_RW_LSB+:HDR_RW_BITS];
+  endfunction
+
+  function automatic bit [31:0] make_rw(int phase, bit local_hop, bit nonmin, int vgroup, bit epoch,
+                                        int hops);
+    bit [31:0] rw = '0;
+    rw[RW_PHASE_LSB+:RW_PHASE_BITS] = phase[RW_PHASE_BITS-1:0];
+    rw[RW_LOCAL_BIT] = local_hop;
+    rw[RW_NONMIN_BIT] = nonmin;
+    rw[RW_VGROUP_LSB+:RW_VGROUP_BITS] = vgroup[RW_VGROUP_BITS-1:0];
+    rw[RW_EPOCH_BIT] = epoch;
+    rw[RW_HOPS_LSB+:RW_HOPS_BITS] = hops[RW_HOPS_BITS-1:0];
+    return rw;
+  endfunction
+
+  function automatic bit [19:0] make_dest(int group, int router, int terminal);
+    bit [19:0] d;
+    d[HDR_GROUP_LSB+:HDR_GROUP_BITS] = group[HDR_GROUP_BITS-1:0];
+    d[HDR_ROUTER_LSB+:HDR_ROUTER_BITS] = router[HDR_ROUTER_BITS-1:0];
+    d[HDR_TERM_LSB+:HDR_TERM_BITS] = terminal[HDR_TERM_BITS-1:0];
+    return d;
+  endfunction
+
+  // One packet as injected: flit contents are exactly what goes on the wire.
+  class rvr_packet;
+    int unsigned id;
+    longint unsigned seq;
+    int src_port;
+    int vc;
+    int len;
+    flit_t flit[MAX_PKT];
+
+    // faults
+    bit corrupt_crc;
+    bit stomp_in;
+    frame_kind_t frame;
+    int frame_at;
+    int force_pool;
+    int stray_flits;
+
+    // filled in by the link model and scoreboard
+    bit pool;
+    int sent;
+    int cut_at;
+    bit injected;
+    longint unsigned inject_cycle;
+    int mask_gen;
+    int table_gen;
+    bit strict;
+    int kind;
+    int bank;
+    bit restamp;
+    int cand_n;
+    int cand_port[CANDIDATES];
+    int cand_vc[CANDIDATES];
+    bit [31:0] cand_rw[CANDIDATES];
+    bit relaxed_route;
+    bit head_seen;
+    bit partial_seen;
+    bit tail_only_lost;
+    bit delivered;
+    bit stomp_out;
+    longint unsigned head_out_cycle;
+
+    function new();
+      frame = FRAME_NONE;
+      force_pool = -1;
+      cut_at = -1;
+    endfunction
+
+    function int cls();
+      return hdr_class(flit[0]);
+    endfunction
+
+    function bit [19:0] dest();
+      return hdr_dest(flit[0]);
+    endfunction
+
+    function bit [31:0] crc();
+      bit [31:0] c = 32'hFFFF_FFFF;
+      int last;
+      if (!crc_table_ready) crc_init();
+      for (int f = 0; f < len; f++) begin
+        last = (f == len - 1) ? 60 : 64;
+        for (int b = 0; b < last; b++) begin
+          if (f == 0 && b >= 4 && b < 8) c = crc_byte(c, 8'h00);
+          else c = crc_byte(c, flit[f][8*b+:8]);
+        end
+      end
+      return ~c;
+    endfunction
+
+    function void seal();
+      flit[len-1][TAIL_CRC_LSB+:CRC_BITS] = crc();
+    endfunction
+  endclass
+
+  // Expected route of a packet in one router
+  class rvr_route_pred;
+    int kind;
+    int bank;
+    bit restamp;
+    int n;
+    int port[CANDIDATES];
+    int vc[CANDIDATES];
+    bit [31:0] rw[CANDIDATES];
+
+    function int find(int p);
+      for (int k = 0; k < n; k++) if (port[k] == p) return k;
+      return -1;
+    endfunction
+  endclass
+
+  // Transaction-level model of the routing decision, mirroring what software
+  // has programmed through the registers.
+  class rvr_ref_model;
+    int radix;
+    int buf_flits;
+    int own_group;
+    int own_router;
+    int hop_limit;
+    int role[MAX_PORTS];
+    bit enable[MAX_PORTS];
+    bit link_en[MAX_PORTS];
+    int slot[MAX_PORTS];
+    bit link_up[MAX_PORTS];
+    bit [3:0] vc_map[MAX_PORTS][VCS];
+    bit [11:0] rsv_vc[MAX_PORTS];
+    int class_mode[CLASSES];
+    int bank_state[BANKS];
+    int active_bank;
+    bit [GROUP_ENTRY_BITS-1:0] group_tbl[BANKS][GROUPS];
+    bit [ROUTER_ENTRY_BITS-1:0] router_tbl[BANKS][ROUTERS];
+    bit [TERM_ENTRY_BITS-1:0] term_tbl[BANKS][TERMINALS];
+    int mask_gen;
+    int table_gen;
+    longint unsigned mask_change_cycle;
+    longint unsigned table_change_cycle;
+    int route_version;
+
+    function new(int radix_in, int buf_in);
+      radix = radix_in;
+      buf_flits = buf_in;
+      reset();
+    endfunction
+
+    // register and table state after reset
+    function void reset();
+      own_group  = 0;
+      own_router = 0;
+      hop_limit  = HOP_LIMIT_RESET;
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        role[p] = ROLE_DISABLED;
+        enable[p] = 0;
+        link_en[p] = 0;
+        slot[p] = 0;
+        link_up[p] = 0;
+        rsv_vc[p] = 12'hFFF;
+        for (int v = 0; v < VCS; v++) vc_map[p][v] = v[3:0];
+      end
+      for (int c = 0; c < CLASSES; c++) class_mode[c] = MODE_DETERMINISTIC;
+      bank_state[0] = BANK_ACTIVE;
+      bank_state[1] = BANK_STANDBY;
+      active_bank   = 0;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int g = 0; g < GROUPS; g++) group_tbl[b][g] = '0;
+        for (int r = 0; r < ROUTERS; r++) router_tbl[b][r] = '0;
+        for (int t = 0; t < TERMINALS; t++) term_tbl[b][t] = '0;
+      end
+      route_version = 0;
+      mask_changed();
+      table_changed();
+    endfunction
+
+    function void mask_changed();
+      mask_gen++;
+      mask_change_cycle = cycle;
+    endfunction
+
+    function void table_changed();
+      table_gen++;
+      table_change_cycle = cycle;
+    endfunction
+
+    function bit usable(int p);
+      return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p];
+    endfunction
+
+    // a port that can be usable at some time in this test
+    function bit may_be_usable(int p);
+      return p < radix && role[p] != ROLE_DISABLED;
+    endfunction
+
+    function void set_link_up(int p, bit up);
+      if (link_up[p] != up) begin
+        link_up[p] = up;
+        if (enable[p] && role[p] != ROLE_DISABLED) begin
+          mask_changed();
+          route_version = (route_version + 1) % 256;
+        end
+      end
+    endfunction
+
+    // bank use of a header arriving on in_port
+    function int route_bank(flit_t h, int in_port, output bit restamp);
+      bit [31:0] rw = hdr_rw(h);
+      int epoch = rw[RW_EPOCH_BIT];
+      restamp = 0;
+      if (role[in_port] == ROLE_TERMINAL) return active_bank;
+      if (bank_state[epoch] == BANK_OPEN) begin
+        restamp = 1;
+        return active_bank;
+      end
+      return epoch;
+    endfunction
+
+    // Legal candidates of one header. relax ignores link state and enables,
+    // use_bank forces the table bank (-1 follows the epoch rules).
+    function rvr_route_pred predict(flit_t h, int in_port, bit relax, int use_bank);
+      rvr_route_pred pr = new();
+      bit [31:0] rw = hdr_rw(h);
+      int phase = rw[RW_PHASE_LSB+:RW_PHASE_BITS];
+      bit local_hop = rw[RW_LOCAL_BIT];
+      bit nonmin = rw[RW_NONMIN_BIT];
+      int vgroup = rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
+      int hops = rw[RW_HOPS_LSB+:RW_HOPS_BITS];
+      int dgroup = h[HDR_GROUP_LSB+:HDR_GROUP_BITS];
+      int drouter = h[HDR_ROUTER_LSB+:HDR_ROUTER_BITS];
+      int dterm = h[HDR_TERM_LSB+:HDR_TERM_BITS];
+      int cls = hdr_class(h);
+      int target;
+      int bank;
+      int cand_port[CANDIDATES];
+      bit cand_valid[CANDIDATES];
+      int ncand;
+      bit restamp;
+      pr.kind = EVT_NONE;
+      pr.n = 0;
+
+      // containment checks, hop limit first
+      if (hops > hop_limit) begin
+        pr.kind = EVT_DROP_HOPLIMIT;
+        return pr;
+      end
+      if (role[in_port] == ROLE_GLOBAL && dgroup != own_group &&
+          !(nonmin && phase == PHASE_ONE_GLOBAL && vgroup == own_group)) begin
+        pr.kind = EVT_DROP_MISROUTE;
+        return pr;
+      end
+
+      // table bank
+      bank = route_bank(h, in_port, restamp);
+      if (use_bank >= 0) bank = use_bank;
+      pr.bank = bank;
+      pr.restamp = restamp;
+
+      // candidates from one table
+      target = (nonmin && phase == PHASE_SOURCE) ? vgroup : dgroup;
+      ncand = 0;
+      if (target != own_group) begin
+        for (int k = 0; k < CANDIDATES; k++) begin
+          bit [GCAND_BITS-1:0] c = group_tbl[bank][target][GCAND_BITS*k+:GCAND_BITS];
+          cand_port[k]  = c[GCAND_PORT_LSB+:PORT_ID_BITS];
+          cand_valid[k] = c[GCAND_VALID_BIT];
+        end
+        ncand = CANDIDATES;
+      end else if (drouter != own_router) begin
+        for (int k = 0; k < CANDIDATES; k++) begin
+          bit [RCAND_BITS-1:0] c = router_tbl[bank][drouter][RCAND_BITS*k+:RCAND_BITS];
+          cand_port[k]  = c[PORT_ID_BITS-1:0];
+          cand_valid[k] = c[RCAND_VALID_BIT];
+        end
+        ncand = CANDIDATES;
+      end else begin
+        cand_port[0] = term_tbl[bank][dterm][PORT_ID_BITS-1:0];
+        cand_valid[0] = term_tbl[bank][dterm][RCAND_VALID_BIT];
+        ncand = 1;
+      end
+
+      // legality filter
+      for (int k = 0; k < ncand; k++) begin
+        int p = cand_port[k];
+        bit ok;
+        bit [31:0] nrw;
+        int nphase = phase;
+        bit nlocal = local_hop;
+        int nhops = hops;
+        if (!cand_valid[k] || p >= radix) continue;
+        if (relax ? !may_be_usable(p) : !usable(p)) continue;
+        case (role[p])
+          ROLE_LOCAL: begin
+            ok = !local_hop;
+            nlocal = 1;
+            nhops = hops + 1;
+          end
+          ROLE_GLOBAL: begin
+            ok = phase < (nonmin ? 2 : 1);
+            nphase = phase + 1;
+            nlocal = 0;
+            nhops = hops + 1;
+          end
+          ROLE_TERMINAL: ok = (dgroup == own_group) && (drouter == own_router);
+          default: ok = 0;
+        endcase
+        if (!ok || pr.find(p) >= 0) continue;
+        nrw = make_rw(nphase, nlocal, nonmin, vgroup, bank[0], nhops);
+        pr.port[pr.n] = p;
+        pr.vc[pr.n] = vc_map[p][cls*LEVELS+phase];
+        pr.rw[pr.n] = nrw;
+        pr.n++;
+      end
+      if (pr.n == 0) pr.kind = EVT_DROP_NOROUTE;
+      return pr;
+    endfunction
+  endclass
+
+  rvr_ref_model model;
+
+  // Link model controls and observations, one per port
+  class rvr_link_ctl;
+    int port;
+    rvr_packet txq[VCS][$];
+    int gap_pct;
+    bit interleave;
+    int crd_delay;
+    int in_crd_delay;
+    int up_delay;
+    bit crd_hold;
+    bit [VCS-1:0] vc_hold;
+    int ds_buf_flits;
+    bit [VCS-1:0] ds_rsv_set;
+    bit tx_enable;
+
+    // link drop requests: mode 0 at once, 1 while sending a packet, 2 while receiving one
+    int drop_cycles;
+    int drop_mode;
+    bit drop_pending;
+
+    // observations
+    bit up;
+    int tx_rsv[VCS];
+    int tx_shr;
+    int tx_active;
+    int rx_active;
+    int rx_outstanding;
+    longint unsigned tx_flits;
+    longint unsigned rx_flits;
+    longint unsigned tx_packets;
+    longint unsigned rx_packets;
+    int up_events;
+    int down_events;
+    int stall;
+    int max_stall;
+    bit [VCS-1:0] router_vc_empty;
+
+    function new(int p);
+      port = p;
+      gap_pct = 0;
+      interleave = 1;
+      crd_delay = 0;
+      in_crd_delay = 0;
+      up_delay = 4;
+      ds_rsv_set = 12'hFFF;
+      ds_buf_flits = 512;
+      tx_enable = 1;
+    endfunction
+
+    function void send(rvr_packet p);
+      txq[p.vc].push_back(p);
+    endfunction
+
+    function int queued();
+      int n = 0;
+      for (int v = 0; v < VCS; v++) n += txq[v].size();
+      return n;
+    endfunction
+
+    function void drop(int cycles, int mode);
+      drop_cycles = cycles;
+      drop_mode = mode;
+      drop_pending = 1;
+    endfunction
+
+    function void clear_queues();
+      for (int v = 0; v < VCS; v++) txq[v].delete();
+    endfunction
+  endclass
+
+  rvr_link_ctl link_ctl[MAX_PORTS];
+
+  function automatic rvr_link_ctl port_ctl(int p);
+    if (link_ctl[p] == null) link_ctl[p] = new(p);
+    return link_ctl[p];
+  endfunction
+
+  // Scoreboard: every packet leaves once on a legal port, or is counted
+  class rvr_scoreboard;
+    int radix;
+    rvr_packet live[int unsigned];
+    int unsigned next_id;
+    longint unsigned next_seq;
+    longint unsigned last_seq[longint unsigned];
+    bit check_order;
+    bit check_route;
+
+    // expectations since the last reset of the totals
+    int exp_evt[EVT_CODES];
+    int flex_drops;
+    int framing_flits;
+    int overflow_pkts;
+    int reset_losses;
+
+    // tallies
+    longint unsigned injected;
+    longint unsigned delivered;
+    longint unsigned stomped;
+    longint unsigned delivered_flits;
+    longint unsigned lat_sum;
+    longint unsigned lat_min;
+    longint unsigned lat_max;
+    longint unsigned lat_n;
+    bit measure_latency;
+
+    function new(int radix_in);
+      radix = radix_in;
+      check_order = 1;
+      check_route = 1;
+      lat_min = '1;
+      next_id = 1;
+    endfunction
+
+    // a new packet with a unique id in header payload bits 127:64
+    function rvr_packet make(int src, int vc, int cls, int len, bit [19:0] dest, bit [31:0] rw);
+      rvr_packet p = new();
+      p.id = next_id++;
+      p.src_port = src;
+      p.vc = vc;
+      p.len = len;
+      for (int f = 0; f < len; f++)
+      for (int w = 0; w < FLIT_BITS / 32; w++) p.flit[f][32*w+:32] = $urandom;
+      p.flit[0][31:0] = '0;
+      p.flit[0][HDR_DEST_LSB+:HDR_DEST_BITS] = dest;
+      p.flit[0][HDR_CLASS_LSB+:HDR_CLASS_BITS] = cls[1:0];
+      p.flit[0][HDR_LEN_LSB+:LEN_BITS] = len[LEN_BITS-1:0];
+      p.flit[0][HDR_RW_LSB+:HDR_RW_BITS] = rw;
+      p.flit[0][95:64] = p.id;
+      p.flit[0][127:96] = ~p.id;
+      p.seal();
+      return p;
+    endfunction
+
+    // header on the input wire
+    function void on_inject(rvr_packet p);
+      rvr_route_pred pr;
+      p.injected = 1;
+      p.seq = next_seq++;
+      p.inject_cycle = cycle;
+      p.mask_gen = model.mask_gen;
+      p.table_gen = model.table_gen;
+      p.strict = (cycle - model.mask_change_cycle > MASK_SETTLE) &&
+          (cycle - model.table_change_cycle > MASK_SETTLE);
+      pr = model.predict(p.flit[0], p.src_port, 0, -1);
+      p.kind = pr.kind;
+      p.bank = pr.bank;
+      p.restamp = pr.restamp;
+      p.cand_n = pr.n;
+      for (int k = 0; k < pr.n; k++) begin
+        p.cand_port[k] = pr.port[k];
+        p.cand_vc[k]   = pr.vc[k];
+        p.cand_rw[k]   = pr.rw[k];
+      end
+      live[p.id] = p;
+      injected++;
+    endfunction
+
+    // the link model cut the packet after `sent` flits (link drop or framing)
+    function void on_cut(rvr_packet p, int kept);
+      p.cut_at = kept;
+    endfunction
+
+    function rvr_packet lookup(int port, flit_t h, string what);
+      int unsigned id = h[95:64];
+      if (h[127:96] != ~h[95:64] || !live.exists(id)) begin
+        tb_error($sformatf(
+                 "port %0d: %s of an unknown or already delivered packet, header %h",
+                 port,
+                 what,
+                 h[127:0]
+                 ));
+        return null;
+      end
+      return live[id];
+    endfunction
+
+    function bit stable(rvr_packet p);
+      return p.strict && p.mask_gen == model.mask_gen && p.table_gen == model.table_gen;
+    endfunction
+
+    // header seen on an output: class 0 order and latency
+    function void on_head(int port, flit_t h, longint unsigned when);
+      rvr_packet p = lookup(port, h, "header");
+      longint unsigned key;
+      if (p == null) return;
+      if (p.head_seen) begin
+        tb_error($sformatf("port %0d: packet %0d leaves a second time", port, p.id));
+        return;
+      end
+      p.head_seen = 1;
+      p.head_out_cycle = when;
+      if (measure_latency) begin
+        // the header is driven at inject_cycle and sampled one cycle after it leaves
+        longint unsigned lat = when - p.inject_cycle - 1;
+        lat_sum += lat;
+        lat_n++;
+        if (lat < lat_min) lat_min = lat;
+        if (lat > lat_max) lat_max = lat;
+      end
+      if (check_order && p.cls() == 0) begin
+        key = {p.src_port[7:0], p.vc[7:0], 12'b0, p.dest()};
+        if (last_seq.exists(key) && last_seq[key] > p.seq)
+          tb_error($sformatf(
+                   "class 0 order: packet %0d (input %0d VC %0d dest %h) passes an older one",
+                   p.id,
+                   p.src_port,
+                   p.vc,
+                   p.dest()
+                   ));
+        else last_seq[key] = p.seq;
+      end
+    endfunction
+
+    // route check against the prediction, relaxed while the usable set or banks moved
+    function bit route_ok(rvr_packet p, int port, int vc, bit [31:0] rw, output string why);
+      int k;
+      rvr_route_pred pr;
+      for (k = 0; k < p.cand_n; k++)
+      if (p.cand_port[k] == port && p.cand_vc[k] == vc && p.cand_rw[k] == rw) return 1;
+      if (!stable(p)) begin
+        for (int b = 0; b < BANKS; b++) begin
+          pr = model.predict(p.flit[0], p.src_port, 1, b);
+          k  = pr.find(port);
+          if (k >= 0 && pr.vc[k] == vc && pr.rw[k] == rw) begin
+            p.relaxed_route = 1;
+            return 1;
+          end
+        end
+      end
+      why = $sformatf("kind %0d, %0d candidates:", p.kind, p.cand_n);
+      for (k = 0; k < p.cand_n; k++)
+      why = {why, $sformatf(" port %0d vc %0d rw %h;", p.cand_port[k], p.cand_vc[k], p.cand_rw[k])};
+      return 0;
+    endfunction
+
+    // whole packet received on an output
+    function void on_exit(int port, int vc, flit_t f[MAX_PKT], int n, bit stomp);
+      rvr_packet p = lookup(port, f[0], "exit");
+      string why;
+      bit may_stomp;
+      if (p == null) return;
+      if (p.delivered) begin
+        tb_error($sformatf("packet %0d delivered twice", p.id));
+        return;
+      end
+      p.delivered = 1;
+      p.stomp_out = stomp;
+      delivered++;
+      delivered_flits += n;
+      if (stomp) stomped++;
+
+      if (!check_route) begin
+        if (hdr_rw(f[0]) != hdr_rw(p.flit[0]) || vc != p.vc)
+          tb_error($sformatf(
+                   "packet %0d: VC %0d rw %h, sent on VC %0d rw %h",
+                   p.id,
+                   vc,
+                   hdr_rw(
+                       f[0]
+                   ),
+                   p.vc,
+                   hdr_rw(
+                       p.flit[0]
+                   )
+                   ));
+      end else if (!route_ok(p, port, vc, hdr_rw(f[0]), why))
+        tb_error($sformatf(
+                 "packet %0d from port %0d left on port %0d VC %0d rw %h, expected %s",
+                 p.id,
+                 p.src_port,
+                 port,
+                 vc,
+                 hdr_rw(
+                     f[0]
+                 ),
+                 why
+                 ));
+      if (n != p.len) tb_error($sformatf("packet %0d: %0d flits out, %0d in", p.id, n, p.len));
+
+      // contents: fillers after the cut, everything else unchanged but the routing word
+      for (int i = 0; i < n && i < p.len; i++) begin
+        flit_t expect_flit = p.flit[i];
+        flit_t got = f[i];
+        if (p.cut_at >= 0 && i >= p.cut_at) expect_flit = '0;
+        if (i == 0) begin
+          expect_flit[HDR_RW_LSB+:HDR_RW_BITS] = '0;
+          got[HDR_RW_LSB+:HDR_RW_BITS] = '0;
+        end
+        if (got != expect_flit) begin
+          tb_error($sformatf("packet %0d flit %0d data differs (cut at %0d)", p.id, i, p.cut_at));
+          break;
+        end
+      end
+
+      may_stomp = p.corrupt_crc || p.stomp_in || p.cut_at >= 0 || p.frame == FRAME_MISSING_TAIL;
+      if (stomp && !may_stomp) tb_error($sformatf("packet %0d leaves stomped", p.id));
+      if (!stomp && (p.stomp_in || p.cut_at >= 0 || p.frame == FRAME_MISSING_TAIL))
+        tb_error($sformatf("packet %0d should leave stomped", p.id));
+      if (!stomp && p.corrupt_crc)
+        tb_error($sformatf("packet %0d with a bad CRC leaves unstomped", p.id));
+      if (check_route && !stomp && p.kind != EVT_NONE && stable(p))
+        tb_error($sformatf("packet %0d leaves, expected drop code %0d", p.id, p.kind));
+
+      count_events(p, exp_evt);
+      if (p.corrupt_crc && p.cut_at < 0) exp_evt[EVT_STOMP_CRC]++;
+      live.delete(p.id);
+    endfunction
+
+    // events that a packet causes whatever its fate
+    function void count_events(rvr_packet p, ref int counts[EVT_CODES]);
+      if (p.restamp) counts[EVT_RESTAMP]++;
+      if (p.stomp_in && p.cut_at < 0) counts[EVT_STOMP_ARRIVED]++;
+      if (p.cut_at >= 0 || p.frame == FRAME_MISSING_TAIL) counts[EVT_STOMP_FILL]++;
+      if (p.frame != FRAME_NONE && p.frame != FRAME_STRAY && p.frame != FRAME_BAD_LENGTH)
+        counts[EVT_FRAMING]++;
+    endfunction
+
+    // the output link fell while this packet was leaving
+    function void on_partial(int port, flit_t h, bit tail_only);
+      rvr_packet p = lookup(port, h, "partial packet");
+      if (p == null) return;
+      p.partial_seen   = 1;
+      // a tail on the wire in the cycle of the fall counts as sent
+      p.tail_only_lost = tail_only;
+    endfunction
+
+    // a router reset loses every packet inside and clears the totals
+    function void on_reset();
+      reset_losses += live.size();
+      live.delete();
+      last_seq.delete();
+      for (int e = 0; e < EVT_CODES; e++) exp_evt[e] = 0;
+      flex_drops = 0;
+    endfunction
+
+    // non-packet framing faults
+    function void on_stray(int flits);
+      exp_evt[EVT_FRAMING] += flits;
+    endfunction
+
+    // Expected totals at quiescence: fixed counts per code, plus a flexible
+    // number that may land in DROP_NOROUTE or DROP_LINKDOWN.
+    function void tally(output int expect_fixed[EVT_CODES], output int flex, output int maybe,
+                        output int lost);
+      for (int e = 0; e < EVT_CODES; e++) expect_fixed[e] = exp_evt[e];
+      flex  = 0;
+      maybe = 0;
+      lost  = 0;
+      foreach (live[id]) begin
+        rvr_packet p = live[id];
+        count_events(p, expect_fixed);
+        if (p.corrupt_crc && p.cut_at < 0) begin
+          expect_fixed[EVT_DROP_CRC]++;
+          continue;
+        end
+        if (p.force_pool >= 0) begin
+          expect_fixed[EVT_DROP_OVERFLOW]++;
+          continue;
+        end
+        if (p.partial_seen) begin
+          flex++;
+          if (p.tail_only_lost) maybe++;
+          continue;
+        end
+        case (p.kind)
+          EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: expect_fixed[p.kind]++;
+          EVT_DROP_NOROUTE: begin
+            if (stable(p)) expect_fixed[EVT_DROP_NOROUTE]++;
+            else flex++;
+          end
+          default: begin
+            if (stable(p) && !p.partial_seen) begin
+              lost++;
+              tb_error($sformatf(
+                       "packet %0d from port %0d (dest %h) was lost", p.id, p.src_port, p.dest()));
+            end else flex++;
+          end
+        endcase
+      end
+    endfunction
+
+    // packets that must still leave
+    function int outstanding();
+      int n = 0;
+      foreach (live[id]) begin
+        rvr_packet p = live[id];
+        if (p.kind == EVT_NONE && !p.partial_seen && !p.corrupt_crc && p.force_pool < 0 && stable(
+                p
+            ))
+          n++;
+      end
+      return n;
+    endfunction
+  endclass
+
+  rvr_scoreboard sb;
+
+endpackage

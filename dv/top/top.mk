@@ -1,0 +1,97 @@
+# Top-level tests of rvr_router with link models, upper tester and scoreboard
+
+TOP_BUILD := $(BUILD)/top
+TOP_JOBS ?= 3
+TOP_SEED ?= 1
+
+TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
+  dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/top/rvr_tb_top.sv
+TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh
+TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/top/rvr_bfm_loop_tb.sv
+
+# RADIX 4 and 16 run the regression, RADIX 64 a smoke test and the figures
+TOP_RADIX_r4 := 4
+TOP_BUF_r4 := 128
+TOP_RADIX_r16 := 16
+TOP_BUF_r16 := 128
+TOP_RADIX_r64 := 64
+TOP_BUF_r64 := 512
+
+TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
+  --timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --build-jobs $(TOP_JOBS) \
+  -CFLAGS -O1 -I$(RTL_DIR)/include -Idv/top
+TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig
+# The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
+# and the throughput figure run outside CI (top-r64, throughput).
+TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
+
+.PHONY: test-top test-top-build test-top-loop latency throughput
+
+TEST_TARGETS += test-top
+
+top_bin = $(TOP_BUILD)/$(1)/Vrvr_tb_top
+
+# The file lists name sources from the directory above RTL_DIR, so the list is
+# rewritten with absolute paths for a build that runs from here.
+TOP_RTL_ROOT = $(abspath $(RTL_DIR)/..)
+
+$(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) $(wildcard $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/*.f)
+	@mkdir -p $(TOP_BUILD)/$*
+	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
+	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$*.f > $(TOP_BUILD)/$*/rtl.f
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
+	  -GRADIX=$(TOP_RADIX_$*) -GBUF_FLITS=$(TOP_BUF_$*) $(RTL_DIR)/lint_waivers.vlt \
+	  -f $(TOP_BUILD)/$*/rtl.f $(TOP_TB_SRC) > $(TOP_BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
+
+$(TOP_BUILD)/loop/Vrvr_bfm_loop_tb: $(TOP_LOOP_SRC)
+	@mkdir -p $(TOP_BUILD)/loop
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/loop --top-module rvr_bfm_loop_tb \
+	  $(TOP_LOOP_SRC) > $(TOP_BUILD)/loop/build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/loop/build.log; exit 1; }
+
+test-top-build: $(call top_bin,r4) $(call top_bin,r16) $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
+
+.PHONY: top-r64 throughput-r16
+top-r64: top-run-r64-basic
+
+# link model self-test, back to back
+test-top-loop: $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
+	$< $(TOP_RUN_FLAGS) > $(TOP_BUILD)/loop/run.log 2>&1 || { tail -20 $(TOP_BUILD)/loop/run.log; exit 1; }
+	@grep -q '^PASS' $(TOP_BUILD)/loop/run.log
+	@echo "top loop: PASS"
+
+# one run per build and test: top-run-r16-random runs +TEST=random on the RADIX 16 binary
+define top_run_rule
+top-run-$(1)-%: $(call top_bin,$(1))
+	@$$< $$(TOP_RUN_FLAGS) +TEST=$$* +SCRIPT=dv/tests/cases/reconfig_$(1).txt \
+	  > $$(TOP_BUILD)/$(1)-$$*.log 2>&1; rc=$$$$?; \
+	if [ $$$$rc -ne 0 ] || ! grep -q '^PASS' $$(TOP_BUILD)/$(1)-$$*.log; then \
+	  grep -m 12 -E 'ERROR|Error|FAIL|Fatal' $$(TOP_BUILD)/$(1)-$$*.log; \
+	  echo "top $(1) $$*: FAIL (log $$(TOP_BUILD)/$(1)-$$*.log)"; exit 1; fi; \
+	grep -E '^(latency|throughput|reconfig):' $$(TOP_BUILD)/$(1)-$$*.log || true; \
+	echo "top $(1) $$*: PASS"
+endef
+$(foreach b,r4 r16 r64,$(eval $(call top_run_rule,$(b))))
+
+test-top: test-top-loop $(addprefix top-run-,$(TOP_CI_RUNS))
+	@echo "test-top: $(words $(TOP_CI_RUNS)) runs and the link model self-test passed"
+
+# measured figures: latency on the RADIX 16 build, throughput on RADIX 64
+latency: $(call top_bin,r16)
+	$< $(TOP_RUN_FLAGS) +TEST=basic > $(TOP_BUILD)/latency.log 2>&1 || true
+	@grep -E '^latency:' $(TOP_BUILD)/latency.log || { echo "latency: no figure"; exit 1; }
+	@grep -q '^PASS' $(TOP_BUILD)/latency.log || { grep -m 5 ERROR $(TOP_BUILD)/latency.log; exit 1; }
+
+throughput: $(call top_bin,r64)
+	$< $(TOP_RUN_FLAGS) +TEST=throughput > $(TOP_BUILD)/throughput.log 2>&1 || true
+	@grep -E '^throughput:' $(TOP_BUILD)/throughput.log || { echo "throughput: no figure"; exit 1; }
+	@grep -q '^PASS' $(TOP_BUILD)/throughput.log || { grep -m 5 ERROR $(TOP_BUILD)/throughput.log; exit 1; }
+
+# the same measurement on the RADIX 16 build, which CI runs
+throughput-r16: $(call top_bin,r16)
+	$< $(TOP_RUN_FLAGS) +TEST=throughput > $(TOP_BUILD)/throughput-r16.log 2>&1 || true
+	@grep -E '^throughput:' $(TOP_BUILD)/throughput-r16.log || { echo "throughput: no figure"; exit 1; }
+	@grep -q '^PASS' $(TOP_BUILD)/throughput-r16.log || { grep -m 5 ERROR $(TOP_BUILD)/throughput-r16.log; exit 1; }
