@@ -72,7 +72,8 @@ The table has one row per mutant.
      - the make target that must catch it
    * - ``status``
      - ``drawn``, ``ci`` once the unit's share runs in CI, ``removed: does not
-       build``, ``removed: line gone``, or ``waived:`` with its reason
+       build``, ``removed: line gone``, ``equivalent, proved by`` and its proof
+       script, or ``waived:`` with its reason
 
 Running rows
 ------------
@@ -107,5 +108,34 @@ line is changed. The results go to ``build/mutants/results.tsv``. Both targets
 fail unless every row they run is killed, so a row that was removed must be
 committed as removed before the next run passes.
 
-A survivor gets a new test, or is shown to be equivalent to the original RTL
-and marked ``waived:`` with the reason. At most two rows are waived.
+A survivor gets a new test, or is proved equivalent to the original RTL, or is
+marked ``waived:`` with the reason. At most two rows are waived.
+
+Proving a survivor equivalent
+-----------------------------
+
+``dv/mutants/equiv/prove.sh ID`` applies the row to a copy of ``rtl/``, renames
+the modules named on the ``# files:`` line of ``dv/mutants/equiv/ID.ys`` to
+``gold_`` and ``mutant_`` in the two copies, and runs that Yosys script on
+them. The script pairs every signal of the gold module with the same signal of
+the mutant (``equiv_make``), proves the pairs by SAT and by induction over two
+cycles, and fails unless every pair is proved. This only works when the two
+copies have the same reset values, so a mutant that changes a reset value needs
+a miter that starts both copies from reset instead. For example, M022 is
+rejected by the same script with four unproved pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - outcome
+   * - M018
+     - killed by the ``column_fill`` case of ``tb_switch``, in which one queue
+       must fill its reserved and the whole shared column space of a stalled
+       output
+   * - M019
+     - equivalent, proved by ``dv/mutants/equiv/M019.ys`` at radix 16. The
+       default of ``sel_head`` is never used because ``pick_row_s10`` always
+       matches one of the ``TILE_DIM`` rows.
+   * - M001, M006, M014, M020, M021, M027, M029
+     - survivors, still open (status ``drawn``)

@@ -51,6 +51,21 @@ $(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rv
 	  $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
+# Quicker subset for the mutant rows of the tile and its allocator: the parts test
+# and the radix 4 tiles on one seed.
+SWITCH_QUICK_RUNS := parts/Vtb_parts:1 r4/Vtb_switch:1
+
+.PHONY: test-switch-quick test-switch-quick-build
+test-switch-quick-build: $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r4/Vtb_switch
+
+test-switch-quick: test-switch-quick-build
+	@for run in $(SWITCH_QUICK_RUNS); do \
+	  b=$${run%%:*}; s=$${run##*:}; log=$(SWITCH_BUILD)/$$(dirname $$b).$$s.log; \
+	  $(SWITCH_BUILD)/$$b $(SWITCH_RUN) +verilator+seed+$$s +seed=$$s >$$log 2>&1 || true; \
+	  grep -v "^- \|^\[" $$log; \
+	  grep -q "^PASS" $$log || { tail -20 $$log; exit 1; }; \
+	done
+
 # Proof of the tile allocator at radix 4, outside TEST_TARGETS like the other proofs.
 # sby exits non-zero on a failed or undecided proof.
 .PHONY: formal-switch

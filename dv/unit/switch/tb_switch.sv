@@ -589,6 +589,24 @@ module tb_switch;
     drain("stream");
   endtask
 
+  // One queue alone fills a stalled column pool. A queue head stays eligible on
+  // shared credits once its reserved ones are gone, so the pool must hold the
+  // queue's reserved flits and the whole shared space before the lane stops.
+  task automatic case_column_fill();
+    gen_on = 0;
+    sink_jitter = 0;
+    for (int o = 0; o < RADIX; o++) sink_delay[o] = 0;
+    sink_stall[0][0] = 1'b1;
+    for (int k = 0; k < 2 * (POOL_RSV + SHARED) / MAX_PKT + 1; k++)
+      make_packet(0, 0, 0, 0, 0, MAX_PKT);
+    repeat (300) @(negedge clk);
+    $display("column_fill: column pool holds %0d reserved and %0d shared flits of one queue",
+             sink_rsv_used[0][0][0], sink_shared_used[0][0]);
+    if (sink_rsv_used[0][0][0] != POOL_RSV || sink_shared_used[0][0] != SHARED)
+      fail("column_fill: one queue did not fill its reserved and the shared column space");
+    drain("column_fill");
+  endtask
+
   // reset in mid-traffic, then a flit in the first cycle after release
   task automatic case_reset_mid_traffic();
     gen_pattern = PATTERN_UNIFORM;
@@ -650,6 +668,7 @@ module tb_switch;
     case_random("random_full", 60, 2, 4, 100, 6000);
     case_hot_column();
     case_stream();
+    case_column_fill();
     case_reset_mid_traffic();
 
     if (errors == 0) $display("PASS tb_switch RADIX=%0d seed=%0d", RADIX, seed);

@@ -1,0 +1,22 @@
+# M014 against the RTL: switch tile at radix 4, from reset
+# files: rtl/common/rvr_arb.v rtl/common/rvr_pool.v rtl/common/rvr_rf_1r1w.v rtl/switch/rvr_tile_alloc.v rtl/switch/rvr_tile.v
+# top: rvr_tile
+# params: RADIX=4
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . gold.v mutant.v miter.sv --top miter
+prep -top miter
+
+[files]
+gold.v
+mutant.v
+miter.sv
+rvr_defs.vh
+rvr_radix.vh
+rvr_regs.vh
+rvr_sizes.vh
