@@ -40,11 +40,12 @@ help:
 	@echo "CI:      ci lint elab test mutants-ci"
 	@echo "others:  model mutants lint-r64-full synth pnr clean"
 
-# CI: lint and elab in parallel, then the tests, then the mutants that joined CI
-CI_JOBS ?= 4
+# CI: lint and elab in parallel, then the tests with the formal proofs, then the mutants
+# that joined CI
+CI_JOBS ?= 6
 ci:
 	$(MAKE) -k -j$(CI_JOBS) lint elab
-	$(MAKE) -j$(CI_JOBS) test
+	$(MAKE) -k -j$(CI_JOBS) test formal
 	$(MAKE) mutants-ci MUTANT_JOBS=$(CI_JOBS)
 
 # The radix-64 build is too large for Verilator and Yosys to read whole within the CI

@@ -1,0 +1,73 @@
+# Rovuma-RTR
+
+Rovuma-RTR is a 64-port router for dragonfly fabrics. Each port moves one
+512-bit flit per cycle at 450 MHz (230.4 Gb/s) and has 12 virtual channels
+(four traffic classes of three levels) and a 512-flit input buffer. Packets
+are switched virtual cut-through through a hierarchical switch of 8 x 8
+tiles. The control port is AXI4-Lite.
+
+```
+  link layer p                                                     link layer q
+  flits, credits                                                   flits, credits
+      |                                                                  ^
+      v                                                                  |
+ +-----------------------+   row bus   +-------------------+  column   +------------------+
+ | input port p          |------------>| tile (row(p), c)  |---------->| output port q    |
+ |  ingress, CRC, framing|  lane p     |  row pools per VC |  channel  |  column pools    |
+ |  4-bank SRAM buffer   |<------------|  row arbitration  |<----------|  VC allocation   |
+ |  lists per VC/column  | row credits |  column channels  |  column   |  column arbiter  |
+ |  route lookup         |             +-------------------+  credits  |  link credits    |
+ |  credit return        |<----------- departure network <-------------|  link transmit   |
+ +-----------------------+                                             +------------------+
+            ^                                                                  ^
+            |                  control plane (AXI4-Lite, registers,            |
+            +----------------- tables, link state, event totals, IRQs) -------+
+```
+
+## Features
+
+Built and tested in this release:
+
+- 64 ports at 512 bits per cycle (radix 4, 16 and 64 from one RTL), 12 VCs per port, four traffic classes of three levels
+- input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
+- route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit)
+- class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
+- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
+- output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
+- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access, 64-bit event totals and three interrupt lines
+- link-enable outputs held low in reset and until the group tables are cleared
+
+Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
+| accepted throughput, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | THROUGHPUT64 | `make throughput` |
+| accepted throughput, same, radix 16 | | 96.6% | `make throughput-r16` |
+| adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
+| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | not measured (not built) | |
+| timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
+
+## Contents
+
+| path | what |
+|---|---|
+| `rtl/` | RTL, one module per file; `rtl/rvr_router_r4.f`, `_r16.f`, `_r64.f` are the file lists of the three builds |
+| `rtl/include/` | shared constants, sizes and the register map |
+| `dv/` | bound checkers, bus-functional models, unit and top-level testbenches, formal and model-checking sources, mutants |
+| `doc/` | specification (`interface.rst`), microarchitecture, verification plan, design review, known issues |
+| `syn/` | synthesis and layout configuration for the OpenROAD flow with ASAP7 |
+| `sw/rvr_regs.h` | register header for software |
+
+## Build and test
+
+The test command is
+
+```
+make ci
+```
+
+It runs `lint`, `elab` and `test`. `bash .ci/run` installs what is missing
+and runs it. Other targets are listed in `doc/verification.rst`.
