@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan. Each finding below is a concrete case that
+The plan was reviewed before any RTL was written, against the requirements
+and the plan alone. Each finding below is a concrete case that
 breaks the plan, the fix that is now in the specification, and the test or
 run that covers it. A second round of cases against the revised plan follows
 in the same form. "Not built" means the unit that the case concerns is later
@@ -24,12 +24,12 @@ First review
      - A packet that arrived over a local hop has a group-table entry with one global and three local ports. The hash picks a local port, the second local hop breaks escalation, and the whole flow is contained.
      - high
      - Candidates are filtered by usability and escalation before any choice. Containment only when none is left.
-     - TBD
+     - ``make test-route`` (local hop then global port, every hash value) and ``make test-inport`` (localhop)
    * - R2
      - With two buffer banks and 400 flits held, every write avoids the read bank, so the other bank fills and later writes collide with reads for about 100 cycles.
      - medium
      - Four banks. A write goes to the emptiest bank not being read, and into the read bank only when the other three are full.
-     - TBD
+     - ``make test-inport`` (bank: no read cycle lost in 210 at 80% fill or more; a small sample)
    * - R3
      - Going non-minimal when 2 Cmin > Cval + bias sends all traffic Valiant once occupancy passes the bias, which halves global throughput.
      - high
@@ -39,27 +39,27 @@ First review
      - With one reserved and four shared pool flits, blocked packets fill the shared space and a packet that holds an output VC moves one flit per credit loop.
      - medium
      - 64-flit pools with 4 flits reserved per VC, enough for the credit loop.
-     - TBD
+     - ``make test-switch`` (one VC at 1.000 flit per cycle while blocked VCs hold the shared space; column fill)
    * - R5
      - With 108 flits reserved, one VC can keep 413 flits in flight, 0.92 us against a 1.14 us round trip on 100 m.
      - medium
      - None within a 512-flit buffer and one packet reserved per VC. The reserved set is programmable per port and the specification states the single-VC reach.
-     - TBD
+     - stated in the specification; the single-VC run at the full round trip is not written yet
    * - R6
      - After a short router reset the upstream keeps its old credits while the input advertises a full buffer, and the outputs restart at zero credits that are never re-advertised.
      - high
      - A link-enable output per port, low in reset, so both ends see the link go down. Credits are advertised only on a rising link_up.
-     - TBD
+     - ``make test-top`` (reset in mid-traffic with the links otherwise up, access in the first cycle after release)
    * - R7
      - A router that commits before its neighbour has closed the new bank sends it packets of an epoch it cannot route, and they are dropped as stale.
      - high
      - Banks are active, standby or open, and a fabric closes the new bank everywhere before any commit. A header naming an open bank is routed with the active bank and re-stamped.
-     - TBD
+     - ``make test-route`` (restamp, open and commit between back-to-back headers); no top-level neighbour test yet
    * - R8
      - A framing error or credit overflow after cut-through leaves a packet without a tail. The output VC and tile lane stay held and the dropped flits never return their credits.
      - high
      - Whole-length allocation at the header. A header that does not fit drops its whole packet. A cut packet is finished with fillers and a stomped tail, and every stray flit's credit is returned.
-     - TBD
+     - ``make test-inport`` (early header on a cut-through VC) and ``make test-top`` (errors)
    * - R9
      - A class 0 level moves from VC 0 to VC 4 once VC 0 is idle here, and a later packet overtakes an earlier one at the next router.
      - high
@@ -69,27 +69,27 @@ First review
      - After a 10-cycle link flap, 96 filler writes and new arrivals need the single write port at once.
      - high
      - Fillers are made on the read side and need neither the write port nor new space.
-     - TBD
+     - ``make test-inport`` (10-cycle flap with a partial packet on every VC)
    * - R11
      - Column arbitration over 96 wait counters plus the VC grant in front of it needs about 3 ns against 2.22 ns.
      - high
      - VC allocation is its own stage, a VC is re-armed when its tail is picked, arbiters use 2-bit age classes, and a lone request takes a fast path. The budget is 11 cycles.
-     - TBD
+     - ``make latency`` (11 cycles); ``make synth`` not run
    * - R12
      - With one list per input VC, a packet whose row pool is full blocks every packet behind it, and uniform throughput is about 77%.
      - high
      - Lists per VC and target column at the input (class 0 excepted, see S1).
-     - TBD
+     - ``make test-top`` (radix-16 throughput, 96.6%); ``make throughput`` at radix 64 not run
    * - R13
      - Pools in flops are about a million flop bits at radix 16.
      - high
      - Pools are 1R1W register files behind the RAM wrapper, and layout runs unit by unit.
-     - TBD
+     - ``make elab`` (no array over 4,096 bits outside the wrappers), ``doc/macros.rst``; ``make synth`` not run
    * - R14
      - A group-table entry is 44 bits, wider than the 39-bit macro, and the storage figure was understated.
      - medium
      - Each bank is its own RAM, the entry layout is fixed in the specification and the wrapper maps it onto macros. About 5.5 Mbit at radix 64.
-     - TBD
+     - ``doc/macros.rst`` (macro list from an elaboration); ``make synth`` not run
 
 Second review
 -------------
@@ -107,24 +107,24 @@ Second review
      - Class 0 packets A and C of one VC and destination. A waits in one column list when its output goes down. C is routed with the new mask into another column list. A is re-routed and appended behind C, so either the fence hangs both or C leaves first.
      - high
      - Class 0 packets of one input VC stay in one ordered list whatever their column. A head whose output went down is routed again in its place and takes the new version, so A still leaves first.
-     - TBD
+     - ``make test-inport`` (reroute, two seeds) and ``make model`` (ordering model)
    * - S2
      - A class 0 remap on a 100 m link waits for the credits of the old VC, which need about 513 cycles, so it always exceeds the 256-cycle quiesce bound under load.
      - high
-     - Not built (reconfiguration). Rule under study in the ordering model.
-     - TBD
+     - The remap uses a header fence on every class 0 packet of the level until the old VC has drained, and the next router holds a fenced packet against a snapshot of the old VC's class 0 departures. No round trip is waited for. Not built (reconfiguration).
+     - ``make model`` (remap configurations of the ordering model); the RTL is not built
    * - S3
      - A VC map that puts two levels of one class on one physical VC lets level-0 packets wait on level-1 space and back again, which closes a cycle across two groups.
      - high
      - The control plane refuses a map that gives one VC two levels. The related rule that every mapped VC needs reserved space at the peer is not yet checked.
-     - TBD
+     - ``make test-ctrl`` (map legality refusals)
    * - S4
      - A router's epoch-empty status can be clear while packets of that epoch are still on a cable or in a neighbour, so reopening the bank drops them.
      - high
-     - Not built (reconfiguration status).
-     - TBD
+     - A sticky per-router flag per epoch, cleared by software after the fabric-wide commit, and a wait longer than the longest link delay and residence time before the bank is reopened. Not built (reconfiguration).
+     - rule in the microarchitecture; not built
    * - S5
      - After a commit the Valiant prefetch register can still hold an entry from the old bank, so one decision mixes two banks and the packet is dropped downstream.
      - high
-     - Not built (adaptive selection).
-     - TBD
+     - The prefetched entry keeps its bank and is cleared at every commit, and only a packet routed with that bank uses it. Not built (adaptive selection).
+     - rule in the microarchitecture; not built

@@ -17,7 +17,7 @@ Features not built
    * - adaptive selection
      - Minimal adaptive, UGAL and Valiant modes, the Valiant prefetch and the congestion hints are not built. Class modes and biases are stored, and every class is routed deterministically. The adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is therefore not measured.
    * - reconfiguration controller
-     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap fence of the second review are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
+     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
    * - per-port statistics
      - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
    * - reserved space at the peer
@@ -34,10 +34,18 @@ Unmet checks and runs
      - state
    * - make synth, make pnr
      - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
+   * - radix-64 top-level simulation
+     - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
+   * - input stall during reconfiguration
+     - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
+   * - one unexplained checker firing
+     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
+   * - top-level gaps
+     - Not tested yet: a single VC at the full 100 m round trip, the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - gate-level reset check
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
-     - The coverage target (90% of lines and branches) is not built yet.
+     - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size

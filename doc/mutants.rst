@@ -124,6 +124,17 @@ copies have the same reset values, so a mutant that changes a reset value needs
 a miter that starts both copies from reset instead. For example, M022 is
 rejected by the same script with four unproved pairs.
 
+For a row that changes a reset value we use
+``dv/mutants/equiv/miter.sh ID``. It prepares the two renamed copies in the
+same way, and ``miter.py`` writes a miter of the module named on the ``# top:``
+line of ``dv/mutants/equiv/ID.sby``, built at the ``# params:`` values. Both
+copies share every input. The miter holds ``rst_n`` low in the first cycle and
+asserts that every output of the two copies is equal in each later cycle in
+which ``rst_n`` is high. sby then runs ``ID.sby`` on it, and the script fails
+unless sby ends with a pass. Note that a flop or RAM without a reset starts
+from its own unconstrained value in each copy, so a module whose outputs show
+such a value before it is written cannot be proved this way.
+
 .. list-table::
    :header-rows: 1
 
@@ -137,5 +148,29 @@ rejected by the same script with four unproved pairs.
      - equivalent, proved by ``dv/mutants/equiv/M019.ys`` at radix 16. The
        default of ``sel_head`` is never used because ``pick_row_s10`` always
        matches one of the ``TILE_DIM`` rows.
-   * - M001, M006, M014, M020, M021, M027, M029
-     - survivors, still open (status ``drawn``)
+   * - M006
+     - killed by the ``reset`` case of ``tb_inport``. The input port is reset
+       twice more with one bank open, first bank 1 and then bank 0, and no
+       route event may follow. The mutant starts a lookup of the stale header
+       in the first cycle after reset, which raises a re-stamp event when that
+       header's epoch bank is open.
+   * - M027
+     - equivalent, proved by ``dv/mutants/equiv/M027.ys`` at radix 4. The
+       default branch of ``wr_image`` serves ``PORT_VC_MAP1`` and the offsets
+       with no register, and only its low ``MAP1_BITS`` are ever stored. The
+       script leaves ``wr_image`` and ``wr_merged`` unpaired, because they do
+       differ above those bits, and proves every other signal.
+   * - M029
+     - killed by the back-to-back table read case of ``tb_ctrl``, in which each
+       ``TBL_CMD`` read follows its ``TBL_ADDR`` write in the next bus cycle.
+       The mutant sends the previous window's fields, which the checker
+       ``rvr_ctrl_chk`` rejects as a read of the active bank.
+   * - M014, M020, M021
+     - undecided, still open (status ``drawn``). The reset miters
+       ``dv/mutants/equiv/M014.sby`` (switch tile at radix 4) and
+       ``M020.sby``, ``M021.sby`` (output port at radix 4) did not finish in
+       five minutes. sby was still writing the model, because the 512-bit flit
+       storage is mapped to flops. A miter of the smaller module alone fails,
+       because the register whose reset value is changed (or the flit data
+       from storage without a reset) is itself an output of that module.
+@@M001@@

@@ -360,6 +360,38 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
    * - ``make throughput``
      - not run, as above
 
+Planned cases for units not built
+---------------------------------
+
+These cases come from the design review and the ordering model. Their rules
+are in the microarchitecture, and each becomes a test when its unit is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - case
+     - stimulus and expected outcome
+     - unit
+   * - S2, D3
+     - A class 0 level is remapped from VC a to VC b on a link with the full 513-cycle credit delay at 0.8 load, then remapped back while the next router still holds a class 0 packet on VC a. Every remap finishes within the quiesce bound, every packet arrives once and in order, and nothing hangs.
+     - reconfiguration controller, input fence
+   * - D4
+     - As D3, with the link dropped in the cycle the first class 0 packet after the remap back is sent. Packets sent after link up still carry the fence, and none overtakes the older packet held on the other VC.
+     - reconfiguration controller
+   * - D5
+     - The input holds two class 0 packets on VC a, then receives a fenced packet on VC b (fence VC a), then a third packet on VC a. The fenced packet leaves after the first two and is not held by the third.
+     - input fence
+   * - D6
+     - A link drops while the next router holds a shared-pool packet of VC v, comes back, and a remap of v's level is requested. The shared credits never exceed the shared size, and the drain of v does not complete before every shared credit is home.
+     - reconfiguration controller
+   * - S4
+     - After a fabric-wide commit, a packet of the old epoch is held on a cable while software clears the epoch flags and waits. The bank is not reopened until the flags stay clear over the window, and the packet is routed with its own bank.
+     - reconfiguration status
+   * - S5
+     - A commit lands between two back-to-back one-flit packets at a terminal input with UGAL on. The second packet's Valiant candidates come from the new bank or it goes minimal, and no packet is dropped downstream.
+     - adaptive selection
+
 Known issues
 ------------
 

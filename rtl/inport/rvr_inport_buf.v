@@ -201,8 +201,9 @@ module rvr_inport_buf #(
   assign buf_rd_data = buf_bank_rdata[buf_rd_bank_q];
 
   // Slot sideband is written when the slot is written and read only for written
-  // slots, so it has no reset.
-  reg [BUF_ADDR_BITS-1:0] sb_next_q[0:BUF_FLITS-1];
+  // slots, so it has no reset. The next pointers are one flat vector so that
+  // synthesis keeps them in flops instead of inferring a memory over its limit.
+  reg [BUF_FLITS*BUF_ADDR_BITS-1:0] sb_next_q;
   reg [BUF_FLITS-1:0] sb_nextv_q;
   reg [BUF_FLITS-1:0] sb_tail_q;
   reg [BUF_FLITS-1:0] sb_stomp_q;
@@ -219,7 +220,7 @@ module rvr_inport_buf #(
       sb_cut_q[buf_wr_slot]    <= ing_wr_cut;
     end
     if (ing_wr_valid && ing_wr_link_sb) begin
-      sb_next_q[ing_wr_prev]  <= buf_wr_slot;
+      sb_next_q[ing_wr_prev*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= buf_wr_slot;
       sb_nextv_q[ing_wr_prev] <= 1'b1;
     end
     for (v = 0; v < VCS; v = v + 1) begin
@@ -227,7 +228,7 @@ module rvr_inport_buf #(
     end
   end
 
-  assign buf_lk_next = sb_next_q[lst_lk_slot];
+  assign buf_lk_next = sb_next_q[lst_lk_slot*BUF_ADDR_BITS+:BUF_ADDR_BITS];
   assign buf_lk_nextv = sb_nextv_q[lst_lk_slot];
   assign buf_lk_tail = sb_tail_q[lst_lk_slot];
   assign buf_lk_stomp = sb_stomp_q[lst_lk_slot];

@@ -190,7 +190,8 @@ module rvr_inport_lists #(
   wire [NLISTS-1:0] lst_valid;
   reg [BUF_ADDR_BITS-1:0] lst_tail_q[0:NLISTS-1];
   reg [BUF_ADDR_BITS-1:0] lst_hd_next_q[0:NLISTS-1];
-  reg [BUF_ADDR_BITS-1:0] pkt_next_q[0:BUF_FLITS-1];
+  // one flat vector, so that synthesis keeps the links in flops
+  reg [BUF_FLITS*BUF_ADDR_BITS-1:0] pkt_next_q;
   reg [BUF_FLITS-1:0] slot_bad_q;
 
   // head packet
@@ -492,7 +493,8 @@ module rvr_inport_lists #(
 
     if (ld_valid_q) begin
       hd_slot_q[ld_list_q] <= ld_slot_q;
-      if (lst_count_q[ld_list_q] != ONE_PACKET) lst_hd_next_q[ld_list_q] <= pkt_next_q[ld_slot_q];
+      if (lst_count_q[ld_list_q] != ONE_PACKET)
+        lst_hd_next_q[ld_list_q] <= pkt_next_q[ld_slot_q*BUF_ADDR_BITS+:BUF_ADDR_BITS];
       load_desc(ld_list_q, rf_rdata);
       rd_slot_q[ld_list_q] <= ld_slot_q;
       rd_sent_q[ld_list_q] <= {LEN_BITS{1'b0}};
@@ -508,7 +510,7 @@ module rvr_inport_lists #(
       end else if (lst_count_q[trk_ap_list] == ONE_PACKET) begin
         lst_hd_next_q[trk_ap_list] <= trk_ap_slot;
       end else begin
-        pkt_next_q[lst_tail_q[trk_ap_list]] <= trk_ap_slot;
+        pkt_next_q[lst_tail_q[trk_ap_list]*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= trk_ap_slot;
       end
     end
 
