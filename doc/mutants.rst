@@ -131,9 +131,10 @@ line of ``dv/mutants/equiv/ID.sby``, built at the ``# params:`` values. Both
 copies share every input. The miter holds ``rst_n`` low in the first cycle and
 asserts that every output of the two copies is equal in each later cycle in
 which ``rst_n`` is high. sby then runs ``ID.sby`` on it, and the script fails
-unless sby ends with a pass. Note that a flop or RAM without a reset starts
-from its own unconstrained value in each copy, so a module whose outputs show
-such a value before it is written cannot be proved this way.
+unless sby ends with a pass. A flop or RAM without a reset would start from
+its own unconstrained value in each copy, and the data outputs would differ
+for that reason alone. The scripts therefore start such storage at zero in
+both copies, so a pass holds only from that start, and the row must say so.
 
 .. list-table::
    :header-rows: 1
@@ -167,10 +168,16 @@ such a value before it is written cannot be proved this way.
        ``rvr_ctrl_chk`` rejects as a read of the active bank.
    * - M014, M020, M021
      - undecided, still open (status ``drawn``). The reset miters
-       ``dv/mutants/equiv/M014.sby`` (switch tile at radix 4) and
+       ``dv/mutants/equiv/M014.sby`` (one switch tile at radix 4) and
        ``M020.sby``, ``M021.sby`` (output port at radix 4) did not finish in
-       five minutes. sby was still writing the model, because the 512-bit flit
-       storage is mapped to flops. A miter of the smaller module alone fails,
-       because the register whose reset value is changed (or the flit data
-       from storage without a reset) is itself an output of that module.
-@@M001@@
+       five minutes, and sby was still writing the model because the 512-bit
+       flit storage is mapped to flops. For M020 a miter of
+       ``rvr_outport_vcalloc`` alone fails at once, because ``out_vc_ql_q``,
+       whose reset value the mutant changes, is an output of that module.
+   * - M001
+     - open (status ``drawn``). The reset miter
+       ``dv/mutants/equiv/M001.sby`` of ``rvr_inport_lists`` at radix 4 fails
+       in the first cycle after reset on ``lst_out_head_s5``, which the mutant
+       loads differently while ``lst_out_valid_s5`` is low. So the mutant is
+       not equivalent at that module's outputs, and a miter of the whole input
+       port was not run.

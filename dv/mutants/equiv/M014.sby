@@ -1,4 +1,4 @@
-# M014 against the RTL: switch tile at radix 4, from reset
+# M014 against the RTL: switch tile at radix 4, from reset, with storage that has no reset starting at zero
 # files: rtl/common/rvr_arb.v rtl/common/rvr_pool.v rtl/common/rvr_rf_1r1w.v rtl/switch/rvr_tile_alloc.v rtl/switch/rvr_tile.v
 # top: rvr_tile
 # params: RADIX=4
@@ -11,6 +11,10 @@ abc pdr
 [script]
 read_slang -I . gold.v mutant.v miter.sv --top miter
 prep -top miter
+memory_map
+opt_clean
+# storage without a reset starts at zero in both copies
+setundef -zero -init
 
 [files]
 gold.v

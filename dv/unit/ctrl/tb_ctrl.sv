@@ -320,6 +320,13 @@ module tb_ctrl #(
   logic [9:0] last_rd_index;
   bit wr_valid_twice = 1'b0;
   bit wr_valid_prev = 1'b0;
+  logic [12:0] rd_request_log[$];
+
+  // read requests in issue order, as {bank, sel, index}
+  always @(posedge clk) begin
+    if (rst_n && cfg_tbl_rd_valid)
+      rd_request_log.push_back({cfg_tbl_rd_bank, cfg_tbl_rd_sel, cfg_tbl_rd_index});
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -778,6 +785,42 @@ module tb_ctrl #(
     check(!wr_valid_twice, "write broadcast lasts one cycle");
     wr(BANK_CMD, CMD_CLOSE | (1 << BANK_BIT), 4'hF, OKAY, "close bank 1");
     table_cmd(1, 0, 7, 44'h0, TBL_READ, SLVERR, "read from a standby bank");
+    wr(TBL_ADDR, 0, 4'hF, OKAY, "TBL_ADDR back");
+  endtask
+
+  // Each TBL_CMD read follows its TBL_ADDR write in the next bus cycle, so the request
+  // fields must be taken from the window in the same cycle as the command.
+  task automatic test_table_reads_back_to_back();
+    int index[4];
+    int sel  [4];
+    $display("test: back-to-back table reads");
+    wr(BANK_CMD, CMD_OPEN | (1 << BANK_BIT), 4'hF, OKAY, "open bank 1");
+    wr(TBL_ADDR, 32'd0, 4'hF, OKAY, "window at index 0");
+    index = '{17, 3, 900, 29};
+    sel   = '{0, 1, 0, 2};
+    rd_request_log.delete();
+    foreach (index[n]) begin
+      bfm.batch_waddr.push_back(TBL_ADDR);
+      bfm.batch_wdata.push_back(32'(index[n] | (sel[n] << 16) | (1 << 20)));
+      bfm.batch_wstrb.push_back(4'hF);
+      bfm.batch_waddr.push_back(TBL_CMD);
+      bfm.batch_wdata.push_back(32'(TBL_READ));
+      bfm.batch_wstrb.push_back(4'hF);
+    end
+    bfm.run_write_batch();
+    check(!bfm.aborted && !bfm.timed_out, "back-to-back read batch completes");
+    foreach (bfm.batch_bresp[i]) check(bfm.batch_bresp[i] == OKAY, "back-to-back read response");
+    wait_cycles(2);
+    check(rd_request_log.size() == 4, $sformatf(
+          "one read request per command, %0d seen", rd_request_log.size()));
+    foreach (rd_request_log[n]) begin
+      logic [12:0] window;
+      if (n >= 4) break;
+      window = {1'b1, 2'(sel[n]), 10'(index[n])};
+      check(rd_request_log[n] == window, $sformatf(
+            "read request %0d fields %h, window %h", n, rd_request_log[n], window));
+    end
+    wr(BANK_CMD, CMD_CLOSE | (1 << BANK_BIT), 4'hF, OKAY, "close bank 1");
     wr(TBL_ADDR, 0, 4'hF, OKAY, "TBL_ADDR back");
   endtask
 
@@ -1330,6 +1373,7 @@ module tb_ctrl #(
     test_illegal();
     test_banks();
     test_tables();
+    test_table_reads_back_to_back();
     test_vc_map();
     test_interrupts();
     test_link_state();

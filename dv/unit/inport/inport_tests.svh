@@ -335,6 +335,25 @@ task automatic test_reset();
   end
   rst_n = 1'b1;
   while (!init_done) wait_cycles(1);
+
+  // No route lookup may start out of reset. Either bank is opened in turn, so a
+  // lookup of the header left in the route stage would raise a re-stamp event.
+  for (int b = 0; b < 2; b++) begin
+    int events;
+    bank_state = (b == 0) ? BANKS_OPEN1 : BANKS_OPEN0;
+    wait_cycles(2);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    events = rte_evt_count;
+    rst_n  = 1'b1;
+    wait_cycles(10);
+    if (rte_evt_count != events)
+      fail($sformatf(
+           "%0d route events after reset with bank state %b", rte_evt_count - events, bank_state));
+  end
+  bank_state = BANKS_RESET;
+  while (!init_done) wait_cycles(1);
+
   load_tables();
   link_up = 1'b1;
   for (int i = 0; i < 200; i++) void'(random_packet(i % VCS, i % 4));

@@ -74,6 +74,15 @@ module tb_inport;
   wire rte_evt_valid;
   wire [3:0] rte_evt_code;
 
+  // bank states as {bank 1, bank 0}: active 0, standby 1, open 2
+  localparam bit [3:0] BANKS_RESET = 4'b0100;
+  localparam bit [3:0] BANKS_OPEN1 = 4'b1000;
+  localparam bit [3:0] BANKS_OPEN0 = 4'b0010;
+  logic [3:0] bank_state = BANKS_RESET;
+  int rte_evt_count = 0;
+
+  always @(posedge clk) if (rst_n && rte_evt_valid) rte_evt_count <= rte_evt_count + 1;
+
   rvr_inport #(
       .RADIX    (RADIX),
       .BUF_FLITS(BUF_FLITS),
@@ -117,7 +126,7 @@ module tb_inport;
       .lnk_version        (version),
       .cfg_hop_limit      (4'(HOP_LIMIT)),
       .cfg_rsv_vc         (rsv_vc),
-      .cfg_bank_state     (4'b0100),
+      .cfg_bank_state     (bank_state),
       .cfg_tbl_wr_valid   (tbl_wr_valid),
       .cfg_tbl_wr_sel     (tbl_wr_sel),
       .cfg_tbl_wr_bank    (tbl_wr_bank),

@@ -44,8 +44,8 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
-| accepted throughput, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | THROUGHPUT64 | `make throughput` |
-| accepted throughput, same, radix 16 | | 96.6% | `make throughput-r16` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
 | adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | not measured (not built) | |
 | timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
@@ -69,5 +69,16 @@ The test command is
 make ci
 ```
 
-It runs `lint`, `elab` and `test`. `bash .ci/run` installs what is missing
-and runs it. Other targets are listed in `doc/verification.rst`.
+It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
+and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
+(SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
+mutant rows that joined CI, see `doc/mutants.rst`). `bash .ci/run` checks the
+tools, installs what is missing and runs it.
+
+Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
+package rumur), `make latency`, `make throughput` and `make top-r64`
+(radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
+(OpenROAD flow with ASAP7; `make pnr` lays out `rvr_inport`, `rvr_tile` and
+`rvr_outport` one by one at radix 16 with 128-flit buffers from
+`syn/config.mk` and `syn/constraint.sdc`). The test plan and results are in
+`doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
