@@ -299,6 +299,12 @@ legal.
    * - ``reconfig``
      - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: port disable and enable, role change to disabled, table rewrite and commit in both banks, link drops; longest input stall reported
      - commits and mask changes under traffic
+   * - ``order_disable``
+     - ordering case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (A) stops in the router. X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. A must leave before C, both through X or the other candidate, every packet once, and ``ROUTE_VERSION`` must have grown by exactly 2
+     - mask change and commit while a class 0 packet waits for an unusable port
+   * - ``order_held``
+     - ordering case D2. The same flow and stall, with the stopped packet Z and ten more packets queued behind it when X's enable is cleared. The credits come back 1,500 cycles later. No packet behind Z may leave before Z, each pair must leave in order, and the number of packets that left the other port and the ``REROUTE`` total are printed
+     - class 0 re-route behind an older packet still in the switch toward a disabled port
    * - ``throughput``
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
      - accepted throughput
@@ -353,6 +359,10 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
      - pass
    * - RADIX 16, seeds 2 and 3, ``random``, ``errors``, ``linkdrop`` and ``reset``
      - pass
+   * - ``top-run-r4-order_disable`` and ``top-run-r4-order_held``, seeds 1 to 3
+     - pass. A stops in the switch toward X and leaves through X after the credits return, and C leaves the other port after it. In ``order_held`` four packets behind Z leave through X and six through the other port, two of them counted as ``REROUTE`` (seed 1)
+   * - ``top-run-r16-order_disable`` and ``top-run-r16-order_held``
+     - pass, with the same split of exit ports as at RADIX 4
    * - ``make latency``
      - pass, 11 cycles
    * - ``top-run-r64-basic``

@@ -16,6 +16,7 @@ bit all_active;
 bit restamp_exact = 1;
 int overflow_port = -1;
 int flit_idle;
+bit order_flow;
 
 always @(posedge clk) begin
   if (in_flit_valid != '0 || out_flit_valid != '0) flit_idle <= 0;
@@ -195,6 +196,7 @@ task automatic setup(bit multi);
   ut.set_own(OWN_GROUP, OWN_ROUTER);
   plan_roles();
   plan_tables(multi);
+  if (order_flow) plan_flow();
   for (int p = 0; p < RADIX; p++) ut.port_cfg(p, role_of[p], 1, 0, p % GLOBAL_SLOTS);
   write_tables();
   ut.check_bank_status();
@@ -831,6 +833,201 @@ task automatic test_throughput(int warmup, int window);
   for (int p = 0; p < RADIX; p++) port_ctl(p).clear_queues();
 endtask
 
+// ---------------------------------------------------------------- class 0 order
+
+// One class 0 flow from a terminal input to a router of our group whose entry
+// holds two minimal ports, a local one and a global one.
+localparam integer FLOW_ID_LSB = 64;
+localparam integer FLOW_SETTLE = 200;
+localparam integer FLOW_HOLD = 1500;
+localparam integer FLOW_BEHIND = 10;
+
+int flow_src;
+bit [19:0] flow_dest;
+int flow_cand[$];
+int exit_port[int unsigned];
+longint unsigned exit_cycle[int unsigned];
+
+always @(posedge clk) begin
+  for (int p = 0; p < RADIX; p++)
+  if (out_flit_valid[p] && out_flit_head[p] && link_up[p]) begin
+    exit_port[out_flit_data[p*FLIT_BITS+FLOW_ID_LSB+:32]]  = p;
+    exit_cycle[out_flit_data[p*FLIT_BITS+FLOW_ID_LSB+:32]] = cycle;
+  end
+end
+
+function automatic void plan_flow();
+  int r = router_of_local(0);
+  flow_src = term_ports[0];
+  flow_cand = '{local_ports[0], global_ports[0]};
+  plan_router[r] = router_entry(flow_cand);
+  flow_dest = make_dest(OWN_GROUP, r, 1);
+endfunction
+
+function automatic rvr_packet flow_packet(int len);
+  return sb.make(flow_src, 0, 0, len, flow_dest, 32'h0);
+endfunction
+
+function automatic void hold_credits(int port, bit hold);
+  rvr_link_ctl c = port_ctl(port);
+  c.crd_hold = hold;
+endfunction
+
+task automatic wait_delivered(rvr_packet p, int limit);
+  for (int i = 0; i < limit && !p.delivered; i++) @(posedge clk);
+endtask
+
+// Finds the port X that the flow takes, holds X's downstream credits and sends
+// full-length packets of the flow until one stops in the router.
+task automatic flow_stall(output int x, output int y, output rvr_packet stuck);
+  rvr_packet probe;
+  calm_links();
+  probe = flow_packet(2);
+  port_ctl(flow_src).send(probe);
+  wait_delivered(probe, 2000);
+  if (!probe.delivered || !exit_port.exists(probe.id)) begin
+    tb_error("class 0 flow: first packet not delivered");
+    x = flow_cand[0];
+  end else x = exit_port[probe.id];
+  if (x == flow_cand[0]) y = flow_cand[1];
+  else if (x == flow_cand[1]) y = flow_cand[0];
+  else
+    tb_error($sformatf(
+             "class 0 flow left on port %0d, neither %0d nor %0d", x, flow_cand[0], flow_cand[1]));
+  tb_note($sformatf("class 0 flow takes port %0d, other candidate %0d", x, y));
+
+  hold_credits(x, 1);
+  stuck = null;
+  for (int i = 0; i < 4 * BUF_FLITS / MAX_PKT && stuck == null; i++) begin
+    rvr_packet p = flow_packet(MAX_PKT);
+    port_ctl(flow_src).send(p);
+    wait_delivered(p, FLOW_SETTLE);
+    if (!p.delivered) stuck = p;
+  end
+  if (stuck == null) begin
+    tb_error($sformatf("class 0 flow never stopped with port %0d credits held", x));
+    stuck = flow_packet(1);
+  end
+endtask
+
+// the two packets must both be delivered, first before second
+task automatic check_flow_pair(rvr_packet first, rvr_packet second, int x, int y, string what);
+  wait_delivered(first, 20000);
+  wait_delivered(second, 20000);
+  if (!first.delivered || !second.delivered) begin
+    tb_error($sformatf("%s: packets %0d and %0d not both delivered", what, first.id, second.id));
+    return;
+  end
+  if (!(exit_port[first.id] inside {x, y}) || !(exit_port[second.id] inside {x, y}))
+    tb_error($sformatf(
+             "%s: left on ports %0d and %0d, candidates %0d and %0d",
+             what,
+             exit_port[first.id],
+             exit_port[second.id],
+             x,
+             y
+             ));
+  if (exit_cycle[first.id] >= exit_cycle[second.id])
+    tb_error($sformatf(
+             "%s: packet %0d left port %0d at %0d, not before packet %0d on port %0d at %0d",
+             what,
+             first.id,
+             exit_port[first.id],
+             exit_cycle[first.id],
+             second.id,
+             exit_port[second.id],
+             exit_cycle[second.id]
+             ));
+  tb_note($sformatf(
+          "%s: packet %0d left port %0d at %0d, packet %0d left port %0d at %0d",
+          what,
+          first.id,
+          exit_port[first.id],
+          exit_cycle[first.id],
+          second.id,
+          exit_port[second.id],
+          exit_cycle[second.id]
+          ));
+endtask
+
+// A waits for X, X is disabled and an epoch committed, then C follows
+task automatic test_order_disable();
+  int x;
+  int y;
+  int standby;
+  logic [31:0] version_before;
+  logic [31:0] version_after;
+  rvr_packet a;
+  rvr_packet c;
+  flow_stall(x, y, a);
+
+  ut.rd(REG_ROUTE_VERSION, version_before);
+  ut.set_enable(x, 0);
+  standby = 1 - model.active_bank;
+  ut.bank_cmd(BANK_CMD_OPEN, standby);
+  ut.bank_cmd(BANK_CMD_CLOSE, standby);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  ut.rd(REG_ROUTE_VERSION, version_after);
+  if (version_after[7:0] != 8'(version_before + 2))
+    tb_error($sformatf(
+             "ROUTE_VERSION %0d after disable and commit, %0d before", version_after, version_before
+             ));
+  if (version_after != 32'(model.route_version))
+    tb_error($sformatf("ROUTE_VERSION %0d, model expects %0d", version_after, model.route_version));
+
+  c = flow_packet(MAX_PKT);
+  port_ctl(flow_src).send(c);
+  repeat (FLOW_HOLD) @(posedge clk);
+  if (c.delivered && !a.delivered)
+    tb_error($sformatf("order_disable: packet C %0d left before A %0d", c.id, a.id));
+  hold_credits(x, 0);
+  check_flow_pair(a, c, x, y, "order_disable");
+endtask
+
+// Z holds X with no credits, more packets queue behind it and X is disabled
+task automatic test_order_held();
+  int x;
+  int y;
+  rvr_packet z;
+  rvr_packet behind[$];
+  int rerouted = 0;
+  flow_stall(x, y, z);
+
+  for (int i = 0; i < FLOW_BEHIND; i++) begin
+    behind.push_back(flow_packet(MAX_PKT));
+    port_ctl(flow_src).send(behind[i]);
+  end
+  repeat (FLOW_SETTLE) @(posedge clk);
+  ut.set_enable(x, 0);
+  repeat (FLOW_HOLD) @(posedge clk);
+  foreach (behind[i])
+    if (behind[i].delivered && !z.delivered)
+      tb_error($sformatf(
+               "order_held: packet %0d left port %0d before Z %0d",
+               behind[i].id,
+               exit_port[behind[i].id],
+               z.id
+               ));
+  hold_credits(x, 0);
+  check_flow_pair(z, behind[0], x, y, "order_held");
+  for (int i = 1; i < behind.size(); i++)
+    check_flow_pair(behind[i-1], behind[i], x, y, "order_held");
+  foreach (behind[i]) if (behind[i].delivered && exit_port[behind[i].id] == y) rerouted++;
+  if (z.delivered && exit_port[z.id] != x)
+    tb_note($sformatf("order_held: Z %0d was routed again to port %0d", z.id, exit_port[z.id]));
+  begin
+    longint unsigned reroutes;
+    ut.read_evt(EVT_REROUTE, reroutes);
+    tb_note($sformatf(
+            "order_held: %0d of %0d packets behind Z left port %0d, REROUTE total %0d",
+            rerouted,
+            behind.size(),
+            y,
+            reroutes
+            ));
+  end
+endtask
+
 // ---------------------------------------------------------------- main
 
 initial begin
@@ -862,9 +1059,11 @@ initial begin
   watchdog_on = 1;
   $display("test %s, RADIX %0d, BUF_FLITS %0d", test, RADIX, BUF_FLITS);
   all_active = test == "throughput";
+  order_flow = test == "order_disable" || test == "order_held";
   rounds = test == "reset" ? 2 : 1;
   for (int round = 0; round < rounds; round++) begin
-    if (test != "regs") setup(!(test == "basic" || test == "throughput" || test == "errors"));
+    if (test != "regs")
+      setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow));
     case (test)
       "regs": test_regs();
       "basic": test_basic(RADIX <= 16 ? RADIX : 4);
@@ -876,6 +1075,8 @@ initial begin
       "contain": test_contain();
       "reconfig": test_reconfig(script);
       "throughput": test_throughput(2000, 20000);
+      "order_disable": test_order_disable();
+      "order_held": test_order_held();
       default: tb_error($sformatf("unknown test %s", test));
     endcase
   end

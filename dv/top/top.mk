@@ -22,7 +22,8 @@ TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   -CFLAGS -O1 -I$(RTL_DIR)/include -Idv/top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
-TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig
+TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
+  order_disable order_held
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
