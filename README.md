@@ -28,7 +28,7 @@ tiles. The control port is AXI4-Lite.
 
 Built and tested in this release:
 
-- 64 ports at 512 bits per cycle (radix 4, 16 and 64 from one RTL), 12 VCs per port, four traffic classes of three levels
+- 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit)
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
@@ -47,7 +47,7 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
 | adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
-| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | not measured (not built) | |
+| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
 | timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
 
 ## Contents
