@@ -48,6 +48,8 @@ Unmet checks and runs
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
      - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
+   * - CI run time
+     - ``bash .ci/run`` on a clean clone took 31 minutes on an 8-core machine (lint and elaboration 8, tests and formal proofs 16, 24 mutant rows 7), against an aim of ten minutes. Verilator compiles of the testbenches take most of it.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size
