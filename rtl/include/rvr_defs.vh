@@ -118,7 +118,10 @@ localparam [3:0] EVT_STOMP_FILL = 4'd9;
 localparam [3:0] EVT_FRAMING = 4'd10;
 localparam [3:0] EVT_RESTAMP = 4'd11;
 localparam [3:0] EVT_REROUTE = 4'd12;
-localparam integer EVT_CODES = 13;
+localparam [3:0] EVT_DROP_DISABLED = 4'd13;
+localparam [3:0] EVT_CRD_EXCESS = 4'd14;
+localparam [3:0] EVT_NONMIN = 4'd15;
+localparam integer EVT_CODES = 16;
 
 // switch pools
 localparam integer POOL_FLITS = 64;
