@@ -505,6 +505,15 @@ counters and the link transmit register.
      - VCS
      - last VC-empty vector received (status)
 
+Every pool shows the sideband of the entry behind each queue head as well
+as the head itself. A queue that owns its VC and shows its tail at the head
+asks the VC allocator for the packet behind it, with that packet's length.
+The request is served like one for a VC whose tail is being sent, so it
+stands only when the column arbiter picks the tail in the same cycle, and
+back-to-back packets of one queue then leave without a gap. ``make
+test-outport`` (``stream``) measures one flit per cycle for every length from
+1 to 9 from one queue.
+
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

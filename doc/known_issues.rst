@@ -72,8 +72,6 @@ Design weaknesses
      - state
    * - one list's packet rate
      - An input list leaves two idle cycles between its packets while the next head loads. Other lists fill those cycles, but one list alone sends at most one packet every length + 2 cycles.
-   * - same-queue gap at the output
-     - Back-to-back packets from one column pool queue on one output VC leave a one-cycle gap (0.751 flits per cycle measured with 3-flit packets by ``make test-outport``), because the pool shows only each queue's head.
    * - tile head starvation bound
      - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
    * - re-route rate

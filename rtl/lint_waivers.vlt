@@ -17,3 +17,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/route/rvr_route.v" -match "*inp_rte_hdr_
 // Every input keeps a copy of the tables and can answer a read-back, but the control
 // plane reads port 0's copy only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rvr_router.v" -match "*rte_tbl_rd_*"
+
+// Every pool shows the entry behind each head. The row allocator has no use for it,
+// and the output's VC allocation reads only its length.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile.v" -match "*second_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/outport/rvr_outport.v" -match "*second_side*"

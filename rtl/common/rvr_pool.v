@@ -4,8 +4,10 @@
 // after it and the head sideband in registers, so a pop only moves the second slot up
 // and reads one next pointer, and back-to-back pops of one queue run at full rate.
 // A flit written to an empty queue is its head in the same cycle and is passed
-// straight to the output register when it is popped at once. DEPTH must be a power
-// of two, because the free-slot pointers wrap by overflow.
+// straight to the output register when it is popped at once. The sideband of the
+// entry behind each head is shown as well, so that a user can act on the next packet
+// while the current one sends its tail. DEPTH must be a power of two, because the
+// free-slot pointers wrap by overflow.
 module rvr_pool #(
     parameter integer DEPTH = 64,
     parameter integer QUEUES = 12,
@@ -20,6 +22,8 @@ module rvr_pool #(
     input  wire [       SIDE_BITS-1:0] wr_side,
     output wire [          QUEUES-1:0] head_valid,
     output wire [QUEUES*SIDE_BITS-1:0] head_side,
+    output wire [          QUEUES-1:0] second_valid,
+    output wire [QUEUES*SIDE_BITS-1:0] second_side,
     input  wire                        pop_valid,
     input  wire [  $clog2(QUEUES)-1:0] pop_queue,
     output reg                         out_valid,
@@ -39,10 +43,12 @@ module rvr_pool #(
   reg     [ ADDR_BITS-1:0] second_addr_q [0:QUEUES-1];
   reg     [ ADDR_BITS-1:0] tail_addr_q   [0:QUEUES-1];
   reg     [ SIDE_BITS-1:0] head_side_q   [0:QUEUES-1];
+  reg     [ SIDE_BITS-1:0] second_side_q [0:QUEUES-1];
 
   // per-slot storage, written before it is read
   reg     [ ADDR_BITS-1:0] next_mem      [ 0:DEPTH-1];
   reg     [ SIDE_BITS-1:0] side_mem      [ 0:DEPTH-1];
+  reg     [ SIDE_BITS-1:0] next_side_mem [ 0:DEPTH-1];
 
   // free slots
   reg     [ ADDR_BITS-1:0] free_mem      [ 0:DEPTH-1];
@@ -74,6 +80,10 @@ module rvr_pool #(
       assign head_valid[g] = !queue_empty[g] || write_hit[g];
       assign head_side_view[g] = queue_empty[g] ? wr_side : head_side_q[g];
       assign head_side[g*SIDE_BITS+:SIDE_BITS] = head_side_view[g];
+      assign second_valid[g] = (queue_count_q[g] > COUNT_ONE) ||
+          ((queue_count_q[g] == COUNT_ONE) && write_hit[g]);
+      assign second_side[g*SIDE_BITS+:SIDE_BITS] =
+          (queue_count_q[g] == COUNT_ONE) ? wr_side : second_side_q[g];
     end
   endgenerate
 
@@ -86,6 +96,7 @@ module rvr_pool #(
   wire [ADDR_BITS-1:0] pop_second;
   wire [SIDE_BITS-1:0] refill_side;
   wire [ADDR_BITS-1:0] refill_next;
+  wire [SIDE_BITS-1:0] refill_next_side;
 
   assign bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && queue_empty[wr_queue];
   assign alloc = wr_valid && !bypass;
@@ -95,6 +106,7 @@ module rvr_pool #(
   assign pop_second = second_addr_q[pop_queue];
   assign refill_side = side_mem[pop_second];
   assign refill_next = next_mem[pop_second];
+  assign refill_next_side = next_side_mem[pop_second];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,6 +134,7 @@ module rvr_pool #(
       side_mem[alloc_addr] <= wr_side;
       if (!queue_empty[wr_queue]) begin
         next_mem[tail_addr_q[wr_queue]] <= alloc_addr;
+        next_side_mem[tail_addr_q[wr_queue]] <= wr_side;
       end
     end
   end
@@ -135,6 +148,7 @@ module rvr_pool #(
         second_addr_q[q] <= {ADDR_BITS{1'b0}};
         tail_addr_q[q]   <= {ADDR_BITS{1'b0}};
         head_side_q[q]   <= {SIDE_BITS{1'b0}};
+        second_side_q[q] <= {SIDE_BITS{1'b0}};
       end
     end else begin
       for (q = 0; q < QUEUES; q = q + 1) begin
@@ -156,8 +170,10 @@ module rvr_pool #(
               head_side_q[q] <= refill_side;
               if (queue_count_q[q] == COUNT_TWO) begin
                 second_addr_q[q] <= alloc_addr;
+                second_side_q[q] <= wr_side;
               end else begin
                 second_addr_q[q] <= refill_next;
+                second_side_q[q] <= refill_next_side;
               end
             end
           end else if (write_hit[q]) begin
@@ -166,6 +182,7 @@ module rvr_pool #(
               head_side_q[q] <= wr_side;
             end else if (queue_count_q[q] == COUNT_ONE) begin
               second_addr_q[q] <= alloc_addr;
+              second_side_q[q] <= wr_side;
             end
           end
         end

@@ -112,6 +112,10 @@ module rvr_outport #(
   wire [REQS-1:0] out_head_last;
   wire [REQS*LEN_BITS-1:0] out_head_len;
 
+  // entry behind each head, a header when the head is a tail
+  wire [REQS-1:0] out_second_valid;
+  wire [REQS*LEN_BITS-1:0] out_second_len;
+
   // pops and popped flits
   wire [TILE_DIM-1:0] out_pop_valid;
   wire [TILE_DIM*QL_BITS-1:0] out_pop_ql;
@@ -131,6 +135,7 @@ module rvr_outport #(
     for (r = 0; r < TILE_DIM; r = r + 1) begin : g_pool
       wire [SIDE_BITS-1:0] wr_side;
       wire [QUEUES*SIDE_BITS-1:0] head_side;
+      wire [QUEUES*SIDE_BITS-1:0] second_side;
       wire [SIDE_BITS-1:0] pop_side;
 
       assign wr_side[SIDE_HEAD] = til_col_head_s8[r];
@@ -155,6 +160,8 @@ module rvr_outport #(
           .wr_side(wr_side),
           .head_valid(out_head_valid[r*QUEUES+:QUEUES]),
           .head_side(head_side),
+          .second_valid(out_second_valid[r*QUEUES+:QUEUES]),
+          .second_side(second_side),
           .pop_valid(out_pop_valid[r]),
           .pop_queue(out_pop_ql[r*QL_BITS+:QL_BITS]),
           .out_valid(out_pool_valid[r]),
@@ -167,6 +174,8 @@ module rvr_outport #(
         assign out_head_last[r*QUEUES+q] = head_side[q*SIDE_BITS+SIDE_TAIL];
         assign out_head_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS] =
             head_side[q*SIDE_BITS+SIDE_LEN_LSB+:LEN_BITS];
+        assign out_second_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS] =
+            second_side[q*SIDE_BITS+SIDE_LEN_LSB+:LEN_BITS];
       end
 
       assign out_pool_head[r] = pop_side[SIDE_HEAD];
@@ -223,6 +232,8 @@ module rvr_outport #(
       .out_head_first(out_head_first),
       .out_head_last(out_head_last),
       .out_head_len(out_head_len),
+      .out_second_valid(out_second_valid),
+      .out_second_len(out_second_len),
       .cfg_vc_map(cfg_vc_map),
       .out_link_up_q(out_link_up_q),
       .out_rsv_crd_q(out_rsv_crd_q),

@@ -1,6 +1,8 @@
 // Output VC allocation and VC ownership.
 // Every column pool queue whose head is an unserved header asks for the VC that its
-// (class, level) maps to. One request is granted per cycle, by age class and round
+// (class, level) maps to. A queue that owns its VC and shows its tail at the head
+// asks for the packet behind it, so back-to-back packets of one queue follow each
+// other without a gap. One request is granted per cycle, by age class and round
 // robin, when the VC is free and the reserved or else the shared downstream credits
 // cover the whole packet, and the credits are taken at grant. While the link is down
 // grants need no credits and the packet is marked for dropping.
@@ -13,6 +15,8 @@ module rvr_outport_vcalloc #(
     out_head_first,
     out_head_last,
     out_head_len,
+    out_second_valid,
+    out_second_len,
     cfg_vc_map,
     out_link_up_q,
     out_rsv_crd_q,
@@ -44,6 +48,8 @@ module rvr_outport_vcalloc #(
   input wire [REQS-1:0] out_head_first;
   input wire [REQS-1:0] out_head_last;
   input wire [REQS*LEN_BITS-1:0] out_head_len;
+  input wire [REQS-1:0] out_second_valid;
+  input wire [REQS*LEN_BITS-1:0] out_second_len;
 
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
 
@@ -97,6 +103,8 @@ module rvr_outport_vcalloc #(
   reg [QUEUES-1:0] ql_vc_ending;
   reg [QUEUES-1:0] ql_vc_tail_pick;
   reg [CRD_COUNT_BITS-1:0] ql_rsv_crd[0:QUEUES-1];
+  reg [TILE_BITS-1:0] ql_owner_row[0:QUEUES-1];
+  reg [QUEUES-1:0] ql_owner_self;
 
   always @(*) begin : b_ql_state
     integer q;
@@ -107,8 +115,12 @@ module rvr_outport_vcalloc #(
       ql_vc_ending[q] = 1'b0;
       ql_vc_tail_pick[q] = 1'b0;
       ql_rsv_crd[q] = {CRD_COUNT_BITS{1'b0}};
+      ql_owner_row[q] = {TILE_BITS{1'b0}};
+      ql_owner_self[q] = 1'b0;
       for (v = 0; v < VCS; v = v + 1) begin
         if (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]) begin
+          ql_owner_row[q] = out_vc_row_q[v*TILE_BITS+:TILE_BITS];
+          ql_owner_self[q] = (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
           ql_vc_free[q] = !out_vc_busy_q[v];
           ql_vc_ending[q] = out_vc_ready[v] && out_vc_last[v];
           ql_vc_tail_pick[q] = out_pick_gnt[v] && out_vc_last[v];
@@ -123,26 +135,36 @@ module rvr_outport_vcalloc #(
   reg [REQS-1:0] rsv_cover;
   reg [REQS-1:0] shr_cover;
   reg [REQS-1:0] free_req;
+  reg [REQS-1:0] follow_req;
   reg [REQS-1:0] ending_req;
   reg [REQS-1:0] ending_pick;
   reg [REQS-1:0] want;
 
+  // An active queue asks for the packet behind its head, which must then be the
+  // tail of the packet that owns the queue's VC.
+  reg [LEN_BITS-1:0] req_len[0:REQS-1];
+
   always @(*) begin : b_requests
     integer r;
     integer q;
-    reg [CRD_COUNT_BITS-1:0] head_len;
+    reg [CRD_COUNT_BITS-1:0] need;
 
     for (r = 0; r < TILE_DIM; r = r + 1) begin
       for (q = 0; q < QUEUES; q = q + 1) begin
-        head_len = {
-          {(CRD_COUNT_BITS - LEN_BITS) {1'b0}}, out_head_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS]
-        };
-        rsv_cover[r*QUEUES+q] = (ql_rsv_crd[q] >= head_len);
-        shr_cover[r*QUEUES+q] = (out_shr_crd_q >= head_len);
-        want[r*QUEUES+q] = out_head_valid[r*QUEUES+q] && out_head_first[r*QUEUES+q]
-            && !queue_active_q[r*QUEUES+q]
+        follow_req[r*QUEUES+q] = queue_active_q[r*QUEUES+q] && out_head_last[r*QUEUES+q]
+            && out_second_valid[r*QUEUES+q] && ql_owner_self[q]
+            && (ql_owner_row[q] == r[TILE_BITS-1:0]);
+        req_len[r*QUEUES+q] = queue_active_q[r*QUEUES+q] ?
+            out_second_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS] :
+            out_head_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS];
+        need = {{(CRD_COUNT_BITS - LEN_BITS) {1'b0}}, req_len[r*QUEUES+q]};
+        rsv_cover[r*QUEUES+q] = (ql_rsv_crd[q] >= need);
+        shr_cover[r*QUEUES+q] = (out_shr_crd_q >= need);
+        want[r*QUEUES+q] = out_head_valid[r*QUEUES+q]
+            && ((out_head_first[r*QUEUES+q] && !queue_active_q[r*QUEUES+q])
+                || follow_req[r*QUEUES+q])
             && (!out_link_up_q || rsv_cover[r*QUEUES+q] || shr_cover[r*QUEUES+q]);
-        free_req[r*QUEUES+q] = want[r*QUEUES+q] && ql_vc_free[q];
+        free_req[r*QUEUES+q] = want[r*QUEUES+q] && !follow_req[r*QUEUES+q] && ql_vc_free[q];
         ending_req[r*QUEUES+q] = want[r*QUEUES+q] && ql_vc_ending[q];
         ending_pick[r*QUEUES+q] = ql_vc_tail_pick[q];
       end
@@ -195,7 +217,7 @@ module rvr_outport_vcalloc #(
           win_ql = win_ql | q[QL_BITS-1:0];
           win_rsv = win_rsv | rsv_cover[r*QUEUES+q];
           out_take_vc = out_take_vc | cfg_vc_map[q*VC_BITS+:VC_BITS];
-          out_take_len = out_take_len | out_head_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS];
+          out_take_len = out_take_len | req_len[r*QUEUES+q];
         end
       end
     end

@@ -106,6 +106,9 @@ module rvr_tile #(
   wire [TILE_DIM*QUEUES*TILE_BITS-1:0] head_orow;
   wire [  TILE_DIM*QUEUES*QL_BITS-1:0] head_ql;
   wire [TILE_DIM*QUEUES*SIDE_BITS-1:0] head_side;
+  // The row allocator needs no view of the entry behind a head.
+  wire [          TILE_DIM*QUEUES-1:0] second_valid;
+  wire [TILE_DIM*QUEUES*SIDE_BITS-1:0] second_side;
   wire [                 TILE_DIM-1:0] pop_valid;
   wire [         TILE_DIM*VC_BITS-1:0] pop_queue;
   wire [                 TILE_DIM-1:0] pool_out_valid;
@@ -149,6 +152,8 @@ module rvr_tile #(
           .wr_side(side),
           .head_valid(head_valid[i*QUEUES+:QUEUES]),
           .head_side(head_side[i*QUEUES*SIDE_BITS+:QUEUES*SIDE_BITS]),
+          .second_valid(second_valid[i*QUEUES+:QUEUES]),
+          .second_side(second_side[i*QUEUES*SIDE_BITS+:QUEUES*SIDE_BITS]),
           .pop_valid(pop_valid[i]),
           .pop_queue(pop_queue[i*VC_BITS+:VC_BITS]),
           .out_valid(pool_out_valid[i]),

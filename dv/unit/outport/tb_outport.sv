@@ -677,7 +677,7 @@ module tb_outport;
   endtask
 
   // link rate on one VC: packets from two tile rows take turns without a gap, and
-  // back-to-back packets of one queue are measured for the record
+  // back-to-back packets of one queue follow each other without a gap at every length
   task automatic stream_rate(int rows, int len, int count, output real rate);
     int first, start_cycle, end_cycle;
     first = pkts.size();
@@ -697,11 +697,17 @@ module tb_outport;
     wait_cycles(20);
     stream_rate(2, 3, 200, two_rows);
     wait_done();
-    stream_rate(1, 3, 200, one_queue);
-    $display("one VC, 3-flit packets: %0.3f flits per cycle from two rows, %0.3f from one queue",
-             two_rows, one_queue);
-    if (two_rows < 0.95)
+    $display("one VC, 3-flit packets from two rows: %0.3f flits per cycle", two_rows);
+    if (two_rows < 0.999)
       fail($sformatf("one VC from two rows runs at %0.3f flits per cycle", two_rows));
+    for (int len = 1; len <= 9; len++) begin
+      stream_rate(1, len, 120, one_queue);
+      wait_done();
+      $display("one VC, %0d-flit packets from one queue: %0.3f flits per cycle", len, one_queue);
+      if (one_queue < 0.999)
+        fail($sformatf("one queue of %0d-flit packets runs at %0.3f flits per cycle", len,
+                       one_queue));
+    end
     final_checks();
   endtask
 
