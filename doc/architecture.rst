@@ -356,10 +356,10 @@ drop the port, level and routing word carry no meaning, and on a forward the
 reason is ``EVT_NONE``. A table read-back is answered two cycles after
 ``cfg_tbl_rd_valid``.
 
-The deterministic choice starts at the candidate named by the XOR of the ten
-2-bit slices of the destination and takes the first legal candidate going
-round in order. It sits in its own module (``rvr_route_select``) so that the
-adaptive modes can replace it.
+The choice among the legal candidates is made by ``rvr_route_adapt`` (see
+Adaptive selection below). In deterministic mode it starts at the candidate
+named by the XOR of the ten 2-bit slices of the destination and takes the
+first legal candidate going round in order.
 
 Tile ``rvr_tile #(RADIX, ROW, COL)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,6 +561,98 @@ fan out to every port.
      - [RADIX] of VCS
      - received VC-empty vectors (status)
 
+Adaptive selection
+------------------
+
+Adaptive selection sits inside each input's route lookup, between the
+candidate filter and the result register, so it adds no cycle: the route still
+answers two cycles after the header, and the zero-load latency stays at 11
+cycles. We get there by doing everything that does not depend on the table
+read in the first route cycle.
+
+.. list-table:: Route cycles with adaptive selection
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - work
+   * - 1 (``_s1``)
+     - group RAM read, bank and table, containment checks, legal-hop bit per port (as before); class mode and bias sampled; occupancy levels of the packet's class picked for every port; the four Valiant candidates of the prefetch entry filtered and costed, the best one found and the UGAL threshold ``2*V + bias`` formed
+   * - 2 (``_s2``)
+     - minimal candidates filtered (as before) and costed from the registered occupancy and the hint vectors; least-cost minimal candidate found from the hash slot; UGAL compare against the registered threshold; routing word rewritten
+
+The unit itself is ``rvr_route_adapt``. It takes the legal bits and 3-bit
+costs of the minimal candidates and the registered Valiant summary, and
+returns the chosen candidate, whether it is Valiant and whether anything was
+found. The least-cost search first rotates the candidates so the hash slot
+comes first and gives an illegal candidate cost 7, then compares them in a
+two-level tree in which the left side wins ties, so it is four 3-bit compares
+deep. The UGAL compare is a 3-bit against a 9-bit value, and the factor of two
+is a shift. In the second cycle the longest path runs from the group RAM
+output through the hint select (a ``32*RADIX``-to-1 mux of 2 bits, ten levels
+at radix 64) into the cost adder, the tree and the final select. It has not
+been timed yet.
+
+Prefetch entry
+~~~~~~~~~~~~~~
+
+The Valiant candidates come from one prefetched group table entry per input,
+so the header's own table read is not shared. In a cycle in which no lookup
+reads the active bank's group RAM and the tables are initialised, the route
+unit reads the active bank at a pseudo-random group, the low ten bits of an
+11-bit LFSR that steps every cycle and is seeded from the port number. The
+read is skipped when that group is our own. The next cycle the entry is
+captured together with its group and its bank, provided it has at least one
+valid candidate, so a group the fabric does not use never replaces a good
+entry.
+
+The entry is cleared in the cycle after the active bank changes, and a packet
+uses it only when the packet is routed with the entry's bank (design review
+case S5). A header that meets the clearing cycle sees no Valiant candidate
+and goes minimal. While headers arrive back to back, one-flit packets
+included, every cycle reads the group RAM, nothing is refilled and every
+source decision in the run uses the same entry, hence the same intermediate
+group. The entry changes again in the first idle cycle.
+
+Occupancy and hint broadcast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each output works out its occupancy levels in ``rvr_outport_occ``. The first
+stage picks the reserved counters of the class's three mapped VCs and adds
+them in pairs with the shared counter, and the second adds the pairs and
+compares with the three thresholds, so ``out_occ_q`` (2 bits per class) is
+two cycles behind the credit counters. ``rvr_route_bcast``, one instance at
+the top, registers every output's levels once more and fans them out to every
+input (``rte_occ_bc_q``, ``8*RADIX`` bits), which gives the three cycles of
+the specification.
+
+The same module works out the hint of each of the 16 global slots from the
+registered levels, port roles and slot numbers, as an OR of thermometer codes
+over the global ports of each slot, and hands the vector to every output
+(``rte_slot_hint_q``). An output on a local port keeps a 4-bit slot counter
+and writes that slot's hint into the routing word of each header in its
+output register.
+
+A local input keeps the neighbour's hints in ``rvr_inport_hint``, sixteen
+2-bit values with one age counter each. It writes a slot from the header in
+the first route cycle of every new header (re-routes excluded), counts the
+age up to ``HINT_CFG.age`` and then reads the slot as 0. Every input's vector
+is registered again in ``rvr_route_bcast`` and reaches every route unit
+(``rte_hint_bc_q``, ``32*RADIX`` bits). This broadcast is the widest new
+wiring of the feature: at radix 64 each route unit takes 2,048 hint bits and
+512 occupancy bits.
+
+Link state
+~~~~~~~~~~
+
+A port leaves every candidate set through the legal-hop bit, which already
+includes ``lnk_usable``, so a port that goes down or is disabled is filtered
+from the first decision that sees its usable bit low, minimal and Valiant
+alike. The output's credit counters are zeroed with the link, so its
+occupancy reads 3 three cycles later and stays there until the peer
+advertises credits after retraining. The hint vector of a local input is
+cleared when its link goes down.
+
 Class 0 ordering inside the router
 ----------------------------------
 
@@ -590,8 +682,9 @@ the version has moved 128 past the last launched version. It is not built.
 Reconfiguration rules for later units
 -------------------------------------
 
-The reconfiguration controller and adaptive selection are later work. Their
-rules are fixed here so that the units built now leave room for them.
+The reconfiguration controller is later work. Its rules are fixed here so that
+the units built now leave room for it. The Valiant prefetch rule is described
+under Adaptive selection.
 
 * Bank reuse. Each router keeps a sticky flag per epoch that is set whenever
   a header of that epoch is routed. After a fabric-wide commit, software
@@ -601,10 +694,6 @@ rules are fixed here so that the units built now leave room for them.
   status bit that only says that this router holds no packet of the epoch is
   not enough, because packets of that epoch can still be on a cable or in a
   neighbour.
-* Valiant prefetch. The prefetched Valiant entry keeps the bank it was read
-  from and is cleared at every commit. A packet uses it only when it is
-  routed with that bank. Otherwise the packet has no Valiant candidate for
-  that decision and is routed minimally, so one decision never mixes banks.
 * VC remap. The ordering model shows that waiting for every credit of the
   old VC cannot meet the 256-cycle bound on a 100 m link, and that shared
   credits, which carry no VC, would all have to come home. The remap uses a

@@ -232,7 +232,7 @@ and terminal, so every table index is a bit field.
      - router-to-router links taken so far
    * - 20:19
      - hint
-     - congestion level of one global slot of the sending router
+     - congestion level (0 to 3) of one global slot of the sending router, see Congestion hints
    * - 24:21
      - hint slot
      - the global slot that ``hint`` describes
@@ -394,12 +394,9 @@ the port is usable and the hop is allowed by escalation:
 * a hop to a terminal port is allowed only when the destination group and
   router are our own.
 
-The output is one of the legal candidates. Class 0 always uses deterministic
-minimal routing, and in this release every class does. The choice among the
-legal candidates is a fixed function of the destination and the legal set,
-so a flow keeps one path while the usable set is unchanged. The testbench
-accepts any legal candidate. A packet with no legal candidate is contained
-(below).
+The output is one of the legal candidates, chosen by the routing mode of the
+packet's class (see Adaptive selection). A packet with no legal candidate is
+contained (below).
 
 The level of a hop is the packet's phase before the hop. The packet leaves on
 the VC that the output's map gives for its (class, level), entry
@@ -413,8 +410,158 @@ On the way out, the router rewrites the routing word. The hop count grows by
 one on a local or global hop and stays at 15 once it gets there. A local hop sets the local flag. A global hop
 adds one to the phase and clears the local flag. A terminal hop leaves them
 unchanged. The epoch bit is the bank the packet was routed with. The nonmin
-flag and Valiant group are carried unchanged. The hint fields are zero in this
-release.
+flag and Valiant group are carried unchanged, except at the source decision
+of Adaptive selection, which may set them. The input writes the hint fields as
+zero, and an output on a local port may then fill them in (see Congestion
+hints).
+
+Adaptive selection
+------------------
+
+Each class has a routing mode, set in ``CLASS_MODE``. Class 0 is always
+deterministic and minimal, whatever the register holds. ``CLASS_MODE`` resets
+to zero, so every class is deterministic after reset.
+
+.. list-table:: Routing modes
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - mode
+     - name
+     - choice
+   * - 0
+     - deterministic
+     - the first legal minimal candidate in circular order from the hash slot
+   * - 1
+     - minimal adaptive
+     - the legal minimal candidate of least cost
+   * - 2
+     - UGAL
+     - at the source decision, minimal or non-minimal by the UGAL rule below; at every other hop, the legal candidate of least cost
+   * - 3
+     - Valiant
+     - at the source decision, non-minimal whenever a legal Valiant candidate exists; at every other hop, the legal candidate of least cost
+
+The hash slot is the XOR of the ten 2-bit slices of the destination endpoint.
+Ties in cost go to the first of the tied candidates in circular order from the
+hash slot, so with equal costs every mode picks what the deterministic mode
+picks. For example, a destination with hash slot 2 whose legal candidates 0, 1
+and 3 all cost 1 goes to candidate 3. The minimal candidates are the ones
+listed under Routing. The mode is read once per decision, in the first route
+cycle, so a mode write that meets a packet's decision applies either wholly or
+not at all.
+
+Source decision
+~~~~~~~~~~~~~~~
+
+The choice between a minimal and a non-minimal path is made once, at the
+source decision, and written into the header. A decision is a source
+decision when all of these hold:
+
+* the input's role is terminal;
+* the routing word has phase 0 and the nonmin flag clear;
+* the destination group is not our own group;
+* the class mode is UGAL or Valiant.
+
+At every other router the nonmin flag and the Valiant group are followed as
+received, and the packet is never offered a Valiant candidate again.
+
+At a source decision the router also offers up to four Valiant candidates.
+They are the group table entry of one intermediate group ``v`` (the prefetch
+entry, see the microarchitecture), filtered by the same legality rules as a
+non-minimal packet in phase 0. The set is empty when no entry is held, when
+the entry was read from a bank other than the one that routes the packet,
+when ``v`` is our own group or when ``v`` is the destination group.
+
+With ``M`` the least cost among the legal minimal candidates and ``V`` the
+least cost among the legal Valiant candidates, the packet goes non-minimal when
+
+* UGAL mode: a legal Valiant candidate exists and either no minimal
+  candidate is legal or ``M > 2*V + bias``, where ``bias`` is the class's
+  field of ``CLASS_BIAS`` (unsigned);
+* Valiant mode: a legal Valiant candidate exists.
+
+A packet that goes non-minimal takes the least-cost legal Valiant candidate,
+and the routing word leaves with nonmin set and Valiant group ``v``, besides
+the usual rewrite of the hop. Otherwise it takes the least-cost legal minimal
+candidate, with nonmin clear. When every Valiant candidate is filtered out,
+the packet goes minimal. When no candidate of either set is legal, the packet
+is contained as ``DROP_NOROUTE``. For example, with ``bias`` 0, ``M`` = 3 and
+``V`` = 1 the packet stays minimal (3 is not above 2), and with ``M`` = 4 it
+goes non-minimal. A bias of 7 or more keeps UGAL minimal whenever a minimal
+candidate is legal.
+
+A source decision that sends a packet non-minimal reports ``NONMIN`` on the
+route event output in the cycle of its result. A re-route of a waiting packet
+makes a new decision from the header as received but reports no ``NONMIN``,
+just as it reports no ``RESTAMP``. The two events never meet, because a
+re-stamp needs an input that is not terminal.
+
+Cost
+~~~~
+
+The cost of a candidate is a number from 0 to 6: the occupancy level of its
+output for the packet's class, plus the stored hint of the candidate's global
+slot when the candidate's port is local and the candidate comes from the group
+table. Deterministic mode treats every cost as 0.
+
+The occupancy level of output ``o`` for class ``c`` is taken from the credits
+``o`` holds for the next router: ``held`` is the shared credits plus the
+reserved credits of the three VCs that ``o``'s map gives to class ``c``. The
+level is the number of the thresholds ``T1``, ``T2`` and ``T3`` of register
+``OCC_THRESH`` that ``held`` is below, so 0 means room and 3 means nearly
+full. An output whose link is down holds no credits and reads 3, and it is
+unusable anyway. The level that a decision uses was computed from the credit
+counters three cycles before the decision's first route cycle.
+
+Congestion hints
+~~~~~~~~~~~~~~~~
+
+The hint of global slot ``s`` of a router is the highest occupancy level, over
+the four classes, of its global ports whose ``PORT_CFG`` slot number is ``s``,
+and 0 when it has no such port. When ``HINT_CFG.send`` is set, an output whose
+role is local writes the hint of one slot and that slot's number into the
+hint fields of every header it sends. The slot number starts at 0 after reset
+and moves on by one, modulo 16, after each header sent on that port. Outputs
+of other roles, and every output while ``send`` is clear, send the hint fields
+as the input wrote them (zero).
+
+An input whose role is local keeps a vector of 16 hints, one per global slot
+of the neighbour. The hint fields of every header it receives while its link
+is up overwrite the named slot. A stored hint reads as 0 once ``HINT_CFG.age``
+cycles have passed since it was stored, and every stored hint is cleared
+after reset and when the link goes down. An age of 0 therefore turns the use
+of hints off.
+
+Adaptive registers
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0060
+     - ``HINT_CFG``
+     - RW
+     - 0x0000_0400
+     - [11:0] age, lifetime of a stored hint in cycles; [16] send, insert hints on local outputs
+   * - 0x0064
+     - ``OCC_THRESH``
+     - RW
+     - see below
+     - [9:0] ``T1``, [19:10] ``T2``, [29:20] ``T3``, occupancy thresholds in flit credits
+
+``OCC_THRESH`` resets to ``k*(BUF_FLITS-81)/4`` for ``Tk`` (rounded down),
+which is a quarter, a half and three quarters of the credits an output holds
+for one class toward an idle peer of the same build with every VC reserved.
+At 512 flits that is 107, 215 and 323, and at 128 flits 11, 23 and 35.
+Software sets the thresholds for the peer's buffer. Offsets 0x0068 to 0x007F
+hold no register.
 
 Containment
 -----------
@@ -557,12 +704,12 @@ with OKAY.
      - ``CLASS_MODE``
      - RW
      - 0
-     - [2c+1:2c] routing mode of class c (0 deterministic, 1 minimal adaptive, 2 UGAL, 3 Valiant); class 0 bits read as zero; stored, routing is deterministic in this release
+     - [2c+1:2c] routing mode of class c (0 deterministic, 1 minimal adaptive, 2 UGAL, 3 Valiant); class 0 bits read as zero
    * - 0x0018
      - ``CLASS_BIAS``
      - RW
      - 0
-     - [8c+7:8c] UGAL bias of class c (stored)
+     - [8c+7:8c] UGAL bias of class c, unsigned
    * - 0x0020
      - ``IRQ_STATUS``
      - W1C
@@ -804,6 +951,9 @@ same cycle as a clear returns, and latches, the value before the clear.
    * - 12
      - ``REROUTE``
      - a waiting packet is routed again
+   * - 15
+     - ``NONMIN``
+     - a source decision sends a packet non-minimal (see Adaptive selection)
 
 Link down at an output
 ----------------------
