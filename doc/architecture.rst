@@ -587,39 +587,250 @@ let a newer packet with the same tag pass it. The intended fix is a sticky
 per-VC bit that closes the fence until the in-flight count reaches zero once
 the version has moved 128 past the last launched version. It is not built.
 
-Reconfiguration rules for later units
--------------------------------------
+Valiant prefetch rule
+---------------------
 
-The reconfiguration controller and adaptive selection are later work. Their
-rules are fixed here so that the units built now leave room for them.
+Adaptive selection is later work, and its bank rule is fixed here. The
+prefetched Valiant entry keeps the bank it was read from and is cleared at
+every commit. A packet uses it only when it is routed with that bank.
+Otherwise the packet has no Valiant candidate for that decision and is routed
+minimally, so one decision never mixes banks.
 
-* Bank reuse. Each router keeps a sticky flag per epoch that is set whenever
-  a header of that epoch is routed. After a fabric-wide commit, software
-  clears the flags of the old epoch on every router, waits longer than the
-  longest link delay plus the largest time a packet can stay in a router,
-  and reopens the old bank only if every router's flag is still clear. A
-  status bit that only says that this router holds no packet of the epoch is
-  not enough, because packets of that epoch can still be on a cable or in a
-  neighbour.
-* Valiant prefetch. The prefetched Valiant entry keeps the bank it was read
-  from and is cleared at every commit. A packet uses it only when it is
-  routed with that bank. Otherwise the packet has no Valiant candidate for
-  that decision and is routed minimally, so one decision never mixes banks.
-* VC remap. The ordering model shows that waiting for every credit of the
-  old VC cannot meet the 256-cycle bound on a 100 m link, and that shared
-  credits, which carry no VC, would all have to come home. The remap uses a
-  header fence instead. Once the old VC a has no packet in progress at the
-  output, the map swaps, and every class 0 packet of that level sent on the
-  new VC b carries the fence flag and fence VC a until VC a has drained
-  (its reserved credits home, every shared credit home and a VC-empty bit
-  of 1 received after them). Marking only the first packet is not enough,
-  because a link drop can lose it. The next router stores with a fenced
-  packet a snapshot target, the number of class 0 departures of VC a so far
-  plus the class 0 packets of VC a present, and holds the packet at the head
-  of its ordered list until the departure count reaches the target. Waiting
-  for VC a to be empty instead deadlocks when the level is remapped back
-  before the fence opens. With the snapshot, remapping back is allowed.
-* VC maps. A port's map may give a physical VC to one level only, and every
-  mapped VC must have reserved space at the peer. The control plane checks
-  the first rule on every map write. The second needs the peer's reserved
-  set and is checked by the reconfiguration controller.
+Reconfiguration controller
+--------------------------
+
+The reconfiguration controller (``rtl/reconf``, prefix ``rcf_``) changes a
+port's VC map under traffic. It also owns the epoch-seen flags, and it gives
+the class-mode register, the quiesce bound and the reconfiguration
+interrupts their meaning. Table commits, port roles and enables are not
+routed through it. They already take effect at packet boundaries in the
+route lookup (see below), and the controller only adds the drop reason and
+the route-version rule that they need.
+
+The controller sits at the top level next to ``rvr_ctrl``. It decodes its own
+addresses on the control plane's internal register bus and answers reads in
+the same cycle, like the other register parts. It runs one operation at a
+time. One operation acts on a list of ports and visits them in ascending
+order, one port at a time, so only one output is ever held.
+
+VC remap, one port
+~~~~~~~~~~~~~~~~~~
+
+A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
+``p`` from its old VC a to a new VC b. The output side works as follows.
+
+1. Hold. The controller raises ``rcf_hold_q`` for (p, e). From the next
+   cycle on, the VC allocator of output p grants no header of queue e in any
+   column pool. Other queues and VCs are granted as before.
+2. Quiesce. The controller waits until the output reports that no packet of
+   queue e is in progress (``out_ql_busy`` low for e), which means the last
+   tail on VC a for this level has been picked. It counts the cycles of the
+   wait in ``rcf_wait_q``.
+3. Swap. In one edge the controller writes entry e of the port's map to b
+   and drops the hold. For class 0 it also sets the output's fence for level
+   l with fence VC a. The next header of queue e is granted on VC b.
+4. Fence (class 0 only). Every class 0 header of level l that the output
+   grants on VC b while the fence is set leaves with routing-word bit 25 set
+   and bits 29:26 equal to a. The fence clears once VC a has drained: the
+   reserved credits of a are all home (9), the shared counter equals the
+   peer's shared pool size (``PORT_PEER.shared``), and in that cycle the
+   registered VC-empty vector has bit a set. The empty vector is registered
+   with the credit message of the same cycle, so it was sent after every
+   credit that the counters already hold.
+
+The decision to mark a packet is made at grant and stored with the VC, so a
+packet granted before the fence clears is marked even if it is sent after.
+A fence that stays set longer than needed only makes the next router compare
+one more count, whereas a fence that clears early would let a class 0 packet
+pass an older one. Hence the drain condition errs on the late side: a VC of
+the same level used by another class also keeps the reserved credits away
+and delays the end of the fence.
+
+The fence state survives a link drop. The counters go to zero when the link
+falls, so the fence cannot clear until the new advertisement has brought the
+credits back, and packets sent after link up are still marked. A remap of
+the same entry while its fence is set (for example a remap back from b to a)
+simply replaces the fence VC with the VC that was just left. The next
+router's snapshot rule keeps that safe (see the ordering model findings).
+
+Classes 1 to 3 have no order, so their remap is steps 1 to 3 without a
+fence.
+
+Next router
+~~~~~~~~~~~
+
+An input that receives a class 0 header with the fence flag on VC b and fence
+VC a stores with that packet a target, the number of class 0 packets of VC a
+gone so far plus the number of class 0 packets of VC a present in the input.
+A packet is gone when its departure notice comes back or the input drops it.
+The fenced packet stays at the head of VC b's ordered list until the gone
+count of VC a reaches its target. Later packets on VC a are themselves held
+behind a fence when needed, so the count cannot reach the target early. The
+input port designer builds this part in ``rtl/inport``. The header bits are
+in ``doc/interface.rst``.
+
+Quiesce bound and abort
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rcf_wait_q`` starts at zero in the first held cycle and counts every
+cycle of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register,
+taken as 256 when it holds more), the controller drops the hold and leaves
+the map and the fence of that port as they were. Nothing else was changed
+before the swap, so this restores the port exactly. It then sets status code
+``ABORT`` with the port number, sets ``IRQ_STATUS`` bit 3 and ends the
+operation. Ports earlier in the list keep their new map, and ports later in
+the list are not visited. The status register tells software which port
+stopped the walk, so it can remap the earlier ports back with a second
+command if it wants the whole list unchanged.
+
+Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
+hold, so that an input whose head waited for one held output can move before
+the next output is held. A held output blocks only one (class, level) queue,
+and only for at most the bound, so no input waits more than 256 cycles for
+the controller.
+
+Legality
+~~~~~~~~
+
+A remap command is checked when it is written, for every port of its list,
+and refused as a whole with SLVERR when any port fails. Because the old map
+already gives each VC one level, it is enough to compare b with the entries
+of the other two levels. The peer's reserved set is learned at the output:
+bit v of ``out_rsv_seen_q`` is set by any reserved credit message for VC v
+and cleared while the link is down. A VC whose bit is clear has no reserved
+space advertised at the peer, so a map that uses it is refused. A peer that
+held a full VC at link up advertised nothing for it, and a remap to that VC
+is refused until a credit for it comes back. That is conservative, and
+software can retry.
+
+Class modes
+~~~~~~~~~~~
+
+``CLASS_MODE`` holds the mode of classes 1 to 3. A write that would give
+class 0 any mode other than deterministic is refused. The register reaches
+the route lookups through one register stage, so every input sees a change
+in the same cycle. The route lookup samples the mode of a header's class with
+the header in its first cycle and uses only that sample, so one decision
+never mixes modes. A packet that is routed again at its input is a new
+decision under the mode of that moment, and the source group's non-minimal
+choice is already sticky in the header.
+
+Port roles and disables
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Role and enable changes act at once on the usable mask, as before. Headers
+routed after the change see the new mask and role, packets in the switch
+finish, and waiting class 0 packets are routed again in place. The route
+version also steps when the role of a port that stays usable changes,
+because the role alone decides which candidates are legal. The role vector
+that the route lookups see is registered together with the usable mask and
+the version, so a header never pairs a new role with an old version.
+
+A packet with no legal candidate is dropped with ``DROP_DISABLED`` instead of
+``DROP_NOROUTE`` when at least one valid candidate of its table entry, with
+a port number below ``RADIX``, is on a port that is switched off (role
+disabled or enable bit clear). Link state alone does not count, so a
+packet whose candidates are down but enabled is ``DROP_NOROUTE``.
+
+Epoch-seen flags
+~~~~~~~~~~~~~~~~
+
+Each router keeps one sticky flag per epoch in ``EPOCH_SEEN``. A flag is set
+by every header of that epoch that an input sends into the switch, after any
+re-stamp. Software clears flags by writing 1. A header and a clearing write
+in the same cycle leave the flag set. The flags carry the bank reuse rule:
+after a fabric-wide commit, software clears the flags of the old epoch on
+every router, waits longer than the longest link delay plus the longest time
+a packet can stay in a router, and opens the old bank again only if every
+router's flag is still clear. A status bit that only said that this router
+holds no packet of the epoch would not be enough, because packets of that
+epoch can still be on a cable or in a neighbour. The hardware does not refuse
+the open, because only the fabric-wide view decides.
+
+Controller interfaces
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``rvr_reconf #(RADIX)``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_bus_wr_*``, ``cfg_bus_rd_addr``
+     - in
+     - as in ``rvr_ctrl``
+     - register bus
+   * - ``rcf_wr_hit``, ``rcf_wr_resp``, ``rcf_rd_hit``, ``rcf_rd_data``
+     - out
+     - 1, 2, 1, 32
+     - answers for 0x0080 to 0x00FF and per-port offset 0x14
+   * - ``cfg_quiesce_q``
+     - in
+     - 9
+     - quiesce bound register
+   * - ``cfg_vc_map_q``
+     - in
+     - [RADIX] of 48
+     - current maps (legality)
+   * - ``out_ql_busy``
+     - in
+     - [RADIX] of 12
+     - a packet of queue e is in progress at the output
+   * - ``out_rsv_seen_q``
+     - in
+     - [RADIX] of 12
+     - reserved credits seen for VC v since link up
+   * - ``out_fence_q``
+     - in
+     - [RADIX] of 3
+     - fence set per class 0 level (status)
+   * - ``rcf_hold_q``
+     - out
+     - [RADIX] of 12
+     - hold grants of queue e at output p
+   * - ``rcf_fence_set_q``, ``rcf_fence_level_q``, ``rcf_fence_vc_q``
+     - out
+     - [RADIX] of 1, 2, 4
+     - start a fence at output p (one cycle, with the swap)
+   * - ``rcf_map_wr_valid_q``, ``rcf_map_wr_port_q``, ``rcf_map_wr_entry_q``, ``rcf_map_wr_vc_q``
+     - out
+     - 1, PORT_BITS, 4, 4
+     - map entry update into ``PORT_VC_MAP`` (the swap)
+   * - ``rcf_peer_shared_q``
+     - out
+     - [RADIX] of 10
+     - peer shared pool size per port
+   * - ``inp_row_valid_s6``, ``inp_row_head_s6``, ``inp_row_data_s6`` bit 46
+     - in
+     - RADIX each
+     - headers entering the switch and their epoch
+   * - ``rcf_irq_abort``, ``rcf_irq_done``
+     - out
+     - 1 each
+     - interrupt events (one cycle)
+
+The hold, the fence start and the map write are registered, and the swap
+drives all three from one state transition. The output registers nothing on
+the hold path, so the hold acts in the cycle after the controller raises it,
+and the controller checks ``out_ql_busy`` from its second held cycle, after
+any grant made in the cycle before the hold has shown up as busy.
+
+.. list-table:: Controller states
+   :header-rows: 1
+
+   * - state
+     - action
+     - next
+   * - ``IDLE``
+     - wait for a command
+     - ``HOLD`` on an accepted remap
+   * - ``HOLD``
+     - raise the hold for the current port, clear ``rcf_wait_q``
+     - ``QUIESCE``
+   * - ``QUIESCE``
+     - count; swap when the queue is idle
+     - ``GAP`` after the swap, ``IDLE`` on abort or when the list is done
+   * - ``GAP``
+     - no hold for ``RCF_GAP`` cycles
+     - ``HOLD`` for the next port in the list

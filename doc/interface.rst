@@ -238,10 +238,10 @@ and terminal, so every table index is a bit field.
      - the global slot that ``hint`` describes
    * - 25
      - fence
-     - reserved for the VC remap fence; sent as zero in this release
+     - set on a class 0 header sent on a VC whose level was remapped away from another VC that has not drained yet (see VC remap)
    * - 29:26
      - fence VC
-     - reserved for the VC remap fence; sent as zero in this release
+     - the VC that the level used before; zero when the fence bit is clear
    * - 31:30
      - reserved
      - sent as zero
@@ -395,7 +395,10 @@ the port is usable and the hop is allowed by escalation:
   router are our own.
 
 The output is one of the legal candidates. Class 0 always uses deterministic
-minimal routing, and in this release every class does. The choice among the
+minimal routing. Classes 1 to 3 use the mode in ``CLASS_MODE``. Each routing
+decision uses the mode that its header sampled in the first route cycle, so
+a change of mode takes effect between two headers and one decision never
+mixes two modes. The choice among the
 legal candidates is a fixed function of the destination and the legal set,
 so a flow keeps one path while the usable set is unchanged. The testbench
 accepts any legal candidate. A packet with no legal candidate is contained
@@ -429,7 +432,10 @@ at line rate, never enters the switch, and is counted with its reason.
    * - case
      - event
      - note
-   * - no legal candidate
+   * - no legal candidate, and a valid candidate of the entry is on a port that is switched off
+     - ``DROP_DISABLED``
+     - switched off means role disabled or ``enable`` clear; a port that is only down does not count
+   * - no legal candidate otherwise
      - ``DROP_NOROUTE``
      - also an invalid or empty table entry
    * - arrives over a global port in a group that is neither its Valiant group (non-minimal in phase 1) nor its destination group
@@ -552,12 +558,12 @@ with OKAY.
      - ``QUIESCE_BOUND``
      - RW
      - 256
-     - [8:0] remap quiesce bound in cycles (stored; used by reconfiguration)
+     - [8:0] remap quiesce bound in cycles; a value above 256 acts as 256
    * - 0x0014
      - ``CLASS_MODE``
      - RW
      - 0
-     - [2c+1:2c] routing mode of class c (0 deterministic, 1 minimal adaptive, 2 UGAL, 3 Valiant); class 0 bits read as zero; stored, routing is deterministic in this release
+     - [2c+1:2c] routing mode of class c (0 deterministic, 1 minimal adaptive, 2 UGAL, 3 Valiant); class 0 bits read as zero, and a write that would set them is refused with SLVERR and changes nothing
    * - 0x0018
      - ``CLASS_BIAS``
      - RW
@@ -699,10 +705,167 @@ levels, or maps any entry to VC 12 to 15. ``PORT_CFG`` can be written at any
 time. Clearing ``enable`` or setting the role to disabled takes the port out
 of the usable set at once. Packets already in the switch toward it still
 leave while the link is up, and packets waiting at inputs are routed again.
-``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes
-or a commit is accepted, and by one only when both happen in the same cycle.
+``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes,
+the role of a port that is usable before and after the change changes, or a
+commit is accepted, and by one only when several happen in the same cycle.
 For example, a commit accepted in the cycle in which a usable port's link
 goes down adds one.
+
+VC remap under traffic
+----------------------
+
+A level can move to another VC while the link carries traffic. Software
+writes the list of ports to ``RCF_PORTS0`` and ``RCF_PORTS1`` and then a
+remap command to ``RCF_CMD`` with the map entry ``e = class*3 + level`` and
+the new VC b. The router visits the ports of the list in ascending order. At
+each port it stops granting new packets of that (class, level), waits until
+the packet in progress on the old VC a has sent its tail, then writes entry
+e of ``PORT_VC_MAP`` to b and lets the level go again on b. The wait is the
+quiesce. It is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two
+ports the router leaves 16 cycles without a hold. When the list is done,
+``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
+set.
+
+When the quiesce of a port reaches the bound, the remap is aborted. That
+port's map and fence stay exactly as they were, ports earlier in the list
+keep the new VC, and later ports are not visited. ``RCF_STATUS`` reads
+``ABORT`` with the port and ``IRQ_STATUS`` bit 3 is set. For example, a
+remap of entry 0 to VC 4 on ports 2, 5 and 9 that times out at port 5 leaves
+port 2 on VC 4 and ports 5 and 9 on their old VC.
+
+A command is checked for every port of its list when it is written and is
+refused as a whole with SLVERR when any check fails. The status then names
+the lowest failing port. The checks, in order:
+
+.. list-table:: Remap command checks
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - check
+     - status when it fails
+     - port field
+   * - all four strobes set, command 1, entry and VC below 12, at least one port in the list
+     - ``BAD_ARG``
+     - 0
+   * - no remap running
+     - ``BUSY``
+     - 0
+   * - at every listed port, no entry of another level maps to b
+     - ``LEVEL``
+     - lowest failing port
+   * - at every listed port, the next router has advertised reserved space for b since the link came up (any reserved credit message for b)
+     - ``PEER``
+     - lowest failing port
+
+A remap to the VC the entry already uses is accepted and changes nothing but
+the walk itself. A port whose link is down has had no advertisement, so a
+remap there is refused with ``PEER``. Maps of such ports are written through
+``PORT_VC_MAP`` with link enable clear.
+
+Header fence
+~~~~~~~~~~~~
+
+A class 0 remap must not let a packet on the new VC b overtake, in the next
+router, an older class 0 packet still held there on the old VC a. After the
+swap, every class 0 header of that level that the output sends on b carries
+the fence bit (routing word bit 25) and fence VC a (bits 29:26), until VC a
+has drained: the output holds all 9 reserved credits of a, its shared credits
+equal ``PORT_PEER.shared``, and a VC-empty vector with bit a set has been
+received with them. Classes 1 to 3 are never fenced. The fence state is kept
+through a link drop, so packets sent after the link comes back are still
+marked. The fence bits of a received header are not forwarded.
+
+An input that receives a class 0 header with the fence bit on VC b stores a
+target, the number of class 0 packets received on VC a that are gone so far
+plus the number of them still present in the input. A packet is gone when it
+has left through an output, been dropped at an output, or been dropped at the
+input. The fenced packet does not enter the switch before that gone count
+reaches the target. Packets of other VCs and classes are not held by it. A
+fence bit on a header of class 1 to 3, or with a fence VC equal to its own
+VC or above 11, is ignored.
+
+Epoch-seen flags
+~~~~~~~~~~~~~~~~
+
+``EPOCH_SEEN`` bit e is set by every header with epoch e that an input sends
+into the switch, after any re-stamp, and stays set until software writes 1
+to it. Before reopening bank e after a fabric-wide commit, software clears
+bit e on every router, waits longer than the longest link delay plus the
+longest time a packet can stay in a router, and opens the bank only if bit e
+is still clear on every router. The router does not enforce this.
+
+.. list-table:: Reconfiguration registers
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0080
+     - ``RCF_CMD``
+     - WO
+     - 
+     - [1:0] command (1 remap), [11:8] map entry, [19:16] new VC; all four strobes required
+   * - 0x0084
+     - ``RCF_PORTS0``
+     - RW
+     - 0
+     - bit p selects port p (ports 0 to 31; bits of ports at or above RADIX read zero)
+   * - 0x0088
+     - ``RCF_PORTS1``
+     - RW
+     - 0
+     - bit p selects port 32 + p
+   * - 0x008C
+     - ``RCF_STATUS``
+     - RO
+     - 0
+     - [0] busy, [7:4] status code, [13:8] port
+   * - 0x0090
+     - ``EPOCH_SEEN``
+     - W1C
+     - 0
+     - [0] a header of epoch 0 was seen, [1] epoch 1
+   * - 0x1000 + 0x20*p + 0x14
+     - ``PORT_PEER``
+     - RW, RO
+     - BUF_FLITS - 108
+     - [9:0] shared pool size of the next router's input (RW), [18:16] fence set for class 0 level 0 to 2 (RO), [31:20] VCs with reserved space advertised by the next router since link up (RO)
+
+.. list-table:: ``RCF_STATUS`` codes
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - ``NONE``
+     - no command since reset
+   * - 1
+     - ``DONE``
+     - the last remap finished on every port of its list
+   * - 2
+     - ``ABORT``
+     - the quiesce of the named port reached the bound
+   * - 3
+     - ``BUSY``
+     - a command was refused because a remap was running
+   * - 4
+     - ``BAD_ARG``
+     - a command was refused for its strobes, command, entry, VC or empty list
+   * - 5
+     - ``LEVEL``
+     - a command was refused because another level of the named port uses the new VC
+   * - 6
+     - ``PEER``
+     - a command was refused because the next router of the named port advertised no reserved space for the new VC
+
+Busy reads 1 from the write of an accepted command until its status is
+written. A refusal writes its code even while a remap runs, and busy still
+reads 1 then. The other offsets from 0x0080 to 0x00FF hold no register.
 
 Interrupts
 ----------
@@ -731,10 +894,10 @@ stays set. A write of 1 acts only in the bytes whose strobe is set.
      - any ``rvr_link_up`` rises or falls, whether or not the port is usable
    * - 3
      - reconfiguration abort
-     - never in this release, because VC maps change only while the link is disabled
+     - a remap ends with status ``ABORT``
    * - 4
      - reconfiguration done
-     - a ``BANK_CMD`` commit is accepted
+     - a ``BANK_CMD`` commit is accepted, or a remap ends with status ``DONE``
 
 ``ERR_CAPTURE`` loads the port and code of the error that sets bit 0 or 1
 while both were clear. When several inputs report an error in the same
@@ -804,6 +967,9 @@ same cycle as a clear returns, and latches, the value before the clear.
    * - 12
      - ``REROUTE``
      - a waiting packet is routed again
+   * - 13
+     - ``DROP_DISABLED``
+     - a packet has no legal candidate because its candidates are on switched-off ports (see Containment)
 
 Link down at an output
 ----------------------
@@ -845,7 +1011,23 @@ Requests that meet
    * - buffer write and read on one SRAM bank
      - the write goes to another bank unless the other three are full; then the write is done and the read waits one cycle
    * - VC map write against a packet holding the VC
-     - cannot meet in this release: map writes are refused while the link is enabled
+     - a ``PORT_VC_MAP`` write is refused while the link is enabled; a remap holds the level and swaps only once its packet in progress has finished
+   * - ``RCF_CMD`` write while a remap runs
+     - refused with SLVERR, status ``BUSY``; the running remap goes on
+   * - ``PORT_RSV_VC`` or ``PORT_VC_MAP`` write while a remap runs
+     - refused with SLVERR, whatever the port
+   * - link of the held port falls during a quiesce
+     - the packet in progress is dropped as usual, which ends it, and the swap goes ahead
+   * - remap of a level whose fence is still set
+     - allowed; the fence VC becomes the VC just left
+   * - fence start and fence end for one level in one cycle
+     - the fence stays set with the new fence VC
+   * - ``QUIESCE_BOUND`` write during a quiesce
+     - the new bound applies from the next cycle
+   * - header of an epoch and an ``EPOCH_SEEN`` clear in one cycle
+     - the flag stays set
+   * - ``CLASS_MODE`` write against headers being routed
+     - a header whose first route cycle is after the write's response uses the new mode; earlier headers use the old one
    * - AXI read and write to one register in one cycle
      - the read returns the value before the write
    * - interrupt event and a clearing write in one cycle
