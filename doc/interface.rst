@@ -110,7 +110,7 @@ Per-port signals are packed vectors. Port ``p`` owns bits
    * - ``rvr_irq_error``
      - out
      - 1 (not per port)
-     - level, credit overflow or framing error pending and enabled
+     - level, credit overflow, framing error or credit excess pending and enabled
    * - ``rvr_irq_link``
      - out
      - 1 (not per port)
@@ -509,15 +509,63 @@ the neighbours drop their credits and wait for a new advertisement.
 Registers
 ---------
 
-All registers are 32 bits at 4-byte aligned byte addresses. A read of an
-address that holds no register returns DECERR and zero. A write to such an
-address, or to a read-only register, returns DECERR and changes nothing.
-Writes honour ``wstrb`` byte by byte, except that command registers
+All registers are 32 bits at 4-byte aligned byte addresses. The two low
+address bits are ignored, so any byte address inside a register names that
+register. Writes honour ``wstrb`` byte by byte, except that command registers
 (``BANK_CMD``, ``TBL_CMD``, ``STATS_CTRL``) act only on a write with all four
-strobes set and otherwise return SLVERR. Unused bits read as zero and ignore
-writes. The two low address bits are ignored, so any byte address inside a
-register names that register. A read of a write-only register returns zero
-with OKAY.
+strobes set. Unused bits read as zero and ignore writes. A read of a
+write-only register returns zero with OKAY.
+
+The map is divided into ranges. An address inside a range that holds no
+register answers like an address outside every range.
+
+.. list-table:: Address ranges
+   :header-rows: 1
+   :widths: 26 74
+
+   * - byte offsets
+     - contents
+   * - 0x0000 to 0x005F
+     - global registers, interrupts and statistics control
+   * - 0x0060 to 0x007F
+     - adaptive routing settings
+   * - 0x0080 to 0x00FF
+     - reconfiguration commands and status
+   * - 0x0100 to 0x01FF
+     - event totals over every port
+   * - 0x1000 to 0x17FF
+     - per-port registers, 0x20 bytes for each port p below ``RADIX`` at 0x1000 + 0x20*p
+   * - 0x4000 to 0x7FFF
+     - per-port statistics, 0x100 bytes for each port p below ``RADIX`` at 0x4000 + 0x100*p
+
+Every access receives exactly one of the responses below. A refused write
+changes nothing, and a refused read returns zero.
+
+.. list-table:: Responses
+   :header-rows: 1
+   :widths: 60 12 28
+
+   * - access
+     - response
+     - rdata
+   * - read or write of a register, accepted
+     - OKAY
+     - register value
+   * - read of a write-only register
+     - OKAY
+     - zero
+   * - read or write of an address that holds no register, including every per-port address of a port at or above ``RADIX`` and every unused offset inside a range
+     - DECERR
+     - zero
+   * - write of a read-only register (every statistics counter and event total among them)
+     - DECERR
+     - 
+   * - write of a command register with any strobe clear
+     - SLVERR
+     - 
+   * - command or field value that is refused (listed with each register)
+     - SLVERR
+     - 
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -567,7 +615,7 @@ with OKAY.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] credit overflow, [1] framing error, [2] link change, [3] reconfiguration abort, [4] reconfiguration done
+     - [0] credit overflow, [1] framing error, [2] link change, [3] reconfiguration abort, [4] reconfiguration done, [5] credit excess
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
@@ -582,7 +630,7 @@ with OKAY.
      - ``STATS_CTRL``
      - WO
      - 
-     - write 1 to clear every event total
+     - [0] clear every event total, [1] clear the counters of every port, [2] clear the counters of the port in [21:16]
    * - 0x0030
      - ``BANK_CMD``
      - WO
@@ -617,12 +665,36 @@ with OKAY.
      - ``ERR_CAPTURE``
      - RO
      - 0
-     - [5:0] port of the first error since the error bits were cleared, [11:8] its event code, [31] valid; cleared when ``IRQ_STATUS`` bits 1:0 are both clear
+     - [5:0] port of the first error since the error bits were cleared, [11:8] its event code, [31] valid
+   * - 0x0050
+     - ``LINK_EVENT0``
+     - W1C
+     - 0
+     - bit p set when ``rvr_link_up`` of port p rises or falls, ports 0 to 31
+   * - 0x0054
+     - ``LINK_EVENT1``
+     - W1C
+     - 0
+     - the same for ports 32 to 63 (bit p-32)
+   * - 0x0058
+     - ``CRD_EXCESS0``
+     - W1C
+     - 0
+     - bit p set when output p discards excess credits, ports 0 to 31
+   * - 0x005C
+     - ``CRD_EXCESS1``
+     - W1C
+     - 0
+     - the same for ports 32 to 63 (bit p-32)
    * - 0x0100 + 8e
      - ``EVT_TOTAL[e]``
      - RO
      - 0
-     - 64-bit total of event code e over every port, low word at +0, high word at +4; reading the low word latches the high word for the next read of +4
+     - 64-bit total of event code e over every port, low word at +0, high word at +4
+
+Bits of ``LINK_EVENT`` and ``CRD_EXCESS`` for ports at or above ``RADIX``
+read as zero. At ``RADIX`` 32 or below, ``LINK_EVENT1`` and ``CRD_EXCESS1``
+still exist and read as zero.
 
 ``BANK_STATUS`` after reset reads bank 0 active (0), bank 1 standby (1), so
 bits [3:0] are 0x4, and bit 8 sets once the tables are clear. A ``BANK_CMD``
@@ -638,11 +710,13 @@ range for the table (above 31 for the router and terminal tables), or before
 Entries are written to every input's copy of the table and read back from
 port 0's copy.
 
-``EVT_TOTAL[e]`` exists for the event codes e = 1 to 12, at 0x0108 to 0x0167.
-Offsets 0x0100 to 0x0107 and 0x0168 to 0x01FF hold no register. A read of the
-high word returns the value latched by the last read of the same total's low
-word, and zero after reset or a clear, so software reads the low word first.
-``STATS_CTRL`` acts on bit 0 only, and a write of 0 there changes nothing.
+A ``STATS_CTRL`` write may set any of bits 2:0 together, and a write with all
+three clear does nothing and returns OKAY. A write with bit 2 set and a port
+field at or above ``RADIX`` is refused with SLVERR, and then none of its
+clears is done.
+
+``EVT_TOTAL[e]`` exists for the event codes e = 1 to 15, at 0x0108 to 0x017F.
+Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
 
 .. list-table:: Table entries (``TBL_DATA1``:``TBL_DATA0`` bits)
    :header-rows: 1
@@ -691,27 +765,102 @@ word, and zero after reset or a clear, so software reads the low word first.
      - RO
      - 0
      - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
+   * - +0x18
+     - ``PORT_DS_POOL``
+     - RW
+     - 0x0FFF_0194
+     - [9:0] shared pool size of the next router's input (404), [27:16] its reserved VC set; the limits for credit excess
 
-A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0`` or ``PORT_VC_MAP1`` is refused
-with SLVERR while the port's ``link_en`` bit is set. A map write is also
-refused with SLVERR when the resulting map gives one VC to two different
-levels, or maps any entry to VC 12 to 15. ``PORT_CFG`` can be written at any
-time. Clearing ``enable`` or setting the role to disabled takes the port out
-of the usable set at once. Packets already in the switch toward it still
-leave while the link is up, and packets waiting at inputs are routed again.
-``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes
-or a commit is accepted, and by one only when both happen in the same cycle.
-For example, a commit accepted in the cycle in which a usable port's link
-goes down adds one.
+Offsets +0x14 and +0x1C hold no register in this release.
+
+A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0``, ``PORT_VC_MAP1`` or
+``PORT_DS_POOL`` is refused with SLVERR while the port's ``link_en`` bit is
+set. A map write is also refused with SLVERR when the resulting map gives one
+VC to two different levels, or maps any entry to VC 12 to 15. ``PORT_CFG``
+can be written at any time. Clearing ``enable`` or setting the role to
+disabled takes the port out of the usable set at once. Packets already in the
+switch toward it still leave while the link is up, and packets waiting at
+inputs are routed again. ``ROUTE_VERSION`` grows by one in every cycle in
+which the usable set changes or a commit is accepted, and by one only when
+both happen in the same cycle. For example, a commit accepted in the cycle in
+which a usable port's link goes down adds one.
+
+The reset value of ``PORT_DS_POOL`` describes a neighbour of the product
+build (512-flit buffer, every VC reserved), whatever this router's own
+``BUF_FLITS``. Software that connects a port to a different input writes the
+neighbour's values before it sets ``link_en``.
+
+.. list-table:: Per-port statistics, at 0x4000 + 0x100*p for port p below RADIX
+   :header-rows: 1
+   :widths: 14 20 8 8 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - counts
+   * - +0x08*e
+     - ``CNT_EVT[e]``
+     - RO
+     - 0
+     - events of code e (1 to 15) reported by this port, see Statistics
+   * - +0x80
+     - ``CNT_PKT_IN``
+     - RO
+     - 0
+     - header flits received while ``rvr_link_up`` is high
+   * - +0x88
+     - ``CNT_FLIT_IN``
+     - RO
+     - 0
+     - flits received while ``rvr_link_up`` is high
+   * - +0x90
+     - ``CNT_PKT_OUT``
+     - RO
+     - 0
+     - header flits sent on ``rvr_out_flit_*``
+   * - +0x98
+     - ``CNT_FLIT_OUT``
+     - RO
+     - 0
+     - flits sent, fillers included
+
+Each counter is 64 bits, low word at +0 and high word at +4. Offsets +0x00 to
++0x07 and +0xA0 to +0xFF hold no register. For example, the ``DROP_NOROUTE``
+count of port 5 is at 0x4518 (low) and 0x451C (high), and its flits out are at
+0x4598 and 0x459C.
 
 Interrupts
 ----------
 
 Each interrupt line is the OR of its ``IRQ_STATUS`` bits that are enabled in
-``IRQ_ENABLE``: ``rvr_irq_error`` bits 1:0, ``rvr_irq_link`` bit 2 and
-``rvr_irq_reconfig`` bits 4:3. A status bit is set by its event and cleared
-by writing 1. When an event and a clearing write meet in one cycle, the bit
-stays set. A write of 1 acts only in the bytes whose strobe is set.
+``IRQ_ENABLE``, registered once, so a line follows its status and enable bits
+one cycle later.
+
+.. list-table:: Interrupt lines
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - line
+     - status bits
+     - events
+   * - ``rvr_irq_error``
+     - 0, 1, 5
+     - credit overflow at an input, framing error, credit excess at an output
+   * - ``rvr_irq_link``
+     - 2
+     - a link came up or went down
+   * - ``rvr_irq_reconfig``
+     - 3, 4
+     - reconfiguration aborted or done
+
+A status bit is set by its event and cleared by writing 1. When an event and
+a clearing write meet in one cycle, the bit stays set, and the same holds for
+every bit of ``LINK_EVENT`` and ``CRD_EXCESS``. A write of 1 acts only in the
+bytes whose strobe is set. ``IRQ_STATUS`` bit 2 and the per-port
+``LINK_EVENT`` bits are set by the same events but cleared separately, and
+likewise bit 5 and ``CRD_EXCESS``. Software normally reads the per-port
+register, clears the bits it has handled, and then clears the summary bit.
 
 .. list-table:: Interrupt status events
    :header-rows: 1
@@ -735,31 +884,36 @@ stays set. A write of 1 acts only in the bytes whose strobe is set.
    * - 4
      - reconfiguration done
      - a ``BANK_CMD`` commit is accepted
+   * - 5
+     - credit excess
+     - any output discards excess credits (event ``CRD_EXCESS``)
 
-``ERR_CAPTURE`` loads the port and code of the error that sets bit 0 or 1
-while both were clear. When several inputs report an error in the same
-cycle, the lowest-numbered port is captured. It keeps that value while
-either bit stays set, and later errors do not change it, even one that meets
-the clearing write of the earlier one. Once both bits are clear it reads as
-zero.
+``ERR_CAPTURE`` loads the port and code of the error that sets bit 0, 1 or 5
+while all three were clear. When several errors are reported in the same
+cycle, the lowest-numbered port is captured, and at one port an input error
+(code 2 or 10) is captured ahead of ``CRD_EXCESS`` (code 14). It keeps that
+value while any of the three bits stays set, and later errors do not change
+it, even one that meets the clearing write of the earlier one. Once all three
+bits are clear it reads as zero.
 
 Statistics
 ----------
 
-The router counts events in 64-bit totals summed over every port, one per
-event code. Every drop counts one packet. ``FRAMING`` counts stray flits and
-framing faults, ``STOMP_FILL`` counts packets finished with fillers,
+Every port has its own 64-bit counters of packets and flits in and out and of
+each event code, and the router also keeps a 64-bit total of each event code
+over every port. Software reads both over AXI. A counter starts at zero after
+reset and counts up by one per event. Even at four events in every cycle a
+counter needs more than 300 years at 450 MHz to wrap, so wrap is not handled.
+
+Each port reports, in every cycle, up to one flit and one header received,
+one flit and one header sent, one event from each of its ingress, read side,
+route lookup and output, and one credit excess. An event is counted against
+the port that reported it. ``DROP_LINKDOWN`` and ``CRD_EXCESS`` are reported
+by the output port, and every other code by the input port at which the
+packet arrived. Every drop counts one packet. ``FRAMING`` counts stray flits
+and framing faults, ``STOMP_FILL`` counts packets finished with fillers,
 ``RESTAMP`` counts re-stamped headers, including a header that is then
 contained, and ``REROUTE`` counts waiting packets routed again.
-
-Each port reports up to four events per cycle, one from its ingress, its
-read side, its route lookup and its output, so the totals take up to
-4 x RADIX events per cycle (256 at RADIX 64). The events are summed in a
-pipeline, so a total includes an event only from the fourth cycle after the
-cycle in which the port reported it. A read whose address is accepted in
-that cycle or later sees the event. A clear through ``STATS_CTRL`` also
-discards the events still in the pipeline. A read of the low word in the
-same cycle as a clear returns, and latches, the value before the clear.
 
 .. list-table:: Event codes
    :header-rows: 1
@@ -804,6 +958,66 @@ same cycle as a clear returns, and latches, the value before the clear.
    * - 12
      - ``REROUTE``
      - a waiting packet is routed again
+   * - 13
+     - ``DROP_DISABLED``
+     - a packet is dropped because its only route was a disabled port
+   * - 14
+     - ``CRD_EXCESS``
+     - an output discards credits beyond what it gave (one per credit message)
+   * - 15
+     - ``NONMIN``
+     - a source packet is sent non-minimally
+
+Sustained rate. Every counter of every port absorbs up to four events per
+cycle in every cycle, so every port can report all of the above in every
+cycle, and all ports at once, without limit of time. No event is lost or
+held back. A read of a per-port counter includes every event that the port
+reported at least 4 cycles before the read's address handshake, and none that
+it reported after the read's data handshake.
+An event total includes an event from the fourth cycle after the cycle in
+which the port reported it.
+
+Reading 64 bits. Software reads the low word first. A read of the low word of
+a per-port counter returns the low 32 bits and latches the high 32 bits of the
+same value. The next read of the high word of the same counter returns the
+latched word, so the pair is one 64-bit value. A read of a high word whose
+counter is not the one latched by the most recent low-word read of a per-port
+counter returns that counter's current high word. The event totals follow the
+same rule, each with its own latch, and a high-word read of a total whose
+low word has not been read since reset or a clear returns zero.
+
+Clearing. A ``STATS_CTRL`` write clears every event total (bit 0), the
+counters of every port (bit 1), or the counters of one port (bit 2 with the
+port in [21:16]). A clear takes effect at once on every counter it names,
+which then counts from zero. It also drops the per-port latch when the
+latched counter is cleared, and a clear of the totals zeroes their latches.
+Events that the ports report between the write's address handshake and its
+response may or may not be counted. Events reported after the response are
+counted. Software that needs exact counts clears while the ports are idle.
+
+The per-port counters do not replace the event totals. Both are kept, so
+software that wants one code over every port reads one total rather than
+``RADIX`` counters.
+
+Credit excess
+-------------
+
+Every output limits what the next router's input can have given it. A
+reserved message for VC v is accepted up to 9 (``MAX_PKT``) credits held on
+that VC when v is in the reserved set of ``PORT_DS_POOL``, and up to 0 when
+it is not. A shared message is accepted up to the shared pool size of
+``PORT_DS_POOL``. A credit message that would take its counter above the
+limit is an excess. The counter is set to the limit and the rest is
+discarded, so a counter never wraps. The output reports one ``CRD_EXCESS``
+event for the message, which counts against the port, sets its bit in
+``CRD_EXCESS`` and ``IRQ_STATUS`` bit 5, and raises ``rvr_irq_error`` when
+enabled. Credits taken by a grant in the same cycle are subtracted before
+the comparison.
+
+For example, with the reset ``PORT_DS_POOL``, a port holding 9 credits on
+VC 3 that receives a reserved message of 1 credit for VC 3 keeps 9 credits,
+and counts one ``CRD_EXCESS``. A port holding 400 shared credits that
+receives a shared message of 10 keeps 404.
 
 Link down at an output
 ----------------------
@@ -850,8 +1064,22 @@ Requests that meet
      - the read returns the value before the write
    * - interrupt event and a clearing write in one cycle
      - the status bit stays set
+   * - two writes to one register or one table entry
+     - never in one cycle: writes are done one at a time in the order of their address handshakes, and the later one wins
    * - ``STATS_CTRL`` clear and an event in one cycle
-     - the total restarts at zero and the event is lost from it
+     - the counter or total restarts at zero and the event is lost from it
+   * - ``STATS_CTRL`` clear and a read of a counter it clears
+     - the order is free: the read returns either the value before the clear or a count from zero after it
+   * - low-word read of a counter and an event of that counter in one cycle
+     - the low word and the latched high word are taken from one value, which includes the event or not as the rule for reads above gives
+   * - ``LINK_EVENT`` or ``CRD_EXCESS`` event and a clearing write of its bit in one cycle
+     - the bit stays set
+   * - credit message and a grant taking credits of the same counter in one cycle
+     - both apply; the excess check uses the count after both
+   * - credit message in the same cycle as the fall of ``rvr_link_up``, above the limit
+     - ignored like any message in that cycle; no ``CRD_EXCESS``
+   * - ``PORT_DS_POOL`` write against a credit message of that port
+     - cannot meet while the link is enabled, because the write is refused
 
 Zero-load latency
 -----------------

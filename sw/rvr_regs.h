@@ -30,6 +30,17 @@
 #define RVR_REG_TBL_DATA1 0x0040u
 #define RVR_REG_TBL_CMD 0x0044u
 #define RVR_REG_ERR_CAPTURE 0x0048u
+#define RVR_REG_LINK_EVENT0 0x0050u
+#define RVR_REG_LINK_EVENT1 0x0054u
+#define RVR_REG_CRD_EXCESS0 0x0058u
+#define RVR_REG_CRD_EXCESS1 0x005Cu
+#define RVR_PORT_MASK_REG(base, port) ((base) + 4u * ((uint32_t)(port) >> 5))
+#define RVR_PORT_MASK_BIT(port) (1u << ((uint32_t)(port) & 31u))
+
+/* address ranges; an unused offset inside a range answers DECERR */
+#define RVR_RANGE_ADAPT_BASE 0x0060u
+#define RVR_RANGE_RECONF_BASE 0x0080u
+#define RVR_RANGE_EVT_BASE 0x0100u
 
 /* event totals, 64 bits each; read the low word first, it latches the high word */
 #define RVR_REG_EVT_BASE 0x0100u
@@ -45,7 +56,19 @@
 #define RVR_PREG_VC_MAP0 0x08u
 #define RVR_PREG_VC_MAP1 0x0Cu
 #define RVR_PREG_STATUS 0x10u
+#define RVR_PREG_DS_POOL 0x18u
 #define RVR_REG_PORT(port, preg) (RVR_REG_PORT_BASE + RVR_REG_PORT_STRIDE * (uint32_t)(port) + (preg))
+
+/* per-port statistics, 64-bit counters; read the low word first, it latches the high word */
+#define RVR_REG_CNT_BASE 0x4000u
+#define RVR_REG_CNT_STRIDE 0x100u
+#define RVR_CNT_EVT(code) (8u * (uint32_t)(code))
+#define RVR_CNT_PKT_IN 0x80u
+#define RVR_CNT_FLIT_IN 0x88u
+#define RVR_CNT_PKT_OUT 0x90u
+#define RVR_CNT_FLIT_OUT 0x98u
+#define RVR_REG_CNT_LO(port, cnt) (RVR_REG_CNT_BASE + RVR_REG_CNT_STRIDE * (uint32_t)(port) + (cnt))
+#define RVR_REG_CNT_HI(port, cnt) (RVR_REG_CNT_LO(port, cnt) + 4u)
 
 /* ID and BUILD */
 #define RVR_ID_VALUE 0x52565231u
@@ -83,12 +106,18 @@
 #define RVR_IRQ_LINK_CHANGE 2
 #define RVR_IRQ_RECONFIG_ABORT 3
 #define RVR_IRQ_RECONFIG_DONE 4
-#define RVR_IRQ_BITS 5
+#define RVR_IRQ_CRD_EXCESS 5
+#define RVR_IRQ_BITS 6
 #define RVR_IRQ_MASK(bit) (1u << (bit))
 
 /* STATS_CTRL */
 #define RVR_STATS_CLEAR_BIT 0
 #define RVR_STATS_CLEAR (1u << RVR_STATS_CLEAR_BIT)
+#define RVR_STATS_CLEAR_ALL_BIT 1
+#define RVR_STATS_CLEAR_ALL (1u << RVR_STATS_CLEAR_ALL_BIT)
+#define RVR_STATS_CLEAR_PORT_BIT 2
+#define RVR_STATS_PORT_LSB 16
+#define RVR_STATS_CLEAR_PORT(port) ((1u << RVR_STATS_CLEAR_PORT_BIT) | (((uint32_t)(port) & 0x3Fu) << RVR_STATS_PORT_LSB))
 
 /* BANK_CMD */
 #define RVR_BANK_CMD_OPEN 1u
@@ -173,6 +202,15 @@
 #define RVR_PSTATUS_LINK_EN (1u << RVR_PSTATUS_LINK_EN_BIT)
 #define RVR_PSTATUS_VC_EMPTY(v) (((v) >> RVR_PSTATUS_EMPTY_LSB) & 0xFFFu)
 
+/* PORT_DS_POOL, limits of the next router's input for credit excess */
+#define RVR_DS_SHARED_LSB 0
+#define RVR_DS_SHARED_MASK 0x3FFu
+#define RVR_DS_RSV_LSB 16
+#define RVR_DS_RSV_MASK 0xFFFu
+#define RVR_DS_POOL(shared, rsv_set) \
+  (((uint32_t)(shared) & RVR_DS_SHARED_MASK) | (((uint32_t)(rsv_set) & RVR_DS_RSV_MASK) << RVR_DS_RSV_LSB))
+#define RVR_DS_POOL_RESET 0x0FFF0194u
+
 /* event codes */
 #define RVR_EVT_DROP_CRC 1u
 #define RVR_EVT_DROP_OVERFLOW 2u
@@ -186,6 +224,9 @@
 #define RVR_EVT_FRAMING 10u
 #define RVR_EVT_RESTAMP 11u
 #define RVR_EVT_REROUTE 12u
-#define RVR_EVT_CODES 13u
+#define RVR_EVT_DROP_DISABLED 13u
+#define RVR_EVT_CRD_EXCESS 14u
+#define RVR_EVT_NONMIN 15u
+#define RVR_EVT_CODES 16u
 
 #endif /* RVR_REGS_H */

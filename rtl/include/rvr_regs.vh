@@ -25,6 +25,10 @@ localparam [15:0] REG_TBL_DATA0 = 16'h003C;
 localparam [15:0] REG_TBL_DATA1 = 16'h0040;
 localparam [15:0] REG_TBL_CMD = 16'h0044;
 localparam [15:0] REG_ERR_CAPTURE = 16'h0048;
+localparam [15:0] REG_LINK_EVENT0 = 16'h0050;
+localparam [15:0] REG_LINK_EVENT1 = 16'h0054;
+localparam [15:0] REG_CRD_EXCESS0 = 16'h0058;
+localparam [15:0] REG_CRD_EXCESS1 = 16'h005C;
 
 // event totals, 64 bits each, low word first
 localparam [15:0] REG_EVT_BASE = 16'h0100;
@@ -38,6 +42,15 @@ localparam [4:0] PREG_RSV_VC = 5'h04;
 localparam [4:0] PREG_VC_MAP0 = 5'h08;
 localparam [4:0] PREG_VC_MAP1 = 5'h0C;
 localparam [4:0] PREG_STATUS = 5'h10;
+localparam [4:0] PREG_DS_POOL = 5'h18;
+
+// per-port statistics blocks, one 64-bit counter every 8 bytes
+localparam [15:0] REG_CNT_BASE = 16'h4000;
+localparam integer REG_CNT_STRIDE = 256;
+localparam [7:0] CNT_PKT_IN = 8'h80;
+localparam [7:0] CNT_FLIT_IN = 8'h88;
+localparam [7:0] CNT_PKT_OUT = 8'h90;
+localparam [7:0] CNT_FLIT_OUT = 8'h98;
 
 // register fields
 localparam [31:0] ID_VALUE = 32'h5256_5231;
@@ -55,7 +68,8 @@ localparam integer IRQ_ERR_FRAMING = 1;
 localparam integer IRQ_LINK_CHANGE = 2;
 localparam integer IRQ_RECONFIG_ABORT = 3;
 localparam integer IRQ_RECONFIG_DONE = 4;
-localparam integer IRQ_BITS = 5;
+localparam integer IRQ_CRD_EXCESS = 5;
+localparam integer IRQ_BITS = 6;
 localparam [1:0] BANK_CMD_OPEN = 2'd1;
 localparam [1:0] BANK_CMD_CLOSE = 2'd2;
 localparam [1:0] BANK_CMD_COMMIT = 2'd3;
@@ -68,6 +82,9 @@ localparam integer BUILD_RADIX_LSB = 0;
 localparam integer BUILD_BUF_LSB = 8;
 localparam integer BUILD_VCS_LSB = 20;
 localparam integer STATS_CLEAR_BIT = 0;
+localparam integer STATS_CLEAR_ALL_BIT = 1;
+localparam integer STATS_CLEAR_PORT_BIT = 2;
+localparam integer STATS_PORT_LSB = 16;
 localparam integer BANK_STATUS_ACTIVE_BIT = 4;
 localparam integer BANK_STATUS_INIT_BIT = 8;
 localparam integer ERR_PORT_LSB = 0;
@@ -79,3 +96,7 @@ localparam integer PSTATUS_LINK_UP_BIT = 0;
 localparam integer PSTATUS_USABLE_BIT = 1;
 localparam integer PSTATUS_LINK_EN_BIT = 2;
 localparam integer PSTATUS_EMPTY_LSB = 16;
+localparam integer DS_SHARED_LSB = 0;
+localparam integer DS_SHARED_BITS = 10;
+localparam integer DS_RSV_LSB = 16;
+localparam [9:0] DS_SHARED_RESET = 10'd404;
