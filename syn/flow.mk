@@ -1,9 +1,11 @@
-# OpenROAD flow runs, outside CI: make synth takes the whole router at radix 64, and
-# make pnr lays out each block of PNR_UNITS at radix 16 with 128-flit buffers, all from
-# syn/config.mk and syn/constraint.sdc. Results go to $(BUILD)/syn/<variant>.
+# OpenROAD flow runs, outside CI. The whole radix-64 router is too large for one
+# synthesis run, so make synth takes each unit of R64_UNITS alone at the product sizes
+# (radix 64, 512-flit buffers, parameters from the Makefile). make pnr lays out each
+# block of PNR_UNITS at radix 16 with 128-flit buffers. Both read syn/config.mk and
+# syn/constraint.sdc, and results go to $(BUILD)/syn/<variant>.
 
 SYN_WORK = $(abspath $(BUILD))/syn
-SYNTH_PARAMS = RADIX 64 BUF_FLITS 512
+SYNTH_UNITS ?= $(R64_UNITS)
 
 PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
@@ -17,16 +19,19 @@ orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_NAME=$(2) RVR_PARAMS="$(3)" RVR_RTL=$(abspath $(RTL_DIR)) \
   RVR_FLIST=$(abspath $(RTL_DIR))/$(TOP)_$(1).f
 
-.PHONY: flow-home
+.PHONY: flow-home $(R64_UNITS:%=synth-%)
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 
-synth: flow-home
-	$(call orfs,r64,$(TOP),$(SYNTH_PARAMS)) synth
-	$(call orfs,r64,$(TOP),$(SYNTH_PARAMS)) run \
+synth: $(SYNTH_UNITS:%=synth-%)
+	syn/report.sh $(SYN_WORK) r64 $(SYNTH_UNITS)
+
+# Units run one flow each and can run in parallel (make -j).
+$(R64_UNITS:%=synth-%): synth-%: flow-home
+	$(call orfs,r64,$*,$(subst =, ,$(R64_PARAMS_$*))) synth
+	$(call orfs,r64,$*,$(subst =, ,$(R64_PARAMS_$*))) run \
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
-	syn/report.sh $(SYN_WORK) r64 $(TOP)
 
 pnr: $(PNR_UNITS:%=pnr-%)
 

@@ -1,37 +1,74 @@
 #!/usr/bin/env bash
-# Summary of one OpenROAD flow run: cells, macros, slack and routing errors
+# Cells, macros and slack of OpenROAD flow runs, one line per design
 #
-# usage: syn/report.sh WORK_HOME VARIANT DESIGN
+# usage: syn/report.sh WORK_HOME VARIANT DESIGN...
+#
+# Any missing report, section or value fails the script, so a run that stopped early
+# never shows as a result.
 set -euo pipefail
-work=$1 variant=$2 design=$3
-logs=$work/logs/asap7/$design/$variant
-reports=$work/reports/asap7/$design/$variant
+work=$1 variant=$2
+shift 2
+status=0
 
-[[ -d $logs ]] || { echo "report: no run in $logs" >&2; exit 1; }
+fail() {
+  echo "report: $*" >&2
+  status=1
+}
 
-echo "== $design ($variant)"
-stat=$reports/synth_stat.txt
-[[ -f $stat ]] || { echo "report: no $stat" >&2; exit 1; }
-awk '/ cells$/ {print "cells: " $1; exit}' "$stat"
-awk '$NF ~ /^fake(ram|regfile)/ {print "macros: " $1 " " $NF}' "$stat"
-grep -E '^ *Chip area' "$stat" || true
+# value after KEY on the line "corner CORNER DELAY slack VALUE" of syn/timing.tcl
+slack_of() {
+  awk -v corner="$2" -v delay="$3" \
+    '$1 == "corner" && $2 == corner && $3 == delay && $4 == "slack" {print $5; exit}' "$1"
+}
 
-# slack per corner, from syn/timing.tcl after synthesis
-if [[ -f $logs/1_3_timing.log ]]; then
-  grep -E '^(corner|tns|  Macro|  Total)' "$logs/1_3_timing.log"
-fi
+printf '%-12s %9s %7s %14s %14s %s\n' design cells macros "setup WC (ps)" "hold BC (ps)" stage
+for design in "$@"; do
+  logs=$work/logs/asap7/$design/$variant
+  reports=$work/reports/asap7/$design/$variant
+  stat=$reports/synth_stat.txt
+  timing=$logs/1_3_timing.log
 
-# metrics of the later stages, as the flow writes them
-python3 - "$logs" <<'PY'
+  if [[ ! -f $stat ]]; then
+    fail "$design: no $stat"
+    continue
+  fi
+  cells=$(awk '$2 == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
+  macros=$(awk '$2 ~ /^fake(ram|regfile)/ && $1 ~ /^[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
+  if [[ -z $cells ]]; then
+    fail "$design: no cell count in $stat"
+    continue
+  fi
+
+  if [[ ! -f $timing ]]; then
+    fail "$design: no $timing"
+    continue
+  fi
+  setup=$(slack_of "$timing" WC max)
+  hold=$(slack_of "$timing" BC min)
+  if [[ -z $setup || -z $hold ]]; then
+    fail "$design: no slow-corner setup or fast-corner hold slack in $timing"
+    continue
+  fi
+  stage=synth
+
+  # slack after layout, where make pnr has run
+  if [[ -f $logs/6_report.json ]]; then
+    stage=finish
+    read -r setup hold < <(python3 - "$logs" <<'PY'
 import glob, json, os, sys
-keys = ("timing__setup__ws", "timing__hold__ws", "timing__setup__tns",
-        "drc_errors", "design__instance__count", "route__wirelength")
+data = {}
 for path in sorted(glob.glob(os.path.join(sys.argv[1], "*.json"))):
-    try:
-        data = json.load(open(path))
-    except (OSError, ValueError):
-        continue
-    for key, value in sorted(data.items()):
-        if key.startswith(("finish__", "detailedroute__")) and key.endswith(keys):
-            print(f"{key} {value}")
+    data.update(json.load(open(path)))
+keys = ("finish__timing__setup__ws", "finish__timing__hold__ws")
+print(" ".join(str(data.get(k, "missing")) for k in keys))
 PY
+    )
+    if [[ $setup == missing || $hold == missing ]]; then
+      fail "$design: no final slack in $logs/6_report.json"
+      continue
+    fi
+  fi
+
+  printf '%-12s %9s %7s %14s %14s %s\n' "$design" "$cells" "$macros" "$setup" "$hold" "$stage"
+done
+exit $status

@@ -23,8 +23,6 @@ module rvr_depart #(
   localparam integer DEP_BITS = PORT_BITS + 1;
   localparam integer PART_BITS = TILE_BITS + 1;
   localparam integer COUNTERS = RADIX * VCS;
-  localparam integer INDEX_BITS = $clog2(COUNTERS);
-  localparam [INDEX_BITS-1:0] VC_COUNT = VCS[INDEX_BITS-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -35,38 +33,54 @@ module rvr_depart #(
   output reg [COUNTERS*DEP_BITS-1:0] dep_all_q;
   output reg [COUNTERS*DEP_BITS-1:0] dep_c0_q;
 
-  // column counts
-  reg     [ PART_BITS-1:0] part_all  [0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [ PART_BITS-1:0] part_c0   [0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [ PART_BITS-1:0] part_all_q[0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [ PART_BITS-1:0] part_c0_q [0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [  DEP_BITS-1:0] sum_all   [0:COUNTERS-1];
-  reg     [  DEP_BITS-1:0] sum_c0    [0:COUNTERS-1];
-  integer                  c;
-  integer                  j;
-  integer                  k;
-  integer                  o;
-  integer                  rc;
-  integer                  rk;
-  integer                  sc;
-  integer                  sk;
-  integer                  dk;
-  reg     [INDEX_BITS-1:0] idx;
+  // Every notice is decoded to one bit per input and one per VC, and each counter adds
+  // its bits with constant indices. Indexing the counters by the notice instead would
+  // chain one read-modify-write of the whole array per output.
+  wire    [    RADIX-1:0] port_hit  [   0:RADIX-1];
+  wire    [      VCS-1:0] vc_hit    [   0:RADIX-1];
+  reg     [PART_BITS-1:0] part_all  [0:TILE_DIM-1] [0:COUNTERS-1];
+  reg     [PART_BITS-1:0] part_c0   [0:TILE_DIM-1] [0:COUNTERS-1];
+  reg     [PART_BITS-1:0] part_all_q[0:TILE_DIM-1] [0:COUNTERS-1];
+  reg     [PART_BITS-1:0] part_c0_q [0:TILE_DIM-1] [0:COUNTERS-1];
+  reg     [ DEP_BITS-1:0] sum_all   [0:COUNTERS-1];
+  reg     [ DEP_BITS-1:0] sum_c0    [0:COUNTERS-1];
+  reg                     hit;
+  integer                 c;
+  integer                 j;
+  integer                 p;
+  integer                 v;
+  integer                 rc;
+  integer                 rk;
+  integer                 sc;
+  integer                 sk;
+  integer                 dk;
 
+  genvar g, h;
+  generate
+    for (g = 0; g < RADIX; g = g + 1) begin : g_decode
+      for (h = 0; h < RADIX; h = h + 1) begin : g_port
+        localparam [PORT_BITS-1:0] INPORT = h;
+        assign port_hit[g][h] = out_dep_valid_q[g] && (out_dep_inport_q[g*PORT_BITS+:PORT_BITS] == INPORT);
+      end
+      for (h = 0; h < VCS; h = h + 1) begin : g_vc
+        localparam [VC_BITS-1:0] INVC = h;
+        assign vc_hit[g][h] = (out_dep_invc_q[g*VC_BITS+:VC_BITS] == INVC);
+      end
+    end
+  endgenerate
+
+  // column counts
   always @(*) begin
     for (c = 0; c < TILE_DIM; c = c + 1) begin
-      for (k = 0; k < COUNTERS; k = k + 1) begin
-        part_all[c][k] = {PART_BITS{1'b0}};
-        part_c0[c][k]  = {PART_BITS{1'b0}};
-      end
-      for (j = 0; j < TILE_DIM; j = j + 1) begin
-        o = j * TILE_DIM + c;
-        idx = {{(INDEX_BITS - PORT_BITS) {1'b0}}, out_dep_inport_q[o*PORT_BITS+:PORT_BITS]} * VC_COUNT
-            + {{(INDEX_BITS - VC_BITS) {1'b0}}, out_dep_invc_q[o*VC_BITS+:VC_BITS]};
-        if (out_dep_valid_q[o]) begin
-          part_all[c][idx] = part_all[c][idx] + 1'b1;
-          if (out_dep_class0_q[o]) begin
-            part_c0[c][idx] = part_c0[c][idx] + 1'b1;
+      for (p = 0; p < RADIX; p = p + 1) begin
+        for (v = 0; v < VCS; v = v + 1) begin
+          part_all[c][p*VCS+v] = {PART_BITS{1'b0}};
+          part_c0[c][p*VCS+v]  = {PART_BITS{1'b0}};
+          for (j = 0; j < TILE_DIM; j = j + 1) begin
+            hit = port_hit[j*TILE_DIM+c][p] && vc_hit[j*TILE_DIM+c][v];
+            part_all[c][p*VCS+v] = part_all[c][p*VCS+v] + {{(PART_BITS - 1) {1'b0}}, hit};
+            part_c0[c][p*VCS+v] = part_c0[c][p*VCS+v]
+                + {{(PART_BITS - 1) {1'b0}}, hit && out_dep_class0_q[j*TILE_DIM+c]};
           end
         end
       end
