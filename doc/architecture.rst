@@ -356,10 +356,10 @@ drop the port, level and routing word carry no meaning, and on a forward the
 reason is ``EVT_NONE``. A table read-back is answered two cycles after
 ``cfg_tbl_rd_valid``.
 
-The deterministic choice starts at the candidate named by the XOR of the ten
-2-bit slices of the destination and takes the first legal candidate going
-round in order. It sits in its own module (``rvr_route_select``) so that the
-adaptive modes can replace it.
+The choice among the legal candidates is made by ``rvr_route_adapt`` (see
+Adaptive selection below). In deterministic mode it starts at the candidate
+named by the XOR of the ten 2-bit slices of the destination and takes the
+first legal candidate going round in order.
 
 Tile ``rvr_tile #(RADIX, ROW, COL)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -570,6 +570,98 @@ fan out to every port.
      - [RADIX] of VCS
      - received VC-empty vectors (status)
 
+Adaptive selection
+------------------
+
+Adaptive selection sits inside each input's route lookup, between the
+candidate filter and the result register, so it adds no cycle: the route still
+answers two cycles after the header, and the zero-load latency stays at 11
+cycles. We get there by doing everything that does not depend on the table
+read in the first route cycle.
+
+.. list-table:: Route cycles with adaptive selection
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - work
+   * - 1 (``_s1``)
+     - group RAM read, bank and table, containment checks, legal-hop bit per port (as before); class mode and bias sampled; occupancy levels of the packet's class picked for every port; the four Valiant candidates of the prefetch entry filtered and costed, the best one found and the UGAL threshold ``2*V + bias`` formed
+   * - 2 (``_s2``)
+     - minimal candidates filtered (as before) and costed from the registered occupancy and the hint vectors; least-cost minimal candidate found from the hash slot; UGAL compare against the registered threshold; routing word rewritten
+
+The unit itself is ``rvr_route_adapt``. It takes the legal bits and 3-bit
+costs of the minimal candidates and the registered Valiant summary, and
+returns the chosen candidate, whether it is Valiant and whether anything was
+found. The least-cost search first rotates the candidates so the hash slot
+comes first and gives an illegal candidate cost 7, then compares them in a
+two-level tree in which the left side wins ties, so it is four 3-bit compares
+deep. The UGAL compare is a 3-bit against a 9-bit value, and the factor of two
+is a shift. In the second cycle the longest path runs from the group RAM
+output through the hint select (a ``32*RADIX``-to-1 mux of 2 bits, ten levels
+at radix 64) into the cost adder, the tree and the final select. It has not
+been timed yet.
+
+Prefetch entry
+~~~~~~~~~~~~~~
+
+The Valiant candidates come from one prefetched group table entry per input,
+so the header's own table read is not shared. In a cycle in which no lookup
+reads the active bank's group RAM and the tables are initialised, the route
+unit reads the active bank at a pseudo-random group, the low ten bits of an
+11-bit LFSR that steps every cycle and is seeded from the port number. The
+read is skipped when that group is our own. The next cycle the entry is
+captured together with its group and its bank, provided it has at least one
+valid candidate, so a group the fabric does not use never replaces a good
+entry.
+
+The entry is cleared in the cycle after the active bank changes, and a packet
+uses it only when the packet is routed with the entry's bank (design review
+case S5). A header that meets the clearing cycle sees no Valiant candidate
+and goes minimal. While headers arrive back to back, one-flit packets
+included, every cycle reads the group RAM, nothing is refilled and every
+source decision in the run uses the same entry, hence the same intermediate
+group. The entry changes again in the first idle cycle.
+
+Occupancy and hint broadcast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each output works out its occupancy levels in ``rvr_outport_occ``. The first
+stage picks the reserved counters of the class's three mapped VCs and adds
+them in pairs with the shared counter, and the second adds the pairs and
+compares with the three thresholds, so ``out_occ_q`` (2 bits per class) is
+two cycles behind the credit counters. ``rvr_route_bcast``, one instance at
+the top, registers every output's levels once more and fans them out to every
+input (``rte_occ_bc_q``, ``8*RADIX`` bits), which gives the three cycles of
+the specification.
+
+The same module works out the hint of each of the 16 global slots from the
+registered levels, port roles and slot numbers, as an OR of thermometer codes
+over the global ports of each slot, and hands the vector to every output
+(``rte_slot_hint_q``). An output on a local port keeps a 4-bit slot counter
+and writes that slot's hint into the routing word of each header in its
+output register.
+
+A local input keeps the neighbour's hints in ``rvr_inport_hint``, sixteen
+2-bit values with one age counter each. It writes a slot from the header in
+the first route cycle of every new header (re-routes excluded), counts the
+age up to ``HINT_CFG.age`` and then reads the slot as 0. Every input's vector
+is registered again in ``rvr_route_bcast`` and reaches every route unit
+(``rte_hint_bc_q``, ``32*RADIX`` bits). This broadcast is the widest new
+wiring of the feature: at radix 64 each route unit takes 2,048 hint bits and
+512 occupancy bits.
+
+Link state
+~~~~~~~~~~
+
+A port leaves every candidate set through the legal-hop bit, which already
+includes ``lnk_usable``, so a port that goes down or is disabled is filtered
+from the first decision that sees its usable bit low, minimal and Valiant
+alike. The output's credit counters are zeroed with the link, so its
+occupancy reads 3 three cycles later and stays there until the peer
+advertises credits after retraining. The hint vector of a local input is
+cleared when its link goes down.
+
 Class 0 ordering inside the router
 ----------------------------------
 
@@ -596,39 +688,241 @@ let a newer packet with the same tag pass it. The intended fix is a sticky
 per-VC bit that closes the fence until the in-flight count reaches zero once
 the version has moved 128 past the last launched version. It is not built.
 
-Reconfiguration rules for later units
--------------------------------------
+Reconfiguration controller
+--------------------------
 
-The reconfiguration controller and adaptive selection are later work. Their
-rules are fixed here so that the units built now leave room for them.
+The reconfiguration controller (``rtl/reconf``, prefix ``rcf_``) changes a
+port's VC map under traffic. It also owns the epoch-seen flags, and it gives
+the class-mode register, the quiesce bound and the reconfiguration
+interrupts their meaning. Table commits, port roles and enables are not
+routed through it. They already take effect at packet boundaries in the
+route lookup (see below), and the controller only adds the drop reason and
+the route-version rule that they need.
 
-* Bank reuse. Each router keeps a sticky flag per epoch that is set whenever
-  a header of that epoch is routed. After a fabric-wide commit, software
-  clears the flags of the old epoch on every router, waits longer than the
-  longest link delay plus the largest time a packet can stay in a router,
-  and reopens the old bank only if every router's flag is still clear. A
-  status bit that only says that this router holds no packet of the epoch is
-  not enough, because packets of that epoch can still be on a cable or in a
-  neighbour.
-* Valiant prefetch. The prefetched Valiant entry keeps the bank it was read
-  from and is cleared at every commit. A packet uses it only when it is
-  routed with that bank. Otherwise the packet has no Valiant candidate for
-  that decision and is routed minimally, so one decision never mixes banks.
-* VC remap. The ordering model shows that waiting for every credit of the
-  old VC cannot meet the 256-cycle bound on a 100 m link, and that shared
-  credits, which carry no VC, would all have to come home. The remap uses a
-  header fence instead. Once the old VC a has no packet in progress at the
-  output, the map swaps, and every class 0 packet of that level sent on the
-  new VC b carries the fence flag and fence VC a until VC a has drained
-  (its reserved credits home, every shared credit home and a VC-empty bit
-  of 1 received after them). Marking only the first packet is not enough,
-  because a link drop can lose it. The next router stores with a fenced
-  packet a snapshot target, the number of class 0 departures of VC a so far
-  plus the class 0 packets of VC a present, and holds the packet at the head
-  of its ordered list until the departure count reaches the target. Waiting
-  for VC a to be empty instead deadlocks when the level is remapped back
-  before the fence opens. With the snapshot, remapping back is allowed.
-* VC maps. A port's map may give a physical VC to one level only, and every
-  mapped VC must have reserved space at the peer. The control plane checks
-  the first rule on every map write. The second needs the peer's reserved
-  set and is checked by the reconfiguration controller.
+The controller sits at the top level next to ``rvr_ctrl``. It decodes its own
+addresses on the control plane's internal register bus and answers reads in
+the same cycle, like the other register parts. It runs one operation at a
+time. One operation acts on a list of ports and visits them in ascending
+order, one port at a time, so only one output is ever held.
+
+VC remap, one port
+~~~~~~~~~~~~~~~~~~
+
+A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
+``p`` from its old VC a to a new VC b. The output side works as follows.
+
+1. Hold. The controller raises ``rcf_hold_q`` for (p, e). From the next
+   cycle on, the VC allocator of output p grants no header of queue e in any
+   column pool. Other queues and VCs are granted as before.
+2. Quiesce. The controller waits until the output reports that no packet of
+   queue e is in progress (``out_ql_busy`` low for e), which means the last
+   tail on VC a for this level has been picked. It counts the cycles of the
+   wait in ``rcf_wait_q``.
+3. Swap. In one edge the controller writes entry e of the port's map to b
+   and drops the hold. For class 0 it also sets the output's fence for level
+   l with fence VC a. The next header of queue e is granted on VC b.
+4. Fence (class 0 only). Every class 0 header of level l that the output
+   grants on VC b while the fence is set leaves with routing-word bit 25 set
+   and bits 29:26 equal to a. The fence clears once VC a has drained: the
+   reserved credits of a are all home (9), the shared counter equals the
+   peer's shared pool size (``PORT_PEER.shared``), and in that cycle the
+   registered VC-empty vector has bit a set. The empty vector is registered
+   with the credit message of the same cycle, so it was sent after every
+   credit that the counters already hold.
+
+The decision to mark a packet is made at grant and stored with the VC, so a
+packet granted before the fence clears is marked even if it is sent after.
+A fence that stays set longer than needed only makes the next router compare
+one more count, whereas a fence that clears early would let a class 0 packet
+pass an older one. Hence the drain condition errs on the late side: a VC of
+the same level used by another class also keeps the reserved credits away
+and delays the end of the fence.
+
+The fence state survives a link drop. The counters go to zero when the link
+falls, so the fence cannot clear until the new advertisement has brought the
+credits back, and packets sent after link up are still marked. A remap of
+the same entry while its fence is set (for example a remap back from b to a)
+simply replaces the fence VC with the VC that was just left. The next
+router's snapshot rule keeps that safe (see the ordering model findings).
+
+Classes 1 to 3 have no order, so their remap is steps 1 to 3 without a
+fence.
+
+Next router
+~~~~~~~~~~~
+
+An input that receives a class 0 header with the fence flag on VC b and fence
+VC a stores with that packet a target, the number of class 0 packets of VC a
+gone so far plus the number of class 0 packets of VC a present in the input.
+A packet is gone when its departure notice comes back or the input drops it.
+The fenced packet stays at the head of VC b's ordered list until the gone
+count of VC a reaches its target. Later packets on VC a are themselves held
+behind a fence when needed, so the count cannot reach the target early. The
+input port designer builds this part in ``rtl/inport``. The header bits are
+in ``doc/interface.rst``.
+
+Quiesce bound and abort
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rcf_wait_q`` starts at zero in the first held cycle and counts every
+cycle of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register,
+taken as 256 when it holds more), the controller drops the hold and leaves
+the map and the fence of that port as they were. Nothing else was changed
+before the swap, so this restores the port exactly. It then sets status code
+``ABORT`` with the port number, sets ``IRQ_STATUS`` bit 3 and ends the
+operation. Ports earlier in the list keep their new map, and ports later in
+the list are not visited. The status register tells software which port
+stopped the walk, so it can remap the earlier ports back with a second
+command if it wants the whole list unchanged.
+
+Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
+hold, so that an input whose head waited for one held output can move before
+the next output is held. A held output blocks only one (class, level) queue,
+and only for at most the bound, so no input waits more than 256 cycles for
+the controller.
+
+Legality
+~~~~~~~~
+
+A remap command is checked when it is written, for every port of its list,
+and refused as a whole with SLVERR when any port fails. Because the old map
+already gives each VC one level, it is enough to compare b with the entries
+of the other two levels. The peer's reserved set is learned at the output:
+bit v of ``out_rsv_seen_q`` is set by any reserved credit message for VC v
+and cleared while the link is down. A VC whose bit is clear has no reserved
+space advertised at the peer, so a map that uses it is refused. A peer that
+held a full VC at link up advertised nothing for it, and a remap to that VC
+is refused until a credit for it comes back. That is conservative, and
+software can retry.
+
+Class modes
+~~~~~~~~~~~
+
+``CLASS_MODE`` holds the mode of classes 1 to 3. A write that would give
+class 0 any mode other than deterministic is refused. The register reaches
+the route lookups through one register stage, so every input sees a change
+in the same cycle. The route lookup samples the mode of a header's class with
+the header in its first cycle and uses only that sample, so one decision
+never mixes modes. A packet that is routed again at its input is a new
+decision under the mode of that moment, and the source group's non-minimal
+choice is already sticky in the header.
+
+Port roles and disables
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Role and enable changes act at once on the usable mask, as before. Headers
+routed after the change see the new mask and role, packets in the switch
+finish, and waiting class 0 packets are routed again in place. The route
+version also steps when the role of a port that stays usable changes,
+because the role alone decides which candidates are legal. The role vector
+that the route lookups see is registered together with the usable mask and
+the version, so a header never pairs a new role with an old version.
+
+A packet with no legal candidate is dropped with ``DROP_DISABLED`` instead of
+``DROP_NOROUTE`` when at least one valid candidate of its table entry, with
+a port number below ``RADIX``, is on a port that is switched off (role
+disabled or enable bit clear). Link state alone does not count, so a
+packet whose candidates are down but enabled is ``DROP_NOROUTE``.
+
+Epoch-seen flags
+~~~~~~~~~~~~~~~~
+
+Each router keeps one sticky flag per epoch in ``EPOCH_SEEN``. A flag is set
+by every header of that epoch that an input sends into the switch, after any
+re-stamp. Software clears flags by writing 1. A header and a clearing write
+in the same cycle leave the flag set. The flags carry the bank reuse rule:
+after a fabric-wide commit, software clears the flags of the old epoch on
+every router, waits longer than the longest link delay plus the longest time
+a packet can stay in a router, and opens the old bank again only if every
+router's flag is still clear. A status bit that only said that this router
+holds no packet of the epoch would not be enough, because packets of that
+epoch can still be on a cable or in a neighbour. The hardware does not refuse
+the open, because only the fabric-wide view decides.
+
+Controller interfaces
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``rvr_reconf #(RADIX)``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_bus_wr_*``, ``cfg_bus_rd_addr``
+     - in
+     - as in ``rvr_ctrl``
+     - register bus
+   * - ``rcf_wr_hit``, ``rcf_wr_resp``, ``rcf_rd_hit``, ``rcf_rd_data``
+     - out
+     - 1, 2, 1, 32
+     - answers for 0x0080 to 0x00FF and per-port offset 0x14
+   * - ``cfg_quiesce_q``
+     - in
+     - 9
+     - quiesce bound register
+   * - ``cfg_vc_map_q``
+     - in
+     - [RADIX] of 48
+     - current maps (legality)
+   * - ``out_ql_busy``
+     - in
+     - [RADIX] of 12
+     - a packet of queue e is in progress at the output
+   * - ``out_rsv_seen_q``
+     - in
+     - [RADIX] of 12
+     - reserved credits seen for VC v since link up
+   * - ``out_fence_q``
+     - in
+     - [RADIX] of 3
+     - fence set per class 0 level (status)
+   * - ``rcf_hold_q``
+     - out
+     - [RADIX] of 12
+     - hold grants of queue e at output p
+   * - ``rcf_fence_set_q``, ``rcf_fence_level_q``, ``rcf_fence_vc_q``
+     - out
+     - [RADIX] of 1, 2, 4
+     - start a fence at output p (one cycle, with the swap)
+   * - ``rcf_map_wr_valid_q``, ``rcf_map_wr_port_q``, ``rcf_map_wr_entry_q``, ``rcf_map_wr_vc_q``
+     - out
+     - 1, PORT_BITS, 4, 4
+     - map entry update into ``PORT_VC_MAP`` (the swap)
+   * - ``rcf_peer_shared_q``
+     - out
+     - [RADIX] of 10
+     - peer shared pool size per port
+   * - ``inp_row_valid_s6``, ``inp_row_head_s6``, ``inp_row_data_s6`` bit 46
+     - in
+     - RADIX each
+     - headers entering the switch and their epoch
+   * - ``rcf_irq_abort``, ``rcf_irq_done``
+     - out
+     - 1 each
+     - interrupt events (one cycle)
+
+The hold, the fence start and the map write are registered, and the swap
+drives all three from one state transition. The output registers nothing on
+the hold path, so the hold acts in the cycle after the controller raises it,
+and the controller checks ``out_ql_busy`` from its second held cycle, after
+any grant made in the cycle before the hold has shown up as busy.
+
+.. list-table:: Controller states
+   :header-rows: 1
+
+   * - state
+     - action
+     - next
+   * - ``IDLE``
+     - wait for a command
+     - ``HOLD`` on an accepted remap
+   * - ``HOLD``
+     - raise the hold for the current port, clear ``rcf_wait_q``
+     - ``QUIESCE``
+   * - ``QUIESCE``
+     - count; swap when the queue is idle
+     - ``GAP`` after the swap, ``IDLE`` on abort or when the list is done
+   * - ``GAP``
+     - no hold for ``RCF_GAP`` cycles
+     - ``HOLD`` for the next port in the list
