@@ -292,6 +292,38 @@ instantiates its own ``rvr_route``.
      - 1, EVT_BITS
      - route event (restamp)
 
+Each list keeps its head packet and its second packet in registers (the
+port, level, routing word, tag, drop reason, pool, class and length), and
+every packet links to the next one of its list. When the scheduler picks a
+head's tail, the second packet becomes the head at that clock edge and the
+descriptor of the third is read from the descriptor store in the same cycle,
+so it is ready one cycle later. One list can therefore send a one-flit
+packet every cycle. The links out of the second and later packets are safe
+to read because their header slots are freed only when their headers are
+read. The cost is a second set of head registers per list, 83 flops each
+with the slot and link, or about 9,000 flops per input at radix 64.
+
+The re-route engine takes one head whose output has become unusable in every
+cycle in which it is idle or issues its previous request, so it sends a
+re-route into the route pipeline every second cycle in which no new header
+arrives. The request carries the packet's list, slot, pool and fence target
+through the pipeline, which lets several re-routes be in flight. A class
+1-3 head leaves its list in the cycle after its header is fetched and joins
+its new list with the result. A class 0 head stays in place.
+
+.. list-table:: Single-flow and re-route figures of the input port
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - make target
+   * - one VC to one output, back-to-back packets of 1 to 9 flits, classes 0 and 1
+     - one flit per cycle at every length
+     - ``make test-inport`` (``rate``)
+   * - re-routes after the mask change, 48 one-flit packets held toward one port
+     - see known issues
+     - ``make test-inport`` (``reroute_rate``)
+
 Route lookup ``rvr_route #(RADIX, PORT_ID)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -674,19 +706,27 @@ newer packets of its VC. With per-column lists it would be appended behind a
 newer packet in another list, and the version fence would then either hang
 both or let the newer one pass.
 
-Each input VC keeps the version of the last class 0 packet it sent into the
+Every class 0 route decision is tagged with a segment number of its input VC
+(12 bits). The segment moves on by one at a decision whose route version
+differs from that of the VC's previous decision, or when the version has
+moved 128 or more since then, so equal tags mean an equal route state even
+after the 8-bit version has gone round. A head that is routed again takes
+the segment that a new decision would take in the same cycle.
+
+Each input VC keeps the tag of the last class 0 packet it sent into the
 switch and the number of those packets whose departure has not yet been
 reported. The head of the ordered list is sent only when that number is zero
-or its version matches. When the head's output has become unusable, the
-header is read again and routed in place, and it takes the current version.
-The older packets of the old version are either delivered or dropped by
-their output, and both send a departure notice, so the fence always opens.
-
-The version compare is an 8-bit equality. A class 0 packet that stays in
-the switch while the version moves through exactly a multiple of 256 would
-let a newer packet with the same tag pass it. The intended fix is a sticky
-per-VC bit that closes the fence until the in-flight count reaches zero once
-the version has moved 128 past the last launched version. It is not built.
+or its tag matches. When the head's output has become unusable, the header
+is read again and routed in place, and it takes the current segment. The
+older packets are either delivered or dropped by their output, and both send
+a departure notice, so the fence always opens. A sticky bit per VC closes
+the fence until the number is zero once the VC's segment has moved 2,048
+past the tag in flight, so a tag can never match a live packet of another
+route state. For example, a packet P that waits in the list while the
+version moves through 256 steps gets tag s, and a packet H that arrives
+after the steps gets s + 1, so H waits until P has left the switch. ``make
+test-inport`` (``version_wrap``) runs that case and the one where P is
+already in the switch when the version goes round.
 
 Reconfiguration controller
 --------------------------
@@ -752,14 +792,19 @@ Next router
 ~~~~~~~~~~~
 
 An input that receives a class 0 header with the fence flag on VC b and fence
-VC a stores with that packet a target, the number of class 0 packets of VC a
-gone so far plus the number of class 0 packets of VC a present in the input.
-A packet is gone when its departure notice comes back or the input drops it.
-The fenced packet stays at the head of VC b's ordered list until the gone
-count of VC a reaches its target. Later packets on VC a are themselves held
-behind a fence when needed, so the count cannot reach the target early. The
-input port designer builds this part in ``rtl/inport``. The header bits are
-in ``doc/interface.rst``.
+VC a stores with that packet a target. Each input VC counts the class 0
+headers it has accepted and the class 0 packets that have gone, by a
+departure notice or a discard at the input, both modulo 2,048. The target is
+the accepted count of VC a when the fenced header is accepted, which equals
+the gone count so far plus the class 0 packets of VC a present. The fenced
+packet stays at the head of VC b's ordered list until the gone count of VC a
+has reached the target, compared as a signed difference. Later packets on VC
+a are themselves held behind a fence when needed, so the count cannot reach
+the target early. The target travels in the packet's descriptor and survives
+a re-route, a discarded fenced packet does not wait, and once a head's fence
+has opened it stays open, so a long wait afterwards cannot wrap the compare.
+``make test-inport`` (``remap_fence``) runs design review case D5 and the
+case where one of the older packets is discarded at the input.
 
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~

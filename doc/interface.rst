@@ -636,11 +636,13 @@ Class 0 order
 
 Class 0 packets that enter on one input port and VC and go to one destination
 leave the router in the order they arrived, through every change of the
-usable mask and every commit. A route version, an 8-bit count of usable-mask
-changes and commits (register ``ROUTE_VERSION``), tags every class 0 packet
-at its route decision. An input lets a class 0 packet into the switch only
-when every older class 0 packet of its VC that is still in the switch carries
-the same tag. A class 0 packet whose output became unusable while it waited is
+usable mask and every commit. The route version is an 8-bit count of usable-mask
+changes and commits (register ``ROUTE_VERSION``). Each input VC tags every
+class 0 route decision with a segment number that moves on whenever the
+route version has stepped since the VC's previous decision, however many
+steps that was. An input lets a class 0 packet into the switch only when
+every older class 0 packet of its VC that is still in the switch carries the
+same tag. A class 0 packet whose output became unusable while it waited is
 routed again in its place in the queue. Classes 1 to 3 carry no order.
 
 Reset

@@ -141,13 +141,19 @@ module rvr_inport_lists_chk #(
     input logic trk_ap_valid,
     input logic trk_up_valid,
     input logic ld_valid_q,
-    input logic adv_valid_q,
+    input logic [$clog2(NLISTS)-1:0] ld_list_q,
+    input logic [NLISTS-1:0] nx_valid_q,
+    input logic adv_second,
+    input logic [$clog2(NLISTS)-1:0] adv_list,
+    input logic gnt_last,
     input logic rr_pop_valid,
     input logic lst_rr_pop_ack,
     input logic [3:0] gnt_vc,
-    input logic [7:0] gnt_version,
-    input logic [7:0] fence_version_q[VCS],
-    input logic [11:0] fence_inflight_q[VCS]
+    input logic [11:0] gnt_tag,
+    input logic [11:0] fence_tag_q[VCS],
+    input logic [11:0] fence_inflight_q[VCS],
+    input logic [VCS-1:0] fence_stale_q,
+    input logic [VCS-1:0] hd_remap_q
 );
 
   default clocking cb @(posedge clk);
@@ -164,13 +170,25 @@ module rvr_inport_lists_chk #(
   assert property (gnt_any && gnt_fill |-> !lst_rd_valid);
   a_append_or_update :
   assert property (!(trk_ap_valid && trk_up_valid));
-  a_pop_after_advance :
-  assert property (rr_pop_valid && lst_rr_pop_ack |-> !adv_valid_q);
+  a_pop_not_with_tail :
+  assert property (rr_pop_valid && lst_rr_pop_ack |-> !(gnt_any && gnt_last));
 
-  // class 0 fence: launch only with nothing older in flight or the same version
+  // a second packet moving up is in its registers or arrives from the store now
+  a_second_held :
+  assert property (adv_second |-> nx_valid_q[adv_list] || (ld_valid_q && ld_list_q == adv_list));
+  a_second_once :
+  assert property (!(ld_valid_q && nx_valid_q[ld_list_q]));
+
+  // class 0 fence: launch only with nothing older in flight, or with the tag in
+  // flight while the VC's segment has not moved half the tag space past it
   a_fence :
   assert property (gnt_launch_c0 |->
-                   fence_inflight_q[gnt_vc] == 0 || fence_version_q[gnt_vc] == gnt_version);
+                   fence_inflight_q[gnt_vc] == 0 ||
+                   (!fence_stale_q[gnt_vc] && fence_tag_q[gnt_vc] == gnt_tag));
+
+  // a head held by the remap fence never enters the switch
+  a_remap_fence :
+  assert property (gnt_launch_c0 |-> !hd_remap_q[gnt_vc]);
 
   // the in-flight count never wraps
   generate
@@ -290,13 +308,19 @@ bind rvr_inport_lists rvr_inport_lists_chk #(
     .trk_ap_valid    (trk_ap_valid),
     .trk_up_valid    (trk_up_valid),
     .ld_valid_q      (ld_valid_q),
-    .adv_valid_q     (adv_valid_q),
+    .ld_list_q       (ld_list_q),
+    .nx_valid_q      (nx_valid_q),
+    .adv_second      (adv_second),
+    .adv_list        (adv_list),
+    .gnt_last        (gnt_last),
     .rr_pop_valid    (rr_pop_valid),
     .lst_rr_pop_ack  (lst_rr_pop_ack),
     .gnt_vc          (gnt_vc),
-    .gnt_version     (hd_version_q[gnt_list]),
-    .fence_version_q (fence_version_q),
-    .fence_inflight_q(fence_inflight_q)
+    .gnt_tag         (hd_tag_q[gnt_list]),
+    .fence_tag_q     (fence_tag_q),
+    .fence_inflight_q(fence_inflight_q),
+    .fence_stale_q   (fence_stale_q),
+    .hd_remap_q      (hd_remap_q)
 );
 
 bind rvr_inport_credit rvr_inport_credit_chk #(

@@ -325,10 +325,16 @@ module rvr_inport #(
   wire [DESC_BITS-1:0] rr_desc;
   wire [LIST_BITS-1:0] rr_list;
   wire [BUF_ADDR_BITS-1:0] rr_slot;
-  wire rr_class0;
   reg inp_rte_valid_s1;
   reg inp_rte_reroute_s1;
   reg [HDR_BITS-1:0] inp_rte_hdr_s1;
+
+  // a re-routed packet's place, carried alongside its request
+  reg [LIST_BITS-1:0] rr_list_s1;
+  reg [BUF_ADDR_BITS-1:0] rr_slot_s1;
+  reg rr_pool_s1;
+  reg rr_fence_s1;
+  reg [FENCE_CNT_BITS-1:0] rr_target_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,7 +349,25 @@ module rvr_inport #(
   always @(posedge clk) begin
     if (ing_pin_hdr) inp_rte_hdr_s1 <= rvr_in_flit_data[HDR_BITS-1:0];
     else if (rr_issue) inp_rte_hdr_s1 <= rr_desc[DESC_HDR_LSB+:HDR_BITS];
+    rr_list_s1   <= rr_list;
+    rr_slot_s1   <= rr_slot;
+    rr_pool_s1   <= rr_desc[DESC_POOL_BIT];
+    rr_fence_s1  <= rr_desc[DESC_FENCE_BIT];
+    rr_target_s1 <= rr_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
   end
+
+  // Remap fence of an arriving class 0 header. The target is the number of class 0
+  // headers that had arrived on the fence VC before this one. A fence naming the
+  // packet's own VC or no VC is ignored.
+  wire [VCS*FENCE_CNT_BITS-1:0] ord_arrived_q;
+  wire [HDR_RW_BITS-1:0] ing_rw_s1 = inp_rte_hdr_s1[HDR_RW_LSB+:HDR_RW_BITS];
+  wire [VC_BITS-1:0] ing_fence_vc = ing_rw_s1[RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS];
+  wire ing_class0 = (inp_rte_hdr_s1[HDR_CLASS_LSB+:HDR_CLASS_BITS] == 2'd0);
+  wire ing_c0_accept = ing_hdr_accept && ing_class0;
+  wire ing_fence = ing_class0 && ing_rw_s1[RW_FENCE_BIT] && (ing_fence_vc != ing_wr_vc) &&
+      (ing_fence_vc < VCS[VC_BITS-1:0]);
+  wire [FENCE_CNT_BITS-1:0] ing_target =
+      ord_arrived_q[ing_fence_vc*FENCE_CNT_BITS+:FENCE_CNT_BITS];
 
   wire rte_res_valid_s3;
   wire [PORT_BITS-1:0] rte_res_port_s3;
@@ -397,15 +421,32 @@ module rvr_inport #(
   reg trk_valid_s2;
   reg trk_reroute_s2;
   reg [VC_BITS-1:0] trk_vc_s2;
+  reg [LIST_BITS-1:0] trk_rr_list_s2;
   reg [BUF_ADDR_BITS-1:0] trk_slot_s2;
   reg trk_pool_s2;
+  reg trk_fence_s2;
+  reg [FENCE_CNT_BITS-1:0] trk_target_s2;
   reg [HDR_BITS-1:0] trk_hdr_s2;
   reg trk_valid_s3;
   reg trk_reroute_s3;
   reg [VC_BITS-1:0] trk_vc_s3;
+  reg [LIST_BITS-1:0] trk_rr_list_s3;
   reg [BUF_ADDR_BITS-1:0] trk_slot_s3;
   reg trk_pool_s3;
+  reg trk_fence_s3;
+  reg [FENCE_CNT_BITS-1:0] trk_target_s3;
   reg [HDR_BITS-1:0] trk_hdr_s3;
+
+  // input VC of each list
+  wire [NLISTS*VC_BITS-1:0] trk_vc_table;
+
+  genvar l;
+  generate
+    for (l = 0; l < NLISTS; l = l + 1) begin : g_list_vc
+      localparam integer LIST_VC = (l < C0_BASE) ? (l / TILE_DIM) : (l - C0_BASE);
+      assign trk_vc_table[l*VC_BITS+:VC_BITS] = LIST_VC[VC_BITS-1:0];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,56 +460,84 @@ module rvr_inport #(
 
   always @(posedge clk) begin
     trk_reroute_s2 <= inp_rte_reroute_s1;
-    trk_vc_s2 <= ing_wr_vc;
-    trk_slot_s2 <= buf_wr_slot;
-    trk_pool_s2 <= ing_hdr_pool;
+    trk_rr_list_s2 <= rr_list_s1;
     trk_hdr_s2 <= inp_rte_hdr_s1;
+    if (inp_rte_reroute_s1) begin
+      trk_vc_s2 <= trk_vc_table[rr_list_s1*VC_BITS+:VC_BITS];
+      trk_slot_s2 <= rr_slot_s1;
+      trk_pool_s2 <= rr_pool_s1;
+      trk_fence_s2 <= rr_fence_s1;
+      trk_target_s2 <= rr_target_s1;
+    end else begin
+      trk_vc_s2 <= ing_wr_vc;
+      trk_slot_s2 <= buf_wr_slot;
+      trk_pool_s2 <= ing_hdr_pool;
+      trk_fence_s2 <= ing_fence;
+      trk_target_s2 <= ing_target;
+    end
     trk_reroute_s3 <= trk_reroute_s2;
     trk_vc_s3 <= trk_vc_s2;
+    trk_rr_list_s3 <= trk_rr_list_s2;
     trk_slot_s3 <= trk_slot_s2;
     trk_pool_s3 <= trk_pool_s2;
+    trk_fence_s3 <= trk_fence_s2;
+    trk_target_s3 <= trk_target_s2;
     trk_hdr_s3 <= trk_hdr_s2;
   end
 
-  // input VC of each list
-  wire [NLISTS*VC_BITS-1:0] trk_vc_table;
-
-  genvar l;
-  generate
-    for (l = 0; l < NLISTS; l = l + 1) begin : g_list_vc
-      localparam integer LIST_VC = (l < C0_BASE) ? (l / TILE_DIM) : (l - C0_BASE);
-      assign trk_vc_table[l*VC_BITS+:VC_BITS] = LIST_VC[VC_BITS-1:0];
-    end
-  endgenerate
-
   // result: append, or update a class 0 head in place
   wire trk_done = trk_valid_s3 && rte_res_valid_s3;
-  wire [HDR_BITS-1:0] trk_hdr = trk_reroute_s3 ? rr_desc[DESC_HDR_LSB+:HDR_BITS] : trk_hdr_s3;
-  wire trk_pool = trk_reroute_s3 ? rr_desc[DESC_POOL_BIT] : trk_pool_s3;
-  wire [BUF_ADDR_BITS-1:0] trk_slot = trk_reroute_s3 ? rr_slot : trk_slot_s3;
-  wire [VC_BITS-1:0] trk_vc = trk_reroute_s3 ? trk_vc_table[rr_list*VC_BITS+:VC_BITS] : trk_vc_s3;
-  wire trk_class0 = (trk_hdr[HDR_CLASS_LSB+:HDR_CLASS_BITS] == 2'd0);
-  wire [LIST_BITS-1:0] trk_vc_wide = {{(LIST_BITS - VC_BITS) {1'b0}}, trk_vc};
+  wire trk_class0 = (trk_hdr_s3[HDR_CLASS_LSB+:HDR_CLASS_BITS] == 2'd0);
+  wire [LIST_BITS-1:0] trk_vc_wide = {{(LIST_BITS - VC_BITS) {1'b0}}, trk_vc_s3};
   wire [LIST_BITS-1:0] trk_col_wide = {
     {(LIST_BITS - TILE_BITS) {1'b0}}, rte_res_port_s3[TILE_BITS-1:0]
   };
   wire [LIST_BITS-1:0] trk_list = trk_class0 ? C0_BASE[LIST_BITS-1:0] + trk_vc_wide :
       (trk_vc_wide << TILE_BITS) + trk_col_wide;
-  wire trk_in_place = trk_reroute_s3 && rr_class0;
+  wire trk_in_place = trk_reroute_s3 && trk_class0;
+  wire [SEG_BITS-1:0] ord_tag;
+  wire [VCS*SEG_BITS-1:0] ord_segment_q;
+  wire [VCS*FENCE_CNT_BITS-1:0] ord_gone_q;
   reg [DESC_BITS-1:0] trk_desc;
 
   always @(*) begin
     trk_desc = {DESC_BITS{1'b0}};
-    trk_desc[DESC_HDR_LSB+:HDR_BITS] = trk_hdr;
+    trk_desc[DESC_HDR_LSB+:HDR_BITS] = trk_hdr_s3;
     trk_desc[DESC_PORT_LSB+:PORT_BITS] = rte_res_port_s3;
     trk_desc[DESC_LEVEL_LSB+:DESC_LEVEL_BITS] = rte_res_level_s3;
     trk_desc[DESC_RW_LSB+:HDR_RW_BITS] = rte_res_rw_s3;
-    trk_desc[DESC_VERSION_LSB+:VERSION_BITS] = rte_res_version_s3;
+    trk_desc[DESC_TAG_LSB+:SEG_BITS] = ord_tag;
     trk_desc[DESC_DROP_BIT] = rte_res_drop_s3;
     trk_desc[DESC_REASON_LSB+:EVT_BITS] = rte_res_reason_s3;
-    trk_desc[DESC_POOL_BIT] = trk_pool;
+    trk_desc[DESC_POOL_BIT] = trk_pool_s3;
+    trk_desc[DESC_FENCE_BIT] = trk_fence_s3;
+    trk_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS] = trk_target_s3;
   end
 
+  // class 0 segments and remap fence counts
+  wire lst_drop_valid_q;
+  wire [VC_BITS-1:0] lst_drop_vc_q;
+  wire lst_drop_c0_q;
+
+  rvr_inport_order #(
+      .RADIX(RADIX)
+  ) u_order (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lnk_version        (lnk_version),
+      .trk_c0_valid       (trk_done && trk_class0),
+      .trk_c0_vc          (trk_vc_s3),
+      .trk_c0_version     (rte_res_version_s3),
+      .ord_tag            (ord_tag),
+      .ord_segment_q      (ord_segment_q),
+      .ing_c0_valid       (ing_c0_accept),
+      .ing_c0_vc          (ing_wr_vc),
+      .ord_arrived_q      (ord_arrived_q),
+      .dep_c0             (dep_c0),
+      .lst_c0_drop_valid_q(lst_drop_valid_q && lst_drop_c0_q),
+      .lst_c0_drop_vc_q   (lst_drop_vc_q),
+      .ord_gone_q         (ord_gone_q)
+  );
 
   // descriptor store, indexed by the header slot
   wire lst_rf_re;
@@ -481,7 +550,7 @@ module rvr_inport #(
   ) u_desc (
       .clk  (clk),
       .we   (trk_done && !trk_in_place),
-      .waddr(trk_slot),
+      .waddr(trk_slot_s3),
       .wdata(trk_desc),
       .re   (lst_rf_re),
       .raddr(lst_rf_raddr),
@@ -516,8 +585,6 @@ module rvr_inport #(
   wire lst_ret_valid_q;
   wire lst_ret_pool_q;
   wire [VC_BITS-1:0] lst_ret_vc_q;
-  wire lst_drop_valid_q;
-  wire [VC_BITS-1:0] lst_drop_vc_q;
   wire [EVT_CODES*EVT_INC_BITS-1:0] lst_evt_inc_q;
 
   rvr_inport_lists #(
@@ -528,10 +595,10 @@ module rvr_inport #(
       .rst_n            (rst_n),
       .trk_ap_valid     (trk_done && !trk_in_place),
       .trk_ap_list      (trk_list),
-      .trk_ap_slot      (trk_slot),
+      .trk_ap_slot      (trk_slot_s3),
       .trk_ap_desc      (trk_desc),
       .trk_up_valid     (trk_done && trk_in_place),
-      .trk_up_list      (rr_list),
+      .trk_up_list      (trk_rr_list_s3),
       .trk_up_desc      (trk_desc),
       .lst_rf_re        (lst_rf_re),
       .lst_rf_raddr     (lst_rf_raddr),
@@ -570,6 +637,8 @@ module rvr_inport #(
       .lst_free_valid   (lst_free_valid),
       .lst_free_slot    (lst_free_slot),
       .lnk_usable       (lnk_usable),
+      .ord_segment_q    (ord_segment_q),
+      .ord_gone_q       (ord_gone_q),
       .dep_c0           (dep_c0),
       .til_rcrd_valid   (til_rcrd_valid),
       .til_rcrd_vc      (til_rcrd_vc),
@@ -591,6 +660,7 @@ module rvr_inport #(
       .lst_ret_vc_q     (lst_ret_vc_q),
       .lst_drop_valid_q (lst_drop_valid_q),
       .lst_drop_vc_q    (lst_drop_vc_q),
+      .lst_drop_c0_q    (lst_drop_c0_q),
       .lst_evt_inc_q    (lst_evt_inc_q)
   );
 
@@ -616,9 +686,7 @@ module rvr_inport #(
       .rr_issue         (rr_issue),
       .rr_desc          (rr_desc),
       .rr_list          (rr_list),
-      .rr_slot          (rr_slot),
-      .rr_class0        (rr_class0),
-      .trk_rr_done      (trk_done && trk_reroute_s3)
+      .rr_slot          (rr_slot)
   );
 
   // header rewrite and row bus register

@@ -1,4 +1,5 @@
-// Packet descriptor of the input port: header word, route result and pool
+// Packet descriptor of the input port: header word, route result, pool and the
+// class 0 order fields
 
 localparam integer DESC_HDR_LSB = 0;
 localparam integer DESC_HDR_BITS = 64;
@@ -6,11 +7,17 @@ localparam integer DESC_PORT_LSB = 64;
 localparam integer DESC_LEVEL_LSB = 70;
 localparam integer DESC_LEVEL_BITS = 2;
 localparam integer DESC_RW_LSB = 72;
-localparam integer DESC_VERSION_LSB = 104;
-localparam integer DESC_DROP_BIT = 112;
-localparam integer DESC_REASON_LSB = 113;
-localparam integer DESC_POOL_BIT = 117;
-localparam integer DESC_BITS = 118;
+localparam integer DESC_TAG_LSB = 104;
+localparam integer DESC_DROP_BIT = 116;
+localparam integer DESC_REASON_LSB = 117;
+localparam integer DESC_POOL_BIT = 121;
+localparam integer DESC_FENCE_BIT = 122;
+localparam integer DESC_TARGET_LSB = 123;
+localparam integer DESC_BITS = 134;
+
+// class 0 segment tag, and the arrival and leave counts of the remap fence
+localparam integer SEG_BITS = 12;
+localparam integer FENCE_CNT_BITS = 11;
 
 // event counts per code in one cycle
 localparam integer EVT_INC_BITS = 4;

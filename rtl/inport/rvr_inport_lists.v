@@ -4,7 +4,8 @@
 // scheduler interleaves packets of different lists flit by flit, and picks one list
 // per cycle by age class and round robin among heads that hold a row pool credit,
 // have their next flit written (or owe a filler) and, for a class 0 header, pass the
-// ordering fence. Contained packets are walked and freed at the same rate.
+// ordering fence. Every list also holds its second packet's descriptor in registers,
+// so a finished head is replaced at once and one list can send back-to-back packets.
 module rvr_inport_lists #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -55,6 +56,8 @@ module rvr_inport_lists #(
     lst_free_valid,
     lst_free_slot,
     lnk_usable,
+    ord_segment_q,
+    ord_gone_q,
     dep_c0,
     til_rcrd_valid,
     til_rcrd_vc,
@@ -76,6 +79,7 @@ module rvr_inport_lists #(
     lst_ret_vc_q,
     lst_drop_valid_q,
     lst_drop_vc_q,
+    lst_drop_c0_q,
     lst_evt_inc_q
 );
 
@@ -96,6 +100,9 @@ module rvr_inport_lists #(
   localparam [SH_CRD_BITS-1:0] ROW_SH_INIT = ROW_SH_FLITS[SH_CRD_BITS-1:0];
   localparam [EVT_INC_BITS-1:0] EVT_ONE = 1;
   localparam [BUF_CNT_BITS-1:0] ONE_PACKET = 1;
+  localparam [BUF_CNT_BITS-1:0] TWO_PACKETS = 2;
+  localparam [SEG_BITS-1:0] SEG_HALF = 1 << (SEG_BITS - 1);
+  localparam integer DESC_FENCE_VC_LSB = DESC_HDR_LSB + HDR_RW_LSB + RW_FENCE_VC_LSB;
 
   input wire clk;
   input wire rst_n;
@@ -155,6 +162,8 @@ module rvr_inport_lists #(
 
   // switch side
   input wire [RADIX-1:0] lnk_usable;
+  input wire [VCS*SEG_BITS-1:0] ord_segment_q;
+  input wire [VCS*FENCE_CNT_BITS-1:0] ord_gone_q;
   input wire [VCS*DEP_BITS-1:0] dep_c0;
   input wire [TILE_DIM-1:0] til_rcrd_valid;
   input wire [TILE_DIM*VC_BITS-1:0] til_rcrd_vc;
@@ -180,16 +189,17 @@ module rvr_inport_lists #(
   output reg [VC_BITS-1:0] lst_ret_vc_q;
   output reg lst_drop_valid_q;
   output reg [VC_BITS-1:0] lst_drop_vc_q;
+  output reg lst_drop_c0_q;
   output reg [EVT_CODES*EVT_INC_BITS-1:0] lst_evt_inc_q;
 
   // list state
 
-  // A packet's header slot is freed when the header is read, so the link out of a
-  // started head cannot live in pkt_next_q and is kept per list in lst_hd_next_q.
+  // Every packet links to the next one of its list in pkt_next_q. A header slot is
+  // freed when the header is read, so only the links out of packets that have not
+  // started are read. Those are the second packet and the ones behind it.
   reg [BUF_CNT_BITS-1:0] lst_count_q[0:NLISTS-1];
   wire [NLISTS-1:0] lst_valid;
   reg [BUF_ADDR_BITS-1:0] lst_tail_q[0:NLISTS-1];
-  reg [BUF_ADDR_BITS-1:0] lst_hd_next_q[0:NLISTS-1];
   // one flat vector, so that synthesis keeps the links in flops
   reg [BUF_FLITS*BUF_ADDR_BITS-1:0] pkt_next_q;
   reg [BUF_FLITS-1:0] slot_bad_q;
@@ -204,10 +214,25 @@ module rvr_inport_lists #(
   reg [PORT_BITS-1:0] hd_port_q[0:NLISTS-1];
   reg [RW_PHASE_BITS-1:0] hd_level_q[0:NLISTS-1];
   reg [HDR_RW_BITS-1:0] hd_rw_q[0:NLISTS-1];
-  reg [VERSION_BITS-1:0] hd_version_q[0:NLISTS-1];
+  reg [SEG_BITS-1:0] hd_tag_q[0:NLISTS-1];
   reg [EVT_BITS-1:0] hd_reason_q[0:NLISTS-1];
   reg [HDR_CLASS_BITS-1:0] hd_class_q[0:NLISTS-1];
   reg [LEN_BITS-1:0] hd_len_q[0:NLISTS-1];
+
+  // second packet, and the slot of the third
+  reg [NLISTS-1:0] nx_valid_q;
+  reg [NLISTS-1:0] nx_bad_q;
+  reg [NLISTS-1:0] nx_drop_q;
+  reg [NLISTS-1:0] nx_pool_q;
+  reg [BUF_ADDR_BITS-1:0] nx_slot_q[0:NLISTS-1];
+  reg [BUF_ADDR_BITS-1:0] nx_link_q[0:NLISTS-1];
+  reg [PORT_BITS-1:0] nx_port_q[0:NLISTS-1];
+  reg [RW_PHASE_BITS-1:0] nx_level_q[0:NLISTS-1];
+  reg [HDR_RW_BITS-1:0] nx_rw_q[0:NLISTS-1];
+  reg [SEG_BITS-1:0] nx_tag_q[0:NLISTS-1];
+  reg [EVT_BITS-1:0] nx_reason_q[0:NLISTS-1];
+  reg [HDR_CLASS_BITS-1:0] nx_class_q[0:NLISTS-1];
+  reg [LEN_BITS-1:0] nx_len_q[0:NLISTS-1];
 
   // read position of the head packet
   reg [NLISTS-1:0] rd_ok_q;
@@ -218,8 +243,17 @@ module rvr_inport_lists #(
   reg [LEN_BITS-1:0] rd_sent_q[0:NLISTS-1];
 
   // class 0 fence per input VC
-  reg [VERSION_BITS-1:0] fence_version_q[0:VCS-1];
+  reg [SEG_BITS-1:0] fence_tag_q[0:VCS-1];
   reg [INFLIGHT_BITS-1:0] fence_inflight_q[0:VCS-1];
+  reg [VCS-1:0] fence_stale_q;
+
+  // remap fence of the head and second packet of each class 0 list
+  reg [VCS-1:0] hd_remap_q;
+  reg [VC_BITS-1:0] hd_remap_vc_q[0:VCS-1];
+  reg [FENCE_CNT_BITS-1:0] hd_remap_target_q[0:VCS-1];
+  reg [VCS-1:0] nx_remap_q;
+  reg [VC_BITS-1:0] nx_remap_vc_q[0:VCS-1];
+  reg [FENCE_CNT_BITS-1:0] nx_remap_target_q[0:VCS-1];
 
   // row pool credits per tile column
   reg [RSV_CRD_BITS-1:0] row_rsv_q[0:TILE_DIM*VCS-1];
@@ -254,8 +288,9 @@ module rvr_inport_lists #(
         assign list_fence = 1'b1;
       end else begin : g_c0
         assign list_col = hd_port_q[l][TILE_BITS-1:0];
-        assign list_fence = (fence_inflight_q[LIST_VC] == {INFLIGHT_BITS{1'b0}}) ||
-            (fence_version_q[LIST_VC] == hd_version_q[l]);
+        assign list_fence = !hd_remap_q[LIST_VC] &&
+            ((fence_inflight_q[LIST_VC] == {INFLIGHT_BITS{1'b0}}) ||
+             (!fence_stale_q[LIST_VC] && fence_tag_q[LIST_VC] == hd_tag_q[l]));
       end
 
       assign lst_vc_table[l*VC_BITS+:VC_BITS] = VC_CONST;
@@ -339,32 +374,41 @@ module rvr_inport_lists #(
   assign lst_rd_valid = gnt_lane && !gnt_fill;
   assign lst_rd_slot  = gnt_slot;
 
-  // head advance: a finished packet, or a class 1-3 head taken out for re-routing
-
-  reg adv_valid_q;
-  reg [LIST_BITS-1:0] adv_list_q;
+  // Head advance: the granted list sends its tail, or the re-route engine takes out a
+  // class 1-3 head. The second packet moves up in the same edge, from its registers or
+  // from the descriptor read of the last cycle, and the third is read now.
   reg ld_valid_q;
   reg [LIST_BITS-1:0] ld_list_q;
   reg [BUF_ADDR_BITS-1:0] ld_slot_q;
 
-  wire adv_valid = adv_valid_q || rr_pop_valid;
-  wire [LIST_BITS-1:0] adv_list = adv_valid_q ? adv_list_q : rr_pop_list;
-  wire adv_collapse = (lst_count_q[adv_list] == ONE_PACKET);
-  wire adv_read = adv_valid && !adv_collapse;
-  wire [BUF_ADDR_BITS-1:0] adv_next = lst_hd_next_q[adv_list];
-  wire adv_bypass = adv_valid && adv_collapse && trk_ap_valid && (trk_ap_list == adv_list);
+  wire fin_valid = gnt_any && gnt_last;
+  wire adv_valid = fin_valid || rr_pop_valid;
+  wire [LIST_BITS-1:0] adv_list = fin_valid ? gnt_list : rr_pop_list;
+  wire [BUF_CNT_BITS-1:0] adv_count = lst_count_q[adv_list];
+  wire adv_second = adv_valid && (adv_count > ONE_PACKET);
+  wire adv_read = adv_valid && (adv_count > TWO_PACKETS);
+  wire adv_pending = !nx_valid_q[adv_list];
+  wire [BUF_ADDR_BITS-1:0] ld_link = pkt_next_q[ld_slot_q*BUF_ADDR_BITS+:BUF_ADDR_BITS];
+  wire [BUF_ADDR_BITS-1:0] adv_third = adv_pending ? ld_link : nx_link_q[adv_list];
+  wire ld_to_next = ld_valid_q && !(adv_valid && adv_list == ld_list_q);
 
-  assign lst_rr_pop_ack = rr_pop_valid && !adv_valid_q;
+  assign lst_rr_pop_ack = rr_pop_valid && !fin_valid;
   assign lst_rr_rf_ack = rr_rf_req && !adv_read;
   assign lst_rf_re = adv_read || rr_rf_req;
-  assign lst_rf_raddr = adv_read ? adv_next : rr_rf_slot;
+  assign lst_rf_raddr = adv_read ? adv_third : rr_rf_slot;
 
-  // append into an empty list loads the head at once
-  wire ap_empty = !lst_valid[trk_ap_list] || adv_bypass;
+  // place of an appended packet in its list: 0 head, 1 second, 2 third
+  wire ap_adv = adv_valid && (adv_list == trk_ap_list);
+  wire [BUF_CNT_BITS-1:0] ap_place = lst_count_q[trk_ap_list] - {{(BUF_CNT_BITS - 1) {1'b0}}, ap_adv};
+  wire ap_empty = (ap_place == {BUF_CNT_BITS{1'b0}});
+  wire ap_second = (ap_place == ONE_PACKET);
+  wire ap_third = (ap_place == TWO_PACKETS);
 
   // CRC flag of a header slot, forwarding the write in flight
   wire ap_bad = (ev_bad_valid && ev_bad_slot == trk_ap_slot) ? ev_bad_value : slot_bad_q[trk_ap_slot];
   wire ld_bad = (ev_bad_valid && ev_bad_slot == ld_slot_q) ? ev_bad_value : slot_bad_q[ld_slot_q];
+  wire nx_bad = nx_bad_q[adv_list] ||
+      (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[adv_list]);
 
   // re-route candidate, lowest index first
   reg rr_found;
@@ -393,12 +437,12 @@ module rvr_inport_lists #(
       hd_ready_q <= {NLISTS{1'b0}};
       hd_rr_q <= {NLISTS{1'b0}};
       hd_bad_q <= {NLISTS{1'b0}};
+      nx_valid_q <= {NLISTS{1'b0}};
+      nx_bad_q <= {NLISTS{1'b0}};
       rd_ok_q <= {NLISTS{1'b0}};
       rd_fill_q <= {NLISTS{1'b0}};
       rd_started_q <= {NLISTS{1'b0}};
       rd_discard_q <= {NLISTS{1'b0}};
-      adv_valid_q <= 1'b0;
-      adv_list_q <= {LIST_BITS{1'b0}};
       ld_valid_q <= 1'b0;
       ld_list_q <= {LIST_BITS{1'b0}};
       ld_slot_q <= {BUF_ADDR_BITS{1'b0}};
@@ -415,28 +459,34 @@ module rvr_inport_lists #(
           end
         end
         if (ev_bad_valid && ev_bad_value && ev_bad_slot == hd_slot_q[i_2]) hd_bad_q[i_2] <= 1'b1;
+        if (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[i_2]) nx_bad_q[i_2] <= 1'b1;
       end
 
       // granted list
       if (gnt_any) begin
         rd_started_q[gnt_list] <= 1'b1;
         if (gnt_hdr && gnt_disc) rd_discard_q[gnt_list] <= 1'b1;
-        if (gnt_last) begin
-          hd_ready_q[gnt_list] <= 1'b0;
-        end else if (!gnt_fill && buf_lk_cut) begin
+        if (!gnt_last && !gnt_fill && buf_lk_cut) begin
           rd_fill_q[gnt_list] <= 1'b1;
-        end else if (!gnt_fill && !buf_lk_nextv) begin
+        end else if (!gnt_last && !gnt_fill && !buf_lk_nextv) begin
           rd_ok_q[gnt_list] <= 1'b0;
         end
       end
-      adv_valid_q <= gnt_any && gnt_last;
-      adv_list_q  <= gnt_list;
 
       // advance
-      ld_valid_q  <= adv_read;
-      ld_list_q   <= adv_list;
-      ld_slot_q   <= adv_next;
-      if (adv_valid) hd_ready_q[adv_list] <= 1'b0;
+      ld_valid_q <= adv_read;
+      ld_list_q  <= adv_list;
+      ld_slot_q  <= adv_third;
+      if (adv_valid) begin
+        hd_ready_q[adv_list] <= adv_second;
+        nx_valid_q[adv_list] <= 1'b0;
+        hd_rr_q[adv_list] <= 1'b0;
+        hd_bad_q[adv_list] <= adv_pending ? ld_bad : nx_bad;
+        rd_ok_q[adv_list] <= 1'b1;
+        rd_fill_q[adv_list] <= 1'b0;
+        rd_started_q[adv_list] <= 1'b0;
+        rd_discard_q[adv_list] <= 1'b0;
+      end
 
       // packets per list
       for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
@@ -445,15 +495,10 @@ module rvr_inport_lists #(
             {{(BUF_CNT_BITS - 1) {1'b0}}, adv_valid && adv_list == i_2[LIST_BITS-1:0]};
       end
 
-      // head load from the descriptor store
-      if (ld_valid_q) begin
-        hd_ready_q[ld_list_q] <= 1'b1;
-        hd_rr_q[ld_list_q] <= 1'b0;
-        hd_bad_q[ld_list_q] <= ld_bad;
-        rd_ok_q[ld_list_q] <= 1'b1;
-        rd_fill_q[ld_list_q] <= 1'b0;
-        rd_started_q[ld_list_q] <= 1'b0;
-        rd_discard_q[ld_list_q] <= 1'b0;
+      // second packet from the descriptor store
+      if (ld_to_next) begin
+        nx_valid_q[ld_list_q] <= 1'b1;
+        nx_bad_q[ld_list_q] <= ld_bad;
       end
 
       // append
@@ -466,6 +511,9 @@ module rvr_inport_lists #(
           rd_fill_q[trk_ap_list] <= 1'b0;
           rd_started_q[trk_ap_list] <= 1'b0;
           rd_discard_q[trk_ap_list] <= 1'b0;
+        end else if (ap_second) begin
+          nx_valid_q[trk_ap_list] <= 1'b1;
+          nx_bad_q[trk_ap_list] <= ap_bad;
         end
       end
 
@@ -491,26 +539,33 @@ module rvr_inport_lists #(
       end
     end
 
-    if (ld_valid_q) begin
-      hd_slot_q[ld_list_q] <= ld_slot_q;
-      if (lst_count_q[ld_list_q] != ONE_PACKET)
-        lst_hd_next_q[ld_list_q] <= pkt_next_q[ld_slot_q*BUF_ADDR_BITS+:BUF_ADDR_BITS];
-      load_desc(ld_list_q, rf_rdata);
-      rd_slot_q[ld_list_q] <= ld_slot_q;
-      rd_sent_q[ld_list_q] <= {LEN_BITS{1'b0}};
+    if (ld_to_next) begin
+      load_next(ld_list_q, rf_rdata);
+      nx_link_q[ld_list_q] <= ld_link;
+    end
+
+    if (adv_second) begin
+      if (adv_pending) load_desc(adv_list, rf_rdata);
+      else move_next(adv_list);
+      hd_slot_q[adv_list] <= nx_slot_q[adv_list];
+      rd_slot_q[adv_list] <= nx_slot_q[adv_list];
+      rd_sent_q[adv_list] <= {LEN_BITS{1'b0}};
+      if (adv_read) nx_slot_q[adv_list] <= adv_third;
     end
 
     if (trk_ap_valid) begin
       lst_tail_q[trk_ap_list] <= trk_ap_slot;
+      pkt_next_q[lst_tail_q[trk_ap_list]*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= trk_ap_slot;
       if (ap_empty) begin
         hd_slot_q[trk_ap_list] <= trk_ap_slot;
         load_desc(trk_ap_list, trk_ap_desc);
         rd_slot_q[trk_ap_list] <= trk_ap_slot;
         rd_sent_q[trk_ap_list] <= {LEN_BITS{1'b0}};
-      end else if (lst_count_q[trk_ap_list] == ONE_PACKET) begin
-        lst_hd_next_q[trk_ap_list] <= trk_ap_slot;
-      end else begin
-        pkt_next_q[lst_tail_q[trk_ap_list]*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= trk_ap_slot;
+      end else if (ap_second) begin
+        nx_slot_q[trk_ap_list] <= trk_ap_slot;
+        load_next(trk_ap_list, trk_ap_desc);
+      end else if (ap_third) begin
+        nx_link_q[trk_ap_list] <= trk_ap_slot;
       end
     end
 
@@ -528,7 +583,7 @@ module rvr_inport_lists #(
       hd_port_q[index] <= desc[DESC_PORT_LSB+:PORT_BITS];
       hd_level_q[index] <= desc[DESC_LEVEL_LSB+:DESC_LEVEL_BITS];
       hd_rw_q[index] <= desc[DESC_RW_LSB+:HDR_RW_BITS];
-      hd_version_q[index] <= desc[DESC_VERSION_LSB+:VERSION_BITS];
+      hd_tag_q[index] <= desc[DESC_TAG_LSB+:SEG_BITS];
       hd_drop_q[index] <= desc[DESC_DROP_BIT];
       hd_reason_q[index] <= desc[DESC_REASON_LSB+:EVT_BITS];
       hd_pool_q[index] <= desc[DESC_POOL_BIT];
@@ -537,23 +592,130 @@ module rvr_inport_lists #(
     end
   endtask
 
+  task automatic load_next;
+    input [LIST_BITS-1:0] index;
+    input [DESC_BITS-1:0] desc;
+    begin
+      nx_port_q[index] <= desc[DESC_PORT_LSB+:PORT_BITS];
+      nx_level_q[index] <= desc[DESC_LEVEL_LSB+:DESC_LEVEL_BITS];
+      nx_rw_q[index] <= desc[DESC_RW_LSB+:HDR_RW_BITS];
+      nx_tag_q[index] <= desc[DESC_TAG_LSB+:SEG_BITS];
+      nx_drop_q[index] <= desc[DESC_DROP_BIT];
+      nx_reason_q[index] <= desc[DESC_REASON_LSB+:EVT_BITS];
+      nx_pool_q[index] <= desc[DESC_POOL_BIT];
+      nx_class_q[index] <= desc[DESC_HDR_LSB+HDR_CLASS_LSB+:HDR_CLASS_BITS];
+      nx_len_q[index] <= desc[DESC_HDR_LSB+HDR_LEN_LSB+:LEN_BITS];
+    end
+  endtask
+
+  task automatic move_next;
+    input [LIST_BITS-1:0] index;
+    begin
+      hd_port_q[index] <= nx_port_q[index];
+      hd_level_q[index] <= nx_level_q[index];
+      hd_rw_q[index] <= nx_rw_q[index];
+      hd_tag_q[index] <= nx_tag_q[index];
+      hd_drop_q[index] <= nx_drop_q[index];
+      hd_reason_q[index] <= nx_reason_q[index];
+      hd_pool_q[index] <= nx_pool_q[index];
+      hd_class_q[index] <= nx_class_q[index];
+      hd_len_q[index] <= nx_len_q[index];
+    end
+  endtask
+
   // class 0 fence
+  // A head may join the packets in flight only with their segment tag. Once the VC's
+  // segment has moved half the tag space past the tag in flight, we close the fence
+  // until the switch holds none of the VC's class 0 packets. The segment steps by at
+  // most one per cycle, so the bit is set long before an old tag can compare equal.
   integer v;
   integer v_1;
+  integer v_2;
+  reg [INFLIGHT_BITS-1:0] fence_inflight_next[0:VCS-1];
+  reg [SEG_BITS-1:0] fence_distance[0:VCS-1];
+
+  always @(*) begin
+    for (v_2 = 0; v_2 < VCS; v_2 = v_2 + 1) begin
+      fence_inflight_next[v_2] = fence_inflight_q[v_2] +
+          {{(INFLIGHT_BITS - 1) {1'b0}}, gnt_launch_c0 && gnt_vc == v_2[VC_BITS-1:0]} -
+          {{(INFLIGHT_BITS - DEP_BITS) {1'b0}}, dep_c0[v_2*DEP_BITS+:DEP_BITS]};
+      fence_distance[v_2] = ord_segment_q[v_2*SEG_BITS+:SEG_BITS] - fence_tag_q[v_2];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (v = 0; v < VCS; v = v + 1) begin
-        fence_version_q[v]  <= {VERSION_BITS{1'b0}};
+        fence_tag_q[v] <= {SEG_BITS{1'b0}};
         fence_inflight_q[v] <= {INFLIGHT_BITS{1'b0}};
       end
+      fence_stale_q <= {VCS{1'b0}};
     end else begin
       for (v = 0; v < VCS; v = v + 1) begin
-        fence_inflight_q[v] <= fence_inflight_q[v] +
-            {{(INFLIGHT_BITS - 1) {1'b0}}, gnt_launch_c0 && gnt_vc == v[VC_BITS-1:0]} -
-            {{(INFLIGHT_BITS - DEP_BITS) {1'b0}}, dep_c0[v*DEP_BITS+:DEP_BITS]};
+        fence_inflight_q[v] <= fence_inflight_next[v];
+        fence_stale_q[v] <= (fence_inflight_q[v] != {INFLIGHT_BITS{1'b0}}) &&
+            (fence_inflight_next[v] != {INFLIGHT_BITS{1'b0}}) &&
+            (fence_stale_q[v] || fence_distance[v] >= SEG_HALF);
       end
-      if (gnt_launch_c0) fence_version_q[gnt_vc] <= hd_version_q[gnt_list];
+      if (gnt_launch_c0) fence_tag_q[gnt_vc] <= hd_tag_q[gnt_list];
+    end
+  end
+
+  // remap fence
+  // A class 0 head that carries the remap fence waits until every class 0 packet of
+  // the fence VC that had arrived before it has gone. Once open it stays open, so a
+  // long wait afterwards cannot wrap the modular compare.
+  integer f;
+  reg [VCS-1:0] remap_open;
+  reg [FENCE_CNT_BITS-1:0] remap_margin[0:VCS-1];
+
+  always @(*) begin
+    for (f = 0; f < VCS; f = f + 1) begin
+      remap_margin[f] = ord_gone_q[hd_remap_vc_q[f]*FENCE_CNT_BITS+:FENCE_CNT_BITS] -
+          hd_remap_target_q[f];
+      remap_open[f] = !remap_margin[f][FENCE_CNT_BITS-1];
+    end
+  end
+
+  wire [VC_BITS-1:0] ap_c0 = list_vc_of(trk_ap_list);
+  wire [VC_BITS-1:0] adv_c0 = list_vc_of(adv_list);
+  wire [VC_BITS-1:0] ld_c0 = list_vc_of(ld_list_q);
+  wire ap_is_c0 = (trk_ap_list >= C0_BASE[LIST_BITS-1:0]);
+  wire adv_is_c0 = (adv_list >= C0_BASE[LIST_BITS-1:0]);
+  wire ld_is_c0 = (ld_list_q >= C0_BASE[LIST_BITS-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_remap_q <= {VCS{1'b0}};
+      nx_remap_q <= {VCS{1'b0}};
+    end else begin
+      hd_remap_q <= hd_remap_q & ~remap_open;
+      if (ld_to_next && ld_is_c0) nx_remap_q[ld_c0] <= rf_rdata[DESC_FENCE_BIT];
+      if (adv_second && adv_is_c0) begin
+        hd_remap_q[adv_c0] <= adv_pending ? rf_rdata[DESC_FENCE_BIT] : nx_remap_q[adv_c0];
+      end
+      if (trk_ap_valid && ap_is_c0 && ap_empty) hd_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
+      if (trk_ap_valid && ap_is_c0 && ap_second) nx_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ld_to_next && ld_is_c0) begin
+      nx_remap_vc_q[ld_c0] <= rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS];
+      nx_remap_target_q[ld_c0] <= rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS];
+    end
+    if (adv_second && adv_is_c0) begin
+      hd_remap_vc_q[adv_c0] <= adv_pending ? rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS] : nx_remap_vc_q[adv_c0];
+      hd_remap_target_q[adv_c0] <= adv_pending ? rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS] :
+          nx_remap_target_q[adv_c0];
+    end
+    if (trk_ap_valid && ap_is_c0 && ap_empty) begin
+      hd_remap_vc_q[ap_c0] <= trk_ap_desc[DESC_FENCE_VC_LSB+:VC_BITS];
+      hd_remap_target_q[ap_c0] <= trk_ap_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
+    end
+    if (trk_ap_valid && ap_is_c0 && ap_second) begin
+      nx_remap_vc_q[ap_c0] <= trk_ap_desc[DESC_FENCE_VC_LSB+:VC_BITS];
+      nx_remap_target_q[ap_c0] <= trk_ap_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
     end
   end
 
@@ -630,6 +792,7 @@ module rvr_inport_lists #(
     lst_ret_pool_q <= hd_pool_q[gnt_list];
     lst_ret_vc_q <= gnt_vc;
     lst_drop_vc_q <= gnt_vc;
+    lst_drop_c0_q <= (hd_class_q[gnt_list] == 2'd0);
   end
 
 endmodule

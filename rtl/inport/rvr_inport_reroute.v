@@ -1,8 +1,9 @@
-// Re-route engine of the input port. It takes one list head whose output is no
-// longer usable, fetches its header from the descriptor store and sends it through
-// the route pipeline in a cycle that carries no new header. A class 1-3 head leaves
-// its list first and is appended to its new list with the result; a class 0 head
-// stays in place and takes the new result there.
+// Re-route engine of the input port. It takes list heads whose output is no longer
+// usable, fetches each header from the descriptor store and sends it through the
+// route pipeline in a cycle that carries no new header. A class 1-3 head leaves its
+// list while its header is fetched and is appended to its new list with the result.
+// A class 0 head stays in place and takes the new result there. The result travels
+// with the request, so the next head is taken in the cycle the last one is issued.
 module rvr_inport_reroute #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -25,9 +26,7 @@ module rvr_inport_reroute #(
     rr_issue,
     rr_desc,
     rr_list,
-    rr_slot,
-    rr_class0,
-    trk_rr_done
+    rr_slot
 );
 
   `include "rvr_defs.vh"
@@ -44,7 +43,6 @@ module rvr_inport_reroute #(
   localparam [STATE_BITS-1:0] ST_HOLD = 3'd2;
   localparam [STATE_BITS-1:0] ST_POP = 3'd3;
   localparam [STATE_BITS-1:0] ST_ISSUE = 3'd4;
-  localparam [STATE_BITS-1:0] ST_WAIT = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -73,17 +71,19 @@ module rvr_inport_reroute #(
   output reg [DESC_BITS-1:0] rr_desc;
   output reg [LIST_BITS-1:0] rr_list;
   output reg [BUF_ADDR_BITS-1:0] rr_slot;
-  output wire rr_class0;
-  input wire trk_rr_done;
 
   reg [STATE_BITS-1:0] rr_state_q;
+  wire rr_class0;
+
+  // A new head is marked and fetched when the engine is idle or issues this cycle.
+  wire rr_take = (rr_state_q == ST_IDLE) || ((rr_state_q == ST_ISSUE) && !ing_pin_hdr);
 
   assign rr_class0 = (rr_list >= C0_BASE[LIST_BITS-1:0]);
-  assign rr_mark_valid = (rr_state_q == ST_IDLE) && lst_rr_cand_valid;
+  assign rr_mark_valid = rr_take && lst_rr_cand_valid;
   assign rr_mark_list = lst_rr_cand_list;
-  assign rr_rf_req = (rr_state_q == ST_FETCH);
-  assign rr_rf_slot = rr_slot;
-  assign rr_pop_valid = (rr_state_q == ST_POP);
+  assign rr_rf_req = (rr_state_q == ST_FETCH) || rr_mark_valid;
+  assign rr_rf_slot = (rr_state_q == ST_FETCH) ? rr_slot : lst_rr_cand_slot;
+  assign rr_pop_valid = ((rr_state_q == ST_HOLD) && !rr_class0) || (rr_state_q == ST_POP);
   assign rr_pop_list = rr_list;
   assign rr_issue = (rr_state_q == ST_ISSUE) && !ing_pin_hdr;
 
@@ -92,13 +92,20 @@ module rvr_inport_reroute #(
       rr_state_q <= ST_IDLE;
     end else begin
       case (rr_state_q)
-        ST_IDLE:  if (lst_rr_cand_valid) rr_state_q <= ST_FETCH;
+        ST_IDLE: begin
+          if (rr_mark_valid) rr_state_q <= lst_rr_rf_ack ? ST_HOLD : ST_FETCH;
+        end
         ST_FETCH: if (lst_rr_rf_ack) rr_state_q <= ST_HOLD;
-        ST_HOLD:  rr_state_q <= rr_class0 ? ST_ISSUE : ST_POP;
-        ST_POP:   if (lst_rr_pop_ack) rr_state_q <= ST_ISSUE;
-        ST_ISSUE: if (!ing_pin_hdr) rr_state_q <= ST_WAIT;
-        ST_WAIT:  if (trk_rr_done) rr_state_q <= ST_IDLE;
-        default:  rr_state_q <= ST_IDLE;
+        ST_HOLD: begin
+          if (rr_class0 || lst_rr_pop_ack) rr_state_q <= ST_ISSUE;
+          else rr_state_q <= ST_POP;
+        end
+        ST_POP: if (lst_rr_pop_ack) rr_state_q <= ST_ISSUE;
+        ST_ISSUE: begin
+          if (rr_mark_valid) rr_state_q <= lst_rr_rf_ack ? ST_HOLD : ST_FETCH;
+          else if (!ing_pin_hdr) rr_state_q <= ST_IDLE;
+        end
+        default: rr_state_q <= ST_IDLE;
       endcase
     end
   end

@@ -370,3 +370,176 @@ function automatic void expect_modes_from(int first);
     if (reason != 0) expect_evt[reason]++;
   end
 endfunction
+
+// One flow of back-to-back packets from one VC to one output, for every length and
+// for an unordered and the ordered class. The row lane must carry one flit per cycle
+// from the header of the fifth packet to the tail of the last.
+localparam int RATE_PACKETS = 40;
+localparam int RATE_SKIP = 4;
+
+task automatic test_rate();
+  int ids[$];
+  int flits, cycles;
+  start();
+  crd_delay = 0;
+  row_delay = 0;
+  for (int cls = 0; cls < 2; cls++) begin
+    for (int len = 1; len <= MAX_PKT; len++) begin
+      ids.delete();
+      for (int i = 0; i < RATE_PACKETS; i++)
+        ids.push_back(new_packet(3, len, OWN_GROUP, OWN_ROUTER, 2, 1 - cls, 32'd0, MODE_NORMAL));
+      drain("rate");
+      flits  = (RATE_PACKETS - RATE_SKIP) * len;
+      cycles = last_row_cycle[ids[RATE_PACKETS-1]] - first_row_cycle[ids[RATE_SKIP]] + 1;
+      $display("single flow: class %0d length %0d, %0d flits in %0d cycles (%0.3f per cycle)",
+               1 - cls, len, flits, cycles, real'(flits) / cycles);
+      if (cycles != flits)
+        fail($sformatf("single flow of length %0d class %0d left gaps on the row lane", len,
+                       1 - cls));
+    end
+  end
+  expect_modes();
+  finish_test("rate");
+endtask
+
+// Class 0 tags through a wrap of the 8-bit route version. P waits behind Q, whose tag
+// differs, while the version moves on by 256, and H arrives with P's 8-bit version.
+// H must not enter the switch while P is in it. The second half wraps the version
+// while the older packet is already in the switch.
+task automatic c0_packet(output int id, input int vc);
+  id = new_packet(vc, 2, OWN_GROUP, OWN_ROUTER, 1, 0, 32'd0, MODE_NORMAL);
+endtask
+
+task automatic step_version(int steps);
+  for (int k = 0; k < steps; k++) begin
+    version = version + 1;
+    wait_cycles(1);
+  end
+  wait_cycles(5);
+endtask
+
+task automatic test_version_wrap();
+  int q, p, h, a, b;
+  start();
+  dep_hold = 1;
+  c0_packet(q, 0);
+  while (!pkts[q].delivered) wait_cycles(1);
+  step_version(1);
+  c0_packet(p, 0);
+  wait_cycles(60);
+  if (first_row_cycle.exists(p)) fail("P entered the switch beside an older tag");
+  step_version(256);
+  c0_packet(h, 0);
+  wait_cycles(60);
+  dep_budget = 1;
+  dep_hold   = 0;
+  while (!pkts[p].delivered) wait_cycles(1);
+  wait_cycles(60);
+  if (first_row_cycle.exists(h)) fail("H entered the switch while P was in it");
+  dep_budget = -1;
+  drain("version wrap before launch");
+  if (!pkts[h].delivered || first_row_cycle[h] <= dep_cycle[p])
+    fail("H did not wait for the departure of P");
+
+  dep_hold = 1;
+  c0_packet(a, 0);
+  while (!pkts[a].delivered) wait_cycles(1);
+  step_version(256);
+  c0_packet(b, 0);
+  wait_cycles(60);
+  if (first_row_cycle.exists(b)) fail("B entered the switch while A was in it");
+  dep_hold = 0;
+  drain("version wrap after launch");
+  if (!pkts[b].delivered || first_row_cycle[b] <= dep_cycle[a])
+    fail("B did not wait for the departure of A");
+  $display("version wrap: H waited for P, B waited for A");
+  expect_modes();
+  finish_test("version_wrap");
+endtask
+
+// Remap fence at the next router (design review D5 and C3). Two class 0 packets of
+// VC 3 are in the switch when F arrives on VC 5 with fence VC 3, and a third arrives
+// after F. F must stay out of the switch until the first two have gone, and must not
+// wait for the third. A second fenced packet must not wait for a VC 3 packet that is
+// dropped at this input.
+localparam int FENCE_VC = 3;
+localparam int FENCED_VC = 5;
+
+task automatic test_remap_fence();
+  int a1, a2, a3, f, d, a4, g;
+  bit [31:0] rw = '0;
+  start();
+  rw[25] = 1'b1;
+  rw[29:26] = 4'(FENCE_VC);
+  dep_hold = 1;
+  c0_packet(a1, FENCE_VC);
+  c0_packet(a2, FENCE_VC);
+  while (!pkts[a1].delivered || !pkts[a2].delivered) wait_cycles(1);
+  f = new_packet(FENCED_VC, 1, OWN_GROUP, OWN_ROUTER, 2, 0, rw, MODE_NORMAL);
+  while (pkts[f].inject_cycle < 0) wait_cycles(1);
+  c0_packet(a3, FENCE_VC);
+  while (!pkts[a3].delivered) wait_cycles(1);
+  wait_cycles(60);
+  if (first_row_cycle.exists(f)) fail("F entered the switch before any VC 3 packet had gone");
+  dep_budget = 1;
+  dep_hold   = 0;
+  wait_cycles(60);
+  if (first_row_cycle.exists(f)) fail("F entered the switch with one older VC 3 packet left");
+  dep_budget = 1;
+  for (int k = 0; k < 100 && !first_row_cycle.exists(f); k++) wait_cycles(1);
+  if (!first_row_cycle.exists(f)) fail("F still waits after both older VC 3 packets had gone");
+  else if (first_row_cycle[f] <= dep_cycle[a2]) fail("F left before the departure of a2");
+  if (dep_cycle.exists(a3)) fail("the notice of a3 was let through");
+  dep_budget = -1;
+  drain("remap fence");
+
+  // a dropped VC 3 packet counts as gone
+  dep_hold = 1;
+  d = new_packet(FENCE_VC, 2, 2, 0, 1, 0, 32'd0, MODE_NORMAL);
+  c0_packet(a4, FENCE_VC);
+  while (!pkts[a4].delivered) wait_cycles(1);
+  g = new_packet(FENCED_VC, 1, OWN_GROUP, OWN_ROUTER, 2, 0, rw, MODE_NORMAL);
+  wait_cycles(60);
+  if (first_row_cycle.exists(g)) fail("G entered the switch before a4 had gone");
+  dep_hold = 0;
+  drain("remap fence with a drop");
+  if (!pkts[g].delivered || first_row_cycle[g] <= dep_cycle[a4])
+    fail("G did not wait for the departure of a4");
+  $display("remap fence: F left %0d cycles after the second notice, G after a4",
+           first_row_cycle[f] - dep_cycle[a2]);
+  expect_modes();
+  finish_test("remap_fence");
+endtask
+
+// Re-route rate. Packets of every class queue toward one local port behind held row
+// credits, that port becomes unusable, and each head is routed again to the other. The figure is
+// the number of cycles from the mask change until the last re-route result.
+localparam int RR_PACKETS = 48;
+
+int rr_last_cycle = 0;
+always @(posedge clk) if (rst_n && dut.trk_done && dut.trk_reroute_s3) rr_last_cycle <= cyc;
+
+task automatic test_reroute_rate();
+  int change, events, port;
+  start();
+  tile_hold = '1;
+  for (int i = 0; i < RR_PACKETS; i++)
+    void'(new_packet(i % VCS, 1, OWN_GROUP, 0, 0, (i / VCS) % 4, 32'd0, MODE_NORMAL));
+  while (!all_sent()) wait_cycles(1);
+  wait_cycles(30);
+  events = evt_total(EVT_REROUTE);
+  port = pkts[0].delivered_port;
+  if (port < 0) port = 1;
+  usable[port] = 1'b0;
+  version = version + 1;
+  change = cyc;
+  wait_cycles(400);
+  $display("re-route rate: %0d re-routes, the last %0d cycles after the mask change",
+           evt_total(EVT_REROUTE) - events, rr_last_cycle - change);
+  tile_hold = '0;
+  drain("reroute rate");
+  usable[port] = 1'b1;
+  version = version + 1;
+  expect_modes();
+  finish_test("reroute_rate");
+endtask

@@ -491,8 +491,14 @@ module tb_inport;
     int due;
     int vc;
     bit c0;
+    int id;
   } dep_t;
   dep_t dep_q[$];
+
+  // departure notices can be held, or let through a given number at a time
+  bit dep_hold = 0;
+  int dep_budget = -1;
+  int dep_cycle[int];
 
   // packet open on each list key
   int open_id[int];
@@ -503,6 +509,7 @@ module tb_inport;
   int delivered_flits = 0;
   int row_flits = 0;
   int first_row_cycle[int];
+  int last_row_cycle[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -594,11 +601,13 @@ module tb_inport;
           automatic dep_t d;
           pkts[id].deliveries++;
           pkts[id].delivered = 1;
+          last_row_cycle[id] = cyc;
           pkts[id].stomped   = row_stomp;
           open_id.delete(key);
           d.due = cyc + dep_delay;
           d.vc  = row_vc;
           d.c0  = (row_class == 0);
+          d.id  = id;
           dep_q.push_back(d);
         end
       end
@@ -628,8 +637,10 @@ module tb_inport;
           all_n[v] = 0;
           c0_n[v]  = 0;
         end
-        while (dep_q.size() > 0 && dep_q[0].due <= cyc) begin
+        while (dep_q.size() > 0 && dep_q[0].due <= cyc && !dep_hold && dep_budget != 0) begin
           automatic dep_t d = dep_q.pop_front();
+          if (dep_budget > 0) dep_budget--;
+          dep_cycle[d.id] = cyc;
           all_n[d.vc]++;
           if (d.c0) c0_n[d.vc]++;
         end
@@ -673,12 +684,13 @@ module tb_inport;
         );
       if (dut.u_lists.adv_valid)
         $display(
-            "%0d advance list %0d collapse %0d next %0d bypass %0d",
+            "%0d advance list %0d count %0d pending %0d third %0d read %0d",
             cyc,
             dut.u_lists.adv_list,
-            dut.u_lists.adv_collapse,
-            dut.u_lists.adv_next,
-            dut.u_lists.adv_bypass
+            dut.u_lists.adv_count,
+            dut.u_lists.adv_pending,
+            dut.u_lists.adv_third,
+            dut.u_lists.adv_read
         );
       if (dut.u_lists.ld_valid_q)
         $display("%0d load list %0d slot %0d", cyc, dut.u_lists.ld_list_q, dut.u_lists.ld_slot_q);
@@ -962,6 +974,10 @@ module tb_inport;
       "advert": test_advert();
       "localhop": test_localhop();
       "reroute": test_reroute();
+      "rate": test_rate();
+      "version_wrap": test_version_wrap();
+      "remap_fence": test_remap_fence();
+      "reroute_rate": test_reroute_rate();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", name);
     endcase
