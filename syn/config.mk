@@ -24,7 +24,12 @@ export VERILOG_TOP_PARAMS = $(RVR_PARAMS)
 export SDC_FILE = $(RVR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# SAT-based resource sharing alone took ten minutes on a radix-64 tile, so it is off.
+export SYNTH_ARGS = -noabc -noshare
+# The speed script maps five times over, and on the radix-64 control plane it had not
+# finished after 25 minutes, so the units are mapped once with the area script. It
+# still maps against the clock period.
+export ABC_AREA = 1
 # rvr_depart loops over every input and VC at once, past slang's default unroll limit
 export SYNTH_SLANG_ARGS = --unroll-limit 1000000
 

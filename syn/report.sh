@@ -32,8 +32,9 @@ for design in "$@"; do
     fail "$design: no $stat"
     continue
   fi
-  cells=$(awk '$2 == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
-  macros=$(awk '$2 ~ /^fake(ram|regfile)/ && $1 ~ /^[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
+  # count, area and name on each line of the Yosys statistics
+  cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
+  macros=$(awk '$NF ~ /^fake(ram|regfile)/ && $1 ~ /^[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
   if [[ -z $cells ]]; then
     fail "$design: no cell count in $stat"
     continue

@@ -34,28 +34,13 @@ module rvr_depart #(
   output reg [COUNTERS*DEP_BITS-1:0] dep_c0_q;
 
   // Every notice is decoded to one bit per input and one per VC, and each counter adds
-  // its bits with constant indices. Indexing the counters by the notice instead would
-  // chain one read-modify-write of the whole array per output.
-  wire    [    RADIX-1:0] port_hit  [   0:RADIX-1];
-  wire    [      VCS-1:0] vc_hit    [   0:RADIX-1];
-  reg     [PART_BITS-1:0] part_all  [0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [PART_BITS-1:0] part_c0   [0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [PART_BITS-1:0] part_all_q[0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [PART_BITS-1:0] part_c0_q [0:TILE_DIM-1] [0:COUNTERS-1];
-  reg     [ DEP_BITS-1:0] sum_all   [0:COUNTERS-1];
-  reg     [ DEP_BITS-1:0] sum_c0    [0:COUNTERS-1];
-  reg                     hit;
-  integer                 c;
-  integer                 j;
-  integer                 p;
-  integer                 v;
-  integer                 rc;
-  integer                 rk;
-  integer                 sc;
-  integer                 sk;
-  integer                 dk;
+  // its own bits in a block of its own. One procedural loop over all counters, indexed
+  // by the notice, would chain a read-modify-write of the whole array per output and
+  // takes the synthesis front end far too long at radix 64.
+  wire [RADIX-1:0] port_hit[0:RADIX-1];
+  wire [  VCS-1:0] vc_hit  [0:RADIX-1];
 
-  genvar g, h;
+  genvar g, h, c, p, v;
   generate
     for (g = 0; g < RADIX; g = g + 1) begin : g_decode
       for (h = 0; h < RADIX; h = h + 1) begin : g_port
@@ -67,66 +52,70 @@ module rvr_depart #(
         assign vc_hit[g][h] = (out_dep_invc_q[g*VC_BITS+:VC_BITS] == INVC);
       end
     end
-  endgenerate
 
-  // column counts
-  always @(*) begin
-    for (c = 0; c < TILE_DIM; c = c + 1) begin
-      for (p = 0; p < RADIX; p = p + 1) begin
-        for (v = 0; v < VCS; v = v + 1) begin
-          part_all[c][p*VCS+v] = {PART_BITS{1'b0}};
-          part_c0[c][p*VCS+v]  = {PART_BITS{1'b0}};
-          for (j = 0; j < TILE_DIM; j = j + 1) begin
-            hit = port_hit[j*TILE_DIM+c][p] && vc_hit[j*TILE_DIM+c][v];
-            part_all[c][p*VCS+v] = part_all[c][p*VCS+v] + {{(PART_BITS - 1) {1'b0}}, hit};
-            part_c0[c][p*VCS+v] = part_c0[c][p*VCS+v]
-                + {{(PART_BITS - 1) {1'b0}}, hit && out_dep_class0_q[j*TILE_DIM+c]};
+    for (p = 0; p < RADIX; p = p + 1) begin : g_inport
+      for (v = 0; v < VCS; v = v + 1) begin : g_invc
+        localparam integer IDX = p * VCS + v;
+        reg     [TILE_DIM*PART_BITS-1:0] part_all_q;
+        reg     [TILE_DIM*PART_BITS-1:0] part_c0_q;
+        reg     [          DEP_BITS-1:0] sum_all;
+        reg     [          DEP_BITS-1:0] sum_c0;
+        integer                          sc;
+
+        // column counts
+        for (c = 0; c < TILE_DIM; c = c + 1) begin : g_column
+          wire    [ TILE_DIM-1:0] hit;
+          wire    [ TILE_DIM-1:0] hit_c0;
+          reg     [PART_BITS-1:0] count_all;
+          reg     [PART_BITS-1:0] count_c0;
+          integer                 b;
+
+          for (h = 0; h < TILE_DIM; h = h + 1) begin : g_row
+            assign hit[h] = port_hit[h*TILE_DIM+c][p] && vc_hit[h*TILE_DIM+c][v];
+            assign hit_c0[h] = hit[h] && out_dep_class0_q[h*TILE_DIM+c];
+          end
+
+          always @(*) begin
+            count_all = {PART_BITS{1'b0}};
+            count_c0  = {PART_BITS{1'b0}};
+            for (b = 0; b < TILE_DIM; b = b + 1) begin
+              count_all = count_all + {{(PART_BITS - 1) {1'b0}}, hit[b]};
+              count_c0  = count_c0 + {{(PART_BITS - 1) {1'b0}}, hit_c0[b]};
+            end
+          end
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              part_all_q[c*PART_BITS+:PART_BITS] <= {PART_BITS{1'b0}};
+              part_c0_q[c*PART_BITS+:PART_BITS]  <= {PART_BITS{1'b0}};
+            end else begin
+              part_all_q[c*PART_BITS+:PART_BITS] <= count_all;
+              part_c0_q[c*PART_BITS+:PART_BITS]  <= count_c0;
+            end
+          end
+        end
+
+        // sum over the columns
+        always @(*) begin
+          sum_all = {DEP_BITS{1'b0}};
+          sum_c0  = {DEP_BITS{1'b0}};
+          for (sc = 0; sc < TILE_DIM; sc = sc + 1) begin
+            sum_all = sum_all + {{(DEP_BITS - PART_BITS) {1'b0}}, part_all_q[sc*PART_BITS+:PART_BITS]};
+            sum_c0 = sum_c0 + {{(DEP_BITS - PART_BITS) {1'b0}}, part_c0_q[sc*PART_BITS+:PART_BITS]};
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            dep_all_q[IDX*DEP_BITS+:DEP_BITS] <= {DEP_BITS{1'b0}};
+            dep_c0_q[IDX*DEP_BITS+:DEP_BITS]  <= {DEP_BITS{1'b0}};
+          end else begin
+            dep_all_q[IDX*DEP_BITS+:DEP_BITS] <= sum_all;
+            dep_c0_q[IDX*DEP_BITS+:DEP_BITS]  <= sum_c0;
           end
         end
       end
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (rc = 0; rc < TILE_DIM; rc = rc + 1) begin
-        for (rk = 0; rk < COUNTERS; rk = rk + 1) begin
-          part_all_q[rc][rk] <= {PART_BITS{1'b0}};
-          part_c0_q[rc][rk]  <= {PART_BITS{1'b0}};
-        end
-      end
-    end else begin
-      for (rc = 0; rc < TILE_DIM; rc = rc + 1) begin
-        for (rk = 0; rk < COUNTERS; rk = rk + 1) begin
-          part_all_q[rc][rk] <= part_all[rc][rk];
-          part_c0_q[rc][rk]  <= part_c0[rc][rk];
-        end
-      end
-    end
-  end
-
-  // sum over the columns
-  always @(*) begin
-    for (sk = 0; sk < COUNTERS; sk = sk + 1) begin
-      sum_all[sk] = {DEP_BITS{1'b0}};
-      sum_c0[sk]  = {DEP_BITS{1'b0}};
-      for (sc = 0; sc < TILE_DIM; sc = sc + 1) begin
-        sum_all[sk] = sum_all[sk] + {{(DEP_BITS - PART_BITS) {1'b0}}, part_all_q[sc][sk]};
-        sum_c0[sk]  = sum_c0[sk] + {{(DEP_BITS - PART_BITS) {1'b0}}, part_c0_q[sc][sk]};
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dep_all_q <= {(COUNTERS * DEP_BITS) {1'b0}};
-      dep_c0_q  <= {(COUNTERS * DEP_BITS) {1'b0}};
-    end else begin
-      for (dk = 0; dk < COUNTERS; dk = dk + 1) begin
-        dep_all_q[dk*DEP_BITS+:DEP_BITS] <= sum_all[dk];
-        dep_c0_q[dk*DEP_BITS+:DEP_BITS]  <= sum_c0[dk];
-      end
-    end
-  end
+  endgenerate
 
 endmodule
