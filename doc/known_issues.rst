@@ -32,8 +32,10 @@ Unmet checks and runs
 
    * - check
      - state
-   * - make synth, make pnr
-     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
+   * - make synth
+     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, worst setup slack +772 ps at the slow corner). The tile and the output port were still in ABC mapping after 55 minutes, and the input port and the departure network were stopped for lack of memory on the shared machine, so their timing at 450 MHz is not known. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage. No failing path has been fixed yet.
+   * - make pnr
+     - Not run.
    * - radix-64 top-level simulation
      - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
    * - input stall during reconfiguration

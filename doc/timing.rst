@@ -1,0 +1,101 @@
+Synthesis and timing
+====================
+
+The router is synthesized for ASAP7 at 450 MHz (2,222 ps) with the OpenROAD
+flow. The whole radix-64 router is too large for one synthesis run, so
+``make synth`` takes each unit alone at the product sizes (radix 64, 512-flit
+buffers) from ``syn/config.mk`` and ``syn/constraint.sdc``, and
+``make synth-<unit>`` runs one of them. ``syn/report.sh`` then prints the
+cells, the macros and the worst slack of every run. It fails when a report, a
+section of it or a slack value is missing.
+
+Constraints
+-----------
+
+There is one clock, ``core_clock`` on ``clk``. Every other input and output
+has a maximum delay of a quarter of the period (556 ps) and a minimum delay of
+2% (44 ps), which stand for the neighbouring unit's own logic and wiring. The
+top-level ``rst_n`` is the only false path, because it reaches only
+``rvr_reset_sync``, which asserts asynchronously and releases on the clock.
+There is no multicycle path.
+
+Resets are not buffered before placement, so the timing after synthesis
+(``syn/timing.tcl``) checks data pins only and leaves recovery and removal to
+``make pnr``. Setup is read at the slow corner (``WC``) and hold at the fast
+corner (``BC``). The macro libraries have one corner, which both corners use.
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - setting
+     - reason
+   * - ``SYNTH_ARGS = -noabc -noshare``
+     - ``-noabc`` keeps Yosys from mapping adders to ripple chains before ABC. SAT-based resource sharing took ten minutes on one tile and is turned off.
+   * - ``ABC_AREA = 1``
+     - the speed script maps five times over and had not finished the control plane after 25 minutes. The area script maps once, still against the clock period.
+
+Results at radix 64
+-------------------
+
+Slack is in picoseconds after synthesis, with ideal clocks and the wire
+parasitics of the platform's RC settings. A unit without figures did not
+finish here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 16 16 28
+
+   * - unit
+     - cells
+     - macros
+     - setup slack, WC
+     - hold slack, BC
+     - make target
+   * - ``rvr_ctrl``
+     - 72,054
+     - 0
+     - +772
+     - +34
+     - ``make synth-rvr_ctrl``
+   * - ``rvr_tile`` (row 7, column 7)
+     - not finished
+     -
+     -
+     -
+     - ``make synth-rvr_tile``
+   * - ``rvr_outport`` (port 63)
+     - not finished
+     -
+     -
+     -
+     - ``make synth-rvr_outport``
+   * - ``rvr_inport`` (port 63, with ``rvr_route``)
+     - not finished
+     -
+     -
+     -
+     - ``make synth-rvr_inport``
+   * - ``rvr_depart``
+     - not finished
+     -
+     -
+     -
+     - ``make synth-rvr_depart``
+
+The worst setup path of the control plane runs from the AXI write-address
+skid buffer to a per-port reserved-VC register.
+
+Failing paths
+-------------
+
+No failing path has been measured yet, so none has been fixed by pipelining.
+The departure network was restructured before its first run. It used to index
+its counter array by each notice inside one procedural loop, which chains a
+read-modify-write of the whole array per output, and the synthesis front end
+did not get past it. It now decodes each notice to one bit per input and VC
+and adds the bits of each counter in a block of its own, with the same two
+cycles of latency.

@@ -48,7 +48,7 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
 | adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
-| timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane (`rvr_ctrl`): 72,054 cells, no macros, worst setup slack +772 ps. Input port, tile, output port and departure network not finished (see `doc/timing.rst`) | `make synth-rvr_ctrl` and the other `make synth-<unit>` targets |
 
 ## Contents
 
@@ -78,7 +78,7 @@ tools, installs what is missing and runs it.
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make throughput` and `make top-r64`
 (radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
-(OpenROAD flow with ASAP7; `make pnr` lays out `rvr_inport`, `rvr_tile` and
+(OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
 `syn/config.mk` and `syn/constraint.sdc`). The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
