@@ -79,6 +79,12 @@ finish here.
      -
      -
      - ``make synth-rvr_inport``
+   * - ``rvr_route`` alone (port 63)
+     - 20,994
+     - 8
+     - +905
+     - +34
+     - flow run with ``DESIGN_NAME=rvr_route``, parameters ``RADIX 64 PORT_ID 63``
    * - ``rvr_depart``
      - not finished
      -
@@ -87,7 +93,11 @@ finish here.
      - ``make synth-rvr_depart``
 
 The worst setup path of the control plane runs from the AXI write-address
-skid buffer to a per-port reserved-VC register.
+skid buffer to a per-port reserved-VC register. The route lookup was also run
+alone, because it was a suspect for the input port. With the quarter-period
+input delay on its ports its worst path runs from the header input to the
+address of a group-table macro, and the second-cycle selection stage is not
+among the failing paths.
 
 Failing paths
 -------------
