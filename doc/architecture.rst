@@ -88,6 +88,9 @@ prefix and its inputs the prefix of the unit that drives them.
    * - ``sta_``
      - event totals
      - ``rtl/ctrl``
+   * - ``cnt_``
+     - per-port statistics counters
+     - ``rtl/ctrl``
 
 Shared constants are in ``rtl/include/rvr_defs.vh`` (formats and encodings),
 ``rtl/include/rvr_sizes.vh`` (sizes derived from ``RADIX`` and
@@ -510,8 +513,8 @@ Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 
 One instance. It holds the AXI4-Lite slave, the register file, the bank state
 and table command sequencing, the link state unit (usable mask and route
-version), the event totals and the interrupts. Its outputs are registered and
-fan out to every port.
+version), the event totals, the per-port counters and the interrupts. Its
+outputs are registered and fan out to every port.
 
 .. list-table::
    :header-rows: 1
@@ -560,6 +563,88 @@ fan out to every port.
      - in
      - [RADIX] of VCS
      - received VC-empty vectors (status)
+   * - ``rvr_in_flit_valid``, ``rvr_in_flit_head``, ``rvr_out_flit_valid``, ``rvr_out_flit_head``
+     - in
+     - RADIX each
+     - flits and headers at the pins, for the per-port counters
+   * - ``out_crd_excess_q``
+     - in
+     - RADIX
+     - credit excess reported by each output
+   * - ``cfg_ds_shared_q``, ``cfg_ds_rsv_q``
+     - out
+     - [RADIX] of 10, [RADIX] of VCS
+     - credit limits of each next router's input (``PORT_DS_POOL``)
+
+The register bus inside ``rvr_ctrl`` carries one write and one read per cycle
+from the AXI front end (``rvr_ctrl_axil``) to every register part. Each part
+decodes its own addresses and drives zero data when it is not addressed, and
+``rvr_ctrl`` ORs the parts together. An address that no part claims answers
+DECERR, so a new part only adds its own hit and data terms. A write stays on
+the bus until its part reports it done (table commands), and so does a read
+(per-port counters). Every other part answers in the cycle it is addressed.
+
+Per-port counters
+~~~~~~~~~~~~~~~~~
+
+``rvr_ctrl_counters`` keeps 19 counters for each port: one per event code 1
+to 15 and the four flit and header counts. Storing 64 x 19 x 64 bits
+(77,824 bits) in flops is out of the question, and a RAM gives one
+read-modify-write per cycle, while one port alone can raise several counters
+by up to four in one cycle. We therefore split each counter in two:
+
+* a 9-bit pre-counter in flops, which takes every increment of its counter in
+  the cycle it happens;
+* the 64-bit count in a ``rvr_rf_1r1w`` of 128 x 64 bits, one for each group
+  of four ports (``rvr_ctrl_cnt_bank``), addressed as {port in bank, counter}.
+
+Each bank does one read-modify-write per cycle. A sweep pointer walks the 76
+counters of its four ports, and each step moves the whole pre-counter into
+RAM and restarts it with the increments of that cycle, so nothing is lost in
+the handover. The add is split into two stages (low 32 bits plus the
+pre-counter with the carry registered, then the high 32 bits plus the carry)
+to meet 2.222 ns. A result is forwarded to a later access of the same word
+from stage 2 (low half) and stage 3 (whole word, which covers the RAM's
+old-data answer when a read meets the write of the same word).
+
+A software read takes the bank's slot in place of the sweep, drains the
+counter it names and returns the sum, so the value includes every event up
+to the cycle before it was issued. The sweep pointer holds for that slot.
+Reads are issued one at a time and take four cycles, so at most one slot in
+four goes to software and every counter is drained at least every
+76 x 4 / 3 = 102 cycles. A counter takes at most four increments per cycle
+(one from each event source of its port), so a pre-counter never holds more
+than 408, below the 511 that 9 bits can hold. The bound checker
+``rvr_ctrl_cnt_chk`` asserts the drain interval (152 cycles) and the
+headroom on every counter in every cycle.
+
+A clear must act at once on up to 1,216 words. Each word has a stale flag in
+flops. A clear sets the flags of the ports it names and zeroes their
+pre-counters, and the next access of a stale word starts from zero instead
+of the RAM word and clears the flag. Accesses already in the pipeline write
+their old result, which the flag then hides. The clear is registered together
+with the events, so the events of the clear cycle are dropped with the
+pre-counters. Note that the RAM holds no valid data after reset, which the
+stale flags (set by reset) also cover.
+
+The high-word latch is one register for all ports: a low-word read stores
+the high half of the same 64-bit result, tagged with the port and counter,
+and a high-word read returns it when the tag matches.
+
+The event totals (``rvr_ctrl_stats``) are kept as before, with the credit
+excess added as a fifth event source of each port. At RADIX 64 they cost 15
+registered adder trees of 320 one-bit inputs, and they spare software 64
+reads for the total of one code.
+
+Credit excess
+~~~~~~~~~~~~~
+
+``rvr_outport_credit`` compares every credit message against the limit of
+its pool, from ``PORT_DS_POOL``. The sum of counter, message and the credits
+taken by a grant in the same cycle is formed one bit wider than the counter,
+so it cannot wrap before the comparison. Above the limit the counter loads
+the limit, and ``out_crd_excess_q`` pulses one cycle later. A message in the
+cycle of a link fall is ignored as before and never counts as an excess.
 
 Adaptive selection
 ------------------

@@ -1142,8 +1142,8 @@ Interrupts
 ----------
 
 Each interrupt line is the OR of its ``IRQ_STATUS`` bits that are enabled in
-``IRQ_ENABLE``, registered once, so a line follows its status and enable bits
-one cycle later.
+``IRQ_ENABLE``. The line is driven from a flop and changes in the same cycle
+as the bits it follows.
 
 .. list-table:: Interrupt lines
    :header-rows: 1

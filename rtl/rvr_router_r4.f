@@ -7,6 +7,8 @@ rtl/common/rvr_rf_1r1w.v
 rtl/common/rvr_sram_sp.v
 rtl/ctrl/rvr_ctrl.v
 rtl/ctrl/rvr_ctrl_axil.v
+rtl/ctrl/rvr_ctrl_cnt_bank.v
+rtl/ctrl/rvr_ctrl_counters.v
 rtl/ctrl/rvr_ctrl_link.v
 rtl/ctrl/rvr_ctrl_ports.v
 rtl/ctrl/rvr_ctrl_regs.v

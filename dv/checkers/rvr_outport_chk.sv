@@ -30,6 +30,9 @@ module rvr_outport_chk #(
     input wire [3:0] take_vc,
     input wire take_pool,
     input wire [3:0] take_len,
+    input wire [9:0] ds_shared,
+    input wire [11:0] ds_rsv,
+    input wire crd_excess_q,
 
     // allocation and picks
     input wire commit,
@@ -95,14 +98,28 @@ module rvr_outport_chk #(
       take_valid && take_pool == 1'b1 |-> shr_crd_q >= take_len);
   a_take_link :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> link_up_q);
-  a_add_rsv :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link_up_q && crd_valid_q && crd_pool_q == 1'b0 && crd_vc_q < VCS |->
-      {1'b0, rsv_crd_q[crd_vc_q*10+:10]} + {1'b0, crd_count_q} < 11'd1024);
-  a_add_shr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link_up_q && crd_valid_q && crd_pool_q == 1'b1 |->
-      {1'b0, shr_crd_q} + {1'b0, crd_count_q} < 11'd1024);
+  // Counters stay within what the next input can give, and a message that would go
+  // beyond it is reported as an excess in the next cycle. The limits only change
+  // while the link is disabled, so they are taken as constant here.
+  wire [10:0] rsv_sum = {1'b0, rsv_crd_q[crd_vc_q*10+:10]} + {1'b0, crd_count_q} -
+      ((take_valid && take_pool == 1'b0 && take_vc == crd_vc_q) ? {7'd0, take_len} : 11'd0);
+  wire [10:0] shr_sum = {1'b0, shr_crd_q} + {1'b0, crd_count_q} -
+      ((take_valid && take_pool == 1'b1) ? {7'd0, take_len} : 11'd0);
+  wire [10:0] rsv_limit = (crd_vc_q < VCS && ds_rsv[crd_vc_q]) ? 11'd9 : 11'd0;
+  wire excess_now = link_up_q && crd_valid_q &&
+      ((crd_pool_q == 1'b0) ? (rsv_sum > rsv_limit) : (shr_sum > {1'b0, ds_shared}));
+
+  for (genvar v = 0; v < VCS; v++) begin : g_rsv_limit
+    a_rsv_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsv_crd_q[v*10+:10] <= (ds_rsv[v] ? 10'd9 : 10'd0));
+  end
+  a_shr_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) shr_crd_q <= ds_shared);
+  a_excess_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) excess_now |=> crd_excess_q);
+  a_excess_only_then :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_excess_q |-> $past(excess_now));
   a_zero_down :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       link_up_q
@@ -194,6 +211,9 @@ bind rvr_outport rvr_outport_chk #(
     .take_vc(out_take_vc),
     .take_pool(out_take_pool),
     .take_len(out_take_len),
+    .ds_shared(cfg_ds_shared),
+    .ds_rsv(cfg_ds_rsv),
+    .crd_excess_q(out_crd_excess_q),
     .commit(u_vcalloc.commit),
     .vc_busy_q(u_vcalloc.out_vc_busy_q),
     .vc_last(u_vcalloc.out_vc_last),

@@ -1,5 +1,5 @@
 // Control plane: AXI4-Lite slave, register file, bank and table commands, link
-// state, event totals and interrupts. The AXI front end presents one write and one
+// state, event totals, per-port counters and interrupts. The AXI front end presents one write and one
 // read per cycle on an internal register bus, and each part decodes its own
 // addresses. An address that no part claims answers DECERR.
 module rvr_ctrl #(
@@ -73,7 +73,16 @@ module rvr_ctrl #(
     input wire [RADIX*4-1:0] rte_evt_code_q,
     input wire [RADIX-1:0] out_evt_valid_q,
     input wire [RADIX*4-1:0] out_evt_code_q,
-    input wire [RADIX*12-1:0] out_vc_empty_q
+    input wire [RADIX*12-1:0] out_vc_empty_q,
+
+    // statistics and credit excess of every port
+    input wire [RADIX-1:0] rvr_in_flit_valid,
+    input wire [RADIX-1:0] rvr_in_flit_head,
+    input wire [RADIX-1:0] rvr_out_flit_valid,
+    input wire [RADIX-1:0] rvr_out_flit_head,
+    input wire [RADIX-1:0] out_crd_excess_q,
+    output wire [RADIX*10-1:0] cfg_ds_shared_q,
+    output wire [RADIX*12-1:0] cfg_ds_rsv_q
 );
 
   `include "rvr_regs.vh"
@@ -91,6 +100,7 @@ module rvr_ctrl #(
   wire [15:2] cfg_bus_rd_addr;
   wire [31:0] cfg_bus_rd_data;
   wire [1:0] cfg_bus_rd_resp;
+  wire cfg_bus_rd_done;
 
   wire cfg_glb_wr_hit;
   wire [1:0] cfg_glb_wr_resp;
@@ -109,6 +119,13 @@ module rvr_ctrl #(
   wire [1:0] sta_wr_resp;
   wire sta_rd_hit;
   wire [31:0] sta_rd_data;
+  wire cnt_rd_hit;
+  wire cnt_rd_done;
+  wire [31:0] cnt_rd_data;
+  wire sta_clear_ports;
+  wire sta_clear_one;
+  wire [5:0] sta_clear_port;
+  wire [RADIX-1:0] lnk_change_ports;
 
   wire [RADIX-1:0] cfg_port_enable_q;
   wire [RADIX-1:0] cfg_port_link_en_q;
@@ -145,20 +162,23 @@ module rvr_ctrl #(
       .cfg_bus_wr_resp(cfg_bus_wr_resp),
       .cfg_bus_rd_valid(cfg_bus_rd_valid),
       .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .cfg_bus_rd_done(cfg_bus_rd_done),
       .cfg_bus_rd_data(cfg_bus_rd_data),
       .cfg_bus_rd_resp(cfg_bus_rd_resp)
   );
 
   // response merge; every part drives zero when it is not addressed
   wire wr_hit = cfg_glb_wr_hit | cfg_port_wr_hit | cfg_tab_wr_hit | sta_wr_hit;
-  wire rd_hit = cfg_glb_rd_hit | cfg_port_rd_hit | cfg_tab_rd_hit | sta_rd_hit;
+  wire rd_hit = cfg_glb_rd_hit | cfg_port_rd_hit | cfg_tab_rd_hit | sta_rd_hit | cnt_rd_hit;
   wire [1:0] wr_part_resp = ({2{cfg_glb_wr_hit}} & cfg_glb_wr_resp) |
       ({2{cfg_port_wr_hit}} & cfg_port_wr_resp) | ({2{cfg_tab_wr_hit}} & cfg_tab_wr_resp) |
       ({2{sta_wr_hit}} & sta_wr_resp);
 
   assign cfg_bus_wr_done = !cfg_tab_wr_hit || cfg_tab_wr_done;
   assign cfg_bus_wr_resp = wr_hit ? wr_part_resp : AXI_RESP_DECERR;
-  assign cfg_bus_rd_data = cfg_glb_rd_data | cfg_port_rd_data | cfg_tab_rd_data | sta_rd_data;
+  assign cfg_bus_rd_done = !cnt_rd_hit || cnt_rd_done;
+  assign cfg_bus_rd_data = cfg_glb_rd_data | cfg_port_rd_data | cfg_tab_rd_data | sta_rd_data |
+      cnt_rd_data;
   assign cfg_bus_rd_resp = rd_hit ? AXI_RESP_OKAY : AXI_RESP_DECERR;
 
   // global registers and interrupts
@@ -180,6 +200,8 @@ module rvr_ctrl #(
       .inp_ing_evt_valid_q(inp_ing_evt_valid_q),
       .inp_ing_evt_code_q(inp_ing_evt_code_q),
       .lnk_change(lnk_change),
+      .lnk_change_ports(lnk_change_ports),
+      .out_crd_excess_q(out_crd_excess_q),
       .cfg_bank_commit(cfg_bank_commit),
       .lnk_version_q(lnk_version_q),
       .cfg_own_group_q(cfg_own_group_q),
@@ -213,7 +235,9 @@ module rvr_ctrl #(
       .cfg_port_enable_q(cfg_port_enable_q),
       .cfg_port_link_en_q(cfg_port_link_en_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
-      .cfg_vc_map_q(cfg_vc_map_q)
+      .cfg_vc_map_q(cfg_vc_map_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q)
   );
 
   // banks and table commands
@@ -262,7 +286,8 @@ module rvr_ctrl #(
       .lnk_link_up_q(lnk_link_up_q),
       .lnk_usable_q(lnk_usable_q),
       .lnk_version_q(lnk_version_q),
-      .lnk_change(lnk_change)
+      .lnk_change(lnk_change),
+      .lnk_change_ports(lnk_change_ports)
   );
 
   // event totals
@@ -281,6 +306,9 @@ module rvr_ctrl #(
       .sta_wr_resp(sta_wr_resp),
       .sta_rd_hit(sta_rd_hit),
       .sta_rd_data(sta_rd_data),
+      .sta_clear_ports(sta_clear_ports),
+      .sta_clear_one(sta_clear_one),
+      .sta_clear_port(sta_clear_port),
       .inp_ing_evt_valid_q(inp_ing_evt_valid_q),
       .inp_ing_evt_code_q(inp_ing_evt_code_q),
       .inp_rd_evt_valid_q(inp_rd_evt_valid_q),
@@ -288,7 +316,38 @@ module rvr_ctrl #(
       .rte_evt_valid_q(rte_evt_valid_q),
       .rte_evt_code_q(rte_evt_code_q),
       .out_evt_valid_q(out_evt_valid_q),
-      .out_evt_code_q(out_evt_code_q)
+      .out_evt_code_q(out_evt_code_q),
+      .out_crd_excess_q(out_crd_excess_q)
+  );
+
+  // per-port counters
+  rvr_ctrl_counters #(
+      .RADIX(RADIX)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_rd_valid(cfg_bus_rd_valid),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .cnt_rd_hit(cnt_rd_hit),
+      .cnt_rd_done(cnt_rd_done),
+      .cnt_rd_data(cnt_rd_data),
+      .sta_clear_ports(sta_clear_ports),
+      .sta_clear_one(sta_clear_one),
+      .sta_clear_port(sta_clear_port),
+      .inp_ing_evt_valid_q(inp_ing_evt_valid_q),
+      .inp_ing_evt_code_q(inp_ing_evt_code_q),
+      .inp_rd_evt_valid_q(inp_rd_evt_valid_q),
+      .inp_rd_evt_code_q(inp_rd_evt_code_q),
+      .rte_evt_valid_q(rte_evt_valid_q),
+      .rte_evt_code_q(rte_evt_code_q),
+      .out_evt_valid_q(out_evt_valid_q),
+      .out_evt_code_q(out_evt_code_q),
+      .out_crd_excess_q(out_crd_excess_q),
+      .rvr_link_up(rvr_link_up),
+      .rvr_in_flit_valid(rvr_in_flit_valid),
+      .rvr_in_flit_head(rvr_in_flit_head),
+      .rvr_out_flit_valid(rvr_out_flit_valid),
+      .rvr_out_flit_head(rvr_out_flit_head)
   );
 
 endmodule

@@ -3,7 +3,8 @@
 // ready, so address and data can arrive in any order and one write and one read
 // can complete per cycle. A write executes once its address and data are both
 // buffered and the B buffer has room, and it stays at the head until the register
-// file reports it done, which lets a table read hold its response.
+// file reports it done, which lets a table read hold its response. A read likewise
+// stays on the bus until it is done, which lets a statistics counter answer later.
 module rvr_ctrl_axil (
     input wire clk,
     input wire rst_n,
@@ -36,6 +37,7 @@ module rvr_ctrl_axil (
     input wire [1:0] cfg_bus_wr_resp,
     output wire cfg_bus_rd_valid,
     output wire [15:2] cfg_bus_rd_addr,
+    input wire cfg_bus_rd_done,
     input wire [31:0] cfg_bus_rd_data,
     input wire [1:0] cfg_bus_rd_resp
 );
@@ -58,6 +60,7 @@ module rvr_ctrl_axil (
   wire [RD_BITS-1:0] r_payload;
 
   wire wr_pop = cfg_bus_wr_valid & cfg_bus_wr_done;
+  wire rd_pop = cfg_bus_rd_valid & cfg_bus_rd_done;
 
   // write address
   rvr_ctrl_skid #(
@@ -115,7 +118,7 @@ module rvr_ctrl_axil (
       .in_ready_q(rvr_axi_arready),
       .in_data(rvr_axi_araddr[15:2]),
       .out_valid(ar_valid),
-      .out_ready(cfg_bus_rd_valid),
+      .out_ready(rd_pop),
       .out_data(cfg_bus_rd_addr)
   );
 
@@ -127,7 +130,7 @@ module rvr_ctrl_axil (
   ) u_r (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(cfg_bus_rd_valid),
+      .in_valid(rd_pop),
       .in_ready_q(r_room_q),
       .in_data({cfg_bus_rd_resp, cfg_bus_rd_data}),
       .out_valid(rvr_axi_rvalid),

@@ -14,7 +14,8 @@ module rvr_ctrl_link #(
     output reg [RADIX-1:0] lnk_link_up_q,
     output reg [RADIX-1:0] lnk_usable_q,
     output reg [7:0] lnk_version_q,
-    output wire lnk_change
+    output wire lnk_change,
+    output wire [RADIX-1:0] lnk_change_ports
 );
 
   `include "rvr_defs.vh"
@@ -33,7 +34,8 @@ module rvr_ctrl_link #(
   // names a route state and both land on the same edge.
   wire version_step = cfg_bank_commit || (usable_next != lnk_usable_q);
 
-  assign lnk_change = (rvr_link_up != lnk_link_up_q);
+  assign lnk_change_ports = rvr_link_up ^ lnk_link_up_q;
+  assign lnk_change = |lnk_change_ports;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,7 +1,8 @@
-// Global registers, interrupt status and error capture of the control plane.
-// Error events from every input are registered first, then ORed into the status
-// bits and priority-encoded (lowest port first) into ERR_CAPTURE. A status bit
-// that is set by an event in the same cycle as a clearing write stays set.
+// Global registers, interrupt status, per-port link and credit-excess events and
+// error capture of the control plane. Error events from every port are registered
+// first, then ORed into the status bits and priority-encoded (lowest port first)
+// into ERR_CAPTURE. A status bit that is set by an event in the same cycle as a
+// clearing write stays set.
 module rvr_ctrl_regs #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -24,6 +25,8 @@ module rvr_ctrl_regs #(
     input wire [RADIX-1:0] inp_ing_evt_valid_q,
     input wire [RADIX*4-1:0] inp_ing_evt_code_q,
     input wire lnk_change,
+    input wire [RADIX-1:0] lnk_change_ports,
+    input wire [RADIX-1:0] out_crd_excess_q,
     input wire cfg_bank_commit,
     input wire [7:0] lnk_version_q,
 
@@ -42,6 +45,7 @@ module rvr_ctrl_regs #(
   localparam [31:0] BUILD_VALUE = (RADIX << BUILD_RADIX_LSB) | (BUF_FLITS << BUILD_BUF_LSB) |
       (VCS << BUILD_VCS_LSB);
   localparam integer MODE_FIELD_BITS = CLASSES * MODE_BITS;
+  localparam integer MASK_BITS = 64;
 
   // byte-wise write merge
   function automatic [31:0] merge;
@@ -64,6 +68,9 @@ module rvr_ctrl_regs #(
   reg [IRQ_BITS-1:0] cfg_irq_enable_q;
   reg [RADIX-1:0] cfg_err_overflow_q;
   reg [RADIX-1:0] cfg_err_framing_q;
+  reg [RADIX-1:0] cfg_err_excess_q;
+  reg [RADIX-1:0] cfg_link_event_q;
+  reg [RADIX-1:0] cfg_crd_excess_q;
   reg cfg_err_valid_q;
   reg [5:0] cfg_err_port_q;
   reg [EVT_BITS-1:0] cfg_err_code_q;
@@ -77,6 +84,15 @@ module rvr_ctrl_regs #(
   wire [31:0] irq_enable_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_enable_q};
   wire [31:0] version_image = {{(32 - VERSION_BITS) {1'b0}}, lnk_version_q};
   reg [31:0] err_image;
+  reg [MASK_BITS-1:0] link_event_image;
+  reg [MASK_BITS-1:0] crd_excess_image;
+
+  always @(*) begin
+    link_event_image = {MASK_BITS{1'b0}};
+    crd_excess_image = {MASK_BITS{1'b0}};
+    link_event_image[RADIX-1:0] = cfg_link_event_q;
+    crd_excess_image[RADIX-1:0] = cfg_crd_excess_q;
+  end
 
   always @(*) begin
     err_image = 32'd0;
@@ -93,12 +109,17 @@ module rvr_ctrl_regs #(
   wire wr_class_bias = (cfg_bus_wr_addr == REG_CLASS_BIAS[15:2]);
   wire wr_irq_status = (cfg_bus_wr_addr == REG_IRQ_STATUS[15:2]);
   wire wr_irq_enable = (cfg_bus_wr_addr == REG_IRQ_ENABLE[15:2]);
+  wire wr_link_event0 = (cfg_bus_wr_addr == REG_LINK_EVENT0[15:2]);
+  wire wr_link_event1 = (cfg_bus_wr_addr == REG_LINK_EVENT1[15:2]);
+  wire wr_crd_excess0 = (cfg_bus_wr_addr == REG_CRD_EXCESS0[15:2]);
+  wire wr_crd_excess1 = (cfg_bus_wr_addr == REG_CRD_EXCESS1[15:2]);
   wire wr_read_only = (cfg_bus_wr_addr == REG_ID[15:2]) ||
       (cfg_bus_wr_addr == REG_BUILD[15:2]) ||
       (cfg_bus_wr_addr == REG_ROUTE_VERSION[15:2]) ||
       (cfg_bus_wr_addr == REG_ERR_CAPTURE[15:2]);
   wire wr_writable = wr_own_id | wr_hop_limit | wr_quiesce | wr_class_mode | wr_class_bias |
-      wr_irq_status | wr_irq_enable;
+      wr_irq_status | wr_irq_enable | wr_link_event0 | wr_link_event1 | wr_crd_excess0 |
+      wr_crd_excess1;
 
   assign cfg_glb_wr_hit  = wr_writable | wr_read_only;
   assign cfg_glb_wr_resp = wr_read_only ? AXI_RESP_DECERR : AXI_RESP_OKAY;
@@ -154,28 +175,53 @@ module rvr_ctrl_regs #(
         if (!rst_n) begin
           cfg_err_overflow_q[g] <= 1'b0;
           cfg_err_framing_q[g]  <= 1'b0;
+          cfg_err_excess_q[g]   <= 1'b0;
         end else begin
           cfg_err_overflow_q[g] <= inp_ing_evt_valid_q[g] && (code == EVT_DROP_OVERFLOW);
           cfg_err_framing_q[g]  <= inp_ing_evt_valid_q[g] && (code == EVT_FRAMING);
+          cfg_err_excess_q[g]   <= out_crd_excess_q[g];
         end
       end
     end
   endgenerate
 
-  // lowest port with an error
-  wire [RADIX-1:0] err_any = cfg_err_overflow_q | cfg_err_framing_q;
+  // lowest port with an error, input errors ahead of excess at one port
+  wire [RADIX-1:0] err_any = cfg_err_overflow_q | cfg_err_framing_q | cfg_err_excess_q;
   reg [5:0] err_first_port;
-  reg err_first_overflow;
+  reg [EVT_BITS-1:0] err_first_code;
   integer e;
 
   always @(*) begin
     err_first_port = 6'd0;
-    err_first_overflow = 1'b0;
+    err_first_code = EVT_NONE;
     for (e = RADIX - 1; e >= 0; e = e - 1) begin
       if (err_any[e]) begin
         err_first_port = e[5:0];
-        err_first_overflow = cfg_err_overflow_q[e];
+        err_first_code = cfg_err_overflow_q[e] ? EVT_DROP_OVERFLOW :
+            cfg_err_framing_q[e] ? EVT_FRAMING : EVT_CRD_EXCESS;
       end
+    end
+  end
+
+  // per-port link and excess events
+  wire [MASK_BITS-1:0] mask_clear = {wr_merged, wr_merged};
+  wire [MASK_BITS-1:0] link_clear_word = {
+    {32{cfg_bus_wr_valid && wr_link_event1}}, {32{cfg_bus_wr_valid && wr_link_event0}}
+  };
+  wire [MASK_BITS-1:0] excess_clear_word = {
+    {32{cfg_bus_wr_valid && wr_crd_excess1}}, {32{cfg_bus_wr_valid && wr_crd_excess0}}
+  };
+  wire [MASK_BITS-1:0] link_clear = mask_clear & link_clear_word;
+  wire [MASK_BITS-1:0] excess_clear = mask_clear & excess_clear_word;
+  wire unused_mask_clear = ^{link_clear, excess_clear};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_link_event_q <= {RADIX{1'b0}};
+      cfg_crd_excess_q <= {RADIX{1'b0}};
+    end else begin
+      cfg_link_event_q <= (cfg_link_event_q & ~link_clear[RADIX-1:0]) | lnk_change_ports;
+      cfg_crd_excess_q <= (cfg_crd_excess_q & ~excess_clear[RADIX-1:0]) | cfg_err_excess_q;
     end
   end
 
@@ -193,6 +239,7 @@ module rvr_ctrl_regs #(
   assign irq_set[IRQ_LINK_CHANGE] = lnk_change;
   assign irq_set[IRQ_RECONFIG_ABORT] = 1'b0;
   assign irq_set[IRQ_RECONFIG_DONE] = cfg_bank_commit;
+  assign irq_set[IRQ_CRD_EXCESS] = |cfg_err_excess_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,14 +249,16 @@ module rvr_ctrl_regs #(
       rvr_irq_reconfig <= 1'b0;
     end else begin
       cfg_irq_status_q <= irq_status_next;
-      rvr_irq_error <= irq_pending[IRQ_ERR_OVERFLOW] | irq_pending[IRQ_ERR_FRAMING];
+      rvr_irq_error <= irq_pending[IRQ_ERR_OVERFLOW] | irq_pending[IRQ_ERR_FRAMING] |
+          irq_pending[IRQ_CRD_EXCESS];
       rvr_irq_link <= irq_pending[IRQ_LINK_CHANGE];
       rvr_irq_reconfig <= irq_pending[IRQ_RECONFIG_ABORT] | irq_pending[IRQ_RECONFIG_DONE];
     end
   end
 
   // error capture, held while either error bit is set
-  wire err_bits_set = |irq_status_next[IRQ_ERR_FRAMING:IRQ_ERR_OVERFLOW];
+  wire err_bits_set = irq_status_next[IRQ_ERR_OVERFLOW] | irq_status_next[IRQ_ERR_FRAMING] |
+      irq_status_next[IRQ_CRD_EXCESS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +272,7 @@ module rvr_ctrl_regs #(
     end else if (!cfg_err_valid_q && (|err_any)) begin
       cfg_err_valid_q <= 1'b1;
       cfg_err_port_q  <= err_first_port;
-      cfg_err_code_q  <= err_first_overflow ? EVT_DROP_OVERFLOW : EVT_FRAMING;
+      cfg_err_code_q  <= err_first_code;
     end
   end
 
@@ -244,6 +293,10 @@ module rvr_ctrl_regs #(
       REG_IRQ_ENABLE[15:2]: cfg_glb_rd_data = irq_enable_image;
       REG_ROUTE_VERSION[15:2]: cfg_glb_rd_data = version_image;
       REG_ERR_CAPTURE[15:2]: cfg_glb_rd_data = err_image;
+      REG_LINK_EVENT0[15:2]: cfg_glb_rd_data = link_event_image[31:0];
+      REG_LINK_EVENT1[15:2]: cfg_glb_rd_data = link_event_image[63:32];
+      REG_CRD_EXCESS0[15:2]: cfg_glb_rd_data = crd_excess_image[31:0];
+      REG_CRD_EXCESS1[15:2]: cfg_glb_rd_data = crd_excess_image[63:32];
       default: begin
         rd_hit = 1'b0;
         cfg_glb_rd_data = 32'd0;

@@ -1,7 +1,7 @@
 // Event totals of the control plane.
-// Every port has four event ports, so up to 4*RADIX events arrive per cycle. For
-// each code we count them in a three-stage registered tree (groups of eight, then
-// of four groups, then the rest) and add the count into a 64-bit total kept as two
+// Every port has four event ports and a credit-excess flag, so up to 5*RADIX events
+// arrive per cycle. For each code we count them in a three-stage registered tree
+// (groups of eight, then of four groups, then the rest) and add the count into a 64-bit total kept as two
 // 32-bit halves, with the carry between them registered. A read of the low word
 // latches the high word, carry included, for the following read of the high word.
 module rvr_ctrl_stats #(
@@ -22,6 +22,11 @@ module rvr_ctrl_stats #(
     output wire sta_rd_hit,
     output wire [31:0] sta_rd_data,
 
+    // clears of the per-port counters
+    output wire sta_clear_ports,
+    output wire sta_clear_one,
+    output wire [5:0] sta_clear_port,
+
     // events of every port
     input wire [  RADIX-1:0] inp_ing_evt_valid_q,
     input wire [RADIX*4-1:0] inp_ing_evt_code_q,
@@ -30,15 +35,18 @@ module rvr_ctrl_stats #(
     input wire [  RADIX-1:0] rte_evt_valid_q,
     input wire [RADIX*4-1:0] rte_evt_code_q,
     input wire [  RADIX-1:0] out_evt_valid_q,
-    input wire [RADIX*4-1:0] out_evt_code_q
+    input wire [RADIX*4-1:0] out_evt_code_q,
+    input wire [  RADIX-1:0] out_crd_excess_q
 );
 
   `include "rvr_defs.vh"
   `include "rvr_regs.vh"
 
-  localparam integer SOURCES = 4;
-  localparam integer EVENTS = SOURCES * RADIX;
+  localparam integer SOURCES = 5;
   localparam integer GROUP1 = 8;
+  localparam integer EVENTS = (SOURCES * RADIX + GROUP1 - 1) / GROUP1 * GROUP1;
+  localparam integer PAD = EVENTS - SOURCES * RADIX;
+  localparam [3:0] EXCESS_CODE = EVT_CRD_EXCESS;
   localparam integer GROUP2 = 4;
   localparam integer COUNT1 = EVENTS / GROUP1;
   localparam integer COUNT2 = (COUNT1 + GROUP2 - 1) / GROUP2;
@@ -52,25 +60,56 @@ module rvr_ctrl_stats #(
   localparam [4:0] LAST_CODE = TOTALS[4:0];
   localparam [3:0] ALL_STROBES = 4'hF;
   localparam [7:0] EVT_REGION = REG_EVT_BASE[15:8];
+  localparam [6:0] RADIX_LIMIT = RADIX[6:0];
 
-  // all event ports side by side
-  wire [EVENTS-1:0] evt_valid = {
-    out_evt_valid_q, rte_evt_valid_q, inp_rd_evt_valid_q, inp_ing_evt_valid_q
-  };
-  wire [EVENTS*EVT_BITS-1:0] evt_code = {
-    out_evt_code_q, rte_evt_code_q, inp_rd_evt_code_q, inp_ing_evt_code_q
-  };
+  // all event ports side by side, padded to whole groups
+  wire [EVENTS-1:0] evt_valid;
+  wire [EVENTS*EVT_BITS-1:0] evt_code;
+
+  generate
+    if (PAD > 0) begin : g_pad
+      assign evt_valid = {
+        {PAD{1'b0}},
+        out_crd_excess_q,
+        out_evt_valid_q,
+        rte_evt_valid_q,
+        inp_rd_evt_valid_q,
+        inp_ing_evt_valid_q
+      };
+      assign evt_code = {
+        {(PAD * EVT_BITS) {1'b0}},
+        {RADIX{EXCESS_CODE}},
+        out_evt_code_q,
+        rte_evt_code_q,
+        inp_rd_evt_code_q,
+        inp_ing_evt_code_q
+      };
+    end else begin : g_whole
+      assign evt_valid = {
+        out_crd_excess_q, out_evt_valid_q, rte_evt_valid_q, inp_rd_evt_valid_q, inp_ing_evt_valid_q
+      };
+      assign evt_code = {
+        {RADIX{EXCESS_CODE}}, out_evt_code_q, rte_evt_code_q, inp_rd_evt_code_q, inp_ing_evt_code_q
+      };
+    end
+  endgenerate
 
   // clear
   wire wr_ctrl = (cfg_bus_wr_addr == REG_STATS_CTRL[15:2]);
   wire wr_total = (cfg_bus_wr_addr[15:8] == EVT_REGION) &&
       (cfg_bus_wr_addr[7:CODE_LSB] >= FIRST_CODE) &&
       (cfg_bus_wr_addr[7:CODE_LSB] <= LAST_CODE);
-  wire ctrl_ok = (cfg_bus_wr_strb == ALL_STROBES);
-  wire sta_clear = cfg_bus_wr_valid && wr_ctrl && ctrl_ok && cfg_bus_wr_data[STATS_CLEAR_BIT];
-  wire unused_ctrl_bits = ^cfg_bus_wr_data[31:1];
+  wire [5:0] ctrl_port = cfg_bus_wr_data[STATS_PORT_LSB+:6];
+  wire ctrl_port_bad = cfg_bus_wr_data[STATS_CLEAR_PORT_BIT] && ({1'b0, ctrl_port} >= RADIX_LIMIT);
+  wire ctrl_ok = (cfg_bus_wr_strb == ALL_STROBES) && !ctrl_port_bad;
+  wire ctrl_go = cfg_bus_wr_valid && wr_ctrl && ctrl_ok;
+  wire sta_clear = ctrl_go && cfg_bus_wr_data[STATS_CLEAR_BIT];
+  wire unused_ctrl_bits = ^{cfg_bus_wr_data[31:STATS_PORT_LSB+6], cfg_bus_wr_data[15:3]};
 
-  assign sta_wr_hit  = wr_ctrl | wr_total;
+  assign sta_clear_ports = ctrl_go && cfg_bus_wr_data[STATS_CLEAR_ALL_BIT];
+  assign sta_clear_one = ctrl_go && cfg_bus_wr_data[STATS_CLEAR_PORT_BIT];
+  assign sta_clear_port = ctrl_port;
+  assign sta_wr_hit = wr_ctrl | wr_total;
   assign sta_wr_resp = wr_total ? AXI_RESP_DECERR : ctrl_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
 
   // read decode

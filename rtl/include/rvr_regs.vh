@@ -47,10 +47,10 @@ localparam [4:0] PREG_DS_POOL = 5'h18;
 // per-port statistics blocks, one 64-bit counter every 8 bytes
 localparam [15:0] REG_CNT_BASE = 16'h4000;
 localparam integer REG_CNT_STRIDE = 256;
-localparam [7:0] CNT_PKT_IN = 8'h80;
-localparam [7:0] CNT_FLIT_IN = 8'h88;
-localparam [7:0] CNT_PKT_OUT = 8'h90;
-localparam [7:0] CNT_FLIT_OUT = 8'h98;
+localparam integer CNT_PKT_IN = 'h80;
+localparam integer CNT_FLIT_IN = 'h88;
+localparam integer CNT_PKT_OUT = 'h90;
+localparam integer CNT_FLIT_OUT = 'h98;
 
 // register fields
 localparam [31:0] ID_VALUE = 32'h5256_5231;

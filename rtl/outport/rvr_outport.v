@@ -36,6 +36,9 @@ module rvr_outport #(
     rvr_out_vc_empty,
     rvr_link_up,
     cfg_vc_map,
+    cfg_ds_shared,
+    cfg_ds_rsv,
+    out_crd_excess_q,
     out_dep_valid_q,
     out_dep_inport_q,
     out_dep_invc_q,
@@ -96,6 +99,11 @@ module rvr_outport #(
   input wire rvr_link_up;
 
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
+
+  // credit limits of the next router's input, and excess reports
+  input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
+  input wire [VCS-1:0] cfg_ds_rsv;
+  output wire out_crd_excess_q;
 
   // notices, events and status
   output wire out_dep_valid_q;
@@ -200,6 +208,9 @@ module rvr_outport #(
       .out_take_vc(out_take_vc),
       .out_take_pool(out_take_pool),
       .out_take_len(out_take_len),
+      .cfg_ds_shared(cfg_ds_shared),
+      .cfg_ds_rsv(cfg_ds_rsv),
+      .out_crd_excess_q(out_crd_excess_q),
       .out_link_up_q(out_link_up_q),
       .out_rsv_crd_q(out_rsv_crd_q),
       .out_shr_crd_q(out_shr_crd_q),

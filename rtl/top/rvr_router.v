@@ -158,6 +158,11 @@ module rvr_router #(
   wire [LANES*QL_BITS-1:0] out_ccrd_ql_q;
   wire [LANES-1:0] out_ccrd_pool_q;
 
+  // statistics and credit excess
+  wire [RADIX-1:0] out_crd_excess_q;
+  wire [RADIX*CRD_COUNT_BITS-1:0] cfg_ds_shared_q;
+  wire [RADIX*VCS-1:0] cfg_ds_rsv_q;
+
   // departure notices
   wire [RADIX-1:0] out_dep_valid_q;
   wire [RADIX*PORT_BITS-1:0] out_dep_inport_q;
@@ -228,7 +233,14 @@ module rvr_router #(
       .rte_evt_code_q(rte_evt_code_q),
       .out_evt_valid_q(out_evt_valid_q),
       .out_evt_code_q(out_evt_code_q),
-      .out_vc_empty_q(out_vc_empty_q)
+      .out_vc_empty_q(out_vc_empty_q),
+      .rvr_in_flit_valid(rvr_in_flit_valid),
+      .rvr_in_flit_head(rvr_in_flit_head),
+      .rvr_out_flit_valid(rvr_out_flit_valid),
+      .rvr_out_flit_head(rvr_out_flit_head),
+      .out_crd_excess_q(out_crd_excess_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q)
   );
 
   genvar p;
@@ -372,6 +384,9 @@ module rvr_router #(
           .rvr_out_vc_empty(rvr_out_vc_empty[p*VCS+:VCS]),
           .rvr_link_up(rvr_link_up[p]),
           .cfg_vc_map(cfg_vc_map_q[p*MAP_BITS+:MAP_BITS]),
+          .cfg_ds_shared(cfg_ds_shared_q[p*CRD_COUNT_BITS+:CRD_COUNT_BITS]),
+          .cfg_ds_rsv(cfg_ds_rsv_q[p*VCS+:VCS]),
+          .out_crd_excess_q(out_crd_excess_q[p]),
           .out_dep_valid_q(out_dep_valid_q[p]),
           .out_dep_inport_q(out_dep_inport_q[p*PORT_BITS+:PORT_BITS]),
           .out_dep_invc_q(out_dep_invc_q[p*VC_BITS+:VC_BITS]),

@@ -12,16 +12,18 @@ CTRL_SEED_r64 := 64
 CTRL_RTL = $(RTL_DIR)/ctrl/rvr_ctrl_skid.v $(RTL_DIR)/ctrl/rvr_ctrl_axil.v \
   $(RTL_DIR)/ctrl/rvr_ctrl_regs.v $(RTL_DIR)/ctrl/rvr_ctrl_ports.v \
   $(RTL_DIR)/ctrl/rvr_ctrl_tables.v $(RTL_DIR)/ctrl/rvr_ctrl_link.v \
-  $(RTL_DIR)/ctrl/rvr_ctrl_stats.v $(RTL_DIR)/ctrl/rvr_ctrl.v
-CTRL_TB = dv/bfm/rvr_axil_master.sv dv/checkers/rvr_ctrl_chk.sv $(CTRL_DIR)/tb_ctrl.sv
+  $(RTL_DIR)/ctrl/rvr_ctrl_stats.v $(RTL_DIR)/ctrl/rvr_ctrl_cnt_bank.v \
+  $(RTL_DIR)/ctrl/rvr_ctrl_counters.v $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/ctrl/rvr_ctrl.v
+CTRL_TB = dv/bfm/rvr_axil_master.sv dv/checkers/rvr_ctrl_chk.sv dv/checkers/rvr_ctrl_cnt_chk.sv \
+  $(CTRL_DIR)/tb_ctrl.sv
 CTRL_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -j 2 \
-  --x-assign unique --x-initial unique -I$(RTL_DIR)/include --top-module tb_ctrl \
+  --x-assign unique --x-initial unique -I$(RTL_DIR)/include -I$(CTRL_DIR) --top-module tb_ctrl \
   $(RTL_DIR)/lint_waivers.vlt $(CTRL_DIR)/tb_ctrl.vlt
 
 .PHONY: test-ctrl test-ctrl-build
 test-ctrl-build: $(CTRL_CONFIGS:%=$(BUILD)/ctrl/%/Vtb_ctrl)
 
-$(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl.vlt
+$(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl_counters.svh $(CTRL_DIR)/tb_ctrl.vlt
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CTRL_FLAGS) -GRADIX=$(CTRL_RADIX_$*) -GBUF_FLITS=$(CTRL_BUF_$*) --Mdir $(@D) \
 	  $(CTRL_RTL) $(CTRL_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }

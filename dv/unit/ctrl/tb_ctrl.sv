@@ -31,6 +31,13 @@ module tb_ctrl #(
   localparam bit [15:0] PORT_VC_MAP0 = 16'h08;
   localparam bit [15:0] PORT_VC_MAP1 = 16'h0C;
   localparam bit [15:0] PORT_STATUS = 16'h10;
+  localparam bit [15:0] PORT_DS_POOL = 16'h18;
+  localparam bit [15:0] LINK_EVENT0 = 16'h0050;
+  localparam bit [15:0] LINK_EVENT1 = 16'h0054;
+  localparam bit [15:0] CRD_EXCESS0 = 16'h0058;
+  localparam bit [15:0] CRD_EXCESS1 = 16'h005C;
+  localparam bit [15:0] CNT_BASE = 16'h4000;
+  localparam bit [31:0] DS_POOL_RESET = 32'h0FFF_0194;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
@@ -53,10 +60,19 @@ module tb_ctrl #(
   localparam int IRQ_FRAMING = 1;
   localparam int IRQ_LINK = 2;
   localparam int IRQ_DONE = 4;
+  localparam int IRQ_EXCESS = 5;
+  localparam bit [31:0] IRQ_ALL = 32'h3F;
 
   localparam bit [3:0] EVT_DROP_OVERFLOW = 4'd2;
   localparam bit [3:0] EVT_FRAMING = 4'd10;
-  localparam int CODES = 12;
+  localparam bit [3:0] EVT_CRD_EXCESS = 4'd14;
+  localparam int CODES = 15;
+  localparam int DRIVEN_CODES = 12;
+  localparam int CNT_OFFSETS = 20;
+  localparam int OFF_PKT_IN = 16;
+  localparam int OFF_FLIT_IN = 17;
+  localparam int OFF_PKT_OUT = 18;
+  localparam int OFF_FLIT_OUT = 19;
   localparam int SOURCES = 4;
   localparam int EVENTS = SOURCES * RADIX;
 
@@ -103,6 +119,13 @@ module tb_ctrl #(
   logic [RADIX-1:0] evt_valid[SOURCES];
   logic [RADIX*4-1:0] evt_code[SOURCES];
   logic [RADIX*12-1:0] vc_empty;
+  logic [RADIX-1:0] in_flit_valid;
+  logic [RADIX-1:0] in_flit_head;
+  logic [RADIX-1:0] out_flit_valid;
+  logic [RADIX-1:0] out_flit_head;
+  logic [RADIX-1:0] crd_excess;
+  wire [RADIX*10-1:0] cfg_ds_shared_q;
+  wire [RADIX*12-1:0] cfg_ds_rsv_q;
 
   // The reset falls before the first clock edge, so every flop sees it asynchronously.
   initial begin
@@ -170,7 +193,14 @@ module tb_ctrl #(
       .rte_evt_code_q(evt_code[2]),
       .out_evt_valid_q(evt_valid[3]),
       .out_evt_code_q(evt_code[3]),
-      .out_vc_empty_q(vc_empty)
+      .out_vc_empty_q(vc_empty),
+      .rvr_in_flit_valid(in_flit_valid),
+      .rvr_in_flit_head(in_flit_head),
+      .rvr_out_flit_valid(out_flit_valid),
+      .rvr_out_flit_head(out_flit_head),
+      .out_crd_excess_q(crd_excess),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q)
   );
 
   rvr_axil_master bfm (
@@ -375,8 +405,10 @@ module tb_ctrl #(
   } evt_mode_e;
   evt_mode_e evt_mode = EVT_IDLE;
   int evt_density = 90;
+  int evt_random_codes = DRIVEN_CODES;
   int evt_fixed_code = 5;
   longint unsigned expected_total[CODES+1];
+  longint unsigned expected_port[RADIX][CNT_OFFSETS];
   int err_port_a = 0;
   int err_port_b = 0;
 
@@ -387,6 +419,7 @@ module tb_ctrl #(
     end
     for (int c = 0; c <= CODES; c++) expected_total[c] = 0;
     for (int p = 0; p < RADIX; p++) vc_empty[p*12+:12] = 12'(p * 37 + 5);
+    for (int p = 0; p < RADIX; p++) for (int o = 0; o < CNT_OFFSETS; o++) expected_port[p][o] = 0;
   end
 
   // Events driven after one edge are sampled by the design at the next, so they
@@ -404,7 +437,7 @@ module tb_ctrl #(
         case (evt_mode)
           EVT_RANDOM: begin
             valid = ($urandom_range(99) < evt_density);
-            code  = 4'($urandom_range(CODES, 1));
+            code  = 4'($urandom_range(evt_random_codes, 1));
           end
           EVT_ALL_ONE_CODE: begin
             valid = 1'b1;
@@ -418,7 +451,10 @@ module tb_ctrl #(
         endcase
         evt_valid[s][p] <= valid;
         evt_code[s][p*4+:4] <= code;
-        if (valid) expected_total[code]++;
+        if (valid) begin
+          expected_total[code]++;
+          count_port_event(p, int'(code), cycle + 1);
+        end
       end
     end
   end
@@ -431,7 +467,7 @@ module tb_ctrl #(
       QUIESCE_BOUND: return 32'h0000_01FF;
       CLASS_MODE: return 32'h0000_00FC;
       CLASS_BIAS: return 32'hFFFF_FFFF;
-      IRQ_ENABLE: return 32'h0000_001F;
+      IRQ_ENABLE: return 32'h0000_003F;
       TBL_ADDR: return 32'h0013_03FF;
       TBL_DATA0: return 32'hFFFF_FFFF;
       TBL_DATA1: return 32'h0000_0FFF;
@@ -439,6 +475,7 @@ module tb_ctrl #(
         case (addr[4:0])
           PORT_CFG[4:0]: return 32'h0000_0F33;
           PORT_RSV_VC[4:0]: return 32'h0000_0FFF;
+          PORT_DS_POOL[4:0]: return 32'h0FFF_03FF;
           PORT_VC_MAP0[4:0]: return 32'hFFFF_FFFF;
           default: return 32'h0000_FFFF;
         endcase
@@ -634,16 +671,15 @@ module tb_ctrl #(
     unmapped = {
       16'h001C,
       16'h004C,
-      16'h0050,
-      16'h00FC,
+      16'h004C,
+      16'h0180,
       evt_addr(0, 0),
       evt_addr(0, 1),
-      evt_addr(13, 0),
-      evt_addr(13, 1),
+      evt_addr(16, 0),
+      evt_addr(31, 1),
       16'h0200,
       16'h0FFC,
       port_addr(0, 16'h14),
-      port_addr(0, 16'h18),
       port_addr(RADIX - 1, 16'h1C),
       port_addr(RADIX, PORT_CFG),
       16'h2000,
@@ -697,7 +733,7 @@ module tb_ctrl #(
     logic [31:0] version;
     $display("test: bank commands");
     rd(ROUTE_VERSION, version);
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
     bank_status_expect(0, 1, "reset banks");
     wr(BANK_CMD, CMD_OPEN | (0 << BANK_BIT), 4'hF, SLVERR, "open active bank");
     wr(BANK_CMD, CMD_CLOSE | (0 << BANK_BIT), 4'hF, SLVERR, "close active bank");
@@ -723,7 +759,7 @@ module tb_ctrl #(
     wr(BANK_CMD, CMD_COMMIT | (1 << BANK_BIT), 4'hF, OKAY, "commit ignores the bank bit");
     bank_status_expect(0, 1, "back to bank 0 active");
     rd_expect(ROUTE_VERSION, (version + 2) & 32'hFF, OKAY, "second commit");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
   endtask
 
   task automatic table_cmd(input int bank, input int sel, input int index, input bit [43:0] data,
@@ -935,7 +971,7 @@ module tb_ctrl #(
     end
     wr(STATS_CTRL, 1, 4'hF, OKAY, "clear totals");
     for (int c = 0; c <= CODES; c++) expected_total[c] = 0;
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq after random events");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq after random events");
   endtask
 
   // Crosses the 32-bit carry of one total with every event port firing, reading pairs
@@ -981,7 +1017,7 @@ module tb_ctrl #(
   task automatic test_interrupts();
     logic [31:0] value;
     $display("test: interrupts, W1C and error capture");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     rd_expect(IRQ_STATUS, 0, OKAY, "status clear");
     rd_expect(ERR_CAPTURE, 0, OKAY, "capture clear");
     // two errors in one cycle: the lower port is captured
@@ -1029,7 +1065,7 @@ module tb_ctrl #(
     err_port_b <= 0;
     evt_mode   <= EVT_ERRORS;
     wait_cycles(3);
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear during events");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear during events");
     evt_mode <= EVT_IDLE;
     wait_cycles(5);
     rd_expect(IRQ_STATUS, 32'h2, OKAY, "framing bit stays set");
@@ -1050,7 +1086,7 @@ module tb_ctrl #(
       wait_cycles(3);
       rd_expect(IRQ_STATUS, 1 << IRQ_LINK, OKAY, $sformatf(
                 "link change %0d cycles after the write handshake", offset));
-      wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+      wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     end
 
     // link change, also on a disabled port, with the line enabled
@@ -1069,7 +1105,7 @@ module tb_ctrl #(
     wait_cycles(2);
     check(!irq_link, "line masked by enable");
     rd_expect(IRQ_STATUS, 1 << IRQ_LINK, OKAY, "status kept while masked");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     // reconfiguration line on a commit
     wr(IRQ_ENABLE, 1 << IRQ_DONE, 4'hF, OKAY, "enable done");
     wr(BANK_CMD, CMD_COMMIT, 4'hF, OKAY, "commit");
@@ -1077,7 +1113,7 @@ module tb_ctrl #(
     check(irq_reconfig && !irq_link && !irq_error, "reconfiguration line");
     wr(IRQ_STATUS, 1 << IRQ_DONE, 4'hF, OKAY, "clear done");
     wr(BANK_CMD, CMD_COMMIT, 4'hF, OKAY, "commit back to bank 0");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     wr(IRQ_ENABLE, 0, 4'hF, OKAY, "disable");
     rd(IRQ_STATUS, value);
     check(value == 0, "status clear at the end");
@@ -1155,7 +1191,7 @@ module tb_ctrl #(
     rd_expect(ROUTE_VERSION, (version1 + changes + 1) & 32'hFF, OKAY, "lone commit counts one");
     link_up <= '0;
     for (int p = 0; p < RADIX; p++) wr(port_addr(p, PORT_CFG), 0, 4'hF, OKAY, "port off");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
   endtask
 
   task automatic test_orders();
@@ -1356,6 +1392,8 @@ module tb_ctrl #(
     bfm.rready_delay = 0;
   endtask
 
+  `include "tb_ctrl_counters.svh"
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1382,6 +1420,16 @@ module tb_ctrl #(
     test_random();
     test_reset_mid_transfer();
     test_total_carry();
+    test_counter_map();
+    test_counters_random();
+    test_counters_burst();
+    test_counter_read_while_counting();
+    test_counter_clear_meets_events();
+    test_counter_carry();
+    test_ds_pool();
+    test_link_events();
+    test_crd_excess_irq();
+    test_counter_reset_first_access();
 
     errors += bfm.error_count;
     if (errors != 0) $fatal(1, "tb_ctrl: FAIL, %0d of %0d checks failed", errors, checks);

@@ -50,6 +50,7 @@ module tb_outport;
   logic [VCS-1:0] rvr_out_vc_empty;
   logic rvr_link_up = 1'b0;
   logic [QUEUES*VC_BITS-1:0] cfg_vc_map;
+  wire out_crd_excess_q;
   wire out_dep_valid_q;
   wire [PORT_BITS-1:0] out_dep_inport_q;
   wire [VC_BITS-1:0] out_dep_invc_q;
@@ -90,6 +91,9 @@ module tb_outport;
       .rvr_out_vc_empty(rvr_out_vc_empty),
       .rvr_link_up(rvr_link_up),
       .cfg_vc_map(cfg_vc_map),
+      .cfg_ds_shared(10'h3FF),
+      .cfg_ds_rsv(12'hFFF),
+      .out_crd_excess_q(out_crd_excess_q),
       .out_dep_valid_q(out_dep_valid_q),
       .out_dep_inport_q(out_dep_inport_q),
       .out_dep_invc_q(out_dep_invc_q),

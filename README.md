@@ -21,7 +21,7 @@ tiles. The control port is AXI4-Lite.
  +-----------------------+                                             +------------------+
             ^                                                                  ^
             |                  control plane (AXI4-Lite, registers,            |
-            +----------------- tables, link state, event totals, IRQs) -------+
+            +------------ tables, link state, counters, totals, IRQs) ---------+
 ```
 
 ## Features
@@ -34,10 +34,12 @@ Built and tested in this release:
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
 - output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
-- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access, 64-bit event totals and three interrupt lines
+- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
+- statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
+- downstream credit counters that never wrap: credits beyond what the next input can have given are discarded, counted and raise the error interrupt
 - link-enable outputs held low in reset and until the group tables are cleared
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant) and the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags). `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
