@@ -7,10 +7,14 @@ holds the link credit protocol between one output and the next router's
 input, as messages. ``dv/model/ordering.m`` holds the class 0 ordering
 pipeline of one router and its next router, cycle by cycle. ``make model``
 runs every configuration below outside CI. Each run is translated by Rumur
-(the Debian package ``rumur``), compiled with ``-O2 -mcx16`` and stopped after
-five minutes, and a run that does not finish counts as failed. A configuration
-either must pass or must report one named counterexample, so the runs that
-reproduce a rejected design stay useful as regressions.
+(the Debian package ``rumur``), compiled with ``-O2 -mcx16`` and checked with
+one verifier thread. A run whose verifier uses more than five minutes of CPU
+time is stopped and counts as failed. We limit CPU time rather than elapsed
+time so that a busy machine cannot fail a run, and a stuck run is still
+stopped after 20 minutes. A configuration either must pass or must report one
+named counterexample, so the runs that reproduce a rejected design stay useful
+as regressions. The configurations are independent, and ``make model`` runs
+them in parallel, one per core.
 
 ``dv/model/run.sh`` runs one configuration. It copies the model into
 ``build/model/``, overrides its constants there and compares the verifier's
@@ -19,7 +23,7 @@ hang.
 
 ::
 
-   sh dv/model/run.sh dv/model/ordering.m build/model order_columns_hang \
+   bash dv/model/run.sh dv/model/ordering.m build/model order_columns_hang \
      "the routers do not drain" IN1_TRAFFIC=0 R_LIST=1 REMAPS=0 \
      LIST_DESIGN=1 RETAG=0 CHECK_ORDER=0
 

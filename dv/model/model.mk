@@ -2,7 +2,7 @@
 
 MODEL_DIR := dv/model
 MODEL_BUILD = $(abspath $(BUILD))/model
-MODEL_RUN = sh $(MODEL_DIR)/run.sh
+MODEL_RUN = bash $(MODEL_DIR)/run.sh
 
 # ordering runs: input 1 idle, one packet of space per VC at the next router
 ORDER_BASE := IN1_TRAFFIC=0 R_LIST=1
@@ -16,12 +16,14 @@ MODEL_RUNS := model-credit model-order model-order-buf3 model-order-columns \
 
 .PHONY: model $(MODEL_RUNS)
 
+# The runs are independent, so they go in parallel, one per core. Each verifier also
+# starts two threads, but most of a run is the translation and the C compile.
+MODEL_JOBS ?= $(shell nproc)
+
 model:
-	@status=0; for run in $(MODEL_RUNS); do \
-	  $(MAKE) --no-print-directory $$run || status=1; \
-	done; \
-	if [ $$status -ne 0 ]; then echo "model: some runs failed"; exit 1; fi; \
-	echo "model: $(words $(MODEL_RUNS)) runs gave their expected result"
+	@$(MAKE) --no-print-directory -k -j$(MODEL_JOBS) $(MODEL_RUNS) || \
+	  { echo "model: some runs failed"; exit 1; }
+	@echo "model: $(words $(MODEL_RUNS)) runs gave their expected result"
 
 model-credit:
 	@$(MODEL_RUN) $(MODEL_DIR)/credit_link.m $(MODEL_BUILD) credit pass
