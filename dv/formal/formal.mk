@@ -35,45 +35,14 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 	echo "formal $*: $$result, $$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: //p' \
 	  $(FORMAL_OUT)/$*.log | tail -1)"
 
-# The proved properties run again as bound checkers in the unit testbenches of the
-# output and input ports, with their own test lists. The arbiter checker binds into
-# both.
-FORMAL_SVA_OUT = $(FORMAL_OUT)/sva
-FORMAL_ARB_CHK := dv/checkers/rvr_fv_arb_chk.sv
-FORMAL_OUTPORT_CHK := $(FORMAL_ARB_CHK) dv/checkers/rvr_fv_outport_chk.sv
-FORMAL_INPORT_CHK := $(FORMAL_ARB_CHK) dv/checkers/rvr_fv_inport_credit_chk.sv
-
+# The proved properties run again as concurrent SVA in Verilator. Their bound checkers
+# are compiled into the unit testbenches of the output and input ports, so every run of
+# test-outport and test-inport checks them, and one build serves both targets.
 .PHONY: formal-sva-outport formal-sva-inport
 formal-sva: formal-sva-outport formal-sva-inport
 
-# The unit fragments are read after this one, so their variables are used in recipes
-# only, and every run builds its own testbench.
-formal-sva-outport:
-	@[ -n "$(OUTPORT_RADICES)" ] && [ -n "$(OUTPORT_TESTS)" ] && [ -n "$(OUTPORT_TB)" ] || \
-	  { echo "formal-sva-outport: the output port test fragment is missing"; exit 1; }
-	@for r in $(OUTPORT_RADICES); do \
-	  dir=$(FORMAL_SVA_OUT)/outport/r$$r; mkdir -p $$dir; \
-	  $(VERILATOR) $(OUTPORT_FLAGS) -GRADIX=$$r --Mdir $$dir $(OUTPORT_RTL) $(OUTPORT_TB) \
-	    $(FORMAL_OUTPORT_CHK) >$$dir/build.log 2>&1 || { cat $$dir/build.log; exit 1; }; \
-	  for t in $(OUTPORT_TESTS); do \
-	    name=$${t%%:*}; seed=$${t#*:}; [ "$$seed" = "$$t" ] && seed=1; log=$$dir/$$name-$$seed.log; \
-	    $$dir/Vtb_outport +test=$$name +seed=$$seed +verilator+seed+$$seed \
-	      +verilator+rand+reset+2 >$$log 2>&1 || { cat $$log; exit 1; }; \
-	    grep -q "^PASS $$name" $$log || { cat $$log; exit 1; }; \
-	    echo "formal-sva outport r$$r $$name seed $$seed: pass"; \
-	  done; \
-	done
+formal-sva-outport: test-outport
+	@echo "formal-sva outport: bound checkers passed in every test-outport run"
 
-formal-sva-inport:
-	@[ -n "$(INPORT_RUNS)" ] && [ -n "$(INPORT_TB)" ] || \
-	  { echo "formal-sva-inport: the input port test fragment is missing"; exit 1; }
-	@dir=$(FORMAL_SVA_OUT)/inport; mkdir -p $$dir; \
-	$(VERILATOR) $(INPORT_FLAGS) --Mdir $$dir $(INPORT_RTL) $(INPORT_TB) $(FORMAL_INPORT_CHK) \
-	  >$$dir/build.log 2>&1 || { cat $$dir/build.log; exit 1; }; \
-	for run in $(INPORT_RUNS); do \
-	  name=$${run%%:*}; seed=$${run##*:}; log=$$dir/$$name.$$seed.log; \
-	  $$dir/Vtb_inport +TEST=$$name +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1 || \
-	    { tail -30 $$log; echo "formal-sva inport: $$name seed $$seed failed"; exit 1; }; \
-	  grep -q "^PASS" $$log || { tail -30 $$log; exit 1; }; \
-	  echo "formal-sva inport $$name seed $$seed: pass"; \
-	done
+formal-sva-inport: test-inport
+	@echo "formal-sva inport: bound checkers passed in every test-inport run"

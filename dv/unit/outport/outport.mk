@@ -7,7 +7,8 @@ OUTPORT_TESTS := latency crdfall shared tie linkdown stream contend reset random
 OUTPORT_RTL = $(RTL_DIR)/common/rvr_arb.v $(RTL_DIR)/common/rvr_pool.v $(RTL_DIR)/common/rvr_rf_1r1w.v \
   $(wildcard $(RTL_DIR)/outport/*.v)
 OUTPORT_TB = $(OUTPORT_DIR)/tb_outport.sv dv/checkers/rvr_outport_chk.sv \
-  $(wildcard dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv)
+  $(wildcard dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv) \
+  dv/checkers/rvr_fv_arb_chk.sv dv/checkers/rvr_fv_outport_chk.sv
 OUTPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -x-assign unique -x-initial unique -I$(RTL_DIR)/include --top-module tb_outport
 
