@@ -40,13 +40,11 @@ help:
 	@echo "CI:      ci lint elab test mutants-ci"
 	@echo "others:  model mutants lint-r64-full synth pnr clean"
 
-# CI: lint and elab in parallel, then the tests with the formal proofs, then the mutants
-# that joined CI
-CI_JOBS ?= 6
+# CI runs every check in one make, so that the long builds overlap, with one job per
+# core. The mutant rows run beside it on their own copies of the RTL.
+CI_JOBS ?= $(shell nproc)
 ci:
-	$(MAKE) -k -j$(CI_JOBS) lint elab
-	$(MAKE) -k -j$(CI_JOBS) test formal
-	$(MAKE) mutants-ci MUTANT_JOBS=$(CI_JOBS)
+	$(MAKE) -k -j$(CI_JOBS) test formal lint elab mutants-ci MUTANT_JOBS=$(CI_JOBS)
 
 # The radix-64 build is too large for Verilator and Yosys to read whole within the CI
 # time (Verilator lint alone takes about 11 minutes). These checks therefore read its

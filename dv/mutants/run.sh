@@ -11,6 +11,10 @@
 # marked removed in the table. A wall-clock time-out is not a kill.
 set -uo pipefail
 
+# Each row runs its own make. The job and keep-going flags of a calling make are not
+# meant for it.
+unset MAKEFLAGS MFLAGS
+
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}

@@ -22,6 +22,10 @@ TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   -CFLAGS -O1 -I$(RTL_DIR)/include -Idv/top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
+# RADIX 64 is verilated hierarchically. The blocks listed in rvr_hier.vlt have the
+# same parameters in all 64 ports and tiles, so each is compiled once.
+TOP_EXTRA_r64 := --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hier.vlt
+
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
@@ -38,11 +42,12 @@ top_bin = $(TOP_BUILD)/$(1)/Vrvr_tb_top
 # rewritten with absolute paths for a build that runs from here.
 TOP_RTL_ROOT = $(abspath $(RTL_DIR)/..)
 
-$(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) $(wildcard $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/*.f)
+$(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) dv/top/rvr_hier.vlt \
+  $(wildcard $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/*.f)
 	@mkdir -p $(TOP_BUILD)/$*
 	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
 	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$*.f > $(TOP_BUILD)/$*/rtl.f
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
 	  -GRADIX=$(TOP_RADIX_$*) -GBUF_FLITS=$(TOP_BUF_$*) $(RTL_DIR)/lint_waivers.vlt \
 	  -f $(TOP_BUILD)/$*/rtl.f $(TOP_TB_SRC) > $(TOP_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
