@@ -35,7 +35,7 @@ Unmet checks and runs
    * - make synth, make pnr
      - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
    * - radix-64 top-level simulation
-     - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
+     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 30 minutes on the shared machine and was stopped at 4.4 GB. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
    * - input stall during reconfiguration
      - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
    * - one unexplained checker firing
@@ -49,11 +49,11 @@ Unmet checks and runs
    * - coverage
      - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
    * - CI run time
-     - ``bash .ci/run`` on a clean clone took 31 minutes on an 8-core machine (lint and elaboration 8, tests and formal proofs 16, 24 mutant rows 7), against an aim of ten minutes. Verilator compiles of the testbenches take most of it.
+     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work, and it had not finished when this was written. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size
-     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap.
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap. Each configuration's verifier is now limited to five minutes of CPU time with one thread. Only ``model-credit`` has been run that way so far (14 s of CPU time), so the other rows of the model results are from the earlier two-thread run.
    * - model directed tests
      - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests. D3 to D6 need the reconfiguration controller.
    * - formal scope

@@ -31,11 +31,15 @@ Results
 -------
 
 Every configuration gave its expected result in one ``make model`` run on the
-project machine, with two verifier threads. The states and seconds below are
-that run's, for the verifier alone. Where a run ends with a counterexample,
-the states explored before it vary from run to run with the timing of the two
-threads. The whole target took 29 minutes, most of
-it compiling the generated C while other builds shared the machine.
+project machine, made before the runs were limited by CPU time, with two
+verifier threads and one run at a time. The states and seconds below are
+that run's, for the verifier alone. That run took 29 minutes in all, most of
+it translating and compiling the generated C. For ``model-order`` alone,
+measured on a busy machine, Rumur took 26 to 56 s of CPU time and the C
+compile 28 s. The longest verifier took 43 s, so no
+configuration had to be cut down for the limit. With one thread, ``model-credit``
+explored the same 804,452 states in 14 s of CPU time. The other
+configurations have not yet been run with one thread.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1

@@ -309,10 +309,24 @@ legal.
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
      - accepted throughput
 
-``make test-top`` builds RADIX 4, 16 and 64 and runs every test above but
-``throughput`` at RADIX 4 and 16 on seed 1, ``basic`` at RADIX 64 as the smoke
-test, and the link model self-test. A run passes when it prints ``PASS`` and
-exits with status 0. ``TOP_SEED`` changes the seed.
+``make test-top`` builds RADIX 4 and 16 once each and runs every test above
+but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16
+build, and the link model self-test. The RADIX 64 build runs outside CI:
+``make top-r64`` runs ``basic`` on it as the smoke test and ``make
+throughput`` takes the figure. A run passes when it prints ``PASS`` and exits
+with status 0. ``TOP_SEED`` changes the seed.
+
+The RADIX 64 testbench is verilated hierarchically. The units below the port
+and tile modules (the input port's ingress, buffer, lists, re-route and credit
+blocks, the route tables and selection, the output VC allocator and
+transmitter, the pools, the tile allocator and the departure network) are
+listed as hierarchical blocks in ``dv/top/rvr_hier.vlt``. They have the same
+parameters in every port, so each is verilated and compiled once and shared by
+the 64 instances. ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and
+``rvr_tile`` carry ``PORT_ID``, ``ROW`` or ``COL`` and are built 64 times in
+the top-level model. A first attempt that made those four modules the
+hierarchical blocks produced 193 blocks and 1.8 GB of C++, and a flat build grew
+past 5 GB in Verilator before it had written any C++.
 
 Measured figures
 ----------------
@@ -369,6 +383,40 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
      - not run, the RADIX 64 binary was not built (see known issues)
    * - ``make throughput``
      - not run, as above
+
+CI run time
+-----------
+
+``make ci`` runs ``test``, ``formal``, ``lint``, ``elab`` and ``mutants-ci`` in
+one make with one job per core (``nproc``), so that the long builds overlap
+and a two-core machine runs two jobs. The mutant rows run beside the other
+targets, as many at once as there are cores. Each testbench configuration is
+compiled once for all its runs. The bound checkers of the proved properties
+are compiled into the port unit testbenches, so ``formal-sva`` reuses the
+builds and runs of ``test-outport`` and ``test-inport`` instead of building
+both ports again. Every check of the earlier CI is still run.
+
+.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - cores
+     - target
+     - measured
+     - run
+   * - 8
+     - under 30 minutes
+     - 31 minutes
+     - before the changes above; not repeated since, because the machine was never idle
+   * - 2 (``taskset -c 0,1``)
+     - under 75 minutes
+     - not finished
+     - commit c260b7e, started while other work had exhausted the machine's memory; the status is in the known issues
+
+We tried compiling the unit testbenches at ``-O0`` instead of Verilator's
+default ``-Os``. For the radix-16 output port testbench the compile fell from
+94 s to 51 s of CPU time, but its 15 runs grew from 11 s to 73 s, so the
+default was kept.
 
 Planned cases for units not built
 ---------------------------------

@@ -72,13 +72,17 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
 and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
 (SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
-mutant rows that joined CI, see `doc/mutants.rst`). `bash .ci/run` checks the
-tools, installs what is missing and runs it.
+mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
+one job per core. `bash .ci/run` checks the tools, installs what is missing
+and runs it. Its run time on two and eight cores is recorded in
+`doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make throughput` and `make top-r64`
 (radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
 (OpenROAD flow with ASAP7; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
-`syn/config.mk` and `syn/constraint.sdc`). The test plan and results are in
+`syn/config.mk` and `syn/constraint.sdc`). The radix-64 testbench is built
+hierarchically (`dv/top/rvr_hier.vlt`), and it stays outside CI because its
+build alone takes longer than the CI time allows on two cores. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
