@@ -7,10 +7,14 @@ holds the link credit protocol between one output and the next router's
 input, as messages. ``dv/model/ordering.m`` holds the class 0 ordering
 pipeline of one router and its next router, cycle by cycle. ``make model``
 runs every configuration below outside CI. Each run is translated by Rumur
-(the Debian package ``rumur``), compiled with ``-O2 -mcx16`` and stopped after
-five minutes, and a run that does not finish counts as failed. A configuration
-either must pass or must report one named counterexample, so the runs that
-reproduce a rejected design stay useful as regressions.
+(the Debian package ``rumur``), compiled with ``-O2 -mcx16`` and checked with
+one verifier thread. A run whose verifier uses more than five minutes of CPU
+time is stopped and counts as failed. We limit CPU time rather than elapsed
+time so that a busy machine cannot fail a run, and a stuck run is still
+stopped after 20 minutes. A configuration either must pass or must report one
+named counterexample, so the runs that reproduce a rejected design stay useful
+as regressions. The configurations are independent, and ``make model`` runs
+them in parallel, one per core.
 
 ``dv/model/run.sh`` runs one configuration. It copies the model into
 ``build/model/``, overrides its constants there and compares the verifier's
@@ -19,7 +23,7 @@ hang.
 
 ::
 
-   sh dv/model/run.sh dv/model/ordering.m build/model order_columns_hang \
+   bash dv/model/run.sh dv/model/ordering.m build/model order_columns_hang \
      "the routers do not drain" IN1_TRAFFIC=0 R_LIST=1 REMAPS=0 \
      LIST_DESIGN=1 RETAG=0 CHECK_ORDER=0
 
@@ -27,11 +31,15 @@ Results
 -------
 
 Every configuration gave its expected result in one ``make model`` run on the
-project machine, with two verifier threads. The states and seconds below are
-that run's, for the verifier alone. Where a run ends with a counterexample,
-the states explored before it vary from run to run with the timing of the two
-threads. The whole target took 29 minutes, most of
-it compiling the generated C while other builds shared the machine.
+project machine, made before the runs were limited by CPU time, with two
+verifier threads and one run at a time. The states and seconds below are
+that run's, for the verifier alone. That run took 29 minutes in all, most of
+it translating and compiling the generated C. For ``model-order`` alone,
+measured on a busy machine, Rumur took 26 to 56 s of CPU time and the C
+compile 28 s. The longest verifier took 43 s, so no
+configuration had to be cut down for the limit. With one thread, ``model-credit``
+explored the same 804,452 states in 14 s of CPU time. The other
+configurations have not yet been run with one thread.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
