@@ -21,6 +21,8 @@ without reading the RTL.
      - the router, one link model per port, the upper tester, the watchdog and the ``bind`` of the checker
    * - ``dv/top/rvr_tb_tests.svh``
      - bring-up, traffic generation, end-of-test checks and the tests, selected with ``+TEST=``
+   * - ``dv/top/rvr_tb_tests_route.svh``
+     - the routing, adaptive selection and rate tests, and the feed of pin occupancy into the model
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -61,6 +63,14 @@ round trip) and returned to the pool it came from, merged per pool, one message
 per cycle. A delay of 0 puts the credit on the wire at the edge that samples the
 flit, so the router sees it one cycle later. The VC-empty vector it drives is
 derived from the same counts, so it travels in order with the credits.
+A throttle (``crd_period``) lets the model free at most one flit slot every
+``crd_period`` cycles, so the peer drains at that fraction of the link rate
+and the router's output sees its credits come back at the same rate. The
+adaptive test uses 4, a quarter of the link rate.
+
+Toward the model, the link model also keeps the credits that the router output
+holds as the pins show them: every credit message it sends adds, every header
+it receives takes the packet's length off its pool, and a link fall clears them.
 
 The link follows ``rvr_link_en``. ``rvr_link_up`` stays low while link enable is
 low and rises ``up_delay`` cycles after it goes high. A test can drop the link
@@ -147,12 +157,12 @@ starts a comment.
    * - ``rsv_vc P MASK``
      - reserved VC set (hexadecimal), only while link enable is clear
      - runs
-   * - ``quiesce_bound N``, ``class_bias C N``
-     - stored registers
+   * - ``quiesce_bound N``
+     - stored register
      - runs
-   * - ``class_mode C M``
-     - class routing mode; the register is written, routing stays deterministic
-     - not built
+   * - ``class_mode C M``, ``class_bias C N``
+     - class routing mode and UGAL bias, mirrored into the model
+     - runs
    * - ``vc_remap P E VC``
      - VC map change under traffic
      - not built
@@ -178,7 +188,8 @@ comes in. Each packet carries a unique number in header payload bits 127:64,
 so an exit is matched without any knowledge of the route. The scoreboard checks
 the following.
 
-* The exit port, VC and routing word are one of the predicted candidates.
+* The exit port, VC and routing word are those of a legal candidate that the
+  class's routing mode may choose (see Choice among the candidates).
 * The packet leaves exactly once, with its length, and every flit is unchanged
   apart from the routing word. A packet that was cut at the input carries
   all-zero fillers after the cut and leaves stomped.
@@ -200,6 +211,59 @@ uncounted, as the Link down at an output section allows. A bad-CRC packet is acc
 ``DROP_CRC`` or ``STOMP_CRC``, but the totals must match what was seen.
 ``RESTAMP`` is checked exactly except in the reconfiguration test, where a bank
 opens under traffic.
+
+Choice among the candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In deterministic mode every cost is zero, so the model knows the choice at
+once: the first legal candidate in circular order from the hash slot. Every
+test that leaves the class modes at reset therefore checks the exact port, not
+just a legal one.
+
+The adaptive modes choose by cost, and the cost comes from the output's
+credits. The model cannot see the router's counters, so it works them out
+from the pins. Each cycle it samples, for every output and class, the shared
+credits plus the reserved credits of the class's three mapped VCs, as the
+link model counts them. A decision for a header that went on the wire in
+cycle ``t`` is costed from the samples of cycles ``t-8`` to ``t+3``. The
+router's levels are three cycles old at its first route cycle, and its
+counters run a few cycles off the pins: a credit message reaches them a
+cycle or two after the pins, and a header takes its credits a few cycles
+before it shows on the pins. Over that window each candidate gets a cost
+range, the occupancy level range plus, for a local port from the group
+table, the range of the stored hint. The model keeps the hint that each
+local input stored from the headers its link model sent, with the time it
+was stored, so it knows when the hint ages out or is cleared by a link fall.
+
+A candidate may be chosen when, with its own cost at the low end and every
+other cost at the high end, it still wins. Ties go to the first in circular
+order from the hash slot for minimal candidates. The specification gives no
+tie rule for Valiant candidates, so any tied Valiant candidate is accepted.
+When more than one port may be chosen the decision is counted as "either".
+
+A source decision has two parts. The minimal side is costed as above. The
+Valiant side depends on the prefetch entry, which the pins cannot show, so the
+model costs the Valiant candidates of every group that the prefetch could hold
+(every group with a valid candidate in the packet's bank, our own group
+excluded). An exit with the nonmin flag set names its Valiant group, and the
+scoreboard checks that group: its entry offers the port as a least-cost legal
+candidate, the routing word and VC are those of the non-minimal hop, and, in
+UGAL mode, ``M > 2*V + bias`` holds for some costs in the ranges. A minimal
+exit at a source decision is always legal by the rule, because the prefetch
+may hold the destination group (which offers no Valiant candidate) or nothing.
+The scoreboard counts the minimal exits for which every other group would
+have gone non-minimal, and the tests print that count. A source decision
+with no legal minimal candidate may still leave non-minimal, or be contained
+as ``DROP_NOROUTE`` when the entry offers nothing. The model treats such a
+packet as a flexible drop unless no group the prefetch can hold offers a
+legal Valiant candidate, in which case the drop is certain.
+
+Class mode, bias, threshold and hint register writes count as changes for the
+32-cycle relaxation above. With ``HINT_CFG.send`` set, the hint fields that
+an output on a local port writes are left out of the routing word compare,
+and the scoreboard checks that the slot numbers on each such port count up
+by one per header from 0. ``NONMIN`` has no total register in the interface,
+so the model does not compare it.
 
 Bound checker
 -------------
@@ -308,11 +372,27 @@ legal.
    * - ``throughput``
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
      - accepted throughput
+   * - ``single_flow``
+     - one flow of back-to-back packets from one terminal input VC to one terminal output in another tile row and column, for every length from 1 to 9, first in class 1 and then in class 0; the output rate from the header of the packet a quarter of the way in to the header of the last one is printed for each length and must be one flit per cycle
+     - single-flow rate, the one-list and same-queue gaps
+   * - ``single_vc``
+     - one VC streams 9-flit packets to an output whose link model returns every credit 513 cycles after the flit (1.14 us, the 100 m round trip of the interface); after two round trips the rate over four is printed beside the reach that the credit protocol gives (9 reserved plus the shared pool over 513 cycles) and must be at least 97% of the rate that whole 9-flit packets in that space allow
+     - single-VC reach, the shared pool held by one VC
+   * - ``adaptive``
+     - the adaptive target. One global port, the only minimal candidate toward its group, returns credits at a quarter of the link rate. 40 more groups are reached through the other global and local ports, so a source decision always has a Valiant group. Every terminal input offers its share of 0.5 flits per cycle to the slow group in class 1, first in minimal adaptive mode and then in UGAL. Both delivered rates are printed, UGAL must deliver at least 75% of the offered 0.5, and every exit is checked against the model's choice
+     - UGAL non-minimal and minimal outcomes, least-cost choice with changing occupancy, minimal adaptive mode
+   * - ``valiant_off``
+     - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_NOROUTE`` grows by the number sent)
+     - every Valiant candidate disabled, no legal candidate at a source decision
 
 ``make test-top`` builds RADIX 4, 16 and 64 and runs every test above but
 ``throughput`` at RADIX 4 and 16 on seed 1, ``basic`` at RADIX 64 as the smoke
 test, and the link model self-test. A run passes when it prints ``PASS`` and
-exits with status 0. ``TOP_SEED`` changes the seed.
+exits with status 0. ``TOP_SEED`` changes the seed. A test named in
+``TOP_XFAIL`` in ``dv/top/top.mk`` is a known failure listed in
+``doc/known_issues.rst``. It still runs and must print its figures, its
+failure is reported as a known issue and does not stop ``make test-top``, and
+a run that crashes before printing them fails as usual.
 
 Measured figures
 ----------------

@@ -86,6 +86,7 @@ module rvr_link_bfm
   int pend_shr_vc[VCS];
   int vc_out[VCS];
   free_t free_line[$];
+  longint unsigned next_free;
   crd_msg_t adv_queue[$];
   int rx_rr;
 
@@ -188,6 +189,8 @@ module rvr_link_bfm
     tx_shr   = 0;
     pend_shr = 0;
     adv_queue.delete();
+    ctl.out_crd_shr = 0;
+    for (int v = 0; v < VCS; v++) ctl.out_crd_rsv[v] = 0;
   endtask
 
   // link rises: advertise the free space of the buffer model
@@ -396,6 +399,8 @@ module rvr_link_bfm
                    ));
         held_shr += len;
       end
+      if (out_flit_pool == POOL_RESERVED) ctl.out_crd_rsv[v] -= len;
+      else ctl.out_crd_shr -= len;
       vc_out[v] += len;
       rx_busy[v]  = 1;
       rx_len[v]   = len;
@@ -433,8 +438,10 @@ module rvr_link_bfm
   // Frees of the buffer model. They run before the link events of the same
   // edge, so a free either joins the pending credits or the next advertisement.
   task automatic free_step();
-    while (!ctl.crd_hold && free_line.size() > 0 && free_line[0].due <= cycle) begin
+    while (!ctl.crd_hold && free_line.size() > 0 && free_line[0].due <= cycle &&
+           cycle >= next_free) begin
       free_t f = free_line.pop_front();
+      if (ctl.crd_period > 1) next_free = cycle + longint'(ctl.crd_period);
       if (trace_port == PORT)
         $display(
             "[%0d] port %0d free vc %0d pool %0d held %0d up %0d",
@@ -460,6 +467,12 @@ module rvr_link_bfm
 
   endtask
 
+  function automatic void grant(int vc, bit pool, int count);
+    if (pool == POOL_RESERVED) ctl.out_crd_rsv[vc] += count;
+    else ctl.out_crd_shr += count;
+    ctl.out_crd_msgs++;
+  endfunction
+
   // credit returns after the programmed delay, merged per pool
   task automatic rx_credit_step();
     int k;
@@ -468,6 +481,7 @@ module rvr_link_bfm
     if (!link_up || !up_next) return;
     if (adv_queue.size() > 0) begin
       crd_msg_t m = adv_queue.pop_front();
+      grant(m.vc, m.pool, m.count);
       out_crd_valid <= 1;
       out_crd_vc <= m.vc[VC_BITS-1:0];
       out_crd_pool <= m.pool;
@@ -477,6 +491,7 @@ module rvr_link_bfm
     for (int i = 0; i <= VCS && !sent; i++) begin
       k = (rx_rr + i) % (VCS + 1);
       if (k < VCS && pend_rsv[k] > 0) begin
+        grant(k, POOL_RESERVED, pend_rsv[k]);
         out_crd_valid <= 1;
         out_crd_vc <= k[VC_BITS-1:0];
         out_crd_pool <= POOL_RESERVED;
@@ -485,6 +500,7 @@ module rvr_link_bfm
         pend_rsv[k] = 0;
         sent = 1;
       end else if (k == VCS && pend_shr > 0) begin
+        grant(0, POOL_SHARED, pend_shr);
         out_crd_valid <= 1;
         out_crd_vc <= '0;
         out_crd_pool <= POOL_SHARED;

@@ -296,8 +296,42 @@ module rvr_upper_tester
   endtask
 
   task automatic read_all_evt(output longint unsigned totals[EVT_CODES]);
-    totals[0] = 0;
-    for (int e = 1; e < EVT_CODES; e++) read_evt(e, totals[e]);
+    for (int e = 0; e < EVT_CODES; e++) totals[e] = 0;
+    for (int e = 1; e < EVT_TOTALS; e++) read_evt(e, totals[e]);
+  endtask
+
+  // adaptive selection registers
+  task automatic set_class_mode(int cls, int mode);
+    logic [31:0] modes;
+    rd(REG_CLASS_MODE, modes);
+    modes[2*cls+:2] = mode[1:0];
+    wr(REG_CLASS_MODE, modes);
+    if (cls != 0) model.class_mode[cls] = mode;
+    model.table_changed();
+  endtask
+
+  task automatic set_class_bias(int cls, int bias);
+    logic [31:0] value;
+    rd(REG_CLASS_BIAS, value);
+    value[8*cls+:8] = bias[7:0];
+    wr(REG_CLASS_BIAS, value);
+    model.class_bias[cls] = bias & 8'hFF;
+    model.table_changed();
+  endtask
+
+  task automatic set_occ_thresh(int t1, int t2, int t3);
+    wr(OCC_THRESH_ADDR, 32'(t1) | (32'(t2) << 10) | (32'(t3) << 20));
+    model.occ_thresh[0] = t1;
+    model.occ_thresh[1] = t2;
+    model.occ_thresh[2] = t3;
+    model.table_changed();
+  endtask
+
+  task automatic set_hint_cfg(int age, bit send);
+    wr(HINT_CFG_ADDR, 32'(age) | (32'(send) << HINT_SEND_BIT));
+    model.hint_age  = age;
+    model.hint_send = send;
+    model.table_changed();
   endtask
 
   // Reconfiguration scripts: one command per line, '#' starts a comment.
@@ -412,20 +446,8 @@ module rvr_upper_tester
         p = words[1].atoi();
         if (p < RADIX) port_ctl(p).drop(words[2].atoi(), 0);
       end
-      "class_mode": begin
-        // stored only: routing is deterministic in this release
-        logic [31:0] modes;
-        rd(REG_CLASS_MODE, modes);
-        modes[2*words[1].atoi()+:2] = words[2].atoi();
-        wr(REG_CLASS_MODE, modes);
-        mark_not_built({line, " (mode stored, routing stays deterministic)"});
-      end
-      "class_bias": begin
-        logic [31:0] bias;
-        rd(REG_CLASS_BIAS, bias);
-        bias[8*words[1].atoi()+:8] = words[2].atoi();
-        wr(REG_CLASS_BIAS, bias);
-      end
+      "class_mode": set_class_mode(words[1].atoi(), words[2].atoi());
+      "class_bias": set_class_bias(words[1].atoi(), words[2].atoi());
       "quiesce_bound": wr(REG_QUIESCE_BOUND, words[1].atoi());
       "vc_remap": mark_not_built(line);
       "rsv_vc": set_rsv_vc(words[1].atoi(), words[2].atohex());

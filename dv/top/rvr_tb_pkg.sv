@@ -7,6 +7,23 @@ package rvr_tb_pkg;
   localparam integer MAX_PORTS = 64;
   localparam integer MASK_SETTLE = 32;
 
+  // Occupancy window of an adaptive decision around the header's first cycle
+  // on the wire. The router's levels are three cycles old at the decision and
+  // its credit counters run a few cycles off the pins in both directions.
+  localparam integer OCC_HIST = 32;
+  localparam integer OCC_BEFORE = 8;
+  localparam integer OCC_AFTER = 3;
+  localparam integer HINT_LOG = 32;
+  localparam integer HINT_AGE_RESET = 1024;
+
+  // event codes that have a total register, 1 up to EVT_TOTALS - 1
+  localparam integer EVT_TOTALS = 16;
+
+  // adaptive selection registers
+  localparam [15:0] HINT_CFG_ADDR = 16'h0060;
+  localparam [15:0] OCC_THRESH_ADDR = 16'h0064;
+  localparam integer HINT_SEND_BIT = 16;
+
   typedef bit [FLIT_BITS-1:0] flit_t;
 
   // framing faults a link model can put on the wire
@@ -102,6 +119,8 @@ package rvr_tb_pkg;
     return d;
   endfunction
 
+  typedef class rvr_route_pred;
+
   // One packet as injected: flit contents are exactly what goes on the wire.
   class rvr_packet;
     int unsigned id;
@@ -135,6 +154,7 @@ package rvr_tb_pkg;
     int cand_port[CANDIDATES];
     int cand_vc[CANDIDATES];
     bit [31:0] cand_rw[CANDIDATES];
+    rvr_route_pred pred;
     bit relaxed_route;
     bit head_seen;
     bit partial_seen;
@@ -176,7 +196,8 @@ package rvr_tb_pkg;
     endfunction
   endclass
 
-  // Expected route of a packet in one router
+  // Expected route of a packet in one router. The legal list holds one entry
+  // per port. The choice fields say which of them the routing mode may take.
   class rvr_route_pred;
     int kind;
     int bank;
@@ -186,11 +207,77 @@ package rvr_tb_pkg;
     int vc[CANDIDATES];
     bit [31:0] rw[CANDIDATES];
 
+    // choice among the legal candidates
+    int mode;
+    int cls;
+    int hash;
+    bit source;
+    bit from_group;
+    bit legal[CANDIDATES];
+    int cand_port[CANDIDATES];
+    int cand_slot[CANDIDATES];
+    bit [MAX_PORTS-1:0] win;
+    bit costed;
+    int m_lo;
+    int m_hi;
+    bit either;
+    bit rescue;
+    bit drop_either;
+
+    // source decision: Valiant summary for every group the prefetch can hold
+    int v_lo[int];
+    int v_hi[int];
+    bit [MAX_PORTS-1:0] v_win[int];
+
+    function new();
+      m_lo = -1;
+      m_hi = -1;
+    endfunction
+
     function int find(int p);
       for (int k = 0; k < n; k++) if (port[k] == p) return k;
       return -1;
     endfunction
   endclass
+
+  typedef struct {
+    longint unsigned t;
+    int value;
+  } hint_event_t;
+
+  // XOR of the ten 2-bit slices of the destination
+  function automatic int hash_slot(bit [19:0] d);
+    bit [1:0] x = '0;
+    for (int i = 0; i < 10; i++) x ^= d[2*i+:2];
+    return int'(x);
+  endfunction
+
+  // Ports that a least-cost choice may take when each cost is only known to
+  // lie in [lo, hi]. With ordered set, ties go to the first candidate in
+  // circular order from start, otherwise any tied candidate may win.
+  function automatic bit [MAX_PORTS-1:0] least_cost(bit legal[CANDIDATES], int port[CANDIDATES],
+                                                    int lo[CANDIDATES], int hi[CANDIDATES],
+                                                    int start, bit ordered);
+    bit [MAX_PORTS-1:0] win = '0;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      bit ok = legal[k];
+      int pk = (k - start + CANDIDATES) % CANDIDATES;
+      for (int j = 0; j < CANDIDATES && ok; j++) begin
+        int pj = (j - start + CANDIDATES) % CANDIDATES;
+        if (j == k || !legal[j]) continue;
+        if (ordered && pj < pk) ok = lo[k] < hi[j];
+        else ok = lo[k] <= hi[j];
+      end
+      if (ok) win[port[k]] = 1;
+    end
+    return win;
+  endfunction
+
+  function automatic int popcount64(bit [MAX_PORTS-1:0] m);
+    int c = 0;
+    for (int i = 0; i < MAX_PORTS; i++) c += m[i];
+    return c;
+  endfunction
 
   // Transaction-level model of the routing decision, mirroring what software
   // has programmed through the registers.
@@ -219,6 +306,18 @@ package rvr_tb_pkg;
     longint unsigned table_change_cycle;
     int route_version;
 
+    // adaptive selection
+    int class_bias[CLASSES];
+    int occ_thresh[3];
+    int hint_age;
+    bit hint_send;
+    longint unsigned commit_cycle;
+    int held_hist[MAX_PORTS][CLASSES][OCC_HIST];
+    hint_event_t hint_log[MAX_PORTS][GLOBAL_SLOTS][$];
+    int hint_next_slot[MAX_PORTS];
+    int group_list[BANKS][$];
+    int group_list_gen[BANKS];
+
     function new(int radix_in, int buf_in);
       radix = radix_in;
       buf_flits = buf_in;
@@ -238,8 +337,16 @@ package rvr_tb_pkg;
         link_up[p] = 0;
         rsv_vc[p] = 12'hFFF;
         for (int v = 0; v < VCS; v++) vc_map[p][v] = v[3:0];
+        for (int s = 0; s < GLOBAL_SLOTS; s++) hint_log[p][s].delete();
+        hint_next_slot[p] = 0;
       end
-      for (int c = 0; c < CLASSES; c++) class_mode[c] = MODE_DETERMINISTIC;
+      for (int c = 0; c < CLASSES; c++) begin
+        class_mode[c] = MODE_DETERMINISTIC;
+        class_bias[c] = 0;
+      end
+      for (int k = 0; k < 3; k++) occ_thresh[k] = (k + 1) * (buf_flits - 81) / 4;
+      hint_age  = HINT_AGE_RESET;
+      hint_send = 0;
       bank_state[0] = BANK_ACTIVE;
       bank_state[1] = BANK_STANDBY;
       active_bank   = 0;
@@ -247,8 +354,10 @@ package rvr_tb_pkg;
         for (int g = 0; g < GROUPS; g++) group_tbl[b][g] = '0;
         for (int r = 0; r < ROUTERS; r++) router_tbl[b][r] = '0;
         for (int t = 0; t < TERMINALS; t++) term_tbl[b][t] = '0;
+        group_list_gen[b] = -1;
       end
       route_version = 0;
+      commit_cycle = cycle;
       mask_changed();
       table_changed();
     endfunction
@@ -267,6 +376,10 @@ package rvr_tb_pkg;
       return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p];
     endfunction
 
+    function bit switched_off(int p);
+      return p < radix && (role[p] == ROLE_DISABLED || !enable[p]);
+    endfunction
+
     // a port that can be usable at some time in this test
     function bit may_be_usable(int p);
       return p < radix && role[p] != ROLE_DISABLED;
@@ -275,11 +388,177 @@ package rvr_tb_pkg;
     function void set_link_up(int p, bit up);
       if (link_up[p] != up) begin
         link_up[p] = up;
+        if (!up) hint_clear(p);
         if (enable[p] && role[p] != ROLE_DISABLED) begin
           mask_changed();
           route_version = (route_version + 1) % 256;
         end
       end
+    endfunction
+
+    // ---- occupancy and hints, as the pins show them
+
+    function int occ_level(int held);
+      return int'(held < occ_thresh[0]) + int'(held < occ_thresh[1]) + int'(held < occ_thresh[2]);
+    endfunction
+
+    // credits output p holds this cycle, shared and reserved per VC
+    function void sample_held(int p, int shared, int rsv[VCS]);
+      for (int c = 0; c < CLASSES; c++) begin
+        int held = shared;
+        for (int l = 0; l < LEVELS; l++) held += rsv[vc_map[p][c*LEVELS+l]];
+        held_hist[p][c][cycle%OCC_HIST] = held;
+      end
+    endfunction
+
+    // occupancy level range of output p for class c over the decision window of t
+    function void level_range(int p, int c, longint unsigned t, output int lo, output int hi);
+      int most = 0;
+      int least = 1 << 30;
+      for (longint unsigned u = t - OCC_BEFORE; u <= t + OCC_AFTER; u++) begin
+        int held = held_hist[p][c][u%OCC_HIST];
+        if (held > most) most = held;
+        if (held < least) least = held;
+      end
+      lo = occ_level(most);
+      hi = occ_level(least);
+    endfunction
+
+    function void hint_store(int p, int s, int value);
+      hint_log[p][s].push_back('{cycle, value});
+      if (hint_log[p][s].size() > HINT_LOG) void'(hint_log[p][s].pop_front());
+    endfunction
+
+    function void hint_clear(int p);
+      for (int s = 0; s < GLOBAL_SLOTS; s++) hint_store(p, s, 0);
+    endfunction
+
+    function int hint_at(int p, int s, longint unsigned u);
+      int value = 0;
+      if (hint_age == 0) return 0;
+      foreach (hint_log[p][s][i])
+      if (hint_log[p][s][i].t <= u)
+        value = (u - hint_log[p][s][i].t < hint_age) ? hint_log[p][s][i].value : 0;
+      return value;
+    endfunction
+
+    // stored hint range over the decision window of t, stores and expiries included
+    function void hint_range(int p, int s, longint unsigned t, output int lo, output int hi);
+      longint unsigned a = t - OCC_BEFORE;
+      longint unsigned b = t + OCC_AFTER;
+      int x = hint_at(p, s, a);
+      lo = x;
+      hi = x;
+      foreach (hint_log[p][s][i]) begin
+        longint unsigned stored = hint_log[p][s][i].t;
+        longint unsigned expires = stored + longint'(hint_age);
+        if (stored > a && stored <= b) begin
+          x  = hint_at(p, s, stored);
+          lo = x < lo ? x : lo;
+          hi = x > hi ? x : hi;
+        end
+        if (expires > a && expires <= b) begin
+          x  = hint_at(p, s, expires);
+          lo = x < lo ? x : lo;
+          hi = x > hi ? x : hi;
+        end
+      end
+    endfunction
+
+    // cost range of one candidate; hints count for local ports from the group table
+    function void cost_range(int p, int s, bit from_group, int c, longint unsigned t, output int lo,
+                             output int hi);
+      int hlo = 0;
+      int hhi = 0;
+      level_range(p, c, t, lo, hi);
+      if (role[p] == ROLE_LOCAL && from_group) begin
+        hint_range(p, s, t, hlo, hhi);
+        lo += hlo;
+        hi += hhi;
+      end
+    endfunction
+
+    // ---- candidates
+
+    // escalation rule of one hop and the routing word it leaves with
+    function bit hop_ok(int p, bit [31:0] rw, int dgroup, int drouter, output int nphase,
+                        output bit nlocal, output int nhops);
+      int phase = rw[RW_PHASE_LSB+:RW_PHASE_BITS];
+      bit local_hop = rw[RW_LOCAL_BIT];
+      bit nonmin = rw[RW_NONMIN_BIT];
+      int hops = rw[RW_HOPS_LSB+:RW_HOPS_BITS];
+      nphase = phase;
+      nlocal = local_hop;
+      nhops  = hops;
+      case (role[p])
+        ROLE_LOCAL: begin
+          nlocal = 1;
+          nhops  = hops + 1;
+          return !local_hop;
+        end
+        ROLE_GLOBAL: begin
+          nphase = phase + 1;
+          nlocal = 0;
+          nhops  = hops + 1;
+          return phase < (nonmin ? 2 : 1);
+        end
+        ROLE_TERMINAL: return (dgroup == own_group) && (drouter == own_router);
+        default: return 0;
+      endcase
+    endfunction
+
+    // groups whose entry in the bank has a valid candidate, our own excluded
+    function void prefetch_groups(int bank, ref int list[$]);
+      if (group_list_gen[bank] != table_gen) begin
+        group_list[bank].delete();
+        for (int g = 0; g < GROUPS; g++) begin
+          bit any = 0;
+          for (int k = 0; k < CANDIDATES; k++)
+          any |= group_tbl[bank][g][GCAND_BITS*k+GCAND_VALID_BIT];
+          if (any && g != own_group) group_list[bank].push_back(g);
+        end
+        group_list_gen[bank] = table_gen;
+      end
+      list = group_list[bank];
+    endfunction
+
+    // Valiant candidates of intermediate group v for a packet at its source decision
+    function int valiant_cands(flit_t h, int bank, int v, bit relax, ref bit legal[CANDIDATES],
+                               ref int cport[CANDIDATES], ref int cslot[CANDIDATES]);
+      bit [31:0] rw = hdr_rw(h);
+      int dgroup = h[HDR_GROUP_LSB+:HDR_GROUP_BITS];
+      int drouter = h[HDR_ROUTER_LSB+:HDR_ROUTER_BITS];
+      bit [31:0] vrw = rw;
+      int n = 0;
+      vrw[RW_NONMIN_BIT] = 1;
+      for (int k = 0; k < CANDIDATES; k++) begin
+        bit [GCAND_BITS-1:0] c = group_tbl[bank][v][GCAND_BITS*k+:GCAND_BITS];
+        int nphase;
+        bit nlocal;
+        int nhops;
+        cport[k] = c[GCAND_PORT_LSB+:PORT_ID_BITS];
+        cslot[k] = c[GCAND_SLOT_LSB+:SLOT_BITS];
+        legal[k] = c[GCAND_VALID_BIT] && cport[k] < radix &&
+            (relax ? may_be_usable(cport[k]) : usable(cport[k])) &&
+            hop_ok(cport[k], vrw, dgroup, drouter, nphase, nlocal, nhops);
+        if (v == own_group || v == dgroup) legal[k] = 0;
+        n += legal[k];
+      end
+      return n;
+    endfunction
+
+    // routing word and VC of a packet sent non-minimal through port p
+    function void valiant_exit(flit_t h, int bank, int v, int p, output bit [31:0] nrw,
+                               output int vc);
+      bit [31:0] vrw = hdr_rw(h);
+      int nphase;
+      bit nlocal;
+      int nhops;
+      vrw[RW_NONMIN_BIT] = 1;
+      void'(hop_ok(p, vrw, h[HDR_GROUP_LSB+:HDR_GROUP_BITS], h[HDR_ROUTER_LSB+:HDR_ROUTER_BITS],
+                   nphase, nlocal, nhops));
+      nrw = make_rw(nphase, nlocal, 1, v, bank[0], nhops > 15 ? 15 : nhops);
+      vc = vc_map[p][hdr_class(h)*LEVELS+vrw[RW_PHASE_LSB+:RW_PHASE_BITS]];
     endfunction
 
     // bank use of a header arriving on in_port
@@ -301,7 +580,6 @@ package rvr_tb_pkg;
       rvr_route_pred pr = new();
       bit [31:0] rw = hdr_rw(h);
       int phase = rw[RW_PHASE_LSB+:RW_PHASE_BITS];
-      bit local_hop = rw[RW_LOCAL_BIT];
       bit nonmin = rw[RW_NONMIN_BIT];
       int vgroup = rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
       int hops = rw[RW_HOPS_LSB+:RW_HOPS_BITS];
@@ -311,12 +589,14 @@ package rvr_tb_pkg;
       int cls = hdr_class(h);
       int target;
       int bank;
-      int cand_port[CANDIDATES];
       bit cand_valid[CANDIDATES];
       int ncand;
       bit restamp;
       pr.kind = EVT_NONE;
       pr.n = 0;
+      pr.cls = cls;
+      pr.hash = hash_slot(hdr_dest(h));
+      pr.mode = cls == 0 ? MODE_DETERMINISTIC : class_mode[cls];
 
       // containment checks, hop limit first
       if (hops > hop_limit) begin
@@ -334,64 +614,149 @@ package rvr_tb_pkg;
       if (use_bank >= 0) bank = use_bank;
       pr.bank = bank;
       pr.restamp = restamp;
+      pr.source = role[in_port] == ROLE_TERMINAL && phase == 0 && !nonmin &&
+          dgroup != own_group && (pr.mode == MODE_UGAL || pr.mode == MODE_VALIANT);
 
       // candidates from one table
       target = (nonmin && phase == PHASE_SOURCE) ? vgroup : dgroup;
-      ncand = 0;
+      pr.from_group = target != own_group;
+      for (int k = 0; k < CANDIDATES; k++) begin
+        cand_valid[k] = 0;
+        pr.cand_port[k] = 0;
+        pr.cand_slot[k] = 0;
+      end
       if (target != own_group) begin
         for (int k = 0; k < CANDIDATES; k++) begin
           bit [GCAND_BITS-1:0] c = group_tbl[bank][target][GCAND_BITS*k+:GCAND_BITS];
-          cand_port[k]  = c[GCAND_PORT_LSB+:PORT_ID_BITS];
+          pr.cand_port[k] = c[GCAND_PORT_LSB+:PORT_ID_BITS];
+          pr.cand_slot[k] = c[GCAND_SLOT_LSB+:SLOT_BITS];
           cand_valid[k] = c[GCAND_VALID_BIT];
         end
         ncand = CANDIDATES;
       end else if (drouter != own_router) begin
         for (int k = 0; k < CANDIDATES; k++) begin
           bit [RCAND_BITS-1:0] c = router_tbl[bank][drouter][RCAND_BITS*k+:RCAND_BITS];
-          cand_port[k]  = c[PORT_ID_BITS-1:0];
+          pr.cand_port[k] = c[PORT_ID_BITS-1:0];
           cand_valid[k] = c[RCAND_VALID_BIT];
         end
         ncand = CANDIDATES;
       end else begin
-        cand_port[0] = term_tbl[bank][dterm][PORT_ID_BITS-1:0];
+        pr.cand_port[0] = term_tbl[bank][dterm][PORT_ID_BITS-1:0];
         cand_valid[0] = term_tbl[bank][dterm][RCAND_VALID_BIT];
         ncand = 1;
       end
 
       // legality filter
-      for (int k = 0; k < ncand; k++) begin
-        int p = cand_port[k];
-        bit ok;
-        bit [31:0] nrw;
-        int nphase = phase;
-        bit nlocal = local_hop;
-        int nhops = hops;
-        if (!cand_valid[k] || p >= radix) continue;
-        if (relax ? !may_be_usable(p) : !usable(p)) continue;
-        case (role[p])
-          ROLE_LOCAL: begin
-            ok = !local_hop;
-            nlocal = 1;
-            nhops = hops + 1;
-          end
-          ROLE_GLOBAL: begin
-            ok = phase < (nonmin ? 2 : 1);
-            nphase = phase + 1;
-            nlocal = 0;
-            nhops = hops + 1;
-          end
-          ROLE_TERMINAL: ok = (dgroup == own_group) && (drouter == own_router);
-          default: ok = 0;
-        endcase
-        if (!ok || pr.find(p) >= 0) continue;
-        nrw = make_rw(nphase, nlocal, nonmin, vgroup, bank[0], nhops);
+      for (int k = 0; k < CANDIDATES; k++) begin
+        int p = pr.cand_port[k];
+        int nphase;
+        bit nlocal;
+        int nhops;
+        pr.legal[k] = k < ncand && cand_valid[k] && p < radix &&
+            (relax ? may_be_usable(p) : usable(p)) && hop_ok(p, rw, dgroup, drouter, nphase, nlocal,
+                                                             nhops);
+        if (!pr.legal[k] || pr.find(p) >= 0) continue;
         pr.port[pr.n] = p;
         pr.vc[pr.n] = vc_map[p][cls*LEVELS+phase];
-        pr.rw[pr.n] = nrw;
+        pr.rw[pr.n] = make_rw(nphase, nlocal, nonmin, vgroup, bank[0], nhops > 15 ? 15 : nhops);
         pr.n++;
       end
-      if (pr.n == 0) pr.kind = EVT_DROP_NOROUTE;
+
+      // deterministic mode: every cost is zero, so the choice is known now
+      if (pr.mode == MODE_DETERMINISTIC) begin
+        int zero[CANDIDATES] = '{default: 0};
+        pr.win = least_cost(pr.legal, pr.cand_port, zero, zero, pr.hash, 1);
+        pr.costed = 1;
+      end
+
+      // no legal candidate: disabled when a valid candidate is on a switched-off port
+      if (pr.n == 0) begin
+        pr.kind = EVT_DROP_NOROUTE;
+        for (int k = 0; k < ncand; k++)
+        if (cand_valid[k] && switched_off(pr.cand_port[k])) pr.kind = EVT_DROP_DISABLED;
+        if (pr.source) begin
+          pr.rescue = any_valiant(h, bank, relax);
+          if (pr.kind == EVT_DROP_NOROUTE) pr.drop_either = any_switched_off(bank);
+        end
+      end
       return pr;
+    endfunction
+
+    // The interface does not say whether the Valiant entry counts for
+    // DROP_DISABLED at a source decision, so either code is accepted when it could.
+    function bit any_switched_off(int bank);
+      int groups[$];
+      prefetch_groups(bank, groups);
+      foreach (groups[i])
+      for (int k = 0; k < CANDIDATES; k++) begin
+        bit [GCAND_BITS-1:0] c = group_tbl[bank][groups[i]][GCAND_BITS*k+:GCAND_BITS];
+        if (c[GCAND_VALID_BIT] && switched_off(c[GCAND_PORT_LSB+:PORT_ID_BITS])) return 1;
+      end
+      return 0;
+    endfunction
+
+    // some group the prefetch can hold offers a legal Valiant candidate
+    function bit any_valiant(flit_t h, int bank, bit relax);
+      int groups[$];
+      bit legal[CANDIDATES];
+      int cport[CANDIDATES];
+      int cslot[CANDIDATES];
+      prefetch_groups(bank, groups);
+      foreach (groups[i]) if (valiant_cands(h, bank, groups[i], relax, legal, cport, cslot) > 0) return 1;
+      return 0;
+    endfunction
+
+    // Costs of an adaptive decision, once the occupancy of its window is known
+    function void cost(rvr_route_pred pr, flit_t h, longint unsigned t);
+      int lo[CANDIDATES];
+      int hi[CANDIDATES];
+      int groups[$];
+      for (int k = 0; k < CANDIDATES; k++) begin
+        lo[k] = 0;
+        hi[k] = 0;
+        if (pr.legal[k])
+          cost_range(pr.cand_port[k], pr.cand_slot[k], pr.from_group, pr.cls, t, lo[k], hi[k]);
+        if (pr.legal[k] && (pr.m_lo < 0 || lo[k] < pr.m_lo)) pr.m_lo = lo[k];
+        if (pr.legal[k] && (pr.m_hi < 0 || hi[k] < pr.m_hi)) pr.m_hi = hi[k];
+      end
+      pr.win = least_cost(pr.legal, pr.cand_port, lo, hi, pr.hash, 1);
+      if (popcount64(pr.win) > 1) pr.either = 1;
+      pr.costed = 1;
+      if (!pr.source) return;
+
+      prefetch_groups(pr.bank, groups);
+      foreach (groups[i]) begin
+        int v = groups[i];
+        bit legal[CANDIDATES];
+        int cport[CANDIDATES];
+        int cslot[CANDIDATES];
+        int vlo = -1;
+        int vhi = -1;
+        if (valiant_cands(h, pr.bank, v, 0, legal, cport, cslot) == 0) continue;
+        for (int k = 0; k < CANDIDATES; k++) begin
+          lo[k] = 0;
+          hi[k] = 0;
+          if (!legal[k]) continue;
+          cost_range(cport[k], cslot[k], 1, pr.cls, t, lo[k], hi[k]);
+          if (vlo < 0 || lo[k] < vlo) vlo = lo[k];
+          if (vhi < 0 || hi[k] < vhi) vhi = hi[k];
+        end
+        pr.v_lo[v]  = vlo;
+        pr.v_hi[v]  = vhi;
+        pr.v_win[v] = least_cost(legal, cport, lo, hi, 0, 0);
+      end
+    endfunction
+
+    // UGAL rule for one held entry: 1 non-minimal only, 0 minimal only, 2 either
+    function int ugal_outcome(rvr_route_pred pr, int v);
+      int bias = class_bias[pr.cls];
+      bit may_nonmin;
+      bit may_min;
+      if (pr.mode == MODE_VALIANT) return 1;
+      if (pr.m_lo < 0) return 1;
+      may_nonmin = pr.m_hi > 2 * pr.v_lo[v] + bias;
+      may_min = pr.m_lo <= 2 * pr.v_hi[v] + bias;
+      return may_nonmin && may_min ? 2 : (may_nonmin ? 1 : 0);
     endfunction
   endclass
 
@@ -404,6 +769,7 @@ package rvr_tb_pkg;
     int gap_pct;
     bit interleave;
     int crd_delay;
+    int crd_period;
     int in_crd_delay;
     int up_delay;
     bit crd_hold;
@@ -434,11 +800,17 @@ package rvr_tb_pkg;
     int max_stall;
     bit [VCS-1:0] router_vc_empty;
 
+    // credits the router output holds, as seen on the pins since the last link-up
+    int out_crd_rsv[VCS];
+    int out_crd_shr;
+    longint unsigned out_crd_msgs;
+
     function new(int p);
       port = p;
       gap_pct = 0;
       interleave = 1;
       crd_delay = 0;
+      crd_period = 0;
       in_crd_delay = 0;
       up_delay = 4;
       ds_rsv_set = 12'hFFF;
@@ -502,6 +874,17 @@ package rvr_tb_pkg;
     longint unsigned lat_n;
     bit measure_latency;
 
+    // adaptive decisions, counted at the exit
+    rvr_packet to_cost[$];
+    longint unsigned adaptive_exits;
+    longint unsigned adaptive_either;
+    longint unsigned source_exits;
+    longint unsigned source_nonmin;
+    longint unsigned source_either;
+    longint unsigned source_min_unseen;
+    longint unsigned hint_headers;
+    longint unsigned nonmin_exits;
+
     function new(int radix_in);
       radix = radix_in;
       check_order = 1;
@@ -541,6 +924,13 @@ package rvr_tb_pkg;
       p.strict = (cycle - model.mask_change_cycle > MASK_SETTLE) &&
           (cycle - model.table_change_cycle > MASK_SETTLE);
       pr = model.predict(p.flit[0], p.src_port, 0, -1);
+      p.pred = pr;
+      if (!pr.costed && pr.kind == EVT_NONE || pr.rescue) to_cost.push_back(p);
+      if (model.role[p.src_port] == ROLE_LOCAL && model.link_up[p.src_port]) begin
+        bit [31:0] rw = hdr_rw(p.flit[0]);
+        model.hint_store(p.src_port, rw[RW_HINT_SLOT_LSB+:RW_HINT_SLOT_BITS],
+                         rw[RW_HINT_LSB+:RW_HINT_BITS]);
+      end
       p.kind = pr.kind;
       p.bank = pr.bank;
       p.restamp = pr.restamp;
@@ -552,6 +942,14 @@ package rvr_tb_pkg;
       end
       live[p.id] = p;
       injected++;
+    endfunction
+
+    // costs of adaptive decisions whose occupancy window has passed
+    function void cost_pending();
+      while (to_cost.size() > 0 && to_cost[0].inject_cycle + OCC_AFTER < cycle) begin
+        rvr_packet p = to_cost.pop_front();
+        model.cost(p.pred, p.flit[0], p.inject_cycle);
+      end
     endfunction
 
     // the link model cut the packet after `sent` flits (link drop or framing)
@@ -588,6 +986,16 @@ package rvr_tb_pkg;
       end
       p.head_seen = 1;
       p.head_out_cycle = when;
+      if (model.hint_send && model.role[port] == ROLE_LOCAL) begin
+        bit [31:0] rw = hdr_rw(h);
+        int s = rw[RW_HINT_SLOT_LSB+:RW_HINT_SLOT_BITS];
+        if (s != model.hint_next_slot[port])
+          tb_error($sformatf(
+                   "port %0d: header carries hint slot %0d, slot %0d expected", port, s,
+                   model.hint_next_slot[port]));
+        model.hint_next_slot[port] = (s + 1) % GLOBAL_SLOTS;
+        hint_headers++;
+      end
       if (measure_latency) begin
         // the header is driven at inject_cycle and sampled one cycle after it leaves
         longint unsigned lat = when - p.inject_cycle - 1;
@@ -610,23 +1018,142 @@ package rvr_tb_pkg;
       end
     endfunction
 
+    // minimal exit of an adaptive decision: tallies only, the choice is already checked
+    function void count_minimal(rvr_route_pred pr);
+      bit forced;
+      bit either;
+      if (pr.mode == MODE_DETERMINISTIC) return;
+      adaptive_exits++;
+      if (pr.either) adaptive_either++;
+      if (!pr.source) return;
+      source_exits++;
+
+      // A minimal exit is legal whenever the prefetch holds the destination
+      // group or nothing, and the pins cannot show which group it holds.
+      forced = pr.v_lo.size() > 0;
+      either = pr.either;
+      foreach (pr.v_lo[v]) begin
+        int outcome = model.ugal_outcome(pr, v);
+        if (outcome != 1) forced = 0;
+        if (outcome == 2) either = 1;
+      end
+      if (forced) source_min_unseen++;
+      else if (either) source_either++;
+    endfunction
+
+    // exit that set the nonmin flag: a source decision through its Valiant group
+    function bit valiant_ok(rvr_packet p, int port, int vc, bit [31:0] rw, output string why);
+      rvr_route_pred pr = p.pred;
+      int v = rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
+      bit [31:0] nrw;
+      int nvc;
+      int outcome;
+      why = "";
+      if (!pr.source) begin
+        why = $sformatf("nonmin set although mode %0d makes no source decision here; ", pr.mode);
+        return 0;
+      end
+      if (!pr.costed) begin
+        why = "decision not costed; ";
+        return 0;
+      end
+      if (!pr.v_win.exists(v)) begin
+        why = $sformatf("Valiant group %0d offers no legal candidate; ", v);
+        return 0;
+      end
+      if (!pr.v_win[v][port]) begin
+        why = $sformatf(
+            "port %0d is not a least-cost Valiant candidate of group %0d (costs %0d..%0d); ",
+            port,
+            v,
+            pr.v_lo[v],
+            pr.v_hi[v]
+        );
+        return 0;
+      end
+      model.valiant_exit(p.flit[0], pr.bank, v, port, nrw, nvc);
+      if (nrw != rw || nvc != vc) begin
+        why = $sformatf("Valiant exit expects VC %0d rw %h; ", nvc, nrw);
+        return 0;
+      end
+      outcome = model.ugal_outcome(pr, v);
+      if (outcome == 0) begin
+        why = $sformatf(
+            "UGAL keeps it minimal: M %0d..%0d, V %0d..%0d, bias %0d; ",
+            pr.m_lo,
+            pr.m_hi,
+            pr.v_lo[v],
+            pr.v_hi[v],
+            model.class_bias[pr.cls]
+        );
+        return 0;
+      end
+      adaptive_exits++;
+      source_exits++;
+      source_nonmin++;
+      if (outcome == 2 || popcount64(pr.v_win[v]) > 1) begin
+        adaptive_either++;
+        source_either++;
+      end
+      return 1;
+    endfunction
+
     // route check against the prediction, relaxed while the usable set or banks moved
     function bit route_ok(rvr_packet p, int port, int vc, bit [31:0] rw, output string why);
       int k;
-      rvr_route_pred pr;
-      for (k = 0; k < p.cand_n; k++)
-      if (p.cand_port[k] == port && p.cand_vc[k] == vc && p.cand_rw[k] == rw) return 1;
-      if (!stable(p)) begin
-        for (int b = 0; b < BANKS; b++) begin
-          pr = model.predict(p.flit[0], p.src_port, 1, b);
-          k  = pr.find(port);
-          if (k >= 0 && pr.vc[k] == vc && pr.rw[k] == rw) begin
-            p.relaxed_route = 1;
+      rvr_route_pred pr = p.pred;
+      bit [31:0] in_rw = hdr_rw(p.flit[0]);
+      bit went_nonmin = rw[RW_NONMIN_BIT] && !in_rw[RW_NONMIN_BIT];
+      string note = "";
+
+      // outputs on local ports fill in the hint fields while sending is on
+      if (model.hint_send && model.role[port] == ROLE_LOCAL) begin
+        rw[RW_HINT_LSB+:RW_HINT_BITS] = '0;
+        rw[RW_HINT_SLOT_LSB+:RW_HINT_SLOT_BITS] = '0;
+      end
+
+      if (pr != null && went_nonmin) begin
+        if (valiant_ok(p, port, vc, rw, note)) return 1;
+      end else if (pr != null) begin
+        for (k = 0; k < p.cand_n; k++)
+        if (p.cand_port[k] == port && p.cand_vc[k] == vc && p.cand_rw[k] == rw) begin
+          if (!pr.costed) note = "decision not costed; ";
+          else if (!pr.win[port])
+            note = $sformatf(
+                "port %0d is legal but mode %0d takes one of ports %h; ", port, pr.mode, pr.win);
+          else begin
+            count_minimal(pr);
             return 1;
           end
         end
       end
-      why = $sformatf("kind %0d, %0d candidates:", p.kind, p.cand_n);
+
+      if (!stable(p)) begin
+        for (int b = 0; b < BANKS; b++) begin
+          rvr_route_pred rp = model.predict(p.flit[0], p.src_port, 1, b);
+          k = rp.find(port);
+          if (!went_nonmin && k >= 0 && rp.vc[k] == vc && rp.rw[k] == rw) begin
+            p.relaxed_route = 1;
+            return 1;
+          end
+          if (went_nonmin && rp.source) begin
+            int v = rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
+            bit legal[CANDIDATES];
+            int cport[CANDIDATES];
+            int cslot[CANDIDATES];
+            bit [31:0] nrw;
+            int nvc;
+            void'(model.valiant_cands(p.flit[0], b, v, 1, legal, cport, cslot));
+            model.valiant_exit(p.flit[0], b, v, port, nrw, nvc);
+            for (int j = 0; j < CANDIDATES; j++)
+            if (legal[j] && cport[j] == port && nrw == rw && nvc == vc) begin
+              p.relaxed_route = 1;
+              return 1;
+            end
+          end
+        end
+      end
+      why = $sformatf("%skind %0d, %0d legal:", note, p.kind, p.cand_n);
       for (k = 0; k < p.cand_n; k++)
       why = {why, $sformatf(" port %0d vc %0d rw %h;", p.cand_port[k], p.cand_vc[k], p.cand_rw[k])};
       return 0;
@@ -675,6 +1202,7 @@ package rvr_tb_pkg;
                  why
                  ));
       if (n != p.len) tb_error($sformatf("packet %0d: %0d flits out, %0d in", p.id, n, p.len));
+      if (hdr_rw(f[0]) [RW_NONMIN_BIT] && !hdr_rw(p.flit[0]) [RW_NONMIN_BIT]) nonmin_exits++;
 
       // contents: fillers after the cut, everything else unchanged but the routing word
       for (int i = 0; i < n && i < p.len; i++) begin
@@ -697,7 +1225,7 @@ package rvr_tb_pkg;
         tb_error($sformatf("packet %0d should leave stomped", p.id));
       if (!stomp && p.corrupt_crc)
         tb_error($sformatf("packet %0d with a bad CRC leaves unstomped", p.id));
-      if (check_route && !stomp && p.kind != EVT_NONE && stable(p))
+      if (check_route && !stomp && p.kind != EVT_NONE && stable(p) && !p.pred.rescue)
         tb_error($sformatf("packet %0d leaves, expected drop code %0d", p.id, p.kind));
 
       count_events(p, exp_evt);
@@ -763,8 +1291,8 @@ package rvr_tb_pkg;
         end
         case (p.kind)
           EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: expect_fixed[p.kind]++;
-          EVT_DROP_NOROUTE: begin
-            if (stable(p)) expect_fixed[EVT_DROP_NOROUTE]++;
+          EVT_DROP_NOROUTE, EVT_DROP_DISABLED: begin
+            if (stable(p) && !p.pred.drop_either) expect_fixed[p.kind]++;
             else flex++;
           end
           default: begin

@@ -326,10 +326,13 @@ task automatic final_checks(bit exact_restamp, int skip_port);
       tb_error($sformatf("EVT_TOTAL[%0d] = %0d, model expects %0d", e, got[e], expect_fixed[e]));
   end
   begin
-    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN];
-    longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] + flex;
+    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] +
+        got[EVT_DROP_DISABLED];
+    longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] +
+        expect_fixed[EVT_DROP_DISABLED] + flex;
     if (either > most || either + maybe < most ||
-        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]))
+        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]) ||
+        got[EVT_DROP_DISABLED] < longint'(expect_fixed[EVT_DROP_DISABLED]))
       tb_error($sformatf(
                "DROP_NOROUTE %0d + DROP_LINKDOWN %0d, model expects %0d no-route, %0d either way, %0d of them possibly uncounted",
                got[EVT_DROP_NOROUTE],
@@ -345,6 +348,7 @@ task automatic final_checks(bit exact_restamp, int skip_port);
       got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_LINKDOWN], got[EVT_STOMP_CRC],
       got[EVT_STOMP_ARRIVED], got[EVT_STOMP_FILL], got[EVT_FRAMING], got[EVT_RESTAMP],
       got[EVT_REROUTE]);
+  check_nonmin_total(got[EVT_NONMIN], got[EVT_REROUTE], flex);
 
   // every input credit back at its sender, every downstream buffer empty
   foreach (active_ports[k]) begin
@@ -437,7 +441,7 @@ task automatic test_regs();
     step_rd(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_BA98, '1, AXI_RESP_OKAY, "PORT_VC_MAP1");
     step_rd(ut.port_reg(p, PREG_STATUS), 0, 32'hF000_FFFF, AXI_RESP_OKAY, "PORT_STATUS");
   end
-  for (int e = 1; e < EVT_CODES; e++) begin
+  for (int e = 1; e < EVT_TOTALS; e++) begin
     step_rd(REG_EVT_BASE + 16'(8 * e), 0, '1, AXI_RESP_OKAY, "EVT_TOTAL low");
     step_rd(REG_EVT_BASE + 16'(8 * e + 4), 0, '1, AXI_RESP_OKAY, "EVT_TOTAL high");
   end
@@ -1063,7 +1067,8 @@ initial begin
   rounds = test == "reset" ? 2 : 1;
   for (int round = 0; round < rounds; round++) begin
     if (test != "regs")
-      setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow));
+      setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow ||
+              route_test_single_tables(test)));
     case (test)
       "regs": test_regs();
       "basic": test_basic(RADIX <= 16 ? RADIX : 4);
@@ -1077,7 +1082,11 @@ initial begin
       "throughput": test_throughput(2000, 20000);
       "order_disable": test_order_disable();
       "order_held": test_order_held();
-      default: tb_error($sformatf("unknown test %s", test));
+      default: begin
+        bit known;
+        route_test_run(test, known);
+        if (!known) tb_error($sformatf("unknown test %s", test));
+      end
     endcase
   end
   if (test != "regs") final_checks(restamp_exact, overflow_port);

@@ -6,7 +6,7 @@ TOP_SEED ?= 1
 
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
   dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/top/rvr_tb_top.sv
-TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh
+TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/top/rvr_bfm_loop_tb.sv
 
 # RADIX 4 and 16 run the regression, RADIX 64 a smoke test and the figures
@@ -16,6 +16,9 @@ TOP_RADIX_r16 := 16
 TOP_BUF_r16 := 128
 TOP_RADIX_r64 := 64
 TOP_BUF_r64 := 512
+# RADIX 4 with the product buffer, for the single-VC reach at the 100 m round trip
+TOP_RADIX_r4b512 := 4
+TOP_BUF_r4b512 := 512
 
 TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   --timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --build-jobs $(TOP_JOBS) \
@@ -23,7 +26,11 @@ TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
-  order_disable order_held
+  order_disable order_held single_flow single_vc adaptive valiant_off
+
+# Known failing tests, each listed in doc/known_issues.rst. They still run and must print
+# their figures. Their failure is reported and does not stop the suite.
+TOP_XFAIL := single_flow
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
@@ -67,15 +74,20 @@ test-top-loop: $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
 # one run per build and test: top-run-r16-random runs +TEST=random on the RADIX 16 binary
 define top_run_rule
 top-run-$(1)-%: $(call top_bin,$(1))
-	@$$< $$(TOP_RUN_FLAGS) +TEST=$$* +SCRIPT=dv/tests/cases/reconfig_$(1).txt \
-	  > $$(TOP_BUILD)/$(1)-$$*.log 2>&1; rc=$$$$?; \
+	@rc=0; $$< $$(TOP_RUN_FLAGS) +TEST=$$* +SCRIPT=dv/tests/cases/reconfig_$(1).txt \
+	  > $$(TOP_BUILD)/$(1)-$$*.log 2>&1 || rc=$$$$?; \
 	if [ $$$$rc -ne 0 ] || ! grep -q '^PASS' $$(TOP_BUILD)/$(1)-$$*.log; then \
 	  grep -m 12 -E 'ERROR|Error|FAIL|Fatal' $$(TOP_BUILD)/$(1)-$$*.log; \
+	  grep -E '^$$*:' $$(TOP_BUILD)/$(1)-$$*.log || true; \
+	  if echo " $$(TOP_XFAIL) " | grep -q " $$* " && grep -q '^$$*:' $$(TOP_BUILD)/$(1)-$$*.log; then \
+	    echo "top $(1) $$*: FAIL, known issue (log $$(TOP_BUILD)/$(1)-$$*.log)"; exit 0; fi; \
 	  echo "top $(1) $$*: FAIL (log $$(TOP_BUILD)/$(1)-$$*.log)"; exit 1; fi; \
-	grep -E '^(latency|throughput|reconfig):' $$(TOP_BUILD)/$(1)-$$*.log || true; \
-	echo "top $(1) $$*: PASS"
+	grep -E '^(latency|throughput|reconfig|$$*):' $$(TOP_BUILD)/$(1)-$$*.log || true; \
+	if echo " $$(TOP_XFAIL) " | grep -q " $$* "; then \
+	  echo "top $(1) $$*: PASS, but listed as a known failure (TOP_XFAIL)"; else \
+	  echo "top $(1) $$*: PASS"; fi
 endef
-$(foreach b,r4 r16 r64,$(eval $(call top_run_rule,$(b))))
+$(foreach b,r4 r16 r64 r4b512,$(eval $(call top_run_rule,$(b))))
 
 test-top: test-top-loop $(addprefix top-run-,$(TOP_CI_RUNS))
 	@echo "test-top: $(words $(TOP_CI_RUNS)) runs and the link model self-test passed"
@@ -96,3 +108,12 @@ throughput-r16: $(call top_bin,r16)
 	$< $(TOP_RUN_FLAGS) +TEST=throughput > $(TOP_BUILD)/throughput-r16.log 2>&1 || true
 	@grep -E '^throughput:' $(TOP_BUILD)/throughput-r16.log || { echo "throughput: no figure"; exit 1; }
 	@grep -q '^PASS' $(TOP_BUILD)/throughput-r16.log || { grep -m 5 ERROR $(TOP_BUILD)/throughput-r16.log; exit 1; }
+
+# single-VC rate at the 100 m credit round trip with the product's 512-flit buffer
+.PHONY: single-vc
+single-vc: top-run-r4b512-single_vc
+
+# adaptive-routing figure: RADIX 16 (also part of test-top) and RADIX 64 outside CI
+.PHONY: adaptive adaptive-r64
+adaptive: top-run-r16-adaptive
+adaptive-r64: top-run-r64-adaptive

@@ -1,0 +1,394 @@
+// Routing, adaptive selection and rate tests, included in rvr_tb_top
+
+localparam integer ROUND_TRIP_100M = 513;
+localparam integer FLOW_MIN_PACKETS = 40;
+localparam integer FLOW_MIN_FLITS = 400;
+
+// ---------------------------------------------------------------- model feed
+
+// credits each output holds at the pins, and adaptive decisions ready to cost
+always @(posedge clk) begin
+  if (model != null && sb != null) begin
+    for (int p = 0; p < RADIX; p++)
+    model.sample_held(p, port_ctl(p).out_crd_shr, port_ctl(p).out_crd_rsv);
+    sb.cost_pending();
+  end
+end
+
+// ---------------------------------------------------------------- hooks
+
+// Every exit that set the nonmin flag had a source decision that reported
+// NONMIN, unless a re-route made it. A packet that never left may have
+// reported one too.
+function automatic void check_nonmin_total(longint unsigned got, longint unsigned reroutes,
+                                           int flexible);
+  longint unsigned least = sb.nonmin_exits > reroutes ? sb.nonmin_exits - reroutes : 0;
+  longint unsigned most = sb.nonmin_exits + longint'(flexible);
+  if (got < least || got > most)
+    tb_error($sformatf("EVT_TOTAL[NONMIN] = %0d, model expects %0d to %0d", got, least, most));
+endfunction
+
+// tests that want one candidate per table entry
+function automatic bit route_test_single_tables(string test);
+  return test inside {"single_flow", "single_vc", "adaptive", "valiant_off"};
+endfunction
+
+task automatic route_test_run(string test, output bit known);
+  known = 1;
+  case (test)
+    "single_flow": test_single_flow();
+    "single_vc": test_single_vc();
+    "adaptive": test_adaptive();
+    "valiant_off": test_valiant_off();
+    default: known = 0;
+  endcase
+endtask
+
+// ---------------------------------------------------------------- single flow
+
+// Back-to-back packets of one length on one input VC, all to one output.
+// Returns the output and input rates between packet `first` and the last one.
+task automatic flow_rate(int src, int vc, int cls, bit [19:0] dest, int len, output real out_rate,
+                         output real in_rate);
+  rvr_packet flow[$];
+  int n = FLOW_MIN_FLITS / len;
+  int first;
+  int last;
+  if (n < FLOW_MIN_PACKETS) n = FLOW_MIN_PACKETS;
+  for (int i = 0; i < n; i++) begin
+    flow.push_back(sb.make(src, vc, cls, len, dest, 32'h0));
+    port_ctl(src).send(flow[i]);
+  end
+  wait_delivered(flow[n-1], 20 * n * MAX_PKT + 2000);
+
+  // the first quarter fills the pipeline and is left out
+  first = n / 4;
+  last  = n - 1;
+  out_rate = 0.0;
+  in_rate = 0.0;
+  foreach (flow[i])
+    if (!flow[i].delivered || !exit_cycle.exists(flow[i].id)) begin
+      tb_error($sformatf("single flow: packet %0d of length %0d not delivered", flow[i].id, len));
+      return;
+    end
+  out_rate = real'((last - first) * len) / real'(exit_cycle[flow[last].id] - exit_cycle[flow[first].id]);
+  in_rate = real'((last - first) * len) / real'(flow[last].inject_cycle - flow[first].inject_cycle);
+endtask
+
+// One flow per class and length, from a terminal input to a terminal output
+// in another tile row and column.
+task automatic test_single_flow();
+  int src;
+  int dst;
+  int classes[2] = '{1, 0};
+  int met = 0;
+  int runs = 0;
+  real out_rate;
+  real in_rate;
+  src = term_ports[0];
+  dst = term_ports[term_ports.size() > 2 ? 2 : 1];
+  calm_links();
+  foreach (classes[c]) begin
+    int cls = classes[c];
+    for (int len = 1; len <= MAX_PKT; len++) begin
+      flow_rate(src, cls * LEVELS, cls, direct_dest[dst], len, out_rate, in_rate);
+      runs++;
+      $display("single_flow: class %0d length %0d, port %0d VC %0d to port %0d, out %0.3f in %0.3f flits per cycle",
+               cls, len, src, cls * LEVELS, dst, out_rate, in_rate);
+      if (out_rate >= 1.0) met++;
+      else
+        tb_error($sformatf(
+                 "single flow of class %0d length %0d: %0.3f flits per cycle, one expected",
+                 cls,
+                 len,
+                 out_rate
+                 ));
+      repeat (50) @(posedge clk);
+    end
+  end
+  $display("single_flow: %0d of %0d flows at one flit per cycle", met, runs);
+endtask
+
+// ---------------------------------------------------------------- single VC, 100 m
+
+// One VC streams full-length packets through an output whose link model
+// returns every credit ROUND_TRIP_100M cycles after the flit arrived.
+task automatic test_single_vc();
+  int src;
+  int dst;
+  int vc = LEVELS;
+  int shared = BUF_FLITS - MAX_PKT * VCS;
+  int packets;
+  real reach;
+  real expect_rate;
+  real rate;
+  longint unsigned start_flits;
+  longint unsigned start_cycle;
+  rvr_link_ctl out;
+
+  // one packet in the reserved pool, the rest in the shared pool
+  packets = 1 + shared / MAX_PKT;
+  reach = real'(MAX_PKT + shared) / real'(ROUND_TRIP_100M);
+  expect_rate = real'(packets * MAX_PKT) / real'(ROUND_TRIP_100M);
+  src = term_ports[0];
+  dst = term_ports[term_ports.size() > 2 ? 2 : 1];
+  out = port_ctl(dst);
+  calm_links();
+  out.crd_delay = ROUND_TRIP_100M;
+  if (reach > 1.0) reach = 1.0;
+  if (expect_rate > 1.0) expect_rate = 1.0;
+
+  traffic_on = 1;
+  fork
+    while (traffic_on) begin
+      if (port_ctl(src).queued() < 4)
+        port_ctl(src).send(sb.make(src, vc, 1, MAX_PKT, direct_dest[dst], 32'h0));
+      @(posedge clk);
+    end
+  join_none
+
+  // two round trips to settle, then four to measure
+  while (out.rx_flits == 0) @(posedge clk);
+  repeat (2 * ROUND_TRIP_100M) @(posedge clk);
+  start_flits = out.rx_flits;
+  start_cycle = cycle;
+  repeat (4 * ROUND_TRIP_100M) @(posedge clk);
+  rate = real'(out.rx_flits - start_flits) / real'(cycle - start_cycle);
+  traffic_on = 0;
+
+  $display("single_vc: BUF_FLITS %0d, credit delay %0d cycles, one VC with %0d reserved and %0d shared flits",
+           BUF_FLITS, ROUND_TRIP_100M, MAX_PKT, shared);
+  $display("single_vc: measured %0.3f of line rate, %0.3f expected for %0d whole 9-flit packets in flight, reach stated as %0.3f",
+           rate, expect_rate, packets, reach);
+
+  // the loop is a few cycles longer than the cable delay alone
+  if (rate < 0.97 * expect_rate)
+    tb_error($sformatf("single VC at the 100 m round trip: %0.3f of line rate, at least %0.3f expected",
+                       rate, 0.97 * expect_rate));
+  out.crd_delay = 0;
+endtask
+
+// ---------------------------------------------------------------- adaptive selection
+
+localparam integer VALIANT_GROUPS = 40;
+localparam integer VALIANT_GROUP_BASE = 300;
+localparam integer ADAPT_QUEUE = 4;
+
+int adapt_group = -1;
+bit adapt_counting;
+longint unsigned adapt_flits;
+longint unsigned adapt_nonmin_flits;
+
+// flits of packets for adapt_group leaving any output
+always @(posedge clk) begin
+  for (int p = 0; p < RADIX; p++)
+  if (adapt_counting && out_flit_valid[p] && out_flit_head[p] && link_up[p] &&
+      out_flit_data[p*FLIT_BITS+HDR_GROUP_LSB+:HDR_GROUP_BITS] == adapt_group) begin
+    automatic int len = out_flit_data[p*FLIT_BITS+HDR_LEN_LSB+:LEN_BITS];
+    adapt_flits += len;
+    if (out_flit_data[p*FLIT_BITS+HDR_RW_LSB+RW_NONMIN_BIT]) adapt_nonmin_flits += len;
+  end
+end
+
+// Group entries written into both banks, the active one last so the
+// prefetch sees them in whichever bank it reads.
+task automatic write_groups(int groups[$], logic [TBL_DATA_BITS-1:0] entries[$]);
+  for (int round = 0; round < 2; round++) begin
+    int bank = 1 - model.active_bank;
+    ut.bank_cmd(BANK_CMD_OPEN, bank);
+    foreach (groups[i]) ut.tbl_write(TBL_GROUP, bank, groups[i], entries[i]);
+    ut.bank_cmd(BANK_CMD_CLOSE, bank);
+    if (round == 0) ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  end
+endtask
+
+// Intermediate groups reached through every global port but the slow one and
+// through the local ports, so a source decision always has a Valiant group.
+function automatic void valiant_plan(int slow, output int groups[$],
+                                     output logic [TBL_DATA_BITS-1:0] entries[$]);
+  int others[$];
+  foreach (global_ports[k]) if (global_ports[k] != slow) others.push_back(global_ports[k]);
+  foreach (local_ports[k]) others.push_back(local_ports[k]);
+  groups.delete();
+  entries.delete();
+  for (int i = 0; i < VALIANT_GROUPS; i++) begin
+    int c[$];
+    int first = i % others.size();
+    for (int k = 0; k < CANDIDATES && k < others.size(); k++)
+    c.push_back(others[(first+k)%others.size()]);
+    groups.push_back((OWN_GROUP + VALIANT_GROUP_BASE + i) % GROUPS);
+    entries.push_back(group_entry(c));
+  end
+endfunction
+
+function automatic rvr_packet adapt_packet(int src, int group, int cls, int len = 0);
+  bit [19:0] dest = make_dest(group, $urandom_range(ROUTERS - 1), $urandom_range(TERMINALS - 1));
+  if (len == 0) len = $urandom_range(1, MAX_PKT);
+  return sb.make(src, cls * LEVELS, cls, len, dest, 32'h0);
+endfunction
+
+// Offered load toward one group from every terminal input, as a Bernoulli
+// process per input. A packet that finds its input queue full is offered and
+// not sent, so a saturated phase cannot build an endless backlog.
+task automatic adapt_phase(int group, int cls, real load, int warmup, int window,
+                           output real delivered, output real nonmin_share,
+                           output longint unsigned offered_flits);
+  real pkt_rate = load / ((1.0 + MAX_PKT) / 2.0) / real'(term_ports.size());
+  int threshold = int'(pkt_rate * 1_000_000.0);
+  longint unsigned offered_in_window = 0;
+  traffic_on = 1;
+  adapt_group = group;
+  fork
+    begin
+      int t = 0;
+      while (traffic_on) begin
+        foreach (term_ports[k]) begin
+          if ($urandom_range(999_999) < threshold) begin
+            rvr_packet p = adapt_packet(term_ports[k], group, cls);
+            if (adapt_counting) offered_in_window += p.len;
+            if (port_ctl(term_ports[k]).queued() < ADAPT_QUEUE) port_ctl(term_ports[k]).send(p);
+          end
+        end
+        @(posedge clk);
+      end
+    end
+  join_none
+  repeat (warmup) @(posedge clk);
+  adapt_flits = 0;
+  adapt_nonmin_flits = 0;
+  adapt_counting = 1;
+  repeat (window) @(posedge clk);
+  adapt_counting = 0;
+  traffic_on = 0;
+  offered_flits = offered_in_window;
+  delivered = real'(adapt_flits) / real'(window);
+  nonmin_share = adapt_flits == 0 ? 0.0 : real'(adapt_nonmin_flits) / real'(adapt_flits);
+  drain();
+endtask
+
+// One minimal global port returns credits at a quarter of the link rate and
+// half a link of load goes to the group behind it, first with the class in
+// minimal adaptive mode, then in UGAL.
+task automatic test_adaptive();
+  int slow;
+  int group;
+  int cls = 1;
+  int groups[$];
+  logic [TBL_DATA_BITS-1:0] entries[$];
+  real minimal_rate;
+  real ugal_rate;
+  real minimal_nonmin;
+  real ugal_nonmin;
+  longint unsigned offered_min;
+  longint unsigned offered_ugal;
+  int window = RADIX >= 64 ? 10000 : 20000;
+  slow = global_ports[0];
+  group = group_of_global(0);
+  valiant_plan(slow, groups, entries);
+  write_groups(groups, entries);
+  calm_links();
+  port_ctl(slow).crd_period = 4;
+  repeat (3000) @(posedge clk);
+
+  ut.set_class_mode(cls, MODE_MIN_ADAPTIVE);
+  adapt_phase(group, cls, 0.5, 2000, window, minimal_rate, minimal_nonmin, offered_min);
+  ut.set_class_mode(cls, MODE_UGAL);
+  repeat (3000) @(posedge clk);
+  adapt_phase(group, cls, 0.5, 2000, window, ugal_rate, ugal_nonmin, offered_ugal);
+  ut.set_class_mode(cls, MODE_DETERMINISTIC);
+  port_ctl(slow).crd_period = 0;
+
+  $display("adaptive: RADIX %0d, slow port %0d returns credits at 0.25 of link rate, 0.5 offered to group %0d from %0d terminal inputs, window %0d cycles",
+           RADIX, slow, group, term_ports.size(), window);
+  $display("adaptive: offered %0.3f (minimal) and %0.3f (UGAL) flits per cycle in the windows",
+           real'(offered_min) / real'(window), real'(offered_ugal) / real'(window));
+  $display("adaptive: UGAL delivers %0.3f flits per cycle, %0.1f%% of 0.5 (target 75%%), %0.1f%% of it non-minimal",
+           ugal_rate, 100.0 * ugal_rate / 0.5, 100.0 * ugal_nonmin);
+  $display("adaptive: minimal adaptive delivers %0.3f flits per cycle, %0.1f%% of 0.5",
+           minimal_rate, 100.0 * minimal_rate / 0.5);
+  $display("adaptive: source decisions %0d, non-minimal %0d, either within the occupancy window %0d, minimal where every other held group would go non-minimal %0d",
+           sb.source_exits, sb.source_nonmin, sb.source_either, sb.source_min_unseen);
+  if (ugal_rate < 0.75 * 0.5)
+    tb_error($sformatf("UGAL delivers %0.3f flits per cycle to the slow group, target %0.3f",
+                       ugal_rate, 0.75 * 0.5));
+endtask
+
+// Valiant mode with every Valiant candidate disabled goes minimal, and with
+// the minimal port disabled too the packets are contained as unroutable.
+task automatic test_valiant_off();
+  int slow;
+  int group;
+  int cls = 2;
+  int groups[$];
+  logic [TBL_DATA_BITS-1:0] entries[$];
+  int off[$];
+  rvr_packet sent[$];
+  longint unsigned disabled_before;
+  longint unsigned disabled_after;
+  int nonmin;
+  int per_port = RADIX >= 16 ? 12 : 30;
+  slow = global_ports[0];
+  group = group_of_global(0);
+  valiant_plan(slow, groups, entries);
+  write_groups(groups, entries);
+  calm_links();
+  ut.set_class_mode(cls, MODE_VALIANT);
+  repeat (3000) @(posedge clk);
+
+  // every Valiant candidate enabled: most packets go non-minimal
+  foreach (term_ports[k])
+    for (int i = 0; i < per_port; i++) begin
+      sent.push_back(adapt_packet(term_ports[k], group, cls));
+      port_ctl(term_ports[k]).send(sent[$]);
+    end
+  drain();
+  nonmin = 0;
+  foreach (sent[i]) if (sent[i].delivered && exit_port[sent[i].id] != slow) nonmin++;
+  $display("valiant_off: Valiant mode, candidates enabled: %0d of %0d packets left non-minimal",
+           nonmin, sent.size());
+  if (nonmin == 0) tb_error("Valiant mode sent no packet non-minimal");
+
+  // every Valiant candidate disabled: all go minimal through the slow port
+  foreach (global_ports[k]) if (global_ports[k] != slow) off.push_back(global_ports[k]);
+  foreach (local_ports[k]) off.push_back(local_ports[k]);
+  foreach (off[k]) ut.set_enable(off[k], 0);
+  repeat (200) @(posedge clk);
+  sent.delete();
+  foreach (term_ports[k])
+    for (int i = 0; i < per_port; i++) begin
+      sent.push_back(adapt_packet(term_ports[k], group, cls));
+      port_ctl(term_ports[k]).send(sent[$]);
+    end
+  drain();
+  nonmin = 0;
+  foreach (sent[i])
+    if (!sent[i].delivered) tb_error($sformatf("packet %0d not delivered with Valiant candidates disabled", sent[i].id));
+    else if (exit_port[sent[i].id] != slow) nonmin++;
+  $display("valiant_off: every Valiant candidate disabled: %0d of %0d packets left minimal through port %0d",
+           sent.size() - nonmin, sent.size(), slow);
+
+  // no candidate at all: each packet is contained and counted
+  ut.read_evt(EVT_DROP_DISABLED, disabled_before);
+  ut.set_enable(slow, 0);
+  repeat (200) @(posedge clk);
+  sent.delete();
+  foreach (term_ports[k])
+    for (int i = 0; i < per_port; i++) begin
+      sent.push_back(adapt_packet(term_ports[k], group, cls));
+      port_ctl(term_ports[k]).send(sent[$]);
+    end
+  drain();
+  repeat (20) @(posedge clk);
+  ut.read_evt(EVT_DROP_DISABLED, disabled_after);
+  $display("valiant_off: no legal candidate: %0d packets sent, DROP_DISABLED grew by %0d",
+           sent.size(), disabled_after - disabled_before);
+  if (disabled_after - disabled_before != longint'(sent.size()))
+    tb_error($sformatf("DROP_DISABLED grew by %0d, %0d packets had only switched-off candidates",
+                       disabled_after - disabled_before, sent.size()));
+  foreach (sent[i]) if (sent[i].delivered) tb_error($sformatf("packet %0d left without a legal candidate", sent[i].id));
+
+  ut.set_enable(slow, 1);
+  foreach (off[k]) ut.set_enable(off[k], 1);
+  ut.set_class_mode(cls, MODE_DETERMINISTIC);
+  repeat (200) @(posedge clk);
+endtask
