@@ -44,7 +44,7 @@ First review
      - With 108 flits reserved, one VC can keep 413 flits in flight, 0.92 us against a 1.14 us round trip on 100 m.
      - medium
      - None within a 512-flit buffer and one packet reserved per VC. The reserved set is programmable per port and the specification states the single-VC reach.
-     - stated in the specification; the single-VC run at the full round trip is not written yet
+     - stated in the specification; ``make single-vc`` (RADIX 4 with 512-flit buffers) and ``single_vc`` in ``make test-top`` measure it
    * - R6
      - After a short router reset the upstream keeps its old credits while the input advertises a full buffer, and the outputs restart at zero credits that are never re-advertised.
      - high

@@ -61,6 +61,41 @@ Unmet checks and runs
    * - RAM macro idle output
      - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
 
+Known failing tests
+-------------------
+
+These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
+``dv/top/top.mk``, so they run and print their figures without failing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - state
+   * - ``single_flow`` (RADIX 4 and 16)
+     - Listed as failing because the one-list gap of the input (one packet every length + 2 cycles) and the same-queue gap at the output (see Design weaknesses) keep one flow below one flit per cycle. The test was written against that target and had not completed a run on this tree when this list was written.
+
+Model and testbench limits
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - limit
+     - state
+   * - UGAL minimal exits
+     - The prefetch entry that a source decision uses cannot be seen at the pins, and it may hold the destination group, which offers no Valiant candidate. The scoreboard therefore accepts every minimal exit of a source decision that takes a least-cost minimal candidate, and checks the UGAL rule only on non-minimal exits. ``make adaptive`` prints how many minimal exits every other group would have sent non-minimal. The delivered-load target is the check on how often UGAL goes non-minimal.
+   * - occupancy window
+     - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass.
+   * - Valiant tie order
+     - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
+   * - DROP_DISABLED at a source decision
+     - The interface does not say whether the candidates of the Valiant entry count toward ``DROP_DISABLED``. When a source decision has no legal candidate, its minimal entry has no switched-off candidate and some group the prefetch could hold has one, the model accepts either ``DROP_NOROUTE`` or ``DROP_DISABLED``.
+   * - hint values on local outputs
+     - With ``HINT_CFG.send`` set, the scoreboard checks the slot numbers that local outputs write but not the hint values, and no top-level test sets ``send`` yet.
+
 Design weaknesses
 -----------------
 

@@ -417,6 +417,18 @@ Measured figures
      - at most 256 cycles
      - 822 cycles at RADIX 16 (missed), 163 cycles at RADIX 4
      - ``top-run-r16-reconfig`` and ``top-run-r4-reconfig``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
+   * - adaptive routing with one slow global port
+     - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
+     - not run yet
+     - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
+   * - single-flow rate
+     - one flit per cycle for every length from 1 to 9
+     - not run yet
+     - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
+   * - single-VC rate at the 100 m round trip
+     - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
+     - not run yet
+     - ``make single-vc`` (RADIX 4 with 512-flit buffers, outside CI) and ``top-run-r16-single_vc`` (128 flits, where the same rule gives 5.6%), credit delay 513 on the output
 
 Results
 -------

@@ -173,6 +173,7 @@ endtask
 localparam integer VALIANT_GROUPS = 40;
 localparam integer VALIANT_GROUP_BASE = 300;
 localparam integer ADAPT_QUEUE = 4;
+localparam integer HINT_INTERVAL = 150;
 
 int adapt_group = -1;
 bit adapt_counting;
@@ -229,8 +230,10 @@ endfunction
 
 // Offered load toward one group from every terminal input, as a Bernoulli
 // process per input. A packet that finds its input queue full is offered and
-// not sent, so a saturated phase cannot build an endless backlog.
-task automatic adapt_phase(int group, int cls, real load, int warmup, int window,
+// not sent, so a saturated phase cannot build an endless backlog. With hints
+// set, every local input also receives a one-flit packet with a random hint
+// now and then, which changes the cost of local Valiant candidates.
+task automatic adapt_phase(int group, int cls, real load, int warmup, int window, bit hints,
                            output real delivered, output real nonmin_share,
                            output longint unsigned offered_flits);
   real pkt_rate = load / ((1.0 + MAX_PKT) / 2.0) / real'(term_ports.size());
@@ -253,6 +256,19 @@ task automatic adapt_phase(int group, int cls, real load, int warmup, int window
       end
     end
   join_none
+  if (hints) begin
+    fork
+      while (traffic_on) begin
+        foreach (local_ports[k]) begin
+          rvr_packet p = gen_packet(local_ports[k], term_ports[0], 1, cls);
+          p.flit[0][HDR_RW_LSB+RW_HINT_LSB+:RW_HINT_BITS] = $urandom_range(3);
+          p.flit[0][HDR_RW_LSB+RW_HINT_SLOT_LSB+:RW_HINT_SLOT_BITS] = $urandom_range(GLOBAL_SLOTS - 1);
+          port_ctl(local_ports[k]).send(p);
+        end
+        repeat (HINT_INTERVAL) @(posedge clk);
+      end
+    join_none
+  end
   repeat (warmup) @(posedge clk);
   adapt_flits = 0;
   adapt_nonmin_flits = 0;
@@ -291,10 +307,10 @@ task automatic test_adaptive();
   repeat (3000) @(posedge clk);
 
   ut.set_class_mode(cls, MODE_MIN_ADAPTIVE);
-  adapt_phase(group, cls, 0.5, 2000, window, minimal_rate, minimal_nonmin, offered_min);
+  adapt_phase(group, cls, 0.5, 2000, window, 0, minimal_rate, minimal_nonmin, offered_min);
   ut.set_class_mode(cls, MODE_UGAL);
   repeat (3000) @(posedge clk);
-  adapt_phase(group, cls, 0.5, 2000, window, ugal_rate, ugal_nonmin, offered_ugal);
+  adapt_phase(group, cls, 0.5, 2000, window, 1, ugal_rate, ugal_nonmin, offered_ugal);
   ut.set_class_mode(cls, MODE_DETERMINISTIC);
   port_ctl(slow).crd_period = 0;
 

@@ -46,7 +46,9 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
-| adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
+| adaptive routing with one slow global port | at least 75% of 0.5 load, minimal figure beside it | not run yet | `make adaptive` (RADIX 16), `make adaptive-r64` |
+| single-flow rate, one input VC to one output, lengths 1 to 9 | one flit per cycle | not run yet (listed as a known failure) | `make test-top` (single_flow) |
+| single-VC rate at the 100 m credit round trip (513 cycles) | about 81% at 512 flits, as the interface states | not run yet | `make single-vc` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
 | timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
 
