@@ -41,7 +41,7 @@ Unmet checks and runs
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - top-level gaps
-     - Not tested yet: a single VC at the full 100 m round trip, the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
+     - Not tested yet: the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - gate-level reset check

@@ -511,10 +511,10 @@ Known issues
      - ``class_mode`` lines write the register, routing stays deterministic as the interface states for this release
    * - VC remap under traffic not built
      - ``vc_remap`` lines are parsed and skipped; the VC-empty vector the link models drive is therefore not yet used by any test
-   * - adaptive routing target not tested
-     - UGAL is not in this release
+   * - adaptive routing target not measured
+     - the ``adaptive`` test and ``make adaptive`` exist, but no run has completed on a tree with the adaptive selection RTL
    * - single-VC reach at the full round trip not measured
-     - no test streams one VC at a 513-cycle credit delay yet
+     - the ``single_vc`` test and ``make single-vc`` exist, but no run has completed yet
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt pins not checked
