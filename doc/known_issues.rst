@@ -41,7 +41,7 @@ Unmet checks and runs
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - top-level gaps
-     - Not tested yet: a single VC at the full 100 m round trip, the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
+     - Not tested yet: the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - gate-level reset check
@@ -60,6 +60,43 @@ Unmet checks and runs
      - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is not proved because the reconfiguration controller is not built.
    * - RAM macro idle output
      - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
+
+Known failing tests
+-------------------
+
+These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
+``dv/top/top.mk``, so they run and print their figures without failing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - state
+   * - ``single_flow``, ``single_vc``, ``adaptive``, ``valiant_off`` and the adaptive model
+     - Verilator lints the testbench with these tests and the adaptive prediction clean at RADIX 4, but no top-level build with them has completed yet, so none of them has run. The stricter model (exact deterministic choice, ``DROP_DISABLED``, totals up to code 15) has not run against the existing tests either. Until a run, each of them counts as failing.
+   * - ``single_flow`` (RADIX 4 and 16)
+     - Listed as failing because the one-list gap of the input (one packet every length + 2 cycles) and the same-queue gap at the output (see Design weaknesses) keep one flow below one flit per cycle. The test was written against that target and had not completed a run on this tree when this list was written.
+
+Model and testbench limits
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - limit
+     - state
+   * - UGAL minimal exits
+     - The prefetch entry that a source decision uses cannot be seen at the pins, and it may hold the destination group, which offers no Valiant candidate. The scoreboard therefore accepts every minimal exit of a source decision that takes a least-cost minimal candidate, and checks the UGAL rule only on non-minimal exits. ``make adaptive`` prints how many minimal exits every other group would have sent non-minimal. The delivered-load target is the check on how often UGAL goes non-minimal.
+   * - occupancy window
+     - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass.
+   * - Valiant tie order
+     - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
+   * - DROP_DISABLED at a source decision
+     - The interface does not say whether the candidates of the Valiant entry count toward ``DROP_DISABLED``. When a source decision has no legal candidate, its minimal entry has no switched-off candidate and some group the prefetch could hold has one, the model accepts either ``DROP_NOROUTE`` or ``DROP_DISABLED``.
+   * - hint values on local outputs
+     - With ``HINT_CFG.send`` set, the scoreboard checks the slot numbers that local outputs write but not the hint values, and no top-level test sets ``send`` yet.
 
 Design weaknesses
 -----------------
