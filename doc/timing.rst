@@ -85,6 +85,12 @@ finish here.
      - +905
      - +34
      - flow run with ``DESIGN_NAME=rvr_route``, parameters ``RADIX 64 PORT_ID 63``
+   * - ``rvr_tile_alloc`` alone (``TILE_DIM 8``)
+     - 56,097
+     - 0
+     - −607
+     - +37
+     - flow run with ``DESIGN_NAME=rvr_tile_alloc``, parameters ``TILE_DIM 8 TILE_BITS 3``
    * - ``rvr_depart``
      - not finished
      -
@@ -102,7 +108,23 @@ among the failing paths.
 Failing paths
 -------------
 
-No failing path has been measured yet, so none has been fixed by pipelining.
+The tile allocator fails. Run alone, its worst path starts at a queue head's
+target row (``til_head_orow``) and ends at a pool pop (``til_pop_valid``),
+through about 48 cells and 1,717 ps of logic: the lane and credit check of the
+head, the pool's queue arbiter, the pick's row, the column arbiter and the OR
+of the grants that gives the pop. Its slack is −607 ps with a quarter period
+at each end. Inside the tile the head can come straight from the row bus
+through the empty-pool bypass, and the pop goes on into the pool's list update
+and register-file read address, so the tile's own path is longer still. The
+tile run had not finished, so that figure is not known.
+
+The allocator was not changed in this release. The cut we intend keeps the
+zero-load latency. The pool's queue pick is registered, and the register-file
+read of the picked head is issued in the same cycle, while the column
+arbitration, the recheck of lane and credit against the updated state and the
+pop move to the next cycle. A pool whose pick is still waiting for its column
+picks the following flit of the same queue, and that pick is dropped if the
+waiting one loses.
 The departure network was restructured before its first run. It used to index
 its counter array by each notice inside one procedural loop, which chains a
 read-modify-write of the whole array per output, and the synthesis front end
