@@ -33,7 +33,7 @@ Unmet checks and runs
    * - check
      - state
    * - make synth
-     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, worst setup slack +772 ps at the slow corner). The tile and the output port were still in ABC mapping after 55 minutes, and the input port and the departure network were stopped for lack of memory on the shared machine, so their timing at 450 MHz is not known. The route lookup alone meets timing with +905 ps. The tile allocator alone misses by 607 ps (head target row to pool pop, about 48 cells), and the pipelining described in ``doc/timing.rst`` is not built. The input port's list pick to write-bank choice has not been timed. No failing path has been fixed yet.
+     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, worst setup slack +772 ps at the slow corner). The tile was still in ABC mapping after 90 minutes and the output port (173,451 cells) had not finished its timing run, and the input port and the departure network were stopped for lack of memory on the shared machine, so their timing at 450 MHz is not known. The route lookup alone meets timing with +905 ps. The tile allocator alone misses by 607 ps (head target row to pool pop, about 48 cells), and the pipelining described in ``doc/timing.rst`` is not built. The input port's list pick to write-bank choice has not been timed. No failing path has been fixed yet.
    * - make pnr
      - Not run.
    * - radix-64 top-level simulation

@@ -68,7 +68,7 @@ finish here.
      -
      - ``make synth-rvr_tile``
    * - ``rvr_outport`` (port 63)
-     - not finished
+     - 173,451, timing not finished
      -
      -
      -
@@ -130,4 +130,6 @@ its counter array by each notice inside one procedural loop, which chains a
 read-modify-write of the whole array per output, and the synthesis front end
 did not get past it. It now decodes each notice to one bit per input and VC
 and adds the bits of each counter in a block of its own, with the same two
-cycles of latency.
+cycles of latency. The radix-16 departure test passed on seeds 1 and 2 and
+``make elab-r64-rvr_depart`` passed on this version. The radix-64 departure
+test had not finished compiling, so it has not run on it.
