@@ -52,7 +52,7 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant) and the reco
 | single-flow rate, one input VC to one output, lengths 1 to 9 | one flit per cycle | not run yet (listed as a known failure) | `make test-top` (single_flow) |
 | single-VC rate at the 100 m credit round trip (513 cycles) | about 81% at 512 flits, as the interface states | not run yet | `make single-vc` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane (`rvr_ctrl`): 72,054 cells, no macros, worst setup slack +772 ps. Route lookup alone: 20,994 cells, 8 macros, +905 ps. Input port, tile, output port and departure network not finished (see `doc/timing.rst`) | `make synth-rvr_ctrl` and the other `make synth-<unit>` targets |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane (`rvr_ctrl`): 72,054 cells, no macros, worst setup slack +772 ps. Route lookup alone: 20,994 cells, 8 macros, +905 ps. Tile allocator alone: 56,097 cells, −607 ps, missed. Input port, tile, output port and departure network not finished (see `doc/timing.rst`) | `make synth-rvr_ctrl` and the other `make synth-<unit>` targets |
 
 ## Contents
 
