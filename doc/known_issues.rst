@@ -35,7 +35,7 @@ Unmet checks and runs
    * - make pnr
      - Not run.
    * - radix-64 top-level simulation
-     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 30 minutes on the shared machine and was stopped at 4.4 GB. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
+     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes on a shared, overloaded machine, and it was stopped at 5.5 GB to free memory for other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
    * - input stall during reconfiguration
      - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
    * - one unexplained checker firing
