@@ -49,7 +49,7 @@ Unmet checks and runs
    * - coverage
      - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
    * - CI run time
-     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work, and it had not finished when this was written. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
+     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work and was stopped after 73 minutes, still building the top-level testbenches, so it gives no figure. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size

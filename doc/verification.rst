@@ -499,7 +499,7 @@ both ports again. Every check of the earlier CI is still run.
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
      - not finished
-     - commit c260b7e, started while other work had exhausted the machine's memory; the status is in the known issues
+     - commit c260b7e, stopped after 73 minutes while still compiling the RADIX 16 top-level testbench, because the machine's memory was exhausted by other work and its compiles got about a quarter of a core each
 
 We tried compiling the unit testbenches at ``-O0`` instead of Verilator's
 default ``-Os``. For the radix-16 output port testbench the compile fell from
