@@ -35,7 +35,7 @@ Unmet checks and runs
    * - make pnr
      - Not run.
    * - radix-64 top-level simulation
-     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 30 minutes on the shared machine and was stopped at 4.4 GB. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
+     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes on a shared, overloaded machine, and it was stopped at 5.5 GB to free memory for other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
    * - input stall during reconfiguration
      - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
    * - one unexplained checker firing
@@ -49,7 +49,7 @@ Unmet checks and runs
    * - coverage
      - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
    * - CI run time
-     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work, and it had not finished when this was written. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
+     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work and was stopped after 73 minutes, still building the top-level testbenches, so it gives no figure. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size
