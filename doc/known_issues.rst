@@ -64,8 +64,9 @@ Unmet checks and runs
 Known failing tests
 -------------------
 
-These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
-``dv/top/top.mk``, so they run and print their figures without failing CI.
+These tests stay in ``make test-top``. ``single_flow`` is listed in
+``TOP_XFAIL`` in ``dv/top/top.mk``, so it runs and prints its figures without
+failing CI. The others are not listed there and fail CI if they fail.
 
 .. list-table::
    :header-rows: 1
