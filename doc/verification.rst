@@ -382,7 +382,7 @@ legal.
      - the adaptive target. One global port, the only minimal candidate toward its group, returns credits at a quarter of the link rate. 40 more groups are reached through the other global and local ports, so a source decision always has a Valiant group. Every terminal input offers its share of 0.5 flits per cycle to the slow group in class 1, first in minimal adaptive mode and then in UGAL. Both delivered rates are printed, UGAL must deliver at least 75% of the offered 0.5, and every exit is checked against the model's choice
      - UGAL non-minimal and minimal outcomes, least-cost choice with changing occupancy, minimal adaptive mode
    * - ``valiant_off``
-     - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_NOROUTE`` grows by the number sent)
+     - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_DISABLED`` grows by the number sent, because the only minimal candidate is on a switched-off port)
      - every Valiant candidate disabled, no legal candidate at a source decision
 
 ``make test-top`` builds RADIX 4, 16 and 64 and runs every test above but
