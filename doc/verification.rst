@@ -204,8 +204,8 @@ The usable set and the banks change at times the pins cannot show exactly, so
 a packet whose header went in within 32 cycles of such a change, or that was in
 the router while one happened, is judged against the union of both banks with
 link state and enables relaxed. If such a packet does not leave, it counts
-toward ``DROP_NOROUTE`` or ``DROP_LINKDOWN``, whichever the router chose, and
-the sum of the two is checked. A packet whose tail was on the wire in the very
+toward ``DROP_NOROUTE``, ``DROP_DISABLED`` or ``DROP_LINKDOWN``, whichever the
+router chose, and the sum of the three is checked. A packet whose tail was on the wire in the very
 cycle its output link fell was sent whole by the router, so it may also go
 uncounted, as the Link down at an output section allows. A bad-CRC packet is accepted as either
 ``DROP_CRC`` or ``STOMP_CRC``, but the totals must match what was seen.
@@ -262,8 +262,13 @@ Class mode, bias, threshold and hint register writes count as changes for the
 32-cycle relaxation above. With ``HINT_CFG.send`` set, the hint fields that
 an output on a local port writes are left out of the routing word compare,
 and the scoreboard checks that the slot numbers on each such port count up
-by one per header from 0. ``NONMIN`` has no total register in the interface,
-so the model does not compare it.
+by one per header from 0. The ``NONMIN`` total must lie between the
+non-minimal exits less the ``REROUTE`` total (a re-route reports no
+``NONMIN``) and the non-minimal exits plus the packets whose fate is open.
+
+A packet whose only candidates are on switched-off ports is expected as
+``DROP_DISABLED``, other packets without a legal candidate as
+``DROP_NOROUTE``, and the relaxed packets above may land in either.
 
 Bound checker
 -------------
