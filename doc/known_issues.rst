@@ -75,7 +75,7 @@ failing CI. The others are not listed there and fail CI if they fail.
    * - test
      - state
    * - ``single_flow``, ``single_vc``, ``adaptive``, ``valiant_off`` and the adaptive model
-     - Verilator lints the testbench with these tests and the adaptive prediction clean at RADIX 4, but no top-level build with them has completed yet, so none of them has run. The stricter model (exact deterministic choice, ``DROP_DISABLED``, totals up to code 15) has not run against the existing tests either. Until a run, each of them counts as failing.
+     - Verilator lints the testbench with these tests and the adaptive prediction clean at RADIX 4 (128 and 512 flits) and RADIX 16, but no top-level build with them has completed yet, so none of them has run. The stricter model (exact deterministic choice, ``DROP_DISABLED``, totals up to code 15) has not run against the existing tests either. Until a run, each of them counts as failing.
    * - ``single_flow`` (RADIX 4 and 16)
      - Listed as failing because the one-list gap of the input (one packet every length + 2 cycles) and the same-queue gap at the output (see Design weaknesses) keep one flow below one flit per cycle. The test was written against that target and had not completed a run on this tree when this list was written.
 
