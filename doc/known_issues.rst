@@ -18,8 +18,6 @@ Features not built
      - Minimal adaptive, UGAL and Valiant modes, the Valiant prefetch and the congestion hints are not built. Class modes and biases are stored, and every class is routed deterministically. The adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is therefore not measured.
    * - reconfiguration controller
      - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
-   * - per-port statistics
-     - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
    * - reserved space at the peer
      - The rule that every mapped VC needs reserved space at the peer is not checked by hardware.
 
@@ -32,10 +30,12 @@ Unmet checks and runs
 
    * - check
      - state
-   * - make synth, make pnr
-     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
+   * - make synth
+     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, worst setup slack +772 ps at the slow corner). The tile and the output port were still in ABC mapping after 55 minutes, and the input port and the departure network were stopped for lack of memory on the shared machine, so their timing at 450 MHz is not known. The route lookup alone meets timing with +905 ps. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front) and the input port's list pick to write-bank choice, and these are likely to need another pipeline stage. No failing path has been fixed yet.
+   * - make pnr
+     - Not run.
    * - radix-64 top-level simulation
-     - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
+     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 30 minutes on the shared machine and was stopped at 4.4 GB. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
    * - input stall during reconfiguration
      - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
    * - one unexplained checker firing
@@ -49,11 +49,11 @@ Unmet checks and runs
    * - coverage
      - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
    * - CI run time
-     - ``bash .ci/run`` on a clean clone took 31 minutes on an 8-core machine (lint and elaboration 8, tests and formal proofs 16, 24 mutant rows 7), against an aim of ten minutes. Verilator compiles of the testbenches take most of it.
+     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work, and it had not finished when this was written. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size
-     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap.
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap. Each configuration's verifier is now limited to five minutes of CPU time with one thread. Only ``model-credit`` has been run that way so far (14 s of CPU time), so the other rows of the model results are from the earlier two-thread run.
    * - model directed tests
      - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests. D3 to D6 need the reconfiguration controller.
    * - formal scope
@@ -116,8 +116,12 @@ Design weaknesses
      - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
    * - re-route rate
      - An input re-routes one packet at a time, in about six cycles each.
-   * - output credit counters
-     - The downstream credit counters do not saturate. A peer that returns more credits than it was given makes them wrap. A bound checker flags it.
+   * - credit excess on the shared pool
+     - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
+   * - control-plane checkers at the top level
+     - ``rvr_ctrl_chk`` and ``rvr_ctrl_cnt_chk`` are bound only in the control-plane unit test (``make test-ctrl``). The top-level testbench does not compile them, so their assertions do not run under router traffic.
+   * - per-port counter timing
+     - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz, but no synthesis or timing run has covered ``rvr_ctrl_counters`` yet. The read mux of 128 nine-bit pre-counters in front of the bank is the longest path expected.
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - route version wrap

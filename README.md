@@ -21,7 +21,7 @@ tiles. The control port is AXI4-Lite.
  +-----------------------+                                             +------------------+
             ^                                                                  ^
             |                  control plane (AXI4-Lite, registers,            |
-            +----------------- tables, link state, event totals, IRQs) -------+
+            +------------ tables, link state, counters, totals, IRQs) ---------+
 ```
 
 ## Features
@@ -34,10 +34,12 @@ Built and tested in this release:
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
 - output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
-- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access, 64-bit event totals and three interrupt lines
+- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
+- statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
+- downstream credit counters that never wrap: credits beyond what the next input can have given are discarded, counted and raise the error interrupt
 - link-enable outputs held low in reset and until the group tables are cleared
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant) and the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags). `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
@@ -50,7 +52,7 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | single-flow rate, one input VC to one output, lengths 1 to 9 | one flit per cycle | not run yet (listed as a known failure) | `make test-top` (single_flow) |
 | single-VC rate at the 100 m credit round trip (513 cycles) | about 81% at 512 flits, as the interface states | not run yet | `make single-vc` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
-| timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane (`rvr_ctrl`): 72,054 cells, no macros, worst setup slack +772 ps. Route lookup alone: 20,994 cells, 8 macros, +905 ps. Input port, tile, output port and departure network not finished (see `doc/timing.rst`) | `make synth-rvr_ctrl` and the other `make synth-<unit>` targets |
 
 ## Contents
 
@@ -74,13 +76,17 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
 and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
 (SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
-mutant rows that joined CI, see `doc/mutants.rst`). `bash .ci/run` checks the
-tools, installs what is missing and runs it.
+mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
+one job per core. `bash .ci/run` checks the tools, installs what is missing
+and runs it. Its run time on two and eight cores is recorded in
+`doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make throughput` and `make top-r64`
 (radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
-(OpenROAD flow with ASAP7; `make pnr` lays out `rvr_inport`, `rvr_tile` and
+(OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
-`syn/config.mk` and `syn/constraint.sdc`). The test plan and results are in
+`syn/config.mk` and `syn/constraint.sdc`). The radix-64 testbench is built
+hierarchically (`dv/top/rvr_hier.vlt`), and it stays outside CI because its
+build alone takes longer than the CI time allows on two cores. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
