@@ -204,8 +204,8 @@ The usable set and the banks change at times the pins cannot show exactly, so
 a packet whose header went in within 32 cycles of such a change, or that was in
 the router while one happened, is judged against the union of both banks with
 link state and enables relaxed. If such a packet does not leave, it counts
-toward ``DROP_NOROUTE`` or ``DROP_LINKDOWN``, whichever the router chose, and
-the sum of the two is checked. A packet whose tail was on the wire in the very
+toward ``DROP_NOROUTE``, ``DROP_DISABLED`` or ``DROP_LINKDOWN``, whichever the
+router chose, and the sum of the three is checked. A packet whose tail was on the wire in the very
 cycle its output link fell was sent whole by the router, so it may also go
 uncounted, as the Link down at an output section allows. A bad-CRC packet is accepted as either
 ``DROP_CRC`` or ``STOMP_CRC``, but the totals must match what was seen.
@@ -262,8 +262,13 @@ Class mode, bias, threshold and hint register writes count as changes for the
 32-cycle relaxation above. With ``HINT_CFG.send`` set, the hint fields that
 an output on a local port writes are left out of the routing word compare,
 and the scoreboard checks that the slot numbers on each such port count up
-by one per header from 0. ``NONMIN`` has no total register in the interface,
-so the model does not compare it.
+by one per header from 0. The ``NONMIN`` total must lie between the
+non-minimal exits less the ``REROUTE`` total (a re-route reports no
+``NONMIN``) and the non-minimal exits plus the packets whose fate is open.
+
+A packet whose only candidates are on switched-off ports is expected as
+``DROP_DISABLED``, other packets without a legal candidate as
+``DROP_NOROUTE``, and the relaxed packets above may land in either.
 
 Bound checker
 -------------
@@ -382,7 +387,7 @@ legal.
      - the adaptive target. One global port, the only minimal candidate toward its group, returns credits at a quarter of the link rate. 40 more groups are reached through the other global and local ports, so a source decision always has a Valiant group. Every terminal input offers its share of 0.5 flits per cycle to the slow group in class 1, first in minimal adaptive mode and then in UGAL. Both delivered rates are printed, UGAL must deliver at least 75% of the offered 0.5, and every exit is checked against the model's choice
      - UGAL non-minimal and minimal outcomes, least-cost choice with changing occupancy, minimal adaptive mode
    * - ``valiant_off``
-     - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_NOROUTE`` grows by the number sent)
+     - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_DISABLED`` grows by the number sent, because the only minimal candidate is on a switched-off port)
      - every Valiant candidate disabled, no legal candidate at a source decision
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
