@@ -88,6 +88,9 @@ prefix and its inputs the prefix of the unit that drives them.
    * - ``sta_``
      - event totals
      - ``rtl/ctrl``
+   * - ``rcf_``
+     - reconfiguration controller
+     - ``rtl/reconf``
 
 Shared constants are in ``rtl/include/rvr_defs.vh`` (formats and encodings),
 ``rtl/include/rvr_sizes.vh`` (sizes derived from ``RADIX`` and
@@ -633,7 +636,7 @@ A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
    grants on VC b while the fence is set leaves with routing-word bit 25 set
    and bits 29:26 equal to a. The fence clears once VC a has drained: the
    reserved credits of a are all home (9), the shared counter equals the
-   peer's shared pool size (``PORT_PEER.shared``), and in that cycle the
+   shared pool size of the next router (``PORT_DS_POOL``), and in that cycle the
    registered VC-empty vector has bit a set. The empty vector is registered
    with the credit message of the same cycle, so it was sent after every
    credit that the counters already hold.
@@ -648,23 +651,46 @@ and delays the end of the fence.
 
 The fence state survives a link drop. The counters go to zero when the link
 falls, so the fence cannot clear until the new advertisement has brought the
-credits back, and packets sent after link up are still marked. A remap of
-the same entry while its fence is set (for example a remap back from b to a)
-simply replaces the fence VC with the VC that was just left. The next
-router's snapshot rule keeps that safe (see the ordering model findings).
+credits back, and packets sent after link up are still marked. While a fence
+of level l is set, two remaps are refused at that port, because the header
+can name only one fence VC:
+
+* moving level l to a third VC c (a to b, then b to c), since packets on c
+  would be fenced against b only and could pass an old packet on a;
+* moving an entry of another level onto the fence VC a, since its class 0
+  departures would count toward level l's snapshots, and the next router's
+  VC a would hold two levels at once.
+
+A remap of level l back onto its fence VC (b back to a) is allowed. The
+new packets on a queue behind the old ones in the next router's ordered
+list, and the fence VC becomes b, the VC just left. The next router's
+snapshot rule keeps that safe (see the ordering model findings). The fence
+is only marking. It stalls nothing here and is not bounded, so the remap
+counts as done at the swap, and the drain (at least one credit round trip,
+513 cycles on a 100 m cable) runs on after it.
 
 Classes 1 to 3 have no order, so their remap is steps 1 to 3 without a
-fence.
+fence. A remap that leaves the entry on its VC swaps without a fence too.
+
+The hold costs the inputs almost nothing. Every queue e packet at output p
+maps to VC a, and VC a carries one packet at a time, so while the packet in
+progress has not sent its tail no other queue e header could be granted
+anyway. The hold only delays the next grant by the two or three cycles the
+controller needs to see the queue idle. An input that waits behind a slow
+packet on VC a waits just as long without a remap.
 
 Next router
 ~~~~~~~~~~~
 
 An input that receives a class 0 header with the fence flag on VC b and fence
-VC a stores with that packet a target, the number of class 0 packets of VC a
-gone so far plus the number of class 0 packets of VC a present in the input.
-A packet is gone when its departure notice comes back or the input drops it.
-The fenced packet stays at the head of VC b's ordered list until the gone
-count of VC a reaches its target. Later packets on VC a are themselves held
+VC a stores with that packet a target, the number of class 0 packets ever
+received on VC a. It keeps, per VC, the number of class 0 packets gone, where
+a packet is gone when its departure notice comes back or the input drops it
+(CRC, containment). The fenced packet stays at the head of VC b's ordered
+list until the gone count of VC a has reached its target. The counts are
+compared modulo 2^11, as ``gone - target`` read as a signed number, because
+the departure network can add up to RADIX notices in one cycle and the
+count can step over the target. Later packets on VC a are themselves held
 behind a fence when needed, so the count cannot reach the target early. The
 input port designer builds this part in ``rtl/inport``. The header bits are
 in ``doc/interface.rst``.
@@ -672,22 +698,26 @@ in ``doc/interface.rst``.
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``rcf_wait_q`` starts at zero in the first held cycle and counts every
-cycle of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register,
-taken as 256 when it holds more), the controller drops the hold and leaves
-the map and the fence of that port as they were. Nothing else was changed
+``rcf_wait_q`` holds the number of held cycles so far and counts every cycle
+of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register, taken
+as 256 when it holds more and as 2 when it holds less, because the
+controller needs two cycles to see the queue idle), the controller drops the
+hold and leaves the map and the fence of that port as they were. An abort
+can only happen before the swap. Nothing else was changed
 before the swap, so this restores the port exactly. It then sets status code
 ``ABORT`` with the port number, sets ``IRQ_STATUS`` bit 3 and ends the
 operation. Ports earlier in the list keep their new map, and ports later in
-the list are not visited. The status register tells software which port
-stopped the walk, so it can remap the earlier ports back with a second
-command if it wants the whole list unchanged.
+the list are not visited. There is no rollback, because a remap back is a
+remap of its own that could also reach the bound. ``RCF_DONE`` lists the
+ports that swapped and the status names the port that stopped the walk, so
+software can remap the earlier ports back with a second command.
 
 Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
 hold, so that an input whose head waited for one held output can move before
 the next output is held. A held output blocks only one (class, level) queue,
 and only for at most the bound, so no input waits more than 256 cycles for
-the controller.
+the controller. The bound is proved at radix 4 (``make formal``, see
+``doc/formal.rst``).
 
 Legality
 ~~~~~~~~
@@ -695,13 +725,22 @@ Legality
 A remap command is checked when it is written, for every port of its list,
 and refused as a whole with SLVERR when any port fails. Because the old map
 already gives each VC one level, it is enough to compare b with the entries
-of the other two levels. The peer's reserved set is learned at the output:
+of the other two levels. The fence rules above are checked next. The peer's reserved set is learned at the output:
 bit v of ``out_rsv_seen_q`` is set by any reserved credit message for VC v
 and cleared while the link is down. A VC whose bit is clear has no reserved
 space advertised at the peer, so a map that uses it is refused. A peer that
 held a full VC at link up advertised nothing for it, and a remap to that VC
 is refused until a credit for it comes back. That is conservative, and
-software can retry.
+software can retry. A remap on a port whose link is down is refused for the
+same reason.
+
+``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
+of their own. A write that moves a class 0 entry is therefore refused while
+the VC-empty vector last received from the next router shows a packet on
+the old VC, or while any fence of the port is set. After a reset of this
+router the map and the fences are back at their reset values, and class 0
+order is not kept for packets that the next router still holds on a VC that
+the old map used.
 
 Class modes
 ~~~~~~~~~~~
@@ -720,17 +759,30 @@ Port roles and disables
 
 Role and enable changes act at once on the usable mask, as before. Headers
 routed after the change see the new mask and role, packets in the switch
-finish, and waiting class 0 packets are routed again in place. The route
-version also steps when the role of a port that stays usable changes,
-because the role alone decides which candidates are legal. The role vector
-that the route lookups see is registered together with the usable mask and
-the version, so a header never pairs a new role with an old version.
+finish, and waiting class 0 packets whose output became unusable are routed
+again in place. The route version also steps when the role of a port that
+stays usable changes, because the role alone decides which candidates are
+legal. The role vector that the route lookups see is registered together
+with the usable mask and the version, so a header never pairs a new role
+with an old version.
+
+A packet routed before a role change keeps the routing word written for the
+old hop type. If it leaves after the change, the next router can drop it
+(``DROP_NOROUTE`` or ``DROP_MISROUTE``). Software therefore changes the role
+of a port in three steps: clear ``enable`` (waiting packets routed to the
+port are routed again as they reach the head of their list, and new ones
+avoid it), wait until ``PORT_RCF.idle`` reads 1 and every input has had time
+to re-route, then write the role and set ``enable``. The idle bit covers the
+output's column pools and VC allocation only, so the wait for the inputs is
+software's. A graceful disable is the first two steps.
 
 A packet with no legal candidate is dropped with ``DROP_DISABLED`` instead of
-``DROP_NOROUTE`` when at least one valid candidate of its table entry, with
-a port number below ``RADIX``, is on a port that is switched off (role
-disabled or enable bit clear). Link state alone does not count, so a
-packet whose candidates are down but enabled is ``DROP_NOROUTE``.
+``DROP_NOROUTE`` when its table entry has at least one valid candidate with
+a port number below ``RADIX`` and every such candidate is on a port that is
+switched off (role disabled or enable bit clear). A port that is only down,
+or a candidate that the hop rules forbid, makes it ``DROP_NOROUTE``. For
+example, an entry with ports 5 and 9 gives ``DROP_DISABLED`` when both are
+disabled and ``DROP_NOROUTE`` when 5 is disabled and 9's link is down.
 
 Epoch-seen flags
 ~~~~~~~~~~~~~~~~
@@ -745,7 +797,10 @@ a packet can stay in a router, and opens the old bank again only if every
 router's flag is still clear. A status bit that only said that this router
 holds no packet of the epoch would not be enough, because packets of that
 epoch can still be on a cable or in a neighbour. The hardware does not refuse
-the open, because only the fabric-wide view decides.
+the open, because only the fabric-wide view decides. The wait has no bound
+that the hardware guarantees, because a packet can wait for credits as long
+as its output is blocked. A packet of the old epoch held longer than the
+software wait is not seen by the flags (see the known issues).
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~
@@ -781,10 +836,14 @@ Controller interfaces
      - in
      - [RADIX] of 12
      - reserved credits seen for VC v since link up
-   * - ``out_fence_q``
+   * - ``out_fence_q``, ``out_fence_vc_q``
      - in
-     - [RADIX] of 3
-     - fence set per class 0 level (status)
+     - [RADIX] of 3, 12
+     - fence set per class 0 level and its fence VC (checks, status)
+   * - ``out_idle_q``
+     - in
+     - RADIX
+     - output idle (status)
    * - ``rcf_hold_q``
      - out
      - [RADIX] of 12
@@ -797,10 +856,6 @@ Controller interfaces
      - out
      - 1, PORT_BITS, 4, 4
      - map entry update into ``PORT_VC_MAP`` (the swap)
-   * - ``rcf_peer_shared_q``
-     - out
-     - [RADIX] of 10
-     - peer shared pool size per port
    * - ``inp_row_valid_s6``, ``inp_row_head_s6``, ``inp_row_data_s6`` bit 46
      - in
      - RADIX each

@@ -128,3 +128,103 @@ Second review
      - high
      - The prefetched entry keeps its bank and is cleared at every commit, and only a packet routed with that bank uses it. Not built (adaptive selection).
      - rule in the microarchitecture; not built
+
+Reconfiguration review
+----------------------
+
+The reconfiguration controller's plan (VC remap with header fence, quiesce
+bound and abort, class modes, port roles, epoch-seen flags) was reviewed
+before its remap RTL was finished. The cases were worked by hand from the
+documents. The tests named below that are written as ``make test-top``
+runs are top-level tests still to be written, and until then the case is
+covered only where ``make test-reconf`` or ``make formal`` is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - Level L moves from VC a to b and then from b to c before a has drained. Packets on c carry fence VC b only and can pass an old packet that the next router holds on a.
+     - high
+     - While a fence of L is set, L may only move back onto its fence VC. Other moves are refused with status ``FENCE``.
+     - ``make test-reconf`` (fence rules); ``make test-top`` (remap_chain) not written
+   * - C2
+     - Another level is mapped onto VC a while L's fence on a is pending. Its class 0 departures count toward L's snapshot, and the next router's VC a holds two levels.
+     - high
+     - A pending fence VC keeps its level. A remap of another level onto it is refused with ``FENCE``.
+     - ``make test-reconf`` (fence rules); ``make test-top`` (remap_reuse) not written
+   * - C3
+     - A counted class 0 packet of VC a is dropped at the next router's input and sends no departure notice, so the fenced packet waits for ever. Several notices in one cycle can step over an equality target.
+     - high
+     - The target is the class 0 arrival count of VC a. Input drops count as gone. The compare is a signed difference modulo 2^11. Built by the input port designer.
+     - input port unit test (D5 with a bad CRC) not written
+   * - C4
+     - The bound expires after the swap, and the restore puts the level back on a without a fence while fenced packets wait downstream.
+     - high
+     - An abort is possible only before the swap. The remap is done at the swap, and the fence drain runs on after it, unbounded and stalling nothing.
+     - ``make test-reconf`` (walk, abort); ``make test-top`` (remap_drain) not written
+   * - C5
+     - A class 0 packet that waits 256 version steps in its list before launch looks new at launch, so a newer packet with the same tag passes it.
+     - high
+     - Belongs to the route-version wrap, which the input port designer builds. No change here.
+     - route-version wrap test of the input port (not written)
+   * - C6
+     - A role change of a usable port does not step the route version, so a newer class 0 packet routed under the new role passes an older one. Packets routed before the change carry a routing word for the old hop type.
+     - high
+     - The version steps on a role change of a port usable before and after, and the route lookups see the role registered with the version. The routing-word part has no hardware fix. The specification gives a three-step procedure (disable, wait for idle, write the role) and the known issues list it.
+     - ``make test-top`` (role_change_c0) not written
+   * - C7
+     - The output does not know the next router's shared pool size, and the largest count seen since link up reports a drained VC while a shared packet of a is still on the cable.
+     - medium
+     - The size comes from ``PORT_DS_POOL``. A wrong size keeps the fence set and never ends it early.
+     - ``make test-top`` (remap_drain) not written
+   * - C8
+     - A ``PORT_VC_MAP`` write with link enable clear, or a reset of this router, changes a class 0 map with no fence while the next router holds old packets.
+     - medium
+     - The fence state survives link drops. A register write that moves a class 0 entry is refused while the last VC-empty bit of the old VC is 0 or a fence is set. The reset case is stated in the specification and not fixed.
+     - ``make test-ctrl`` (class 0 entry refused while its VC is not empty); ``make test-top`` (map_write_link_down) not written
+   * - C9
+     - A packet of the old epoch held in a neighbour for longer than the software wait is not seen by any epoch-seen flag.
+     - medium
+     - None yet. The fix (a flag held while a packet of the epoch is present, which needs the epoch in the departure notices and a count per input) is in the known issues.
+     - not covered
+   * - C10
+     - A VC whose reserved space was full at link up gets no advertisement, so a legal remap is refused. A peer that drops a VC from its reserved set at a link up makes an accepted map illegal without an error.
+     - medium
+     - The first is accepted as conservative (software retries). The second is not checked and is in the known issues.
+     - ``make test-reconf`` (``PEER``); second part not covered
+   * - C11
+     - A walk aborts at port k after earlier ports swapped, and undoing them is itself a remap that can time out.
+     - medium
+     - No rollback. ``RCF_DONE`` lists the ports that swapped and the status names the port that stopped the walk.
+     - ``make test-reconf`` (abort); ``make test-top`` (remap_abort) not written
+   * - C12
+     - Stopping grants for up to 256 cycles breaks the 256-cycle input stall limit by itself.
+     - medium
+     - No change. The hold refuses only grants that the old VC, owned by the level's packet in progress, refuses anyway, plus two or three cycles. The reasoning is in the microarchitecture.
+     - ``make formal`` (hold at most 256 cycles, radix 4); ``make test-top`` (reconfig) stall figure
+   * - C13
+     - 100 re-routes at 0.8 load with one-flit packets need more lookup slots and SRAM reads than are free.
+     - medium
+     - Belongs to the input port's re-route rate. No change here.
+     - not covered here
+   * - C14
+     - The interface let the link reorder VCs, so a fenced packet can arrive before an older packet on the fence VC.
+     - medium
+     - Link channels now require delivery in the order sent across VCs.
+     - link model check not written
+   * - C15
+     - A re-route after a class-mode change gives a packet a second decision under another mode, and ``EVT_NONMIN`` can count a packet that leaves minimal.
+     - low
+     - One mode per route decision is specified. The counting belongs to adaptive selection.
+     - not covered here
+   * - C16
+     - ``QUIESCE_BOUND`` holds 257 to 511.
+     - low
+     - Kept as a 9-bit field for software. Values above 256 act as 256, and values below 2 as 2.
+     - ``make test-reconf`` (bounds 300 and 0)

@@ -132,8 +132,10 @@ Link channels
 
 The flit channel has no ready signal. The link layer sends a flit only when it
 holds a credit for it, and the router accepts every flit that arrives while
-``rvr_link_up`` is high. Flits of different VCs may interleave on the link,
-but the flits of one packet on one VC arrive in order, header first. Flits
+``rvr_link_up`` is high. Flits of different VCs may interleave on the link.
+The link delivers flits in the order they were sent, across all VCs, so a
+header sent on one VC after a tail on another arrives after that tail. The
+remap fence (see VC remap under traffic) relies on this. Flits
 that arrive while ``rvr_link_up`` is low are ignored and return no credit.
 
 The credit channel carries at most one message per cycle, with a VC, a pool
@@ -432,7 +434,7 @@ at line rate, never enters the switch, and is counted with its reason.
    * - case
      - event
      - note
-   * - no legal candidate, and a valid candidate of the entry is on a port that is switched off
+   * - no legal candidate, the entry has a valid candidate below ``RADIX``, and every such candidate is on a port that is switched off
      - ``DROP_DISABLED``
      - switched off means role disabled or ``enable`` clear; a port that is only down does not count
    * - no legal candidate otherwise
@@ -697,11 +699,33 @@ word, and zero after reset or a clear, so software reads the low word first.
      - RO
      - 0
      - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
+   * - +0x14
+     - ``PORT_RCF``
+     - RO
+     - 0
+     - remap state of the output (see VC remap under traffic)
+   * - +0x18
+     - ``PORT_DS_POOL``
+     - RW
+     - 0x0FFF_0194
+     - [9:0] shared pool size of the next router's input (404), [27:16] its reserved VC set
 
-A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0`` or ``PORT_VC_MAP1`` is refused
-with SLVERR while the port's ``link_en`` bit is set. A map write is also
-refused with SLVERR when the resulting map gives one VC to two different
-levels, or maps any entry to VC 12 to 15. ``PORT_CFG`` can be written at any
+A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0``, ``PORT_VC_MAP1`` or
+``PORT_DS_POOL`` is refused with SLVERR while the port's ``link_en`` bit is
+set, and a write of the first three also while a remap runs. A map write is
+also refused with SLVERR when the resulting map gives one VC to two
+different levels, or maps any entry to VC 12 to 15, or moves a class 0 entry
+off a VC for which the last VC-empty vector received from the next router
+shows a packet, or while a remap fence of the port is set. A map change under
+traffic goes through ``RCF_CMD``. A reset of the router brings the maps back
+to their reset values without a fence, so class 0 order is not kept for
+packets that the next router holds on a VC that the old map used.
+
+The reset value of ``PORT_DS_POOL`` describes a neighbour of the product
+build (512-flit buffer, every VC reserved), whatever this router's own
+``BUF_FLITS``. Software that connects a port to a different input writes the
+neighbour's values before it sets ``link_en``. A wrong shared size never
+ends a remap fence early. It keeps the fence set. ``PORT_CFG`` can be written at any
 time. Clearing ``enable`` or setting the role to disabled takes the port out
 of the usable set at once. Packets already in the switch toward it still
 leave while the link is up, and packets waiting at inputs are routed again.
@@ -724,14 +748,17 @@ e of ``PORT_VC_MAP`` to b and lets the level go again on b. The wait is the
 quiesce. It is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two
 ports the router leaves 16 cycles without a hold. When the list is done,
 ``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
-set.
+set. A bound below 2 acts as 2, because the router needs two cycles to see
+that the level has no packet in progress.
 
 When the quiesce of a port reaches the bound, the remap is aborted. That
 port's map and fence stay exactly as they were, ports earlier in the list
 keep the new VC, and later ports are not visited. ``RCF_STATUS`` reads
-``ABORT`` with the port and ``IRQ_STATUS`` bit 3 is set. For example, a
-remap of entry 0 to VC 4 on ports 2, 5 and 9 that times out at port 5 leaves
-port 2 on VC 4 and ports 5 and 9 on their old VC.
+``ABORT`` with the port, ``RCF_DONE`` lists the ports that swapped, and
+``IRQ_STATUS`` bit 3 is set. For example, a remap of entry 0 to VC 4 on
+ports 2, 5 and 9 that times out at port 5 leaves port 2 on VC 4 and ports 5
+and 9 on their old VC, and ``RCF_DONE0`` reads 0x4. A remap is never undone
+after its swap.
 
 A command is checked for every port of its list when it is written and is
 refused as a whole with SLVERR when any check fails. The status then names
@@ -753,6 +780,9 @@ the lowest failing port. The checks, in order:
    * - at every listed port, no entry of another level maps to b
      - ``LEVEL``
      - lowest failing port
+   * - at every listed port, if the fence of a class 0 level l is set with fence VC f: the command does not move level l to a VC other than f, and does not move an entry of another level to f
+     - ``FENCE``
+     - lowest failing port
    * - at every listed port, the next router has advertised reserved space for b since the link came up (any reserved credit message for b)
      - ``PEER``
      - lowest failing port
@@ -769,18 +799,23 @@ A class 0 remap must not let a packet on the new VC b overtake, in the next
 router, an older class 0 packet still held there on the old VC a. After the
 swap, every class 0 header of that level that the output sends on b carries
 the fence bit (routing word bit 25) and fence VC a (bits 29:26), until VC a
-has drained: the output holds all 9 reserved credits of a, its shared credits
-equal ``PORT_PEER.shared``, and a VC-empty vector with bit a set has been
+has drained: the output holds all 9 reserved credits of a (when a is in the
+reserved set of ``PORT_DS_POOL``), its shared credits equal the shared pool
+size in ``PORT_DS_POOL``, and a VC-empty vector with bit a set has been
 received with them. Classes 1 to 3 are never fenced. The fence state is kept
 through a link drop, so packets sent after the link comes back are still
 marked. The fence bits of a received header are not forwarded.
 
 An input that receives a class 0 header with the fence bit on VC b stores a
-target, the number of class 0 packets received on VC a that are gone so far
-plus the number of them still present in the input. A packet is gone when it
-has left through an output, been dropped at an output, or been dropped at the
-input. The fenced packet does not enter the switch before that gone count
-reaches the target. Packets of other VCs and classes are not held by it. A
+target, the number of class 0 headers received on VC a so far. A class 0
+packet of VC a is gone when it has left through an output, been dropped at
+an output, or been dropped at the input (CRC, containment). The fenced
+packet does not enter the switch before the number of gone class 0 packets
+of VC a has reached the target, compared modulo 2^11 as a signed
+difference. A fenced packet that is itself dropped at the input does not
+wait. For example, with 40 class 0 headers received on VC 3 so far and 37 of
+them gone, a fenced header on VC 7 with fence VC 3 waits until three more
+are gone, whatever arrives on VC 3 after it. Packets of other VCs and classes are not held by it. A
 fence bit on a header of class 1 to 3, or with a fence VC equal to its own
 VC or above 11, is ignored.
 
@@ -828,11 +863,21 @@ is still clear on every router. The router does not enforce this.
      - W1C
      - 0
      - [0] a header of epoch 0 was seen, [1] epoch 1
+   * - 0x0094
+     - ``RCF_DONE0``
+     - RO
+     - 0
+     - bit p set when port p swapped in the last remap (ports 0 to 31); cleared when a remap starts
+   * - 0x0098
+     - ``RCF_DONE1``
+     - RO
+     - 0
+     - the same for port 32 + p
    * - 0x1000 + 0x20*p + 0x14
-     - ``PORT_PEER``
-     - RW, RO
-     - BUF_FLITS - 108
-     - [9:0] shared pool size of the next router's input (RW), [18:16] fence set for class 0 level 0 to 2 (RO), [31:20] VCs with reserved space advertised by the next router since link up (RO)
+     - ``PORT_RCF``
+     - RO
+     - 0
+     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up
 
 .. list-table:: ``RCF_STATUS`` codes
    :header-rows: 1
@@ -862,6 +907,9 @@ is still clear on every router. The router does not enforce this.
    * - 6
      - ``PEER``
      - a command was refused because the next router of the named port advertised no reserved space for the new VC
+   * - 7
+     - ``FENCE``
+     - a command was refused by the fence rules at the named port
 
 Busy reads 1 from the write of an accepted command until its status is
 written. A refusal writes its code even while a remap runs, and busy still
@@ -1016,6 +1064,8 @@ Requests that meet
      - refused with SLVERR, status ``BUSY``; the running remap goes on
    * - ``PORT_RSV_VC`` or ``PORT_VC_MAP`` write while a remap runs
      - refused with SLVERR, whatever the port
+   * - ``PORT_VC_MAP`` write that moves a class 0 entry off VC a while the last VC-empty vector from the next router has bit a clear, or while a fence of the port is set
+     - refused with SLVERR
    * - link of the held port falls during a quiesce
      - the packet in progress is dropped as usual, which ends it, and the swap goes ahead
    * - remap of a level whose fence is still set

@@ -16,12 +16,22 @@ Features not built
      - state
    * - adaptive selection
      - Minimal adaptive, UGAL and Valiant modes, the Valiant prefetch and the congestion hints are not built. Class modes and biases are stored, and every class is routed deterministically. The adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is therefore not measured.
-   * - reconfiguration controller
-     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
+   * - remap fence at the next router
+     - The output side of the VC remap (hold, quiesce bound, abort, swap and header fence) is built. The input side, which holds a fenced class 0 packet until the old VC's class 0 packets are gone, belongs to the input port and is not built here. Until it is, a class 0 remap under traffic can reorder class 0 packets at the next router.
+   * - class modes in the route lookup
+     - ``CLASS_MODE`` refuses class 0 writes and is kept for the route lookups, but the route lookup does not read it yet, so every class is still routed deterministically.
+   * - reconfiguration tests at the top level
+     - The top-level tests of remaps, aborts, fences, ``DROP_DISABLED`` and the epoch-seen flags (named in ``doc/design_review.rst``, Reconfiguration review) are not written, and the reconfiguration script still skips its ``vc_remap`` line. The reconfiguration target (20 reconfigurations at 0.8 load) is therefore not measured with remaps.
    * - per-port statistics
      - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
    * - reserved space at the peer
-     - The rule that every mapped VC needs reserved space at the peer is not checked by hardware.
+     - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
+   * - epoch presence
+     - The epoch-seen flags are set by headers only. A packet of an old epoch that waits in a neighbour for longer than software's wait is missed (design review C9). A flag held while any packet of the epoch is present needs the epoch in the departure notices and a count per input, and is not built.
+   * - role change under traffic
+     - Packets routed to a port before its role changes carry a routing word for the old hop type and can be dropped at the next router (design review C6). The specification gives a software procedure. ``PORT_RCF.idle`` covers the output only, so the wait for the inputs is software's and has no bound from the hardware.
+   * - reset and class 0 order
+     - A reset of this router returns the VC maps to their reset values without a fence. Class 0 packets that the next router still holds on a VC of the old map can be passed (design review C8).
 
 Unmet checks and runs
 ---------------------
