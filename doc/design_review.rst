@@ -162,7 +162,7 @@ covered only where ``make test-reconf`` or ``make formal`` is named.
      - A counted class 0 packet of VC a is dropped at the next router's input and sends no departure notice, so the fenced packet waits for ever. Several notices in one cycle can step over an equality target.
      - high
      - The target is the class 0 arrival count of VC a. Input drops count as gone. The compare is a signed difference modulo 2^11. Built by the input port designer.
-     - input port unit test (D5 with a bad CRC) not written
+     - ``make test-inport`` (remap_fence: D5 and the dropped-packet variant), with the input port's fence
    * - C4
      - The bound expires after the swap, and the restore puts the level back on a without a fence while fenced packets wait downstream.
      - high

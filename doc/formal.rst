@@ -71,19 +71,28 @@ about 7 minutes, most of it in the two Verilator builds.
        pool, and the sender holds no credit while the link is down
      - unbounded, k-induction depth 3
      - smtbmc yices, 30 to 90 s
+   * - ``formal-reconf-prove``
+     - ``rvr_reconf``, RADIX 4, every input free (register writes, bound, maps, busy queues, fences)
+     - no output is held for more than 256 consecutive cycles, which is the quiesce bound, and at most
+       one output is held at a time; helper invariants tie the ghost count of held cycles to the
+       controller's wait counter
+     - unbounded, k-induction depth 3
+     - smtbmc yices, about 2.5 min
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
-``formal-inport_credit-cover``) that must reach a few states deep enough to
-show that the assumptions leave the interesting behaviour possible, for
+``formal-inport_credit-cover``, ``formal-reconf-cover``) that must reach a
+few states deep enough to show that the assumptions leave the interesting behaviour possible, for
 example a grant to a VC in the cycle its tail is picked, a grant from the
-shared pool, two packets in a row on one link VC, and a rising link_up while
-flits are still allocated.
+shared pool, two packets in a row on one link VC, a rising link_up while
+flits are still allocated, and a hold of 20 cycles, an abort and a finished
+remap walk.
 
 We checked that the runs can fail by repeating them on copies of the RTL with
 one-line faults. Each fault below made its proof fail or stay undecided, so
 ``make formal`` would fail, and a bounded run of the same wrapper found the
-counterexample at the cycle given.
+counterexample at the cycle given, except for the quiesce fault, whose real
+counterexample lies 257 cycles deep and was not searched for.
 
 .. list-table::
    :header-rows: 1
@@ -107,6 +116,11 @@ counterexample at the cycle given.
    * - ``rvr_arb``: the oldest age class needs a wait above AGE_T3
      - ``arb-n4``
      - cycle 17, a helper invariant of the age classes
+   * - ``rvr_reconf``: abort only when the wait is above the bound, not at it
+     - ``reconf-prove``
+     - no base-case trace within its depth of 3; the induction step fails on
+       the helper invariant that keeps the wait counter at or below 256, so
+       the proof is undecided and the run fails
 
 Ghosts and input contracts
 --------------------------

@@ -1068,13 +1068,14 @@ through a link drop, so packets sent after the link comes back are still
 marked. The fence bits of a received header are not forwarded.
 
 An input that receives a class 0 header with the fence bit on VC b stores a
-target, the number of class 0 headers received on VC a so far. A class 0
+target, the number of class 0 headers accepted on VC a so far (a header
+dropped for overflow, or a stray or bad-length one, is not counted). A class 0
 packet of VC a is gone when it has left through an output, been dropped at
 an output, or been dropped at the input (CRC, containment). The fenced
 packet does not enter the switch before the number of gone class 0 packets
 of VC a has reached the target, compared modulo 2^11 as a signed
-difference. A fenced packet that is itself dropped at the input does not
-wait. For example, with 40 class 0 headers received on VC 3 so far and 37 of
+difference. Once the fence of a packet has opened it stays open. A fenced
+packet that is itself dropped at the input does not wait. For example, with 40 class 0 headers received on VC 3 so far and 37 of
 them gone, a fenced header on VC 7 with fence VC 3 waits until three more
 are gone, whatever arrives on VC 3 after it. Packets of other VCs and classes are not held by it. A
 fence bit on a header of class 1 to 3, or with a fence VC equal to its own

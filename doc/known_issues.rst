@@ -67,7 +67,7 @@ Unmet checks and runs
    * - model directed tests
      - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests. D3 to D6 need the reconfiguration controller.
    * - formal scope
-     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is not proved because the reconfiguration controller is not built.
+     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is proved on the controller alone, so the claim that a hold stalls no input for more than 256 cycles rests on the controller's hold length and on the reasoning in the microarchitecture, not on a proof of the whole router.
    * - RAM macro idle output
      - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
 

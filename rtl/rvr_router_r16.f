@@ -23,8 +23,10 @@ rtl/inport/rvr_inport_lists.v
 rtl/inport/rvr_inport_reroute.v
 rtl/outport/rvr_outport.v
 rtl/outport/rvr_outport_credit.v
+rtl/outport/rvr_outport_fence.v
 rtl/outport/rvr_outport_vcalloc.v
 rtl/outport/rvr_outport_xmit.v
+rtl/reconf/rvr_reconf.v
 rtl/route/rvr_route.v
 rtl/route/rvr_route_select.v
 rtl/route/rvr_route_tables.v

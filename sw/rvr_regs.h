@@ -42,6 +42,15 @@
 #define RVR_RANGE_RECONF_BASE 0x0080u
 #define RVR_RANGE_EVT_BASE 0x0100u
 
+/* reconfiguration */
+#define RVR_REG_RCF_CMD 0x0080u
+#define RVR_REG_RCF_PORTS0 0x0084u
+#define RVR_REG_RCF_PORTS1 0x0088u
+#define RVR_REG_RCF_STATUS 0x008Cu
+#define RVR_REG_EPOCH_SEEN 0x0090u
+#define RVR_REG_RCF_DONE0 0x0094u
+#define RVR_REG_RCF_DONE1 0x0098u
+
 /* event totals, 64 bits each; read the low word first, it latches the high word */
 #define RVR_REG_EVT_BASE 0x0100u
 #define RVR_REG_EVT_STRIDE 8u
@@ -56,6 +65,7 @@
 #define RVR_PREG_VC_MAP0 0x08u
 #define RVR_PREG_VC_MAP1 0x0Cu
 #define RVR_PREG_STATUS 0x10u
+#define RVR_PREG_RCF 0x14u
 #define RVR_PREG_DS_POOL 0x18u
 #define RVR_REG_PORT(port, preg) (RVR_REG_PORT_BASE + RVR_REG_PORT_STRIDE * (uint32_t)(port) + (preg))
 
@@ -210,6 +220,25 @@
 #define RVR_DS_POOL(shared, rsv_set) \
   (((uint32_t)(shared) & RVR_DS_SHARED_MASK) | (((uint32_t)(rsv_set) & RVR_DS_RSV_MASK) << RVR_DS_RSV_LSB))
 #define RVR_DS_POOL_RESET 0x0FFF0194u
+
+/* RCF_CMD, RCF_STATUS and PORT_RCF */
+#define RVR_RCF_CMD_REMAP 1u
+#define RVR_RCF_CMD(entry, vc) (RVR_RCF_CMD_REMAP | ((uint32_t)(entry) << 8) | ((uint32_t)(vc) << 16))
+#define RVR_RCF_STATUS_BUSY (1u << 0)
+#define RVR_RCF_STATUS_CODE(v) (((v) >> 4) & 0xFu)
+#define RVR_RCF_STATUS_PORT(v) (((v) >> 8) & 0x3Fu)
+#define RVR_RCF_CODE_NONE 0u
+#define RVR_RCF_CODE_DONE 1u
+#define RVR_RCF_CODE_ABORT 2u
+#define RVR_RCF_CODE_BUSY 3u
+#define RVR_RCF_CODE_BAD_ARG 4u
+#define RVR_RCF_CODE_LEVEL 5u
+#define RVR_RCF_CODE_PEER 6u
+#define RVR_RCF_CODE_FENCE 7u
+#define RVR_PRCF_FENCE(v, level) (((v) >> (level)) & 1u)
+#define RVR_PRCF_IDLE (1u << 3)
+#define RVR_PRCF_FENCE_VC(v, level) (((v) >> (4 + 4 * (level))) & 0xFu)
+#define RVR_PRCF_RSV_SEEN(v) (((v) >> 16) & 0xFFFu)
 
 /* event codes */
 #define RVR_EVT_DROP_CRC 1u

@@ -7,7 +7,7 @@ SBY ?= sby
 
 # sby file and task of every run: proofs, bounded checks and reachability covers
 FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_link-prove \
-  outport_link-cover inport_credit-prove inport_credit-cover
+  outport_link-cover inport_credit-prove inport_credit-cover reconf-prove reconf-cover
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
@@ -43,8 +43,13 @@ FORMAL_ARB_CHK := dv/checkers/rvr_fv_arb_chk.sv
 FORMAL_OUTPORT_CHK := $(FORMAL_ARB_CHK) dv/checkers/rvr_fv_outport_chk.sv
 FORMAL_INPORT_CHK := $(FORMAL_ARB_CHK) dv/checkers/rvr_fv_inport_credit_chk.sv
 
-.PHONY: formal-sva-outport formal-sva-inport
-formal-sva: formal-sva-outport formal-sva-inport
+.PHONY: formal-sva-outport formal-sva-inport formal-sva-reconf
+formal-sva: formal-sva-outport formal-sva-inport formal-sva-reconf
+
+# The quiesce bound runs as a_quiesce_bound in the reconfiguration unit test, which
+# binds rvr_reconf_chk.
+formal-sva-reconf: test-reconf
+	@echo "formal-sva reconf: a_quiesce_bound held in the unit test"
 
 # The unit fragments are read after this one, so their variables are used in recipes
 # only, and every run builds its own testbench.

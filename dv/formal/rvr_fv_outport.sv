@@ -20,7 +20,13 @@ module rvr_fv_outport #(
     rvr_out_crd_count,
     rvr_out_vc_empty,
     rvr_link_up,
-    cfg_vc_map
+    cfg_vc_map,
+    cfg_ds_shared,
+    cfg_ds_rsv,
+    rcf_hold,
+    rcf_entry,
+    rcf_fence_set,
+    rcf_fence_vc
 );
 
   `include "rvr_defs.vh"
@@ -58,6 +64,14 @@ module rvr_fv_outport #(
   input wire rvr_link_up;
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
 
+  // remap hold and fence, free
+  input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
+  input wire [VCS-1:0] cfg_ds_rsv;
+  input wire rcf_hold;
+  input wire [QL_BITS-1:0] rcf_entry;
+  input wire rcf_fence_set;
+  input wire [VC_BITS-1:0] rcf_fence_vc;
+
   rvr_outport #(
       .RADIX  (RADIX),
       .PORT_ID(0)
@@ -90,6 +104,17 @@ module rvr_fv_outport #(
       .rvr_out_vc_empty(rvr_out_vc_empty),
       .rvr_link_up(rvr_link_up),
       .cfg_vc_map(cfg_vc_map),
+      .cfg_ds_shared(cfg_ds_shared),
+      .cfg_ds_rsv(cfg_ds_rsv),
+      .rcf_hold(rcf_hold),
+      .rcf_entry(rcf_entry),
+      .rcf_fence_set(rcf_fence_set),
+      .rcf_fence_vc(rcf_fence_vc),
+      .out_ql_busy_q(),
+      .out_rsv_seen_q(),
+      .out_fence_q(),
+      .out_fence_vc_q(),
+      .out_idle_q(),
       .out_dep_valid_q(),
       .out_dep_inport_q(),
       .out_dep_invc_q(),

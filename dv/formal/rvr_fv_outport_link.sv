@@ -14,7 +14,10 @@ module rvr_fv_outport_link #(
     rvr_out_crd_pool,
     rvr_out_crd_count,
     rvr_link_up,
-    cfg_vc_map
+    cfg_vc_map,
+    rcf_hold,
+    out_fence_mark,
+    out_fence_mark_vc
 );
 
   `include "rvr_defs.vh"
@@ -42,6 +45,11 @@ module rvr_fv_outport_link #(
   input wire rvr_link_up;
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
 
+  // remap hold and fence marks, free
+  input wire [QUEUES-1:0] rcf_hold;
+  input wire [LEVELS-1:0] out_fence_mark;
+  input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
+
   // units of rvr_outport, connected as there
   wire out_link_up_q;
   wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
@@ -55,6 +63,8 @@ module rvr_fv_outport_link #(
   wire [VCS*QL_BITS-1:0] out_vc_ql_q;
   wire [VCS-1:0] out_vc_pool_q;
   wire [VCS-1:0] out_vc_drop_q;
+  wire [VCS-1:0] out_vc_fence_q;
+  wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
   wire [VCS-1:0] out_vc_ready;
   wire [TILE_DIM-1:0] out_pop_valid;
   wire [TILE_DIM*QL_BITS-1:0] out_pop_ql;
@@ -92,6 +102,9 @@ module rvr_fv_outport_link #(
       .out_head_last(out_head_last),
       .out_head_len(out_head_len),
       .cfg_vc_map(cfg_vc_map),
+      .rcf_hold(rcf_hold),
+      .out_fence_mark(out_fence_mark),
+      .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
       .out_rsv_crd_q(out_rsv_crd_q),
       .out_shr_crd_q(out_shr_crd_q),
@@ -104,6 +117,9 @@ module rvr_fv_outport_link #(
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
       .out_vc_drop_q(out_vc_drop_q),
+      .out_vc_fence_q(out_vc_fence_q),
+      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_ql_busy_q(),
       .out_vc_ready(out_vc_ready)
   );
 
@@ -142,6 +158,8 @@ module rvr_fv_outport_link #(
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
       .out_vc_drop_q(out_vc_drop_q),
+      .out_vc_fence_q(out_vc_fence_q),
+      .out_vc_fence_vc_q(out_vc_fence_vc_q),
       .out_pick_gnt(out_pick_gnt),
       .out_pop_valid(out_pop_valid),
       .out_pop_ql(out_pop_ql),

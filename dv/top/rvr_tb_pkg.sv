@@ -315,6 +315,8 @@ package rvr_tb_pkg;
       bit cand_valid[CANDIDATES];
       int ncand;
       bit restamp;
+      bit all_off = 1;
+      bit any_real = 0;
       pr.kind = EVT_NONE;
       pr.n = 0;
 
@@ -367,6 +369,8 @@ package rvr_tb_pkg;
         bit nlocal = local_hop;
         int nhops = hops;
         if (!cand_valid[k] || p >= radix) continue;
+        any_real = 1;
+        if (enable[p] && role[p] != ROLE_DISABLED) all_off = 0;
         if (relax ? !may_be_usable(p) : !usable(p)) continue;
         case (role[p])
           ROLE_LOCAL: begin
@@ -390,7 +394,7 @@ package rvr_tb_pkg;
         pr.rw[pr.n] = nrw;
         pr.n++;
       end
-      if (pr.n == 0) pr.kind = EVT_DROP_NOROUTE;
+      if (pr.n == 0) pr.kind = (any_real && all_off) ? EVT_DROP_DISABLED : EVT_DROP_NOROUTE;
       return pr;
     endfunction
   endclass
@@ -763,8 +767,8 @@ package rvr_tb_pkg;
         end
         case (p.kind)
           EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: expect_fixed[p.kind]++;
-          EVT_DROP_NOROUTE: begin
-            if (stable(p)) expect_fixed[EVT_DROP_NOROUTE]++;
+          EVT_DROP_NOROUTE, EVT_DROP_DISABLED: begin
+            if (stable(p)) expect_fixed[p.kind]++;
             else flex++;
           end
           default: begin

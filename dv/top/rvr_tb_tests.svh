@@ -326,15 +326,20 @@ task automatic final_checks(bit exact_restamp, int skip_port);
       tb_error($sformatf("EVT_TOTAL[%0d] = %0d, model expects %0d", e, got[e], expect_fixed[e]));
   end
   begin
-    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN];
-    longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] + flex;
+    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] +
+        got[EVT_DROP_DISABLED];
+    longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] +
+        expect_fixed[EVT_DROP_DISABLED] + flex;
     if (either > most || either + maybe < most ||
-        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]))
+        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]) ||
+        got[EVT_DROP_DISABLED] < longint'(expect_fixed[EVT_DROP_DISABLED]))
       tb_error($sformatf(
-               "DROP_NOROUTE %0d + DROP_LINKDOWN %0d, model expects %0d no-route, %0d either way, %0d of them possibly uncounted",
+               "DROP_NOROUTE %0d + DROP_LINKDOWN %0d + DROP_DISABLED %0d, model expects %0d no-route, %0d disabled, %0d any of them, %0d of them possibly uncounted",
                got[EVT_DROP_NOROUTE],
                got[EVT_DROP_LINKDOWN],
+               got[EVT_DROP_DISABLED],
                expect_fixed[EVT_DROP_NOROUTE],
+               expect_fixed[EVT_DROP_DISABLED],
                flex,
                maybe
                ));
@@ -445,7 +450,7 @@ task automatic test_regs();
   // holes, read-only registers and ports above RADIX
   step_rd(16'h004C, 0, '1, AXI_RESP_DECERR);
   step_rd(16'h0800, 0, '1, AXI_RESP_DECERR);
-  step_rd(ut.port_reg(0, 5'h14), 0, '1, AXI_RESP_DECERR);
+  step_rd(ut.port_reg(0, 5'h1C), 0, '1, AXI_RESP_DECERR);
   if (RADIX < 64) step_rd(ut.port_reg(RADIX, PREG_CFG), 0, '1, AXI_RESP_DECERR);
   step_wr(REG_ID, 32'h1234_5678, 4'hF, AXI_RESP_DECERR);
   step_wr(16'h004C, 32'h1, 4'hF, AXI_RESP_DECERR);
@@ -460,7 +465,8 @@ task automatic test_regs();
   step_wr(REG_QUIESCE_BOUND, '1);
   step_rd(REG_QUIESCE_BOUND, 32'h1FF, '1, AXI_RESP_OKAY, "QUIESCE_BOUND width");
   step_wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
-  step_wr(REG_CLASS_MODE, '1);
+  step_wr(REG_CLASS_MODE, '1, 4'hF, AXI_RESP_SLVERR);
+  step_wr(REG_CLASS_MODE, 32'hFFFF_FFFC);
   step_rd(REG_CLASS_MODE, 32'hFC, '1, AXI_RESP_OKAY, "CLASS_MODE class 0 reads zero");
   step_wr(REG_CLASS_MODE, 0);
   step_wr(REG_OWN_ID, '1, 4'b0001);

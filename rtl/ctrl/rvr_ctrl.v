@@ -1,7 +1,8 @@
 // Control plane: AXI4-Lite slave, register file, bank and table commands, link
 // state, event totals and interrupts. The AXI front end presents one write and one
 // read per cycle on an internal register bus, and each part decodes its own
-// addresses. An address that no part claims answers DECERR.
+// addresses. An address that no part claims answers DECERR. The bus also leaves the
+// block for the reconfiguration controller, whose answers are merged here.
 module rvr_ctrl #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -42,13 +43,37 @@ module rvr_ctrl #(
     // configuration
     output wire [9:0] cfg_own_group_q,
     output wire [4:0] cfg_own_router_q,
-    output wire [RADIX*2-1:0] cfg_port_role_q,
+    output wire [RADIX*2-1:0] lnk_role_q,
     output wire [3:0] cfg_hop_limit_q,
     output wire [RADIX*12-1:0] cfg_rsv_vc_q,
     output wire [RADIX*48-1:0] cfg_vc_map_q,
     output wire [3:0] cfg_bank_state_q,
     output wire [RADIX-1:0] lnk_usable_q,
+    output wire [RADIX-1:0] lnk_off_q,
     output wire [7:0] lnk_version_q,
+    output wire [8:0] cfg_quiesce_q,
+    output wire [RADIX*10-1:0] cfg_ds_shared_q,
+    output wire [RADIX*12-1:0] cfg_ds_rsv_q,
+
+    // register bus to the reconfiguration controller, and its answers
+    output wire cfg_bus_wr_valid,
+    output wire [15:2] cfg_bus_wr_addr,
+    output wire [31:0] cfg_bus_wr_data,
+    output wire [3:0] cfg_bus_wr_strb,
+    output wire [15:2] cfg_bus_rd_addr,
+    input wire rcf_wr_hit,
+    input wire [1:0] rcf_wr_resp,
+    input wire rcf_rd_hit,
+    input wire [31:0] rcf_rd_data,
+
+    // remap swap and reconfiguration events
+    input wire rcf_busy_q,
+    input wire rcf_map_wr_valid_q,
+    input wire [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
+    input wire [3:0] rcf_map_wr_entry_q,
+    input wire [3:0] rcf_map_wr_vc_q,
+    input wire rcf_irq_abort_q,
+    input wire rcf_irq_done_q,
 
     // table broadcast and read-back
     output wire cfg_tbl_wr_valid,
@@ -73,7 +98,8 @@ module rvr_ctrl #(
     input wire [RADIX*4-1:0] rte_evt_code_q,
     input wire [RADIX-1:0] out_evt_valid_q,
     input wire [RADIX*4-1:0] out_evt_code_q,
-    input wire [RADIX*12-1:0] out_vc_empty_q
+    input wire [RADIX*12-1:0] out_vc_empty_q,
+    input wire [RADIX*3-1:0] out_fence_q
 );
 
   `include "rvr_regs.vh"
@@ -81,14 +107,9 @@ module rvr_ctrl #(
   // The protection bits carry no meaning for this slave.
   wire unused_prot = ^{rvr_axi_awprot, rvr_axi_arprot};
 
-  wire cfg_bus_wr_valid;
-  wire [15:2] cfg_bus_wr_addr;
-  wire [31:0] cfg_bus_wr_data;
-  wire [3:0] cfg_bus_wr_strb;
   wire cfg_bus_wr_done;
   wire [1:0] cfg_bus_wr_resp;
   wire cfg_bus_rd_valid;
-  wire [15:2] cfg_bus_rd_addr;
   wire [31:0] cfg_bus_rd_data;
   wire [1:0] cfg_bus_rd_resp;
 
@@ -110,6 +131,7 @@ module rvr_ctrl #(
   wire sta_rd_hit;
   wire [31:0] sta_rd_data;
 
+  wire [RADIX*2-1:0] cfg_port_role_q;
   wire [RADIX-1:0] cfg_port_enable_q;
   wire [RADIX-1:0] cfg_port_link_en_q;
   wire [RADIX-1:0] lnk_link_up_q;
@@ -150,15 +172,16 @@ module rvr_ctrl #(
   );
 
   // response merge; every part drives zero when it is not addressed
-  wire wr_hit = cfg_glb_wr_hit | cfg_port_wr_hit | cfg_tab_wr_hit | sta_wr_hit;
-  wire rd_hit = cfg_glb_rd_hit | cfg_port_rd_hit | cfg_tab_rd_hit | sta_rd_hit;
+  wire wr_hit = cfg_glb_wr_hit | cfg_port_wr_hit | cfg_tab_wr_hit | sta_wr_hit | rcf_wr_hit;
+  wire rd_hit = cfg_glb_rd_hit | cfg_port_rd_hit | cfg_tab_rd_hit | sta_rd_hit | rcf_rd_hit;
   wire [1:0] wr_part_resp = ({2{cfg_glb_wr_hit}} & cfg_glb_wr_resp) |
       ({2{cfg_port_wr_hit}} & cfg_port_wr_resp) | ({2{cfg_tab_wr_hit}} & cfg_tab_wr_resp) |
-      ({2{sta_wr_hit}} & sta_wr_resp);
+      ({2{sta_wr_hit}} & sta_wr_resp) | ({2{rcf_wr_hit}} & rcf_wr_resp);
 
   assign cfg_bus_wr_done = !cfg_tab_wr_hit || cfg_tab_wr_done;
   assign cfg_bus_wr_resp = wr_hit ? wr_part_resp : AXI_RESP_DECERR;
-  assign cfg_bus_rd_data = cfg_glb_rd_data | cfg_port_rd_data | cfg_tab_rd_data | sta_rd_data;
+  assign cfg_bus_rd_data = cfg_glb_rd_data | cfg_port_rd_data | cfg_tab_rd_data | sta_rd_data |
+      rcf_rd_data;
   assign cfg_bus_rd_resp = rd_hit ? AXI_RESP_OKAY : AXI_RESP_DECERR;
 
   // global registers and interrupts
@@ -182,9 +205,12 @@ module rvr_ctrl #(
       .lnk_change(lnk_change),
       .cfg_bank_commit(cfg_bank_commit),
       .lnk_version_q(lnk_version_q),
+      .rcf_irq_abort(rcf_irq_abort_q),
+      .rcf_irq_done(rcf_irq_done_q),
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
+      .cfg_quiesce_q(cfg_quiesce_q),
       .rvr_irq_error(rvr_irq_error),
       .rvr_irq_link(rvr_irq_link),
       .rvr_irq_reconfig(rvr_irq_reconfig)
@@ -209,11 +235,19 @@ module rvr_ctrl #(
       .lnk_usable_q(lnk_usable_q),
       .cfg_link_en_q(cfg_link_en_q),
       .out_vc_empty_q(out_vc_empty_q),
+      .out_fence_q(out_fence_q),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_entry_q(rcf_map_wr_entry_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
       .cfg_port_role_q(cfg_port_role_q),
       .cfg_port_enable_q(cfg_port_enable_q),
       .cfg_port_link_en_q(cfg_port_link_en_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
-      .cfg_vc_map_q(cfg_vc_map_q)
+      .cfg_vc_map_q(cfg_vc_map_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q)
   );
 
   // banks and table commands
@@ -261,6 +295,8 @@ module rvr_ctrl #(
       .cfg_link_en_q(cfg_link_en_q),
       .lnk_link_up_q(lnk_link_up_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_off_q(lnk_off_q),
+      .lnk_role_q(lnk_role_q),
       .lnk_version_q(lnk_version_q),
       .lnk_change(lnk_change)
   );

@@ -1,4 +1,5 @@
-// Link state of the control plane: link enables, the usable mask and the route version
+// Link state of the control plane: link enables, the usable and switched-off masks,
+// the role vector seen by the route lookups and the route version
 module rvr_ctrl_link #(
     parameter integer RADIX = 64
 ) (
@@ -13,6 +14,8 @@ module rvr_ctrl_link #(
     output reg [RADIX-1:0] cfg_link_en_q,
     output reg [RADIX-1:0] lnk_link_up_q,
     output reg [RADIX-1:0] lnk_usable_q,
+    output reg [RADIX-1:0] lnk_off_q,
+    output reg [RADIX*2-1:0] lnk_role_q,
     output reg [7:0] lnk_version_q,
     output wire lnk_change
 );
@@ -20,18 +23,25 @@ module rvr_ctrl_link #(
   `include "rvr_defs.vh"
 
   reg [RADIX-1:0] usable_next;
+  reg [RADIX-1:0] off_next;
+  reg [RADIX-1:0] role_moved;
   integer p;
 
   always @(*) begin
     for (p = 0; p < RADIX; p = p + 1) begin
-      usable_next[p] = cfg_port_enable_q[p] && rvr_link_up[p] &&
-          (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] != ROLE_DISABLED);
+      off_next[p] = !cfg_port_enable_q[p] ||
+          (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] == ROLE_DISABLED);
+      usable_next[p] = rvr_link_up[p] && !off_next[p];
+      role_moved[p] = usable_next[p] && lnk_usable_q[p] &&
+          (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] != lnk_role_q[p*ROLE_BITS+:ROLE_BITS]);
     end
   end
 
-  // A commit and a mask change in one cycle still count once, because the version
-  // names a route state and both land on the same edge.
-  wire version_step = cfg_bank_commit || (usable_next != lnk_usable_q);
+  // A commit, a mask change and a role change in one cycle still count once,
+  // because the version names a route state and all of them land on the same edge.
+  // The role vector is registered here with the mask so that no header pairs a new
+  // role with the old version.
+  wire version_step = cfg_bank_commit || (usable_next != lnk_usable_q) || (|role_moved);
 
   assign lnk_change = (rvr_link_up != lnk_link_up_q);
 
@@ -40,11 +50,15 @@ module rvr_ctrl_link #(
       cfg_link_en_q <= {RADIX{1'b0}};
       lnk_link_up_q <= {RADIX{1'b0}};
       lnk_usable_q  <= {RADIX{1'b0}};
+      lnk_off_q     <= {RADIX{1'b1}};
+      lnk_role_q    <= {RADIX{ROLE_DISABLED}};
       lnk_version_q <= {VERSION_BITS{1'b0}};
     end else begin
       cfg_link_en_q <= cfg_port_link_en_q & {RADIX{rte_init_done_q}};
       lnk_link_up_q <= rvr_link_up;
       lnk_usable_q  <= usable_next;
+      lnk_off_q     <= off_next;
+      lnk_role_q    <= cfg_port_role_q;
       if (version_step) lnk_version_q <= lnk_version_q + 8'd1;
     end
   end

@@ -1,7 +1,11 @@
-// Per-port registers of the control plane: PORT_CFG, PORT_RSV_VC, the VC map and
-// PORT_STATUS for every port below RADIX. A map write is merged with the current
+// Per-port registers of the control plane: PORT_CFG, PORT_RSV_VC, the VC map,
+// PORT_STATUS and PORT_DS_POOL for every port below RADIX. A map write is merged with the current
 // map under its strobes and refused when the result gives one VC to two levels or
-// names VC 12 to 15. Reserved-set and map writes are refused while link_en is set.
+// names VC 12 to 15. Reserved-set, map and downstream pool writes are refused while
+// link_en is set, and map and reserved-set writes also while a remap runs. A remap
+// swaps one map entry through its own write port. A class 0 map change through the
+// register is refused while the next router still holds packets of the old VC or a
+// remap fence of the port is set, because it has no fence of its own.
 module rvr_ctrl_ports #(
     parameter integer RADIX = 64
 ) (
@@ -24,13 +28,23 @@ module rvr_ctrl_ports #(
     input wire [RADIX-1:0] lnk_usable_q,
     input wire [RADIX-1:0] cfg_link_en_q,
     input wire [RADIX*12-1:0] out_vc_empty_q,
+    input wire [RADIX*3-1:0] out_fence_q,
+
+    // remap swap
+    input wire rcf_busy_q,
+    input wire rcf_map_wr_valid_q,
+    input wire [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
+    input wire [3:0] rcf_map_wr_entry_q,
+    input wire [3:0] rcf_map_wr_vc_q,
 
     // configuration
     output reg [RADIX*2-1:0] cfg_port_role_q,
     output reg [RADIX-1:0] cfg_port_enable_q,
     output reg [RADIX-1:0] cfg_port_link_en_q,
     output reg [RADIX*12-1:0] cfg_rsv_vc_q,
-    output reg [RADIX*48-1:0] cfg_vc_map_q
+    output reg [RADIX*48-1:0] cfg_vc_map_q,
+    output reg [RADIX*10-1:0] cfg_ds_shared_q,
+    output reg [RADIX*12-1:0] cfg_ds_rsv_q
 );
 
   `include "rvr_defs.vh"
@@ -94,6 +108,7 @@ module rvr_ctrl_ports #(
   wire wr_map0 = wr_region && (wr_offset == PREG_VC_MAP0[4:2]);
   wire wr_map1 = wr_region && (wr_offset == PREG_VC_MAP1[4:2]);
   wire wr_status = wr_region && (wr_offset == PREG_STATUS[4:2]);
+  wire wr_ds_pool = wr_region && (wr_offset == PREG_DS_POOL[4:2]);
 
   // current values of the addressed port
   wire [PORT_BITS-1:0] wr_index = wr_port[PORT_BITS-1:0];
@@ -103,6 +118,8 @@ module rvr_ctrl_ports #(
   wire [SLOT_BITS-1:0] old_slot = cfg_port_slot_q[wr_index*SLOT_BITS+:SLOT_BITS];
   wire [VCS-1:0] old_rsv = cfg_rsv_vc_q[wr_index*VCS+:VCS];
   wire [MAP_BITS-1:0] old_map = cfg_vc_map_q[wr_index*MAP_BITS+:MAP_BITS];
+  wire [DS_SHARED_BITS-1:0] old_ds_shared = cfg_ds_shared_q[wr_index*DS_SHARED_BITS+:DS_SHARED_BITS];
+  wire [VCS-1:0] old_ds_rsv = cfg_ds_rsv_q[wr_index*VCS+:VCS];
 
   wire [31:0] cfg_image = {20'd0, old_slot, 2'd0, old_link_en, old_enable, 2'd0, old_role};
   reg [31:0] wr_image;
@@ -112,6 +129,13 @@ module rvr_ctrl_ports #(
       PREG_CFG[4:2]: wr_image = cfg_image;
       PREG_RSV_VC[4:2]: wr_image = {{(32 - VCS) {1'b0}}, old_rsv};
       PREG_VC_MAP0[4:2]: wr_image = old_map[MAP0_BITS-1:0];
+      PREG_DS_POOL[4:2]:
+      wr_image = {
+        {(32 - DS_RSV_LSB - VCS) {1'b0}},
+        old_ds_rsv,
+        {(DS_RSV_LSB - DS_SHARED_BITS) {1'b0}},
+        old_ds_shared
+      };
       default: wr_image = {{(32 - MAP1_BITS) {1'b0}}, old_map[MAP_BITS-1:MAP0_BITS]};
     endcase
   end
@@ -120,13 +144,35 @@ module rvr_ctrl_ports #(
   wire [MAP_BITS-1:0] map_next = wr_map0 ? {old_map[MAP_BITS-1:MAP0_BITS], wr_merged} :
       {wr_merged[MAP1_BITS-1:0], old_map[MAP0_BITS-1:0]};
 
+  // class 0 entries that a map write moves off a VC still busy at the next router
+  wire [VCS-1:0] old_empty = out_vc_empty_q[wr_index*VCS+:VCS];
+  reg class0_unsafe;
+
+  always @(*) begin : b_class0_unsafe
+    integer l;
+    integer v;
+
+    class0_unsafe = |out_fence_q[wr_index*LEVELS+:LEVELS];
+    for (l = 0; l < LEVELS; l = l + 1) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        if ((map_next[l*VC_BITS+:VC_BITS] != old_map[l*VC_BITS+:VC_BITS]) &&
+            (old_map[l*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]) && !old_empty[v])
+          class0_unsafe = 1'b1;
+      end
+    end
+  end
+
   // refusals
-  wire map_refused = (wr_map0 || wr_map1) && (old_link_en || !map_legal(map_next));
-  wire rsv_refused = wr_rsv && old_link_en;
-  wire wr_refused = map_refused || rsv_refused;
+  wire map_refused = (wr_map0 || wr_map1) &&
+      (old_link_en || rcf_busy_q || rcf_map_wr_valid_q || class0_unsafe || !map_legal(
+      map_next
+  ));
+  wire rsv_refused = wr_rsv && (old_link_en || rcf_busy_q || rcf_map_wr_valid_q);
+  wire ds_refused = wr_ds_pool && old_link_en;
+  wire wr_refused = map_refused || rsv_refused || ds_refused;
   wire wr_accept = cfg_bus_wr_valid && !wr_refused;
 
-  assign cfg_port_wr_hit = wr_cfg | wr_rsv | wr_map0 | wr_map1 | wr_status;
+  assign cfg_port_wr_hit = wr_cfg | wr_rsv | wr_map0 | wr_map1 | wr_status | wr_ds_pool;
   assign cfg_port_wr_resp = wr_status ? AXI_RESP_DECERR :
       wr_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
@@ -136,6 +182,8 @@ module rvr_ctrl_ports #(
   generate
     for (g = 0; g < RADIX; g = g + 1) begin : g_port
       wire selected = wr_accept && (wr_index == g);
+      wire swap_here = rcf_map_wr_valid_q && (rcf_map_wr_port_q == g);
+      integer e;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -145,15 +193,29 @@ module rvr_ctrl_ports #(
           cfg_port_slot_q[g*SLOT_BITS+:SLOT_BITS] <= SLOT_RESET;
           cfg_rsv_vc_q[g*VCS+:VCS] <= RSV_VC_RESET;
           cfg_vc_map_q[g*MAP_BITS+:MAP_BITS] <= VC_MAP_RESET;
-        end else if (selected) begin
-          if (wr_cfg) begin
+          cfg_ds_shared_q[g*DS_SHARED_BITS+:DS_SHARED_BITS] <= DS_SHARED_RESET;
+          cfg_ds_rsv_q[g*VCS+:VCS] <= RSV_VC_RESET;
+        end else begin
+          if (selected && wr_cfg) begin
             cfg_port_role_q[g*ROLE_BITS+:ROLE_BITS] <= wr_merged[CFG_ROLE_LSB+:ROLE_BITS];
             cfg_port_enable_q[g] <= wr_merged[CFG_ENABLE_BIT];
             cfg_port_link_en_q[g] <= wr_merged[CFG_LINK_EN_BIT];
             cfg_port_slot_q[g*SLOT_BITS+:SLOT_BITS] <= wr_merged[CFG_SLOT_LSB+:SLOT_BITS];
           end
-          if (wr_rsv) cfg_rsv_vc_q[g*VCS+:VCS] <= wr_merged[VCS-1:0];
-          if (wr_map0 || wr_map1) cfg_vc_map_q[g*MAP_BITS+:MAP_BITS] <= map_next;
+          if (selected && wr_rsv) cfg_rsv_vc_q[g*VCS+:VCS] <= wr_merged[VCS-1:0];
+          if (selected && (wr_map0 || wr_map1)) cfg_vc_map_q[g*MAP_BITS+:MAP_BITS] <= map_next;
+          if (selected && wr_ds_pool) begin
+            cfg_ds_shared_q[g*DS_SHARED_BITS+:DS_SHARED_BITS] <= wr_merged[DS_SHARED_BITS-1:0];
+            cfg_ds_rsv_q[g*VCS+:VCS] <= wr_merged[DS_RSV_LSB+:VCS];
+          end
+
+          // remap swap of one entry; map writes are refused in that cycle
+          if (swap_here) begin
+            for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
+              if (rcf_map_wr_entry_q == e[3:0])
+                cfg_vc_map_q[g*MAP_BITS+e*VC_BITS+:VC_BITS] <= rcf_map_wr_vc_q;
+            end
+          end
         end
       end
     end
@@ -185,6 +247,11 @@ module rvr_ctrl_ports #(
         cfg_port_rd_data[PSTATUS_USABLE_BIT] = lnk_usable_q[rd_index];
         cfg_port_rd_data[PSTATUS_LINK_EN_BIT] = cfg_link_en_q[rd_index];
         cfg_port_rd_data[PSTATUS_EMPTY_LSB+:VCS] = out_vc_empty_q[rd_index*VCS+:VCS];
+      end
+      PREG_DS_POOL[4:2]: begin
+        cfg_port_rd_data[DS_SHARED_BITS-1:0] =
+            cfg_ds_shared_q[rd_index*DS_SHARED_BITS+:DS_SHARED_BITS];
+        cfg_port_rd_data[DS_RSV_LSB+:VCS] = cfg_ds_rsv_q[rd_index*VCS+:VCS];
       end
       default: rd_hit = 1'b0;
     endcase

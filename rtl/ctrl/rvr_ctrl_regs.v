@@ -26,11 +26,14 @@ module rvr_ctrl_regs #(
     input wire lnk_change,
     input wire cfg_bank_commit,
     input wire [7:0] lnk_version_q,
+    input wire rcf_irq_abort,
+    input wire rcf_irq_done,
 
     // configuration
     output reg [9:0] cfg_own_group_q,
     output reg [4:0] cfg_own_router_q,
     output reg [3:0] cfg_hop_limit_q,
+    output wire [8:0] cfg_quiesce_q,
     output reg rvr_irq_error,
     output reg rvr_irq_link,
     output reg rvr_irq_reconfig
@@ -57,8 +60,8 @@ module rvr_ctrl_regs #(
     end
   endfunction
 
-  reg [QUIESCE_BITS-1:0] cfg_quiesce_q;
-  reg [MODE_FIELD_BITS-1:MODE_BITS] cfg_class_mode_q;
+  reg [QUIESCE_BITS-1:0] cfg_quiesce_bound_q;
+  reg [MODE_FIELD_BITS-1:MODE_BITS] cfg_mode_high_q;
   reg [31:0] cfg_class_bias_q;
   reg [IRQ_BITS-1:0] cfg_irq_status_q;
   reg [IRQ_BITS-1:0] cfg_irq_enable_q;
@@ -71,12 +74,14 @@ module rvr_ctrl_regs #(
   // register images as read
   wire [31:0] own_id_image = {11'd0, cfg_own_router_q, 6'd0, cfg_own_group_q};
   wire [31:0] hop_limit_image = {28'd0, cfg_hop_limit_q};
-  wire [31:0] quiesce_image = {{(32 - QUIESCE_BITS) {1'b0}}, cfg_quiesce_q};
-  wire [31:0] class_mode_image = {24'd0, cfg_class_mode_q, {MODE_BITS{1'b0}}};
+  wire [31:0] quiesce_image = {{(32 - QUIESCE_BITS) {1'b0}}, cfg_quiesce_bound_q};
+  wire [31:0] class_mode_image = {24'd0, cfg_mode_high_q, {MODE_BITS{1'b0}}};
+
+  assign cfg_quiesce_q = cfg_quiesce_bound_q;
   wire [31:0] irq_status_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_status_q};
   wire [31:0] irq_enable_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_enable_q};
   wire [31:0] version_image = {{(32 - VERSION_BITS) {1'b0}}, lnk_version_q};
-  reg [31:0] err_image;
+  reg  [31:0] err_image;
 
   always @(*) begin
     err_image = 32'd0;
@@ -100,10 +105,15 @@ module rvr_ctrl_regs #(
   wire wr_writable = wr_own_id | wr_hop_limit | wr_quiesce | wr_class_mode | wr_class_bias |
       wr_irq_status | wr_irq_enable;
 
-  assign cfg_glb_wr_hit  = wr_writable | wr_read_only;
-  assign cfg_glb_wr_resp = wr_read_only ? AXI_RESP_DECERR : AXI_RESP_OKAY;
-
   reg [31:0] wr_image;
+  wire [31:0] wr_merged;
+
+  // class 0 is always deterministic, so a write that would change it is refused
+  wire mode_refused = wr_class_mode && (wr_merged[MODE_BITS-1:0] != MODE_DETERMINISTIC);
+
+  assign cfg_glb_wr_hit = wr_writable | wr_read_only;
+  assign cfg_glb_wr_resp = wr_read_only ? AXI_RESP_DECERR :
+      mode_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
   // W1C merges into zero, so bytes without a strobe clear nothing
   always @(*) begin
@@ -118,7 +128,7 @@ module rvr_ctrl_regs #(
     endcase
   end
 
-  wire [31:0] wr_merged = merge(wr_image, cfg_bus_wr_data, cfg_bus_wr_strb);
+  assign wr_merged = merge(wr_image, cfg_bus_wr_data, cfg_bus_wr_strb);
 
   // plain registers
   always @(posedge clk or negedge rst_n) begin
@@ -126,8 +136,8 @@ module rvr_ctrl_regs #(
       cfg_own_group_q <= 10'd0;
       cfg_own_router_q <= 5'd0;
       cfg_hop_limit_q <= HOP_LIMIT_RESET;
-      cfg_quiesce_q <= QUIESCE_RESET;
-      cfg_class_mode_q <= {(MODE_FIELD_BITS - MODE_BITS) {1'b0}};
+      cfg_quiesce_bound_q <= QUIESCE_RESET;
+      cfg_mode_high_q <= {(MODE_FIELD_BITS - MODE_BITS) {1'b0}};
       cfg_class_bias_q <= 32'd0;
       cfg_irq_enable_q <= {IRQ_BITS{1'b0}};
     end else if (cfg_bus_wr_valid) begin
@@ -136,8 +146,8 @@ module rvr_ctrl_regs #(
         cfg_own_router_q <= wr_merged[OWN_ROUTER_LSB+:5];
       end
       if (wr_hop_limit) cfg_hop_limit_q <= wr_merged[3:0];
-      if (wr_quiesce) cfg_quiesce_q <= wr_merged[QUIESCE_BITS-1:0];
-      if (wr_class_mode) cfg_class_mode_q <= wr_merged[MODE_FIELD_BITS-1:MODE_BITS];
+      if (wr_quiesce) cfg_quiesce_bound_q <= wr_merged[QUIESCE_BITS-1:0];
+      if (wr_class_mode && !mode_refused) cfg_mode_high_q <= wr_merged[MODE_FIELD_BITS-1:MODE_BITS];
       if (wr_class_bias) cfg_class_bias_q <= wr_merged;
       if (wr_irq_enable) cfg_irq_enable_q <= wr_merged[IRQ_BITS-1:0];
     end
@@ -191,8 +201,8 @@ module rvr_ctrl_regs #(
   assign irq_set[IRQ_ERR_OVERFLOW] = |cfg_err_overflow_q;
   assign irq_set[IRQ_ERR_FRAMING] = |cfg_err_framing_q;
   assign irq_set[IRQ_LINK_CHANGE] = lnk_change;
-  assign irq_set[IRQ_RECONFIG_ABORT] = 1'b0;
-  assign irq_set[IRQ_RECONFIG_DONE] = cfg_bank_commit;
+  assign irq_set[IRQ_RECONFIG_ABORT] = rcf_irq_abort;
+  assign irq_set[IRQ_RECONFIG_DONE] = cfg_bank_commit | rcf_irq_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -30,6 +30,15 @@ localparam [15:0] REG_LINK_EVENT1 = 16'h0054;
 localparam [15:0] REG_CRD_EXCESS0 = 16'h0058;
 localparam [15:0] REG_CRD_EXCESS1 = 16'h005C;
 
+// reconfiguration registers
+localparam [15:0] REG_RCF_CMD = 16'h0080;
+localparam [15:0] REG_RCF_PORTS0 = 16'h0084;
+localparam [15:0] REG_RCF_PORTS1 = 16'h0088;
+localparam [15:0] REG_RCF_STATUS = 16'h008C;
+localparam [15:0] REG_EPOCH_SEEN = 16'h0090;
+localparam [15:0] REG_RCF_DONE0 = 16'h0094;
+localparam [15:0] REG_RCF_DONE1 = 16'h0098;
+
 // event totals, 64 bits each, low word first
 localparam [15:0] REG_EVT_BASE = 16'h0100;
 localparam integer REG_EVT_STRIDE = 8;
@@ -42,6 +51,7 @@ localparam [4:0] PREG_RSV_VC = 5'h04;
 localparam [4:0] PREG_VC_MAP0 = 5'h08;
 localparam [4:0] PREG_VC_MAP1 = 5'h0C;
 localparam [4:0] PREG_STATUS = 5'h10;
+localparam [4:0] PREG_RCF = 5'h14;
 localparam [4:0] PREG_DS_POOL = 5'h18;
 
 // per-port statistics blocks, one 64-bit counter every 8 bytes
@@ -100,3 +110,26 @@ localparam integer DS_SHARED_LSB = 0;
 localparam integer DS_SHARED_BITS = 10;
 localparam integer DS_RSV_LSB = 16;
 localparam [9:0] DS_SHARED_RESET = 10'd404;
+
+// reconfiguration fields and status codes
+localparam [1:0] RCF_CMD_REMAP = 2'd1;
+localparam integer RCF_CMD_ENTRY_LSB = 8;
+localparam integer RCF_CMD_VC_LSB = 16;
+localparam integer RCF_STATUS_BUSY_BIT = 0;
+localparam integer RCF_STATUS_CODE_LSB = 4;
+localparam integer RCF_STATUS_PORT_LSB = 8;
+localparam integer RCF_CODE_BITS = 4;
+localparam [3:0] RCF_CODE_NONE = 4'd0;
+localparam [3:0] RCF_CODE_DONE = 4'd1;
+localparam [3:0] RCF_CODE_ABORT = 4'd2;
+localparam [3:0] RCF_CODE_BUSY = 4'd3;
+localparam [3:0] RCF_CODE_BAD_ARG = 4'd4;
+localparam [3:0] RCF_CODE_LEVEL = 4'd5;
+localparam [3:0] RCF_CODE_PEER = 4'd6;
+localparam [3:0] RCF_CODE_FENCE = 4'd7;
+localparam integer PRCF_FENCE_LSB = 0;
+localparam integer PRCF_IDLE_BIT = 3;
+localparam integer PRCF_FENCE_VC_LSB = 4;
+localparam integer PRCF_SEEN_LSB = 16;
+localparam integer QUIESCE_MAX = 256;
+localparam integer RCF_GAP = 16;

@@ -43,6 +43,7 @@ module rvr_inport #(
     cfg_own_router,
     cfg_port_role,
     lnk_usable,
+    lnk_off,
     lnk_version,
     cfg_hop_limit,
     cfg_rsv_vc,
@@ -123,6 +124,7 @@ module rvr_inport #(
   input wire [LOCAL_IDX_BITS-1:0] cfg_own_router;
   input wire [RADIX*ROLE_BITS-1:0] cfg_port_role;
   input wire [RADIX-1:0] lnk_usable;
+  input wire [RADIX-1:0] lnk_off;
   input wire [VERSION_BITS-1:0] lnk_version;
   input wire [RW_HOPS_BITS-1:0] cfg_hop_limit;
   input wire [VCS-1:0] cfg_rsv_vc;
@@ -373,6 +375,7 @@ module rvr_inport #(
       .cfg_own_router    (cfg_own_router),
       .cfg_port_role     (cfg_port_role),
       .lnk_usable        (lnk_usable),
+      .lnk_off           (lnk_off),
       .lnk_version       (lnk_version),
       .cfg_hop_limit     (cfg_hop_limit),
       .cfg_bank_state    (cfg_bank_state),

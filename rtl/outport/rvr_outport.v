@@ -36,6 +36,17 @@ module rvr_outport #(
     rvr_out_vc_empty,
     rvr_link_up,
     cfg_vc_map,
+    cfg_ds_shared,
+    cfg_ds_rsv,
+    rcf_hold,
+    rcf_entry,
+    rcf_fence_set,
+    rcf_fence_vc,
+    out_ql_busy_q,
+    out_rsv_seen_q,
+    out_fence_q,
+    out_fence_vc_q,
+    out_idle_q,
     out_dep_valid_q,
     out_dep_inport_q,
     out_dep_invc_q,
@@ -96,6 +107,19 @@ module rvr_outport #(
   input wire rvr_link_up;
 
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
+  input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
+  input wire [VCS-1:0] cfg_ds_rsv;
+
+  // reconfiguration: remap hold, fence start and their status
+  input wire rcf_hold;
+  input wire [QL_BITS-1:0] rcf_entry;
+  input wire rcf_fence_set;
+  input wire [VC_BITS-1:0] rcf_fence_vc;
+  output wire [QUEUES-1:0] out_ql_busy_q;
+  output wire [VCS-1:0] out_rsv_seen_q;
+  output wire [LEVELS-1:0] out_fence_q;
+  output wire [LEVELS*VC_BITS-1:0] out_fence_vc_q;
+  output wire out_idle_q;
 
   // notices, events and status
   output wire out_dep_valid_q;
@@ -206,12 +230,49 @@ module rvr_outport #(
       .out_vc_empty_q(out_vc_empty_q)
   );
 
+  // remap fence
+  wire [LEVELS-1:0] out_fence_mark;
+  wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
+  reg [QUEUES-1:0] rcf_hold_ql;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < QUEUES; h = h + 1) rcf_hold_ql[h] = rcf_hold && (rcf_entry == h[QL_BITS-1:0]);
+  end
+
+  rvr_outport_fence u_fence (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rvr_out_crd_valid(rvr_out_crd_valid),
+      .rvr_out_crd_vc(rvr_out_crd_vc),
+      .rvr_out_crd_pool(rvr_out_crd_pool),
+      .out_link_up_q(out_link_up_q),
+      .out_rsv_crd_q(out_rsv_crd_q),
+      .out_shr_crd_q(out_shr_crd_q),
+      .out_vc_empty_q(out_vc_empty_q),
+      .cfg_ds_shared(cfg_ds_shared),
+      .cfg_ds_rsv(cfg_ds_rsv),
+      .rcf_fence_set(rcf_fence_set),
+      .rcf_fence_level(rcf_entry[1:0]),
+      .rcf_fence_vc(rcf_fence_vc),
+      .out_pool_empty(!(|out_head_valid)),
+      .out_ql_busy_q(out_ql_busy_q),
+      .out_fence_q(out_fence_q),
+      .out_fence_vc_q(out_fence_vc_q),
+      .out_idle_q(out_idle_q),
+      .out_fence_mark(out_fence_mark),
+      .out_fence_mark_vc(out_fence_mark_vc),
+      .out_rsv_seen_q(out_rsv_seen_q)
+  );
+
   // VC allocation
   wire [VCS-1:0] out_pick_gnt;
   wire [VCS*ROW_BITS-1:0] out_vc_row_q;
   wire [VCS*QL_BITS-1:0] out_vc_ql_q;
   wire [VCS-1:0] out_vc_pool_q;
   wire [VCS-1:0] out_vc_drop_q;
+  wire [VCS-1:0] out_vc_fence_q;
+  wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
   wire [VCS-1:0] out_vc_ready;
 
   rvr_outport_vcalloc #(
@@ -224,6 +285,9 @@ module rvr_outport #(
       .out_head_last(out_head_last),
       .out_head_len(out_head_len),
       .cfg_vc_map(cfg_vc_map),
+      .rcf_hold(rcf_hold_ql),
+      .out_fence_mark(out_fence_mark),
+      .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
       .out_rsv_crd_q(out_rsv_crd_q),
       .out_shr_crd_q(out_shr_crd_q),
@@ -236,6 +300,9 @@ module rvr_outport #(
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
       .out_vc_drop_q(out_vc_drop_q),
+      .out_vc_fence_q(out_vc_fence_q),
+      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_ql_busy_q(out_ql_busy_q),
       .out_vc_ready(out_vc_ready)
   );
 
@@ -253,6 +320,8 @@ module rvr_outport #(
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
       .out_vc_drop_q(out_vc_drop_q),
+      .out_vc_fence_q(out_vc_fence_q),
+      .out_vc_fence_vc_q(out_vc_fence_vc_q),
       .out_pick_gnt(out_pick_gnt),
       .out_pop_valid(out_pop_valid),
       .out_pop_ql(out_pop_ql),

@@ -3,7 +3,9 @@
 // (class, level) maps to. One request is granted per cycle, by age class and round
 // robin, when the VC is free and the reserved or else the shared downstream credits
 // cover the whole packet, and the credits are taken at grant. While the link is down
-// grants need no credits and the packet is marked for dropping.
+// grants need no credits and the packet is marked for dropping. A remap holds the
+// grants of one queue, and a class 0 packet granted while its level is fenced takes
+// the fence mark with its VC.
 module rvr_outport_vcalloc #(
     parameter integer TILE_DIM = 8
 ) (
@@ -14,6 +16,9 @@ module rvr_outport_vcalloc #(
     out_head_last,
     out_head_len,
     cfg_vc_map,
+    rcf_hold,
+    out_fence_mark,
+    out_fence_mark_vc,
     out_link_up_q,
     out_rsv_crd_q,
     out_shr_crd_q,
@@ -26,6 +31,9 @@ module rvr_outport_vcalloc #(
     out_vc_ql_q,
     out_vc_pool_q,
     out_vc_drop_q,
+    out_vc_fence_q,
+    out_vc_fence_vc_q,
+    out_ql_busy_q,
     out_vc_ready
 );
 
@@ -47,6 +55,11 @@ module rvr_outport_vcalloc #(
 
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
 
+  // remap hold per queue and class 0 fence per level
+  input wire [QUEUES-1:0] rcf_hold;
+  input wire [LEVELS-1:0] out_fence_mark;
+  input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
+
   // link state and downstream credits
   input wire out_link_up_q;
   input wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
@@ -66,6 +79,9 @@ module rvr_outport_vcalloc #(
   output reg [VCS*QL_BITS-1:0] out_vc_ql_q;
   output reg [VCS-1:0] out_vc_pool_q;
   output reg [VCS-1:0] out_vc_drop_q;
+  output reg [VCS-1:0] out_vc_fence_q;
+  output reg [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
+  output reg [QUEUES-1:0] out_ql_busy_q;
   output reg [VCS-1:0] out_vc_ready;
 
   reg [VCS-1:0] out_vc_busy_q;
@@ -140,7 +156,7 @@ module rvr_outport_vcalloc #(
         rsv_cover[r*QUEUES+q] = (ql_rsv_crd[q] >= head_len);
         shr_cover[r*QUEUES+q] = (out_shr_crd_q >= head_len);
         want[r*QUEUES+q] = out_head_valid[r*QUEUES+q] && out_head_first[r*QUEUES+q]
-            && !queue_active_q[r*QUEUES+q]
+            && !queue_active_q[r*QUEUES+q] && !rcf_hold[q]
             && (!out_link_up_q || rsv_cover[r*QUEUES+q] || shr_cover[r*QUEUES+q]);
         free_req[r*QUEUES+q] = want[r*QUEUES+q] && ql_vc_free[q];
         ending_req[r*QUEUES+q] = want[r*QUEUES+q] && ql_vc_ending[q];
@@ -201,6 +217,24 @@ module rvr_outport_vcalloc #(
     end
   end
 
+  // fence mark of the winner, class 0 queues only
+  wire win_class0 = (win_ql < LEVELS[QL_BITS-1:0]);
+  reg win_fence;
+  reg [VC_BITS-1:0] win_fence_vc;
+
+  always @(*) begin : b_win_fence
+    integer l;
+
+    win_fence = 1'b0;
+    win_fence_vc = {VC_BITS{1'b0}};
+    for (l = 0; l < LEVELS; l = l + 1) begin
+      if (win_class0 && (win_ql == l[QL_BITS-1:0])) begin
+        win_fence = out_fence_mark[l];
+        win_fence_vc = out_fence_mark_vc[l*VC_BITS+:VC_BITS];
+      end
+    end
+  end
+
   assign out_take_valid = commit && out_link_up_q;
   assign out_take_pool  = win_rsv ? POOL_RESERVED : POOL_SHARED;
 
@@ -246,6 +280,23 @@ module rvr_outport_vcalloc #(
     end
   endgenerate
 
+  // queues with a packet in progress, for the remap quiesce
+  always @(posedge clk or negedge rst_n) begin : b_ql_busy
+    integer r;
+    integer q;
+
+    if (!rst_n) begin
+      out_ql_busy_q <= {QUEUES{1'b0}};
+    end else begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        out_ql_busy_q[q] <= 1'b0;
+        for (r = 0; r < TILE_DIM; r = r + 1) begin
+          if (queue_active_q[r*QUEUES+q]) out_ql_busy_q[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // VC ownership
   genvar gv;
   generate
@@ -262,7 +313,11 @@ module rvr_outport_vcalloc #(
           out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= {QL_BITS{1'b0}};
           out_vc_pool_q[gv] <= POOL_RESERVED;
           out_vc_drop_q[gv] <= 1'b0;
+          out_vc_fence_q[gv] <= 1'b0;
+          out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= {VC_BITS{1'b0}};
         end else if (grant_here) begin
+          out_vc_fence_q[gv] <= win_fence;
+          out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= win_fence_vc;
           out_vc_busy_q[gv] <= 1'b1;
           out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= win_row;
           out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= win_ql;

@@ -17,6 +17,8 @@ module rvr_outport_xmit #(
     out_vc_ql_q,
     out_vc_pool_q,
     out_vc_drop_q,
+    out_vc_fence_q,
+    out_vc_fence_vc_q,
     out_pick_gnt,
     out_pop_valid,
     out_pop_ql,
@@ -63,6 +65,8 @@ module rvr_outport_xmit #(
   input wire [VCS*QL_BITS-1:0] out_vc_ql_q;
   input wire [VCS-1:0] out_vc_pool_q;
   input wire [VCS-1:0] out_vc_drop_q;
+  input wire [VCS-1:0] out_vc_fence_q;
+  input wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
 
   // pick and pop
   output wire [VCS-1:0] out_pick_gnt;
@@ -121,22 +125,28 @@ module rvr_outport_xmit #(
   reg [QL_BITS-1:0] pick_ql;
   reg pick_pool;
   reg pick_drop;
+  reg pick_fence;
+  reg [VC_BITS-1:0] pick_fence_vc;
 
   always @(*) begin : b_pick_fields
     integer v;
 
-    pick_vc   = {VC_BITS{1'b0}};
-    pick_row  = {TILE_BITS{1'b0}};
-    pick_ql   = {QL_BITS{1'b0}};
+    pick_vc = {VC_BITS{1'b0}};
+    pick_row = {TILE_BITS{1'b0}};
+    pick_ql = {QL_BITS{1'b0}};
     pick_pool = 1'b0;
     pick_drop = !out_link_up_q;
+    pick_fence = 1'b0;
+    pick_fence_vc = {VC_BITS{1'b0}};
     for (v = 0; v < VCS; v = v + 1) begin
       if (out_pick_gnt[v]) begin
-        pick_vc   = pick_vc | v[VC_BITS-1:0];
-        pick_row  = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
-        pick_ql   = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
+        pick_vc = pick_vc | v[VC_BITS-1:0];
+        pick_row = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
+        pick_ql = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
         pick_pool = pick_pool | out_vc_pool_q[v];
         pick_drop = pick_drop | out_vc_drop_q[v];
+        pick_fence = pick_fence | out_vc_fence_q[v];
+        pick_fence_vc = pick_fence_vc | out_vc_fence_vc_q[v*VC_BITS+:VC_BITS];
       end
     end
   end
@@ -158,6 +168,8 @@ module rvr_outport_xmit #(
   reg [TILE_BITS-1:0] pick_row_s10;
   reg [  QL_BITS-1:0] pick_ql_s10;
   reg                 pick_pool_s10;
+  reg                 pick_fence_s10;
+  reg [  VC_BITS-1:0] pick_fence_vc_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,14 +179,18 @@ module rvr_outport_xmit #(
       pick_row_s10   <= {TILE_BITS{1'b0}};
       pick_ql_s10    <= {QL_BITS{1'b0}};
       pick_pool_s10  <= POOL_RESERVED;
+      pick_fence_s10 <= 1'b0;
+      pick_fence_vc_s10 <= {VC_BITS{1'b0}};
     end else begin
       pick_valid_s10 <= pick_any;
       if (pick_any) begin
         pick_send_s10 <= !pick_drop;
-        pick_vc_s10   <= pick_vc;
-        pick_row_s10  <= pick_row;
-        pick_ql_s10   <= pick_ql;
+        pick_vc_s10 <= pick_vc;
+        pick_row_s10 <= pick_row;
+        pick_ql_s10 <= pick_ql;
         pick_pool_s10 <= pick_pool;
+        pick_fence_s10 <= pick_fence;
+        pick_fence_vc_s10 <= pick_fence_vc;
       end
     end
   end
@@ -236,10 +252,21 @@ module rvr_outport_xmit #(
     end
   end
 
+  // remap fence in the routing word of a marked header
+  reg [FLIT_BITS-1:0] send_data;
+
+  always @(*) begin
+    send_data = sel_data;
+    if (sel_head && pick_fence_s10) begin
+      send_data[HDR_RW_LSB+RW_FENCE_BIT] = 1'b1;
+      send_data[HDR_RW_LSB+RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = pick_fence_vc_s10;
+    end
+  end
+
   // Flit data is not reset, because the valid bit qualifies it.
   always @(posedge clk) begin
     if (flit_send) begin
-      rvr_out_flit_data <= sel_data;
+      rvr_out_flit_data <= send_data;
     end
   end
 

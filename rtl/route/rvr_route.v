@@ -24,6 +24,7 @@ module rvr_route #(
     cfg_own_router,
     cfg_port_role,
     lnk_usable,
+    lnk_off,
     lnk_version,
     cfg_hop_limit,
     cfg_bank_state,
@@ -71,6 +72,7 @@ module rvr_route #(
   input wire [LOCAL_IDX_BITS-1:0] cfg_own_router;
   input wire [RADIX*ROLE_BITS-1:0] cfg_port_role;
   input wire [RADIX-1:0] lnk_usable;
+  input wire [RADIX-1:0] lnk_off;
   input wire [VERSION_BITS-1:0] lnk_version;
   input wire [RW_HOPS_BITS-1:0] cfg_hop_limit;
   input wire [BANKS*BANK_STATE_BITS-1:0] cfg_bank_state;
@@ -212,6 +214,7 @@ module rvr_route #(
   reg [TBL_SEL_BITS-1:0] rte_table_s2;
   reg [CAND_IDX_BITS-1:0] rte_hash_s2;
   reg [RADIX-1:0] rte_hop_ok_s2;
+  reg [RADIX-1:0] rte_off_s2;
   reg [RADIX*ROLE_BITS-1:0] rte_role_s2;
   reg [RW_PHASE_BITS-1:0] rte_phase_s2;
   reg rte_local_s2;
@@ -240,6 +243,7 @@ module rvr_route #(
       rte_table_s2 <= rte_table;
       rte_hash_s2 <= rte_hash;
       rte_hop_ok_s2 <= rte_hop_ok;
+      rte_off_s2 <= lnk_off;
       rte_role_s2 <= cfg_port_role;
       rte_phase_s2 <= rte_phase;
       rte_local_s2 <= rte_local;
@@ -256,6 +260,8 @@ module rvr_route #(
   wire [CANDIDATES*PORT_BITS-1:0] rte_cand_port;
   wire [CANDIDATES*ROLE_BITS-1:0] rte_cand_role;
   wire [CANDIDATES-1:0] rte_cand_legal;
+  wire [CANDIDATES-1:0] rte_cand_real;
+  wire [CANDIDATES-1:0] rte_cand_off;
 
   genvar k;
   generate
@@ -290,6 +296,8 @@ module rvr_route #(
           rte_role_s2[rte_port[PORT_BITS-1:0]*ROLE_BITS+:ROLE_BITS];
       assign rte_cand_legal[k] = rte_ready_s2 && rte_valid && rte_in_range &&
           rte_hop_ok_s2[rte_port[PORT_BITS-1:0]];
+      assign rte_cand_real[k] = rte_ready_s2 && rte_valid && rte_in_range;
+      assign rte_cand_off[k] = rte_cand_real[k] && rte_off_s2[rte_port[PORT_BITS-1:0]];
     end
   endgenerate
 
@@ -340,6 +348,8 @@ module rvr_route #(
     rte_drop = 1'b1;
     if (rte_hop_fail_s2) rte_reason = EVT_DROP_HOPLIMIT;
     else if (rte_misroute_s2) rte_reason = EVT_DROP_MISROUTE;
+    else if (!rte_sel_found && (|rte_cand_real) && (rte_cand_off == rte_cand_real))
+      rte_reason = EVT_DROP_DISABLED;
     else if (!rte_sel_found) rte_reason = EVT_DROP_NOROUTE;
     else begin
       rte_drop   = 1'b0;

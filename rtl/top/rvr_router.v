@@ -72,6 +72,7 @@ module rvr_router #(
 
 `include "rvr_defs.vh"
 `include "rvr_sizes.vh"
+`include "rvr_regs.vh"
 
   localparam integer TILES = TILE_DIM * TILE_DIM;
   localparam integer LANES = TILES * TILE_DIM;
@@ -91,7 +92,7 @@ module rvr_router #(
   // configuration broadcast
   wire [9:0] cfg_own_group_q;
   wire [4:0] cfg_own_router_q;
-  wire [RADIX*ROLE_BITS-1:0] cfg_port_role_q;
+  wire [RADIX*ROLE_BITS-1:0] lnk_role_q;
   wire [3:0] cfg_hop_limit_q;
   wire [RADIX*VCS-1:0] cfg_rsv_vc_q;
   wire [RADIX*MAP_BITS-1:0] cfg_vc_map_q;
@@ -166,6 +167,37 @@ module rvr_router #(
   wire [RADIX*VCS*DEP_BITS-1:0] dep_all_q;
   wire [RADIX*VCS*DEP_BITS-1:0] dep_c0_q;
 
+  // reconfiguration
+  wire [RADIX-1:0] lnk_off_q;
+  wire [QUIESCE_BITS-1:0] cfg_quiesce_q;
+  wire [RADIX*CRD_COUNT_BITS-1:0] cfg_ds_shared_q;
+  wire [RADIX*VCS-1:0] cfg_ds_rsv_q;
+  wire cfg_bus_wr_valid;
+  wire [15:2] cfg_bus_wr_addr;
+  wire [31:0] cfg_bus_wr_data;
+  wire [3:0] cfg_bus_wr_strb;
+  wire [15:2] cfg_bus_rd_addr;
+  wire rcf_wr_hit;
+  wire [1:0] rcf_wr_resp;
+  wire rcf_rd_hit;
+  wire [31:0] rcf_rd_data;
+  wire rcf_busy_q;
+  wire [RADIX-1:0] rcf_hold_q;
+  wire [QL_BITS-1:0] rcf_entry_q;
+  wire [RADIX-1:0] rcf_fence_set_q;
+  wire [VC_BITS-1:0] rcf_fence_vc_q;
+  wire rcf_map_wr_valid_q;
+  wire [PORT_BITS-1:0] rcf_map_wr_port_q;
+  wire [VC_BITS-1:0] rcf_map_wr_vc_q;
+  wire rcf_irq_abort_q;
+  wire rcf_irq_done_q;
+  wire [RADIX*QL_BITS*LEVELS-1:0] out_ql_busy_q;
+  wire [RADIX*VCS-1:0] out_rsv_seen_q;
+  wire [RADIX*LEVELS-1:0] out_fence_q;
+  wire [RADIX*LEVELS*VC_BITS-1:0] out_fence_vc_q;
+  wire [RADIX-1:0] out_idle_q;
+  wire [RADIX-1:0] inp_row_epoch_s6;
+
   assign rvr_link_en = cfg_link_en_q;
 
   // control plane
@@ -201,13 +233,33 @@ module rvr_router #(
       .cfg_link_en_q(cfg_link_en_q),
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
-      .cfg_port_role_q(cfg_port_role_q),
+      .lnk_role_q(lnk_role_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .rcf_wr_hit(rcf_wr_hit),
+      .rcf_wr_resp(rcf_wr_resp),
+      .rcf_rd_hit(rcf_rd_hit),
+      .rcf_rd_data(rcf_rd_data),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_entry_q(rcf_entry_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_irq_abort_q(rcf_irq_abort_q),
+      .rcf_irq_done_q(rcf_irq_done_q),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -228,7 +280,8 @@ module rvr_router #(
       .rte_evt_code_q(rte_evt_code_q),
       .out_evt_valid_q(out_evt_valid_q),
       .out_evt_code_q(out_evt_code_q),
-      .out_vc_empty_q(out_vc_empty_q)
+      .out_vc_empty_q(out_vc_empty_q),
+      .out_fence_q(out_fence_q)
   );
 
   genvar p;
@@ -255,6 +308,8 @@ module rvr_router #(
       wire [TILE_DIM-1:0] col_pool;
       wire [TILE_DIM*PORT_BITS-1:0] col_inport;
       wire [TILE_DIM*VC_BITS-1:0] col_invc;
+
+      assign inp_row_epoch_s6[p] = inp_row_data_s6[p*FLIT_BITS+HDR_RW_LSB+RW_EPOCH_BIT];
 
       // gather this input's row credits and this output's column channels
       for (k = 0; k < TILE_DIM; k = k + 1) begin : g_gather
@@ -314,8 +369,9 @@ module rvr_router #(
           .dep_c0(dep_c0_q[p*VCS*DEP_BITS+:VCS*DEP_BITS]),
           .cfg_own_group(cfg_own_group_q),
           .cfg_own_router(cfg_own_router_q),
-          .cfg_port_role(cfg_port_role_q),
+          .cfg_port_role(lnk_role_q),
           .lnk_usable(lnk_usable_q),
+          .lnk_off(lnk_off_q),
           .lnk_version(lnk_version_q),
           .cfg_hop_limit(cfg_hop_limit_q),
           .cfg_rsv_vc(cfg_rsv_vc_q[p*VCS+:VCS]),
@@ -372,6 +428,17 @@ module rvr_router #(
           .rvr_out_vc_empty(rvr_out_vc_empty[p*VCS+:VCS]),
           .rvr_link_up(rvr_link_up[p]),
           .cfg_vc_map(cfg_vc_map_q[p*MAP_BITS+:MAP_BITS]),
+          .cfg_ds_shared(cfg_ds_shared_q[p*CRD_COUNT_BITS+:CRD_COUNT_BITS]),
+          .cfg_ds_rsv(cfg_ds_rsv_q[p*VCS+:VCS]),
+          .rcf_hold(rcf_hold_q[p]),
+          .rcf_entry(rcf_entry_q),
+          .rcf_fence_set(rcf_fence_set_q[p]),
+          .rcf_fence_vc(rcf_fence_vc_q),
+          .out_ql_busy_q(out_ql_busy_q[p*QL_BITS*LEVELS+:QL_BITS*LEVELS]),
+          .out_rsv_seen_q(out_rsv_seen_q[p*VCS+:VCS]),
+          .out_fence_q(out_fence_q[p*LEVELS+:LEVELS]),
+          .out_fence_vc_q(out_fence_vc_q[p*LEVELS*VC_BITS+:LEVELS*VC_BITS]),
+          .out_idle_q(out_idle_q[p]),
           .out_dep_valid_q(out_dep_valid_q[p]),
           .out_dep_inport_q(out_dep_inport_q[p*PORT_BITS+:PORT_BITS]),
           .out_dep_invc_q(out_dep_invc_q[p*VC_BITS+:VC_BITS]),
@@ -439,6 +506,43 @@ module rvr_router #(
       );
     end
   endgenerate
+
+  // reconfiguration controller
+  rvr_reconf #(
+      .RADIX(RADIX)
+  ) u_reconf (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .rcf_wr_hit(rcf_wr_hit),
+      .rcf_wr_resp(rcf_wr_resp),
+      .rcf_rd_hit(rcf_rd_hit),
+      .rcf_rd_data(rcf_rd_data),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_vc_map_q(cfg_vc_map_q),
+      .out_ql_busy_q(out_ql_busy_q),
+      .out_rsv_seen_q(out_rsv_seen_q),
+      .out_fence_q(out_fence_q),
+      .out_fence_vc_q(out_fence_vc_q),
+      .out_idle_q(out_idle_q),
+      .inp_row_valid_s6(inp_row_valid_s6),
+      .inp_row_head_s6(inp_row_head_s6),
+      .inp_row_epoch_s6(inp_row_epoch_s6),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_hold_q(rcf_hold_q),
+      .rcf_entry_q(rcf_entry_q),
+      .rcf_fence_set_q(rcf_fence_set_q),
+      .rcf_fence_vc_q(rcf_fence_vc_q),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_irq_abort_q(rcf_irq_abort_q),
+      .rcf_irq_done_q(rcf_irq_done_q)
+  );
 
   // departure notices back to the inputs
   rvr_depart #(

@@ -81,13 +81,22 @@ module tb_ctrl #(
   wire [RADIX-1:0] cfg_link_en_q;
   wire [9:0] cfg_own_group_q;
   wire [4:0] cfg_own_router_q;
-  wire [RADIX*2-1:0] cfg_port_role_q;
+  wire [RADIX*2-1:0] lnk_role_q;
   wire [3:0] cfg_hop_limit_q;
   wire [RADIX*12-1:0] cfg_rsv_vc_q;
   wire [RADIX*48-1:0] cfg_vc_map_q;
   wire [3:0] cfg_bank_state_q;
   wire [RADIX-1:0] lnk_usable_q;
   wire [7:0] lnk_version_q;
+  wire [RADIX-1:0] lnk_off_q;
+  wire [8:0] cfg_quiesce_q;
+  wire [RADIX*10-1:0] cfg_ds_shared_q;
+  wire [RADIX*12-1:0] cfg_ds_rsv_q;
+  wire bus_wr_valid;
+  wire [15:2] bus_wr_addr;
+  wire [31:0] bus_wr_data;
+  wire [3:0] bus_wr_strb;
+  wire [15:2] bus_rd_addr;
   wire cfg_tbl_wr_valid;
   wire [1:0] cfg_tbl_wr_sel;
   wire cfg_tbl_wr_bank;
@@ -143,13 +152,33 @@ module tb_ctrl #(
       .cfg_link_en_q(cfg_link_en_q),
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
-      .cfg_port_role_q(cfg_port_role_q),
+      .lnk_role_q(lnk_role_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q),
+      .cfg_bus_wr_valid(bus_wr_valid),
+      .cfg_bus_wr_addr(bus_wr_addr),
+      .cfg_bus_wr_data(bus_wr_data),
+      .cfg_bus_wr_strb(bus_wr_strb),
+      .cfg_bus_rd_addr(bus_rd_addr),
+      .rcf_wr_hit(1'b0),
+      .rcf_wr_resp(2'b00),
+      .rcf_rd_hit(1'b0),
+      .rcf_rd_data(32'd0),
+      .rcf_busy_q(1'b0),
+      .rcf_map_wr_valid_q(1'b0),
+      .rcf_map_wr_port_q('0),
+      .rcf_map_wr_entry_q(4'd0),
+      .rcf_map_wr_vc_q(4'd0),
+      .rcf_irq_abort_q(1'b0),
+      .rcf_irq_done_q(1'b0),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -170,7 +199,8 @@ module tb_ctrl #(
       .rte_evt_code_q(evt_code[2]),
       .out_evt_valid_q(evt_valid[3]),
       .out_evt_code_q(evt_code[3]),
-      .out_vc_empty_q(vc_empty)
+      .out_vc_empty_q(vc_empty),
+      .out_fence_q('0)
   );
 
   rvr_axil_master bfm (
@@ -554,6 +584,11 @@ module tb_ctrl #(
           value &= ~CFG_LINK_EN;
           mask &= ~CFG_LINK_EN;
         end
+        // a write that would give class 0 a mode is refused
+        if (addrs[i] == CLASS_MODE && value[1:0] != 2'd0) begin
+          wr(addrs[i], value, 4'hF, SLVERR, "class 0 mode refused");
+          value[1:0] = 2'd0;
+        end
         wr(addrs[i], value, 4'hF, OKAY, "RW write");
         rd_expect(addrs[i], value & mask, OKAY, "RW read-back");
       end
@@ -570,7 +605,7 @@ module tb_ctrl #(
     end
     wait_cycles(1);
     for (int p = 0; p < RADIX; p++) begin
-      check(cfg_port_role_q[p*2+:2] == 2'(p % 4), $sformatf("role output of port %0d", p));
+      check(lnk_role_q[p*2+:2] == 2'(p % 4), $sformatf("role output of port %0d", p));
       check(cfg_rsv_vc_q[p*12+:12] == 12'(p * 97 + 1), $sformatf("rsv output of port %0d", p));
     end
     for (int p = 0; p < RADIX; p++) begin
@@ -586,7 +621,11 @@ module tb_ctrl #(
     bit   [31:0] model [bit [15:0]];
     bit   [15:0] addrs [$];
     logic [31:0] value;
+    logic [RADIX*12-1:0] saved_empty = vc_empty;
     $display("test: write strobes");
+    // every VC empty at the next router, so class 0 entries may move
+    vc_empty = '1;
+    wait_cycles(1);
     addrs = {
       OWN_ID,
       QUIESCE_BOUND,
@@ -617,6 +656,7 @@ module tb_ctrl #(
         end
         if (!map_legal({16'h0000, MAP1_RESET[15:0], next})) expect_resp = SLVERR;
       end
+      if (addr == CLASS_MODE && strb[0] && data[1:0] != 2'd0) expect_resp = SLVERR;
       wr(addr, data, strb, expect_resp, $sformatf("strobe %b", strb));
       if (expect_resp == OKAY) model[addr] = next;
       rd_expect(addr, model[addr], OKAY, $sformatf("strobe %b read-back", strb));
@@ -625,6 +665,7 @@ module tb_ctrl #(
     wr(port_addr(RADIX - 1, PORT_RSV_VC), 32'hFFF, 4'hF, OKAY, "rsv back");
     wr(IRQ_ENABLE, 0, 4'hF, OKAY, "irq enable back");
     wr(TBL_ADDR, 0, 4'hF, OKAY, "tbl addr back");
+    vc_empty = saved_empty;
   endtask
 
   task automatic test_illegal();
@@ -643,7 +684,6 @@ module tb_ctrl #(
       16'h0200,
       16'h0FFC,
       port_addr(0, 16'h14),
-      port_addr(0, 16'h18),
       port_addr(RADIX - 1, 16'h1C),
       port_addr(RADIX, PORT_CFG),
       16'h2000,
@@ -825,7 +865,18 @@ module tb_ctrl #(
   endtask
 
   task automatic test_vc_map();
+    logic [RADIX*12-1:0] saved_empty = vc_empty;
     $display("test: VC map legality");
+    // a class 0 entry leaves its VC only when the next router holds nothing on it
+    vc_empty[(1%RADIX)*12+:12] = 12'hFFE;
+    wait_cycles(1);
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_3211, 4'hF, SLVERR,
+       "class 0 level 0 leaves VC 0 with VC 0 not empty");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, 4'hF, OKAY,
+       "class 1 level 0 may move with VC 0 not empty");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back");
+    vc_empty = '1;
+    wait_cycles(1);
     // all classes of one level on one VC is legal
     wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, 4'hF, OKAY, "classes 0 and 1 share VC 0");
     rd_expect(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, OKAY, "shared level 0 stored");
@@ -871,6 +922,7 @@ module tb_ctrl #(
     wr(port_addr(1 % RADIX, PORT_CFG), 0, 4'hF, OKAY, "link_en clear");
     wr(port_addr(1 % RADIX, PORT_RSV_VC), 32'h00F, 4'hF, OKAY, "rsv without link_en");
     wr(port_addr(1 % RADIX, PORT_RSV_VC), 32'hFFF, 4'hF, OKAY, "rsv back");
+    vc_empty = saved_empty;
   endtask
 
   task automatic read_total(input int code, output longint unsigned value);

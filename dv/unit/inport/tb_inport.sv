@@ -123,6 +123,7 @@ module tb_inport;
       .cfg_own_router     (5'(OWN_ROUTER)),
       .cfg_port_role      (port_role),
       .lnk_usable         (usable),
+      .lnk_off            ({RADIX{1'b0}}),
       .lnk_version        (version),
       .cfg_hop_limit      (4'(HOP_LIMIT)),
       .cfg_rsv_vc         (rsv_vc),

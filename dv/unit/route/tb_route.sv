@@ -97,6 +97,7 @@ module tb_route #(
       .cfg_own_router    (cfg_own_router),
       .cfg_port_role     (cfg_port_role),
       .lnk_usable        (lnk_usable),
+      .lnk_off           ({RADIX{1'b0}}),
       .lnk_version       (lnk_version),
       .cfg_hop_limit     (cfg_hop_limit),
       .cfg_bank_state    (cfg_bank_state),

@@ -1,0 +1,88 @@
+// Bound checker of the reconfiguration controller: quiesce bound, one held output,
+// swap only at the end of a hold, and a gap between the holds of one walk
+module rvr_reconf_chk #(
+    parameter int RADIX = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rcf_busy_q,
+    input logic [RADIX-1:0] rcf_hold_q,
+    input logic [RADIX-1:0] rcf_fence_set_q,
+    input logic rcf_map_wr_valid_q,
+    input logic [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
+    input logic rcf_irq_abort_q,
+    input logic rcf_irq_done_q
+);
+
+  localparam int QUIESCE_MAX = 256;
+  localparam int GAP = 16;
+
+  wire holding = |rcf_hold_q;
+
+  // consecutive held cycles before this one, and free cycles since the last hold
+  int unsigned held_count;
+  int unsigned free_count;
+  logic [RADIX-1:0] last_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count <= 0;
+      free_count <= GAP;
+      last_hold  <= '0;
+    end else begin
+      held_count <= holding ? held_count + 1 : 0;
+      free_count <= holding ? 0 : free_count + 1;
+      if (holding) last_hold <= rcf_hold_q;
+    end
+  end
+
+  // the hold of one output never lasts more than the largest bound
+  a_quiesce_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count <= QUIESCE_MAX);
+
+  a_hold_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rcf_hold_q));
+
+  a_hold_needs_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) holding |-> rcf_busy_q);
+
+  // a map swap ends the hold of the port it names
+  a_swap_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcf_map_wr_valid_q |-> !holding && ($past(rcf_hold_q) == (RADIX'(1) << rcf_map_wr_port_q)));
+
+  a_fence_with_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|rcf_fence_set_q) |-> rcf_map_wr_valid_q && $onehot(rcf_fence_set_q) &&
+      rcf_fence_set_q[rcf_map_wr_port_q]);
+
+  // between two ports of one walk every output is free for the gap
+  a_walk_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holding && !$past(holding) && $past(rcf_busy_q) && $past(rcf_busy_q, 2) |->
+      free_count >= GAP);
+
+  a_irq_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rcf_irq_abort_q && rcf_irq_done_q));
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) rcf_irq_abort_q);
+
+  c_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) rcf_map_wr_valid_q && |rcf_fence_set_q);
+
+endmodule
+
+bind rvr_reconf rvr_reconf_chk #(
+    .RADIX(RADIX)
+) u_rvr_reconf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rcf_busy_q(rcf_busy_q),
+    .rcf_hold_q(rcf_hold_q),
+    .rcf_fence_set_q(rcf_fence_set_q),
+    .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+    .rcf_map_wr_port_q(rcf_map_wr_port_q),
+    .rcf_irq_abort_q(rcf_irq_abort_q),
+    .rcf_irq_done_q(rcf_irq_done_q)
+);

@@ -1,0 +1,26 @@
+# Reconfiguration controller unit test at radix 4, with its bound checker. The RTL is
+# linted whole by make lint, so the testbench build leaves out the lint and style warnings.
+TEST_TARGETS += test-reconf
+
+RECONF_DIR := dv/unit/reconf
+RECONF_RTL = $(RTL_DIR)/reconf/rvr_reconf.v
+RECONF_TB = dv/checkers/rvr_reconf_chk.sv $(RECONF_DIR)/tb_reconf.sv
+RECONF_FLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -j 2 \
+  --x-assign unique --x-initial unique -I$(RTL_DIR)/include --top-module tb_reconf \
+  $(RTL_DIR)/lint_waivers.vlt
+
+.PHONY: test-reconf test-reconf-build
+test-reconf-build: $(BUILD)/reconf/Vtb_reconf
+
+$(BUILD)/reconf/Vtb_reconf: $(RECONF_RTL) $(RECONF_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(RECONF_FLAGS) --Mdir $(@D) $(RECONF_RTL) $(RECONF_TB) \
+	  >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+
+# random initial state in every flop, on a fixed seed
+test-reconf: test-reconf-build
+	@$(BUILD)/reconf/Vtb_reconf +verilator+seed+3 +verilator+rand+reset+2 \
+	  >$(BUILD)/reconf/run.log 2>&1 || { tail -30 $(BUILD)/reconf/run.log; exit 1; }
+	@grep -q '^PASS reconf' $(BUILD)/reconf/run.log || { grep -m 20 -E 'ERROR|FAIL|Assert' \
+	  $(BUILD)/reconf/run.log; exit 1; }
+	@echo "reconf: PASS"

@@ -1,0 +1,457 @@
+// Unit testbench for rvr_reconf with a model of the outputs and the port registers
+module tb_reconf;
+
+  localparam int RADIX = 4;
+  localparam int VCS = 12;
+  localparam int ENTRIES = 12;
+  localparam int LEVELS = 3;
+
+  localparam bit [15:0] RCF_CMD = 16'h0080;
+  localparam bit [15:0] RCF_PORTS0 = 16'h0084;
+  localparam bit [15:0] RCF_PORTS1 = 16'h0088;
+  localparam bit [15:0] RCF_STATUS = 16'h008C;
+  localparam bit [15:0] EPOCH_SEEN = 16'h0090;
+  localparam bit [15:0] RCF_DONE0 = 16'h0094;
+  localparam bit [15:0] RCF_DONE1 = 16'h0098;
+  localparam bit [1:0] OKAY = 2'b00;
+  localparam bit [1:0] SLVERR = 2'b10;
+  localparam bit [1:0] DECERR = 2'b11;
+
+  localparam int NONE = 0;
+  localparam int DONE = 1;
+  localparam int ABORT = 2;
+  localparam int BUSY = 3;
+  localparam int BAD_ARG = 4;
+  localparam int LEVEL = 5;
+  localparam int PEER = 6;
+  localparam int FENCE = 7;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic bus_wr_valid = 1'b0;
+  logic [15:2] bus_wr_addr = '0;
+  logic [31:0] bus_wr_data = '0;
+  logic [3:0] bus_wr_strb = '0;
+  logic [15:2] bus_rd_addr = '0;
+  wire rcf_wr_hit;
+  wire [1:0] rcf_wr_resp;
+  wire rcf_rd_hit;
+  wire [31:0] rcf_rd_data;
+
+  logic [8:0] quiesce = 9'd256;
+  logic [RADIX*48-1:0] vc_map;
+  logic [RADIX*12-1:0] ql_busy = '0;
+  logic [RADIX*12-1:0] rsv_seen = '1;
+  logic [RADIX*3-1:0] fence = '0;
+  logic [RADIX*12-1:0] fence_vc = '0;
+  logic [RADIX-1:0] idle = '0;
+  logic [RADIX-1:0] row_valid = '0;
+  logic [RADIX-1:0] row_head = '0;
+  logic [RADIX-1:0] row_epoch = '0;
+
+  wire rcf_busy_q;
+  wire [RADIX-1:0] rcf_hold_q;
+  wire [3:0] rcf_entry_q;
+  wire [RADIX-1:0] rcf_fence_set_q;
+  wire [3:0] rcf_fence_vc_q;
+  wire rcf_map_wr_valid_q;
+  wire [1:0] rcf_map_wr_port_q;
+  wire [3:0] rcf_map_wr_vc_q;
+  wire rcf_irq_abort_q;
+  wire rcf_irq_done_q;
+
+  int errors;
+  int cycle;
+
+  always #1 clk = ~clk;
+
+  rvr_reconf #(
+      .RADIX(RADIX)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_wr_valid(bus_wr_valid),
+      .cfg_bus_wr_addr(bus_wr_addr),
+      .cfg_bus_wr_data(bus_wr_data),
+      .cfg_bus_wr_strb(bus_wr_strb),
+      .cfg_bus_rd_addr(bus_rd_addr),
+      .rcf_wr_hit(rcf_wr_hit),
+      .rcf_wr_resp(rcf_wr_resp),
+      .rcf_rd_hit(rcf_rd_hit),
+      .rcf_rd_data(rcf_rd_data),
+      .cfg_quiesce_q(quiesce),
+      .cfg_vc_map_q(vc_map),
+      .out_ql_busy_q(ql_busy),
+      .out_rsv_seen_q(rsv_seen),
+      .out_fence_q(fence),
+      .out_fence_vc_q(fence_vc),
+      .out_idle_q(idle),
+      .inp_row_valid_s6(row_valid),
+      .inp_row_head_s6(row_head),
+      .inp_row_epoch_s6(row_epoch),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_hold_q(rcf_hold_q),
+      .rcf_entry_q(rcf_entry_q),
+      .rcf_fence_set_q(rcf_fence_set_q),
+      .rcf_fence_vc_q(rcf_fence_vc_q),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_irq_abort_q(rcf_irq_abort_q),
+      .rcf_irq_done_q(rcf_irq_done_q)
+  );
+
+  // output and register model: the map swap, the fence start and the trace of holds
+  int hold_start[RADIX];
+  int hold_cycles[RADIX];
+  int hold_end[RADIX];
+  int swaps[$];
+  int aborts;
+  int dones;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int p = 0; p < RADIX; p++) begin
+        if (rcf_hold_q[p]) begin
+          if (hold_cycles[p] == 0) hold_start[p] = cycle;
+          hold_cycles[p]++;
+          hold_end[p] = cycle;
+        end
+      end
+      if (rcf_map_wr_valid_q) begin
+        vc_map[rcf_map_wr_port_q*48+rcf_entry_q*4+:4] <= rcf_map_wr_vc_q;
+        swaps.push_back(int'(rcf_map_wr_port_q));
+      end
+      for (int p = 0; p < RADIX; p++) begin
+        if (rcf_fence_set_q[p]) begin
+          fence[p*3+rcf_entry_q] <= 1'b1;
+          fence_vc[(p*3+rcf_entry_q)*4+:4] <= rcf_fence_vc_q;
+        end
+      end
+      if (rcf_irq_abort_q) aborts++;
+      if (rcf_irq_done_q) dones++;
+    end
+  end
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+    #0.1;
+  endtask
+
+  // one register write on the bus, answered in the same cycle
+  task automatic wr(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, bit [1:0] expect_resp,
+                    string what);
+    bus_wr_valid = 1'b1;
+    bus_wr_addr  = addr[15:2];
+    bus_wr_data  = data;
+    bus_wr_strb  = strb;
+    #0.1;
+    check(rcf_wr_hit, $sformatf("%s: write hit", what));
+    check(rcf_wr_resp == expect_resp, $sformatf("%s: response %0d, expected %0d", what,
+                                                rcf_wr_resp, expect_resp));
+    @(posedge clk);
+    #0.1;
+    bus_wr_valid = 1'b0;
+  endtask
+
+  task automatic rd(bit [15:0] addr, output bit [31:0] data, output bit hit);
+    bus_rd_addr = addr[15:2];
+    #0.1;
+    data = rcf_rd_data;
+    hit  = rcf_rd_hit;
+  endtask
+
+  task automatic rd_expect(bit [15:0] addr, bit [31:0] expect_data, string what);
+    bit [31:0] data;
+    bit hit;
+    rd(addr, data, hit);
+    check(hit, $sformatf("%s: read hit", what));
+    check(data == expect_data, $sformatf("%s: read %h, expected %h", what, data, expect_data));
+  endtask
+
+  function automatic bit [31:0] status(bit busy, int code, int port);
+    return 32'(busy) | 32'(code << 4) | 32'(port << 8);
+  endfunction
+
+  function automatic bit [31:0] remap(int entry, int vc);
+    return 32'h1 | 32'(entry << 8) | 32'(vc << 16);
+  endfunction
+
+  task automatic wait_idle(int limit = 4000);
+    int n = 0;
+    while (rcf_busy_q && n < limit) begin
+      tick();
+      n++;
+    end
+    check(!rcf_busy_q, "walk ends");
+    tick(2);
+  endtask
+
+  task automatic clear_trace();
+    for (int p = 0; p < RADIX; p++) begin
+      hold_cycles[p] = 0;
+      hold_start[p]  = 0;
+      hold_end[p]    = 0;
+    end
+    swaps.delete();
+    aborts = 0;
+    dones  = 0;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int p = 0; p < RADIX; p++) vc_map[p*48+:48] = 48'hBA98_7654_3210;
+    fence = '0;
+    fence_vc = '0;
+    ql_busy = '0;
+    rsv_seen = '1;
+    quiesce = 9'd256;
+    tick(3);
+    rst_n = 1'b1;
+    tick(2);
+    clear_trace();
+  endtask
+
+  task automatic test_reset_values();
+    $display("test: reset values and decode");
+    rd_expect(RCF_CMD, 0, "RCF_CMD reads zero");
+    rd_expect(RCF_PORTS0, 0, "RCF_PORTS0");
+    rd_expect(RCF_PORTS1, 0, "RCF_PORTS1");
+    rd_expect(RCF_STATUS, 0, "RCF_STATUS");
+    rd_expect(EPOCH_SEEN, 0, "EPOCH_SEEN");
+    rd_expect(RCF_DONE0, 0, "RCF_DONE0");
+    wr(RCF_PORTS0, 32'hFFFF_FFFF, 4'hF, OKAY, "ports, all bits");
+    rd_expect(RCF_PORTS0, 32'h0000_000F, "only ports below RADIX");
+    wr(RCF_PORTS0, 32'h0000_0000, 4'h2, OKAY, "ports, byte 1 only");
+    rd_expect(RCF_PORTS0, 32'h0000_000F, "byte 0 kept");
+    wr(RCF_PORTS0, 0, 4'hF, OKAY, "ports clear");
+    wr(RCF_STATUS, 1, 4'hF, DECERR, "status is read-only");
+    wr(16'h1000 + 16'h14, 1, 4'hF, DECERR, "PORT_RCF is read-only");
+    wr(RCF_DONE1, 1, 4'hF, DECERR, "done is read-only");
+    begin
+      bit [31:0] data;
+      bit hit;
+      rd(16'h009C, data, hit);
+      check(!hit, "0x009C holds no register");
+      rd(16'h1000 + 16'h20 * RADIX + 16'h14, data, hit);
+      check(!hit, "no PORT_RCF above RADIX");
+    end
+  endtask
+
+  task automatic test_refusals();
+    $display("test: command refusals");
+    wr(RCF_CMD, remap(0, 3), 4'hF, SLVERR, "empty port list");
+    rd_expect(RCF_STATUS, status(0, BAD_ARG, 0), "BAD_ARG, empty list");
+    wr(RCF_PORTS0, 32'h6, 4'hF, OKAY, "ports 1 and 2");
+    wr(RCF_CMD, remap(12, 3), 4'hF, SLVERR, "entry 12");
+    rd_expect(RCF_STATUS, status(0, BAD_ARG, 0), "BAD_ARG, entry");
+    wr(RCF_CMD, remap(0, 12), 4'hF, SLVERR, "VC 12");
+    wr(RCF_CMD, remap(0, 3), 4'h7, SLVERR, "partial strobes");
+    wr(RCF_CMD, remap(0, 3) | 32'h2, 4'hF, SLVERR, "command 3");
+    rd_expect(RCF_STATUS, status(0, BAD_ARG, 0), "BAD_ARG, command");
+    // level 0 onto VC 1, which carries level 1
+    wr(RCF_CMD, remap(0, 1), 4'hF, SLVERR, "two levels on VC 1");
+    rd_expect(RCF_STATUS, status(0, LEVEL, 1), "LEVEL names the lowest port");
+    vc_map[1*48+4*4+:4] = 4'd10;
+    wr(RCF_CMD, remap(3, 4), 4'hF, SLVERR, "entry 3 onto VC 4 at port 2");
+    rd_expect(RCF_STATUS, status(0, LEVEL, 2), "LEVEL at port 2 only");
+    vc_map[1*48+:48] = 48'hBA98_7654_3210;
+    rsv_seen[2*12+3] = 1'b0;
+    wr(RCF_CMD, remap(0, 3), 4'hF, SLVERR, "no reserved space for VC 3 at port 2");
+    rd_expect(RCF_STATUS, status(0, PEER, 2), "PEER names port 2");
+    rsv_seen = '1;
+    check(!rcf_busy_q && rcf_hold_q == 0 && swaps.size() == 0, "refusals start nothing");
+  endtask
+
+  task automatic test_walk();
+    $display("test: walk over three ports");
+    clear_trace();
+    wr(RCF_PORTS0, 32'hD, 4'hF, OKAY, "ports 0, 2 and 3");
+    ql_busy[2*12+0] = 1'b1;
+    wr(RCF_CMD, remap(0, 3), 4'hF, OKAY, "remap class 0 level 0 to VC 3");
+    rd_expect(RCF_STATUS, status(1, PEER, 2), "busy, old code kept");
+    wr(RCF_CMD, remap(1, 4), 4'hF, SLVERR, "second command while busy");
+    rd_expect(RCF_STATUS, status(1, BUSY, 0), "BUSY written, busy bit stays");
+    // port 2 has a packet in progress for 30 cycles after its hold starts
+    while (!rcf_hold_q[2]) tick();
+    tick(30);
+    ql_busy[2*12+0] = 1'b0;
+    wait_idle();
+    tick(2);
+    check(swaps.size() == 3 && swaps[0] == 0 && swaps[1] == 2 && swaps[2] == 3,
+          "ports swapped in ascending order");
+    for (int p = 0; p < RADIX; p++) begin
+      bit listed = (p != 1);
+      check(listed ? vc_map[p*48+:4] == 4'd3 : vc_map[p*48+:4] == 4'd0,
+            $sformatf("map entry 0 of port %0d", p));
+      check(listed ? fence[p*3] && fence_vc[p*12+:4] == 4'd0 : !fence[p*3],
+            $sformatf("fence of port %0d", p));
+    end
+    check(hold_cycles[0] == 2 && hold_cycles[3] == 2, "idle ports held two cycles");
+    check(hold_cycles[2] >= 31 && hold_cycles[2] <= 33, $sformatf(
+          "busy port held %0d cycles", hold_cycles[2]));
+    check(hold_start[2] - hold_end[0] > 16 && hold_start[3] - hold_end[2] > 16,
+          "gap between the holds");
+    check(hold_cycles[1] == 0, "unlisted port never held");
+    check(dones == 1 && aborts == 0, "one done event");
+    rd_expect(RCF_STATUS, status(0, DONE, 3), "DONE names the last port");
+    rd_expect(RCF_DONE0, 32'hD, "done mask");
+  endtask
+
+  task automatic test_fence_rules();
+    $display("test: remaps of fenced levels");
+    // fences from the walk: level 0 of ports 0, 2 and 3 on fence VC 0
+    wr(RCF_PORTS0, 32'h1, 4'hF, OKAY, "port 0");
+    wr(RCF_CMD, remap(0, 6), 4'hF, SLVERR, "fenced level to a third VC");
+    rd_expect(RCF_STATUS, status(0, FENCE, 0), "FENCE");
+    wr(RCF_CMD, remap(4, 0), 4'hF, SLVERR, "another level onto the fence VC");
+    rd_expect(RCF_STATUS, status(0, FENCE, 0), "FENCE, other level");
+    wr(RCF_CMD, remap(9, 0), 4'hF, OKAY, "same level of class 3 onto the fence VC");
+    wait_idle();
+    check(vc_map[9*4+:4] == 4'd0 && fence[0], "class 3 level 0 moved, fence kept");
+    wr(RCF_CMD, remap(9, 9), 4'hF, OKAY, "class 3 back");
+    wait_idle();
+    clear_trace();
+    wr(RCF_CMD, remap(0, 0), 4'hF, OKAY, "fenced level back onto its fence VC");
+    wait_idle();
+    tick(2);
+    check(vc_map[0+:4] == 4'd0 && fence[0] && fence_vc[0+:4] == 4'd3,
+          "back on VC 0, fenced against VC 3");
+    // drain of every fence
+    fence = '0;
+    wr(RCF_PORTS0, 32'hC, 4'hF, OKAY, "ports 2 and 3");
+    wr(RCF_CMD, remap(0, 0), 4'hF, OKAY, "ports 2 and 3 back");
+    wait_idle();
+    tick(2);
+    fence = '0;
+    wr(RCF_PORTS0, 32'h1, 4'hF, OKAY, "port 0");
+    clear_trace();
+    wr(RCF_CMD, remap(3, 3), 4'hF, OKAY, "class 1 onto its own VC");
+    wait_idle();
+    tick(2);
+    check(swaps.size() == 1 && fence == 0, "no fence for class 1 or an unchanged VC");
+  endtask
+
+  task automatic test_abort(int bound, int expect_cycles);
+    $display("test: abort at bound %0d", bound);
+    clear_trace();
+    quiesce = 9'(bound);
+    wr(RCF_PORTS0, 32'hF, 4'hF, OKAY, "every port");
+    ql_busy[1*12+5] = 1'b1;
+    wr(RCF_CMD, remap(5, 5), 4'hF, OKAY, "class 1 level 2 on every port");
+    wait_idle();
+    tick(2);
+    check(hold_cycles[1] == expect_cycles, $sformatf(
+          "held %0d cycles, expected %0d", hold_cycles[1], expect_cycles));
+    check(swaps.size() == 1 && swaps[0] == 0, "only port 0 swapped");
+    check(hold_cycles[2] == 0 && hold_cycles[3] == 0, "later ports not visited");
+    check(aborts == 1 && dones == 0, "one abort event");
+    rd_expect(RCF_STATUS, status(0, ABORT, 1), "ABORT names port 1");
+    rd_expect(RCF_DONE0, 32'h1, "done mask after abort");
+    ql_busy = '0;
+    quiesce = 9'd256;
+  endtask
+
+  task automatic test_epoch_seen();
+    $display("test: epoch-seen flags");
+    row_valid = 4'b0100;
+    row_head = 4'b0100;
+    row_epoch = 4'b0100;
+    tick();
+    row_valid = '0;
+    tick(2);
+    rd_expect(EPOCH_SEEN, 2, "epoch 1 seen");
+    row_valid = 4'b1000;
+    row_head = 4'b0000;
+    row_epoch = 4'b0000;
+    tick(3);
+    row_valid = '0;
+    rd_expect(EPOCH_SEEN, 2, "a body flit sets nothing");
+    wr(EPOCH_SEEN, 32'h2, 4'hE, OKAY, "clear without byte 0");
+    rd_expect(EPOCH_SEEN, 2, "kept");
+    wr(EPOCH_SEEN, 32'h2, 4'h1, OKAY, "clear epoch 1");
+    rd_expect(EPOCH_SEEN, 0, "cleared");
+    // a header two cycles before the clear takes effect keeps the flag set
+    row_valid = 4'b0001;
+    row_head = 4'b0001;
+    tick();
+    row_valid = '0;
+    wr(EPOCH_SEEN, 32'h3, 4'hF, OKAY, "clear as the header lands");
+    tick(2);
+    rd_expect(EPOCH_SEEN, 1, "epoch 0 set by the header");
+    wr(EPOCH_SEEN, 32'h3, 4'hF, OKAY, "clear both");
+    rd_expect(EPOCH_SEEN, 0, "both clear");
+  endtask
+
+  task automatic test_port_status();
+    $display("test: PORT_RCF");
+    fence = 12'b000_000_101_000;
+    fence_vc = '0;
+    fence_vc[(1*3+2)*4+:4] = 4'd9;
+    idle = 4'b0010;
+    rsv_seen = '0;
+    rsv_seen[1*12+:12] = 12'hA5A;
+    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h0A5A_9000 | 32'h5 | 32'h8, "PORT_RCF of port 1");
+    rd_expect(16'h1000 + 16'h14, 32'h0, "PORT_RCF of port 0");
+    fence = '0;
+    idle = '0;
+    rsv_seen = '1;
+  endtask
+
+  task automatic test_reset_in_walk();
+    $display("test: reset during a hold");
+    wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
+    ql_busy[1*12+2] = 1'b1;
+    wr(RCF_CMD, remap(2, 2), 4'hF, OKAY, "class 0 level 2 on port 1");
+    while (!rcf_hold_q[1]) tick();
+    tick(5);
+    rst_n = 1'b0;
+    #0.1;
+    check(rcf_hold_q == 0 && !rcf_busy_q, "reset drops the hold at once");
+    tick(2);
+    rst_n = 1'b1;
+    ql_busy = '0;
+    tick();
+    rd_expect(RCF_STATUS, 0, "status after reset");
+    rd_expect(RCF_PORTS0, 0, "ports after reset");
+    wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "first write after reset");
+    rd_expect(RCF_PORTS0, 32'h2, "written");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    reset_all();
+    test_reset_values();
+    test_refusals();
+    test_walk();
+    test_fence_rules();
+    test_abort(40, 40);
+    test_abort(300, 256);
+    test_abort(0, 2);
+    test_epoch_seen();
+    test_port_status();
+    test_reset_in_walk();
+    if (errors == 0) $display("PASS reconf");
+    else $display("FAIL reconf: %0d errors", errors);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (40000) @(posedge clk);
+    $display("ERROR: watchdog, no end after 40000 cycles");
+    $display("FAIL reconf: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,443 @@
+// Reconfiguration controller: VC remaps under traffic, walked one port at a time, and
+// the epoch-seen flags. An accepted remap holds one (class, level) queue at the current
+// output until that queue has no packet in progress, then swaps the map entry, starts
+// the class 0 fence and moves on after a short gap. A wait that reaches the quiesce
+// bound drops the hold with the port unchanged and aborts the walk.
+module rvr_reconf #(
+    parameter integer RADIX = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // register bus
+    input wire cfg_bus_wr_valid,
+    input wire [15:2] cfg_bus_wr_addr,
+    input wire [31:0] cfg_bus_wr_data,
+    input wire [3:0] cfg_bus_wr_strb,
+    input wire [15:2] cfg_bus_rd_addr,
+    output wire rcf_wr_hit,
+    output wire [1:0] rcf_wr_resp,
+    output wire rcf_rd_hit,
+    output reg [31:0] rcf_rd_data,
+
+    // configuration
+    input wire [8:0] cfg_quiesce_q,
+    input wire [RADIX*48-1:0] cfg_vc_map_q,
+
+    // output port state
+    input wire [RADIX*12-1:0] out_ql_busy_q,
+    input wire [RADIX*12-1:0] out_rsv_seen_q,
+    input wire [RADIX*3-1:0] out_fence_q,
+    input wire [RADIX*12-1:0] out_fence_vc_q,
+    input wire [RADIX-1:0] out_idle_q,
+
+    // headers entering the switch
+    input wire [RADIX-1:0] inp_row_valid_s6,
+    input wire [RADIX-1:0] inp_row_head_s6,
+    input wire [RADIX-1:0] inp_row_epoch_s6,
+
+    // hold, swap and fence
+    output reg rcf_busy_q,
+    output reg [RADIX-1:0] rcf_hold_q,
+    output reg [3:0] rcf_entry_q,
+    output reg [RADIX-1:0] rcf_fence_set_q,
+    output reg [3:0] rcf_fence_vc_q,
+    output reg rcf_map_wr_valid_q,
+    output reg [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
+    output reg [3:0] rcf_map_wr_vc_q,
+
+    // interrupt events
+    output reg rcf_irq_abort_q,
+    output reg rcf_irq_done_q
+);
+
+  `include "rvr_defs.vh"
+  localparam integer PORT_BITS = $clog2(RADIX);
+  `include "rvr_regs.vh"
+
+  localparam integer MAP_ENTRIES = CLASSES * LEVELS;
+  localparam integer MAP_BITS = MAP_ENTRIES * VC_BITS;
+  localparam integer FENCES = LEVELS;
+  localparam integer MASK_BITS = 64;
+  localparam integer WAIT_BITS = 9;
+  localparam integer GAP_BITS = 5;
+  localparam [WAIT_BITS-1:0] WAIT_MAX = QUIESCE_MAX[WAIT_BITS-1:0];
+  localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd2;
+  localparam [GAP_BITS-1:0] GAP_CYCLES = RCF_GAP[GAP_BITS-1:0];
+  localparam [VC_BITS-1:0] VC_LIMIT = VCS[VC_BITS-1:0];
+  localparam [3:0] ENTRY_LIMIT = MAP_ENTRIES[3:0];
+  localparam [3:0] PORT_REGION = REG_PORT_BASE[15:12];
+  localparam [3:0] ALL_STROBES = 4'hF;
+  localparam integer INDEX_BITS = 7;
+  localparam [INDEX_BITS:0] RADIX_LIMIT = RADIX[INDEX_BITS:0];
+
+  // walk states
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_HOLD = 2'd1;
+  localparam [1:0] ST_QUIESCE = 2'd2;
+  localparam [1:0] ST_GAP = 2'd3;
+
+  reg [1:0] rcf_state_q;
+  reg [RADIX-1:0] rcf_ports_q;
+  reg [RADIX-1:0] rcf_todo_q;
+  reg [RADIX-1:0] rcf_done_q;
+  reg [PORT_BITS-1:0] rcf_port_q;
+  reg [VC_BITS-1:0] rcf_vc_q;
+  reg [WAIT_BITS-1:0] rcf_wait_q;
+  reg [GAP_BITS-1:0] rcf_gap_q;
+  reg [RCF_CODE_BITS-1:0] rcf_code_q;
+  reg [PORT_BITS-1:0] rcf_code_port_q;
+  reg [1:0] rcf_seen_q;
+  reg [1:0] rcf_seen_hit_q;
+
+  // register images as read
+  reg [MASK_BITS-1:0] ports_wide;
+  reg [MASK_BITS-1:0] done_wide;
+  reg [31:0] status_image;
+
+  always @(*) begin : b_wide
+    integer i;
+
+    ports_wide = {MASK_BITS{1'b0}};
+    done_wide  = {MASK_BITS{1'b0}};
+    for (i = 0; i < RADIX; i = i + 1) begin
+      ports_wide[i] = rcf_ports_q[i];
+      done_wide[i]  = rcf_done_q[i];
+    end
+  end
+
+  always @(*) begin
+    status_image = 32'd0;
+    status_image[RCF_STATUS_BUSY_BIT] = rcf_busy_q;
+    status_image[RCF_STATUS_CODE_LSB+:RCF_CODE_BITS] = rcf_code_q;
+    status_image[RCF_STATUS_PORT_LSB+:PORT_BITS] = rcf_code_port_q;
+  end
+
+  // write decode
+  wire [INDEX_BITS-1:0] wr_port = cfg_bus_wr_addr[11:5];
+  wire wr_cmd = (cfg_bus_wr_addr == REG_RCF_CMD[15:2]);
+  wire wr_ports0 = (cfg_bus_wr_addr == REG_RCF_PORTS0[15:2]);
+  wire wr_ports1 = (cfg_bus_wr_addr == REG_RCF_PORTS1[15:2]);
+  wire wr_status = (cfg_bus_wr_addr == REG_RCF_STATUS[15:2]) ||
+      (cfg_bus_wr_addr == REG_RCF_DONE0[15:2]) || (cfg_bus_wr_addr == REG_RCF_DONE1[15:2]);
+  wire wr_seen = (cfg_bus_wr_addr == REG_EPOCH_SEEN[15:2]);
+  wire wr_port_rcf = (cfg_bus_wr_addr[15:12] == PORT_REGION) &&
+      ({1'b0, wr_port} < RADIX_LIMIT) && (cfg_bus_wr_addr[4:2] == PREG_RCF[4:2]);
+  wire wr_read_only = wr_status || wr_port_rcf;
+
+
+  // command fields
+  wire [1:0] cmd_op = cfg_bus_wr_data[1:0];
+  wire [3:0] cmd_entry = cfg_bus_wr_data[RCF_CMD_ENTRY_LSB+:4];
+  wire [VC_BITS-1:0] cmd_vc = cfg_bus_wr_data[RCF_CMD_VC_LSB+:VC_BITS];
+  wire cmd_arg_ok = (cfg_bus_wr_strb == ALL_STROBES) && (cmd_op == RCF_CMD_REMAP) &&
+      (cmd_entry < ENTRY_LIMIT) && (cmd_vc < VC_LIMIT) && (|rcf_ports_q);
+  wire cmd_idle = (rcf_state_q == ST_IDLE);
+
+  // entries of the other levels, entry = class*3 + level
+  reg [MAP_ENTRIES-1:0] other_level;
+
+  always @(*) begin : b_other_level
+    integer e;
+
+    for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
+      other_level[e] = ((e % LEVELS) != ({28'd0, cmd_entry} % LEVELS));
+    end
+  end
+
+  // Only the changed entry needs checking, because the old map already gives each VC
+  // one level. A VC whose class 0 fence is still set keeps its old level until it has
+  // drained, and a fenced level may only move back onto its fence VC, because the header
+  // can name one fence VC only.
+  reg [RADIX-1:0] level_fail;
+  reg [RADIX-1:0] fence_fail;
+  reg [RADIX-1:0] peer_fail;
+
+  always @(*) begin : b_checks
+    integer p;
+    integer e;
+    integer l;
+    reg [VC_BITS-1:0] fence_vc;
+
+    for (p = 0; p < RADIX; p = p + 1) begin
+      level_fail[p] = 1'b0;
+      fence_fail[p] = 1'b0;
+      peer_fail[p]  = 1'b0;
+      for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
+        if (other_level[e] && (cfg_vc_map_q[p*MAP_BITS+e*VC_BITS+:VC_BITS] == cmd_vc))
+          level_fail[p] = 1'b1;
+      end
+      for (l = 0; l < FENCES; l = l + 1) begin
+        fence_vc = out_fence_vc_q[(p*FENCES+l)*VC_BITS+:VC_BITS];
+        if (out_fence_q[p*FENCES+l]) begin
+          if ((cmd_entry == l[3:0]) && (cmd_vc != fence_vc)) fence_fail[p] = 1'b1;
+          if (other_level[l] && (cmd_vc == fence_vc)) fence_fail[p] = 1'b1;
+        end
+      end
+      for (e = 0; e < VCS; e = e + 1) begin
+        if (cmd_vc == e[VC_BITS-1:0]) peer_fail[p] = !out_rsv_seen_q[p*VCS+e];
+      end
+      level_fail[p] = level_fail[p] && rcf_ports_q[p];
+      fence_fail[p] = fence_fail[p] && rcf_ports_q[p];
+      peer_fail[p]  = peer_fail[p] && rcf_ports_q[p];
+    end
+  end
+
+  // lowest failing port
+  reg [PORT_BITS-1:0] level_port;
+  reg [PORT_BITS-1:0] fence_port;
+  reg [PORT_BITS-1:0] peer_port;
+
+  always @(*) begin : b_fail_port
+    integer p;
+
+    level_port = {PORT_BITS{1'b0}};
+    fence_port = {PORT_BITS{1'b0}};
+    peer_port  = {PORT_BITS{1'b0}};
+    for (p = RADIX - 1; p >= 0; p = p - 1) begin
+      if (level_fail[p]) level_port = p[PORT_BITS-1:0];
+      if (fence_fail[p]) fence_port = p[PORT_BITS-1:0];
+      if (peer_fail[p]) peer_port = p[PORT_BITS-1:0];
+    end
+  end
+
+  // command outcome, first failing check wins
+  reg [RCF_CODE_BITS-1:0] cmd_code;
+  reg [PORT_BITS-1:0] cmd_port;
+
+  always @(*) begin
+    cmd_port = {PORT_BITS{1'b0}};
+    if (!cmd_arg_ok) cmd_code = RCF_CODE_BAD_ARG;
+    else if (!cmd_idle) cmd_code = RCF_CODE_BUSY;
+    else if (|level_fail) begin
+      cmd_code = RCF_CODE_LEVEL;
+      cmd_port = level_port;
+    end else if (|fence_fail) begin
+      cmd_code = RCF_CODE_FENCE;
+      cmd_port = fence_port;
+    end else if (|peer_fail) begin
+      cmd_code = RCF_CODE_PEER;
+      cmd_port = peer_port;
+    end else cmd_code = RCF_CODE_NONE;
+  end
+
+  wire cmd_write = cfg_bus_wr_valid && wr_cmd;
+  wire cmd_refused = (cmd_code != RCF_CODE_NONE);
+  wire cmd_start = cmd_write && !cmd_refused;
+
+  assign rcf_wr_hit = wr_cmd | wr_ports0 | wr_ports1 | wr_seen | wr_read_only;
+  assign rcf_wr_resp = wr_read_only ? AXI_RESP_DECERR :
+      (wr_cmd && cmd_refused) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+
+  // port list, written byte by byte
+  always @(posedge clk or negedge rst_n) begin : b_ports
+    integer i;
+
+    if (!rst_n) begin
+      rcf_ports_q <= {RADIX{1'b0}};
+    end else if (cfg_bus_wr_valid) begin
+      for (i = 0; i < RADIX; i = i + 1) begin
+        if (((i < 32) ? wr_ports0 : wr_ports1) && cfg_bus_wr_strb[(i%32)/8])
+          rcf_ports_q[i] <= cfg_bus_wr_data[i%32];
+      end
+    end
+  end
+
+  // next port of the walk, lowest first
+  reg [PORT_BITS-1:0] next_port;
+
+  always @(*) begin : b_next_port
+    integer p;
+
+    next_port = {PORT_BITS{1'b0}};
+    for (p = RADIX - 1; p >= 0; p = p - 1) begin
+      if (rcf_todo_q[p]) next_port = p[PORT_BITS-1:0];
+    end
+  end
+
+  // quiesce
+  wire [WAIT_BITS-1:0] bound_raw = (cfg_quiesce_q > WAIT_MAX) ? WAIT_MAX : cfg_quiesce_q;
+  wire [WAIT_BITS-1:0] bound = (bound_raw < WAIT_MIN) ? WAIT_MIN : bound_raw;
+  reg queue_busy;
+
+  always @(*) begin : b_queue_busy
+    integer p;
+    integer e;
+
+    queue_busy = 1'b0;
+    for (p = 0; p < RADIX; p = p + 1) begin
+      for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
+        if ((rcf_port_q == p[PORT_BITS-1:0]) && (rcf_entry_q == e[3:0]))
+          queue_busy = out_ql_busy_q[p*MAP_ENTRIES+e];
+      end
+    end
+  end
+  wire swap = (rcf_state_q == ST_QUIESCE) && !queue_busy;
+  wire abort = (rcf_state_q == ST_QUIESCE) && queue_busy && (rcf_wait_q >= bound);
+  wire [RADIX-1:0] port_bit = {{(RADIX - 1) {1'b0}}, 1'b1} << rcf_port_q;
+  wire [RADIX-1:0] todo_left = rcf_todo_q & ~port_bit;
+  wire [VC_BITS-1:0] old_vc = cfg_vc_map_q[rcf_port_q*MAP_BITS+rcf_entry_q*VC_BITS+:VC_BITS];
+  wire class0_entry = (rcf_entry_q < LEVELS[3:0]);
+
+  // walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcf_state_q <= ST_IDLE;
+      rcf_busy_q <= 1'b0;
+      rcf_todo_q <= {RADIX{1'b0}};
+      rcf_done_q <= {RADIX{1'b0}};
+      rcf_port_q <= {PORT_BITS{1'b0}};
+      rcf_entry_q <= 4'd0;
+      rcf_vc_q <= {VC_BITS{1'b0}};
+      rcf_wait_q <= {WAIT_BITS{1'b0}};
+      rcf_gap_q <= {GAP_BITS{1'b0}};
+      rcf_hold_q <= {RADIX{1'b0}};
+    end else begin
+      case (rcf_state_q)
+        ST_IDLE: begin
+          if (cmd_start) begin
+            rcf_state_q <= ST_GAP;
+            rcf_busy_q <= 1'b1;
+            rcf_todo_q <= rcf_ports_q;
+            rcf_done_q <= {RADIX{1'b0}};
+            rcf_entry_q <= cmd_entry;
+            rcf_vc_q <= cmd_vc;
+            rcf_gap_q <= {GAP_BITS{1'b0}};
+          end
+        end
+        ST_GAP: begin
+          if (rcf_gap_q == {GAP_BITS{1'b0}}) begin
+            rcf_state_q <= ST_HOLD;
+            rcf_port_q  <= next_port;
+            rcf_hold_q  <= {{(RADIX - 1) {1'b0}}, 1'b1} << next_port;
+          end else begin
+            rcf_gap_q <= rcf_gap_q - 1'b1;
+          end
+        end
+        ST_HOLD: begin
+          rcf_state_q <= ST_QUIESCE;
+          rcf_wait_q  <= WAIT_MIN;
+        end
+        default: begin
+          if (swap || abort) begin
+            rcf_hold_q <= {RADIX{1'b0}};
+            rcf_todo_q <= todo_left;
+            if (swap) rcf_done_q <= rcf_done_q | port_bit;
+            rcf_gap_q <= GAP_CYCLES - 1'b1;
+            if (abort || todo_left == {RADIX{1'b0}}) begin
+              rcf_state_q <= ST_IDLE;
+              rcf_busy_q  <= 1'b0;
+            end else begin
+              rcf_state_q <= ST_GAP;
+            end
+          end else begin
+            rcf_wait_q <= rcf_wait_q + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // swap: map entry, fence start and the end of the hold on one edge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcf_map_wr_valid_q <= 1'b0;
+      rcf_map_wr_port_q <= {PORT_BITS{1'b0}};
+      rcf_map_wr_vc_q <= {VC_BITS{1'b0}};
+      rcf_fence_set_q <= {RADIX{1'b0}};
+      rcf_fence_vc_q <= {VC_BITS{1'b0}};
+    end else begin
+      rcf_map_wr_valid_q <= swap;
+      rcf_fence_set_q <= (swap && class0_entry && (old_vc != rcf_vc_q)) ? port_bit : {RADIX{1'b0}};
+      if (swap) begin
+        rcf_map_wr_port_q <= rcf_port_q;
+        rcf_map_wr_vc_q <= rcf_vc_q;
+        rcf_fence_vc_q <= old_vc;
+      end
+    end
+  end
+
+  // status and interrupts
+  wire walk_done = swap && (todo_left == {RADIX{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcf_code_q <= RCF_CODE_NONE;
+      rcf_code_port_q <= {PORT_BITS{1'b0}};
+      rcf_irq_abort_q <= 1'b0;
+      rcf_irq_done_q <= 1'b0;
+    end else begin
+      rcf_irq_abort_q <= abort;
+      rcf_irq_done_q  <= walk_done;
+      if (cmd_write && cmd_refused) begin
+        rcf_code_q <= cmd_code;
+        rcf_code_port_q <= cmd_port;
+      end else if (abort) begin
+        rcf_code_q <= RCF_CODE_ABORT;
+        rcf_code_port_q <= rcf_port_q;
+      end else if (walk_done) begin
+        rcf_code_q <= RCF_CODE_DONE;
+        rcf_code_port_q <= rcf_port_q;
+      end
+    end
+  end
+
+  // epoch-seen flags; a header and a clearing write in one cycle leave the flag set
+  reg [RADIX-1:0] header_epoch0;
+  reg [RADIX-1:0] header_epoch1;
+
+  always @(*) begin : b_epoch
+    integer p;
+
+    for (p = 0; p < RADIX; p = p + 1) begin
+      header_epoch0[p] = inp_row_valid_s6[p] && inp_row_head_s6[p] && !inp_row_epoch_s6[p];
+      header_epoch1[p] = inp_row_valid_s6[p] && inp_row_head_s6[p] && inp_row_epoch_s6[p];
+    end
+  end
+
+  wire [1:0] seen_clear = (cfg_bus_wr_valid && wr_seen && cfg_bus_wr_strb[0]) ?
+      cfg_bus_wr_data[1:0] : 2'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcf_seen_hit_q <= 2'd0;
+      rcf_seen_q <= 2'd0;
+    end else begin
+      rcf_seen_hit_q <= {|header_epoch1, |header_epoch0};
+      rcf_seen_q <= (rcf_seen_q & ~seen_clear) | rcf_seen_hit_q;
+    end
+  end
+
+  // read mux
+  wire [INDEX_BITS-1:0] rd_port = cfg_bus_rd_addr[11:5];
+  wire [PORT_BITS-1:0] rd_index = rd_port[PORT_BITS-1:0];
+  wire rd_port_rcf = (cfg_bus_rd_addr[15:12] == PORT_REGION) &&
+      ({1'b0, rd_port} < RADIX_LIMIT) && (cfg_bus_rd_addr[4:2] == PREG_RCF[4:2]);
+  reg rd_hit;
+
+  always @(*) begin
+    rd_hit = 1'b1;
+    rcf_rd_data = 32'd0;
+    if (rd_port_rcf) begin
+      rcf_rd_data[PRCF_FENCE_LSB+:FENCES] = out_fence_q[rd_index*FENCES+:FENCES];
+      rcf_rd_data[PRCF_IDLE_BIT] = out_idle_q[rd_index];
+      rcf_rd_data[PRCF_FENCE_VC_LSB+:FENCES*VC_BITS] =
+          out_fence_vc_q[rd_index*FENCES*VC_BITS+:FENCES*VC_BITS];
+      rcf_rd_data[PRCF_SEEN_LSB+:VCS] = out_rsv_seen_q[rd_index*VCS+:VCS];
+    end else begin
+      case (cfg_bus_rd_addr)
+        REG_RCF_CMD[15:2]: rcf_rd_data = 32'd0;
+        REG_RCF_PORTS0[15:2]: rcf_rd_data = ports_wide[31:0];
+        REG_RCF_PORTS1[15:2]: rcf_rd_data = ports_wide[63:32];
+        REG_RCF_STATUS[15:2]: rcf_rd_data = status_image;
+        REG_RCF_DONE0[15:2]: rcf_rd_data = done_wide[31:0];
+        REG_RCF_DONE1[15:2]: rcf_rd_data = done_wide[63:32];
+        REG_EPOCH_SEEN[15:2]: rcf_rd_data[1:0] = rcf_seen_q;
+        default: rd_hit = 1'b0;
+      endcase
+    end
+  end
+
+  assign rcf_rd_hit = rd_hit;
+
+endmodule

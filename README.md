@@ -36,8 +36,9 @@ Built and tested in this release:
 - output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access, 64-bit event totals and three interrupt lines
 - link-enable outputs held low in reset and until the group tables are cleared
+- reconfiguration controller: VC remaps under traffic walked port by port, with a quiesce bound of at most 256 cycles (proved at radix 4), abort and status, the class 0 header fence at the output, class-mode writes that refuse class 0, `DROP_DISABLED` for packets whose only routes are switched off, a route-version step on role changes, and sticky epoch-seen flags
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the next router's side of the remap fence, and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
