@@ -54,6 +54,8 @@ Unmet checks and runs
      - Not tested yet: a single VC at the full 100 m round trip, the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
+   * - reconfiguration controller checks not run
+     - On the RTL with the reconfiguration controller, the top-level tests (``make test-top``) and the input and output port unit tests (``make test-inport``, ``make test-outport``) have not been run, because their Verilator builds did not finish on the shared machine. ``make lint-r16`` and ``make elab-r16`` ran only on an earlier state of the same change. ``make elab-r4`` reports one undriven net, bit 5 of the interrupt set in ``rvr_ctrl_regs``, which comes from the credit-excess interrupt bit in the register header whose logic is not in this tree yet.
    * - gate-level reset check
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
