@@ -55,7 +55,7 @@ Unmet checks and runs
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - reconfiguration controller checks not run
-     - On the RTL with the reconfiguration controller, the top-level tests (``make test-top``) and the input and output port unit tests (``make test-inport``, ``make test-outport``) have not been run, because their Verilator builds did not finish on the shared machine. ``make lint-r16`` and ``make elab-r16`` ran only on an earlier state of the same change. ``make elab-r4`` reports one undriven net, bit 5 of the interrupt set in ``rvr_ctrl_regs``, which comes from the credit-excess interrupt bit in the register header whose logic is not in this tree yet.
+     - On the RTL with the reconfiguration controller, the top-level tests (``make test-top``), the input, output, route and control-plane unit tests (``make test-inport``, ``make test-outport``, ``make test-route``, ``make test-ctrl``) and ``formal-outport-alloc`` have not been run to the end, because their builds did not finish on the shared machine. ``make test-reconf``, ``formal-reconf-prove``, ``formal-reconf-cover``, ``formal-outport_link-prove``, ``make lint-r4``, slang on the whole radix-64 build and Verilator lint of ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_reconf`` at radix 64 passed. ``make lint-r16`` and ``make elab-r16`` ran only on an earlier state of the same change. ``make elab-r4`` reports one undriven net, bit 5 of the interrupt set in ``rvr_ctrl_regs``, which comes from the credit-excess interrupt bit in the register header whose logic is not in this tree yet.
    * - gate-level reset check
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
