@@ -16,10 +16,20 @@ Features not built
      - state
    * - adaptive selection
      - Minimal adaptive, UGAL and Valiant modes, the Valiant prefetch and the congestion hints are not built. Class modes and biases are stored, and every class is routed deterministically. The adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is therefore not measured.
-   * - reconfiguration controller
-     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
+   * - remap fence at the next router
+     - The output side of the VC remap (hold, quiesce bound, abort, swap and header fence) is built. The input side, which holds a fenced class 0 packet until the old VC's class 0 packets are gone, belongs to the input port and is not built here. Until it is, a class 0 remap under traffic can reorder class 0 packets at the next router.
+   * - class modes in the route lookup
+     - ``CLASS_MODE`` refuses class 0 writes and is kept for the route lookups, but the route lookup does not read it yet, so every class is still routed deterministically.
+   * - reconfiguration tests at the top level
+     - The top-level tests of remaps, aborts, fences, ``DROP_DISABLED`` and the epoch-seen flags (named in ``doc/design_review.rst``, Reconfiguration review) are not written, and the reconfiguration script still skips its ``vc_remap`` line. The reconfiguration target (20 reconfigurations at 0.8 load) is therefore not measured with remaps.
    * - reserved space at the peer
-     - The rule that every mapped VC needs reserved space at the peer is not checked by hardware.
+     - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
+   * - epoch presence
+     - The epoch-seen flags are set by headers only. A packet of an old epoch that waits in a neighbour for longer than software's wait is missed (design review C9). A flag held while any packet of the epoch is present needs the epoch in the departure notices and a count per input, and is not built.
+   * - role change under traffic
+     - Packets routed to a port before its role changes carry a routing word for the old hop type and can be dropped at the next router (design review C6). The specification gives a software procedure. ``PORT_RCF.idle`` covers the output only, so the wait for the inputs is software's and has no bound from the hardware.
+   * - reset and class 0 order
+     - A reset of this router returns the VC maps to their reset values without a fence. Class 0 packets that the next router still holds on a VC of the old map can be passed (design review C8).
 
 Unmet checks and runs
 ---------------------
@@ -44,6 +54,8 @@ Unmet checks and runs
      - Not tested yet: the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
+   * - reconfiguration controller checks not run
+     - On the RTL with the reconfiguration controller, the top-level tests (``make test-top``), the input, output, route and control-plane unit tests (``make test-inport``, ``make test-outport``, ``make test-route``, ``make test-ctrl``) and ``formal-outport-alloc`` have not been run to the end, because their builds did not finish on the shared machine. ``make test-reconf``, ``formal-reconf-prove``, ``formal-reconf-cover``, ``formal-outport_link-prove``, ``make lint-r4``, slang on the whole radix-64 build and Verilator lint of ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_reconf`` at radix 64 passed. ``make lint-r16`` and ``make elab-r16`` ran only on an earlier state of the same change. ``make elab-r4`` reports one undriven net, bit 5 of the interrupt set in ``rvr_ctrl_regs``, which comes from the credit-excess interrupt bit in the register header whose logic is not in this tree yet.
    * - gate-level reset check
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
@@ -57,7 +69,7 @@ Unmet checks and runs
    * - model directed tests
      - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests. D3 to D6 need the reconfiguration controller.
    * - formal scope
-     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is not proved because the reconfiguration controller is not built.
+     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is proved on the controller alone, so the claim that a hold stalls no input for more than 256 cycles rests on the controller's hold length and on the reasoning in the microarchitecture, not on a proof of the whole router.
    * - RAM macro idle output
      - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
 

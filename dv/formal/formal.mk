@@ -7,7 +7,7 @@ SBY ?= sby
 
 # sby file and task of every run: proofs, bounded checks and reachability covers
 FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_link-prove \
-  outport_link-cover inport_credit-prove inport_credit-cover
+  outport_link-cover inport_credit-prove inport_credit-cover reconf-prove reconf-cover
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
@@ -38,8 +38,13 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 # The proved properties run again as concurrent SVA in Verilator. Their bound checkers
 # are compiled into the unit testbenches of the output and input ports, so every run of
 # test-outport and test-inport checks them, and one build serves both targets.
-.PHONY: formal-sva-outport formal-sva-inport
-formal-sva: formal-sva-outport formal-sva-inport
+.PHONY: formal-sva-outport formal-sva-inport formal-sva-reconf
+formal-sva: formal-sva-outport formal-sva-inport formal-sva-reconf
+
+# The quiesce bound runs as a_quiesce_bound in the reconfiguration unit test, which
+# binds rvr_reconf_chk.
+formal-sva-reconf: test-reconf
+	@echo "formal-sva reconf: a_quiesce_bound held in the unit test"
 
 formal-sva-outport: test-outport
 	@echo "formal-sva outport: bound checkers passed in every test-outport run"

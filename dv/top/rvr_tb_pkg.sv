@@ -592,6 +592,8 @@ package rvr_tb_pkg;
       bit cand_valid[CANDIDATES];
       int ncand;
       bit restamp;
+      bit all_off = 1;
+      bit any_real = 0;
       pr.kind = EVT_NONE;
       pr.n = 0;
       pr.cls = cls;
@@ -669,11 +671,16 @@ package rvr_tb_pkg;
         pr.costed = 1;
       end
 
-      // no legal candidate: disabled when a valid candidate is on a switched-off port
+      // no legal candidate: disabled when every valid candidate is on a switched-off port
       if (pr.n == 0) begin
-        pr.kind = EVT_DROP_NOROUTE;
+        bit any_real = 0;
+        bit all_off = 1;
         for (int k = 0; k < ncand; k++)
-        if (cand_valid[k] && switched_off(pr.cand_port[k])) pr.kind = EVT_DROP_DISABLED;
+        if (cand_valid[k] && pr.cand_port[k] < radix) begin
+          any_real = 1;
+          if (!switched_off(pr.cand_port[k])) all_off = 0;
+        end
+        pr.kind = (any_real && all_off) ? EVT_DROP_DISABLED : EVT_DROP_NOROUTE;
         if (pr.source) begin
           pr.rescue = any_valiant(h, bank, relax);
           if (pr.kind == EVT_DROP_NOROUTE) pr.drop_either = any_switched_off(bank);

@@ -38,8 +38,9 @@ Built and tested in this release:
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
 - downstream credit counters that never wrap: credits beyond what the next input can have given are discarded, counted and raise the error interrupt
 - link-enable outputs held low in reset and until the group tables are cleared
+- reconfiguration controller: VC remaps under traffic walked port by port, with a quiesce bound of at most 256 cycles (proved at radix 4), abort and status, the class 0 header fence at the output, class-mode writes that refuse class 0, `DROP_DISABLED` for packets whose only routes are switched off, a route-version step on role changes, and sticky epoch-seen flags
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant) and the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags). `doc/known_issues.rst` lists these and every other open point.
+Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the next router's side of the remap fence, and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
