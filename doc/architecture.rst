@@ -290,7 +290,27 @@ instantiates its own ``rvr_route``.
    * - ``rte_evt_valid_q``, ``rte_evt_code_q``
      - out
      - 1, EVT_BITS
-     - route event (restamp)
+     - route event (restamp, non-minimal decision)
+   * - ``cfg_class_mode``, ``cfg_class_bias``
+     - in
+     - [4] of 2, [4] of 8
+     - class modes (class 0 field zero) and UGAL biases
+   * - ``cfg_hint_age``
+     - in
+     - 12
+     - lifetime of a stored hint
+   * - ``rte_occ_bc_q``
+     - in
+     - [RADIX] of [4] of 2
+     - occupancy level of every output and class
+   * - ``rte_hint_bc_q``
+     - in
+     - [RADIX] of [16] of 2
+     - hint vector stored at every input
+   * - ``inp_hint``
+     - out
+     - [16] of 2
+     - this input's stored hints, 0 where expired
 
 Route lookup ``rvr_route #(RADIX, PORT_ID)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,6 +361,10 @@ stall and answers exactly two cycles later.
      - out
      - VERSION_BITS
      - route version used by the decision
+   * - ``cfg_class_mode``, ``cfg_class_bias``, ``rte_occ_bc_q``, ``rte_hint_bc_q``
+     - in
+     - 
+     - as listed for the input port
    * - config, table and event ports
      - 
      - 
@@ -349,9 +373,10 @@ stall and answers exactly two cycles later.
 A request registered in cycle 1 (``_s1``) is answered by registers loaded at
 the end of cycle 3 (``_s3``), so the input port appends the packet in cycle 4.
 The first cycle reads the group table and works out the bank, the table, the
-hop-limit and misroute checks and a legal-hop bit per port. The second filters
-the candidates, chooses one, rewrites the routing word and registers the
-result. A ``RESTAMP`` event comes out in the same cycle as its result. On a
+hop-limit and misroute checks and a legal-hop bit per port, and costs the
+Valiant candidates of a source decision. The second filters and costs the
+candidates, chooses one, rewrites the routing word and registers the result.
+A ``RESTAMP`` or ``NONMIN`` event comes out in the same cycle as its result. On a
 drop the port, level and routing word carry no meaning, and on a forward the
 reason is ``EVT_NONE``. A table read-back is answered two cycles after
 ``cfg_tbl_rd_valid``.
@@ -458,6 +483,37 @@ meet.
      - [RADIX] of [VCS] of PORT_BITS+1
      - per input and VC, notices this cycle, all classes and class 0
 
+Adaptive broadcast ``rvr_route_bcast #(RADIX)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One instance. It registers the occupancy levels and stored hints of every port
+once and fans them out, and works out the hint of each of our global slots
+(see Adaptive selection).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``out_occ_q``, ``inp_hint``
+     - in
+     - [RADIX] of 8, [RADIX] of 32
+     - occupancy levels of every output, stored hints of every input
+   * - ``cfg_port_role``, ``cfg_port_slot``
+     - in
+     - [RADIX] of 2, [RADIX] of 4
+     - port roles and global slot numbers
+   * - ``rte_occ_bc_q``, ``rte_hint_bc_q``
+     - out
+     - as the inputs
+     - the same, one cycle later, to every input port
+   * - ``rte_slot_hint_q``
+     - out
+     - [16] of 2
+     - hint of each global slot, to every output port
+
 Output port ``rvr_outport #(RADIX, PORT_ID)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -504,6 +560,18 @@ counters and the link transmit register.
      - out
      - VCS
      - last VC-empty vector received (status)
+   * - ``cfg_own_role``, ``cfg_hint_send``, ``cfg_occ_thresh``
+     - in
+     - 2, 1, 30
+     - this port's role, hint insertion enable, occupancy thresholds
+   * - ``rte_slot_hint_q``
+     - in
+     - [16] of 2
+     - hint of each of our global slots
+   * - ``out_occ_q``
+     - out
+     - [4] of 2
+     - occupancy level per class
 
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -544,6 +612,10 @@ fan out to every port.
      - out
      - RADIX, VERSION_BITS
      - usable mask and route version
+   * - ``cfg_class_mode_q``, ``cfg_class_bias_q``, ``cfg_hint_age_q``, ``cfg_hint_send_q``, ``cfg_occ_thresh_q``, ``cfg_port_slot_q``
+     - out
+     - [4] of 2 (class 0 field zero), [4] of 8, 12, 1, 30, [RADIX] of 4
+     - adaptive selection configuration
    * - ``cfg_tbl_wr_*``, ``cfg_tbl_rd_*``
      - out
      - as listed for the input port
@@ -610,9 +682,11 @@ The entry is cleared in the cycle after the active bank changes, and a packet
 uses it only when the packet is routed with the entry's bank (design review
 case S5). A header that meets the clearing cycle sees no Valiant candidate
 and goes minimal. While headers arrive back to back, one-flit packets
-included, every cycle reads the group RAM, nothing is refilled and every
-source decision in the run uses the same entry, hence the same intermediate
-group. The entry changes again in the first idle cycle.
+included, every cycle reads the group RAM and nothing is refilled. The read
+of the last idle cycle before the run is captured while the first header of
+the run is in its first route cycle, so the first header still sees the older
+entry and every later source decision of the run uses the new one, hence the
+same intermediate group. The entry changes again after the first idle cycle.
 
 Occupancy and hint broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

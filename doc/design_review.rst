@@ -34,7 +34,7 @@ First review
      - Going non-minimal when 2 Cmin > Cval + bias sends all traffic Valiant once occupancy passes the bias, which halves global throughput.
      - high
      - Non-minimal when Cmin > 2 Cval + bias.
-     - not built (adaptive selection)
+     - ``make test-route`` (adaptive test: costs at, below and above the threshold, biases 0, 1 and 7, random decisions against the model)
    * - R4
      - With one reserved and four shared pool flits, blocked packets fill the shared space and a packet that holds an output VC moves one flit per credit loop.
      - medium
@@ -126,5 +126,5 @@ Second review
    * - S5
      - After a commit the Valiant prefetch register can still hold an entry from the old bank, so one decision mixes two banks and the packet is dropped downstream.
      - high
-     - The prefetched entry keeps its bank and is cleared at every commit, and only a packet routed with that bank uses it. Not built (adaptive selection).
-     - rule in the microarchitecture; not built
+     - The prefetched entry keeps its bank and is cleared at every commit, and only a packet routed with that bank uses it.
+     - ``make test-route`` (adaptive test: headers in the commit cycle and the next go minimal, a later one takes the new bank's entry); ``a_pf_bank_current`` and ``a_val_same_bank`` in ``rvr_route_valiant_chk``; no top-level test yet

@@ -14,8 +14,8 @@ Features not built
 
    * - feature
      - state
-   * - adaptive selection
-     - Minimal adaptive, UGAL and Valiant modes, the Valiant prefetch and the congestion hints are not built. Class modes and biases are stored, and every class is routed deterministically. The adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is therefore not measured.
+   * - adaptive routing target
+     - Adaptive selection is built and unit tested (``make test-route``), but no top-level test drives it yet, so the adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is not measured and no adaptive packet has crossed the whole router in simulation.
    * - reconfiguration controller
      - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
    * - per-port statistics
@@ -33,7 +33,7 @@ Unmet checks and runs
    * - check
      - state
    * - make synth, make pnr
-     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
+     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64 before adaptive selection, which adds the hint select, the cost adder, the least-cost tree and the UGAL compare to the same cycle) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
    * - radix-64 top-level simulation
      - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
    * - input stall during reconfiguration
@@ -44,6 +44,12 @@ Unmet checks and runs
      - Not tested yet: a single VC at the full 100 m round trip, the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
+   * - runs on the adaptive selection change
+     - On the tree with adaptive selection, ``make lint-r4`` and ``make test-route`` (both route testbenches at radix 16 and 64) pass. ``make lint-r16``, ``make elab-r4`` and ``make elab-r16`` passed on it before two later changes: the class mode output of ``rvr_ctrl`` was widened to all four classes, and the main line was merged, whose only RTL change is in ``rvr_depart``. ``make test-top``, ``make test-outport``, ``make test-inport``, ``make latency`` and ``make formal`` have not been run on it, so the top-level results in the verification plan predate adaptive selection. The radix-16 reconfiguration script sets class 2 to UGAL, which can now send a packet non-minimal where the reference model, which still routes every class deterministically, expects a drop.
+   * - adaptive selection coverage
+     - The hint insertion in the output register is not exercised by any unit test (the output port test runs with ``HINT_CFG.send`` clear), and the mode, occupancy and hint paths through ``rvr_inport``, ``rvr_outport`` and ``rvr_router`` have been linted and elaborated but not simulated with an adaptive class. The top-level tests still run every class deterministically. The adaptive checkers (``rvr_route_adapt_chk``, ``rvr_route_valiant_chk``, ``rvr_inport_hint_chk``) are bound only in the route unit test.
+   * - ``NONMIN`` total
+     - The route unit reports ``NONMIN`` (code 15), but ``EVT_TOTAL`` registers exist only for codes 1 to 12, so the count cannot be read yet.
    * - gate-level reset check
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
@@ -84,5 +90,11 @@ Design weaknesses
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - route version wrap
      - The class 0 fence compares 8-bit route versions for equality. A packet held in the switch while the version moves through exactly a multiple of 256 would let a newer packet with the same tag pass it. The fix (a sticky per-VC bit, see the microarchitecture) is not built.
+   * - Valiant entry under back-to-back headers
+     - The prefetch entry is refilled only in cycles in which no lookup reads the active bank, so a long run of back-to-back headers sends every non-minimal packet of the run through one intermediate group.
+   * - hint broadcast width
+     - Every route unit takes every input's 32-bit hint vector and every output's 8-bit occupancy, 2,560 bits at radix 64. Its effect on layout has not been looked at.
+   * - hint sample point
+     - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - table read after write
      - A table read issued on the cycle after a table write to the same entry could return the old entry. The AXI path cannot issue them that close, so this has not been seen.

@@ -18,16 +18,22 @@ rtl/inport/rvr_inport_buf.v
 rtl/inport/rvr_inport_crc.v
 rtl/inport/rvr_inport_credit.v
 rtl/inport/rvr_inport_evtq.v
+rtl/inport/rvr_inport_hint.v
 rtl/inport/rvr_inport_ingress.v
 rtl/inport/rvr_inport_lists.v
 rtl/inport/rvr_inport_reroute.v
 rtl/outport/rvr_outport.v
 rtl/outport/rvr_outport_credit.v
+rtl/outport/rvr_outport_hint.v
+rtl/outport/rvr_outport_occ.v
 rtl/outport/rvr_outport_vcalloc.v
 rtl/outport/rvr_outport_xmit.v
 rtl/route/rvr_route.v
-rtl/route/rvr_route_select.v
+rtl/route/rvr_route_adapt.v
+rtl/route/rvr_route_bcast.v
+rtl/route/rvr_route_least.v
 rtl/route/rvr_route_tables.v
+rtl/route/rvr_route_valiant.v
 rtl/switch/rvr_depart.v
 rtl/switch/rvr_tile.v
 rtl/switch/rvr_tile_alloc.v

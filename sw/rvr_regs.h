@@ -42,6 +42,10 @@
 #define RVR_RANGE_RECONF_BASE 0x0080u
 #define RVR_RANGE_EVT_BASE 0x0100u
 
+/* adaptive selection */
+#define RVR_REG_HINT_CFG 0x0060u
+#define RVR_REG_OCC_THRESH 0x0064u
+
 /* event totals, 64 bits each; read the low word first, it latches the high word */
 #define RVR_REG_EVT_BASE 0x0100u
 #define RVR_REG_EVT_STRIDE 8u
@@ -99,6 +103,15 @@
 #define RVR_MODE_MIN_ADAPTIVE 1u
 #define RVR_MODE_UGAL 2u
 #define RVR_MODE_VALIANT 3u
+
+/* HINT_CFG and OCC_THRESH (thresholds in flit credits, T1 <= T2 <= T3) */
+#define RVR_HINT_AGE_MASK 0xFFFu
+#define RVR_HINT_AGE_RESET 1024u
+#define RVR_HINT_SEND_BIT 16
+#define RVR_OCC_T1_LSB 0
+#define RVR_OCC_T2_LSB 10
+#define RVR_OCC_T3_LSB 20
+#define RVR_OCC_T_MASK 0x3FFu
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define RVR_IRQ_ERR_OVERFLOW 0

@@ -22,6 +22,7 @@ module rvr_route_chk #(
     lnk_version,
     cfg_hop_limit,
     cfg_bank_state,
+    cfg_class_mode,
     cfg_tbl_wr_valid,
     cfg_tbl_wr_sel,
     cfg_tbl_wr_bank,
@@ -61,6 +62,7 @@ module rvr_route_chk #(
   input wire [VERSION_BITS-1:0] lnk_version;
   input wire [RW_HOPS_BITS-1:0] cfg_hop_limit;
   input wire [BANKS*BANK_STATE_BITS-1:0] cfg_bank_state;
+  input wire [CLASSES*MODE_BITS-1:0] cfg_class_mode;
   input wire cfg_tbl_wr_valid;
   input wire [TBL_SEL_BITS-1:0] cfg_tbl_wr_sel;
   input wire cfg_tbl_wr_bank;
@@ -96,6 +98,7 @@ module rvr_route_chk #(
   logic [RW_HOPS_BITS-1:0] limit_h[2];
   logic [BANKS*BANK_STATE_BITS-1:0] bank_state_h[2];
   logic [VERSION_BITS-1:0] version_h[2];
+  logic [CLASSES*MODE_BITS-1:0] mode_h[2];
 
   always_ff @(posedge clk) begin
     valid_h <= {valid_h[0], inp_rte_valid_s1};
@@ -116,6 +119,8 @@ module rvr_route_chk #(
     bank_state_h[1] <= bank_state_h[0];
     version_h[0] <= lnk_version;
     version_h[1] <= version_h[0];
+    mode_h[0] <= cfg_class_mode;
+    mode_h[1] <= mode_h[0];
   end
 
   // the request this result answers
@@ -142,6 +147,15 @@ module rvr_route_chk #(
   wire req_misroute = !reroute_h[1] && (req_own_role == ROLE_GLOBAL) &&
       (req_expect_group != group_h[1]);
 
+  // a source decision may set nonmin and the Valiant group, nothing else may
+  wire [HDR_CLASS_BITS-1:0] req_class = hdr_h[1][HDR_CLASS_LSB+:HDR_CLASS_BITS];
+  wire [MODE_BITS-1:0] req_mode = mode_h[1][req_class*MODE_BITS+:MODE_BITS];
+  wire req_decide = (req_class != 2'd0) && (req_mode == MODE_UGAL || req_mode == MODE_VALIANT) &&
+      (req_own_role == ROLE_TERMINAL) && (req_phase == PHASE_SOURCE) && !req_nonmin &&
+      (req_dest_group != group_h[1]);
+  wire res_nonmin_set = rte_res_rw_s3[RW_NONMIN_BIT] && !req_nonmin;
+  wire [RW_VGROUP_BITS-1:0] res_vgroup = rte_res_rw_s3[RW_VGROUP_LSB+:RW_VGROUP_BITS];
+
   // the chosen hop
   wire [ROLE_BITS-1:0] res_role = role_h[1][rte_res_port_s3*ROLE_BITS+:ROLE_BITS];
   wire res_usable = usable_h[1][rte_res_port_s3];
@@ -162,8 +176,8 @@ module rvr_route_chk #(
     res_rw = '0;
     res_rw[RW_PHASE_LSB+:RW_PHASE_BITS] = req_phase;
     res_rw[RW_LOCAL_BIT] = req_local;
-    res_rw[RW_NONMIN_BIT] = req_nonmin;
-    res_rw[RW_VGROUP_LSB+:RW_VGROUP_BITS] = req_vgroup;
+    res_rw[RW_NONMIN_BIT] = req_nonmin || res_nonmin_set;
+    res_rw[RW_VGROUP_LSB+:RW_VGROUP_BITS] = res_nonmin_set ? res_vgroup : req_vgroup;
     res_rw[RW_EPOCH_BIT] = req_bank;
     res_rw[RW_HOPS_LSB+:RW_HOPS_BITS] = req_hops;
     if (res_role == ROLE_LOCAL) begin
@@ -235,13 +249,27 @@ module rvr_route_chk #(
       rte_res_valid_s3 && rte_res_drop_s3 && rte_res_reason_s3 == EVT_DROP_NOROUTE |->
       !req_hop_fail && !req_misroute);
 
-  // re-stamp events
+  a_nonmin_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) res_forward && res_nonmin_set |->
+      req_decide);
+
+  a_valiant_group :
+  assert property (@(posedge clk) disable iff (!rst_n) res_forward && res_nonmin_set |->
+      res_vgroup != group_h[1] && res_vgroup != req_dest_group);
+
+  // re-stamp and non-minimal events
   a_restamp_event :
-  assert property (@(posedge clk) disable iff (!rst_n) warm |-> rte_evt_valid_q == req_restamp);
+  assert property (@(posedge clk) disable iff (!rst_n) warm |->
+      (rte_evt_valid_q && rte_evt_code_q == EVT_RESTAMP) == req_restamp);
+
+  a_nonmin_event :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |->
+      (rte_evt_valid_q && rte_evt_code_q == EVT_NONMIN) ==
+      (res_forward && res_nonmin_set && !reroute_h[1]));
 
   a_event_code :
   assert property (@(posedge clk) disable iff (!rst_n) rte_evt_valid_q |->
-      rte_evt_code_q == EVT_RESTAMP);
+      rte_evt_code_q inside {EVT_RESTAMP, EVT_NONMIN});
 
   // bank states seen by a lookup
   a_one_active_bank :
@@ -311,6 +339,8 @@ module rvr_route_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) res_forward && res_role == ROLE_GLOBAL);
   c_local_hop :
   cover property (@(posedge clk) disable iff (!rst_n) res_forward && res_role == ROLE_LOCAL);
+  c_nonmin :
+  cover property (@(posedge clk) disable iff (!rst_n) res_forward && res_nonmin_set);
   c_terminal_hop :
   cover property (@(posedge clk) disable iff (!rst_n) res_forward && res_role == ROLE_TERMINAL);
 

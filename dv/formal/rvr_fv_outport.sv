@@ -96,7 +96,12 @@ module rvr_fv_outport #(
       .out_dep_class0_q(),
       .out_evt_valid_q(),
       .out_evt_code_q(),
-      .out_vc_empty_q()
+      .out_vc_empty_q(),
+      .cfg_own_role(2'd1),
+      .cfg_hint_send(1'b0),
+      .cfg_occ_thresh(30'd0),
+      .rte_slot_hint_q(32'd0),
+      .out_occ_q()
   );
 
   // start in reset

@@ -168,7 +168,10 @@ module rvr_fv_outport_link #(
       .out_dep_invc_q(),
       .out_dep_class0_q(),
       .out_evt_valid_q(),
-      .out_evt_code_q()
+      .out_evt_code_q(),
+      .out_hint_insert(1'b0),
+      .out_hint_field(6'd0),
+      .out_hdr_send()
   );
 
   // start in reset

@@ -44,6 +44,12 @@ module rvr_ctrl #(
     output wire [4:0] cfg_own_router_q,
     output wire [RADIX*2-1:0] cfg_port_role_q,
     output wire [3:0] cfg_hop_limit_q,
+    output wire [7:0] cfg_class_mode_q,
+    output wire [31:0] cfg_class_bias_q,
+    output wire [11:0] cfg_hint_age_q,
+    output wire cfg_hint_send_q,
+    output wire [29:0] cfg_occ_thresh_q,
+    output wire [RADIX*4-1:0] cfg_port_slot_q,
     output wire [RADIX*12-1:0] cfg_rsv_vc_q,
     output wire [RADIX*48-1:0] cfg_vc_map_q,
     output wire [3:0] cfg_bank_state_q,
@@ -80,6 +86,9 @@ module rvr_ctrl #(
 
   // The protection bits carry no meaning for this slave.
   wire unused_prot = ^{rvr_axi_awprot, rvr_axi_arprot};
+
+  // class 0 is always deterministic
+  assign cfg_class_mode_q[1:0] = 2'b00;
 
   wire cfg_bus_wr_valid;
   wire [15:2] cfg_bus_wr_addr;
@@ -185,6 +194,11 @@ module rvr_ctrl #(
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
+      .cfg_class_mode_q(cfg_class_mode_q[7:2]),
+      .cfg_class_bias_q(cfg_class_bias_q),
+      .cfg_hint_age_q(cfg_hint_age_q),
+      .cfg_hint_send_q(cfg_hint_send_q),
+      .cfg_occ_thresh_q(cfg_occ_thresh_q),
       .rvr_irq_error(rvr_irq_error),
       .rvr_irq_link(rvr_irq_link),
       .rvr_irq_reconfig(rvr_irq_reconfig)
@@ -213,7 +227,8 @@ module rvr_ctrl #(
       .cfg_port_enable_q(cfg_port_enable_q),
       .cfg_port_link_en_q(cfg_port_link_en_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
-      .cfg_vc_map_q(cfg_vc_map_q)
+      .cfg_vc_map_q(cfg_vc_map_q),
+      .cfg_port_slot_q(cfg_port_slot_q)
   );
 
   // banks and table commands

@@ -30,7 +30,8 @@ module rvr_ctrl_ports #(
     output reg [RADIX-1:0] cfg_port_enable_q,
     output reg [RADIX-1:0] cfg_port_link_en_q,
     output reg [RADIX*12-1:0] cfg_rsv_vc_q,
-    output reg [RADIX*48-1:0] cfg_vc_map_q
+    output reg [RADIX*48-1:0] cfg_vc_map_q,
+    output reg [RADIX*4-1:0] cfg_port_slot_q
 );
 
   `include "rvr_defs.vh"
@@ -83,7 +84,6 @@ module rvr_ctrl_ports #(
     end
   endfunction
 
-  reg [RADIX*SLOT_BITS-1:0] cfg_port_slot_q;
 
   // write decode
   wire [INDEX_BITS-1:0] wr_port = cfg_bus_wr_addr[11:5];

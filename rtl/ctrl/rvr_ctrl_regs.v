@@ -31,6 +31,11 @@ module rvr_ctrl_regs #(
     output reg [9:0] cfg_own_group_q,
     output reg [4:0] cfg_own_router_q,
     output reg [3:0] cfg_hop_limit_q,
+    output reg [7:2] cfg_class_mode_q,
+    output reg [31:0] cfg_class_bias_q,
+    output reg [11:0] cfg_hint_age_q,
+    output reg cfg_hint_send_q,
+    output reg [29:0] cfg_occ_thresh_q,
     output reg rvr_irq_error,
     output reg rvr_irq_link,
     output reg rvr_irq_reconfig
@@ -42,6 +47,11 @@ module rvr_ctrl_regs #(
   localparam [31:0] BUILD_VALUE = (RADIX << BUILD_RADIX_LSB) | (BUF_FLITS << BUILD_BUF_LSB) |
       (VCS << BUILD_VCS_LSB);
   localparam integer MODE_FIELD_BITS = CLASSES * MODE_BITS;
+  localparam integer HELD_MAX = BUF_FLITS - MAX_PKT * VCS + MAX_PKT * LEVELS;
+  localparam integer OCC_T1_RESET = HELD_MAX / 4;
+  localparam integer OCC_T2_RESET = HELD_MAX / 2;
+  localparam integer OCC_T3_RESET = 3 * HELD_MAX / 4;
+  localparam [29:0] OCC_THRESH_RESET = {OCC_T3_RESET[9:0], OCC_T2_RESET[9:0], OCC_T1_RESET[9:0]};
 
   // byte-wise write merge
   function automatic [31:0] merge;
@@ -58,8 +68,6 @@ module rvr_ctrl_regs #(
   endfunction
 
   reg [QUIESCE_BITS-1:0] cfg_quiesce_q;
-  reg [MODE_FIELD_BITS-1:MODE_BITS] cfg_class_mode_q;
-  reg [31:0] cfg_class_bias_q;
   reg [IRQ_BITS-1:0] cfg_irq_status_q;
   reg [IRQ_BITS-1:0] cfg_irq_enable_q;
   reg [RADIX-1:0] cfg_err_overflow_q;
@@ -73,6 +81,8 @@ module rvr_ctrl_regs #(
   wire [31:0] hop_limit_image = {28'd0, cfg_hop_limit_q};
   wire [31:0] quiesce_image = {{(32 - QUIESCE_BITS) {1'b0}}, cfg_quiesce_q};
   wire [31:0] class_mode_image = {24'd0, cfg_class_mode_q, {MODE_BITS{1'b0}}};
+  wire [31:0] hint_cfg_image = {15'd0, cfg_hint_send_q, 4'd0, cfg_hint_age_q};
+  wire [31:0] occ_thresh_image = {2'd0, cfg_occ_thresh_q};
   wire [31:0] irq_status_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_status_q};
   wire [31:0] irq_enable_image = {{(32 - IRQ_BITS) {1'b0}}, cfg_irq_enable_q};
   wire [31:0] version_image = {{(32 - VERSION_BITS) {1'b0}}, lnk_version_q};
@@ -92,13 +102,15 @@ module rvr_ctrl_regs #(
   wire wr_class_mode = (cfg_bus_wr_addr == REG_CLASS_MODE[15:2]);
   wire wr_class_bias = (cfg_bus_wr_addr == REG_CLASS_BIAS[15:2]);
   wire wr_irq_status = (cfg_bus_wr_addr == REG_IRQ_STATUS[15:2]);
+  wire wr_hint_cfg = (cfg_bus_wr_addr == REG_HINT_CFG[15:2]);
+  wire wr_occ_thresh = (cfg_bus_wr_addr == REG_OCC_THRESH[15:2]);
   wire wr_irq_enable = (cfg_bus_wr_addr == REG_IRQ_ENABLE[15:2]);
   wire wr_read_only = (cfg_bus_wr_addr == REG_ID[15:2]) ||
       (cfg_bus_wr_addr == REG_BUILD[15:2]) ||
       (cfg_bus_wr_addr == REG_ROUTE_VERSION[15:2]) ||
       (cfg_bus_wr_addr == REG_ERR_CAPTURE[15:2]);
   wire wr_writable = wr_own_id | wr_hop_limit | wr_quiesce | wr_class_mode | wr_class_bias |
-      wr_irq_status | wr_irq_enable;
+      wr_irq_status | wr_irq_enable | wr_hint_cfg | wr_occ_thresh;
 
   assign cfg_glb_wr_hit  = wr_writable | wr_read_only;
   assign cfg_glb_wr_resp = wr_read_only ? AXI_RESP_DECERR : AXI_RESP_OKAY;
@@ -114,6 +126,8 @@ module rvr_ctrl_regs #(
       REG_CLASS_MODE[15:2]: wr_image = class_mode_image;
       REG_CLASS_BIAS[15:2]: wr_image = cfg_class_bias_q;
       REG_IRQ_ENABLE[15:2]: wr_image = irq_enable_image;
+      REG_HINT_CFG[15:2]: wr_image = hint_cfg_image;
+      REG_OCC_THRESH[15:2]: wr_image = occ_thresh_image;
       default: wr_image = 32'd0;
     endcase
   end
@@ -130,6 +144,9 @@ module rvr_ctrl_regs #(
       cfg_class_mode_q <= {(MODE_FIELD_BITS - MODE_BITS) {1'b0}};
       cfg_class_bias_q <= 32'd0;
       cfg_irq_enable_q <= {IRQ_BITS{1'b0}};
+      cfg_hint_age_q <= HINT_AGE_RESET;
+      cfg_hint_send_q <= 1'b0;
+      cfg_occ_thresh_q <= OCC_THRESH_RESET;
     end else if (cfg_bus_wr_valid) begin
       if (wr_own_id) begin
         cfg_own_group_q  <= wr_merged[OWN_GROUP_LSB+:10];
@@ -140,6 +157,11 @@ module rvr_ctrl_regs #(
       if (wr_class_mode) cfg_class_mode_q <= wr_merged[MODE_FIELD_BITS-1:MODE_BITS];
       if (wr_class_bias) cfg_class_bias_q <= wr_merged;
       if (wr_irq_enable) cfg_irq_enable_q <= wr_merged[IRQ_BITS-1:0];
+      if (wr_hint_cfg) begin
+        cfg_hint_age_q  <= wr_merged[HINT_AGE_LSB+:12];
+        cfg_hint_send_q <= wr_merged[HINT_SEND_BIT];
+      end
+      if (wr_occ_thresh) cfg_occ_thresh_q <= wr_merged[29:0];
     end
   end
 
@@ -240,6 +262,8 @@ module rvr_ctrl_regs #(
       REG_QUIESCE_BOUND[15:2]: cfg_glb_rd_data = quiesce_image;
       REG_CLASS_MODE[15:2]: cfg_glb_rd_data = class_mode_image;
       REG_CLASS_BIAS[15:2]: cfg_glb_rd_data = cfg_class_bias_q;
+      REG_HINT_CFG[15:2]: cfg_glb_rd_data = hint_cfg_image;
+      REG_OCC_THRESH[15:2]: cfg_glb_rd_data = occ_thresh_image;
       REG_IRQ_STATUS[15:2]: cfg_glb_rd_data = irq_status_image;
       REG_IRQ_ENABLE[15:2]: cfg_glb_rd_data = irq_enable_image;
       REG_ROUTE_VERSION[15:2]: cfg_glb_rd_data = version_image;

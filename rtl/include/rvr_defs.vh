@@ -103,6 +103,17 @@ localparam integer ROUTER_ENTRY_BITS = 28;
 localparam integer TERM_ENTRY_BITS = 7;
 localparam integer TBL_DATA_BITS = 44;
 
+// adaptive selection
+localparam integer OCC_BITS = 2;
+localparam integer OCC_VEC_BITS = CLASSES * OCC_BITS;
+localparam integer COST_BITS = 3;
+localparam integer BIAS_BITS = 8;
+localparam integer THRESH_BITS = 9;
+localparam integer OCC_LIMIT_BITS = 10;
+localparam integer HINT_VEC_BITS = GLOBAL_SLOTS * RW_HINT_BITS;
+localparam integer HINT_AGE_BITS = 12;
+localparam integer LFSR_BITS = 11;
+
 // events reported to statistics
 localparam integer EVT_BITS = 4;
 localparam [3:0] EVT_NONE = 4'd0;

@@ -30,6 +30,10 @@ localparam [15:0] REG_LINK_EVENT1 = 16'h0054;
 localparam [15:0] REG_CRD_EXCESS0 = 16'h0058;
 localparam [15:0] REG_CRD_EXCESS1 = 16'h005C;
 
+// adaptive selection
+localparam [15:0] REG_HINT_CFG = 16'h0060;
+localparam [15:0] REG_OCC_THRESH = 16'h0064;
+
 // event totals, 64 bits each, low word first
 localparam [15:0] REG_EVT_BASE = 16'h0100;
 localparam integer REG_EVT_STRIDE = 8;
@@ -100,3 +104,9 @@ localparam integer DS_SHARED_LSB = 0;
 localparam integer DS_SHARED_BITS = 10;
 localparam integer DS_RSV_LSB = 16;
 localparam [9:0] DS_SHARED_RESET = 10'd404;
+localparam integer HINT_AGE_LSB = 0;
+localparam integer HINT_SEND_BIT = 16;
+localparam [11:0] HINT_AGE_RESET = 12'd1024;
+localparam integer OCC_T1_LSB = 0;
+localparam integer OCC_T2_LSB = 10;
+localparam integer OCC_T3_LSB = 20;

@@ -64,7 +64,13 @@ module rvr_inport #(
     inp_rd_evt_valid_q,
     inp_rd_evt_code_q,
     rte_evt_valid_q,
-    rte_evt_code_q
+    rte_evt_code_q,
+    cfg_class_mode,
+    cfg_class_bias,
+    cfg_hint_age,
+    rte_occ_bc_q,
+    rte_hint_bc_q,
+    inp_hint
 );
 
   `include "rvr_defs.vh"
@@ -149,6 +155,14 @@ module rvr_inport #(
   output wire [EVT_BITS-1:0] inp_rd_evt_code_q;
   output wire rte_evt_valid_q;
   output wire [EVT_BITS-1:0] rte_evt_code_q;
+
+  // adaptive selection
+  input wire [CLASSES*MODE_BITS-1:0] cfg_class_mode;
+  input wire [CLASSES*BIAS_BITS-1:0] cfg_class_bias;
+  input wire [HINT_AGE_BITS-1:0] cfg_hint_age;
+  input wire [RADIX*OCC_VEC_BITS-1:0] rte_occ_bc_q;
+  input wire [RADIX*HINT_VEC_BITS-1:0] rte_hint_bc_q;
+  output wire [HINT_VEC_BITS-1:0] inp_hint;
 
   // ingress
 
@@ -376,6 +390,10 @@ module rvr_inport #(
       .lnk_version       (lnk_version),
       .cfg_hop_limit     (cfg_hop_limit),
       .cfg_bank_state    (cfg_bank_state),
+      .cfg_class_mode    (cfg_class_mode),
+      .cfg_class_bias    (cfg_class_bias),
+      .rte_occ_bc_q      (rte_occ_bc_q),
+      .rte_hint_bc_q     (rte_hint_bc_q),
       .cfg_tbl_wr_valid  (cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel    (cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank   (cfg_tbl_wr_bank),
@@ -390,6 +408,19 @@ module rvr_inport #(
       .rte_init_done_q   (rte_init_done_q),
       .rte_evt_valid_q   (rte_evt_valid_q),
       .rte_evt_code_q    (rte_evt_code_q)
+  );
+
+  // congestion hints from the neighbour
+  rvr_inport_hint u_hint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ing_link_s1       (ing_link_s1),
+      .inp_rte_valid_s1  (inp_rte_valid_s1),
+      .inp_rte_reroute_s1(inp_rte_reroute_s1),
+      .inp_rte_hint_s1   (inp_rte_hdr_s1[HDR_RW_LSB+RW_HINT_LSB+:RW_HINT_BITS+RW_HINT_SLOT_BITS]),
+      .cfg_own_role      (cfg_port_role[PORT_ID*ROLE_BITS+:ROLE_BITS]),
+      .cfg_hint_age      (cfg_hint_age),
+      .inp_hint          (inp_hint)
   );
 
   // packets waiting for their route

@@ -42,7 +42,12 @@ module rvr_outport #(
     out_dep_class0_q,
     out_evt_valid_q,
     out_evt_code_q,
-    out_vc_empty_q
+    out_vc_empty_q,
+    cfg_own_role,
+    cfg_hint_send,
+    cfg_occ_thresh,
+    rte_slot_hint_q,
+    out_occ_q
 );
 
   `include "rvr_defs.vh"
@@ -105,6 +110,13 @@ module rvr_outport #(
   output wire out_evt_valid_q;
   output wire [EVT_BITS-1:0] out_evt_code_q;
   output wire [VCS-1:0] out_vc_empty_q;
+
+  // adaptive selection: occupancy out, hints into headers
+  input wire [ROLE_BITS-1:0] cfg_own_role;
+  input wire cfg_hint_send;
+  input wire [3*OCC_LIMIT_BITS-1:0] cfg_occ_thresh;
+  input wire [HINT_VEC_BITS-1:0] rte_slot_hint_q;
+  output wire [OCC_VEC_BITS-1:0] out_occ_q;
 
   // queue heads of every pool, index row*QUEUES + ql
   wire [REQS-1:0] out_head_valid;
@@ -239,6 +251,32 @@ module rvr_outport #(
       .out_vc_ready(out_vc_ready)
   );
 
+  // occupancy levels and hint insertion
+  wire out_hint_insert;
+  wire [RW_HINT_BITS+RW_HINT_SLOT_BITS-1:0] out_hint_field;
+  wire out_hdr_send;
+
+  rvr_outport_occ u_occ (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_rsv_crd_q(out_rsv_crd_q),
+      .out_shr_crd_q(out_shr_crd_q),
+      .cfg_vc_map(cfg_vc_map),
+      .cfg_occ_thresh(cfg_occ_thresh),
+      .out_occ_q(out_occ_q)
+  );
+
+  rvr_outport_hint u_hint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_own_role(cfg_own_role),
+      .cfg_hint_send(cfg_hint_send),
+      .rte_slot_hint_q(rte_slot_hint_q),
+      .out_hdr_send(out_hdr_send),
+      .out_hint_insert(out_hint_insert),
+      .out_hint_field(out_hint_field)
+  );
+
   // column arbitration and transmit
   rvr_outport_xmit #(
       .TILE_DIM (TILE_DIM),
@@ -279,7 +317,10 @@ module rvr_outport #(
       .out_dep_invc_q(out_dep_invc_q),
       .out_dep_class0_q(out_dep_class0_q),
       .out_evt_valid_q(out_evt_valid_q),
-      .out_evt_code_q(out_evt_code_q)
+      .out_evt_code_q(out_evt_code_q),
+      .out_hint_insert(out_hint_insert),
+      .out_hint_field(out_hint_field),
+      .out_hdr_send(out_hdr_send)
   );
 
 endmodule

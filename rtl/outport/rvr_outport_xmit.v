@@ -43,7 +43,10 @@ module rvr_outport_xmit #(
     out_dep_invc_q,
     out_dep_class0_q,
     out_evt_valid_q,
-    out_evt_code_q
+    out_evt_code_q,
+    out_hint_insert,
+    out_hint_field,
+    out_hdr_send
 );
 
   `include "rvr_defs.vh"
@@ -51,6 +54,8 @@ module rvr_outport_xmit #(
   localparam integer TILE_BITS = (TILE_DIM > 1) ? $clog2(TILE_DIM) : 1;
   localparam integer QL_BITS = 4;
   localparam [QL_BITS-1:0] CLASS0_QUEUES = LEVELS[QL_BITS-1:0];
+  localparam integer HINT_FIELD_BITS = RW_HINT_BITS + RW_HINT_SLOT_BITS;
+  localparam integer HINT_FIELD_LSB = HDR_RW_LSB + RW_HINT_LSB;
 
   input wire clk;
   input wire rst_n;
@@ -63,6 +68,11 @@ module rvr_outport_xmit #(
   input wire [VCS*QL_BITS-1:0] out_vc_ql_q;
   input wire [VCS-1:0] out_vc_pool_q;
   input wire [VCS-1:0] out_vc_drop_q;
+
+  // congestion hint for headers
+  input wire out_hint_insert;
+  input wire [HINT_FIELD_BITS-1:0] out_hint_field;
+  output wire out_hdr_send;
 
   // pick and pop
   output wire [VCS-1:0] out_pick_gnt;
@@ -240,8 +250,13 @@ module rvr_outport_xmit #(
   always @(posedge clk) begin
     if (flit_send) begin
       rvr_out_flit_data <= sel_data;
+      if (sel_head && out_hint_insert) begin
+        rvr_out_flit_data[HINT_FIELD_LSB+:HINT_FIELD_BITS] <= out_hint_field;
+      end
     end
   end
+
+  assign out_hdr_send = flit_send && sel_head;
 
   // column credit back to the tile row
   always @(posedge clk or negedge rst_n) begin

@@ -1,9 +1,9 @@
-// Route lookup, escalation and containment for one input port. In the first cycle a
-// header picks its table bank and table, starts the group RAM read and works out the
-// hop-limit and misroute checks and which outputs a hop could legally take. In the
-// second cycle the table entry is filtered against those outputs, one legal candidate
-// is chosen from the destination hash and the routing word is rewritten, so every
-// header is answered exactly two cycles after it arrives, one per cycle.
+// Route lookup, escalation, adaptive selection and containment for one input port. In
+// the first cycle a header picks its table bank and table, starts the group RAM read,
+// works out the hop-limit and misroute checks and which outputs a hop could legally
+// take, and costs the Valiant candidates of a source decision. In the second cycle the
+// table entry is filtered and costed, one candidate is chosen by the class mode and the
+// routing word is rewritten, so every header is answered exactly two cycles later.
 module rvr_route #(
     parameter integer RADIX   = 64,
     parameter integer PORT_ID = 0
@@ -27,6 +27,10 @@ module rvr_route #(
     lnk_version,
     cfg_hop_limit,
     cfg_bank_state,
+    cfg_class_mode,
+    cfg_class_bias,
+    rte_occ_bc_q,
+    rte_hint_bc_q,
     cfg_tbl_wr_valid,
     cfg_tbl_wr_sel,
     cfg_tbl_wr_bank,
@@ -75,6 +79,12 @@ module rvr_route #(
   input wire [RW_HOPS_BITS-1:0] cfg_hop_limit;
   input wire [BANKS*BANK_STATE_BITS-1:0] cfg_bank_state;
 
+  // adaptive selection
+  input wire [CLASSES*MODE_BITS-1:0] cfg_class_mode;
+  input wire [CLASSES*BIAS_BITS-1:0] cfg_class_bias;
+  input wire [RADIX*OCC_VEC_BITS-1:0] rte_occ_bc_q;
+  input wire [RADIX*HINT_VEC_BITS-1:0] rte_hint_bc_q;
+
   // tables
   input wire cfg_tbl_wr_valid;
   input wire [TBL_SEL_BITS-1:0] cfg_tbl_wr_sel;
@@ -105,6 +115,7 @@ module rvr_route #(
   wire [RW_VGROUP_BITS-1:0] rte_vgroup = rte_rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
   wire rte_epoch = rte_rw[RW_EPOCH_BIT];
   wire [HOPS_BITS-1:0] rte_hops = rte_rw[RW_HOPS_LSB+:HOPS_BITS];
+  wire [HDR_CLASS_BITS-1:0] rte_class = inp_rte_hdr_s1[HDR_CLASS_LSB+:HDR_CLASS_BITS];
 
   // bank: terminal inputs stamp the active bank, an open epoch bank is re-stamped
   wire [ROLE_BITS-1:0] rte_own_role = cfg_port_role[PORT_ID*ROLE_BITS+:ROLE_BITS];
@@ -169,11 +180,33 @@ module rvr_route #(
     end
   endgenerate
 
+  // class mode, sampled once per decision; class 0 is always deterministic
+  wire [MODE_BITS-1:0] rte_mode = (rte_class == 2'd0) ? MODE_DETERMINISTIC :
+      cfg_class_mode[rte_class*MODE_BITS+:MODE_BITS];
+  wire [BIAS_BITS-1:0] rte_bias = cfg_class_bias[rte_class*BIAS_BITS+:BIAS_BITS];
+  wire rte_mode_source = (rte_mode == MODE_UGAL) || (rte_mode == MODE_VALIANT);
+  wire rte_decide = rte_from_terminal && (rte_phase == PHASE_SOURCE) && !rte_nonmin &&
+      (rte_dest_group != cfg_own_group) && rte_mode_source;
+
+  // occupancy of this packet's class at every output
+  wire [RADIX*OCC_BITS-1:0] rte_occ_class;
+
+  generate
+    for (p = 0; p < RADIX; p = p + 1) begin : g_occ
+      assign rte_occ_class[p*OCC_BITS+:OCC_BITS] =
+          rte_occ_bc_q[p*OCC_VEC_BITS+rte_class*OCC_BITS+:OCC_BITS];
+    end
+  endgenerate
+
   // tables, read in the first cycle
 
-  wire [ GROUP_ENTRY_BITS-1:0] rte_group_entry_s2;
+  wire [GROUP_ENTRY_BITS-1:0] rte_group_entry_s2;
   wire [ROUTER_ENTRY_BITS-1:0] rte_router_entry_s2;
-  wire [  TERM_ENTRY_BITS-1:0] rte_term_entry_s2;
+  wire [TERM_ENTRY_BITS-1:0] rte_term_entry_s2;
+  wire rte_pf_read;
+  wire rte_pf_bank;
+  wire [GROUP_IDX_BITS-1:0] rte_pf_group;
+  wire [GROUP_ENTRY_BITS-1:0] rte_pf_entry;
 
   rvr_route_tables u_tables (
       .clk                (clk),
@@ -187,6 +220,10 @@ module rvr_route #(
       .rte_group_entry_s2 (rte_group_entry_s2),
       .rte_router_entry_s2(rte_router_entry_s2),
       .rte_term_entry_s2  (rte_term_entry_s2),
+      .rte_pf_read        (rte_pf_read),
+      .rte_pf_bank        (rte_pf_bank),
+      .rte_pf_group       (rte_pf_group),
+      .rte_pf_entry       (rte_pf_entry),
       .cfg_tbl_wr_valid   (cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel     (cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank    (cfg_tbl_wr_bank),
@@ -201,10 +238,55 @@ module rvr_route #(
       .rte_init_done_q    (rte_init_done_q)
   );
 
+  // Valiant candidates of a source decision
+  wire rte_lkp_active_busy = rte_lkp_group_valid && (rte_bank == rte_active_bank);
+  wire rte_val_found_s2;
+  wire [CAND_IDX_BITS-1:0] rte_val_index_s2;
+  wire [THRESH_BITS-1:0] rte_val_thresh_s2;
+  wire [PORT_BITS-1:0] rte_val_port_s2;
+  wire [ROLE_BITS-1:0] rte_val_role_s2;
+  wire [GROUP_IDX_BITS-1:0] rte_val_group_s2;
+
+  rvr_route_valiant #(
+      .RADIX  (RADIX),
+      .PORT_ID(PORT_ID)
+  ) u_valiant (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rte_init_done_q    (rte_init_done_q),
+      .cfg_own_group      (cfg_own_group),
+      .rte_active_bank    (rte_active_bank),
+      .cfg_port_role      (cfg_port_role),
+      .rte_lkp_active_busy(rte_lkp_active_busy),
+      .rte_pf_read        (rte_pf_read),
+      .rte_pf_bank        (rte_pf_bank),
+      .rte_pf_group       (rte_pf_group),
+      .rte_pf_entry       (rte_pf_entry),
+      .inp_rte_valid_s1   (inp_rte_valid_s1),
+      .rte_decide         (rte_decide),
+      .rte_bank           (rte_bank),
+      .rte_dest_group     (rte_dest_group),
+      .rte_hash           (rte_hash),
+      .rte_bias           (rte_bias),
+      .rte_hop_ok         (rte_hop_ok),
+      .rte_occ_class      (rte_occ_class),
+      .rte_hint_bc_q      (rte_hint_bc_q),
+      .rte_val_found_s2   (rte_val_found_s2),
+      .rte_val_index_s2   (rte_val_index_s2),
+      .rte_val_thresh_s2  (rte_val_thresh_s2),
+      .rte_val_port_s2    (rte_val_port_s2),
+      .rte_val_role_s2    (rte_val_role_s2),
+      .rte_val_group_s2   (rte_val_group_s2)
+  );
+
   // second-cycle registers
 
   reg rte_valid_s2;
   reg rte_ready_s2;
+  reg rte_reroute_s2;
+  reg [MODE_BITS-1:0] rte_mode_s2;
+  reg rte_decide_s2;
+  reg [RADIX*OCC_BITS-1:0] rte_occ_s2;
   reg rte_restamp_s2;
   reg rte_hop_fail_s2;
   reg rte_misroute_s2;
@@ -233,6 +315,10 @@ module rvr_route #(
   always @(posedge clk) begin
     if (inp_rte_valid_s1) begin
       rte_ready_s2 <= rte_init_done_q;
+      rte_reroute_s2 <= inp_rte_reroute_s1;
+      rte_mode_s2 <= rte_mode;
+      rte_decide_s2 <= rte_decide;
+      rte_occ_s2 <= rte_occ_class;
       rte_restamp_s2 <= rte_restamp;
       rte_hop_fail_s2 <= rte_hop_fail;
       rte_misroute_s2 <= rte_misroute;
@@ -256,6 +342,8 @@ module rvr_route #(
   wire [CANDIDATES*PORT_BITS-1:0] rte_cand_port;
   wire [CANDIDATES*ROLE_BITS-1:0] rte_cand_role;
   wire [CANDIDATES-1:0] rte_cand_legal;
+  wire [CANDIDATES*COST_BITS-1:0] rte_cand_cost;
+  wire rte_costed = (rte_mode_s2 != MODE_DETERMINISTIC);
 
   genvar k;
   generate
@@ -264,6 +352,11 @@ module rvr_route #(
       reg rte_valid;
       wire [31:0] rte_port_wide;
       wire rte_in_range;
+      wire [SLOT_BITS-1:0] rte_slot;
+      wire [ROLE_BITS-1:0] rte_role;
+      wire [OCC_BITS-1:0] rte_occ;
+      wire [RW_HINT_BITS-1:0] rte_hint;
+      wire rte_hinted;
 
       // a terminal entry has the layout of one router-table candidate
       always @(*) begin
@@ -290,32 +383,51 @@ module rvr_route #(
           rte_role_s2[rte_port[PORT_BITS-1:0]*ROLE_BITS+:ROLE_BITS];
       assign rte_cand_legal[k] = rte_ready_s2 && rte_valid && rte_in_range &&
           rte_hop_ok_s2[rte_port[PORT_BITS-1:0]];
+
+      // cost: occupancy, plus the remote hint of a local hop toward another group
+      assign rte_slot = rte_group_entry_s2[k*GCAND_BITS+GCAND_SLOT_LSB+:SLOT_BITS];
+      assign rte_role = rte_cand_role[k*ROLE_BITS+:ROLE_BITS];
+      assign rte_occ = rte_occ_s2[rte_port[PORT_BITS-1:0]*OCC_BITS+:OCC_BITS];
+      assign rte_hint = rte_hint_bc_q[{rte_port[PORT_BITS-1:0], rte_slot}*RW_HINT_BITS+:RW_HINT_BITS];
+      assign rte_hinted = (rte_table_s2 == TBL_GROUP) && (rte_role == ROLE_LOCAL);
+      assign rte_cand_cost[k*COST_BITS+:COST_BITS] = !rte_costed ? {COST_BITS{1'b0}} :
+          ({1'b0, rte_occ} + (rte_hinted ? {1'b0, rte_hint} : {COST_BITS{1'b0}}));
     end
   endgenerate
 
   // choice
   wire rte_sel_found;
+  wire rte_sel_valiant;
   wire [CAND_IDX_BITS-1:0] rte_sel_index;
 
-  rvr_route_select u_select (
-      .rte_cand_legal(rte_cand_legal),
-      .rte_hash_s2   (rte_hash_s2),
-      .rte_sel_found (rte_sel_found),
-      .rte_sel_index (rte_sel_index)
+  rvr_route_adapt u_adapt (
+      .rte_cand_legal   (rte_cand_legal),
+      .rte_cand_cost    (rte_cand_cost),
+      .rte_hash_s2      (rte_hash_s2),
+      .rte_mode_s2      (rte_mode_s2),
+      .rte_decide_s2    (rte_decide_s2),
+      .rte_val_found_s2 (rte_val_found_s2),
+      .rte_val_index_s2 (rte_val_index_s2),
+      .rte_val_thresh_s2(rte_val_thresh_s2),
+      .rte_sel_found    (rte_sel_found),
+      .rte_sel_valiant  (rte_sel_valiant),
+      .rte_sel_index    (rte_sel_index)
   );
 
-  wire [  PORT_BITS-1:0] rte_sel_port = rte_cand_port[rte_sel_index*PORT_BITS+:PORT_BITS];
-  wire [  ROLE_BITS-1:0] rte_sel_role = rte_cand_role[rte_sel_index*ROLE_BITS+:ROLE_BITS];
+  wire [PORT_BITS-1:0] rte_sel_port = rte_sel_valiant ? rte_val_port_s2 :
+      rte_cand_port[rte_sel_index*PORT_BITS+:PORT_BITS];
+  wire [ROLE_BITS-1:0] rte_sel_role = rte_sel_valiant ? rte_val_role_s2 :
+      rte_cand_role[rte_sel_index*ROLE_BITS+:ROLE_BITS];
 
   // routing word for the next router
-  reg  [HDR_RW_BITS-1:0] rte_next_rw;
+  reg [HDR_RW_BITS-1:0] rte_next_rw;
 
   always @(*) begin
     rte_next_rw = {HDR_RW_BITS{1'b0}};
     rte_next_rw[RW_PHASE_LSB+:RW_PHASE_BITS] = rte_phase_s2;
     rte_next_rw[RW_LOCAL_BIT] = rte_local_s2;
-    rte_next_rw[RW_NONMIN_BIT] = rte_nonmin_s2;
-    rte_next_rw[RW_VGROUP_LSB+:RW_VGROUP_BITS] = rte_vgroup_s2;
+    rte_next_rw[RW_NONMIN_BIT] = rte_nonmin_s2 || rte_sel_valiant;
+    rte_next_rw[RW_VGROUP_LSB+:RW_VGROUP_BITS] = rte_sel_valiant ? rte_val_group_s2 : rte_vgroup_s2;
     rte_next_rw[RW_EPOCH_BIT] = rte_bank_s2;
     rte_next_rw[RW_HOPS_LSB+:HOPS_BITS] = rte_hops_s2;
     case (rte_sel_role)
@@ -347,6 +459,17 @@ module rvr_route #(
     end
   end
 
+  // A re-stamp needs an input that is not terminal and a source decision a terminal
+  // one, so the two events never meet.
+  wire rte_nonmin_evt = rte_sel_valiant && !rte_drop && !rte_reroute_s2;
+  reg [EVT_BITS-1:0] rte_evt_code;
+
+  always @(*) begin
+    if (rte_restamp_s2) rte_evt_code = EVT_RESTAMP;
+    else if (rte_nonmin_evt) rte_evt_code = EVT_NONMIN;
+    else rte_evt_code = EVT_NONE;
+  end
+
   // result registers
 
   always @(posedge clk or negedge rst_n) begin
@@ -356,8 +479,8 @@ module rvr_route #(
       rte_evt_code_q   <= EVT_NONE;
     end else begin
       rte_res_valid_s3 <= rte_valid_s2;
-      rte_evt_valid_q  <= rte_valid_s2 && rte_restamp_s2;
-      rte_evt_code_q   <= (rte_valid_s2 && rte_restamp_s2) ? EVT_RESTAMP : EVT_NONE;
+      rte_evt_valid_q  <= rte_valid_s2 && (rte_restamp_s2 || rte_nonmin_evt);
+      rte_evt_code_q   <= rte_valid_s2 ? rte_evt_code : EVT_NONE;
     end
   end
 

@@ -15,6 +15,10 @@ module rvr_route_tables (
     rte_group_entry_s2,
     rte_router_entry_s2,
     rte_term_entry_s2,
+    rte_pf_read,
+    rte_pf_bank,
+    rte_pf_group,
+    rte_pf_entry,
     cfg_tbl_wr_valid,
     cfg_tbl_wr_sel,
     cfg_tbl_wr_bank,
@@ -49,6 +53,12 @@ module rvr_route_tables (
   output wire [GROUP_ENTRY_BITS-1:0] rte_group_entry_s2;
   output reg [ROUTER_ENTRY_BITS-1:0] rte_router_entry_s2;
   output reg [TERM_ENTRY_BITS-1:0] rte_term_entry_s2;
+
+  // Valiant prefetch read, answered the next cycle
+  input wire rte_pf_read;
+  input wire rte_pf_bank;
+  input wire [GROUP_IDX_BITS-1:0] rte_pf_group;
+  output wire [GROUP_ENTRY_BITS-1:0] rte_pf_entry;
 
   // table write broadcast
   input wire cfg_tbl_wr_valid;
@@ -91,6 +101,7 @@ module rvr_route_tables (
       wire rte_wr_hit;
       wire rte_lkp_hit;
       wire rte_rd_hit;
+      wire rte_pf_hit;
       wire rte_ram_ce;
       wire rte_ram_we;
       reg [GROUP_IDX_BITS-1:0] rte_ram_addr;
@@ -102,17 +113,21 @@ module rvr_route_tables (
       assign rte_rd_hit = cfg_tbl_rd_valid && (cfg_tbl_rd_sel == TBL_GROUP) &&
           (cfg_tbl_rd_bank == BANK_INDEX);
 
-      assign rte_ram_ce = !rte_init_done_q || rte_wr_hit || rte_lkp_hit || rte_rd_hit;
+      assign rte_pf_hit = rte_pf_read && (rte_pf_bank == BANK_INDEX);
+
+      assign rte_ram_ce = !rte_init_done_q || rte_wr_hit || rte_lkp_hit || rte_pf_hit || rte_rd_hit;
       assign rte_ram_we = !rte_init_done_q || rte_wr_hit;
       assign rte_ram_wdata = rte_init_done_q ? cfg_tbl_wr_data[GROUP_ENTRY_BITS-1:0] :
           {GROUP_ENTRY_BITS{1'b0}};
 
-      // Table commands run one at a time on an open bank and lookups never read an open
-      // bank, so at most one of these hits a bank in a cycle. The checker asserts it.
+      // Table commands run one at a time on an open bank, lookups never read an open
+      // bank and the prefetch reads the active bank only when no lookup does, so at
+      // most one of these hits a bank in a cycle. The checker asserts it.
       always @(*) begin
         if (!rte_init_done_q) rte_ram_addr = rte_clear_index_q;
         else if (rte_wr_hit) rte_ram_addr = cfg_tbl_wr_index;
         else if (rte_lkp_hit) rte_ram_addr = rte_lkp_group;
+        else if (rte_pf_hit) rte_ram_addr = rte_pf_group;
         else rte_ram_addr = cfg_tbl_rd_index;
       end
 
@@ -131,6 +146,14 @@ module rvr_route_tables (
   endgenerate
 
   assign rte_group_entry_s2 = rte_group_rdata[rte_lkp_bank_s2];
+
+  reg rte_pf_bank_q;
+
+  always @(posedge clk) begin
+    if (rte_pf_read) rte_pf_bank_q <= rte_pf_bank;
+  end
+
+  assign rte_pf_entry = rte_group_rdata[rte_pf_bank_q];
 
   // router and terminal tables, both banks in flops
   wire rte_router_wr = cfg_tbl_wr_valid && cfg_tbl_wr_sel == TBL_ROUTER;

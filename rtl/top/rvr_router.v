@@ -166,6 +166,19 @@ module rvr_router #(
   wire [RADIX*VCS*DEP_BITS-1:0] dep_all_q;
   wire [RADIX*VCS*DEP_BITS-1:0] dep_c0_q;
 
+  // adaptive selection
+  wire [CLASSES*MODE_BITS-1:0] cfg_class_mode_q;
+  wire [CLASSES*BIAS_BITS-1:0] cfg_class_bias_q;
+  wire [HINT_AGE_BITS-1:0] cfg_hint_age_q;
+  wire cfg_hint_send_q;
+  wire [3*OCC_LIMIT_BITS-1:0] cfg_occ_thresh_q;
+  wire [RADIX*SLOT_BITS-1:0] cfg_port_slot_q;
+  wire [RADIX*OCC_VEC_BITS-1:0] out_occ_q;
+  wire [RADIX*HINT_VEC_BITS-1:0] inp_hint;
+  wire [RADIX*OCC_VEC_BITS-1:0] rte_occ_bc_q;
+  wire [RADIX*HINT_VEC_BITS-1:0] rte_hint_bc_q;
+  wire [HINT_VEC_BITS-1:0] rte_slot_hint_q;
+
   assign rvr_link_en = cfg_link_en_q;
 
   // control plane
@@ -203,6 +216,12 @@ module rvr_router #(
       .cfg_own_router_q(cfg_own_router_q),
       .cfg_port_role_q(cfg_port_role_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
+      .cfg_class_mode_q(cfg_class_mode_q),
+      .cfg_class_bias_q(cfg_class_bias_q),
+      .cfg_hint_age_q(cfg_hint_age_q),
+      .cfg_hint_send_q(cfg_hint_send_q),
+      .cfg_occ_thresh_q(cfg_occ_thresh_q),
+      .cfg_port_slot_q(cfg_port_slot_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
@@ -337,7 +356,13 @@ module rvr_router #(
           .inp_rd_evt_valid_q(inp_rd_evt_valid_q[p]),
           .inp_rd_evt_code_q(inp_rd_evt_code_q[p*EVT_BITS+:EVT_BITS]),
           .rte_evt_valid_q(rte_evt_valid_q[p]),
-          .rte_evt_code_q(rte_evt_code_q[p*EVT_BITS+:EVT_BITS])
+          .rte_evt_code_q(rte_evt_code_q[p*EVT_BITS+:EVT_BITS]),
+          .cfg_class_mode(cfg_class_mode_q),
+          .cfg_class_bias(cfg_class_bias_q),
+          .cfg_hint_age(cfg_hint_age_q),
+          .rte_occ_bc_q(rte_occ_bc_q),
+          .rte_hint_bc_q(rte_hint_bc_q),
+          .inp_hint(inp_hint[p*HINT_VEC_BITS+:HINT_VEC_BITS])
       );
 
       rvr_outport #(
@@ -378,7 +403,12 @@ module rvr_router #(
           .out_dep_class0_q(out_dep_class0_q[p]),
           .out_evt_valid_q(out_evt_valid_q[p]),
           .out_evt_code_q(out_evt_code_q[p*EVT_BITS+:EVT_BITS]),
-          .out_vc_empty_q(out_vc_empty_q[p*VCS+:VCS])
+          .out_vc_empty_q(out_vc_empty_q[p*VCS+:VCS]),
+          .cfg_own_role(cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS]),
+          .cfg_hint_send(cfg_hint_send_q),
+          .cfg_occ_thresh(cfg_occ_thresh_q),
+          .rte_slot_hint_q(rte_slot_hint_q),
+          .out_occ_q(out_occ_q[p*OCC_VEC_BITS+:OCC_VEC_BITS])
       );
     end
   endgenerate
@@ -439,6 +469,21 @@ module rvr_router #(
       );
     end
   endgenerate
+
+  // adaptive selection: occupancy and hint broadcast
+  rvr_route_bcast #(
+      .RADIX(RADIX)
+  ) u_bcast (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .out_occ_q(out_occ_q),
+      .inp_hint(inp_hint),
+      .cfg_port_role(cfg_port_role_q),
+      .cfg_port_slot(cfg_port_slot_q),
+      .rte_occ_bc_q(rte_occ_bc_q),
+      .rte_hint_bc_q(rte_hint_bc_q),
+      .rte_slot_hint_q(rte_slot_hint_q)
+  );
 
   // departure notices back to the inputs
   rvr_depart #(

@@ -144,7 +144,13 @@ module tb_inport;
       .inp_rd_evt_valid_q (rd_evt_valid),
       .inp_rd_evt_code_q  (rd_evt_code),
       .rte_evt_valid_q    (rte_evt_valid),
-      .rte_evt_code_q     (rte_evt_code)
+      .rte_evt_code_q     (rte_evt_code),
+      .cfg_class_mode     (8'd0),
+      .cfg_class_bias     (32'd0),
+      .cfg_hint_age       (12'd0),
+      .rte_occ_bc_q       ('0),
+      .rte_hint_bc_q      ('0),
+      .inp_hint           ()
   );
 
   // ---------------------------------------------------------------------------

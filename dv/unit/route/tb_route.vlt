@@ -12,3 +12,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/route/tb_route.sv"
 // The monitor and the model's clear counter sample the reset on the clock, while the
 // design takes it asynchronously.
 lint_off -rule SYNCASYNCNET -file "*dv/unit/route/tb_route.sv"
+
+// The adaptive selection testbench follows the same conventions.
+lint_off -rule WIDTHEXPAND -file "*dv/unit/route/tb_adapt.sv"
+lint_off -rule WIDTHTRUNC -file "*dv/unit/route/tb_adapt.sv"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/route/tb_adapt.sv"
+lint_off -rule SYNCASYNCNET -file "*dv/unit/route/tb_adapt.sv"

@@ -31,13 +31,14 @@ Built and tested in this release:
 - 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit)
+- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input, output occupancy levels broadcast to every input and congestion hints carried in headers on local links (unit tested; not yet run at the top level)
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
 - output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access, 64-bit event totals and three interrupt lines
 - link-enable outputs held low in reset and until the group tables are cleared
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+Not built yet: the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
@@ -46,7 +47,7 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
-| adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
+| adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (no top-level test of adaptive selection yet) | |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
 | timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
 
