@@ -45,7 +45,7 @@ Unmet checks and runs
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - runs on the adaptive selection change
-     - On the tree with adaptive selection, ``make lint-r4`` and ``make test-route`` (both route testbenches at radix 16 and 64) pass. ``make lint-r16``, ``make elab-r4`` and ``make elab-r16`` passed on it before two later changes: the class mode output of ``rvr_ctrl`` was widened to all four classes, and the main line was merged, whose only RTL change is in ``rvr_depart``. ``make test-top``, ``make test-outport``, ``make test-inport``, ``make latency`` and ``make formal`` have not been run on it, so the top-level results in the verification plan predate adaptive selection. The radix-16 reconfiguration script sets class 2 to UGAL, which can now send a packet non-minimal where the reference model, which still routes every class deterministically, expects a drop.
+     - On the tree with adaptive selection, ``make lint-r4``, ``make lint-r16`` and ``make test-route`` (both route testbenches at radix 16 and 64) pass. ``make elab-r4`` and ``make elab-r16`` passed on it before two later changes: the class mode output of ``rvr_ctrl`` was widened to all four classes, and the main line was merged, whose only RTL change is in ``rvr_depart``. ``make test-top``, ``make test-outport``, ``make test-inport``, ``make latency`` and ``make formal`` have not been run on it, so the top-level results in the verification plan predate adaptive selection. The radix-16 reconfiguration script sets class 2 to UGAL, which can now send a packet non-minimal where the reference model, which still routes every class deterministically, expects a drop.
    * - adaptive selection coverage
      - The hint insertion in the output register is not exercised by any unit test (the output port test runs with ``HINT_CFG.send`` clear), and the mode, occupancy and hint paths through ``rvr_inport``, ``rvr_outport`` and ``rvr_router`` have been linted and elaborated but not simulated with an adaptive class. The top-level tests still run every class deterministically. The adaptive checkers (``rvr_route_adapt_chk``, ``rvr_route_valiant_chk``, ``rvr_inport_hint_chk``) are bound only in the route unit test.
    * - ``NONMIN`` total
