@@ -22,6 +22,12 @@ Features not built
      - ``CLASS_MODE`` refuses class 0 writes and is kept for the route lookups, but the route lookup does not read it yet, so every class is still routed deterministically.
    * - reconfiguration tests at the top level
      - The top-level tests of remaps, aborts, fences, ``DROP_DISABLED`` and the epoch-seen flags (named in ``doc/design_review.rst``, Reconfiguration review) are not written, and the reconfiguration script still skips its ``vc_remap`` line. The reconfiguration target (20 reconfigurations at 0.8 load) is therefore not measured with remaps.
+   * - adaptive routing target
+     - Adaptive selection is built and unit tested (``make test-route``), but no top-level test drives it yet, so the adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is not measured and no adaptive packet has crossed the whole router in simulation.
+   * - reconfiguration controller
+     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
+   * - per-port statistics
+     - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
    * - reserved space at the peer
      - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
    * - epoch presence
@@ -44,6 +50,8 @@ Unmet checks and runs
      - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, worst setup slack +772 ps at the slow corner). The tile was still in ABC mapping after 90 minutes and the output port (173,451 cells) had not finished its timing run, and the input port and the departure network were stopped for lack of memory on the shared machine, so their timing at 450 MHz is not known. The route lookup alone meets timing with +905 ps. The tile allocator alone misses by 607 ps (head target row to pool pop, about 48 cells), and the pipelining described in ``doc/timing.rst`` is not built. The input port's list pick to write-bank choice has not been timed. No failing path has been fixed yet.
    * - make pnr
      - Not run.
+   * - make synth, make pnr
+     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64 before adaptive selection, which adds the hint select, the cost adder, the least-cost tree and the UGAL compare to the same cycle) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
    * - radix-64 top-level simulation
      - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes on a shared, overloaded machine, and it was stopped at 5.5 GB to free memory for other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
    * - input stall during reconfiguration
@@ -56,6 +64,12 @@ Unmet checks and runs
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - reconfiguration controller checks not run
      - On the RTL with the reconfiguration controller, the top-level tests (``make test-top``), the input, output, route and control-plane unit tests (``make test-inport``, ``make test-outport``, ``make test-route``, ``make test-ctrl``) and ``formal-outport-alloc`` have not been run to the end, because their builds did not finish on the shared machine. ``make test-reconf``, ``formal-reconf-prove``, ``formal-reconf-cover``, ``formal-outport_link-prove``, ``make lint-r4``, slang on the whole radix-64 build and Verilator lint of ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_reconf`` at radix 64 passed. ``make lint-r16`` and ``make elab-r16`` ran only on an earlier state of the same change. ``make elab-r4`` reports one undriven net, bit 5 of the interrupt set in ``rvr_ctrl_regs``, which comes from the credit-excess interrupt bit in the register header whose logic is not in this tree yet.
+   * - runs on the adaptive selection change
+     - On the tree with adaptive selection, ``make lint-r4``, ``make lint-r16`` and ``make test-route`` (both route testbenches at radix 16 and 64) pass. ``make elab-r4`` and ``make elab-r16`` passed on it before two later changes: the class mode output of ``rvr_ctrl`` was widened to all four classes, and the main line was merged, whose only RTL change is in ``rvr_depart``. ``make test-top``, ``make test-outport``, ``make test-inport``, ``make latency`` and ``make formal`` have not been run on it, so the top-level results in the verification plan predate adaptive selection. The radix-16 reconfiguration script sets class 2 to UGAL, which can now send a packet non-minimal where the reference model, which still routes every class deterministically, expects a drop.
+   * - adaptive selection coverage
+     - The hint insertion in the output register is not exercised by any unit test (the output port test runs with ``HINT_CFG.send`` clear), and the mode, occupancy and hint paths through ``rvr_inport``, ``rvr_outport`` and ``rvr_router`` have been linted and elaborated but not simulated with an adaptive class. The top-level tests still run every class deterministically. The adaptive checkers (``rvr_route_adapt_chk``, ``rvr_route_valiant_chk``, ``rvr_inport_hint_chk``) are bound only in the route unit test.
+   * - ``NONMIN`` total
+     - The route unit reports ``NONMIN`` (code 15), but ``EVT_TOTAL`` registers exist only for codes 1 to 12, so the count cannot be read yet.
    * - gate-level reset check
      - The synthesized netlist has not been simulated from X in Icarus.
    * - coverage
@@ -138,5 +152,11 @@ Design weaknesses
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - route version wrap
      - The class 0 fence compares 8-bit route versions for equality. A packet held in the switch while the version moves through exactly a multiple of 256 would let a newer packet with the same tag pass it. The fix (a sticky per-VC bit, see the microarchitecture) is not built.
+   * - Valiant entry under back-to-back headers
+     - The prefetch entry is refilled only in cycles in which no lookup reads the active bank, so a long run of back-to-back headers sends every non-minimal packet of the run through one intermediate group.
+   * - hint broadcast width
+     - Every route unit takes every input's 32-bit hint vector and every output's 8-bit occupancy, 2,560 bits at radix 64. Its effect on layout has not been looked at.
+   * - hint sample point
+     - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - table read after write
      - A table read issued on the cycle after a table write to the same entry could return the old entry. The AXI path cannot issue them that close, so this has not been seen.

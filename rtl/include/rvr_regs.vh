@@ -38,6 +38,9 @@ localparam [15:0] REG_RCF_STATUS = 16'h008C;
 localparam [15:0] REG_EPOCH_SEEN = 16'h0090;
 localparam [15:0] REG_RCF_DONE0 = 16'h0094;
 localparam [15:0] REG_RCF_DONE1 = 16'h0098;
+// adaptive selection
+localparam [15:0] REG_HINT_CFG = 16'h0060;
+localparam [15:0] REG_OCC_THRESH = 16'h0064;
 
 // event totals, 64 bits each, low word first
 localparam [15:0] REG_EVT_BASE = 16'h0100;
@@ -133,3 +136,9 @@ localparam integer PRCF_FENCE_VC_LSB = 4;
 localparam integer PRCF_SEEN_LSB = 16;
 localparam integer QUIESCE_MAX = 256;
 localparam integer RCF_GAP = 16;
+localparam integer HINT_AGE_LSB = 0;
+localparam integer HINT_SEND_BIT = 16;
+localparam [11:0] HINT_AGE_RESET = 12'd1024;
+localparam integer OCC_T1_LSB = 0;
+localparam integer OCC_T2_LSB = 10;
+localparam integer OCC_T3_LSB = 20;

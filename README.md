@@ -31,6 +31,7 @@ Built and tested in this release:
 - 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit)
+- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input, output occupancy levels broadcast to every input and congestion hints carried in headers on local links (unit tested; not yet run at the top level)
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
 - output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
