@@ -128,8 +128,6 @@ module rvr_outport #(
   output wire out_idle_q;
 
   // credit limits of the next router's input, and excess reports
-  input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
-  input wire [VCS-1:0] cfg_ds_rsv;
   output wire out_crd_excess_q;
 
   // notices, events and status

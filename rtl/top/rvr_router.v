@@ -533,7 +533,7 @@ module rvr_router #(
           .out_evt_valid_q(out_evt_valid_q[p]),
           .out_evt_code_q(out_evt_code_q[p*EVT_BITS+:EVT_BITS]),
           .out_vc_empty_q(out_vc_empty_q[p*VCS+:VCS]),
-          .cfg_own_role(cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS]),
+          .cfg_own_role(lnk_role_q[p*ROLE_BITS+:ROLE_BITS]),
           .cfg_hint_send(cfg_hint_send_q),
           .cfg_occ_thresh(cfg_occ_thresh_q),
           .rte_slot_hint_q(rte_slot_hint_q),
@@ -634,6 +634,8 @@ module rvr_router #(
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
       .rcf_irq_done_q(rcf_irq_done_q)
+  );
+
   // adaptive selection: occupancy and hint broadcast
   rvr_route_bcast #(
       .RADIX(RADIX)
@@ -642,7 +644,7 @@ module rvr_router #(
       .rst_n(rst_n_sync),
       .out_occ_q(out_occ_q),
       .inp_hint(inp_hint),
-      .cfg_port_role(cfg_port_role_q),
+      .cfg_port_role(lnk_role_q),
       .cfg_port_slot(cfg_port_slot_q),
       .rte_occ_bc_q(rte_occ_bc_q),
       .rte_hint_bc_q(rte_hint_bc_q),
