@@ -46,12 +46,18 @@ Unmet checks and runs
      - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
    * - radix-64 top-level simulation
      - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
-   * - input stall during reconfiguration
-     - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
+   * - reconfiguration target
+     - ``reconfig`` now runs the 20-operation scripts (table commits, disables and enables, role changes, class modes 0 and 1, VC remaps) and fails on a stall over 256 cycles, on any discard other than ``DROP_DISABLED`` and on a remap that aborts or is refused. It is listed as failing (``TOP_XFAIL`` in ``dv/top/top.mk``) because the RTL of this tree has no reconfiguration registers and no ``DROP_DISABLED``. The new scripts have not been run yet, so no stall figure exists for them. With the earlier partial script, ``top-run-r16-reconfig`` printed a longest input stall of 822 cycles at port 11 and ``top-run-r4-reconfig`` 163 cycles, and the cause of the 822 was not found. The RADIX 64 run (``make reconfig-r64``) has not been run.
+   * - control, statistics and reconfiguration tests not run
+     - The 18 tests of ``dv/top/rvr_tb_tests_ctrl.svh`` (``regmap``, ``stats_drops``, ``stats_atomic``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``reset_regs``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``, ``fence_input``) pass Verilator lint with the testbench at RADIX 4 but have not been simulated, because the testbench build did not finish on the shared machine. Each reads the per-port counters at its end, and most use registers that the RTL of this tree lacks (per-port statistics, ``PORT_DS_POOL``, ``LINK_EVENT``, ``CRD_EXCESS``, the reconfiguration range, ``EPOCH_SEEN``), so all are listed in ``TOP_XFAIL`` and run in ``make test-top`` without failing it. The other top-level tests run the per-port readback only with ``+PORT_COUNTERS``.
+   * - 64-bit counter reads
+     - ``stats_atomic`` checks the timing rule of a counter read, but no counter reaches 2^32 in simulation, so a torn read across a carry into the high word, and the high-word latch itself, are not exercised.
+   * - interrupt lines
+     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap`` (each source masked, enabled, others enabled, cleared), and checked low in reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - top-level gaps
-     - Not tested yet: a single VC at the full 100 m round trip, the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
+     - Not tested yet: a single VC at the full 100 m round trip, an input whose role is disabled, class modes 2 and 3 in the reconfiguration script (the model does not predict non-minimal routes, so such a line is listed as not built), and review cases C5, C9 (a flag held while a packet of the epoch is present), C10, C13 and C15. The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - gate-level reset check

@@ -21,6 +21,8 @@ without reading the RTL.
      - the router, one link model per port, the upper tester, the watchdog and the ``bind`` of the checker
    * - ``dv/top/rvr_tb_tests.svh``
      - bring-up, traffic generation, end-of-test checks and the tests, selected with ``+TEST=``
+   * - ``dv/top/rvr_tb_tests_ctrl.svh``
+     - register map walk, interrupt lines, statistics readback, credit protocol errors, VC remap and the corner-case tests
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -31,8 +33,8 @@ without reading the RTL.
      - pin-level invariants, bound to ``rvr_router``
    * - ``dv/top/rvr_bfm_loop_tb.sv``
      - self-test of the link model, two models back to back
-   * - ``dv/tests/cases/reconfig_r4.txt``, ``reconfig_r16.txt``
-     - reconfiguration scripts
+   * - ``dv/tests/cases/reconfig_r4.txt``, ``reconfig_r16.txt``, ``reconfig_r64.txt``
+     - reconfiguration scripts, 20 operations each
    * - ``dv/top/top.mk``
      - ``test-top``, ``latency`` and ``throughput``
 
@@ -90,7 +92,13 @@ or in the middle of one it is receiving.
    * - overflow
      - a header in the reserved pool of a VC outside the router's reserved set
    * - link drop
-     - ``rvr_link_up`` low for a given time, at once or in the middle of a packet in either direction
+     - ``rvr_link_up`` low for a given time, at once or in the middle of a packet in either direction, or once exactly k flits of a packet have left the router
+   * - excess credit
+     - one credit message of a given pool, VC and count, sent once the router holds every credit of that pool, so the count is above what the peer can have given
+   * - credit at the fall
+     - a credit message in the very cycle in which the router first sees ``rvr_link_up`` low
+   * - held VC
+     - the VC-empty bit of a VC held at 0, so the peer looks as if it still held a packet there
 
 Upper tester
 ------------
@@ -157,6 +165,14 @@ starts a comment.
      - VC map change under traffic
      - not built
 
+``class_mode`` writes the register and the model. Modes 0 and 1 are checked,
+because the scoreboard accepts any legal minimal candidate. Modes 2 and 3 are
+written, but the model does not predict non-minimal routes, so such a line is
+listed as not built. ``vc_remap P E VC`` writes ``RCF_PORTS`` and ``RCF_CMD``,
+expects the refusal the model predicts (``BAD_ARG``, ``LEVEL`` or ``PEER``),
+polls ``RCF_STATUS`` until busy clears and moves the model's map entry on
+``DONE``.
+
 A command that is not built is parsed, skipped and listed at the end of the
 test.
 
@@ -201,6 +217,33 @@ uncounted, as the Link down at an output section allows. A bad-CRC packet is acc
 ``RESTAMP`` is checked exactly except in the reconfiguration test, where a bank
 opens under traffic.
 
+A packet with no legal candidate is predicted as ``DROP_DISABLED`` when its
+entry has a valid candidate below RADIX and every such candidate is on a port
+whose role is disabled or whose ``enable`` is clear, and as ``DROP_NOROUTE``
+otherwise. Once a remap command
+for a port is accepted, the model accepts the old and the new VC of that pair
+on the port for the rest of the test, because a packet buffered before the
+swap may leave on either. The link model checks the fence bits of every
+output header (class 0 only, a fence VC below 12 other than the header's own
+VC, and only on a port that has had a remap) and clears them before the
+scoreboard compares the routing word.
+
+Statistics readback
+~~~~~~~~~~~~~~~~~~~
+
+At the end of the tests in ``rvr_tb_tests_ctrl.svh`` and of ``reconfig`` the
+testbench reads every per-port counter and every event total at quiescence.
+``CNT_PKT_IN``, ``CNT_FLIT_IN``, ``CNT_PKT_OUT`` and ``CNT_FLIT_OUT`` must
+equal tallies taken at the pins. Each ``CNT_EVT`` must equal the scoreboard's
+count for packets that arrived at that port (``CRD_EXCESS`` the excess
+messages the link model sent there). Packets whose fate the timing decides
+give a range, as for the totals. Each ``EVT_TOTAL`` must equal the sum of the
+ports. The counts must also balance: every header counted in is counted out
+or dropped once, except bad-length headers, which start no packet, and
+packets cut at an output by a link fall, which count both as sent and as
+``DROP_LINKDOWN``. The other tests run the same readback with
+``+PORT_COUNTERS``.
+
 Bound checker
 -------------
 
@@ -225,7 +268,7 @@ taking its whole length.
    * - ``a_crd_link_down``
      - no credit message once the link has been down for 3 cycles
    * - ``a_out_credit``
-     - an output never sends a header that its credits for the pool do not cover
+     - an output never sends a header that its credits for the pool do not cover; a reserved count stops at 9, as the router discards an excess
    * - ``a_out_credits_back``
      - at quiescence an output holds at least as many credits as it held at any time since the link came up
    * - ``a_out_no_interleave``
@@ -297,8 +340,8 @@ legal.
      - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set, then headers naming an open bank
      - every containment reason, re-stamp, escalation filter
    * - ``reconfig``
-     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: port disable and enable, role change to disabled, table rewrite and commit in both banks, link drops; longest input stall reported
-     - commits and mask changes under traffic
+     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes, three VC remaps including a class 0 level and its remap back). Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall and the discards per reason
+     - commits, mask and role changes, class modes and remaps under traffic
    * - ``order_disable``
      - ordering case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (A) stops in the router. X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. A must leave before C, both through X or the other candidate, every packet once, and ``ROUTE_VERSION`` must have grown by exactly 2
      - mask change and commit while a class 0 packet waits for an unusable port
@@ -308,11 +351,64 @@ legal.
    * - ``throughput``
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
      - accepted throughput
+   * - ``regmap``
+     - before bring-up: the reset value of every register of every port, every per-port counter and total, byte addresses, DECERR on holes in every range, on per-port addresses of ports at or above RADIX and on writes of read-only registers, field widths, strobes, the ``CLASS_MODE``, ``STATS_CTRL``, map and ``RCF_CMD`` refusals with their status codes. After bring-up: for each ``IRQ_STATUS`` source (overflow, framing, link change, remap abort, done, credit excess) the event is caused, then the line is compared with the status and enable bits with its bit masked, enabled alone, with the others enabled, after a clear without its byte strobe and after the clear; ``LINK_EVENT``, ``CRD_EXCESS``, ``EPOCH_SEEN`` and ``ERR_CAPTURE``, the lowest port captured when errors meet in one cycle
+     - every register, every interrupt source and line
+   * - ``stats_drops``
+     - one packet per input with every header in the same cycle, four times: no route everywhere, mixed reasons (no route, hop limit, misroute), bad CRC everywhere, and the only route switched off; then 60 unroutable one-flit packets per input, a drop per cycle on every port; counters read back at the end
+     - four events per port per cycle, every port at once
+   * - ``stats_atomic``
+     - a full-rate flow into one input and an unroutable packet every cycle at another; 120 reads of ``CNT_FLIT_IN`` (low word first), each between the pin tally 4 cycles before its address handshake and the tally at its data handshake; a clear of the port under traffic, after which reads lie between the counts since the clear's response and since its address
+     - the read rule of the Statistics section, clear under traffic
+   * - ``crd_excess``
+     - a reserved message of one credit when VC 3 holds 9, then 14 one-flit packets with the credits held (a tenth reserved packet would overflow the link model); a shared excess after ``PORT_DS_POOL`` is set to the real size; a reserved message for a VC outside the peer's reserved set. Counter, ``CRD_EXCESS0``, ``IRQ_STATUS`` bit 5, ``rvr_irq_error`` and ``ERR_CAPTURE`` are checked
+     - credit excess, reserved, shared and outside the set
+   * - ``crd_linkdown``
+     - a credit message in the cycle the router first sees the link low, reserved at the limit and shared, with the link idle and with a packet half sent; afterwards the credits are held and the router may use only the advertisement; no ``CRD_EXCESS``
+     - corner case: credit return in the same cycle as a link-down event
+   * - ``epoch_mid``
+     - 9-flit class 0 packets back to back from one input while six commits swap the flow between two ports; at least one commit must land between a header and its tail on the input pins; every packet whole, once, on a port of one bank, in order
+     - corner case: epoch commit between a packet's header and tail
+   * - ``linkdrop_half``
+     - the output link falls once 4 flits of a 9-flit packet have left, then with six more packets for that output queued; exactly one ``DROP_LINKDOWN`` for the single packet, the next packet leaves after the advertisement
+     - corner case: link drop while the output holds half a packet
+   * - ``remap_buffered``
+     - class 0 packets buffered toward a port whose credits are held, remap of class 0 level 0 to VC 3 with the old VC kept busy at the peer: every class 0 header on VC 3 fenced with the old VC; remap back before the new VC has drained (fence VC becomes 3); no fence once both have drained; a remap that meets a link drop (``DONE`` or ``PEER``), fenced headers after the link returns
+     - corner case: VC remap with packets of that class buffered, remap back before drain, remap meeting a link drop
+   * - ``reset_regs``
+     - reset in mid-traffic, a per-port counter read as the first access after the release, every reset value again, a second reset with a write as the first access, bring-up and traffic
+     - reset alone, in mid-traffic, first access after it
+   * - ``remap_chain``
+     - review case C1: a level moved from a to VC 3 while a is kept busy at the peer, ``PORT_RCF`` shows the fence, a second move to VC 6 is refused with ``FENCE``, the move back to a is accepted
+     - remap while a fence is pending
+   * - ``remap_reuse``
+     - review case C2: with the fence on a pending, class 0 level 1 and class 1 level 1 onto a are refused with ``FENCE``, then accepted once a has drained
+     - another level onto a fence VC
+   * - ``remap_abort``
+     - review cases C4 and C11: a remap of class 1 level 0 over three ports, the last with a packet stuck in progress because its upstream stopped after three flits, ``QUIESCE_BOUND`` 64: ``ABORT`` at that port, ``RCF_DONE0`` lists the first two, the aborted port's map unchanged, abort interrupt; the packet finishes when its upstream resumes
+     - abort in a walk, no rollback
+   * - ``remap_drain``
+     - review cases C7 and D6: class 0 level 0 remapped and remapped back on a link with the 513-cycle credit delay under 0.8 load; both ``DONE``, order kept, fenced headers counted
+     - remap on a long link under load
+   * - ``map_write_link_down``
+     - review case C8: with link enable clear and the peer showing the old VC busy, a ``PORT_VC_MAP`` write moving class 0 level 0 off it is refused, then accepted once the peer's bit is set
+     - map write against a VC the peer still holds
+   * - ``role_change_c0``
+     - review case C6: a class 0 packet held toward X, X changes role between local and global, ``ROUTE_VERSION`` grows by one, the next packet of the flow must leave after the held one
+     - role change of a usable port
+   * - ``disable_only_route``
+     - a destination whose only route is switched off under 0.5 load: every packet to it is ``DROP_DISABLED``, delivered again after the enable; an entry with a switched-off local port and a terminal port toward another router gives ``DROP_NOROUTE``, because not every valid candidate is switched off
+     - the containment rule for switched-off ports
+   * - ``epoch_seen``
+     - review cases S4 and C9: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
+     - epoch flags
 
 ``make test-top`` builds RADIX 4, 16 and 64 and runs every test above but
 ``throughput`` at RADIX 4 and 16 on seed 1, ``basic`` at RADIX 64 as the smoke
 test, and the link model self-test. A run passes when it prints ``PASS`` and
-exits with status 0. ``TOP_SEED`` changes the seed.
+exits with status 0. A run named in ``TOP_XFAIL`` in ``dv/top/top.mk`` still
+runs and prints its result, but a failure there does not fail the target,
+because it is listed in ``doc/known_issues.rst``. ``TOP_SEED`` changes the seed.
 
 Measured figures
 ----------------
@@ -335,8 +431,12 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 822 cycles at RADIX 16 (missed), 163 cycles at RADIX 4
-     - ``top-run-r16-reconfig`` and ``top-run-r4-reconfig``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
+     - not measured with the 20-operation scripts; the earlier partial script gave 822 cycles at RADIX 16 (missed) and 163 at RADIX 4
+     - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
+   * - packets lost in the reconfiguration script
+     - none but ``DROP_DISABLED``, each counted
+     - not measured
+     - as above; the run prints the discards per reason
 
 Results
 -------
@@ -369,12 +469,17 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
      - not run, the RADIX 64 binary was not built (see known issues)
    * - ``make throughput``
      - not run, as above
+   * - the 18 tests of ``rvr_tb_tests_ctrl.svh`` and ``reconfig`` with the 20-operation scripts, at RADIX 4 and 16
+     - not run; Verilator lint of the testbench at RADIX 4 is clean, the build did not finish on the shared machine
 
 Planned cases for units not built
 ---------------------------------
 
 These cases come from the design review and the ordering model. Their rules
-are in the microarchitecture, and each becomes a test when its unit is built.
+are in the microarchitecture, and each becomes a test when its unit is built. S2 and D3 are
+now written as ``remap_drain`` and ``remap_buffered``, D4 as the link-drop part
+of ``remap_buffered``, D5 as ``fence_input`` and S4 as ``epoch_seen``, none of
+them run yet.
 
 .. list-table::
    :header-rows: 1
@@ -413,20 +518,20 @@ Known issues
      - reason
    * - RADIX 64 figures not measured
      - the Verilator build of the RADIX 64 testbench did not finish: its C++ compile ran out of memory at three jobs and had not completed after 25 minutes, so ``make throughput`` and ``top-run-r64-basic`` have no result yet
-   * - reconfiguration stall limit missed at RADIX 16
-     - one input waited 822 cycles with packets queued (limit 256); whether the reconfiguration or credit back-pressure under 80% uniform load causes it has not been analysed; the run prints the figure and does not fail
-   * - class mode changes not built
-     - ``class_mode`` lines write the register, routing stays deterministic as the interface states for this release
-   * - VC remap under traffic not built
-     - ``vc_remap`` lines are parsed and skipped; the VC-empty vector the link models drive is therefore not yet used by any test
+   * - new tests not simulated
+     - the tests of ``rvr_tb_tests_ctrl.svh`` and the new ``reconfig`` checks pass Verilator lint but have not been run, because the testbench build did not finish on the shared machine; they are listed in ``TOP_XFAIL`` because the RTL of this tree lacks the registers they use
+   * - reconfiguration stall limit
+     - ``reconfig`` fails when an input waits over 256 cycles; the earlier partial script gave 822 cycles at RADIX 16 and the cause has not been analysed
+   * - class modes 2 and 3
+     - ``class_mode`` lines with UGAL or Valiant are written but listed as not built, because the model does not predict non-minimal routes
    * - adaptive routing target not tested
      - UGAL is not in this release
    * - single-VC reach at the full round trip not measured
      - no test streams one VC at a 513-cycle credit delay yet
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
-   * - interrupt pins not checked
-     - the tests read ``IRQ_STATUS`` and ``ERR_CAPTURE``; the ``rvr_irq_*`` lines are not compared with them
+   * - interrupt lines sampled
+     - ``regmap`` compares the ``rvr_irq_*`` lines with the status and enable bits at sampled points for every source; there is no cycle-by-cycle check
    * - disabled role as an input not tested
      - the interface does not say how an input with the disabled role treats arriving packets, so no test sends to one
    * - output credit check at quiescence is weak

@@ -138,9 +138,11 @@ module rvr_link_bfm
   task automatic link_step();
     bit tx_mid = 0;
     bit rx_mid = 0;
+    bit rx_at = 0;
     for (int v = 0; v < VCS; v++) begin
       if (tx_pkt[v] != null && tx_next[v] > 0) tx_mid = 1;
       if (rx_busy[v]) rx_mid = 1;
+      if (rx_busy[v] && rx_count[v] == ctl.drop_after_flits) rx_at = 1;
     end
     up_next = link_up;
     if (!link_en) begin
@@ -152,7 +154,7 @@ module rvr_link_bfm
       up_count = 0;
     end else if (link_up && ctl.drop_pending &&
                  (ctl.drop_mode == 0 || (ctl.drop_mode == 1 && tx_mid) ||
-                  (ctl.drop_mode == 2 && rx_mid))) begin
+                  (ctl.drop_mode == 2 && rx_mid) || (ctl.drop_mode == 3 && rx_at))) begin
       ctl.drop_pending = 0;
       down_hold = ctl.drop_cycles;
       up_next = 0;
@@ -347,10 +349,35 @@ module rvr_link_bfm
     if (tx_next[v] >= tx_flits(p)) begin
       if (p.frame == FRAME_EARLY_TAIL) sb.on_cut(p, p.frame_at + 1);
       if (p.frame == FRAME_HEADER_EARLY) sb.on_cut(p, p.frame_at);
-      if (p.frame == FRAME_STRAY || p.frame == FRAME_BAD_LENGTH) sb.on_stray(p.stray_flits);
+      if (p.frame == FRAME_STRAY || p.frame == FRAME_BAD_LENGTH) begin
+        sb.on_stray(p.stray_flits);
+        sb.on_stray_port(PORT, p.stray_flits, p.frame == FRAME_BAD_LENGTH);
+      end
       tx_pkt[v] = null;
       ctl.tx_packets++;
     end
+  endtask
+
+  // Fence bits of an output header: class 0 only, on a port that has had a
+  // remap, naming another VC below 12. They are checked here and cleared
+  // before the scoreboard compares the routing word.
+  task automatic fence_check(int v);
+    bit [31:0] rw = hdr_rw(out_flit_data);
+    int fence_vc = int'(rw[RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS]);
+    if (!rw[RW_FENCE_BIT]) begin
+      if (fence_vc != 0)
+        tb_error($sformatf("port %0d VC %0d: fence VC %0d without the fence bit", PORT, v, fence_vc));
+      return;
+    end
+    ctl.fence_headers++;
+    ctl.fence_vc_last = fence_vc;
+    if (hdr_class(out_flit_data) != 0)
+      tb_error($sformatf("port %0d VC %0d: fence bit on a class %0d header", PORT, v,
+                         hdr_class(out_flit_data)));
+    if (fence_vc == v || fence_vc >= VCS)
+      tb_error($sformatf("port %0d VC %0d: fence VC %0d", PORT, v, fence_vc));
+    if (!model.port_remapped(PORT))
+      tb_error($sformatf("port %0d VC %0d: fence bit on a port that had no remap", PORT, v));
   endtask
 
   // one flit from the router output, checked against the downstream buffer
@@ -396,6 +423,7 @@ module rvr_link_bfm
                    ));
         held_shr += len;
       end
+      fence_check(v);
       vc_out[v] += len;
       rx_busy[v]  = 1;
       rx_len[v]   = len;
@@ -409,6 +437,10 @@ module rvr_link_bfm
     if (out_flit_pool != rx_pool[v])
       tb_error($sformatf("port %0d VC %0d: pool bit changes inside a packet", PORT, v));
     rx_flit[v][rx_count[v]] = out_flit_data;
+    if (out_flit_head) begin
+      rx_flit[v][0][HDR_RW_LSB+RW_FENCE_BIT] = 1'b0;
+      rx_flit[v][0][HDR_RW_LSB+RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = '0;
+    end
     rx_count[v]++;
     free_line.push_back('{cycle + ctl.crd_delay, v, rx_pool[v]});
     if (rx_count[v] < rx_len[v] && out_flit_tail)
@@ -465,7 +497,31 @@ module rvr_link_bfm
     int k;
     bit sent = 0;
     out_crd_valid <= 0;
+
+    // a message in the very cycle in which the router first sees the link low
+    if (link_up && !up_next && ctl.fall_crd_req) begin
+      ctl.fall_crd_req  = 0;
+      ctl.fall_crd_sent++;
+      out_crd_valid <= 1;
+      out_crd_vc <= ctl.fall_crd_vc[VC_BITS-1:0];
+      out_crd_pool <= ctl.fall_crd_pool;
+      out_crd_count <= ctl.fall_crd_count[CRD_COUNT_BITS-1:0];
+      return;
+    end
     if (!link_up || !up_next) return;
+
+    // one message too many, sent once the router holds every credit of the pool
+    if (ctl.excess_req && adv_queue.size() == 0 &&
+        (ctl.excess_pool == POOL_SHARED ? (held_shr == 0 && pend_shr == 0) :
+         (held_rsv[ctl.excess_vc] == 0 && pend_rsv[ctl.excess_vc] == 0 && !rx_busy[ctl.excess_vc]))) begin
+      ctl.excess_req  = 0;
+      ctl.excess_sent++;
+      out_crd_valid <= 1;
+      out_crd_vc <= ctl.excess_vc[VC_BITS-1:0];
+      out_crd_pool <= ctl.excess_pool;
+      out_crd_count <= ctl.excess_count[CRD_COUNT_BITS-1:0];
+      return;
+    end
     if (adv_queue.size() > 0) begin
       crd_msg_t m = adv_queue.pop_front();
       out_crd_valid <= 1;

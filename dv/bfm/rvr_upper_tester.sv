@@ -196,6 +196,7 @@ module rvr_upper_tester
   // port configuration as software writes it
   task automatic port_cfg(int p, int role, bit enable, bit link_en, int slot);
     bit was = model.enable[p] && model.role[p] != ROLE_DISABLED && model.link_up[p];
+    int old_role = model.role[p];
     bit now;
     wr(port_reg(p, PREG_CFG),
        (32'(role) << CFG_ROLE_LSB) | (32'(enable) << CFG_ENABLE_BIT) |
@@ -205,7 +206,7 @@ module rvr_upper_tester
     model.link_en[p] = link_en;
     model.slot[p] = slot;
     now = model.enable[p] && model.role[p] != ROLE_DISABLED && model.link_up[p];
-    if (was != now) begin
+    if (was != now || (was && now && role != old_role)) begin
       model.mask_changed();
       model.route_version = (model.route_version + 1) % 256;
     end
@@ -298,6 +299,119 @@ module rvr_upper_tester
   task automatic read_all_evt(output longint unsigned totals[EVT_CODES]);
     totals[0] = 0;
     for (int e = 1; e < EVT_CODES; e++) read_evt(e, totals[e]);
+  endtask
+
+  // per-port statistics counters, low word first
+  localparam [15:0] CNT_BLOCK_BASE = 16'h4000;
+  localparam integer CNT_BLOCK_STRIDE = 256;
+
+  function automatic logic [15:0] cnt_reg(int p, int offset);
+    return CNT_BLOCK_BASE + 16'(p * CNT_BLOCK_STRIDE) + 16'(offset);
+  endfunction
+
+  task automatic read_cnt(int p, int offset, output longint unsigned value);
+    logic [31:0] lo, hi;
+    rd(cnt_reg(p, offset), lo);
+    rd(cnt_reg(p, offset) + 16'd4, hi);
+    value = {hi, lo};
+  endtask
+
+  // VC remap through the reconfiguration registers
+  localparam [15:0] RCF_CMD_ADDR = 16'h0080;
+  localparam [15:0] RCF_PORTS0_ADDR = 16'h0084;
+  localparam [15:0] RCF_PORTS1_ADDR = 16'h0088;
+  localparam [15:0] RCF_STATUS_ADDR = 16'h008C;
+  localparam integer RCF_DONE = 1;
+  localparam integer RCF_ABORT = 2;
+  localparam integer RCF_BUSY = 3;
+  localparam integer RCF_BAD_ARG = 4;
+  localparam integer RCF_LEVEL = 5;
+  localparam integer RCF_PEER = 6;
+  localparam integer RCF_FENCE = 7;
+
+  int remaps_done;
+  int remaps_aborted;
+  int remaps_refused;
+  int remap_timeouts;
+
+  // the check a remap command must fail first, from the model (0 none)
+  function automatic int remap_refusal(bit [63:0] ports, int entry, int vc, output int port);
+    port = 0;
+    if (ports == '0 || entry >= VCS || vc >= VCS) return RCF_BAD_ARG;
+    for (int p = 0; p < RADIX; p++) begin
+      if (!ports[p]) continue;
+      for (int e = 0; e < VCS; e++)
+        if (e % LEVELS != entry % LEVELS && model.vc_map[p][e] == vc) begin
+          port = p;
+          return RCF_LEVEL;
+        end
+    end
+    for (int p = 0; p < RADIX; p++)
+      if (ports[p] && (!model.link_up[p] || !port_ctl(p).ds_rsv_set[vc])) begin
+        port = p;
+        return RCF_PEER;
+      end
+    return 0;
+  endfunction
+
+  // Writes the port list and the command, waits for the walk to end and
+  // updates the model's maps for the ports that swapped.
+  // With meet_drop set, a link may fall around the command, so either a
+  // PEER refusal or an accepted walk is allowed.
+  // expect_code overrides the model's refusal (0 accepted), for the fence
+  // rules, whose state the model does not follow.
+  task automatic remap(bit [63:0] ports, int entry, int vc, output int status, output int port,
+                       input int limit = 20000, input bit meet_drop = 0, input int expect_code = -1,
+                       input int expect_port = 0);
+    logic [31:0] data;
+    logic [1:0] resp;
+    bit lost;
+    for (int p = RADIX; p < 64; p++) ports[p] = 0;
+    if (expect_code < 0) expect_code = remap_refusal(ports, entry, vc, expect_port);
+    wr(RCF_PORTS0_ADDR, ports[31:0]);
+    wr(RCF_PORTS1_ADDR, ports[63:32]);
+    // packets may take the new VC as soon as the command is in
+    if (expect_code == 0)
+      for (int p = 0; p < RADIX; p++) if (ports[p]) model.remap_seen(p, model.vc_map[p][entry], vc);
+    transfer(1, RCF_CMD_ADDR, 32'h1 | (32'(entry) << 8) | (32'(vc) << 16), 4'hF, data, resp, lost);
+    if (meet_drop && resp == AXI_RESP_SLVERR) expect_code = RCF_PEER;
+    else if (resp !== (expect_code == 0 ? AXI_RESP_OKAY : AXI_RESP_SLVERR))
+      tb_error($sformatf("RCF_CMD entry %0d VC %0d: %s, model expects %s", entry, vc,
+                         resp_name(resp), expect_code == 0 ? "OKAY" : "SLVERR"));
+    if (expect_code != 0) begin
+      rd(RCF_STATUS_ADDR, data);
+      status = int'(data[7:4]);
+      port = int'(data[13:8]);
+      remaps_refused++;
+      if (status != expect_code || (port != expect_port && !meet_drop))
+        tb_error($sformatf("remap entry %0d to VC %0d refused with status %0d port %0d, expected %0d port %0d",
+                           entry, vc, status, port, expect_code, expect_port));
+      return;
+    end
+    data = 32'h1;
+    for (int i = 0; i < limit && data[0]; i += 8) begin
+      repeat (8) @(posedge clk);
+      rd(RCF_STATUS_ADDR, data);
+    end
+    status = int'(data[7:4]);
+    port = int'(data[13:8]);
+    if (data[0]) begin
+      remap_timeouts++;
+      tb_error($sformatf("remap entry %0d to VC %0d still busy after %0d cycles", entry, vc, limit));
+      return;
+    end
+    if (status != RCF_DONE && status != RCF_ABORT)
+      tb_error($sformatf("remap entry %0d to VC %0d ended with status %0d", entry, vc, status));
+    if (status == RCF_DONE) remaps_done++;
+    else remaps_aborted++;
+    for (int p = 0; p < RADIX; p++) begin
+      int from;
+      if (!ports[p]) continue;
+      if (status == RCF_ABORT && p >= port) break;
+      from = model.vc_map[p][entry];
+      model.vc_map[p][entry] = vc[3:0];
+      model.remap_seen(p, from, vc);
+    end
   endtask
 
   // Reconfiguration scripts: one command per line, '#' starts a comment.
@@ -418,7 +532,9 @@ module rvr_upper_tester
         rd(REG_CLASS_MODE, modes);
         modes[2*words[1].atoi()+:2] = words[2].atoi();
         wr(REG_CLASS_MODE, modes);
-        mark_not_built({line, " (mode stored, routing stays deterministic)"});
+        model.class_mode[words[1].atoi()] = words[2].atoi();
+        if (words[2].atoi() > MODE_MIN_ADAPTIVE)
+          mark_not_built({line, " (non-minimal modes are not predicted by the model)"});
       end
       "class_bias": begin
         logic [31:0] bias;
@@ -427,7 +543,15 @@ module rvr_upper_tester
         wr(REG_CLASS_BIAS, bias);
       end
       "quiesce_bound": wr(REG_QUIESCE_BOUND, words[1].atoi());
-      "vc_remap": mark_not_built(line);
+      "vc_remap": begin
+        int status;
+        int at;
+        bit [63:0] ports = '0;
+        ports[words[1].atoi()] = 1'b1;
+        remap(ports, words[2].atoi(), words[3].atoi(), status, at);
+        tb_note($sformatf("script: remap port %s entry %s to VC %s, status %0d", words[1], words[2],
+                          words[3], status));
+      end
       "rsv_vc": set_rsv_vc(words[1].atoi(), words[2].atohex());
       default: tb_error($sformatf("%s:%0d: unknown command %s", path, line_no, cmd));
     endcase

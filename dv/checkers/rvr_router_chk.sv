@@ -207,6 +207,8 @@ module rvr_router_chk #(
             if (rvr_out_crd_pool[p]) out_shr = out_shr + ocrd_count;
             else if (ocrd_vc < VCS) out_rsv[ocrd_vc] = out_rsv[ocrd_vc] + ocrd_count;
           end
+          // an excess is discarded by the router, so the count stops at the limit
+          for (int i = 0; i < VCS; i++) if (out_rsv[i] > MAX_PKT) out_rsv[i] = MAX_PKT;
           if (rvr_out_flit_valid[p] && out_vc < VCS) begin
             if (rvr_out_flit_head[p]) begin
               if (out_busy[out_vc]) out_err = 1;

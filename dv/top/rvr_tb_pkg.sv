@@ -263,6 +263,30 @@ package rvr_tb_pkg;
       table_change_cycle = cycle;
     endfunction
 
+    // VC remaps: a remapped level may leave on its old or its new VC while
+    // the walk runs, so the pair is accepted for the rest of the test
+    bit [VCS-1:0] vc_alias[MAX_PORTS][VCS];
+
+    function bit vc_ok(int p, int predicted, int got);
+      if (predicted == got) return 1;
+      if (predicted >= VCS || got >= VCS) return 0;
+      return vc_alias[p][predicted][got];
+    endfunction
+
+    function void remap_seen(int p, int from_vc, int to_vc);
+      vc_alias[p][from_vc][to_vc] = 1;
+      vc_alias[p][to_vc][from_vc] = 1;
+    endfunction
+
+    function bit port_remapped(int p);
+      for (int v = 0; v < VCS; v++) if (vc_alias[p][v] != '0) return 1;
+      return 0;
+    endfunction
+
+    function bit switched_off(int p);
+      return !enable[p] || role[p] == ROLE_DISABLED;
+    endfunction
+
     function bit usable(int p);
       return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p];
     endfunction
@@ -391,6 +415,18 @@ package rvr_tb_pkg;
         pr.n++;
       end
       if (pr.n == 0) pr.kind = EVT_DROP_NOROUTE;
+
+      // no route, and every valid candidate below RADIX is on a switched-off port
+      if (pr.n == 0) begin
+        bit any = 0;
+        bit all_off = 1;
+        for (int k = 0; k < ncand; k++)
+          if (cand_valid[k] && cand_port[k] < radix) begin
+            any = 1;
+            if (!switched_off(cand_port[k])) all_off = 0;
+          end
+        if (any && all_off) pr.kind = EVT_DROP_DISABLED;
+      end
       return pr;
     endfunction
   endclass
@@ -411,6 +447,27 @@ package rvr_tb_pkg;
     int ds_buf_flits;
     bit [VCS-1:0] ds_rsv_set;
     bit tx_enable;
+
+    // protocol faults toward the router output: one extra credit message
+    // when every credit of the pool is home, and a message in the cycle of a
+    // link fall
+    bit excess_req;
+    bit excess_pool;
+    int excess_vc;
+    int excess_count;
+    int excess_sent;
+    bit fall_crd_req;
+    bit fall_crd_pool;
+    int fall_crd_vc;
+    int fall_crd_count;
+    int fall_crd_sent;
+
+    // drop while receiving, once the packet has this many flits out (mode 3)
+    int drop_after_flits;
+
+    // fence bits seen on output headers (class 0 only, routing word bits 29:25)
+    int fence_headers;
+    int fence_vc_last;
 
     // link drop requests: mode 0 at once, 1 while sending a packet, 2 while receiving one
     int drop_cycles;
@@ -436,6 +493,8 @@ package rvr_tb_pkg;
 
     function new(int p);
       port = p;
+      drop_after_flits = -1;
+      excess_vc = 0;
       gap_pct = 0;
       interleave = 1;
       crd_delay = 0;
@@ -615,12 +674,13 @@ package rvr_tb_pkg;
       int k;
       rvr_route_pred pr;
       for (k = 0; k < p.cand_n; k++)
-      if (p.cand_port[k] == port && p.cand_vc[k] == vc && p.cand_rw[k] == rw) return 1;
+      if (p.cand_port[k] == port && model.vc_ok(port, p.cand_vc[k], vc) && p.cand_rw[k] == rw)
+        return 1;
       if (!stable(p)) begin
         for (int b = 0; b < BANKS; b++) begin
           pr = model.predict(p.flit[0], p.src_port, 1, b);
           k  = pr.find(port);
-          if (k >= 0 && pr.vc[k] == vc && pr.rw[k] == rw) begin
+          if (k >= 0 && model.vc_ok(port, pr.vc[k], vc) && pr.rw[k] == rw) begin
             p.relaxed_route = 1;
             return 1;
           end
@@ -702,6 +762,7 @@ package rvr_tb_pkg;
 
       count_events(p, exp_evt);
       if (p.corrupt_crc && p.cut_at < 0) exp_evt[EVT_STOMP_CRC]++;
+      port_count(p);
       live.delete(p.id);
     endfunction
 
@@ -723,8 +784,34 @@ package rvr_tb_pkg;
       p.tail_only_lost = tail_only;
     endfunction
 
+    // Per-port expectations for the statistics counters, kept beside the
+    // totals. Events of delivered packets count against their input port.
+    int port_evt[MAX_PORTS][EVT_CODES];
+    longint unsigned port_bad_headers[MAX_PORTS];
+
+    function void port_count(rvr_packet p);
+      int counts[EVT_CODES];
+      for (int e = 0; e < EVT_CODES; e++) counts[e] = 0;
+      count_events(p, counts);
+      if (p.corrupt_crc && p.cut_at < 0) counts[EVT_STOMP_CRC]++;
+      for (int e = 0; e < EVT_CODES; e++) port_evt[p.src_port][e] += counts[e];
+    endfunction
+
+    function void on_stray_port(int port, int flits, bit header);
+      port_evt[port][EVT_FRAMING] += flits;
+      if (header) port_bad_headers[port]++;
+    endfunction
+
+    function void port_reset();
+      for (int q = 0; q < MAX_PORTS; q++) begin
+        port_bad_headers[q] = 0;
+        for (int e = 0; e < EVT_CODES; e++) port_evt[q][e] = 0;
+      end
+    endfunction
+
     // a router reset loses every packet inside and clears the totals
     function void on_reset();
+      port_reset();
       reset_losses += live.size();
       live.delete();
       last_seq.delete();
@@ -763,8 +850,8 @@ package rvr_tb_pkg;
         end
         case (p.kind)
           EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: expect_fixed[p.kind]++;
-          EVT_DROP_NOROUTE: begin
-            if (stable(p)) expect_fixed[EVT_DROP_NOROUTE]++;
+          EVT_DROP_NOROUTE, EVT_DROP_DISABLED: begin
+            if (stable(p)) expect_fixed[p.kind]++;
             else flex++;
           end
           default: begin

@@ -3,6 +3,7 @@
 localparam integer OWN_GROUP = 37;
 localparam integer OWN_ROUTER = 9;
 localparam integer QUIET_CYCLES = 2200;
+localparam integer STALL_LIMIT = 256;
 
 int role_of[RADIX];
 int term_ports[$];
@@ -17,6 +18,7 @@ bit restamp_exact = 1;
 int overflow_port = -1;
 int flit_idle;
 bit order_flow;
+bit write_peer_pools;
 
 always @(posedge clk) begin
   if (in_flit_valid != '0 || out_flit_valid != '0) flit_idle <= 0;
@@ -198,6 +200,10 @@ task automatic setup(bit multi);
   plan_tables(multi);
   if (order_flow) plan_flow();
   for (int p = 0; p < RADIX; p++) ut.port_cfg(p, role_of[p], 1, 0, p % GLOBAL_SLOTS);
+  // the link models have this build's buffer with every VC reserved
+  if (write_peer_pools)
+    for (int p = 0; p < RADIX; p++)
+      ut.wr(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_0000 | 32'(BUF_FLITS - VCS * MAX_PKT));
   write_tables();
   ut.check_bank_status();
   foreach (active_ports[k]) ut.set_link_en(active_ports[k], 1);
@@ -326,15 +332,19 @@ task automatic final_checks(bit exact_restamp, int skip_port);
       tb_error($sformatf("EVT_TOTAL[%0d] = %0d, model expects %0d", e, got[e], expect_fixed[e]));
   end
   begin
-    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN];
-    longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] + flex;
+    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] + got[EVT_DROP_DISABLED];
+    longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] +
+        expect_fixed[EVT_DROP_DISABLED] + flex;
     if (either > most || either + maybe < most ||
-        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]))
+        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]) ||
+        got[EVT_DROP_DISABLED] < longint'(expect_fixed[EVT_DROP_DISABLED]))
       tb_error($sformatf(
-               "DROP_NOROUTE %0d + DROP_LINKDOWN %0d, model expects %0d no-route, %0d either way, %0d of them possibly uncounted",
+               "DROP_NOROUTE %0d + DROP_LINKDOWN %0d + DROP_DISABLED %0d, model expects %0d no-route, %0d disabled, %0d either way, %0d of them possibly uncounted",
                got[EVT_DROP_NOROUTE],
                got[EVT_DROP_LINKDOWN],
+               got[EVT_DROP_DISABLED],
                expect_fixed[EVT_DROP_NOROUTE],
+               expect_fixed[EVT_DROP_DISABLED],
                flex,
                maybe
                ));
@@ -763,8 +773,15 @@ task automatic test_contain();
   ut.bank_cmd(BANK_CMD_CLOSE, 1 - model.active_bank);
 endtask
 
-// software reconfiguration under traffic from a script
+// Software reconfiguration under traffic from a script. Every packet must
+// leave except those whose only route was a switched-off port, each counted
+// as DROP_DISABLED, and no input may wait more than STALL_LIMIT cycles.
 task automatic test_reconfig(string script);
+  longint unsigned got[EVT_CODES];
+  longint unsigned other = 0;
+  int undelivered;
+  int worst = 0;
+  int worst_port = 0;
   randomize_links(0);
   traffic_on = 1;
   fork
@@ -776,20 +793,35 @@ task automatic test_reconfig(string script);
   traffic_on = 0;
   restamp_exact = 0;
   drain();
-  begin
-    int worst = 0;
-    int worst_port = 0;
-    foreach (active_ports[k])
+
+  undelivered = sb.live.size();
+  ut.read_all_evt(got);
+  foreach (active_ports[k])
     if (port_ctl(active_ports[k]).max_stall > worst) begin
       worst = port_ctl(active_ports[k]).max_stall;
       worst_port = active_ports[k];
     end
-    $display(
-        "reconfig: longest input stall %0d cycles at port %0d (limit 256), %0d script lines not built",
-        worst, worst_port, ut.not_built);
-    foreach (ut.not_built_list[i]) $display("  not built: %s", ut.not_built_list[i]);
-    if (worst > 256) $display("reconfig: stall limit missed, %0d cycles against 256", worst);
-  end
+  $display(
+      "reconfig: longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted, %0d script lines not built",
+      worst, worst_port, STALL_LIMIT, ut.remaps_done, ut.remaps_aborted, ut.not_built);
+  $display(
+      "reconfig: %0d packets, %0d not delivered; discards: disabled %0d noroute %0d linkdown %0d misroute %0d hoplimit %0d crc %0d overflow %0d; reroute %0d restamp %0d",
+      sb.injected, undelivered, got[EVT_DROP_DISABLED], got[EVT_DROP_NOROUTE],
+      got[EVT_DROP_LINKDOWN], got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_CRC],
+      got[EVT_DROP_OVERFLOW], got[EVT_REROUTE], got[EVT_RESTAMP]);
+  foreach (ut.not_built_list[i]) $display("  not built: %s", ut.not_built_list[i]);
+  if (worst > STALL_LIMIT)
+    tb_error($sformatf("reconfig: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
+                       STALL_LIMIT));
+  other = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] + got[EVT_DROP_MISROUTE] +
+      got[EVT_DROP_HOPLIMIT] + got[EVT_DROP_CRC] + got[EVT_DROP_OVERFLOW];
+  if (other != 0) tb_error($sformatf("reconfig: %0d packets dropped for a reason other than a switched-off port", other));
+  if (got[EVT_DROP_DISABLED] != longint'(undelivered))
+    tb_error($sformatf("reconfig: %0d packets not delivered, %0d counted as DROP_DISABLED", undelivered,
+                       got[EVT_DROP_DISABLED]));
+  if (ut.remaps_aborted != 0 || ut.remaps_refused != 0)
+    tb_error($sformatf("reconfig: %0d remaps aborted and %0d refused", ut.remaps_aborted,
+                       ut.remaps_refused));
 endtask
 
 // uniform random traffic on every port, accepted throughput over a window
@@ -1059,11 +1091,13 @@ initial begin
   watchdog_on = 1;
   $display("test %s, RADIX %0d, BUF_FLITS %0d", test, RADIX, BUF_FLITS);
   all_active = test == "throughput";
-  order_flow = test == "order_disable" || test == "order_held";
+  order_flow = test == "order_disable" || test == "order_held" || test == "role_change_c0";
   rounds = test == "reset" ? 2 : 1;
+  write_peer_pools = ctrl_test_known(test) || test == "reconfig";
   for (int round = 0; round < rounds; round++) begin
-    if (test != "regs")
-      setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow));
+    if (test != "regs" && !ctrl_no_setup(test))
+      setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow ||
+              ctrl_test_known(test)));
     case (test)
       "regs": test_regs();
       "basic": test_basic(RADIX <= 16 ? RADIX : 4);
@@ -1077,10 +1111,14 @@ initial begin
       "throughput": test_throughput(2000, 20000);
       "order_disable": test_order_disable();
       "order_held": test_order_held();
-      default: tb_error($sformatf("unknown test %s", test));
+      default: ctrl_test(test);
     endcase
   end
-  if (test != "regs") final_checks(restamp_exact, overflow_port);
+  if (test != "regs") begin
+    final_checks(restamp_exact, overflow_port);
+    if (ctrl_test_known(test) || test == "reconfig" || $test$plusargs("PORT_COUNTERS"))
+      port_counter_check(restamp_exact);
+  end
   $display(
       "test %s: %0d packets injected, %0d delivered (%0d stomped), %0d AXI accesses, %0d cycles",
       test, sb.injected, sb.delivered, sb.stomped, ut.accesses, cycle);

@@ -200,6 +200,7 @@ module rvr_tb_top;
   end
 
   `include "rvr_tb_tests.svh"
+  `include "rvr_tb_tests_ctrl.svh"
 
 endmodule
 

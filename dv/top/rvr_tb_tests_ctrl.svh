@@ -1,0 +1,1847 @@
+// Registers, statistics, interrupts, reconfiguration and corner-case tests, included in rvr_tb_top
+
+localparam [15:0] ADDR_HINT_CFG = 16'h0060;
+localparam [15:0] ADDR_OCC_THRESH = 16'h0064;
+localparam [15:0] ADDR_RCF_CMD = 16'h0080;
+localparam [15:0] ADDR_RCF_PORTS0 = 16'h0084;
+localparam [15:0] ADDR_RCF_PORTS1 = 16'h0088;
+localparam [15:0] ADDR_RCF_STATUS = 16'h008C;
+localparam [15:0] ADDR_EPOCH_SEEN = 16'h0090;
+localparam [4:0] PREG_PEER = 5'h14;
+localparam [15:0] CNT_BASE = 16'h4000;
+localparam integer CNT_STRIDE = 256;
+localparam integer OFS_PKT_IN = 'h80;
+localparam integer OFS_FLIT_IN = 'h88;
+localparam integer OFS_PKT_OUT = 'h90;
+localparam integer OFS_FLIT_OUT = 'h98;
+localparam integer IRQ_LINES = 3;
+localparam integer RING = 64;
+
+function automatic logic [15:0] cnt_addr(int p, int offset);
+  return CNT_BASE + 16'(p * CNT_STRIDE) + 16'(offset);
+endfunction
+
+function automatic logic [31:0] occ_thresh_reset();
+  logic [31:0] v = '0;
+  for (int k = 1; k <= 3; k++) v[10*(k-1)+:10] = 10'((k * (BUF_FLITS - 81)) / 4);
+  return v;
+endfunction
+
+// ---------------------------------------------------------------- pin tallies
+
+// What the counters must read, tallied at the pins and cleared by reset or
+// by a counter clear that the test issues while the router is idle.
+longint unsigned pin_pkt_in[RADIX];
+longint unsigned pin_flit_in[RADIX];
+longint unsigned pin_pkt_out[RADIX];
+longint unsigned pin_flit_out[RADIX];
+int pin_heads_down[RADIX];
+int link_falls[RADIX];
+int all_head_cycles;
+bit [RADIX-1:0] link_up_q;
+
+// read bounds of one watched port's flit counters
+int watch_port = -1;
+longint unsigned ring_in[RING];
+longint unsigned watch_base_in;
+longint unsigned ar_cycle;
+longint unsigned aw_cycle;
+longint unsigned b_cycle;
+typedef struct {
+  longint unsigned lower_in;
+  longint unsigned upper_in;
+  longint unsigned ar;
+  longint unsigned r;
+} read_bound_t;
+read_bound_t read_log[$];
+
+task automatic clear_pin_tallies();
+  for (int p = 0; p < RADIX; p++) begin
+    pin_pkt_in[p] = 0;
+    pin_flit_in[p] = 0;
+    pin_pkt_out[p] = 0;
+    pin_flit_out[p] = 0;
+    pin_heads_down[p] = 0;
+    link_falls[p] = 0;
+  end
+endtask
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    clear_pin_tallies();
+    read_log.delete();
+  end else begin
+    int heads;
+    heads = 0;
+    for (int p = 0; p < RADIX; p++) begin
+      if (in_flit_valid[p] && link_up[p]) begin
+        pin_flit_in[p]++;
+        if (in_flit_head[p]) begin
+          pin_pkt_in[p]++;
+          heads++;
+        end
+      end
+      if (out_flit_valid[p]) begin
+        pin_flit_out[p]++;
+        if (out_flit_head[p]) begin
+          pin_pkt_out[p]++;
+          if (!link_up[p]) pin_heads_down[p]++;
+        end
+      end
+      if (link_up_q[p] && !link_up[p]) link_falls[p]++;
+    end
+    if (heads > 0 && heads == active_ports.size()) all_head_cycles++;
+
+    if (watch_port >= 0) begin
+      ring_in[cycle%RING]  = pin_flit_in[watch_port];
+    end
+    if (axi_arvalid && axi_arready) ar_cycle = cycle;
+    if (axi_awvalid && axi_awready) aw_cycle = cycle;
+    if (axi_bvalid && axi_bready) b_cycle = cycle;
+    if (axi_rvalid && axi_rready && watch_port >= 0)
+      read_log.push_back('{ring_in[(ar_cycle-4)%RING], ring_in[cycle%RING], ar_cycle, cycle});
+  end
+  link_up_q <= link_up;
+end
+
+// ---------------------------------------------------------------- interrupt lines
+
+// Each line is the registered OR of its enabled status bits. Checked while
+// nothing can set a status bit, two cycles after the status read.
+localparam [IRQ_BITS-1:0] LINE_ERROR = 6'b100011;
+localparam [IRQ_BITS-1:0] LINE_LINK = 6'b000100;
+localparam [IRQ_BITS-1:0] LINE_RECONFIG = 6'b011000;
+logic [31:0] irq_enable_shadow;
+
+task automatic set_irq_enable(logic [31:0] value);
+  ut.wr(REG_IRQ_ENABLE, value);
+  irq_enable_shadow = value;
+endtask
+
+task automatic check_irq_lines(string what, output logic [31:0] status);
+  logic [IRQ_BITS-1:0] on;
+  ut.rd(REG_IRQ_STATUS, status);
+  repeat (2) @(posedge clk);
+  on = status[IRQ_BITS-1:0] & irq_enable_shadow[IRQ_BITS-1:0];
+  if (irq_error !== |(on & LINE_ERROR) || irq_link !== |(on & LINE_LINK) ||
+      irq_reconfig !== |(on & LINE_RECONFIG))
+    tb_error($sformatf(
+             "%s: lines error %b link %b reconfig %b, IRQ_STATUS %h IRQ_ENABLE %h",
+             what,
+             irq_error,
+             irq_link,
+             irq_reconfig,
+             status,
+             irq_enable_shadow
+             ));
+endtask
+
+// every line low in reset and until the first enable is written
+always @(posedge clk) begin
+  if (!rst_n && (irq_error || irq_link || irq_reconfig))
+    tb_error($sformatf("interrupt line high in reset (%b%b%b)", irq_error, irq_link, irq_reconfig));
+end
+
+// One status bit against its line: set, masked, byte strobe without effect,
+// cleared. The event has already happened.
+task automatic irq_source_check(int bit_index, string name);
+  logic [31:0] status;
+  logic [31:0] one = 32'h1 << bit_index;
+  set_irq_enable(0);
+  check_irq_lines({name, " masked"}, status);
+  if (!status[bit_index]) tb_error($sformatf("IRQ_STATUS bit %0d (%s) not set", bit_index, name));
+  set_irq_enable(one);
+  check_irq_lines({name, " enabled"}, status);
+  set_irq_enable(~one & 32'h3F);
+  check_irq_lines({name, " others enabled"}, status);
+  set_irq_enable(one);
+  ut.wr_strb(REG_IRQ_STATUS, one, 4'b1110, AXI_RESP_OKAY);
+  check_irq_lines({name, " clear without its strobe"}, status);
+  if (!status[bit_index]) tb_error($sformatf("%s cleared by a write without its byte strobe", name));
+  ut.wr(REG_IRQ_STATUS, one);
+  check_irq_lines({name, " cleared"}, status);
+  if (status[bit_index]) tb_error($sformatf("IRQ_STATUS bit %0d (%s) not cleared", bit_index, name));
+  set_irq_enable(0);
+endtask
+
+// ---------------------------------------------------------------- counter readback
+
+// Per-port expectations for the packets still in the scoreboard, on top of
+// what the delivered ones left in sb.port_evt.
+function automatic void expected_port_events(ref int fixed[RADIX][EVT_CODES], ref int flex_in[RADIX],
+                                             output int partial, output int tail_only);
+  partial   = 0;
+  tail_only = 0;
+  for (int p = 0; p < RADIX; p++) begin
+    flex_in[p] = 0;
+    for (int e = 0; e < EVT_CODES; e++) fixed[p][e] = sb.port_evt[p][e];
+  end
+  foreach (sb.live[id]) begin
+    rvr_packet pk = sb.live[id];
+    int s = pk.src_port;
+    int counts[EVT_CODES];
+    for (int e = 0; e < EVT_CODES; e++) counts[e] = 0;
+    sb.count_events(pk, counts);
+    for (int e = 0; e < EVT_CODES; e++) fixed[s][e] += counts[e];
+    if (pk.corrupt_crc && pk.cut_at < 0) fixed[s][EVT_DROP_CRC]++;
+    else if (pk.force_pool >= 0) fixed[s][EVT_DROP_OVERFLOW]++;
+    else if (pk.partial_seen) begin
+      partial++;
+      if (pk.tail_only_lost) tail_only++;
+    end else
+      case (pk.kind)
+        EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: fixed[s][pk.kind]++;
+        EVT_DROP_NOROUTE, EVT_DROP_DISABLED:
+        if (sb.stable(pk)) fixed[s][pk.kind]++;
+        else flex_in[s]++;
+        default: flex_in[s]++;
+      endcase
+  end
+endfunction
+
+function automatic bit nonmin_expected();
+  for (int c = 1; c < CLASSES; c++) if (model.class_mode[c] > MODE_MIN_ADAPTIVE) return 1;
+  return 0;
+endfunction
+
+// Reads every per-port counter and every total at quiescence. Flit and
+// packet counters must equal the pin tallies, event counters the
+// scoreboard's per-port expectation, each total the sum over the ports, and
+// the counts must balance: every header in leaves or is dropped once.
+task automatic check_port_counters(bit exact_restamp);
+  longint unsigned got[RADIX][EVT_CODES];
+  longint unsigned tot[EVT_CODES];
+  longint unsigned v;
+  int fixed[RADIX][EVT_CODES];
+  int flex_in[RADIX];
+  int partial;
+  int tail_only;
+  int heads_down = 0;
+  longint unsigned sum_in = 0;
+  longint unsigned sum_out = 0;
+  longint unsigned bad_headers = 0;
+  longint unsigned dropped = 0;
+  int errors_before = errors;
+  int exact[9] = '{
+      EVT_DROP_CRC,
+      EVT_DROP_OVERFLOW,
+      EVT_DROP_MISROUTE,
+      EVT_DROP_HOPLIMIT,
+      EVT_STOMP_CRC,
+      EVT_STOMP_ARRIVED,
+      EVT_STOMP_FILL,
+      EVT_FRAMING,
+      EVT_RESTAMP
+  };
+  int drop_codes[7] = '{
+      EVT_DROP_CRC,
+      EVT_DROP_OVERFLOW,
+      EVT_DROP_NOROUTE,
+      EVT_DROP_MISROUTE,
+      EVT_DROP_HOPLIMIT,
+      EVT_DROP_LINKDOWN,
+      EVT_DROP_DISABLED
+  };
+
+  expected_port_events(fixed, flex_in, partial, tail_only);
+  for (int p = 0; p < RADIX; p++) begin
+    ut.read_cnt(p, OFS_PKT_IN, v);
+    if (v != pin_pkt_in[p])
+      tb_error($sformatf("port %0d CNT_PKT_IN %0d, %0d headers in at the pins", p, v, pin_pkt_in[p]));
+    sum_in += v;
+    ut.read_cnt(p, OFS_FLIT_IN, v);
+    if (v != pin_flit_in[p])
+      tb_error($sformatf("port %0d CNT_FLIT_IN %0d, %0d flits in at the pins", p, v, pin_flit_in[p]));
+    ut.read_cnt(p, OFS_PKT_OUT, v);
+    if (v != pin_pkt_out[p])
+      tb_error($sformatf("port %0d CNT_PKT_OUT %0d, %0d headers out at the pins", p, v, pin_pkt_out[p]
+               ));
+    sum_out += v;
+    ut.read_cnt(p, OFS_FLIT_OUT, v);
+    if (v != pin_flit_out[p])
+      tb_error($sformatf(
+               "port %0d CNT_FLIT_OUT %0d, %0d flits out at the pins", p, v, pin_flit_out[p]));
+    for (int e = 1; e < EVT_CODES; e++) ut.read_cnt(p, 8 * e, got[p][e]);
+    bad_headers += sb.port_bad_headers[p];
+    heads_down += pin_heads_down[p];
+  end
+  ut.read_all_evt(tot);
+
+  // totals are the sums of the ports
+  for (int e = 1; e < EVT_CODES; e++) begin
+    longint unsigned sum = 0;
+    for (int p = 0; p < RADIX; p++) sum += got[p][e];
+    if (sum != tot[e])
+      tb_error($sformatf("EVT_TOTAL[%0d] = %0d, the ports' CNT_EVT[%0d] add up to %0d", e, tot[e], e,
+                         sum));
+  end
+
+  // each port against the scoreboard
+  for (int p = 0; p < RADIX; p++) begin
+    foreach (exact[i]) begin
+      int e = exact[i];
+      if (e == EVT_RESTAMP && !exact_restamp) continue;
+      if (got[p][e] != longint'(fixed[p][e]))
+        tb_error($sformatf("port %0d CNT_EVT[%0d] = %0d, model expects %0d", p, e, got[p][e],
+                           fixed[p][e]));
+    end
+    if (got[p][EVT_CRD_EXCESS] != longint'(port_ctl(p).excess_sent))
+      tb_error($sformatf("port %0d CNT_EVT[CRD_EXCESS] = %0d, the link model sent %0d excess messages",
+                         p, got[p][EVT_CRD_EXCESS], port_ctl(p).excess_sent));
+    if (!nonmin_expected() && got[p][EVT_NONMIN] != 0)
+      tb_error($sformatf("port %0d CNT_EVT[NONMIN] = %0d with every class minimal", p,
+                         got[p][EVT_NONMIN]));
+    if (got[p][EVT_DROP_NOROUTE] < longint'(fixed[p][EVT_DROP_NOROUTE]) ||
+        got[p][EVT_DROP_DISABLED] < longint'(fixed[p][EVT_DROP_DISABLED]) ||
+        got[p][EVT_DROP_NOROUTE] + got[p][EVT_DROP_DISABLED] >
+        longint'(fixed[p][EVT_DROP_NOROUTE] + fixed[p][EVT_DROP_DISABLED] + flex_in[p]))
+      tb_error($sformatf(
+               "port %0d no-route %0d disabled %0d, model expects %0d and %0d with %0d either way",
+               p,
+               got[p][EVT_DROP_NOROUTE],
+               got[p][EVT_DROP_DISABLED],
+               fixed[p][EVT_DROP_NOROUTE],
+               fixed[p][EVT_DROP_DISABLED],
+               flex_in[p]
+               ));
+    if (link_falls[p] == 0 && got[p][EVT_DROP_LINKDOWN] != 0)
+      tb_error($sformatf("port %0d counts %0d DROP_LINKDOWN, its link never fell", p,
+                         got[p][EVT_DROP_LINKDOWN]));
+  end
+
+  // every header in leaves or is dropped once; a packet cut at an output
+  // counts both as sent and as DROP_LINKDOWN
+  foreach (drop_codes[i]) dropped += tot[drop_codes[i]];
+  begin
+    longint signed twice = longint'(sum_out + dropped) - longint'(sum_in - bad_headers);
+    if (twice < longint'(partial - tail_only - heads_down) || twice > longint'(partial + heads_down))
+      tb_error($sformatf(
+               "packets in %0d (less %0d bad headers), out %0d, dropped %0d: %0d counted twice, %0d to %0d expected",
+               sum_in,
+               bad_headers,
+               sum_out,
+               dropped,
+               twice,
+               partial - tail_only - heads_down,
+               partial + heads_down
+               ));
+    $display(
+        "counters: %0d packets in, %0d out, %0d dropped (crc %0d overflow %0d noroute %0d misroute %0d hoplimit %0d linkdown %0d disabled %0d), %0d bad headers, excess %0d, %s",
+        sum_in, sum_out, dropped, tot[EVT_DROP_CRC], tot[EVT_DROP_OVERFLOW],
+        tot[EVT_DROP_NOROUTE], tot[EVT_DROP_MISROUTE], tot[EVT_DROP_HOPLIMIT],
+        tot[EVT_DROP_LINKDOWN], tot[EVT_DROP_DISABLED], bad_headers, tot[EVT_CRD_EXCESS],
+        errors == errors_before ? "match" : "MISMATCH");
+  end
+endtask
+
+// ---------------------------------------------------------------- helpers
+
+function automatic rvr_packet unroutable_packet(int src, int len = 1);
+  rvr_packet p = gen_packet(src, -1, len);
+  p.flit[0][HDR_GROUP_LSB+:HDR_GROUP_BITS] = (OWN_GROUP + 600) % GROUPS;
+  p.seal();
+  return p;
+endfunction
+
+task automatic wait_idle(int limit = 20000);
+  for (int i = 0; i < limit; i++) begin
+    if (!links_busy() && flit_idle > 64) return;
+    @(posedge clk);
+  end
+  tb_error("router not idle");
+endtask
+
+task automatic wait_link_state(int p, bit up, int limit = 3000);
+  for (int i = 0; i < limit && port_ctl(p).up != up; i++) @(posedge clk);
+  if (port_ctl(p).up != up) tb_error($sformatf("port %0d link did not go %s", p, up ? "up" : "down"));
+endtask
+
+// link_en off and on again, with a change of the port's input or peer
+// registers in between
+task automatic relink(int p, logic [15:0] addr = '0, logic [31:0] data = '0);
+  ut.set_link_en(p, 0);
+  wait_link_state(p, 0);
+  repeat (8) @(posedge clk);
+  if (addr != '0) ut.wr(addr, data);
+  ut.set_link_en(p, 1);
+  wait_link_state(p, 1);
+  repeat (40) @(posedge clk);
+endtask
+
+// ---------------------------------------------------------------- register map
+
+int area_errors;
+string area_name;
+
+function automatic void area(string name);
+  if (area_name != "")
+    $display("regmap: %-28s %s (%0d errors)", area_name, errors == area_errors ? "ok" : "FAIL",
+             errors - area_errors);
+  area_name   = name;
+  area_errors = errors;
+endfunction
+
+// reset value of every register, checked before bring-up
+task automatic walk_reset_values(bit links_live);
+  logic [31:0] ports0 = RADIX >= 32 ? '1 : (32'h1 << RADIX) - 1;
+  area("reset values, globals");
+  step_rd(REG_ID, ID_VALUE, '1, AXI_RESP_OKAY, "ID");
+  step_rd(REG_BUILD, 32'(RADIX) | (32'(BUF_FLITS) << 8) | (32'(VCS) << 20), '1, AXI_RESP_OKAY,
+          "BUILD");
+  step_rd(REG_OWN_ID, 0, '1, AXI_RESP_OKAY, "OWN_ID");
+  step_rd(REG_HOP_LIMIT, HOP_LIMIT_RESET, '1, AXI_RESP_OKAY, "HOP_LIMIT");
+  step_rd(REG_QUIESCE_BOUND, QUIESCE_RESET, '1, AXI_RESP_OKAY, "QUIESCE_BOUND");
+  step_rd(REG_CLASS_MODE, 0, '1, AXI_RESP_OKAY, "CLASS_MODE");
+  step_rd(REG_CLASS_BIAS, 0, '1, AXI_RESP_OKAY, "CLASS_BIAS");
+  step_rd(REG_IRQ_STATUS, 0, '1, AXI_RESP_OKAY, "IRQ_STATUS");
+  step_rd(REG_IRQ_ENABLE, 0, '1, AXI_RESP_OKAY, "IRQ_ENABLE");
+  step_rd(REG_ROUTE_VERSION, 0, '1, AXI_RESP_OKAY, "ROUTE_VERSION");
+  step_rd(REG_STATS_CTRL, 0, '1, AXI_RESP_OKAY, "STATS_CTRL reads zero");
+  step_rd(REG_BANK_CMD, 0, '1, AXI_RESP_OKAY, "BANK_CMD reads zero");
+  step_rd(REG_BANK_STATUS, 32'h4, 32'hFF, AXI_RESP_OKAY, "BANK_STATUS");
+  step_rd(REG_TBL_ADDR, 0, '1, AXI_RESP_OKAY, "TBL_ADDR");
+  step_rd(REG_TBL_DATA0, 0, '1, AXI_RESP_OKAY, "TBL_DATA0");
+  step_rd(REG_TBL_DATA1, 0, '1, AXI_RESP_OKAY, "TBL_DATA1");
+  step_rd(REG_TBL_CMD, 0, '1, AXI_RESP_OKAY, "TBL_CMD reads zero");
+  step_rd(REG_ERR_CAPTURE, 0, '1, AXI_RESP_OKAY, "ERR_CAPTURE");
+  step_rd(REG_LINK_EVENT0, 0, '1, AXI_RESP_OKAY, "LINK_EVENT0");
+  step_rd(REG_LINK_EVENT1, 0, '1, AXI_RESP_OKAY, "LINK_EVENT1");
+  step_rd(REG_CRD_EXCESS0, 0, '1, AXI_RESP_OKAY, "CRD_EXCESS0");
+  step_rd(REG_CRD_EXCESS1, 0, '1, AXI_RESP_OKAY, "CRD_EXCESS1");
+  for (int b = 1; b < 4; b++) step_rd(REG_ID + 16'(b), ID_VALUE, '1, AXI_RESP_OKAY, "ID byte address");
+  run_steps();
+
+  area("reset values, adaptive range");
+  step_rd(ADDR_HINT_CFG, 32'h400, '1, AXI_RESP_OKAY, "HINT_CFG");
+  step_rd(ADDR_OCC_THRESH, occ_thresh_reset(), '1, AXI_RESP_OKAY, "OCC_THRESH");
+  run_steps();
+
+  area("reset values, reconfiguration");
+  step_rd(ADDR_RCF_CMD, 0, '1, AXI_RESP_OKAY, "RCF_CMD reads zero");
+  step_rd(ADDR_RCF_PORTS0, 0, '1, AXI_RESP_OKAY, "RCF_PORTS0");
+  step_rd(ADDR_RCF_PORTS1, 0, '1, AXI_RESP_OKAY, "RCF_PORTS1");
+  step_rd(ADDR_RCF_STATUS, 0, '1, AXI_RESP_OKAY, "RCF_STATUS");
+  step_rd(ADDR_EPOCH_SEEN, 0, '1, AXI_RESP_OKAY, "EPOCH_SEEN");
+  run_steps();
+
+  area("reset values, event totals");
+  for (int e = 1; e < EVT_CODES; e++) begin
+    step_rd(REG_EVT_BASE + 16'(8 * e), 0, '1, AXI_RESP_OKAY, "EVT_TOTAL low");
+    step_rd(REG_EVT_BASE + 16'(8 * e + 4), 0, '1, AXI_RESP_OKAY, "EVT_TOTAL high");
+  end
+  run_steps();
+
+  area("reset values, port registers");
+  for (int p = 0; p < RADIX; p++) begin
+    step_rd(ut.port_reg(p, PREG_CFG), 0, '1, AXI_RESP_OKAY, "PORT_CFG");
+    step_rd(ut.port_reg(p, PREG_RSV_VC), 32'hFFF, '1, AXI_RESP_OKAY, "PORT_RSV_VC");
+    step_rd(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_3210, '1, AXI_RESP_OKAY, "PORT_VC_MAP0");
+    step_rd(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_BA98, '1, AXI_RESP_OKAY, "PORT_VC_MAP1");
+    step_rd(ut.port_reg(p, PREG_STATUS), links_live ? 32'h0FFF_0000 : 0, links_live ? 32'hF000_FFFF : '1,
+            AXI_RESP_OKAY, "PORT_STATUS");
+    step_rd(ut.port_reg(p, PREG_PEER), 0, '1, AXI_RESP_OKAY, "PORT_PEER");
+    step_rd(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_0194, '1, AXI_RESP_OKAY, "PORT_DS_POOL");
+    step_rd(ut.port_reg(p, PREG_RSV_VC) + 16'd2, 32'hFFF, '1, AXI_RESP_OKAY,
+            "PORT_RSV_VC byte address");
+  end
+  run_steps();
+
+  area("reset values, port counters");
+  for (int p = 0; p < RADIX; p++) begin
+    for (int e = 1; e < EVT_CODES; e++) begin
+      step_rd(cnt_addr(p, 8 * e), 0, '1, AXI_RESP_OKAY, "CNT_EVT low");
+      step_rd(cnt_addr(p, 8 * e + 4), 0, '1, AXI_RESP_OKAY, "CNT_EVT high");
+    end
+    for (int c = OFS_PKT_IN; c <= OFS_FLIT_OUT; c += 8) begin
+      step_rd(cnt_addr(p, c), 0, '1, AXI_RESP_OKAY, "packet and flit counter low");
+      step_rd(cnt_addr(p, c + 4), 0, '1, AXI_RESP_OKAY, "packet and flit counter high");
+    end
+  end
+  run_steps();
+endtask
+
+// holes, read-only registers and ports above RADIX
+task automatic walk_refusals();
+  logic [15:0] holes[$];
+  area("holes answer DECERR");
+  holes = '{16'h001C, 16'h004C, 16'h0068, 16'h007C, 16'h009C, 16'h00FC, 16'h0100, 16'h0104,
+            16'h0180, 16'h01FC, 16'h0200, 16'h0800, 16'h0FFC, 16'h1800, 16'h2000, 16'h3FFC,
+            16'h8000, 16'hFFFC};
+  for (int p = 0; p < RADIX; p++) begin
+    holes.push_back(ut.port_reg(p, 5'h1C));
+    holes.push_back(cnt_addr(p, 'h00));
+    holes.push_back(cnt_addr(p, 'h04));
+    holes.push_back(cnt_addr(p, 'hA0));
+    holes.push_back(cnt_addr(p, 'hFC));
+  end
+  if (RADIX < 64) begin
+    for (int o = 0; o < 'h20; o += 4) holes.push_back(ut.port_reg(RADIX, o[4:0]));
+    holes.push_back(REG_PORT_BASE + 16'h07FC);
+    holes.push_back(cnt_addr(RADIX, OFS_PKT_IN));
+    holes.push_back(cnt_addr(RADIX, 8));
+    holes.push_back(cnt_addr(63, OFS_FLIT_OUT));
+  end
+  foreach (holes[i]) begin
+    step_rd(holes[i], 0, '1, AXI_RESP_DECERR);
+    step_wr(holes[i], 32'hFFFF_FFFF, 4'hF, AXI_RESP_DECERR);
+  end
+  run_steps();
+
+  area("read-only registers");
+  step_wr(REG_ID, 32'h1234_5678, 4'hF, AXI_RESP_DECERR);
+  step_wr(REG_BUILD, 32'h0, 4'hF, AXI_RESP_DECERR);
+  step_wr(REG_ROUTE_VERSION, 32'h5, 4'hF, AXI_RESP_DECERR);
+  step_wr(REG_BANK_STATUS, 32'h0, 4'hF, AXI_RESP_DECERR);
+  step_wr(REG_ERR_CAPTURE, 32'h8000_0001, 4'hF, AXI_RESP_DECERR);
+  step_wr(ADDR_RCF_STATUS, 32'h11, 4'hF, AXI_RESP_DECERR);
+  step_wr(REG_EVT_BASE + 16'h8, 32'h7, 4'hF, AXI_RESP_DECERR);
+  step_wr(REG_EVT_BASE + 16'h7C, 32'h7, 4'hF, AXI_RESP_DECERR);
+  for (int p = 0; p < RADIX; p += (RADIX > 4 ? 5 : 1)) begin
+    step_wr(ut.port_reg(p, PREG_STATUS), 32'h7, 4'hF, AXI_RESP_DECERR);
+    step_wr(cnt_addr(p, OFS_PKT_IN), 32'h7, 4'hF, AXI_RESP_DECERR);
+    step_wr(cnt_addr(p, 8 * EVT_DROP_NOROUTE + 4), 32'h7, 4'hF, AXI_RESP_DECERR);
+    step_rd(cnt_addr(p, OFS_PKT_IN), 0, '1, AXI_RESP_OKAY, "counter after a refused write");
+  end
+  step_rd(REG_ID, ID_VALUE, '1, AXI_RESP_OKAY, "ID after write");
+  step_rd(REG_BUILD, 32'(RADIX) | (32'(BUF_FLITS) << 8) | (32'(VCS) << 20), '1, AXI_RESP_OKAY,
+          "BUILD after write");
+  step_rd(REG_ERR_CAPTURE, 0, '1, AXI_RESP_OKAY, "ERR_CAPTURE after write");
+  step_rd(REG_EVT_BASE + 16'h8, 0, '1, AXI_RESP_OKAY, "EVT_TOTAL after write");
+  run_steps();
+endtask
+
+// field widths, strobes and value refusals of the read-write registers
+task automatic walk_fields();
+  logic [31:0] ports0 = RADIX >= 32 ? '1 : (32'h1 << RADIX) - 1;
+  logic [31:0] ports1 = RADIX >= 64 ? '1 : (RADIX > 32 ? (32'h1 << (RADIX - 32)) - 1 : 0);
+  area("global field widths");
+  step_wr(REG_OWN_ID, '1);
+  step_rd(REG_OWN_ID, 32'h001F_03FF, '1, AXI_RESP_OKAY, "OWN_ID width");
+  step_wr(REG_OWN_ID, 0);
+  step_wr(REG_HOP_LIMIT, '1);
+  step_rd(REG_HOP_LIMIT, 32'hF, '1, AXI_RESP_OKAY, "HOP_LIMIT width");
+  step_wr(REG_HOP_LIMIT, HOP_LIMIT_RESET);
+  step_wr(REG_QUIESCE_BOUND, '1);
+  step_rd(REG_QUIESCE_BOUND, 32'h1FF, '1, AXI_RESP_OKAY, "QUIESCE_BOUND width");
+  step_wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+  step_wr(REG_CLASS_BIAS, '1);
+  step_rd(REG_CLASS_BIAS, '1, '1, AXI_RESP_OKAY, "CLASS_BIAS width");
+  step_wr(REG_CLASS_BIAS, 0);
+  step_wr(REG_IRQ_ENABLE, '1);
+  step_rd(REG_IRQ_ENABLE, 32'h3F, '1, AXI_RESP_OKAY, "IRQ_ENABLE width");
+  step_wr(REG_IRQ_ENABLE, 0);
+  step_wr(REG_TBL_ADDR, '1);
+  step_rd(REG_TBL_ADDR, 32'h0013_03FF, '1, AXI_RESP_OKAY, "TBL_ADDR width");
+  step_wr(REG_TBL_ADDR, 0);
+  step_wr(REG_TBL_DATA0, '1);
+  step_rd(REG_TBL_DATA0, '1, '1, AXI_RESP_OKAY, "TBL_DATA0 width");
+  step_wr(REG_TBL_DATA0, 0);
+  step_wr(REG_TBL_DATA1, '1);
+  step_rd(REG_TBL_DATA1, 32'hFFF, '1, AXI_RESP_OKAY, "TBL_DATA1 width");
+  step_wr(REG_TBL_DATA1, 0);
+  step_wr(REG_OWN_ID, '1, 4'b0100);
+  step_rd(REG_OWN_ID, 32'h001F_0000, '1, AXI_RESP_OKAY, "OWN_ID byte 2");
+  step_wr(REG_OWN_ID, '1, 4'b0011);
+  step_rd(REG_OWN_ID, 32'h001F_03FF, '1, AXI_RESP_OKAY, "OWN_ID bytes 1 and 0");
+  step_wr(REG_OWN_ID, 0);
+  run_steps();
+
+  area("CLASS_MODE refusal");
+  step_wr(REG_CLASS_MODE, '1, 4'hF, AXI_RESP_SLVERR);
+  step_rd(REG_CLASS_MODE, 0, '1, AXI_RESP_OKAY, "CLASS_MODE after refused write");
+  step_wr(REG_CLASS_MODE, 32'hFC);
+  step_rd(REG_CLASS_MODE, 32'hFC, '1, AXI_RESP_OKAY, "CLASS_MODE classes 1 to 3");
+  step_wr(REG_CLASS_MODE, 32'h01, 4'hF, AXI_RESP_SLVERR);
+  step_rd(REG_CLASS_MODE, 32'hFC, '1, AXI_RESP_OKAY, "CLASS_MODE after refused write");
+  step_wr(REG_CLASS_MODE, 32'hFF02, 4'b0010);
+  step_rd(REG_CLASS_MODE, 32'hFC, '1, AXI_RESP_OKAY, "CLASS_MODE byte 1 only");
+  step_wr(REG_CLASS_MODE, 0);
+  run_steps();
+
+  area("adaptive range widths");
+  step_wr(ADDR_HINT_CFG, '1);
+  step_rd(ADDR_HINT_CFG, 32'h0001_0FFF, '1, AXI_RESP_OKAY, "HINT_CFG width");
+  step_wr(ADDR_HINT_CFG, 32'h400);
+  step_wr(ADDR_OCC_THRESH, '1);
+  step_rd(ADDR_OCC_THRESH, 32'h3FFF_FFFF, '1, AXI_RESP_OKAY, "OCC_THRESH width");
+  step_wr(ADDR_OCC_THRESH, occ_thresh_reset());
+  run_steps();
+
+  area("command registers");
+  step_wr(REG_BANK_CMD, 32'h11, 4'b0001, AXI_RESP_SLVERR);
+  step_wr(REG_BANK_CMD, 32'h0, 4'hF, AXI_RESP_SLVERR);
+  step_wr(REG_TBL_CMD, 32'h1, 4'b1110, AXI_RESP_SLVERR);
+  step_wr(REG_TBL_CMD, 32'h3, 4'hF, AXI_RESP_SLVERR);
+  step_wr(REG_STATS_CTRL, 32'h1, 4'b0011, AXI_RESP_SLVERR);
+  step_wr(REG_STATS_CTRL, 32'h0);
+  step_wr(REG_STATS_CTRL, 32'h7);
+  if (RADIX < 64) step_wr(REG_STATS_CTRL, 32'h4 | (32'(RADIX) << 16), 4'hF, AXI_RESP_SLVERR);
+  step_wr(REG_STATS_CTRL, 32'h4 | (32'(RADIX - 1) << 16));
+  step_rd(REG_BANK_STATUS, 32'h4, 32'hFF, AXI_RESP_OKAY, "BANK_STATUS after refused commands");
+  run_steps();
+
+  area("reconfiguration registers");
+  step_wr(ADDR_RCF_PORTS0, '1);
+  step_rd(ADDR_RCF_PORTS0, ports0, '1, AXI_RESP_OKAY, "RCF_PORTS0 width");
+  step_wr(ADDR_RCF_PORTS1, '1);
+  step_rd(ADDR_RCF_PORTS1, ports1, '1, AXI_RESP_OKAY, "RCF_PORTS1 width");
+  step_wr(ADDR_RCF_CMD, 32'h0003_0001, 4'b0111, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h40, '1, AXI_RESP_OKAY, "RCF_STATUS after partial strobes");
+  step_wr(ADDR_RCF_CMD, 32'h0003_0002, 4'hF, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h40, '1, AXI_RESP_OKAY, "RCF_STATUS after command 2");
+  step_wr(ADDR_RCF_CMD, 32'h0003_0C01, 4'hF, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h40, '1, AXI_RESP_OKAY, "RCF_STATUS after entry 12");
+  step_wr(ADDR_RCF_CMD, 32'h000C_0001, 4'hF, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h40, '1, AXI_RESP_OKAY, "RCF_STATUS after VC 12");
+  // entry 0 is class 0 level 0, and VC 1 carries level 1
+  step_wr(ADDR_RCF_CMD, 32'h0001_0001, 4'hF, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h50, '1, AXI_RESP_OKAY, "RCF_STATUS LEVEL at port 0");
+  // VC 3 is level 0 too, but no link is up, so no peer has advertised it
+  step_wr(ADDR_RCF_CMD, 32'h0003_0001, 4'hF, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h60, '1, AXI_RESP_OKAY, "RCF_STATUS PEER at port 0");
+  step_wr(ADDR_RCF_PORTS0, 0);
+  step_wr(ADDR_RCF_PORTS1, 0);
+  step_wr(ADDR_RCF_CMD, 32'h0003_0001, 4'hF, AXI_RESP_SLVERR);
+  step_rd(ADDR_RCF_STATUS, 32'h40, '1, AXI_RESP_OKAY, "RCF_STATUS after an empty list");
+  step_wr(REG_QUIESCE_BOUND, 32'd511);
+  step_rd(REG_QUIESCE_BOUND, 32'd511, '1, AXI_RESP_OKAY, "QUIESCE_BOUND 511 stored");
+  step_wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+  run_steps();
+
+  area("port field widths and maps");
+  for (int p = 0; p < RADIX; p += (RADIX > 4 ? RADIX / 4 - 1 : 1)) begin
+    step_wr(ut.port_reg(p, PREG_CFG), 32'hFFFF_FFDF);
+    step_rd(ut.port_reg(p, PREG_CFG), 32'h0000_0F13, '1, AXI_RESP_OKAY, "PORT_CFG width");
+    step_wr(ut.port_reg(p, PREG_CFG), 0);
+    step_wr(ut.port_reg(p, PREG_RSV_VC), '1);
+    step_rd(ut.port_reg(p, PREG_RSV_VC), 32'hFFF, '1, AXI_RESP_OKAY, "PORT_RSV_VC width");
+    step_wr(ut.port_reg(p, PREG_RSV_VC), 32'h0F0);
+    step_rd(ut.port_reg(p, PREG_RSV_VC), 32'h0F0, '1, AXI_RESP_OKAY, "PORT_RSV_VC");
+    step_wr(ut.port_reg(p, PREG_RSV_VC), 32'hFFF);
+    step_wr(ut.port_reg(p, PREG_DS_POOL), '1);
+    step_rd(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_03FF, '1, AXI_RESP_OKAY, "PORT_DS_POOL width");
+    step_wr(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_0194);
+    step_wr(ut.port_reg(p, PREG_PEER), '1, 4'hF, AXI_RESP_DECERR);
+    step_rd(ut.port_reg(p, PREG_PEER), 0, '1, AXI_RESP_OKAY, "PORT_PEER after a refused write");
+    // two classes of one level may share a VC, two levels may not
+    step_wr(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_0210);
+    step_rd(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_0210, '1, AXI_RESP_OKAY, "map with a shared VC");
+    step_wr(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_3200, 4'hF, AXI_RESP_SLVERR);
+    step_wr(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_CA98, 4'hF, AXI_RESP_SLVERR);
+    step_wr(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_BA90, 4'hF, AXI_RESP_SLVERR);
+    step_rd(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_0210, '1, AXI_RESP_OKAY, "map after refusals");
+    step_wr(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_3210);
+    step_wr(ut.port_reg(p, PREG_VC_MAP1), 32'hFFFF_BA98);
+    step_rd(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_BA98, '1, AXI_RESP_OKAY, "PORT_VC_MAP1 unused bits");
+  end
+  run_steps();
+endtask
+
+// Status bits and interrupt lines for every source, with the links up.
+task automatic walk_irq_sources();
+  logic [31:0] data;
+  logic [31:0] expect_mask;
+  int q;
+  int r;
+  rvr_packet p;
+  int status;
+  int at;
+
+  area("link change and LINK_EVENT");
+  expect_mask = '0;
+  foreach (active_ports[k]) if (active_ports[k] < 32) expect_mask[active_ports[k]] = 1;
+  ut.rd_expect(REG_LINK_EVENT0, expect_mask, '1, "LINK_EVENT0 after bring-up");
+  ut.rd_expect(REG_LINK_EVENT1, 0, RADIX > 32 ? 32'h0 : '1, "LINK_EVENT1 after bring-up");
+  q = active_ports[0];
+  ut.wr_strb(REG_LINK_EVENT0, 32'h1 << q, 4'b0000 | (4'hF & ~(4'h1 << (q / 8))), AXI_RESP_OKAY);
+  ut.rd_expect(REG_LINK_EVENT0, expect_mask, '1, "LINK_EVENT0 clear without its strobe");
+  ut.wr(REG_LINK_EVENT0, '1);
+  ut.rd_expect(REG_LINK_EVENT0, 0, '1, "LINK_EVENT0 after clear");
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+  port_ctl(q).drop(20, 0);
+  wait_link_state(q, 0);
+  wait_link_state(q, 1);
+  repeat (20) @(posedge clk);
+  ut.rd_expect(REG_LINK_EVENT0, 32'h1 << q, '1, "LINK_EVENT0 after a flap");
+  irq_source_check(IRQ_LINK_CHANGE, "link change");
+  ut.wr(REG_LINK_EVENT0, '1);
+
+  area("reconfiguration done");
+  ut.bank_cmd(BANK_CMD_OPEN, 1 - model.active_bank);
+  ut.bank_cmd(BANK_CMD_CLOSE, 1 - model.active_bank);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  irq_source_check(IRQ_RECONFIG_DONE, "commit");
+
+  area("framing error and ERR_CAPTURE");
+  ut.rd_expect(REG_ERR_CAPTURE, 0, '1, "ERR_CAPTURE before errors");
+  // stray flits on every input in one cycle: the lowest port is captured
+  @(negedge clk);
+  foreach (active_ports[k]) begin
+    p = sb.make(active_ports[k], 2, 0, 1, 20'h0, 32'h0);
+    p.frame = FRAME_STRAY;
+    p.stray_flits = 1;
+    port_ctl(active_ports[k]).send(p);
+  end
+  wait_idle();
+  ut.rd_expect(REG_ERR_CAPTURE, 32'h8000_0000 | (32'(EVT_FRAMING) << 8) | 32'(active_ports[0]),
+               '1, "ERR_CAPTURE, stray flits on every port");
+  irq_source_check(IRQ_ERR_FRAMING, "framing error");
+  ut.rd_expect(REG_ERR_CAPTURE, 0, '1, "ERR_CAPTURE after clear");
+
+  area("credit overflow");
+  q = active_ports[active_ports.size()-1];
+  relink(q, ut.port_reg(q, PREG_RSV_VC), 32'h7FF);
+  model.rsv_vc[q] = 12'h7FF;
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+  p = gen_packet(q, -1, 4);
+  p.vc = 11;
+  p.force_pool = POOL_RESERVED;
+  port_ctl(q).send(p);
+  wait_idle();
+  ut.rd_expect(REG_ERR_CAPTURE, 32'h8000_0000 | (32'(EVT_DROP_OVERFLOW) << 8) | 32'(q), '1,
+               "ERR_CAPTURE, overflow");
+  irq_source_check(IRQ_ERR_OVERFLOW, "credit overflow");
+  relink(q, ut.port_reg(q, PREG_RSV_VC), 32'hFFF);
+  model.rsv_vc[q] = 12'hFFF;
+
+  area("credit excess");
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+  ut.wr(REG_LINK_EVENT0, '1);
+  ut.wr(REG_LINK_EVENT1, '1);
+  q = active_ports[1];
+  r = active_ports[active_ports.size()-1];
+  for (int i = 0; i < 2; i++) begin
+    rvr_link_ctl c = port_ctl(i == 0 ? q : r);
+    c.excess_pool = POOL_RESERVED;
+    c.excess_vc = 4;
+    c.excess_count = 1;
+  end
+  // both in one cycle: the lower port is captured
+  @(negedge clk);
+  port_ctl(q).excess_req = 1;
+  port_ctl(r).excess_req = 1;
+  repeat (40) @(posedge clk);
+  if (port_ctl(q).excess_req || port_ctl(r).excess_req) tb_error("excess credits not sent");
+  expect_mask = '0;
+  if (q < 32) expect_mask[q] = 1;
+  if (r < 32) expect_mask[r] = 1;
+  ut.rd_expect(REG_CRD_EXCESS0, expect_mask, '1, "CRD_EXCESS0");
+  ut.rd_expect(REG_ERR_CAPTURE, 32'h8000_0000 | (32'(EVT_CRD_EXCESS) << 8) | 32'(q), '1,
+               "ERR_CAPTURE, excess on two ports");
+  ut.wr(REG_CRD_EXCESS0, 32'h1 << q);
+  expect_mask[q] = 0;
+  ut.rd_expect(REG_CRD_EXCESS0, expect_mask, '1, "CRD_EXCESS0 after clearing one bit");
+  irq_source_check(IRQ_CRD_EXCESS, "credit excess");
+  ut.wr(REG_CRD_EXCESS0, '1);
+
+  area("reconfiguration abort");
+  begin
+    // a bound of one cycle against a stream of 9-flit packets on the old VC
+    int x = local_ports.size() > 0 ? local_ports[0] : active_ports[1];
+    bit [63:0] ports = '0;
+    int entry = 1 * LEVELS + 0;
+    int tries = 0;
+    ports[x] = 1;
+    calm_links();
+    ut.wr(REG_QUIESCE_BOUND, 1);
+    ut.wr(REG_IRQ_STATUS, 32'h3F);
+    traffic_on = 1;
+    fork
+      while (traffic_on) begin
+        foreach (term_ports[k])
+        if (port_ctl(term_ports[k]).queued() < 4)
+          port_ctl(term_ports[k]).send(gen_packet(term_ports[k], x, MAX_PKT, 1));
+        @(posedge clk);
+      end
+    join_none
+    repeat (200) @(posedge clk);
+    status = 0;
+    while (status != 2 && tries < 12) begin
+      int vc = model.vc_map[x][entry] == 3 ? 6 : 3;
+      ut.remap(ports, entry, vc, status, at);
+      tries++;
+    end
+    traffic_on = 0;
+    ut.wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+    wait_idle();
+    if (status != 2) tb_error($sformatf("no remap aborted in %0d tries with a bound of 1", tries));
+    else irq_source_check(IRQ_RECONFIG_ABORT, "remap abort");
+  end
+
+  area("EPOCH_SEEN");
+  ut.rd(ADDR_EPOCH_SEEN, data);
+  if (data[model.active_bank] !== 1'b1)
+    tb_error($sformatf("EPOCH_SEEN %h after traffic in epoch %0d", data, model.active_bank));
+  ut.wr_strb(ADDR_EPOCH_SEEN, 32'h3, 4'b1110, AXI_RESP_OKAY);
+  ut.rd_expect(ADDR_EPOCH_SEEN, data, '1, "EPOCH_SEEN clear without its strobe");
+  ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+  ut.rd_expect(ADDR_EPOCH_SEEN, 0, '1, "EPOCH_SEEN after clear");
+  area("");
+endtask
+
+task automatic test_regmap();
+  walk_reset_values(0);
+  walk_refusals();
+  walk_fields();
+  area("");
+  setup(0);
+  calm_links();
+  walk_irq_sources();
+endtask
+
+// ---------------------------------------------------------------- statistics
+
+// Drops on every port in one cycle, for several reasons, then a drop in
+// every cycle on every port.
+task automatic test_stats_drops();
+  rvr_packet p;
+  int start;
+  int x;
+  calm_links();
+
+  // one unroutable packet per input, all headers in one cycle
+  start = all_head_cycles;
+  @(negedge clk);
+  foreach (active_ports[k]) port_ctl(active_ports[k]).send(unroutable_packet(active_ports[k]));
+  wait_idle();
+
+  // mixed reasons in one cycle
+  @(negedge clk);
+  foreach (active_ports[k]) begin
+    int src = active_ports[k];
+    case (role_of[src])
+      ROLE_TERMINAL: p = unroutable_packet(src, 3);
+      ROLE_LOCAL: begin
+        p = gen_packet(src, -1, 2);
+        p.flit[0][HDR_RW_LSB+RW_HOPS_LSB+:RW_HOPS_BITS] = model.hop_limit + 1;
+      end
+      default: begin
+        p = gen_packet(src, pick(global_ports), 5);
+        p.flit[0][HDR_RW_LSB+:HDR_RW_BITS] = make_rw(1, 0, 0, 0, model.active_bank, 1);
+      end
+    endcase
+    port_ctl(src).send(p);
+  end
+  wait_idle();
+
+  // bad CRC on every input in one cycle
+  @(negedge clk);
+  foreach (active_ports[k]) begin
+    int bad_bit = TAIL_CRC_LSB + $urandom_range(31);
+    p = gen_packet(active_ports[k], -1, MAX_PKT);
+    p.flit[p.len-1][bad_bit] = ~p.flit[p.len-1][bad_bit];
+    p.corrupt_crc = 1;
+    port_ctl(active_ports[k]).send(p);
+  end
+  wait_idle();
+
+  // the only route of every packet is a switched-off port
+  x = term_ports[0];
+  ut.set_enable(x, 0);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  @(negedge clk);
+  foreach (active_ports[k]) port_ctl(active_ports[k]).send(gen_packet(active_ports[k], x, 2));
+  wait_idle();
+  ut.set_enable(x, 1);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  if (all_head_cycles - start < 4)
+    tb_error($sformatf("only %0d of 4 rounds had a header on every input in one cycle",
+                       all_head_cycles - start));
+
+  // a drop in every cycle on every port, spread over the VCs for credits
+  start = all_head_cycles;
+  @(negedge clk);
+  foreach (active_ports[k])
+    for (int i = 0; i < 60; i++) begin
+      p = unroutable_packet(active_ports[k]);
+      p.vc = i % VCS;
+      port_ctl(active_ports[k]).send(p);
+    end
+  wait_idle();
+  $display("stats_drops: %0d cycles with a header on every input, %0d ports", all_head_cycles - start,
+           active_ports.size());
+  if (all_head_cycles - start < 40)
+    tb_error($sformatf("sustained round: only %0d cycles with a drop on every input", all_head_cycles -
+                       start));
+endtask
+
+// Counters that move in every cycle, read by software in the meantime. The
+// low-word read fixes the value, so its handshakes give the bounds.
+task automatic read_watched(int offset, output longint unsigned value, output read_bound_t bound);
+  logic [31:0] lo, hi;
+  read_log.delete();
+  ut.rd(cnt_addr(watch_port, offset), lo);
+  // the monitor records the handshake at the same edge
+  #0.01;
+  if (read_log.size() == 0) tb_error("no read handshake recorded");
+  else bound = read_log[$];
+  ut.rd(cnt_addr(watch_port, offset + 4), hi);
+  value = {hi, lo};
+endtask
+
+task automatic test_stats_atomic();
+  int src = term_ports[0];
+  int dst = active_ports[active_ports.size()-1] == src ? active_ports[0] :
+      active_ports[active_ports.size()-1];
+  int dropper = active_ports[1];
+  longint unsigned v;
+  longint unsigned last_in = 0;
+  longint unsigned last_drop = 0;
+  read_bound_t bound;
+  int moved = 0;
+  calm_links();
+  watch_port = src;
+  watch_base_in = 0;
+
+  // a full-rate stream into src and one unroutable packet per cycle at dropper
+  traffic_on = 1;
+  fork
+    while (traffic_on) begin
+      rvr_link_ctl c = port_ctl(src);
+      rvr_link_ctl d = port_ctl(dropper);
+      if (c.queued() < 12) c.send(gen_packet(src, dst, MAX_PKT));
+      if (d.queued() < 24) begin
+        rvr_packet p = unroutable_packet(dropper);
+        p.vc = $urandom_range(VCS - 1);
+        d.send(p);
+      end
+      @(posedge clk);
+    end
+  join_none
+  repeat (200) @(posedge clk);
+
+  for (int i = 0; i < 120; i++) begin
+    read_watched(OFS_FLIT_IN, v, bound);
+    if (v < bound.lower_in || v > bound.upper_in)
+      tb_error($sformatf(
+               "CNT_FLIT_IN reads %0d, the pins give %0d at 4 cycles before the address (cycle %0d) and %0d at the data (cycle %0d)",
+               v,
+               bound.lower_in,
+               bound.ar,
+               bound.upper_in,
+               bound.r
+               ));
+    if (v < last_in) tb_error($sformatf("CNT_FLIT_IN went back from %0d to %0d", last_in, v));
+    if (v > last_in + 8) moved++;
+    last_in = v;
+    ut.read_cnt(dropper, 8 * EVT_DROP_NOROUTE, v);
+    if (v < last_drop) tb_error($sformatf("CNT_EVT[NOROUTE] went back from %0d to %0d", last_drop, v));
+    if (v > pin_pkt_in[dropper])
+      tb_error($sformatf("CNT_EVT[NOROUTE] %0d above the %0d headers in", v, pin_pkt_in[dropper]));
+    last_drop = v;
+  end
+  if (moved < 100) tb_error($sformatf("CNT_FLIT_IN moved between only %0d of 120 reads", moved));
+
+  // a clear of the port under traffic: counts restart between the address
+  // handshake and the response
+  ut.wr(REG_STATS_CTRL, 32'h4 | (32'(src) << 16));
+  #0.01;
+  watch_base_in = ring_in[aw_cycle%RING];
+  begin
+    longint unsigned after_b = ring_in[b_cycle%RING];
+    for (int i = 0; i < 30; i++) begin
+      read_watched(OFS_FLIT_IN, v, bound);
+      if (v + watch_base_in > bound.upper_in || v + after_b < bound.lower_in)
+        tb_error($sformatf(
+                 "CNT_FLIT_IN after a clear reads %0d, pins give %0d to %0d since the clear",
+                 v,
+                 bound.lower_in - after_b,
+                 bound.upper_in - watch_base_in
+                 ));
+    end
+  end
+  traffic_on = 0;
+  wait_idle();
+
+  // The clear under traffic leaves src's counters between two bounds, so
+  // src is cleared again while idle and its tallies restart from zero.
+  // Every packet from src has been delivered by now.
+  foreach (sb.live[id])
+    if (sb.live[id].src_port == src)
+      tb_error($sformatf("packet %0d from port %0d not delivered", id, src));
+  ut.wr(REG_STATS_CTRL, 32'h4 | (32'(src) << 16));
+  pin_pkt_in[src] = 0;
+  pin_flit_in[src] = 0;
+  pin_pkt_out[src] = 0;
+  pin_flit_out[src] = 0;
+  pin_heads_down[src] = 0;
+  sb.port_bad_headers[src] = 0;
+  for (int e = 0; e < EVT_CODES; e++) sb.port_evt[src][e] = 0;
+  watch_port = -1;
+  $display("stats_atomic: 150 reads of a counter that moves every cycle, 120 of a drop counter");
+endtask
+
+// ---------------------------------------------------------------- credit protocol errors
+
+// one message more than the limit: discarded, counted against the port
+task automatic test_crd_excess();
+  int q = local_ports.size() > 0 ? local_ports[0] : active_ports[1];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(q);
+  logic [31:0] status;
+  longint unsigned v;
+  calm_links();
+  set_irq_enable(32'h20);
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+
+  // reserved: VC 3 holds 9, one more arrives
+  c.excess_pool = POOL_RESERVED;
+  c.excess_vc = 3;
+  c.excess_count = 1;
+  c.excess_req = 1;
+  for (int i = 0; i < 200 && c.excess_req; i++) @(posedge clk);
+  repeat (10) @(posedge clk);
+  ut.read_cnt(q, 8 * EVT_CRD_EXCESS, v);
+  if (v != 1) tb_error($sformatf("port %0d CNT_EVT[CRD_EXCESS] = %0d after one excess message", q, v));
+  check_irq_lines("credit excess", status);
+  if (!status[IRQ_CRD_EXCESS] || irq_error !== 1'b1) tb_error("credit excess: no error interrupt");
+  ut.rd_expect(REG_ERR_CAPTURE, 32'h8000_0000 | (32'(EVT_CRD_EXCESS) << 8) | 32'(q), '1,
+               "ERR_CAPTURE, credit excess");
+
+  // The router must still hold 9, not 10: with the credits held, class 1
+  // level 0 packets fill VC 3's nine reserved slots and then the shared pool.
+  c.crd_hold = 1;
+  for (int i = 0; i < 14; i++) port_ctl(src).send(gen_packet(src, q, 1, 1));
+  repeat (300) @(posedge clk);
+  c.crd_hold = 0;
+  wait_idle();
+
+  // shared: the peer's real shared size written first
+  relink(q, ut.port_reg(q, PREG_DS_POOL), 32'h0FFF_0000 | 32'(BUF_FLITS - 108));
+  c.excess_pool = POOL_SHARED;
+  c.excess_count = 3;
+  c.excess_req = 1;
+  for (int i = 0; i < 200 && c.excess_req; i++) @(posedge clk);
+  repeat (10) @(posedge clk);
+  ut.read_cnt(q, 8 * EVT_CRD_EXCESS, v);
+  if (v != 2) tb_error($sformatf("port %0d CNT_EVT[CRD_EXCESS] = %0d after a shared excess", q, v));
+  c.crd_hold = 1;
+  for (int i = 0; i < 3 * (BUF_FLITS - 108); i++) begin
+    rvr_packet p = gen_packet(src, q, 1, 1);
+    p.vc = LEVELS + 0;
+    port_ctl(src).send(p);
+  end
+  repeat (400) @(posedge clk);
+  c.crd_hold = 0;
+  wait_idle();
+
+  // a reserved message for a VC outside the peer's reserved set
+  c.ds_rsv_set = 12'hFDF;
+  relink(q, ut.port_reg(q, PREG_DS_POOL), 32'h0FDF_0000 | 32'(BUF_FLITS - 108 + MAX_PKT));
+  c.excess_pool = POOL_RESERVED;
+  c.excess_vc = 5;
+  c.excess_count = 1;
+  c.excess_req = 1;
+  for (int i = 0; i < 200 && c.excess_req; i++) @(posedge clk);
+  repeat (10) @(posedge clk);
+  ut.read_cnt(q, 8 * EVT_CRD_EXCESS, v);
+  if (v != 3) tb_error($sformatf("port %0d CNT_EVT[CRD_EXCESS] = %0d after a VC outside the set", q, v));
+  ut.rd_expect(REG_CRD_EXCESS0, q < 32 ? 32'h1 << q : 0, '1, "CRD_EXCESS0");
+
+  c.ds_rsv_set = 12'hFFF;
+  relink(q, ut.port_reg(q, PREG_DS_POOL), 32'h0FFF_0194);
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+  set_irq_enable(0);
+  inject_random(10);
+endtask
+
+// A credit message in the cycle in which the router first sees the link low
+// is ignored, even one above the limit.
+task automatic test_crd_linkdown();
+  int q = local_ports.size() > 0 ? local_ports[0] : active_ports[1];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(q);
+  longint unsigned v;
+  calm_links();
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+
+  for (int round = 0; round < 4; round++) begin
+    c.fall_crd_pool = round % 2 == 0 ? POOL_RESERVED : POOL_SHARED;
+    c.fall_crd_vc = 3;
+    c.fall_crd_count = round % 2 == 0 ? MAX_PKT : 5;
+    c.fall_crd_req = 1;
+    // rounds 2 and 3 fall while the output is sending
+    if (round < 2) c.drop(30, 0);
+    else begin
+      for (int i = 0; i < 4; i++) port_ctl(src).send(gen_packet(src, q, MAX_PKT, 1));
+      c.drop_after_flits = 3;
+      c.drop(30, 3);
+    end
+    wait_link_state(q, 0);
+    wait_link_state(q, 1);
+    repeat (60) @(posedge clk);
+    if (c.fall_crd_req) tb_error("credit message at the link fall not sent");
+
+    // with the credits held the router may use only the advertisement
+    c.crd_hold = 1;
+    for (int i = 0; i < MAX_PKT + (BUF_FLITS - 108) + 8; i++) begin
+      rvr_packet p = gen_packet(src, q, 1, 1);
+      p.vc = LEVELS;
+      port_ctl(src).send(p);
+    end
+    repeat (400) @(posedge clk);
+    c.crd_hold = 0;
+    wait_idle();
+  end
+  c.drop_after_flits = -1;
+  ut.read_cnt(q, 8 * EVT_CRD_EXCESS, v);
+  if (v != 0) tb_error($sformatf("port %0d counts %0d CRD_EXCESS for messages at a link fall", q, v));
+  ut.rd_expect(REG_CRD_EXCESS0, 0, '1, "CRD_EXCESS0 after messages at a link fall");
+endtask
+
+// ---------------------------------------------------------------- corner cases
+
+// Commits while 9-flit class 0 packets stream from one input to a router of
+// our group, whose entry differs between the banks.
+task automatic test_epoch_mid();
+  int src = term_ports[0];
+  int x = local_ports[0];
+  int y = global_ports[0];
+  int r = router_of_local(0);
+  bit [19:0] dest = make_dest(OWN_GROUP, r, 2);
+  int landed = 0;
+  longint unsigned head_at[int unsigned];
+  longint unsigned tail_at[int unsigned];
+  int unsigned current;
+  int ports_y[$];
+  calm_links();
+  ports_y = '{y};
+
+  // the standby bank sends the flow to y
+  ut.bank_cmd(BANK_CMD_OPEN, 1 - model.active_bank);
+  ut.tbl_write(TBL_ROUTER, 1 - model.active_bank, r, router_entry(ports_y));
+  ut.bank_cmd(BANK_CMD_CLOSE, 1 - model.active_bank);
+
+  // one VC only, so the flits of a packet are contiguous on the input
+  traffic_on = 1;
+  fork
+    while (traffic_on) begin
+      if (port_ctl(src).queued() < 4) port_ctl(src).send(sb.make(src, 0, 0, MAX_PKT, dest, 32'h0));
+      @(posedge clk);
+      if (in_flit_valid[src] && link_up[src]) begin
+        if (in_flit_head[src]) begin
+          current = in_flit_data[src*FLIT_BITS+64+:32];
+          head_at[current] = cycle;
+        end
+        if (in_flit_tail[src]) tail_at[current] = cycle;
+      end
+    end
+  join_none
+  repeat (100) @(posedge clk);
+
+  for (int i = 0; i < 6; i++) begin
+    longint unsigned aw;
+    longint unsigned b;
+    bit inside_packet = 0;
+    ut.bank_cmd(BANK_CMD_COMMIT, 0);
+    #0.01;
+    aw = aw_cycle;
+    b  = b_cycle;
+    repeat (12) @(posedge clk);
+    foreach (head_at[id])
+      if (head_at[id] < aw && tail_at.exists(id) && tail_at[id] > b) inside_packet = 1;
+    if (inside_packet) landed++;
+    repeat (200) @(posedge clk);
+  end
+  traffic_on = 0;
+  $display("epoch_mid: %0d of 6 commits landed between a header and its tail on input %0d", landed,
+           src);
+  if (landed == 0) tb_error("no commit landed inside a packet");
+endtask
+
+// The output link falls once four flits of a 9-flit packet have left.
+task automatic test_linkdrop_half();
+  int x = local_ports.size() > 0 ? local_ports[0] : active_ports[1];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  rvr_packet p;
+  rvr_packet after;
+  longint unsigned v;
+  calm_links();
+
+  c.drop_after_flits = 4;
+  c.drop(50, 3);
+  p = gen_packet(src, x, MAX_PKT);
+  port_ctl(src).send(p);
+  wait_link_state(x, 0);
+  wait_link_state(x, 1);
+  repeat (40) @(posedge clk);
+  if (!p.partial_seen) tb_error($sformatf("packet %0d was not cut at the output", p.id));
+  ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, v);
+  if (v != 1) tb_error($sformatf("port %0d CNT_EVT[LINKDOWN] = %0d after one cut packet", x, v));
+
+  // the link is back: the next packet leaves after the advertisement
+  after = gen_packet(src, x, MAX_PKT);
+  port_ctl(src).send(after);
+  wait_idle();
+  if (!after.delivered) tb_error("packet after the link came back was not delivered");
+
+  // the same with more packets for x queued in the router
+  c.drop_after_flits = 5;
+  c.drop(80, 3);
+  for (int i = 0; i < 6; i++) port_ctl(src).send(gen_packet(src, x, MAX_PKT));
+  wait_link_state(x, 0);
+  wait_link_state(x, 1);
+  wait_idle();
+  c.drop_after_flits = -1;
+endtask
+
+// ---------------------------------------------------------------- VC remap
+
+// A class 0 flow to x on VC a with x's credits held, so packets wait in the
+// router, then entry 0 moves to VC b. VC a is kept from draining with the
+// VC-empty bit, so every class 0 level 0 header on b must be fenced.
+task automatic test_remap_buffered();
+  int x = local_ports[0];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  bit [63:0] ports = '0;
+  int status;
+  int at;
+  int fenced_before;
+  int vc_a;
+  int vc_b = 3;
+  calm_links();
+  ports[x] = 1;
+  vc_a = model.vc_map[x][0];
+
+  for (int i = 0; i < 3; i++) port_ctl(src).send(gen_packet(src, x, MAX_PKT, 0));
+  wait_idle();
+  c.vc_hold[vc_a] = 1;
+  c.vc_hold[vc_b] = 1;
+  c.crd_hold = 1;
+  for (int i = 0; i < 8; i++) port_ctl(src).send(gen_packet(src, x, MAX_PKT, 0));
+  repeat (300) @(posedge clk);
+
+  // remap while the class has packets buffered
+  fenced_before = c.fence_headers;
+  ut.remap(ports, 0, vc_b, status, at);
+  if (status != 1) tb_error($sformatf("remap with buffered packets ended with status %0d", status));
+  c.crd_hold = 0;
+  repeat (400) @(posedge clk);
+  if (c.fence_headers == fenced_before)
+    tb_error("no fenced header on the new VC while the old VC had not drained");
+  if (c.fence_headers > fenced_before && c.fence_vc_last != vc_a)
+    tb_error($sformatf("fence VC %0d, the level left VC %0d", c.fence_vc_last, vc_a));
+
+  // remap back before the new VC has drained: fence VC becomes b
+  c.crd_hold = 1;
+  for (int i = 0; i < 6; i++) port_ctl(src).send(gen_packet(src, x, MAX_PKT, 0));
+  repeat (300) @(posedge clk);
+  fenced_before = c.fence_headers;
+  ut.remap(ports, 0, vc_a, status, at);
+  if (status != 1) tb_error($sformatf("remap back ended with status %0d", status));
+  c.crd_hold = 0;
+  repeat (400) @(posedge clk);
+  if (c.fence_headers == fenced_before) tb_error("no fenced header after the remap back");
+  else if (c.fence_vc_last != vc_b)
+    tb_error($sformatf("fence VC %0d after the remap back, expected %0d", c.fence_vc_last, vc_b));
+
+  // both old VCs drain: headers go out unfenced again
+  c.vc_hold = '0;
+  wait_idle();
+  fenced_before = c.fence_headers;
+  for (int i = 0; i < 4; i++) port_ctl(src).send(gen_packet(src, x, 2, 0));
+  wait_idle();
+  if (c.fence_headers != fenced_before)
+    tb_error($sformatf("%0d fenced headers after every VC drained", c.fence_headers - fenced_before));
+
+  // remap meeting a link drop, fence kept through it
+  c.vc_hold[vc_a] = 1;
+  traffic_on = 1;
+  fork
+    while (traffic_on) begin
+      if (port_ctl(src).queued() < 3) port_ctl(src).send(gen_packet(src, x, MAX_PKT, 0));
+      @(posedge clk);
+    end
+  join_none
+  repeat (100) @(posedge clk);
+  fork
+    begin
+      repeat (14) @(posedge clk);
+      c.drop(60, 0);
+    end
+  join_none
+  ut.remap(ports, 0, vc_b, status, at, 20000, 1);
+  if (status != 1 && status != 6)
+    tb_error($sformatf("remap meeting a link drop ended with status %0d", status));
+  wait_link_state(x, 1);
+  fenced_before = c.fence_headers;
+  repeat (300) @(posedge clk);
+  traffic_on = 0;
+  if (status == 1 && c.fence_headers == fenced_before)
+    tb_error("no fenced header after the link came back");
+  c.vc_hold = '0;
+  wait_idle();
+  $display("remap_buffered: %0d fenced headers at port %0d, %0d remaps done", c.fence_headers, x,
+           ut.remaps_done);
+endtask
+
+// ---------------------------------------------------------------- reset
+
+// Reset in the middle of traffic, an access in the first cycle after it,
+// then every reset value again and a second bring-up.
+task automatic test_reset_regs();
+  logic [31:0] data;
+  randomize_links(1);
+  inject_random(40);
+  repeat (300) @(posedge clk);
+  if (!links_busy()) tb_error("no traffic in flight at the reset");
+  #0.4 rst_n = 0;
+  repeat (4) @(posedge clk);
+  for (int p = 0; p < RADIX; p++) port_ctl(p).clear_queues();
+  repeat (4) @(posedge clk);
+  sb.on_reset();
+  model.reset();
+  irq_enable_shadow = 0;
+  for (int p = 0; p < RADIX; p++) port_ctl(p).excess_sent = 0;
+  @(negedge clk);
+  rst_n = 1;
+  // the first access is a counter read
+  ut.rd(cnt_addr(0, OFS_PKT_IN), data);
+  if (data != 0) tb_error($sformatf("CNT_PKT_IN of port 0 reads %0d in the first access", data));
+  walk_reset_values(1);
+  area("");
+
+  // again, with a write as the first access
+  #0.4 rst_n = 0;
+  repeat (6) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1;
+  ut.wr(REG_IRQ_ENABLE, 32'h3F);
+  ut.rd_expect(REG_IRQ_ENABLE, 32'h3F, '1, "IRQ_ENABLE written in the first access");
+  ut.wr(REG_IRQ_ENABLE, 0);
+
+  setup(0);
+  inject_random(20);
+endtask
+
+// ---------------------------------------------------------------- reconfiguration review cases
+
+localparam [15:0] ADDR_RCF_DONE0 = 16'h0094;
+
+function automatic bit [63:0] port_bit(int p);
+  bit [63:0] m = '0;
+  m[p] = 1;
+  return m;
+endfunction
+
+// class 0 packets of one flow to x, so the level under remap carries traffic
+task automatic send_c0(int src, int x, int count, int len = MAX_PKT);
+  for (int i = 0; i < count; i++) port_ctl(src).send(gen_packet(src, x, len, 0));
+endtask
+
+// C1: a level moves a to b and then, while a has not drained, to c
+task automatic test_remap_chain();
+  int x = local_ports[0];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  int a;
+  int status;
+  int at;
+  logic [31:0] data;
+  calm_links();
+  a = model.vc_map[x][0];
+  send_c0(src, x, 3);
+  wait_idle();
+  c.vc_hold[a] = 1;
+
+  ut.remap(port_bit(x), 0, 3, status, at);
+  if (status != 1) tb_error($sformatf("remap_chain: first remap status %0d", status));
+  ut.rd(ut.port_reg(x, PREG_PEER), data);
+  if (!data[0] || data[7:4] != 4'(a))
+    tb_error($sformatf("remap_chain: PORT_RCF %h, fence of level 0 on VC %0d expected", data, a));
+  send_c0(src, x, 4);
+  repeat (200) @(posedge clk);
+
+  // level 0 to a third VC while its fence on a is set
+  ut.remap(port_bit(x), 0, 6, status, at, 20000, 0, 7, x);
+  // back onto the fence VC is allowed
+  ut.remap(port_bit(x), 0, a, status, at, 20000, 0, 0);
+  if (status != 1) tb_error($sformatf("remap_chain: remap back status %0d", status));
+  send_c0(src, x, 4);
+  repeat (200) @(posedge clk);
+  c.vc_hold = '0;
+  wait_idle();
+endtask
+
+// C2: another level onto a VC whose fence is pending
+task automatic test_remap_reuse();
+  int x = local_ports[0];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  int a;
+  int status;
+  int at;
+  calm_links();
+  a = model.vc_map[x][0];
+  send_c0(src, x, 3);
+  wait_idle();
+  c.vc_hold[a] = 1;
+  ut.remap(port_bit(x), 0, 3, status, at);
+  if (status != 1) tb_error($sformatf("remap_reuse: first remap status %0d", status));
+
+  // class 0 level 1 and class 1 level 1 onto a
+  ut.remap(port_bit(x), 1, a, status, at, 20000, 0, 7, x);
+  ut.remap(port_bit(x), 4, a, status, at, 20000, 0, 7, x);
+  send_c0(src, x, 4);
+  repeat (300) @(posedge clk);
+  c.vc_hold = '0;
+  wait_idle();
+
+  // once a has drained the same command is accepted
+  ut.remap(port_bit(x), 4, a, status, at, 20000, 0, 0);
+  if (status != 1) tb_error($sformatf("remap_reuse: remap after the drain status %0d", status));
+  inject_random(10);
+endtask
+
+// C4, C11: a walk over three ports, the last with a packet stuck in
+// progress because its upstream stopped after three flits
+task automatic test_remap_abort();
+  int src = term_ports[0];
+  int z = active_ports[active_ports.size()-1];
+  int p1 = active_ports[1];
+  int p2 = active_ports[2];
+  bit [63:0] ports;
+  int entry = 1 * LEVELS;
+  int old_z;
+  longint unsigned sent;
+  rvr_packet stuck;
+  int status;
+  int at;
+  logic [31:0] data;
+  calm_links();
+  if (z == src || p1 == src || p2 == src) tb_error("remap_abort: port choice overlaps the source");
+  ports = port_bit(p1) | port_bit(p2) | port_bit(z);
+  old_z = model.vc_map[z][entry];
+  ut.wr(REG_QUIESCE_BOUND, 64);
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+
+  sent = port_ctl(src).tx_flits;
+  stuck = gen_packet(src, z, MAX_PKT, 1);
+  port_ctl(src).send(stuck);
+  while (port_ctl(src).tx_flits < sent + 3) @(posedge clk);
+  port_ctl(src).tx_enable = 0;
+  repeat (30) @(posedge clk);
+
+  ut.remap(ports, entry, old_z == 6 ? 3 : 6, status, at);
+  if (status != 2 || at != z)
+    tb_error($sformatf("remap_abort: status %0d at port %0d, ABORT at %0d expected", status, at, z));
+  ut.rd_expect(ADDR_RCF_DONE0, 32'(ports[31:0] & ~port_bit(z)), '1, "RCF_DONE0 after an abort");
+  if (model.vc_map[z][entry] != old_z) tb_error("remap_abort: the model moved the aborted port");
+  begin
+    logic [31:0] map0;
+    ut.rd(ut.port_reg(z, PREG_VC_MAP0), map0);
+    if (map0[4*entry+:4] != 4'(old_z))
+      tb_error($sformatf("remap_abort: port %0d entry %0d reads VC %0d after the abort, was %0d", z,
+                         entry, map0[4*entry+:4], old_z));
+  end
+  ut.rd(REG_IRQ_STATUS, data);
+  if (!data[IRQ_RECONFIG_ABORT]) tb_error("remap_abort: IRQ_STATUS abort bit not set");
+
+  port_ctl(src).tx_enable = 1;
+  ut.wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+  wait_idle();
+  if (!stuck.delivered) tb_error("remap_abort: the held packet was not delivered");
+  inject_random(10);
+endtask
+
+// C7, D6: a class 0 remap and the remap back on a link with the full 100 m
+// credit delay under 0.8 load
+task automatic test_remap_drain();
+  int x = local_ports[0];
+  int a;
+  int status;
+  int at;
+  int fenced;
+  randomize_links(0);
+  port_ctl(x).crd_delay = 513;
+  a = model.vc_map[x][0];
+  traffic_on = 1;
+  fork
+    background_traffic(80);
+  join_none
+  repeat (1500) @(posedge clk);
+  fenced = port_ctl(x).fence_headers;
+  ut.remap(port_bit(x), 0, 3, status, at);
+  if (status != 1) tb_error($sformatf("remap_drain: remap status %0d, DONE expected", status));
+  repeat (1500) @(posedge clk);
+  ut.remap(port_bit(x), 0, a, status, at, 20000, 0, 0);
+  if (status != 1) tb_error($sformatf("remap_drain: remap back status %0d, DONE expected", status));
+  repeat (1500) @(posedge clk);
+  traffic_on = 0;
+  $display("remap_drain: %0d fenced headers at port %0d with a 513-cycle credit delay",
+           port_ctl(x).fence_headers - fenced, x);
+endtask
+
+// C8: a map write with link_en clear while the peer still holds the old VC
+task automatic test_map_write_link_down();
+  int x = local_ports[0];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  logic [31:0] map0;
+  calm_links();
+  send_c0(src, x, 2);
+  wait_idle();
+  ut.rd(ut.port_reg(x, PREG_VC_MAP0), map0);
+  c.vc_hold[map0[3:0]] = 1;
+  repeat (8) @(posedge clk);
+  ut.set_link_en(x, 0);
+  wait_link_state(x, 0);
+
+  // class 0 level 0 from VC a to VC 3 while the peer shows a busy
+  ut.wr(ut.port_reg(x, PREG_VC_MAP0), {map0[31:4], 4'd3}, AXI_RESP_SLVERR);
+  ut.rd_expect(ut.port_reg(x, PREG_VC_MAP0), map0, '1, "map after a refused write");
+  c.vc_hold = '0;
+  repeat (8) @(posedge clk);
+  ut.wr(ut.port_reg(x, PREG_VC_MAP0), {map0[31:4], 4'd3});
+  model.remap_seen(x, map0[3:0], 3);
+  model.vc_map[x][0] = 3;
+  ut.set_link_en(x, 1);
+  wait_link_state(x, 1);
+  repeat (40) @(posedge clk);
+  send_c0(src, x, 4);
+  wait_idle();
+endtask
+
+// C6: a class 0 packet held toward x, x changes role, a newer packet of the
+// same flow must not pass it
+task automatic test_role_change_c0();
+  int x;
+  int y;
+  rvr_packet p;
+  rvr_packet h;
+  logic [31:0] before_version;
+  logic [31:0] after_version;
+  flow_stall(x, y, p);
+  ut.rd(REG_ROUTE_VERSION, before_version);
+  ut.port_cfg(x, model.role[x] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL, 1, 1, model.slot[x]);
+  ut.rd(REG_ROUTE_VERSION, after_version);
+  if (after_version[7:0] != 8'(before_version + 1))
+    tb_error($sformatf("role_change_c0: ROUTE_VERSION %0d after the role change, %0d before",
+                       after_version, before_version));
+  h = flow_packet(MAX_PKT);
+  port_ctl(flow_src).send(h);
+  repeat (FLOW_HOLD) @(posedge clk);
+  if (h.delivered && !p.delivered)
+    tb_error($sformatf("role_change_c0: packet %0d left before the held packet %0d", h.id, p.id));
+  hold_credits(x, 0);
+  check_flow_pair(p, h, x, y, "role_change_c0");
+  ut.port_cfg(x, role_of[x], 1, 1, model.slot[x]);
+endtask
+
+// a destination whose only route is switched off, under traffic
+task automatic test_disable_only_route();
+  int x = term_ports[0];
+  int t = local_ports[0];
+  int r = router_of_local(1 % local_ports.size());
+  int both[$];
+  calm_links();
+  traffic_on = 1;
+  fork
+    background_traffic(50);
+  join_none
+  repeat (300) @(posedge clk);
+  ut.set_enable(x, 0);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  foreach (active_ports[k]) port_ctl(active_ports[k]).send(gen_packet(active_ports[k], x, 3));
+  repeat (300) @(posedge clk);
+  ut.set_enable(x, 1);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  foreach (active_ports[k]) port_ctl(active_ports[k]).send(gen_packet(active_ports[k], x, 3));
+  repeat (300) @(posedge clk);
+  traffic_on = 0;
+  wait_idle();
+
+  // An entry with a switched-off local port and a terminal port, which is
+  // never legal toward another router: no legal candidate, but not every
+  // valid candidate is switched off, so DROP_NOROUTE.
+  both = '{t, x};
+  ut.bank_cmd(BANK_CMD_OPEN, 1 - model.active_bank);
+  ut.tbl_write(TBL_ROUTER, 1 - model.active_bank, r, router_entry(both));
+  ut.bank_cmd(BANK_CMD_CLOSE, 1 - model.active_bank);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  ut.set_enable(t, 0);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  port_ctl(x).send(sb.make(x, 3, 1, 2, make_dest(OWN_GROUP, r, 4), 32'h0));
+  wait_idle();
+  ut.set_enable(t, 1);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+endtask
+
+// S4, C9: epoch flags follow the bank each header is routed with
+task automatic test_epoch_seen();
+  int src_t = term_ports[0];
+  int src_n = local_ports[0];
+  int standby = 1 - model.active_bank;
+  rvr_packet p;
+  logic [31:0] data;
+  calm_links();
+  wait_idle();
+  ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+  ut.rd_expect(ADDR_EPOCH_SEEN, 0, '1, "EPOCH_SEEN after clear while idle");
+
+  // a terminal input stamps the active bank
+  port_ctl(src_t).send(gen_packet(src_t, -1, 2));
+  wait_idle();
+  ut.rd_expect(ADDR_EPOCH_SEEN, 32'h1 << model.active_bank, '1, "EPOCH_SEEN after a terminal header");
+
+  // a header from another router keeps a standby epoch
+  ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+  p = gen_packet(src_n, -1, 2);
+  p.flit[0][HDR_RW_LSB+RW_EPOCH_BIT] = standby[0];
+  port_ctl(src_n).send(p);
+  wait_idle();
+  ut.rd_expect(ADDR_EPOCH_SEEN, 32'h1 << standby, '1, "EPOCH_SEEN after a standby-epoch header");
+
+  // a header naming an open bank is re-stamped, so the active bit is set
+  ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+  ut.bank_cmd(BANK_CMD_OPEN, standby);
+  p = gen_packet(src_n, -1, 2);
+  p.flit[0][HDR_RW_LSB+RW_EPOCH_BIT] = standby[0];
+  port_ctl(src_n).send(p);
+  wait_idle();
+  ut.rd_expect(ADDR_EPOCH_SEEN, 32'h1 << model.active_bank, '1, "EPOCH_SEEN after a re-stamp");
+  ut.bank_cmd(BANK_CMD_CLOSE, standby);
+
+  // clears under traffic: the flag comes back while headers keep arriving
+  traffic_on = 1;
+  fork
+    background_traffic(60);
+  join_none
+  repeat (200) @(posedge clk);
+  for (int i = 0; i < 20; i++) begin
+    ut.wr(ADDR_EPOCH_SEEN, 32'h1 << model.active_bank);
+    repeat (60) @(posedge clk);
+    ut.rd(ADDR_EPOCH_SEEN, data);
+    if (!data[model.active_bank])
+      tb_error($sformatf("EPOCH_SEEN %h, headers of epoch %0d kept arriving", data,
+                         model.active_bank));
+  end
+  traffic_on = 0;
+  restamp_exact = 0;
+endtask
+
+// D5, C3: fenced class 0 headers arriving at an input. Two older class 0
+// packets of VC a wait toward x, whose credits are held; the fenced packet
+// on VC b goes to y and must wait until both are gone.
+function automatic rvr_packet c0_from(int src, int vc, int out_port, bit fence = 0, int fence_vc = 0);
+  bit [31:0] rw = make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 2);
+  rvr_packet p;
+  rw[RW_FENCE_BIT] = fence;
+  rw[RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = fence_vc[RW_FENCE_VC_BITS-1:0];
+  p = sb.make(src, vc, 0, MAX_PKT, direct_dest[out_port], rw);
+  return p;
+endfunction
+
+task automatic fence_round(int variant);
+  int src = local_ports[0];
+  int x = term_ports[0];
+  int y = term_ports.size() > 1 ? term_ports[1] : global_ports[0];
+  int a = 0;
+  int b = 3;
+  rvr_link_ctl c = port_ctl(x);
+  rvr_packet older[$];
+  rvr_packet fenced;
+  rvr_packet later;
+  calm_links();
+
+  // fill x's downstream credits, then two packets that cannot leave
+  c.crd_hold = 1;
+  for (int i = 0; i < 4; i++) port_ctl(src).send(c0_from(src, a, x));
+  repeat (200) @(posedge clk);
+  for (int i = 0; i < 2; i++) older.push_back(c0_from(src, a, x));
+  if (variant == 1) begin
+    int bad_bit = TAIL_CRC_LSB + 3;
+    older[1].flit[MAX_PKT-1][bad_bit] = ~older[1].flit[MAX_PKT-1][bad_bit];
+    older[1].corrupt_crc = 1;
+  end
+  if (variant == 2) begin
+    older[1].flit[0][HDR_GROUP_LSB+:HDR_GROUP_BITS] = (OWN_GROUP + 600) % GROUPS;
+    older[1].seal();
+  end
+  foreach (older[i]) port_ctl(src).send(older[i]);
+  repeat (100) @(posedge clk);
+  fenced = c0_from(src, b, y, 1, a);
+  port_ctl(src).send(fenced);
+  later = c0_from(src, a, x);
+  port_ctl(src).send(later);
+  repeat (600) @(posedge clk);
+  if (fenced.delivered && !(older[0].delivered && (variant != 0 || older[1].delivered)))
+    tb_error($sformatf("fence_input %0d: fenced packet %0d left while older packets wait", variant,
+                       fenced.id));
+
+  c.crd_hold = 0;
+  wait_idle();
+  if (!fenced.delivered) tb_error($sformatf("fence_input %0d: fenced packet never left", variant));
+  else if (older[0].delivered && exit_cycle[older[0].id] > exit_cycle[fenced.id])
+    tb_error($sformatf("fence_input %0d: fenced packet left at %0d, before older packet at %0d",
+                       variant, exit_cycle[fenced.id], exit_cycle[older[0].id]));
+  else if (variant == 0 && older[1].delivered && exit_cycle[older[1].id] > exit_cycle[fenced.id])
+    tb_error($sformatf("fence_input %0d: fenced packet left at %0d, before older packet at %0d",
+                       variant, exit_cycle[fenced.id], exit_cycle[older[1].id]));
+endtask
+
+task automatic test_fence_input();
+  // 0 plain, 1 an older packet with a bad CRC, 2 an older packet contained
+  for (int variant = 0; variant < 3; variant++) fence_round(variant);
+endtask
+
+// ---------------------------------------------------------------- dispatch
+
+function automatic bit ctrl_test_known(string test);
+  return test inside {"regmap", "stats_drops", "stats_atomic", "crd_excess", "crd_linkdown",
+                      "epoch_mid", "linkdrop_half", "remap_buffered", "reset_regs", "remap_chain",
+                      "remap_reuse", "remap_abort", "remap_drain", "map_write_link_down",
+                      "role_change_c0", "disable_only_route", "epoch_seen", "fence_input"};
+endfunction
+
+// tests that bring the router up themselves
+function automatic bit ctrl_no_setup(string test);
+  return test == "regmap";
+endfunction
+
+// Each test body runs in its own process. Verilator inlines a test into the
+// process that calls it, and one process holding every test compiles to a
+// single C++ function too large to build in reasonable time.
+string ctrl_request;
+int ctrl_finished;
+
+task automatic ctrl_test(string test);
+  int done = ctrl_finished;
+  if (!ctrl_test_known(test)) begin
+    tb_error($sformatf("unknown test %s", test));
+    return;
+  end
+  ctrl_request = test;
+  wait (ctrl_finished != done);
+  ctrl_request = "";
+endtask
+
+initial begin
+  wait (ctrl_request == "regmap");
+  test_regmap();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "stats_drops");
+  test_stats_drops();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "stats_atomic");
+  test_stats_atomic();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "crd_excess");
+  test_crd_excess();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "crd_linkdown");
+  test_crd_linkdown();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "epoch_mid");
+  test_epoch_mid();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "linkdrop_half");
+  test_linkdrop_half();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "remap_buffered");
+  test_remap_buffered();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "reset_regs");
+  test_reset_regs();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "remap_chain");
+  test_remap_chain();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "remap_reuse");
+  test_remap_reuse();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "remap_abort");
+  test_remap_abort();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "remap_drain");
+  test_remap_drain();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "map_write_link_down");
+  test_map_write_link_down();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "role_change_c0");
+  test_role_change_c0();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "disable_only_route");
+  test_disable_only_route();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "epoch_seen");
+  test_epoch_seen();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == "fence_input");
+  test_fence_input();
+  ctrl_finished++;
+end
+
+// the end-of-test counter readback, also in a process of its own
+bit counters_request;
+bit counters_exact;
+int counters_finished;
+
+initial
+  forever begin
+    wait (counters_request);
+    check_port_counters(counters_exact);
+    counters_request = 0;
+    counters_finished++;
+  end
+
+task automatic port_counter_check(bit exact_restamp);
+  int done = counters_finished;
+  counters_exact   = exact_restamp;
+  counters_request = 1;
+  wait (counters_finished != done);
+endtask

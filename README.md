@@ -47,7 +47,7 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfi
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
 | adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
-| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
+| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | 20-operation scripts (commits, disables, role changes, class modes, VC remaps) written for radix 4, 16 and 64, not yet run; the earlier partial script gave a longest input stall of 822 cycles at radix 16, missed | `make test-top` (reconfig), `make reconfig-r64` |
 | timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
 
 ## Contents
