@@ -20,10 +20,6 @@ Features not built
      - The output side of the VC remap (hold, quiesce bound, abort, swap and header fence) is built. The input side, which holds a fenced class 0 packet until the old VC's class 0 packets are gone, belongs to the input port and is not built here. Until it is, a class 0 remap under traffic can reorder class 0 packets at the next router.
    * - class modes in the route lookup
      - ``CLASS_MODE`` refuses class 0 writes and is kept for the route lookups, but the route lookup does not read it yet, so every class is still routed deterministically.
-   * - reconfiguration tests at the top level
-     - The top-level tests of remaps, aborts, fences, ``DROP_DISABLED`` and the epoch-seen flags (named in ``doc/design_review.rst``, Reconfiguration review) are not written, and the reconfiguration script still skips its ``vc_remap`` line. The reconfiguration target (20 reconfigurations at 0.8 load) is therefore not measured with remaps.
-   * - per-port statistics
-     - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
    * - reserved space at the peer
      - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
    * - epoch presence
@@ -42,8 +38,10 @@ Unmet checks and runs
 
    * - check
      - state
-   * - make synth, make pnr
-     - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
+   * - make synth
+     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, worst setup slack +772 ps at the slow corner). The tile and the output port were still in ABC mapping after 55 minutes, and the input port and the departure network were stopped for lack of memory on the shared machine, so their timing at 450 MHz is not known. The route lookup alone meets timing with +905 ps. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front) and the input port's list pick to write-bank choice, and these are likely to need another pipeline stage. No failing path has been fixed yet.
+   * - make pnr
+     - Not run.
    * - radix-64 top-level simulation
      - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
    * - reconfiguration target
@@ -94,8 +92,12 @@ Design weaknesses
      - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
    * - re-route rate
      - An input re-routes one packet at a time, in about six cycles each.
-   * - output credit counters
-     - The downstream credit counters do not saturate. A peer that returns more credits than it was given makes them wrap. A bound checker flags it.
+   * - credit excess on the shared pool
+     - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
+   * - control-plane checkers at the top level
+     - ``rvr_ctrl_chk`` and ``rvr_ctrl_cnt_chk`` are bound only in the control-plane unit test (``make test-ctrl``). The top-level testbench does not compile them, so their assertions do not run under router traffic.
+   * - per-port counter timing
+     - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz, but no synthesis or timing run has covered ``rvr_ctrl_counters`` yet. The read mux of 128 nine-bit pre-counters in front of the bank is the longest path expected.
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - route version wrap
