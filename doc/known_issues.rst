@@ -47,7 +47,7 @@ Unmet checks and runs
    * - reconfiguration target
      - ``reconfig`` now runs the 20-operation scripts (table commits, disables and enables, role changes, class modes 0 and 1, VC remaps) and fails on a stall over 256 cycles, on any discard other than ``DROP_DISABLED`` and on a remap that aborts or is refused. It is listed as failing (``TOP_XFAIL`` in ``dv/top/top.mk``) because the RTL of this tree has no reconfiguration registers and no ``DROP_DISABLED``. The new scripts have not been run yet, so no stall figure exists for them. With the earlier partial script, ``top-run-r16-reconfig`` printed a longest input stall of 822 cycles at port 11 and ``top-run-r4-reconfig`` 163 cycles, and the cause of the 822 was not found. The RADIX 64 run (``make reconfig-r64``) has not been run.
    * - control, statistics and reconfiguration tests not run
-     - The 18 tests of ``dv/top/rvr_tb_tests_ctrl.svh`` (``regmap``, ``stats_drops``, ``stats_atomic``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``reset_regs``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``, ``fence_input``) pass Verilator lint with the testbench at RADIX 4 but have not been simulated, because the testbench build did not finish on the shared machine. Each reads the per-port counters at its end, and most use registers that the RTL of this tree lacks (per-port statistics, ``PORT_DS_POOL``, ``LINK_EVENT``, ``CRD_EXCESS``, the reconfiguration range, ``EPOCH_SEEN``), so all are listed in ``TOP_XFAIL`` and run in ``make test-top`` without failing it. The other top-level tests run the per-port readback only with ``+PORT_COUNTERS``.
+     - The 18 tests of ``dv/top/rvr_tb_tests_ctrl.svh`` (``regmap``, ``stats_drops``, ``stats_atomic``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``reset_regs``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``, ``fence_input``) pass Verilator lint with the testbench at RADIX 4 but have not been simulated, because the testbench build did not finish on the shared machine. Each reads the per-port counters at its end. Most also use what the RTL of this tree lacks (the reconfiguration range, ``EPOCH_SEEN``, ``DROP_DISABLED``, the role-change version step, the input fence), so all are listed in ``TOP_XFAIL`` and run in ``make test-top`` without failing it. ``stats_atomic``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid`` and ``linkdrop_half`` need only the statistics unit, which is now in the tree, and leave ``TOP_XFAIL`` once they have run and passed. The other top-level tests run the per-port readback only with ``+PORT_COUNTERS``.
    * - 64-bit counter reads
      - ``stats_atomic`` checks the timing rule of a counter read, but no counter reaches 2^32 in simulation, so a torn read across a carry into the high word, and the high-word latch itself, are not exercised.
    * - interrupt lines

@@ -74,9 +74,10 @@ test-top-loop: $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
 # one run per build and test: top-run-r16-random runs +TEST=random on the RADIX 16 binary
 # Runs that fail for a reason listed in doc/known_issues.rst. They still run
 # and print their result, but do not fail the target. The tests of
-# rvr_tb_tests_ctrl.svh read the per-port counters, PORT_DS_POOL and the
-# reconfiguration registers, which the RTL of this tree does not have yet,
-# and reconfig checks the stall limit, DROP_DISABLED and VC remaps.
+# rvr_tb_tests_ctrl.svh have not been run yet, and most need the
+# reconfiguration registers, DROP_DISABLED or the input fence, which the RTL
+# of this tree does not have. reconfig checks the stall limit, DROP_DISABLED
+# and VC remaps.
 TOP_XFAIL ?= $(foreach t,$(TOP_CTRL_TESTS) reconfig,r4-$(t) r16-$(t))
 
 define top_run_rule
