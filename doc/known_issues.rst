@@ -43,7 +43,7 @@ Unmet checks and runs
    * - make pnr
      - Not run.
    * - radix-64 top-level simulation
-     - The radix-64 testbench did not finish compiling on this machine (after about 25 minutes, and out of memory at three compile jobs), so the radix-64 smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``, 64 ports) have not run. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput. Radix 64 is covered in CI by lint, elaboration and the route, control-plane and departure-network unit tests.
+     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 30 minutes on the shared machine and was stopped at 4.4 GB. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
    * - reconfiguration target
      - ``reconfig`` now runs the 20-operation scripts (table commits, disables and enables, role changes, class modes 0 and 1, VC remaps) and fails on a stall over 256 cycles, on any discard other than ``DROP_DISABLED`` and on a remap that aborts or is refused. It is listed as failing (``TOP_XFAIL`` in ``dv/top/top.mk``) because the RTL of this tree has no reconfiguration registers and no ``DROP_DISABLED``. The new scripts have not been run yet, so no stall figure exists for them. With the earlier partial script, ``top-run-r16-reconfig`` printed a longest input stall of 822 cycles at port 11 and ``top-run-r4-reconfig`` 163 cycles, and the cause of the 822 was not found. The RADIX 64 run (``make reconfig-r64``) has not been run.
    * - control, statistics and reconfiguration tests not run
@@ -55,7 +55,7 @@ Unmet checks and runs
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - top-level gaps
-     - Not tested yet: a single VC at the full 100 m round trip, an input whose role is disabled, class modes 2 and 3 in the reconfiguration script (the model does not predict non-minimal routes, so such a line is listed as not built), and review cases C5, C9 (a flag held while a packet of the epoch is present), C10, C13 and C15. The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
+     - Not tested yet: an input whose role is disabled, class modes 2 and 3 in the reconfiguration script (the model does not predict non-minimal routes, so such a line is listed as not built), and review cases C5, C9 (a flag held while a packet of the epoch is present), C10, C13 and C15. The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - gate-level reset check
@@ -63,17 +63,54 @@ Unmet checks and runs
    * - coverage
      - The coverage target (90% of lines and branches, and the test plan's cover points) is not built yet. Cover points are listed in ``doc/verification.rst`` but not collected.
    * - CI run time
-     - ``bash .ci/run`` on a clean clone took 31 minutes on an 8-core machine (lint and elaboration 8, tests and formal proofs 16, 24 mutant rows 7), against an aim of ten minutes. Verilator compiles of the testbenches take most of it.
+     - The run time targets (under 30 minutes on eight cores and under 75 minutes on two) are not shown to be met. The two-core run of ``bash .ci/run`` is recorded in ``doc/verification.rst``. It ran on a machine whose memory was exhausted by other work, and it had not finished when this was written. The eight-core time has not been measured since the CI changes, because the machine was never idle. The last eight-core figure is 31 minutes, before the changes.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - ordering model size
-     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap.
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap. Each configuration's verifier is now limited to five minutes of CPU time with one thread. Only ``model-credit`` has been run that way so far (14 s of CPU time), so the other rows of the model results are from the earlier two-thread run.
    * - model directed tests
      - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests. D3 to D6 need the reconfiguration controller.
    * - formal scope
      - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is not proved because the reconfiguration controller is not built.
    * - RAM macro idle output
      - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
+
+Known failing tests
+-------------------
+
+These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
+``dv/top/top.mk``, so they run and print their figures without failing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - state
+   * - ``single_flow``, ``single_vc``, ``adaptive``, ``valiant_off`` and the adaptive model
+     - Verilator lints the testbench with these tests and the adaptive prediction clean at RADIX 4, but no top-level build with them has completed yet, so none of them has run. The stricter model (exact deterministic choice, ``DROP_DISABLED``, totals up to code 15) has not run against the existing tests either. Until a run, each of them counts as failing.
+   * - ``single_flow`` (RADIX 4 and 16)
+     - Listed as failing because the one-list gap of the input (one packet every length + 2 cycles) and the same-queue gap at the output (see Design weaknesses) keep one flow below one flit per cycle. The test was written against that target and had not completed a run on this tree when this list was written.
+
+Model and testbench limits
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - limit
+     - state
+   * - UGAL minimal exits
+     - The prefetch entry that a source decision uses cannot be seen at the pins, and it may hold the destination group, which offers no Valiant candidate. The scoreboard therefore accepts every minimal exit of a source decision that takes a least-cost minimal candidate, and checks the UGAL rule only on non-minimal exits. ``make adaptive`` prints how many minimal exits every other group would have sent non-minimal. The delivered-load target is the check on how often UGAL goes non-minimal.
+   * - occupancy window
+     - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass.
+   * - Valiant tie order
+     - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
+   * - DROP_DISABLED at a source decision
+     - The interface does not say whether the candidates of the Valiant entry count toward ``DROP_DISABLED``. When a source decision has no legal candidate, its minimal entry has no switched-off candidate and some group the prefetch could hold has one, the model accepts either ``DROP_NOROUTE`` or ``DROP_DISABLED``.
+   * - hint values on local outputs
+     - With ``HINT_CFG.send`` set, the scoreboard checks the slot numbers that local outputs write but not the hint values, and no top-level test sets ``send`` yet.
 
 Design weaknesses
 -----------------

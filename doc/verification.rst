@@ -23,6 +23,8 @@ without reading the RTL.
      - bring-up, traffic generation, end-of-test checks and the tests, selected with ``+TEST=``
    * - ``dv/top/rvr_tb_tests_ctrl.svh``
      - register map walk, interrupt lines, statistics readback, credit protocol errors, VC remap and the corner-case tests
+   * - ``dv/top/rvr_tb_tests_route.svh``
+     - the routing, adaptive selection and rate tests, and the feed of pin occupancy into the model
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -63,6 +65,14 @@ round trip) and returned to the pool it came from, merged per pool, one message
 per cycle. A delay of 0 puts the credit on the wire at the edge that samples the
 flit, so the router sees it one cycle later. The VC-empty vector it drives is
 derived from the same counts, so it travels in order with the credits.
+A throttle (``crd_period``) lets the model free at most one flit slot every
+``crd_period`` cycles, so the peer drains at that fraction of the link rate
+and the router's output sees its credits come back at the same rate. The
+adaptive test uses 4, a quarter of the link rate.
+
+Toward the model, the link model also keeps the credits that the router output
+holds as the pins show them: every credit message it sends adds, every header
+it receives takes the packet's length off its pool, and a link fall clears them.
 
 The link follows ``rvr_link_en``. ``rvr_link_up`` stays low while link enable is
 low and rises ``up_delay`` cycles after it goes high. A test can drop the link
@@ -155,12 +165,12 @@ starts a comment.
    * - ``rsv_vc P MASK``
      - reserved VC set (hexadecimal), only while link enable is clear
      - runs
-   * - ``quiesce_bound N``, ``class_bias C N``
-     - stored registers
+   * - ``quiesce_bound N``
+     - stored register
      - runs
-   * - ``class_mode C M``
-     - class routing mode; the register is written, routing stays deterministic
-     - not built
+   * - ``class_mode C M``, ``class_bias C N``
+     - class routing mode and UGAL bias, mirrored into the model
+     - runs
    * - ``vc_remap P E VC``
      - VC map change under traffic
      - not built
@@ -194,7 +204,8 @@ comes in. Each packet carries a unique number in header payload bits 127:64,
 so an exit is matched without any knowledge of the route. The scoreboard checks
 the following.
 
-* The exit port, VC and routing word are one of the predicted candidates.
+* The exit port, VC and routing word are those of a legal candidate that the
+  class's routing mode may choose (see Choice among the candidates).
 * The packet leaves exactly once, with its length, and every flit is unchanged
   apart from the routing word. A packet that was cut at the input carries
   all-zero fillers after the cut and leaves stomped.
@@ -243,6 +254,59 @@ or dropped once, except bad-length headers, which start no packet, and
 packets cut at an output by a link fall, which count both as sent and as
 ``DROP_LINKDOWN``. The other tests run the same readback with
 ``+PORT_COUNTERS``.
+
+Choice among the candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In deterministic mode every cost is zero, so the model knows the choice at
+once: the first legal candidate in circular order from the hash slot. Every
+test that leaves the class modes at reset therefore checks the exact port, not
+just a legal one.
+
+The adaptive modes choose by cost, and the cost comes from the output's
+credits. The model cannot see the router's counters, so it works them out
+from the pins. Each cycle it samples, for every output and class, the shared
+credits plus the reserved credits of the class's three mapped VCs, as the
+link model counts them. A decision for a header that went on the wire in
+cycle ``t`` is costed from the samples of cycles ``t-8`` to ``t+3``. The
+router's levels are three cycles old at its first route cycle, and its
+counters run a few cycles off the pins: a credit message reaches them a
+cycle or two after the pins, and a header takes its credits a few cycles
+before it shows on the pins. Over that window each candidate gets a cost
+range, the occupancy level range plus, for a local port from the group
+table, the range of the stored hint. The model keeps the hint that each
+local input stored from the headers its link model sent, with the time it
+was stored, so it knows when the hint ages out or is cleared by a link fall.
+
+A candidate may be chosen when, with its own cost at the low end and every
+other cost at the high end, it still wins. Ties go to the first in circular
+order from the hash slot for minimal candidates. The specification gives no
+tie rule for Valiant candidates, so any tied Valiant candidate is accepted.
+When more than one port may be chosen the decision is counted as "either".
+
+A source decision has two parts. The minimal side is costed as above. The
+Valiant side depends on the prefetch entry, which the pins cannot show, so the
+model costs the Valiant candidates of every group that the prefetch could hold
+(every group with a valid candidate in the packet's bank, our own group
+excluded). An exit with the nonmin flag set names its Valiant group, and the
+scoreboard checks that group: its entry offers the port as a least-cost legal
+candidate, the routing word and VC are those of the non-minimal hop, and, in
+UGAL mode, ``M > 2*V + bias`` holds for some costs in the ranges. A minimal
+exit at a source decision is always legal by the rule, because the prefetch
+may hold the destination group (which offers no Valiant candidate) or nothing.
+The scoreboard counts the minimal exits for which every other group would
+have gone non-minimal, and the tests print that count. A source decision
+with no legal minimal candidate may still leave non-minimal, or be contained
+as ``DROP_NOROUTE`` when the entry offers nothing. The model treats such a
+packet as a flexible drop unless no group the prefetch can hold offers a
+legal Valiant candidate, in which case the drop is certain.
+
+Class mode, bias, threshold and hint register writes count as changes for the
+32-cycle relaxation above. With ``HINT_CFG.send`` set, the hint fields that
+an output on a local port writes are left out of the routing word compare,
+and the scoreboard checks that the slot numbers on each such port count up
+by one per header from 0. ``NONMIN`` has no total register in the interface,
+so the model does not compare it.
 
 Bound checker
 -------------
@@ -351,6 +415,19 @@ legal.
    * - ``throughput``
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
      - accepted throughput
+   * - ``single_flow``
+     - one flow of back-to-back packets from one terminal input VC to one terminal output in another tile row and column, for every length from 1 to 9, first in class 1 and then in class 0; the output rate from the header of the packet a quarter of the way in to the header of the last one is printed for each length and must be one flit per cycle
+     - single-flow rate, the one-list and same-queue gaps
+   * - ``single_vc``
+     - one VC streams 9-flit packets to an output whose link model returns every credit 513 cycles after the flit (1.14 us, the 100 m round trip of the interface); after two round trips the rate over four is printed beside the reach that the credit protocol gives (9 reserved plus the shared pool over 513 cycles) and must be at least 97% of the rate that whole 9-flit packets in that space allow
+     - single-VC reach, the shared pool held by one VC
+   * - ``adaptive``
+     - the adaptive target. One global port, the only minimal candidate toward its group, returns credits at a quarter of the link rate. 40 more groups are reached through the other global and local ports, so a source decision always has a Valiant group. Every terminal input offers its share of 0.5 flits per cycle to the slow group in class 1, first in minimal adaptive mode and then in UGAL. Both delivered rates are printed, UGAL must deliver at least 75% of the offered 0.5, and every exit is checked against the model's choice
+     - UGAL non-minimal and minimal outcomes, least-cost choice with changing occupancy, minimal adaptive mode
+   * - ``valiant_off``
+     - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_NOROUTE`` grows by the number sent)
+     - every Valiant candidate disabled, no legal candidate at a source decision
+
    * - ``regmap``
      - before bring-up: the reset value of every register of every port, every per-port counter and total, byte addresses, DECERR on holes in every range, on per-port addresses of ports at or above RADIX and on writes of read-only registers, field widths, strobes, the ``CLASS_MODE``, ``STATS_CTRL``, map and ``RCF_CMD`` refusals with their status codes. After bring-up: for each ``IRQ_STATUS`` source (overflow, framing, link change, remap abort, done, credit excess) the event is caused, then the line is compared with the status and enable bits with its bit masked, enabled alone, with the others enabled, after a clear without its byte strobe and after the clear; ``LINK_EVENT``, ``CRD_EXCESS``, ``EPOCH_SEEN`` and ``ERR_CAPTURE``, the lowest port captured when errors meet in one cycle
      - every register, every interrupt source and line
@@ -403,12 +480,24 @@ legal.
      - review cases S4 and C9: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
      - epoch flags
 
-``make test-top`` builds RADIX 4, 16 and 64 and runs every test above but
-``throughput`` at RADIX 4 and 16 on seed 1, ``basic`` at RADIX 64 as the smoke
-test, and the link model self-test. A run passes when it prints ``PASS`` and
-exits with status 0. A run named in ``TOP_XFAIL`` in ``dv/top/top.mk`` still
-runs and prints its result, but a failure there does not fail the target,
-because it is listed in ``doc/known_issues.rst``. ``TOP_SEED`` changes the seed.
+``make test-top`` builds RADIX 4 and 16 once each and runs every test above
+but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16
+build, and the link model self-test. The RADIX 64 build runs outside CI:
+``make top-r64`` runs ``basic`` on it as the smoke test and ``make
+throughput`` takes the figure. A run passes when it prints ``PASS`` and exits
+with status 0. ``TOP_SEED`` changes the seed. A test named in ``TOP_XFAIL`` in ``dv/top/top.mk`` is a known failure listed in ``doc/known_issues.rst``. It still runs and must print its figures, its failure is reported as a known issue and does not stop ``make test-top``, and a run that crashes before printing them fails as usual.
+
+The RADIX 64 testbench is verilated hierarchically. The units below the port
+and tile modules (the input port's ingress, buffer, lists, re-route and credit
+blocks, the route tables and selection, the output VC allocator and
+transmitter, the pools, the tile allocator and the departure network) are
+listed as hierarchical blocks in ``dv/top/rvr_hier.vlt``. They have the same
+parameters in every port, so each is verilated and compiled once and shared by
+the 64 instances. ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and
+``rvr_tile`` carry ``PORT_ID``, ``ROW`` or ``COL`` and are built 64 times in
+the top-level model. A first attempt that made those four modules the
+hierarchical blocks produced 193 blocks and 1.8 GB of C++, and a flat build grew
+past 5 GB in Verilator before it had written any C++.
 
 Measured figures
 ----------------
@@ -437,6 +526,18 @@ Measured figures
      - none but ``DROP_DISABLED``, each counted
      - not measured
      - as above; the run prints the discards per reason
+   * - adaptive routing with one slow global port
+     - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
+     - not run yet
+     - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
+   * - single-flow rate
+     - one flit per cycle for every length from 1 to 9
+     - not run yet
+     - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
+   * - single-VC rate at the 100 m round trip
+     - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
+     - not run yet
+     - ``make single-vc`` (RADIX 4 with 512-flit buffers, outside CI) and ``top-run-r16-single_vc`` (128 flits, where the same rule gives 5.6%), credit delay 513 on the output
 
 Results
 -------
@@ -471,6 +572,40 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
      - not run, as above
    * - the 18 tests of ``rvr_tb_tests_ctrl.svh`` and ``reconfig`` with the 20-operation scripts, at RADIX 4 and 16
      - not run; Verilator lint of the testbench at RADIX 4 is clean, the build did not finish on the shared machine
+
+CI run time
+-----------
+
+``make ci`` runs ``test``, ``formal``, ``lint``, ``elab`` and ``mutants-ci`` in
+one make with one job per core (``nproc``), so that the long builds overlap
+and a two-core machine runs two jobs. The mutant rows run beside the other
+targets, as many at once as there are cores. Each testbench configuration is
+compiled once for all its runs. The bound checkers of the proved properties
+are compiled into the port unit testbenches, so ``formal-sva`` reuses the
+builds and runs of ``test-outport`` and ``test-inport`` instead of building
+both ports again. Every check of the earlier CI is still run.
+
+.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - cores
+     - target
+     - measured
+     - run
+   * - 8
+     - under 30 minutes
+     - 31 minutes
+     - before the changes above; not repeated since, because the machine was never idle
+   * - 2 (``taskset -c 0,1``)
+     - under 75 minutes
+     - not finished
+     - commit c260b7e, started while other work had exhausted the machine's memory; the status is in the known issues
+
+We tried compiling the unit testbenches at ``-O0`` instead of Verilator's
+default ``-Os``. For the radix-16 output port testbench the compile fell from
+94 s to 51 s of CPU time, but its 15 runs grew from 11 s to 73 s, so the
+default was kept.
 
 Planned cases for units not built
 ---------------------------------
@@ -524,10 +659,10 @@ Known issues
      - ``reconfig`` fails when an input waits over 256 cycles; the earlier partial script gave 822 cycles at RADIX 16 and the cause has not been analysed
    * - class modes 2 and 3
      - ``class_mode`` lines with UGAL or Valiant are written but listed as not built, because the model does not predict non-minimal routes
-   * - adaptive routing target not tested
-     - UGAL is not in this release
+   * - adaptive routing target not measured
+     - the ``adaptive`` test and ``make adaptive`` exist, but no run has completed on a tree with the adaptive selection RTL
    * - single-VC reach at the full round trip not measured
-     - no test streams one VC at a 513-cycle credit delay yet
+     - the ``single_vc`` test and ``make single-vc`` exist, but no run has completed yet
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt lines sampled

@@ -332,7 +332,8 @@ task automatic final_checks(bit exact_restamp, int skip_port);
       tb_error($sformatf("EVT_TOTAL[%0d] = %0d, model expects %0d", e, got[e], expect_fixed[e]));
   end
   begin
-    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] + got[EVT_DROP_DISABLED];
+    longint unsigned either = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] +
+        got[EVT_DROP_DISABLED];
     longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] +
         expect_fixed[EVT_DROP_DISABLED] + flex;
     if (either > most || either + maybe < most ||
@@ -355,6 +356,7 @@ task automatic final_checks(bit exact_restamp, int skip_port);
       got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_LINKDOWN], got[EVT_STOMP_CRC],
       got[EVT_STOMP_ARRIVED], got[EVT_STOMP_FILL], got[EVT_FRAMING], got[EVT_RESTAMP],
       got[EVT_REROUTE]);
+  check_nonmin_total(got[EVT_NONMIN], got[EVT_REROUTE], flex);
 
   // every input credit back at its sender, every downstream buffer empty
   foreach (active_ports[k]) begin
@@ -447,7 +449,7 @@ task automatic test_regs();
     step_rd(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_BA98, '1, AXI_RESP_OKAY, "PORT_VC_MAP1");
     step_rd(ut.port_reg(p, PREG_STATUS), 0, 32'hF000_FFFF, AXI_RESP_OKAY, "PORT_STATUS");
   end
-  for (int e = 1; e < EVT_CODES; e++) begin
+  for (int e = 1; e < EVT_TOTALS; e++) begin
     step_rd(REG_EVT_BASE + 16'(8 * e), 0, '1, AXI_RESP_OKAY, "EVT_TOTAL low");
     step_rd(REG_EVT_BASE + 16'(8 * e + 4), 0, '1, AXI_RESP_OKAY, "EVT_TOTAL high");
   end
@@ -1097,6 +1099,7 @@ initial begin
   for (int round = 0; round < rounds; round++) begin
     if (test != "regs" && !ctrl_no_setup(test))
       setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow ||
+              route_test_single_tables(test) ||
               ctrl_test_known(test)));
     case (test)
       "regs": test_regs();
@@ -1111,7 +1114,11 @@ initial begin
       "throughput": test_throughput(2000, 20000);
       "order_disable": test_order_disable();
       "order_held": test_order_held();
-      default: ctrl_test(test);
+      default: begin
+        bit known;
+        route_test_run(test, known);
+        if (!known) ctrl_test(test);
+      end
     endcase
   end
   if (test != "regs") begin

@@ -1713,6 +1713,7 @@ task automatic ctrl_test(string test);
     tb_error($sformatf("unknown test %s", test));
     return;
   end
+  $display("%s: started", test);
   ctrl_request = test;
   wait (ctrl_finished != done);
   ctrl_request = "";

@@ -48,7 +48,9 @@ Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant) and the reco
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
-| adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
+| adaptive routing with one slow global port | at least 75% of 0.5 load, minimal figure beside it | not run yet | `make adaptive` (RADIX 16), `make adaptive-r64` |
+| single-flow rate, one input VC to one output, lengths 1 to 9 | one flit per cycle | not run yet (listed as a known failure) | `make test-top` (single_flow) |
+| single-VC rate at the 100 m credit round trip (513 cycles) | about 81% at 512 flits, as the interface states | not run yet | `make single-vc` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | 20-operation scripts (commits, disables, role changes, class modes, VC remaps) written for radix 4, 16 and 64, not yet run; the earlier partial script gave a longest input stall of 822 cycles at radix 16, missed | `make test-top` (reconfig), `make reconfig-r64` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane (`rvr_ctrl`): 72,054 cells, no macros, worst setup slack +772 ps. Route lookup alone: 20,994 cells, 8 macros, +905 ps. Input port, tile, output port and departure network not finished (see `doc/timing.rst`) | `make synth-rvr_ctrl` and the other `make synth-<unit>` targets |
 
@@ -74,13 +76,17 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
 and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
 (SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
-mutant rows that joined CI, see `doc/mutants.rst`). `bash .ci/run` checks the
-tools, installs what is missing and runs it.
+mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
+one job per core. `bash .ci/run` checks the tools, installs what is missing
+and runs it. Its run time on two and eight cores is recorded in
+`doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make throughput` and `make top-r64`
 (radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
 (OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
-`syn/config.mk` and `syn/constraint.sdc`). The test plan and results are in
+`syn/config.mk` and `syn/constraint.sdc`). The radix-64 testbench is built
+hierarchically (`dv/top/rvr_hier.vlt`), and it stays outside CI because its
+build alone takes longer than the CI time allows on two cores. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
