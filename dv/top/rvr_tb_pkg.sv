@@ -392,10 +392,6 @@ package rvr_tb_pkg;
       return 0;
     endfunction
 
-    function bit switched_off(int p);
-      return !enable[p] || role[p] == ROLE_DISABLED;
-    endfunction
-
     function bit usable(int p);
       return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p];
     endfunction
