@@ -427,7 +427,6 @@ legal.
    * - ``valiant_off``
      - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_NOROUTE`` grows by the number sent)
      - every Valiant candidate disabled, no legal candidate at a source decision
-
    * - ``regmap``
      - before bring-up: the reset value of every register of every port, every per-port counter and total, byte addresses, DECERR on holes in every range, on per-port addresses of ports at or above RADIX and on writes of read-only registers, field widths, strobes, the ``CLASS_MODE``, ``STATS_CTRL``, map and ``RCF_CMD`` refusals with their status codes. After bring-up: for each ``IRQ_STATUS`` source (overflow, framing, link change, remap abort, done, credit excess) the event is caused, then the line is compared with the status and enable bits with its bit masked, enabled alone, with the others enabled, after a clear without its byte strobe and after the clear; ``LINK_EVENT``, ``CRD_EXCESS``, ``EPOCH_SEEN`` and ``ERR_CAPTURE``, the lowest port captured when errors meet in one cycle
      - every register, every interrupt source and line
@@ -479,6 +478,9 @@ legal.
    * - ``epoch_seen``
      - review cases S4 and C9: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
      - epoch flags
+   * - ``fence_input``
+     - design review D5 and C3: two class 0 packets of VC 0 wait toward a port whose credits are held, then a class 0 header on VC 3 with the fence bit and fence VC 0 arrives for another port; it must leave after the older packets and not be held by a later one. Repeated with one older packet carrying a bad CRC and with one contained
+     - the input fence, a counted packet dropped at the input
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
 but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16
