@@ -20,14 +20,6 @@ Features not built
      - The output side of the VC remap (hold, quiesce bound, abort, swap and header fence) is built. The input side, which holds a fenced class 0 packet until the old VC's class 0 packets are gone, belongs to the input port and is not built here. Until it is, a class 0 remap under traffic can reorder class 0 packets at the next router.
    * - class modes in the route lookup
      - ``CLASS_MODE`` refuses class 0 writes and is kept for the route lookups, but the route lookup does not read it yet, so every class is still routed deterministically.
-   * - reconfiguration tests at the top level
-     - The top-level tests of remaps, aborts, fences, ``DROP_DISABLED`` and the epoch-seen flags (named in ``doc/design_review.rst``, Reconfiguration review) are not written, and the reconfiguration script still skips its ``vc_remap`` line. The reconfiguration target (20 reconfigurations at 0.8 load) is therefore not measured with remaps.
-   * - adaptive routing target
-     - Adaptive selection is built and unit tested (``make test-route``), but no top-level test drives it yet, so the adaptive-routing target (UGAL at least 75% of an offered 0.5 load with one slow global port) is not measured and no adaptive packet has crossed the whole router in simulation.
-   * - reconfiguration controller
-     - VC remaps with a bounded quiesce and abort, class-mode change sequencing, the sticky epoch flags for bank reuse and the remap header fence (design review S2) are not built. VC maps and reserved sets can be changed only while the port's link is disabled. The reconfiguration target (20 reconfigurations at 0.8 load) is not measured, and the quiesce bound is not proved.
-   * - per-port statistics
-     - Only the 64-bit event totals over all ports exist. Per-port counters of packets and flits in and out, and per-port drop counts, are not built.
    * - reserved space at the peer
      - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
    * - epoch presence
@@ -53,13 +45,19 @@ Unmet checks and runs
    * - make synth, make pnr
      - Not run. Timing at 450 MHz is not known for any unit. The longest logic paths counted in generic gates are the tile allocator (77 to 79 two-input gates at TILE_DIM 8, with the pool bypass in front), the route selection stage (about 35 levels at radix 64 before adaptive selection, which adds the hint select, the cost adder, the least-cost tree and the UGAL compare to the same cycle) and the input port's list pick to write-bank choice. These are likely to need another pipeline stage.
    * - radix-64 top-level simulation
-     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes on a shared, overloaded machine, and it was stopped at 5.5 GB to free memory for other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
-   * - input stall during reconfiguration
-     - ``make test-top`` (reconfig at radix 16, script ``dv/tests/cases/reconfig_r16.txt``, seed 1, 0.8 offered load) prints a longest input stall of 822 cycles at port 11 against the 256-cycle limit. The run passes because the reconfiguration target belongs to the controller that is not built, but the cause has not been found. Radix 4 gives 163 cycles.
+     - The radix-64 testbench is now verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilated and compiled, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 30 minutes on the shared machine and was stopped at 4.4 GB. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore still not run. Both stay outside CI, because the build alone is longer than the CI time allows on two cores. CI runs the top-level tests at radix 4 and 16 and the radix-16 throughput, and radix 64 is covered there by lint, elaboration and the route, control-plane and departure-network unit tests. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let the four port and tile modules become shared hierarchical blocks too.
+   * - reconfiguration target
+     - ``reconfig`` now runs the 20-operation scripts (table commits, disables and enables, role changes, class modes 0 and 1, VC remaps) and fails on a stall over 256 cycles, on any discard other than ``DROP_DISABLED`` and on a remap that aborts or is refused. It is listed as failing (``TOP_XFAIL`` in ``dv/top/top.mk``) because the RTL of this tree has no reconfiguration registers and no ``DROP_DISABLED``. The new scripts have not been run yet, so no stall figure exists for them. With the earlier partial script, ``top-run-r16-reconfig`` printed a longest input stall of 822 cycles at port 11 and ``top-run-r4-reconfig`` 163 cycles, and the cause of the 822 was not found. The RADIX 64 run (``make reconfig-r64``) has not been run.
+   * - control, statistics and reconfiguration tests not run
+     - The 18 tests of ``dv/top/rvr_tb_tests_ctrl.svh`` (``regmap``, ``stats_drops``, ``stats_atomic``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``reset_regs``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``, ``fence_input``) pass Verilator lint with the testbench at RADIX 4 but have not been simulated, because the testbench build did not finish on the shared machine. Each reads the per-port counters at its end. Most also use what the RTL of this tree lacks (the reconfiguration range, ``EPOCH_SEEN``, ``DROP_DISABLED``, the role-change version step, the input fence), so all are listed in ``TOP_XFAIL`` and run in ``make test-top`` without failing it. ``stats_atomic``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid`` and ``linkdrop_half`` need only the statistics unit, which is now in the tree, and leave ``TOP_XFAIL`` once they have run and passed. The other top-level tests run the per-port readback only with ``+PORT_COUNTERS``.
+   * - 64-bit counter reads
+     - ``stats_atomic`` checks the timing rule of a counter read, but no counter reaches 2^32 in simulation, so a torn read across a carry into the high word, and the high-word latch itself, are not exercised.
+   * - interrupt lines
+     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap`` (each source masked, enabled, others enabled, cleared), and checked low in reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - top-level gaps
-     - Not tested yet: the interrupt pins against ``IRQ_STATUS``, an input whose role is disabled, and the rest of the reconfiguration script (class modes, VC remaps). The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
+     - Not tested yet: an input whose role is disabled, class modes 2 and 3 in the reconfiguration script (the model does not predict non-minimal routes, so such a line is listed as not built), and review cases C5, C9 (a flag held while a packet of the epoch is present), C10, C13 and C15. The pin checker's credits-back property compares with the highest count since link up, because the pins do not show the peer's buffer size.
    * - mutant survivors
      - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
    * - reconfiguration controller checks not run

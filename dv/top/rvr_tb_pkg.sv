@@ -372,6 +372,26 @@ package rvr_tb_pkg;
       table_change_cycle = cycle;
     endfunction
 
+    // VC remaps: a remapped level may leave on its old or its new VC while
+    // the walk runs, so the pair is accepted for the rest of the test
+    bit [VCS-1:0] vc_alias[MAX_PORTS][VCS];
+
+    function bit vc_ok(int p, int predicted, int got);
+      if (predicted == got) return 1;
+      if (predicted >= VCS || got >= VCS) return 0;
+      return vc_alias[p][predicted][got];
+    endfunction
+
+    function void remap_seen(int p, int from_vc, int to_vc);
+      vc_alias[p][from_vc][to_vc] = 1;
+      vc_alias[p][to_vc][from_vc] = 1;
+    endfunction
+
+    function bit port_remapped(int p);
+      for (int v = 0; v < VCS; v++) if (vc_alias[p][v] != '0) return 1;
+      return 0;
+    endfunction
+
     function bit usable(int p);
       return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p];
     endfunction
@@ -785,6 +805,27 @@ package rvr_tb_pkg;
     bit [VCS-1:0] ds_rsv_set;
     bit tx_enable;
 
+    // protocol faults toward the router output: one extra credit message
+    // when every credit of the pool is home, and a message in the cycle of a
+    // link fall
+    bit excess_req;
+    bit excess_pool;
+    int excess_vc;
+    int excess_count;
+    int excess_sent;
+    bit fall_crd_req;
+    bit fall_crd_pool;
+    int fall_crd_vc;
+    int fall_crd_count;
+    int fall_crd_sent;
+
+    // drop while receiving, once the packet has this many flits out (mode 3)
+    int drop_after_flits;
+
+    // fence bits seen on output headers (class 0 only, routing word bits 29:25)
+    int fence_headers;
+    int fence_vc_last;
+
     // link drop requests: mode 0 at once, 1 while sending a packet, 2 while receiving one
     int drop_cycles;
     int drop_mode;
@@ -814,6 +855,8 @@ package rvr_tb_pkg;
 
     function new(int p);
       port = p;
+      drop_after_flits = -1;
+      excess_vc = 0;
       gap_pct = 0;
       interleave = 1;
       crd_delay = 0;
@@ -1123,7 +1166,7 @@ package rvr_tb_pkg;
         if (valiant_ok(p, port, vc, rw, note)) return 1;
       end else if (pr != null) begin
         for (k = 0; k < p.cand_n; k++)
-        if (p.cand_port[k] == port && p.cand_vc[k] == vc && p.cand_rw[k] == rw) begin
+        if (p.cand_port[k] == port && model.vc_ok(port, p.cand_vc[k], vc) && p.cand_rw[k] == rw) begin
           if (!pr.costed) note = "decision not costed; ";
           else if (!pr.win[port])
             note = $sformatf(
@@ -1237,6 +1280,7 @@ package rvr_tb_pkg;
 
       count_events(p, exp_evt);
       if (p.corrupt_crc && p.cut_at < 0) exp_evt[EVT_STOMP_CRC]++;
+      port_count(p);
       live.delete(p.id);
     endfunction
 
@@ -1258,8 +1302,34 @@ package rvr_tb_pkg;
       p.tail_only_lost = tail_only;
     endfunction
 
+    // Per-port expectations for the statistics counters, kept beside the
+    // totals. Events of delivered packets count against their input port.
+    int port_evt[MAX_PORTS][EVT_CODES];
+    longint unsigned port_bad_headers[MAX_PORTS];
+
+    function void port_count(rvr_packet p);
+      int counts[EVT_CODES];
+      for (int e = 0; e < EVT_CODES; e++) counts[e] = 0;
+      count_events(p, counts);
+      if (p.corrupt_crc && p.cut_at < 0) counts[EVT_STOMP_CRC]++;
+      for (int e = 0; e < EVT_CODES; e++) port_evt[p.src_port][e] += counts[e];
+    endfunction
+
+    function void on_stray_port(int port, int flits, bit header);
+      port_evt[port][EVT_FRAMING] += flits;
+      if (header) port_bad_headers[port]++;
+    endfunction
+
+    function void port_reset();
+      for (int q = 0; q < MAX_PORTS; q++) begin
+        port_bad_headers[q] = 0;
+        for (int e = 0; e < EVT_CODES; e++) port_evt[q][e] = 0;
+      end
+    endfunction
+
     // a router reset loses every packet inside and clears the totals
     function void on_reset();
+      port_reset();
       reset_losses += live.size();
       live.delete();
       last_seq.delete();

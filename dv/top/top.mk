@@ -6,7 +6,7 @@ TOP_SEED ?= 1
 
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
   dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/top/rvr_tb_top.sv
-TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh
+TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/top/rvr_bfm_loop_tb.sv
 
 # RADIX 4 and 16 run the regression, RADIX 64 a smoke test and the figures
@@ -29,12 +29,20 @@ TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 # same parameters in all 64 ports and tiles, so each is compiled once.
 TOP_EXTRA_r64 := --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hier.vlt
 
+# tests of rvr_tb_tests_ctrl.svh
+TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
+  linkdrop_half remap_buffered reset_regs remap_chain remap_reuse remap_abort remap_drain \
+  map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
-  order_disable order_held single_flow single_vc adaptive valiant_off
+  order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run and must print
 # their figures. Their failure is reported and does not stop the suite.
-TOP_XFAIL := single_flow
+# The tests of rvr_tb_tests_ctrl.svh have not been run yet, and most need the
+# reconfiguration registers, DROP_DISABLED or the input fence, which the RTL of
+# this tree does not have. reconfig checks the stall limit, DROP_DISABLED and
+# VC remaps.
+TOP_XFAIL := single_flow reconfig $(TOP_CTRL_TESTS)
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
@@ -67,8 +75,11 @@ $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb: $(TOP_LOOP_SRC)
 
 test-top-build: $(call top_bin,r4) $(call top_bin,r16) $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
 
-.PHONY: top-r64 throughput-r16
+.PHONY: top-r64 throughput-r16 reconfig-r64
 top-r64: top-run-r64-basic
+
+# the 20-operation reconfiguration script at RADIX 64, outside CI
+reconfig-r64: top-run-r64-reconfig
 
 # link model self-test, back to back
 test-top-loop: $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
