@@ -14,15 +14,13 @@ package rvr_tb_pkg;
   localparam integer OCC_BEFORE = 8;
   localparam integer OCC_AFTER = 3;
   localparam integer HINT_LOG = 32;
-  localparam integer HINT_AGE_RESET = 1024;
 
   // event codes that have a total register, 1 up to EVT_TOTALS - 1
   localparam integer EVT_TOTALS = 16;
 
   // adaptive selection registers
-  localparam [15:0] HINT_CFG_ADDR = 16'h0060;
-  localparam [15:0] OCC_THRESH_ADDR = 16'h0064;
-  localparam integer HINT_SEND_BIT = 16;
+  localparam [15:0] HINT_CFG_ADDR = REG_HINT_CFG;
+  localparam [15:0] OCC_THRESH_ADDR = REG_OCC_THRESH;
 
   typedef bit [FLIT_BITS-1:0] flit_t;
 

@@ -1704,7 +1704,33 @@ endfunction
 // Each test body runs in its own process. Verilator inlines a test into the
 // process that calls it, and one process holding every test compiles to a
 // single C++ function too large to build in reasonable time.
-string ctrl_request;
+function automatic int ctrl_test_id(string test);
+  case (test)
+    "regmap": return 1;
+    "stats_drops": return 2;
+    "stats_atomic": return 3;
+    "crd_excess": return 4;
+    "crd_linkdown": return 5;
+    "epoch_mid": return 6;
+    "linkdrop_half": return 7;
+    "remap_buffered": return 8;
+    "reset_regs": return 9;
+    "remap_chain": return 10;
+    "remap_reuse": return 11;
+    "remap_abort": return 12;
+    "remap_drain": return 13;
+    "map_write_link_down": return 14;
+    "role_change_c0": return 15;
+    "disable_only_route": return 16;
+    "epoch_seen": return 17;
+    "fence_input": return 18;
+    default: return 0;
+  endcase
+endfunction
+
+// a number rather than a string, because Verilator emits C++ that does not
+// build for a wait on a string compare
+int ctrl_request;
 int ctrl_finished;
 
 task automatic ctrl_test(string test);
@@ -1714,115 +1740,115 @@ task automatic ctrl_test(string test);
     return;
   end
   $display("%s: started", test);
-  ctrl_request = test;
+  ctrl_request = ctrl_test_id(test);
   wait (ctrl_finished != done);
-  ctrl_request = "";
+  ctrl_request = 0;
 endtask
 
 initial begin
-  wait (ctrl_request == "regmap");
+  wait (ctrl_request == 1);
   test_regmap();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "stats_drops");
+  wait (ctrl_request == 2);
   test_stats_drops();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "stats_atomic");
+  wait (ctrl_request == 3);
   test_stats_atomic();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "crd_excess");
+  wait (ctrl_request == 4);
   test_crd_excess();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "crd_linkdown");
+  wait (ctrl_request == 5);
   test_crd_linkdown();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "epoch_mid");
+  wait (ctrl_request == 6);
   test_epoch_mid();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "linkdrop_half");
+  wait (ctrl_request == 7);
   test_linkdrop_half();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "remap_buffered");
+  wait (ctrl_request == 8);
   test_remap_buffered();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "reset_regs");
+  wait (ctrl_request == 9);
   test_reset_regs();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "remap_chain");
+  wait (ctrl_request == 10);
   test_remap_chain();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "remap_reuse");
+  wait (ctrl_request == 11);
   test_remap_reuse();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "remap_abort");
+  wait (ctrl_request == 12);
   test_remap_abort();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "remap_drain");
+  wait (ctrl_request == 13);
   test_remap_drain();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "map_write_link_down");
+  wait (ctrl_request == 14);
   test_map_write_link_down();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "role_change_c0");
+  wait (ctrl_request == 15);
   test_role_change_c0();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "disable_only_route");
+  wait (ctrl_request == 16);
   test_disable_only_route();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "epoch_seen");
+  wait (ctrl_request == 17);
   test_epoch_seen();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == "fence_input");
+  wait (ctrl_request == 18);
   test_fence_input();
   ctrl_finished++;
 end

@@ -120,6 +120,7 @@ module tb_adapt #(
       .cfg_own_router    (OWN_ROUTER),
       .cfg_port_role     (cfg_port_role),
       .lnk_usable        (lnk_usable),
+      .lnk_off           ({RADIX{1'b0}}),
       .lnk_version       (8'd0),
       .cfg_hop_limit     (4'd5),
       .cfg_bank_state    (cfg_bank_state),
