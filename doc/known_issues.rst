@@ -81,7 +81,7 @@ Design weaknesses
    * - control-plane checkers at the top level
      - ``rvr_ctrl_chk`` and ``rvr_ctrl_cnt_chk`` are bound only in the control-plane unit test (``make test-ctrl``). The top-level testbench does not compile them, so their assertions do not run under router traffic.
    * - runs after the per-port counters
-     - With the per-port counters, the credit-excess check and the new registers in place, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, the radix-4 control-plane unit test (seed 7, before the counter bank checker ``rvr_ctrl_cnt_chk`` was added, which has only been linted) and the radix-4 output-port tests ``latency``, ``crdfall``, ``shared``, ``tie``, ``linkdown``, ``stream``, ``contend`` and ``reset`` have passed. The top-level tests at radix 4 and 16, the radix-64 control-plane unit test, the rest of ``make test-outport``, ``make elab-r16`` and the radix-64 lint and elaboration have not been run on this RTL yet.
+     - With the per-port counters, the credit-excess check and the new registers in place, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, the eleven top-level tests at radix 4 (seed 1), the radix-4 control-plane unit test (seed 7, before the counter bank checker ``rvr_ctrl_cnt_chk`` was added, which has only been linted) and the radix-4 output-port tests ``latency``, ``crdfall``, ``shared``, ``tie``, ``linkdown``, ``stream``, ``contend`` and ``reset`` have passed. The top-level tests at radix 16, the radix-64 control-plane unit test, the rest of ``make test-outport``, ``make elab-r16`` and the radix-64 lint and elaboration have not been run on this RTL yet.
    * - per-port counter timing
      - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz, but no synthesis or timing run has covered ``rvr_ctrl_counters`` yet. The read mux of 128 nine-bit pre-counters in front of the bank is the longest path expected.
    * - event queue depth
