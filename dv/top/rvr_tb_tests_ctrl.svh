@@ -1091,6 +1091,12 @@ endtask
 
 // ---------------------------------------------------------------- corner cases
 
+// Arrival times of the epoch_mid packets. They live outside the task because
+// Verilator cannot build a forked process that writes the task's own arrays.
+longint unsigned epoch_head_at[int unsigned];
+longint unsigned epoch_tail_at[int unsigned];
+int unsigned epoch_current;
+
 // Commits while 9-flit class 0 packets stream from one input to a router of
 // our group, whose entry differs between the banks.
 task automatic test_epoch_mid();
@@ -1100,10 +1106,9 @@ task automatic test_epoch_mid();
   int r = router_of_local(0);
   bit [19:0] dest = make_dest(OWN_GROUP, r, 2);
   int landed = 0;
-  longint unsigned head_at[int unsigned];
-  longint unsigned tail_at[int unsigned];
-  int unsigned current;
   int ports_y[$];
+  epoch_head_at.delete();
+  epoch_tail_at.delete();
   calm_links();
   ports_y = '{y};
 
@@ -1120,10 +1125,10 @@ task automatic test_epoch_mid();
       @(posedge clk);
       if (in_flit_valid[src] && link_up[src]) begin
         if (in_flit_head[src]) begin
-          current = in_flit_data[src*FLIT_BITS+64+:32];
-          head_at[current] = cycle;
+          epoch_current = in_flit_data[src*FLIT_BITS+64+:32];
+          epoch_head_at[epoch_current] = cycle;
         end
-        if (in_flit_tail[src]) tail_at[current] = cycle;
+        if (in_flit_tail[src]) epoch_tail_at[epoch_current] = cycle;
       end
     end
   join_none
@@ -1138,8 +1143,8 @@ task automatic test_epoch_mid();
     aw = aw_cycle;
     b  = b_cycle;
     repeat (12) @(posedge clk);
-    foreach (head_at[id])
-      if (head_at[id] < aw && tail_at.exists(id) && tail_at[id] > b) inside_packet = 1;
+    foreach (epoch_head_at[id])
+      if (epoch_head_at[id] < aw && epoch_tail_at.exists(id) && epoch_tail_at[id] > b) inside_packet = 1;
     if (inside_packet) landed++;
     repeat (200) @(posedge clk);
   end

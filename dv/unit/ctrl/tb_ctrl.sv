@@ -106,6 +106,12 @@ module tb_ctrl #(
   wire [7:0] lnk_version_q;
   wire [RADIX-1:0] lnk_off_q;
   wire [8:0] cfg_quiesce_q;
+  wire [7:0] cfg_class_mode_q;
+  wire [31:0] cfg_class_bias_q;
+  wire [11:0] cfg_hint_age_q;
+  wire cfg_hint_send_q;
+  wire [29:0] cfg_occ_thresh_q;
+  wire [RADIX*4-1:0] cfg_port_slot_q;
   wire [RADIX*10-1:0] cfg_ds_shared_q;
   wire [RADIX*12-1:0] cfg_ds_rsv_q;
   wire bus_wr_valid;
@@ -182,12 +188,12 @@ module tb_ctrl #(
       .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
       .cfg_quiesce_q(cfg_quiesce_q),
-      .cfg_class_mode_q(),
-      .cfg_class_bias_q(),
-      .cfg_hint_age_q(),
-      .cfg_hint_send_q(),
-      .cfg_occ_thresh_q(),
-      .cfg_port_slot_q(),
+      .cfg_class_mode_q(cfg_class_mode_q),
+      .cfg_class_bias_q(cfg_class_bias_q),
+      .cfg_hint_age_q(cfg_hint_age_q),
+      .cfg_hint_send_q(cfg_hint_send_q),
+      .cfg_occ_thresh_q(cfg_occ_thresh_q),
+      .cfg_port_slot_q(cfg_port_slot_q),
       .cfg_ds_shared_q(cfg_ds_shared_q),
       .cfg_ds_rsv_q(cfg_ds_rsv_q),
       .cfg_bus_wr_valid(bus_wr_valid),
