@@ -1091,8 +1091,8 @@ endtask
 
 // ---------------------------------------------------------------- corner cases
 
-// Arrival times of the epoch_mid packets. They live outside the task because
-// Verilator cannot build a forked process that writes the task's own arrays.
+// Arrival times of the epoch_mid packets. They live outside the task, because a
+// forked process that writes the task's own arrays does not build in Verilator.
 longint unsigned epoch_head_at[int unsigned];
 longint unsigned epoch_tail_at[int unsigned];
 int unsigned epoch_current;
@@ -1733,8 +1733,8 @@ function automatic int ctrl_test_id(string test);
   endcase
 endfunction
 
-// a number rather than a string, because Verilator emits C++ that does not
-// build for a wait on a string compare
+// a number rather than a string, because a wait on a string compare does not
+// build in Verilator
 int ctrl_request;
 int ctrl_finished;
 

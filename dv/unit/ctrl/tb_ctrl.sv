@@ -1440,9 +1440,12 @@ module tb_ctrl #(
       if ($urandom_range(1) == 0) begin
         bit [31:0] data = $urandom;
         bit [ 3:0] strb = 4'($urandom);
+        bit [31:0] merged = merge(model[addr], data, strb);
+        // a CLASS_MODE write that would set class 0 is refused and changes nothing
+        bit refused = (addr == CLASS_MODE) && (merged[1:0] != 2'd0);
         bfm.write(addr, data, strb, resp);
-        check(resp == OKAY, "random write response");
-        model[addr] = merge(model[addr], data, strb) & field_mask(addr);
+        check(resp == (refused ? SLVERR : OKAY), "random write response");
+        if (!refused) model[addr] = merged & field_mask(addr);
       end else begin
         rd_expect(addr, model[addr], OKAY, "random read");
       end
