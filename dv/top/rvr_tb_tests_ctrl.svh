@@ -136,10 +136,14 @@ task automatic check_irq_lines(string what, output logic [31:0] status);
              ));
 endtask
 
-// every line low in reset and until the first enable is written
+// Every line is low in reset and until the first enable is written. The check
+// starts at the second edge of a reset, because flops that start from random
+// values with the internal reset already low take the reset at the first edge.
+bit irq_reset_edge;
 always @(posedge clk) begin
-  if (!rst_n && (irq_error || irq_link || irq_reconfig))
+  if (!rst_n && irq_reset_edge && (irq_error || irq_link || irq_reconfig))
     tb_error($sformatf("interrupt line high in reset (%b%b%b)", irq_error, irq_link, irq_reconfig));
+  irq_reset_edge <= !rst_n;
 end
 
 // One status bit against its line: set, masked, byte strobe without effect,
