@@ -187,10 +187,27 @@ module rvr_fv_outport #(
     end
   end
 
-  // the next router never holds more than its buffer in one pool
+  // The next router keeps the credit protocol: it never gives more than its
+  // reserved space per VC or its shared pool, as PORT_DS_POOL describes it. Excess
+  // credits are discarded by design, and they are checked in the unit test.
+  reg [CRD_COUNT_BITS-1:0] ds_shared_q;
+  reg [VCS-1:0] ds_rsv_q;
+  reg ds_seen_q;
+
+  always @(posedge clk) begin
+    ds_seen_q <= 1'b1;
+    ds_shared_q <= cfg_ds_shared;
+    ds_rsv_q <= cfg_ds_rsv;
+  end
+
   always @(*) begin
+    if (ds_seen_q) assume (cfg_ds_shared == ds_shared_q && cfg_ds_rsv == ds_rsv_q);
+    assume (cfg_ds_shared <= PEER_FLITS);
     for (p = 0; p < POOLS; p = p + 1) begin
-      if (rst_n && link_d1_q) assume (ghost_next[p] <= PEER_FLITS);
+      if (rst_n && link_d1_q) begin
+        if (p == SHARED_INDEX) assume (ghost_next[p] <= $signed({2'b00, cfg_ds_shared}));
+        else assume (ghost_next[p] <= (cfg_ds_rsv[p] ? MAX_PKT : 0));
+      end
     end
   end
 

@@ -30,18 +30,17 @@ Built and tested in this release:
 
 - 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
-- route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit)
-- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input, output occupancy levels broadcast to every input and congestion hints carried in headers on local links (unit tested; not yet run at the top level)
+- route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
+- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
-- output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
+- output port with VC allocation ahead of column arbitration, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
+- reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, a route-version step on role changes, and sticky epoch-seen flags
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
-- downstream credit counters that never wrap: credits beyond what the next input can have given are discarded, counted and raise the error interrupt
 - link-enable outputs held low in reset and until the group tables are cleared
-- reconfiguration controller: VC remaps under traffic walked port by port, with a quiesce bound of at most 256 cycles (proved at radix 4), abort and status, the class 0 header fence at the output, class-mode writes that refuse class 0, `DROP_DISABLED` for packets whose only routes are switched off, a route-version step on role changes, and sticky epoch-seen flags
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the next router's side of the remap fence, and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+Not in this release: the next router's side of the class 0 remap fence, the route-version segment tags, the faster input list and re-route engine, and the coverage target. `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
