@@ -942,9 +942,9 @@ list until the gone count of VC a has reached its target. The counts are
 compared modulo 2^11, as ``gone - target`` read as a signed number, because
 the departure network can add up to RADIX notices in one cycle and the
 count can step over the target. Later packets on VC a are themselves held
-behind a fence when needed, so the count cannot reach the target early. The
-input port designer builds this part in ``rtl/inport``. The header bits are
-in ``doc/interface.rst``.
+behind a fence when needed, so the count cannot reach the target early. This part
+belongs to the input port (``rtl/inport``) and is not in this tree yet. The
+header bits are in ``doc/interface.rst``.
 
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~

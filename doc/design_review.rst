@@ -64,7 +64,7 @@ First review
      - A class 0 level moves from VC 0 to VC 4 once VC 0 is idle here, and a later packet overtakes an earlier one at the next router.
      - high
      - The credit channel carries a VC-empty vector and the remap waits for it. See S2 for the revised rule.
-     - not built (reconfiguration)
+     - ``make test-top`` (remap_buffered and remap_drain, RADIX 4 and 16) for the output side; the next router's side is not built (see S2)
    * - R10
      - After a 10-cycle link flap, 96 filler writes and new arrivals need the single write port at once.
      - high
@@ -111,8 +111,8 @@ Second review
    * - S2
      - A class 0 remap on a 100 m link waits for the credits of the old VC, which need about 513 cycles, so it always exceeds the 256-cycle quiesce bound under load.
      - high
-     - The remap uses a header fence on every class 0 packet of the level until the old VC has drained, and the next router holds a fenced packet against a snapshot of the old VC's class 0 departures. No round trip is waited for. Not built (reconfiguration).
-     - ``make model`` (remap configurations of the ordering model); the RTL is not built
+     - The remap uses a header fence on every class 0 packet of the level until the old VC has drained, and the next router holds a fenced packet against a snapshot of the old VC's class 0 departures. No round trip is waited for. The output side is built. The next router's side is not in this tree.
+     - ``make model`` (remap configurations of the ordering model) and ``make test-top`` (remap_drain, remap_buffered); ``fence_input`` is a known failure until the next router's side is built
    * - S3
      - A VC map that puts two levels of one class on one physical VC lets level-0 packets wait on level-1 space and back again, which closes a cycle across two groups.
      - high
@@ -121,8 +121,8 @@ Second review
    * - S4
      - A router's epoch-empty status can be clear while packets of that epoch are still on a cable or in a neighbour, so reopening the bank drops them.
      - high
-     - A sticky per-router flag per epoch, cleared by software after the fabric-wide commit, and a wait longer than the longest link delay and residence time before the bank is reopened. Not built (reconfiguration).
-     - rule in the microarchitecture; not built
+     - A sticky per-router flag per epoch, cleared by software after the fabric-wide commit, and a wait longer than the longest link delay and residence time before the bank is reopened. The reconfiguration review (C9) found that the residence time has no bound, which is listed.
+     - ``make test-top`` (epoch_seen, RADIX 4 and 16)
    * - S5
      - After a commit the Valiant prefetch register can still hold an entry from the old bank, so one decision mixes two banks and the packet is dropped downstream.
      - high
@@ -134,10 +134,11 @@ Reconfiguration review
 
 The reconfiguration controller's plan (VC remap with header fence, quiesce
 bound and abort, class modes, port roles, epoch-seen flags) was reviewed
-before its remap RTL was finished. The cases were worked by hand from the
-documents. The tests named below that are written as ``make test-top``
-runs are top-level tests still to be written, and until then the case is
-covered only where ``make test-reconf`` or ``make formal`` is named.
+against the requirements and the microarchitecture alone. The first remap
+RTL had been written before the findings arrived and was changed for C1, C2,
+C4 and C11. The cases were worked by hand from the documents. A case is
+covered only where a test is named. C3, C5 and C13 belong to the input port,
+whose changes for them are not in this tree (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -152,42 +153,42 @@ covered only where ``make test-reconf`` or ``make formal`` is named.
      - Level L moves from VC a to b and then from b to c before a has drained. Packets on c carry fence VC b only and can pass an old packet that the next router holds on a.
      - high
      - While a fence of L is set, L may only move back onto its fence VC. Other moves are refused with status ``FENCE``.
-     - ``make test-reconf`` (fence rules); ``make test-top`` (remap_chain) not written
+     - ``make test-reconf`` (fence rules) and ``make test-top`` (remap_chain, RADIX 4 and 16)
    * - C2
      - Another level is mapped onto VC a while L's fence on a is pending. Its class 0 departures count toward L's snapshot, and the next router's VC a holds two levels.
      - high
      - A pending fence VC keeps its level. A remap of another level onto it is refused with ``FENCE``.
-     - ``make test-reconf`` (fence rules); ``make test-top`` (remap_reuse) not written
+     - ``make test-reconf`` (fence rules) and ``make test-top`` (remap_reuse, RADIX 4 and 16)
    * - C3
      - A counted class 0 packet of VC a is dropped at the next router's input and sends no departure notice, so the fenced packet waits for ever. Several notices in one cycle can step over an equality target.
      - high
-     - The target is the class 0 arrival count of VC a. Input drops count as gone. The compare is a signed difference modulo 2^11. Built by the input port designer.
+     - The target is the class 0 arrival count of VC a. Input drops count as gone. The compare is a signed difference modulo 2^11. It belongs to the input port and is not in this tree yet.
      - ``make test-inport`` (remap_fence: D5 and the dropped-packet variant), with the input port's fence
    * - C4
      - The bound expires after the swap, and the restore puts the level back on a without a fence while fenced packets wait downstream.
      - high
      - An abort is possible only before the swap. The remap is done at the swap, and the fence drain runs on after it, unbounded and stalling nothing.
-     - ``make test-reconf`` (walk, abort); ``make test-top`` (remap_drain) not written
+     - ``make test-reconf`` (walk, abort) and ``make test-top`` (remap_drain, RADIX 4 and 16)
    * - C5
      - A class 0 packet that waits 256 version steps in its list before launch looks new at launch, so a newer packet with the same tag passes it.
      - high
-     - Belongs to the route-version wrap, which the input port designer builds. No change here.
-     - route-version wrap test of the input port (not written)
+     - Per-VC segment tags in place of the version compare. Not in this tree (known issues).
+     - not covered
    * - C6
      - A role change of a usable port does not step the route version, so a newer class 0 packet routed under the new role passes an older one. Packets routed before the change carry a routing word for the old hop type.
      - high
      - The version steps on a role change of a port usable before and after, and the route lookups see the role registered with the version. The routing-word part has no hardware fix. The specification gives a three-step procedure (disable, wait for idle, write the role) and the known issues list it.
-     - ``make test-top`` (role_change_c0) not written
+     - ``make test-top`` (role_change_c0, RADIX 4 and 16) for the version step; the routing-word part is not covered
    * - C7
      - The output does not know the next router's shared pool size, and the largest count seen since link up reports a drained VC while a shared packet of a is still on the cable.
      - medium
      - The size comes from ``PORT_DS_POOL``. A wrong size keeps the fence set and never ends it early.
-     - ``make test-top`` (remap_drain) not written
+     - ``make test-top`` (remap_drain, RADIX 4 and 16)
    * - C8
      - A ``PORT_VC_MAP`` write with link enable clear, or a reset of this router, changes a class 0 map with no fence while the next router holds old packets.
      - medium
      - The fence state survives link drops. A register write that moves a class 0 entry is refused while the last VC-empty bit of the old VC is 0 or a fence is set. The reset case is stated in the specification and not fixed.
-     - ``make test-ctrl`` (class 0 entry refused while its VC is not empty); ``make test-top`` (map_write_link_down) not written
+     - ``make test-ctrl`` (class 0 entry refused while its VC is not empty) and ``make test-top`` (map_write_link_down, RADIX 4 and 16)
    * - C9
      - A packet of the old epoch held in a neighbour for longer than the software wait is not seen by any epoch-seen flag.
      - medium
@@ -202,7 +203,7 @@ covered only where ``make test-reconf`` or ``make formal`` is named.
      - A walk aborts at port k after earlier ports swapped, and undoing them is itself a remap that can time out.
      - medium
      - No rollback. ``RCF_DONE`` lists the ports that swapped and the status names the port that stopped the walk.
-     - ``make test-reconf`` (abort); ``make test-top`` (remap_abort) not written
+     - ``make test-reconf`` (abort) and ``make test-top`` (remap_abort, RADIX 4 and 16)
    * - C12
      - Stopping grants for up to 256 cycles breaks the 256-cycle input stall limit by itself.
      - medium

@@ -42,7 +42,44 @@ Unmet targets and checks
 
    * - check
      - state
-@@UNMET@@
+   * - reconfiguration target
+     - ``top-run-r16-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 791 cycles at port 3 against the 256-cycle limit. It loses no packet: 120 of 12,002 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. The likely cause of the stall is the input's re-route rate (first table). The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window, which are not yet attributed to the model or the RTL. The radix-4 run stops at the testbench's error limit on the same kind of report. ``make reconfig-r64`` has not been run.
+   * - adaptive-routing target
+     - ``top-run-r4-adaptive`` prints that UGAL delivers 95.5% of the offered 0.5 (target 75%, 48.6% of it non-minimal) and minimal adaptive mode 50.0%. The scoreboard reports 16 source decisions near the end of the UGAL phase that went non-minimal where its occupancy window gives both costs as zero, so the run is a known failure until that is attributed. The radix-16 run (``make adaptive``) result is in ``doc/verification.rst``. ``make adaptive-r64`` has not been run.
+   * - radix-64 top-level simulation
+     - The radix-64 testbench is verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilate and compile, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes and was stopped at 5.5 GB on a machine whose memory was exhausted by other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore not run, and the best throughput figure is the radix-16 one in the README. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let those four modules become shared hierarchical blocks.
+   * - make synth
+     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, 72,054 cells, worst setup slack +772 ps at the slow corner), and the route lookup alone meets timing with +905 ps. The tile allocator alone misses by 607 ps (head target row to pool pop, about 48 cells). The pipelining described in ``doc/timing.rst`` is not built, and a second attempt has not been made. The tile, output port, input port and departure network did not finish (ABC mapping past 90 minutes, or stopped for lack of memory on a shared machine), so their timing at 450 MHz is not known. Synthesis ran before adaptive selection, the reconfiguration controller and the per-port counters were merged, so none of them is timed.
+   * - make pnr and the gate-level reset check
+     - Not run. The synthesized netlist has not been simulated from X in Icarus.
+   * - CI run time
+     - The eight-core figure is in ``doc/verification.rst``. The two-core run has not been measured on this tree: an attempt on an earlier tree was stopped after 73 minutes on a machine whose memory was exhausted by other work. From the processor time of the eight-core run, the two-core run is expected to miss its 75-minute aim.
+   * - mutant rows of the new units
+     - Rows M031 to M042 (reconfiguration controller, adaptive route, counters) are drawn and committed but have not been run, so they stay out of CI.
+   * - mutant survivors
+     - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
+   * - single-VC reach at 512 flits
+     - ``single_vc`` in ``make test-top`` measures 0.053 of line rate at 128-flit buffers, as expected for three whole packets in flight. The product-size run (``make single-vc``, radix 4 with 512-flit buffers) has not been run.
+   * - Murphi model times
+     - Each model configuration now runs with one verifier thread and a five-minute CPU limit. Only ``model-credit`` has run that way (14 s of CPU time). The other rows of the model results are from the earlier two-thread run, and ``make model`` has not been run as a whole since.
+   * - Verilator lint of the whole radix-64 build
+     - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
+   * - top-level gaps
+     - Not tested at the top level: an input whose role is disabled, hint values written by local outputs (the scoreboard checks their slot numbers only), class modes 2 and 3 in the reconfiguration script, and review cases C5, C9, C10, C13 and C15. The unit checkers of the control plane and of adaptive selection are bound only in their unit tests.
+   * - 64-bit counter reads
+     - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
+   * - interrupt lines
+     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
+   * - one unexplained checker firing
+     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
+   * - formal scope
+     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is proved on the controller alone, so the claim that a hold stalls no input for more than 256 cycles rests on the controller's hold length and on the reasoning in the microarchitecture, not on a proof of the whole router.
+   * - ordering model size
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap.
+   * - model directed tests
+     - The directed tests D1 and D2 of the ordering model (class 0 order through a port disable while an older packet is held) are not yet written as top-level tests.
+   * - RAM macro idle output
+     - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
 
 Known failing tests
 -------------------
@@ -56,7 +93,18 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
 
    * - test
      - state
-@@XFAIL@@
+   * - ``single_flow`` (RADIX 4 and 16)
+     - One flow from one input VC to one output reaches length / (length + 2) flits per cycle (0.333 for one-flit packets, 0.818 for nine) against one flit per cycle, because of the input list gap (first table). The output's same-queue gap is closed (``make test-outport``, ``stream``: 1.000 flits per cycle for every length).
+   * - ``reconfig`` (RADIX 4 and 16)
+     - The input stall limit is missed and the scoreboard disagrees with some minimal adaptive choices, see the reconfiguration target above.
+   * - ``adaptive`` (RADIX 4 and 16)
+     - See the adaptive-routing target above.
+   * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
+     - The test expects ``PORT_STATUS`` [27:16] to read zero after reset, while the interface has it follow the VC-empty vector received from the next router live, and it expects ``PORT_PEER`` bit 3 (output idle) to read zero after reset, while an output with no packet is idle. ``reset_regs`` also finds no traffic in flight at its reset point. The specification decides, so the test needs changing, but this has not been done yet.
+   * - ``stats_atomic`` (RADIX 4 and 16)
+     - Its end-of-test balance counts every packet both as delivered and as dropped (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). Whether the test's tally or the counters are at fault is not yet known.
+   * - ``fence_input`` (RADIX 4 and 16)
+     - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected.
 
 Model and testbench limits
 --------------------------
@@ -77,12 +125,8 @@ Model and testbench limits
      - The interface does not say whether the candidates of the Valiant entry count toward ``DROP_DISABLED``. When a source decision has no legal candidate, its minimal entry has no switched-off candidate and some group the prefetch could hold has one, the model accepts either ``DROP_NOROUTE`` or ``DROP_DISABLED``.
    * - weakness
      - state
-   * - one list's packet rate
-     - An input list leaves two idle cycles between its packets while the next head loads. Other lists fill those cycles, but one list alone sends at most one packet every length + 2 cycles.
    * - tile head starvation bound
      - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
-   * - re-route rate
-     - An input re-routes one packet at a time, in about six cycles each.
    * - credit excess on the shared pool
      - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
    * - control-plane checkers at the top level
@@ -91,8 +135,6 @@ Model and testbench limits
      - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz, but no synthesis or timing run has covered ``rvr_ctrl_counters`` yet. The read mux of 128 nine-bit pre-counters in front of the bank is the longest path expected.
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
-   * - route version wrap
-     - The class 0 fence compares 8-bit route versions for equality. A packet held in the switch while the version moves through exactly a multiple of 256 would let a newer packet with the same tag pass it. The fix (a sticky per-VC bit, see the microarchitecture) is not built.
    * - Valiant entry under back-to-back headers
      - The prefetch entry is refilled only in cycles in which no lookup reads the active bank, so a long run of back-to-back headers sends every non-minimal packet of the run through one intermediate group.
    * - hint broadcast width

@@ -527,29 +527,30 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - not measured with the 20-operation scripts; the earlier partial script gave 822 cycles at RADIX 16 (missed) and 163 at RADIX 4
+     - 791 cycles at port 3 at RADIX 16 (missed); the RADIX 4 run stops at the scoreboard's error limit before it prints the figure
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - not measured
+     - none lost at RADIX 16: 120 of 12,002 packets not delivered, all counted as ``DROP_DISABLED``
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - not run yet
+     - 95.5% with UGAL (48.6% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 4 (``top-run-r4-adaptive``); the RADIX 16 run stops at the scoreboard's error limit before it prints the figure (known issue)
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
-     - not run yet
+     - missed: length / (length + 2), from 0.333 for one flit to 0.818 for nine, at RADIX 4 and 16
      - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
-     - not run yet
+     - 0.053 of line rate at 128 flits, the expected figure for three whole packets in flight (RADIX 4 and 16); not run at 512 flits
      - ``make single-vc`` (RADIX 4 with 512-flit buffers, outside CI) and ``top-run-r16-single_vc`` (128 flits, where the same rule gives 5.6%), credit delay 513 on the output
 
 Results
 -------
 
-The runs below used seed 1 unless noted, on the RTL of the current tree.
+The runs below used seed 1 on the RTL of this tree, in the CI run recorded
+under CI run time, unless noted.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -558,27 +559,17 @@ The runs below used seed 1 unless noted, on the RTL of the current tree.
    * - run
      - result
    * - ``make test-top-loop``
-     - pass (link model back to back, 2,006 packets, credit delays 0, 5 and 513 checked to the cycle)
-   * - ``top-run-r4-*``, all nine tests
+     - pass, after the loop testbench was changed to leave the remap fence fields of its random routing words clear (the link model now checks them)
+   * - ``top-run-r4-*`` and ``top-run-r16-*``: ``regs``, ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``contain``, ``order_disable``, ``order_held``, ``single_vc``, ``valiant_off``
      - pass
-   * - ``top-run-r16-*``, all nine tests
-     - pass
-   * - RADIX 4, seeds 2 to 6, all nine tests
-     - pass
-   * - RADIX 16, seeds 2 and 3, ``random``, ``errors``, ``linkdrop`` and ``reset``
-     - pass
-   * - ``top-run-r4-order_disable`` and ``top-run-r4-order_held``, seeds 1 to 3
-     - pass. A stops in the switch toward X and leaves through X after the credits return, and C leaves the other port after it. In ``order_held`` four packets behind Z leave through X and six through the other port, two of them counted as ``REROUTE`` (seed 1)
-   * - ``top-run-r16-order_disable`` and ``top-run-r16-order_held``
-     - pass, with the same split of exit ports as at RADIX 4
+   * - ``top-run-r4-*`` and ``top-run-r16-*``: ``stats_drops``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``
+     - pass (they ran as known failures in that run and left ``TOP_XFAIL`` after it)
+   * - ``single_flow``, ``reconfig``, ``adaptive``, ``regmap``, ``stats_atomic``, ``reset_regs``, ``fence_input`` at RADIX 4 and 16
+     - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``
    * - ``make latency``
-     - pass, 11 cycles
-   * - ``top-run-r64-basic``
-     - not run, the RADIX 64 binary was not built (see known issues)
-   * - ``make throughput``
-     - not run, as above
-   * - the 18 tests of ``rvr_tb_tests_ctrl.svh`` and ``reconfig`` with the 20-operation scripts, at RADIX 4 and 16
-     - not run; Verilator lint of the testbench at RADIX 4 is clean, the build did not finish on the shared machine
+     - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
+   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``
+     - not run (see known issues)
 
 CI run time
 -----------

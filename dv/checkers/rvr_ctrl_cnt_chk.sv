@@ -19,7 +19,8 @@ module rvr_ctrl_cnt_chk #(
   // Every word is drained within two sweeps, because a software read takes at most
   // one slot in four and holds the sweep for that slot only.
   localparam int DRAIN_BOUND = 2 * BANK_PORTS * SLOTS;
-  localparam int MAX_INC = 4;
+  // four event sources per port, and the credit-excess line on its own slot
+  localparam int MAX_INC = 5;
   localparam int PRE_LIMIT = (1 << PRE_BITS) - 1 - MAX_INC;
 
   for (genvar p = 0; p < BANK_PORTS; p++) begin : g_port

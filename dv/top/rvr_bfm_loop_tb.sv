@@ -6,6 +6,11 @@ module rvr_bfm_loop_tb;
   localparam integer BUF_FLITS = 128;
   localparam integer SHARED = BUF_FLITS - MAX_PKT * VCS;
 
+  // the receiving model checks the remap fence fields, which a router writes only
+  // with the fence bit, so random routing words leave them clear
+  localparam bit [31:0] FENCE_FIELDS =
+      ((32'd1 << (RW_FENCE_VC_BITS + 1)) - 32'd1) << RW_FENCE_BIT;
+
   logic clk = 0;
   always #1.111 clk = ~clk;
   always @(negedge clk) cycle++;
@@ -126,7 +131,7 @@ module rvr_bfm_loop_tb;
               1, MAX_PKT
           ),
           20'($urandom),
-          32'($urandom)
+          32'($urandom) & ~FENCE_FIELDS
       );
       if ($urandom_range(9) == 0) p.stomp_in = 1;
       a.send(p);
@@ -142,7 +147,7 @@ module rvr_bfm_loop_tb;
               1, MAX_PKT
           ),
           20'($urandom),
-          32'($urandom)
+          32'($urandom) & ~FENCE_FIELDS
       );
       b.send(p);
     end

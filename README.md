@@ -47,13 +47,14 @@ Not in this release: the next router's side of the class 0 remap fence, the rout
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
-| adaptive routing with one slow global port | at least 75% of 0.5 load, minimal figure beside it | not run yet | `make adaptive` (RADIX 16), `make adaptive-r64` |
-| single-flow rate, one input VC to one output, lengths 1 to 9 | one flit per cycle | not run yet (listed as a known failure) | `make test-top` (single_flow) |
-| single-VC rate at the 100 m credit round trip (513 cycles) | about 81% at 512 flits, as the interface states | not run yet | `make single-vc` |
-| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | 20-operation scripts (commits, disables, role changes, class modes, VC remaps) written for radix 4, 16 and 64, not yet run; the earlier partial script gave a longest input stall of 822 cycles at radix 16, missed | `make test-top` (reconfig), `make reconfig-r64` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane (`rvr_ctrl`): 72,054 cells, no macros, worst setup slack +772 ps. Route lookup alone: 20,994 cells, 8 macros, +905 ps. Input port, tile, output port and departure network not finished (see `doc/timing.rst`) | `make synth-rvr_ctrl` and the other `make synth-<unit>` targets |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench has not finished building here) | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | @@THR@@ | `make throughput-r16` |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 95.5%, minimal adaptive 50.0%; the scoreboard disagrees with some UGAL decisions and radix 16 stops on that before its figure (known issue) | `make test-top` (adaptive), `make adaptive` |
+| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | radix 16: no loss (120 packets whose only route was disabled, all counted as `DROP_DISABLED`), longest input stall 791 cycles, missed | `make test-top` (reconfig) |
+| single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | length / (length + 2), missed (input list gap); the output alone streams at 1.000 | `make test-top` (single_flow), `make test-outport` (stream) |
+| single VC at the 100 m credit round trip | the reach the interface states | 0.053 of line rate at 128 flits, as stated; 512 flits not run | `make test-top` (single_vc), `make single-vc` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane +772 ps, route lookup alone +905 ps, tile allocator alone -607 ps; other units not finished, later units not timed (see `doc/timing.rst`) | `make synth-<unit>` |
+| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | @@CI@@ | `.ci/run` |
 
 ## Contents
 
