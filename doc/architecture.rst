@@ -846,9 +846,13 @@ their output, and both send a departure notice, so the fence always opens.
 
 The version compare is an 8-bit equality. A class 0 packet that stays in
 the switch while the version moves through exactly a multiple of 256 would
-let a newer packet with the same tag pass it. The intended fix is a sticky
-per-VC bit that closes the fence until the in-flight count reaches zero once
-the version has moved 128 past the last launched version. It is not built.
+let a newer packet with the same tag pass it. A sticky per-VC bit that
+counts from the last launch does not close this, because a packet can wait
+in its list through 256 version steps before it launches (reconfiguration
+review C5). The fix is a per-VC segment tag in place of the version: a per-VC
+bit records any version step since the last append, and the segment advances
+on the next append when that bit is set. The tag must be wide enough that no
+two live class 0 packets of the VC share a value. It is not in this tree.
 
 Reconfiguration controller
 --------------------------
