@@ -181,3 +181,8 @@ both copies, so a pass holds only from that start, and the row must say so.
        loads differently while ``lst_out_valid_s5`` is low. So the mutant is
        not equivalent at that module's outputs, and a miter of the whole input
        port was not run.
+   * - M031 to M042
+     - drawn for the units added later (``dv/mutants/draw.sh reconf rtl/reconf 4 1
+       test-reconf``, ``route rtl/route 4 2 test-route`` and ``ctrl rtl/ctrl 4 2
+       test-ctrl``) and committed before any run. None has run yet, so they
+       stay out of CI (status ``drawn``).

@@ -593,12 +593,12 @@ both ports again. Every check of the earlier CI is still run.
      - run
    * - 8
      - under 30 minutes
-     - 31 minutes
-     - before the changes above; not repeated since, because the machine was never idle
+     - @@CI8@@
+     - @@CI8RUN@@
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
-     - not finished
-     - commit c260b7e, stopped after 73 minutes while still compiling the RADIX 16 top-level testbench, because the machine's memory was exhausted by other work and its compiles got about a quarter of a core each
+     - not measured
+     - An attempt on an earlier tree was stopped after 73 minutes, still compiling the RADIX 16 top-level testbench, on a machine whose memory was exhausted by other work. @@CI2EST@@
 
 We tried compiling the unit testbenches at ``-O0`` instead of Verilator's
 default ``-Os``. For the radix-16 output port testbench the compile fell from

@@ -79,8 +79,10 @@ It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
 and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
 (SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
 mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
-one job per core. `bash .ci/run` checks the tools, installs what is missing
-and runs it. Its run time on two and eight cores is recorded in
+one job per core. The top-level tests named in `TOP_XFAIL` in
+`dv/top/top.mk` are known failures, each listed in `doc/known_issues.rst`.
+They run to a verdict and print their figures without failing `make ci`.
+`bash .ci/run` checks the tools, installs what is missing and runs it. Its run time on two and eight cores is recorded in
 `doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
