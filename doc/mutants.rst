@@ -186,3 +186,6 @@ both copies, so a pass holds only from that start, and the row must say so.
        test-reconf``, ``route rtl/route 4 2 test-route`` and ``ctrl rtl/ctrl 4 2
        test-ctrl``) and committed before any run. None has run yet, so they
        stay out of CI (status ``drawn``).
+   * - M009
+     - removed (line gone). The route table's RAM enable gained the Valiant
+       prefetch read, so the old text is no longer in ``rvr_route_tables.v``.
