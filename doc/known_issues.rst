@@ -53,7 +53,7 @@ Unmet targets and checks
    * - make pnr and the gate-level reset check
      - Not run. The synthesized netlist has not been simulated from X in Icarus.
    * - CI run time
-     - The eight-core figure is in ``doc/verification.rst``. The two-core run has not been measured on this tree: an attempt on an earlier tree was stopped after 73 minutes on a machine whose memory was exhausted by other work. From the processor time of the eight-core run, the two-core run is expected to miss its 75-minute aim.
+     - ``bash .ci/run`` took 40.4 minutes on eight cores against 30, and used 285 minutes of processor time, so a two-core machine would need at least 143 minutes, over the 75-minute aim and over CI's 120-minute limit. The two-core run was not measured. The mutant rows that rebuild the input port testbench and the radix-64 departure network build are the largest shares. Figures and run in ``doc/verification.rst``.
    * - mutant rows of the new units
      - Rows M031 to M042 (reconfiguration controller, adaptive route, counters) are drawn and committed but have not been run, so they stay out of CI.
    * - mutant survivors

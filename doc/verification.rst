@@ -593,12 +593,12 @@ both ports again. Every check of the earlier CI is still run.
      - run
    * - 8
      - under 30 minutes
-     - @@CI8@@
-     - @@CI8RUN@@
+     - 40.4 minutes (2,421 s), missed
+     - commit 0ce3faa, on an otherwise idle machine. The run used 277 minutes of user and 8 of system processor time. Its only failure was mutant row M009, whose line had changed, and that row is now marked removed. Nothing else changed before this tree, apart from documents. The mutant rows of the input port, which each rebuild the input port testbench, and the radix-64 departure network testbench (about nine minutes to build) are the longest parts
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
      - not measured
-     - An attempt on an earlier tree was stopped after 73 minutes, still compiling the RADIX 16 top-level testbench, on a machine whose memory was exhausted by other work. @@CI2EST@@
+     - An attempt on an earlier tree was stopped after 73 minutes, still compiling the RADIX 16 top-level testbench, on a machine whose memory was exhausted by other work. From the processor time of the eight-core run, a two-core run would take at least 143 minutes, over the 75-minute aim and over the 120-minute limit of CI.
 
 We tried compiling the unit testbenches at ``-O0`` instead of Verilator's
 default ``-Os``. For the radix-16 output port testbench the compile fell from

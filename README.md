@@ -54,7 +54,7 @@ Not in this release: the next router's side of the class 0 remap fence, the rout
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | length / (length + 2), missed (input list gap); the output alone streams at 1.000 | `make test-top` (single_flow), `make test-outport` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states | 0.053 of line rate at 128 flits, as stated; 512 flits not run | `make test-top` (single_vc), `make single-vc` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane +772 ps, route lookup alone +905 ps, tile allocator alone -607 ps; other units not finished, later units not timed (see `doc/timing.rst`) | `make synth-<unit>` |
-| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | @@CI@@ | `.ci/run` |
+| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 8 cores: 40.4 minutes, missed. 2 cores: not measured, at least 143 minutes expected from the processor time, missed | `.ci/run` |
 
 ## Contents
 
