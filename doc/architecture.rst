@@ -88,6 +88,12 @@ prefix and its inputs the prefix of the unit that drives them.
    * - ``sta_``
      - event totals
      - ``rtl/ctrl``
+   * - ``cnt_``
+     - per-port statistics counters
+     - ``rtl/ctrl``
+   * - ``rcf_``
+     - reconfiguration controller
+     - ``rtl/reconf``
 
 Shared constants are in ``rtl/include/rvr_defs.vh`` (formats and encodings),
 ``rtl/include/rvr_sizes.vh`` (sizes derived from ``RADIX`` and
@@ -290,7 +296,27 @@ instantiates its own ``rvr_route``.
    * - ``rte_evt_valid_q``, ``rte_evt_code_q``
      - out
      - 1, EVT_BITS
-     - route event (restamp)
+     - route event (restamp, non-minimal decision)
+   * - ``cfg_class_mode``, ``cfg_class_bias``
+     - in
+     - [4] of 2, [4] of 8
+     - class modes (class 0 field zero) and UGAL biases
+   * - ``cfg_hint_age``
+     - in
+     - 12
+     - lifetime of a stored hint
+   * - ``rte_occ_bc_q``
+     - in
+     - [RADIX] of [4] of 2
+     - occupancy level of every output and class
+   * - ``rte_hint_bc_q``
+     - in
+     - [RADIX] of [16] of 2
+     - hint vector stored at every input
+   * - ``inp_hint``
+     - out
+     - [16] of 2
+     - this input's stored hints, 0 where expired
 
 Each list keeps its head packet and its second packet in registers (the
 port, level, routing word, tag, drop reason, pool, class and length), and
@@ -373,6 +399,10 @@ stall and answers exactly two cycles later.
      - out
      - VERSION_BITS
      - route version used by the decision
+   * - ``cfg_class_mode``, ``cfg_class_bias``, ``rte_occ_bc_q``, ``rte_hint_bc_q``
+     - in
+     - 
+     - as listed for the input port
    * - config, table and event ports
      - 
      - 
@@ -381,9 +411,10 @@ stall and answers exactly two cycles later.
 A request registered in cycle 1 (``_s1``) is answered by registers loaded at
 the end of cycle 3 (``_s3``), so the input port appends the packet in cycle 4.
 The first cycle reads the group table and works out the bank, the table, the
-hop-limit and misroute checks and a legal-hop bit per port. The second filters
-the candidates, chooses one, rewrites the routing word and registers the
-result. A ``RESTAMP`` event comes out in the same cycle as its result. On a
+hop-limit and misroute checks and a legal-hop bit per port, and costs the
+Valiant candidates of a source decision. The second filters and costs the
+candidates, chooses one, rewrites the routing word and registers the result.
+A ``RESTAMP`` or ``NONMIN`` event comes out in the same cycle as its result. On a
 drop the port, level and routing word carry no meaning, and on a forward the
 reason is ``EVT_NONE``. A table read-back is answered two cycles after
 ``cfg_tbl_rd_valid``.
@@ -490,6 +521,37 @@ meet.
      - [RADIX] of [VCS] of PORT_BITS+1
      - per input and VC, notices this cycle, all classes and class 0
 
+Adaptive broadcast ``rvr_route_bcast #(RADIX)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One instance. It registers the occupancy levels and stored hints of every port
+once and fans them out, and works out the hint of each of our global slots
+(see Adaptive selection).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``out_occ_q``, ``inp_hint``
+     - in
+     - [RADIX] of 8, [RADIX] of 32
+     - occupancy levels of every output, stored hints of every input
+   * - ``cfg_port_role``, ``cfg_port_slot``
+     - in
+     - [RADIX] of 2, [RADIX] of 4
+     - port roles and global slot numbers
+   * - ``rte_occ_bc_q``, ``rte_hint_bc_q``
+     - out
+     - as the inputs
+     - the same, one cycle later, to every input port
+   * - ``rte_slot_hint_q``
+     - out
+     - [16] of 2
+     - hint of each global slot, to every output port
+
 Output port ``rvr_outport #(RADIX, PORT_ID)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -536,6 +598,18 @@ counters and the link transmit register.
      - out
      - VCS
      - last VC-empty vector received (status)
+   * - ``cfg_own_role``, ``cfg_hint_send``, ``cfg_occ_thresh``
+     - in
+     - 2, 1, 30
+     - this port's role, hint insertion enable, occupancy thresholds
+   * - ``rte_slot_hint_q``
+     - in
+     - [16] of 2
+     - hint of each of our global slots
+   * - ``out_occ_q``
+     - out
+     - [4] of 2
+     - occupancy level per class
 
 Every pool shows the sideband of the entry behind each queue head as well
 as the head itself. A queue that owns its VC and shows its tail at the head
@@ -551,8 +625,8 @@ Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 
 One instance. It holds the AXI4-Lite slave, the register file, the bank state
 and table command sequencing, the link state unit (usable mask and route
-version), the event totals and the interrupts. Its outputs are registered and
-fan out to every port.
+version), the event totals, the per-port counters and the interrupts. Its
+outputs are registered and fan out to every port.
 
 .. list-table::
    :header-rows: 1
@@ -585,6 +659,10 @@ fan out to every port.
      - out
      - RADIX, VERSION_BITS
      - usable mask and route version
+   * - ``cfg_class_mode_q``, ``cfg_class_bias_q``, ``cfg_hint_age_q``, ``cfg_hint_send_q``, ``cfg_occ_thresh_q``, ``cfg_port_slot_q``
+     - out
+     - [4] of 2 (class 0 field zero), [4] of 8, 12, 1, 30, [RADIX] of 4
+     - adaptive selection configuration
    * - ``cfg_tbl_wr_*``, ``cfg_tbl_rd_*``
      - out
      - as listed for the input port
@@ -601,6 +679,88 @@ fan out to every port.
      - in
      - [RADIX] of VCS
      - received VC-empty vectors (status)
+   * - ``rvr_in_flit_valid``, ``rvr_in_flit_head``, ``rvr_out_flit_valid``, ``rvr_out_flit_head``
+     - in
+     - RADIX each
+     - flits and headers at the pins, for the per-port counters
+   * - ``out_crd_excess_q``
+     - in
+     - RADIX
+     - credit excess reported by each output
+   * - ``cfg_ds_shared_q``, ``cfg_ds_rsv_q``
+     - out
+     - [RADIX] of 10, [RADIX] of VCS
+     - credit limits of each next router's input (``PORT_DS_POOL``)
+
+The register bus inside ``rvr_ctrl`` carries one write and one read per cycle
+from the AXI front end (``rvr_ctrl_axil``) to every register part. Each part
+decodes its own addresses and drives zero data when it is not addressed, and
+``rvr_ctrl`` ORs the parts together. An address that no part claims answers
+DECERR, so a new part only adds its own hit and data terms. A write stays on
+the bus until its part reports it done (table commands), and so does a read
+(per-port counters). Every other part answers in the cycle it is addressed.
+
+Per-port counters
+~~~~~~~~~~~~~~~~~
+
+``rvr_ctrl_counters`` keeps 19 counters for each port: one per event code 1
+to 15 and the four flit and header counts. Storing 64 x 19 x 64 bits
+(77,824 bits) in flops is out of the question, and a RAM gives one
+read-modify-write per cycle, while one port alone can raise several counters
+by up to four in one cycle. We therefore split each counter in two:
+
+* a 9-bit pre-counter in flops, which takes every increment of its counter in
+  the cycle it happens;
+* the 64-bit count in a ``rvr_rf_1r1w`` of 128 x 64 bits, one for each group
+  of four ports (``rvr_ctrl_cnt_bank``), addressed as {port in bank, counter}.
+
+Each bank does one read-modify-write per cycle. A sweep pointer walks the 76
+counters of its four ports, and each step moves the whole pre-counter into
+RAM and restarts it with the increments of that cycle, so nothing is lost in
+the handover. The add is split into two stages (low 32 bits plus the
+pre-counter with the carry registered, then the high 32 bits plus the carry)
+to meet 2.222 ns. A result is forwarded to a later access of the same word
+from stage 2 (low half) and stage 3 (whole word, which covers the RAM's
+old-data answer when a read meets the write of the same word).
+
+A software read takes the bank's slot in place of the sweep, drains the
+counter it names and returns the sum, so the value includes every event up
+to the cycle before it was issued. The sweep pointer holds for that slot.
+Reads are issued one at a time and take four cycles, so at most one slot in
+four goes to software and every counter is drained at least every
+76 x 4 / 3 = 102 cycles. A counter takes at most four increments per cycle
+(one from each event source of its port), so a pre-counter never holds more
+than 408, below the 511 that 9 bits can hold. The bound checker
+``rvr_ctrl_cnt_chk`` asserts the drain interval (152 cycles) and the
+headroom on every counter in every cycle.
+
+A clear must act at once on up to 1,216 words. Each word has a stale flag in
+flops. A clear sets the flags of the ports it names and zeroes their
+pre-counters, and the next access of a stale word starts from zero instead
+of the RAM word and clears the flag. Accesses already in the pipeline write
+their old result, which the flag then hides. The clear is registered together
+with the events, so the events of the clear cycle are dropped with the
+pre-counters. Note that the RAM holds no valid data after reset, which the
+stale flags (set by reset) also cover.
+
+The high-word latch is one register for all ports: a low-word read stores
+the high half of the same 64-bit result, tagged with the port and counter,
+and a high-word read returns it when the tag matches.
+
+The event totals (``rvr_ctrl_stats``) are kept as before, with the credit
+excess added as a fifth event source of each port. At RADIX 64 they cost 15
+registered adder trees of 320 one-bit inputs, and they spare software 64
+reads for the total of one code.
+
+Credit excess
+~~~~~~~~~~~~~
+
+``rvr_outport_credit`` compares every credit message against the limit of
+its pool, from ``PORT_DS_POOL``. The sum of counter, message and the credits
+taken by a grant in the same cycle is formed one bit wider than the counter,
+so it cannot wrap before the comparison. Above the limit the counter loads
+the limit, and ``out_crd_excess_q`` pulses one cycle later. A message in the
+cycle of a link fall is ignored as before and never counts as an excess.
 
 Adaptive selection
 ------------------
@@ -651,9 +811,11 @@ The entry is cleared in the cycle after the active bank changes, and a packet
 uses it only when the packet is routed with the entry's bank (design review
 case S5). A header that meets the clearing cycle sees no Valiant candidate
 and goes minimal. While headers arrive back to back, one-flit packets
-included, every cycle reads the group RAM, nothing is refilled and every
-source decision in the run uses the same entry, hence the same intermediate
-group. The entry changes again in the first idle cycle.
+included, every cycle reads the group RAM and nothing is refilled. The read
+of the last idle cycle before the run is captured while the first header of
+the run is in its first route cycle, so the first header still sees the older
+entry and every later source decision of the run uses the new one, hence the
+same intermediate group. The entry changes again after the first idle cycle.
 
 Occupancy and hint broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -765,7 +927,7 @@ A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
    grants on VC b while the fence is set leaves with routing-word bit 25 set
    and bits 29:26 equal to a. The fence clears once VC a has drained: the
    reserved credits of a are all home (9), the shared counter equals the
-   peer's shared pool size (``PORT_PEER.shared``), and in that cycle the
+   shared pool size of the next router (``PORT_DS_POOL``), and in that cycle the
    registered VC-empty vector has bit a set. The empty vector is registered
    with the credit message of the same cycle, so it was sent after every
    credit that the counters already hold.
@@ -780,13 +942,33 @@ and delays the end of the fence.
 
 The fence state survives a link drop. The counters go to zero when the link
 falls, so the fence cannot clear until the new advertisement has brought the
-credits back, and packets sent after link up are still marked. A remap of
-the same entry while its fence is set (for example a remap back from b to a)
-simply replaces the fence VC with the VC that was just left. The next
-router's snapshot rule keeps that safe (see the ordering model findings).
+credits back, and packets sent after link up are still marked. While a fence
+of level l is set, two remaps are refused at that port, because the header
+can name only one fence VC:
+
+* moving level l to a third VC c (a to b, then b to c), since packets on c
+  would be fenced against b only and could pass an old packet on a;
+* moving an entry of another level onto the fence VC a, since its class 0
+  departures would count toward level l's snapshots, and the next router's
+  VC a would hold two levels at once.
+
+A remap of level l back onto its fence VC (b back to a) is allowed. The
+new packets on a queue behind the old ones in the next router's ordered
+list, and the fence VC becomes b, the VC just left. The next router's
+snapshot rule keeps that safe (see the ordering model findings). The fence
+is only marking. It stalls nothing here and is not bounded, so the remap
+counts as done at the swap, and the drain (at least one credit round trip,
+513 cycles on a 100 m cable) runs on after it.
 
 Classes 1 to 3 have no order, so their remap is steps 1 to 3 without a
-fence.
+fence. A remap that leaves the entry on its VC swaps without a fence too.
+
+The hold costs the inputs almost nothing. Every queue e packet at output p
+maps to VC a, and VC a carries one packet at a time, so while the packet in
+progress has not sent its tail no other queue e header could be granted
+anyway. The hold only delays the next grant by the two or three cycles the
+controller needs to see the queue idle. An input that waits behind a slow
+packet on VC a waits just as long without a remap.
 
 Next router
 ~~~~~~~~~~~
@@ -809,22 +991,26 @@ case where one of the older packets is discarded at the input.
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``rcf_wait_q`` starts at zero in the first held cycle and counts every
-cycle of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register,
-taken as 256 when it holds more), the controller drops the hold and leaves
-the map and the fence of that port as they were. Nothing else was changed
+``rcf_wait_q`` holds the number of held cycles so far and counts every cycle
+of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register, taken
+as 256 when it holds more and as 2 when it holds less, because the
+controller needs two cycles to see the queue idle), the controller drops the
+hold and leaves the map and the fence of that port as they were. An abort
+can only happen before the swap. Nothing else was changed
 before the swap, so this restores the port exactly. It then sets status code
 ``ABORT`` with the port number, sets ``IRQ_STATUS`` bit 3 and ends the
 operation. Ports earlier in the list keep their new map, and ports later in
-the list are not visited. The status register tells software which port
-stopped the walk, so it can remap the earlier ports back with a second
-command if it wants the whole list unchanged.
+the list are not visited. There is no rollback, because a remap back is a
+remap of its own that could also reach the bound. ``RCF_DONE`` lists the
+ports that swapped and the status names the port that stopped the walk, so
+software can remap the earlier ports back with a second command.
 
 Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
 hold, so that an input whose head waited for one held output can move before
 the next output is held. A held output blocks only one (class, level) queue,
 and only for at most the bound, so no input waits more than 256 cycles for
-the controller.
+the controller. The bound is proved at radix 4 (``make formal``, see
+``doc/formal.rst``).
 
 Legality
 ~~~~~~~~
@@ -832,13 +1018,22 @@ Legality
 A remap command is checked when it is written, for every port of its list,
 and refused as a whole with SLVERR when any port fails. Because the old map
 already gives each VC one level, it is enough to compare b with the entries
-of the other two levels. The peer's reserved set is learned at the output:
+of the other two levels. The fence rules above are checked next. The peer's reserved set is learned at the output:
 bit v of ``out_rsv_seen_q`` is set by any reserved credit message for VC v
 and cleared while the link is down. A VC whose bit is clear has no reserved
 space advertised at the peer, so a map that uses it is refused. A peer that
 held a full VC at link up advertised nothing for it, and a remap to that VC
 is refused until a credit for it comes back. That is conservative, and
-software can retry.
+software can retry. A remap on a port whose link is down is refused for the
+same reason.
+
+``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
+of their own. A write that moves a class 0 entry is therefore refused while
+the VC-empty vector last received from the next router shows a packet on
+the old VC, or while any fence of the port is set. After a reset of this
+router the map and the fences are back at their reset values, and class 0
+order is not kept for packets that the next router still holds on a VC that
+the old map used.
 
 Class modes
 ~~~~~~~~~~~
@@ -857,17 +1052,30 @@ Port roles and disables
 
 Role and enable changes act at once on the usable mask, as before. Headers
 routed after the change see the new mask and role, packets in the switch
-finish, and waiting class 0 packets are routed again in place. The route
-version also steps when the role of a port that stays usable changes,
-because the role alone decides which candidates are legal. The role vector
-that the route lookups see is registered together with the usable mask and
-the version, so a header never pairs a new role with an old version.
+finish, and waiting class 0 packets whose output became unusable are routed
+again in place. The route version also steps when the role of a port that
+stays usable changes, because the role alone decides which candidates are
+legal. The role vector that the route lookups see is registered together
+with the usable mask and the version, so a header never pairs a new role
+with an old version.
+
+A packet routed before a role change keeps the routing word written for the
+old hop type. If it leaves after the change, the next router can drop it
+(``DROP_NOROUTE`` or ``DROP_MISROUTE``). Software therefore changes the role
+of a port in three steps: clear ``enable`` (waiting packets routed to the
+port are routed again as they reach the head of their list, and new ones
+avoid it), wait until ``PORT_RCF.idle`` reads 1 and every input has had time
+to re-route, then write the role and set ``enable``. The idle bit covers the
+output's column pools and VC allocation only, so the wait for the inputs is
+software's. A graceful disable is the first two steps.
 
 A packet with no legal candidate is dropped with ``DROP_DISABLED`` instead of
-``DROP_NOROUTE`` when at least one valid candidate of its table entry, with
-a port number below ``RADIX``, is on a port that is switched off (role
-disabled or enable bit clear). Link state alone does not count, so a
-packet whose candidates are down but enabled is ``DROP_NOROUTE``.
+``DROP_NOROUTE`` when its table entry has at least one valid candidate with
+a port number below ``RADIX`` and every such candidate is on a port that is
+switched off (role disabled or enable bit clear). A port that is only down,
+or a candidate that the hop rules forbid, makes it ``DROP_NOROUTE``. For
+example, an entry with ports 5 and 9 gives ``DROP_DISABLED`` when both are
+disabled and ``DROP_NOROUTE`` when 5 is disabled and 9's link is down.
 
 Epoch-seen flags
 ~~~~~~~~~~~~~~~~
@@ -882,7 +1090,10 @@ a packet can stay in a router, and opens the old bank again only if every
 router's flag is still clear. A status bit that only said that this router
 holds no packet of the epoch would not be enough, because packets of that
 epoch can still be on a cable or in a neighbour. The hardware does not refuse
-the open, because only the fabric-wide view decides.
+the open, because only the fabric-wide view decides. The wait has no bound
+that the hardware guarantees, because a packet can wait for credits as long
+as its output is blocked. A packet of the old epoch held longer than the
+software wait is not seen by the flags (see the known issues).
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~
@@ -918,10 +1129,14 @@ Controller interfaces
      - in
      - [RADIX] of 12
      - reserved credits seen for VC v since link up
-   * - ``out_fence_q``
+   * - ``out_fence_q``, ``out_fence_vc_q``
      - in
-     - [RADIX] of 3
-     - fence set per class 0 level (status)
+     - [RADIX] of 3, 12
+     - fence set per class 0 level and its fence VC (checks, status)
+   * - ``out_idle_q``
+     - in
+     - RADIX
+     - output idle (status)
    * - ``rcf_hold_q``
      - out
      - [RADIX] of 12
@@ -934,10 +1149,6 @@ Controller interfaces
      - out
      - 1, PORT_BITS, 4, 4
      - map entry update into ``PORT_VC_MAP`` (the swap)
-   * - ``rcf_peer_shared_q``
-     - out
-     - [RADIX] of 10
-     - peer shared pool size per port
    * - ``inp_row_valid_s6``, ``inp_row_head_s6``, ``inp_row_data_s6`` bit 46
      - in
      - RADIX each

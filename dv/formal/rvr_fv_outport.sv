@@ -20,7 +20,13 @@ module rvr_fv_outport #(
     rvr_out_crd_count,
     rvr_out_vc_empty,
     rvr_link_up,
-    cfg_vc_map
+    cfg_vc_map,
+    cfg_ds_shared,
+    cfg_ds_rsv,
+    rcf_hold,
+    rcf_entry,
+    rcf_fence_set,
+    rcf_fence_vc
 );
 
   `include "rvr_defs.vh"
@@ -58,6 +64,14 @@ module rvr_fv_outport #(
   input wire rvr_link_up;
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
 
+  // remap hold and fence, free
+  input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
+  input wire [VCS-1:0] cfg_ds_rsv;
+  input wire rcf_hold;
+  input wire [QL_BITS-1:0] rcf_entry;
+  input wire rcf_fence_set;
+  input wire [VC_BITS-1:0] rcf_fence_vc;
+
   rvr_outport #(
       .RADIX  (RADIX),
       .PORT_ID(0)
@@ -90,13 +104,29 @@ module rvr_fv_outport #(
       .rvr_out_vc_empty(rvr_out_vc_empty),
       .rvr_link_up(rvr_link_up),
       .cfg_vc_map(cfg_vc_map),
+      .cfg_ds_shared(cfg_ds_shared),
+      .cfg_ds_rsv(cfg_ds_rsv),
+      .rcf_hold(rcf_hold),
+      .rcf_entry(rcf_entry),
+      .rcf_fence_set(rcf_fence_set),
+      .rcf_fence_vc(rcf_fence_vc),
+      .out_ql_busy_q(),
+      .out_rsv_seen_q(),
+      .out_fence_q(),
+      .out_fence_vc_q(),
+      .out_idle_q(),
       .out_dep_valid_q(),
       .out_dep_inport_q(),
       .out_dep_invc_q(),
       .out_dep_class0_q(),
       .out_evt_valid_q(),
       .out_evt_code_q(),
-      .out_vc_empty_q()
+      .out_vc_empty_q(),
+      .cfg_own_role(2'd1),
+      .cfg_hint_send(1'b0),
+      .cfg_occ_thresh(30'd0),
+      .rte_slot_hint_q(32'd0),
+      .out_occ_q()
   );
 
   // start in reset
@@ -157,10 +187,27 @@ module rvr_fv_outport #(
     end
   end
 
-  // the next router never holds more than its buffer in one pool
+  // The next router keeps the credit protocol: it never gives more than its
+  // reserved space per VC or its shared pool, as PORT_DS_POOL describes it. Excess
+  // credits are discarded by design, and they are checked in the unit test.
+  reg [CRD_COUNT_BITS-1:0] ds_shared_q;
+  reg [VCS-1:0] ds_rsv_q;
+  reg ds_seen_q;
+
+  always @(posedge clk) begin
+    ds_seen_q <= 1'b1;
+    ds_shared_q <= cfg_ds_shared;
+    ds_rsv_q <= cfg_ds_rsv;
+  end
+
   always @(*) begin
+    if (ds_seen_q) assume (cfg_ds_shared == ds_shared_q && cfg_ds_rsv == ds_rsv_q);
+    assume (cfg_ds_shared <= PEER_FLITS);
     for (p = 0; p < POOLS; p = p + 1) begin
-      if (rst_n && link_d1_q) assume (ghost_next[p] <= PEER_FLITS);
+      if (rst_n && link_d1_q) begin
+        if (p == SHARED_INDEX) assume (ghost_next[p] <= $signed({2'b00, cfg_ds_shared}));
+        else assume (ghost_next[p] <= (cfg_ds_rsv[p] ? MAX_PKT : 0));
+      end
     end
   end
 

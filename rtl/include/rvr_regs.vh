@@ -30,6 +30,18 @@ localparam [15:0] REG_LINK_EVENT1 = 16'h0054;
 localparam [15:0] REG_CRD_EXCESS0 = 16'h0058;
 localparam [15:0] REG_CRD_EXCESS1 = 16'h005C;
 
+// reconfiguration registers
+localparam [15:0] REG_RCF_CMD = 16'h0080;
+localparam [15:0] REG_RCF_PORTS0 = 16'h0084;
+localparam [15:0] REG_RCF_PORTS1 = 16'h0088;
+localparam [15:0] REG_RCF_STATUS = 16'h008C;
+localparam [15:0] REG_EPOCH_SEEN = 16'h0090;
+localparam [15:0] REG_RCF_DONE0 = 16'h0094;
+localparam [15:0] REG_RCF_DONE1 = 16'h0098;
+// adaptive selection
+localparam [15:0] REG_HINT_CFG = 16'h0060;
+localparam [15:0] REG_OCC_THRESH = 16'h0064;
+
 // event totals, 64 bits each, low word first
 localparam [15:0] REG_EVT_BASE = 16'h0100;
 localparam integer REG_EVT_STRIDE = 8;
@@ -42,15 +54,16 @@ localparam [4:0] PREG_RSV_VC = 5'h04;
 localparam [4:0] PREG_VC_MAP0 = 5'h08;
 localparam [4:0] PREG_VC_MAP1 = 5'h0C;
 localparam [4:0] PREG_STATUS = 5'h10;
+localparam [4:0] PREG_RCF = 5'h14;
 localparam [4:0] PREG_DS_POOL = 5'h18;
 
 // per-port statistics blocks, one 64-bit counter every 8 bytes
 localparam [15:0] REG_CNT_BASE = 16'h4000;
 localparam integer REG_CNT_STRIDE = 256;
-localparam [7:0] CNT_PKT_IN = 8'h80;
-localparam [7:0] CNT_FLIT_IN = 8'h88;
-localparam [7:0] CNT_PKT_OUT = 8'h90;
-localparam [7:0] CNT_FLIT_OUT = 8'h98;
+localparam integer CNT_PKT_IN = 'h80;
+localparam integer CNT_FLIT_IN = 'h88;
+localparam integer CNT_PKT_OUT = 'h90;
+localparam integer CNT_FLIT_OUT = 'h98;
 
 // register fields
 localparam [31:0] ID_VALUE = 32'h5256_5231;
@@ -100,3 +113,32 @@ localparam integer DS_SHARED_LSB = 0;
 localparam integer DS_SHARED_BITS = 10;
 localparam integer DS_RSV_LSB = 16;
 localparam [9:0] DS_SHARED_RESET = 10'd404;
+
+// reconfiguration fields and status codes
+localparam [1:0] RCF_CMD_REMAP = 2'd1;
+localparam integer RCF_CMD_ENTRY_LSB = 8;
+localparam integer RCF_CMD_VC_LSB = 16;
+localparam integer RCF_STATUS_BUSY_BIT = 0;
+localparam integer RCF_STATUS_CODE_LSB = 4;
+localparam integer RCF_STATUS_PORT_LSB = 8;
+localparam integer RCF_CODE_BITS = 4;
+localparam [3:0] RCF_CODE_NONE = 4'd0;
+localparam [3:0] RCF_CODE_DONE = 4'd1;
+localparam [3:0] RCF_CODE_ABORT = 4'd2;
+localparam [3:0] RCF_CODE_BUSY = 4'd3;
+localparam [3:0] RCF_CODE_BAD_ARG = 4'd4;
+localparam [3:0] RCF_CODE_LEVEL = 4'd5;
+localparam [3:0] RCF_CODE_PEER = 4'd6;
+localparam [3:0] RCF_CODE_FENCE = 4'd7;
+localparam integer PRCF_FENCE_LSB = 0;
+localparam integer PRCF_IDLE_BIT = 3;
+localparam integer PRCF_FENCE_VC_LSB = 4;
+localparam integer PRCF_SEEN_LSB = 16;
+localparam integer QUIESCE_MAX = 256;
+localparam integer RCF_GAP = 16;
+localparam integer HINT_AGE_LSB = 0;
+localparam integer HINT_SEND_BIT = 16;
+localparam [11:0] HINT_AGE_RESET = 12'd1024;
+localparam integer OCC_T1_LSB = 0;
+localparam integer OCC_T2_LSB = 10;
+localparam integer OCC_T3_LSB = 20;

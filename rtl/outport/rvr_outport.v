@@ -36,13 +36,30 @@ module rvr_outport #(
     rvr_out_vc_empty,
     rvr_link_up,
     cfg_vc_map,
+    cfg_ds_shared,
+    cfg_ds_rsv,
+    out_crd_excess_q,
+    rcf_hold,
+    rcf_entry,
+    rcf_fence_set,
+    rcf_fence_vc,
+    out_ql_busy_q,
+    out_rsv_seen_q,
+    out_fence_q,
+    out_fence_vc_q,
+    out_idle_q,
     out_dep_valid_q,
     out_dep_inport_q,
     out_dep_invc_q,
     out_dep_class0_q,
     out_evt_valid_q,
     out_evt_code_q,
-    out_vc_empty_q
+    out_vc_empty_q,
+    cfg_own_role,
+    cfg_hint_send,
+    cfg_occ_thresh,
+    rte_slot_hint_q,
+    out_occ_q
 );
 
   `include "rvr_defs.vh"
@@ -96,6 +113,22 @@ module rvr_outport #(
   input wire rvr_link_up;
 
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
+  input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
+  input wire [VCS-1:0] cfg_ds_rsv;
+
+  // reconfiguration: remap hold, fence start and their status
+  input wire rcf_hold;
+  input wire [QL_BITS-1:0] rcf_entry;
+  input wire rcf_fence_set;
+  input wire [VC_BITS-1:0] rcf_fence_vc;
+  output wire [QUEUES-1:0] out_ql_busy_q;
+  output wire [VCS-1:0] out_rsv_seen_q;
+  output wire [LEVELS-1:0] out_fence_q;
+  output wire [LEVELS*VC_BITS-1:0] out_fence_vc_q;
+  output wire out_idle_q;
+
+  // credit limits of the next router's input, and excess reports
+  output wire out_crd_excess_q;
 
   // notices, events and status
   output wire out_dep_valid_q;
@@ -105,6 +138,13 @@ module rvr_outport #(
   output wire out_evt_valid_q;
   output wire [EVT_BITS-1:0] out_evt_code_q;
   output wire [VCS-1:0] out_vc_empty_q;
+
+  // adaptive selection: occupancy out, hints into headers
+  input wire [ROLE_BITS-1:0] cfg_own_role;
+  input wire cfg_hint_send;
+  input wire [3*OCC_LIMIT_BITS-1:0] cfg_occ_thresh;
+  input wire [HINT_VEC_BITS-1:0] rte_slot_hint_q;
+  output wire [OCC_VEC_BITS-1:0] out_occ_q;
 
   // queue heads of every pool, index row*QUEUES + ql
   wire [REQS-1:0] out_head_valid;
@@ -209,10 +249,48 @@ module rvr_outport #(
       .out_take_vc(out_take_vc),
       .out_take_pool(out_take_pool),
       .out_take_len(out_take_len),
+      .cfg_ds_shared(cfg_ds_shared),
+      .cfg_ds_rsv(cfg_ds_rsv),
+      .out_crd_excess_q(out_crd_excess_q),
       .out_link_up_q(out_link_up_q),
       .out_rsv_crd_q(out_rsv_crd_q),
       .out_shr_crd_q(out_shr_crd_q),
       .out_vc_empty_q(out_vc_empty_q)
+  );
+
+  // remap fence
+  wire [LEVELS-1:0] out_fence_mark;
+  wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
+  reg [QUEUES-1:0] rcf_hold_ql;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < QUEUES; h = h + 1) rcf_hold_ql[h] = rcf_hold && (rcf_entry == h[QL_BITS-1:0]);
+  end
+
+  rvr_outport_fence u_fence (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rvr_out_crd_valid(rvr_out_crd_valid),
+      .rvr_out_crd_vc(rvr_out_crd_vc),
+      .rvr_out_crd_pool(rvr_out_crd_pool),
+      .out_link_up_q(out_link_up_q),
+      .out_rsv_crd_q(out_rsv_crd_q),
+      .out_shr_crd_q(out_shr_crd_q),
+      .out_vc_empty_q(out_vc_empty_q),
+      .cfg_ds_shared(cfg_ds_shared),
+      .cfg_ds_rsv(cfg_ds_rsv),
+      .rcf_fence_set(rcf_fence_set),
+      .rcf_fence_level(rcf_entry[1:0]),
+      .rcf_fence_vc(rcf_fence_vc),
+      .out_pool_empty(!(|out_head_valid)),
+      .out_ql_busy_q(out_ql_busy_q),
+      .out_fence_q(out_fence_q),
+      .out_fence_vc_q(out_fence_vc_q),
+      .out_idle_q(out_idle_q),
+      .out_fence_mark(out_fence_mark),
+      .out_fence_mark_vc(out_fence_mark_vc),
+      .out_rsv_seen_q(out_rsv_seen_q)
   );
 
   // VC allocation
@@ -221,6 +299,8 @@ module rvr_outport #(
   wire [VCS*QL_BITS-1:0] out_vc_ql_q;
   wire [VCS-1:0] out_vc_pool_q;
   wire [VCS-1:0] out_vc_drop_q;
+  wire [VCS-1:0] out_vc_fence_q;
+  wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
   wire [VCS-1:0] out_vc_ready;
 
   rvr_outport_vcalloc #(
@@ -235,6 +315,9 @@ module rvr_outport #(
       .out_second_valid(out_second_valid),
       .out_second_len(out_second_len),
       .cfg_vc_map(cfg_vc_map),
+      .rcf_hold(rcf_hold_ql),
+      .out_fence_mark(out_fence_mark),
+      .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
       .out_rsv_crd_q(out_rsv_crd_q),
       .out_shr_crd_q(out_shr_crd_q),
@@ -247,7 +330,36 @@ module rvr_outport #(
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
       .out_vc_drop_q(out_vc_drop_q),
+      .out_vc_fence_q(out_vc_fence_q),
+      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_ql_busy_q(out_ql_busy_q),
       .out_vc_ready(out_vc_ready)
+  );
+
+  // occupancy levels and hint insertion
+  wire out_hint_insert;
+  wire [RW_HINT_BITS+RW_HINT_SLOT_BITS-1:0] out_hint_field;
+  wire out_hdr_send;
+
+  rvr_outport_occ u_occ (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_rsv_crd_q(out_rsv_crd_q),
+      .out_shr_crd_q(out_shr_crd_q),
+      .cfg_vc_map(cfg_vc_map),
+      .cfg_occ_thresh(cfg_occ_thresh),
+      .out_occ_q(out_occ_q)
+  );
+
+  rvr_outport_hint u_hint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_own_role(cfg_own_role),
+      .cfg_hint_send(cfg_hint_send),
+      .rte_slot_hint_q(rte_slot_hint_q),
+      .out_hdr_send(out_hdr_send),
+      .out_hint_insert(out_hint_insert),
+      .out_hint_field(out_hint_field)
   );
 
   // column arbitration and transmit
@@ -264,6 +376,8 @@ module rvr_outport #(
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
       .out_vc_drop_q(out_vc_drop_q),
+      .out_vc_fence_q(out_vc_fence_q),
+      .out_vc_fence_vc_q(out_vc_fence_vc_q),
       .out_pick_gnt(out_pick_gnt),
       .out_pop_valid(out_pop_valid),
       .out_pop_ql(out_pop_ql),
@@ -290,7 +404,10 @@ module rvr_outport #(
       .out_dep_invc_q(out_dep_invc_q),
       .out_dep_class0_q(out_dep_class0_q),
       .out_evt_valid_q(out_evt_valid_q),
-      .out_evt_code_q(out_evt_code_q)
+      .out_evt_code_q(out_evt_code_q),
+      .out_hint_insert(out_hint_insert),
+      .out_hint_field(out_hint_field),
+      .out_hdr_send(out_hdr_send)
   );
 
 endmodule

@@ -17,6 +17,8 @@ module rvr_outport_xmit #(
     out_vc_ql_q,
     out_vc_pool_q,
     out_vc_drop_q,
+    out_vc_fence_q,
+    out_vc_fence_vc_q,
     out_pick_gnt,
     out_pop_valid,
     out_pop_ql,
@@ -43,7 +45,10 @@ module rvr_outport_xmit #(
     out_dep_invc_q,
     out_dep_class0_q,
     out_evt_valid_q,
-    out_evt_code_q
+    out_evt_code_q,
+    out_hint_insert,
+    out_hint_field,
+    out_hdr_send
 );
 
   `include "rvr_defs.vh"
@@ -51,6 +56,8 @@ module rvr_outport_xmit #(
   localparam integer TILE_BITS = (TILE_DIM > 1) ? $clog2(TILE_DIM) : 1;
   localparam integer QL_BITS = 4;
   localparam [QL_BITS-1:0] CLASS0_QUEUES = LEVELS[QL_BITS-1:0];
+  localparam integer HINT_FIELD_BITS = RW_HINT_BITS + RW_HINT_SLOT_BITS;
+  localparam integer HINT_FIELD_LSB = HDR_RW_LSB + RW_HINT_LSB;
 
   input wire clk;
   input wire rst_n;
@@ -63,6 +70,13 @@ module rvr_outport_xmit #(
   input wire [VCS*QL_BITS-1:0] out_vc_ql_q;
   input wire [VCS-1:0] out_vc_pool_q;
   input wire [VCS-1:0] out_vc_drop_q;
+  input wire [VCS-1:0] out_vc_fence_q;
+  input wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
+
+  // congestion hint for headers
+  input wire out_hint_insert;
+  input wire [HINT_FIELD_BITS-1:0] out_hint_field;
+  output wire out_hdr_send;
 
   // pick and pop
   output wire [VCS-1:0] out_pick_gnt;
@@ -121,22 +135,28 @@ module rvr_outport_xmit #(
   reg [QL_BITS-1:0] pick_ql;
   reg pick_pool;
   reg pick_drop;
+  reg pick_fence;
+  reg [VC_BITS-1:0] pick_fence_vc;
 
   always @(*) begin : b_pick_fields
     integer v;
 
-    pick_vc   = {VC_BITS{1'b0}};
-    pick_row  = {TILE_BITS{1'b0}};
-    pick_ql   = {QL_BITS{1'b0}};
+    pick_vc = {VC_BITS{1'b0}};
+    pick_row = {TILE_BITS{1'b0}};
+    pick_ql = {QL_BITS{1'b0}};
     pick_pool = 1'b0;
     pick_drop = !out_link_up_q;
+    pick_fence = 1'b0;
+    pick_fence_vc = {VC_BITS{1'b0}};
     for (v = 0; v < VCS; v = v + 1) begin
       if (out_pick_gnt[v]) begin
-        pick_vc   = pick_vc | v[VC_BITS-1:0];
-        pick_row  = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
-        pick_ql   = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
+        pick_vc = pick_vc | v[VC_BITS-1:0];
+        pick_row = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
+        pick_ql = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
         pick_pool = pick_pool | out_vc_pool_q[v];
         pick_drop = pick_drop | out_vc_drop_q[v];
+        pick_fence = pick_fence | out_vc_fence_q[v];
+        pick_fence_vc = pick_fence_vc | out_vc_fence_vc_q[v*VC_BITS+:VC_BITS];
       end
     end
   end
@@ -158,6 +178,8 @@ module rvr_outport_xmit #(
   reg [TILE_BITS-1:0] pick_row_s10;
   reg [  QL_BITS-1:0] pick_ql_s10;
   reg                 pick_pool_s10;
+  reg                 pick_fence_s10;
+  reg [  VC_BITS-1:0] pick_fence_vc_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,14 +189,18 @@ module rvr_outport_xmit #(
       pick_row_s10   <= {TILE_BITS{1'b0}};
       pick_ql_s10    <= {QL_BITS{1'b0}};
       pick_pool_s10  <= POOL_RESERVED;
+      pick_fence_s10 <= 1'b0;
+      pick_fence_vc_s10 <= {VC_BITS{1'b0}};
     end else begin
       pick_valid_s10 <= pick_any;
       if (pick_any) begin
         pick_send_s10 <= !pick_drop;
-        pick_vc_s10   <= pick_vc;
-        pick_row_s10  <= pick_row;
-        pick_ql_s10   <= pick_ql;
+        pick_vc_s10 <= pick_vc;
+        pick_row_s10 <= pick_row;
+        pick_ql_s10 <= pick_ql;
         pick_pool_s10 <= pick_pool;
+        pick_fence_s10 <= pick_fence;
+        pick_fence_vc_s10 <= pick_fence_vc;
       end
     end
   end
@@ -236,12 +262,28 @@ module rvr_outport_xmit #(
     end
   end
 
+  // remap fence in the routing word of a marked header
+  reg [FLIT_BITS-1:0] send_data;
+
+  always @(*) begin
+    send_data = sel_data;
+    if (sel_head && pick_fence_s10) begin
+      send_data[HDR_RW_LSB+RW_FENCE_BIT] = 1'b1;
+      send_data[HDR_RW_LSB+RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = pick_fence_vc_s10;
+    end
+  end
+
   // Flit data is not reset, because the valid bit qualifies it.
   always @(posedge clk) begin
     if (flit_send) begin
-      rvr_out_flit_data <= sel_data;
+      rvr_out_flit_data <= send_data;
+      if (sel_head && out_hint_insert) begin
+        rvr_out_flit_data[HINT_FIELD_LSB+:HINT_FIELD_BITS] <= out_hint_field;
+      end
     end
   end
+
+  assign out_hdr_send = flit_send && sel_head;
 
   // column credit back to the tile row
   always @(posedge clk or negedge rst_n) begin

@@ -8,70 +8,125 @@ module rvr_router #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // receive channels
-    input wire [RADIX-1:0] rvr_in_flit_valid,
-    input wire [RADIX*512-1:0] rvr_in_flit_data,
-    input wire [RADIX*4-1:0] rvr_in_flit_vc,
-    input wire [RADIX-1:0] rvr_in_flit_head,
-    input wire [RADIX-1:0] rvr_in_flit_tail,
-    input wire [RADIX-1:0] rvr_in_flit_pool,
-    input wire [RADIX-1:0] rvr_in_flit_stomp,
-    output wire [RADIX-1:0] rvr_in_crd_valid,
-    output wire [RADIX*4-1:0] rvr_in_crd_vc,
-    output wire [RADIX-1:0] rvr_in_crd_pool,
-    output wire [RADIX*10-1:0] rvr_in_crd_count,
-    output wire [RADIX*12-1:0] rvr_in_vc_empty,
-
-    // transmit channels
-    output wire [RADIX-1:0] rvr_out_flit_valid,
-    output wire [RADIX*512-1:0] rvr_out_flit_data,
-    output wire [RADIX*4-1:0] rvr_out_flit_vc,
-    output wire [RADIX-1:0] rvr_out_flit_head,
-    output wire [RADIX-1:0] rvr_out_flit_tail,
-    output wire [RADIX-1:0] rvr_out_flit_pool,
-    output wire [RADIX-1:0] rvr_out_flit_stomp,
-    input wire [RADIX-1:0] rvr_out_crd_valid,
-    input wire [RADIX*4-1:0] rvr_out_crd_vc,
-    input wire [RADIX-1:0] rvr_out_crd_pool,
-    input wire [RADIX*10-1:0] rvr_out_crd_count,
-    input wire [RADIX*12-1:0] rvr_out_vc_empty,
-
-    // link state
-    input  wire [RADIX-1:0] rvr_link_up,
-    output wire [RADIX-1:0] rvr_link_en,
-
-    // control port
-    input wire rvr_axi_awvalid,
-    output wire rvr_axi_awready,
-    input wire [15:0] rvr_axi_awaddr,
-    input wire [2:0] rvr_axi_awprot,
-    input wire rvr_axi_wvalid,
-    output wire rvr_axi_wready,
-    input wire [31:0] rvr_axi_wdata,
-    input wire [3:0] rvr_axi_wstrb,
-    output wire rvr_axi_bvalid,
-    input wire rvr_axi_bready,
-    output wire [1:0] rvr_axi_bresp,
-    input wire rvr_axi_arvalid,
-    output wire rvr_axi_arready,
-    input wire [15:0] rvr_axi_araddr,
-    input wire [2:0] rvr_axi_arprot,
-    output wire rvr_axi_rvalid,
-    input wire rvr_axi_rready,
-    output wire [31:0] rvr_axi_rdata,
-    output wire [1:0] rvr_axi_rresp,
-
-    // interrupts
-    output wire rvr_irq_error,
-    output wire rvr_irq_link,
-    output wire rvr_irq_reconfig
+    clk,
+    rst_n,
+    rvr_in_flit_valid,
+    rvr_in_flit_data,
+    rvr_in_flit_vc,
+    rvr_in_flit_head,
+    rvr_in_flit_tail,
+    rvr_in_flit_pool,
+    rvr_in_flit_stomp,
+    rvr_in_crd_valid,
+    rvr_in_crd_vc,
+    rvr_in_crd_pool,
+    rvr_in_crd_count,
+    rvr_in_vc_empty,
+    rvr_out_flit_valid,
+    rvr_out_flit_data,
+    rvr_out_flit_vc,
+    rvr_out_flit_head,
+    rvr_out_flit_tail,
+    rvr_out_flit_pool,
+    rvr_out_flit_stomp,
+    rvr_out_crd_valid,
+    rvr_out_crd_vc,
+    rvr_out_crd_pool,
+    rvr_out_crd_count,
+    rvr_out_vc_empty,
+    rvr_link_up,
+    rvr_link_en,
+    rvr_axi_awvalid,
+    rvr_axi_awready,
+    rvr_axi_awaddr,
+    rvr_axi_awprot,
+    rvr_axi_wvalid,
+    rvr_axi_wready,
+    rvr_axi_wdata,
+    rvr_axi_wstrb,
+    rvr_axi_bvalid,
+    rvr_axi_bready,
+    rvr_axi_bresp,
+    rvr_axi_arvalid,
+    rvr_axi_arready,
+    rvr_axi_araddr,
+    rvr_axi_arprot,
+    rvr_axi_rvalid,
+    rvr_axi_rready,
+    rvr_axi_rdata,
+    rvr_axi_rresp,
+    rvr_irq_error,
+    rvr_irq_link,
+    rvr_irq_reconfig
 );
 
-`include "rvr_defs.vh"
-`include "rvr_sizes.vh"
+  `include "rvr_defs.vh"
+  `include "rvr_sizes.vh"
+  `include "rvr_regs.vh"
+
+  localparam integer AXI_PROT_BITS = 3;
+  localparam integer AXI_RESP_BITS = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // receive channels
+  input wire [RADIX-1:0] rvr_in_flit_valid;
+  input wire [RADIX*FLIT_BITS-1:0] rvr_in_flit_data;
+  input wire [RADIX*VC_BITS-1:0] rvr_in_flit_vc;
+  input wire [RADIX-1:0] rvr_in_flit_head;
+  input wire [RADIX-1:0] rvr_in_flit_tail;
+  input wire [RADIX-1:0] rvr_in_flit_pool;
+  input wire [RADIX-1:0] rvr_in_flit_stomp;
+  output wire [RADIX-1:0] rvr_in_crd_valid;
+  output wire [RADIX*VC_BITS-1:0] rvr_in_crd_vc;
+  output wire [RADIX-1:0] rvr_in_crd_pool;
+  output wire [RADIX*CRD_COUNT_BITS-1:0] rvr_in_crd_count;
+  output wire [RADIX*VCS-1:0] rvr_in_vc_empty;
+
+  // transmit channels
+  output wire [RADIX-1:0] rvr_out_flit_valid;
+  output wire [RADIX*FLIT_BITS-1:0] rvr_out_flit_data;
+  output wire [RADIX*VC_BITS-1:0] rvr_out_flit_vc;
+  output wire [RADIX-1:0] rvr_out_flit_head;
+  output wire [RADIX-1:0] rvr_out_flit_tail;
+  output wire [RADIX-1:0] rvr_out_flit_pool;
+  output wire [RADIX-1:0] rvr_out_flit_stomp;
+  input wire [RADIX-1:0] rvr_out_crd_valid;
+  input wire [RADIX*VC_BITS-1:0] rvr_out_crd_vc;
+  input wire [RADIX-1:0] rvr_out_crd_pool;
+  input wire [RADIX*CRD_COUNT_BITS-1:0] rvr_out_crd_count;
+  input wire [RADIX*VCS-1:0] rvr_out_vc_empty;
+
+  // link state
+  input wire [RADIX-1:0] rvr_link_up;
+  output wire [RADIX-1:0] rvr_link_en;
+
+  // control port
+  input wire rvr_axi_awvalid;
+  output wire rvr_axi_awready;
+  input wire [AXI_ADDR_BITS-1:0] rvr_axi_awaddr;
+  input wire [AXI_PROT_BITS-1:0] rvr_axi_awprot;
+  input wire rvr_axi_wvalid;
+  output wire rvr_axi_wready;
+  input wire [AXI_DATA_BITS-1:0] rvr_axi_wdata;
+  input wire [AXI_DATA_BITS/8-1:0] rvr_axi_wstrb;
+  output wire rvr_axi_bvalid;
+  input wire rvr_axi_bready;
+  output wire [AXI_RESP_BITS-1:0] rvr_axi_bresp;
+  input wire rvr_axi_arvalid;
+  output wire rvr_axi_arready;
+  input wire [AXI_ADDR_BITS-1:0] rvr_axi_araddr;
+  input wire [AXI_PROT_BITS-1:0] rvr_axi_arprot;
+  output wire rvr_axi_rvalid;
+  input wire rvr_axi_rready;
+  output wire [AXI_DATA_BITS-1:0] rvr_axi_rdata;
+  output wire [AXI_RESP_BITS-1:0] rvr_axi_rresp;
+
+  // interrupts
+  output wire rvr_irq_error;
+  output wire rvr_irq_link;
+  output wire rvr_irq_reconfig;
 
   localparam integer TILES = TILE_DIM * TILE_DIM;
   localparam integer LANES = TILES * TILE_DIM;
@@ -91,7 +146,7 @@ module rvr_router #(
   // configuration broadcast
   wire [9:0] cfg_own_group_q;
   wire [4:0] cfg_own_router_q;
-  wire [RADIX*ROLE_BITS-1:0] cfg_port_role_q;
+  wire [RADIX*ROLE_BITS-1:0] lnk_role_q;
   wire [3:0] cfg_hop_limit_q;
   wire [RADIX*VCS-1:0] cfg_rsv_vc_q;
   wire [RADIX*MAP_BITS-1:0] cfg_vc_map_q;
@@ -158,6 +213,9 @@ module rvr_router #(
   wire [LANES*QL_BITS-1:0] out_ccrd_ql_q;
   wire [LANES-1:0] out_ccrd_pool_q;
 
+  // statistics and credit excess
+  wire [RADIX-1:0] out_crd_excess_q;
+
   // departure notices
   wire [RADIX-1:0] out_dep_valid_q;
   wire [RADIX*PORT_BITS-1:0] out_dep_inport_q;
@@ -165,6 +223,49 @@ module rvr_router #(
   wire [RADIX-1:0] out_dep_class0_q;
   wire [RADIX*VCS*DEP_BITS-1:0] dep_all_q;
   wire [RADIX*VCS*DEP_BITS-1:0] dep_c0_q;
+
+  // reconfiguration
+  wire [RADIX-1:0] lnk_off_q;
+  wire [QUIESCE_BITS-1:0] cfg_quiesce_q;
+  wire [RADIX*CRD_COUNT_BITS-1:0] cfg_ds_shared_q;
+  wire [RADIX*VCS-1:0] cfg_ds_rsv_q;
+  wire cfg_bus_wr_valid;
+  wire [15:2] cfg_bus_wr_addr;
+  wire [31:0] cfg_bus_wr_data;
+  wire [3:0] cfg_bus_wr_strb;
+  wire [15:2] cfg_bus_rd_addr;
+  wire rcf_wr_hit;
+  wire [1:0] rcf_wr_resp;
+  wire rcf_rd_hit;
+  wire [31:0] rcf_rd_data;
+  wire rcf_busy_q;
+  wire [RADIX-1:0] rcf_hold_q;
+  wire [QL_BITS-1:0] rcf_entry_q;
+  wire [RADIX-1:0] rcf_fence_set_q;
+  wire [VC_BITS-1:0] rcf_fence_vc_q;
+  wire rcf_map_wr_valid_q;
+  wire [PORT_BITS-1:0] rcf_map_wr_port_q;
+  wire [VC_BITS-1:0] rcf_map_wr_vc_q;
+  wire rcf_irq_abort_q;
+  wire rcf_irq_done_q;
+  wire [RADIX*QL_BITS*LEVELS-1:0] out_ql_busy_q;
+  wire [RADIX*VCS-1:0] out_rsv_seen_q;
+  wire [RADIX*LEVELS-1:0] out_fence_q;
+  wire [RADIX*LEVELS*VC_BITS-1:0] out_fence_vc_q;
+  wire [RADIX-1:0] out_idle_q;
+  wire [RADIX-1:0] inp_row_epoch_s6;
+  // adaptive selection
+  wire [CLASSES*MODE_BITS-1:0] cfg_class_mode_q;
+  wire [CLASSES*BIAS_BITS-1:0] cfg_class_bias_q;
+  wire [HINT_AGE_BITS-1:0] cfg_hint_age_q;
+  wire cfg_hint_send_q;
+  wire [3*OCC_LIMIT_BITS-1:0] cfg_occ_thresh_q;
+  wire [RADIX*SLOT_BITS-1:0] cfg_port_slot_q;
+  wire [RADIX*OCC_VEC_BITS-1:0] out_occ_q;
+  wire [RADIX*HINT_VEC_BITS-1:0] inp_hint;
+  wire [RADIX*OCC_VEC_BITS-1:0] rte_occ_bc_q;
+  wire [RADIX*HINT_VEC_BITS-1:0] rte_hint_bc_q;
+  wire [HINT_VEC_BITS-1:0] rte_slot_hint_q;
 
   assign rvr_link_en = cfg_link_en_q;
 
@@ -201,13 +302,39 @@ module rvr_router #(
       .cfg_link_en_q(cfg_link_en_q),
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
-      .cfg_port_role_q(cfg_port_role_q),
+      .lnk_role_q(lnk_role_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
+      .cfg_class_mode_q(cfg_class_mode_q),
+      .cfg_class_bias_q(cfg_class_bias_q),
+      .cfg_hint_age_q(cfg_hint_age_q),
+      .cfg_hint_send_q(cfg_hint_send_q),
+      .cfg_occ_thresh_q(cfg_occ_thresh_q),
+      .cfg_port_slot_q(cfg_port_slot_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .rcf_wr_hit(rcf_wr_hit),
+      .rcf_wr_resp(rcf_wr_resp),
+      .rcf_rd_hit(rcf_rd_hit),
+      .rcf_rd_data(rcf_rd_data),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_entry_q(rcf_entry_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_irq_abort_q(rcf_irq_abort_q),
+      .rcf_irq_done_q(rcf_irq_done_q),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -228,7 +355,13 @@ module rvr_router #(
       .rte_evt_code_q(rte_evt_code_q),
       .out_evt_valid_q(out_evt_valid_q),
       .out_evt_code_q(out_evt_code_q),
-      .out_vc_empty_q(out_vc_empty_q)
+      .out_vc_empty_q(out_vc_empty_q),
+      .rvr_in_flit_valid(rvr_in_flit_valid),
+      .rvr_in_flit_head(rvr_in_flit_head),
+      .rvr_out_flit_valid(rvr_out_flit_valid),
+      .rvr_out_flit_head(rvr_out_flit_head),
+      .out_crd_excess_q(out_crd_excess_q),
+      .out_fence_q(out_fence_q)
   );
 
   genvar p;
@@ -255,6 +388,8 @@ module rvr_router #(
       wire [TILE_DIM-1:0] col_pool;
       wire [TILE_DIM*PORT_BITS-1:0] col_inport;
       wire [TILE_DIM*VC_BITS-1:0] col_invc;
+
+      assign inp_row_epoch_s6[p] = inp_row_data_s6[p*FLIT_BITS+HDR_RW_LSB+RW_EPOCH_BIT];
 
       // gather this input's row credits and this output's column channels
       for (k = 0; k < TILE_DIM; k = k + 1) begin : g_gather
@@ -314,8 +449,9 @@ module rvr_router #(
           .dep_c0(dep_c0_q[p*VCS*DEP_BITS+:VCS*DEP_BITS]),
           .cfg_own_group(cfg_own_group_q),
           .cfg_own_router(cfg_own_router_q),
-          .cfg_port_role(cfg_port_role_q),
+          .cfg_port_role(lnk_role_q),
           .lnk_usable(lnk_usable_q),
+          .lnk_off(lnk_off_q),
           .lnk_version(lnk_version_q),
           .cfg_hop_limit(cfg_hop_limit_q),
           .cfg_rsv_vc(cfg_rsv_vc_q[p*VCS+:VCS]),
@@ -337,7 +473,13 @@ module rvr_router #(
           .inp_rd_evt_valid_q(inp_rd_evt_valid_q[p]),
           .inp_rd_evt_code_q(inp_rd_evt_code_q[p*EVT_BITS+:EVT_BITS]),
           .rte_evt_valid_q(rte_evt_valid_q[p]),
-          .rte_evt_code_q(rte_evt_code_q[p*EVT_BITS+:EVT_BITS])
+          .rte_evt_code_q(rte_evt_code_q[p*EVT_BITS+:EVT_BITS]),
+          .cfg_class_mode(cfg_class_mode_q),
+          .cfg_class_bias(cfg_class_bias_q),
+          .cfg_hint_age(cfg_hint_age_q),
+          .rte_occ_bc_q(rte_occ_bc_q),
+          .rte_hint_bc_q(rte_hint_bc_q),
+          .inp_hint(inp_hint[p*HINT_VEC_BITS+:HINT_VEC_BITS])
       );
 
       rvr_outport #(
@@ -372,13 +514,30 @@ module rvr_router #(
           .rvr_out_vc_empty(rvr_out_vc_empty[p*VCS+:VCS]),
           .rvr_link_up(rvr_link_up[p]),
           .cfg_vc_map(cfg_vc_map_q[p*MAP_BITS+:MAP_BITS]),
+          .cfg_ds_shared(cfg_ds_shared_q[p*CRD_COUNT_BITS+:CRD_COUNT_BITS]),
+          .cfg_ds_rsv(cfg_ds_rsv_q[p*VCS+:VCS]),
+          .out_crd_excess_q(out_crd_excess_q[p]),
+          .rcf_hold(rcf_hold_q[p]),
+          .rcf_entry(rcf_entry_q),
+          .rcf_fence_set(rcf_fence_set_q[p]),
+          .rcf_fence_vc(rcf_fence_vc_q),
+          .out_ql_busy_q(out_ql_busy_q[p*QL_BITS*LEVELS+:QL_BITS*LEVELS]),
+          .out_rsv_seen_q(out_rsv_seen_q[p*VCS+:VCS]),
+          .out_fence_q(out_fence_q[p*LEVELS+:LEVELS]),
+          .out_fence_vc_q(out_fence_vc_q[p*LEVELS*VC_BITS+:LEVELS*VC_BITS]),
+          .out_idle_q(out_idle_q[p]),
           .out_dep_valid_q(out_dep_valid_q[p]),
           .out_dep_inport_q(out_dep_inport_q[p*PORT_BITS+:PORT_BITS]),
           .out_dep_invc_q(out_dep_invc_q[p*VC_BITS+:VC_BITS]),
           .out_dep_class0_q(out_dep_class0_q[p]),
           .out_evt_valid_q(out_evt_valid_q[p]),
           .out_evt_code_q(out_evt_code_q[p*EVT_BITS+:EVT_BITS]),
-          .out_vc_empty_q(out_vc_empty_q[p*VCS+:VCS])
+          .out_vc_empty_q(out_vc_empty_q[p*VCS+:VCS]),
+          .cfg_own_role(lnk_role_q[p*ROLE_BITS+:ROLE_BITS]),
+          .cfg_hint_send(cfg_hint_send_q),
+          .cfg_occ_thresh(cfg_occ_thresh_q),
+          .rte_slot_hint_q(rte_slot_hint_q),
+          .out_occ_q(out_occ_q[p*OCC_VEC_BITS+:OCC_VEC_BITS])
       );
     end
   endgenerate
@@ -439,6 +598,58 @@ module rvr_router #(
       );
     end
   endgenerate
+
+  // reconfiguration controller
+  rvr_reconf #(
+      .RADIX(RADIX)
+  ) u_reconf (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .rcf_wr_hit(rcf_wr_hit),
+      .rcf_wr_resp(rcf_wr_resp),
+      .rcf_rd_hit(rcf_rd_hit),
+      .rcf_rd_data(rcf_rd_data),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_vc_map_q(cfg_vc_map_q),
+      .out_ql_busy_q(out_ql_busy_q),
+      .out_rsv_seen_q(out_rsv_seen_q),
+      .out_fence_q(out_fence_q),
+      .out_fence_vc_q(out_fence_vc_q),
+      .out_idle_q(out_idle_q),
+      .inp_row_valid_s6(inp_row_valid_s6),
+      .inp_row_head_s6(inp_row_head_s6),
+      .inp_row_epoch_s6(inp_row_epoch_s6),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_hold_q(rcf_hold_q),
+      .rcf_entry_q(rcf_entry_q),
+      .rcf_fence_set_q(rcf_fence_set_q),
+      .rcf_fence_vc_q(rcf_fence_vc_q),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_irq_abort_q(rcf_irq_abort_q),
+      .rcf_irq_done_q(rcf_irq_done_q)
+  );
+
+  // adaptive selection: occupancy and hint broadcast
+  rvr_route_bcast #(
+      .RADIX(RADIX)
+  ) u_bcast (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .out_occ_q(out_occ_q),
+      .inp_hint(inp_hint),
+      .cfg_port_role(lnk_role_q),
+      .cfg_port_slot(cfg_port_slot_q),
+      .rte_occ_bc_q(rte_occ_bc_q),
+      .rte_hint_bc_q(rte_hint_bc_q),
+      .rte_slot_hint_q(rte_slot_hint_q)
+  );
 
   // departure notices back to the inputs
   rvr_depart #(

@@ -31,6 +31,13 @@ module tb_ctrl #(
   localparam bit [15:0] PORT_VC_MAP0 = 16'h08;
   localparam bit [15:0] PORT_VC_MAP1 = 16'h0C;
   localparam bit [15:0] PORT_STATUS = 16'h10;
+  localparam bit [15:0] PORT_DS_POOL = 16'h18;
+  localparam bit [15:0] LINK_EVENT0 = 16'h0050;
+  localparam bit [15:0] LINK_EVENT1 = 16'h0054;
+  localparam bit [15:0] CRD_EXCESS0 = 16'h0058;
+  localparam bit [15:0] CRD_EXCESS1 = 16'h005C;
+  localparam bit [15:0] CNT_BASE = 16'h4000;
+  localparam bit [31:0] DS_POOL_RESET = 32'h0FFF_0194;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
@@ -53,10 +60,19 @@ module tb_ctrl #(
   localparam int IRQ_FRAMING = 1;
   localparam int IRQ_LINK = 2;
   localparam int IRQ_DONE = 4;
+  localparam int IRQ_EXCESS = 5;
+  localparam bit [31:0] IRQ_ALL = 32'h3F;
 
   localparam bit [3:0] EVT_DROP_OVERFLOW = 4'd2;
   localparam bit [3:0] EVT_FRAMING = 4'd10;
-  localparam int CODES = 12;
+  localparam bit [3:0] EVT_CRD_EXCESS = 4'd14;
+  localparam int CODES = 15;
+  localparam int DRIVEN_CODES = 12;
+  localparam int CNT_OFFSETS = 20;
+  localparam int OFF_PKT_IN = 16;
+  localparam int OFF_FLIT_IN = 17;
+  localparam int OFF_PKT_OUT = 18;
+  localparam int OFF_FLIT_OUT = 19;
   localparam int SOURCES = 4;
   localparam int EVENTS = SOURCES * RADIX;
 
@@ -81,13 +97,28 @@ module tb_ctrl #(
   wire [RADIX-1:0] cfg_link_en_q;
   wire [9:0] cfg_own_group_q;
   wire [4:0] cfg_own_router_q;
-  wire [RADIX*2-1:0] cfg_port_role_q;
+  wire [RADIX*2-1:0] lnk_role_q;
   wire [3:0] cfg_hop_limit_q;
   wire [RADIX*12-1:0] cfg_rsv_vc_q;
   wire [RADIX*48-1:0] cfg_vc_map_q;
   wire [3:0] cfg_bank_state_q;
   wire [RADIX-1:0] lnk_usable_q;
   wire [7:0] lnk_version_q;
+  wire [RADIX-1:0] lnk_off_q;
+  wire [8:0] cfg_quiesce_q;
+  wire [7:0] cfg_class_mode_q;
+  wire [31:0] cfg_class_bias_q;
+  wire [11:0] cfg_hint_age_q;
+  wire cfg_hint_send_q;
+  wire [29:0] cfg_occ_thresh_q;
+  wire [RADIX*4-1:0] cfg_port_slot_q;
+  wire [RADIX*10-1:0] cfg_ds_shared_q;
+  wire [RADIX*12-1:0] cfg_ds_rsv_q;
+  wire bus_wr_valid;
+  wire [15:2] bus_wr_addr;
+  wire [31:0] bus_wr_data;
+  wire [3:0] bus_wr_strb;
+  wire [15:2] bus_rd_addr;
   wire cfg_tbl_wr_valid;
   wire [1:0] cfg_tbl_wr_sel;
   wire cfg_tbl_wr_bank;
@@ -103,6 +134,11 @@ module tb_ctrl #(
   logic [RADIX-1:0] evt_valid[SOURCES];
   logic [RADIX*4-1:0] evt_code[SOURCES];
   logic [RADIX*12-1:0] vc_empty;
+  logic [RADIX-1:0] in_flit_valid;
+  logic [RADIX-1:0] in_flit_head;
+  logic [RADIX-1:0] out_flit_valid;
+  logic [RADIX-1:0] out_flit_head;
+  logic [RADIX-1:0] crd_excess;
 
   // The reset falls before the first clock edge, so every flop sees it asynchronously.
   initial begin
@@ -143,13 +179,39 @@ module tb_ctrl #(
       .cfg_link_en_q(cfg_link_en_q),
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
-      .cfg_port_role_q(cfg_port_role_q),
+      .lnk_role_q(lnk_role_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),
       .cfg_rsv_vc_q(cfg_rsv_vc_q),
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_class_mode_q(cfg_class_mode_q),
+      .cfg_class_bias_q(cfg_class_bias_q),
+      .cfg_hint_age_q(cfg_hint_age_q),
+      .cfg_hint_send_q(cfg_hint_send_q),
+      .cfg_occ_thresh_q(cfg_occ_thresh_q),
+      .cfg_port_slot_q(cfg_port_slot_q),
+      .cfg_ds_shared_q(cfg_ds_shared_q),
+      .cfg_ds_rsv_q(cfg_ds_rsv_q),
+      .cfg_bus_wr_valid(bus_wr_valid),
+      .cfg_bus_wr_addr(bus_wr_addr),
+      .cfg_bus_wr_data(bus_wr_data),
+      .cfg_bus_wr_strb(bus_wr_strb),
+      .cfg_bus_rd_addr(bus_rd_addr),
+      .rcf_wr_hit(1'b0),
+      .rcf_wr_resp(2'b00),
+      .rcf_rd_hit(1'b0),
+      .rcf_rd_data(32'd0),
+      .rcf_busy_q(1'b0),
+      .rcf_map_wr_valid_q(1'b0),
+      .rcf_map_wr_port_q('0),
+      .rcf_map_wr_entry_q(4'd0),
+      .rcf_map_wr_vc_q(4'd0),
+      .rcf_irq_abort_q(1'b0),
+      .rcf_irq_done_q(1'b0),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -170,7 +232,13 @@ module tb_ctrl #(
       .rte_evt_code_q(evt_code[2]),
       .out_evt_valid_q(evt_valid[3]),
       .out_evt_code_q(evt_code[3]),
-      .out_vc_empty_q(vc_empty)
+      .out_vc_empty_q(vc_empty),
+      .rvr_in_flit_valid(in_flit_valid),
+      .rvr_in_flit_head(in_flit_head),
+      .rvr_out_flit_valid(out_flit_valid),
+      .rvr_out_flit_head(out_flit_head),
+      .out_crd_excess_q(crd_excess),
+      .out_fence_q('0)
   );
 
   rvr_axil_master bfm (
@@ -375,8 +443,10 @@ module tb_ctrl #(
   } evt_mode_e;
   evt_mode_e evt_mode = EVT_IDLE;
   int evt_density = 90;
+  int evt_random_codes = DRIVEN_CODES;
   int evt_fixed_code = 5;
   longint unsigned expected_total[CODES+1];
+  longint unsigned expected_port[RADIX][CNT_OFFSETS];
   int err_port_a = 0;
   int err_port_b = 0;
 
@@ -387,6 +457,7 @@ module tb_ctrl #(
     end
     for (int c = 0; c <= CODES; c++) expected_total[c] = 0;
     for (int p = 0; p < RADIX; p++) vc_empty[p*12+:12] = 12'(p * 37 + 5);
+    for (int p = 0; p < RADIX; p++) for (int o = 0; o < CNT_OFFSETS; o++) expected_port[p][o] = 0;
   end
 
   // Events driven after one edge are sampled by the design at the next, so they
@@ -404,7 +475,7 @@ module tb_ctrl #(
         case (evt_mode)
           EVT_RANDOM: begin
             valid = ($urandom_range(99) < evt_density);
-            code  = 4'($urandom_range(CODES, 1));
+            code  = 4'($urandom_range(evt_random_codes, 1));
           end
           EVT_ALL_ONE_CODE: begin
             valid = 1'b1;
@@ -418,7 +489,10 @@ module tb_ctrl #(
         endcase
         evt_valid[s][p] <= valid;
         evt_code[s][p*4+:4] <= code;
-        if (valid) expected_total[code]++;
+        if (valid) begin
+          expected_total[code]++;
+          count_port_event(p, int'(code), cycle + 1);
+        end
       end
     end
   end
@@ -431,7 +505,7 @@ module tb_ctrl #(
       QUIESCE_BOUND: return 32'h0000_01FF;
       CLASS_MODE: return 32'h0000_00FC;
       CLASS_BIAS: return 32'hFFFF_FFFF;
-      IRQ_ENABLE: return 32'h0000_001F;
+      IRQ_ENABLE: return 32'h0000_003F;
       TBL_ADDR: return 32'h0013_03FF;
       TBL_DATA0: return 32'hFFFF_FFFF;
       TBL_DATA1: return 32'h0000_0FFF;
@@ -439,6 +513,7 @@ module tb_ctrl #(
         case (addr[4:0])
           PORT_CFG[4:0]: return 32'h0000_0F33;
           PORT_RSV_VC[4:0]: return 32'h0000_0FFF;
+          PORT_DS_POOL[4:0]: return 32'h0FFF_03FF;
           PORT_VC_MAP0[4:0]: return 32'hFFFF_FFFF;
           default: return 32'h0000_FFFF;
         endcase
@@ -554,6 +629,11 @@ module tb_ctrl #(
           value &= ~CFG_LINK_EN;
           mask &= ~CFG_LINK_EN;
         end
+        // a write that would give class 0 a mode is refused
+        if (addrs[i] == CLASS_MODE && value[1:0] != 2'd0) begin
+          wr(addrs[i], value, 4'hF, SLVERR, "class 0 mode refused");
+          value[1:0] = 2'd0;
+        end
         wr(addrs[i], value, 4'hF, OKAY, "RW write");
         rd_expect(addrs[i], value & mask, OKAY, "RW read-back");
       end
@@ -570,7 +650,7 @@ module tb_ctrl #(
     end
     wait_cycles(1);
     for (int p = 0; p < RADIX; p++) begin
-      check(cfg_port_role_q[p*2+:2] == 2'(p % 4), $sformatf("role output of port %0d", p));
+      check(lnk_role_q[p*2+:2] == 2'(p % 4), $sformatf("role output of port %0d", p));
       check(cfg_rsv_vc_q[p*12+:12] == 12'(p * 97 + 1), $sformatf("rsv output of port %0d", p));
     end
     for (int p = 0; p < RADIX; p++) begin
@@ -586,7 +666,11 @@ module tb_ctrl #(
     bit   [31:0] model [bit [15:0]];
     bit   [15:0] addrs [$];
     logic [31:0] value;
+    logic [RADIX*12-1:0] saved_empty = vc_empty;
     $display("test: write strobes");
+    // every VC empty at the next router, so class 0 entries may move
+    vc_empty = '1;
+    wait_cycles(1);
     addrs = {
       OWN_ID,
       QUIESCE_BOUND,
@@ -617,6 +701,7 @@ module tb_ctrl #(
         end
         if (!map_legal({16'h0000, MAP1_RESET[15:0], next})) expect_resp = SLVERR;
       end
+      if (addr == CLASS_MODE && strb[0] && data[1:0] != 2'd0) expect_resp = SLVERR;
       wr(addr, data, strb, expect_resp, $sformatf("strobe %b", strb));
       if (expect_resp == OKAY) model[addr] = next;
       rd_expect(addr, model[addr], OKAY, $sformatf("strobe %b read-back", strb));
@@ -625,6 +710,7 @@ module tb_ctrl #(
     wr(port_addr(RADIX - 1, PORT_RSV_VC), 32'hFFF, 4'hF, OKAY, "rsv back");
     wr(IRQ_ENABLE, 0, 4'hF, OKAY, "irq enable back");
     wr(TBL_ADDR, 0, 4'hF, OKAY, "tbl addr back");
+    vc_empty = saved_empty;
   endtask
 
   task automatic test_illegal();
@@ -634,16 +720,15 @@ module tb_ctrl #(
     unmapped = {
       16'h001C,
       16'h004C,
-      16'h0050,
-      16'h00FC,
+      16'h004C,
+      16'h0180,
       evt_addr(0, 0),
       evt_addr(0, 1),
-      evt_addr(13, 0),
-      evt_addr(13, 1),
+      evt_addr(16, 0),
+      evt_addr(31, 1),
       16'h0200,
       16'h0FFC,
       port_addr(0, 16'h14),
-      port_addr(0, 16'h18),
       port_addr(RADIX - 1, 16'h1C),
       port_addr(RADIX, PORT_CFG),
       16'h2000,
@@ -697,7 +782,7 @@ module tb_ctrl #(
     logic [31:0] version;
     $display("test: bank commands");
     rd(ROUTE_VERSION, version);
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
     bank_status_expect(0, 1, "reset banks");
     wr(BANK_CMD, CMD_OPEN | (0 << BANK_BIT), 4'hF, SLVERR, "open active bank");
     wr(BANK_CMD, CMD_CLOSE | (0 << BANK_BIT), 4'hF, SLVERR, "close active bank");
@@ -723,7 +808,7 @@ module tb_ctrl #(
     wr(BANK_CMD, CMD_COMMIT | (1 << BANK_BIT), 4'hF, OKAY, "commit ignores the bank bit");
     bank_status_expect(0, 1, "back to bank 0 active");
     rd_expect(ROUTE_VERSION, (version + 2) & 32'hFF, OKAY, "second commit");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
   endtask
 
   task automatic table_cmd(input int bank, input int sel, input int index, input bit [43:0] data,
@@ -825,7 +910,18 @@ module tb_ctrl #(
   endtask
 
   task automatic test_vc_map();
+    logic [RADIX*12-1:0] saved_empty = vc_empty;
     $display("test: VC map legality");
+    // a class 0 entry leaves its VC only when the next router holds nothing on it
+    vc_empty[(1%RADIX)*12+:12] = 12'hFFE;
+    wait_cycles(1);
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_3211, 4'hF, SLVERR,
+       "class 0 level 0 leaves VC 0 with VC 0 not empty");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, 4'hF, OKAY,
+       "class 1 level 0 may move with VC 0 not empty");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back");
+    vc_empty = '1;
+    wait_cycles(1);
     // all classes of one level on one VC is legal
     wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, 4'hF, OKAY, "classes 0 and 1 share VC 0");
     rd_expect(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, OKAY, "shared level 0 stored");
@@ -871,6 +967,7 @@ module tb_ctrl #(
     wr(port_addr(1 % RADIX, PORT_CFG), 0, 4'hF, OKAY, "link_en clear");
     wr(port_addr(1 % RADIX, PORT_RSV_VC), 32'h00F, 4'hF, OKAY, "rsv without link_en");
     wr(port_addr(1 % RADIX, PORT_RSV_VC), 32'hFFF, 4'hF, OKAY, "rsv back");
+    vc_empty = saved_empty;
   endtask
 
   task automatic read_total(input int code, output longint unsigned value);
@@ -935,7 +1032,7 @@ module tb_ctrl #(
     end
     wr(STATS_CTRL, 1, 4'hF, OKAY, "clear totals");
     for (int c = 0; c <= CODES; c++) expected_total[c] = 0;
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq after random events");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq after random events");
   endtask
 
   // Crosses the 32-bit carry of one total with every event port firing, reading pairs
@@ -981,7 +1078,7 @@ module tb_ctrl #(
   task automatic test_interrupts();
     logic [31:0] value;
     $display("test: interrupts, W1C and error capture");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     rd_expect(IRQ_STATUS, 0, OKAY, "status clear");
     rd_expect(ERR_CAPTURE, 0, OKAY, "capture clear");
     // two errors in one cycle: the lower port is captured
@@ -1029,7 +1126,7 @@ module tb_ctrl #(
     err_port_b <= 0;
     evt_mode   <= EVT_ERRORS;
     wait_cycles(3);
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear during events");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear during events");
     evt_mode <= EVT_IDLE;
     wait_cycles(5);
     rd_expect(IRQ_STATUS, 32'h2, OKAY, "framing bit stays set");
@@ -1050,7 +1147,7 @@ module tb_ctrl #(
       wait_cycles(3);
       rd_expect(IRQ_STATUS, 1 << IRQ_LINK, OKAY, $sformatf(
                 "link change %0d cycles after the write handshake", offset));
-      wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+      wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     end
 
     // link change, also on a disabled port, with the line enabled
@@ -1069,7 +1166,7 @@ module tb_ctrl #(
     wait_cycles(2);
     check(!irq_link, "line masked by enable");
     rd_expect(IRQ_STATUS, 1 << IRQ_LINK, OKAY, "status kept while masked");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     // reconfiguration line on a commit
     wr(IRQ_ENABLE, 1 << IRQ_DONE, 4'hF, OKAY, "enable done");
     wr(BANK_CMD, CMD_COMMIT, 4'hF, OKAY, "commit");
@@ -1077,7 +1174,7 @@ module tb_ctrl #(
     check(irq_reconfig && !irq_link && !irq_error, "reconfiguration line");
     wr(IRQ_STATUS, 1 << IRQ_DONE, 4'hF, OKAY, "clear done");
     wr(BANK_CMD, CMD_COMMIT, 4'hF, OKAY, "commit back to bank 0");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
     wr(IRQ_ENABLE, 0, 4'hF, OKAY, "disable");
     rd(IRQ_STATUS, value);
     check(value == 0, "status clear at the end");
@@ -1155,7 +1252,7 @@ module tb_ctrl #(
     rd_expect(ROUTE_VERSION, (version1 + changes + 1) & 32'hFF, OKAY, "lone commit counts one");
     link_up <= '0;
     for (int p = 0; p < RADIX; p++) wr(port_addr(p, PORT_CFG), 0, 4'hF, OKAY, "port off");
-    wr(IRQ_STATUS, 32'h1F, 4'hF, OKAY, "clear irq");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
   endtask
 
   task automatic test_orders();
@@ -1343,9 +1440,12 @@ module tb_ctrl #(
       if ($urandom_range(1) == 0) begin
         bit [31:0] data = $urandom;
         bit [ 3:0] strb = 4'($urandom);
+        bit [31:0] merged = merge(model[addr], data, strb);
+        // a CLASS_MODE write that would set class 0 is refused and changes nothing
+        bit refused = (addr == CLASS_MODE) && (merged[1:0] != 2'd0);
         bfm.write(addr, data, strb, resp);
-        check(resp == OKAY, "random write response");
-        model[addr] = merge(model[addr], data, strb) & field_mask(addr);
+        check(resp == (refused ? SLVERR : OKAY), "random write response");
+        if (!refused) model[addr] = merged & field_mask(addr);
       end else begin
         rd_expect(addr, model[addr], OKAY, "random read");
       end
@@ -1355,6 +1455,8 @@ module tb_ctrl #(
     bfm.bready_delay = 0;
     bfm.rready_delay = 0;
   endtask
+
+  `include "tb_ctrl_counters.svh"
 
   initial begin
     int seed;
@@ -1382,6 +1484,16 @@ module tb_ctrl #(
     test_random();
     test_reset_mid_transfer();
     test_total_carry();
+    test_counter_map();
+    test_counters_random();
+    test_counters_burst();
+    test_counter_read_while_counting();
+    test_counter_clear_meets_events();
+    test_counter_carry();
+    test_ds_pool();
+    test_link_events();
+    test_crd_excess_irq();
+    test_counter_reset_first_access();
 
     errors += bfm.error_count;
     if (errors != 0) $fatal(1, "tb_ctrl: FAIL, %0d of %0d checks failed", errors, checks);

@@ -123,6 +123,7 @@ module tb_inport;
       .cfg_own_router     (5'(OWN_ROUTER)),
       .cfg_port_role      (port_role),
       .lnk_usable         (usable),
+      .lnk_off            ({RADIX{1'b0}}),
       .lnk_version        (version),
       .cfg_hop_limit      (4'(HOP_LIMIT)),
       .cfg_rsv_vc         (rsv_vc),
@@ -144,7 +145,13 @@ module tb_inport;
       .inp_rd_evt_valid_q (rd_evt_valid),
       .inp_rd_evt_code_q  (rd_evt_code),
       .rte_evt_valid_q    (rte_evt_valid),
-      .rte_evt_code_q     (rte_evt_code)
+      .rte_evt_code_q     (rte_evt_code),
+      .cfg_class_mode     (8'd0),
+      .cfg_class_bias     (32'd0),
+      .cfg_hint_age       (12'd0),
+      .rte_occ_bc_q       ('0),
+      .rte_hint_bc_q      ('0),
+      .inp_hint           ()
   );
 
   // ---------------------------------------------------------------------------

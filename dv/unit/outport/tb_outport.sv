@@ -50,6 +50,7 @@ module tb_outport;
   logic [VCS-1:0] rvr_out_vc_empty;
   logic rvr_link_up = 1'b0;
   logic [QUEUES*VC_BITS-1:0] cfg_vc_map;
+  wire out_crd_excess_q;
   wire out_dep_valid_q;
   wire [PORT_BITS-1:0] out_dep_inport_q;
   wire [VC_BITS-1:0] out_dep_invc_q;
@@ -90,13 +91,30 @@ module tb_outport;
       .rvr_out_vc_empty(rvr_out_vc_empty),
       .rvr_link_up(rvr_link_up),
       .cfg_vc_map(cfg_vc_map),
+      .cfg_ds_shared(10'h3FF),
+      .cfg_ds_rsv(12'hFFF),
+      .out_crd_excess_q(out_crd_excess_q),
+      .rcf_hold(1'b0),
+      .rcf_entry(4'd0),
+      .rcf_fence_set(1'b0),
+      .rcf_fence_vc(4'd0),
+      .out_ql_busy_q(),
+      .out_rsv_seen_q(),
+      .out_fence_q(),
+      .out_fence_vc_q(),
+      .out_idle_q(),
       .out_dep_valid_q(out_dep_valid_q),
       .out_dep_inport_q(out_dep_inport_q),
       .out_dep_invc_q(out_dep_invc_q),
       .out_dep_class0_q(out_dep_class0_q),
       .out_evt_valid_q(out_evt_valid_q),
       .out_evt_code_q(out_evt_code_q),
-      .out_vc_empty_q(out_vc_empty_q)
+      .out_vc_empty_q(out_vc_empty_q),
+      .cfg_own_role(2'd1),
+      .cfg_hint_send(1'b0),
+      .cfg_occ_thresh(30'd0),
+      .rte_slot_hint_q(32'd0),
+      .out_occ_q()
   );
 
   // ---------------------------------------------------------------------------

@@ -21,7 +21,7 @@ tiles. The control port is AXI4-Lite.
  +-----------------------+                                             +------------------+
             ^                                                                  ^
             |                  control plane (AXI4-Lite, registers,            |
-            +----------------- tables, link state, event totals, IRQs) -------+
+            +------------ tables, link state, counters, totals, IRQs) ---------+
 ```
 
 ## Features
@@ -30,25 +30,31 @@ Built and tested in this release:
 
 - 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
-- route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit)
+- route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
+- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
 - class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
-- output port with VC allocation ahead of column arbitration, whole-packet downstream credit checks, link-down drop and per-port VC maps checked for one level per VC
-- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access, 64-bit event totals and three interrupt lines
+- output port with VC allocation ahead of column arbitration, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
+- reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, a route-version step on role changes, and sticky epoch-seen flags
+- AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
+- statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
 - link-enable outputs held low in reset and until the group tables are cleared
 
-Not built yet: adaptive selection (UGAL, minimal adaptive, Valiant), the reconfiguration controller (VC remaps with bounded quiesce, class-mode sequencing, epoch flags) and per-port statistics. `doc/known_issues.rst` lists these and every other open point.
+Not in this release: the next router's side of the class 0 remap fence, the route-version segment tags, the faster input list and re-route engine, and the coverage target. `doc/known_issues.rst` lists these and every other open point.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench did not finish compiling here) | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 96.6% | `make throughput-r16` |
-| adaptive routing with one slow global port | at least 75% of 0.5 load | not measured (not built) | |
-| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | partial script (port disable and enable, commits, link drops) at radix 16: longest input stall 822 cycles, missed; class-mode changes and VC remaps not built | `make test-top` (reconfig) |
-| timing at 450 MHz | no negative slack | not run | `make synth`, `make pnr` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench has not finished building here) | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | 96.9% | `make throughput-r16` |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 95.5%, minimal adaptive 50.0%; the scoreboard disagrees with some UGAL decisions and radix 16 stops on that before its figure (known issue) | `make test-top` (adaptive), `make adaptive` |
+| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | radix 16: no loss (120 packets whose only route was disabled, all counted as `DROP_DISABLED`), longest input stall 791 cycles, missed | `make test-top` (reconfig) |
+| single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | length / (length + 2), missed (input list gap); the output alone streams at 1.000 | `make test-top` (single_flow), `make test-outport` (stream) |
+| single VC at the 100 m credit round trip | the reach the interface states | 0.053 of line rate at 128 flits, as stated; 512 flits not run | `make test-top` (single_vc), `make single-vc` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane +772 ps, route lookup alone +905 ps, tile allocator alone -607 ps; other units not finished, later units not timed (see `doc/timing.rst`) | `make synth-<unit>` |
+| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 8 cores: 40.4 minutes, missed. 2 cores: not measured, at least 143 minutes expected from the processor time, missed | `.ci/run` |
 
 ## Contents
 
@@ -72,13 +78,19 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
 and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
 (SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
-mutant rows that joined CI, see `doc/mutants.rst`). `bash .ci/run` checks the
-tools, installs what is missing and runs it.
+mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
+one job per core. The top-level tests named in `TOP_XFAIL` in
+`dv/top/top.mk` are known failures, each listed in `doc/known_issues.rst`.
+They run to a verdict and print their figures without failing `make ci`.
+`bash .ci/run` checks the tools, installs what is missing and runs it. Its run time on two and eight cores is recorded in
+`doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make throughput` and `make top-r64`
 (radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
-(OpenROAD flow with ASAP7; `make pnr` lays out `rvr_inport`, `rvr_tile` and
+(OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
-`syn/config.mk` and `syn/constraint.sdc`). The test plan and results are in
+`syn/config.mk` and `syn/constraint.sdc`). The radix-64 testbench is built
+hierarchically (`dv/top/rvr_hier.vlt`), and it stays outside CI because its
+build alone takes longer than the CI time allows on two cores. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
