@@ -319,35 +319,51 @@ instantiates its own ``rvr_route``.
      - this input's stored hints, 0 where expired
 
 Each list keeps its head packet and its second packet in registers (the
-port, level, routing word, tag, drop reason, pool, class and length), and
-every packet links to the next one of its list. When the scheduler picks a
-head's tail, the second packet becomes the head at that clock edge and the
-descriptor of the third is read from the descriptor store in the same cycle,
-so it is ready one cycle later. One list can therefore send a one-flit
-packet every cycle. The links out of the second and later packets are safe
-to read because their header slots are freed only when their headers are
-read. The cost is a second set of head registers per list, 83 flops each
-with the slot and link, or about 9,000 flops per input at radix 64.
+port, level, routing word, tag, drop reason, pool, class and length). When the
+scheduler picks a head's tail, the second packet becomes the head at that
+clock edge and the descriptor of the third is read from the descriptor store
+in the same cycle, so it is in the second-packet registers one cycle later.
+One list can therefore send a one-flit packet every cycle. A packet that
+arrives for an empty list, or for a list that holds only its head, goes
+straight into the registers. Behind that, every packet links to the next one
+of its list (``pkt_next_q``, indexed by header slot). We write a link only
+when the list's tail is its second packet or a later one, because the head's
+header slot may already have been freed and handed to a packet of another
+list. The links out of the second and later packets are therefore safe to
+read. The cost is a second set of head registers per list, 84 flops each with
+the slot and the link of the third packet. A radix-64 input has 108 lists,
+which gives 9,072 flops, and with the remap fence fields of the 12 ordered
+lists (192 flops) and the descriptor read stage (17 flops) about 9,300 flops
+per input.
 
-The re-route engine takes one head whose output has become unusable in every
-cycle in which it is idle or issues its previous request, so it sends a
-re-route into the route pipeline every second cycle in which no new header
-arrives. The request carries the packet's list, slot, pool and fence target
-through the pipeline, which lets several re-routes be in flight. A class
-1-3 head leaves its list in the cycle after its header is fetched and joins
-its new list with the result. A class 0 head stays in place.
+The pick of a list and the write bank choice of the buffer are the long path
+of the input port: the arbiter's grant selects the head's read slot, whose
+bank the write must avoid. The second-packet registers add nothing to it. The
+advance is a second path from the same grant: the tail bit of the granted
+slot decides the advance, which selects the list's count and the slot of its
+third packet for the descriptor store address. It has not been timed.
 
-.. list-table:: Single-flow and re-route figures of the input port
+The re-route engine marks a head whose output has become unusable and reads
+its descriptor in the same cycle, holds it one cycle and issues it into the
+route pipeline in a cycle in which no new header arrives. It marks the next
+head in the cycle in which it issues, so it sends a re-route every second
+cycle while no header arrives. The request carries the packet's list, slot,
+pool and fence target through the pipeline, so several re-routes can be in
+flight. A class 1-3 head leaves its list in the cycle after its header is
+fetched and joins its new list with the result. A class 0 head stays in
+place and is marked until its result arrives.
+
+.. list-table:: Single-flow and re-route figures of the input port (RADIX 4, 128 flits)
    :header-rows: 1
 
    * - figure
      - measured
      - make target
-   * - one VC to one output, back-to-back packets of 1 to 9 flits, classes 0 and 1
-     - one flit per cycle at every length
+   * - one VC to one output, 40 back-to-back packets of each length from 1 to 9 flits, classes 1 and 0
+     - 1.000 flits per cycle at every length and in both classes
      - ``make test-inport`` (``rate``)
-   * - re-routes after the mask change, 48 one-flit packets held toward one port
-     - see known issues
+   * - 48 one-flit packets of every VC and class held toward one port, which becomes unusable
+     - all 48 routed again, the last result 99 cycles after the mask change (the test allows 104)
      - ``make test-inport`` (``reroute_rate``)
 
 Route lookup ``rvr_route #(RADIX, PORT_ID)``

@@ -194,9 +194,9 @@ module rvr_inport_lists #(
 
   // list state
 
-  // Every packet links to the next one of its list in pkt_next_q. A header slot is
-  // freed when the header is read, so only the links out of packets that have not
-  // started are read. Those are the second packet and the ones behind it.
+  // Packets from the second on link to the next one of their list in pkt_next_q.
+  // A header slot is freed when the header is read, so only the links out of
+  // packets that have not started are written and read.
   reg [BUF_CNT_BITS-1:0] lst_count_q[0:NLISTS-1];
   wire [NLISTS-1:0] lst_valid;
   reg [BUF_ADDR_BITS-1:0] lst_tail_q[0:NLISTS-1];
@@ -553,9 +553,13 @@ module rvr_inport_lists #(
       if (adv_read) nx_slot_q[adv_list] <= adv_third;
     end
 
+    // A tail that is the head may have had its header slot freed and handed to
+    // another packet already, so we link only behind the second packet and later.
     if (trk_ap_valid) begin
       lst_tail_q[trk_ap_list] <= trk_ap_slot;
-      pkt_next_q[lst_tail_q[trk_ap_list]*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= trk_ap_slot;
+      if (!ap_empty && !ap_second) begin
+        pkt_next_q[lst_tail_q[trk_ap_list]*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= trk_ap_slot;
+      end
       if (ap_empty) begin
         hd_slot_q[trk_ap_list] <= trk_ap_slot;
         load_desc(trk_ap_list, trk_ap_desc);

@@ -511,31 +511,49 @@ task automatic test_remap_fence();
   finish_test("remap_fence");
 endtask
 
-// Re-route rate. Packets of every class queue toward one local port behind held row
-// credits, that port becomes unusable, and each head is routed again to the other. The figure is
-// the number of cycles from the mask change until the last re-route result.
+// Re-route rate. Fillers first use up every row pool credit of column 1, so the
+// 48 one-flit packets that follow (every VC, every class) stay at the input toward
+// one port of that column. The port then becomes unusable and every waiting packet
+// is routed again to the other port of the column, which holds it as well. The
+// figure is the time from the mask change to the last re-route result. The engine
+// takes one head every second cycle while no header arrives, so 48 re-routes must
+// be done within 2 * 48 cycles plus the route pipeline.
 localparam int RR_PACKETS = 48;
+localparam int RR_BOUND = 2 * RR_PACKETS + 8;
 
 int rr_last_cycle = 0;
 always @(posedge clk) if (rst_n && dut.trk_done && dut.trk_reroute_s3) rr_last_cycle <= cyc;
 
+task automatic rr_filler(int vc, int len);
+  int id = new_packet(vc, len, OWN_GROUP, 1, 0, 1, 32'd0, MODE_NORMAL);
+  while (!pkts[id].delivered) wait_cycles(1);
+endtask
+
 task automatic test_reroute_rate();
-  int change, events, port;
+  int change, events, port, done;
   start();
   tile_hold = '1;
+  for (int v = 0; v < VCS; v++) rr_filler(v, ROW_RSV);
+  rr_filler(0, ROW_SHARED / 2);
+  rr_filler(1, ROW_SHARED / 2);
   for (int i = 0; i < RR_PACKETS; i++)
     void'(new_packet(i % VCS, 1, OWN_GROUP, 0, 0, (i / VCS) % 4, 32'd0, MODE_NORMAL));
   while (!all_sent()) wait_cycles(1);
   wait_cycles(30);
+  for (int i = pkts.size() - RR_PACKETS; i < pkts.size(); i++)
+    if (first_row_cycle.exists(i)) fail($sformatf("packet %0d left with the row credits held", i));
   events = evt_total(EVT_REROUTE);
-  port = pkts[0].delivered_port;
-  if (port < 0) port = 1;
+  port = dut.u_lists.hd_port_q[VCS*TILE_DIM];
   usable[port] = 1'b0;
   version = version + 1;
   change = cyc;
   wait_cycles(400);
-  $display("re-route rate: %0d re-routes, the last %0d cycles after the mask change",
-           evt_total(EVT_REROUTE) - events, rr_last_cycle - change);
+  done = evt_total(EVT_REROUTE) - events;
+  $display("re-route rate: %0d re-routes, the last %0d cycles after the mask change", done,
+           rr_last_cycle - change);
+  if (done != RR_PACKETS) fail($sformatf("%0d re-routes, expected %0d", done, RR_PACKETS));
+  else if (rr_last_cycle - change > RR_BOUND)
+    fail($sformatf("re-routes took %0d cycles, more than %0d", rr_last_cycle - change, RR_BOUND));
   tile_hold = '0;
   drain("reroute rate");
   usable[port] = 1'b1;
