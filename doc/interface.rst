@@ -918,12 +918,12 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
    * - +0x10
      - ``PORT_STATUS``
      - RO
-     - 0
+     - 0, [27:16] live
      - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
    * - +0x14
      - ``PORT_RCF``
      - RO
-     - 0
+     - 0x8
      - remap state of the output (see VC remap under traffic)
    * - +0x18
      - ``PORT_DS_POOL``
@@ -1138,7 +1138,7 @@ is still clear on every router. The router does not enforce this.
    * - 0x1000 + 0x20*p + 0x14
      - ``PORT_RCF``
      - RO
-     - 0
+     - 0x8
      - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up
 
 .. list-table:: ``RCF_STATUS`` codes
