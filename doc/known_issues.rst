@@ -3,9 +3,8 @@ Known issues
 
 This is the one list of what is missing, failing or unmet in this release.
 Each line gives the reason. A release needs every feature below built and
-no known data corruption or hang, so this tree is not a release: a class 0
-remap under traffic can reorder class 0 packets at the next router (first row
-below).
+no known data corruption or hang, so this tree is not a release: features
+below are missing and the reconfiguration stall limit is missed.
 
 Features not built
 ------------------
@@ -16,12 +15,6 @@ Features not built
 
    * - feature
      - state
-   * - remap fence at the next router
-     - The output side of the VC remap (hold, quiesce bound, abort, swap and header fence) is built. The input side, which holds a fenced class 0 packet until the old VC's class 0 packets are gone (design review C3), is not in this tree. Until it is, a class 0 remap under traffic can reorder class 0 packets at the next router.
-   * - route-version wrap
-     - The class 0 fence compares 8-bit route versions for equality. A packet that waits while the version moves through exactly a multiple of 256 would let a newer packet with the same tag pass it. The review showed that the sticky bit first planned misses a packet that waits in its list before launch (design review C5). The segment tags that replace it are not in this tree.
-   * - input list rate and re-route rate
-     - One input list sends at most one packet every length + 2 cycles, so a single flow runs at length / (length + 2) of the link rate (``single_flow`` below). An input re-routes one waiting packet at a time in about six cycles, which is the likely cause of the long input stalls under port disables (design review C13). The pipelined list head and re-route engine are not in this tree.
    * - reserved space at the peer
      - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
    * - epoch presence
@@ -43,7 +36,9 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r16-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 791 cycles at port 3 against the 256-cycle limit. It loses no packet: 120 of 12,002 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. The likely cause of the stall is the input's re-route rate (first table). The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window, which are not yet attributed to the model or the RTL. The radix-4 run stops at the testbench's error limit on the same kind of report. ``make reconfig-r64`` has not been run.
+     - ``top-run-r4-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r4.txt``, 0.8 offered load, seed 1) prints a longest input stall of 294 cycles at port 3 against the 256-cycle limit. It loses no packet: 150 of 4,157 were not delivered, and each is counted as ``DROP_DISABLED``. Three remaps finished and none aborted, and 9 packets were routed again. Pin traces at port 3 show that the input read nothing from cycle 5,484 to 5,749 while its class 0 packets of VC 0 waited, and port 2 sent its first class 0 level 0 header on VC 0 after the remap back (``vc_remap 2 0 0``) at 5,753. The stall therefore lines up with a remap hold at port 2 that lasted close to the 256-cycle quiesce bound without an abort, and the input adds only its own pipeline to it. Why the quiesce took that long is not known yet (no probe inside the router was run), and the cause lies with the hold of the reconfiguration controller and the output, not the input. The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window (15 at RADIX 4), which are not yet attributed to the model or the RTL. Before the pipelined input list and re-route engine, ``top-run-r16-reconfig`` printed 791 cycles at port 3 and the radix-4 run stopped at the error limit before its figure. The radix-16 testbench has not been rebuilt on this tree, so there is no radix-16 figure for it. ``make reconfig-r64`` has not been run.
+   * - input port at RADIX 16
+     - The top-level runs at RADIX 16 (``top-run-r16-*``, among them ``single_flow``, ``random``, ``order_held``, ``order_disable``, ``reconfig``, ``fence_input`` and ``make throughput-r16``) have not been run on the input port of this tree, because its testbench build did not finish on the shared machine. Every radix-4 run and ``make test-inport`` has.
    * - adaptive-routing target
      - ``top-run-r4-adaptive`` prints that UGAL delivers 95.5% of the offered 0.5 (target 75%, 48.6% of it non-minimal) and minimal adaptive mode 50.0%. The scoreboard reports 16 source decisions near the end of the UGAL phase that went non-minimal where its occupancy window gives both costs as zero, so the run is a known failure until that is attributed. The radix-16 run (``make adaptive``) result is in ``doc/verification.rst``. ``make adaptive-r64`` has not been run.
    * - radix-64 top-level simulation
@@ -93,8 +88,8 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
 
    * - test
      - state
-   * - ``single_flow`` (RADIX 4 and 16)
-     - One flow from one input VC to one output reaches length / (length + 2) flits per cycle (0.333 for one-flit packets, 0.818 for nine) against one flit per cycle, because of the input list gap (first table). The output's same-queue gap is closed (``make test-outport``, ``stream``: 1.000 flits per cycle for every length).
+   * - ``single_flow`` (RADIX 16)
+     - ``top-run-r4-single_flow`` passes: 18 of 18 flows (classes 1 and 0, lengths 1 to 9) at 1.000 flits per cycle. The test stays in ``TOP_XFAIL`` until it also passes at RADIX 16, which has not been run on this tree (see input port at RADIX 16).
    * - ``reconfig`` (RADIX 4 and 16)
      - The input stall limit is missed and the scoreboard disagrees with some minimal adaptive choices, see the reconfiguration target above.
    * - ``adaptive`` (RADIX 4 and 16)
@@ -104,7 +99,7 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``stats_atomic`` (RADIX 4 and 16)
      - Its end-of-test balance counts every packet both as delivered and as dropped (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). Whether the test's tally or the counters are at fault is not yet known.
    * - ``fence_input`` (RADIX 4 and 16)
-     - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected.
+     - The input fence is built and ``make test-inport`` (``remap_fence``) passes. At RADIX 4 the top-level test reports the fenced packet of rounds 0 and 2 as never left. The test releases the held credits and then waits for an idle router, which it finds at once because no flit has moved for 64 cycles, and the next round holds the credits again before any has come back. Pin traces show each fenced packet leaving after the older packets of its fence VC (round 0 at cycle 3,076, after the older packets at 3,030 and later). In round 0 the link model also sent the later VC 0 header before the fenced header, and the specification then makes the fenced packet wait for that one too. The test needs changing. RADIX 16 not run (see input port at RADIX 16).
 
 Model and testbench limits
 --------------------------
@@ -125,6 +120,8 @@ Model and testbench limits
      - The interface does not say whether the candidates of the Valiant entry count toward ``DROP_DISABLED``. When a source decision has no legal candidate, its minimal entry has no switched-off candidate and some group the prefetch could hold has one, the model accepts either ``DROP_NOROUTE`` or ``DROP_DISABLED``.
    * - weakness
      - state
+   * - input list advance path
+     - When the scheduler picks a list, the tail bit of the granted slot decides whether the list advances, and the advance selects the list's packet count and the slot of its third packet for the descriptor store's read address. This path starts at the same grant as the pick-to-bank path, runs longer and has not been timed. Per-list flags for more than one and more than two packets and a one-hot select of the third slot would shorten it.
    * - tile head starvation bound
      - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
    * - credit excess on the shared pool

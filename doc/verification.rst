@@ -527,7 +527,7 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 791 cycles at port 3 at RADIX 16 (missed); the RADIX 4 run stops at the scoreboard's error limit before it prints the figure
+     - 294 cycles at port 3 at RADIX 4 (missed); RADIX 16 not run on the current input port, 791 cycles at port 3 before it
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
@@ -539,7 +539,7 @@ Measured figures
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
-     - missed: length / (length + 2), from 0.333 for one flit to 0.818 for nine, at RADIX 4 and 16
+     - 1.000 flits per cycle for every length in classes 1 and 0 at RADIX 4; RADIX 16 not run on the current input port
      - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
@@ -566,6 +566,8 @@ under CI run time, unless noted.
      - pass (they ran as known failures in that run and left ``TOP_XFAIL`` after it)
    * - ``single_flow``, ``reconfig``, ``adaptive``, ``regmap``, ``stats_atomic``, ``reset_regs``, ``fence_input`` at RADIX 4 and 16
      - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``
+   * - every ``top-run-r4-*`` test but ``throughput``, on the input port with second-packet registers, pipelined re-route, segment tags and input fence (RADIX 4 build of this tree, seed 1)
+     - pass, ``single_flow`` included (1.000 flits per cycle for all 18 flows), except ``adaptive``, ``fence_input``, ``reconfig``, ``regmap``, ``reset_regs`` and ``stats_atomic``, which fail as listed in ``doc/known_issues.rst``; ``basic`` measures 11 cycles. The RADIX 16 runs were not repeated on this input port
    * - ``make latency``
      - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``
