@@ -125,7 +125,8 @@ endmodule
 module rvr_inport_lists_chk #(
     parameter int NLISTS = 36,
     parameter int VCS = 12,
-    parameter int C0_BASE = 24
+    parameter int C0_BASE = 24,
+    parameter int BUF_FLITS = 512
 ) (
     input logic clk,
     input logic rst_n,
@@ -153,7 +154,14 @@ module rvr_inport_lists_chk #(
     input logic [11:0] fence_tag_q[VCS],
     input logic [11:0] fence_inflight_q[VCS],
     input logic [VCS-1:0] fence_stale_q,
-    input logic [VCS-1:0] hd_remap_q
+    input logic [VCS-1:0] hd_remap_q,
+    input logic gnt_hdr,
+    input logic [$clog2(BUF_FLITS)-1:0] gnt_slot,
+    input logic [$clog2(NLISTS)-1:0] trk_ap_list,
+    input logic [$clog2(BUF_FLITS)-1:0] trk_ap_slot,
+    input logic ap_link,
+    input logic [$clog2(BUF_FLITS)-1:0] ap_tail_slot,
+    input logic [$clog2(BUF_FLITS)-1:0] ld_slot_q
 );
 
   default clocking cb @(posedge clk);
@@ -189,6 +197,29 @@ module rvr_inport_lists_chk #(
   // a head held by the remap fence never enters the switch
   a_remap_fence :
   assert property (gnt_launch_c0 |-> !hd_remap_q[gnt_vc]);
+
+  // Links between packets. A header slot is freed when its header is read and can
+  // then start a packet of any list, so a link may only be written out of, and read
+  // out of, a packet of the same list whose header has not been read.
+  logic [$clog2(NLISTS)-1:0] slot_list[BUF_FLITS];
+  logic [BUF_FLITS-1:0] slot_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read <= '0;
+    end else begin
+      if (gnt_any && gnt_hdr) slot_read[gnt_slot] <= 1'b1;
+      if (trk_ap_valid) begin
+        slot_list[trk_ap_slot] <= trk_ap_list;
+        slot_read[trk_ap_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_link_in_list :
+  assert property (ap_link |-> slot_list[ap_tail_slot] == trk_ap_list && !slot_read[ap_tail_slot]);
+  a_third_unread :
+  assert property (ld_valid_q |-> slot_list[ld_slot_q] == ld_list_q && !slot_read[ld_slot_q]);
 
   // the in-flight count never wraps
   generate
@@ -290,9 +321,10 @@ bind rvr_inport_buf rvr_inport_buf_chk #(
 );
 
 bind rvr_inport_lists rvr_inport_lists_chk #(
-    .NLISTS (NLISTS),
-    .VCS    (VCS),
-    .C0_BASE(C0_BASE)
+    .NLISTS   (NLISTS),
+    .VCS      (VCS),
+    .C0_BASE  (C0_BASE),
+    .BUF_FLITS(BUF_FLITS)
 ) u_lists_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -320,7 +352,14 @@ bind rvr_inport_lists rvr_inport_lists_chk #(
     .fence_tag_q     (fence_tag_q),
     .fence_inflight_q(fence_inflight_q),
     .fence_stale_q   (fence_stale_q),
-    .hd_remap_q      (hd_remap_q)
+    .hd_remap_q      (hd_remap_q),
+    .gnt_hdr         (gnt_hdr),
+    .gnt_slot        (gnt_slot),
+    .trk_ap_list     (trk_ap_list),
+    .trk_ap_slot     (trk_ap_slot),
+    .ap_link         (trk_ap_valid && !ap_empty && !ap_second),
+    .ap_tail_slot    (lst_tail_q[trk_ap_list]),
+    .ld_slot_q       (ld_slot_q)
 );
 
 bind rvr_inport_credit rvr_inport_credit_chk #(
