@@ -338,7 +338,9 @@ per input.
 
 The pick of a list and the write bank choice of the buffer are the long path
 of the input port: the arbiter's grant selects the head's read slot, whose
-bank the write must avoid. The second-packet registers add nothing to it. The
+bank the write must avoid. The second-packet registers add nothing to it, and
+the 12-bit tag compare of the class 0 fence enters the request beside the
+select of the output's usable bit, which is deeper (a RADIX-to-1 mux). The
 advance is a second path from the same grant: the tail bit of the granted
 slot decides the advance, which selects the list's count and the slot of its
 third packet for the descriptor store address. It has not been timed.
