@@ -36,7 +36,7 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r4-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r4.txt``, 0.8 offered load, seed 1) prints a longest input stall of 294 cycles at port 3 against the 256-cycle limit. It loses no packet: 150 of 4,157 were not delivered, and each is counted as ``DROP_DISABLED``. Three remaps finished and none aborted, and 9 packets were routed again. Pin traces at port 3 show that the input read nothing from cycle 5,484 to 5,749 while its class 0 packets of VC 0 waited, and port 2 sent its first class 0 level 0 header on VC 0 after the remap back (``vc_remap 2 0 0``) at 5,753. The stall therefore lines up with a remap hold at port 2 that lasted close to the 256-cycle quiesce bound without an abort, and the input adds only its own pipeline to it. Why the quiesce took that long is not known yet (no probe inside the router was run), and the cause lies with the hold of the reconfiguration controller and the output, not the input. The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window (15 at RADIX 4), which are not yet attributed to the model or the RTL. Before the pipelined input list and re-route engine, ``top-run-r16-reconfig`` printed 791 cycles at port 3 and the radix-4 run stopped at the error limit before its figure. The radix-16 testbench has not been rebuilt on this tree, so there is no radix-16 figure for it. ``make reconfig-r64`` has not been run.
+     - ``top-run-r4-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r4.txt``, 0.8 offered load, seed 1) prints a longest input stall of 294 cycles at port 3 against the 256-cycle limit. It loses no packet: 150 of 4,157 were not delivered, and each is counted as ``DROP_DISABLED``. Three remaps finished and none aborted, and 9 packets were routed again. Pin traces at port 3 show that the input read nothing from cycle 5,484 to 5,749 while its class 0 packets of VC 0 waited, and port 2 sent its first class 0 level 0 header on VC 0 after the remap back (``vc_remap 2 0 0``) at 5,753. Either the remap hold at port 2 lasted close to the 256-cycle quiesce bound without an abort, or class 0 level 0, which the earlier remap had put on VC 3 beside class 1 level 0 at a saturated port, waited there until the remap back. Neither reading has been checked with a probe inside the router. In both the input only adds its own pipeline to a wait at port 2's output. The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window (15 at RADIX 4), which are not yet attributed to the model or the RTL. Before the pipelined input list and re-route engine, ``top-run-r16-reconfig`` printed 791 cycles at port 3 and the radix-4 run stopped at the error limit before its figure. The radix-16 testbench has not been rebuilt on this tree, so there is no radix-16 figure for it. ``make reconfig-r64`` has not been run.
    * - input port at RADIX 16
      - The top-level runs at RADIX 16 (``top-run-r16-*``, among them ``single_flow``, ``random``, ``order_held``, ``order_disable``, ``reconfig``, ``fence_input`` and ``make throughput-r16``) have not been run on the input port of this tree, because its testbench build did not finish on the shared machine. Every radix-4 run and ``make test-inport`` has.
    * - adaptive-routing target
