@@ -118,7 +118,7 @@ Model and testbench limits
    * - UGAL minimal exits
      - The prefetch entry that a source decision uses cannot be seen at the pins, and it may hold the destination group, which offers no Valiant candidate. The scoreboard therefore accepts every minimal exit of a source decision that takes a least-cost minimal candidate, and checks the UGAL rule only on non-minimal exits. ``make adaptive`` prints how many minimal exits every other group would have sent non-minimal. The delivered-load target is the check on how often UGAL goes non-minimal.
    * - occupancy window
-     - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass.
+     - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival, with credits allowed to reach the router's counters up to 4 cycles late and headers to take their credits up to 4 cycles early, and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass, and so would one whose counters lag the pins by a little more than that. The interface does not bound how long before its header a packet may take its credits, so the 4 cycles are the testbench's assumption.
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - DROP_DISABLED at a source decision

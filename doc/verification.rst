@@ -242,8 +242,8 @@ scoreboard compares the routing word.
 Statistics readback
 ~~~~~~~~~~~~~~~~~~~
 
-At the end of the tests in ``rvr_tb_tests_ctrl.svh`` and of ``reconfig`` the
-testbench reads every per-port counter and every event total at quiescence.
+At the end of every test the testbench reads every per-port counter and every
+event total at quiescence.
 ``CNT_PKT_IN``, ``CNT_FLIT_IN``, ``CNT_PKT_OUT`` and ``CNT_FLIT_OUT`` must
 equal tallies taken at the pins. Each ``CNT_EVT`` must equal the scoreboard's
 count for packets that arrived at that port (``CRD_EXCESS`` the excess
@@ -252,8 +252,10 @@ give a range, as for the totals. Each ``EVT_TOTAL`` must equal the sum of the
 ports. The counts must also balance: every header counted in is counted out
 or dropped once, except bad-length headers, which start no packet, and
 packets cut at an output by a link fall, which count both as sent and as
-``DROP_LINKDOWN``. The other tests run the same readback with
-``+PORT_COUNTERS``.
+``DROP_LINKDOWN``. ``CNT_EVT[NONMIN]`` must read zero on every port unless a
+class was in UGAL or Valiant mode since the last reset. Any mismatch is an
+error and fails the test. In ``regs`` no packet is sent, so every counter
+must read zero there.
 
 Choice among the candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,12 +269,19 @@ The adaptive modes choose by cost, and the cost comes from the output's
 credits. The model cannot see the router's counters, so it works them out
 from the pins. Each cycle it samples, for every output and class, the shared
 credits plus the reserved credits of the class's three mapped VCs, as the
-link model counts them. A decision for a header that went on the wire in
-cycle ``t`` is costed from the samples of cycles ``t-8`` to ``t+3``. The
-router's levels are three cycles old at its first route cycle, and its
-counters run a few cycles off the pins: a credit message reaches them a
-cycle or two after the pins, and a header takes its credits a few cycles
-before it shows on the pins. Over that window each candidate gets a cost
+link model counts them, and the running sum of credits sent to that output.
+The router's levels are three cycles old at its first route cycle, so a
+decision for a header that went on the wire in cycle ``t`` reads the counters
+of some cycle ``u`` from ``t-8`` to ``t+3``. The counters run off the pins in
+both directions at once: a credit message reaches them up to 4 cycles after
+the pins show it, and a packet takes its credits when the output allocates
+it, up to 4 cycles before its header shows. In cycle ``u`` the counter is
+therefore at most the pins' count and at least the pins' count of cycle
+``u+4`` less every credit that arrived from ``u-4`` on. For example, with 39
+credits at the pins, a 5-flit header that shows in cycle ``u+2`` and a
+credit that shows in the same cycle, the pins never read below 35 while the
+router's counter can read 34, which is one level higher at the reset
+thresholds of a 128-flit build. Over the window each candidate gets a cost
 range, the occupancy level range plus, for a local port from the group
 table, the range of the stored hint. The model keeps the hint that each
 local input stored from the headers its link model sent, with the time it
@@ -412,10 +421,10 @@ legal.
      - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes, three VC remaps including a class 0 level and its remap back). Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall and the discards per reason
      - commits, mask and role changes, class modes and remaps under traffic
    * - ``order_disable``
-     - ordering case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (A) stops in the router. X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. A must leave before C, both through X or the other candidate, every packet once, and ``ROUTE_VERSION`` must have grown by exactly 2
-     - mask change and commit while a class 0 packet waits for an unusable port
+     - ordering model case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (S) stops in the router, and more follow until the input holds a whole packet (A) that it has not read toward the switch (the sender's missing credits cover it). X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. No packet of the flow may leave before S, every packet must leave after the one sent before it, S through X, A and C through the other candidate, and ``ROUTE_VERSION`` must have grown by exactly 2
+     - mask change and commit while a class 0 packet waits at the input for an unusable port
    * - ``order_held``
-     - ordering case D2. The same flow and stall, with the stopped packet Z and ten more packets queued behind it when X's enable is cleared. The credits come back 1,500 cycles later. No packet behind Z may leave before Z, each pair must leave in order, and the number of packets that left the other port and the ``REROUTE`` total are printed
+     - ordering model case D2. The same flow and stall, with the stopped packet Z in the switch (the input has returned every credit) and packets behind it until the input holds a whole packet A. X's enable is cleared and the credits come back 1,500 cycles later. No packet may leave before Z, every packet must leave after the one sent before it, Z through X and A through the other candidate
      - class 0 re-route behind an older packet still in the switch toward a disabled port
    * - ``throughput``
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)

@@ -500,8 +500,13 @@ module rvr_link_bfm
   endtask
 
   function automatic void grant(int vc, bit pool, int count);
-    if (pool == POOL_RESERVED) ctl.out_crd_rsv[vc] += count;
-    else ctl.out_crd_shr += count;
+    if (pool == POOL_RESERVED) begin
+      ctl.out_crd_rsv[vc] += count;
+      ctl.out_crd_sum_rsv[vc] += count;
+    end else begin
+      ctl.out_crd_shr += count;
+      ctl.out_crd_sum_shr += count;
+    end
     ctl.out_crd_msgs++;
   endfunction
 

@@ -308,6 +308,7 @@ module rvr_upper_tester
     modes[2*cls+:2] = mode[1:0];
     wr(REG_CLASS_MODE, modes);
     if (cls != 0) model.class_mode[cls] = mode;
+    if (cls != 0 && mode > MODE_MIN_ADAPTIVE) model.nonmin_modes_used = 1;
     model.table_changed();
   endtask
 

@@ -8,12 +8,18 @@ package rvr_tb_pkg;
   localparam integer MASK_SETTLE = 32;
 
   // Occupancy window of an adaptive decision around the header's first cycle
-  // on the wire. The router's levels are three cycles old at the decision and
-  // its credit counters run a few cycles off the pins in both directions.
-  localparam integer OCC_HIST = 32;
+  // on the wire. The router's levels are three cycles old at the decision.
+  // Its credit counters take a credit message up to CRD_LAG cycles after the
+  // pins show it and a packet's credits up to HDR_LEAD cycles before its
+  // header shows, so at any one cycle they can miss recent credits and lack
+  // the next packet at once.
+  localparam integer OCC_HIST = 64;
   localparam integer OCC_BEFORE = 8;
   localparam integer OCC_AFTER = 3;
+  localparam integer CRD_LAG = 4;
+  localparam integer HDR_LEAD = 4;
   localparam integer HINT_LOG = 32;
+  localparam integer OCC_TRACE = 20;
 
   // event codes that have a total register, 1 up to EVT_TOTALS - 1
   localparam integer EVT_TOTALS = 16;
@@ -221,6 +227,7 @@ package rvr_tb_pkg;
     bit either;
     bit rescue;
     bit drop_either;
+    string occ_note;
 
     // source decision: Valiant summary for every group the prefetch can hold
     int v_lo[int];
@@ -306,11 +313,13 @@ package rvr_tb_pkg;
 
     // adaptive selection
     int class_bias[CLASSES];
+    bit nonmin_modes_used;
     int occ_thresh[3];
     int hint_age;
     bit hint_send;
     longint unsigned commit_cycle;
     int held_hist[MAX_PORTS][CLASSES][OCC_HIST];
+    longint credit_hist[MAX_PORTS][CLASSES][OCC_HIST];
     hint_event_t hint_log[MAX_PORTS][GLOBAL_SLOTS][$];
     int hint_next_slot[MAX_PORTS];
     int group_list[BANKS][$];
@@ -342,6 +351,7 @@ package rvr_tb_pkg;
         class_mode[c] = MODE_DETERMINISTIC;
         class_bias[c] = 0;
       end
+      nonmin_modes_used = 0;
       for (int k = 0; k < 3; k++) occ_thresh[k] = (k + 1) * (buf_flits - 81) / 4;
       hint_age  = HINT_AGE_RESET;
       hint_send = 0;
@@ -420,26 +430,47 @@ package rvr_tb_pkg;
       return int'(held < occ_thresh[0]) + int'(held < occ_thresh[1]) + int'(held < occ_thresh[2]);
     endfunction
 
-    // credits output p holds this cycle, shared and reserved per VC
-    function void sample_held(int p, int shared, int rsv[VCS]);
+    // credits output p holds this cycle, shared and reserved per VC, and the
+    // credits sent to it so far
+    function void sample_held(int p, int shared, int rsv[VCS], longint sum_shared,
+                              longint sum_rsv[VCS]);
       for (int c = 0; c < CLASSES; c++) begin
         int held = shared;
-        for (int l = 0; l < LEVELS; l++) held += rsv[vc_map[p][c*LEVELS+l]];
+        longint sent = sum_shared;
+        for (int l = 0; l < LEVELS; l++) begin
+          held += rsv[vc_map[p][c*LEVELS+l]];
+          sent += sum_rsv[vc_map[p][c*LEVELS+l]];
+        end
         held_hist[p][c][cycle%OCC_HIST] = held;
+        credit_hist[p][c][cycle%OCC_HIST] = sent;
       end
     endfunction
 
-    // occupancy level range of output p for class c over the decision window of t
+    // Occupancy level range of output p for class c over the decision window
+    // of t. The router's counter never exceeds what the pins show, and at
+    // cycle u it is at least the pins' count HDR_LEAD cycles later less every
+    // credit that arrived from CRD_LAG cycles before u up to then.
     function void level_range(int p, int c, longint unsigned t, output int lo, output int hi);
       int most = 0;
-      int least = 1 << 30;
+      longint least = 1 << 30;
       for (longint unsigned u = t - OCC_BEFORE; u <= t + OCC_AFTER; u++) begin
         int held = held_hist[p][c][u%OCC_HIST];
+        longint later = held_hist[p][c][(u+HDR_LEAD)%OCC_HIST];
+        longint arrived = credit_hist[p][c][(u+HDR_LEAD)%OCC_HIST] -
+            credit_hist[p][c][(u-CRD_LAG)%OCC_HIST];
         if (held > most) most = held;
-        if (held < least) least = held;
+        if (later - arrived < least) least = later - arrived;
       end
       lo = occ_level(most);
-      hi = occ_level(least);
+      hi = occ_level(least < 0 ? 0 : int'(least));
+    endfunction
+
+    // credits held at the pins over the cycles before and in the window, for reports
+    function string held_trace(int p, int c, longint unsigned t);
+      string text = $sformatf("port %0d held", p);
+      for (longint unsigned u = t - OCC_TRACE; u <= t + OCC_AFTER + HDR_LEAD; u++)
+      text = {text, $sformatf(" %0d", held_hist[p][c][u%OCC_HIST])};
+      return text;
     endfunction
 
     function void hint_store(int p, int s, int value);
@@ -736,11 +767,15 @@ package rvr_tb_pkg;
       int lo[CANDIDATES];
       int hi[CANDIDATES];
       int groups[$];
+      bit [MAX_PORTS-1:0] valiant_ports = '0;
       for (int k = 0; k < CANDIDATES; k++) begin
         lo[k] = 0;
         hi[k] = 0;
-        if (pr.legal[k])
+        if (pr.legal[k]) begin
           cost_range(pr.cand_port[k], pr.cand_slot[k], pr.from_group, pr.cls, t, lo[k], hi[k]);
+          pr.occ_note = {pr.occ_note, $sformatf("cost %0d..%0d, ", lo[k], hi[k]),
+                         held_trace(pr.cand_port[k], pr.cls, t), "; "};
+        end
         if (pr.legal[k] && (pr.m_lo < 0 || lo[k] < pr.m_lo)) pr.m_lo = lo[k];
         if (pr.legal[k] && (pr.m_hi < 0 || hi[k] < pr.m_hi)) pr.m_hi = hi[k];
       end
@@ -766,10 +801,13 @@ package rvr_tb_pkg;
           if (vlo < 0 || lo[k] < vlo) vlo = lo[k];
           if (vhi < 0 || hi[k] < vhi) vhi = hi[k];
         end
+        for (int k = 0; k < CANDIDATES; k++) if (legal[k]) valiant_ports[cport[k]] = 1;
         pr.v_lo[v]  = vlo;
         pr.v_hi[v]  = vhi;
         pr.v_win[v] = least_cost(legal, cport, lo, hi, 0, 0);
       end
+      for (int p = 0; p < radix; p++)
+      if (valiant_ports[p]) pr.occ_note = {pr.occ_note, "Valiant ", held_trace(p, pr.cls, t), "; "};
     endfunction
 
     // UGAL rule for one held entry: 1 non-minimal only, 0 minimal only, 2 either
@@ -846,10 +884,13 @@ package rvr_tb_pkg;
     int max_stall;
     bit [VCS-1:0] router_vc_empty;
 
-    // credits the router output holds, as seen on the pins since the last link-up
+    // credits the router output holds, as seen on the pins since the last link-up,
+    // and every credit sent to it since the start
     int out_crd_rsv[VCS];
     int out_crd_shr;
     longint unsigned out_crd_msgs;
+    longint out_crd_sum_rsv[VCS];
+    longint out_crd_sum_shr;
 
     function new(int p);
       port = p;
@@ -994,7 +1035,7 @@ package rvr_tb_pkg;
 
     // costs of adaptive decisions whose occupancy window has passed
     function void cost_pending();
-      while (to_cost.size() > 0 && to_cost[0].inject_cycle + OCC_AFTER < cycle) begin
+      while (to_cost.size() > 0 && to_cost[0].inject_cycle + OCC_AFTER + HDR_LEAD < cycle) begin
         rvr_packet p = to_cost.pop_front();
         model.cost(p.pred, p.flit[0], p.inject_cycle);
       end
@@ -1127,12 +1168,14 @@ package rvr_tb_pkg;
       outcome = model.ugal_outcome(pr, v);
       if (outcome == 0) begin
         why = $sformatf(
-            "UGAL keeps it minimal: M %0d..%0d, V %0d..%0d, bias %0d; ",
+            "UGAL keeps it minimal: M %0d..%0d, V %0d..%0d, bias %0d, header in at %0d, %s",
             pr.m_lo,
             pr.m_hi,
             pr.v_lo[v],
             pr.v_hi[v],
-            model.class_bias[pr.cls]
+            model.class_bias[pr.cls],
+            p.inject_cycle,
+            pr.occ_note
         );
         return 0;
       end
@@ -1168,7 +1211,13 @@ package rvr_tb_pkg;
           if (!pr.costed) note = "decision not costed; ";
           else if (!pr.win[port])
             note = $sformatf(
-                "port %0d is legal but mode %0d takes one of ports %h; ", port, pr.mode, pr.win);
+                "port %0d is legal but mode %0d takes one of ports %h, header in at %0d, %s",
+                port,
+                pr.mode,
+                pr.win,
+                p.inject_cycle,
+                pr.occ_note
+            );
           else begin
             count_minimal(pr);
             return 1;

@@ -875,7 +875,6 @@ endtask
 localparam integer FLOW_ID_LSB = 64;
 localparam integer FLOW_SETTLE = 200;
 localparam integer FLOW_HOLD = 1500;
-localparam integer FLOW_BEHIND = 10;
 
 int flow_src;
 bit [19:0] flow_dest;
@@ -985,16 +984,56 @@ task automatic check_flow_pair(rvr_packet first, rvr_packet second, int x, int y
           ));
 endtask
 
-// A waits for X, X is disabled and an epoch committed, then C follows
+// flits the input still holds for the flow's sender, which are the youngest
+// of the flow because its VC keeps one ordered list
+function automatic int flow_backlog();
+  rvr_link_ctl c = port_ctl(flow_src);
+  int held = c.tx_shr;
+  for (int v = 0; v < VCS; v++) held += c.tx_rsv[v];
+  return BUF_FLITS - held;
+endfunction
+
+// Sends full-length packets of the flow behind a stalled one until the input
+// holds a whole packet that it has not read toward the switch.
+task automatic flow_fill_input(ref rvr_packet sent[$], output rvr_packet held);
+  held = null;
+  for (int i = 0; i < 4 * BUF_FLITS / MAX_PKT && held == null; i++) begin
+    rvr_packet p = flow_packet(MAX_PKT);
+    port_ctl(flow_src).send(p);
+    sent.push_back(p);
+    repeat (FLOW_SETTLE) @(posedge clk);
+    if (p.injected && !p.delivered && flow_backlog() >= MAX_PKT) held = p;
+  end
+  if (held == null) begin
+    tb_error($sformatf("class 0 flow: no packet stays at the input, backlog %0d flits",
+                       flow_backlog()));
+    held = sent[$];
+  end
+  tb_note($sformatf("class 0 flow: packet %0d waits at the input, backlog %0d flits", held.id,
+                    flow_backlog()));
+endtask
+
+// every packet of the list leaves through x or y, after the one before it
+task automatic check_flow_list(rvr_packet flow[$], int x, int y, string what);
+  for (int i = 1; i < flow.size(); i++) check_flow_pair(flow[i-1], flow[i], x, y, what);
+endtask
+
+// Ordering model case D1: A waits at the input behind packet S, which holds
+// port X. X is switched off and an epoch committed, then C is sent. A is
+// routed again and leaves through the other port, after S and before C.
 task automatic test_order_disable();
   int x;
   int y;
   int standby;
   logic [31:0] version_before;
   logic [31:0] version_after;
+  rvr_packet s;
   rvr_packet a;
   rvr_packet c;
-  flow_stall(x, y, a);
+  rvr_packet flow[$];
+  flow_stall(x, y, s);
+  flow.push_back(s);
+  flow_fill_input(flow, a);
 
   ut.rd(REG_ROUTE_VERSION, version_before);
   ut.set_enable(x, 0);
@@ -1005,62 +1044,66 @@ task automatic test_order_disable();
   ut.rd(REG_ROUTE_VERSION, version_after);
   if (version_after[7:0] != 8'(version_before + 2))
     tb_error($sformatf(
-             "ROUTE_VERSION %0d after disable and commit, %0d before", version_after, version_before
+             "order_disable: ROUTE_VERSION %0d after disable and commit, %0d before",
+             version_after,
+             version_before
              ));
   if (version_after != 32'(model.route_version))
     tb_error($sformatf("ROUTE_VERSION %0d, model expects %0d", version_after, model.route_version));
 
   c = flow_packet(MAX_PKT);
   port_ctl(flow_src).send(c);
+  flow.push_back(c);
   repeat (FLOW_HOLD) @(posedge clk);
-  if (c.delivered && !a.delivered)
-    tb_error($sformatf("order_disable: packet C %0d left before A %0d", c.id, a.id));
+  foreach (flow[i])
+    if (flow[i].delivered && !s.delivered)
+      tb_error($sformatf("order_disable: packet %0d left before S %0d", flow[i].id, s.id));
   hold_credits(x, 0);
-  check_flow_pair(a, c, x, y, "order_disable");
+  check_flow_list(flow, x, y, "order_disable");
+  if (s.delivered && exit_port[s.id] != x)
+    tb_error($sformatf("order_disable: S %0d left port %0d, it was in the switch toward %0d", s.id,
+                       exit_port[s.id], x));
+  if (a.delivered && exit_port[a.id] != y)
+    tb_error($sformatf("order_disable: A %0d left port %0d, the other port %0d expected", a.id,
+                       exit_port[a.id], y));
+  if (c.delivered && exit_port[c.id] != y)
+    tb_error($sformatf("order_disable: C %0d left port %0d, port %0d expected", c.id, exit_port[c.id], y));
 endtask
 
-// Z holds X with no credits, more packets queue behind it and X is disabled
+// Ordering model case D2: Z is in the switch toward X, whose next router
+// returns no credits, and A waits at the input behind it. X is switched off.
+// A is routed again to the other port and does not leave before Z, which
+// leaves X once credits return because the link stays up.
 task automatic test_order_held();
   int x;
   int y;
+  bit z_in_switch;
   rvr_packet z;
-  rvr_packet behind[$];
-  int rerouted = 0;
+  rvr_packet a;
+  rvr_packet flow[$];
   flow_stall(x, y, z);
-
-  for (int i = 0; i < FLOW_BEHIND; i++) begin
-    behind.push_back(flow_packet(MAX_PKT));
-    port_ctl(flow_src).send(behind[i]);
-  end
   repeat (FLOW_SETTLE) @(posedge clk);
+  z_in_switch = flow_backlog() == 0;
+  if (!z_in_switch)
+    tb_note($sformatf("order_held: Z %0d still at the input, backlog %0d flits", z.id,
+                      flow_backlog()));
+  flow.push_back(z);
+  flow_fill_input(flow, a);
+
   ut.set_enable(x, 0);
   repeat (FLOW_HOLD) @(posedge clk);
-  foreach (behind[i])
-    if (behind[i].delivered && !z.delivered)
-      tb_error($sformatf(
-               "order_held: packet %0d left port %0d before Z %0d",
-               behind[i].id,
-               exit_port[behind[i].id],
-               z.id
-               ));
+  foreach (flow[i])
+    if (flow[i].delivered && !z.delivered)
+      tb_error($sformatf("order_held: packet %0d left port %0d before Z %0d", flow[i].id,
+                         exit_port[flow[i].id], z.id));
   hold_credits(x, 0);
-  check_flow_pair(z, behind[0], x, y, "order_held");
-  for (int i = 1; i < behind.size(); i++)
-    check_flow_pair(behind[i-1], behind[i], x, y, "order_held");
-  foreach (behind[i]) if (behind[i].delivered && exit_port[behind[i].id] == y) rerouted++;
-  if (z.delivered && exit_port[z.id] != x)
-    tb_note($sformatf("order_held: Z %0d was routed again to port %0d", z.id, exit_port[z.id]));
-  begin
-    longint unsigned reroutes;
-    ut.read_evt(EVT_REROUTE, reroutes);
-    tb_note($sformatf(
-            "order_held: %0d of %0d packets behind Z left port %0d, REROUTE total %0d",
-            rerouted,
-            behind.size(),
-            y,
-            reroutes
-            ));
-  end
+  check_flow_list(flow, x, y, "order_held");
+  if (z_in_switch && z.delivered && exit_port[z.id] != x)
+    tb_error($sformatf("order_held: Z %0d left port %0d, it was in the switch toward %0d", z.id,
+                       exit_port[z.id], x));
+  if (a.delivered && exit_port[a.id] != y)
+    tb_error($sformatf("order_held: A %0d left port %0d, it waited at the input and port %0d expected",
+                       a.id, exit_port[a.id], y));
 endtask
 
 // ---------------------------------------------------------------- main
@@ -1094,7 +1137,7 @@ initial begin
   watchdog_on = 1;
   $display("test %s, RADIX %0d, BUF_FLITS %0d", test, RADIX, BUF_FLITS);
   all_active = test == "throughput";
-  order_flow = test == "order_disable" || test == "order_held" || test == "role_change_c0";
+  order_flow = test inside {"order_disable", "order_held", "role_change_c0"};
   rounds = test == "reset" ? 2 : 1;
   write_peer_pools = ctrl_test_known(test) || test == "reconfig";
   for (int round = 0; round < rounds; round++) begin
@@ -1122,11 +1165,8 @@ initial begin
       end
     endcase
   end
-  if (test != "regs") begin
-    final_checks(restamp_exact, overflow_port);
-    if (ctrl_test_known(test) || test == "reconfig" || $test$plusargs("PORT_COUNTERS"))
-      port_counter_check(restamp_exact);
-  end
+  if (test != "regs") final_checks(restamp_exact, overflow_port);
+  port_counter_check(restamp_exact);
   $display(
       "test %s: %0d packets injected, %0d delivered (%0d stomped), %0d AXI accesses, %0d cycles",
       test, sb.injected, sb.delivered, sb.stomped, ut.accesses, cycle);

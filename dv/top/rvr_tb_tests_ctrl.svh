@@ -203,9 +203,9 @@ function automatic void expected_port_events(ref int fixed[RADIX][EVT_CODES], re
   end
 endfunction
 
+// a class was in UGAL or Valiant mode at some time since reset
 function automatic bit nonmin_expected();
-  for (int c = 1; c < CLASSES; c++) if (model.class_mode[c] > MODE_MIN_ADAPTIVE) return 1;
-  return 0;
+  return model.nonmin_modes_used;
 endfunction
 
 // Reads every per-port counter and every total at quiescence. Flit and

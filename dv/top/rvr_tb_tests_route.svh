@@ -10,7 +10,8 @@ localparam integer FLOW_MIN_FLITS = 400;
 always @(posedge clk) begin
   if (model != null && sb != null) begin
     for (int p = 0; p < RADIX; p++)
-    model.sample_held(p, port_ctl(p).out_crd_shr, port_ctl(p).out_crd_rsv);
+    model.sample_held(p, port_ctl(p).out_crd_shr, port_ctl(p).out_crd_rsv,
+                      port_ctl(p).out_crd_sum_shr, port_ctl(p).out_crd_sum_rsv);
     sb.cost_pending();
   end
 end

@@ -19,6 +19,7 @@ TOP_BUF_r64 := 512
 # RADIX 4 with the product buffer, for the single-VC reach at the 100 m round trip
 TOP_RADIX_r4b512 := 4
 TOP_BUF_r4b512 := 512
+TOP_FLIST_r4b512 := r4
 
 TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   --timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --build-jobs $(TOP_JOBS) \
@@ -58,7 +59,7 @@ $(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) dv/top/rvr_hier.vlt \
   $(wildcard $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/*.f)
 	@mkdir -p $(TOP_BUILD)/$*
 	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
-	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$*.f > $(TOP_BUILD)/$*/rtl.f
+	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$(or $(TOP_FLIST_$*),$*).f > $(TOP_BUILD)/$*/rtl.f
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
 	  -GRADIX=$(TOP_RADIX_$*) -GBUF_FLITS=$(TOP_BUF_$*) $(RTL_DIR)/lint_waivers.vlt \
 	  -f $(TOP_BUILD)/$*/rtl.f $(TOP_TB_SRC) > $(TOP_BUILD)/$*/build.log 2>&1 \
