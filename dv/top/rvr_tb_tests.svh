@@ -1139,7 +1139,7 @@ initial begin
   all_active = test == "throughput";
   order_flow = test inside {"order_disable", "order_held", "role_change_c0"};
   rounds = test == "reset" ? 2 : 1;
-  write_peer_pools = ctrl_test_known(test) || test == "reconfig";
+  write_peer_pools = ctrl_test_known(test) || test == "reconfig" || route_test_single_tables(test);
   for (int round = 0; round < rounds; round++) begin
     if (test != "regs" && !ctrl_no_setup(test))
       setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow ||
