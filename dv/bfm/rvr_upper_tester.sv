@@ -57,8 +57,6 @@ module rvr_upper_tester
   );
 
   int accesses;
-  int not_built;
-  string not_built_list[$];
 
   function automatic string resp_name(logic [1:0] r);
     case (r)
@@ -458,12 +456,6 @@ module rvr_upper_tester
       "disabled": return ROLE_DISABLED;
       default: return -1;
     endcase
-  endfunction
-
-  function automatic void mark_not_built(string line);
-    not_built++;
-    not_built_list.push_back(line);
-    tb_note($sformatf("script: not built, skipped: %s", line));
   endfunction
 
   // one candidate word "port:slot", "port" or "-"

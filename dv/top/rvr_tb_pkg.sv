@@ -973,6 +973,7 @@ package rvr_tb_pkg;
     longint unsigned source_min_unseen;
     longint unsigned hint_headers;
     longint unsigned nonmin_exits;
+    int port_nonmin[MAX_PORTS];
 
     function new(int radix_in);
       radix = radix_in;
@@ -1299,7 +1300,10 @@ package rvr_tb_pkg;
                  why
                  ));
       if (n != p.len) tb_error($sformatf("packet %0d: %0d flits out, %0d in", p.id, n, p.len));
-      if (hdr_rw(f[0]) [RW_NONMIN_BIT] && !hdr_rw(p.flit[0]) [RW_NONMIN_BIT]) nonmin_exits++;
+      if (hdr_rw(f[0]) [RW_NONMIN_BIT] && !hdr_rw(p.flit[0]) [RW_NONMIN_BIT]) begin
+        nonmin_exits++;
+        port_nonmin[p.src_port]++;
+      end
 
       // contents: fillers after the cut, everything else unchanged but the routing word
       for (int i = 0; i < n && i < p.len; i++) begin
@@ -1370,6 +1374,7 @@ package rvr_tb_pkg;
     function void port_reset();
       for (int q = 0; q < MAX_PORTS; q++) begin
         port_bad_headers[q] = 0;
+        port_nonmin[q] = 0;
         for (int e = 0; e < EVT_CODES; e++) port_evt[q][e] = 0;
       end
     endfunction

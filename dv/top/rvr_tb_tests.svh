@@ -805,14 +805,13 @@ task automatic test_reconfig(string script);
       worst_port = active_ports[k];
     end
   $display(
-      "reconfig: longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted, %0d script lines not built",
-      worst, worst_port, STALL_LIMIT, ut.remaps_done, ut.remaps_aborted, ut.not_built);
+      "reconfig: longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted",
+      worst, worst_port, STALL_LIMIT, ut.remaps_done, ut.remaps_aborted);
   $display(
       "reconfig: %0d packets, %0d not delivered; discards: disabled %0d noroute %0d linkdown %0d misroute %0d hoplimit %0d crc %0d overflow %0d; reroute %0d restamp %0d",
       sb.injected, undelivered, got[EVT_DROP_DISABLED], got[EVT_DROP_NOROUTE],
       got[EVT_DROP_LINKDOWN], got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_CRC],
       got[EVT_DROP_OVERFLOW], got[EVT_REROUTE], got[EVT_RESTAMP]);
-  foreach (ut.not_built_list[i]) $display("  not built: %s", ut.not_built_list[i]);
   if (worst > STALL_LIMIT)
     tb_error($sformatf("reconfig: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
                        STALL_LIMIT));

@@ -295,6 +295,11 @@ task automatic check_port_counters(bit exact_restamp);
     if (!nonmin_expected() && got[p][EVT_NONMIN] != 0)
       tb_error($sformatf("port %0d CNT_EVT[NONMIN] = %0d with every class minimal", p,
                          got[p][EVT_NONMIN]));
+    // a re-route reports no NONMIN, and a packet that never left may have reported one
+    if (got[p][EVT_NONMIN] + got[p][EVT_REROUTE] < longint'(sb.port_nonmin[p]) ||
+        got[p][EVT_NONMIN] > longint'(sb.port_nonmin[p] + flex_in[p]))
+      tb_error($sformatf("port %0d CNT_EVT[NONMIN] = %0d, %0d packets from it left non-minimal",
+                         p, got[p][EVT_NONMIN], sb.port_nonmin[p]));
     if (got[p][EVT_DROP_NOROUTE] < longint'(fixed[p][EVT_DROP_NOROUTE]) ||
         got[p][EVT_DROP_DISABLED] < longint'(fixed[p][EVT_DROP_DISABLED]) ||
         got[p][EVT_DROP_NOROUTE] + got[p][EVT_DROP_DISABLED] >
