@@ -12,12 +12,13 @@ package rvr_tb_pkg;
   // Its credit counters take a credit message up to CRD_LAG cycles after the
   // pins show it and a packet's credits up to HDR_LEAD cycles before its
   // header shows, so at any one cycle they can miss recent credits and lack
-  // the next packet at once.
+  // the next packet at once. HDR_LEAD covers an allocated packet that waits
+  // behind a whole packet of another VC on the link.
   localparam integer OCC_HIST = 64;
   localparam integer OCC_BEFORE = 8;
   localparam integer OCC_AFTER = 3;
   localparam integer CRD_LAG = 4;
-  localparam integer HDR_LEAD = 4;
+  localparam integer HDR_LEAD = MAX_PKT + 3;
   localparam integer HINT_LOG = 32;
   localparam integer OCC_TRACE = 20;
 
@@ -454,10 +455,10 @@ package rvr_tb_pkg;
       int most = 0;
       longint least = 1 << 30;
       for (longint unsigned u = t - OCC_BEFORE; u <= t + OCC_AFTER; u++) begin
+        longint unsigned v = u + HDR_LEAD < cycle ? u + HDR_LEAD : cycle - 1;
         int held = held_hist[p][c][u%OCC_HIST];
-        longint later = held_hist[p][c][(u+HDR_LEAD)%OCC_HIST];
-        longint arrived = credit_hist[p][c][(u+HDR_LEAD)%OCC_HIST] -
-            credit_hist[p][c][(u-CRD_LAG)%OCC_HIST];
+        longint later = held_hist[p][c][v%OCC_HIST];
+        longint arrived = credit_hist[p][c][v%OCC_HIST] - credit_hist[p][c][(u-CRD_LAG)%OCC_HIST];
         if (held > most) most = held;
         if (later - arrived < least) least = later - arrived;
       end
@@ -468,7 +469,7 @@ package rvr_tb_pkg;
     // credits held at the pins over the cycles before and in the window, for reports
     function string held_trace(int p, int c, longint unsigned t);
       string text = $sformatf("port %0d held", p);
-      for (longint unsigned u = t - OCC_TRACE; u <= t + OCC_AFTER + HDR_LEAD; u++)
+      for (longint unsigned u = t - OCC_TRACE; u <= t + OCC_AFTER + HDR_LEAD && u < cycle; u++)
       text = {text, $sformatf(" %0d", held_hist[p][c][u%OCC_HIST])};
       return text;
     endfunction
@@ -1038,7 +1039,7 @@ package rvr_tb_pkg;
     function void cost_pending();
       while (to_cost.size() > 0 && to_cost[0].inject_cycle + OCC_AFTER + HDR_LEAD < cycle) begin
         rvr_packet p = to_cost.pop_front();
-        model.cost(p.pred, p.flit[0], p.inject_cycle);
+        if (!p.pred.costed) model.cost(p.pred, p.flit[0], p.inject_cycle);
       end
     endfunction
 
@@ -1203,6 +1204,11 @@ package rvr_tb_pkg;
         rw[RW_HINT_LSB+:RW_HINT_BITS] = '0;
         rw[RW_HINT_SLOT_LSB+:RW_HINT_SLOT_BITS] = '0;
       end
+
+      // A packet can leave before its window has passed. The cycles still to
+      // come lie beyond any lead the router can have on its decision.
+      if (pr != null && !pr.costed && (pr.kind == EVT_NONE || pr.rescue))
+        model.cost(pr, p.flit[0], p.inject_cycle);
 
       if (pr != null && went_nonmin) begin
         if (valiant_ok(p, port, vc, rw, note)) return 1;
