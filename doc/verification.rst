@@ -270,9 +270,13 @@ decision for a header that went on the wire in cycle ``t`` reads the counters
 of some cycle ``u`` from ``t-8`` to ``t+3``. The counters run off the pins in
 both directions at once: a credit message reaches them up to 4 cycles after
 the pins show it, and a packet takes its credits when the output allocates
-it, up to 4 cycles before its header shows. In cycle ``u`` the counter is
-therefore at most the pins' count and at least the pins' count of cycle
-``u+4`` less every credit that arrived from ``u-4`` on. For example, with 39
+it, up to 12 cycles before its header shows (a whole packet of another VC
+ahead of it on the link, plus the output pipeline). In cycle ``u`` the
+counter is therefore at most the pins' count and at least the pins' count of
+cycle ``u+12`` less every credit that arrived from ``u-4`` on. A packet that
+leaves before cycle ``t+15`` is costed at its exit from the cycles seen so
+far, because any later header would have had to be allocated more than 12
+cycles ahead of the decision. For example, with 39
 credits at the pins, a 5-flit header that shows in cycle ``u+2`` and a
 credit that shows in the same cycle, the pins never read below 35 while the
 router's counter can read 34, which is one level higher at the reset
@@ -531,15 +535,15 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 791 cycles at port 3 at RADIX 16 (missed); the RADIX 4 run stops at the scoreboard's error limit before it prints the figure
+     - 791 cycles at port 3 at RADIX 16 on the previous tree (missed); 130 cycles at port 0 at RADIX 4
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost at RADIX 16: 120 of 12,002 packets not delivered, all counted as ``DROP_DISABLED``
+     - none lost at RADIX 16 on the previous tree (120 of 12,002 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (141 of 4,030)
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - 95.5% with UGAL (48.6% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 4 (``top-run-r4-adaptive``); the RADIX 16 run stops at the scoreboard's error limit before it prints the figure (known issue)
+     - 93.1% with UGAL (46.9% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 4 (``top-run-r4-adaptive``, which passes); the RADIX 16 run with the corrected model has not been made
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9

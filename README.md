@@ -49,7 +49,7 @@ Not in this release: the next router's side of the class 0 remap fence, the rout
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench has not finished building here) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.9% | `make throughput-r16` |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 95.5%, minimal adaptive 50.0%; the scoreboard disagrees with some UGAL decisions and radix 16 stops on that before its figure (known issue) | `make test-top` (adaptive), `make adaptive` |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 93.1%, minimal adaptive 50.0%, passes; radix 16 not yet run with the corrected model (known issue) | `top-run-r4-adaptive`, `make adaptive` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | radix 16: no loss (120 packets whose only route was disabled, all counted as `DROP_DISABLED`), longest input stall 791 cycles, missed | `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | length / (length + 2), missed (input list gap); the output alone streams at 1.000 | `make test-top` (single_flow), `make test-outport` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
