@@ -576,8 +576,14 @@ under CI run time, unless noted.
      - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``
    * - ``make latency``
      - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
-   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``
+   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
      - not run (see known issues)
+   * - every ``top-run-r4-*`` test of ``TOP_TESTS``, on the RADIX 4 binary of this tree with the counter readback at the end of every test and the new order checks, the model's header lead still at 4 cycles
+     - pass, apart from ``single_flow``, ``reconfig``, ``regmap``, ``stats_atomic``, ``reset_regs`` and ``fence_input``, which fail as listed in ``doc/known_issues.rst``. ``adaptive`` passes (figures above). ``reconfig`` fails on the fence on the old VC and one minimal adaptive choice that needed a header lead of 8 cycles, which led to the present 12
+   * - ``make single-vc``
+     - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the binary of this tree before the route tests wrote ``PORT_DS_POOL``, which at 512 flits writes its reset value
+   * - ``order_disable``, ``order_held`` and ``single_vc`` on the RADIX 4 512-flit binary
+     - pass
 
 CI run time
 -----------
