@@ -43,7 +43,7 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r16-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) printed a longest input stall of 791 cycles at port 3 against the 256-cycle limit on the tree before this one. It lost no packet: 120 of 12,002 were not delivered, and each was counted as ``DROP_DISABLED``. The likely cause of the stall is the input's re-route rate (first table). ``top-run-r4-reconfig`` stalls for at most 130 cycles and loses no packet (141 of 4,030 counted as ``DROP_DISABLED``), but fails on one header: port 2 sends a class 0 header on VC 0, the VC that class 0 level 0 has just left for VC 3, with the fence bit set and fence VC 0. By the Header fence rules of the interface only headers sent on the new VC carry the fence, so this is an RTL fault, not yet located. The scoreboard's earlier disagreements with minimal adaptive choices came from the model, which took the credits at the pins for the router's counters (see the occupancy window below). ``make reconfig-r64`` has not been run.
+     - ``top-run-r16-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) printed a longest input stall of 791 cycles at port 3 against the 256-cycle limit on the tree before this one. It lost no packet: 120 of 12,002 were not delivered, and each was counted as ``DROP_DISABLED``. The likely cause of the stall is the input's re-route rate (first table). ``top-run-r4-reconfig`` stalls for at most 130 cycles and loses no packet (141 of 4,030 counted as ``DROP_DISABLED``), but fails on one header: port 2 sends a class 0 header on VC 0, the VC that class 0 level 0 has just left for VC 3, with the fence bit set and fence VC 0. By the Header fence rules of the interface only headers sent on the new VC carry the fence, so this is an RTL fault, not yet located. The scoreboard's earlier disagreements with minimal adaptive choices came from the model, which took the credits at the pins for the router's counters (see the occupancy window below). With a header lead of 4 cycles one such report was left at radix 4, whose pin trace needs a packet to take its credits 8 cycles before its header shows. The model now allows 12, but neither reconfiguration run has been repeated with it. ``make reconfig-r64`` has not been run.
    * - adaptive-routing target
      - ``top-run-r4-adaptive`` passes: UGAL delivers 93.1% of the offered 0.5 (target 75%, 46.9% of it non-minimal) and minimal adaptive mode 50.0%. The non-minimal decisions that the scoreboard used to reject were correct. The model took the credits at the pins for the router's counters, while the router takes a packet's credits before its header shows and a credit message after the pins show it (see the occupancy window below). The radix-16 run (``make adaptive``) has not been run with the corrected model, so ``adaptive`` stays in ``TOP_XFAIL``. ``make adaptive-r64`` has not been run.
    * - radix-64 top-level simulation
