@@ -173,18 +173,13 @@ starts a comment.
      - runs
    * - ``vc_remap P E VC``
      - VC map change under traffic
-     - not built
+     - runs
 
-``class_mode`` writes the register and the model. Modes 0 and 1 are checked,
-because the scoreboard accepts any legal minimal candidate. Modes 2 and 3 are
-written, but the model does not predict non-minimal routes, so such a line is
-listed as not built. ``vc_remap P E VC`` writes ``RCF_PORTS`` and ``RCF_CMD``,
-expects the refusal the model predicts (``BAD_ARG``, ``LEVEL`` or ``PEER``),
-polls ``RCF_STATUS`` until busy clears and moves the model's map entry on
-``DONE``.
-
-A command that is not built is parsed, skipped and listed at the end of the
-test.
+``class_mode`` writes the register and the model, so every mode is checked
+as described under Choice among the candidates. ``vc_remap P E VC`` writes
+``RCF_PORTS`` and ``RCF_CMD``, expects the refusal the model predicts
+(``BAD_ARG``, ``LEVEL`` or ``PEER``), polls ``RCF_STATUS`` until busy clears
+and moves the model's map entry on ``DONE``. Every command of the table runs.
 
 Reference model and scoreboard
 ------------------------------
@@ -242,8 +237,8 @@ scoreboard compares the routing word.
 Statistics readback
 ~~~~~~~~~~~~~~~~~~~
 
-At the end of the tests in ``rvr_tb_tests_ctrl.svh`` and of ``reconfig`` the
-testbench reads every per-port counter and every event total at quiescence.
+At the end of every test the testbench reads every per-port counter and every
+event total at quiescence.
 ``CNT_PKT_IN``, ``CNT_FLIT_IN``, ``CNT_PKT_OUT`` and ``CNT_FLIT_OUT`` must
 equal tallies taken at the pins. Each ``CNT_EVT`` must equal the scoreboard's
 count for packets that arrived at that port (``CRD_EXCESS`` the excess
@@ -252,8 +247,10 @@ give a range, as for the totals. Each ``EVT_TOTAL`` must equal the sum of the
 ports. The counts must also balance: every header counted in is counted out
 or dropped once, except bad-length headers, which start no packet, and
 packets cut at an output by a link fall, which count both as sent and as
-``DROP_LINKDOWN``. The other tests run the same readback with
-``+PORT_COUNTERS``.
+``DROP_LINKDOWN``. ``CNT_EVT[NONMIN]`` must read zero on every port unless a
+class was in UGAL or Valiant mode since the last reset. Any mismatch is an
+error and fails the test. In ``regs`` no packet is sent, so every counter
+must read zero there.
 
 Choice among the candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,12 +264,23 @@ The adaptive modes choose by cost, and the cost comes from the output's
 credits. The model cannot see the router's counters, so it works them out
 from the pins. Each cycle it samples, for every output and class, the shared
 credits plus the reserved credits of the class's three mapped VCs, as the
-link model counts them. A decision for a header that went on the wire in
-cycle ``t`` is costed from the samples of cycles ``t-8`` to ``t+3``. The
-router's levels are three cycles old at its first route cycle, and its
-counters run a few cycles off the pins: a credit message reaches them a
-cycle or two after the pins, and a header takes its credits a few cycles
-before it shows on the pins. Over that window each candidate gets a cost
+link model counts them, and the running sum of credits sent to that output.
+The router's levels are three cycles old at its first route cycle, so a
+decision for a header that went on the wire in cycle ``t`` reads the counters
+of some cycle ``u`` from ``t-8`` to ``t+3``. The counters run off the pins in
+both directions at once: a credit message reaches them up to 4 cycles after
+the pins show it, and a packet takes its credits when the output allocates
+it, up to 12 cycles before its header shows (a whole packet of another VC
+ahead of it on the link, plus the output pipeline). In cycle ``u`` the
+counter is therefore at most the pins' count and at least the pins' count of
+cycle ``u+12`` less every credit that arrived from ``u-4`` on. A packet that
+leaves before cycle ``t+15`` is costed at its exit from the cycles seen so
+far, because any later header would have had to be allocated more than 12
+cycles ahead of the decision. For example, with 39
+credits at the pins, a 5-flit header that shows in cycle ``u+2`` and a
+credit that shows in the same cycle, the pins never read below 35 while the
+router's counter can read 34, which is one level higher at the reset
+thresholds of a 128-flit build. Over the window each candidate gets a cost
 range, the occupancy level range plus, for a local port from the group
 table, the range of the stored hint. The model keeps the hint that each
 local input stored from the headers its link model sent, with the time it
@@ -412,10 +420,10 @@ legal.
      - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes, three VC remaps including a class 0 level and its remap back). Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall and the discards per reason
      - commits, mask and role changes, class modes and remaps under traffic
    * - ``order_disable``
-     - ordering case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (A) stops in the router. X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. A must leave before C, both through X or the other candidate, every packet once, and ``ROUTE_VERSION`` must have grown by exactly 2
-     - mask change and commit while a class 0 packet waits for an unusable port
+     - ordering model case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (S) stops in the router, and more follow until the input holds a whole packet (A) that it has not read toward the switch (the sender's missing credits cover it). X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. No packet of the flow may leave before S, every packet must leave after the one sent before it, S through X, A and C through the other candidate, and ``ROUTE_VERSION`` must have grown by exactly 2
+     - mask change and commit while a class 0 packet waits at the input for an unusable port
    * - ``order_held``
-     - ordering case D2. The same flow and stall, with the stopped packet Z and ten more packets queued behind it when X's enable is cleared. The credits come back 1,500 cycles later. No packet behind Z may leave before Z, each pair must leave in order, and the number of packets that left the other port and the ``REROUTE`` total are printed
+     - ordering model case D2. The same flow and stall, with the stopped packet Z in the switch (the input has returned every credit) and packets behind it until the input holds a whole packet A. X's enable is cleared and the credits come back 1,500 cycles later. No packet may leave before Z, every packet must leave after the one sent before it, Z through X and A through the other candidate
      - class 0 re-route behind an older packet still in the switch toward a disabled port
    * - ``throughput``
      - RADIX 64 only, every port injecting uniform random traffic (``make throughput``)
@@ -531,11 +539,11 @@ Measured figures
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost at RADIX 16: 120 of 12,002 packets not delivered, all counted as ``DROP_DISABLED``
+     - none lost at RADIX 16 on the previous tree (120 of 12,002 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (141 of 4,030)
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - 95.5% with UGAL (48.6% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 4 (``top-run-r4-adaptive``); the RADIX 16 run stops at the scoreboard's error limit before it prints the figure (known issue)
+     - 93.1% with UGAL (46.9% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 4 (``top-run-r4-adaptive``, which passes); the RADIX 16 run with the corrected model has not been made
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
@@ -543,7 +551,7 @@ Measured figures
      - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
-     - 0.053 of line rate at 128 flits, the expected figure for three whole packets in flight (RADIX 4 and 16); not run at 512 flits
+     - 0.785 of line rate at 512 flits, against 0.789 for the 45 whole 9-flit packets that 413 flits hold; 0.053 at 128 flits, the expected figure for three whole packets in flight (RADIX 4 and 16)
      - ``make single-vc`` (RADIX 4 with 512-flit buffers, outside CI) and ``top-run-r16-single_vc`` (128 flits, where the same rule gives 5.6%), credit delay 513 on the output
 
 Results
@@ -570,8 +578,14 @@ under CI run time, unless noted.
      - pass, ``single_flow`` included (1.000 flits per cycle for all 18 flows), except ``adaptive``, ``fence_input``, ``reconfig``, ``regmap``, ``reset_regs`` and ``stats_atomic``, which fail as listed in ``doc/known_issues.rst``; ``basic`` measures 11 cycles. The RADIX 16 runs were not repeated on this input port
    * - ``make latency``
      - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
-   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``
+   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
      - not run (see known issues)
+   * - every ``top-run-r4-*`` test of ``TOP_TESTS``, on the RADIX 4 binary of this tree with the counter readback at the end of every test and the new order checks, the model's header lead still at 4 cycles
+     - pass, apart from ``single_flow``, ``reconfig``, ``regmap``, ``stats_atomic``, ``reset_regs`` and ``fence_input``, which fail as listed in ``doc/known_issues.rst``. ``adaptive`` passes (figures above). ``reconfig`` fails on the fence on the old VC and one minimal adaptive choice that needed a header lead of 8 cycles, which led to the present 12
+   * - ``make single-vc``
+     - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the binary of this tree before the route tests wrote ``PORT_DS_POOL``, which at 512 flits writes its reset value
+   * - ``order_disable``, ``order_held`` and ``single_vc`` on the RADIX 4 512-flit binary
+     - pass
 
 CI run time
 -----------
@@ -655,14 +669,6 @@ Known issues
      - the Verilator build of the RADIX 64 testbench did not finish: its C++ compile ran out of memory at three jobs and had not completed after 25 minutes, so ``make throughput`` and ``top-run-r64-basic`` have no result yet
    * - new tests not simulated
      - the tests of ``rvr_tb_tests_ctrl.svh`` and the new ``reconfig`` checks pass Verilator lint but have not been run, because the testbench build did not finish on the shared machine; they are listed in ``TOP_XFAIL`` because the RTL of this tree lacks the registers they use
-   * - reconfiguration stall limit
-     - ``reconfig`` fails when an input waits over 256 cycles; the earlier partial script gave 822 cycles at RADIX 16 and the cause has not been analysed
-   * - class modes 2 and 3
-     - ``class_mode`` lines with UGAL or Valiant are written but listed as not built, because the model does not predict non-minimal routes
-   * - adaptive routing target not measured
-     - the ``adaptive`` test and ``make adaptive`` exist, but no run has completed on a tree with the adaptive selection RTL
-   * - single-VC reach at the full round trip not measured
-     - the ``single_vc`` test and ``make single-vc`` exist, but no run has completed yet
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt lines sampled
