@@ -1,11 +1,32 @@
 # OpenROAD flow runs, outside CI. The whole radix-64 router is too large for one
-# synthesis run, so make synth takes each unit of R64_UNITS alone at the product sizes
-# (radix 64, 512-flit buffers, parameters from the Makefile). make pnr lays out each
-# block of PNR_UNITS at radix 16 with 128-flit buffers. Both read syn/config.mk and
-# syn/constraint.sdc, and results go to $(BUILD)/syn/<variant>.
+# synthesis run, so make synth takes each unit of SYNTH_UNITS alone at the product
+# sizes (radix 64, 512-flit buffers), and make synth-parts runs the sub-blocks of
+# SYNTH_PARTS alone. make pnr lays out each block of PNR_UNITS at radix 16 with
+# 128-flit buffers. Both read syn/config.mk and syn/constraint.sdc, and results go to
+# $(BUILD)/syn/<variant>.
 
 SYN_WORK = $(abspath $(BUILD))/syn
-SYNTH_UNITS ?= $(R64_UNITS)
+SYNTH_UNITS ?= $(R64_UNITS) rvr_reconf
+SYNTH_PARTS ?= rvr_tile_alloc rvr_pool rvr_route rvr_ctrl_counters
+SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_PARTS)
+
+# parameters of every synthesized block, as name=value pairs
+$(foreach u,$(R64_UNITS),$(eval SYN_PARAMS_$(u) := $(R64_PARAMS_$(u))))
+SYN_PARAMS_rvr_reconf := RADIX=64
+SYN_PARAMS_rvr_tile_alloc := TILE_DIM=8 TILE_BITS=3
+SYN_PARAMS_rvr_pool := DEPTH=64 QUEUES=12 DATA_BITS=512 SIDE_BITS=11
+SYN_PARAMS_rvr_route := RADIX=64 PORT_ID=63
+SYN_PARAMS_rvr_ctrl_counters := RADIX=64
+
+# Units that repeat a sub-block many times keep their hierarchy through synthesis,
+# so that ABC maps each distinct module once. Flat runs of the tile, input port and
+# departure network had not finished mapping after 90 minutes.
+SYN_HIER := SYNTH_HIERARCHICAL=1
+SYN_FLOW_rvr_tile := $(SYN_HIER)
+SYN_FLOW_rvr_inport := $(SYN_HIER)
+SYN_FLOW_rvr_outport := $(SYN_HIER)
+SYN_FLOW_rvr_depart := $(SYN_HIER)
+SYN_FLOW_rvr_ctrl := $(SYN_HIER)
 
 PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
@@ -17,9 +38,9 @@ PNR_PARAMS_rvr_outport = RADIX 16 PORT_ID 0
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) \
   DESIGN_NAME=$(2) RVR_PARAMS="$(3)" RVR_RTL=$(abspath $(RTL_DIR)) \
-  RVR_FLIST=$(abspath $(RTL_DIR))/$(TOP)_$(1).f
+  RVR_FLIST=$(abspath $(RTL_DIR))/$(TOP)_$(1).f $(SYN_FLOW_$(2))
 
-.PHONY: flow-home $(R64_UNITS:%=synth-%)
+.PHONY: flow-home synth-parts $(SYNTH_ALL:%=synth-%)
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
@@ -27,10 +48,14 @@ flow-home:
 synth: $(SYNTH_UNITS:%=synth-%)
 	syn/report.sh $(SYN_WORK) r64 $(SYNTH_UNITS)
 
-# Units run one flow each and can run in parallel (make -j).
-$(R64_UNITS:%=synth-%): synth-%: flow-home
-	$(call orfs,r64,$*,$(subst =, ,$(R64_PARAMS_$*))) synth
-	$(call orfs,r64,$*,$(subst =, ,$(R64_PARAMS_$*))) run \
+synth-parts: $(SYNTH_PARTS:%=synth-%)
+	syn/report.sh $(SYN_WORK) r64 $(SYNTH_PARTS)
+
+# Blocks run one flow each and can run in parallel (make -j).
+$(SYNTH_ALL:%=synth-%): synth-%: flow-home
+	@test -n "$(SYN_PARAMS_$*)" || { echo "synth: no SYN_PARAMS_$* in syn/flow.mk"; exit 1; }
+	$(call orfs,r64,$*,$(subst =, ,$(SYN_PARAMS_$*))) synth
+	$(call orfs,r64,$*,$(subst =, ,$(SYN_PARAMS_$*))) run \
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 
 pnr: $(PNR_UNITS:%=pnr-%)

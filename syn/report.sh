@@ -1,11 +1,22 @@
 #!/usr/bin/env bash
-# Cells, macros and slack of OpenROAD flow runs, one line per design
+# Cells, macros, slack and worst path of OpenROAD flow runs, one row per design
 #
-# usage: syn/report.sh WORK_HOME VARIANT DESIGN...
+# usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN...
 #
-# Any missing report, section or value fails the script, so a run that stopped early
-# never shows as a result.
+# A missing log, section or value fails the script, so a run that stopped early never
+# shows as a result. With --rst the rows are printed as the body of the results table
+# of doc/timing.rst.
 set -euo pipefail
+
+rst=0
+if [[ ${1:-} == --rst ]]; then
+  rst=1
+  shift
+fi
+if [[ $# -lt 3 ]]; then
+  echo "usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN..." >&2
+  exit 2
+fi
 work=$1 variant=$2
 shift 2
 status=0
@@ -15,46 +26,73 @@ fail() {
   status=1
 }
 
-# value after KEY on the line "corner CORNER DELAY slack VALUE" of syn/timing.tcl
+# "corner CORNER DELAY slack VALUE", printed by syn/timing.tcl
 slack_of() {
   awk -v corner="$2" -v delay="$3" \
     '$1 == "corner" && $2 == corner && $3 == delay && $4 == "slack" {print $5; exit}' "$1"
 }
 
-printf '%-12s %9s %7s %14s %14s %s\n' design cells macros "setup WC (ps)" "hold BC (ps)" stage
+# count in the Total line of report_cell_usage, and its Macro line if there is one
+cells_of() {
+  awk '/^Cell type report:/ {seen = 1} seen && $1 == "Total" {print $2; exit}' "$1"
+}
+macros_of() {
+  awk '/^Cell type report:/ {seen = 1} seen && $1 == "Macro" {print $2; exit}
+       seen && $1 == "Total" {print 0; exit}' "$1"
+}
+
+# The first full path report in the log is the worst setup path at the slow corner.
+path_of() {
+  awk '$1 == "Startpoint:" && !start {start = $2}
+       $1 == "Endpoint:" && !end {end = $2}
+       start && end {print start " to " end; exit}' "$1"
+}
+
+group() {
+  sed ':a;s/\B[0-9]\{3\}\>/,&/;ta' <<<"$1"
+}
+
+round() {
+  awk -v v="$1" 'BEGIN {printf "%+d", (v < 0) ? v - 0.5 : v + 0.5}'
+}
+
+if [[ $rst -eq 0 ]]; then
+  printf '%-20s %9s %6s %10s %10s %-5s %-22s %s\n' design cells macros "setup WC" "hold BC" hier target "worst setup path"
+fi
+
 for design in "$@"; do
   logs=$work/logs/asap7/$design/$variant
-  reports=$work/reports/asap7/$design/$variant
-  stat=$reports/synth_stat.txt
+  synth_log=$logs/1_2_yosys.log
   timing=$logs/1_3_timing.log
+  target="make synth-$design"
+  [[ $variant == r16 ]] && target="make pnr-$design"
 
-  if [[ ! -f $stat ]]; then
-    fail "$design: no $stat"
+  if [[ ! -f $synth_log || ! -f $timing ]]; then
+    fail "$design: no synthesis or timing log under $logs"
     continue
   fi
-  # count, area and name on each line of the Yosys statistics
-  cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
-  macros=$(awk '$NF ~ /^fake(ram|regfile)/ && $1 ~ /^[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
-  if [[ -z $cells ]]; then
-    fail "$design: no cell count in $stat"
-    continue
-  fi
-
-  if [[ ! -f $timing ]]; then
-    fail "$design: no $timing"
-    continue
-  fi
+  cells=$(cells_of "$timing")
+  macros=$(macros_of "$timing")
   setup=$(slack_of "$timing" WC max)
   hold=$(slack_of "$timing" BC min)
+  path=$(path_of "$timing")
+  if [[ -z $cells || -z $macros ]]; then
+    fail "$design: no cell usage report in $timing"
+    continue
+  fi
   if [[ -z $setup || -z $hold ]]; then
     fail "$design: no slow-corner setup or fast-corner hold slack in $timing"
     continue
   fi
-  stage=synth
+  if [[ -z $path ]]; then
+    fail "$design: no worst-path report in $timing"
+    continue
+  fi
+  hier=flat
+  grep -q 'keep_hierarchy' "$synth_log" && hier=kept
 
   # slack after layout, where make pnr has run
   if [[ -f $logs/6_report.json ]]; then
-    stage=finish
     read -r setup hold < <(python3 - "$logs" <<'PY'
 import glob, json, os, sys
 data = {}
@@ -70,6 +108,14 @@ PY
     fi
   fi
 
-  printf '%-12s %9s %7s %14s %14s %s\n' "$design" "$cells" "$macros" "$setup" "$hold" "$stage"
+  setup=$(round "$setup")
+  hold=$(round "$hold")
+  if [[ $rst -eq 1 ]]; then
+    printf '   * - ``%s``\n     - %s\n     - %s\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n' \
+      "$design" "$(group "$cells")" "$macros" "$setup" "$hold" "$hier" "$path" "$target"
+  else
+    printf '%-20s %9s %6s %10s %10s %-5s %-22s %s\n' "$design" "$cells" "$macros" "$setup" "$hold" \
+      "$hier" "$target" "$path"
+  fi
 done
 exit $status
