@@ -74,6 +74,7 @@ module rvr_tile_alloc_chk #(
 ) (
     input wire                                 clk,
     input wire                                 rst_n,
+    input wire [          TILE_DIM*QUEUES-1:0] til_head_valid,
     input wire [                 TILE_DIM-1:0] til_pop_valid,
     input wire [      TILE_DIM*QUEUE_BITS-1:0] til_pop_queue,
     input wire [                   QUEUES-1:0] eligible        [TILE_DIM],
@@ -109,6 +110,17 @@ module rvr_tile_alloc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !pool_twice);
   a_pops_match_launches :
   assert property (@(posedge clk) disable iff (!rst_n) launched_pools == til_pop_valid);
+
+  // a registered pick still names a stored head when it pops
+  generate
+    genvar pp;
+    for (pp = 0; pp < TILE_DIM; pp++) begin : g_pop
+      a_pop_has_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          til_pop_valid[pp] |->
+          til_head_valid[pp*QUEUES+til_pop_queue[pp*QUEUE_BITS+:QUEUE_BITS]]);
+    end
+  endgenerate
 
   // longest run of cycles an eligible head waits, reported by the testbench
   int run[TILE_DIM][QUEUES];
@@ -154,6 +166,10 @@ module rvr_tile_alloc_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (til_launch_valid[j] && til_launch_cpool[j]) |->
           (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != 0));
+      a_rsv_not_negative :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (til_launch_valid[j] && !til_launch_cpool[j]) |->
+          (rsv_credit_q[(j*QUEUES+column_ql[j])*RSV_BITS+:RSV_BITS] != 0));
       for (q = 0; q < QUEUES; q++) begin : g_queue
         a_rsv_in_range :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,6 +210,7 @@ bind rvr_tile_alloc rvr_tile_alloc_chk #(
 ) u_rvr_tile_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .til_head_valid(til_head_valid),
     .til_pop_valid(til_pop_valid),
     .til_pop_queue(til_pop_queue),
     .eligible(eligible),

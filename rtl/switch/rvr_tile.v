@@ -1,9 +1,10 @@
 // Switch tile (ROW, COL).
 // Every input lane of the row has its own row pool, queued by input VC, which takes
-// the lane's flits addressed to this tile column. The row allocator pops at most one
-// flit per pool and launches at most one per column channel each cycle, and the
-// popped flits are muxed onto the column channel registers one cycle later. An empty
-// pool is bypassed, so a header crosses the tile in two clock edges at zero load.
+// the lane's flits addressed to this tile column. The row allocator registers one
+// queue pick per pool, then pops at most one flit per pool and launches at most one
+// per column channel each cycle, and the popped flits are muxed onto the column
+// channel registers one cycle later. A header crosses the tile in three clock edges
+// at zero load.
 module rvr_tile #(
     parameter integer RADIX = 64,
     parameter integer ROW   = 0,
@@ -106,8 +107,11 @@ module rvr_tile #(
   wire [TILE_DIM*QUEUES*TILE_BITS-1:0] head_orow;
   wire [  TILE_DIM*QUEUES*QL_BITS-1:0] head_ql;
   wire [TILE_DIM*QUEUES*SIDE_BITS-1:0] head_side;
-  // The row allocator needs no view of the entry behind a head.
   wire [          TILE_DIM*QUEUES-1:0] second_valid;
+  wire [          TILE_DIM*QUEUES-1:0] second_head;
+  wire [          TILE_DIM*QUEUES-1:0] second_tail;
+  wire [TILE_DIM*QUEUES*TILE_BITS-1:0] second_orow;
+  wire [  TILE_DIM*QUEUES*QL_BITS-1:0] second_ql;
   wire [TILE_DIM*QUEUES*SIDE_BITS-1:0] second_side;
   wire [                 TILE_DIM-1:0] pop_valid;
   wire [         TILE_DIM*VC_BITS-1:0] pop_queue;
@@ -165,13 +169,19 @@ module rvr_tile #(
       for (q = 0; q < QUEUES; q = q + 1) begin : g_head
         localparam integer IDX = i * QUEUES + q;
         wire [SIDE_BITS-1:0] head_fields;
+        wire [SIDE_BITS-1:0] second_fields;
 
         assign head_fields = head_side[IDX*SIDE_BITS+:SIDE_BITS];
+        assign second_fields = second_side[IDX*SIDE_BITS+:SIDE_BITS];
         assign queue_side[q] = head_fields;
         assign head_head[IDX] = head_fields[SIDE_HEAD];
         assign head_tail[IDX] = head_fields[SIDE_TAIL];
         assign head_ql[IDX*QL_BITS+:QL_BITS] = head_fields[SIDE_QL_LSB+:QL_BITS];
         assign head_orow[IDX*TILE_BITS+:TILE_BITS] = head_fields[SIDE_OROW_LSB+:TILE_BITS];
+        assign second_head[IDX] = second_fields[SIDE_HEAD];
+        assign second_tail[IDX] = second_fields[SIDE_TAIL];
+        assign second_ql[IDX*QL_BITS+:QL_BITS] = second_fields[SIDE_QL_LSB+:QL_BITS];
+        assign second_orow[IDX*TILE_BITS+:TILE_BITS] = second_fields[SIDE_OROW_LSB+:TILE_BITS];
       end
 
       assign popped_side = queue_side[pop_queue[i*VC_BITS+:VC_BITS]];
@@ -200,6 +210,11 @@ module rvr_tile #(
       .til_head_tail(head_tail),
       .til_head_orow(head_orow),
       .til_head_ql(head_ql),
+      .til_second_valid(second_valid),
+      .til_second_head(second_head),
+      .til_second_tail(second_tail),
+      .til_second_orow(second_orow),
+      .til_second_ql(second_ql),
       .til_pop_valid(pop_valid),
       .til_pop_queue(pop_queue),
       .til_launch_valid(launch_valid),

@@ -1,12 +1,10 @@
-// Row arbitration of one tile.
-// A separable allocator matches row-pool queue heads to column channels every cycle.
-// Each pool first picks one eligible queue, then each column channel picks one of the
-// pools whose pick targets it, and a pool's pointer moves only when its pick wins.
-// A head is eligible when its column channel holds a column pool credit for its
-// (class, level) and, for a header, the channel's lane for that (class, level) is
-// free. A header that is not also the tail takes the lane and its tail frees it. The
-// column pool bit is chosen per head beside the eligibility check, so nothing reads
-// the credits again after the column arbiters.
+// Row arbitration of one tile, in two cycles.
+// Each pool first picks one eligible queue and registers the pick. In the next cycle
+// each column channel grants one of the registered picks that target it, after the
+// lane and credit of every pick are checked again against that cycle's state, and
+// the winners pop. While a pick waits, its queue offers the entry behind its head, so
+// one queue still sends a flit every cycle. A pick that loses to another pool is
+// held, and one that fails the second check is dropped.
 module rvr_tile_alloc #(
     parameter integer TILE_DIM = 4,
     parameter integer TILE_BITS = 2,
@@ -25,6 +23,13 @@ module rvr_tile_alloc #(
     input wire [          TILE_DIM*QUEUES-1:0] til_head_tail,
     input wire [TILE_DIM*QUEUES*TILE_BITS-1:0] til_head_orow,
     input wire [  TILE_DIM*QUEUES*QL_BITS-1:0] til_head_ql,
+
+    // entries behind the heads
+    input wire [          TILE_DIM*QUEUES-1:0] til_second_valid,
+    input wire [          TILE_DIM*QUEUES-1:0] til_second_head,
+    input wire [          TILE_DIM*QUEUES-1:0] til_second_tail,
+    input wire [TILE_DIM*QUEUES*TILE_BITS-1:0] til_second_orow,
+    input wire [  TILE_DIM*QUEUES*QL_BITS-1:0] til_second_ql,
 
     // pops, one per pool
     output wire [           TILE_DIM-1:0] til_pop_valid,
@@ -59,15 +64,21 @@ module rvr_tile_alloc #(
   wire [                  QUEUES-1:0] rsv_ready       [0:TILE_DIM-1];
   wire [                TILE_DIM-1:0] shared_ready;
 
-  // eligible heads and the pick of every pool
+  // queue pick of every pool
   wire [                  QUEUES-1:0] eligible        [0:TILE_DIM-1];
   wire [                  QUEUES-1:0] pool_pick       [0:TILE_DIM-1];
   wire [                TILE_DIM-1:0] pool_pick_any;
-  wire [               TILE_BITS-1:0] pool_pick_orow  [0:TILE_DIM-1];
-  wire [                 QL_BITS-1:0] pool_pick_ql    [0:TILE_DIM-1];
-  wire [                TILE_DIM-1:0] pool_pick_head;
-  wire [                TILE_DIM-1:0] pool_pick_tail;
-  wire [                TILE_DIM-1:0] pool_pick_cpool;
+  wire [                TILE_DIM-1:0] pool_load;
+
+  // registered picks
+  reg  [                TILE_DIM-1:0] pick_valid_q;
+  reg  [     TILE_DIM*QUEUE_BITS-1:0] pick_queue_q;
+  reg  [      TILE_DIM*TILE_BITS-1:0] pick_orow_q;
+  reg  [        TILE_DIM*QL_BITS-1:0] pick_ql_q;
+  reg  [                TILE_DIM-1:0] pick_head_q;
+  reg  [                TILE_DIM-1:0] pick_tail_q;
+  wire [                TILE_DIM-1:0] pick_ready;
+  wire [                TILE_DIM-1:0] pick_cpool;
   wire [                TILE_DIM-1:0] pool_win;
 
   // column choice
@@ -80,27 +91,50 @@ module rvr_tile_alloc #(
 
   generate
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pool
-      wire    [TILE_BITS-1:0] orow_of    [0:QUEUES-1];
-      wire    [  QL_BITS-1:0] ql_of      [0:QUEUES-1];
-      wire    [   QUEUES-1:0] cpool_of;
-      reg     [TILE_BITS-1:0] pick_orow;
-      reg     [  QL_BITS-1:0] pick_ql;
-      reg                     pick_head;
-      reg                     pick_tail;
-      reg                     pick_cpool;
-      integer                 k;
+      wire    [ TILE_BITS-1:0] orow_of    [0:QUEUES-1];
+      wire    [   QL_BITS-1:0] ql_of      [0:QUEUES-1];
+      wire    [    QUEUES-1:0] head_of;
+      wire    [    QUEUES-1:0] tail_of;
+      wire    [ TILE_BITS-1:0] wait_orow;
+      wire    [   QL_BITS-1:0] wait_ql;
+      wire    [ TILE_BITS-1:0] check_orow;
+      wire    [   QL_BITS-1:0] check_ql;
+      wire                     check_rsv;
+      reg     [QUEUE_BITS-1:0] pick_queue;
+      reg     [ TILE_BITS-1:0] pick_orow;
+      reg     [   QL_BITS-1:0] pick_ql;
+      reg                      pick_head;
+      reg                      pick_tail;
+      integer                  k;
 
+      assign wait_orow = pick_orow_q[p*TILE_BITS+:TILE_BITS];
+      assign wait_ql   = pick_ql_q[p*QL_BITS+:QL_BITS];
+
+      // entry offered by each queue
       for (q = 0; q < QUEUES; q = q + 1) begin : g_head
         localparam integer IDX = p * QUEUES + q;
+        localparam [QUEUE_BITS-1:0] QUEUE_ID = q;
+        wire behind;
+        wire valid;
+        wire same_lane;
         wire lane_free;
         wire credit;
 
-        assign orow_of[q] = til_head_orow[IDX*TILE_BITS+:TILE_BITS];
-        assign ql_of[q] = til_head_ql[IDX*QL_BITS+:QL_BITS];
-        assign lane_free = !lane_busy[orow_of[q]][ql_of[q]];
+        assign behind = pick_valid_q[p] && (pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID);
+        assign valid = behind ? til_second_valid[IDX] : til_head_valid[IDX];
+        assign head_of[q] = behind ? til_second_head[IDX] : til_head_head[IDX];
+        assign tail_of[q] = behind ? til_second_tail[IDX] : til_head_tail[IDX];
+        assign orow_of[q] = behind ? til_second_orow[IDX*TILE_BITS+:TILE_BITS]
+            : til_head_orow[IDX*TILE_BITS+:TILE_BITS];
+        assign ql_of[q] = behind ? til_second_ql[IDX*QL_BITS+:QL_BITS]
+            : til_head_ql[IDX*QL_BITS+:QL_BITS];
+
+        // The waiting pick is assumed to win, because a pick made behind it is loaded
+        // only then. On its own lane it leaves the lane free exactly when it is a tail.
+        assign same_lane = pick_valid_q[p] && (orow_of[q] == wait_orow) && (ql_of[q] == wait_ql);
+        assign lane_free = same_lane ? pick_tail_q[p] : !lane_busy[orow_of[q]][ql_of[q]];
         assign credit = rsv_ready[orow_of[q]][ql_of[q]] || shared_ready[orow_of[q]];
-        assign cpool_of[q] = rsv_ready[orow_of[q]][ql_of[q]] ? CPOOL_RESERVED : CPOOL_SHARED;
-        assign eligible[p][q] = til_head_valid[IDX] && credit && (!til_head_head[IDX] || lane_free);
+        assign eligible[p][q] = valid && credit && (!head_of[q] || lane_free);
       end
 
       // queue pick
@@ -110,31 +144,56 @@ module rvr_tile_alloc #(
           .clk(clk),
           .rst_n(rst_n),
           .req(eligible[p]),
-          .accept(pool_win[p]),
+          .accept(pool_load[p]),
           .gnt(pool_pick[p]),
           .gnt_any(pool_pick_any[p])
       );
 
       always @(*) begin
+        pick_queue = {QUEUE_BITS{1'b0}};
         pick_orow = {TILE_BITS{1'b0}};
         pick_ql = {QL_BITS{1'b0}};
         pick_head = 1'b0;
         pick_tail = 1'b0;
-        pick_cpool = 1'b0;
         for (k = 0; k < QUEUES; k = k + 1) begin
+          pick_queue = pick_queue | ({QUEUE_BITS{pool_pick[p][k]}} & k[QUEUE_BITS-1:0]);
           pick_orow = pick_orow | ({TILE_BITS{pool_pick[p][k]}} & orow_of[k]);
           pick_ql = pick_ql | ({QL_BITS{pool_pick[p][k]}} & ql_of[k]);
-          pick_head = pick_head | (pool_pick[p][k] & til_head_head[p*QUEUES+k]);
-          pick_tail = pick_tail | (pool_pick[p][k] & til_head_tail[p*QUEUES+k]);
-          pick_cpool = pick_cpool | (pool_pick[p][k] & cpool_of[k]);
+          pick_head = pick_head | (pool_pick[p][k] & head_of[k]);
+          pick_tail = pick_tail | (pool_pick[p][k] & tail_of[k]);
         end
       end
 
-      assign pool_pick_orow[p] = pick_orow;
-      assign pool_pick_ql[p] = pick_ql;
-      assign pool_pick_head[p] = pick_head;
-      assign pool_pick_tail[p] = pick_tail;
-      assign pool_pick_cpool[p] = pick_cpool;
+      // A new pick is loaded when the slot is empty or its pick pops this cycle.
+      assign pool_load[p] = !pick_valid_q[p] || pool_win[p];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pick_valid_q[p] <= 1'b0;
+          pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS] <= {QUEUE_BITS{1'b0}};
+          pick_orow_q[p*TILE_BITS+:TILE_BITS] <= {TILE_BITS{1'b0}};
+          pick_ql_q[p*QL_BITS+:QL_BITS] <= {QL_BITS{1'b0}};
+          pick_head_q[p] <= 1'b0;
+          pick_tail_q[p] <= 1'b0;
+        end else if (pool_load[p]) begin
+          pick_valid_q[p] <= pool_pick_any[p];
+          pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS] <= pick_queue;
+          pick_orow_q[p*TILE_BITS+:TILE_BITS] <= pick_orow;
+          pick_ql_q[p*QL_BITS+:QL_BITS] <= pick_ql;
+          pick_head_q[p] <= pick_head;
+          pick_tail_q[p] <= pick_tail;
+        end else if (!pick_ready[p]) begin
+          pick_valid_q[p] <= 1'b0;
+        end
+      end
+
+      // second check of the waiting pick
+      assign check_orow = wait_orow;
+      assign check_ql = wait_ql;
+      assign check_rsv = rsv_ready[check_orow][check_ql];
+      assign pick_ready[p] = pick_valid_q[p] && (check_rsv || shared_ready[check_orow])
+          && (!pick_head_q[p] || !lane_busy[check_orow][check_ql]);
+      assign pick_cpool[p] = check_rsv ? CPOOL_RESERVED : CPOOL_SHARED;
     end
 
     // column pick
@@ -148,7 +207,7 @@ module rvr_tile_alloc #(
       integer                 k;
 
       for (p = 0; p < TILE_DIM; p = p + 1) begin : g_req
-        assign column_req[j][p] = pool_pick_any[p] && (pool_pick_orow[p] == COLUMN_ID);
+        assign column_req[j][p] = pick_ready[p] && (pick_orow_q[p*TILE_BITS+:TILE_BITS] == COLUMN_ID);
       end
 
       // Every grant is taken, so the arbiter's pointer moves on each grant.
@@ -171,10 +230,10 @@ module rvr_tile_alloc #(
         cpool = 1'b0;
         for (k = 0; k < TILE_DIM; k = k + 1) begin
           pool_index = pool_index | ({TILE_BITS{column_gnt[j][k]}} & k[TILE_BITS-1:0]);
-          ql = ql | ({QL_BITS{column_gnt[j][k]}} & pool_pick_ql[k]);
-          head = head | (column_gnt[j][k] & pool_pick_head[k]);
-          tail = tail | (column_gnt[j][k] & pool_pick_tail[k]);
-          cpool = cpool | (column_gnt[j][k] & pool_pick_cpool[k]);
+          ql = ql | ({QL_BITS{column_gnt[j][k]}} & pick_ql_q[k*QL_BITS+:QL_BITS]);
+          head = head | (column_gnt[j][k] & pick_head_q[k]);
+          tail = tail | (column_gnt[j][k] & pick_tail_q[k]);
+          cpool = cpool | (column_gnt[j][k] & pick_cpool[k]);
         end
       end
 
@@ -188,24 +247,19 @@ module rvr_tile_alloc #(
 
     // pops
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pop
-      reg     [  TILE_DIM-1:0] won;
-      reg     [QUEUE_BITS-1:0] queue_index;
-      integer                  k;
+      reg     [TILE_DIM-1:0] won;
+      integer                k;
 
       always @(*) begin
         won = {TILE_DIM{1'b0}};
-        queue_index = {QUEUE_BITS{1'b0}};
         for (k = 0; k < TILE_DIM; k = k + 1) begin
           won[k] = column_gnt[k][p];
-        end
-        for (k = 0; k < QUEUES; k = k + 1) begin
-          queue_index = queue_index | ({QUEUE_BITS{pool_pick[p][k]}} & k[QUEUE_BITS-1:0]);
         end
       end
 
       assign pool_win[p] = |won;
       assign til_pop_valid[p] = pool_win[p];
-      assign til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] = queue_index;
+      assign til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] = pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS];
     end
 
     // lane and credit state per column channel

@@ -7,6 +7,11 @@ module fv_tile_alloc (
     input wire [23:0] head_tail,
     input wire [23:0] head_orow,
     input wire [95:0] head_ql,
+    input wire [23:0] second_valid,
+    input wire [23:0] second_head,
+    input wire [23:0] second_tail,
+    input wire [23:0] second_orow,
+    input wire [95:0] second_ql,
     input wire [ 1:0] ccrd_valid,
     input wire [ 7:0] ccrd_ql,
     input wire [ 1:0] ccrd_pool
@@ -42,6 +47,11 @@ module fv_tile_alloc (
       .til_head_tail(head_tail),
       .til_head_orow(head_orow),
       .til_head_ql(head_ql),
+      .til_second_valid(second_valid),
+      .til_second_head(second_head),
+      .til_second_tail(second_tail),
+      .til_second_orow(second_orow),
+      .til_second_ql(second_ql),
       .til_pop_valid(pop_valid),
       .til_pop_queue(pop_queue),
       .til_launch_valid(launch_valid),
@@ -68,6 +78,7 @@ module fv_tile_alloc (
   generate
     for (h = 0; h < TILE_DIM * QUEUES; h = h + 1) begin : g_heads
       always @(*) assume (head_ql[h*QL_BITS+:QL_BITS] < QUEUES);
+      always @(*) assume (second_ql[h*QL_BITS+:QL_BITS] < QUEUES);
     end
   endgenerate
 

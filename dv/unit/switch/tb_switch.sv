@@ -509,9 +509,9 @@ module tb_switch;
       repeat (30) @(negedge clk);
     end
     drain("zero_load");
-    $display("zero_load: header latency lane to column channel %0d..%0d edges (budget 2)",
+    $display("zero_load: header latency lane to column channel %0d..%0d edges (budget 3)",
              min_latency, max_latency);
-    if (max_latency != 2 || min_latency != 2) fail("zero-load latency is not 2 edges");
+    if (max_latency != 3 || min_latency != 3) fail("zero-load latency is not 3 edges");
   endtask
 
   task automatic case_random(string name, int load, int delay, int jitter, int send, int cycles);
