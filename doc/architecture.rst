@@ -107,7 +107,9 @@ Latency budget
 
 The budget counts clock edges between the input pins and the output pins. A
 header on ``rvr_in_flit_*`` in cycle 0 is in the ingress register in cycle 1
-and on ``rvr_out_flit_*`` in cycle 11.
+and on ``rvr_out_flit_*`` in cycle 12. The column channel and the output's
+registers kept the stage numbers they had before the row allocator took a
+second cycle, so from ``til_col_*_s8`` on a suffix is one less than its edge.
 
 .. list-table:: Zero-load pipeline
    :header-rows: 1
@@ -135,17 +137,20 @@ and on ``rvr_out_flit_*`` in cycle 11.
      - header rewrite, row bus register (``inp_row_*_s6``)
    * - 7
      - tile
-     - row pool write or bypass, row arbitration, pool read
+     - row pool write, queue pick (``pick_*_q``)
    * - 8
      - tile
-     - column channel register (``til_col_*_s8``)
+     - second check, column arbitration, pool pop and read
    * - 9
-     - output port
-     - column pool write or bypass, VC allocation
+     - tile
+     - column channel register (``til_col_*_s8``)
    * - 10
      - output port
-     - column arbitration, pool read
+     - column pool write or bypass, VC allocation
    * - 11
+     - output port
+     - column arbitration, pool read
+   * - 12
      - output port
      - output register (``rvr_out_flit_*``)
 
@@ -155,9 +160,9 @@ two cycles after the pop, so the column credit loop is three cycles, within
 ``POOL_RSV``.
 
 Each unit keeps its share: the input port 6 edges from its pins to
-``inp_row_*_s6``, the tile 2 edges from ``inp_row_*_s6`` to
+``inp_row_*_s6``, the tile 3 edges from ``inp_row_*_s6`` to
 ``til_col_*_s8``, and the output 3 edges from ``til_col_*_s8`` to the pins.
-Empty pools and lists are bypassed so the budget holds at zero load.
+Empty lists and column pools are bypassed so the budget holds at zero load.
 
 Unit interfaces
 ---------------
@@ -446,13 +451,17 @@ level) interleaved.
      - [TILE_DIM] of 1, 4, 1
      - column pool credit from output j for this tile row's pool
 
-The row allocator is separable. Each row pool first picks one of its
-eligible queues, then each column channel picks one of the pools that chose
-it, and a pool's round-robin pointer moves only when it wins. A queue head is
-eligible when it holds a column pool credit for its (output, class, level),
-reserved or shared, and either its packet already owns the column channel's
-lane for that (class, level) or the flit is a header and the lane is free.
-The row credit loop through the tile is one cycle.
+The row allocator is separable and takes two cycles. In the first, each row
+pool picks one of its eligible queues and registers the pick. In the second,
+each column channel picks one of the registered picks that target it, after
+every pick has been checked again against that cycle's lanes and credits, and
+the winners pop. A queue head is eligible when it holds a column pool credit
+for its (output, class, level), reserved or shared, and either its packet
+already owns the column channel's lane for that (class, level) or the flit is
+a header and the lane is free. While a pool's pick waits, its queue offers
+the entry behind the head, so one queue can pop every cycle. A pick that loses
+to another pool is held, and a pick that fails the second check is dropped and
+the pool picks again. The row credit loop through the tile is two cycles.
 
 Every arbiter (``rvr_arb``) ages a request with a wait counter that counts
 while the request is asserted and not served, holds while it is low, and
@@ -735,8 +744,8 @@ Adaptive selection
 
 Adaptive selection sits inside each input's route lookup, between the
 candidate filter and the result register, so it adds no cycle: the route still
-answers two cycles after the header, and the zero-load latency stays at 11
-cycles. We get there by doing everything that does not depend on the table
+answers two cycles after the header, and the zero-load latency does not
+change. We get there by doing everything that does not depend on the table
 read in the first route cycle.
 
 .. list-table:: Route cycles with adaptive selection

@@ -1450,6 +1450,6 @@ Zero-load latency
 -----------------
 
 A header that arrives at an idle router, on an idle input and for an idle
-output with credits, leaves 11 cycles after it arrived: if it is on
-``rvr_in_flit_*`` in cycle t, it is on ``rvr_out_flit_*`` in cycle t + 11.
+output with credits, leaves 12 cycles after it arrived: if it is on
+``rvr_in_flit_*`` in cycle t, it is on ``rvr_out_flit_*`` in cycle t + 12.
 The requirement is at most 12 cycles.

@@ -49,7 +49,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 testbench is verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilate and compile, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes and was stopped at 5.5 GB on a machine whose memory was exhausted by other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore not run, and the best throughput figure is the radix-16 one in the README. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let those four modules become shared hierarchical blocks.
    * - make synth
-     - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, 72,054 cells, worst setup slack +772 ps at the slow corner), and the route lookup alone meets timing with +905 ps. The tile allocator alone misses by 607 ps (head target row to pool pop, about 48 cells). The pipelining described in ``doc/timing.rst`` is not built, and a second attempt has not been made. The tile, output port, input port and departure network did not finish (ABC mapping past 90 minutes, or stopped for lack of memory on a shared machine), so their timing at 450 MHz is not known. Synthesis ran before adaptive selection, the reconfiguration controller and the per-port counters were merged, so none of them is timed.
+     - At radix 64 the tile (``make synth-rvr_tile``, +70 ps setup), the control plane with its counters (``make synth-rvr_ctrl``, +830 ps) and the row allocator alone (``make synth-rvr_tile_alloc``, +414 ps, was −607 ps before its two-cycle split) meet setup at the slow corner after synthesis. The tile's hold slack is −6 ps at the fast corner on a row-bus input into a register-file macro, which is left to hold repair in layout. The input port (with route lookup and adaptive selection), the output port, the departure network and the reconfiguration controller have no figure from this release, so their timing at 450 MHz is not known. The input port run was stopped for lack of memory on a shared machine, and the others were not run in the time available. The figures in ``doc/timing.rst`` are after synthesis only, with ideal clocks.
    * - make pnr and the gate-level reset check
      - Not run. The synthesized netlist has not been simulated from X in Icarus.
    * - CI run time
@@ -132,7 +132,11 @@ Model and testbench limits
    * - control-plane checkers at the top level
      - ``rvr_ctrl_chk`` and ``rvr_ctrl_cnt_chk`` are bound only in the control-plane unit test (``make test-ctrl``). The top-level testbench does not compile them, so their assertions do not run under router traffic.
    * - per-port counter timing
-     - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz, but no synthesis or timing run has covered ``rvr_ctrl_counters`` yet. The read mux of 128 nine-bit pre-counters in front of the bank is the longest path expected.
+     - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz. ``make synth-rvr_ctrl`` now includes ``rvr_ctrl_counters`` and meets timing (``doc/timing.rst``), but only after synthesis, without placement.
+   * - row credit loop through the tile
+     - The two-cycle row allocator makes the row credit loop five cycles, one more than the row pools' reserved share of four flits per VC. A VC that runs on reserved row credits alone, because other VCs hold the shared row space, is limited to four flits in five cycles. This comes from counting the loop and is not measured. A reserved share of five for row pools would remove it, but it needs a new size in ``rvr_sizes.vh`` and a change to the input's row credits.
+   * - dropped picks and the pool arbiter
+     - The pool arbiter counts a queue as served when its pick is registered. A pick that then fails the second check is dropped and its queue's age starts again, so a header that keeps losing its lane race to other pools has no bound from the arbiter (see the tile head row above).
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - Valiant entry under back-to-back headers

@@ -6,8 +6,10 @@ flow. The whole radix-64 router is too large for one synthesis run, so
 ``make synth`` takes each unit alone at the product sizes (radix 64, 512-flit
 buffers) from ``syn/config.mk`` and ``syn/constraint.sdc``, and
 ``make synth-<unit>`` runs one of them. ``syn/report.sh`` then prints the
-cells, the macros and the worst slack of every run. It fails when a report, a
-section of it or a slack value is missing.
+cells, the macros, the worst setup and hold slack and the worst setup path of
+every run, with the make target that produced it. It fails when a log, a
+section of it or a value is missing. The results table below is its output
+with ``--rst``.
 
 Constraints
 -----------
@@ -37,99 +39,166 @@ Flow settings
      - ``-noabc`` keeps Yosys from mapping adders to ripple chains before ABC. SAT-based resource sharing took ten minutes on one tile and is turned off.
    * - ``ABC_AREA = 1``
      - the speed script maps five times over and had not finished the control plane after 25 minutes. The area script maps once, still against the clock period.
+   * - ``SYNTH_HIERARCHICAL = 1`` for ``rvr_inport``, ``rvr_tile``, ``rvr_outport``, ``rvr_depart`` and ``rvr_ctrl``
+     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
+
+A unit that does not finish is also synthesized in parts with ``make
+synth-parts``, each part alone with the same constraints. A part's ports then
+carry the quarter-period delays, which is stricter than the registered
+connections most of them have inside the unit.
 
 Results at radix 64
 -------------------
 
 Slack is in picoseconds after synthesis, with ideal clocks and the wire
-parasitics of the platform's RC settings. A unit without figures did not
-finish here.
+parasitics of the platform's RC settings. "kept" marks a run with the
+hierarchy kept (see the flow settings). The tile is row 7, column 7, and the
+control plane includes the per-port counters.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 10 16 16 28
+   :widths: 14 9 7 8 8 7 33 14
 
-   * - unit
+   * - block
      - cells
      - macros
      - setup slack, WC
      - hold slack, BC
+     - hierarchy
+     - worst setup path
      - make target
    * - ``rvr_ctrl``
-     - 72,054
-     - 0
-     - +772
-     - +34
+     - 238,889
+     - 16
+     - +830
+     - +1
+     - kept
+     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_port_link_en_q[12]``
      - ``make synth-rvr_ctrl``
-   * - ``rvr_tile`` (row 7, column 7)
-     - not finished
-     -
-     -
-     -
+   * - ``rvr_tile``
+     - 303,144
+     - 64
+     - +70
+     - -6
+     - kept
+     - ``u_alloc/g_pool[5].check_orow[0] to g_pool[7].u_row_pool/side_mem[10][6]``
      - ``make synth-rvr_tile``
-   * - ``rvr_outport`` (port 63)
-     - 173,451, timing not finished
-     -
-     -
-     -
-     - ``make synth-rvr_outport``
-   * - ``rvr_inport`` (port 63, with ``rvr_route``)
-     - not finished
-     -
-     -
-     -
-     - ``make synth-rvr_inport``
-   * - ``rvr_route`` alone (port 63)
-     - 20,994
-     - 8
-     - +905
-     - +34
-     - flow run with ``DESIGN_NAME=rvr_route``, parameters ``RADIX 64 PORT_ID 63``
-   * - ``rvr_tile_alloc`` alone (``TILE_DIM 8``)
-     - 56,097
+   * - ``rvr_tile_alloc``
+     - 64,322
      - 0
-     - −607
+     - +414
      - +37
-     - flow run with ``DESIGN_NAME=rvr_tile_alloc``, parameters ``TILE_DIM 8 TILE_BITS 3``
-   * - ``rvr_depart``
-     - not finished
-     -
-     -
-     -
-     - ``make synth-rvr_depart``
+     - flat
+     - ``g_pool[2].check_orow[1] to til_pop_valid[6]``
+     - ``make synth-rvr_tile_alloc``
 
-The worst setup path of the control plane runs from the AXI write-address
-skid buffer to a per-port reserved-VC register. The route lookup was also run
-alone, because it was a suspect for the input port. With the quarter-period
-input delay on its ports its worst path runs from the header input to the
-address of a group-table macro, and the second-cycle selection stage is not
-among the failing paths.
+Every block that finished meets setup at the slow corner. The tile's worst
+path runs from a registered pick through its column arbiter and the pop into
+the pool's slot write enable. That enable waits on the pop only for the pool's
+write-and-pop bypass, which the tile can no longer use, because a flit is
+always stored for at least one cycle before its pick pops. The tile's hold
+figure comes from a row-bus input, with its 44 ps minimum input delay,
+straight into the data pin of a register-file macro. That is left to the hold
+repair of layout, as are all hold paths here, since the clock tree is still
+ideal.
+
+The following units have no figure from this release. Each was started
+through ``make synth-<unit>`` and is listed with the best figure it has.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - unit
+     - state
+   * - ``rvr_inport`` (port 63, with ``rvr_route`` and adaptive selection)
+     - No figure. The run with the hierarchy kept was stopped by the kernel for lack of memory after 20 minutes, in the ABC mapping of ``rvr_inport_buf``, while other work held the machine's memory. The earlier flat run had not finished ABC mapping after 90 minutes. Its parts (``make synth-rvr_inport_lists`` and the other input-port parts of ``make synth-parts``) were queued but not run.
+   * - ``rvr_outport`` (port 63)
+     - No figure. Not run in this release. The earlier flat run, on the output port before its follow-on grant, finished synthesis with 173,451 cells and 64 macros, but its timing run was stopped before it reported.
+   * - ``rvr_depart``
+     - No figure. Not run in this release, and the earlier flat run did not finish.
+   * - ``rvr_reconf``
+     - No figure. Not run.
+   * - ``rvr_route`` alone (port 63)
+     - +905 ps setup with 20,994 cells and 8 macros, from the earlier run before adaptive selection was merged. Adaptive selection has no figure.
+
+Row allocator in two cycles
+---------------------------
+
+The row allocator used to pick a queue in every pool and a pool for every
+column channel in one cycle. Run alone, its worst path went from a head's
+target row (``til_head_orow``) through the lane and credit check, the pool's
+queue arbiter, the column arbiter and the OR of the grants to a pool pop
+(``til_pop_valid``), about 48 cells and 1,717 ps, and it missed by 607 ps with
+a quarter period at each end.
+
+We now split it at the queue pick. In the first cycle each pool checks lane and
+credit for the entry each queue offers, picks one queue and registers the pick
+(``pick_*_q``). In the second cycle every registered pick is checked again
+against that cycle's lanes and credits, and the check chooses the column pool
+(reserved first, then shared) again. Only picks that pass ask their column
+arbiter, and the winners pop. The second check keeps lanes and credits exact,
+because two pools can pick the same lane or the last credit in one cycle. The
+pool reads its register file at the pop, as before, so nothing is read for a
+pick that does not leave.
+
+A pool keeps one flit per cycle on one queue by looking past its own waiting
+pick. While a pick of queue q waits, queue q offers the entry behind its head
+(``til_second_*``, the row-bus flit when the queue holds one entry), and the
+pool arbiter still sees every other queue. The new pick is loaded only when
+the waiting one pops, so an entry behind a head never leaves before it. On
+the waiting pick's own lane the first check treats the lane as free when that
+pick is a tail, so back-to-back packets of one queue on one lane still follow
+each other without a gap. A pick that passes the second check but loses its
+column is held and asks again, which the column arbiter bounds. A pick that
+fails the second check is dropped, so a pool never waits on a lane or a
+credit, and it picks again from its heads in the next cycle. The pool
+arbiter takes a grant as served when its pick is loaded.
+
+The cut costs one cycle. A header now crosses the tile in three edges, and
+the zero-load latency of the router goes from 11 to 12 cycles, the limit of
+the requirement. Keeping 11 would need the register-file read in the pick
+cycle, and with it a hold register or a gated read for every pick that loses,
+so we did not do it. The column channel keeps its name ``til_col_*_s8``
+although it is now registered at edge 9. The row credit loop grows by one
+cycle too, from four to five, one more than the row pools' reserved share
+(``POOL_RSV``). A VC that runs on its reserved row credits alone, because
+other VCs hold the shared row space, is therefore limited to four flits in
+five cycles. This figure comes from counting the loop and has not been
+measured, because the switch test returns row credits faster than an input
+port does.
+
+.. list-table:: Allocator checks
+   :header-rows: 1
+   :widths: 40 60
+
+   * - check
+     - where
+   * - three edges from row bus to column channel at zero load
+     - ``make test-switch``, case ``zero_load``
+   * - one queue at one flit per cycle with the shared space held
+     - ``make test-switch``, case ``stream``
+   * - a header takes only a free lane, no credit is taken at zero, every pop names a stored head
+     - assertions of ``rvr_tile_alloc_chk``, in every switch test
+   * - exclusivity, lanes and column credit conservation
+     - ``make formal-switch``, k-induction at ``TILE_DIM`` 2
 
 Failing paths
 -------------
 
-The tile allocator fails. Run alone, its worst path starts at a queue head's
-target row (``til_head_orow``) and ends at a pool pop (``til_pop_valid``),
-through about 48 cells and 1,717 ps of logic: the lane and credit check of the
-head, the pool's queue arbiter, the pick's row, the column arbiter and the OR
-of the grants that gives the pop. Its slack is −607 ps with a quarter period
-at each end. Inside the tile the head can come straight from the row bus
-through the empty-pool bypass, and the pop goes on into the pool's list update
-and register-file read address, so the tile's own path is longer still. The
-tile run had not finished, so that figure is not known.
+No block that finished in this release fails setup. The one failing path
+found before, in the row allocator, is cut as described above. Whether the
+units without a figure meet timing is not known. The route lookup was the
+only part of the input port timed before, and it met with +905 ps before
+adaptive selection was added to it.
 
-The allocator was not changed in this release. The cut we intend keeps the
-zero-load latency. The pool's queue pick is registered, and the register-file
-read of the picked head is issued in the same cycle, while the column
-arbitration, the recheck of lane and credit against the updated state and the
-pop move to the next cycle. A pool whose pick is still waiting for its column
-picks the following flit of the same queue, and that pick is dropped if the
-waiting one loses.
+Departure network
+-----------------
+
 The departure network was restructured before its first run. It used to index
 its counter array by each notice inside one procedural loop, which chains a
 read-modify-write of the whole array per output, and the synthesis front end
 did not get past it. It now decodes each notice to one bit per input and VC
 and adds the bits of each counter in a block of its own, with the same two
-cycles of latency. The radix-16 departure test passed on seeds 1 and 2 and
-``make elab-r64-rvr_depart`` passed on this version. The radix-64 departure
-test had not finished compiling, so it has not run on it.
+cycles of latency. The radix-16 and radix-64 departure tests pass on it
+(``make test-switch``).

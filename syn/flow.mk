@@ -7,7 +7,8 @@
 
 SYN_WORK = $(abspath $(BUILD))/syn
 SYNTH_UNITS ?= $(R64_UNITS) rvr_reconf
-SYNTH_PARTS ?= rvr_tile_alloc rvr_pool rvr_route rvr_ctrl_counters
+SYNTH_PARTS ?= rvr_tile_alloc rvr_pool rvr_route rvr_inport_buf rvr_inport_lists \
+  rvr_inport_ingress rvr_inport_credit rvr_ctrl_counters
 SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_PARTS)
 
 # parameters of every synthesized block, as name=value pairs
@@ -17,6 +18,7 @@ SYN_PARAMS_rvr_tile_alloc := TILE_DIM=8 TILE_BITS=3
 SYN_PARAMS_rvr_pool := DEPTH=64 QUEUES=12 DATA_BITS=512 SIDE_BITS=11
 SYN_PARAMS_rvr_route := RADIX=64 PORT_ID=63
 SYN_PARAMS_rvr_ctrl_counters := RADIX=64
+$(foreach b,buf lists ingress credit,$(eval SYN_PARAMS_rvr_inport_$(b) := RADIX=64 BUF_FLITS=512))
 
 # Units that repeat a sub-block many times keep their hierarchy through synthesis,
 # so that ABC maps each distinct module once. Flat runs of the tile, input port and

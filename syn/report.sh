@@ -42,10 +42,16 @@ macros_of() {
 }
 
 # The first full path report in the log is the worst setup path at the slow corner.
+# Register names lose the cell type that Yosys appends to them.
 path_of() {
   awk '$1 == "Startpoint:" && !start {start = $2}
        $1 == "Endpoint:" && !end {end = $2}
-       start && end {print start " to " end; exit}' "$1"
+       start && end {
+         gsub(/\$_[A-Za-z0-9_]*/, "", start)
+         gsub(/\$_[A-Za-z0-9_]*/, "", end)
+         print start " to " end
+         exit
+       }' "$1"
 }
 
 group() {
@@ -89,7 +95,7 @@ for design in "$@"; do
     continue
   fi
   hier=flat
-  grep -q 'keep_hierarchy' "$synth_log" && hier=kept
+  grep -q 'Executing KEEP_HIERARCHY pass' "$synth_log" && hier=kept
 
   # slack after layout, where make pnr has run
   if [[ -f $logs/6_report.json ]]; then
