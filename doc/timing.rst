@@ -42,7 +42,7 @@ Flow settings
    * - ``SYNTH_HIERARCHICAL = 1`` for ``rvr_inport``, ``rvr_tile``, ``rvr_outport``, ``rvr_depart`` and ``rvr_ctrl``
      - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
 
-A unit that does not finish is also synthesized in parts with ``make
+A unit that does not finish can also be synthesized in parts with ``make
 synth-parts``, each part alone with the same constraints. A part's ports then
 carry the quarter-period delays, which is stricter than the registered
 connections most of them have inside the unit.
@@ -102,8 +102,8 @@ straight into the data pin of a register-file macro. That is left to the hold
 repair of layout, as are all hold paths here, since the clock tree is still
 ideal.
 
-The following units have no figure from this release. Each was started
-through ``make synth-<unit>`` and is listed with the best figure it has.
+The following units have no figure from this release. Each is listed with
+the best figure it has, or with the reason it has none.
 
 .. list-table::
    :header-rows: 1

@@ -129,8 +129,8 @@ module rvr_tile_alloc #(
         assign ql_of[q] = behind ? til_second_ql[IDX*QL_BITS+:QL_BITS]
             : til_head_ql[IDX*QL_BITS+:QL_BITS];
 
-        // The waiting pick is assumed to win, because a pick made behind it is loaded
-        // only then. On its own lane it leaves the lane free exactly when it is a tail.
+        // The waiting pick is assumed to win, because a new pick is loaded only when it
+        // does. On its own lane it leaves the lane free exactly when it is a tail.
         assign same_lane = pick_valid_q[p] && (orow_of[q] == wait_orow) && (ql_of[q] == wait_ql);
         assign lane_free = same_lane ? pick_tail_q[p] : !lane_busy[orow_of[q]][ql_of[q]];
         assign credit = rsv_ready[orow_of[q]][ql_of[q]] || shared_ready[orow_of[q]];
