@@ -519,8 +519,8 @@ Measured figures
      - make target and conditions
    * - zero-load latency, header in to header out
      - at most 12 cycles
-     - 11 cycles (min, max and mean over 240 packets)
-     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 11 cycles at RADIX 4 (``top-run-r4-basic``)
+     - 12 cycles (min, max and mean over 240 packets)
+     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``)
    * - accepted throughput
      - at least 85% of port bandwidth
      - not measured at RADIX 64 (see known issues); 96.9% at RADIX 16 as an indication only
@@ -567,7 +567,7 @@ under CI run time, unless noted.
    * - ``single_flow``, ``reconfig``, ``adaptive``, ``regmap``, ``stats_atomic``, ``reset_regs``, ``fence_input`` at RADIX 4 and 16
      - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``
    * - ``make latency``
-     - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
+     - pass, 12 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``
      - not run (see known issues)
 
