@@ -52,8 +52,9 @@ Results at radix 64
 
 Slack is in picoseconds after synthesis, with ideal clocks and the wire
 parasitics of the platform's RC settings. "kept" marks a run with the
-hierarchy kept (see the flow settings). The tile is row 7, column 7, and the
-control plane includes the per-port counters.
+hierarchy kept (see the flow settings). The tile is row 7, column 7, the
+control plane includes the per-port counters, and the route lookup (port 63)
+includes adaptive selection.
 
 .. list-table::
    :header-rows: 1
@@ -91,6 +92,14 @@ control plane includes the per-port counters.
      - flat
      - ``g_pool[2].check_orow[1] to til_pop_valid[6]``
      - ``make synth-rvr_tile_alloc``
+   * - ``rvr_route``
+     - 65,656
+     - 8
+     - +303
+     - +32
+     - flat
+     - ``cfg_own_group[0] to u_valiant.rte_val_port_s2[3]``
+     - ``make synth-rvr_route``
 
 Every block that finished meets setup at the slow corner. The tile's worst
 path runs from a registered pick through its column arbiter and the pop into
@@ -112,15 +121,13 @@ the best figure it has, or with the reason it has none.
    * - unit
      - state
    * - ``rvr_inport`` (port 63, with ``rvr_route`` and adaptive selection)
-     - No figure. The run with the hierarchy kept was stopped by the kernel for lack of memory after 20 minutes, in the ABC mapping of ``rvr_inport_buf``, while other work held the machine's memory. The earlier flat run had not finished ABC mapping after 90 minutes. Its parts (``make synth-rvr_inport_lists`` and the other input-port parts of ``make synth-parts``) were queued but not run.
+     - No figure for the whole unit. The run with the hierarchy kept was stopped by the kernel for lack of memory after 20 minutes, in the ABC mapping of ``rvr_inport_buf``, while other work held the machine's memory. The earlier flat run had not finished ABC mapping after 90 minutes. Of its parts only the route lookup with adaptive selection (``rvr_route``, above) has run. The other input-port parts of ``make synth-parts`` were not run.
    * - ``rvr_outport`` (port 63)
      - No figure. Not run in this release. The earlier flat run, on the output port before its follow-on grant, finished synthesis with 173,451 cells and 64 macros, but its timing run was stopped before it reported.
    * - ``rvr_depart``
      - No figure. Not run in this release, and the earlier flat run did not finish.
    * - ``rvr_reconf``
      - No figure. Not run.
-   * - ``rvr_route`` alone (port 63)
-     - +905 ps setup with 20,994 cells and 8 macros, from the earlier run before adaptive selection was merged. Adaptive selection has no figure.
 
 Row allocator in two cycles
 ---------------------------
@@ -187,10 +194,12 @@ Failing paths
 -------------
 
 No block that finished in this release fails setup. The one failing path
-found before, in the row allocator, is cut as described above. Whether the
-units without a figure meet timing is not known. The route lookup was the
-only part of the input port timed before, and it met with +905 ps before
-adaptive selection was added to it.
+found before, in the row allocator, is cut as described above. The route
+lookup with adaptive selection keeps +303 ps (it had +905 ps before adaptive
+selection was added). Its worst path runs from the router's own group
+input (``cfg_own_group``, with the quarter-period input delay) through the
+Valiant candidate choice to the registered Valiant port. Whether the units without a figure meet timing is
+not known.
 
 Departure network
 -----------------

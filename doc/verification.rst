@@ -523,7 +523,7 @@ Measured figures
      - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``)
    * - accepted throughput
      - at least 85% of port bandwidth
-     - not measured at RADIX 64 (see known issues); 96.9% at RADIX 16 as an indication only
+     - not measured at RADIX 64 (see known issues); 97.7% at RADIX 16 as an indication only
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles

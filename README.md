@@ -48,12 +48,12 @@ Not in this release: the next router's side of the class 0 remap fence, the rout
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 12 cycles | `make latency` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench has not finished building here) | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 96.9% | `make throughput-r16` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | 97.7% | `make throughput-r16` |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 95.5%, minimal adaptive 50.0%; the scoreboard disagrees with some UGAL decisions and radix 16 stops on that before its figure (known issue) | `make test-top` (adaptive), `make adaptive` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | radix 16: no loss (120 packets whose only route was disabled, all counted as `DROP_DISABLED`), longest input stall 791 cycles, missed | `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | length / (length + 2), missed (input list gap); the output alone streams at 1.000 | `make test-top` (single_flow), `make test-outport` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states | 0.053 of line rate at 128 flits, as stated; 512 flits not run | `make test-top` (single_vc), `make single-vc` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | tile +70 ps, control plane with counters +830 ps, row allocator alone +414 ps; input port, output port, departure network and reconfiguration controller not timed (see `doc/timing.rst`) | `make synth-<unit>` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | tile +70 ps, control plane with counters +830 ps, row allocator alone +414 ps, route lookup with adaptive selection alone +303 ps; whole input port, output port, departure network and reconfiguration controller not timed (see `doc/timing.rst`) | `make synth-<unit>` |
 | `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 8 cores: 40.4 minutes, missed. 2 cores: not measured, at least 143 minutes expected from the processor time, missed | `.ci/run` |
 
 ## Contents
