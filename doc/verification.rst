@@ -527,11 +527,11 @@ Measured figures
      - make target and conditions
    * - zero-load latency, header in to header out
      - at most 12 cycles
-     - 11 cycles (min, max and mean over 240 packets)
-     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 11 cycles at RADIX 4 (``top-run-r4-basic``)
+     - 12 cycles (min, max and mean over 240 packets)
+     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``)
    * - accepted throughput
      - at least 85% of port bandwidth
-     - not measured at RADIX 64 (see known issues); 96.9% at RADIX 16 as an indication only
+     - not measured at RADIX 64 (see known issues); 97.7% at RADIX 16 as an indication only
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
@@ -577,7 +577,7 @@ under CI run time, unless noted.
    * - every ``top-run-r4-*`` test but ``throughput``, on the input port with second-packet registers, pipelined re-route, segment tags and input fence (RADIX 4 build of this tree, seed 1)
      - pass, ``single_flow`` included (1.000 flits per cycle for all 18 flows), except ``adaptive``, ``fence_input``, ``reconfig``, ``regmap``, ``reset_regs`` and ``stats_atomic``, which fail as listed in ``doc/known_issues.rst``; ``basic`` measures 11 cycles. The RADIX 16 runs were not repeated on this input port
    * - ``make latency``
-     - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
+     - pass, 12 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
      - not run (see known issues)
    * - every ``top-run-r4-*`` test of ``TOP_TESTS``, on the RADIX 4 binary of this tree with the counter readback at the end of every test and the new order checks, the model's header lead still at 4 cycles
