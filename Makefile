@@ -51,9 +51,9 @@ ci:
 # top level once (slang whole, Yosys with the units as black boxes) and each unit alone
 # at the product sizes. lint-r64-full runs Verilator on the whole build, outside CI.
 R64_UNITS := rvr_inport rvr_tile rvr_outport rvr_depart rvr_ctrl
-R64_PARAMS_rvr_inport := RADIX=64 BUF_FLITS=512 PORT_ID=63
-R64_PARAMS_rvr_tile := RADIX=64 ROW=7 COL=7
-R64_PARAMS_rvr_outport := RADIX=64 PORT_ID=63
+R64_PARAMS_rvr_inport := RADIX=64 BUF_FLITS=512
+R64_PARAMS_rvr_tile := RADIX=64
+R64_PARAMS_rvr_outport := RADIX=64
 R64_PARAMS_rvr_depart := RADIX=64
 R64_PARAMS_rvr_ctrl := RADIX=64 BUF_FLITS=512
 unit_vparams = $(addprefix -G,$(R64_PARAMS_$(1)))

@@ -166,8 +166,8 @@ The units and their connections are fixed by the port lists below. Widths use
 the names of ``rvr_defs.vh`` and ``rvr_sizes.vh``. ``[N]`` means a vector with
 one bit (or field) per member, packed as ``[i*W +: W]``.
 
-Input port ``rvr_inport #(RADIX, BUF_FLITS, PORT_ID)``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Input port ``rvr_inport #(RADIX, BUF_FLITS)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One per port. It contains the ingress stage, CRC and framing checks, the
 buffer, the packet lists, the read scheduler, the discard path, fillers,
@@ -185,6 +185,10 @@ instantiates its own ``rvr_route``.
      - in
      - 1
      - clock, synchronized reset
+   * - ``cfg_port_id``
+     - in
+     - PORT_BITS
+     - this port's number, tied to a constant by ``rvr_router``
    * - ``rvr_link_up``
      - in
      - 1
@@ -318,11 +322,12 @@ instantiates its own ``rvr_route``.
      - [16] of 2
      - this input's stored hints, 0 where expired
 
-Route lookup ``rvr_route #(RADIX, PORT_ID)``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Route lookup ``rvr_route #(RADIX)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One per input port, instantiated by it. It takes one header per cycle with no
-stall and answers exactly two cycles later.
+stall and answers exactly two cycles later. Its ``cfg_port_id`` input comes
+from the input port's.
 
 .. list-table::
    :header-rows: 1
@@ -392,12 +397,14 @@ Adaptive selection below). In deterministic mode it starts at the candidate
 named by the XOR of the ten 2-bit slices of the destination and takes the
 first legal candidate going round in order.
 
-Tile ``rvr_tile #(RADIX, ROW, COL)``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Tile ``rvr_tile #(RADIX)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-TILE_DIM by TILE_DIM tiles. Tile (ROW, COL) takes the row bus lanes of the
-inputs ``ROW*TILE_DIM + i`` and drives one column channel to each output
-``j*TILE_DIM + COL``. It holds one row pool per input lane, queued by input VC,
+TILE_DIM by TILE_DIM tiles. The tile at row ROW and column COL takes the row
+bus lanes of the inputs ``ROW*TILE_DIM + i`` and drives one column channel to
+each output ``j*TILE_DIM + COL``. ROW and COL arrive on the tie-off inputs
+``cfg_tile_row`` and ``cfg_tile_col`` (TILE_BITS each), which ``rvr_router``
+ties to constants. It holds one row pool per input lane, queued by input VC,
 and one column channel per output, which carries at most one packet per
 (class, level) at a time, header to tail, with flits of different (class,
 level) interleaved.
@@ -412,7 +419,7 @@ level) interleaved.
    * - ``inp_row_*_s6``
      - in
      - [TILE_DIM] of each row lane field
-     - the row bus lanes of this row; the tile takes flits with ``inp_row_col_s6 == COL``
+     - the row bus lanes of this row; the tile takes flits with ``inp_row_col_s6 == cfg_tile_col``
    * - ``til_rcrd_valid_q``, ``til_rcrd_vc_q``, ``til_rcrd_pool_q``
      - out
      - [TILE_DIM] of 1, VC_BITS, 1
@@ -520,8 +527,8 @@ once and fans them out, and works out the hint of each of our global slots
      - [16] of 2
      - hint of each global slot, to every output port
 
-Output port ``rvr_outport #(RADIX, PORT_ID)``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Output port ``rvr_outport #(RADIX)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One per port. It holds TILE_DIM column pools (one per tile row) queued by
 (class, level), the VC allocator, the column arbiter, the downstream credit
@@ -537,7 +544,7 @@ counters and the link transmit register.
    * - ``til_col_*_s8``
      - in
      - [TILE_DIM] of each column channel field
-     - column channel from tile (r, PORT_ID's column), index = tile row r
+     - column channel from tile (r, this port's column), index = tile row r
    * - ``out_ccrd_valid_q``, ``out_ccrd_ql_q``, ``out_ccrd_pool_q``
      - out
      - [TILE_DIM] of 1, 4, 1
@@ -768,8 +775,11 @@ Prefetch entry
 The Valiant candidates come from one prefetched group table entry per input,
 so the header's own table read is not shared. In a cycle in which no lookup
 reads the active bank's group RAM and the tables are initialised, the route
-unit reads the active bank at a pseudo-random group, the low ten bits of an
-11-bit LFSR that steps every cycle and is seeded from the port number. The
+unit reads the active bank at a pseudo-random group. Every input runs the same
+11-bit LFSR, reset to 1 and stepped every cycle, and takes its low ten bits
+XOR the port number, so no two inputs read the same group in one cycle. The
+port number is folded in after the LFSR rather than into its seed so that the
+reset value stays a constant when an input port is synthesized alone. The
 read is skipped when that group is our own. The next cycle the entry is
 captured together with its group and its bank, provided it has at least one
 valid candidate, so a group the fabric does not use never replaces a good

@@ -9,9 +9,9 @@ SYNTH_UNITS ?= $(R64_UNITS)
 
 PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
-PNR_PARAMS_rvr_inport = RADIX 16 BUF_FLITS 128 PORT_ID 0
-PNR_PARAMS_rvr_tile = RADIX 16 ROW 0 COL 0
-PNR_PARAMS_rvr_outport = RADIX 16 PORT_ID 0
+PNR_PARAMS_rvr_inport = RADIX 16 BUF_FLITS 128
+PNR_PARAMS_rvr_tile = RADIX 16
+PNR_PARAMS_rvr_outport = RADIX 16
 
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \

@@ -1,10 +1,10 @@
 // Bound checker for rvr_route
 module rvr_route_chk #(
-    parameter integer RADIX   = 64,
-    parameter integer PORT_ID = 0
+    parameter integer RADIX = 64
 ) (
     clk,
     rst_n,
+    cfg_port_id,
     inp_rte_valid_s1,
     inp_rte_hdr_s1,
     inp_rte_reroute_s1,
@@ -45,6 +45,7 @@ module rvr_route_chk #(
 
   input wire clk;
   input wire rst_n;
+  input wire [PORT_BITS-1:0] cfg_port_id;
   input wire inp_rte_valid_s1;
   input wire [HDR_INV_BITS+HDR_RW_BITS-1:0] inp_rte_hdr_s1;
   input wire inp_rte_reroute_s1;
@@ -134,7 +135,7 @@ module rvr_route_chk #(
   wire [HDR_GROUP_BITS-1:0] req_dest_group = hdr_h[1][HDR_GROUP_LSB+:HDR_GROUP_BITS];
   wire [HDR_ROUTER_BITS-1:0] req_dest_router = hdr_h[1][HDR_ROUTER_LSB+:HDR_ROUTER_BITS];
   wire req_dest_own = (req_dest_group == group_h[1]) && (req_dest_router == router_h[1]);
-  wire [ROLE_BITS-1:0] req_own_role = role_h[1][PORT_ID*ROLE_BITS+:ROLE_BITS];
+  wire [ROLE_BITS-1:0] req_own_role = role_h[1][cfg_port_id*ROLE_BITS+:ROLE_BITS];
   wire [BANK_STATE_BITS-1:0] req_state0 = bank_state_h[1][0+:BANK_STATE_BITS];
   wire [BANK_STATE_BITS-1:0] req_state1 = bank_state_h[1][BANK_STATE_BITS+:BANK_STATE_BITS];
   wire req_active = (req_state1 == BANK_ACTIVE);
@@ -347,6 +348,5 @@ module rvr_route_chk #(
 endmodule
 
 bind rvr_route rvr_route_chk #(
-    .RADIX  (RADIX),
-    .PORT_ID(PORT_ID)
+    .RADIX(RADIX)
 ) u_rvr_route_chk (.*);

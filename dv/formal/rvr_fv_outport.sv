@@ -73,8 +73,7 @@ module rvr_fv_outport #(
   input wire [VC_BITS-1:0] rcf_fence_vc;
 
   rvr_outport #(
-      .RADIX  (RADIX),
-      .PORT_ID(0)
+      .RADIX(RADIX)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),

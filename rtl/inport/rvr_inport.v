@@ -5,11 +5,11 @@
 // channel, and the per-VC packet counts drive the VC-empty vector.
 module rvr_inport #(
     parameter integer RADIX = 64,
-    parameter integer BUF_FLITS = 512,
-    parameter integer PORT_ID = 0
+    parameter integer BUF_FLITS = 512
 ) (
     clk,
     rst_n,
+    cfg_port_id,
     rvr_link_up,
     rvr_in_flit_valid,
     rvr_in_flit_data,
@@ -87,6 +87,7 @@ module rvr_inport #(
 
   input wire clk;
   input wire rst_n;
+  input wire [PORT_BITS-1:0] cfg_port_id;
   input wire rvr_link_up;
 
   // receive flit channel
@@ -370,11 +371,11 @@ module rvr_inport #(
   wire [VERSION_BITS-1:0] rte_res_version_s3;
 
   rvr_route #(
-      .RADIX  (RADIX),
-      .PORT_ID(PORT_ID)
+      .RADIX(RADIX)
   ) u_route (
       .clk               (clk),
       .rst_n             (rst_n),
+      .cfg_port_id       (cfg_port_id),
       .inp_rte_valid_s1  (inp_rte_valid_s1),
       .inp_rte_hdr_s1    (inp_rte_hdr_s1),
       .inp_rte_reroute_s1(inp_rte_reroute_s1),
@@ -421,7 +422,7 @@ module rvr_inport #(
       .inp_rte_valid_s1  (inp_rte_valid_s1),
       .inp_rte_reroute_s1(inp_rte_reroute_s1),
       .inp_rte_hint_s1   (inp_rte_hdr_s1[HDR_RW_LSB+RW_HINT_LSB+:RW_HINT_BITS+RW_HINT_SLOT_BITS]),
-      .cfg_own_role      (cfg_port_role[PORT_ID*ROLE_BITS+:ROLE_BITS]),
+      .cfg_own_role      (cfg_port_role[cfg_port_id*ROLE_BITS+:ROLE_BITS]),
       .cfg_hint_age      (cfg_hint_age),
       .inp_hint          (inp_hint)
   );

@@ -5,8 +5,7 @@
 // one flit per cycle from the granted packets to the link, and every popped flit
 // returns its column credit to the tile row it came from.
 module rvr_outport #(
-    parameter integer RADIX   = 64,
-    parameter integer PORT_ID = 0
+    parameter integer RADIX = 64
 ) (
     clk,
     rst_n,

@@ -5,11 +5,11 @@
 // table entry is filtered and costed, one candidate is chosen by the class mode and the
 // routing word is rewritten, so every header is answered exactly two cycles later.
 module rvr_route #(
-    parameter integer RADIX   = 64,
-    parameter integer PORT_ID = 0
+    parameter integer RADIX = 64
 ) (
     clk,
     rst_n,
+    cfg_port_id,
     inp_rte_valid_s1,
     inp_rte_hdr_s1,
     inp_rte_reroute_s1,
@@ -56,6 +56,7 @@ module rvr_route #(
 
   input wire clk;
   input wire rst_n;
+  input wire [PORT_BITS-1:0] cfg_port_id;
 
   // request
   input wire inp_rte_valid_s1;
@@ -120,7 +121,7 @@ module rvr_route #(
   wire [HDR_CLASS_BITS-1:0] rte_class = inp_rte_hdr_s1[HDR_CLASS_LSB+:HDR_CLASS_BITS];
 
   // bank: terminal inputs stamp the active bank, an open epoch bank is re-stamped
-  wire [ROLE_BITS-1:0] rte_own_role = cfg_port_role[PORT_ID*ROLE_BITS+:ROLE_BITS];
+  wire [ROLE_BITS-1:0] rte_own_role = cfg_port_role[cfg_port_id*ROLE_BITS+:ROLE_BITS];
   wire [BANK_STATE_BITS-1:0] rte_state0 = cfg_bank_state[0+:BANK_STATE_BITS];
   wire [BANK_STATE_BITS-1:0] rte_state1 = cfg_bank_state[BANK_STATE_BITS+:BANK_STATE_BITS];
   wire rte_active_bank = (rte_state1 == BANK_ACTIVE);
@@ -250,11 +251,11 @@ module rvr_route #(
   wire [GROUP_IDX_BITS-1:0] rte_val_group_s2;
 
   rvr_route_valiant #(
-      .RADIX  (RADIX),
-      .PORT_ID(PORT_ID)
+      .RADIX(RADIX)
   ) u_valiant (
       .clk                (clk),
       .rst_n              (rst_n),
+      .cfg_port_id        (cfg_port_id),
       .rte_init_done_q    (rte_init_done_q),
       .cfg_own_group      (cfg_own_group),
       .rte_active_bank    (rte_active_bank),

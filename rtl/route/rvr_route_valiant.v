@@ -4,11 +4,11 @@
 // changes. In the first route cycle of a source decision the entry's candidates are
 // filtered and costed, and the best one and the UGAL threshold are registered.
 module rvr_route_valiant #(
-    parameter integer RADIX   = 64,
-    parameter integer PORT_ID = 0
+    parameter integer RADIX = 64
 ) (
     clk,
     rst_n,
+    cfg_port_id,
     rte_init_done_q,
     cfg_own_group,
     rte_active_bank,
@@ -39,11 +39,11 @@ module rvr_route_valiant #(
   `include "rvr_radix.vh"
 
   localparam integer CAND_IDX_BITS = $clog2(CANDIDATES);
-  localparam integer SEED_VALUE = PORT_ID + 1;
-  localparam [LFSR_BITS-1:0] LFSR_SEED = SEED_VALUE[LFSR_BITS-1:0];
+  localparam [LFSR_BITS-1:0] LFSR_SEED = 1;
 
   input wire clk;
   input wire rst_n;
+  input wire [PORT_BITS-1:0] cfg_port_id;
   input wire rte_init_done_q;
   input wire [GROUP_IDX_BITS-1:0] cfg_own_group;
   input wire rte_active_bank;
@@ -86,7 +86,10 @@ module rvr_route_valiant #(
   // prefetch read
   wire rte_active = rte_active_bank;
 
-  assign rte_pf_group = rte_lfsr_q[GROUP_IDX_BITS-1:0];
+  // Every input runs the same sequence and folds its port number into the group, so the
+  // LFSR reset value stays a constant when the port is synthesized alone.
+  assign rte_pf_group = rte_lfsr_q[GROUP_IDX_BITS-1:0] ^
+      {{(GROUP_IDX_BITS - PORT_BITS) {1'b0}}, cfg_port_id};
   assign rte_pf_bank  = rte_active;
   assign rte_pf_read  = rte_init_done_q && !rte_lkp_active_busy && (rte_pf_group != cfg_own_group);
 

@@ -1,16 +1,16 @@
-// Switch tile (ROW, COL).
+// Switch tile at one row and column of the tile array.
 // Every input lane of the row has its own row pool, queued by input VC, which takes
 // the lane's flits addressed to this tile column. The row allocator pops at most one
 // flit per pool and launches at most one per column channel each cycle, and the
 // popped flits are muxed onto the column channel registers one cycle later. An empty
 // pool is bypassed, so a header crosses the tile in two clock edges at zero load.
 module rvr_tile #(
-    parameter integer RADIX = 64,
-    parameter integer ROW   = 0,
-    parameter integer COL   = 0
+    parameter integer RADIX = 64
 ) (
     clk,
     rst_n,
+    cfg_tile_row,
+    cfg_tile_col,
     inp_row_valid_s6,
     inp_row_data_s6,
     inp_row_col_s6,
@@ -48,6 +48,8 @@ module rvr_tile #(
 
   input wire clk;
   input wire rst_n;
+  input wire [TILE_BITS-1:0] cfg_tile_row;
+  input wire [TILE_BITS-1:0] cfg_tile_col;
 
   // row bus lanes
   input wire [TILE_DIM-1:0] inp_row_valid_s6;
@@ -84,9 +86,7 @@ module rvr_tile #(
   input wire [TILE_DIM-1:0] out_ccrd_pool_q;
 
   localparam integer QUEUES = VCS;
-  localparam integer FIRST_LANE = ROW * TILE_DIM;
-  localparam [TILE_BITS-1:0] COLUMN_ID = COL[TILE_BITS-1:0];
-  localparam [PORT_BITS-1:0] FIRST_INPORT = FIRST_LANE[PORT_BITS-1:0];
+  wire [PORT_BITS-1:0] first_inport = {cfg_tile_row, {(PORT_BITS - TILE_BITS) {1'b0}}};
 
   // row pool sideband fields
   localparam integer SIDE_HEAD = 0;
@@ -128,7 +128,7 @@ module rvr_tile #(
       assign ql = {inp_row_class_s6[i*CLASS_BITS+:CLASS_BITS], 1'b0}
           + {2'b00, inp_row_class_s6[i*CLASS_BITS+:CLASS_BITS]}
           + {2'b00, inp_row_level_s6[i*LEVEL_BITS+:LEVEL_BITS]};
-      assign take = inp_row_valid_s6[i] && (inp_row_col_s6[i*TILE_BITS+:TILE_BITS] == COLUMN_ID);
+      assign take = inp_row_valid_s6[i] && (inp_row_col_s6[i*TILE_BITS+:TILE_BITS] == cfg_tile_col);
       assign side = {
         inp_row_orow_s6[i*TILE_BITS+:TILE_BITS],
         ql,
@@ -277,7 +277,7 @@ module rvr_tile #(
           til_col_stomp_s8[j] <= side[SIDE_STOMP];
           til_col_ql_s8[j*QL_BITS+:QL_BITS] <= side[SIDE_QL_LSB+:QL_BITS];
           til_col_pool_s8[j] <= launch_cpool_s7[j];
-          til_col_inport_s8[j*PORT_BITS+:PORT_BITS] <= FIRST_INPORT | {{(PORT_BITS - TILE_BITS) {1'b0}}, pool_index};
+          til_col_inport_s8[j*PORT_BITS+:PORT_BITS] <= first_inport | {{(PORT_BITS - TILE_BITS) {1'b0}}, pool_index};
           til_col_invc_s8[j*VC_BITS+:VC_BITS] <= launch_vc_s7[j*VC_BITS+:VC_BITS];
         end
       end

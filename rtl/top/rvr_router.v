@@ -374,6 +374,7 @@ module rvr_router #(
       localparam integer ROW = p >> TILE_BITS;
       localparam integer LANE = p & (TILE_DIM - 1);
       localparam integer COL = p & (TILE_DIM - 1);
+      localparam [PORT_BITS-1:0] PORT_ID = p;
 
       wire [TILE_DIM-1:0] rcrd_valid;
       wire [TILE_DIM*VC_BITS-1:0] rcrd_vc;
@@ -413,11 +414,11 @@ module rvr_router #(
 
       rvr_inport #(
           .RADIX(RADIX),
-          .BUF_FLITS(BUF_FLITS),
-          .PORT_ID(p)
+          .BUF_FLITS(BUF_FLITS)
       ) u_inport (
           .clk(clk),
           .rst_n(rst_n_sync),
+          .cfg_port_id(PORT_ID),
           .rvr_link_up(rvr_link_up[p]),
           .rvr_in_flit_valid(rvr_in_flit_valid[p]),
           .rvr_in_flit_data(rvr_in_flit_data[p*FLIT_BITS+:FLIT_BITS]),
@@ -483,8 +484,7 @@ module rvr_router #(
       );
 
       rvr_outport #(
-          .RADIX(RADIX),
-          .PORT_ID(p)
+          .RADIX(RADIX)
       ) u_outport (
           .clk(clk),
           .rst_n(rst_n_sync),
@@ -548,6 +548,8 @@ module rvr_router #(
       localparam integer ROW = t >> TILE_BITS;
       localparam integer COL = t & (TILE_DIM - 1);
       localparam integer FIRST = ROW * TILE_DIM;
+      localparam [TILE_BITS-1:0] TILE_ROW = ROW[TILE_BITS-1:0];
+      localparam [TILE_BITS-1:0] TILE_COL = COL[TILE_BITS-1:0];
 
       wire [TILE_DIM-1:0] ccrd_valid;
       wire [TILE_DIM*QL_BITS-1:0] ccrd_ql;
@@ -563,12 +565,12 @@ module rvr_router #(
       end
 
       rvr_tile #(
-          .RADIX(RADIX),
-          .ROW(ROW),
-          .COL(COL)
+          .RADIX(RADIX)
       ) u_tile (
           .clk(clk),
           .rst_n(rst_n_sync),
+          .cfg_tile_row(TILE_ROW),
+          .cfg_tile_col(TILE_COL),
           .inp_row_valid_s6(inp_row_valid_s6[FIRST+:TILE_DIM]),
           .inp_row_data_s6(inp_row_data_s6[FIRST*FLIT_BITS+:TILE_DIM*FLIT_BITS]),
           .inp_row_col_s6(inp_row_col_s6[FIRST*TILE_BITS+:TILE_DIM*TILE_BITS]),

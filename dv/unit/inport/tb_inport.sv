@@ -85,11 +85,11 @@ module tb_inport;
 
   rvr_inport #(
       .RADIX    (RADIX),
-      .BUF_FLITS(BUF_FLITS),
-      .PORT_ID  (PORT_ID)
+      .BUF_FLITS(BUF_FLITS)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .cfg_port_id        (PORT_ID[PORT_BITS-1:0]),
       .rvr_link_up        (link_up),
       .rvr_in_flit_valid  (in_valid),
       .rvr_in_flit_data   (in_data),

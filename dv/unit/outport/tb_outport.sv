@@ -60,8 +60,7 @@ module tb_outport;
   wire [VCS-1:0] out_vc_empty_q;
 
   rvr_outport #(
-      .RADIX  (RADIX),
-      .PORT_ID(1)
+      .RADIX(RADIX)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),

@@ -101,11 +101,11 @@ module tb_adapt #(
   wire [3:0] rte_evt_code_q;
 
   rvr_route #(
-      .RADIX  (RADIX),
-      .PORT_ID(PORT_ID)
+      .RADIX(RADIX)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .cfg_port_id       (PORT_ID[PORT_BITS-1:0]),
       .inp_rte_valid_s1  (inp_rte_valid_s1),
       .inp_rte_hdr_s1    (inp_rte_hdr_s1),
       .inp_rte_reroute_s1(inp_rte_reroute_s1),

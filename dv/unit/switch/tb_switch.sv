@@ -62,13 +62,16 @@ module tb_switch;
       localparam integer COL = t & (TILE_DIM - 1);
       localparam integer FIRST = ROW * TILE_DIM;
 
+      localparam [TILE_BITS-1:0] TILE_ROW = ROW[TILE_BITS-1:0];
+      localparam [TILE_BITS-1:0] TILE_COL = COL[TILE_BITS-1:0];
+
       rvr_tile #(
-          .RADIX(RADIX),
-          .ROW  (ROW),
-          .COL  (COL)
+          .RADIX(RADIX)
       ) u_tile (
           .clk(clk),
           .rst_n(rst_n),
+          .cfg_tile_row(TILE_ROW),
+          .cfg_tile_col(TILE_COL),
           .inp_row_valid_s6(row_valid[FIRST+:TILE_DIM]),
           .inp_row_data_s6(row_data[FIRST*FLIT_BITS+:TILE_DIM*FLIT_BITS]),
           .inp_row_col_s6(row_col[FIRST*TILE_BITS+:TILE_DIM*TILE_BITS]),
