@@ -494,17 +494,18 @@ build, and the link model self-test. The RADIX 64 build runs outside CI:
 throughput`` takes the figure. A run passes when it prints ``PASS`` and exits
 with status 0. ``TOP_SEED`` changes the seed. A test named in ``TOP_XFAIL`` in ``dv/top/top.mk`` is a known failure listed in ``doc/known_issues.rst``. It still runs and must print its figures, its failure is reported as a known issue and does not stop ``make test-top``, and a run that crashes before printing them fails as usual.
 
-The RADIX 64 testbench is verilated hierarchically. The units below the port
-and tile modules (the input port's ingress, buffer, lists, re-route and credit
-blocks, the route tables and selection, the output VC allocator and
-transmitter, the pools, the tile allocator and the departure network) are
-listed as hierarchical blocks in ``dv/top/rvr_hier.vlt``. They have the same
-parameters in every port, so each is verilated and compiled once and shared by
-the 64 instances. ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and
-``rvr_tile`` carry ``PORT_ID``, ``ROW`` or ``COL`` and are built 64 times in
-the top-level model. A first attempt that made those four modules the
-hierarchical blocks produced 193 blocks and 1.8 GB of C++, and a flat build grew
-past 5 GB in Verilator before it had written any C++.
+The RADIX 64 testbench is verilated hierarchically. Every input port, output
+port and tile takes its number on tie-off inputs (``cfg_port_id``,
+``cfg_tile_row``, ``cfg_tile_col``) that ``rvr_router`` ties to constants, so
+the 64 instances of each have one parameter set. ``dv/top/rvr_hier.vlt`` makes
+``rvr_inport`` (with its route unit), ``rvr_outport`` and ``rvr_tile``
+hierarchical blocks, each verilated and compiled once. The single instances of
+``rvr_ctrl``, ``rvr_reconf`` and ``rvr_depart`` are blocks too, so that they
+compile in parallel with the rest. ``TOP_JOBS`` sets the build jobs and the
+hierarchical threads, and ``TOP_OPT_r64`` the C++ optimisation (``-O1`` unless
+set). While the numbers were parameters, the build either produced 193 blocks
+and 1.8 GB of C++ or left a top-level model that had not finished verilating
+after 45 minutes.
 
 Measured figures
 ----------------

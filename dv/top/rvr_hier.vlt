@@ -1,18 +1,13 @@
 `verilator_config
 
-// Radix-64 testbench build. These blocks take the same parameters in every port and
-// tile, so each is verilated and compiled once and shared by all 64 instances. The
-// port and tile modules themselves carry a PORT_ID, ROW or COL and would be built 64
-// times over, so they stay in the top-level model.
-hier_block -module "rvr_inport_ingress"
-hier_block -module "rvr_inport_buf"
-hier_block -module "rvr_inport_lists"
-hier_block -module "rvr_inport_reroute"
-hier_block -module "rvr_inport_credit"
-hier_block -module "rvr_route_tables"
-hier_block -module "rvr_route_select"
-hier_block -module "rvr_outport_vcalloc"
-hier_block -module "rvr_outport_xmit"
-hier_block -module "rvr_pool"
-hier_block -module "rvr_tile_alloc"
+// Radix-64 testbench build. Every port and tile has the same parameters and takes its
+// number on tie-off inputs, so each block below is verilated and compiled once and
+// shared by all of its instances. The control plane, reconfiguration controller and
+// departure network have one instance each and are blocks so that they compile in
+// parallel with the rest.
+hier_block -module "rvr_inport"
+hier_block -module "rvr_outport"
+hier_block -module "rvr_tile"
 hier_block -module "rvr_depart"
+hier_block -module "rvr_ctrl"
+hier_block -module "rvr_reconf"

@@ -25,9 +25,12 @@ TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   -CFLAGS -O1 -I$(RTL_DIR)/include -Idv/top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
-# RADIX 64 is verilated hierarchically. The blocks listed in rvr_hier.vlt have the
-# same parameters in all 64 ports and tiles, so each is compiled once.
-TOP_EXTRA_r64 := --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hier.vlt
+# RADIX 64 is verilated hierarchically. Every port and tile takes its number on
+# tie-off inputs, so each block listed in rvr_hier.vlt is compiled once for all its
+# instances. TOP_OPT_r64 is the C++ optimisation of this build alone.
+TOP_OPT_r64 ?= -O1
+TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hier.vlt \
+  -CFLAGS $(TOP_OPT_r64)
 
 # tests of rvr_tb_tests_ctrl.svh
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
