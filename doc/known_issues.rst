@@ -47,7 +47,7 @@ Unmet targets and checks
    * - adaptive-routing target
      - ``top-run-r4-adaptive`` prints that UGAL delivers 95.5% of the offered 0.5 (target 75%, 48.6% of it non-minimal) and minimal adaptive mode 50.0%. The scoreboard reports 16 source decisions near the end of the UGAL phase that went non-minimal where its occupancy window gives both costs as zero, so the run is a known failure until that is attributed. The radix-16 run (``make adaptive``) result is in ``doc/verification.rst``. ``make adaptive-r64`` has not been run.
    * - radix-64 top-level simulation
-     - The radix-64 testbench is verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilate and compile, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes and was stopped at 5.5 GB on a machine whose memory was exhausted by other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore not run, and the best throughput figure is the radix-16 one in the README. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let those four modules become shared hierarchical blocks.
+     - The port and tile numbers are tie-off inputs now, so ``dv/top/rvr_hier.vlt`` builds ``rvr_inport``, ``rvr_outport`` and ``rvr_tile`` once each as hierarchical blocks. The one build tried (``make build/top/r64/Vrvr_tb_top`` with ``TOP_JOBS=3``) verilated and compiled five of its six blocks, and was stopped after 25 minutes because the shared machine had run out of memory. By then ``rvr_depart`` was still compiling, and the top-level model had been verilating for 13 minutes and held 4.2 GB (5.6 GB for the whole build). The smoke test (``make top-r64``), the throughput figure (``make throughput``), ``make reconfig-r64`` and ``make adaptive-r64`` have therefore not run, and the best throughput figure is the radix-16 one in the README. The build options (fewer jobs, ``TOP_OPT_r64=-O0``, output splitting) have not been compared.
    * - make synth
      - Only the control plane has finished at radix 64 (``make synth-rvr_ctrl``, 72,054 cells, worst setup slack +772 ps at the slow corner), and the route lookup alone meets timing with +905 ps. The tile allocator alone misses by 607 ps (head target row to pool pop, about 48 cells). The pipelining described in ``doc/timing.rst`` is not built, and a second attempt has not been made. The tile, output port, input port and departure network did not finish (ABC mapping past 90 minutes, or stopped for lack of memory on a shared machine), so their timing at 450 MHz is not known. Synthesis ran before adaptive selection, the reconfiguration controller and the per-port counters were merged, so none of them is timed.
    * - make pnr and the gate-level reset check

@@ -507,6 +507,29 @@ set). While the numbers were parameters, the build either produced 193 blocks
 and 1.8 GB of C++ or left a top-level model that had not finished verilating
 after 45 minutes.
 
+.. list-table:: RADIX 64 testbench build
+   :header-rows: 1
+   :widths: 28 18 20 18 16
+
+   * - make target and settings
+     - wall time
+     - processor time
+     - peak memory
+     - result
+   * - ``make BUILD=build TOP_JOBS=3 build/top/r64/Vrvr_tb_top``, ``-O1``
+     - 25.2 minutes
+     - 30.1 minutes (1,556 s user, 252 s system)
+     - 4.2 GB in one process, 5.6 GB for the build
+     - stopped, not finished
+
+In that build the blocks of the ports, tiles, control plane and
+reconfiguration controller were verilated and compiled within about 12
+minutes. The departure network block was still compiling when the build was
+stopped, and the verilation of the top-level model had run for 13 minutes and
+held 4.2 GB, while the first Verilator process held another 1.2 GB waiting for
+it. The machine was shared with other builds and had no free memory for the
+last ten minutes, so the wall time is not a measure of the build alone.
+
 Measured figures
 ----------------
 
@@ -552,6 +575,12 @@ Results
 
 The runs below used seed 1 on the RTL of this tree, in the CI run recorded
 under CI run time, unless noted.
+
+The port and tile numbers became tie-off inputs after that CI run. On that
+change ``make lint`` (r4, r16, r64), ``make elab`` (r4, r16, r64),
+``test-route``, ``test-outport``, ``test-inport`` and ``test-switch-quick``
+were run again and pass. The top-level runs at RADIX 4 and 16 were not run
+again on it.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -651,7 +680,7 @@ Known issues
    * - issue
      - reason
    * - RADIX 64 figures not measured
-     - the Verilator build of the RADIX 64 testbench did not finish: its C++ compile ran out of memory at three jobs and had not completed after 25 minutes, so ``make throughput`` and ``top-run-r64-basic`` have no result yet
+     - the hierarchical build of the RADIX 64 testbench did not finish (see RADIX 64 testbench build above), so ``make throughput``, ``top-run-r64-basic``, ``make reconfig-r64`` and ``make adaptive-r64`` have no result yet
    * - new tests not simulated
      - the tests of ``rvr_tb_tests_ctrl.svh`` and the new ``reconfig`` checks pass Verilator lint but have not been run, because the testbench build did not finish on the shared machine; they are listed in ``TOP_XFAIL`` because the RTL of this tree lacks the registers they use
    * - reconfiguration stall limit

@@ -28,7 +28,7 @@ tiles. The control port is AXI4-Lite.
 
 Built and tested in this release:
 
-- 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated)
+- 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated yet)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
 - adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
@@ -47,7 +47,7 @@ Not in this release: the next router's side of the class 0 remap fence, the rout
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 11 cycles | `make latency` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench has not finished building here) | `make throughput` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench build was stopped unfinished after 25 minutes and 5.6 GB, see `doc/verification.rst`) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.9% | `make throughput-r16` |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 95.5%, minimal adaptive 50.0%; the scoreboard disagrees with some UGAL decisions and radix 16 stops on that before its figure (known issue) | `make test-top` (adaptive), `make adaptive` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | radix 16: no loss (120 packets whose only route was disabled, all counted as `DROP_DISABLED`), longest input stall 791 cycles, missed | `make test-top` (reconfig) |
@@ -91,6 +91,7 @@ package rumur), `make latency`, `make throughput` and `make top-r64`
 (OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
 `syn/config.mk` and `syn/constraint.sdc`). The radix-64 testbench is built
-hierarchically (`dv/top/rvr_hier.vlt`), and it stays outside CI because its
-build alone takes longer than the CI time allows on two cores. The test plan and results are in
+hierarchically (`dv/top/rvr_hier.vlt`), with each port and tile module compiled
+once. It stays outside CI because its build alone used 30 minutes of processor
+time and 5.6 GB without finishing. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
