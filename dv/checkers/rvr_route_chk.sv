@@ -347,6 +347,4 @@ module rvr_route_chk #(
 
 endmodule
 
-bind rvr_route rvr_route_chk #(
-    .RADIX(RADIX)
-) u_rvr_route_chk (.*);
+bind rvr_route rvr_route_chk #(.RADIX(RADIX)) u_rvr_route_chk (.*);

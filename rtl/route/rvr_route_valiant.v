@@ -90,8 +90,8 @@ module rvr_route_valiant #(
   // LFSR reset value stays a constant when the port is synthesized alone.
   assign rte_pf_group = rte_lfsr_q[GROUP_IDX_BITS-1:0] ^
       {{(GROUP_IDX_BITS - PORT_BITS) {1'b0}}, cfg_port_id};
-  assign rte_pf_bank  = rte_active;
-  assign rte_pf_read  = rte_init_done_q && !rte_lkp_active_busy && (rte_pf_group != cfg_own_group);
+  assign rte_pf_bank = rte_active;
+  assign rte_pf_read = rte_init_done_q && !rte_lkp_active_busy && (rte_pf_group != cfg_own_group);
 
   // prefetch capture, cleared when the active bank changes
   reg rte_active_q;
