@@ -521,6 +521,11 @@ after 45 minutes.
      - 30.1 minutes (1,556 s user, 252 s system)
      - 4.2 GB in one process, 5.6 GB for the build
      - stopped, not finished
+   * - the same with ``TOP_JOBS=2``
+     - 10.8 minutes
+     - not recorded
+     - 3.5 GB for the build
+     - stopped while ``rvr_depart`` compiled, before the top-level model
 
 In that build the blocks of the ports, tiles, control plane and
 reconfiguration controller were verilated and compiled within about 12
@@ -528,7 +533,10 @@ minutes. The departure network block was still compiling when the build was
 stopped, and the verilation of the top-level model had run for 13 minutes and
 held 4.2 GB, while the first Verilator process held another 1.2 GB waiting for
 it. The machine was shared with other builds and had no free memory for the
-last ten minutes, so the wall time is not a measure of the build alone.
+last ten minutes, so the wall time is not a measure of the build alone. The
+second build had compiled the same five blocks after 11 minutes. Its processor
+time was lost, because stopping the Verilator process cut off the accounting
+of its children.
 
 Measured figures
 ----------------
