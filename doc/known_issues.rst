@@ -42,7 +42,7 @@ Unmet targets and checks
    * - adaptive-routing target
      - ``top-run-r4-adaptive`` passes: UGAL delivers 93.1% of the offered 0.5 (target 75%, 46.9% of it non-minimal) and minimal adaptive mode 50.0%. The non-minimal decisions that the scoreboard used to reject were correct. The model took the credits at the pins for the router's counters, while the router takes a packet's credits before its header shows and a credit message after the pins show it (see the occupancy window below). The radix-16 run (``make adaptive``) has not been run with the corrected model, so ``adaptive`` stays in ``TOP_XFAIL``. ``make adaptive-r64`` has not been run.
    * - radix-64 top-level simulation
-     - The radix-64 testbench is verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilate and compile, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes and was stopped at 5.5 GB on a machine whose memory was exhausted by other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore not run, and the best throughput figure is the radix-16 one in the README. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let those four modules become shared hierarchical blocks.
+     - The port and tile numbers are tie-off inputs now, so ``dv/top/rvr_hier.vlt`` builds ``rvr_inport``, ``rvr_outport`` and ``rvr_tile`` once each as hierarchical blocks. The one build tried (``make build/top/r64/Vrvr_tb_top`` with ``TOP_JOBS=3``) verilated and compiled five of its six blocks, and was stopped after 25 minutes because the shared machine had run out of memory. By then ``rvr_depart`` was still compiling, and the top-level model had been verilating for 13 minutes and held 4.2 GB (5.6 GB for the whole build). The smoke test (``make top-r64``), the throughput figure (``make throughput``), ``make reconfig-r64`` and ``make adaptive-r64`` have therefore not run, and the best throughput figure is the radix-16 one in the README. The build options (fewer jobs, ``TOP_OPT_r64=-O0``, output splitting) have not been compared.
    * - make synth
      - At radix 64 the tile (``make synth-rvr_tile``, +70 ps setup), the control plane with its counters (``make synth-rvr_ctrl``, +830 ps), the row allocator alone (``make synth-rvr_tile_alloc``, +414 ps, was −607 ps before its two-cycle split) and the route lookup with adaptive selection alone (``make synth-rvr_route``, +303 ps) meet setup at the slow corner after synthesis. The tile's hold slack is −6 ps at the fast corner on a row-bus input into a register-file macro, which is left to hold repair in layout. The whole input port, the output port, the departure network and the reconfiguration controller have no figure from this release, so their timing at 450 MHz is not known. The input port run was stopped for lack of memory on a shared machine, and the others were not run in the time available. The figures in ``doc/timing.rst`` are after synthesis only, with ideal clocks.
    * - make pnr and the gate-level reset check

@@ -502,17 +502,49 @@ build, and the link model self-test. The RADIX 64 build runs outside CI:
 throughput`` takes the figure. A run passes when it prints ``PASS`` and exits
 with status 0. ``TOP_SEED`` changes the seed. A test named in ``TOP_XFAIL`` in ``dv/top/top.mk`` is a known failure listed in ``doc/known_issues.rst``. It still runs and must print its figures, its failure is reported as a known issue and does not stop ``make test-top``, and a run that crashes before printing them fails as usual.
 
-The RADIX 64 testbench is verilated hierarchically. The units below the port
-and tile modules (the input port's ingress, buffer, lists, re-route and credit
-blocks, the route tables and selection, the output VC allocator and
-transmitter, the pools, the tile allocator and the departure network) are
-listed as hierarchical blocks in ``dv/top/rvr_hier.vlt``. They have the same
-parameters in every port, so each is verilated and compiled once and shared by
-the 64 instances. ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and
-``rvr_tile`` carry ``PORT_ID``, ``ROW`` or ``COL`` and are built 64 times in
-the top-level model. A first attempt that made those four modules the
-hierarchical blocks produced 193 blocks and 1.8 GB of C++, and a flat build grew
-past 5 GB in Verilator before it had written any C++.
+The RADIX 64 testbench is verilated hierarchically. Every input port, output
+port and tile takes its number on tie-off inputs (``cfg_port_id``,
+``cfg_tile_row``, ``cfg_tile_col``) that ``rvr_router`` ties to constants, so
+the 64 instances of each have one parameter set. ``dv/top/rvr_hier.vlt`` makes
+``rvr_inport`` (with its route unit), ``rvr_outport`` and ``rvr_tile``
+hierarchical blocks, each verilated and compiled once. The single instances of
+``rvr_ctrl``, ``rvr_reconf`` and ``rvr_depart`` are blocks too, so that they
+compile in parallel with the rest. ``TOP_JOBS`` sets the build jobs and the
+hierarchical threads, and ``TOP_OPT_r64`` the C++ optimisation (``-O1`` unless
+set). While the numbers were parameters, the build either produced 193 blocks
+and 1.8 GB of C++ or left a top-level model that had not finished verilating
+after 45 minutes.
+
+.. list-table:: RADIX 64 testbench build
+   :header-rows: 1
+   :widths: 28 18 20 18 16
+
+   * - make target and settings
+     - wall time
+     - processor time
+     - peak memory
+     - result
+   * - ``make BUILD=build TOP_JOBS=3 build/top/r64/Vrvr_tb_top``, ``-O1``
+     - 25.2 minutes
+     - 30.1 minutes (1,556 s user, 252 s system)
+     - 4.2 GB in one process, 5.6 GB for the build
+     - stopped, not finished
+   * - the same with ``TOP_JOBS=2``
+     - 10.8 minutes
+     - not recorded
+     - 3.5 GB for the build
+     - stopped while ``rvr_depart`` compiled, before the top-level model
+
+In that build the blocks of the ports, tiles, control plane and
+reconfiguration controller were verilated and compiled within about 12
+minutes. The departure network block was still compiling when the build was
+stopped, and the verilation of the top-level model had run for 13 minutes and
+held 4.2 GB, while the first Verilator process held another 1.2 GB waiting for
+it. The machine was shared with other builds and had no free memory for the
+last ten minutes, so the wall time is not a measure of the build alone. The
+second build had compiled the same five blocks after 11 minutes. Its processor
+time was lost, because stopping the Verilator process cut off the accounting
+of its children.
 
 Measured figures
 ----------------
@@ -559,6 +591,12 @@ Results
 
 The runs below used seed 1 on the RTL of this tree, in the CI run recorded
 under CI run time, unless noted.
+
+The port and tile numbers became tie-off inputs after that CI run. On that
+change ``make lint`` (r4, r16, r64), ``make elab`` (r4, r16, r64),
+``test-route``, ``test-outport``, ``test-inport`` and ``test-switch-quick``
+were run again and pass. The top-level runs at RADIX 4 and 16 were not run
+again on it.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -666,7 +704,7 @@ Known issues
    * - issue
      - reason
    * - RADIX 64 figures not measured
-     - the Verilator build of the RADIX 64 testbench did not finish: its C++ compile ran out of memory at three jobs and had not completed after 25 minutes, so ``make throughput`` and ``top-run-r64-basic`` have no result yet
+     - the hierarchical build of the RADIX 64 testbench did not finish (see RADIX 64 testbench build above), so ``make throughput``, ``top-run-r64-basic``, ``make reconfig-r64`` and ``make adaptive-r64`` have no result yet
    * - new tests not simulated
      - the tests of ``rvr_tb_tests_ctrl.svh`` and the new ``reconfig`` checks pass Verilator lint but have not been run, because the testbench build did not finish on the shared machine; they are listed in ``TOP_XFAIL`` because the RTL of this tree lacks the registers they use
    * - cover points are listed, not collected
