@@ -715,6 +715,26 @@ module tb_route #(
     drain();
   endtask
 
+  // A read issued in the cycle right after a write of the same entry must return
+  // the new entry, in every table and bank.
+  task automatic write_then_read(bit bank);
+    for (int i = 0; i < 16; i++) begin
+      int index = groups[i%8];
+      write_entry(SEL_GROUP, bank, index, random_group_entry());
+      tick();
+      read_entry(SEL_GROUP, bank, index);
+      tick();
+      write_entry(SEL_ROUTER, bank, i, {16'd0, random_router_entry()});
+      tick();
+      read_entry(SEL_ROUTER, bank, i);
+      tick();
+      write_entry(SEL_TERMINAL, bank, 31 - i, {37'd0, 7'($urandom)});
+      tick();
+      read_entry(SEL_TERMINAL, bank, 31 - i);
+      tick();
+    end
+  endtask
+
   // every table kind written through the broadcast and read back, back to back
   task automatic test_tables();
     $display("test tables");
@@ -739,18 +759,7 @@ module tb_route #(
       read_entry(SEL_TERMINAL, 1, r);
       tick();
     end
-    // a write followed at once by a read of the same entry
-    for (int i = 0; i < 16; i++) begin
-      int index = groups[i%8];
-      write_entry(SEL_GROUP, 1, index, random_group_entry());
-      tick();
-      read_entry(SEL_GROUP, 1, index);
-      tick();
-      write_entry(SEL_ROUTER, 1, i, {16'd0, random_router_entry()});
-      tick();
-      read_entry(SEL_ROUTER, 1, i);
-      tick();
-    end
+    write_then_read(1);
     bank_close(1);
     tick();
     bank_commit();
@@ -758,6 +767,7 @@ module tb_route #(
     bank_open(0);
     tick();
     program_bank(0);
+    write_then_read(0);
     bank_close(0);
     tick();
     drain();
