@@ -884,9 +884,12 @@ A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
    queue e is in progress (``out_ql_busy`` low for e), which means the last
    tail on VC a for this level has been picked. It counts the cycles of the
    wait in ``rcf_wait_q``.
-3. Swap. In one edge the controller writes entry e of the port's map to b
-   and drops the hold. For class 0 it also sets the output's fence for level
-   l with fence VC a. The next header of queue e is granted on VC b.
+3. Swap. In one edge the controller writes entry e of the port's map to b.
+   For class 0 it also sets the output's fence for level l with fence VC a.
+   The hold stays up for one more cycle and drops on the next edge, because
+   ``PORT_VC_MAP`` is registered once more in ``rvr_ctrl`` and the output
+   would still grant on VC a in the cycle after the map write. The next
+   header of queue e is granted on VC b.
 4. Fence (class 0 only). Every class 0 header of level l that the output
    grants on VC b while the fence is set leaves with routing-word bit 25 set
    and bits 29:26 equal to a. The fence clears once VC a has drained: the
@@ -954,10 +957,13 @@ Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rcf_wait_q`` holds the number of held cycles so far and counts every cycle
-of step 2. When it reaches the bound (the ``QUIESCE_BOUND`` register, taken
-as 256 when it holds more and as 2 when it holds less, because the
-controller needs two cycles to see the queue idle), the controller drops the
-hold and leaves the map and the fence of that port as they were. An abort
+of step 2. A swap is started only while the wait is below the bound, so the
+cycle after the swap still fits in it (the ``QUIESCE_BOUND`` register, taken
+as 256 when it holds more and as 3 when it holds less, because the
+controller needs two cycles to see the queue idle and one for the map
+write). When the wait reaches the bound without a swap, the controller drops
+the hold and leaves the map and the fence of that port as they were. A held
+port is therefore held for at most the bound, on a swap and on an abort. An abort
 can only happen before the swap. Nothing else was changed
 before the swap, so this restores the port exactly. It then sets status code
 ``ABORT`` with the port number, sets ``IRQ_STATUS`` bit 3 and ends the
@@ -1120,8 +1126,9 @@ Controller interfaces
      - 1 each
      - interrupt events (one cycle)
 
-The hold, the fence start and the map write are registered, and the swap
-drives all three from one state transition. The output registers nothing on
+The hold, the fence start and the map write are registered. The swap
+drives the fence start and the map write from one state transition and
+drops the hold on the next edge. The output registers nothing on
 the hold path, so the hold acts in the cycle after the controller raises it,
 and the controller checks ``out_ql_busy`` from its second held cycle, after
 any grant made in the cycle before the hold has shown up as busy.
@@ -1139,7 +1146,7 @@ any grant made in the cycle before the hold has shown up as busy.
      - raise the hold for the current port, clear ``rcf_wait_q``
      - ``QUIESCE``
    * - ``QUIESCE``
-     - count; swap when the queue is idle
+     - count; swap when the queue is idle, then hold one more cycle
      - ``GAP`` after the swap, ``IDLE`` on abort or when the list is done
    * - ``GAP``
      - no hold for ``RCF_GAP`` cycles

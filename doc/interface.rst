@@ -1005,14 +1005,21 @@ remap command to ``RCF_CMD`` with the map entry ``e = class*3 + level`` and
 the new VC b. The router visits the ports of the list in ascending order. At
 each port it stops granting new packets of that (class, level), waits until
 the packet in progress on the old VC a has sent its tail, then writes entry
-e of ``PORT_VC_MAP`` to b and lets the level go again on b. The wait is the
-quiesce. It is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two
-ports the router leaves 16 cycles without a hold. When the list is done,
+e of ``PORT_VC_MAP`` to b and lets the level go again on b one cycle later,
+once the new entry is in force at the output. No header of the level is
+granted between the stop and that cycle, so no header of the level leaves on
+a after the swap. The held time is the quiesce, including that last cycle. It
+is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two ports the
+router leaves 16 cycles without a hold. When the list is done,
 ``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
-set. A bound below 2 acts as 2, because the router needs two cycles to see
-that the level has no packet in progress.
+set. A bound below 3 acts as 3, because the router needs two cycles to see
+that the level has no packet in progress and one more to put the new entry
+in force.
 
-When the quiesce of a port reaches the bound, the remap is aborted. That
+When the swap cannot be finished within the bound, the remap is aborted. This
+happens when the level still has a packet in progress in the last cycle in
+which the swap would fit, so with a bound of 40 the port is held for 40
+cycles at most, whether it swaps or aborts. That
 port's map and fence stay exactly as they were, ports earlier in the list
 keep the new VC, and later ports are not visited. ``RCF_STATUS`` reads
 ``ABORT`` with the port, ``RCF_DONE`` lists the ports that swapped, and

@@ -1,5 +1,5 @@
 // Bound checker of the reconfiguration controller: quiesce bound, one held output,
-// swap only at the end of a hold, and a gap between the holds of one walk
+// swap inside a hold, and a gap between the holds of one walk
 module rvr_reconf_chk #(
     parameter int RADIX = 64
 ) (
@@ -46,10 +46,13 @@ module rvr_reconf_chk #(
   a_hold_needs_busy :
   assert property (@(posedge clk) disable iff (!rst_n) holding |-> rcf_busy_q);
 
-  // a map swap ends the hold of the port it names
-  a_swap_after_hold :
+  // the hold of the swapped port stays up while its map is written and ends after it
+  a_hold_through_swap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcf_map_wr_valid_q |-> !holding && ($past(rcf_hold_q) == (RADIX'(1) << rcf_map_wr_port_q)));
+      rcf_map_wr_valid_q |-> rcf_hold_q == (RADIX'(1) << rcf_map_wr_port_q));
+
+  a_release_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rcf_map_wr_valid_q) |-> !holding);
 
   a_fence_with_swap :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -119,9 +119,11 @@ module rvr_fv_reconf #(
     if (rst_n) begin
       assert ((|rcf_hold_q) == ((state == ST_HOLD) || (state == ST_QUIESCE)));
       if (state == ST_HOLD) assert (held_q == {HELD_BITS{1'b0}});
+      if (dut.rcf_swapped_q) assert (state == ST_QUIESCE);
       if (state == ST_QUIESCE) begin
         assert (wait_count >= 9'd2 && wait_count <= 9'd256);
-        assert (held_q == {1'b0, wait_count} - 1'b1);
+        assert (held_q == {1'b0, wait_count} - 1'b1 + {9'd0, dut.rcf_swapped_q});
+        if (dut.rcf_swapped_q) assert (wait_count < 9'd256);
       end
     end
   end

@@ -62,7 +62,8 @@ module rvr_reconf #(
   localparam integer WAIT_BITS = 9;
   localparam integer GAP_BITS = 5;
   localparam [WAIT_BITS-1:0] WAIT_MAX = QUIESCE_MAX[WAIT_BITS-1:0];
-  localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd2;
+  localparam [WAIT_BITS-1:0] WAIT_START = 9'd2;
+  localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd3;
   localparam [GAP_BITS-1:0] GAP_CYCLES = RCF_GAP[GAP_BITS-1:0];
   localparam [VC_BITS-1:0] VC_LIMIT = VCS[VC_BITS-1:0];
   localparam [3:0] ENTRY_LIMIT = MAP_ENTRIES[3:0];
@@ -84,6 +85,7 @@ module rvr_reconf #(
   reg [PORT_BITS-1:0] rcf_port_q;
   reg [VC_BITS-1:0] rcf_vc_q;
   reg [WAIT_BITS-1:0] rcf_wait_q;
+  reg rcf_swapped_q;
   reg [GAP_BITS-1:0] rcf_gap_q;
   reg [RCF_CODE_BITS-1:0] rcf_code_q;
   reg [PORT_BITS-1:0] rcf_code_port_q;
@@ -272,8 +274,13 @@ module rvr_reconf #(
       end
     end
   end
-  wire swap = (rcf_state_q == ST_QUIESCE) && !queue_busy;
-  wire abort = (rcf_state_q == ST_QUIESCE) && queue_busy && (rcf_wait_q >= bound);
+  // The hold stays up for one cycle after the swap, until the new map has reached the
+  // output, because a grant in that cycle would still take the old VC. A swap is
+  // therefore only started while the hold can last one more cycle within the bound.
+  wire checking = (rcf_state_q == ST_QUIESCE) && !rcf_swapped_q;
+  wire swap = checking && !queue_busy && (rcf_wait_q < bound);
+  wire abort = checking && (rcf_wait_q >= bound);
+  wire release_hold = abort || rcf_swapped_q;
   wire [RADIX-1:0] port_bit = {{(RADIX - 1) {1'b0}}, 1'b1} << rcf_port_q;
   wire [RADIX-1:0] todo_left = rcf_todo_q & ~port_bit;
   wire [VC_BITS-1:0] old_vc = cfg_vc_map_q[rcf_port_q*MAP_BITS+rcf_entry_q*VC_BITS+:VC_BITS];
@@ -290,6 +297,7 @@ module rvr_reconf #(
       rcf_entry_q <= 4'd0;
       rcf_vc_q <= {VC_BITS{1'b0}};
       rcf_wait_q <= {WAIT_BITS{1'b0}};
+      rcf_swapped_q <= 1'b0;
       rcf_gap_q <= {GAP_BITS{1'b0}};
       rcf_hold_q <= {RADIX{1'b0}};
     end else begin
@@ -316,13 +324,14 @@ module rvr_reconf #(
         end
         ST_HOLD: begin
           rcf_state_q <= ST_QUIESCE;
-          rcf_wait_q  <= WAIT_MIN;
+          rcf_wait_q  <= WAIT_START;
         end
         default: begin
-          if (swap || abort) begin
+          if (release_hold) begin
             rcf_hold_q <= {RADIX{1'b0}};
+            rcf_swapped_q <= 1'b0;
             rcf_todo_q <= todo_left;
-            if (swap) rcf_done_q <= rcf_done_q | port_bit;
+            if (rcf_swapped_q) rcf_done_q <= rcf_done_q | port_bit;
             rcf_gap_q <= GAP_CYCLES - 1'b1;
             if (abort || todo_left == {RADIX{1'b0}}) begin
               rcf_state_q <= ST_IDLE;
@@ -330,6 +339,8 @@ module rvr_reconf #(
             end else begin
               rcf_state_q <= ST_GAP;
             end
+          end else if (swap) begin
+            rcf_swapped_q <= 1'b1;
           end else begin
             rcf_wait_q <= rcf_wait_q + 1'b1;
           end
@@ -338,7 +349,7 @@ module rvr_reconf #(
     end
   end
 
-  // swap: map entry, fence start and the end of the hold on one edge
+  // swap: map entry and fence start on one edge, the end of the hold on the next
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcf_map_wr_valid_q <= 1'b0;
@@ -358,7 +369,7 @@ module rvr_reconf #(
   end
 
   // status and interrupts
-  wire walk_done = swap && (todo_left == {RADIX{1'b0}});
+  wire walk_done = rcf_swapped_q && (todo_left == {RADIX{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

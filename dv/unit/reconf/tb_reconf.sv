@@ -296,8 +296,8 @@ module tb_reconf;
       check(listed ? fence[p*3] && fence_vc[p*12+:4] == 4'd0 : !fence[p*3],
             $sformatf("fence of port %0d", p));
     end
-    check(hold_cycles[0] == 2 && hold_cycles[3] == 2, "idle ports held two cycles");
-    check(hold_cycles[2] >= 31 && hold_cycles[2] <= 33, $sformatf(
+    check(hold_cycles[0] == 3 && hold_cycles[3] == 3, "idle ports held three cycles");
+    check(hold_cycles[2] >= 32 && hold_cycles[2] <= 34, $sformatf(
           "busy port held %0d cycles", hold_cycles[2]));
     check(hold_start[2] - hold_end[0] > 16 && hold_start[3] - hold_end[2] > 16,
           "gap between the holds");
@@ -437,7 +437,7 @@ module tb_reconf;
     test_fence_rules();
     test_abort(40, 40);
     test_abort(300, 256);
-    test_abort(0, 2);
+    test_abort(0, 3);
     test_epoch_seen();
     test_port_status();
     test_reset_in_walk();
