@@ -519,6 +519,22 @@ full. An output whose link is down holds no credits and reads 3, and it is
 unusable anyway. The level that a decision uses was computed from the credit
 counters three cycles before the decision's first route cycle.
 
+The counters do not follow the pins exactly. An output takes a packet's
+whole length from its counter when it grants the packet a VC, and the
+counter shows it two cycles before the header appears on ``rvr_out_flit_*``
+(more when other VCs of the port are sending). A credit message is added two
+cycles after it appears on ``rvr_out_crd_*``. For a header on
+``rvr_in_flit_*`` in cycle t, whose first route cycle is t + 1, ``held`` is
+therefore the credits received on the pins up to cycle t - 4, less every
+packet whose header has appeared on the output pins by cycle t, or that
+will appear later but was granted by cycle t - 3. Because a grant is seen
+earlier and a credit later than at the pins, ``held`` can be lower than any
+count that the pins show in the cycles around t. For example, with ``T3`` =
+35, an output that holds 39 credits and sends a 5-flit header in cycle 100
+while a 1-credit message arrives in the same cycle reads 35 at the pins from
+cycle 100 on, but its counter holds 34 in cycles 98 to 101, so a header that
+arrives in cycle 100 sees level 1.
+
 Congestion hints
 ~~~~~~~~~~~~~~~~
 

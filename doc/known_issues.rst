@@ -43,9 +43,9 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r16-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 791 cycles at port 3 against the 256-cycle limit. It loses no packet: 120 of 12,002 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. The likely cause of the stall is the input's re-route rate (first table). The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window, which are not yet attributed to the model or the RTL. The radix-4 run stops at the testbench's error limit on the same kind of report. ``make reconfig-r64`` has not been run.
+     - ``top-run-r16-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 791 cycles at port 3 against the 256-cycle limit. It loses no packet: 120 of 12,002 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. The likely cause of the stall is the input's re-route rate (first table). The scoreboard also reports choices in minimal adaptive mode that are not least-cost by its occupancy window, and the radix-4 run stops at the testbench's error limit on them. They fit the credit counter timing described under the adaptive-routing target below, but none was traced one by one. ``make reconfig-r64`` has not been run.
    * - adaptive-routing target
-     - ``top-run-r4-adaptive`` prints that UGAL delivers 95.5% of the offered 0.5 (target 75%, 48.6% of it non-minimal) and minimal adaptive mode 50.0%. The scoreboard reports 16 source decisions near the end of the UGAL phase that went non-minimal where its occupancy window gives both costs as zero, so the run is a known failure until that is attributed. The radix-16 run (``make adaptive``) result is in ``doc/verification.rst``. ``make adaptive-r64`` has not been run.
+     - ``top-run-r4-adaptive`` prints that UGAL delivers 95.5% of the offered 0.5 (target 75%, 48.6% of it non-minimal) and minimal adaptive mode 50.0%. The scoreboard reports 16 source decisions that went non-minimal where its occupancy window gives both costs as zero. The first one was traced at the pins: the output takes a packet's credits at its VC grant, two cycles before the header is on the pins, and adds a credit message two cycles after it arrives, so its counter can hold less than any count that the pins show around the decision. The interface now states that timing (Adaptive selection, Cost), and the scoreboard has not been changed to follow it, so the run stays a known failure. The radix-16 run (``make adaptive``) result is in ``doc/verification.rst``. ``make adaptive-r64`` has not been run.
    * - radix-64 top-level simulation
      - The radix-64 testbench is verilated hierarchically (``dv/top/rvr_hier.vlt``). Its 13 hierarchical blocks verilate and compile, but the top-level model, which still holds 64 copies of ``rvr_inport``, ``rvr_route``, ``rvr_outport`` and ``rvr_tile``, had not finished verilating after 45 minutes and was stopped at 5.5 GB on a machine whose memory was exhausted by other work. The smoke test (``make top-r64``) and the throughput figure of the requirement (``make throughput``) have therefore not run, and the best throughput figure is the radix-16 one in the README. Turning ``PORT_ID``, ``ROW`` and ``COL`` into tie-off inputs would let those four modules become shared hierarchical blocks.
    * - make synth
