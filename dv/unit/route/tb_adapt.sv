@@ -1090,6 +1090,10 @@ module tb_adapt #(
     default_fabric();
     repeat (3) @(negedge clk);
     rst_n = 1;
+    // the first cycle after reset sees every broadcast, level and hint at its reset value
+    if (b_slot_hint !== '0 || b_occ_bc !== '0 || b_hint_bc !== '0)
+      error("broadcast registers not zero in the first cycle after reset");
+    if (o_occ !== '0 || h_hint !== '0) error("levels or hints not zero in the first cycle after reset");
     repeat (CLEAR_CYCLES + 2) @(negedge clk);
     if (!rte_init_done_q) error("tables not initialised");
 
