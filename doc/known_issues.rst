@@ -102,7 +102,7 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
      - The test expects ``PORT_STATUS`` [27:16] to read zero after reset, while the interface has it follow the VC-empty vector received from the next router live, and it expects ``PORT_PEER`` bit 3 (output idle) to read zero after reset, while an output with no packet is idle. ``reset_regs`` also finds no traffic in flight at its reset point. The specification decides, so the test needs changing, but this has not been done yet.
    * - ``stats_atomic`` (RADIX 4 and 16)
-     - Its end-of-test balance counts every packet both as delivered and as dropped (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). Whether the test's tally or the counters are at fault is not yet known.
+     - Its end-of-test balance reports every delivered packet as counted twice (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). The test clears the source port's counters at its end but not the destination's, so the delivered packets are missing from the in sum and still in the out sum. The counters agree with the pins (RADIX 4, seed 1: 3,839 injected, 395 delivered, 3,444 dropped). The test has not been changed yet.
    * - ``fence_input`` (RADIX 4 and 16)
      - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected.
 
