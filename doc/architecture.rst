@@ -993,7 +993,13 @@ space advertised at the peer, so a map that uses it is refused. A peer that
 held a full VC at link up advertised nothing for it, and a remap to that VC
 is refused until a credit for it comes back. That is conservative, and
 software can retry. A remap on a port whose link is down is refused for the
-same reason.
+same reason. The peer check covers every VC of the map the port would have
+after the remap, not only b, because the next router can drop a VC from its
+reserved set at a later link up and so make an accepted map illegal. The
+same comparison of the current map against ``out_rsv_seen_q`` is shown live
+in ``PORT_RCF`` bit 28, qualified by any bit of ``out_rsv_seen_q`` being set
+so that a port whose link is down or whose advertisement has not started
+reads 0.
 
 ``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
 of their own. A write that moves a class 0 entry is therefore refused while

@@ -197,8 +197,8 @@ whose changes for them are not in this tree (see the known issues).
    * - C10
      - A VC whose reserved space was full at link up gets no advertisement, so a legal remap is refused. A peer that drops a VC from its reserved set at a link up makes an accepted map illegal without an error.
      - medium
-     - The first is accepted as conservative (software retries). The second is not checked and is in the known issues.
-     - ``make test-reconf`` (``PEER``); second part not covered
+     - The first is accepted as conservative (software retries). For the second, the peer check covers every VC of the resulting map and ``PORT_RCF`` bit 28 shows the mismatch; no interrupt, see the known issues.
+     - ``make test-reconf`` (``PEER``, port 1 dropping VC 7)
    * - C11
      - A walk aborts at port k after earlier ports swapped, and undoing them is itself a remap that can time out.
      - medium

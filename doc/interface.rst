@@ -1067,13 +1067,23 @@ the lowest failing port. The checks, in order:
    * - at every listed port, if the fence of a class 0 level l is set with fence VC f: the command does not move level l to a VC other than f, and does not move an entry of another level to f
      - ``FENCE``
      - lowest failing port
-   * - at every listed port, the next router has advertised reserved space for b since the link came up (any reserved credit message for b)
+   * - at every listed port, the next router has advertised reserved space since the link came up (any reserved credit message for the VC) for b and for every other VC that the port's map would use after the remap
      - ``PEER``
      - lowest failing port
 
 A remap to the VC the entry already uses is accepted and changes nothing but
 the walk itself. A port whose link is down has had no advertisement, so a
-remap there is refused with ``PEER``. Maps of such ports are written through
+remap there is refused with ``PEER``. The next router can leave a VC out of
+its reserved set at a later link up, which makes a map that was accepted
+before use a VC with no reserved space there. ``PORT_RCF`` bit 28 then reads
+1, and every remap on that port is refused with ``PEER`` until the map no
+longer uses the VC or a reserved credit for it arrives. For example, if the
+next router of port 5 stops reserving VC 7 while entry 7 of port 5 maps to
+VC 7, bit 28 of port 5 reads 1 from the first reserved credit message after
+link up, a remap of entry 0 on port 5 is refused with ``PEER`` and port 5,
+and a remap that moves entry 7 to an advertised VC of its level is accepted
+and clears the bit. Nothing is raised on an interrupt line, and traffic on
+the VC goes on using shared credits. Maps of such ports are written through
 ``PORT_VC_MAP`` with link enable clear.
 
 Header fence
@@ -1162,7 +1172,7 @@ is still clear on every router. The router does not enforce this.
      - ``PORT_RCF``
      - RO
      - 0x8
-     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up
+     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up, [28] peer miss (the next router has advertised some reserved space since the link came up, but none for a VC that the port's map uses)
 
 .. list-table:: ``RCF_STATUS`` codes
    :header-rows: 1

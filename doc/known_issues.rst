@@ -23,7 +23,7 @@ Features not built
    * - input list rate and re-route rate
      - One input list sends at most one packet every length + 2 cycles, so a single flow runs at length / (length + 2) of the link rate (``single_flow`` below). An input re-routes one waiting packet at a time in about six cycles, which is the likely cause of the long input stalls under port disables (design review C13). The pipelined list head and re-route engine are not in this tree.
    * - reserved space at the peer
-     - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
+     - A map that a later link up makes illegal (the next router drops a VC from its reserved set, design review C10) is now shown in ``PORT_RCF`` bit 28 and refuses every remap of the port with ``PEER`` (``make test-reconf``). Three parts are not built: no interrupt is raised when the bit sets, a next router that advertises no reserved VC at all is not flagged (the bit needs one reserved message to tell an advertised session from a link that is down), and ``PORT_VC_MAP`` writes, which are made with link enable clear, are not checked against the reserved set of ``PORT_DS_POOL``. Traffic on such a VC keeps using shared credits, so a cycle of full shared pools is not excluded. The top-level testbench does not exercise the bit.
    * - epoch presence
      - The epoch-seen flags are set by headers only. A packet of an old epoch that waits in a neighbour for longer than software's wait is missed (design review C9). A flag held while any packet of the epoch is present needs the epoch in the departure notices and a count per input, and is not built.
    * - role change under traffic

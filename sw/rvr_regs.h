@@ -251,6 +251,7 @@
 #define RVR_PRCF_IDLE (1u << 3)
 #define RVR_PRCF_FENCE_VC(v, level) (((v) >> (4 + 4 * (level))) & 0xFu)
 #define RVR_PRCF_RSV_SEEN(v) (((v) >> 16) & 0xFFFu)
+#define RVR_PRCF_PEER_MISS (1u << 28)
 
 /* event codes */
 #define RVR_EVT_DROP_CRC 1u

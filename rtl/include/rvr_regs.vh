@@ -134,6 +134,7 @@ localparam integer PRCF_FENCE_LSB = 0;
 localparam integer PRCF_IDLE_BIT = 3;
 localparam integer PRCF_FENCE_VC_LSB = 4;
 localparam integer PRCF_SEEN_LSB = 16;
+localparam integer PRCF_PEER_MISS_BIT = 28;
 localparam integer QUIESCE_MAX = 256;
 localparam integer RCF_GAP = 16;
 localparam integer HINT_AGE_LSB = 0;

@@ -66,6 +66,7 @@ module rvr_reconf #(
   localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd3;
   localparam [GAP_BITS-1:0] GAP_CYCLES = RCF_GAP[GAP_BITS-1:0];
   localparam [VC_BITS-1:0] VC_LIMIT = VCS[VC_BITS-1:0];
+  localparam [VCS-1:0] VC_ONE = 1;
   localparam [3:0] ENTRY_LIMIT = MAP_ENTRIES[3:0];
   localparam [3:0] PORT_REGION = REG_PORT_BASE[15:12];
   localparam [3:0] ALL_STROBES = 4'hF;
@@ -147,37 +148,46 @@ module rvr_reconf #(
     end
   end
 
-  // Only the changed entry needs checking, because the old map already gives each VC
-  // one level. A VC whose class 0 fence is still set keeps its old level until it has
-  // drained, and a fenced level may only move back onto its fence VC, because the header
-  // can name one fence VC only.
+  // Only the changed entry needs the level check, because the old map already gives
+  // each VC one level. A VC whose class 0 fence is still set keeps its old level until
+  // it has drained, and a fenced level may only move back onto its fence VC, because
+  // the header can name one fence VC only. The peer check covers every VC of the new
+  // map, because the next router can drop a VC from its reserved set at any link up.
   reg [RADIX-1:0] level_fail;
   reg [RADIX-1:0] fence_fail;
   reg [RADIX-1:0] peer_fail;
+  reg [RADIX-1:0] peer_miss;
 
   always @(*) begin : b_checks
     integer p;
     integer e;
     integer l;
     reg [VC_BITS-1:0] fence_vc;
+    reg [VC_BITS-1:0] map_vc;
+    reg [VCS-1:0] used_all;
+    reg [VCS-1:0] used_after;
 
     for (p = 0; p < RADIX; p = p + 1) begin
       level_fail[p] = 1'b0;
       fence_fail[p] = 1'b0;
       peer_fail[p]  = 1'b0;
+      used_all = {VCS{1'b0}};
+      used_after = VC_ONE << cmd_vc;
       for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
+        map_vc = cfg_vc_map_q[p*MAP_BITS+e*VC_BITS+:VC_BITS];
         if (other_level[e] && (cfg_vc_map_q[p*MAP_BITS+e*VC_BITS+:VC_BITS] == cmd_vc))
           level_fail[p] = 1'b1;
+        used_all = used_all | (VC_ONE << map_vc);
+        if (cmd_entry != e[3:0]) used_after = used_after | (VC_ONE << map_vc);
       end
+      peer_miss[p] = |(used_all & ~out_rsv_seen_q[p*VCS+:VCS]);
+      if (|(used_after & ~out_rsv_seen_q[p*VCS+:VCS])) peer_fail[p] = 1'b1;
       for (l = 0; l < FENCES; l = l + 1) begin
         fence_vc = out_fence_vc_q[(p*FENCES+l)*VC_BITS+:VC_BITS];
         if (out_fence_q[p*FENCES+l]) begin
           if ((cmd_entry == l[3:0]) && (cmd_vc != fence_vc)) fence_fail[p] = 1'b1;
           if (other_level[l] && (cmd_vc == fence_vc)) fence_fail[p] = 1'b1;
         end
-      end
-      for (e = 0; e < VCS; e = e + 1) begin
-        if (cmd_vc == e[VC_BITS-1:0]) peer_fail[p] = !out_rsv_seen_q[p*VCS+e];
       end
       level_fail[p] = level_fail[p] && rcf_ports_q[p];
       fence_fail[p] = fence_fail[p] && rcf_ports_q[p];
@@ -435,6 +445,7 @@ module rvr_reconf #(
       rcf_rd_data[PRCF_FENCE_VC_LSB+:FENCES*VC_BITS] =
           out_fence_vc_q[rd_index*FENCES*VC_BITS+:FENCES*VC_BITS];
       rcf_rd_data[PRCF_SEEN_LSB+:VCS] = out_rsv_seen_q[rd_index*VCS+:VCS];
+      rcf_rd_data[PRCF_PEER_MISS_BIT] = peer_miss[rd_index] && (|out_rsv_seen_q[rd_index*VCS+:VCS]);
     end else begin
       case (cfg_bus_rd_addr)
         REG_RCF_CMD[15:2]: rcf_rd_data = 32'd0;

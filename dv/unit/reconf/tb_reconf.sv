@@ -269,7 +269,22 @@ module tb_reconf;
     wr(RCF_CMD, remap(0, 3), 4'hF, SLVERR, "no reserved space for VC 3 at port 2");
     rd_expect(RCF_STATUS, status(0, PEER, 2), "PEER names port 2");
     rsv_seen = '1;
+    // the next router of port 1 dropped VC 7, which entry 7 still uses
+    rsv_seen[1*12+7] = 1'b0;
+    wr(RCF_CMD, remap(0, 3), 4'hF, SLVERR, "map of port 1 keeps VC 7");
+    rd_expect(RCF_STATUS, status(0, PEER, 1), "PEER names port 1");
+    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h1F7F_0000, "PORT_RCF of port 1 flags it");
+    rd_expect(16'h1000 + 16'h40 + 16'h14, 32'h0FFF_0000, "PORT_RCF of port 2");
     check(!rcf_busy_q && rcf_hold_q == 0 && swaps.size() == 0, "refusals start nothing");
+    // moving entry 7 off VC 7 is accepted and clears the flag
+    wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
+    wr(RCF_CMD, remap(7, 10), 4'hF, OKAY, "entry 7 onto VC 10 at port 1");
+    wait_idle();
+    check(vc_map[1*48+7*4+:4] == 4'd10, "entry 7 of port 1 on VC 10");
+    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h0F7F_0000, "flag clear");
+    rsv_seen = '1;
+    vc_map[1*48+:48] = 48'hBA98_7654_3210;
+    tick(20);
   endtask
 
   task automatic test_walk();
@@ -278,7 +293,7 @@ module tb_reconf;
     wr(RCF_PORTS0, 32'hD, 4'hF, OKAY, "ports 0, 2 and 3");
     ql_busy[2*12+0] = 1'b1;
     wr(RCF_CMD, remap(0, 3), 4'hF, OKAY, "remap class 0 level 0 to VC 3");
-    rd_expect(RCF_STATUS, status(1, PEER, 2), "busy, old code kept");
+    rd_expect(RCF_STATUS, status(1, DONE, 1), "busy, old code kept");
     wr(RCF_CMD, remap(1, 4), 4'hF, SLVERR, "second command while busy");
     rd_expect(RCF_STATUS, status(1, BUSY, 0), "BUSY written, busy bit stays");
     // port 2 has a packet in progress for 30 cycles after its hold starts
@@ -400,7 +415,7 @@ module tb_reconf;
     idle = 4'b0010;
     rsv_seen = '0;
     rsv_seen[1*12+:12] = 12'hA5A;
-    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h0A5A_9000 | 32'h5 | 32'h8, "PORT_RCF of port 1");
+    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h1A5A_9000 | 32'h5 | 32'h8, "PORT_RCF of port 1");
     rd_expect(16'h1000 + 16'h14, 32'h0, "PORT_RCF of port 0");
     fence = '0;
     idle = '0;
