@@ -1073,9 +1073,12 @@ the lowest failing port. The checks, in order:
 
 A remap to the VC the entry already uses is accepted and changes nothing but
 the walk itself. A port whose link is down has had no advertisement, so a
-remap there is refused with ``PEER``. The next router can leave a VC out of
-its reserved set at a later link up, which makes a map that was accepted
-before use a VC with no reserved space there. ``PORT_RCF`` bit 28 then reads
+remap there is refused with ``PEER``. Maps of such ports are written through
+``PORT_VC_MAP`` with link enable clear.
+
+The next router can leave a VC out of its reserved set at a later link up,
+which makes a map that was accepted before use a VC with no reserved space
+there. ``PORT_RCF`` bit 28 then reads
 1, and every remap on that port is refused with ``PEER`` until the map no
 longer uses the VC or a reserved credit for it arrives. For example, if the
 next router of port 5 stops reserving VC 7 while entry 7 of port 5 maps to
@@ -1083,8 +1086,7 @@ VC 7, bit 28 of port 5 reads 1 from the first reserved credit message after
 link up, a remap of entry 0 on port 5 is refused with ``PEER`` and port 5,
 and a remap that moves entry 7 to an advertised VC of its level is accepted
 and clears the bit. Nothing is raised on an interrupt line, and traffic on
-the VC goes on using shared credits. Maps of such ports are written through
-``PORT_VC_MAP`` with link enable clear.
+the VC goes on using shared credits.
 
 Header fence
 ~~~~~~~~~~~~
