@@ -77,7 +77,7 @@ about 7 minutes, most of it in the two Verilator builds.
        one output is held at a time; helper invariants tie the ghost count of held cycles to the
        controller's wait counter
      - unbounded, k-induction depth 3
-     - smtbmc yices, about 2.5 min
+     - smtbmc yices, under 5 s (``make formal-reconf-prove``)
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
@@ -195,8 +195,10 @@ contract.
 Not covered
 -----------
 
-* The quiesce bound is not proved. The reconfiguration controller, which owns
-  it, is not built yet, so there is no sby task for it.
+* The quiesce bound is proved on the reconfiguration controller alone, with the
+  output's busy vector as a free input. That no input waits more than 256
+  cycles for a hold rests on that bound and on the microarchitecture, not on
+  a proof of the whole router.
 * The whole-packet property of the output port assumes that the column pools
   keep their contract. The pools themselves (``rvr_pool``, nothing lost or
   duplicated, FIFO order per queue) are not proved.
