@@ -519,6 +519,22 @@ full. An output whose link is down holds no credits and reads 3, and it is
 unusable anyway. The level that a decision uses was computed from the credit
 counters three cycles before the decision's first route cycle.
 
+The counters do not follow the pins exactly. An output takes a packet's
+whole length from its counter when it grants the packet a VC, and the
+counter shows it two cycles before the header appears on ``rvr_out_flit_*``
+(more when other VCs of the port are sending). A credit message is added two
+cycles after it appears on ``rvr_out_crd_*``. For a header on
+``rvr_in_flit_*`` in cycle t, whose first route cycle is t + 1, ``held`` is
+therefore the credits received on the pins up to cycle t - 4, less every
+packet whose header has appeared on the output pins by cycle t, or that
+will appear later but was granted by cycle t - 3. Because a grant is seen
+earlier and a credit later than at the pins, ``held`` can be lower than any
+count that the pins show in the cycles around t. For example, with ``T3`` =
+35, an output that holds 39 credits and sends a 5-flit header in cycle 100
+while a 1-credit message arrives in the same cycle reads 35 at the pins from
+cycle 100 on, but its counter holds 34 in cycles 98 to 101, so a header that
+arrives in cycle 100 sees level 1.
+
 Congestion hints
 ~~~~~~~~~~~~~~~~
 
@@ -1007,14 +1023,21 @@ remap command to ``RCF_CMD`` with the map entry ``e = class*3 + level`` and
 the new VC b. The router visits the ports of the list in ascending order. At
 each port it stops granting new packets of that (class, level), waits until
 the packet in progress on the old VC a has sent its tail, then writes entry
-e of ``PORT_VC_MAP`` to b and lets the level go again on b. The wait is the
-quiesce. It is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two
-ports the router leaves 16 cycles without a hold. When the list is done,
+e of ``PORT_VC_MAP`` to b and lets the level go again on b one cycle later,
+once the new entry is in force at the output. No header of the level is
+granted between the stop and that cycle, so no header of the level leaves on
+a after the swap. The held time is the quiesce, including that last cycle. It
+is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two ports the
+router leaves 16 cycles without a hold. When the list is done,
 ``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
-set. A bound below 2 acts as 2, because the router needs two cycles to see
-that the level has no packet in progress.
+set. A bound below 3 acts as 3, because the router needs two cycles to see
+that the level has no packet in progress and one more to put the new entry
+in force.
 
-When the quiesce of a port reaches the bound, the remap is aborted. That
+When the swap cannot be finished within the bound, the remap is aborted. This
+happens when the level still has a packet in progress in the last cycle in
+which the swap would fit, so with a bound of 40 the port is held for 40
+cycles at most, whether it swaps or aborts. That
 port's map and fence stay exactly as they were, ports earlier in the list
 keep the new VC, and later ports are not visited. ``RCF_STATUS`` reads
 ``ABORT`` with the port, ``RCF_DONE`` lists the ports that swapped, and
@@ -1046,7 +1069,7 @@ the lowest failing port. The checks, in order:
    * - at every listed port, if the fence of a class 0 level l is set with fence VC f: the command does not move level l to a VC other than f, and does not move an entry of another level to f
      - ``FENCE``
      - lowest failing port
-   * - at every listed port, the next router has advertised reserved space for b since the link came up (any reserved credit message for b)
+   * - at every listed port, the next router has advertised reserved space since the link came up (any reserved credit message for the VC) for b and for every other VC that the port's map would use after the remap
      - ``PEER``
      - lowest failing port
 
@@ -1054,6 +1077,18 @@ A remap to the VC the entry already uses is accepted and changes nothing but
 the walk itself. A port whose link is down has had no advertisement, so a
 remap there is refused with ``PEER``. Maps of such ports are written through
 ``PORT_VC_MAP`` with link enable clear.
+
+The next router can leave a VC out of its reserved set at a later link up,
+which makes a map that was accepted before use a VC with no reserved space
+there. ``PORT_RCF`` bit 28 then reads
+1, and every remap on that port is refused with ``PEER`` until the map no
+longer uses the VC or a reserved credit for it arrives. For example, if the
+next router of port 5 stops reserving VC 7 while entry 7 of port 5 maps to
+VC 7, bit 28 of port 5 reads 1 from the first reserved credit message after
+link up, a remap of entry 0 on port 5 is refused with ``PEER`` and port 5,
+and a remap that moves entry 7 to an advertised VC of its level is accepted
+and clears the bit. Nothing is raised on an interrupt line, and traffic on
+the VC goes on using shared credits.
 
 Header fence
 ~~~~~~~~~~~~
@@ -1141,7 +1176,7 @@ is still clear on every router. The router does not enforce this.
      - ``PORT_RCF``
      - RO
      - 0x8
-     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up
+     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up, [28] peer miss (the next router has advertised some reserved space since the link came up, but none for a VC that the port's map uses)
 
 .. list-table:: ``RCF_STATUS`` codes
    :header-rows: 1

@@ -16,7 +16,7 @@ Features not built
    * - feature
      - state
    * - reserved space at the peer
-     - A remap is checked against the VCs for which the next router has sent a reserved credit since link up. A map that was legal becomes illegal without any report when the next router drops a VC from its reserved set at a later link up (design review C10).
+     - A map that a later link up makes illegal (the next router drops a VC from its reserved set, design review C10) is now shown in ``PORT_RCF`` bit 28 and refuses every remap of the port with ``PEER`` (``make test-reconf``). Three parts are not built: no interrupt is raised when the bit sets, a next router that advertises no reserved VC at all is not flagged (the bit needs one reserved message to tell an advertised session from a link that is down), and ``PORT_VC_MAP`` writes, which are made with link enable clear, are not checked against the reserved set of ``PORT_DS_POOL``. Traffic on such a VC keeps using shared credits, so a cycle of full shared pools is not excluded. The top-level testbench does not exercise the bit.
    * - epoch presence
      - The epoch-seen flags are set by headers only. A packet of an old epoch that waits in a neighbour for longer than software's wait is missed (design review C9). A flag held while any packet of the epoch is present needs the epoch in the departure notices and a count per input, and is not built.
    * - role change under traffic
@@ -95,7 +95,7 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
      - The test expects ``PORT_STATUS`` [27:16] to read zero after reset, while the interface has it follow the VC-empty vector received from the next router live, and it expects ``PORT_PEER`` bit 3 (output idle) to read zero after reset, while an output with no packet is idle. ``reset_regs`` also finds no traffic in flight at its reset point. The specification decides, so the test needs changing, but this has not been done yet.
    * - ``stats_atomic`` (RADIX 4 and 16)
-     - Its end-of-test balance counts every packet both as delivered and as dropped (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). Whether the test's tally or the counters are at fault is not yet known.
+     - Its end-of-test balance reports every delivered packet as counted twice (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). The test clears the source port's counters at its end but not the destination's, so the delivered packets are missing from the in sum and still in the out sum. The counters agree with the pins (RADIX 4, seed 1: 3,839 injected, 395 delivered, 3,444 dropped). The test has not been changed yet.
    * - ``fence_input`` (RADIX 4 and 16)
      - The input fence is built and ``make test-inport`` (``remap_fence``) passes. At RADIX 4 the top-level test reports the fenced packet of rounds 0 and 2 as never left. The test releases the held credits and then waits for an idle router, which it finds at once because no flit has moved for 64 cycles, and the next round holds the credits again before any has come back. Pin traces show each fenced packet leaving after the older packets of its fence VC (round 0 at cycle 3,076, after the older packets at 3,030 and later). In round 0 the link model also sent the later VC 0 header before the fenced header, and the specification then makes the fenced packet wait for that one too. The test needs changing. RADIX 16 not run (see input port at RADIX 16).
 
@@ -140,5 +140,3 @@ Model and testbench limits
      - Every route unit takes every input's 32-bit hint vector and every output's 8-bit occupancy, 2,560 bits at radix 64. Its effect on layout has not been looked at.
    * - hint sample point
      - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
-   * - table read after write
-     - A table read issued on the cycle after a table write to the same entry could return the old entry. The AXI path cannot issue them that close, so this has not been seen.
