@@ -16,6 +16,13 @@ SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
+# Verilator's C++ compile goes through ccache when it is installed, with its store
+# under build/ so that CI needs nothing outside the clone. A mutant copy of the RTL
+# then recompiles only the model files that its changed line reaches, and every build
+# after the first takes the Verilator runtime from the store.
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
 # shipped builds
 RADIX_r4 := 4
 BUF_FLITS_r4 := 128
