@@ -16,6 +16,13 @@ SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
+# Job counts follow the machine. Each Verilator build compiles its C++ with VL_JOBS
+# processes, and only one on a machine of two cores, where make -j2 already runs a
+# job per core. The top-level builds lie on the critical path and take TOP_JOBS.
+NPROC := $(shell nproc)
+VL_JOBS ?= $(if $(filter 1 2,$(NPROC)),1,2)
+TOP_JOBS ?= $(if $(filter 1 2,$(NPROC)),1,3)
+
 # Verilator's C++ compile goes through ccache when it is installed, with its store
 # under build/ so that CI needs nothing outside the clone. A mutant copy of the RTL
 # then recompiles only the model files that its changed line reaches, and every build
@@ -47,11 +54,11 @@ help:
 	@echo "CI:      ci lint elab test mutants-ci"
 	@echo "others:  model mutants lint-r64-full synth pnr clean"
 
-# CI runs every check in one make, so that the long builds overlap, with one job per
-# core. The mutant rows run beside it on their own copies of the RTL.
-CI_JOBS ?= $(shell nproc)
+# CI runs every check in one make with one job per core, so that the long builds
+# overlap. Each mutant row of CI is a job of that make on its own copy of the RTL.
+CI_JOBS ?= $(NPROC)
 ci:
-	$(MAKE) -k -j$(CI_JOBS) test formal lint elab mutants-ci MUTANT_JOBS=$(CI_JOBS)
+	$(MAKE) -k -j$(CI_JOBS) test formal lint elab mutants-ci
 
 # The radix-64 build is too large for Verilator and Yosys to read whole within the CI
 # time (Verilator lint alone takes about 11 minutes). These checks therefore read its
@@ -143,8 +150,19 @@ MUTANT_JOBS ?= 4
 mutants:
 	MUTANT_BUILD=$(abspath $(BUILD))/mutants dv/mutants/run.sh --jobs $(MUTANT_JOBS)
 
-mutants-ci:
-	MUTANT_BUILD=$(abspath $(BUILD))/mutants dv/mutants/run.sh --ci --jobs $(MUTANT_JOBS)
+MUTANT_OUT = $(abspath $(BUILD))/mutants
+MUTANT_CI_ROWS := $(shell awk -F'\t' '$$9 == "ci" {print $$1}' dv/mutants/mutants.tsv)
+
+mutants-ci: $(MUTANT_CI_ROWS:%=mutant-%)
+	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --summary $(MUTANT_CI_ROWS)
+
+# A row starts after the unchanged build of its test, so that ccache already holds
+# every model file that the mutant leaves alone.
+$(foreach row,$(shell awk -F'\t' 'NR > 1 {print $$1 ":" $$8}' dv/mutants/mutants.tsv),\
+  $(eval mutant-$(firstword $(subst :, ,$(row))): $(lastword $(subst :, ,$(row)))-build))
+
+mutant-M%:
+	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --row M$*
 
 # synthesis and layout with the OpenROAD flow, outside CI
 include syn/flow.mk

@@ -2,8 +2,12 @@
 # Run rows of the mutant table, each on its own copy of the RTL
 #
 # usage: dv/mutants/run.sh [--ci] [--jobs N] [ID ...]
+#        dv/mutants/run.sh --row ID
+#        dv/mutants/run.sh --summary ID ...
 #   --ci runs the rows whose status is "ci", otherwise every row still in the table
-#   (status "drawn" or "ci"); IDs pick rows by id.
+#   (status "drawn" or "ci"); IDs pick rows by id. --row runs one row and leaves its
+#   result in build/mutants/<id>.result, and --summary gathers those results as a full
+#   run would. make mutants-ci uses the last two, so that each row is one make job.
 #
 # Each row's RTL file is changed in build/mutants/<id>/rtl, and its test target is
 # built and then run with RTL_DIR and BUILD pointing at that copy. Results go to
@@ -22,12 +26,15 @@ out=${MUTANT_BUILD:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-4}
 limit=${MUTANT_TIMEOUT:-900}
 ci=0
+mode=all
 ids=()
 
 while [[ $# -gt 0 ]]; do
   case $1 in
     --ci) ci=1 ;;
     --jobs) jobs=$2; shift ;;
+    --row) mode=row ;;
+    --summary) mode=summary ;;
     *) ids+=("$1") ;;
   esac
   shift
@@ -71,7 +78,12 @@ export -f run_row
 export root here out limit
 
 mkdir -p "$out"
+if [[ $mode != all && ${#ids[@]} -eq 0 ]]; then
+  echo "mutants: --$mode needs row ids" >&2
+  exit 1
+fi
 selected=$out/selected.tsv
+[[ $mode == row ]] && selected=$out/${ids[0]}.selected
 python3 - "$table" "$ci" "${ids[@]}" >"$selected" <<'PY'
 import sys
 table, ci, ids = sys.argv[1], sys.argv[2] == "1", set(sys.argv[3:])
@@ -94,11 +106,29 @@ if [[ ! -s $selected ]]; then
   exit 1
 fi
 
+if [[ $mode == row ]]; then
+  IFS=$'\t' read -r id unit file line old new class target status <"$selected"
+  run_row "$id" "$file" "$line" "$old" "$new" "$target" >"$out/$id.result"
+  cat "$out/$id.result"
+  exit 0
+fi
+
 results=$out/results.tsv
 printf 'id\tresult\tseconds\tnote\n' >"$results"
-while IFS=$'\t' read -r id unit file line old new class target status; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
-done <"$selected" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ | sort >>"$results"
+if [[ $mode == summary ]]; then
+  # a row without a result file did not run, which is no kill
+  while IFS=$'\t' read -r id rest; do
+    if [[ -s $out/$id.result ]]; then
+      cat "$out/$id.result"
+    else
+      printf '%s\tno result\t0\t%s missing\n' "$id" "$out/$id.result"
+    fi
+  done <"$selected" | sort >>"$results"
+else
+  while IFS=$'\t' read -r id unit file line old new class target status; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
+  done <"$selected" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ | sort >>"$results"
+fi
 
 # rows that no longer build or whose line is gone leave the table
 python3 - "$table" "$results" <<'PY'

@@ -1,7 +1,6 @@
 # Top-level tests of rvr_router with link models, upper tester and scoreboard
 
 TOP_BUILD := $(BUILD)/top
-TOP_JOBS ?= 3
 TOP_SEED ?= 1
 
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
