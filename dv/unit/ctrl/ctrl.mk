@@ -28,7 +28,12 @@ $(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl_counters.sv
 	$(VERILATOR) $(CTRL_FLAGS) -GRADIX=$(CTRL_RADIX_$*) -GBUF_FLITS=$(CTRL_BUF_$*) --Mdir $(@D) \
 	  $(CTRL_RTL) $(CTRL_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-# random initial state in every flop, on a fixed seed
-test-ctrl: test-ctrl-build
-	$(foreach c,$(CTRL_CONFIGS),$(BUILD)/ctrl/$(c)/Vtb_ctrl +seed=$(CTRL_SEED_$(c)) \
-	  +verilator+seed+$(CTRL_SEED_$(c)) +verilator+rand+reset+2 ;)
+# One target per configuration, so that both run side by side and a mutant row builds
+# only the one that catches it. Random initial state in every flop, on a fixed seed.
+test-ctrl: $(CTRL_CONFIGS:%=test-ctrl-%)
+
+$(CTRL_CONFIGS:%=test-ctrl-%-build): test-ctrl-%-build: $(BUILD)/ctrl/%/Vtb_ctrl
+
+$(CTRL_CONFIGS:%=test-ctrl-%): test-ctrl-%: test-ctrl-%-build
+	$(BUILD)/ctrl/$*/Vtb_ctrl +seed=$(CTRL_SEED_$*) +verilator+seed+$(CTRL_SEED_$*) \
+	  +verilator+rand+reset+2

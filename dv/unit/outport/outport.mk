@@ -20,13 +20,19 @@ $(BUILD)/outport/r%/Vtb_outport: $(OUTPORT_RTL) $(OUTPORT_TB)
 	$(VERILATOR) $(OUTPORT_FLAGS) -GRADIX=$* --Mdir $(@D) $(OUTPORT_RTL) $(OUTPORT_TB) \
 	  >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-# Every run must end with PASS; an assertion, a check or the watchdog stops it first.
-test-outport: test-outport-build
-	@for r in $(OUTPORT_RADICES); do for t in $(OUTPORT_TESTS); do \
+# One target per radix, so that the two run side by side and a mutant row builds only
+# the radix that catches it. Every run must end with PASS; an assertion, a check or
+# the watchdog stops it first.
+test-outport: $(OUTPORT_RADICES:%=test-outport-r%)
+
+$(OUTPORT_RADICES:%=test-outport-r%-build): test-outport-r%-build: $(BUILD)/outport/r%/Vtb_outport
+
+$(OUTPORT_RADICES:%=test-outport-r%): test-outport-r%: test-outport-r%-build
+	@for t in $(OUTPORT_TESTS); do \
 	  name=$${t%%:*}; seed=$${t#*:}; [ "$$seed" = "$$t" ] && seed=1; \
-	  log=$(BUILD)/outport/r$$r/$$name-$$seed.log; \
-	  $(BUILD)/outport/r$$r/Vtb_outport +test=$$name +seed=$$seed +verilator+seed+$$seed \
+	  log=$(BUILD)/outport/r$*/$$name-$$seed.log; \
+	  $(BUILD)/outport/r$*/Vtb_outport +test=$$name +seed=$$seed +verilator+seed+$$seed \
 	    +verilator+rand+reset+2 >$$log 2>&1 || { cat $$log; exit 1; }; \
 	  grep -q "^PASS $$name" $$log || { cat $$log; exit 1; }; \
-	  echo "outport r$$r $$name seed $$seed: $$(grep -E '^PASS' $$log)"; \
-	done; done
+	  echo "outport r$* $$name seed $$seed: $$(grep -E '^PASS' $$log)"; \
+	done

@@ -42,9 +42,16 @@ $(BUILD)/route/adapt-%/Vtb_adapt: $(ADAPT_RTL) $(ADAPT_TB) $(ROUTE_DIR)/tb_route
 	$(VERILATOR) $(ROUTE_FLAGS) --top-module tb_adapt -GRADIX=$(ADAPT_RADIX_$*) --Mdir $(@D) \
 	  $(ADAPT_RTL) $(ADAPT_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
-# random initial state in every flop and RAM word, on a fixed seed
-test-route: test-route-build
-	$(foreach c,$(ROUTE_CONFIGS),$(BUILD)/route/$(c)/Vtb_route +seed=$(ROUTE_SEED_$(c)) \
-	  +verilator+seed+$(ROUTE_SEED_$(c)) +verilator+rand+reset+2 ;)
-	$(foreach c,$(ADAPT_CONFIGS),$(BUILD)/route/adapt-$(c)/Vtb_adapt +seed=$(ADAPT_SEED_$(c)) \
-	  +verilator+seed+$(ADAPT_SEED_$(c)) +verilator+rand+reset+2 ;)
+# One target per radix, each running the route lookup and the adaptive selection test,
+# so that both radices run side by side and a mutant row builds only the one that
+# catches it. Random initial state in every flop and RAM word, on a fixed seed.
+test-route: $(ROUTE_CONFIGS:%=test-route-%)
+
+$(ROUTE_CONFIGS:%=test-route-%-build): test-route-%-build: $(BUILD)/route/%/Vtb_route \
+  $(BUILD)/route/adapt-%/Vtb_adapt
+
+$(ROUTE_CONFIGS:%=test-route-%): test-route-%: test-route-%-build
+	$(BUILD)/route/$*/Vtb_route +seed=$(ROUTE_SEED_$*) +verilator+seed+$(ROUTE_SEED_$*) \
+	  +verilator+rand+reset+2
+	$(BUILD)/route/adapt-$*/Vtb_adapt +seed=$(ADAPT_SEED_$*) +verilator+seed+$(ADAPT_SEED_$*) \
+	  +verilator+rand+reset+2
