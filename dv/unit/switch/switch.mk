@@ -4,9 +4,11 @@ SWITCH_DIR := dv/unit/switch
 SWITCH_BUILD = $(BUILD)/switch
 # Radix 4 runs three seeds and the slower radix 16 build one. Module inlining and
 # loop unrolling are turned down because the radix 16 model is otherwise too large to
-# compile in CI time.
+# compile in CI time. The radix 64 departure network takes about nine minutes to build,
+# so it runs outside CI (test-depart-r64). CI simulates the same RTL at radix 16 and
+# lints and elaborates it at radix 64 (lint-r64-rvr_depart, elab-r64-rvr_depart).
 SWITCH_RUNS := parts/Vtb_parts:1 parts/Vtb_parts:2 r4/Vtb_switch:1 r4/Vtb_switch:2 \
-	r4/Vtb_switch:3 r16/Vtb_switch:1 dep16/Vtb_depart:1 dep64/Vtb_depart:1
+	r4/Vtb_switch:3 r16/Vtb_switch:1 dep16/Vtb_depart:1
 SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) \
 	--output-split 20000 -fno-inline --unroll-count 4 -I$(RTL_DIR)/include
 SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
@@ -16,8 +18,7 @@ SWITCH_CHK := dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv \
 	dv/checkers/rvr_tile_chk.sv
 SWITCH_RUN := +verilator+rand+reset+2
 SWITCH_BINS = $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r16/Vtb_switch \
-	$(SWITCH_BUILD)/r4/Vtb_switch $(SWITCH_BUILD)/dep16/Vtb_depart \
-	$(SWITCH_BUILD)/dep64/Vtb_depart
+	$(SWITCH_BUILD)/r4/Vtb_switch $(SWITCH_BUILD)/dep16/Vtb_depart
 
 TEST_TARGETS += test-switch
 
@@ -50,6 +51,13 @@ $(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rv
 	$(VERILATOR) $(SWITCH_FLAGS) -GRADIX=$* --top-module tb_depart --Mdir $(@D) \
 	  $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
+
+.PHONY: test-depart-r64
+test-depart-r64: $(SWITCH_BUILD)/dep64/Vtb_depart
+	@log=$(SWITCH_BUILD)/dep64.1.log; \
+	$< $(SWITCH_RUN) +verilator+seed+1 +seed=1 >$$log 2>&1 || true; \
+	grep -v "^- \|^\[" $$log; \
+	grep -q "^PASS" $$log || { tail -20 $$log; exit 1; }
 
 # Quicker subset for the mutant rows of the tile and its allocator: the parts test
 # and the radix 4 tiles on one seed.
