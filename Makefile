@@ -30,6 +30,11 @@ TOP_JOBS ?= $(if $(filter 1 2,$(NPROC)),1,3)
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
+# The model's initialisation code runs once, so it is compiled without optimisation.
+# It is given as a make variable because Verilator puts its own -O flags on the g++
+# line ahead of the -CFLAGS ones.
+VL_OPT := -MAKEFLAGS OPT_SLOW=-O0
+
 # shipped builds
 RADIX_r4 := 4
 BUF_FLITS_r4 := 128

@@ -21,7 +21,7 @@ TOP_BUF_r4b512 := 512
 
 TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   --timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --build-jobs $(TOP_JOBS) \
-  -CFLAGS -O1 -I$(RTL_DIR)/include -Idv/top
+  -MAKEFLAGS OPT_FAST=-O1 $(VL_OPT) -I$(RTL_DIR)/include -Idv/top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # RADIX 64 is verilated hierarchically. The blocks listed in rvr_hier.vlt have the

@@ -16,7 +16,7 @@ CTRL_RTL = $(RTL_DIR)/ctrl/rvr_ctrl_skid.v $(RTL_DIR)/ctrl/rvr_ctrl_axil.v \
   $(RTL_DIR)/ctrl/rvr_ctrl_counters.v $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/ctrl/rvr_ctrl.v
 CTRL_TB = dv/bfm/rvr_axil_master.sv dv/checkers/rvr_ctrl_chk.sv dv/checkers/rvr_ctrl_cnt_chk.sv \
   $(CTRL_DIR)/tb_ctrl.sv
-CTRL_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -j $(VL_JOBS) \
+CTRL_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -j $(VL_JOBS) $(VL_OPT) \
   --x-assign unique --x-initial unique -I$(RTL_DIR)/include -I$(CTRL_DIR) --top-module tb_ctrl \
   $(RTL_DIR)/lint_waivers.vlt $(CTRL_DIR)/tb_ctrl.vlt
 

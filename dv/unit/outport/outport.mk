@@ -9,7 +9,7 @@ OUTPORT_RTL = $(RTL_DIR)/common/rvr_arb.v $(RTL_DIR)/common/rvr_pool.v $(RTL_DIR
 OUTPORT_TB = $(OUTPORT_DIR)/tb_outport.sv dv/checkers/rvr_outport_chk.sv \
   $(wildcard dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv) \
   dv/checkers/rvr_fv_arb_chk.sv dv/checkers/rvr_fv_outport_chk.sv
-OUTPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) \
+OUTPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) $(VL_OPT) \
   -x-assign unique -x-initial unique -I$(RTL_DIR)/include --top-module tb_outport
 
 .PHONY: test-outport test-outport-build

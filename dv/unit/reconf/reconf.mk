@@ -5,7 +5,7 @@ TEST_TARGETS += test-reconf
 RECONF_DIR := dv/unit/reconf
 RECONF_RTL = $(RTL_DIR)/reconf/rvr_reconf.v
 RECONF_TB = dv/checkers/rvr_reconf_chk.sv $(RECONF_DIR)/tb_reconf.sv
-RECONF_FLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -j $(VL_JOBS) \
+RECONF_FLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -j $(VL_JOBS) $(VL_OPT) \
   --x-assign unique --x-initial unique -I$(RTL_DIR)/include --top-module tb_reconf \
   $(RTL_DIR)/lint_waivers.vlt
 

@@ -23,7 +23,7 @@ ROUTE_TB = $(ROUTE_CHK) $(ROUTE_DIR)/tb_route.sv
 ADAPT_RTL = $(ROUTE_RTL) $(RTL_DIR)/route/rvr_route_bcast.v $(RTL_DIR)/inport/rvr_inport_hint.v \
   $(RTL_DIR)/outport/rvr_outport_occ.v
 ADAPT_TB = $(ROUTE_CHK) dv/checkers/rvr_inport_hint_chk.sv $(ROUTE_DIR)/tb_adapt.sv
-ROUTE_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(VL_JOBS) \
+ROUTE_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(VL_JOBS) $(VL_OPT) \
   --x-assign unique --x-initial unique -I$(RTL_DIR)/include $(RTL_DIR)/lint_waivers.vlt \
   $(ROUTE_DIR)/tb_route.vlt
 

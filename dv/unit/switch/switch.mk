@@ -9,7 +9,7 @@ SWITCH_BUILD = $(BUILD)/switch
 # lints and elaborates it at radix 64 (lint-r64-rvr_depart, elab-r64-rvr_depart).
 SWITCH_RUNS := parts/Vtb_parts:1 parts/Vtb_parts:2 r4/Vtb_switch:1 r4/Vtb_switch:2 \
 	r4/Vtb_switch:3 r16/Vtb_switch:1 dep16/Vtb_depart:1
-SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) \
+SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) $(VL_OPT) \
 	--output-split 20000 -fno-inline --unroll-count 4 -I$(RTL_DIR)/include
 SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
 	$(RTL_DIR)/common/rvr_pool.v $(RTL_DIR)/switch/rvr_tile_alloc.v \

@@ -7,7 +7,7 @@ WRAPPERS_TB = $(WRAPPERS_DIR)/sram_lane.sv $(WRAPPERS_DIR)/rf_lane.sv \
 WRAPPERS_RTL = $(RTL_DIR)/common/rvr_sram_sp.v $(RTL_DIR)/common/rvr_rf_1r1w.v \
   $(RTL_DIR)/common/rvr_reset_sync.v
 WRAPPERS_MACROS = $(wildcard $(RTL_DIR)/common/asap7/*.v)
-WRAPPERS_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(VL_JOBS) \
+WRAPPERS_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(VL_JOBS) $(VL_OPT) \
   --top-module tb_wrappers $(RTL_DIR)/lint_waivers.vlt
 
 .PHONY: test-wrappers test-wrappers-build
