@@ -41,7 +41,11 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 TOP_XFAIL := single_flow reconfig adaptive regmap stats_atomic reset_regs fence_input
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
-TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
+# The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
+# of CI (RADIX 16 build, then its longest run) starts at once.
+TOP_LONG := $(filter $(TOP_TESTS),adaptive reconfig random single_vc single_flow)
+TOP_CI_RUNS := r16-throughput $(TOP_LONG:%=r16-%) $(addprefix r16-,$(filter-out $(TOP_LONG),$(TOP_TESTS))) \
+  $(TOP_LONG:%=r4-%) $(addprefix r4-,$(filter-out $(TOP_LONG),$(TOP_TESTS)))
 
 .PHONY: test-top test-top-build test-top-loop latency throughput
 
