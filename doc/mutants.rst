@@ -108,6 +108,15 @@ line is changed. The results go to ``build/mutants/results.tsv``. Both targets
 fail unless every row they run is killed, so a row that was removed must be
 committed as removed before the next run passes.
 
+In ``make mutants-ci`` each row is a make job of its own (``make mutant-M002``
+runs row M002 alone, whatever its status), so the rows share the job count of
+``make ci`` with every other target. A row starts only after the unchanged
+build of its test, and the C++ compile goes through ccache, so the mutant copy
+recompiles only the model files that its changed line reaches. The unit tests
+that build several configurations have one target per configuration
+(``test-outport-r4``, ``test-ctrl-r4``, ``test-route-r16`` and so on), and a row
+names the one configuration that catches it rather than the whole test.
+
 A survivor gets a new test, or is proved equivalent to the original RTL, or is
 marked ``waived:`` with the reason. At most two rows are waived.
 
@@ -135,6 +144,13 @@ unless sby ends with a pass. A flop or RAM without a reset would start from
 its own unconstrained value in each copy, and the data outputs would differ
 for that reason alone. The scripts therefore start such storage at zero in
 both copies, so a pass holds only from that start, and the row must say so.
+
+Many reset-value mutants change a field that the module drives while its
+valid is low, which its consumer ignores. A line ``# qualify: VALID NAME ...``
+in ``ID.sby`` makes the miter compare each named output only in cycles in
+which ``VALID`` is set, while ``VALID`` itself is compared in every cycle. Such
+a proof holds at the module boundary, so the row also names the consumer
+lines that read those fields only under ``VALID``.
 
 .. list-table::
    :header-rows: 1
@@ -166,26 +182,46 @@ both copies, so a pass holds only from that start, and the row must say so.
        ``TBL_CMD`` read follows its ``TBL_ADDR`` write in the next bus cycle.
        The mutant sends the previous window's fields, which the checker
        ``rvr_ctrl_chk`` rejects as a read of the active bank.
-   * - M014, M020, M021
+   * - M014, M020
      - undecided, still open (status ``drawn``). The reset miters
        ``dv/mutants/equiv/M014.sby`` (one switch tile at radix 4) and
-       ``M020.sby``, ``M021.sby`` (output port at radix 4) did not finish in
-       five minutes, and sby was still writing the model because the 512-bit
-       flit storage is mapped to flops. For M020 a miter of
-       ``rvr_outport_vcalloc`` alone fails at once, because ``out_vc_ql_q``,
-       whose reset value the mutant changes, is an output of that module.
+       ``M020.sby`` (output port at radix 4) did not finish in five minutes,
+       and sby was still writing the model because the 512-bit flit storage
+       is mapped to flops. For M020 a miter of ``rvr_outport_vcalloc`` alone
+       fails at once, because ``out_vc_ql_q``, whose reset value the mutant
+       changes, is an output of that module. Inside the module,
+       ``ql_owner_self`` compares ``out_vc_ql_q`` of the VC that a queue maps
+       to without checking that the VC is busy, so a queue remapped to a VC
+       that has not been granted since reset is the case a test would need.
+   * - M021
+     - undecided, still open (status ``drawn``). The whole output port did not
+       finish (see M014). ``M021.sby`` now takes ``rvr_outport_xmit`` alone at
+       the product size. With every output compared it fails at once on
+       ``out_dep_inport_q``, which is loaded from the row that
+       ``pick_row_s10`` names while ``out_dep_valid_q`` is low. With the
+       departure fields qualified by ``out_dep_valid_q`` (the only consumer,
+       ``rvr_depart``, matches them only in ``port_hit``, which includes that
+       valid), abc pdr had not finished after 30 minutes.
    * - M001
      - open (status ``drawn``). The reset miter
        ``dv/mutants/equiv/M001.sby`` of ``rvr_inport_lists`` at radix 4 fails
-       in the first cycle after reset on ``lst_out_head_s5``, which the mutant
-       loads differently while ``lst_out_valid_s5`` is low. So the mutant is
-       not equivalent at that module's outputs, and a miter of the whole input
-       port was not run.
-   * - M031 to M042
-     - drawn for the units added later (``dv/mutants/draw.sh reconf rtl/reconf 4 1
-       test-reconf``, ``route rtl/route 4 2 test-route`` and ``ctrl rtl/ctrl 4 2
-       test-ctrl``) and committed before any run. None has run yet, so they
-       stay out of CI (status ``drawn``).
+       in the first cycle after reset. With the output fields qualified by
+       their valid bits it still fails, on ``lst_lk_slot``, the address of the
+       buffer's next-pointer lookup, which has no valid of its own. A proof
+       therefore needs the lists and the buffer together, and the buffer
+       holds the SRAM model.
+   * - M031, M032
+     - killed by ``test-reconf`` through its cycle watchdog, and in CI. One
+       row takes 4 s of processor time once the unchanged testbench is in
+       ccache (``make mutant-M031``).
+   * - M033
+     - equivalent, proved by ``dv/mutants/equiv/M033.sby`` at radix 4 from
+       reset. The default of ``peer_fail`` matters only for a command VC of 12
+       to 15, which ``BAD_ARG`` refuses first.
+   * - M034
+     - equivalent, proved by ``dv/mutants/equiv/M034.sby`` at radix 4 from
+       reset. ``rcf_todo_q`` is loaded from ``rcf_ports_q`` before the walk
+       reads it, so its reset value is never used.
    * - M009
      - removed (line gone). The route table's RAM enable gained the Valiant
        prefetch read, so the old text is no longer in ``rvr_route_tables.v``.

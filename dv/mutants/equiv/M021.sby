@@ -1,7 +1,8 @@
-# M021 against the RTL: output port at radix 4, from reset, with storage that has no reset starting at zero
-# files: rtl/common/rvr_arb.v rtl/common/rvr_pool.v rtl/common/rvr_rf_1r1w.v rtl/outport/rvr_outport.v rtl/outport/rvr_outport_credit.v rtl/outport/rvr_outport_hint.v rtl/outport/rvr_outport_occ.v rtl/outport/rvr_outport_vcalloc.v rtl/outport/rvr_outport_xmit.v
-# top: rvr_outport
-# params: RADIX=4
+# M021 against the RTL: output transmitter at the product size (radix 64), from reset, with flit data that has no reset starting at zero
+# files: rtl/common/rvr_arb.v rtl/outport/rvr_outport_xmit.v
+# top: rvr_outport_xmit
+# params: TILE_DIM=8,PORT_BITS=6
+# qualify: out_dep_valid_q out_dep_inport_q out_dep_invc_q out_dep_class0_q
 [options]
 mode prove
 

@@ -4,6 +4,15 @@ import json
 import sys
 
 json_path, top, params, out_path = sys.argv[1], sys.argv[2], sys.argv[3], sys.argv[4]
+
+# "# qualify: VALID OUT ..." in the sby file compares each OUT only while VALID is set
+qualifier = {}
+if len(sys.argv) > 5:
+    for text in open(sys.argv[5], encoding="utf-8"):
+        if text.startswith("# qualify:"):
+            valid, *names = text.split(":", 1)[1].split()
+            for name in names:
+                qualifier[name] = valid
 module = json.load(open(json_path))["modules"]["gold_" + top]
 ports = module["ports"]
 overrides = ", ".join(
@@ -34,6 +43,9 @@ lines.append("""
     if (!started) assume (!rst_n);
     if (started && rst_n) begin""")
 for name, _ in outputs:
-    lines.append(f"      assert (gold_{name} == mutant_{name});")
+    if name in qualifier:
+        lines.append(f"      if (|gold_{qualifier[name]}) assert (gold_{name} == mutant_{name});")
+    else:
+        lines.append(f"      assert (gold_{name} == mutant_{name});")
 lines.append("    end\n  end\nendmodule")
 open(out_path, "w").write("\n".join(lines) + "\n")

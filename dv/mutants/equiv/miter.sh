@@ -6,6 +6,7 @@
 # "# files:" line of dv/mutants/equiv/ID.sby are renamed gold_ and mutant_, and
 # miter.py writes a miter of the "# top:" module at the "# params:" values, which
 # holds reset in the first cycle and compares every output while reset is released.
+# An output named on a "# qualify:" line is compared only while its valid is set.
 # sby runs ID.sby on it and must end with PASS.
 set -euo pipefail
 
@@ -50,7 +51,7 @@ cd "$work"
 gflags=$(tr ',' '\n' <<<"$params" | sed -n 's/^\(.*\)$/-G \1/p' | tr '\n' ' ')
 TMPDIR=/tmp yosys -q -l ports.log -p "read_slang -I . --top gold_$top $gflags gold.v; write_json ports.json" \
   >/dev/null 2>&1 || { tail -20 ports.log; echo "miter: cannot read $top" >&2; exit 1; }
-python3 "$here/miter.py" ports.json "$top" "$params" miter.sv
+python3 "$here/miter.py" ports.json "$top" "$params" miter.sv "$config"
 cp "$config" "$work/$id.sby"
 TMPDIR=/tmp sby -f "$id.sby" >sby.log 2>&1 || true
 tail -5 sby.log
