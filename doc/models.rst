@@ -32,14 +32,24 @@ Results
 
 Every configuration gave its expected result in one ``make model`` run on the
 project machine, made before the runs were limited by CPU time, with two
-verifier threads and one run at a time. The states and seconds below are
-that run's, for the verifier alone. That run took 29 minutes in all, most of
-it translating and compiling the generated C. For ``model-order`` alone,
-measured on a busy machine, Rumur took 26 to 56 s of CPU time and the C
-compile 28 s. The longest verifier took 43 s, so no
-configuration had to be cut down for the limit. With one thread, ``model-credit``
-explored the same 804,452 states in 14 s of CPU time. The other
-configurations have not yet been run with one thread.
+verifier threads and one run at a time. The states and seconds in the table
+below are that run's, for the verifier alone. That run took 29 minutes in all,
+most of it translating and compiling the generated C.
+
+A configuration's own time is mostly the translation and the C compile, which
+the ordering configurations share in size because they differ only in
+constants. We measured whole configurations again with one verifier thread,
+each under ``/usr/bin/time`` (``make model-credit`` and so on), on a heavily
+loaded machine, so only the processor time is given. ``model-credit`` took
+22 s, of which its verifier took 14 s (the same 804,452 states).
+``model-order`` took 193 s and ``model-order-buf3`` 222 s, of which their
+verifiers took 12 s and 39 s, so the translation and compile of the ordering
+model take about 180 s. The longest verifier of the earlier run took 43 s, so
+every configuration is expected to take under four minutes of processor time,
+inside the five-minute limit, and none has been cut down for time. On an
+idle machine with one core per run, that is also its elapsed time, and
+``make model`` takes about two rounds of that on eight cores. The other
+ordering configurations have not yet been measured whole with one thread.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1

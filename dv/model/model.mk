@@ -16,8 +16,8 @@ MODEL_RUNS := model-credit model-order model-order-buf3 model-order-columns \
 
 .PHONY: model $(MODEL_RUNS)
 
-# The runs are independent, so they go in parallel, one per core. Each verifier also
-# starts two threads, but most of a run is the translation and the C compile.
+# The runs are independent, so they go in parallel, one per core. Each verifier runs
+# one thread, and most of a run is the translation and the C compile.
 MODEL_JOBS ?= $(shell nproc)
 
 model:
