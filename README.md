@@ -54,7 +54,7 @@ Not in this release: the next router's side of the class 0 remap fence, the rout
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | length / (length + 2), missed (input list gap); the output alone streams at 1.000 | `make test-top` (single_flow), `make test-outport` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states | 0.053 of line rate at 128 flits, as stated; 512 flits not run | `make test-top` (single_vc), `make single-vc` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | control plane +772 ps, route lookup alone +905 ps, tile allocator alone -607 ps; other units not finished, later units not timed (see `doc/timing.rst`) | `make synth-<unit>` |
-| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 8 cores: 40.4 minutes, missed. 2 cores: not measured, at least 143 minutes expected from the processor time, missed | `.ci/run` |
+| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 8 cores: 40.4 minutes before the build changes of `doc/verification.rst` (CI run time), missed; this tree not yet measured on an idle machine. 2 cores: not measured | `.ci/run` |
 
 ## Contents
 
@@ -82,11 +82,12 @@ mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
 one job per core. The top-level tests named in `TOP_XFAIL` in
 `dv/top/top.mk` are known failures, each listed in `doc/known_issues.rst`.
 They run to a verdict and print their figures without failing `make ci`.
-`bash .ci/run` checks the tools, installs what is missing and runs it. Its run time on two and eight cores is recorded in
+`bash .ci/run` checks the tools, installs what is missing (ccache among them)
+and runs it. Its run time on two and eight cores is recorded in
 `doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
-package rumur), `make latency`, `make throughput` and `make top-r64`
+package rumur), `make test-depart-r64` (departure network at radix 64), `make latency`, `make throughput` and `make top-r64`
 (radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
 (OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
 `rvr_outport` one by one at radix 16 with 128-flit buffers from
