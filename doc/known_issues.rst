@@ -53,17 +53,19 @@ Unmet targets and checks
    * - make pnr and the gate-level reset check
      - Not run. The synthesized netlist has not been simulated from X in Icarus.
    * - CI run time
-     - ``bash .ci/run`` took 40.4 minutes on eight cores against 30, and used 285 minutes of processor time, so a two-core machine would need at least 143 minutes, over the 75-minute aim and over CI's 120-minute limit. The two-core run was not measured. The mutant rows that rebuild the input port testbench and the radix-64 departure network build are the largest shares. Figures and run in ``doc/verification.rst``.
+     - ``bash .ci/run`` took 40.4 minutes on eight cores against 30 before the build changes in ``doc/verification.rst`` (ccache, mutant rows that build one configuration, the RADIX 64 departure network test outside CI, initialisation code at ``-O0``, job counts from ``nproc``). This tree has not yet been timed on an idle machine, on eight cores or on two, so whether it meets 30 and 75 minutes is not known. The top-level builds, ``test-route``, ``test-ctrl``, ``lint``, ``elab`` and ``formal`` could not be profiled alone, because the shared machine's build slots were taken.
    * - mutant rows of the new units
-     - Rows M031 to M042 (reconfiguration controller, adaptive route, counters) are drawn and committed but have not been run, so they stay out of CI.
+     - Rows M031 to M042 have run. M031, M032 and M036 to M038 are killed and in CI, and M033 and M034 are proved equivalent. M035 survives ``test-route-r16`` (hint vector reset value, rewritten every cycle after reset). The results of M039 to M042 (``test-ctrl-r4``) are in ``doc/mutants.rst``.
    * - mutant survivors
-     - Four rows of the mutant table survive their tests and are neither killed nor proved equivalent: M001 (list start flags reset to one), M014 (tile launch valid reset to one), M020 and M021 (output VC queue and pick row reset to ones). All four change only a reset value. The reset-started equivalence runs in ``dv/mutants/equiv/`` did not finish within five minutes (M014, M020, M021), and M001 differs at its module's outputs while their valid is low, so a whole-input-port run is needed. None is waived. These rows stay out of CI until they are decided.
+     - Four reset-value rows are neither killed nor proved equivalent: M001 (list start flags), M014 (tile launch valid), M020 (output VC queue) and M021 (output pick row). Their whole-unit reset miters do not finish, and at module level each differs in a data field while its valid is low. M021 qualified by its valid ran past 30 minutes, and M001 qualified still differs on the buffer lookup address. None is waived, and they stay out of CI until decided. M035 is a new survivor, handed to the route designer.
    * - single-VC reach at 512 flits
      - ``single_vc`` in ``make test-top`` measures 0.053 of line rate at 128-flit buffers, as expected for three whole packets in flight. The product-size run (``make single-vc``, radix 4 with 512-flit buffers) has not been run.
    * - Murphi model times
-     - Each model configuration now runs with one verifier thread and a five-minute CPU limit. Only ``model-credit`` has run that way (14 s of CPU time). The other rows of the model results are from the earlier two-thread run, and ``make model`` has not been run as a whole since.
+     - ``model-credit``, ``model-order`` and ``model-order-buf3`` were measured whole with one verifier thread (22 s, 193 s and 222 s of processor time). The other twelve configurations share the ordering model's translation and compile (about 180 s) and are expected under four minutes each from the verifier times of the earlier run, but have not been measured whole, and ``make model`` has not run as a whole since.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
+   * - RADIX 64 departure network simulation
+     - It runs outside CI as ``make test-depart-r64``, because its build took about nine minutes of the last CI run. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64. It has not been run on this tree (its one attempt here was stopped to free memory on the shared machine).
    * - top-level gaps
      - Not tested at the top level: an input whose role is disabled, hint values written by local outputs (the scoreboard checks their slot numbers only), class modes 2 and 3 in the reconfiguration script, and review cases C5, C9, C10, C13 and C15. The unit checkers of the control plane and of adaptive selection are bound only in their unit tests.
    * - 64-bit counter reads
