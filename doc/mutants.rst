@@ -222,6 +222,36 @@ lines that read those fields only under ``VALID``.
      - equivalent, proved by ``dv/mutants/equiv/M034.sby`` at radix 4 from
        reset. ``rcf_todo_q`` is loaded from ``rcf_ports_q`` before the walk
        reads it, so its reset value is never used.
+   * - M035
+     - survives ``test-route-r16`` and ``test-route-r64`` (status ``drawn``).
+       Every bit of ``rte_slot_hint_q`` is rewritten in each cycle after reset,
+       so the mutant differs only in the first cycle after reset, which no
+       test checks. A check of the hint vector in that cycle, or a proof at
+       the router pins that no header can leave in it, is still needed.
+   * - M036, M037, M038
+     - killed by ``test-route-r16``, and in CI. One row takes 20 s of
+       processor time with the unchanged testbench in ccache (``make
+       mutant-M036``).
+   * - M039
+     - survives ``test-ctrl-r4`` (status ``drawn``). ``cnt_addr_s3`` is read
+       only in ``fwd_s3`` together with ``cnt_valid_s3``, which both copies
+       reset to zero, so the row is expected to be equivalent. The reset
+       miter ``dv/mutants/equiv/M039.sby`` of one counter bank has not yet
+       ended.
+   * - M040, M041, M042
+     - killed by ``test-ctrl-r4`` (M040 and M041 by the counter checker's
+       ``a_drained``, M042 by the link event readback), and in CI.
+   * - M010 to M030
+     - The rows in CI now name the configuration that kills them, checked by
+       a run of each row against it: ``test-route-r16`` for M010 and M011,
+       ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
+       M026 and M028. The other rows keep the whole test until such a run
+       has been made.
+   * - M031 to M042
+     - drawn for the units added later with ``dv/mutants/draw.sh reconf
+       rtl/reconf 4 1 test-reconf``, ``route rtl/route 4 2 test-route`` and
+       ``ctrl rtl/ctrl 4 2 test-ctrl``, committed before any run, and first
+       run against one configuration of those tests.
    * - M009
      - removed (line gone). The route table's RAM enable gained the Valiant
        prefetch read, so the old text is no longer in ``rvr_route_tables.v``.
