@@ -245,8 +245,8 @@ lines that read those fields only under ``VALID``.
      - The rows in CI now name the configuration that kills them, checked by
        a run of each row against it: ``test-route-r16`` for M010 and M011,
        ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
-       M026 and M028. The other rows keep the whole test until such a run
-       has been made.
+       M026 and M028 to M030. The other rows keep the whole test until such
+       a run has been made.
    * - M031 to M042
      - drawn for the units added later with ``dv/mutants/draw.sh reconf
        rtl/reconf 4 1 test-reconf``, ``route rtl/route 4 2 test-route`` and
