@@ -661,6 +661,11 @@ tree.
      - 46 (the build alone)
      - 4
      - 129
+   * - one mutant row of the route lookup, RADIX 16 configuration
+     - ``mutant-M036``
+     - not measured (four cold builds)
+     - 20
+     - 178
    * - link model self-test
      - ``test-top-loop``
      - not measured
