@@ -656,6 +656,11 @@ tree.
      - not measured, its build took about nine minutes of the last CI run
      - outside CI
      -
+   * - one mutant row of the input port
+     - ``mutant-M002``
+     - 292 (a cold build and the runs, as ``test-inport``)
+     - 45
+     - 322
    * - one mutant row of the reconfiguration controller
      - ``mutant-M031``
      - 46 (the build alone)
