@@ -236,8 +236,9 @@ lines that read those fields only under ``VALID``.
      - survives ``test-ctrl-r4`` (status ``drawn``). ``cnt_addr_s3`` is read
        only in ``fwd_s3`` together with ``cnt_valid_s3``, which both copies
        reset to zero, so the row is expected to be equivalent. The reset
-       miter ``dv/mutants/equiv/M039.sby`` of one counter bank has not yet
-       ended.
+       miter ``dv/mutants/equiv/M039.sby`` of one counter bank, whose
+       counter storage is mapped to flops, ran 15 minutes without an answer,
+       so the row is still undecided.
    * - M040, M041, M042
      - killed by ``test-ctrl-r4`` (M040 and M041 by the counter checker's
        ``a_drained``, M042 by the link event readback), and in CI.
