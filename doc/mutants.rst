@@ -245,6 +245,7 @@ lines that read those fields only under ``VALID``.
    * - M010 to M030
      - The rows in CI now name the configuration that kills them, checked by
        a run of each row against it: ``test-route-r16`` for M010 to M012,
+       ``test-switch-quick`` for M017,
        ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
        M026 and M028 to M030. The other rows keep the whole test until such
        a run has been made.
