@@ -682,6 +682,12 @@ tree.
      - 22
      - 98
 
+Most of the input port build is one generated C++ file of 14 MB, which holds
+the whole evaluation function, while every other unit model is split into
+files of at most 2 MB. A mutant whose line lands in that file therefore
+recompiles most of the build even with ccache. Splitting the function with
+Verilator's ``--output-split-cfuncs`` has not been tried yet.
+
 The top-level builds, ``test-route``, ``test-ctrl``, ``test-reconf``,
 ``test-wrappers``, ``lint``, ``elab`` and ``formal`` could not be measured
 alone here: the machine's build slots were taken by other work for the whole
