@@ -614,7 +614,7 @@ The same RTL is still simulated in CI at RADIX 16 (``tb_depart`` in
 The pieces below were measured alone with ``/usr/bin/time -v`` on a shared
 machine that was heavily loaded, so only processor time (user plus system) is
 given. Peak memory is that of the largest single process. "Before" is the
-tree of the last CI run with a cold build directory, and "after" is this
+tree before these changes with a cold build directory, and "after" is this
 tree.
 
 .. list-table:: Processor time of the CI pieces
