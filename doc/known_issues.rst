@@ -53,7 +53,7 @@ Unmet targets and checks
    * - make pnr and the gate-level reset check
      - Not run. The synthesized netlist has not been simulated from X in Icarus.
    * - CI run time
-     - ``bash .ci/run`` took 40.4 minutes on eight cores against 30 before the build changes in ``doc/verification.rst`` (ccache, mutant rows that build one configuration, the RADIX 64 departure network test outside CI, initialisation code at ``-O0``, job counts from ``nproc``). This tree has not yet been timed on an idle machine, on eight cores or on two, so whether it meets 30 and 75 minutes is not known. The top-level builds, ``test-route``, ``test-ctrl``, ``lint``, ``elab`` and ``formal`` could not be profiled alone, because the shared machine's build slots were taken.
+     - ``bash .ci/run`` took 40.4 minutes on eight cores against 30 before the build changes in ``doc/verification.rst`` (ccache, mutant rows that build one configuration, the RADIX 64 departure network test outside CI, initialisation code at ``-O0``, job counts from ``nproc``). This tree has not been timed on an idle machine, on eight cores or on two, so whether it meets 30 and 75 minutes is not known. A clean-clone run on the shared machine, loaded by other work, was stopped unfinished after 47 minutes. The top-level builds, ``test-route``, ``test-ctrl``, ``lint``, ``elab`` and ``formal`` could not be profiled alone, because the shared machine's build slots were taken.
    * - mutant rows of the new units
      - Rows M031 to M042 have run. M031, M032, M036 to M038 and M040 to M042 are killed and in CI, and M033 and M034 are proved equivalent. M035 survives ``test-route-r16`` (hint vector reset value, rewritten every cycle after reset). M040 to M042 are killed by ``test-ctrl-r4`` and in CI, and M039 survives it.
    * - mutant survivors

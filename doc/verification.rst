@@ -708,8 +708,8 @@ time, ``lint-r16`` 94 s, ``lint-r64`` 16 s and ``elab-r4`` 25 s.
      - commit 0ce3faa, before the changes above, on an otherwise idle machine. The run used 277 minutes of user and 8 of system processor time. The mutant rows of the input port, which each rebuilt the input port testbench, and the RADIX 64 departure network testbench were the longest parts
    * - 8
      - under 30 minutes
-     - not measured on an idle machine
-     - This tree with the changes above. A clean-clone run on the shared machine is listed in the next row when it ends.
+     - not measured
+     - This tree, from a clean clone with an empty HOME, on the shared machine while other work kept its load average between 15 and 30. The run was stopped unfinished after 47 minutes, still compiling its first testbenches (top level, input port, output port, control plane, route, switch), so it gives no figure for this tree.
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
      - not measured
