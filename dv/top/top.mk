@@ -1,7 +1,6 @@
 # Top-level tests of rvr_router with link models, upper tester and scoreboard
 
 TOP_BUILD := $(BUILD)/top
-TOP_JOBS ?= 3
 TOP_SEED ?= 1
 
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
@@ -23,7 +22,7 @@ TOP_FLIST_r4b512 := r4
 
 TOP_VFLAGS := --binary --timing --assert -x-assign unique -x-initial unique \
   --timescale 1ns/1ps -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --build-jobs $(TOP_JOBS) \
-  -CFLAGS -O1 -I$(RTL_DIR)/include -Idv/top
+  -MAKEFLAGS OPT_FAST=-O1 $(VL_OPT) -I$(RTL_DIR)/include -Idv/top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # RADIX 64 is verilated hierarchically. Every port and tile takes its number on
@@ -46,7 +45,11 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 TOP_XFAIL := single_flow reconfig adaptive regmap stats_atomic reset_regs fence_input
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
-TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
+# The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
+# of CI (RADIX 16 build, then its longest run) starts at once.
+TOP_LONG := $(filter $(TOP_TESTS),adaptive reconfig random single_vc single_flow)
+TOP_CI_RUNS := r16-throughput $(TOP_LONG:%=r16-%) $(addprefix r16-,$(filter-out $(TOP_LONG),$(TOP_TESTS))) \
+  $(TOP_LONG:%=r4-%) $(addprefix r4-,$(filter-out $(TOP_LONG),$(TOP_TESTS)))
 
 .PHONY: test-top test-top-build test-top-loop latency throughput
 
