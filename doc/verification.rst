@@ -173,12 +173,12 @@ starts a comment.
      - runs
    * - ``vc_remap P E VC``
      - VC map change under traffic
-     - not built
+     - runs
 
-``class_mode`` writes the register and the model. Modes 0 and 1 are checked,
-because the scoreboard accepts any legal minimal candidate. Modes 2 and 3 are
-written, but the model does not predict non-minimal routes, so such a line is
-listed as not built. ``vc_remap P E VC`` writes ``RCF_PORTS`` and ``RCF_CMD``,
+``class_mode`` writes the register and the model, for every mode. The scripts
+put one class into UGAL and another into Valiant mode, and the RADIX 4 script
+adds a second remote group so that a source decision has an intermediate
+group. ``vc_remap P E VC`` writes ``RCF_PORTS`` and ``RCF_CMD``,
 expects the refusal the model predicts (``BAD_ARG``, ``LEVEL`` or ``PEER``),
 polls ``RCF_STATUS`` until busy clears and moves the model's map entry on
 ``DONE``.
@@ -433,13 +433,13 @@ legal.
      - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_DISABLED`` grows by the number sent, because the only minimal candidate is on a switched-off port)
      - every Valiant candidate disabled, no legal candidate at a source decision
    * - ``regmap``
-     - before bring-up: the reset value of every register of every port, every per-port counter and total, byte addresses, DECERR on holes in every range, on per-port addresses of ports at or above RADIX and on writes of read-only registers, field widths, strobes, the ``CLASS_MODE``, ``STATS_CTRL``, map and ``RCF_CMD`` refusals with their status codes. After bring-up: for each ``IRQ_STATUS`` source (overflow, framing, link change, remap abort, done, credit excess) the event is caused, then the line is compared with the status and enable bits with its bit masked, enabled alone, with the others enabled, after a clear without its byte strobe and after the clear; ``LINK_EVENT``, ``CRD_EXCESS``, ``EPOCH_SEEN`` and ``ERR_CAPTURE``, the lowest port captured when errors meet in one cycle
+     - before bring-up: the reset value of every register of every port (``PORT_STATUS`` [27:16] compared with the ``rvr_out_vc_empty`` pins while each link model holds two VCs busy and again with none, ``PORT_RCF`` reading 0x8 because an output with no packet is idle), every per-port counter and total, byte addresses, DECERR on holes in every range, on per-port addresses of ports at or above RADIX and on writes of read-only registers, field widths, strobes, the ``CLASS_MODE``, ``STATS_CTRL``, map and ``RCF_CMD`` refusals with their status codes. After bring-up: for each ``IRQ_STATUS`` source (overflow, framing, link change, remap abort, done, credit excess) the event is caused, then the line is compared with the status and enable bits with its bit masked, enabled alone, with the others enabled, after a clear without its byte strobe and after the clear; ``LINK_EVENT``, ``CRD_EXCESS``, ``EPOCH_SEEN`` and ``ERR_CAPTURE``, the lowest port captured when errors meet in one cycle
      - every register, every interrupt source and line
    * - ``stats_drops``
      - one packet per input with every header in the same cycle, four times: no route everywhere, mixed reasons (no route, hop limit, misroute), bad CRC everywhere, and the only route switched off; then 60 unroutable one-flit packets per input, a drop per cycle on every port; counters read back at the end
      - four events per port per cycle, every port at once
    * - ``stats_atomic``
-     - a full-rate flow into one input and an unroutable packet every cycle at another; 120 reads of ``CNT_FLIT_IN`` (low word first), each between the pin tally 4 cycles before its address handshake and the tally at its data handshake; a clear of the port under traffic, after which reads lie between the counts since the clear's response and since its address
+     - a full-rate flow into one input and an unroutable packet every cycle at another; 120 reads of ``CNT_FLIT_IN`` (low word first), each between the pin tally 4 cycles before its address handshake and the tally at its data handshake; a clear of the port under traffic, after which reads lie between the counts since the clear's response and since its address. Both ends of the flow are cleared again once idle, so that the end-of-test balance sees neither the flow's headers in nor its headers out
      - the read rule of the Statistics section, clear under traffic
    * - ``crd_excess``
      - a reserved message of one credit when VC 3 holds 9, then 14 one-flit packets with the credits held (a tenth reserved packet would overflow the link model); a shared excess after ``PORT_DS_POOL`` is set to the real size; a reserved message for a VC outside the peer's reserved set. Counter, ``CRD_EXCESS0``, ``IRQ_STATUS`` bit 5, ``rvr_irq_error`` and ``ERR_CAPTURE`` are checked
@@ -457,7 +457,7 @@ legal.
      - class 0 packets buffered toward a port whose credits are held, remap of class 0 level 0 to VC 3 with the old VC kept busy at the peer: every class 0 header on VC 3 fenced with the old VC; remap back before the new VC has drained (fence VC becomes 3); no fence once both have drained; a remap that meets a link drop (``DONE`` or ``PEER``), fenced headers after the link returns
      - corner case: VC remap with packets of that class buffered, remap back before drain, remap meeting a link drop
    * - ``reset_regs``
-     - reset in mid-traffic, a per-port counter read as the first access after the release, every reset value again, a second reset with a write as the first access, bring-up and traffic
+     - reset under 0.9 offered load at a cycle with packets in the router and on the links (the test fails if there are none), a per-port counter read as the first access after the release, every reset value again, a second reset with a write as the first access, bring-up and traffic
      - reset alone, in mid-traffic, first access after it
    * - ``remap_chain``
      - review case C1: a level moved from a to VC 3 while a is kept busy at the peer, ``PORT_RCF`` shows the fence, a second move to VC 6 is refused with ``FENCE``, the move back to a is accepted
@@ -466,7 +466,7 @@ legal.
      - review case C2: with the fence on a pending, class 0 level 1 and class 1 level 1 onto a are refused with ``FENCE``, then accepted once a has drained
      - another level onto a fence VC
    * - ``remap_abort``
-     - review cases C4 and C11: a remap of class 1 level 0 over three ports, the last with a packet stuck in progress because its upstream stopped after three flits, ``QUIESCE_BOUND`` 64: ``ABORT`` at that port, ``RCF_DONE0`` lists the first two, the aborted port's map unchanged, abort interrupt; the packet finishes when its upstream resumes
+     - review cases C4 and C11: a remap of class 1 level 0 over three ports, the last with a packet stuck in progress because its upstream stopped after three flits, ``QUIESCE_BOUND`` 64: ``ABORT`` at that port, ``RCF_DONE0`` lists the first two and their maps read the new VC, the aborted port's map and ``PORT_RCF`` fence fields unchanged, ``IRQ_STATUS`` bit 3 set and bit 4 clear, ``rvr_irq_reconfig`` high with the abort bit enabled and low after its clear; the packet finishes when its upstream resumes. Then a class 0 remap with bound 16 while the peer keeps every credit and the old VC's empty bit: ``DONE`` with the fence set, because the quiesce waits only for the tail of the packet in progress
      - abort in a walk, no rollback
    * - ``remap_drain``
      - review cases C7 and D6: class 0 level 0 remapped and remapped back on a link with the 513-cycle credit delay under 0.8 load; both ``DONE``, order kept, fenced headers counted
@@ -481,11 +481,29 @@ legal.
      - a destination whose only route is switched off under 0.5 load: every packet to it is ``DROP_DISABLED``, delivered again after the enable; an entry with a switched-off local port and a terminal port toward another router gives ``DROP_NOROUTE``, because not every valid candidate is switched off
      - the containment rule for switched-off ports
    * - ``epoch_seen``
-     - review cases S4 and C9: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
+     - review case S4: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
      - epoch flags
    * - ``fence_input``
-     - design review D5 and C3: two class 0 packets of VC 0 wait toward a port whose credits are held, then a class 0 header on VC 3 with the fence bit and fence VC 0 arrives for another port; it must leave after the older packets and not be held by a later one. Repeated with one older packet carrying a bad CRC and with one contained
-     - the input fence, a counted packet dropped at the input
+     - design review D5 and C3: six class 0 packets of VC 0 wait toward a port whose credits are held, then a class 0 header on VC 3 with the fence bit and fence VC 0 arrives for another port, then another packet of VC 0 and a class 0 packet of VC 5. The fenced packet must leave after every older packet of VC 0 and is not held by the later one, the VC 5 packet leaves while the fence waits, and no fence bit is forwarded. Variants: an older packet with a bad CRC, an older packet contained, and four in which nothing may hold the header (fence bit on class 1, fence VC equal to its own VC, fence VC 12, the fenced packet itself contained, whose ``DROP_NOROUTE`` must be counted while the older packets still wait)
+     - the input fence, a counted packet dropped at the input, ignored fence bits
+   * - ``role_disabled_input``
+     - a local port's role is set to disabled with its link up: ``ROUTE_VERSION`` grows by one, ``PORT_STATUS`` shows link up and not usable, four packets from it to every other output are delivered, one packet toward it from every other input is counted as ``DROP_DISABLED``, and the link stays up
+     - an input whose role is disabled
+   * - ``version_wrap``
+     - review case C5: the class 0 flow of ``order_disable`` with packet A held toward X, then X disabled and a spare port toggled 255 times, so ``ROUTE_VERSION`` is back at its value when A was routed; the next packet C, routed with the same 8-bit version, must leave after A. A second round keeps four more packets waiting behind A during the 256 steps
+     - route-version wrap with a class 0 packet held
+   * - ``epoch_late``
+     - review case C9: a header stamped before a commit is kept in the link model for 2,000 cycles after ``EPOCH_SEEN`` was cleared, so its bit stays clear. Sent while its bank is open, it is re-stamped (one ``RESTAMP``) and sets only the active bit; a second one sent after the bank is closed with a new terminal entry follows the new entry and sets its own bit. The test shows the limit that the known issues list, it does not fix it
+     - late header of an old epoch
+   * - ``peer_rsv``
+     - review case C10: with the credits held, the peer's reserved space of VC 3 is full across a link drop, so ``PORT_RCF`` [19] stays clear and a remap of class 2 level 0 onto VC 3 is refused with ``PEER``; once the credits come back it is accepted. The peer then drops VC 3 from its reserved set at a link up: ``PORT_RCF`` follows, the map keeps VC 3, no error, abort or status change is reported, and class 1 and 2 packets still leave through the shared pool
+     - peer reserved set at link up, conservative refusal
+   * - ``reroute_rate``
+     - review case C13: one-flit class 1 packets from every input pile up toward a local port X whose credits are held, with a second candidate Y in the same entry, then 0.8 offered load of one-flit packets to the other ports starts and X is switched off (its credits released in the same cycle); every waiting packet is routed again to Y. Prints the number waiting, the ``REROUTE`` count and the longest input stall, which must be at most 256 cycles
+     - re-route rate under load
+   * - ``mode_reroute``
+     - review case C15: class 1 packets decided in Valiant mode wait toward a global and a local port whose credits are held, then class 1 goes back to deterministic and the global port is switched off, so the packets waiting for it are routed again under the new mode. ``NONMIN`` must be at least the number of packets that left non-minimal and may exceed it by at most the ``REROUTE`` count, because a re-route reports no ``NONMIN``; every exit is checked by the scoreboard
+     - class-mode change before a re-route
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
 but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16

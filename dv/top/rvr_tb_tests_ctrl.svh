@@ -7,7 +7,6 @@ localparam [15:0] ADDR_RCF_PORTS0 = 16'h0084;
 localparam [15:0] ADDR_RCF_PORTS1 = 16'h0088;
 localparam [15:0] ADDR_RCF_STATUS = 16'h008C;
 localparam [15:0] ADDR_EPOCH_SEEN = 16'h0090;
-localparam [4:0] PREG_PEER = 5'h14;
 localparam [15:0] CNT_BASE = 16'h4000;
 localparam integer CNT_STRIDE = 256;
 localparam integer OFS_PKT_IN = 'h80;
@@ -385,9 +384,36 @@ function automatic void area(string name);
   area_errors = errors;
 endfunction
 
+// PORT_STATUS bits this router drives itself, and PORT_RCF of an idle output
+// with no fence and no advertisement since reset
+localparam [31:0] STATUS_OWN_BITS = 32'hF000_FFFF;
+localparam [31:0] RCF_IDLE = 32'h0000_0008;
+
+// PORT_STATUS [27:16] follows the next router's VC-empty vector, also with
+// the link down. Each link model holds a different pair of VCs busy, and
+// the register must show the pins.
+task automatic check_peer_vc_empty();
+  logic [31:0] data;
+  for (int round = 0; round < 2; round++) begin
+    for (int p = 0; p < RADIX; p++) begin
+      port_ctl(p).vc_hold = '0;
+      if (round == 0) begin
+        port_ctl(p).vc_hold[p%VCS] = 1;
+        port_ctl(p).vc_hold[(p+5)%VCS] = 1;
+      end
+    end
+    repeat (8) @(posedge clk);
+    for (int p = 0; p < RADIX; p++) begin
+      ut.rd(ut.port_reg(p, PREG_STATUS), data);
+      if (data[27:16] !== out_vc_empty[p*VCS+:VCS] || data[27:16] !== ~port_ctl(p).vc_hold)
+        tb_error($sformatf("port %0d PORT_STATUS %h, next router's VC-empty pins %h", p, data,
+                           out_vc_empty[p*VCS+:VCS]));
+    end
+  end
+endtask
+
 // reset value of every register, checked before bring-up
-task automatic walk_reset_values(bit links_live);
-  logic [31:0] ports0 = RADIX >= 32 ? '1 : (32'h1 << RADIX) - 1;
+task automatic walk_reset_values();
   area("reset values, globals");
   step_rd(REG_ID, ID_VALUE, '1, AXI_RESP_OKAY, "ID");
   step_rd(REG_BUILD, 32'(RADIX) | (32'(BUF_FLITS) << 8) | (32'(VCS) << 20), '1, AXI_RESP_OKAY,
@@ -441,14 +467,14 @@ task automatic walk_reset_values(bit links_live);
     step_rd(ut.port_reg(p, PREG_RSV_VC), 32'hFFF, '1, AXI_RESP_OKAY, "PORT_RSV_VC");
     step_rd(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_3210, '1, AXI_RESP_OKAY, "PORT_VC_MAP0");
     step_rd(ut.port_reg(p, PREG_VC_MAP1), 32'h0000_BA98, '1, AXI_RESP_OKAY, "PORT_VC_MAP1");
-    step_rd(ut.port_reg(p, PREG_STATUS), links_live ? 32'h0FFF_0000 : 0, links_live ? 32'hF000_FFFF : '1,
-            AXI_RESP_OKAY, "PORT_STATUS");
-    step_rd(ut.port_reg(p, PREG_PEER), 0, '1, AXI_RESP_OKAY, "PORT_PEER");
+    step_rd(ut.port_reg(p, PREG_STATUS), 0, STATUS_OWN_BITS, AXI_RESP_OKAY, "PORT_STATUS");
+    step_rd(ut.port_reg(p, PREG_RCF), RCF_IDLE, '1, AXI_RESP_OKAY, "PORT_RCF");
     step_rd(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_0194, '1, AXI_RESP_OKAY, "PORT_DS_POOL");
     step_rd(ut.port_reg(p, PREG_RSV_VC) + 16'd2, 32'hFFF, '1, AXI_RESP_OKAY,
             "PORT_RSV_VC byte address");
   end
   run_steps();
+  check_peer_vc_empty();
 
   area("reset values, port counters");
   for (int p = 0; p < RADIX; p++) begin
@@ -625,8 +651,8 @@ task automatic walk_fields();
     step_wr(ut.port_reg(p, PREG_DS_POOL), '1);
     step_rd(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_03FF, '1, AXI_RESP_OKAY, "PORT_DS_POOL width");
     step_wr(ut.port_reg(p, PREG_DS_POOL), 32'h0FFF_0194);
-    step_wr(ut.port_reg(p, PREG_PEER), '1, 4'hF, AXI_RESP_DECERR);
-    step_rd(ut.port_reg(p, PREG_PEER), 0, '1, AXI_RESP_OKAY, "PORT_PEER after a refused write");
+    step_wr(ut.port_reg(p, PREG_RCF), '1, 4'hF, AXI_RESP_DECERR);
+    step_rd(ut.port_reg(p, PREG_RCF), RCF_IDLE, '1, AXI_RESP_OKAY, "PORT_RCF after a refused write");
     // two classes of one level may share a VC, two levels may not
     step_wr(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_0210);
     step_rd(ut.port_reg(p, PREG_VC_MAP0), 32'h7654_0210, '1, AXI_RESP_OKAY, "map with a shared VC");
@@ -784,7 +810,7 @@ task automatic walk_irq_sources();
 endtask
 
 task automatic test_regmap();
-  walk_reset_values(0);
+  walk_reset_values();
   walk_refusals();
   walk_fields();
   area("");
@@ -888,6 +914,7 @@ task automatic test_stats_atomic();
   int dst = active_ports[active_ports.size()-1] == src ? active_ports[0] :
       active_ports[active_ports.size()-1];
   int dropper = active_ports[1];
+  int stream_ends[2] = '{src, dst};
   longint unsigned v;
   longint unsigned last_in = 0;
   longint unsigned last_drop = 0;
@@ -958,19 +985,24 @@ task automatic test_stats_atomic();
   wait_idle();
 
   // The clear under traffic leaves src's counters between two bounds, so
-  // src is cleared again while idle and its tallies restart from zero.
-  // Every packet from src has been delivered by now.
+  // src is cleared again while idle and its tallies restart from zero. The
+  // stream's packets left at dst, so dst is cleared with it, or the final
+  // balance would see them leave without having come in. Every packet from
+  // src has been delivered by now.
   foreach (sb.live[id])
     if (sb.live[id].src_port == src)
       tb_error($sformatf("packet %0d from port %0d not delivered", id, src));
-  ut.wr(REG_STATS_CTRL, 32'h4 | (32'(src) << 16));
-  pin_pkt_in[src] = 0;
-  pin_flit_in[src] = 0;
-  pin_pkt_out[src] = 0;
-  pin_flit_out[src] = 0;
-  pin_heads_down[src] = 0;
-  sb.port_bad_headers[src] = 0;
-  for (int e = 0; e < EVT_CODES; e++) sb.port_evt[src][e] = 0;
+  foreach (stream_ends[i]) begin
+    int p = stream_ends[i];
+    ut.wr(REG_STATS_CTRL, 32'h4 | (32'(p) << 16));
+    pin_pkt_in[p] = 0;
+    pin_flit_in[p] = 0;
+    pin_pkt_out[p] = 0;
+    pin_flit_out[p] = 0;
+    pin_heads_down[p] = 0;
+    sb.port_bad_headers[p] = 0;
+    for (int e = 0; e < EVT_CODES; e++) sb.port_evt[p][e] = 0;
+  end
   watch_port = -1;
   $display("stats_atomic: 150 reads of a counter that moves every cycle, 120 of a drop counter");
 endtask
@@ -1292,10 +1324,20 @@ endtask
 // then every reset value again and a second bring-up.
 task automatic test_reset_regs();
   logic [31:0] data;
+  int wait_cycles = 0;
   randomize_links(1);
-  inject_random(40);
+  traffic_on = 1;
+  fork
+    background_traffic(90);
+  join_none
   repeat (300) @(posedge clk);
-  if (!links_busy()) tb_error("no traffic in flight at the reset");
+  while (wait_cycles < 2000 && (sb.live.size() == 0 || !links_busy())) begin
+    @(posedge clk);
+    wait_cycles++;
+  end
+  traffic_on = 0;
+  if (sb.live.size() == 0 || !links_busy()) tb_error("no traffic in flight at the reset");
+  $display("reset_regs: reset with %0d packets in the router or on the links", sb.live.size());
   #0.4 rst_n = 0;
   repeat (4) @(posedge clk);
   for (int p = 0; p < RADIX; p++) port_ctl(p).clear_queues();
@@ -1309,7 +1351,7 @@ task automatic test_reset_regs();
   // the first access is a counter read
   ut.rd(cnt_addr(0, OFS_PKT_IN), data);
   if (data != 0) tb_error($sformatf("CNT_PKT_IN of port 0 reads %0d in the first access", data));
-  walk_reset_values(1);
+  walk_reset_values();
   area("");
 
   // again, with a write as the first access
@@ -1357,7 +1399,7 @@ task automatic test_remap_chain();
 
   ut.remap(port_bit(x), 0, 3, status, at);
   if (status != 1) tb_error($sformatf("remap_chain: first remap status %0d", status));
-  ut.rd(ut.port_reg(x, PREG_PEER), data);
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
   if (!data[0] || data[7:4] != 4'(a))
     tb_error($sformatf("remap_chain: PORT_RCF %h, fence of level 0 on VC %0d expected", data, a));
   send_c0(src, x, 4);
@@ -1414,6 +1456,9 @@ task automatic test_remap_abort();
   bit [63:0] ports;
   int entry = 1 * LEVELS;
   int old_z;
+  int new_vc;
+  int walked[$];
+  logic [31:0] rcf_before;
   longint unsigned sent;
   rvr_packet stuck;
   int status;
@@ -1433,7 +1478,10 @@ task automatic test_remap_abort();
   port_ctl(src).tx_enable = 0;
   repeat (30) @(posedge clk);
 
-  ut.remap(ports, entry, old_z == 6 ? 3 : 6, status, at);
+  new_vc = old_z == 6 ? 3 : 6;
+  walked = '{p1, p2, z};
+  ut.rd(ut.port_reg(z, PREG_RCF), rcf_before);
+  ut.remap(ports, entry, new_vc, status, at);
   if (status != 2 || at != z)
     tb_error($sformatf("remap_abort: status %0d at port %0d, ABORT at %0d expected", status, at, z));
   ut.rd_expect(ADDR_RCF_DONE0, 32'(ports[31:0] & ~port_bit(z)), '1, "RCF_DONE0 after an abort");
@@ -1445,14 +1493,33 @@ task automatic test_remap_abort();
       tb_error($sformatf("remap_abort: port %0d entry %0d reads VC %0d after the abort, was %0d", z,
                          entry, map0[4*entry+:4], old_z));
   end
-  ut.rd(REG_IRQ_STATUS, data);
-  if (!data[IRQ_RECONFIG_ABORT]) tb_error("remap_abort: IRQ_STATUS abort bit not set");
+  ut.rd_expect(ut.port_reg(z, PREG_RCF), rcf_before, 32'h0000_FFF7, "remap_abort: PORT_RCF of the aborted port");
+  foreach (walked[i]) begin
+    logic [31:0] map0;
+    if (walked[i] == z) continue;
+    ut.rd(ut.port_reg(walked[i], PREG_VC_MAP0), map0);
+    if (map0[4*entry+:4] != 4'(new_vc))
+      tb_error($sformatf("remap_abort: port %0d before the aborted one reads VC %0d, moved to %0d",
+                         walked[i], map0[4*entry+:4], new_vc));
+  end
+
+  // the pin follows the abort bit alone
+  set_irq_enable(32'h1 << IRQ_RECONFIG_ABORT);
+  check_irq_lines("remap_abort", data);
+  if (!data[IRQ_RECONFIG_ABORT] || irq_reconfig !== 1'b1)
+    tb_error($sformatf("remap_abort: IRQ_STATUS %h, rvr_irq_reconfig %b", data, irq_reconfig));
+  if (data[IRQ_RECONFIG_DONE]) tb_error("remap_abort: done bit set by an aborted walk");
+  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_RECONFIG_ABORT);
+  check_irq_lines("remap_abort cleared", data);
+  set_irq_enable(0);
 
   port_ctl(src).tx_enable = 1;
   ut.wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
   wait_idle();
   if (!stuck.delivered) tb_error("remap_abort: the held packet was not delivered");
   inject_random(10);
+  wait_idle();
+  quiesce_withheld();
 endtask
 
 // C7, D6: a class 0 remap and the remap back on a link with the full 100 m
@@ -1631,17 +1698,28 @@ task automatic test_epoch_seen();
   restamp_exact = 0;
 endtask
 
-// D5, C3: fenced class 0 headers arriving at an input. Two older class 0
-// packets of VC a wait toward x, whose credits are held; the fenced packet
-// on VC b goes to y and must wait until both are gone.
-function automatic rvr_packet c0_from(int src, int vc, int out_port, bit fence = 0, int fence_vc = 0);
+// D5, C3: fenced class 0 headers arriving at an input. Six class 0
+// packets of VC a wait toward x, whose credits are held, and a header with
+// the fence bit arrives on VC b for y. Variants: 0 plain, 1 an older packet
+// with a bad CRC, 2 an older packet contained, 3 the fence bit on a class 1
+// header, 4 a fence VC equal to the header's own VC, 5 a fence VC above 11,
+// 6 the fenced packet itself contained. In 3 to 6 nothing may hold it.
+function automatic rvr_packet c0_from(int src, int vc, int out_port, bit fence = 0, int fence_vc = 0,
+                                      int cls = 0);
   bit [31:0] rw = make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 2);
   rvr_packet p;
   rw[RW_FENCE_BIT] = fence;
   rw[RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = fence_vc[RW_FENCE_VC_BITS-1:0];
-  p = sb.make(src, vc, 0, MAX_PKT, direct_dest[out_port], rw);
+  p = sb.make(src, vc, cls, MAX_PKT, direct_dest[out_port], rw);
   return p;
 endfunction
+
+function automatic void contain_packet(rvr_packet p);
+  p.flit[0][HDR_GROUP_LSB+:HDR_GROUP_BITS] = (OWN_GROUP + 600) % GROUPS;
+  p.seal();
+endfunction
+
+localparam integer FENCE_OLDER = 6;
 
 task automatic fence_round(int variant);
   int src = local_ports[0];
@@ -1649,51 +1727,546 @@ task automatic fence_round(int variant);
   int y = term_ports.size() > 1 ? term_ports[1] : global_ports[0];
   int a = 0;
   int b = 3;
+  int dropped = -1;
+  int waiting = 0;
+  int fences_at_y;
   rvr_link_ctl c = port_ctl(x);
   rvr_packet older[$];
   rvr_packet fenced;
   rvr_packet later;
+  rvr_packet other;
+  longint unsigned noroute_before;
+  longint unsigned noroute_after;
   calm_links();
+  fences_at_y = port_ctl(y).fence_headers;
 
-  // fill x's downstream credits, then two packets that cannot leave
+  // class 0 packets of VC a that cannot all leave
   c.crd_hold = 1;
-  for (int i = 0; i < 4; i++) port_ctl(src).send(c0_from(src, a, x));
-  repeat (200) @(posedge clk);
-  for (int i = 0; i < 2; i++) older.push_back(c0_from(src, a, x));
+  for (int i = 0; i < FENCE_OLDER; i++) older.push_back(c0_from(src, a, x));
   if (variant == 1) begin
     int bad_bit = TAIL_CRC_LSB + 3;
-    older[1].flit[MAX_PKT-1][bad_bit] = ~older[1].flit[MAX_PKT-1][bad_bit];
-    older[1].corrupt_crc = 1;
+    older[FENCE_OLDER-1].flit[MAX_PKT-1][bad_bit] = ~older[FENCE_OLDER-1].flit[MAX_PKT-1][bad_bit];
+    older[FENCE_OLDER-1].corrupt_crc = 1;
+    dropped = FENCE_OLDER - 1;
   end
   if (variant == 2) begin
-    older[1].flit[0][HDR_GROUP_LSB+:HDR_GROUP_BITS] = (OWN_GROUP + 600) % GROUPS;
-    older[1].seal();
+    contain_packet(older[FENCE_OLDER-1]);
+    dropped = FENCE_OLDER - 1;
   end
   foreach (older[i]) port_ctl(src).send(older[i]);
-  repeat (100) @(posedge clk);
-  fenced = c0_from(src, b, y, 1, a);
+  repeat (300) @(posedge clk);
+
+  case (variant)
+    3: fenced = c0_from(src, b, y, 1, a, 1);
+    4: fenced = c0_from(src, b, y, 1, b);
+    5: fenced = c0_from(src, b, y, 1, VCS);
+    default: fenced = c0_from(src, b, y, 1, a);
+  endcase
+  if (variant == 6) contain_packet(fenced);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_before);
   port_ctl(src).send(fenced);
   later = c0_from(src, a, x);
   port_ctl(src).send(later);
+  other = c0_from(src, 5, y);
+  port_ctl(src).send(other);
   repeat (600) @(posedge clk);
-  if (fenced.delivered && !(older[0].delivered && (variant != 0 || older[1].delivered)))
-    tb_error($sformatf("fence_input %0d: fenced packet %0d left while older packets wait", variant,
-                       fenced.id));
+
+  foreach (older[i]) if (i != dropped && !older[i].delivered) waiting++;
+  if (waiting == 0)
+    tb_error($sformatf("fence_input %0d: no older packet of VC %0d waited", variant, a));
+  if (!other.delivered)
+    tb_error($sformatf("fence_input %0d: class 0 packet %0d of VC 5 held by a fence on VC %0d",
+                       variant, other.id, b));
+  case (variant)
+    0, 1, 2:
+    if (fenced.delivered)
+      tb_error($sformatf("fence_input %0d: fenced packet %0d left while %0d older packets wait",
+                         variant, fenced.id, waiting));
+    3, 4, 5:
+    if (!fenced.delivered)
+      tb_error($sformatf("fence_input %0d: packet %0d held by a fence bit that must be ignored",
+                         variant, fenced.id));
+    default: begin
+      ut.read_evt(EVT_DROP_NOROUTE, noroute_after);
+      if (noroute_after != noroute_before + 1)
+        tb_error($sformatf("fence_input %0d: contained fenced packet not dropped while older packets wait",
+                           variant));
+    end
+  endcase
 
   c.crd_hold = 0;
   wait_idle();
-  if (!fenced.delivered) tb_error($sformatf("fence_input %0d: fenced packet never left", variant));
-  else if (older[0].delivered && exit_cycle[older[0].id] > exit_cycle[fenced.id])
-    tb_error($sformatf("fence_input %0d: fenced packet left at %0d, before older packet at %0d",
-                       variant, exit_cycle[fenced.id], exit_cycle[older[0].id]));
-  else if (variant == 0 && older[1].delivered && exit_cycle[older[1].id] > exit_cycle[fenced.id])
-    tb_error($sformatf("fence_input %0d: fenced packet left at %0d, before older packet at %0d",
-                       variant, exit_cycle[fenced.id], exit_cycle[older[1].id]));
+  if (variant != 6 && !fenced.delivered)
+    tb_error($sformatf("fence_input %0d: fenced packet never left", variant));
+  if (variant <= 2 && fenced.delivered)
+    foreach (older[i])
+      if (older[i].delivered && exit_cycle[older[i].id] > exit_cycle[fenced.id])
+        tb_error($sformatf("fence_input %0d: fenced packet left at %0d, before older packet %0d at %0d",
+                           variant, exit_cycle[fenced.id], older[i].id, exit_cycle[older[i].id]));
+  if (port_ctl(y).fence_headers != fences_at_y)
+    tb_error($sformatf("fence_input %0d: fence bits forwarded on port %0d", variant, y));
 endtask
 
 task automatic test_fence_input();
-  // 0 plain, 1 an older packet with a bad CRC, 2 an older packet contained
-  for (int variant = 0; variant < 3; variant++) fence_round(variant);
+  for (int variant = 0; variant < 7; variant++) fence_round(variant);
+endtask
+
+// ---------------------------------------------------------------- input role, review cases C5, C9, C10, C13
+
+localparam integer RCF_ST_DONE = 1;
+localparam integer RCF_ST_ABORT = 2;
+localparam integer RCF_ST_PEER = 6;
+// error and abort bits, none of which a dropped peer VC may set
+localparam [31:0] IRQ_NOT_REPORTED = 32'h2B;
+
+// An input whose role is disabled keeps receiving and routing while its
+// link is up. Only its output leaves the usable set.
+task automatic test_role_disabled_input();
+  int q = local_ports[0];
+  rvr_packet from_q[$];
+  rvr_packet to_q[$];
+  rvr_packet p;
+  logic [31:0] version_before;
+  logic [31:0] version_after;
+  logic [31:0] data;
+  longint unsigned disabled_before;
+  longint unsigned disabled_after;
+  calm_links();
+  ut.rd(REG_ROUTE_VERSION, version_before);
+  ut.read_evt(EVT_DROP_DISABLED, disabled_before);
+  ut.port_cfg(q, ROLE_DISABLED, 1, 1, model.slot[q]);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  ut.rd(REG_ROUTE_VERSION, version_after);
+  if (version_after[7:0] != 8'(version_before + 1))
+    tb_error($sformatf("role_disabled_input: ROUTE_VERSION %0d after the role change, %0d before",
+                       version_after, version_before));
+  ut.rd(ut.port_reg(q, PREG_STATUS), data);
+  if (data[2:0] != 3'b101)
+    tb_error($sformatf("role_disabled_input: PORT_STATUS %h, link up and not usable expected", data));
+
+  // from q to every other output, and toward q from every other input
+  foreach (active_ports[k]) begin
+    int o = active_ports[k];
+    if (o == q) continue;
+    for (int i = 0; i < 4; i++) begin
+      p = gen_packet(q, o);
+      from_q.push_back(p);
+      port_ctl(q).send(p);
+    end
+    p = gen_packet(o, q, 2);
+    to_q.push_back(p);
+    port_ctl(o).send(p);
+  end
+  wait_idle();
+  foreach (from_q[i])
+    if (!from_q[i].delivered)
+      tb_error($sformatf("role_disabled_input: packet %0d from the disabled input not delivered",
+                         from_q[i].id));
+  foreach (to_q[i])
+    if (to_q[i].delivered)
+      tb_error($sformatf("role_disabled_input: packet %0d left on the disabled port", to_q[i].id));
+  ut.read_evt(EVT_DROP_DISABLED, disabled_after);
+  if (disabled_after - disabled_before != longint'(to_q.size()))
+    tb_error($sformatf("role_disabled_input: %0d DROP_DISABLED for %0d packets toward the port",
+                       disabled_after - disabled_before, to_q.size()));
+  if (!port_ctl(q).up) tb_error("role_disabled_input: link went down with the role");
+
+  ut.port_cfg(q, role_of[q], 1, 1, model.slot[q]);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  inject_random(10);
+  $display("role_disabled_input: port %0d, %0d packets routed from it, %0d toward it dropped",
+           q, from_q.size(), to_q.size());
+endtask
+
+// Two minimal candidates for one destination router, written into the
+// active bank through a commit, for the class 0 flow helpers
+task automatic own_flow();
+  int r = router_of_local(0);
+  int standby = 1 - model.active_bank;
+  flow_src = term_ports[0];
+  flow_cand = '{local_ports[0], global_ports[0]};
+  flow_dest = make_dest(OWN_GROUP, r, 1);
+  ut.bank_cmd(BANK_CMD_OPEN, standby);
+  ut.tbl_write(TBL_ROUTER, standby, r, router_entry(flow_cand));
+  ut.bank_cmd(BANK_CMD_CLOSE, standby);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+endtask
+
+// a port outside the flow whose enable can be toggled to step the version
+function automatic int spare_port();
+  foreach (active_ports[k]) begin
+    int p = active_ports[k];
+    if (p != flow_src && !(p inside {flow_cand})) return p;
+  end
+  return -1;
+endfunction
+
+// C5: an older class 0 packet is held toward x while the route version
+// moves through exactly 256 steps, so a newer packet of the flow carries
+// the same 8-bit version. In round 1 more packets wait behind the held one.
+task automatic test_version_wrap();
+  int x;
+  int y;
+  int spare;
+  rvr_packet a;
+  rvr_packet c;
+  rvr_packet behind[$];
+  logic [31:0] version_start;
+  logic [31:0] version_end;
+  own_flow();
+  spare = spare_port();
+  for (int round = 0; round < 2; round++) begin
+    behind.delete();
+    flow_stall(x, y, a);
+    if (round == 1) begin
+      for (int i = 0; i < 4; i++) begin
+        behind.push_back(flow_packet(MAX_PKT));
+        port_ctl(flow_src).send(behind[i]);
+      end
+      repeat (FLOW_SETTLE) @(posedge clk);
+    end
+    ut.rd(REG_ROUTE_VERSION, version_start);
+
+    // one step for x, 255 for the spare port, which ends disabled
+    ut.set_enable(x, 0);
+    for (int i = 0; i < 255; i++) ut.set_enable(spare, i % 2);
+    ut.rd(REG_ROUTE_VERSION, version_end);
+    if (version_end != version_start || version_end != 32'(model.route_version))
+      tb_error($sformatf("version_wrap: ROUTE_VERSION %0d after 256 steps from %0d, model %0d",
+                         version_end, version_start, model.route_version));
+
+    c = flow_packet(MAX_PKT);
+    port_ctl(flow_src).send(c);
+    repeat (FLOW_HOLD) @(posedge clk);
+    if (c.delivered && !a.delivered)
+      tb_error($sformatf("version_wrap %0d: packet %0d left before the held packet %0d", round,
+                         c.id, a.id));
+    hold_credits(x, 0);
+    if (behind.size() == 0) check_flow_pair(a, c, x, y, "version_wrap");
+    else begin
+      check_flow_pair(a, behind[0], x, y, "version_wrap behind");
+      for (int i = 1; i < behind.size(); i++)
+        check_flow_pair(behind[i-1], behind[i], x, y, "version_wrap behind");
+      check_flow_pair(behind[$], c, x, y, "version_wrap behind");
+    end
+    wait_idle();
+    ut.set_enable(spare, 1);
+    ut.set_enable(x, 1);
+    repeat (MASK_SETTLE + 8) @(posedge clk);
+  end
+endtask
+
+// C9: a packet stamped before a commit is held in the neighbour past the
+// software wait. The flag of its epoch stays clear, so software reopens the
+// bank. The late header is then re-stamped while the bank is open and, once
+// the bank is closed with new contents, routed by those contents.
+task automatic test_epoch_late();
+  int src = local_ports[0];
+  int old_bank = model.active_bank;
+  int t_old = term_ports[0];
+  int t_new = term_ports[1];
+  rvr_packet late[2];
+  logic [31:0] data;
+  longint unsigned restamps_before;
+  longint unsigned restamps_after;
+  int ports_new[$];
+  int ports_old[$];
+  calm_links();
+  ports_new = '{t_new};
+  ports_old = '{t_old};
+  for (int i = 0; i < 2; i++) late[i] = gen_packet(src, t_old, 3, 1);
+
+  // fabric-wide commit, flag cleared, the wait, flag still clear
+  ut.bank_cmd(BANK_CMD_OPEN, 1 - old_bank);
+  ut.bank_cmd(BANK_CMD_CLOSE, 1 - old_bank);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+  repeat (2000) @(posedge clk);
+  ut.rd(ADDR_EPOCH_SEEN, data);
+  if (data[old_bank])
+    tb_error($sformatf("epoch_late: EPOCH_SEEN %h with no header of epoch %0d sent", data, old_bank));
+
+  // bank reopened: the first late header is re-stamped
+  ut.read_evt(EVT_RESTAMP, restamps_before);
+  ut.bank_cmd(BANK_CMD_OPEN, old_bank);
+  ut.tbl_write(TBL_TERMINAL, old_bank, 0, router_entry(ports_new));
+  port_ctl(src).send(late[0]);
+  wait_idle();
+  ut.read_evt(EVT_RESTAMP, restamps_after);
+  if (!late[0].delivered) tb_error("epoch_late: re-stamped packet not delivered");
+  if (restamps_after != restamps_before + 1)
+    tb_error($sformatf("epoch_late: %0d RESTAMP for one header of an open bank",
+                       restamps_after - restamps_before));
+  ut.rd_expect(ADDR_EPOCH_SEEN, 32'h1 << model.active_bank, '1, "EPOCH_SEEN after a re-stamp");
+
+  // bank closed with the new entry: the second late header follows it
+  ut.bank_cmd(BANK_CMD_CLOSE, old_bank);
+  ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+  port_ctl(src).send(late[1]);
+  wait_idle();
+  if (!late[1].delivered || !exit_port.exists(late[1].id) || exit_port[late[1].id] != t_new)
+    tb_error($sformatf("epoch_late: late header of the standby bank not routed by its new entry (port %0d)",
+                       t_new));
+  ut.rd_expect(ADDR_EPOCH_SEEN, 32'h1 << old_bank, '1, "EPOCH_SEEN after a standby-epoch header");
+
+  ut.bank_cmd(BANK_CMD_OPEN, old_bank);
+  ut.tbl_write(TBL_TERMINAL, old_bank, 0, router_entry(ports_old));
+  ut.bank_cmd(BANK_CMD_CLOSE, old_bank);
+  restamp_exact = 1;
+endtask
+
+// C10: the next router's reserved space as the remap checks see it. A VC
+// whose reserved flits are all held at a link up is not advertised, so a
+// remap onto it is refused until a credit comes back. A VC that the peer
+// drops from its reserved set at a later link up leaves an accepted map in
+// place with no report, and its packets use the shared pool.
+task automatic test_peer_rsv();
+  int x = local_ports[0];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  int v = 3;
+  int entry = 2 * LEVELS;
+  int status;
+  int at;
+  logic [31:0] data;
+  logic [31:0] rcf_status;
+  rvr_packet p;
+  calm_links();
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+
+  // VC v full at the peer through a link drop
+  c.crd_hold = 1;
+  p = gen_packet(src, x, MAX_PKT, 1);
+  port_ctl(src).send(p);
+  wait_delivered(p, 2000);
+  c.drop(30, 0);
+  wait_link_state(x, 0);
+  wait_link_state(x, 1);
+  repeat (40) @(posedge clk);
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data[16+:VCS] != (12'hFFF & ~(12'h1 << v)))
+    tb_error($sformatf("peer_rsv: PORT_RCF %h, VC %0d full at the link up", data, v));
+  ut.remap(port_bit(x), entry, v, status, at, 20000, 0, RCF_ST_PEER, x);
+  c.crd_hold = 0;
+  repeat (60) @(posedge clk);
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data[16+:VCS] != 12'hFFF)
+    tb_error($sformatf("peer_rsv: PORT_RCF %h after the credits came back", data));
+  ut.remap(port_bit(x), entry, v, status, at);
+  if (status != RCF_ST_DONE) tb_error($sformatf("peer_rsv: remap after the retry status %0d", status));
+  ut.rd(ADDR_RCF_STATUS, rcf_status);
+
+  // the peer drops v from its reserved set
+  c.ds_rsv_set = 12'hFFF & ~(12'h1 << v);
+  relink(x, ut.port_reg(x, PREG_DS_POOL),
+         {4'h0, c.ds_rsv_set, 16'h0} | 32'(BUF_FLITS - (VCS - 1) * MAX_PKT));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data[16+:VCS] != c.ds_rsv_set)
+    tb_error($sformatf("peer_rsv: PORT_RCF %h after the peer dropped VC %0d", data, v));
+  ut.rd(ut.port_reg(x, PREG_VC_MAP0), data);
+  if (data[4*entry+:4] != 4'(v) || data[4*LEVELS+:4] != 4'(v))
+    tb_error($sformatf("peer_rsv: PORT_VC_MAP0 %h, entries %0d and %0d on VC %0d expected", data,
+                       LEVELS, entry, v));
+  ut.rd_expect(ADDR_RCF_STATUS, rcf_status, '1, "RCF_STATUS after the peer dropped a VC");
+  ut.rd(REG_IRQ_STATUS, data);
+  if ((data & IRQ_NOT_REPORTED) != 0)
+    tb_error($sformatf("peer_rsv: IRQ_STATUS %h after the peer dropped VC %0d", data, v));
+  for (int i = 0; i < 12; i++) port_ctl(src).send(gen_packet(src, x, 0, 1 + i % 2));
+  wait_idle();
+
+  c.ds_rsv_set = 12'hFFF;
+  relink(x, ut.port_reg(x, PREG_DS_POOL), 32'h0FFF_0000 | 32'(BUF_FLITS - VCS * MAX_PKT));
+  ut.remap(port_bit(x), entry, entry, status, at);
+  if (status != RCF_ST_DONE) tb_error($sformatf("peer_rsv: remap back status %0d", status));
+  ut.wr(REG_IRQ_STATUS, 32'h3F);
+  inject_random(10);
+endtask
+
+// C13: about a hundred one-flit packets wait toward x at 0.8 load when x is
+// switched off, and every one of them is routed again to y. No input may
+// wait longer than the stall limit.
+task automatic test_reroute_rate();
+  int x = local_ports[0];
+  int y = global_ports[0];
+  int r = router_of_local(0);
+  int both[$];
+  int others[$];
+  bit [19:0] dest;
+  int waiting = 0;
+  int worst = 0;
+  int worst_port = 0;
+  int standby = 1 - model.active_bank;
+  longint unsigned reroutes_before;
+  longint unsigned reroutes_after;
+  rvr_packet held[$];
+  calm_links();
+  both = '{x, y};
+  ut.bank_cmd(BANK_CMD_OPEN, standby);
+  ut.tbl_write(TBL_ROUTER, standby, r, router_entry(both));
+  ut.bank_cmd(BANK_CMD_CLOSE, standby);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  foreach (active_ports[k]) if (active_ports[k] != x) others.push_back(active_ports[k]);
+
+  // a terminal number whose hash slot picks x first
+  dest = make_dest(OWN_GROUP, r, 0);
+  for (int t = 0; t < TERMINALS; t++) begin
+    dest[HDR_TERM_LSB+:HDR_TERM_BITS] = t;
+    if (hash_slot(dest) == 0) break;
+  end
+
+  // x's credits held until the packets pile up in the inputs
+  hold_credits(x, 1);
+  foreach (others[k])
+    for (int i = 0; i < 200 / others.size() + 8; i++) begin
+      bit [31:0] rw = role_of[others[k]] == ROLE_TERMINAL ? 32'h0 :
+          make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 1);
+      rvr_packet p = sb.make(others[k], LEVELS + 1, 1, 1, dest, rw);
+      held.push_back(p);
+      port_ctl(others[k]).send(p);
+    end
+  repeat (800) @(posedge clk);
+  foreach (held[i]) if (!held[i].delivered) waiting++;
+
+  // 0.8 load of one-flit packets away from x, then x switched off
+  traffic_on = 1;
+  fork
+    while (traffic_on) begin
+      foreach (others[k]) begin
+        rvr_link_ctl c = port_ctl(others[k]);
+        if (c.up && c.queued() < 2 && $urandom_range(99) < 80)
+          c.send(gen_packet(others[k], pick(others), 1));
+      end
+      @(posedge clk);
+    end
+  join_none
+  repeat (200) @(posedge clk);
+  ut.read_evt(EVT_REROUTE, reroutes_before);
+  foreach (others[k]) port_ctl(others[k]).max_stall = 0;
+  ut.set_enable(x, 0);
+  hold_credits(x, 0);
+  repeat (3000) @(posedge clk);
+  traffic_on = 0;
+  wait_idle();
+  ut.read_evt(EVT_REROUTE, reroutes_after);
+  foreach (others[k])
+    if (port_ctl(others[k]).max_stall > worst) begin
+      worst = port_ctl(others[k]).max_stall;
+      worst_port = others[k];
+    end
+  $display("reroute_rate: %0d one-flit packets waiting toward port %0d, %0d routed again, longest input stall %0d cycles at port %0d (limit %0d)",
+           waiting, x, reroutes_after - reroutes_before, worst, worst_port, STALL_LIMIT);
+  if (waiting < 60) tb_error($sformatf("reroute_rate: only %0d packets waited toward port %0d", waiting, x));
+  if (worst > STALL_LIMIT)
+    tb_error($sformatf("reroute_rate: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
+                       STALL_LIMIT));
+  ut.set_enable(x, 1);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+endtask
+
+// The quiesce waits only for the tail of the packet in progress. With the
+// next router keeping every credit and the old VC busy far past the bound,
+// a class 0 remap still ends DONE, and the fence takes over the wait.
+task automatic quiesce_withheld();
+  int x = local_ports[0];
+  int src = term_ports[0];
+  rvr_link_ctl c = port_ctl(x);
+  int a = model.vc_map[x][0];
+  int status;
+  int at;
+  logic [31:0] data;
+  ut.wr(REG_QUIESCE_BOUND, 16);
+  c.crd_hold = 1;
+  c.vc_hold[a] = 1;
+  send_c0(src, x, 8);
+  repeat (300) @(posedge clk);
+  ut.remap(port_bit(x), 0, 3, status, at);
+  if (status != RCF_ST_DONE)
+    tb_error($sformatf("remap_abort: remap with credits and VC-empty withheld ended with status %0d", status));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (status == RCF_ST_DONE && (!data[0] || data[7:4] != 4'(a)))
+    tb_error($sformatf("remap_abort: PORT_RCF %h after the remap, fence on VC %0d expected", data, a));
+  c.crd_hold = 0;
+  c.vc_hold = '0;
+  ut.wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+  wait_idle();
+  ut.remap(port_bit(x), 0, a, status, at, 20000, 0, 0);
+  wait_idle();
+endtask
+
+// C15: class 1 packets decided in Valiant mode wait toward g and l, then
+// the mode goes back to deterministic and g is switched off, so the packets
+// waiting for g are routed again under the new mode. A re-route reports no
+// NONMIN, so the NONMIN count may exceed the packets that leave non-minimal
+// by at most the number of re-routes, and never fall below it.
+bit record_exit_rw;
+bit [31:0] exit_rw[int unsigned];
+
+always @(posedge clk)
+  if (record_exit_rw)
+    for (int p = 0; p < RADIX; p++)
+    if (out_flit_valid[p] && out_flit_head[p] && link_up[p])
+      exit_rw[out_flit_data[p*FLIT_BITS+FLOW_ID_LSB+:32]] = out_flit_data[p*FLIT_BITS+HDR_RW_LSB+:32];
+
+task automatic test_mode_reroute();
+  int g = global_ports[0];
+  int l = local_ports[0];
+  int src = term_ports[0];
+  int dest_group = group_of_global(0);
+  int via = (OWN_GROUP + 300) % GROUPS;
+  int standby = 1 - model.active_bank;
+  int both[$];
+  int left_nonmin = 0;
+  rvr_packet sent[$];
+  longint unsigned nonmin_before;
+  longint unsigned nonmin_after;
+  longint unsigned reroute_before;
+  longint unsigned reroute_after;
+  calm_links();
+  both = '{g, l};
+  ut.bank_cmd(BANK_CMD_OPEN, standby);
+  ut.tbl_write(TBL_GROUP, standby, dest_group, group_entry(both));
+  ut.tbl_write(TBL_GROUP, standby, via, group_entry(both));
+  ut.bank_cmd(BANK_CMD_CLOSE, standby);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  ut.set_class_mode(1, MODE_VALIANT);
+  record_exit_rw = 1;
+  ut.read_evt(EVT_NONMIN, nonmin_before);
+  ut.read_evt(EVT_REROUTE, reroute_before);
+
+  hold_credits(g, 1);
+  hold_credits(l, 1);
+  for (int i = 0; i < 60; i++) begin
+    bit [19:0] dest = make_dest(dest_group, $urandom_range(ROUTERS - 1), $urandom_range(TERMINALS - 1));
+    rvr_packet p = sb.make(src, LEVELS, 1, 3, dest, 32'h0);
+    sent.push_back(p);
+    port_ctl(src).send(p);
+    repeat (6) @(posedge clk);
+  end
+  repeat (400) @(posedge clk);
+
+  ut.set_class_mode(1, MODE_DETERMINISTIC);
+  ut.set_enable(g, 0);
+  repeat (400) @(posedge clk);
+  hold_credits(l, 0);
+  hold_credits(g, 0);
+  wait_idle();
+
+  ut.read_evt(EVT_NONMIN, nonmin_after);
+  ut.read_evt(EVT_REROUTE, reroute_after);
+  foreach (sent[i])
+    if (sent[i].delivered && exit_rw.exists(sent[i].id) && exit_rw[sent[i].id][RW_NONMIN_BIT])
+      left_nonmin++;
+  $display("mode_reroute: %0d packets, %0d left non-minimal, NONMIN %0d, REROUTE %0d",
+           sent.size(), left_nonmin, nonmin_after - nonmin_before, reroute_after - reroute_before);
+  if (nonmin_after - nonmin_before < longint'(left_nonmin) ||
+      nonmin_after - nonmin_before > longint'(left_nonmin) + reroute_after - reroute_before)
+    tb_error($sformatf("mode_reroute: NONMIN %0d, %0d packets left non-minimal after %0d re-routes",
+                       nonmin_after - nonmin_before, left_nonmin, reroute_after - reroute_before));
+  if (reroute_after == reroute_before) tb_error("mode_reroute: no packet was routed again");
+  if (left_nonmin == 0) tb_error("mode_reroute: no packet left non-minimal");
+  record_exit_rw = 0;
+  ut.set_enable(g, 1);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
 endtask
 
 // ---------------------------------------------------------------- dispatch
@@ -1702,7 +2275,9 @@ function automatic bit ctrl_test_known(string test);
   return test inside {"regmap", "stats_drops", "stats_atomic", "crd_excess", "crd_linkdown",
                       "epoch_mid", "linkdrop_half", "remap_buffered", "reset_regs", "remap_chain",
                       "remap_reuse", "remap_abort", "remap_drain", "map_write_link_down",
-                      "role_change_c0", "disable_only_route", "epoch_seen", "fence_input"};
+                      "role_change_c0", "disable_only_route", "epoch_seen", "fence_input",
+                      "role_disabled_input", "version_wrap", "epoch_late", "peer_rsv",
+                      "reroute_rate", "mode_reroute"};
 endfunction
 
 // tests that bring the router up themselves
@@ -1733,6 +2308,12 @@ function automatic int ctrl_test_id(string test);
     "disable_only_route": return 16;
     "epoch_seen": return 17;
     "fence_input": return 18;
+    "role_disabled_input": return 19;
+    "version_wrap": return 20;
+    "epoch_late": return 21;
+    "peer_rsv": return 22;
+    "reroute_rate": return 23;
+    "mode_reroute": return 24;
     default: return 0;
   endcase
 endfunction
@@ -1859,6 +2440,42 @@ end
 initial begin
   wait (ctrl_request == 18);
   test_fence_input();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 19);
+  test_role_disabled_input();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 20);
+  test_version_wrap();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 21);
+  test_epoch_late();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 22);
+  test_peer_rsv();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 23);
+  test_reroute_rate();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 24);
+  test_mode_reroute();
   ctrl_finished++;
 end
 

@@ -32,7 +32,8 @@ TOP_EXTRA_r64 := --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hi
 # tests of rvr_tb_tests_ctrl.svh
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
   linkdrop_half remap_buffered reset_regs remap_chain remap_reuse remap_abort remap_drain \
-  map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input
+  map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
+  role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
 
