@@ -65,11 +65,11 @@ Unmet targets and checks
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - top-level gaps
-     - Not tested at the top level: an input whose role is disabled, hint values written by local outputs (the scoreboard checks their slot numbers only), class modes 2 and 3 in the reconfiguration script, and review cases C5, C9, C10, C13 and C15. The unit checkers of the control plane and of adaptive selection are bound only in their unit tests.
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The unit checkers of the control plane and of adaptive selection are bound only in their unit tests. The disabled input role, class modes 2 and 3 in the reconfiguration scripts and review cases C5, C9, C10, C13 and C15 now have tests (``role_disabled_input``, ``reconfig``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute``), whose state is in the last table.
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
-     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
+     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap``, ``crd_excess`` and ``remap_abort`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - formal scope
@@ -100,11 +100,13 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``adaptive`` (RADIX 4 and 16)
      - See the adaptive-routing target above.
    * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
-     - The test expects ``PORT_STATUS`` [27:16] to read zero after reset, while the interface has it follow the VC-empty vector received from the next router live, and it expects ``PORT_PEER`` bit 3 (output idle) to read zero after reset, while an output with no packet is idle. ``reset_regs`` also finds no traffic in flight at its reset point. The specification decides, so the test needs changing, but this has not been done yet.
+     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. The reset column of both registers still says 0, which disagrees with that text. ``reset_regs`` now resets under load at a cycle with packets in flight. The changed tests have not been run yet, so both stay listed.
    * - ``stats_atomic`` (RADIX 4 and 16)
-     - Its end-of-test balance counts every packet both as delivered and as dropped (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). Whether the test's tally or the counters are at fault is not yet known.
+     - The balance was the test's fault, not the counters'. It cleared the flow's input port and kept its headers out at the output, so every delivered packet looked counted twice (RADIX 4: 3,444 in, 395 out, 3,444 dropped, all 3,444 drops being the unroutable stream's ``DROP_NOROUTE``). Both ends of the flow are now cleared. The changed test has not been run yet, so it stays listed.
    * - ``fence_input`` (RADIX 4 and 16)
-     - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected.
+     - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected. The test was compared with the microarchitecture's description of the next router and the interface's header fence rules, and now also checks an older header dropped for overflow (not counted in the target), the ignored fence bits (class 1 to 3, own VC, VC above 11), a fenced packet that is itself contained, that a class 0 packet of another VC is not held, and that fence bits are not forwarded. The microarchitecture counts every class 0 packet received on the fence VC, while the interface leaves out headers dropped for overflow and stray or bad-length ones. The test follows the interface.
+   * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` (RADIX 4 and 16)
+     - New tests, not run yet: their testbench build waited for a build slot on a shared machine past the end of this work. They pass Verilator lint. They stay listed until they have passed at both radices. ``version_wrap`` is expected to fail until the segment tags are in (route-version wrap, first table), and ``reroute_rate`` until the faster re-route engine is.
 
 Model and testbench limits
 --------------------------

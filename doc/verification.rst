@@ -409,7 +409,7 @@ legal.
      - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set, then headers naming an open bank
      - every containment reason, re-stamp, escalation filter
    * - ``reconfig``
-     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes, three VC remaps including a class 0 level and its remap back). Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall and the discards per reason
+     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes (one class to UGAL, one to Valiant and one back to deterministic), three VC remaps including a class 0 level and its remap back). Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall and the discards per reason
      - commits, mask and role changes, class modes and remaps under traffic
    * - ``order_disable``
      - ordering case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (A) stops in the router. X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. A must leave before C, both through X or the other candidate, every packet once, and ``ROUTE_VERSION`` must have grown by exactly 2
@@ -484,7 +484,7 @@ legal.
      - review case S4: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
      - epoch flags
    * - ``fence_input``
-     - design review D5 and C3: six class 0 packets of VC 0 wait toward a port whose credits are held, then a class 0 header on VC 3 with the fence bit and fence VC 0 arrives for another port, then another packet of VC 0 and a class 0 packet of VC 5. The fenced packet must leave after every older packet of VC 0 and is not held by the later one, the VC 5 packet leaves while the fence waits, and no fence bit is forwarded. Variants: an older packet with a bad CRC, an older packet contained, and four in which nothing may hold the header (fence bit on class 1, fence VC equal to its own VC, fence VC 12, the fenced packet itself contained, whose ``DROP_NOROUTE`` must be counted while the older packets still wait)
+     - design review D5 and C3: six class 0 packets of VC 0 wait toward a port whose credits are held, then a class 0 header on VC 3 with the fence bit and fence VC 0 arrives for another port, then another packet of VC 0 and a class 0 packet of VC 5. The fenced packet must leave after every older packet of VC 0 and is not held by the later one, the VC 5 packet leaves while the fence waits, and no fence bit is forwarded. Variants: an older packet with a bad CRC, an older packet contained, an older header dropped for overflow (which the target must not count, so the fenced packet must still leave), and four in which nothing may hold the header (fence bit on class 1, fence VC equal to its own VC, fence VC 12, the fenced packet itself contained, whose ``DROP_NOROUTE`` must be counted while the older packets still wait)
      - the input fence, a counted packet dropped at the input, ignored fence bits
    * - ``role_disabled_input``
      - a local port's role is set to disabled with its link up: ``ROUTE_VERSION`` grows by one, ``PORT_STATUS`` shows link up and not usable, four packets from it to every other output are delivered, one packet toward it from every other input is counted as ``DROP_DISABLED``, and the link stays up
@@ -583,7 +583,9 @@ under CI run time, unless noted.
    * - ``top-run-r4-*`` and ``top-run-r16-*``: ``stats_drops``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``
      - pass (they ran as known failures in that run and left ``TOP_XFAIL`` after it)
    * - ``single_flow``, ``reconfig``, ``adaptive``, ``regmap``, ``stats_atomic``, ``reset_regs``, ``fence_input`` at RADIX 4 and 16
-     - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``
+     - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``. ``regmap``, ``reset_regs``, ``stats_atomic``, ``fence_input`` and the reconfiguration scripts have been changed since and not run again
+   * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` at RADIX 4 and 16
+     - not run (new, listed in ``TOP_XFAIL`` until they pass at both radices)
    * - ``make latency``
      - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``
@@ -673,8 +675,6 @@ Known issues
      - the tests of ``rvr_tb_tests_ctrl.svh`` and the new ``reconfig`` checks pass Verilator lint but have not been run, because the testbench build did not finish on the shared machine; they are listed in ``TOP_XFAIL`` because the RTL of this tree lacks the registers they use
    * - reconfiguration stall limit
      - ``reconfig`` fails when an input waits over 256 cycles; the earlier partial script gave 822 cycles at RADIX 16 and the cause has not been analysed
-   * - class modes 2 and 3
-     - ``class_mode`` lines with UGAL or Valiant are written but listed as not built, because the model does not predict non-minimal routes
    * - adaptive routing target not measured
      - the ``adaptive`` test and ``make adaptive`` exist, but no run has completed on a tree with the adaptive selection RTL
    * - single-VC reach at the full round trip not measured
@@ -682,8 +682,6 @@ Known issues
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt lines sampled
-     - ``regmap`` compares the ``rvr_irq_*`` lines with the status and enable bits at sampled points for every source; there is no cycle-by-cycle check
-   * - disabled role as an input not tested
-     - the interface does not say how an input with the disabled role treats arriving packets, so no test sends to one
+     - ``regmap``, ``crd_excess`` and ``remap_abort`` compare the ``rvr_irq_*`` lines with the status and enable bits at sampled points; there is no cycle-by-cycle check
    * - output credit check at quiescence is weak
      - the pins do not show the downstream buffer size, so ``a_out_credits_back`` compares with the largest count since the link came up rather than with the advertisement

@@ -7,6 +7,8 @@ localparam [15:0] ADDR_RCF_PORTS0 = 16'h0084;
 localparam [15:0] ADDR_RCF_PORTS1 = 16'h0088;
 localparam [15:0] ADDR_RCF_STATUS = 16'h008C;
 localparam [15:0] ADDR_EPOCH_SEEN = 16'h0090;
+localparam [15:0] ADDR_RCF_DONE0 = 16'h0094;
+localparam [15:0] ADDR_RCF_DONE1 = 16'h0098;
 localparam [15:0] CNT_BASE = 16'h4000;
 localparam integer CNT_STRIDE = 256;
 localparam integer OFS_PKT_IN = 'h80;
@@ -452,6 +454,8 @@ task automatic walk_reset_values();
   step_rd(ADDR_RCF_PORTS1, 0, '1, AXI_RESP_OKAY, "RCF_PORTS1");
   step_rd(ADDR_RCF_STATUS, 0, '1, AXI_RESP_OKAY, "RCF_STATUS");
   step_rd(ADDR_EPOCH_SEEN, 0, '1, AXI_RESP_OKAY, "EPOCH_SEEN");
+  step_rd(ADDR_RCF_DONE0, 0, '1, AXI_RESP_OKAY, "RCF_DONE0");
+  step_rd(ADDR_RCF_DONE1, 0, '1, AXI_RESP_OKAY, "RCF_DONE1");
   run_steps();
 
   area("reset values, event totals");
@@ -524,6 +528,13 @@ task automatic walk_refusals();
   step_wr(REG_BANK_STATUS, 32'h0, 4'hF, AXI_RESP_DECERR);
   step_wr(REG_ERR_CAPTURE, 32'h8000_0001, 4'hF, AXI_RESP_DECERR);
   step_wr(ADDR_RCF_STATUS, 32'h11, 4'hF, AXI_RESP_DECERR);
+  step_wr(ADDR_RCF_DONE0, 32'h1, 4'hF, AXI_RESP_DECERR);
+  step_wr(ADDR_RCF_DONE1, 32'h1, 4'hF, AXI_RESP_DECERR);
+  // write-one-to-clear registers accept writes, also for ports that do not exist
+  step_wr(REG_LINK_EVENT1, '1);
+  step_wr(REG_CRD_EXCESS1, '1);
+  step_wr(ADDR_EPOCH_SEEN, '1);
+  step_wr(REG_IRQ_STATUS, '1);
   step_wr(REG_EVT_BASE + 16'h8, 32'h7, 4'hF, AXI_RESP_DECERR);
   step_wr(REG_EVT_BASE + 16'h7C, 32'h7, 4'hF, AXI_RESP_DECERR);
   for (int p = 0; p < RADIX; p += (RADIX > 4 ? 5 : 1)) begin
@@ -1369,7 +1380,6 @@ endtask
 
 // ---------------------------------------------------------------- reconfiguration review cases
 
-localparam [15:0] ADDR_RCF_DONE0 = 16'h0094;
 
 function automatic bit [63:0] port_bit(int p);
   bit [63:0] m = '0;
@@ -1703,7 +1713,8 @@ endtask
 // the fence bit arrives on VC b for y. Variants: 0 plain, 1 an older packet
 // with a bad CRC, 2 an older packet contained, 3 the fence bit on a class 1
 // header, 4 a fence VC equal to the header's own VC, 5 a fence VC above 11,
-// 6 the fenced packet itself contained. In 3 to 6 nothing may hold it.
+// 6 the fenced packet itself contained, 7 an older header dropped for
+// overflow, which the target must not count. In 3 to 6 nothing may hold it.
 function automatic rvr_packet c0_from(int src, int vc, int out_port, bit fence = 0, int fence_vc = 0,
                                       int cls = 0);
   bit [31:0] rw = make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 2);
@@ -1753,6 +1764,12 @@ task automatic fence_round(int variant);
     contain_packet(older[FENCE_OLDER-1]);
     dropped = FENCE_OLDER - 1;
   end
+  if (variant == 7) begin
+    relink(src, ut.port_reg(src, PREG_RSV_VC), 32'hFFE);
+    model.rsv_vc[src] = 12'hFFE;
+    older[2].force_pool = POOL_RESERVED;
+    dropped = 2;
+  end
   foreach (older[i]) port_ctl(src).send(older[i]);
   repeat (300) @(posedge clk);
 
@@ -1778,7 +1795,7 @@ task automatic fence_round(int variant);
     tb_error($sformatf("fence_input %0d: class 0 packet %0d of VC 5 held by a fence on VC %0d",
                        variant, other.id, b));
   case (variant)
-    0, 1, 2:
+    0, 1, 2, 7:
     if (fenced.delivered)
       tb_error($sformatf("fence_input %0d: fenced packet %0d left while %0d older packets wait",
                          variant, fenced.id, waiting));
@@ -1798,17 +1815,21 @@ task automatic fence_round(int variant);
   wait_idle();
   if (variant != 6 && !fenced.delivered)
     tb_error($sformatf("fence_input %0d: fenced packet never left", variant));
-  if (variant <= 2 && fenced.delivered)
+  if ((variant <= 2 || variant == 7) && fenced.delivered)
     foreach (older[i])
       if (older[i].delivered && exit_cycle[older[i].id] > exit_cycle[fenced.id])
         tb_error($sformatf("fence_input %0d: fenced packet left at %0d, before older packet %0d at %0d",
                            variant, exit_cycle[fenced.id], older[i].id, exit_cycle[older[i].id]));
   if (port_ctl(y).fence_headers != fences_at_y)
     tb_error($sformatf("fence_input %0d: fence bits forwarded on port %0d", variant, y));
+  if (variant == 7) begin
+    relink(src, ut.port_reg(src, PREG_RSV_VC), 32'hFFF);
+    model.rsv_vc[src] = 12'hFFF;
+  end
 endtask
 
 task automatic test_fence_input();
-  for (int variant = 0; variant < 7; variant++) fence_round(variant);
+  for (int variant = 0; variant < 8; variant++) fence_round(variant);
 endtask
 
 // ---------------------------------------------------------------- input role, review cases C5, C9, C10, C13
@@ -2114,13 +2135,15 @@ task automatic test_reroute_rate();
     if (hash_slot(dest) == 0) break;
   end
 
-  // x's credits held until the packets pile up in the inputs
+  // x's credits held until the packets pile up in the inputs, spread over
+  // the VCs of classes 1 to 3 so that most of them find input space
   hold_credits(x, 1);
   foreach (others[k])
     for (int i = 0; i < 200 / others.size() + 8; i++) begin
       bit [31:0] rw = role_of[others[k]] == ROLE_TERMINAL ? 32'h0 :
           make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 1);
-      rvr_packet p = sb.make(others[k], LEVELS + 1, 1, 1, dest, rw);
+      int vc = LEVELS + i % (VCS - LEVELS);
+      rvr_packet p = sb.make(others[k], vc, vc / LEVELS, 1, dest, rw);
       held.push_back(p);
       port_ctl(others[k]).send(p);
     end
@@ -2141,7 +2164,10 @@ task automatic test_reroute_rate();
   join_none
   repeat (200) @(posedge clk);
   ut.read_evt(EVT_REROUTE, reroutes_before);
-  foreach (others[k]) port_ctl(others[k]).max_stall = 0;
+  foreach (others[k]) begin
+    port_ctl(others[k]).stall = 0;
+    port_ctl(others[k]).max_stall = 0;
+  end
   ut.set_enable(x, 0);
   hold_credits(x, 0);
   repeat (3000) @(posedge clk);

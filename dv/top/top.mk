@@ -40,7 +40,8 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := single_flow reconfig adaptive regmap stats_atomic reset_regs fence_input
+TOP_XFAIL := single_flow reconfig adaptive regmap stats_atomic reset_regs fence_input \
+  role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 TOP_CI_RUNS := $(foreach t,$(TOP_TESTS),r4-$(t) r16-$(t)) r16-throughput
