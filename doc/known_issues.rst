@@ -100,7 +100,7 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``adaptive`` (RADIX 4 and 16)
      - See the adaptive-routing target above.
    * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
-     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. The reset column of both registers still says 0, which disagrees with that text. ``reset_regs`` now resets under load at a cycle with packets in flight. The changed tests have not been run yet, so both stay listed.
+     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. ``reset_regs`` now resets under load at a cycle with packets in flight. The changed tests have not been run yet, so both stay listed.
    * - ``stats_atomic`` (RADIX 4 and 16)
      - The balance was the test's fault, not the counters'. It cleared the flow's input port and kept its headers out at the output, so every delivered packet looked counted twice (RADIX 4: 3,444 in, 395 out, 3,444 dropped, all 3,444 drops being the unroutable stream's ``DROP_NOROUTE``). Both ends of the flow are now cleared. The changed test has not been run yet, so it stays listed.
    * - ``fence_input`` (RADIX 4 and 16)
