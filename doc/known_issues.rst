@@ -96,17 +96,17 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``single_flow`` (RADIX 4 and 16)
      - One flow from one input VC to one output reaches length / (length + 2) flits per cycle (0.333 for one-flit packets, 0.818 for nine) against one flit per cycle, because of the input list gap (first table). The output's same-queue gap is closed (``make test-outport``, ``stream``: 1.000 flits per cycle for every length).
    * - ``reconfig`` (RADIX 4 and 16)
-     - The input stall limit is missed and the scoreboard disagrees with some minimal adaptive choices, see the reconfiguration target above.
+     - The input stall limit is missed and the scoreboard disagrees with some minimal adaptive choices, see the reconfiguration target above. The scripts now also put one class into UGAL and one into Valiant mode. At RADIX 4 the scoreboard then disagrees with UGAL and Valiant choices in the same way, and the link model of port 2 reports one class 0 header on VC 0 whose fence VC is 0, after the class 0 remap of that port and its remap back. The header error also comes with the earlier script and is open with the reconfiguration controller. The RADIX 16 run with the new script has not been made.
    * - ``adaptive`` (RADIX 4 and 16)
      - See the adaptive-routing target above.
    * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
-     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. ``reset_regs`` now resets under load at a cycle with packets in flight. The changed tests have not been run yet, so both stay listed.
+     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. ``reset_regs`` now resets under load at a cycle with packets in flight (40 packets at RADIX 4) and passes at RADIX 4. ``regmap`` passes every area at RADIX 4 but one: after a stray flit on every input in one cycle, ``ERR_CAPTURE`` reads zero while ``IRQ_STATUS`` bit 1 is set, where the interface has it capture port 0 with code 10. The capture works for an overflow and for credit excess on two ports. This is open with the control plane. Neither test has run at RADIX 16 yet, so both stay listed.
    * - ``stats_atomic`` (RADIX 4 and 16)
-     - The balance was the test's fault, not the counters'. It cleared the flow's input port and kept its headers out at the output, so every delivered packet looked counted twice (RADIX 4: 3,444 in, 395 out, 3,444 dropped, all 3,444 drops being the unroutable stream's ``DROP_NOROUTE``). Both ends of the flow are now cleared. The changed test has not been run yet, so it stays listed.
+     - The balance was the test's fault, not the counters'. It cleared the flow's input port and kept its headers out at the output, so every delivered packet looked counted twice (RADIX 4: 3,444 in, 395 out, 3,444 dropped, all 3,444 drops being the unroutable stream's ``DROP_NOROUTE``). Both ends of the flow are now cleared, and the test passes at RADIX 4. It has not run at RADIX 16 yet, so it stays listed.
    * - ``fence_input`` (RADIX 4 and 16)
      - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected. The test was compared with the microarchitecture's description of the next router and the interface's header fence rules, and now also checks an older header dropped for overflow (not counted in the target), the ignored fence bits (class 1 to 3, own VC, VC above 11), a fenced packet that is itself contained, that a class 0 packet of another VC is not held, and that fence bits are not forwarded. The microarchitecture counts every class 0 packet received on the fence VC, while the interface leaves out headers dropped for overflow and stray or bad-length ones. The test follows the interface.
    * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` (RADIX 4 and 16)
-     - New tests, not run yet: their testbench build waited for a build slot on a shared machine past the end of this work. They pass Verilator lint. They stay listed until they have passed at both radices. ``version_wrap`` is expected to fail until the segment tags are in (route-version wrap, first table), and ``reroute_rate`` until the faster re-route engine is.
+     - New tests, run at RADIX 4 only, because the RADIX 16 build did not get a build slot on the shared machine in time. They stay listed until they have passed at both radices. ``role_disabled_input``, ``epoch_late`` and ``peer_rsv`` pass at RADIX 4. ``version_wrap`` fails at RADIX 4 as the route-version wrap row of the first table predicts: after 256 version steps the newer packet leaves before the held one, in both rounds. In its first version ``reroute_rate`` passed without any re-route (148 packets waited, all of them already in the switch), and ``mode_reroute`` failed because no source decision found a Valiant group. Both were changed (more packets per input and a check that re-routes happen, and 16 Valiant groups with a settling time for the prefetch entry) and have not been run since.
 
 Model and testbench limits
 --------------------------

@@ -583,9 +583,15 @@ under CI run time, unless noted.
    * - ``top-run-r4-*`` and ``top-run-r16-*``: ``stats_drops``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``
      - pass (they ran as known failures in that run and left ``TOP_XFAIL`` after it)
    * - ``single_flow``, ``reconfig``, ``adaptive``, ``regmap``, ``stats_atomic``, ``reset_regs``, ``fence_input`` at RADIX 4 and 16
-     - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``. ``regmap``, ``reset_regs``, ``stats_atomic``, ``fence_input`` and the reconfiguration scripts have been changed since and not run again
-   * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` at RADIX 4 and 16
-     - not run (new, listed in ``TOP_XFAIL`` until they pass at both radices)
+     - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``. After the changes to ``regmap``, ``reset_regs``, ``stats_atomic``, ``fence_input`` and the scripts, only the RADIX 4 runs were repeated: ``reset_regs`` and ``stats_atomic`` pass, ``regmap`` fails on ``ERR_CAPTURE`` alone, ``fence_input`` fails in the variants that need the next router's fence and passes the four in which the fence bit must be ignored, and ``reconfig`` fails as listed
+   * - ``remap_abort`` at RADIX 4 with its new checks
+     - pass; not repeated at RADIX 16
+   * - ``role_disabled_input``, ``epoch_late``, ``peer_rsv`` at RADIX 4
+     - pass; RADIX 16 not run, so they stay in ``TOP_XFAIL``
+   * - ``version_wrap`` at RADIX 4
+     - fail (route-version wrap, known issue)
+   * - ``reroute_rate``, ``mode_reroute``
+     - first versions run at RADIX 4 (see known issues), changed versions not run
    * - ``make latency``
      - pass, 11 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``, ``make single-vc``

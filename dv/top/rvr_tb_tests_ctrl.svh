@@ -2135,11 +2135,11 @@ task automatic test_reroute_rate();
     if (hash_slot(dest) == 0) break;
   end
 
-  // x's credits held until the packets pile up in the inputs, spread over
-  // the VCs of classes 1 to 3 so that most of them find input space
+  // x's credits held until the switch pools toward x are full and the rest
+  // waits in the inputs, spread over the VCs of classes 1 to 3
   hold_credits(x, 1);
   foreach (others[k])
-    for (int i = 0; i < 200 / others.size() + 8; i++) begin
+    for (int i = 0; i < BUF_FLITS + 64; i++) begin
       bit [31:0] rw = role_of[others[k]] == ROLE_TERMINAL ? 32'h0 :
           make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 1);
       int vc = LEVELS + i % (VCS - LEVELS);
@@ -2182,6 +2182,7 @@ task automatic test_reroute_rate();
   $display("reroute_rate: %0d one-flit packets waiting toward port %0d, %0d routed again, longest input stall %0d cycles at port %0d (limit %0d)",
            waiting, x, reroutes_after - reroutes_before, worst, worst_port, STALL_LIMIT);
   if (waiting < 60) tb_error($sformatf("reroute_rate: only %0d packets waited toward port %0d", waiting, x));
+  if (reroutes_after == reroutes_before) tb_error("reroute_rate: no packet was routed again");
   if (worst > STALL_LIMIT)
     tb_error($sformatf("reroute_rate: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
                        STALL_LIMIT));
@@ -2251,10 +2252,14 @@ task automatic test_mode_reroute();
   both = '{g, l};
   ut.bank_cmd(BANK_CMD_OPEN, standby);
   ut.tbl_write(TBL_GROUP, standby, dest_group, group_entry(both));
-  ut.tbl_write(TBL_GROUP, standby, via, group_entry(both));
+  for (int k = 0; k < 16; k++) ut.tbl_write(TBL_GROUP, standby, via + 37 * k, group_entry(both));
   ut.bank_cmd(BANK_CMD_CLOSE, standby);
   ut.bank_cmd(BANK_CMD_COMMIT, 0);
   ut.set_class_mode(1, MODE_VALIANT);
+
+  // the prefetch entry is cleared by the commit and refills from a random
+  // valid group in idle cycles
+  repeat (300) @(posedge clk);
   record_exit_rw = 1;
   ut.read_evt(EVT_NONMIN, nonmin_before);
   ut.read_evt(EVT_REROUTE, reroute_before);
