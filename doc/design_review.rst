@@ -173,7 +173,7 @@ whose changes for them are not in this tree (see the known issues).
      - A class 0 packet that waits 256 version steps in its list before launch looks new at launch, so a newer packet with the same tag passes it.
      - high
      - Per-VC segment tags in place of the version compare. Not in this tree (known issues).
-     - ``make test-top`` (version_wrap, RADIX 4 and 16), a known failure until the segment tags are in
+     - ``make test-top`` (version_wrap, RADIX 4 and 16), which fails at RADIX 4 as expected and is a known failure until the segment tags are in
    * - C6
      - A role change of a usable port does not step the route version, so a newer class 0 packet routed under the new role passes an older one. Packets routed before the change carry a routing word for the old hop type.
      - high
@@ -193,12 +193,12 @@ whose changes for them are not in this tree (see the known issues).
      - A packet of the old epoch held in a neighbour for longer than the software wait is not seen by any epoch-seen flag.
      - medium
      - None yet. The fix (a flag held while a packet of the epoch is present, which needs the epoch in the departure notices and a count per input) is in the known issues.
-     - ``make test-top`` (epoch_late, RADIX 4 and 16) shows the flag missing a held header and how that header is then routed; a known failure until it has run
+     - ``make test-top`` (epoch_late, RADIX 4 and 16) shows the flag missing a held header and how that header is then routed; passes at RADIX 4 and stays a known failure until RADIX 16 has run
    * - C10
      - A VC whose reserved space was full at link up gets no advertisement, so a legal remap is refused. A peer that drops a VC from its reserved set at a link up makes an accepted map illegal without an error.
      - medium
      - The first is accepted as conservative (software retries). The second is not checked and is in the known issues.
-     - ``make test-reconf`` (``PEER``) and ``make test-top`` (peer_rsv, RADIX 4 and 16, both parts, the second showing that nothing is reported); a known failure until it has run
+     - ``make test-reconf`` (``PEER``) and ``make test-top`` (peer_rsv, RADIX 4 and 16, both parts, the second showing that nothing is reported); passes at RADIX 4 and stays a known failure until RADIX 16 has run
    * - C11
      - A walk aborts at port k after earlier ports swapped, and undoing them is itself a remap that can time out.
      - medium
@@ -213,7 +213,7 @@ whose changes for them are not in this tree (see the known issues).
      - 100 re-routes at 0.8 load with one-flit packets need more lookup slots and SRAM reads than are free.
      - medium
      - Belongs to the input port's re-route rate. No change here.
-     - ``make test-top`` (reroute_rate, RADIX 4 and 16), a known failure until the faster re-route engine is in
+     - ``make test-top`` (reroute_rate, RADIX 4 and 16), a known failure; its current version has not run
    * - C14
      - The interface let the link reorder VCs, so a fenced packet can arrive before an older packet on the fence VC.
      - medium
@@ -223,7 +223,7 @@ whose changes for them are not in this tree (see the known issues).
      - A re-route after a class-mode change gives a packet a second decision under another mode, and ``EVT_NONMIN`` can count a packet that leaves minimal.
      - low
      - One mode per route decision is specified. The counting belongs to adaptive selection.
-     - ``make test-top`` (mode_reroute, RADIX 4 and 16); a known failure until it has run
+     - ``make test-top`` (mode_reroute, RADIX 4 and 16), a known failure; its current version has not run
    * - C16
      - ``QUIESCE_BOUND`` holds 257 to 511.
      - low
