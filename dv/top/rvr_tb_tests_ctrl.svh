@@ -1832,7 +1832,7 @@ task automatic test_fence_input();
   for (int variant = 0; variant < 8; variant++) fence_round(variant);
 endtask
 
-// ---------------------------------------------------------------- input role, review cases C5, C9, C10, C13
+// ---------------------------------------------------------------- input role and review cases C5 to C15
 
 localparam integer RCF_ST_DONE = 1;
 localparam integer RCF_ST_ABORT = 2;
@@ -2103,7 +2103,7 @@ task automatic test_peer_rsv();
   inject_random(10);
 endtask
 
-// C13: about a hundred one-flit packets wait toward x at 0.8 load when x is
+// C13: a hundred or more one-flit packets wait toward x at 0.8 load when x is
 // switched off, and every one of them is routed again to y. No input may
 // wait longer than the stall limit.
 task automatic test_reroute_rate();
