@@ -1782,6 +1782,10 @@ task automatic fence_round(int variant);
   if (variant == 6) contain_packet(fenced);
   ut.read_evt(EVT_DROP_NOROUTE, noroute_before);
   port_ctl(src).send(fenced);
+
+  // The later packets go out only once the fenced header is on the pins,
+  // because a later VC a header that arrived first would raise its target.
+  for (int i = 0; i < 2000 && !fenced.injected; i++) @(posedge clk);
   later = c0_from(src, a, x);
   port_ctl(src).send(later);
   other = c0_from(src, 5, y);
@@ -1811,7 +1815,15 @@ task automatic fence_round(int variant);
     end
   endcase
 
+  // The router is idle until the released credits arrive, so the wait is
+  // for the packets themselves before the idle check.
   c.crd_hold = 0;
+  for (int i = 0; i < 4000; i++) begin
+    bit all_out = variant == 6 || fenced.delivered;
+    foreach (older[k]) if (k != dropped && !older[k].delivered) all_out = 0;
+    if (all_out) break;
+    @(posedge clk);
+  end
   wait_idle();
   if (variant != 6 && !fenced.delivered)
     tb_error($sformatf("fence_input %0d: fenced packet never left", variant));
@@ -2215,6 +2227,7 @@ task automatic quiesce_withheld();
   c.crd_hold = 0;
   c.vc_hold = '0;
   ut.wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+  repeat (600) @(posedge clk);
   wait_idle();
   ut.remap(port_bit(x), 0, a, status, at, 20000, 0, 0);
   wait_idle();
@@ -2280,6 +2293,12 @@ task automatic test_mode_reroute();
   repeat (400) @(posedge clk);
   hold_credits(l, 0);
   hold_credits(g, 0);
+  for (int i = 0; i < 4000; i++) begin
+    bit all_out = 1;
+    foreach (sent[k]) if (!sent[k].delivered) all_out = 0;
+    if (all_out) break;
+    @(posedge clk);
+  end
   wait_idle();
 
   ut.read_evt(EVT_NONMIN, nonmin_after);
