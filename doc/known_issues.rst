@@ -106,7 +106,7 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``fence_input`` (RADIX 4 and 16)
      - The next router's side of the remap fence is not in this tree (first table), so a fenced packet leaves ahead of older packets of the old VC, as expected. The test was compared with the microarchitecture's description of the next router and the interface's header fence rules, and now also checks an older header dropped for overflow (not counted in the target), the ignored fence bits (class 1 to 3, own VC, VC above 11), a fenced packet that is itself contained, that a class 0 packet of another VC is not held, and that fence bits are not forwarded. The microarchitecture counts every class 0 packet received on the fence VC, while the interface leaves out headers dropped for overflow and stray or bad-length ones. The test follows the interface. A run against the input port's fence, which is being built outside this tree, showed that the test's own idle check after the credit release returned before the released packets had moved, and that a later VC 0 header could reach the input before the fenced one. The test now waits for the packets and sends the later ones after the fenced header, and has not been run since.
    * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` (RADIX 4 and 16)
-     - New tests, run at RADIX 4 only, because the RADIX 16 build did not get a build slot on the shared machine in time. They stay listed until they have passed at both radices. ``role_disabled_input``, ``epoch_late`` and ``peer_rsv`` pass at RADIX 4. ``version_wrap`` fails at RADIX 4 as the route-version wrap row of the first table predicts: after 256 version steps the newer packet leaves before the held one, in both rounds. In its first version ``reroute_rate`` passed without any re-route (148 packets waited, all of them already in the switch), and ``mode_reroute`` failed because no source decision found a Valiant group. Both were changed (more packets per input and a check that re-routes happen, and 16 Valiant groups with a settling time for the prefetch entry) and have not been run since.
+     - New tests, run at RADIX 4 only, because the RADIX 16 build did not get a build slot on the shared machine in time. They stay listed until they have passed at both radices. ``role_disabled_input``, ``epoch_late`` and ``peer_rsv`` pass at RADIX 4. ``version_wrap`` fails at RADIX 4 as the route-version wrap row of the first table predicts: after 256 version steps the newer packet leaves before the held one, in both rounds. In its first version ``reroute_rate`` passed without any re-route (148 packets waited, all of them already in the switch), and ``mode_reroute`` failed because no source decision found a Valiant group. Both were changed (more packets per input and a check that re-routes happen, and 16 Valiant groups with a settling time for the prefetch entry). At RADIX 4 ``reroute_rate`` now passes (502 packets waiting, 275 routed again, longest input stall 88 cycles), and ``mode_reroute`` meets its own bound (NONMIN 45, 37 packets left non-minimal, 8 re-routes) but fails the end-of-test checks, whose NONMIN expectation does not allow for a re-routed packet whose first decision went non-minimal and which judge by the class modes at the end of the test.
 
 Model and testbench limits
 --------------------------
