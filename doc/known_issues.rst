@@ -62,11 +62,11 @@ Unmet targets and checks
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``, because its build took about nine minutes of the last CI run. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64. It has not been run on this tree (its one attempt here was stopped to free memory on the shared machine).
    * - top-level gaps
-     - Not tested at the top level: an input whose role is disabled, hint values written by local outputs (the scoreboard checks their slot numbers only), class modes 2 and 3 in the reconfiguration script, and review cases C5, C9, C10, C13 and C15. The unit checkers of the control plane and of adaptive selection are bound only in their unit tests.
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The unit checkers of the control plane and of adaptive selection are bound only in their unit tests. The disabled input role, class modes 2 and 3 in the reconfiguration scripts and review cases C5, C9, C10, C13 and C15 now have tests (``role_disabled_input``, ``reconfig``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute``), whose state is in the last table.
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
-     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
+     - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap``, ``crd_excess`` and ``remap_abort`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - formal scope
@@ -91,15 +91,17 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
    * - ``single_flow`` (RADIX 16)
      - ``top-run-r4-single_flow`` passes: 18 of 18 flows (classes 1 and 0, lengths 1 to 9) at 1.000 flits per cycle. The test stays in ``TOP_XFAIL`` until it also passes at RADIX 16, which has not been run on this tree (see input port at RADIX 16).
    * - ``reconfig`` (RADIX 4 and 16)
-     - The fence on the old VC at radix 4 and the input stall limit at radix 16, see the reconfiguration target above.
+     - The input stall limit is missed and the scoreboard disagrees with some minimal adaptive choices, see the reconfiguration target above. The scripts now also put one class into UGAL and one into Valiant mode. At RADIX 4 the scoreboard then disagrees with UGAL and Valiant choices in the same way, and the link model of port 2 reports one class 0 header on VC 0 whose fence VC is 0, after the class 0 remap of that port and its remap back. The header error also comes with the earlier script and is open with the reconfiguration controller. The RADIX 16 run with the new script has not been made.
    * - ``adaptive`` (RADIX 4 and 16)
      - Passes at radix 4. The radix-16 run with the corrected model is still to be made, see the adaptive-routing target above.
    * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
-     - The test expects ``PORT_STATUS`` [27:16] to read zero after reset, while the interface has it follow the VC-empty vector received from the next router live, and it expects ``PORT_PEER`` bit 3 (output idle) to read zero after reset, while an output with no packet is idle. ``reset_regs`` also finds no traffic in flight at its reset point. The specification decides, so the test needs changing, but this has not been done yet.
+     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. ``reset_regs`` now resets under load at a cycle with packets in flight (40 packets at RADIX 4) and passes at RADIX 4. ``regmap`` passes every area at RADIX 4 but one: after a stray flit on every input in one cycle, ``ERR_CAPTURE`` reads zero while ``IRQ_STATUS`` bit 1 is set, where the interface has it capture port 0 with code 10. The capture works for an overflow and for credit excess on two ports. This is open with the control plane. Neither test has run at RADIX 16 yet, so both stay listed.
    * - ``stats_atomic`` (RADIX 4 and 16)
-     - Its end-of-test balance reports every delivered packet as counted twice (for example 3,444 in, 397 out and 3,444 dropped at RADIX 16). The test clears the source port's counters at its end but not the destination's, so the delivered packets are missing from the in sum and still in the out sum. The counters agree with the pins (RADIX 4, seed 1: 3,839 injected, 395 delivered, 3,444 dropped). The test has not been changed yet.
+     - The balance was the test's fault, not the counters'. It cleared the flow's input port and kept its headers out at the output, so every delivered packet looked counted twice (RADIX 4: 3,444 in, 395 out, 3,444 dropped, all 3,444 drops being the unroutable stream's ``DROP_NOROUTE``). Both ends of the flow are now cleared, and the test passes at RADIX 4. It has not run at RADIX 16 yet, so it stays listed.
    * - ``fence_input`` (RADIX 4 and 16)
      - The input fence is built and ``make test-inport`` (``remap_fence``) passes. At RADIX 4 the top-level test reports the fenced packet of rounds 0 and 2 as never left. The test releases the held credits and then waits for an idle router, which it finds at once because no flit has moved for 64 cycles, and the next round holds the credits again before any has come back. Pin traces show each fenced packet leaving after the older packets of its fence VC (round 0 at cycle 3,076, after the older packets at 3,030 and later). In round 0 the link model also sent the later VC 0 header before the fenced header, and the specification then makes the fenced packet wait for that one too. The test needs changing. RADIX 16 not run (see input port at RADIX 16).
+   * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` (RADIX 4 and 16)
+     - New tests, run at RADIX 4 only, because the RADIX 16 build did not get a build slot on the shared machine in time. They stay listed until they have passed at both radices. ``role_disabled_input``, ``epoch_late`` and ``peer_rsv`` pass at RADIX 4. ``version_wrap`` fails at RADIX 4 as the route-version wrap row of the first table predicts: after 256 version steps the newer packet leaves before the held one, in both rounds. In its first version ``reroute_rate`` passed without any re-route (148 packets waited, all of them already in the switch), and ``mode_reroute`` failed because no source decision found a Valiant group. Both were changed (more packets per input and a check that re-routes happen, and 16 Valiant groups with a settling time for the prefetch entry). At RADIX 4 ``reroute_rate`` now passes (502 packets waiting, 275 routed again, longest input stall 88 cycles), and ``mode_reroute`` meets its own bound (NONMIN 45, 37 packets left non-minimal, 8 re-routes) but fails the end-of-test checks, whose NONMIN expectation does not allow for a re-routed packet whose first decision went non-minimal and which judge by the class modes at the end of the test.
 
 Model and testbench limits
 --------------------------

@@ -35,14 +35,16 @@ TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hie
 # tests of rvr_tb_tests_ctrl.svh
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
   linkdrop_half remap_buffered reset_regs remap_chain remap_reuse remap_abort remap_drain \
-  map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input
+  map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
+  role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := single_flow reconfig adaptive regmap stats_atomic reset_regs fence_input
+TOP_XFAIL := single_flow reconfig adaptive regmap stats_atomic reset_regs fence_input \
+  role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 # The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
