@@ -73,8 +73,8 @@ First review
    * - R11
      - Column arbitration over 96 wait counters plus the VC grant in front of it needs about 3 ns against 2.22 ns.
      - high
-     - VC allocation is its own stage, a VC is re-armed when its tail is picked, arbiters use 2-bit age classes, and a lone request takes a fast path. The budget is 11 cycles.
-     - ``make latency`` (11 cycles); ``make synth`` not run
+     - VC allocation is its own stage, a VC is re-armed when its tail is picked, arbiters use 2-bit age classes, and a lone request takes a fast path. The budget was 11 cycles, and the row allocator's split (Tile allocator review) made it 12.
+     - ``make latency`` (12 cycles); ``make synth-rvr_tile`` (+70 ps)
    * - R12
      - With one list per input VC, a packet whose row pool is full blocks every packet behind it, and uniform throughput is about 77%.
      - high
@@ -137,8 +137,7 @@ bound and abort, class modes, port roles, epoch-seen flags) was reviewed
 against the requirements and the microarchitecture alone. The first remap
 RTL had been written before the findings arrived and was changed for C1, C2,
 C4 and C11. The cases were worked by hand from the documents. A case is
-covered only where a test is named. C3, C5 and C13 belong to the input port,
-whose changes for them are not in this tree (see the known issues).
+covered only where a test is named. C3, C5 and C13 belong to the input port.
 
 .. list-table::
    :header-rows: 1
@@ -162,7 +161,7 @@ whose changes for them are not in this tree (see the known issues).
    * - C3
      - A counted class 0 packet of VC a is dropped at the next router's input and sends no departure notice, so the fenced packet waits for ever. Several notices in one cycle can step over an equality target.
      - high
-     - The target is the class 0 arrival count of VC a. Input drops count as gone. The compare is a signed difference modulo 2^11. It belongs to the input port and is not in this tree yet.
+     - The target is the count of class 0 headers accepted on VC a. Input drops count as gone. The compare is a signed difference modulo 2^11.
      - ``make test-inport`` (remap_fence: D5 and the dropped-packet variant), with the input port's fence
    * - C4
      - The bound expires after the swap, and the restore puts the level back on a without a fence while fenced packets wait downstream.
@@ -172,7 +171,7 @@ whose changes for them are not in this tree (see the known issues).
    * - C5
      - A class 0 packet that waits 256 version steps in its list before launch looks new at launch, so a newer packet with the same tag passes it.
      - high
-     - Per-VC segment tags in place of the version compare. Not in this tree (known issues).
+     - Per-VC segment tags in place of the version compare (12 bits), with a sticky bit that closes the fence once the segment has moved 2,048 past the tag in flight.
      - ``make test-top`` (version_wrap, RADIX 4 and 16), which fails at RADIX 4 as expected and is a known failure until the segment tags are in
    * - C6
      - A role change of a usable port does not step the route version, so a newer class 0 packet routed under the new role passes an older one. Packets routed before the change carry a routing word for the old hop type.
@@ -212,7 +211,7 @@ whose changes for them are not in this tree (see the known issues).
    * - C13
      - 100 re-routes at 0.8 load with one-flit packets need more lookup slots and SRAM reads than are free.
      - medium
-     - Belongs to the input port's re-route rate. No change here.
+     - The re-route engine is pipelined. It takes one head whose output became unusable in every cycle in which the lookup is free, and several re-routes are in flight.
      - ``make test-top`` (reroute_rate, RADIX 4 and 16), a known failure; its current version has not run
    * - C14
      - The interface let the link reorder VCs, so a fenced packet can arrive before an older packet on the fence VC.
@@ -227,5 +226,78 @@ whose changes for them are not in this tree (see the known issues).
    * - C16
      - ``QUIESCE_BOUND`` holds 257 to 511.
      - low
-     - Kept as a 9-bit field for software. Values above 256 act as 256, and values below 2 as 2.
+     - Kept as a 9-bit field for software. Values above 256 act as 256, and values below 3 as 3 (the hold stays up for the cycle after the swap).
      - ``make test-reconf`` (bounds 300 and 0)
+
+Tile allocator review
+---------------------
+
+The row allocator missed 450 MHz by 607 ps, and a two-cycle split was
+planned in ``doc/timing.rst``: a registered queue pick whose register-file
+read is issued at once, with the column arbitration, a recheck and the pop
+one cycle later. The plan was reviewed against the requirements, the
+microarchitecture and the allocator RTL before the split was written. The
+cases were worked by hand. The split that was built reads the register file
+at the pop rather than at the pick and keeps the launch register, which
+answers A1 and A2 by construction and costs the zero-load latency one cycle
+(A10).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - A pick that loses its column keeps waiting while the read of the next flit of its queue has already been issued, so the waiting flit leaves with the next flit's data.
+     - high
+     - The register file is read at the pop, after the column is won. Nothing is read for a pick that has not won.
+     - ``make test-switch`` (flit compare in every case)
+   * - A2
+     - The empty-pool bypass keyed on the pop never fires, and a slot read in the cycle it is written returns the old word, so every header at zero load is corrupted.
+     - high
+     - Every flit is stored before its pick can pop, so the bypass is not needed on this path.
+     - ``make test-switch`` (zero_load) and the head assertion of ``rvr_tile_chk``
+   * - A3
+     - The recheck keeps the first cycle's choice of reserved or shared column credit. Another pool takes the last reserved credit in between and the reserved counter wraps from 0.
+     - high
+     - The second cycle chooses the column pool again from the current counters.
+     - reserved-credit assertion of ``rvr_tile_chk``, ``make formal-switch``
+   * - A4
+     - A recheck after the column arbiter, or one without the lane check, gives a header a lane that another pool took one cycle earlier, and two packets interleave on one output VC.
+     - high
+     - The second check gates the column request ahead of the arbiter and includes the lane.
+     - lane assertion of ``rvr_tile_chk``, ``make formal-switch``
+   * - A5
+     - A pick that fails the recheck and is held freezes its pool, for example a stream at its last column credit, and higher-level VCs wait on a lower-level credit.
+     - high
+     - A pick that fails the second check is dropped, never held.
+     - ``make test-switch`` (hot_column, random)
+   * - A6
+     - Two pools hold picks on each other's lanes and lock once a pool may pick another queue while its own pick waits.
+     - medium
+     - As A5: a failing pick is dropped, so no pool holds a lane it has not won.
+     - ``make test-switch`` (random)
+   * - A7
+     - A following-flit chain that runs past a tail starves the pool's other queues, and an unchanged arbiter ages the queue picked now rather than the one that won.
+     - medium
+     - The pool arbiter sees every queue in every cycle, the waiting queue through its second entry, and a queue counts as served when its pick is loaded. A dropped pick has no age bound of its own (known issues).
+     - ``make test-switch`` (random); bound not proved
+   * - A8
+     - One queue of back-to-back packets runs at L/(L+1), and 0.5 for one-flit packets.
+     - medium
+     - A waiting tail frees its lane for the next header of the same pick's lane.
+     - ``make test-switch`` (stream, 1.000 flits per cycle)
+   * - A9
+     - The row credit loop grows from 4 to 5 cycles against ``POOL_RSV`` = 4, so a VC that runs on reserved row credits alone gets 0.8 of a flit per cycle.
+     - low
+     - Not fixed. The fix is a larger reserved row pool in ``rvr_sizes.vh`` and the matching input row credits (known issues).
+     - not covered
+   * - A10
+     - The zero-load latency stays at 11 only if the launch register goes, and a separate recheck cycle makes it 13.
+     - low
+     - The launch register stays and the recheck shares the arbitration cycle, so the latency is 12, the limit.
+     - ``make latency`` (12 cycles)
