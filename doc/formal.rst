@@ -78,6 +78,13 @@ about 7 minutes, most of it in the two Verilator builds.
        controller's wait counter
      - unbounded, k-induction depth 3
      - smtbmc yices, under 5 s (``make formal-reconf-prove``)
+   * - ``formal-switch``
+     - ``rvr_tile_alloc``, radix 4 (two pools, two column channels), the two-cycle pick and recheck
+     - a pool feeds one column channel per cycle and every pop is a launch, a header takes only a
+       free lane, and per column channel the shared and reserved credits held plus those out equal
+       the pool
+     - unbounded, k-induction depth 6
+     - smtbmc yices, about 10 s
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,

@@ -11,8 +11,8 @@ FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_lin
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
-formal: formal-proofs formal-sva
-	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs passed, bound checkers passed in simulation"
+formal: formal-proofs formal-sva formal-switch
+	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs and the tile allocator proof passed, bound checkers passed in simulation"
 
 formal-proofs: $(FORMAL_PROOFS:%=formal-%)
 
