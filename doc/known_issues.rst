@@ -36,11 +36,7 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r4-reconfig`` (``make test-top``, script ``dv/tests/cases/reconfig_r4.txt``, 0.8 offered load, seed 1) prints a longest input stall of 294 cycles at port 3 against the 256-cycle limit. It loses no packet: 150 of 4,157 were not delivered, and each is counted as ``DROP_DISABLED``. Three remaps finished and none aborted, and 9 packets were routed again. Pin traces at port 3 show that the input read nothing from cycle 5,484 to 5,749 while its class 0 packets of VC 0 waited, and port 2 sent its first class 0 level 0 header on VC 0 after the remap back (``vc_remap 2 0 0``) at 5,753. Either the remap hold at port 2 lasted close to the 256-cycle quiesce bound without an abort, or class 0 level 0, which the earlier remap had put on VC 3 beside class 1 level 0 at a saturated port, waited there until the remap back. Neither reading has been checked with a probe inside the router. In both the input only adds its own pipeline to a wait at port 2's output. The scoreboard's earlier disagreements with minimal adaptive choices came from the model, which took the credits at the pins for the router's counters (see the occupancy window below). Before the pipelined input list and re-route engine, ``top-run-r16-reconfig`` printed 791 cycles at port 3 and the radix-4 run stopped at the error limit before its figure. The radix-16 testbench has not been rebuilt on this tree, so there is no radix-16 figure for it. ``make reconfig-r64`` has not been run.
-   * - input port at RADIX 16
-     - The top-level runs at RADIX 16 (``top-run-r16-*``, among them ``single_flow``, ``random``, ``order_held``, ``order_disable``, ``reconfig``, ``fence_input`` and ``make throughput-r16``) have not been run on the input port of this tree, because its testbench build did not finish on the shared machine. Every radix-4 run and ``make test-inport`` has.
-   * - adaptive-routing target
-     - ``top-run-r4-adaptive`` passes: UGAL delivers 93.1% of the offered 0.5 (target 75%, 46.9% of it non-minimal) and minimal adaptive mode 50.0%. The non-minimal decisions that the scoreboard used to reject were correct. The model took the credits at the pins for the router's counters, while the router takes a packet's credits before its header shows and a credit message after the pins show it (see the occupancy window below). The radix-16 run (``make adaptive``) has not been run with the corrected model, so ``adaptive`` stays in ``TOP_XFAIL``. ``make adaptive-r64`` has not been run.
+     - ``top-run-r16-reconfig`` (script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 720 cycles at port 7 against the 256-cycle limit, and one of its remaps is refused by the check that the model also predicts, which the test counts as an error because the script means every remap to succeed. It loses no packet: 105 of 12,191 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. ``top-run-r4-reconfig`` passes with a longest stall of 143 cycles (4,006 packets, 145 counted as ``DROP_DISABLED``, three remaps, none aborted). The pipelined re-route engine cut the radix-16 stall from 791 cycles, and re-routes alone are not the cause any more (``make test-inport``, ``reroute_rate``: 48 re-routes in 99 cycles). Pin traces of an earlier radix-4 run showed an input waiting on its class 0 packets while a remap of that class at the output it fed was in progress, but the stall at port 7 has not been traced to its cause. ``make reconfig-r64`` has not been run.
    * - radix-64 top-level simulation
      - The port and tile numbers are tie-off inputs now, so ``dv/top/rvr_hier.vlt`` builds ``rvr_inport``, ``rvr_outport`` and ``rvr_tile`` once each as hierarchical blocks. The one build tried (``make build/top/r64/Vrvr_tb_top`` with ``TOP_JOBS=3``) verilated and compiled five of its six blocks, and was stopped after 25 minutes because the shared machine had run out of memory. By then ``rvr_depart`` was still compiling, and the top-level model had been verilating for 13 minutes and held 4.2 GB (5.6 GB for the whole build). The smoke test (``make top-r64``), the throughput figure (``make throughput``), ``make reconfig-r64`` and ``make adaptive-r64`` have therefore not run, and the best throughput figure is the radix-16 one in the README. The build options (fewer jobs, ``TOP_OPT_r64=-O0``, output splitting) have not been compared.
    * - make synth
@@ -88,20 +84,14 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
 
    * - test
      - state
-   * - ``single_flow`` (RADIX 16)
-     - ``top-run-r4-single_flow`` passes: 18 of 18 flows (classes 1 and 0, lengths 1 to 9) at 1.000 flits per cycle. The test stays in ``TOP_XFAIL`` until it also passes at RADIX 16, which has not been run on this tree (see input port at RADIX 16).
-   * - ``reconfig`` (RADIX 4 and 16)
-     - The input stall limit is missed and the scoreboard disagrees with some minimal adaptive choices, see the reconfiguration target above. The scripts now also put one class into UGAL and one into Valiant mode. At RADIX 4 the scoreboard then disagrees with UGAL and Valiant choices in the same way, and the link model of port 2 reports one class 0 header on VC 0 whose fence VC is 0, after the class 0 remap of that port and its remap back. The header error also comes with the earlier script and is open with the reconfiguration controller. The RADIX 16 run with the new script has not been made.
-   * - ``adaptive`` (RADIX 4 and 16)
-     - Passes at radix 4. The radix-16 run with the corrected model is still to be made, see the adaptive-routing target above.
-   * - ``regmap`` and ``reset_regs`` (RADIX 4 and 16)
-     - The tests now follow the field text of the interface: ``PORT_STATUS`` [27:16] is compared with the ``rvr_out_vc_empty`` pins and ``PORT_RCF`` reads 0x8 on an idle output. ``reset_regs`` now resets under load at a cycle with packets in flight (40 packets at RADIX 4) and passes at RADIX 4. ``regmap`` passes every area at RADIX 4 but one: after a stray flit on every input in one cycle, ``ERR_CAPTURE`` reads zero while ``IRQ_STATUS`` bit 1 is set, where the interface has it capture port 0 with code 10. The capture works for an overflow and for credit excess on two ports. This is open with the control plane. Neither test has run at RADIX 16 yet, so both stay listed.
-   * - ``stats_atomic`` (RADIX 4 and 16)
-     - The balance was the test's fault, not the counters'. It cleared the flow's input port and kept its headers out at the output, so every delivered packet looked counted twice (RADIX 4: 3,444 in, 395 out, 3,444 dropped, all 3,444 drops being the unroutable stream's ``DROP_NOROUTE``). Both ends of the flow are now cleared, and the test passes at RADIX 4. It has not run at RADIX 16 yet, so it stays listed.
-   * - ``fence_input`` (RADIX 4 and 16)
-     - The input fence is built and ``make test-inport`` (``remap_fence``) passes. At RADIX 4 the top-level test reports the fenced packet of rounds 0 and 2 as never left. The test releases the held credits and then waits for an idle router, which it finds at once because no flit has moved for 64 cycles, and the next round holds the credits again before any has come back. Pin traces show each fenced packet leaving after the older packets of its fence VC (round 0 at cycle 3,076, after the older packets at 3,030 and later). In round 0 the link model also sent the later VC 0 header before the fenced header, and the specification then makes the fenced packet wait for that one too. The test needs changing. RADIX 16 not run (see input port at RADIX 16).
-   * - ``role_disabled_input``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute`` (RADIX 4 and 16)
-     - New tests, run at RADIX 4 only, because the RADIX 16 build did not get a build slot on the shared machine in time. They stay listed until they have passed at both radices. ``role_disabled_input``, ``epoch_late`` and ``peer_rsv`` pass at RADIX 4. ``version_wrap`` fails at RADIX 4 as the route-version wrap row of the first table predicts: after 256 version steps the newer packet leaves before the held one, in both rounds. In its first version ``reroute_rate`` passed without any re-route (148 packets waited, all of them already in the switch), and ``mode_reroute`` failed because no source decision found a Valiant group. Both were changed (more packets per input and a check that re-routes happen, and 16 Valiant groups with a settling time for the prefetch entry). At RADIX 4 ``reroute_rate`` now passes (502 packets waiting, 275 routed again, longest input stall 88 cycles), and ``mode_reroute`` meets its own bound (NONMIN 45, 37 packets left non-minimal, 8 re-routes) but fails the end-of-test checks, whose NONMIN expectation does not allow for a re-routed packet whose first decision went non-minimal and which judge by the class modes at the end of the test.
+   * - ``reconfig`` (RADIX 16)
+     - The input stall limit is missed (720 cycles at port 7) and one remap of the script is refused, see the reconfiguration target above. The radix-4 run passes.
+   * - ``reroute_rate`` (RADIX 16)
+     - Design review case C13. With 2,614 one-flit packets waiting toward port 1 when it is switched off, 1,409 are routed again and input 14 stalls for 300 cycles against 256. The radix-4 run passes (502 waiting, 277 routed again, longest stall 32 cycles). The cause is not traced. Every input re-routes its own packets at one per free lookup slot, and at radix 16 more inputs share each output than at radix 4.
+   * - ``regmap`` (RADIX 4 and 16)
+     - Every area passes but one. After a stray flit on every input in one cycle, ``ERR_CAPTURE`` reads zero while ``IRQ_STATUS`` bit 1 (framing) is set, where the interface has it capture the lowest port with code 10. The capture works for an overflow on one port and for credit excess on two ports in one cycle. The capture logic reads correctly, so the difference lies in how the framing events reach it, which has not been traced.
+   * - ``mode_reroute`` (RADIX 4 and 16)
+     - Design review case C15. The test's own bound holds (at RADIX 4, ``NONMIN`` 45 with 37 packets leaving non-minimal and 8 re-routes), but the end-of-test counter checks expect ``NONMIN`` to equal the packets that left non-minimal. The interface (Adaptive selection) counts the source decision, so a packet whose first decision went non-minimal and which a re-route then sent minimal is counted once and leaves minimal. The router follows the interface, and the test's expectation must change.
 
 Model and testbench limits
 --------------------------

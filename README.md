@@ -32,10 +32,11 @@ Built and tested in this release:
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
 - adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
-- class 0 order per input VC and destination through port disables, link drops and commits (ordered list and route-version fence)
-- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator, age-class arbiters with a stated starvation bound and a departure network
+- class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, and the next router's remap fence)
+- input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
+- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator split over two cycles for 450 MHz, age-class arbiters with a stated starvation bound and a departure network
 - output port with VC allocation ahead of column arbitration, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
-- reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, a route-version step on role changes, and sticky epoch-seen flags
+- reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, a route-version step on role changes, sticky epoch-seen flags, and a remap check against the VCs the next router has reserved
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
 - link-enable outputs held low in reset and until the group tables are cleared
@@ -48,10 +49,10 @@ Not in this release: the coverage target. `doc/known_issues.rst` lists these and
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 12 cycles | `make latency` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench build was stopped unfinished after 25 minutes and 5.6 GB, see `doc/verification.rst`) | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 97.7% | `make throughput-r16` |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 4: UGAL 93.1%, minimal adaptive 50.0%, passes; radix 16 not yet run with the corrected model (known issue) | `top-run-r4-adaptive`, `make adaptive` |
-| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | radix 4: no loss (150 packets whose only route was disabled, all counted as `DROP_DISABLED`), longest input stall 294 cycles, missed; radix 16 not run on this input port (791 cycles before it) | `make test-top` (reconfig) |
-| single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 at radix 4 for every length, classes 1 and 0; radix 16 not run on this input port | `make test-top` (single_flow), `make test-inport` (rate) |
+| accepted throughput, same traffic at radix 16 (16 ports) | | 96.5% | `make throughput-r16` |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 16: UGAL 100.8% (50.8% of it non-minimal), minimal adaptive 50.1%; radix 4: UGAL 93.7%, minimal adaptive 50.0%; radix 64 not run | `make adaptive`, `top-run-r4-adaptive` |
+| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | no loss at radix 16 and 4 (every packet not delivered had its only route switched off and is counted as `DROP_DISABLED`); longest input stall 720 cycles at radix 16, missed, and 143 cycles at radix 4 | `make test-top` (reconfig) |
+| single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | tile +70 ps, control plane with counters +830 ps, row allocator alone +414 ps, route lookup with adaptive selection alone +303 ps; whole input port, output port, departure network and reconfiguration controller not timed (see `doc/timing.rst`) | `make synth-<unit>` |
 | `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 8 cores: 40.4 minutes before the build changes of `doc/verification.rst` (CI run time), missed; this tree not yet measured on an idle machine. 2 cores: not measured | `.ci/run` |
