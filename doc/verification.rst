@@ -586,23 +586,23 @@ Measured figures
      - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``)
    * - accepted throughput
      - at least 85% of port bandwidth
-     - not measured at RADIX 64 (see known issues); 97.7% at RADIX 16 as an indication only
+     - not measured at RADIX 64 (see known issues); 96.5% at RADIX 16 and 96.2% at RADIX 4 as an indication only
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 294 cycles at port 3 at RADIX 4 (missed); RADIX 16 not run on the current input port, 791 cycles at port 3 before it
+     - 720 cycles at port 7 at RADIX 16 (missed); 143 cycles at port 3 at RADIX 4
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost at RADIX 16 on the previous tree (120 of 12,002 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (141 of 4,030)
+     - none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006)
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - 93.1% with UGAL (46.9% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 4 (``top-run-r4-adaptive``, which passes); the RADIX 16 run with the corrected model has not been made
+     - 100.8% with UGAL (50.8% of it non-minimal) and 50.1% in minimal adaptive mode at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); both pass
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
-     - 1.000 flits per cycle for every length in classes 1 and 0 at RADIX 4; RADIX 16 not run on the current input port
+     - 1.000 flits per cycle for every length in classes 1 and 0 at RADIX 4 and 16
      - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
@@ -612,14 +612,9 @@ Measured figures
 Results
 -------
 
-The runs below used seed 1 on the RTL of this tree, in the CI run recorded
-under CI run time, unless noted.
-
-The port and tile numbers became tie-off inputs after that CI run. On that
-change ``make lint`` (r4, r16, r64), ``make elab`` (r4, r16, r64),
-``test-route``, ``test-outport``, ``test-inport`` and ``test-switch-quick``
-were run again and pass. The top-level runs at RADIX 4 and 16 were not run
-again on it.
+The runs below used seed 1 on the RTL and testbench of this tree. The
+top-level runs were made with ``TOP_XFAIL`` empty, so that every failure
+shows.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -627,34 +622,20 @@ again on it.
 
    * - run
      - result
-   * - ``make test-top-loop``
-     - pass, after the loop testbench was changed to leave the remap fence fields of its random routing words clear (the link model now checks them)
-   * - ``top-run-r4-*`` and ``top-run-r16-*``: ``regs``, ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``contain``, ``order_disable``, ``order_held``, ``single_vc``, ``valiant_off``
-     - pass
-   * - ``top-run-r4-*`` and ``top-run-r16-*``: ``stats_drops``, ``crd_excess``, ``crd_linkdown``, ``epoch_mid``, ``linkdrop_half``, ``remap_buffered``, ``remap_chain``, ``remap_reuse``, ``remap_abort``, ``remap_drain``, ``map_write_link_down``, ``role_change_c0``, ``disable_only_route``, ``epoch_seen``
-     - pass (they ran as known failures in that run and left ``TOP_XFAIL`` after it)
-   * - ``single_flow``, ``reconfig``, ``adaptive``, ``regmap``, ``stats_atomic``, ``reset_regs``, ``fence_input`` at RADIX 4 and 16
-     - fail, listed in ``doc/known_issues.rst`` and in ``TOP_XFAIL``. After the changes to ``regmap``, ``reset_regs``, ``stats_atomic``, ``fence_input`` and the scripts, only the RADIX 4 runs were repeated: ``reset_regs`` and ``stats_atomic`` pass, ``regmap`` fails on ``ERR_CAPTURE`` alone, ``fence_input`` fails in the variants that need the next router's fence and passes the four in which the fence bit must be ignored, and ``reconfig`` fails as listed
-   * - every ``top-run-r4-*`` test but ``throughput``, on the input port with second-packet registers, pipelined re-route, segment tags and input fence (RADIX 4 build of this tree, seed 1)
-     - pass, ``single_flow`` included (1.000 flits per cycle for all 18 flows), except ``adaptive``, ``fence_input``, ``reconfig``, ``regmap``, ``reset_regs`` and ``stats_atomic``, which fail as listed in ``doc/known_issues.rst``; ``basic`` measures 11 cycles. The RADIX 16 runs were not repeated on this input port
-   * - ``remap_abort`` at RADIX 4 with its new checks
-     - pass; not repeated at RADIX 16
-   * - ``role_disabled_input``, ``epoch_late``, ``peer_rsv`` at RADIX 4
-     - pass; RADIX 16 not run, so they stay in ``TOP_XFAIL``
-   * - ``version_wrap`` at RADIX 4
-     - fail (route-version wrap, known issue)
-   * - ``reroute_rate``, ``mode_reroute``
-     - first versions run at RADIX 4 (see known issues), changed versions not run
+   * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
+     - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
+   * - ``make formal-switch``
+     - pass, tile allocator proved by k-induction (now part of ``make formal``)
+   * - every ``top-run-r4-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 4
+     - pass, except ``regmap`` and ``mode_reroute`` (known failures); ``single_flow`` 1.000 for all 18 flows, ``basic`` 12 cycles, ``reconfig`` 143-cycle longest stall, ``reroute_rate`` 32 cycles, ``version_wrap`` and ``fence_input`` pass
+   * - every ``top-run-r16-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 16
+     - pass, except ``reconfig``, ``reroute_rate``, ``regmap`` and ``mode_reroute`` (known failures, see ``doc/known_issues.rst``); ``adaptive`` passes with the figures above
    * - ``make latency``
      - pass, 12 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
-   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
-     - not run (see known issues)
-   * - every ``top-run-r4-*`` test of ``TOP_TESTS``, on the RADIX 4 binary of this tree with the counter readback at the end of every test and the new order checks, the model's header lead still at 4 cycles
-     - pass, apart from ``single_flow``, ``reconfig``, ``regmap``, ``stats_atomic``, ``reset_regs`` and ``fence_input``, which fail as listed in ``doc/known_issues.rst``. ``adaptive`` passes (figures above). ``reconfig`` fails on the fence on the old VC and one minimal adaptive choice that needed a header lead of 8 cycles, which led to the present 12
    * - ``make single-vc``
-     - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the binary of this tree before the route tests wrote ``PORT_DS_POOL``, which at 512 flits writes its reset value
-   * - ``order_disable``, ``order_held`` and ``single_vc`` on the RADIX 4 512-flit binary
-     - pass
+     - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the testbench before the route tests wrote ``PORT_DS_POOL``; not repeated on this tree
+   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
+     - see the RADIX 64 rows of ``doc/known_issues.rst``
 
 CI run time
 -----------
