@@ -46,9 +46,9 @@ Unmet targets and checks
    * - CI run time
      - ``bash .ci/run`` took 40.4 minutes on eight cores against 30 before the build changes in ``doc/verification.rst`` (ccache, mutant rows that build one configuration, the RADIX 64 departure network test outside CI, initialisation code at ``-O0``, job counts from ``nproc``). This tree has not been timed on an idle machine, on eight cores or on two, so whether it meets 30 and 75 minutes is not known. A clean-clone run on the shared machine, loaded by other work, was stopped unfinished after 47 minutes. The top-level builds, ``test-route``, ``test-ctrl``, ``lint``, ``elab`` and ``formal`` could not be profiled alone, because the shared machine's build slots were taken.
    * - mutant rows of the new units
-     - Rows M031 to M042 have run. M031, M032, M036 to M038 and M040 to M042 are killed and in CI, and M033 and M034 are proved equivalent. M035 survives ``test-route-r16`` (hint vector reset value, rewritten every cycle after reset). M040 to M042 are killed by ``test-ctrl-r4`` and in CI, and M039 survives it.
+     - Rows M031 to M042 have run. M031, M032, M035 to M038 and M040 to M042 are killed and in CI, M033 and M034 are proved equivalent, and M039 survives ``test-ctrl-r4`` (see the next row).
    * - mutant survivors
-     - Four reset-value rows are neither killed nor proved equivalent: M001 (list start flags), M014 (tile launch valid), M020 (output VC queue) and M021 (output pick row). Their whole-unit reset miters do not finish, and at module level each differs in a data field while its valid is low. M021 qualified by its valid ran past 30 minutes, and M001 qualified still differs on the buffer lookup address. None is waived, and they stay out of CI until decided. M035 and M039 are new survivors: M035 (route hint vector reset value) survives both route configurations, and M039 (counter bank stage-3 address reset value) survives ``test-ctrl-r4`` and its reset miter did not end in 15 minutes.
+     - Four reset-value rows are neither killed nor proved equivalent: M001 (list start flags), M014 (tile launch valid), M020 (output VC queue) and M021 (output pick row). Their whole-unit reset miters do not finish, and at module level each differs in a data field while its valid is low. M021 qualified by its valid ran past 30 minutes, and M001 qualified still differs on the buffer lookup address. None is waived, and they stay out of CI until decided. M039 (counter bank stage-3 address reset value) also survives ``test-ctrl-r4``. The address is read only together with a valid bit that resets to zero in both copies, so the row is expected to be equivalent, but its reset miter did not end in 15 minutes.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times

@@ -223,11 +223,10 @@ lines that read those fields only under ``VALID``.
        reset. ``rcf_todo_q`` is loaded from ``rcf_ports_q`` before the walk
        reads it, so its reset value is never used.
    * - M035
-     - survives ``test-route-r16`` and ``test-route-r64`` (status ``drawn``).
-       Every bit of ``rte_slot_hint_q`` is rewritten in each cycle after reset,
-       so the mutant differs only in the first cycle after reset, which no
-       test checks. A check of the hint vector in that cycle, or a proof at
-       the router pins that no header can leave in it, is still needed.
+     - killed by ``test-route`` and in CI. Every bit of ``rte_slot_hint_q``
+       is rewritten in each cycle after reset, so the mutant differs only in
+       the first cycle after reset. ``tb_adapt`` now checks the broadcast
+       registers, occupancy levels and hints in that cycle.
    * - M036, M037, M038
      - killed by ``test-route-r16``, and in CI. One row takes 20 s of
        processor time with the unchanged testbench in ccache (``make
@@ -257,3 +256,10 @@ lines that read those fields only under ``VALID``.
    * - M009
      - removed (line gone). The route table's RAM enable gained the Valiant
        prefetch read, so the old text is no longer in ``rvr_route_tables.v``.
+   * - M003
+     - removed (line gone). The input list's link write moved into the
+       second-packet logic, so the old text is no longer in
+       ``rvr_inport_lists.v``.
+   * - M013, M016
+     - removed (line gone). The row allocator was split over two cycles, and
+       the lines they changed are no longer in ``rvr_tile_alloc.v``.
