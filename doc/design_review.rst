@@ -111,13 +111,13 @@ Second review
    * - S2
      - A class 0 remap on a 100 m link waits for the credits of the old VC, which need about 513 cycles, so it always exceeds the 256-cycle quiesce bound under load.
      - high
-     - The remap uses a header fence on every class 0 packet of the level until the old VC has drained, and the next router holds a fenced packet against a snapshot of the old VC's class 0 departures. No round trip is waited for. The output side is built. The next router's side is not in this tree.
-     - ``make model`` (remap configurations of the ordering model) and ``make test-top`` (remap_drain, remap_buffered); ``fence_input`` is a known failure until the next router's side is built
+     - The remap uses a header fence on every class 0 packet of the level until the old VC has drained, and the next router holds a fenced packet against a snapshot of the old VC's class 0 departures. No round trip is waited for. Both sides are built.
+     - ``make model`` (remap configurations of the ordering model) and ``make test-top`` (remap_drain, remap_buffered), and ``fence_input`` (RADIX 4 and 16) for the next router's side
    * - S3
      - A VC map that puts two levels of one class on one physical VC lets level-0 packets wait on level-1 space and back again, which closes a cycle across two groups.
      - high
-     - The control plane refuses a map that gives one VC two levels. The related rule that every mapped VC needs reserved space at the peer is not yet checked.
-     - ``make test-ctrl`` (map legality refusals)
+     - The control plane refuses a map that gives one VC two levels. A remap is refused with status ``PEER`` when the resulting map uses a VC for which the next router has advertised no reserved space since link up.
+     - ``make test-ctrl`` (map legality refusals), ``make test-reconf`` (``PEER``), ``make test-top`` (peer_rsv)
    * - S4
      - A router's epoch-empty status can be clear while packets of that epoch are still on a cable or in a neighbour, so reopening the bank drops them.
      - high
@@ -172,7 +172,7 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
      - A class 0 packet that waits 256 version steps in its list before launch looks new at launch, so a newer packet with the same tag passes it.
      - high
      - Per-VC segment tags in place of the version compare (12 bits), with a sticky bit that closes the fence once the segment has moved 2,048 past the tag in flight.
-     - ``make test-top`` (version_wrap, RADIX 4 and 16), which fails at RADIX 4 as expected and is a known failure until the segment tags are in
+     - ``make test-inport`` (version_wrap) and ``make test-top`` (version_wrap, RADIX 4 and 16)
    * - C6
      - A role change of a usable port does not step the route version, so a newer class 0 packet routed under the new role passes an older one. Packets routed before the change carry a routing word for the old hop type.
      - high
@@ -192,12 +192,12 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
      - A packet of the old epoch held in a neighbour for longer than the software wait is not seen by any epoch-seen flag.
      - medium
      - None yet. The fix (a flag held while a packet of the epoch is present, which needs the epoch in the departure notices and a count per input) is in the known issues.
-     - ``make test-top`` (epoch_late, RADIX 4 and 16) shows the flag missing a held header and how that header is then routed; passes at RADIX 4 and stays a known failure until RADIX 16 has run
+     - ``make test-top`` (epoch_late, RADIX 4 and 16) shows the flag missing a held header and how that header is then routed
    * - C10
      - A VC whose reserved space was full at link up gets no advertisement, so a legal remap is refused. A peer that drops a VC from its reserved set at a link up makes an accepted map illegal without an error.
      - medium
      - The first is accepted as conservative (software retries). For the second, the peer check covers every VC of the resulting map and ``PORT_RCF`` bit 28 shows the mismatch; no interrupt, see the known issues.
-     - ``make test-reconf`` (``PEER``) and ``make test-top`` (peer_rsv, RADIX 4 and 16, both parts, the second showing that nothing is reported); passes at RADIX 4 and stays a known failure until RADIX 16 has run
+     - ``make test-reconf`` (``PEER``) and ``make test-top`` (peer_rsv, RADIX 4 and 16, both parts, the second showing that nothing is reported)
    * - C11
      - A walk aborts at port k after earlier ports swapped, and undoing them is itself a remap that can time out.
      - medium
@@ -212,7 +212,7 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
      - 100 re-routes at 0.8 load with one-flit packets need more lookup slots and SRAM reads than are free.
      - medium
      - The re-route engine is pipelined. It takes one head whose output became unusable in every cycle in which the lookup is free, and several re-routes are in flight.
-     - ``make test-top`` (reroute_rate, RADIX 4 and 16), a known failure; its current version has not run
+     - ``make test-inport`` (reroute_rate: 48 re-routes in 99 cycles) and ``make test-top`` (reroute_rate), which passes at RADIX 4 (longest stall 32 cycles) and fails at RADIX 16 (300 cycles, known issue)
    * - C14
      - The interface let the link reorder VCs, so a fenced packet can arrive before an older packet on the fence VC.
      - medium
@@ -222,7 +222,7 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
      - A re-route after a class-mode change gives a packet a second decision under another mode, and ``EVT_NONMIN`` can count a packet that leaves minimal.
      - low
      - One mode per route decision is specified. The counting belongs to adaptive selection.
-     - ``make test-top`` (mode_reroute, RADIX 4 and 16), a known failure; its current version has not run
+     - ``make test-top`` (mode_reroute, RADIX 4 and 16), a known failure whose end-of-test count expectation disagrees with the interface (known issues)
    * - C16
      - ``QUIESCE_BOUND`` holds 257 to 511.
      - low
