@@ -56,7 +56,7 @@ Unmet targets and checks
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - RADIX 64 departure network simulation
-     - It runs outside CI as ``make test-depart-r64``, because its build took about nine minutes of the last CI run. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64. It has not been run on this tree (its one attempt here was stopped to free memory on the shared machine).
+     - It runs outside CI as ``make test-depart-r64``, because its build took about nine minutes of the last CI run. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64. It passed (``tb_depart`` RADIX 64, seed 1) in a ``make test-switch`` run on the row allocator's two-cycle split, before the port numbers became tie-off inputs. ``rvr_depart.v`` has not changed since, but the run has not been repeated on this tree.
    * - top-level gaps
      - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The unit checkers of the control plane and of adaptive selection are bound only in their unit tests. The disabled input role, class modes 2 and 3 in the reconfiguration scripts and review cases C5, C9, C10, C13 and C15 now have tests (``role_disabled_input``, ``reconfig``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute``), whose state is in the last table.
    * - 64-bit counter reads
