@@ -38,7 +38,7 @@ Unmet targets and checks
    * - reconfiguration target
      - ``top-run-r16-reconfig`` (script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 720 cycles at port 7 against the 256-cycle limit, and one of its remaps is refused by the check that the model also predicts, which the test counts as an error because the script means every remap to succeed. It loses no packet: 105 of 12,191 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. ``top-run-r4-reconfig`` passes with a longest stall of 143 cycles (4,006 packets, 145 counted as ``DROP_DISABLED``, three remaps, none aborted). The pipelined re-route engine cut the radix-16 stall from 791 cycles, and re-routes alone are not the cause any more (``make test-inport``, ``reroute_rate``: 48 re-routes in 99 cycles). Pin traces of an earlier radix-4 run showed an input waiting on its class 0 packets while a remap of that class at the output it fed was in progress, but the stall at port 7 has not been traced to its cause. ``make reconfig-r64`` has not been run.
    * - radix-64 top-level simulation
-     - The port and tile numbers are tie-off inputs now, so ``dv/top/rvr_hier.vlt`` builds ``rvr_inport``, ``rvr_outport`` and ``rvr_tile`` once each as hierarchical blocks. The one build tried (``make build/top/r64/Vrvr_tb_top`` with ``TOP_JOBS=3``) verilated and compiled five of its six blocks, and was stopped after 25 minutes because the shared machine had run out of memory. By then ``rvr_depart`` was still compiling, and the top-level model had been verilating for 13 minutes and held 4.2 GB (5.6 GB for the whole build). The smoke test (``make top-r64``), the throughput figure (``make throughput``), ``make reconfig-r64`` and ``make adaptive-r64`` have therefore not run, and the best throughput figure is the radix-16 one in the README. The build options (fewer jobs, ``TOP_OPT_r64=-O0``, output splitting) have not been compared.
+     - The port and tile numbers are tie-off inputs now, so ``dv/top/rvr_hier.vlt`` builds ``rvr_inport``, ``rvr_outport``, ``rvr_tile``, ``rvr_depart``, ``rvr_ctrl`` and ``rvr_reconf`` once each as hierarchical blocks. On this tree all six blocks compiled and the top-level model verilated in about 25 minutes, but that Verilator process held 8.6 GB and each compiler of the top-level model 2.8 GB, and the build was stopped during the C++ compile when the shared machine ran out of memory (see RADIX 64 testbench build in ``doc/verification.rst``). The smoke test (``make top-r64``), the throughput figure (``make throughput``), ``make reconfig-r64`` and ``make adaptive-r64`` have therefore still not run, and the best throughput figure is the radix-16 one in the README. The build needs a machine with about 16 GB free for itself. A radix-64 smoke test does not fit in CI on this evidence.
    * - make synth
      - At radix 64 the tile (``make synth-rvr_tile``, +70 ps setup), the control plane with its counters (``make synth-rvr_ctrl``, +830 ps), the row allocator alone (``make synth-rvr_tile_alloc``, +414 ps, was −607 ps before its two-cycle split) and the route lookup with adaptive selection alone (``make synth-rvr_route``, +303 ps) meet setup at the slow corner after synthesis. The tile's hold slack is −6 ps at the fast corner on a row-bus input into a register-file macro, which is left to hold repair in layout. The whole input port, the output port, the departure network and the reconfiguration controller have no figure from this release, so their timing at 450 MHz is not known. The input port run was stopped for lack of memory on a shared machine, and the others were not run in the time available. The figures in ``doc/timing.rst`` are after synthesis only, with ideal clocks.
    * - make pnr and the gate-level reset check

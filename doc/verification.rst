@@ -557,6 +557,11 @@ after 45 minutes.
      - not recorded
      - 3.5 GB for the build
      - stopped while ``rvr_depart`` compiled, before the top-level model
+   * - ``make BUILD=/tmp/r64b TOP_JOBS=3 /tmp/r64b/top/r64/Vrvr_tb_top`` on the tree with the six blocks of ``rvr_hier.vlt``, ``-O1``
+     - about 45 minutes until stopped
+     - not recorded
+     - 8.6 GB in the top-level Verilator process, 2.8 GB in each compiler of the top-level model
+     - all six blocks compiled, the top-level model verilated (about 25 minutes) and its C++ compile had run about 10 minutes when it was stopped, because the machine ran out of memory beside other builds
 
 In that build the blocks of the ports, tiles, control plane and
 reconfiguration controller were verilated and compiled within about 12
@@ -827,8 +832,6 @@ Known issues
      - reason
    * - RADIX 64 figures not measured
      - the hierarchical build of the RADIX 64 testbench did not finish (see RADIX 64 testbench build above), so ``make throughput``, ``top-run-r64-basic``, ``make reconfig-r64`` and ``make adaptive-r64`` have no result yet
-   * - new tests not simulated
-     - the tests of ``rvr_tb_tests_ctrl.svh`` and the new ``reconfig`` checks pass Verilator lint but have not been run, because the testbench build did not finish on the shared machine; they are listed in ``TOP_XFAIL`` because the RTL of this tree lacks the registers they use
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt lines sampled
