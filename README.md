@@ -48,7 +48,7 @@ Not in this release: the coverage target. `doc/known_issues.rst` lists these and
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 12 cycles | `make latency` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run (the radix-64 testbench build was stopped unfinished after 25 minutes and 5.6 GB, see `doc/verification.rst`) | `make throughput` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run: the radix-64 testbench build verilated its top-level model (8.6 GB) but was stopped in its C++ compile for lack of memory, see `doc/known_issues.rst` | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) | | 96.5% | `make throughput-r16` |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 16: UGAL 100.8% (50.8% of it non-minimal), minimal adaptive 50.1%; radix 4: UGAL 93.7%, minimal adaptive 50.0%; radix 64 not run | `make adaptive`, `top-run-r4-adaptive` |
 | reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | no loss at radix 16 and 4 (every packet not delivered had its only route switched off and is counted as `DROP_DISABLED`); longest input stall 720 cycles at radix 16, missed, and 143 cycles at radix 4 | `make test-top` (reconfig) |
