@@ -44,7 +44,7 @@ Unmet targets and checks
    * - make pnr and the gate-level reset check
      - Not run. The synthesized netlist has not been simulated from X in Icarus.
    * - CI run time
-     - ``bash .ci/run`` took 40.4 minutes on eight cores against 30 before the build changes in ``doc/verification.rst`` (ccache, mutant rows that build one configuration, the RADIX 64 departure network test outside CI, initialisation code at ``-O0``, job counts from ``nproc``). This tree has not been timed on an idle machine, on eight cores or on two, so whether it meets 30 and 75 minutes is not known. A clean-clone run on the shared machine, loaded by other work, was stopped unfinished after 47 minutes. The top-level builds, ``test-route``, ``test-ctrl``, ``lint``, ``elab`` and ``formal`` could not be profiled alone, because the shared machine's build slots were taken.
+     - ``bash .ci/run`` on a clean clone took 23.6 minutes on six cores (``taskset -c 2-7``) and 135.8 minutes of processor time, so the eight-core aim of 30 minutes is met. The two-core run (``taskset -c 0,1``) of the same commit had not finished when this list was written. From the processor time it needs at least 68 minutes against the 75-minute aim, which leaves little margin, and a run that is slower than that has no further cut ready. The two largest shares left are the top-level testbench builds and the input port's mutant rows, whose model is one 14 MB C++ file that ccache cannot split (``--output-split-cfuncs`` not tried). The run writes about 10 GB under ``build/``.
    * - mutant rows of the new units
      - Rows M031 to M042 have run. M031, M032, M035 to M038 and M040 to M042 are killed and in CI, M033 and M034 are proved equivalent, and M039 survives ``test-ctrl-r4`` (see the next row).
    * - mutant survivors

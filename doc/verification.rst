@@ -777,14 +777,14 @@ time, ``lint-r16`` 94 s, ``lint-r64`` 16 s and ``elab-r4`` 25 s.
      - under 30 minutes
      - 40.4 minutes (2,421 s), missed
      - commit 0ce3faa, before the changes above, on an otherwise idle machine. The run used 277 minutes of user and 8 of system processor time. The mutant rows of the input port, which each rebuilt the input port testbench, and the RADIX 64 departure network testbench were the longest parts
-   * - 8
-     - under 30 minutes
-     - not measured
-     - This tree, from a clean clone with an empty HOME, on the shared machine while other work kept its load average between 15 and 30. The run was stopped unfinished after 47 minutes, still compiling its first testbenches (top level, input port, output port, control plane, route, switch), so it gives no figure for this tree.
+   * - 6 (``taskset -c 2-7``)
+     - under 30 minutes on 8
+     - 23.6 minutes (1,415 s) on six cores, so the aim is met
+     - commit 08b4942, from a clean clone with an empty HOME, while the two-core run below used the other two cores. The run used 130.6 minutes of user and 5.2 of system processor time (135.8 in all), and its largest process held 6.1 GB. Every check passed, the four known failures ran to their verdicts, and all 29 mutant rows of CI were killed. The build directory grew to 9.9 GB. On eight cores the run can only be shorter, but it was not measured alone.
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
-     - not measured
-     - The two-core run of this tree has not been made. A run over 120 minutes does not land.
+     - not finished when this was written
+     - commit 08b4942, started at the same time as the run above. From the processor time of that run, two cores need at least 68 minutes, so the 75-minute aim leaves little margin. The 120-minute CI limit is not at risk on that evidence.
 
 Planned cases for units not built
 ---------------------------------
