@@ -88,8 +88,6 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
      - The input stall limit is missed (720 cycles at port 7) and one remap of the script is refused, see the reconfiguration target above. The radix-4 run passes.
    * - ``reroute_rate`` (RADIX 16)
      - Design review case C13. With 2,614 one-flit packets waiting toward port 1 when it is switched off, 1,409 are routed again and input 14 stalls for 300 cycles against 256. The radix-4 run passes (502 waiting, 277 routed again, longest stall 32 cycles). The cause is not traced. Every input re-routes its own packets at one per free lookup slot, and at radix 16 more inputs share each output than at radix 4.
-   * - ``regmap`` (RADIX 4 and 16)
-     - Every area passes but one. After a stray flit on every input in one cycle, ``ERR_CAPTURE`` reads zero while ``IRQ_STATUS`` bit 1 (framing) is set, where the interface has it capture the lowest port with code 10. The capture works for an overflow on one port and for credit excess on two ports in one cycle. The capture logic reads correctly, so the difference lies in how the framing events reach it, which has not been traced.
    * - ``mode_reroute`` (RADIX 4 and 16)
      - Design review case C15. The test's own bound holds (at RADIX 4, ``NONMIN`` 45 with 37 packets leaving non-minimal and 8 re-routes), but the end-of-test counter checks expect ``NONMIN`` to equal the packets that left non-minimal. The interface (Adaptive selection) counts the source decision, so a packet whose first decision went non-minimal and which a re-route then sent minimal is counted once and leaves minimal. The router follows the interface, and the test's expectation must change.
 

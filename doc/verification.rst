@@ -632,13 +632,15 @@ shows.
    * - ``make formal-switch``
      - pass, tile allocator proved by k-induction (now part of ``make formal``)
    * - every ``top-run-r4-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 4
-     - pass, except ``regmap`` and ``mode_reroute`` (known failures); ``single_flow`` 1.000 for all 18 flows, ``basic`` 12 cycles, ``reconfig`` 143-cycle longest stall, ``reroute_rate`` 32 cycles, ``version_wrap`` and ``fence_input`` pass
+     - pass, except ``mode_reroute`` (known failure); ``single_flow`` 1.000 for all 18 flows, ``basic`` 12 cycles, ``reconfig`` 143-cycle longest stall, ``reroute_rate`` 32 cycles, ``version_wrap`` and ``fence_input`` pass
    * - every ``top-run-r16-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 16
-     - pass, except ``reconfig``, ``reroute_rate``, ``regmap`` and ``mode_reroute`` (known failures, see ``doc/known_issues.rst``); ``adaptive`` passes with the figures above
+     - pass, except ``reconfig``, ``reroute_rate`` and ``mode_reroute`` (known failures, see ``doc/known_issues.rst``); ``adaptive`` passes with the figures above
    * - ``make latency``
      - pass, 12 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``make single-vc``
      - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the testbench before the route tests wrote ``PORT_DS_POOL``; not repeated on this tree
+   * - ``top-run-r4-regmap`` and ``top-run-r16-regmap`` after the test waits for the framing status bit before it reads ``ERR_CAPTURE``
+     - pass. The test used to read ``ERR_CAPTURE`` one cycle before the framing events of its stray flits reached the control plane (a probe in a copy of the RTL showed the capture load in the cycle after the read), so the earlier failure was the test's
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
      - see the RADIX 64 rows of ``doc/known_issues.rst``
 
@@ -780,7 +782,7 @@ time, ``lint-r16`` 94 s, ``lint-r64`` 16 s and ``elab-r4`` 25 s.
    * - 6 (``taskset -c 2-7``)
      - under 30 minutes on 8
      - 23.6 minutes (1,415 s) on six cores, so the aim is met
-     - commit 08b4942, from a clean clone with an empty HOME, while the two-core run below used the other two cores. The run used 130.6 minutes of user and 5.2 of system processor time (135.8 in all), and its largest process held 6.1 GB. Every check passed, the four known failures ran to their verdicts, and all 29 mutant rows of CI were killed. The build directory grew to 9.9 GB. On eight cores the run can only be shorter, but it was not measured alone.
+     - commit 08b4942, from a clean clone with an empty HOME, while the two-core run below used the other two cores. The run used 130.6 minutes of user and 5.2 of system processor time (135.8 in all), and its largest process held 6.1 GB. Every check passed, the four known failures ran to their verdicts, and all 29 mutant rows of CI were killed. The build directory grew to 9.9 GB. On eight cores the run can only be shorter, but it was not measured alone. Later commits changed only the ``regmap`` test's wait before its ``ERR_CAPTURE`` read and documents.
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
      - not finished when this was written

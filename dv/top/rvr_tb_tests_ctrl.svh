@@ -729,6 +729,17 @@ task automatic walk_irq_sources();
     port_ctl(active_ports[k]).send(p);
   end
   wait_idle();
+  // the framing events reach the control plane some cycles after the flits, and
+  // ERR_CAPTURE loads in the cycle that sets the status bit
+  begin
+    logic [31:0] status;
+    status = '0;
+    for (int i = 0; i < 50 && !status[IRQ_ERR_FRAMING]; i++) begin
+      repeat (4) @(posedge clk);
+      ut.rd(REG_IRQ_STATUS, status);
+    end
+    if (!status[IRQ_ERR_FRAMING]) tb_error("IRQ_STATUS framing bit not set after stray flits");
+  end
   ut.rd_expect(REG_ERR_CAPTURE, 32'h8000_0000 | (32'(EVT_FRAMING) << 8) | 32'(active_ports[0]),
                '1, "ERR_CAPTURE, stray flits on every port");
   irq_source_check(IRQ_ERR_FRAMING, "framing error");
