@@ -44,7 +44,7 @@ Unmet targets and checks
    * - make pnr and the gate-level reset check
      - Not run. The synthesized netlist has not been simulated from X in Icarus.
    * - CI run time
-     - ``bash .ci/run`` on a clean clone took 23.6 minutes on six cores (``taskset -c 2-7``) and 135.8 minutes of processor time, so the eight-core aim of 30 minutes is met. The two-core run (``taskset -c 0,1``) of the same commit had not finished when this list was written. From the processor time it needs at least 68 minutes against the 75-minute aim, which leaves little margin, and a run that is slower than that has no further cut ready. The two largest shares left are the top-level testbench builds and the input port's mutant rows, whose model is one 14 MB C++ file that ccache cannot split (``--output-split-cfuncs`` not tried). The run writes about 10 GB under ``build/``.
+     - ``bash .ci/run`` on a clean clone took 23.6 minutes on six cores (``taskset -c 2-7``) and 135.8 minutes of processor time, so the eight-core aim of 30 minutes is met. The two-core run (``taskset -c 0,1``) of the same commit had not finished when this list was written. From the processor time it needs at least 68 minutes, and after 55 minutes it had finished only 11 of its 78 top-level runs, so the 75-minute aim is expected to be missed, although well inside CI's 120-minute limit. The two largest shares left are the top-level testbench builds and the input port's mutant rows, whose model is one 14 MB C++ file that ccache cannot split (``--output-split-cfuncs`` not tried). The run writes about 10 GB under ``build/``.
    * - mutant rows of the new units
      - Rows M031 to M042 have run. M031, M032, M035 to M038 and M040 to M042 are killed and in CI, M033 and M034 are proved equivalent, and M039 survives ``test-ctrl-r4`` (see the next row).
    * - mutant survivors

@@ -786,7 +786,7 @@ time, ``lint-r16`` 94 s, ``lint-r64`` 16 s and ``elab-r4`` 25 s.
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
      - not finished when this was written
-     - commit 08b4942, started at the same time as the run above. From the processor time of that run, two cores need at least 68 minutes, so the 75-minute aim leaves little margin. The 120-minute CI limit is not at risk on that evidence.
+     - commit 08b4942, started at the same time as the run above. From the processor time of that run, two cores need at least 68 minutes. After 55 minutes it had built every testbench and finished 11 of its 78 top-level runs, with the mutant rows still to come, so it is expected to miss 75 minutes and to end well inside CI's 120-minute limit. Its end was not recorded.
 
 Planned cases for units not built
 ---------------------------------

@@ -55,7 +55,7 @@ Not in this release: the coverage target. `doc/known_issues.rst` lists these and
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | tile +70 ps, control plane with counters +830 ps, row allocator alone +414 ps, route lookup with adaptive selection alone +303 ps; whole input port, output port, departure network and reconfiguration controller not timed (see `doc/timing.rst`) | `make synth-<unit>` |
-| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 23.6 minutes on 6 cores (135.8 minutes of processor time); 2 cores: not finished when this was written, at least 68 minutes from the processor time | `.ci/run` |
+| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 23.6 minutes on 6 cores (135.8 minutes of processor time); 2 cores: not finished when this was written, at least 68 minutes from the processor time and expected to miss 75 | `.ci/run` |
 
 ## Contents
 
