@@ -511,25 +511,118 @@ level) interleaved.
 The row allocator is separable and takes two cycles. In the first, each row
 pool picks one of its eligible queues and registers the pick. In the second,
 each column channel picks one of the registered picks that target it, after
-every pick has been checked again against that cycle's lanes and credits, and
-the winners pop. A queue head is eligible when it holds a column pool credit
-for its (output, class, level), reserved or shared, and either its packet
-already owns the column channel's lane for that (class, level) or the flit is
-a header and the lane is free. While a pool's pick waits, its queue offers
-the entry behind the head, so one queue can pop every cycle. A pick that loses
-to another pool is held, and a pick that fails the second check is dropped and
-the pool picks again. The row credit loop through the tile is two cycles.
+every pick has been checked again against that cycle's lanes, turns and
+credits, and the winners pop. A queue head is eligible when it holds a column
+pool credit for its (output, class, level), reserved or shared, and either its
+packet already owns the column channel's lane for that (class, level) or the
+flit is a header and the lane is free for it. While a pool's pick waits, its
+queue offers the entry behind the head, so one queue can pop every cycle. A
+pick that loses to another pool is held, and a pick that fails the second
+check is dropped and the pool picks again. The row credit loop through the
+tile is two cycles.
+
+Lane turns
+^^^^^^^^^^
+
+A lane is the (class, level) queue e = class*3 + level of one column channel
+j. It is free for a header when no packet holds it and no other queue holds
+its turn. Turns stop one input from keeping a lane for ever. Without them a
+pool that streams packets of one input VC to one output hands the lane to its
+own next header in the cycle after the tail, one cycle before any other pool
+can see the lane free, so the header of another input that waits for the same
+lane loses every race for as long as the stream lasts.
+
+Each lane has a turn register (``lane_turn_q``) with a valid bit and the pool
+and queue that hold the turn. It is written in the cycle in which the tail of
+the packet that holds the lane is launched. The turn goes to the first queue
+after the tail's own queue, in the circular order pool*QUEUES + queue, whose
+head is a header for the same lane. When no other queue waits, no turn is set
+and the lane is free for everyone, so the sending queue can follow its tail
+with its next header in the next cycle as before. The turn is cleared when its
+holder's header is launched. A single-flit packet does both in one cycle, and
+the new turn is kept. Headers of other queues are neither eligible nor ready
+on a lane whose turn they do not hold. The holder's header stays at the head
+of its queue until it is launched, and it can only be launched on that lane,
+so every turn is used.
+
+The first stage must know whether a pick that is a tail leaves the lane to its
+own queue. It takes the lane as free for the entry behind the tail only when
+no other head of the tile is a header for that lane, which is the same set
+that the turn is taken from in the cycle of the launch. Both are worked out
+for each pool's registered pick from the pools' head registers, so the
+compares run beside the arbiters, and only a TILE_DIM-to-1 select by the
+column grant sits behind them. At radix 64 this costs 96 turn registers of 8
+bits per tile and, per pool, 96 lane compares and a 96-wide circular priority
+select. A lane handed over by turn is idle for one cycle more than one that
+its own queue keeps, because the holder picks in the cycle after the tail.
+
+Starvation bound
+^^^^^^^^^^^^^^^^
 
 Every arbiter (``rvr_arb``) ages a request with a wait counter that counts
 while the request is asserted and not served, holds while it is low, and
-clears when it is served. The age class steps at 4, 8 and 16 waiting cycles,
-and requests of the oldest class win, round robin among equals. A request
-that stays asserted therefore sees at most 16 + N - 1 grants to others
-before its own: 27 for the 12 VCs of an output, 23 for 8 requesters and 111
-for the 96 queues of a radix-64 column arbiter. A tile's row-pool head has no
-proven bound of its own, because a pool's request to one column channel can
-come and go as its other queues gain or lose eligibility. The switch test
-prints the longest wait it sees.
+clears when it is served. The age class steps at 4, 8 and 16 waiting cycles
+(``AGE_T3`` = 16 is the last), and requests of the oldest class win, round
+robin among equals. A request that stays asserted therefore sees at most
+AGE_T3 + N - 1 grants to others before its own: 27 for the 12 VCs of an
+output, 23 for 8 requesters and 111 for the 96 queues of a radix-64 column
+arbiter.
+
+A row-pool head gets its bound from the turns and the two arbiters together.
+We count the cycles in which a head is *ready to go*: it is at the head of its
+queue, its column pool holds a reserved credit for its lane, and it is a body
+flit, or a header whose lane is free for it. In the other cycles the head
+waits for the output to return credits or for the packet on its lane, and
+neither is the tile's to bound. A head is launched before it has been ready
+to go for
+
+  HEAD_BOUND = 2 * (2*AGE_T3 + QUEUES*L + TILE_DIM) cycles,
+  with L = AGE_T3 + TILE_DIM + 1,
+
+which is 524, 576 and 680 cycles at radix 4, 16 and 64 (TILE_DIM 2, 4 and 8,
+QUEUES 12). The derivation runs as follows.
+
+1. A head that is ready to go stays eligible until it is launched, except in
+   the case of step 4. A reserved credit of a lane is taken only by flits
+   launched on that lane. While the head's own packet holds the lane, or the
+   head holds the turn of a free lane, no other flit can be launched on it,
+   so the credit stays, and the turn cannot move before its holder's header
+   has been launched.
+2. The pool arbiter's wait counter counts every cycle of a request, so a head
+   that stays eligible is in the oldest age class after AGE_T3 cycles. From
+   then on at most QUEUES - 1 other picks of its pool are accepted before its
+   own (the round-robin part of the arbiter bound).
+3. A pool accepts a new pick at least every L cycles while any of its queues
+   is eligible. A registered pick that stays ready is granted by its column
+   arbiter within AGE_T3 + TILE_DIM - 1 cycles, and the pool accepts its next
+   pick in the same cycle. A pick that is not ready is dropped, and the empty
+   slot is loaded in the next cycle. So the head's pick is accepted within
+   AGE_T3 + QUEUES*L cycles, and because it stays ready it is launched within
+   AGE_T3 + TILE_DIM more. Their sum is the bracket of HEAD_BOUND.
+4. A header can be ready to go on a free lane that has no turn, and then
+   another header may take the lane first. That ends the stretch, and from
+   then on our header waits at every tail of the lane, so the lane always
+   has a turn until our header has been launched. A header therefore has at
+   most one such stretch, shorter than the bracket, and one stretch with its
+   own turn, hence the factor of 2.
+
+The turns also bound the wait for a lane in packets. A header gets the turn
+after at most one packet from each other queue of the tile that waits for the
+same lane, so after at most TILE_DIM*QUEUES - 1 packets (47 at radix 16).
+
+For example, at radix 16 input 5 (pool 1 of tile row 1) streams packets of
+VC 3 to output 6 on class 1, level 0, which is lane 3 of column channel 1 in
+tile (1, 2). While packet P of that stream holds the lane, a header of input
+4 (pool 0) for the same lane comes to the head of its queue 5. P's tail is
+launched in cycle t. The first waiting queue after pool 1 queue 3 in circular
+order is pool 0 queue 5, so it gets the turn. Input 5's next header is not
+eligible in cycle t, input 4 picks its header in cycle t + 1, and it is
+checked and launched in cycle t + 2. Input 5 gets the lane back at the tail of
+input 4's packet, after every other queue that waits by then.
+
+The bound is asserted in ``rvr_tile_chk`` (``a_head_bound``) and proved at
+TILE_DIM 2 by ``make formal-switch``. The switch test and the top-level runs
+print the longest count of cycles ready to go that they see.
 
 Departure network ``rvr_depart #(RADIX)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

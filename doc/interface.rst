@@ -1490,3 +1490,20 @@ A header that arrives at an idle router, on an idle input and for an idle
 output with credits, leaves 12 cycles after it arrived: if it is on
 ``rvr_in_flit_*`` in cycle t, it is on ``rvr_out_flit_*`` in cycle t + 12.
 The requirement is at most 12 cycles.
+
+Switch starvation bound
+-----------------------
+
+The inputs ``r*TILE_DIM`` to ``r*TILE_DIM + TILE_DIM - 1`` share one switch
+row (TILE_DIM is 2, 4 and 8 at RADIX 4, 16 and 64). Within a row, the packets
+of one class and level bound for one output pass one at a time. A packet that
+waits for another to finish there goes after at most one packet of every
+other input VC of its row that is waiting for the same output, class and
+level, so after at most TILE_DIM * 12 - 1 packets.
+
+Once nothing but the switch holds a flit back, it leaves the switch within
+the switch's own bound. Counted are the cycles in which its packet's turn has
+come as above (or its packet is already passing) and the output has space
+reserved for the class and level in the switch (4 flits for each switch row).
+A flit has been held for at most 524, 576 and 680 such cycles at RADIX 4, 16
+and 64 when it leaves.
