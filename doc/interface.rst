@@ -1496,14 +1496,20 @@ Switch starvation bound
 
 The inputs ``r*TILE_DIM`` to ``r*TILE_DIM + TILE_DIM - 1`` share one switch
 row (TILE_DIM is 2, 4 and 8 at RADIX 4, 16 and 64). Within a row, the packets
-of one class and level bound for one output pass one at a time. A packet that
-waits for another to finish there goes after at most one packet of every
+of one class and level bound for one output pass one at a time, and the
+input VCs take turns. A packet that waits for another to finish there goes
+after at most one packet of every
 other input VC of its row that is waiting for the same output, class and
 level, so after at most TILE_DIM * 12 - 1 packets.
 
-Once nothing but the switch holds a flit back, it leaves the switch within
-the switch's own bound. Counted are the cycles in which its packet's turn has
-come as above (or its packet is already passing) and the output has space
-reserved for the class and level in the switch (4 flits for each switch row).
-A flit has been held for at most 524, 576 and 680 such cycles at RADIX 4, 16
-and 64 when it leaves.
+A flit's wait inside the switch is bounded as well. Counted are the cycles in
+which the output has space reserved in the switch for the flit's class and
+level (4 flits for each switch row) and, for a header, no other packet holds
+the class and level toward that output and no other input VC's turn has come.
+A header counts its cycles while it could still lose the free class and level
+to another header, as well as those after its turn has come. A flit has been
+held for at most 524, 576 and 680 counted cycles at RADIX 4, 16 and 64 when
+it leaves. The reserved space and the turns cannot be seen at the pins, so
+this bound is checked inside the switch by the bound checker of the tile
+(``rvr_tile_chk``, ``a_head_bound``), and the top-level tests print the
+longest count they see.

@@ -61,7 +61,14 @@ module rvr_tile_chk #(
 
 endmodule
 
-// Allocator: exclusivity, lanes and column credits
+// Longest ready-to-go count over every allocator instance, for one print at the end
+package rvr_tile_chk_pkg;
+  int worst_ready;
+  int bound;
+  bit printed;
+endpackage
+
+// Allocator: exclusivity, lanes, turns, column credits and the row-pool head bound
 module rvr_tile_alloc_chk #(
     parameter integer TILE_DIM    = 4,
     parameter integer QUEUES      = 12,
@@ -70,25 +77,36 @@ module rvr_tile_alloc_chk #(
     parameter integer POOL_RSV    = 4,
     parameter integer SHARED      = 16,
     parameter integer QUEUE_BITS  = 4,
-    parameter integer QL_BITS     = 4
+    parameter integer QL_BITS     = 4,
+    parameter integer AGE_T3      = 16
 ) (
-    input wire                                 clk,
-    input wire                                 rst_n,
-    input wire [          TILE_DIM*QUEUES-1:0] til_head_valid,
-    input wire [                 TILE_DIM-1:0] til_pop_valid,
-    input wire [      TILE_DIM*QUEUE_BITS-1:0] til_pop_queue,
-    input wire [                   QUEUES-1:0] eligible        [TILE_DIM],
-    input wire [                 TILE_DIM-1:0] column_head,
-    input wire [                  QL_BITS-1:0] column_ql       [TILE_DIM],
-    input wire [          TILE_DIM*QUEUES-1:0] lane_busy_q,
-    input wire [                 TILE_DIM-1:0] til_launch_valid,
-    input wire [TILE_DIM*$clog2(TILE_DIM)-1:0] til_launch_pool,
-    input wire [                 TILE_DIM-1:0] til_launch_cpool,
-    input wire [ TILE_DIM*QUEUES*RSV_BITS-1:0] rsv_credit_q,
-    input wire [     TILE_DIM*SHARED_BITS-1:0] shared_credit_q
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire [            TILE_DIM*QUEUES-1:0] til_head_valid,
+    input wire [            TILE_DIM*QUEUES-1:0] til_head_head,
+    input wire [TILE_DIM*QUEUES*$clog2(TILE_DIM)-1:0] til_head_orow,
+    input wire [    TILE_DIM*QUEUES*QL_BITS-1:0] til_head_ql,
+    input wire [                   TILE_DIM-1:0] til_pop_valid,
+    input wire [        TILE_DIM*QUEUE_BITS-1:0] til_pop_queue,
+    input wire [                     QUEUES-1:0] eligible        [TILE_DIM],
+    input wire [                   TILE_DIM-1:0] column_head,
+    input wire [                    QL_BITS-1:0] column_ql       [TILE_DIM],
+    input wire [            TILE_DIM*QUEUES-1:0] lane_busy_q,
+    input wire [            TILE_DIM*QUEUES-1:0] turn_valid_q,
+    input wire [TILE_DIM*QUEUES*$clog2(TILE_DIM)-1:0] turn_pool_q,
+    input wire [ TILE_DIM*QUEUES*QUEUE_BITS-1:0] turn_queue_q,
+    input wire [                   TILE_DIM-1:0] til_launch_valid,
+    input wire [  TILE_DIM*$clog2(TILE_DIM)-1:0] til_launch_pool,
+    input wire [                   TILE_DIM-1:0] til_launch_cpool,
+    input wire [   TILE_DIM*QUEUES*RSV_BITS-1:0] rsv_credit_q,
+    input wire [       TILE_DIM*SHARED_BITS-1:0] shared_credit_q
 );
 
   localparam integer TILE_BITS = $clog2(TILE_DIM);
+  localparam integer HEADS = TILE_DIM * QUEUES;
+  localparam integer PICK_SPAN = AGE_T3 + TILE_DIM + 1;
+  localparam integer HEAD_BOUND = 2 * (2 * AGE_T3 + QUEUES * PICK_SPAN + TILE_DIM);
+  localparam integer COUNT_BITS = $clog2(HEAD_BOUND + 2);
 
   // every popped pool feeds exactly one column channel
   logic [TILE_DIM-1:0] launched_pools;
@@ -122,38 +140,89 @@ module rvr_tile_alloc_chk #(
     end
   endgenerate
 
-  // longest run of cycles an eligible head waits, reported by the testbench
-  int run[TILE_DIM][QUEUES];
-  int worst_wait;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < TILE_DIM; p++) for (int q = 0; q < QUEUES; q++) run[p][q] <= 0;
-      worst_wait <= 0;
-    end else begin
-      for (int p = 0; p < TILE_DIM; p++) begin
-        for (int q = 0; q < QUEUES; q++) begin
-          if (eligible[p][q] && !(til_pop_valid[p] && til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] == q)) begin
-            run[p][q] <= run[p][q] + 1;
-            if (run[p][q] + 1 > worst_wait) worst_wait <= run[p][q] + 1;
-          end else begin
-            run[p][q] <= 0;
-          end
-        end
-      end
-    end
-  end
-
-  // a header takes a free lane only
+  // a header takes a free lane only, and only its holder takes a lane with a turn
   generate
     genvar lane;
     for (lane = 0; lane < TILE_DIM; lane++) begin : g_lane
+      wire [TILE_BITS-1:0] pool = til_launch_pool[lane*TILE_BITS+:TILE_BITS];
+      wire [QUEUE_BITS-1:0] queue = til_pop_queue[pool*QUEUE_BITS+:QUEUE_BITS];
+      wire [$clog2(HEADS)-1:0] at = lane * QUEUES + column_ql[lane];
+
       a_header_free_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
           (til_launch_valid[lane] && column_head[lane]) |->
           !lane_busy_q[lane*QUEUES+column_ql[lane]]);
+      a_turn_holder_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (til_launch_valid[lane] && column_head[lane] && turn_valid_q[at]) |->
+          (turn_pool_q[at*TILE_BITS+:TILE_BITS] == pool
+           && turn_queue_q[at*QUEUE_BITS+:QUEUE_BITS] == queue));
     end
   endgenerate
+
+  // Cycles in which each head is ready to go: it has a reserved column credit for
+  // its lane, and it is a body flit or a header whose lane is free and not turned
+  // to another queue. The count restarts when the head pops.
+  logic [COUNT_BITS-1:0] ready_count_q[HEADS];
+  logic [     HEADS-1:0] ready;
+  logic [     HEADS-1:0] popped;
+  int                    worst_wait;
+
+  always_comb begin
+    for (int h = 0; h < HEADS; h++) begin
+      automatic int p = h / QUEUES;
+      automatic int q = h % QUEUES;
+      automatic int j = til_head_orow[h*TILE_BITS+:TILE_BITS];
+      automatic int e = til_head_ql[h*QL_BITS+:QL_BITS];
+      automatic int at = j * QUEUES + e;
+      automatic bit turn_own = !turn_valid_q[at] ||
+          (turn_pool_q[at*TILE_BITS+:TILE_BITS] == p && turn_queue_q[at*QUEUE_BITS+:QUEUE_BITS] == q);
+      ready[h] = til_head_valid[h] && e < QUEUES && rsv_credit_q[at*RSV_BITS+:RSV_BITS] != 0 &&
+          (!til_head_head[h] || (!lane_busy_q[at] && turn_own));
+      popped[h] = til_pop_valid[p] && til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] == q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < HEADS; h++) ready_count_q[h] <= '0;
+    end else begin
+      for (int h = 0; h < HEADS; h++) begin
+        if (popped[h] || !til_head_valid[h]) ready_count_q[h] <= '0;
+        else if (ready[h] && ready_count_q[h] != '1) ready_count_q[h] <= ready_count_q[h] + 1'b1;
+      end
+    end
+  end
+
+  generate
+    genvar hh;
+    for (hh = 0; hh < HEADS; hh++) begin : g_bound
+      a_head_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) ready_count_q[hh] <= HEAD_BOUND);
+    end
+  endgenerate
+
+  // longest count seen, read by the switch test and printed once at the end
+  always @(posedge clk) begin
+    if (rst_n)
+      for (int h = 0; h < HEADS; h++) begin
+        if (int'(ready_count_q[h]) > worst_wait) worst_wait = int'(ready_count_q[h]);
+      end
+    if (worst_wait > rvr_tile_chk_pkg::worst_ready) rvr_tile_chk_pkg::worst_ready = worst_wait;
+  end
+
+  initial begin
+    worst_wait = 0;
+    rvr_tile_chk_pkg::bound = HEAD_BOUND;
+  end
+
+  final begin
+    if (!rvr_tile_chk_pkg::printed && worst_wait == rvr_tile_chk_pkg::worst_ready) begin
+      rvr_tile_chk_pkg::printed = 1'b1;
+      $display("tile: longest row-pool head wait %0d cycles ready to go (bound %0d)",
+               rvr_tile_chk_pkg::worst_ready, HEAD_BOUND);
+    end
+  end
 
   // column pool credits stay between zero and full, so an underflow shows as out of range
   generate
@@ -211,12 +280,18 @@ bind rvr_tile_alloc rvr_tile_alloc_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .til_head_valid(til_head_valid),
+    .til_head_head(til_head_head),
+    .til_head_orow(til_head_orow),
+    .til_head_ql(til_head_ql),
     .til_pop_valid(til_pop_valid),
     .til_pop_queue(til_pop_queue),
     .eligible(eligible),
     .column_head(column_head),
     .column_ql(column_ql),
     .lane_busy_q(lane_busy_q),
+    .turn_valid_q(turn_valid_q),
+    .turn_pool_q(turn_pool_q),
+    .turn_queue_q(turn_queue_q),
     .til_launch_valid(til_launch_valid),
     .til_launch_pool(til_launch_pool),
     .til_launch_cpool(til_launch_cpool),

@@ -776,22 +776,144 @@ task automatic test_contain();
   ut.bank_cmd(BANK_CMD_CLOSE, 1 - model.active_bank);
 endtask
 
+// Reconfiguration traffic. Every input offers exactly load_pct percent of its
+// line rate, and each packet is aimed at an output drawn uniformly from those
+// that the routes of the moment reach from its input. Drawing destinations
+// uniformly instead would offer a port the load of every destination that a
+// step moves onto it (a commit that sends two terminals to one port offers it
+// 1.6), which no router can carry. The plan is worked out again whenever the
+// usable ports or the tables change.
+localparam integer RCF_SAMPLES = 16;
+bit [19:0] rcf_dest[RADIX][RADIX][$];
+int rcf_reach[RADIX][$];
+int rcf_plan_mask = -1;
+int rcf_plan_table = -1;
+int rcf_plans;
+real rcf_peak;
+int rcf_peak_port;
+
+function automatic bit [19:0] rcf_sample_dest(int out_port);
+  bit [19:0] dest = direct_dest[out_port];
+  case (role_of[out_port])
+    ROLE_LOCAL: dest[HDR_TERM_LSB+:HDR_TERM_BITS] = $urandom;
+    ROLE_GLOBAL: begin
+      dest[HDR_TERM_LSB+:HDR_TERM_BITS] = $urandom;
+      dest[HDR_ROUTER_LSB+:HDR_ROUTER_BITS] = $urandom;
+    end
+    default: ;
+  endcase
+  return dest;
+endfunction
+
+function automatic bit [31:0] rcf_rw(int src);
+  if (role_of[src] == ROLE_TERMINAL) return '0;
+  return make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, $urandom_range(1, 3));
+endfunction
+
+// offer of each output under the plan, in flits per cycle
+function automatic void rcf_plan(int load_pct);
+  real offer[RADIX];
+  rcf_plan_mask = model.mask_gen;
+  rcf_plan_table = model.table_gen;
+  rcf_plans++;
+  for (int o = 0; o < RADIX; o++) offer[o] = 0.0;
+  foreach (active_ports[k]) begin
+    int src = active_ports[k];
+    rcf_reach[src].delete();
+    for (int o = 0; o < RADIX; o++) rcf_dest[src][o].delete();
+    foreach (active_ports[j])
+    for (int n = 0; n < RCF_SAMPLES; n++) begin
+      flit_t h = '0;
+      rvr_route_pred pr;
+      h[HDR_DEST_LSB+:HDR_DEST_BITS] = rcf_sample_dest(active_ports[j]);
+      h[HDR_CLASS_LSB+:HDR_CLASS_BITS] = 2'd1;
+      h[HDR_LEN_LSB+:LEN_BITS] = 1;
+      h[HDR_RW_LSB+:HDR_RW_BITS] = rcf_rw(src);
+      pr = model.predict(h, src, 0, -1);
+      if (pr.kind != EVT_NONE || pr.n == 0) continue;
+      for (int o = 0; o < RADIX; o++)
+      if (pr.win[o]) begin
+        rcf_dest[src][o].push_back(h[HDR_DEST_LSB+:HDR_DEST_BITS]);
+        break;
+      end
+    end
+    for (int o = 0; o < RADIX; o++) if (rcf_dest[src][o].size() > 0) rcf_reach[src].push_back(o);
+    if (model.link_up[src])
+      foreach (rcf_reach[src][i]) offer[rcf_reach[src][i]] += load_pct / 100.0 / rcf_reach[src].size();
+  end
+  for (int o = 0; o < RADIX; o++)
+  if (offer[o] > rcf_peak) begin
+    rcf_peak = offer[o];
+    rcf_peak_port = o;
+  end
+endfunction
+
+task automatic reconfig_traffic(int load_pct);
+  real budget[RADIX];
+  int next_len[RADIX];
+  foreach (active_ports[k]) begin
+    budget[active_ports[k]]   = 0.0;
+    next_len[active_ports[k]] = $urandom_range(1, MAX_PKT);
+  end
+  while (traffic_on) begin
+    if (model.mask_gen != rcf_plan_mask || model.table_gen != rcf_plan_table) rcf_plan(load_pct);
+    foreach (active_ports[k]) begin
+      int src = active_ports[k];
+      rvr_link_ctl c = port_ctl(src);
+      if (!c.up || rcf_reach[src].size() == 0) continue;
+      budget[src] += load_pct / 100.0;
+      if (budget[src] >= next_len[src]) begin
+        int o = rcf_reach[src][$urandom_range(rcf_reach[src].size() - 1)];
+        bit [19:0] dest = rcf_dest[src][o][$urandom_range(rcf_dest[src][o].size() - 1)];
+        int cls = $urandom_range(CLASSES - 1);
+        c.send(sb.make(src, cls * LEVELS + $urandom_range(LEVELS - 1), cls, next_len[src], dest,
+                       rcf_rw(src)));
+        budget[src] -= next_len[src];
+        next_len[src] = $urandom_range(1, MAX_PKT);
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// cycles that a script waits, for a run of the same traffic without it
+function automatic int script_wait_cycles(string script);
+  int fd = $fopen(script, "r");
+  int total = 0;
+  string line;
+  string cmd;
+  int n;
+  if (fd == 0) return 0;
+  while (!$feof(fd)) begin
+    line = "";
+    if ($fgets(line, fd) == 0) break;
+    if ($sscanf(line, "%s %d", cmd, n) == 2 && cmd == "wait") total += n;
+  end
+  $fclose(fd);
+  return total;
+endfunction
+
 // Software reconfiguration under traffic from a script. Every packet must
 // leave except those whose only route was a switched-off port, each counted
-// as DROP_DISABLED, and no input may wait more than STALL_LIMIT cycles.
+// as DROP_DISABLED, and no input may wait more than STALL_LIMIT cycles. With
+// +NO_SCRIPT the same traffic runs for the script's wait cycles without it.
 task automatic test_reconfig(string script);
   longint unsigned got[EVT_CODES];
   longint unsigned other = 0;
   int undelivered;
   int worst = 0;
   int worst_port = 0;
+  bit no_script = $test$plusargs("NO_SCRIPT");
   randomize_links(0);
+  foreach (active_ports[k]) port_ctl(active_ports[k]).gap_pct = 0;
+  rcf_peak = 0.0;
   traffic_on = 1;
   fork
-    background_traffic(80);
+    reconfig_traffic(80);
   join_none
   repeat (200) @(posedge clk);
-  ut.run_script(script);
+  if (no_script) repeat (script_wait_cycles(script)) @(posedge clk);
+  else ut.run_script(script);
   repeat (500) @(posedge clk);
   traffic_on = 0;
   restamp_exact = 0;
@@ -805,13 +927,19 @@ task automatic test_reconfig(string script);
       worst_port = active_ports[k];
     end
   $display(
-      "reconfig: longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted",
-      worst, worst_port, STALL_LIMIT, ut.remaps_done, ut.remaps_aborted);
+      "reconfig: %s, longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted",
+      no_script ? "traffic alone" : "script", worst, worst_port, STALL_LIMIT, ut.remaps_done,
+      ut.remaps_aborted);
   $display(
       "reconfig: %0d packets, %0d not delivered; discards: disabled %0d noroute %0d linkdown %0d misroute %0d hoplimit %0d crc %0d overflow %0d; reroute %0d restamp %0d",
       sb.injected, undelivered, got[EVT_DROP_DISABLED], got[EVT_DROP_NOROUTE],
       got[EVT_DROP_LINKDOWN], got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_CRC],
       got[EVT_DROP_OVERFLOW], got[EVT_REROUTE], got[EVT_RESTAMP]);
+  $display("reconfig: %0d traffic plans, highest offer to one output %.3f of line rate at port %0d",
+           rcf_plans, rcf_peak, rcf_peak_port);
+  if (rcf_peak > 1.0)
+    tb_error($sformatf("reconfig: the traffic offers port %0d %.3f of its line rate", rcf_peak_port,
+                       rcf_peak));
   if (worst > STALL_LIMIT)
     tb_error($sformatf("reconfig: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
                        STALL_LIMIT));

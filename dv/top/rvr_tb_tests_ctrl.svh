@@ -296,11 +296,13 @@ task automatic check_port_counters(bit exact_restamp);
     if (!nonmin_expected() && got[p][EVT_NONMIN] != 0)
       tb_error($sformatf("port %0d CNT_EVT[NONMIN] = %0d with every class minimal", p,
                          got[p][EVT_NONMIN]));
-    // a re-route reports no NONMIN, and a packet that never left may have reported one
+    // NONMIN counts source decisions. A re-route reports none, so a packet can
+    // leave non-minimal without one, or leave minimal after its first decision
+    // counted one. A packet that never left may have reported one too.
     if (got[p][EVT_NONMIN] + got[p][EVT_REROUTE] < longint'(sb.port_nonmin[p]) ||
-        got[p][EVT_NONMIN] > longint'(sb.port_nonmin[p] + flex_in[p]))
-      tb_error($sformatf("port %0d CNT_EVT[NONMIN] = %0d, %0d packets from it left non-minimal",
-                         p, got[p][EVT_NONMIN], sb.port_nonmin[p]));
+        got[p][EVT_NONMIN] > longint'(sb.port_nonmin[p] + flex_in[p]) + got[p][EVT_REROUTE])
+      tb_error($sformatf("port %0d CNT_EVT[NONMIN] = %0d, %0d packets from it left non-minimal, %0d re-routes",
+                         p, got[p][EVT_NONMIN], sb.port_nonmin[p], got[p][EVT_REROUTE]));
     if (got[p][EVT_DROP_NOROUTE] < longint'(fixed[p][EVT_DROP_NOROUTE]) ||
         got[p][EVT_DROP_DISABLED] < longint'(fixed[p][EVT_DROP_DISABLED]) ||
         got[p][EVT_DROP_NOROUTE] + got[p][EVT_DROP_DISABLED] >
@@ -2133,13 +2135,16 @@ endtask
 
 // C13: a hundred or more one-flit packets wait toward x at 0.8 load when x is
 // switched off, and every one of them is routed again to y. No input may
-// wait longer than the stall limit.
+// wait longer than the stall limit. The load goes to the ports other than x
+// and y, because y already has the whole backlog to carry, and load on top of
+// it would offer y more than its line rate.
 task automatic test_reroute_rate();
   int x = local_ports[0];
   int y = global_ports[0];
   int r = router_of_local(0);
   int both[$];
   int others[$];
+  int load_ports[$];
   bit [19:0] dest;
   int waiting = 0;
   int worst = 0;
@@ -2155,6 +2160,7 @@ task automatic test_reroute_rate();
   ut.bank_cmd(BANK_CMD_CLOSE, standby);
   ut.bank_cmd(BANK_CMD_COMMIT, 0);
   foreach (active_ports[k]) if (active_ports[k] != x) others.push_back(active_ports[k]);
+  foreach (others[k]) if (others[k] != y) load_ports.push_back(others[k]);
 
   // a terminal number whose hash slot picks x first
   dest = make_dest(OWN_GROUP, r, 0);
@@ -2185,7 +2191,7 @@ task automatic test_reroute_rate();
       foreach (others[k]) begin
         rvr_link_ctl c = port_ctl(others[k]);
         if (c.up && c.queued() < 2 && $urandom_range(99) < 80)
-          c.send(gen_packet(others[k], pick(others), 1));
+          c.send(gen_packet(others[k], pick(load_ports), 1));
       end
       @(posedge clk);
     end

@@ -19,12 +19,13 @@ end
 // ---------------------------------------------------------------- hooks
 
 // Every exit that set the nonmin flag had a source decision that reported
-// NONMIN, unless a re-route made it. A packet that never left may have
-// reported one too.
+// NONMIN, unless a re-route made it. A re-route can also send minimal a
+// packet whose first decision reported NONMIN, and a packet that never left
+// may have reported one too.
 function automatic void check_nonmin_total(longint unsigned got, longint unsigned reroutes,
                                            int flexible);
   longint unsigned least = sb.nonmin_exits > reroutes ? sb.nonmin_exits - reroutes : 0;
-  longint unsigned most = sb.nonmin_exits + longint'(flexible);
+  longint unsigned most = sb.nonmin_exits + reroutes + longint'(flexible);
   if (got < least || got > most)
     tb_error($sformatf("EVT_TOTAL[NONMIN] = %0d, model expects %0d to %0d", got, least, most));
 endfunction

@@ -4,7 +4,8 @@ TOP_BUILD := $(BUILD)/top
 TOP_SEED ?= 1
 
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
-  dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/top/rvr_tb_top.sv
+  dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/checkers/rvr_tile_chk.sv \
+  dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/top/rvr_bfm_loop_tb.sv
 

@@ -1,10 +1,12 @@
 // Row arbitration of one tile, in two cycles.
 // Each pool first picks one eligible queue and registers the pick. In the next cycle
 // each column channel grants one of the registered picks that target it, after the
-// lane and credit of every pick are checked again against that cycle's state, and
-// the winners pop. While a pick waits, its queue offers the entry behind its head, so
-// one queue still sends a flit every cycle. A pick that loses to another pool is
-// held, and one that fails the second check is dropped.
+// lane, turn and credit of every pick are checked again against that cycle's state,
+// and the winners pop. While a pick waits, its queue offers the entry behind its head,
+// so one queue still sends a flit every cycle. A pick that loses to another pool is
+// held, and one that fails the second check is dropped. When a packet's tail leaves a
+// lane that other queue heads wait for, the lane's turn goes to the next of them in
+// circular order, so no queue can keep a lane from the others.
 module rvr_tile_alloc #(
     parameter integer TILE_DIM = 4,
     parameter integer TILE_BITS = 2,
@@ -64,6 +66,20 @@ module rvr_tile_alloc #(
   wire [                  QUEUES-1:0] rsv_ready       [0:TILE_DIM-1];
   wire [                TILE_DIM-1:0] shared_ready;
 
+  // lane turns: holder pool and queue per (column channel, class-level)
+  localparam integer HEADS = TILE_DIM * QUEUES;
+  reg  [         TILE_DIM*QUEUES-1:0] turn_valid_q;
+  reg  [TILE_DIM*QUEUES*TILE_BITS-1:0] turn_pool_q;
+  reg  [TILE_DIM*QUEUES*QUEUE_BITS-1:0] turn_queue_q;
+  wire [                  QUEUES-1:0] turn_valid      [0:TILE_DIM-1];
+  wire [        QUEUES*TILE_BITS-1:0] turn_pool       [0:TILE_DIM-1];
+  wire [       QUEUES*QUEUE_BITS-1:0] turn_queue      [0:TILE_DIM-1];
+
+  // other heads waiting for the lane of each pool's pick, and the next holder
+  wire [                TILE_DIM-1:0] others_wait;
+  wire [      TILE_DIM*TILE_BITS-1:0] next_pool;
+  wire [     TILE_DIM*QUEUE_BITS-1:0] next_queue;
+
   // queue pick of every pool
   wire [                  QUEUES-1:0] eligible        [0:TILE_DIM-1];
   wire [                  QUEUES-1:0] pool_pick       [0:TILE_DIM-1];
@@ -88,9 +104,13 @@ module rvr_tile_alloc #(
   wire [                 QL_BITS-1:0] column_ql       [0:TILE_DIM-1];
   wire [                TILE_DIM-1:0] column_head;
   wire [                TILE_DIM-1:0] column_tail;
+  wire [                TILE_DIM-1:0] column_next_valid;
+  wire [                 TILE_BITS-1:0] column_next_pool [0:TILE_DIM-1];
+  wire [                QUEUE_BITS-1:0] column_next_queue[0:TILE_DIM-1];
 
   generate
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pool
+      localparam [TILE_BITS-1:0] POOL_ID = p;
       wire    [ TILE_BITS-1:0] orow_of    [0:QUEUES-1];
       wire    [   QL_BITS-1:0] ql_of      [0:QUEUES-1];
       wire    [    QUEUES-1:0] head_of;
@@ -100,6 +120,7 @@ module rvr_tile_alloc #(
       wire    [ TILE_BITS-1:0] check_orow;
       wire    [   QL_BITS-1:0] check_ql;
       wire                     check_rsv;
+      wire                     check_turn;
       reg     [QUEUE_BITS-1:0] pick_queue;
       reg     [ TILE_BITS-1:0] pick_orow;
       reg     [   QL_BITS-1:0] pick_ql;
@@ -118,6 +139,7 @@ module rvr_tile_alloc #(
         wire valid;
         wire same_lane;
         wire lane_free;
+        wire turn_own;
         wire credit;
 
         assign behind = pick_valid_q[p] && (pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID);
@@ -130,9 +152,14 @@ module rvr_tile_alloc #(
             : til_head_ql[IDX*QL_BITS+:QL_BITS];
 
         // The waiting pick is assumed to win, because a new pick is loaded only when it
-        // does. On its own lane it leaves the lane free exactly when it is a tail.
+        // does. On its own lane it leaves the lane free exactly when it is a tail that
+        // no other head waits behind, because otherwise the lane's turn moves on.
         assign same_lane = pick_valid_q[p] && (orow_of[q] == wait_orow) && (ql_of[q] == wait_ql);
-        assign lane_free = same_lane ? pick_tail_q[p] : !lane_busy[orow_of[q]][ql_of[q]];
+        assign turn_own = !turn_valid[orow_of[q]][ql_of[q]]
+            || ((turn_pool[orow_of[q]][ql_of[q]*TILE_BITS+:TILE_BITS] == POOL_ID)
+                && (turn_queue[orow_of[q]][ql_of[q]*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID));
+        assign lane_free = same_lane ? (pick_tail_q[p] && !others_wait[p])
+            : (!lane_busy[orow_of[q]][ql_of[q]] && turn_own);
         assign credit = rsv_ready[orow_of[q]][ql_of[q]] || shared_ready[orow_of[q]];
         assign eligible[p][q] = valid && credit && (!head_of[q] || lane_free);
       end
@@ -191,9 +218,82 @@ module rvr_tile_alloc #(
       assign check_orow = wait_orow;
       assign check_ql = wait_ql;
       assign check_rsv = rsv_ready[check_orow][check_ql];
+      assign check_turn = !turn_valid[check_orow][check_ql]
+          || ((turn_pool[check_orow][check_ql*TILE_BITS+:TILE_BITS] == POOL_ID)
+              && (turn_queue[check_orow][check_ql*QUEUE_BITS+:QUEUE_BITS]
+                  == pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS]));
       assign pick_ready[p] = pick_valid_q[p] && (check_rsv || shared_ready[check_orow])
-          && (!pick_head_q[p] || !lane_busy[check_orow][check_ql]);
+          && (!pick_head_q[p] || (!lane_busy[check_orow][check_ql] && check_turn));
       assign pick_cpool[p] = check_rsv ? CPOOL_RESERVED : CPOOL_SHARED;
+    end
+
+    // Heads waiting for the lane of each pool's pick. They are worked out from the
+    // registered pick and the pool heads, beside the arbiters, and the column grant
+    // only selects one pool's result.
+    for (p = 0; p < TILE_DIM; p = p + 1) begin : g_waiters
+      wire    [QUEUE_BITS-1:0] own_queue;
+      wire    [     HEADS-1:0] waiting;
+      wire    [     HEADS-1:0] after;
+      wire    [     HEADS-1:0] upper;
+      wire    [     HEADS-1:0] choice;
+      reg     [     HEADS-1:0] upper_below;
+      reg     [     HEADS-1:0] choice_below;
+      wire    [HEADS*TILE_BITS-1:0] pool_terms;
+      wire    [HEADS*QUEUE_BITS-1:0] queue_terms;
+      reg     [ TILE_BITS-1:0] holder_pool;
+      reg     [QUEUE_BITS-1:0] holder_queue;
+      integer                  b;
+
+      assign own_queue = pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS];
+
+      for (q = 0; q < HEADS; q = q + 1) begin : g_head
+        localparam integer HEAD_POOL = q / QUEUES;
+        localparam integer HEAD_QUEUE_INT = q % QUEUES;
+        localparam [TILE_BITS-1:0] HEAD_POOL_ID = HEAD_POOL[TILE_BITS-1:0];
+        localparam [QUEUE_BITS-1:0] HEAD_QUEUE = HEAD_QUEUE_INT[QUEUE_BITS-1:0];
+        wire own;
+
+        assign own = (HEAD_POOL == p) && (own_queue == HEAD_QUEUE);
+        assign pool_terms[q*TILE_BITS+:TILE_BITS] = {TILE_BITS{choice[q]}} & HEAD_POOL_ID;
+        assign queue_terms[q*QUEUE_BITS+:QUEUE_BITS] = {QUEUE_BITS{choice[q]}} & HEAD_QUEUE;
+        assign waiting[q] = !own && til_head_valid[q] && til_head_head[q]
+            && (til_head_orow[q*TILE_BITS+:TILE_BITS] == pick_orow_q[p*TILE_BITS+:TILE_BITS])
+            && (til_head_ql[q*QL_BITS+:QL_BITS] == pick_ql_q[p*QL_BITS+:QL_BITS]);
+        if (HEAD_POOL > p) begin : g_later_pool
+          assign after[q] = 1'b1;
+        end else if ((HEAD_POOL == p) && (HEAD_QUEUE_INT > 0)) begin : g_own_pool
+          assign after[q] = own_queue < HEAD_QUEUE;
+        end else begin : g_earlier
+          assign after[q] = 1'b0;
+        end
+      end
+
+      // first waiting head after the pick's own queue, going round
+      assign upper = waiting & after;
+
+      always @(*) begin
+        upper_below[0]  = 1'b0;
+        choice_below[0] = 1'b0;
+        for (b = 1; b < HEADS; b = b + 1) begin
+          upper_below[b]  = upper_below[b-1] | upper[b-1];
+          choice_below[b] = choice_below[b-1] | waiting[b-1];
+        end
+      end
+
+      assign choice = (|upper) ? (upper & ~upper_below) : (waiting & ~choice_below);
+
+      always @(*) begin
+        holder_pool  = {TILE_BITS{1'b0}};
+        holder_queue = {QUEUE_BITS{1'b0}};
+        for (b = 0; b < HEADS; b = b + 1) begin
+          holder_pool  = holder_pool | pool_terms[b*TILE_BITS+:TILE_BITS];
+          holder_queue = holder_queue | queue_terms[b*QUEUE_BITS+:QUEUE_BITS];
+        end
+      end
+
+      assign others_wait[p] = |waiting;
+      assign next_pool[p*TILE_BITS+:TILE_BITS] = holder_pool;
+      assign next_queue[p*QUEUE_BITS+:QUEUE_BITS] = holder_queue;
     end
 
     // column pick
@@ -204,6 +304,9 @@ module rvr_tile_alloc #(
       reg                     head;
       reg                     tail;
       reg                     cpool;
+      reg                     next_valid;
+      reg     [TILE_BITS-1:0] next_holder_pool;
+      reg     [QUEUE_BITS-1:0] next_holder_queue;
       integer                 k;
 
       for (p = 0; p < TILE_DIM; p = p + 1) begin : g_req
@@ -228,8 +331,16 @@ module rvr_tile_alloc #(
         head = 1'b0;
         tail = 1'b0;
         cpool = 1'b0;
+        next_valid = 1'b0;
+        next_holder_pool = {TILE_BITS{1'b0}};
+        next_holder_queue = {QUEUE_BITS{1'b0}};
         for (k = 0; k < TILE_DIM; k = k + 1) begin
           pool_index = pool_index | ({TILE_BITS{column_gnt[j][k]}} & k[TILE_BITS-1:0]);
+          next_valid = next_valid | (column_gnt[j][k] & others_wait[k]);
+          next_holder_pool = next_holder_pool
+              | ({TILE_BITS{column_gnt[j][k]}} & next_pool[k*TILE_BITS+:TILE_BITS]);
+          next_holder_queue = next_holder_queue
+              | ({QUEUE_BITS{column_gnt[j][k]}} & next_queue[k*QUEUE_BITS+:QUEUE_BITS]);
           ql = ql | ({QL_BITS{column_gnt[j][k]}} & pick_ql_q[k*QL_BITS+:QL_BITS]);
           head = head | (column_gnt[j][k] & pick_head_q[k]);
           tail = tail | (column_gnt[j][k] & pick_tail_q[k]);
@@ -240,6 +351,9 @@ module rvr_tile_alloc #(
       assign column_ql[j] = ql;
       assign column_head[j] = head;
       assign column_tail[j] = tail;
+      assign column_next_valid[j] = next_valid;
+      assign column_next_pool[j] = next_holder_pool;
+      assign column_next_queue[j] = next_holder_queue;
       assign til_launch_valid[j] = column_any[j];
       assign til_launch_pool[j*TILE_BITS+:TILE_BITS] = pool_index;
       assign til_launch_cpool[j] = cpool;
@@ -284,7 +398,33 @@ module rvr_tile_alloc #(
       assign shared_ready[j] = (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != {SHARED_BITS{1'b0}});
 
       assign lane_busy[j] = lane_busy_q[j*QUEUES+:QUEUES];
+      assign turn_valid[j] = turn_valid_q[j*QUEUES+:QUEUES];
+      assign turn_pool[j] = turn_pool_q[j*QUEUES*TILE_BITS+:QUEUES*TILE_BITS];
+      assign turn_queue[j] = turn_queue_q[j*QUEUES*QUEUE_BITS+:QUEUES*QUEUE_BITS];
       assign lane_mask = {{(QUEUES - 1) {1'b0}}, 1'b1} << column_ql[j];
+
+      // A tail hands the lane's turn to the next waiting head, and the holder's
+      // header clears it. A one-flit packet does both, and the new turn is kept.
+      for (q = 0; q < QUEUES; q = q + 1) begin : g_turn
+        localparam integer LANE = j * QUEUES + q;
+        wire launched;
+
+        assign launched = column_any[j] && (column_ql[j] == q[QL_BITS-1:0]);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            turn_valid_q[LANE] <= 1'b0;
+            turn_pool_q[LANE*TILE_BITS+:TILE_BITS] <= {TILE_BITS{1'b0}};
+            turn_queue_q[LANE*QUEUE_BITS+:QUEUE_BITS] <= {QUEUE_BITS{1'b0}};
+          end else if (launched && column_tail[j]) begin
+            turn_valid_q[LANE] <= column_next_valid[j];
+            turn_pool_q[LANE*TILE_BITS+:TILE_BITS] <= column_next_pool[j];
+            turn_queue_q[LANE*QUEUE_BITS+:QUEUE_BITS] <= column_next_queue[j];
+          end else if (launched && column_head[j]) begin
+            turn_valid_q[LANE] <= 1'b0;
+          end
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -592,6 +592,47 @@ module tb_switch;
     drain("stream");
   endtask
 
+  // Input 0 streams back-to-back packets on VC 0 to output 0 while input 1 of the
+  // same tile row sends packets of the same class and level to output 0 from VC 3.
+  // The lane must change hands at the tails, so that input 1 gets through between
+  // the stream's packets and does not wait for the stream to end.
+  task automatic case_lane_share();
+    int streamed;
+    int left;
+    int since = 0;
+    int worst_run = 0;
+    gen_on = 0;
+    sink_jitter = 0;
+    for (int o = 0; o < RADIX; o++) sink_delay[o] = 0;
+    for (int k = 0; k < 200; k++) make_packet(0, 0, 0, 0, 0, MAX_PKT);
+    repeat (40) @(negedge clk);
+    for (int k = 0; k < 20; k++) make_packet(1, 3, 0, 0, 0, MAX_PKT);
+    streamed = stream_count;
+    left = expected_or_pending(1, 3);
+    while (left > 0 && pending[0][0][0].size() > 0) begin
+      @(negedge clk);
+      if (expected_or_pending(1, 3) < left) since = 0;
+      else since += stream_count - streamed;
+      if (since > worst_run) worst_run = since;
+      streamed = stream_count;
+      left = expected_or_pending(1, 3);
+    end
+    $display("lane_share: input 1 %0s during the stream, at most %0d stream flits between two of its flits",
+             left == 0 ? "finished" : "did not finish", worst_run);
+    if (left > 0) fail("lane_share: input 1 waited for the stream on input 0 to end");
+    if (worst_run > 2 * MAX_PKT)
+      fail($sformatf("lane_share: %0d stream flits between two of input 1's flits", worst_run));
+    drain("lane_share");
+  endtask
+
+  // flits of input p on VC v not yet delivered
+  function automatic int expected_or_pending(int p, int v);
+    int n = 0;
+    for (int c = 0; c < TILE_DIM; c++) n += pending[p][v][c].size();
+    for (int o = 0; o < RADIX; o++) n += expected[p][v][o].size();
+    return n;
+  endfunction
+
   // One queue alone fills a stalled column pool. A queue head stays eligible on
   // shared credits once its reserved ones are gone, so the pool must hold the
   // queue's reserved flits and the whole shared space before the lane stops.
@@ -627,7 +668,8 @@ module tb_switch;
   task automatic report_waits(string name);
     int worst = 0;
     for (int k = 0; k < TILES; k++) if (tile_worst_wait[k] > worst) worst = tile_worst_wait[k];
-    $display("%s: longest wait of an eligible row pool head %0d cycles", name, worst);
+    $display("%s: longest row pool head wait %0d cycles ready to go, bound %0d", name, worst,
+             g_tile[0].u_tile.u_alloc.u_rvr_tile_alloc_chk.HEAD_BOUND);
     $display(
         "%s: arbiter bounds asserted throughout, %0d grants for queue picks, %0d for column picks",
         name, ARB_T3 + VCS - 1, ARB_T3 + TILE_DIM - 1);
@@ -671,6 +713,7 @@ module tb_switch;
     case_random("random_full", 60, 2, 4, 100, 6000);
     case_hot_column();
     case_stream();
+    case_lane_share();
     case_column_fill();
     case_reset_mid_traffic();
 

@@ -1,0 +1,242 @@
+// Proof wrapper for the row-pool head bound of rvr_tile_alloc at TILE_DIM 2, two queues
+module fv_tile_alloc_bound (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] head_valid,
+    input wire [3:0] head_head,
+    input wire [3:0] head_tail,
+    input wire [3:0] head_orow,
+    input wire [3:0] head_ql,
+    input wire [3:0] second_valid,
+    input wire [3:0] second_head,
+    input wire [3:0] second_tail,
+    input wire [3:0] second_orow,
+    input wire [3:0] second_ql,
+    input wire [1:0] ccrd_valid,
+    input wire [1:0] ccrd_ql,
+    input wire [1:0] ccrd_pool
+);
+
+  localparam integer TILE_DIM = 2;
+  localparam integer QUEUES = 2;
+  localparam integer HEADS = TILE_DIM * QUEUES;
+  localparam integer POOL_RSV = 1;
+  localparam integer SHARED = 2;
+  localparam integer POOL_FLITS = QUEUES * POOL_RSV + SHARED;
+  localparam integer AGE_T3 = 16;
+  localparam integer PICK_SPAN = AGE_T3 + TILE_DIM + 1;
+  localparam integer HEAD_BOUND = 2 * (2 * AGE_T3 + QUEUES * PICK_SPAN + TILE_DIM);
+  localparam integer OUT_BITS = 3;
+
+  wire [1:0] pop_valid;
+  wire [1:0] pop_queue;
+  wire [1:0] launch_valid;
+  wire [1:0] launch_pool;
+  wire [1:0] launch_cpool;
+
+  rvr_tile_alloc #(
+      .TILE_DIM(TILE_DIM),
+      .TILE_BITS(1),
+      .QUEUES(QUEUES),
+      .QUEUE_BITS(1),
+      .QL_BITS(1),
+      .POOL_FLITS(POOL_FLITS),
+      .POOL_RSV(POOL_RSV)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .til_head_valid(head_valid),
+      .til_head_head(head_head),
+      .til_head_tail(head_tail),
+      .til_head_orow(head_orow),
+      .til_head_ql(head_ql),
+      .til_second_valid(second_valid),
+      .til_second_head(second_head),
+      .til_second_tail(second_tail),
+      .til_second_orow(second_orow),
+      .til_second_ql(second_ql),
+      .til_pop_valid(pop_valid),
+      .til_pop_queue(pop_queue),
+      .til_launch_valid(launch_valid),
+      .til_launch_pool(launch_pool),
+      .til_launch_cpool(launch_cpool),
+      .out_ccrd_valid_q(ccrd_valid),
+      .out_ccrd_ql_q(ccrd_ql),
+      .out_ccrd_pool_q(ccrd_pool)
+  );
+
+  // start in reset
+  reg started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started_q) assume (!rst_n);
+  end
+
+  integer h;
+  integer j;
+  integer q;
+
+  // pops per head
+  reg [HEADS-1:0] popped;
+
+  always @(*) begin
+    for (h = 0; h < HEADS; h = h + 1) popped[h] = pop_valid[h/QUEUES] && (pop_queue[h/QUEUES] == (h % QUEUES));
+  end
+
+  // Pool contract: a head stays until it is popped, the entry behind it moves up
+  // on a pop, and the flits of a queue are whole packets on one lane.
+  reg [HEADS-1:0] last_valid_q;
+  reg [HEADS-1:0] last_head_q;
+  reg [HEADS-1:0] last_tail_q;
+  reg [HEADS-1:0] last_orow_q;
+  reg [HEADS-1:0] last_ql_q;
+  reg [HEADS-1:0] last_second_valid_q;
+  reg [HEADS-1:0] last_second_head_q;
+  reg [HEADS-1:0] last_second_tail_q;
+  reg [HEADS-1:0] last_second_orow_q;
+  reg [HEADS-1:0] last_second_ql_q;
+  reg [HEADS-1:0] last_popped_q;
+  reg [HEADS-1:0] open_q;
+  reg [HEADS-1:0] open_orow_q;
+  reg [HEADS-1:0] open_ql_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= '0;
+      last_second_valid_q <= '0;
+      last_popped_q <= '0;
+      open_q <= '0;
+      last_head_q <= '0;
+      last_tail_q <= '0;
+      last_orow_q <= '0;
+      last_ql_q <= '0;
+      last_second_head_q <= '0;
+      last_second_tail_q <= '0;
+      last_second_orow_q <= '0;
+      last_second_ql_q <= '0;
+      open_orow_q <= '0;
+      open_ql_q <= '0;
+    end else begin
+      last_valid_q <= head_valid;
+      last_head_q <= head_head;
+      last_tail_q <= head_tail;
+      last_orow_q <= head_orow;
+      last_ql_q <= head_ql;
+      last_second_valid_q <= second_valid;
+      last_second_head_q <= second_head;
+      last_second_tail_q <= second_tail;
+      last_second_orow_q <= second_orow;
+      last_second_ql_q <= second_ql;
+      last_popped_q <= popped;
+      for (h = 0; h < HEADS; h = h + 1) begin
+        if (popped[h]) begin
+          open_q[h] <= !head_tail[h];
+          open_orow_q[h] <= head_orow[h];
+          open_ql_q[h] <= head_ql[h];
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started_q) begin
+      for (h = 0; h < HEADS; h = h + 1) begin
+        if (last_valid_q[h] && !last_popped_q[h]) begin
+          assume (head_valid[h] && head_head[h] == last_head_q[h] && head_tail[h] == last_tail_q[h]
+                  && head_orow[h] == last_orow_q[h] && head_ql[h] == last_ql_q[h]);
+        end
+        if (last_popped_q[h] && last_second_valid_q[h]) begin
+          assume (head_valid[h] && head_head[h] == last_second_head_q[h]
+                  && head_tail[h] == last_second_tail_q[h] && head_orow[h] == last_second_orow_q[h]
+                  && head_ql[h] == last_second_ql_q[h]);
+        end
+        if (last_second_valid_q[h] && !last_popped_q[h]) begin
+          assume (second_valid[h] && second_head[h] == last_second_head_q[h]
+                  && second_tail[h] == last_second_tail_q[h]
+                  && second_orow[h] == last_second_orow_q[h]
+                  && second_ql[h] == last_second_ql_q[h]);
+        end
+      end
+    end
+    for (h = 0; h < HEADS; h = h + 1) begin
+      if (second_valid[h]) begin
+        assume (head_valid[h]);
+        assume (second_head[h] == head_tail[h]);
+        if (!head_tail[h]) assume (second_orow[h] == head_orow[h] && second_ql[h] == head_ql[h]);
+      end
+      if (head_valid[h]) begin
+        assume (head_head[h] == !open_q[h]);
+        if (open_q[h]) assume (head_orow[h] == open_orow_q[h] && head_ql[h] == open_ql_q[h]);
+      end
+    end
+  end
+
+  // outputs return only credits that the tile has taken
+  reg [OUT_BITS-1:0] out_rsv_q   [0:TILE_DIM-1][0:QUEUES-1];
+  reg [OUT_BITS-1:0] out_shared_q[0:TILE_DIM-1];
+
+  always @(*) begin
+    for (j = 0; j < TILE_DIM; j = j + 1) begin
+      if (ccrd_valid[j]) begin
+        if (ccrd_pool[j]) assume (out_shared_q[j] != 0);
+        else assume (out_rsv_q[j][ccrd_ql[j]] != 0);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (j = 0; j < TILE_DIM; j = j + 1) begin
+        out_shared_q[j] <= 0;
+        for (q = 0; q < QUEUES; q = q + 1) out_rsv_q[j][q] <= 0;
+      end
+    end else begin
+      for (j = 0; j < TILE_DIM; j = j + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) begin
+          out_rsv_q[j][q] <= out_rsv_q[j][q]
+              + ((launch_valid[j] && !launch_cpool[j] && dut.column_ql[j] == q) ? 1 : 0)
+              - ((ccrd_valid[j] && !ccrd_pool[j] && ccrd_ql[j] == q) ? 1 : 0);
+        end
+        out_shared_q[j] <= out_shared_q[j] + ((launch_valid[j] && launch_cpool[j]) ? 1 : 0)
+            - ((ccrd_valid[j] && ccrd_pool[j]) ? 1 : 0);
+      end
+    end
+  end
+
+  // cycles each head has been ready to go, restarted when it pops
+  reg [7:0] ready_count_q[0:HEADS-1];
+  reg [HEADS-1:0] ready;
+
+  always @(*) begin
+    for (h = 0; h < HEADS; h = h + 1) begin
+      ready[h] = head_valid[h] && dut.rsv_credit_q[head_orow[h]*QUEUES+head_ql[h]] != 0
+          && (!head_head[h] || (!dut.lane_busy_q[head_orow[h]*QUEUES+head_ql[h]]
+              && (!dut.turn_valid_q[head_orow[h]*QUEUES+head_ql[h]]
+                  || (dut.turn_pool_q[head_orow[h]*QUEUES+head_ql[h]] == h / QUEUES
+                      && dut.turn_queue_q[head_orow[h]*QUEUES+head_ql[h]] == h % QUEUES))));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (h = 0; h < HEADS; h = h + 1) ready_count_q[h] <= 0;
+    end else begin
+      for (h = 0; h < HEADS; h = h + 1) begin
+        if (popped[h] || !head_valid[h]) ready_count_q[h] <= 0;
+        else if (ready[h] && ready_count_q[h] != 8'hFF) ready_count_q[h] <= ready_count_q[h] + 1;
+      end
+    end
+  end
+
+  // properties
+  always @(*) begin
+    if (rst_n) begin
+      for (h = 0; h < HEADS; h = h + 1) assert (ready_count_q[h] <= HEAD_BOUND);
+    end
+  end
+
+endmodule
