@@ -56,7 +56,7 @@ module rvr_tile_alloc #(
   localparam CPOOL_RESERVED = 1'b0;
   localparam CPOOL_SHARED = 1'b1;
 
-  genvar p, j, q;
+  genvar p, j, q, g;
 
   // column state: lane per (class, level) and column pool credits
   reg  [         TILE_DIM*QUEUES-1:0] lane_busy_q;
@@ -235,11 +235,14 @@ module rvr_tile_alloc #(
       wire    [     HEADS-1:0] waiting;
       wire    [     HEADS-1:0] after;
       wire    [     HEADS-1:0] upper;
-      wire    [     HEADS-1:0] choice;
-      reg     [     HEADS-1:0] upper_below;
-      reg     [     HEADS-1:0] choice_below;
-      wire    [HEADS*TILE_BITS-1:0] pool_terms;
-      wire    [HEADS*QUEUE_BITS-1:0] queue_terms;
+      wire    [  TILE_DIM-1:0] group_any;
+      wire    [  TILE_DIM-1:0] group_upper_any;
+      wire    [TILE_DIM*QUEUE_BITS-1:0] group_queue;
+      wire    [TILE_DIM*QUEUE_BITS-1:0] group_upper_queue;
+      reg     [  TILE_DIM-1:0] any_below;
+      reg     [  TILE_DIM-1:0] upper_below;
+      wire                     use_upper;
+      wire    [  TILE_DIM-1:0] group_pick;
       reg     [ TILE_BITS-1:0] holder_pool;
       reg     [QUEUE_BITS-1:0] holder_queue;
       integer                  b;
@@ -249,13 +252,10 @@ module rvr_tile_alloc #(
       for (q = 0; q < HEADS; q = q + 1) begin : g_head
         localparam integer HEAD_POOL = q / QUEUES;
         localparam integer HEAD_QUEUE_INT = q % QUEUES;
-        localparam [TILE_BITS-1:0] HEAD_POOL_ID = HEAD_POOL[TILE_BITS-1:0];
         localparam [QUEUE_BITS-1:0] HEAD_QUEUE = HEAD_QUEUE_INT[QUEUE_BITS-1:0];
         wire own;
 
         assign own = (HEAD_POOL == p) && (own_queue == HEAD_QUEUE);
-        assign pool_terms[q*TILE_BITS+:TILE_BITS] = {TILE_BITS{choice[q]}} & HEAD_POOL_ID;
-        assign queue_terms[q*QUEUE_BITS+:QUEUE_BITS] = {QUEUE_BITS{choice[q]}} & HEAD_QUEUE;
         assign waiting[q] = !own && til_head_valid[q] && til_head_head[q]
             && (til_head_orow[q*TILE_BITS+:TILE_BITS] == pick_orow_q[p*TILE_BITS+:TILE_BITS])
             && (til_head_ql[q*QL_BITS+:QL_BITS] == pick_ql_q[p*QL_BITS+:QL_BITS]);
@@ -268,26 +268,65 @@ module rvr_tile_alloc #(
         end
       end
 
-      // first waiting head after the pick's own queue, going round
       assign upper = waiting & after;
 
+      // First waiting queue of each pool, among all and among those after the pick's
+      // own queue. The select is split by pool to keep the priority chains short.
+      for (g = 0; g < TILE_DIM; g = g + 1) begin : g_group
+        wire    [    QUEUES-1:0] all_bits;
+        wire    [    QUEUES-1:0] upper_bits;
+        reg     [    QUEUES-1:0] all_below;
+        reg     [    QUEUES-1:0] upper_bits_below;
+        reg     [QUEUE_BITS-1:0] all_first;
+        reg     [QUEUE_BITS-1:0] upper_first;
+        integer                  k;
+
+        assign all_bits   = waiting[g*QUEUES+:QUEUES];
+        assign upper_bits = upper[g*QUEUES+:QUEUES];
+
+        always @(*) begin
+          all_below[0] = 1'b0;
+          upper_bits_below[0] = 1'b0;
+          for (k = 1; k < QUEUES; k = k + 1) begin
+            all_below[k] = all_below[k-1] | all_bits[k-1];
+            upper_bits_below[k] = upper_bits_below[k-1] | upper_bits[k-1];
+          end
+          all_first   = {QUEUE_BITS{1'b0}};
+          upper_first = {QUEUE_BITS{1'b0}};
+          for (k = 0; k < QUEUES; k = k + 1) begin
+            all_first = all_first | ({QUEUE_BITS{all_bits[k] & ~all_below[k]}} & k[QUEUE_BITS-1:0]);
+            upper_first = upper_first
+                | ({QUEUE_BITS{upper_bits[k] & ~upper_bits_below[k]}} & k[QUEUE_BITS-1:0]);
+          end
+        end
+
+        assign group_any[g] = |all_bits;
+        assign group_upper_any[g] = |upper_bits;
+        assign group_queue[g*QUEUE_BITS+:QUEUE_BITS] = all_first;
+        assign group_upper_queue[g*QUEUE_BITS+:QUEUE_BITS] = upper_first;
+      end
+
+      // first pool going round from the pick's own queue
       always @(*) begin
-        upper_below[0]  = 1'b0;
-        choice_below[0] = 1'b0;
-        for (b = 1; b < HEADS; b = b + 1) begin
-          upper_below[b]  = upper_below[b-1] | upper[b-1];
-          choice_below[b] = choice_below[b-1] | waiting[b-1];
+        any_below[0]   = 1'b0;
+        upper_below[0] = 1'b0;
+        for (b = 1; b < TILE_DIM; b = b + 1) begin
+          any_below[b]   = any_below[b-1] | group_any[b-1];
+          upper_below[b] = upper_below[b-1] | group_upper_any[b-1];
         end
       end
 
-      assign choice = (|upper) ? (upper & ~upper_below) : (waiting & ~choice_below);
+      assign use_upper = |group_upper_any;
+      assign group_pick = use_upper ? (group_upper_any & ~upper_below) : (group_any & ~any_below);
 
       always @(*) begin
         holder_pool  = {TILE_BITS{1'b0}};
         holder_queue = {QUEUE_BITS{1'b0}};
-        for (b = 0; b < HEADS; b = b + 1) begin
-          holder_pool  = holder_pool | pool_terms[b*TILE_BITS+:TILE_BITS];
-          holder_queue = holder_queue | queue_terms[b*QUEUE_BITS+:QUEUE_BITS];
+        for (b = 0; b < TILE_DIM; b = b + 1) begin
+          holder_pool = holder_pool | ({TILE_BITS{group_pick[b]}} & b[TILE_BITS-1:0]);
+          holder_queue = holder_queue | ({QUEUE_BITS{group_pick[b]}}
+              & (use_upper ? group_upper_queue[b*QUEUE_BITS+:QUEUE_BITS]
+                 : group_queue[b*QUEUE_BITS+:QUEUE_BITS]));
         end
       end
 
