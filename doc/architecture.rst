@@ -552,8 +552,8 @@ that the turn is taken from in the cycle of the launch. Both are worked out
 for each pool's registered pick from the pools' head registers, so the
 compares run beside the arbiters, and only a TILE_DIM-to-1 select by the
 column grant sits behind them. At radix 64 this costs 96 turn registers of 8
-bits per tile and, per pool, 96 lane compares and a 96-wide circular priority
-select. A lane handed over by turn is idle for one cycle more than one that
+bits per tile and, per pool, 96 lane compares and a circular priority select
+over the 96 heads, done as 8 selects of 12 queues and one of 8 pools. A lane handed over by turn is idle for one cycle more than one that
 its own queue keeps, because the holder picks in the cycle after the tail.
 
 Starvation bound

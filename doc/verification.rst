@@ -422,7 +422,7 @@ legal.
      - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set, then headers naming an open bank
      - every containment reason, re-stamp, escalation filter
    * - ``reconfig``
-     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes (one class to UGAL, one to Valiant and one back to deterministic), three VC remaps including a class 0 level and its remap back). Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall and the discards per reason
+     - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes (one class to UGAL, one to Valiant and one back to deterministic), three VC remaps including a class 0 level and its remap back). Every input whose link is up offers exactly 0.8 of its line rate in packets of 1 to 9 flits of random class and level, and each packet goes to an output drawn uniformly from those that the routes of the moment reach from its input, with a destination that the model routes there. The plan is worked out again whenever the tables or the usable ports change, and the test fails if it would offer some output more than its line rate. Drawing destinations uniformly instead would overload ports after some steps (the first commit sends terminals 1 and 2 both to port 3 at RADIX 16, which would offer it 1.6 of its line rate), and no router can serve that without stalling its inputs. The link models add no gaps of their own. Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall, the discards per reason and the highest offer to one output. With ``+NO_SCRIPT`` the same traffic runs for the script's wait cycles without the script
      - commits, mask and role changes, class modes and remaps under traffic
    * - ``order_disable``
      - ordering model case D1. One class 0 flow (terminal input, VC 0, one destination router whose entry holds a local and a global port) finds its port X from the first packet. X's downstream credits are then held and full-length packets follow until one (S) stops in the router, and more follow until the input holds a whole packet (A) that it has not read toward the switch (the sender's missing credits cover it). X's enable is cleared, the standby bank is opened, closed and committed unchanged, and C is sent. The credits come back 1,500 cycles later. No packet of the flow may leave before S, every packet must leave after the one sent before it, S through X, A and C through the other candidate, and ``ROUTE_VERSION`` must have grown by exactly 2
@@ -512,10 +512,10 @@ legal.
      - review case C10: with the credits held, the peer's reserved space of VC 3 is full across a link drop, so ``PORT_RCF`` [19] stays clear and a remap of class 2 level 0 onto VC 3 is refused with ``PEER``; once the credits come back it is accepted. The peer then drops VC 3 from its reserved set at a link up: ``PORT_RCF`` follows, the map keeps VC 3, no error, abort or status change is reported, and class 1 and 2 packets still leave through the shared pool
      - peer reserved set at link up, conservative refusal
    * - ``reroute_rate``
-     - review case C13: one-flit class 1 packets from every input pile up toward a local port X whose credits are held, with a second candidate Y in the same entry, then 0.8 offered load of one-flit packets to the other ports starts and X is switched off (its credits released in the same cycle); every waiting packet is routed again to Y. Prints the number waiting, the ``REROUTE`` count and the longest input stall, which must be at most 256 cycles
+     - review case C13: one-flit class 1 packets from every input pile up toward a local port X whose credits are held, with a second candidate Y in the same entry, then 0.8 offered load of one-flit packets to the ports other than X and Y starts and X is switched off (its credits released in the same cycle); every waiting packet is routed again to Y. Y carries the whole backlog, so the load leaves it out, and Y is never offered more than its line rate. Prints the number waiting, the ``REROUTE`` count and the longest input stall, which must be at most 256 cycles
      - re-route rate under load
    * - ``mode_reroute``
-     - review case C15: class 1 packets decided in Valiant mode wait toward a global and a local port whose credits are held, then class 1 goes back to deterministic and the global port is switched off, so the packets waiting for it are routed again under the new mode. ``NONMIN`` must be at least the number of packets that left non-minimal and may exceed it by at most the ``REROUTE`` count, because a re-route reports no ``NONMIN``; every exit is checked by the scoreboard
+     - review case C15: class 1 packets decided in Valiant mode wait toward a global and a local port whose credits are held, then class 1 goes back to deterministic and the global port is switched off, so the packets waiting for it are routed again under the new mode. ``NONMIN`` counts source decisions, so it must be at least the number of packets that left non-minimal (the re-routes run in deterministic mode) and at most that number plus the ``REROUTE`` count, because a packet whose first decision went non-minimal and which a re-route sent minimal counts once and leaves minimal. The end-of-test checks of the total and of each port's counter allow the general range, from the non-minimal exits less the re-routes to the exits plus the re-routes and the packets that never left; every exit is checked by the scoreboard
      - class-mode change before a re-route
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
