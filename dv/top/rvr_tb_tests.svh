@@ -776,6 +776,45 @@ task automatic test_contain();
   ut.bank_cmd(BANK_CMD_CLOSE, 1 - model.active_bank);
 endtask
 
+// Stall report: when an input first waits past the limit, print the VCs of its
+// queued packets with their credits, and for every output the cycles it sent in
+// the last 256 and the flits still waiting for it.
+bit stall_report_on;
+bit [RADIX-1:0] out_sent_hist[256];
+int out_hist_at;
+bit [RADIX-1:0] stall_reported;
+
+always @(posedge clk) begin
+  out_sent_hist[out_hist_at] <= out_flit_valid;
+  out_hist_at <= (out_hist_at + 1) % 256;
+  if (stall_report_on && sb != null)
+    for (int p = 0; p < RADIX; p++)
+    if (!stall_reported[p] && port_ctl(p).stall == STALL_LIMIT + 1) begin
+      automatic rvr_link_ctl c = port_ctl(p);
+      automatic string line = "";
+      int busy[RADIX];
+      int wanted[RADIX];
+      stall_reported[p] = 1;
+      for (int o = 0; o < RADIX; o++) begin
+        busy[o]   = 0;
+        wanted[o] = 0;
+        for (int h = 0; h < 256; h++) busy[o] += out_sent_hist[h][o];
+      end
+      foreach (sb.live[id])
+      if (sb.live[id].pred != null && sb.live[id].injected && !sb.live[id].delivered)
+        for (int k = 0; k < sb.live[id].pred.n; k++) wanted[sb.live[id].pred.port[k]] += sb.live[id].len;
+      for (int v = 0; v < VCS; v++)
+      if (c.txq[v].size() > 0)
+        line = {line, $sformatf(" VC %0d: %0d queued, first %0d flits, %0d reserved credits;", v,
+                                c.txq[v].size(), c.txq[v][0].len, c.tx_rsv[v])};
+      $display("stall: cycle %0d input %0d waits %0d cycles, %0d shared credits;%s", cycle, p,
+               c.stall, c.tx_shr, line);
+      line = "";
+      for (int o = 0; o < RADIX; o++) line = {line, $sformatf(" %0d:%0d/%0d", o, busy[o], wanted[o])};
+      $display("stall:   output: cycles sent of the last 256 / flits waiting for it:%s", line);
+    end
+end
+
 // Reconfiguration traffic. Every input offers exactly load_pct percent of its
 // line rate, and each packet is aimed at an output drawn uniformly from those
 // that the routes of the moment reach from its input. Drawing destinations
@@ -848,7 +887,7 @@ function automatic void rcf_plan(int load_pct);
   end
 endfunction
 
-task automatic reconfig_traffic(int load_pct);
+task automatic reconfig_traffic(int load_pct, bit uniform);
   real budget[RADIX];
   int next_len[RADIX];
   foreach (active_ports[k]) begin
@@ -866,6 +905,7 @@ task automatic reconfig_traffic(int load_pct);
         int o = rcf_reach[src][$urandom_range(rcf_reach[src].size() - 1)];
         bit [19:0] dest = rcf_dest[src][o][$urandom_range(rcf_dest[src][o].size() - 1)];
         int cls = $urandom_range(CLASSES - 1);
+        if (uniform) dest = rcf_sample_dest(pick(active_ports));
         c.send(sb.make(src, cls * LEVELS + $urandom_range(LEVELS - 1), cls, next_len[src], dest,
                        rcf_rw(src)));
         budget[src] -= next_len[src];
@@ -896,7 +936,9 @@ endfunction
 // Software reconfiguration under traffic from a script. Every packet must
 // leave except those whose only route was a switched-off port, each counted
 // as DROP_DISABLED, and no input may wait more than STALL_LIMIT cycles. With
-// +NO_SCRIPT the same traffic runs for the script's wait cycles without it.
+// +NO_SCRIPT the same traffic runs for the script's wait cycles without it,
+// and +UNIFORM_DEST draws destinations uniformly, which overloads ports after
+// some steps and is kept to show that case.
 task automatic test_reconfig(string script);
   longint unsigned got[EVT_CODES];
   longint unsigned other = 0;
@@ -904,12 +946,14 @@ task automatic test_reconfig(string script);
   int worst = 0;
   int worst_port = 0;
   bit no_script = $test$plusargs("NO_SCRIPT");
+  bit uniform = $test$plusargs("UNIFORM_DEST");
   randomize_links(0);
   foreach (active_ports[k]) port_ctl(active_ports[k]).gap_pct = 0;
   rcf_peak = 0.0;
+  stall_report_on = 1;
   traffic_on = 1;
   fork
-    reconfig_traffic(80);
+    reconfig_traffic(80, uniform);
   join_none
   repeat (200) @(posedge clk);
   if (no_script) repeat (script_wait_cycles(script)) @(posedge clk);
@@ -935,9 +979,9 @@ task automatic test_reconfig(string script);
       sb.injected, undelivered, got[EVT_DROP_DISABLED], got[EVT_DROP_NOROUTE],
       got[EVT_DROP_LINKDOWN], got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_CRC],
       got[EVT_DROP_OVERFLOW], got[EVT_REROUTE], got[EVT_RESTAMP]);
-  $display("reconfig: %0d traffic plans, highest offer to one output %.3f of line rate at port %0d",
-           rcf_plans, rcf_peak, rcf_peak_port);
-  if (rcf_peak > 1.0)
+  $display("reconfig: %0d traffic plans, highest offer to one output %.3f of line rate at port %0d%s",
+           rcf_plans, rcf_peak, rcf_peak_port, uniform ? " (not followed, +UNIFORM_DEST)" : "");
+  if (rcf_peak > 1.0 && !uniform)
     tb_error($sformatf("reconfig: the traffic offers port %0d %.3f of its line rate", rcf_peak_port,
                        rcf_peak));
   if (worst > STALL_LIMIT)

@@ -2202,6 +2202,7 @@ task automatic test_reroute_rate();
     port_ctl(others[k]).stall = 0;
     port_ctl(others[k]).max_stall = 0;
   end
+  stall_report_on = 1;
   ut.set_enable(x, 0);
   hold_credits(x, 0);
   repeat (3000) @(posedge clk);
