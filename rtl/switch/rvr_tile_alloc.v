@@ -246,6 +246,7 @@ module rvr_tile_alloc #(
       reg     [ TILE_BITS-1:0] holder_pool;
       reg     [QUEUE_BITS-1:0] holder_queue;
       integer                  b;
+      integer                  c;
 
       assign own_queue = pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS];
 
@@ -322,11 +323,11 @@ module rvr_tile_alloc #(
       always @(*) begin
         holder_pool  = {TILE_BITS{1'b0}};
         holder_queue = {QUEUE_BITS{1'b0}};
-        for (b = 0; b < TILE_DIM; b = b + 1) begin
-          holder_pool = holder_pool | ({TILE_BITS{group_pick[b]}} & b[TILE_BITS-1:0]);
-          holder_queue = holder_queue | ({QUEUE_BITS{group_pick[b]}}
-              & (use_upper ? group_upper_queue[b*QUEUE_BITS+:QUEUE_BITS]
-                 : group_queue[b*QUEUE_BITS+:QUEUE_BITS]));
+        for (c = 0; c < TILE_DIM; c = c + 1) begin
+          holder_pool = holder_pool | ({TILE_BITS{group_pick[c]}} & c[TILE_BITS-1:0]);
+          holder_queue = holder_queue | ({QUEUE_BITS{group_pick[c]}}
+              & (use_upper ? group_upper_queue[c*QUEUE_BITS+:QUEUE_BITS]
+                 : group_queue[c*QUEUE_BITS+:QUEUE_BITS]));
         end
       end
 
