@@ -194,11 +194,36 @@ module rvr_tile_alloc_chk #(
     end
   end
 
+  // A body flit, or a header that holds its lane's turn, is in its own stretch and
+  // stays ready until it pops. The holder of a turn is a header for that lane at
+  // the head of its queue.
+  logic [HEADS-1:0] own_stretch;
+  logic [HEADS-1:0] holder_ok;
+
+  always_comb begin
+    for (int h = 0; h < HEADS; h++) begin
+      automatic int at = til_head_orow[h*TILE_BITS+:TILE_BITS] * QUEUES + til_head_ql[h*QL_BITS+:QL_BITS];
+      own_stretch[h] = !til_head_head[h] || (turn_valid_q[at] &&
+          turn_pool_q[at*TILE_BITS+:TILE_BITS] == h / QUEUES &&
+          turn_queue_q[at*QUEUE_BITS+:QUEUE_BITS] == h % QUEUES);
+    end
+    for (int l = 0; l < HEADS; l++) begin
+      automatic int h = turn_pool_q[l*TILE_BITS+:TILE_BITS] * QUEUES + turn_queue_q[l*QUEUE_BITS+:QUEUE_BITS];
+      holder_ok[l] = !turn_valid_q[l] || (h < HEADS && til_head_valid[h] && til_head_head[h] &&
+          til_head_orow[h*TILE_BITS+:TILE_BITS] * QUEUES + til_head_ql[h*QL_BITS+:QL_BITS] == l);
+    end
+  end
+
   generate
     genvar hh;
     for (hh = 0; hh < HEADS; hh++) begin : g_bound
       a_head_bound :
       assert property (@(posedge clk) disable iff (!rst_n) ready_count_q[hh] <= HEAD_BOUND);
+      a_own_stretch_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (ready[hh] && own_stretch[hh] && !popped[hh]) |=> ready[hh]);
+      a_turn_holder_waits :
+      assert property (@(posedge clk) disable iff (!rst_n) holder_ok[hh]);
     end
   endgenerate
 

@@ -1,12 +1,26 @@
-# Row-pool head bound at TILE_DIM 2 with two queues, unbounded
+# Lane turns at TILE_DIM 2 with two queues (k-induction, and covers that the turns
+# are used), and the row-pool head count against HEAD_BOUND (abc pdr)
+[tasks]
+turns
+cover
+bound
+
 [options]
-mode prove
+turns: mode prove
+turns: depth 8
+cover: mode cover
+cover: depth 30
+bound: mode prove
 
 [engines]
-abc pdr
+turns: smtbmc yices
+cover: smtbmc yices
+bound: abc pdr
 
 [script]
-read_slang --top fv_tile_alloc_bound rvr_arb.v rvr_tile_alloc.v fv_tile_alloc_bound.sv
+turns: read_slang --top fv_tile_alloc_bound rvr_arb.v rvr_tile_alloc.v fv_tile_alloc_bound.sv
+cover: read_slang --top fv_tile_alloc_bound rvr_arb.v rvr_tile_alloc.v fv_tile_alloc_bound.sv
+bound: read_slang -D HEAD_BOUND_PROOF --top fv_tile_alloc_bound rvr_arb.v rvr_tile_alloc.v fv_tile_alloc_bound.sv
 prep -top fv_tile_alloc_bound
 
 [files]

@@ -1,4 +1,5 @@
-// Proof wrapper for the row-pool head bound of rvr_tile_alloc at TILE_DIM 2, two queues
+// Proof wrapper for the lane turns and the row-pool head bound of rvr_tile_alloc at
+// TILE_DIM 2 with two queues
 module fv_tile_alloc_bound (
     input wire       clk,
     input wire       rst_n,
@@ -207,24 +208,34 @@ module fv_tile_alloc_bound (
     end
   end
 
-  // cycles each head has been ready to go, restarted when it pops
-  reg [7:0] ready_count_q[0:HEADS-1];
+  // Ready to go: a reserved column credit for the head's lane and, for a header, a
+  // free lane whose turn is its own or nobody's. A body flit or a header that holds
+  // the turn is in its own stretch, in which it stays ready until it pops.
   reg [HEADS-1:0] ready;
+  reg [HEADS-1:0] own_stretch;
+  reg [HEADS-1:0] last_own_ready_q;
+  reg [7:0] ready_count_q[0:HEADS-1];
+  integer lane;
 
   always @(*) begin
     for (h = 0; h < HEADS; h = h + 1) begin
-      ready[h] = head_valid[h] && dut.rsv_credit_q[head_orow[h]*QUEUES+head_ql[h]] != 0
-          && (!head_head[h] || (!dut.lane_busy_q[head_orow[h]*QUEUES+head_ql[h]]
-              && (!dut.turn_valid_q[head_orow[h]*QUEUES+head_ql[h]]
-                  || (dut.turn_pool_q[head_orow[h]*QUEUES+head_ql[h]] == h / QUEUES
-                      && dut.turn_queue_q[head_orow[h]*QUEUES+head_ql[h]] == h % QUEUES))));
+      lane = head_orow[h] * QUEUES + head_ql[h];
+      ready[h] = head_valid[h] && dut.rsv_credit_q[lane] != 0
+          && (!head_head[h] || (!dut.lane_busy_q[lane]
+              && (!dut.turn_valid_q[lane]
+                  || (dut.turn_pool_q[lane] == h / QUEUES && dut.turn_queue_q[lane] == h % QUEUES))));
+      own_stretch[h] = !head_head[h]
+          || (dut.turn_valid_q[lane] && dut.turn_pool_q[lane] == h / QUEUES
+              && dut.turn_queue_q[lane] == h % QUEUES);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_own_ready_q <= '0;
       for (h = 0; h < HEADS; h = h + 1) ready_count_q[h] <= 0;
     end else begin
+      last_own_ready_q <= ready & own_stretch & ~popped;
       for (h = 0; h < HEADS; h = h + 1) begin
         if (popped[h] || !head_valid[h]) ready_count_q[h] <= 0;
         else if (ready[h] && ready_count_q[h] != 8'hFF) ready_count_q[h] <= ready_count_q[h] + 1;
@@ -234,8 +245,49 @@ module fv_tile_alloc_bound (
 
   // properties
   always @(*) begin
-    if (rst_n) begin
+    if (rst_n && started_q) begin
+      for (j = 0; j < TILE_DIM; j = j + 1) begin
+        // only the holder's header takes a lane that has a turn
+        assert (!(launch_valid[j] && dut.column_head[j] && dut.turn_valid_q[j*QUEUES+dut.column_ql[j]]
+                  && (dut.turn_pool_q[j*QUEUES+dut.column_ql[j]] != launch_pool[j]
+                      || dut.turn_queue_q[j*QUEUES+dut.column_ql[j]] != pop_queue[launch_pool[j]])));
+        // the holder of a turn is a header for that lane at the head of its queue
+        for (q = 0; q < QUEUES; q = q + 1) begin
+          if (dut.turn_valid_q[j*QUEUES+q]) begin
+            assert (head_valid[dut.turn_pool_q[j*QUEUES+q]*QUEUES+dut.turn_queue_q[j*QUEUES+q]]);
+            assert (head_head[dut.turn_pool_q[j*QUEUES+q]*QUEUES+dut.turn_queue_q[j*QUEUES+q]]);
+            assert (head_orow[dut.turn_pool_q[j*QUEUES+q]*QUEUES+dut.turn_queue_q[j*QUEUES+q]] == j);
+            assert (head_ql[dut.turn_pool_q[j*QUEUES+q]*QUEUES+dut.turn_queue_q[j*QUEUES+q]] == q);
+          end
+        end
+      end
+      // helper invariants: an open packet holds its lane, one per lane, and every busy
+      // lane has its open packet; column credits held plus credits out equal the pool
+      for (h = 0; h < HEADS; h = h + 1) begin
+        if (open_q[h]) assert (dut.lane_busy_q[open_orow_q[h]*QUEUES+open_ql_q[h]]);
+        for (q = 0; q < HEADS; q = q + 1)
+          if (q != h) assert (!(open_q[h] && open_q[q] && open_orow_q[h] == open_orow_q[q]
+                                && open_ql_q[h] == open_ql_q[q]));
+      end
+      for (j = 0; j < TILE_DIM * QUEUES; j = j + 1) begin
+        if (dut.lane_busy_q[j])
+          assert ((open_q[0] && open_orow_q[0] * QUEUES + open_ql_q[0] == j)
+                  || (open_q[1] && open_orow_q[1] * QUEUES + open_ql_q[1] == j)
+                  || (open_q[2] && open_orow_q[2] * QUEUES + open_ql_q[2] == j)
+                  || (open_q[3] && open_orow_q[3] * QUEUES + open_ql_q[3] == j));
+      end
+      for (j = 0; j < TILE_DIM; j = j + 1) begin
+        assert (dut.shared_credit_q[j*2+:2] + out_shared_q[j] == SHARED);
+        for (q = 0; q < QUEUES; q = q + 1) assert (dut.rsv_credit_q[j*QUEUES+q] + out_rsv_q[j][q] == POOL_RSV);
+      end
+      // a head ready in its own stretch stays ready until it pops
+      for (h = 0; h < HEADS; h = h + 1) assert (!last_own_ready_q[h] || ready[h]);
+      // the turns are used: one is set, and a holder's header takes its lane
+      cover (dut.turn_valid_q != '0);
+      cover (launch_valid[0] && dut.column_head[0] && dut.turn_valid_q[dut.column_ql[0]]);
+`ifdef HEAD_BOUND_PROOF
       for (h = 0; h < HEADS; h = h + 1) assert (ready_count_q[h] <= HEAD_BOUND);
+`endif
     end
   end
 
