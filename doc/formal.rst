@@ -85,6 +85,18 @@ about 7 minutes, most of it in the two Verilator builds.
        the pool
      - unbounded, k-induction depth 6
      - smtbmc yices, about 10 s
+   * - ``formal-switch`` (``fv_tile_alloc_bound``, tasks ``turns`` and ``cover``)
+     - ``rvr_tile_alloc`` at TILE_DIM 2 with two queues, row pools replaced by their contract
+     - only the turn holder's header takes a lane that has a turn, a turn's holder is a header for
+       that lane at the head of its queue, and a row-pool head that is ready to go in its own
+       stretch stays ready until it pops; covers reach a turn and a holder's launch
+     - unbounded, k-induction depth 8
+     - smtbmc yices, about 10 s
+   * - ``formal-switch-bound`` (outside ``make formal``)
+     - the same wrapper
+     - every row-pool head has been ready to go for at most HEAD_BOUND cycles (144 at this size)
+     - undecided: abc pdr ran 50 minutes, and 35 more with the helper invariants, without a result
+     - abc pdr
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
@@ -143,6 +155,17 @@ Starvation bound
    The bound is not tight. A bounded run at N = 4 found no request passed
    over more than 6 times within 30 cycles, and we have not proved a smaller
    figure.
+
+Row pools of the tile allocator
+   The lane-turn wrapper replaces the row pools by their contract: a head stays
+   until it is popped, the entry behind it moves up on a pop, the flits of a
+   queue are whole packets on one lane (a ghost open bit and lane per queue,
+   set by a popped header that is not a tail), and the entry behind a head is a
+   header exactly when the head is a tail. Column credits come back only after
+   they were taken. The induction needs helper invariants that tie the open
+   packets to the busy lanes (an open packet's lane is busy, one open packet
+   per lane, a busy lane has its open packet) and the column credit counts to
+   the credits out.
 
 Output credits
    The ghost follows the unit's one-cycle input register on the credit channel,
