@@ -92,11 +92,6 @@ about 7 minutes, most of it in the two Verilator builds.
        stretch stays ready until it pops; covers reach a turn and a holder's launch
      - unbounded, k-induction depth 8
      - smtbmc yices, about 10 s
-   * - ``formal-switch-bound`` (outside ``make formal``)
-     - the same wrapper
-     - every row-pool head has been ready to go for at most HEAD_BOUND cycles (144 at this size)
-     - undecided: abc pdr ran 50 minutes, and 35 more with the helper invariants, without a result
-     - abc pdr
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
