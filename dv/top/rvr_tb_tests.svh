@@ -821,7 +821,9 @@ end
 // uniformly instead would offer a port the load of every destination that a
 // step moves onto it (a commit that sends two terminals to one port offers it
 // 1.6), which no router can carry. The plan is worked out again whenever the
-// usable ports or the tables change.
+// usable ports or the tables change, from class 0 decisions, which are always
+// deterministic. A switched-off port's input offers nothing while it is off,
+// because at RADIX 4 the other three outputs could not carry four inputs at 0.8.
 localparam integer RCF_SAMPLES = 16;
 bit [19:0] rcf_dest[RADIX][RADIX][$];
 int rcf_reach[RADIX][$];
@@ -865,7 +867,7 @@ function automatic void rcf_plan(int load_pct);
       flit_t h = '0;
       rvr_route_pred pr;
       h[HDR_DEST_LSB+:HDR_DEST_BITS] = rcf_sample_dest(active_ports[j]);
-      h[HDR_CLASS_LSB+:HDR_CLASS_BITS] = 2'd1;
+      h[HDR_CLASS_LSB+:HDR_CLASS_BITS] = 2'd0;
       h[HDR_LEN_LSB+:LEN_BITS] = 1;
       h[HDR_RW_LSB+:HDR_RW_BITS] = rcf_rw(src);
       pr = model.predict(h, src, 0, -1);
@@ -876,7 +878,8 @@ function automatic void rcf_plan(int load_pct);
         break;
       end
     end
-    for (int o = 0; o < RADIX; o++) if (rcf_dest[src][o].size() > 0) rcf_reach[src].push_back(o);
+    for (int o = 0; o < RADIX; o++)
+      if (rcf_dest[src][o].size() > 0 && !model.switched_off(src)) rcf_reach[src].push_back(o);
     if (model.link_up[src])
       foreach (rcf_reach[src][i]) offer[rcf_reach[src][i]] += load_pct / 100.0 / rcf_reach[src].size();
   end
@@ -970,17 +973,21 @@ task automatic test_reconfig(string script);
       worst = port_ctl(active_ports[k]).max_stall;
       worst_port = active_ports[k];
     end
-  $display(
-      "reconfig: %s, longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted",
-      no_script ? "traffic alone" : "script", worst, worst_port, STALL_LIMIT, ut.remaps_done,
-      ut.remaps_aborted);
+  if (no_script)
+    $display("reconfig: traffic alone, longest input stall %0d cycles at port %0d (limit %0d)", worst,
+             worst_port, STALL_LIMIT);
+  else
+    $display(
+        "reconfig: longest input stall %0d cycles at port %0d (limit %0d), %0d remaps done, %0d aborted",
+        worst, worst_port, STALL_LIMIT, ut.remaps_done, ut.remaps_aborted);
   $display(
       "reconfig: %0d packets, %0d not delivered; discards: disabled %0d noroute %0d linkdown %0d misroute %0d hoplimit %0d crc %0d overflow %0d; reroute %0d restamp %0d",
       sb.injected, undelivered, got[EVT_DROP_DISABLED], got[EVT_DROP_NOROUTE],
       got[EVT_DROP_LINKDOWN], got[EVT_DROP_MISROUTE], got[EVT_DROP_HOPLIMIT], got[EVT_DROP_CRC],
       got[EVT_DROP_OVERFLOW], got[EVT_REROUTE], got[EVT_RESTAMP]);
-  $display("reconfig: %0d traffic plans, highest offer to one output %.3f of line rate at port %0d%s",
-           rcf_plans, rcf_peak, rcf_peak_port, uniform ? " (not followed, +UNIFORM_DEST)" : "");
+  $display("reconfig: %0d traffic plans, highest offer to one output %.3f of line rate at port %0d",
+           rcf_plans, rcf_peak, rcf_peak_port);
+  if (uniform) $display("reconfig: destinations drawn uniformly (+UNIFORM_DEST), not by the plan");
   if (rcf_peak > 1.0 && !uniform)
     tb_error($sformatf("reconfig: the traffic offers port %0d %.3f of its line rate", rcf_peak_port,
                        rcf_peak));
