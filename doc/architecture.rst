@@ -622,13 +622,11 @@ input 4's packet, after every other queue that waits by then.
 
 The bound is asserted in ``rvr_tile_chk`` (``a_head_bound``), and the switch
 test and the top-level runs print the longest count of cycles ready to go that
-they see. ``make formal-switch`` proves by k-induction, at TILE_DIM 2 with two
-queues, the turn facts that the derivation rests on: only the holder's header
-takes a lane that has a turn, the holder is a header for that lane at the head
-of its queue, and a head that is ready in its own stretch stays ready until it
-pops (step 1). The count itself (``make formal-switch-bound``, abc pdr on the
-same wrapper) has not been decided in the 50 and 35 minutes tried, so the bound
-rests on that proof of step 1, the arbiter proofs and the derivation above.
+they see. ``make formal-switch`` proves it, unbounded, at TILE_DIM 2 with two
+queues (HEAD_BOUND 144 at that size), together with the turn facts that the
+derivation rests on: only the holder's header takes a lane that has a turn, the
+holder is a header for that lane at the head of its queue, and a head that is
+ready in its own stretch stays ready until it pops (step 1).
 
 Departure network ``rvr_depart #(RADIX)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -20,8 +20,9 @@ simulation run fails. It writes under ``build/formal``. It is not part of
 Proofs
 ------
 
-Every property below is proved by k-induction, which holds for every
-reachable state, so none of the proofs is bounded. Where the induction needs
+Every property below is proved by k-induction or, for the row-pool head
+bound, by abc pdr, which both hold for every reachable state, so none of the
+proofs is bounded. Where the induction needs
 helper invariants, they are proved alongside it in the same run. The run
 times are wall-clock times of ``make formal`` on the shared build machine,
 measured with other builds running. The whole of ``make -j3 formal`` took
@@ -92,6 +93,12 @@ about 7 minutes, most of it in the two Verilator builds.
        stretch stays ready until it pops; covers reach a turn and a holder's launch
      - unbounded, k-induction depth 8
      - smtbmc yices, about 10 s
+   * - ``formal-switch`` (``fv_tile_alloc_bound``, task ``bound``)
+     - the same wrapper
+     - every row-pool head has been ready to go for at most HEAD_BOUND cycles (144 at this size),
+       with the turn properties and helper invariants above
+     - unbounded
+     - abc pdr, 29 minutes (21 minutes of processor time) beside other jobs
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,

@@ -1,5 +1,5 @@
 # Lane turns at TILE_DIM 2 with two queues (k-induction, and covers that the turns
-# are used), and the row-pool head count against HEAD_BOUND (abc pdr)
+# are used), and the row-pool head count against HEAD_BOUND, unbounded (abc pdr)
 [tasks]
 turns
 cover

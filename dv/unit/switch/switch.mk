@@ -75,11 +75,12 @@ test-switch-quick: test-switch-quick-build
 	done
 
 # Proofs of the tile allocator at radix 4, outside TEST_TARGETS like the other proofs:
-# exclusivity, lanes and credits, then the lane turns and their covers. sby exits
-# non-zero on a failed or undecided proof or an unreached cover.
-FV_TURN_TASKS := turns cover
+# exclusivity, lanes and credits, then the lane turns, their covers and the row-pool
+# head bound at TILE_DIM 2 with two queues. The bound task (abc pdr) takes about half
+# an hour. sby exits non-zero on a failed or undecided proof or an unreached cover.
+FV_TURN_TASKS := turns cover bound
 
-.PHONY: formal-switch formal-switch-bound
+.PHONY: formal-switch
 formal-switch:
 	@mkdir -p $(SWITCH_BUILD)
 	TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_tile_alloc $(SWITCH_DIR)/fv_tile_alloc.sby \
@@ -92,15 +93,4 @@ formal-switch:
 	    { tail -20 $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t.log; echo "formal-switch: $$t FAIL or undecided"; exit 1; }; \
 	  grep -q '^PASS' $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t/status || { cat $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t/status; exit 1; }; \
 	done
-	@echo "formal-switch: tile allocator and lane turns proved by k-induction, turn covers reached"
-
-# The row-pool head count against HEAD_BOUND at TILE_DIM 2 with two queues. abc pdr
-# has not decided it in the time tried, so it stays outside make formal; it fails
-# when the proof fails or is undecided.
-formal-switch-bound:
-	@mkdir -p $(SWITCH_BUILD)
-	TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_tile_alloc_bound_bound $(SWITCH_DIR)/fv_tile_alloc_bound.sby bound \
-	  >$(SWITCH_BUILD)/fv_tile_alloc_bound_bound.log 2>&1 || \
-	  { tail -20 $(SWITCH_BUILD)/fv_tile_alloc_bound_bound.log; echo "formal-switch-bound: FAIL or undecided"; exit 1; }
-	@grep -q '^PASS' $(SWITCH_BUILD)/fv_tile_alloc_bound_bound/status || { cat $(SWITCH_BUILD)/fv_tile_alloc_bound_bound/status; exit 1; }
-	@echo "formal-switch-bound: row-pool head bound proved at TILE_DIM 2 with two queues"
+	@echo "formal-switch: tile allocator, lane turns and row-pool head bound proved, turn covers reached"
