@@ -630,7 +630,9 @@ shows.
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
      - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
    * - ``make formal-switch``
-     - pass, tile allocator proved by k-induction (now part of ``make formal``)
+     - pass on the lane-turn RTL: tile allocator and lane turns proved by k-induction, turn covers reached, row-pool head bound (144 at TILE_DIM 2 with two queues) proved by abc pdr in 29 minutes (now part of ``make formal``)
+   * - ``make test-switch`` on the lane-turn RTL
+     - pass (parts on two seeds, RADIX 4 on three, RADIX 16 and the RADIX 16 departure network on one); longest row-pool head wait ready to go 30, 31 and 31 cycles at RADIX 4 (bound 524) and 36 at RADIX 16 (bound 576); ``lane_share``: the second input gets through with at most 9 stream flits between two of its flits (the same case on the RTL without turns waits for the whole 1,760-flit stream)
    * - every ``top-run-r4-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 4
      - pass, except ``mode_reroute`` (known failure); ``single_flow`` 1.000 for all 18 flows, ``basic`` 12 cycles, ``reconfig`` 143-cycle longest stall, ``reroute_rate`` 32 cycles, ``version_wrap`` and ``fence_input`` pass
    * - every ``top-run-r16-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 16
