@@ -595,11 +595,11 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 720 cycles at port 7 at RADIX 16 (missed); 143 cycles at port 3 at RADIX 4
-     - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
+     - not measured on this tree with the final test (the builds did not get a slot in time). Before the lane turns and this traffic, 720 cycles at port 7 at RADIX 16 (missed) with one remap refused, which was the script's fault (``vc_remap 5 3 7`` puts level 0 on the VC of a level 1 entry, which the specification refuses with ``LEVEL``; the scripts now move it to VC 6). With the lane turns at RADIX 4 and an earlier state of this traffic (planned from class 1 decisions, which stopped most of the load once class 1 went to UGAL), 1 cycle with and without the script
+     - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load as planned above, credit delays 0 to 12, the scripts in ``dv/tests/cases/``; ``+NO_SCRIPT`` for the figure without the script
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006)
+     - before the lane turns and this traffic, none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006); not measured on this tree with the final test
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
@@ -631,6 +631,8 @@ shows.
      - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
    * - ``make formal-switch``
      - pass on the lane-turn RTL: tile allocator and lane turns proved by k-induction, turn covers reached, row-pool head bound (144 at TILE_DIM 2 with two queues) proved by abc pdr in 29 minutes (now part of ``make formal``)
+   * - ``top-run-r4-mode_reroute``, ``top-run-r4-reroute_rate`` and ``top-run-r4-reconfig`` on the lane-turn RTL, with the testbench before the class 0 plan of the reconfiguration traffic
+     - ``mode_reroute`` pass (``NONMIN`` 45, 37 packets left non-minimal, 8 re-routes); ``reroute_rate`` pass, longest stall 34 cycles (502 waiting, 276 routed again); ``reconfig`` fail on its own offer check (1.067 of line rate at port 0 while a switched-off port's input still offered load, which the final test stops), longest stall 1 cycle, 1,676 packets, none lost. The RADIX 16 runs and the rest of ``TOP_TESTS`` were not run on the lane-turn RTL
    * - ``make test-switch`` on the lane-turn RTL
      - pass (parts on two seeds, RADIX 4 on three, RADIX 16 and the RADIX 16 departure network on one); longest row-pool head wait ready to go 30, 31 and 31 cycles at RADIX 4 (bound 524) and 36 at RADIX 16 (bound 576); ``lane_share``: the second input gets through with at most 9 stream flits between two of its flits (the same case on the RTL without turns waits for the whole 1,760-flit stream)
    * - every ``top-run-r4-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 4
