@@ -33,6 +33,8 @@ without reading the RTL.
      - register, table and bank sequences and the script runner (upper tester), on ``rvr_axil_master``
    * - ``dv/checkers/rvr_router_chk.sv``
      - pin-level invariants, bound to ``rvr_router``
+   * - ``dv/checkers/rvr_link_order_chk.sv``, ``dv/top/rvr_tb_binds.sv``
+     - delivery order of each link model toward the router input, bound to every link model
    * - ``dv/top/rvr_bfm_loop_tb.sv``
      - self-test of the link model, two models back to back
    * - ``dv/tests/cases/reconfig_r4.txt``, ``reconfig_r16.txt``, ``reconfig_r64.txt``
@@ -73,6 +75,15 @@ adaptive test uses 4, a quarter of the link rate.
 Toward the model, the link model also keeps the credits that the router output
 holds as the pins show them: every credit message it sends adds, every header
 it receives takes the packet's length off its pool, and a link fall clears them.
+
+The interface requires the link to deliver flits in the order they were sent,
+across all VCs, because the remap fence of the next router relies on it.
+``rvr_link_order_chk``, bound to every link model, holds the model to that.
+The model notes each flit it puts on the wire toward the router, and the
+checker compares the router input pins in the next cycle with the oldest
+flit not yet delivered (VC, head, tail and all 512 bits). A flit that is
+delivered out of turn, one that never arrives and one that was never sent
+are errors. The same check runs in the link model self-test.
 
 The link follows ``rvr_link_en``. ``rvr_link_up`` stays low while link enable is
 low and rises ``up_delay`` cycles after it goes high. A test can drop the link
@@ -174,6 +185,9 @@ starts a comment.
    * - ``vc_remap P E VC``
      - VC map change under traffic
      - runs
+   * - ``role P ROLE``
+     - role change of a usable port under traffic (ROLE is terminal, local or global), waits until ``ROLE_STATUS`` shows it ended
+     - runs
 
 ``class_mode`` writes the register and the model, for every mode. The scripts
 put one class into UGAL and another into Valiant mode, and the RADIX 4 script
@@ -182,6 +196,18 @@ group. ``vc_remap P E VC`` writes ``RCF_PORTS`` and ``RCF_CMD``,
 expects the refusal the model predicts (``BAD_ARG``, ``LEVEL`` or ``PEER``),
 polls ``RCF_STATUS`` until busy clears and moves the model's map entry on
 ``DONE``.
+
+``role P ROLE`` writes ``PORT_CFG`` of port P with the new role and the
+other fields unchanged. The port must be usable and the role new, so the
+write starts a role change. The model takes the port out of the candidate
+sets at the write's response. A watcher in the upper tester polls
+``ROLE_STATUS`` every 8 cycles while the change is pending, and when busy
+clears it checks the port and role fields and puts the new role in force in
+the model (the old one after ``ABORT``). The model then knows that the change
+ended after the last read that showed it busy was asked for, and before the
+read that showed it ended returned. A change that does not end with
+``DONE`` is counted as failed. ``port P ROLE`` keeps its old meaning in the
+model and acts at once.
 
 A command that is not built is parsed, skipped and listed at the end of the
 test.
@@ -326,6 +352,29 @@ A packet whose only candidates are on switched-off ports is expected as
 ``DROP_DISABLED``, other packets without a legal candidate as
 ``DROP_NOROUTE``, and the relaxed packets above may land in either.
 
+Role changes
+~~~~~~~~~~~~
+
+While a role change is pending, the model counts the port as switched off
+and out of the candidate sets, so a packet whose only candidate it is is
+expected as ``DROP_DISABLED``. The model keeps a log of every role change:
+the cycle of the write's response, the window in which it ended, and the
+old and new roles. Two checks use it at every exit.
+
+* A packet whose header went in more than 8 cycles before the write of a
+  change that ended with ``DONE`` must have left by the end of that window,
+  whatever its output, because the new role comes into force only once no
+  such packet is left in the router.
+* On a port with a logged change, the phase, local flag and hop count of
+  the routing word must be those of a role that the port had, while it was
+  in the candidate sets, at some time between the packet's first route cycle
+  and its header leaving. The port has its first role up to the first write
+  and after each change the role that the change left in force, from the
+  start of its end window to the next write.
+
+A packet that was re-routed can only be placed in that window as a whole,
+so the second check accepts its decision anywhere in it.
+
 Bound checker
 -------------
 
@@ -367,6 +416,12 @@ taking its whole length.
      - link enable, AXI ready and credits stay low in reset and for two cycles after it
    * - ``a_axi_resp_reset``
      - no AXI response while reset is asserted
+
+The unit checkers of the control plane (``rvr_ctrl_chk``,
+``rvr_ctrl_cnt_chk``) and of adaptive selection (``rvr_route_adapt_chk``,
+``rvr_route_valiant_chk``) are compiled into the top-level testbench as well.
+Each carries its own ``bind`` into its unit, so their assertions run in
+every top-level test at RADIX 4 and 16, on every instance of the unit.
 
 Credit conservation is suspended on a port between a credit overflow and the
 next link-up, as the Credit protocol section allows. The 3-cycle grace after a
@@ -517,6 +572,18 @@ legal.
    * - ``mode_reroute``
      - review case C15: class 1 packets decided in Valiant mode wait toward a global and a local port whose credits are held, then class 1 goes back to deterministic and the global port is switched off, so the packets waiting for it are routed again under the new mode. ``NONMIN`` must be at least the number of packets that left non-minimal and may exceed it by at most the ``REROUTE`` count, because a re-route reports no ``NONMIN``; every exit is checked by the scoreboard
      - class-mode change before a re-route
+   * - ``role_change_load``
+     - the Role change under traffic section at 0.8 offered load: a local port changes to global and back through two role changes, then a terminal port becomes disabled and terminal again, 300 cycles apart. At each role change ``ROLE_STATUS`` must read busy, ``PORT_CFG`` the old role and ``PORT_STATUS`` not usable and pending, a role write to a global port in the meantime must be refused with SLVERR and leave ``ROLE_STATUS`` at ``BUSY`` with that port, and at the end ``ROLE_STATUS`` must read ``DONE`` with the port and role, ``PORT_CFG`` the new role, ``IRQ_STATUS`` bit 6 set and ``ROUTE_VERSION`` the model's. Every exit is checked against the role log (see Role changes), every packet not delivered must be counted as ``DROP_DISABLED``, no other drop is allowed and no input may stall over 256 cycles
+     - role change under load, second role change refused, switched-off role and back
+   * - ``epoch_present``
+     - ``EPOCH_PRESENT`` reads 0 when idle, shows the active bank 8 cycles after a 9-flit header and 0 16 cycles after its tail. A class 1 packet is then held toward a terminal port whose credits are held, the bank is made standby by a commit and ``EPOCH_SEEN`` cleared, and for 2,000 cycles the bit of the packet's bank must stay set while ``EPOCH_SEEN`` stays clear. In round 0 the credits come back and the bit must read 0 16 cycles after the tail; in round 1 the output link goes down for 400 cycles and the bit must clear while the link is down
+     - presence of a held packet of a standby bank, cleared by its exit and by a link-down drop
+   * - ``c0_session``
+     - class 0 across link sessions: a terminal input sends class 0 on VC 0 toward a port whose credits are held until it holds two whole packets, then its link drops for 40 cycles. In the new session it sends class 0 on VC 6 to the same port and on VC 7 to a free port, and class 1 to the free port: the class 1 packet must leave within 1,500 cycles and no class 0 packet of the session may. A third session sends class 0 on VC 9 to the free port while the second is held. Once the credits come back, every packet of a session must leave after every packet of the earlier one. Then the router is reset while it holds class 0 packets, and after the bring-up four class 0 packets must each leave within 400 cycles
+     - session target, several sessions pending, classes 1 to 3 not held, reset of the router
+   * - ``peer_check``
+     - the link model of a local port leaves VC 7 out of its reserved set at a link up: ``PORT_RCF`` bit 28 sets, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (with bit 8 alone enabled) go high, the clear takes them low and bit 28 stays. Then the peer reserves no VC at all: bit 29 sets with bit 28 and [27:16] clear, bit 8 is raised again, and class 1 to 3 packets still leave. With link enable clear, class 3 level 0 is moved to VC 0, ``PORT_DS_POOL`` leaves VC 9 out of the reserved set, and ``PORT_VC_MAP1`` writes that would put an entry on VC 9 are refused with SLVERR and leave the map unchanged, while a write within the set is accepted
+     - peer reserved miss interrupt, peer that reserves nothing, map writes against the peer's reserved set
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
 but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16

@@ -345,6 +345,7 @@ module rvr_link_bfm
     in_flit_tail <= tail;
     in_flit_pool <= p.pool;
     in_flit_stomp <= tail && p.stomp_in;
+    ctl.put_on_wire(v, head, tail, data);
     ctl.tx_flits++;
     if (idx == 0 && p.frame != FRAME_STRAY && p.frame != FRAME_BAD_LENGTH) sb.on_inject(p);
 

@@ -58,6 +58,11 @@ module rvr_upper_tester
 
   int accesses;
 
+  // A role write to a usable port through port_cfg acts at once in the model.
+  // role_change() takes the port through a hardware role change instead.
+  bit role_change_hw = 0;
+  int roles_failed;
+
   function automatic string resp_name(logic [1:0] r);
     case (r)
       AXI_RESP_OKAY: return "OKAY";
@@ -191,19 +196,41 @@ module rvr_upper_tester
     model.hop_limit = limit;
   endtask
 
-  // port configuration as software writes it
-  task automatic port_cfg(int p, int role, bit enable, bit link_en, int slot);
-    bit was = model.enable[p] && model.role[p] != ROLE_DISABLED && model.link_up[p];
-    int old_role = model.role[p];
+  // Port configuration as software writes it. A write that a pending role
+  // change would refuse waits for its end first, unless expect_busy asks for
+  // the refusal.
+  task automatic port_cfg(int p, int role, bit enable, bit link_en, int slot,
+                          bit expect_busy = 0);
+    bit was;
+    int old_role;
     bit now;
-    wr(port_reg(p, PREG_CFG),
-       (32'(role) << CFG_ROLE_LSB) | (32'(enable) << CFG_ENABLE_BIT) |
-       (32'(link_en) << CFG_LINK_EN_BIT) | (32'(slot) << CFG_SLOT_LSB));
+    bit starts;
+    logic [31:0] value = (32'(role) << CFG_ROLE_LSB) | (32'(enable) << CFG_ENABLE_BIT) |
+        (32'(link_en) << CFG_LINK_EN_BIT) | (32'(slot) << CFG_SLOT_LSB);
+    if (expect_busy) begin
+      if (!refused_by_role_change(p, role, enable))
+        tb_error($sformatf("PORT_CFG %0d: no pending role change refuses this write", p));
+      wr(port_reg(p, PREG_CFG), value, AXI_RESP_SLVERR);
+      return;
+    end
+    if (refused_by_role_change(p, role, enable)) role_wait();
+    starts = role_change_hw && starts_role_change(p, role, enable);
+    was = model.usable(p);
+    old_role = model.role[p];
+    wr(port_reg(p, PREG_CFG), value);
+    if (starts) begin
+      model.enable[p] = enable;
+      model.link_en[p] = link_en;
+      model.slot[p] = slot;
+      model.role_change_start(p, role);
+      role_watch_on = 1;
+      return;
+    end
     model.role[p] = role;
     model.enable[p] = enable;
     model.link_en[p] = link_en;
     model.slot[p] = slot;
-    now = model.enable[p] && model.role[p] != ROLE_DISABLED && model.link_up[p];
+    now = model.usable(p);
     if (was != now || (was && now && role != old_role)) begin
       model.mask_changed();
       model.route_version = (model.route_version + 1) % 256;
@@ -447,6 +474,97 @@ module rvr_upper_tester
     end
   endtask
 
+  // Role change of a usable port. The port leaves the candidate sets with the
+  // write's response and rejoins them when the new role comes into force,
+  // which software learns from ROLE_STATUS. A watcher polls it while a change
+  // is pending, so the model follows the change without the caller waiting.
+  localparam [15:0] ROLE_STATUS_ADDR = 16'h009C;
+  localparam [15:0] ROLE_TIMEOUT_ADDR = 16'h00A0;
+  localparam integer ROLE_POLL = 8;
+  localparam integer ROLE_NONE = 0;
+  localparam integer ROLE_DONE = 1;
+  localparam integer ROLE_ABORT = 2;
+  localparam integer ROLE_BUSY = 3;
+
+  int roles_done;
+  int roles_aborted;
+  int role_last_code;
+  logic [31:0] role_last_status;
+  bit role_watch_on;
+
+  // a PORT_CFG write that starts a role change
+  function automatic bit starts_role_change(int p, int role, bit enable);
+    return model.usable(p) && role != ROLE_DISABLED && role != model.role[p] && enable;
+  endfunction
+
+  // a PORT_CFG write that a pending role change refuses
+  function automatic bit refused_by_role_change(int p, int role, bit enable);
+    if (model.role_busy_port < 0) return 0;
+    if (p == model.role_busy_port) return role != model.role[p];
+    return starts_role_change(p, role, enable);
+  endfunction
+
+  initial begin
+    logic [31:0] data;
+    longint unsigned asked;
+    longint unsigned last_busy;
+    forever begin
+      wait (role_watch_on);
+      last_busy = model.role_log[$].write_cycle;
+      data = 32'h1;
+      while (data[0]) begin
+        repeat (ROLE_POLL) @(posedge clk);
+        asked = cycle;
+        rd(ROLE_STATUS_ADDR, data);
+        if (data[0]) last_busy = asked;
+        if (!rst_n) break;
+      end
+      if (rst_n) role_seen_end(data, last_busy);
+      role_watch_on = 0;
+    end
+  end
+
+  function automatic void role_seen_end(logic [31:0] data, longint unsigned last_busy);
+    role_change_t r = model.role_log[$];
+    int code = int'(data[7:4]);
+    role_last_status = data;
+    role_last_code = code;
+    if (code != ROLE_DONE && code != ROLE_ABORT)
+      tb_error($sformatf("role change of port %0d to role %0d ended with ROLE_STATUS %h", r.port,
+                         r.new_role, data));
+    else if (int'(data[13:8]) != r.port || int'(data[17:16]) != r.new_role)
+      tb_error($sformatf("role change of port %0d to role %0d: ROLE_STATUS %h names another", r.port,
+                         r.new_role, data));
+    if (code == ROLE_ABORT) roles_aborted++;
+    else roles_done++;
+    model.role_change_end(code == ROLE_ABORT, last_busy, cycle);
+    tb_note($sformatf("role change of port %0d to role %0d %s, seen at %0d", r.port, r.new_role,
+                      code == ROLE_ABORT ? "aborted" : "in force", cycle));
+  endfunction
+
+  // wait until no role change is pending
+  task automatic role_wait(input int limit = 400000);
+    for (int i = 0; i < limit && role_watch_on; i++) @(posedge clk);
+    if (role_watch_on) tb_error($sformatf("role change still pending after %0d cycles", limit));
+  endtask
+
+  // Writes a new role for a usable port. With wait_end set the task returns
+  // once the change has ended, with its ROLE_STATUS code.
+  task automatic role_change(input int p, input int role, output int code, input bit wait_end = 1);
+    code = ROLE_NONE;
+    if (!starts_role_change(p, role, model.enable[p])) begin
+      tb_error($sformatf("role change of port %0d to role %0d: the port is not usable or the role is not new",
+                         p, role));
+      return;
+    end
+    role_change_hw = 1;
+    port_cfg(p, role, model.enable[p], model.link_en[p], model.slot[p]);
+    role_change_hw = 0;
+    if (!wait_end) return;
+    role_wait();
+    code = role_last_code;
+  endtask
+
   // Reconfiguration scripts: one command per line, '#' starts a comment.
   function automatic int role_code(string name);
     case (name)
@@ -566,6 +684,17 @@ module rvr_upper_tester
                           words[3], status));
       end
       "rsv_vc": set_rsv_vc(words[1].atoi(), words[2].atohex());
+      "role": begin
+        int code;
+        int role = role_code(words[2]);
+        if (role < 0) tb_error($sformatf("%s:%0d: unknown role %s", path, line_no, words[2]));
+        else begin
+          role_change(words[1].atoi(), role, code);
+          tb_note($sformatf("script: role of port %s to %s, ROLE_STATUS code %0d", words[1],
+                            words[2], code));
+          if (code != ROLE_DONE) roles_failed++;
+        end
+      end
       default: tb_error($sformatf("%s:%0d: unknown command %s", path, line_no, cmd));
     endcase
   endtask

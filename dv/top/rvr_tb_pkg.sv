@@ -22,6 +22,9 @@ package rvr_tb_pkg;
   localparam integer HINT_LOG = 32;
   localparam integer OCC_TRACE = 20;
 
+  // cycles between a register write's handshake and its response, at most
+  localparam integer ROLE_WRITE_MARGIN = 8;
+
   // event codes that have a total register, 1 up to EVT_TOTALS - 1
   localparam integer EVT_TOTALS = 16;
 
@@ -251,6 +254,19 @@ package rvr_tb_pkg;
     int value;
   } hint_event_t;
 
+  // A role change of a usable port, as software saw it. The new role came
+  // into force (or the change ended with ABORT) after end_lo and by end_hi.
+  typedef struct {
+    int port;
+    int old_role;
+    int new_role;
+    longint unsigned write_cycle;
+    longint unsigned end_lo;
+    longint unsigned end_hi;
+    bit ended;
+    bit aborted;
+  } role_change_t;
+
   // XOR of the ten 2-bit slices of the destination
   function automatic int hash_slot(bit [19:0] d);
     bit [1:0] x = '0;
@@ -299,6 +315,9 @@ package rvr_tb_pkg;
     int slot[MAX_PORTS];
     bit link_up[MAX_PORTS];
     bit [3:0] vc_map[MAX_PORTS][VCS];
+    bit role_pend[MAX_PORTS];
+    int role_busy_port;
+    role_change_t role_log[$];
     bit [11:0] rsv_vc[MAX_PORTS];
     int class_mode[CLASSES];
     int bank_state[BANKS];
@@ -344,6 +363,7 @@ package rvr_tb_pkg;
         slot[p] = 0;
         link_up[p] = 0;
         rsv_vc[p] = 12'hFFF;
+        role_pend[p] = 0;
         for (int v = 0; v < VCS; v++) vc_map[p][v] = v[3:0];
         for (int s = 0; s < GLOBAL_SLOTS; s++) hint_log[p][s].delete();
         hint_next_slot[p] = 0;
@@ -366,6 +386,8 @@ package rvr_tb_pkg;
         group_list_gen[b] = -1;
       end
       route_version = 0;
+      role_busy_port = -1;
+      role_log.delete();
       commit_cycle = cycle;
       mask_changed();
       table_changed();
@@ -401,12 +423,82 @@ package rvr_tb_pkg;
       return 0;
     endfunction
 
+    // ---- role change of a usable port
+
+    // the write of the new role was answered: the port leaves the candidate sets
+    function void role_change_start(int p, int new_role);
+      role_log.push_back('{p, role[p], new_role, cycle, 0, 0, 0, 0});
+      role_pend[p] = 1;
+      role_busy_port = p;
+      mask_changed();
+      route_version = (route_version + 1) % 256;
+    endfunction
+
+    // software saw the change end: the new role (or the old one after an
+    // abort) is in force and the port rejoins the candidate sets
+    function void role_change_end(bit aborted, longint unsigned end_lo, longint unsigned end_hi);
+      int p = role_log[$].port;
+      role_log[$].ended = 1;
+      role_log[$].aborted = aborted;
+      role_log[$].end_lo = end_lo;
+      role_log[$].end_hi = end_hi;
+      if (!aborted) role[p] = role_log[$].new_role;
+      role_pend[p] = 0;
+      role_busy_port = -1;
+      if (usable(p)) begin
+        mask_changed();
+        route_version = (route_version + 1) % 256;
+      end
+    endfunction
+
+    function bit role_changed(int p);
+      foreach (role_log[i]) if (role_log[i].port == p) return 1;
+      return 0;
+    endfunction
+
+    // The hop fields (phase, local flag, hop count) that a header leaves with
+    // through port p match what p would write with the given role
+    function bit role_fits_rw(flit_t h, int p, int with_role, bit [31:0] rw);
+      int saved = role[p];
+      int nphase;
+      bit nlocal;
+      int nhops;
+      role[p] = with_role;
+      void'(hop_ok(p, hdr_rw(h), h[HDR_GROUP_LSB+:HDR_GROUP_BITS], h[HDR_ROUTER_LSB+:HDR_ROUTER_BITS],
+                   nphase, nlocal, nhops));
+      role[p] = saved;
+      if (nhops > 15) nhops = 15;
+      return rw[RW_PHASE_LSB+:RW_PHASE_BITS] == nphase[RW_PHASE_BITS-1:0] &&
+          rw[RW_LOCAL_BIT] == nlocal && rw[RW_HOPS_LSB+:RW_HOPS_BITS] == nhops[RW_HOPS_BITS-1:0];
+    endfunction
+
+    // Whether port p could take a decision made between cycles first and last
+    // with the given role. The port has its first role up to the first write,
+    // and after each change ends the role that change left in force, until the
+    // next write. A pending change keeps the port out of every candidate set.
+    function bit role_span_ok(int p, int with_role, longint unsigned first, longint unsigned last);
+      int in_force = -1;
+      longint unsigned from = 0;
+      foreach (role_log[i]) begin
+        role_change_t r = role_log[i];
+        if (r.port != p) continue;
+        if (in_force < 0) in_force = r.old_role;
+        if (in_force == with_role && from <= last && r.write_cycle >= first) return 1;
+        if (!r.ended) return 0;
+        in_force = r.aborted ? r.old_role : r.new_role;
+        from = r.end_lo + 1;
+      end
+      if (in_force < 0) in_force = role[p];
+      return in_force == with_role && from <= last;
+    endfunction
+
+    // usable means in the candidate sets, which a pending role change leaves
     function bit usable(int p);
-      return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p];
+      return p < radix && enable[p] && role[p] != ROLE_DISABLED && link_up[p] && !role_pend[p];
     endfunction
 
     function bit switched_off(int p);
-      return p < radix && (role[p] == ROLE_DISABLED || !enable[p]);
+      return p < radix && (role[p] == ROLE_DISABLED || !enable[p] || role_pend[p]);
     endfunction
 
     // a port that can be usable at some time in this test
@@ -418,7 +510,7 @@ package rvr_tb_pkg;
       if (link_up[p] != up) begin
         link_up[p] = up;
         if (!up) hint_clear(p);
-        if (enable[p] && role[p] != ROLE_DISABLED) begin
+        if (enable[p] && role[p] != ROLE_DISABLED && !role_pend[p]) begin
           mask_changed();
           route_version = (route_version + 1) % 256;
         end
@@ -826,6 +918,15 @@ package rvr_tb_pkg;
 
   rvr_ref_model model;
 
+  // one flit as the link model put it on the wire, due at the router pins one cycle later
+  typedef struct {
+    longint unsigned due;
+    int vc;
+    bit head;
+    bit tail;
+    flit_t data;
+  } wire_flit_t;
+
   // Link model controls and observations, one per port
   class rvr_link_ctl;
     int port;
@@ -906,6 +1007,14 @@ package rvr_tb_pkg;
       ds_rsv_set = 12'hFFF;
       ds_buf_flits = 512;
       tx_enable = 1;
+    endfunction
+
+    // flits sent toward the router, kept while a delivery order checker is bound
+    bit wire_check;
+    wire_flit_t wire_log[$];
+
+    function void put_on_wire(int vc, bit head, bit tail, flit_t data);
+      if (wire_check) wire_log.push_back('{cycle + 1, vc, head, tail, data});
     endfunction
 
     function void send(rvr_packet p);
@@ -1257,6 +1366,27 @@ package rvr_tb_pkg;
           end
         end
       end
+      // the exit port changed its role while the packet was in the router
+      if (model.role_changed(port) && !went_nonmin && p.head_seen) begin
+        for (int r = ROLE_TERMINAL; r <= ROLE_GLOBAL; r++) begin
+          int saved_role = model.role[port];
+          bit saved_pend = model.role_pend[port];
+          if (!model.role_span_ok(port, r, p.inject_cycle + 1, p.head_out_cycle)) continue;
+          for (int b = 0; b < BANKS; b++) begin
+            rvr_route_pred rp;
+            model.role[port] = r;
+            model.role_pend[port] = 0;
+            rp = model.predict(p.flit[0], p.src_port, 1, b);
+            model.role[port] = saved_role;
+            model.role_pend[port] = saved_pend;
+            k = rp.find(port);
+            if (k >= 0 && model.vc_ok(port, rp.vc[k], vc) && rp.rw[k] == rw) begin
+              p.relaxed_route = 1;
+              return 1;
+            end
+          end
+        end
+      end
       why = $sformatf("%skind %0d, %0d legal:", note, p.kind, p.cand_n);
       for (k = 0; k < p.cand_n; k++)
       why = {why, $sformatf(" port %0d vc %0d rw %h;", p.cand_port[k], p.cand_vc[k], p.cand_rw[k])};
@@ -1306,6 +1436,7 @@ package rvr_tb_pkg;
                  why
                  ));
       if (n != p.len) tb_error($sformatf("packet %0d: %0d flits out, %0d in", p.id, n, p.len));
+      role_checks(p, port, hdr_rw(f[0]));
       if (hdr_rw(f[0]) [RW_NONMIN_BIT] && !hdr_rw(p.flit[0]) [RW_NONMIN_BIT]) begin
         nonmin_exits++;
         port_nonmin[p.src_port]++;
@@ -1339,6 +1470,41 @@ package rvr_tb_pkg;
       if (p.corrupt_crc && p.cut_at < 0) exp_evt[EVT_STOMP_CRC]++;
       port_count(p);
       live.delete(p.id);
+    endfunction
+
+    // A role change comes into force only once no packet whose header arrived
+    // before its write is left in the router, and a port carries the routing
+    // word of the role it had when the packet was routed to it.
+    function void role_checks(rvr_packet p, int port, bit [31:0] rw);
+      bit fits = 0;
+      foreach (model.role_log[i]) begin
+        role_change_t r = model.role_log[i];
+        if (r.ended && !r.aborted && p.inject_cycle + ROLE_WRITE_MARGIN < r.write_cycle &&
+            cycle > r.end_hi)
+          tb_error($sformatf(
+                   "packet %0d, header in at %0d, left at %0d after the role change of port %0d (written at %0d) was seen in force at %0d",
+                   p.id,
+                   p.inject_cycle,
+                   cycle,
+                   r.port,
+                   r.write_cycle,
+                   r.end_hi
+                   ));
+      end
+      if (!model.role_changed(port)) return;
+      for (int r = ROLE_TERMINAL; r <= ROLE_GLOBAL; r++)
+      if (model.role_fits_rw(p.flit[0], port, r, rw) &&
+          model.role_span_ok(port, r, p.inject_cycle + 1, p.head_out_cycle))
+        fits = 1;
+      if (!fits)
+        tb_error($sformatf(
+                 "packet %0d, header in at %0d, out at %0d on port %0d with rw %h, which no role that the port had in that time writes",
+                 p.id,
+                 p.inject_cycle,
+                 p.head_out_cycle,
+                 port,
+                 rw
+                 ));
     endfunction
 
     // events that a packet causes whatever its fate

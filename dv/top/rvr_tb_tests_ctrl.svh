@@ -2335,6 +2335,461 @@ task automatic test_mode_reroute();
   repeat (MASK_SETTLE + 8) @(posedge clk);
 endtask
 
+// ---------------------------------------------------------------- role change, presence, sessions, peer
+
+localparam [15:0] ADDR_ROLE_STATUS = 16'h009C;
+localparam [15:0] ADDR_ROLE_TIMEOUT = 16'h00A0;
+localparam [15:0] ADDR_EPOCH_PRESENT = 16'h00A4;
+localparam integer IRQ_ROLE_DONE_BIT = 6;
+localparam integer IRQ_ROLE_ABORT_BIT = 7;
+localparam integer IRQ_PEER_MISS_BIT = 8;
+localparam integer STATUS_ROLE_PEND_BIT = 3;
+localparam integer RCF_PEER_MISS_BIT = 28;
+localparam integer RCF_PEER_NONE_BIT = 29;
+localparam integer ROLE_CODE_DONE = 1;
+localparam integer ROLE_CODE_BUSY = 3;
+localparam integer PRESENT_RISE = 8;
+localparam integer PRESENT_FALL = 16;
+
+function automatic logic [31:0] role_status_word(int p, int role, int code, bit busy);
+  return (32'(role) << 16) | (32'(p) << 8) | (32'(code) << 4) | 32'(busy);
+endfunction
+
+// One role change of a usable port, checked at the registers. With probe set
+// to another usable port, a second role change is asked for there while the
+// first is pending and must be refused.
+task automatic role_step(int p, int role, int probe);
+  logic [31:0] data;
+  logic [31:0] cfg;
+  int old_role = model.role[p];
+  int code;
+  ut.wr(REG_IRQ_STATUS, (32'h1 << IRQ_ROLE_DONE_BIT) | (32'h1 << IRQ_ROLE_ABORT_BIT));
+  ut.role_change(p, role, code, 0);
+
+  // the change takes at least 16 cycles, so these accesses meet it pending
+  if (probe >= 0) begin
+    int probe_role = model.role[probe] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL;
+    ut.port_cfg(probe, probe_role, 1, 1, model.slot[probe], 1);
+    ut.rd(ADDR_ROLE_STATUS, data);
+    if (!data[0] || data[7:4] != 4'(ROLE_CODE_BUSY) || data[13:8] != 6'(probe))
+      tb_error($sformatf("role_change: ROLE_STATUS %h after a refused role write at port %0d", data,
+                         probe));
+    ut.rd(ut.port_reg(probe, PREG_CFG), cfg);
+    if (int'(cfg[1:0]) != model.role[probe])
+      tb_error($sformatf("role_change: refused write changed PORT_CFG of port %0d to %h", probe, cfg));
+  end
+  ut.rd(ut.port_reg(p, PREG_CFG), cfg);
+  ut.rd(ut.port_reg(p, PREG_STATUS), data);
+  if (ut.role_watch_on) begin
+    if (int'(cfg[1:0]) != old_role)
+      tb_error($sformatf("role_change: PORT_CFG of port %0d reads %h while the change is pending", p,
+                         cfg));
+    if (data[1] || !data[STATUS_ROLE_PEND_BIT])
+      tb_error($sformatf("role_change: PORT_STATUS of port %0d reads %h while the change is pending",
+                         p, data));
+  end else tb_error($sformatf("role_change: port %0d no longer pending a few cycles after the write", p));
+
+  ut.role_wait();
+  if (ut.role_last_code != ROLE_CODE_DONE) begin
+    tb_error($sformatf("role_change: port %0d to role %0d ended with ROLE_STATUS %h", p, role,
+                       ut.role_last_status));
+    return;
+  end
+  ut.rd_expect(ADDR_ROLE_STATUS, role_status_word(p, role, ROLE_CODE_DONE, 0), 32'h3_3FF1,
+               "ROLE_STATUS after the change");
+  ut.rd_expect(ut.port_reg(p, PREG_CFG), 32'(role), 32'h3, "PORT_CFG role after the change");
+  ut.rd(ut.port_reg(p, PREG_STATUS), data);
+  if (data[1] != model.usable(p) || data[STATUS_ROLE_PEND_BIT])
+    tb_error($sformatf("role_change: PORT_STATUS of port %0d reads %h after the change", p, data));
+  ut.rd(REG_IRQ_STATUS, data);
+  if (!data[IRQ_ROLE_DONE_BIT] || data[IRQ_ROLE_ABORT_BIT])
+    tb_error($sformatf("role_change: IRQ_STATUS %h after a role change was put in force", data));
+  ut.rd_expect(REG_ROUTE_VERSION, 32'(model.route_version), '1, "ROUTE_VERSION after the change");
+endtask
+
+// Role changes at 0.8 offered load: a local port to global and back, each a
+// hardware role change, and a terminal port to disabled and back, which act
+// at once. Every packet leaves but those whose only route was switched off,
+// each counted as DROP_DISABLED. The scoreboard holds every exit to the role
+// its port had when the packet was routed, and every packet whose header
+// arrived before a role write to leaving before that change is seen in force.
+task automatic test_role_change_load();
+  int l = local_ports[0];
+  int g = global_ports[0];
+  int t = term_ports[term_ports.size()-1];
+  longint unsigned got[EVT_CODES];
+  longint unsigned other;
+  int undelivered;
+  int worst = 0;
+  int worst_port = 0;
+  randomize_links(0);
+  traffic_on = 1;
+  fork
+    background_traffic(80);
+  join_none
+  repeat (300) @(posedge clk);
+  role_step(l, ROLE_GLOBAL, g);
+  repeat (300) @(posedge clk);
+  role_step(l, ROLE_LOCAL, -1);
+  repeat (300) @(posedge clk);
+  ut.port_cfg(t, ROLE_DISABLED, 1, 1, model.slot[t]);
+  repeat (300) @(posedge clk);
+  ut.port_cfg(t, ROLE_TERMINAL, 1, 1, model.slot[t]);
+  repeat (300) @(posedge clk);
+  traffic_on = 0;
+  drain();
+
+  undelivered = sb.live.size();
+  ut.read_all_evt(got);
+  foreach (active_ports[k])
+    if (port_ctl(active_ports[k]).max_stall > worst) begin
+      worst = port_ctl(active_ports[k]).max_stall;
+      worst_port = active_ports[k];
+    end
+  $display(
+      "role_change_load: %0d packets, %0d not delivered, DROP_DISABLED %0d, longest input stall %0d cycles at port %0d (limit %0d), %0d role changes in force, %0d aborted",
+      sb.injected, undelivered, got[EVT_DROP_DISABLED], worst, worst_port, STALL_LIMIT,
+      ut.roles_done, ut.roles_aborted);
+  if (worst > STALL_LIMIT)
+    tb_error($sformatf("role_change_load: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
+                       STALL_LIMIT));
+  other = got[EVT_DROP_NOROUTE] + got[EVT_DROP_LINKDOWN] + got[EVT_DROP_MISROUTE] +
+      got[EVT_DROP_HOPLIMIT] + got[EVT_DROP_CRC] + got[EVT_DROP_OVERFLOW];
+  if (other != 0)
+    tb_error($sformatf("role_change_load: %0d packets dropped for a reason other than a switched-off port",
+                       other));
+  if (got[EVT_DROP_DISABLED] != longint'(undelivered))
+    tb_error($sformatf("role_change_load: %0d packets not delivered, %0d counted as DROP_DISABLED",
+                       undelivered, got[EVT_DROP_DISABLED]));
+  if (ut.roles_done != 2 || ut.roles_aborted != 0)
+    tb_error($sformatf("role_change_load: %0d role changes in force and %0d aborted, 2 and 0 expected",
+                       ut.roles_done, ut.roles_aborted));
+endtask
+
+// EPOCH_PRESENT against one expected value
+task automatic present_expect(logic [31:0] bits, string what);
+  ut.rd_expect(ADDR_EPOCH_PRESENT, bits, '1, {"EPOCH_PRESENT ", what});
+endtask
+
+// 9-flit class 1 packets from src to x, whose credits are held, until one
+// stays in the router
+task automatic hold_one(int src, int x, output rvr_packet stuck);
+  stuck = null;
+  for (int i = 0; i < 4 * BUF_FLITS / MAX_PKT && stuck == null; i++) begin
+    rvr_packet p = gen_packet(src, x, MAX_PKT, 1);
+    port_ctl(src).send(p);
+    wait_delivered(p, FLOW_SETTLE);
+    if (!p.delivered) stuck = p;
+  end
+  if (stuck == null) begin
+    tb_error($sformatf("no packet stays toward port %0d with its credits held", x));
+    stuck = gen_packet(src, x, 1, 1);
+  end
+endtask
+
+// A packet routed with bank e keeps EPOCH_PRESENT bit e set while it is in
+// the router, also after a commit has made e the standby bank and EPOCH_SEEN
+// has been cleared. The bit clears once the packet has left (round 0) or has
+// been dropped because its output link went down (round 1).
+task automatic test_epoch_present();
+  int src = term_ports[0];
+  int x = term_ports[term_ports.size()-1];
+  int y = local_ports[0];
+  rvr_packet p;
+  rvr_packet stuck;
+  logic [31:0] data;
+  int bank;
+  longint unsigned gone;
+  calm_links();
+  wait_idle();
+  repeat (PRESENT_FALL) @(posedge clk);
+  present_expect(0, "idle");
+
+  // rise: a 9-flit packet to a free output, read 8 cycles after its header
+  p = gen_packet(src, y, MAX_PKT, 1);
+  port_ctl(src).send(p);
+  for (int i = 0; i < 2000 && !p.injected; i++) @(posedge clk);
+  while (cycle < p.inject_cycle + PRESENT_RISE) @(posedge clk);
+  present_expect(32'h1 << model.active_bank, "8 cycles after a header");
+  wait_delivered(p, 2000);
+  gone = cycle;
+  while (cycle < gone + PRESENT_FALL) @(posedge clk);
+  present_expect(0, "16 cycles after the tail");
+
+  for (int round = 0; round < 2; round++) begin
+    bank = model.active_bank;
+    hold_credits(x, 1);
+    hold_one(src, x, stuck);
+    present_expect(32'h1 << bank, "with a packet held");
+
+    // the bank goes standby and the seen flags are cleared
+    ut.bank_cmd(BANK_CMD_OPEN, 1 - bank);
+    ut.bank_cmd(BANK_CMD_CLOSE, 1 - bank);
+    ut.bank_cmd(BANK_CMD_COMMIT, 0);
+    ut.wr(ADDR_EPOCH_SEEN, 32'h3);
+    for (int i = 0; i < 10; i++) begin
+      repeat (200) @(posedge clk);
+      present_expect(32'h1 << bank, "with a packet of the standby bank held");
+    end
+    ut.rd(ADDR_EPOCH_SEEN, data);
+    if (data[bank])
+      tb_error($sformatf("epoch_present: EPOCH_SEEN %h, no header of epoch %0d sent since the clear",
+                         data, bank));
+    if (stuck.delivered) tb_error($sformatf("epoch_present: packet %0d left with credits held", stuck.id));
+
+    if (round == 0) begin
+      hold_credits(x, 0);
+      wait_delivered(stuck, 4000);
+      gone = cycle;
+      if (!stuck.delivered)
+        tb_error($sformatf("epoch_present: packet %0d not delivered", stuck.id));
+      while (cycle < gone + PRESENT_FALL) @(posedge clk);
+      present_expect(0, "16 cycles after the held packet left");
+    end else begin
+      // the output link goes down, so the held packet is dropped
+      port_ctl(x).drop(400, 0);
+      wait_link_state(x, 0);
+      for (int i = 0; i < 200; i++) begin
+        repeat (8) @(posedge clk);
+        ut.rd(ADDR_EPOCH_PRESENT, data);
+        if (data == 0) break;
+      end
+      if (data != 0)
+        tb_error($sformatf("epoch_present: EPOCH_PRESENT %h 1,600 cycles after the output link of the held packet fell",
+                           data));
+      if (stuck.delivered)
+        tb_error($sformatf("epoch_present: packet %0d left although its link fell", stuck.id));
+      hold_credits(x, 0);
+      wait_link_state(x, 1);
+      repeat (40) @(posedge clk);
+    end
+    wait_idle();
+  end
+  inject_random(10);
+endtask
+
+// sender credits of src not yet returned, the flits its input still holds
+function automatic int input_backlog(int src);
+  rvr_link_ctl c = port_ctl(src);
+  int held = c.tx_shr;
+  for (int v = 0; v < VCS; v++) held += c.tx_rsv[v];
+  return BUF_FLITS - held;
+endfunction
+
+function automatic rvr_packet c0_to(int src, int vc, int out_port, int cls = 0);
+  return sb.make(src, vc, cls, MAX_PKT, direct_dest[out_port], 32'h0);
+endfunction
+
+// the link of src goes down and comes up again: a new link session
+task automatic new_session(int src);
+  for (int i = 0; i < 4000 && (port_ctl(src).queued() > 0 || port_ctl(src).tx_active > 0); i++)
+    @(posedge clk);
+  port_ctl(src).drop(40, 0);
+  wait_link_state(src, 0);
+  wait_link_state(src, 1);
+  repeat (40) @(posedge clk);
+endtask
+
+// every packet of the earlier list leaves before any packet of the later one
+task automatic check_sessions(rvr_packet earlier[$], rvr_packet later[$], string what);
+  longint unsigned last = 0;
+  int last_id = 0;
+  foreach (earlier[i]) begin
+    if (!earlier[i].delivered) tb_error($sformatf("%s: packet %0d not delivered", what, earlier[i].id));
+    else if (exit_cycle[earlier[i].id] > last) begin
+      last = exit_cycle[earlier[i].id];
+      last_id = earlier[i].id;
+    end
+  end
+  foreach (later[i]) begin
+    if (!later[i].delivered) tb_error($sformatf("%s: packet %0d not delivered", what, later[i].id));
+    else if (exit_cycle[later[i].id] <= last)
+      tb_error($sformatf("%s: packet %0d of the new session left at %0d, before packet %0d of the earlier one at %0d",
+                         what, later[i].id, exit_cycle[later[i].id], last_id, last));
+  end
+endtask
+
+// Class 0 order across link sessions. Input src holds class 0 packets of VC
+// a toward x, whose credits are held, when its link goes down. It comes back
+// as if the router upstream had been reset with another map, and sends class
+// 0 on VC b to x and on VC c to the free port y, and class 1 to y. The class 0
+// packets of the new session wait until every earlier one has gone, whatever
+// their VC and output, and class 1 is not held. A third session on VC d
+// waits for both. Then the router itself is reset while it holds class 0
+// packets, and after the bring-up a new flow is held by nothing.
+task automatic test_c0_session();
+  int src = term_ports[0];
+  int x = term_ports[term_ports.size()-1];
+  int y = local_ports[0];
+  rvr_packet first[$];
+  rvr_packet second[$];
+  rvr_packet third[$];
+  rvr_packet free_c1;
+  rvr_packet p;
+  calm_links();
+
+  // session 1: VC 0 until the input holds two whole packets
+  hold_credits(x, 1);
+  for (int i = 0; i < 8 * BUF_FLITS / MAX_PKT && input_backlog(src) < 2 * MAX_PKT; i++) begin
+    p = c0_to(src, 0, x);
+    first.push_back(p);
+    port_ctl(src).send(p);
+    repeat (FLOW_SETTLE / 4) @(posedge clk);
+  end
+  if (input_backlog(src) < 2 * MAX_PKT)
+    tb_error($sformatf("c0_session: input %0d holds only %0d flits", src, input_backlog(src)));
+  $display("c0_session: %0d class 0 packets sent on VC 0, input %0d holds %0d flits", first.size(),
+           src, input_backlog(src));
+
+  // session 2 on other VCs and another output, with class 1 beside it
+  new_session(src);
+  for (int i = 0; i < 3; i++) begin
+    p = c0_to(src, 6, x);
+    second.push_back(p);
+    port_ctl(src).send(p);
+  end
+  p = c0_to(src, 7, y);
+  second.push_back(p);
+  port_ctl(src).send(p);
+  free_c1 = c0_to(src, 3, y, 1);
+  port_ctl(src).send(free_c1);
+  repeat (FLOW_HOLD) @(posedge clk);
+  if (!free_c1.delivered)
+    tb_error($sformatf("c0_session: class 1 packet %0d held with the class 0 packets", free_c1.id));
+  foreach (second[i])
+    if (second[i].delivered)
+      tb_error($sformatf("c0_session: packet %0d of the new session left while earlier ones wait",
+                         second[i].id));
+
+  // session 3 while session 2 is still held
+  new_session(src);
+  for (int i = 0; i < 2; i++) begin
+    p = c0_to(src, 9, y);
+    third.push_back(p);
+    port_ctl(src).send(p);
+  end
+  repeat (FLOW_HOLD / 2) @(posedge clk);
+  foreach (third[i])
+    if (third[i].delivered)
+      tb_error($sformatf("c0_session: packet %0d of the third session left while earlier ones wait",
+                         third[i].id));
+  hold_credits(x, 0);
+  foreach (third[i]) wait_delivered(third[i], 20000);
+  wait_idle();
+  check_sessions(first, second, "c0_session 1 to 2");
+  check_sessions(second, third, "c0_session 2 to 3");
+
+  // reset of this router with class 0 packets held: they are lost, and the
+  // first session after the bring-up holds nothing
+  first.delete();
+  hold_credits(x, 1);
+  for (int i = 0; i < 8 * BUF_FLITS / MAX_PKT && input_backlog(src) < MAX_PKT; i++) begin
+    p = c0_to(src, 0, x);
+    port_ctl(src).send(p);
+    repeat (FLOW_SETTLE / 4) @(posedge clk);
+  end
+  #0.4 rst_n = 0;
+  repeat (4) @(posedge clk);
+  for (int q = 0; q < RADIX; q++) port_ctl(q).clear_queues();
+  hold_credits(x, 0);
+  repeat (4) @(posedge clk);
+  sb.on_reset();
+  model.reset();
+  irq_enable_shadow = 0;
+  for (int q = 0; q < RADIX; q++) port_ctl(q).excess_sent = 0;
+  @(negedge clk);
+  rst_n = 1;
+  setup(0);
+  for (int i = 0; i < 4; i++) begin
+    p = c0_to(src, 6, x);
+    first.push_back(p);
+    port_ctl(src).send(p);
+  end
+  foreach (first[i]) begin
+    wait_delivered(first[i], 400);
+    if (!first[i].delivered)
+      tb_error($sformatf("c0_session: packet %0d after the reset not delivered within 400 cycles",
+                         first[i].id));
+  end
+endtask
+
+// The checks on the next router's reserved set: the interrupt when PORT_RCF
+// bit 28 sets, bit 29 for a peer that reserves nothing, and PORT_VC_MAP
+// writes against the reserved set of PORT_DS_POOL.
+task automatic test_peer_check();
+  int x = local_ports[0];
+  int v = 7;
+  rvr_link_ctl c = port_ctl(x);
+  logic [31:0] data;
+  calm_links();
+  wait_idle();
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+  set_irq_enable(32'h1 << IRQ_PEER_MISS_BIT);
+
+  // the peer leaves VC v, which entry v of the map uses, out of its reserved set
+  c.ds_rsv_set = 12'hFFF & ~(12'h1 << v);
+  relink(x, ut.port_reg(x, PREG_DS_POOL),
+         {4'h0, c.ds_rsv_set, 16'h0} | 32'(BUF_FLITS - (VCS - 1) * MAX_PKT));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (!data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT] || data[16+:VCS] != c.ds_rsv_set)
+    tb_error($sformatf("peer_check: PORT_RCF %h with VC %0d missing at the peer", data, v));
+  ut.rd(REG_IRQ_STATUS, data);
+  repeat (2) @(posedge clk);
+  if (!data[IRQ_PEER_MISS_BIT] || !irq_link)
+    tb_error($sformatf("peer_check: IRQ_STATUS %h, rvr_irq_link %b after PORT_RCF bit 28 set", data,
+                       irq_link));
+  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_PEER_MISS_BIT);
+  repeat (2) @(posedge clk);
+  ut.rd(REG_IRQ_STATUS, data);
+  if (data[IRQ_PEER_MISS_BIT] || irq_link)
+    tb_error($sformatf("peer_check: IRQ_STATUS %h, rvr_irq_link %b after the clear", data, irq_link));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (!data[RCF_PEER_MISS_BIT])
+    tb_error($sformatf("peer_check: PORT_RCF %h, bit 28 is live and not cleared by software", data));
+
+  // a peer that reserves no VC at all
+  c.ds_rsv_set = '0;
+  relink(x, ut.port_reg(x, PREG_DS_POOL), 32'(BUF_FLITS));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (!data[RCF_PEER_NONE_BIT] || data[RCF_PEER_MISS_BIT] || data[16+:VCS] != 0)
+    tb_error($sformatf("peer_check: PORT_RCF %h with a peer that reserves nothing", data));
+  ut.rd(REG_IRQ_STATUS, data);
+  repeat (2) @(posedge clk);
+  if (!data[IRQ_PEER_MISS_BIT] || !irq_link)
+    tb_error($sformatf("peer_check: IRQ_STATUS %h, rvr_irq_link %b after PORT_RCF bit 29 set", data,
+                       irq_link));
+  for (int i = 0; i < 12; i++)
+    port_ctl(term_ports[0]).send(gen_packet(term_ports[0], x, 0, 1 + i % 3));
+  wait_idle();
+  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_PEER_MISS_BIT);
+
+  // map writes with link enable clear, against the reserved set of PORT_DS_POOL
+  c.ds_rsv_set = 12'hFFF;
+  ut.set_link_en(x, 0);
+  wait_link_state(x, 0);
+  ut.wr(ut.port_reg(x, PREG_DS_POOL), 32'h0FFF_0000 | 32'(BUF_FLITS - VCS * MAX_PKT));
+  ut.wr(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA08);
+  ut.wr(ut.port_reg(x, PREG_DS_POOL), 32'h0DFF_0000 | 32'(BUF_FLITS - (VCS - 1) * MAX_PKT));
+  ut.wr(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA98, AXI_RESP_SLVERR);
+  ut.rd_expect(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA08, '1, "PORT_VC_MAP1 after a refused write");
+  ut.wr(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_B998, AXI_RESP_SLVERR);
+  ut.rd_expect(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA08, '1, "PORT_VC_MAP1 after a refused write");
+  ut.wr(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA38);
+  ut.rd_expect(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA38, '1, "PORT_VC_MAP1 inside the reserved set");
+  ut.wr(ut.port_reg(x, PREG_DS_POOL), 32'h0FFF_0000 | 32'(BUF_FLITS - VCS * MAX_PKT));
+  ut.wr(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA98);
+  ut.rd_expect(ut.port_reg(x, PREG_VC_MAP1), 32'h0000_BA98, '1, "PORT_VC_MAP1 restored");
+  ut.set_link_en(x, 1);
+  wait_link_state(x, 1);
+  repeat (40) @(posedge clk);
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT])
+    tb_error($sformatf("peer_check: PORT_RCF %h with every VC reserved again", data));
+  set_irq_enable(0);
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+  inject_random(10);
+endtask
+
 // ---------------------------------------------------------------- dispatch
 
 function automatic bit ctrl_test_known(string test);
@@ -2343,7 +2798,8 @@ function automatic bit ctrl_test_known(string test);
                       "remap_reuse", "remap_abort", "remap_drain", "map_write_link_down",
                       "role_change_c0", "disable_only_route", "epoch_seen", "fence_input",
                       "role_disabled_input", "version_wrap", "epoch_late", "peer_rsv",
-                      "reroute_rate", "mode_reroute"};
+                      "reroute_rate", "mode_reroute", "role_change_load", "epoch_present",
+                      "c0_session", "peer_check"};
 endfunction
 
 // tests that bring the router up themselves
@@ -2380,6 +2836,10 @@ function automatic int ctrl_test_id(string test);
     "peer_rsv": return 22;
     "reroute_rate": return 23;
     "mode_reroute": return 24;
+    "role_change_load": return 25;
+    "epoch_present": return 26;
+    "c0_session": return 27;
+    "peer_check": return 28;
     default: return 0;
   endcase
 endfunction
@@ -2542,6 +3002,30 @@ end
 initial begin
   wait (ctrl_request == 24);
   test_mode_reroute();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 25);
+  test_role_change_load();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 26);
+  test_epoch_present();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 27);
+  test_c0_session();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 28);
+  test_peer_check();
   ctrl_finished++;
 end
 

@@ -3,10 +3,16 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SEED ?= 1
 
+# Unit checkers that carry their own bind into the router's units, so that their
+# assertions also run under router traffic
+TOP_UNIT_CHK := dv/checkers/rvr_ctrl_chk.sv dv/checkers/rvr_ctrl_cnt_chk.sv \
+  dv/checkers/rvr_route_adapt_chk.sv dv/checkers/rvr_route_valiant_chk.sv
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
-  dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/top/rvr_tb_top.sv
+  dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv $(TOP_UNIT_CHK) \
+  dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh
-TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/top/rvr_bfm_loop_tb.sv
+TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
+  dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
 # RADIX 4 and 16 run the regression, RADIX 64 a smoke test and the figures
 TOP_RADIX_r4 := 4
@@ -36,14 +42,16 @@ TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hie
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
   linkdrop_half remap_buffered reset_regs remap_chain remap_reuse remap_abort remap_drain \
   map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
-  role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute
+  role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute \
+  role_change_load epoch_present c0_session peer_check
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := reconfig reroute_rate mode_reroute
+TOP_XFAIL := reconfig reroute_rate mode_reroute role_change_load epoch_present c0_session \
+  peer_check
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 # The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
