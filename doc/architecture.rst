@@ -931,18 +931,19 @@ Reconfiguration controller
 --------------------------
 
 The reconfiguration controller (``rtl/reconf``, prefix ``rcf_``) changes a
-port's VC map under traffic. It also owns the epoch-seen flags, and it gives
-the class-mode register, the quiesce bound and the reconfiguration
-interrupts their meaning. Table commits, port roles and enables are not
-routed through it. They already take effect at packet boundaries in the
-route lookup (see below), and the controller only adds the drop reason and
-the route-version rule that they need.
+port's VC map and a usable port's role under traffic. It also owns the
+epoch-seen and epoch-present flags, and it gives the class-mode register,
+the quiesce bound and the reconfiguration interrupts their meaning. Table
+commits and enables are not routed through it. They already take effect at
+packet boundaries in the route lookup (see below), and the controller only
+adds the drop reason and the route-version rule that they need.
 
 The controller sits at the top level next to ``rvr_ctrl``. It decodes its own
 addresses on the control plane's internal register bus and answers reads in
 the same cycle, like the other register parts. It runs one operation at a
 time. One operation acts on a list of ports and visits them in ascending
-order, one port at a time, so only one output is ever held.
+order, one port at a time, so only one output is ever held. A role change
+(see Port roles and disables) runs beside it.
 
 VC remap, one port
 ~~~~~~~~~~~~~~~~~~
@@ -1079,10 +1080,21 @@ reads 0.
 ``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
 of their own. A write that moves a class 0 entry is therefore refused while
 the VC-empty vector last received from the next router shows a packet on
-the old VC, or while any fence of the port is set. After a reset of this
-router the map and the fences are back at their reset values, and class 0
-order is not kept for packets that the next router still holds on a VC that
-the old map used.
+the old VC, or while any fence of the port is set. A write is also refused
+when the resulting map uses a VC outside the reserved set of
+``PORT_DS_POOL``, because traffic on such a VC would run on shared credits
+alone. After a reset of this router the map and the fences are back at their
+reset values, and the next router's session fence (see Class 0 across link
+sessions) keeps the class 0 packets that it still holds ahead of ours.
+
+The live peer check of ``PORT_RCF`` bit 28 raises ``IRQ_STATUS`` bit 8 when
+it sets at any port. A peer that advertises no reserved VC at all leaves bit 28
+clear, so the controller also keeps, per port, whether a shared credit
+message has arrived since the link came up (from the credit pins, cleared
+while the link is down). Bit 29 reads 1 when one has and no reserved message
+has, and its setting raises bit 8 as well. A peer whose reserved space was
+all full at link up shows bit 29 until its first reserved credit comes back,
+which is the conservative side.
 
 Class modes
 ~~~~~~~~~~~
@@ -1099,50 +1111,197 @@ choice is already sticky in the header.
 Port roles and disables
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Role and enable changes act at once on the usable mask, as before. Headers
-routed after the change see the new mask and role, packets in the switch
-finish, and waiting class 0 packets whose output became unusable are routed
-again in place. The route version also steps when the role of a port that
-stays usable changes, because the role alone decides which candidates are
-legal. The role vector that the route lookups see is registered together
-with the usable mask and the version, so a header never pairs a new role
-with an old version.
+Enable changes, and role writes that make a port disabled or enabled, act at
+once on the usable mask. Headers routed after the change see the new mask,
+packets in the switch finish, and waiting class 0 packets whose output became
+unusable are routed again in place. The role vector that the route lookups see
+is registered together with the usable mask and the version, so a header never
+pairs a new role with an old version.
 
-A packet routed before a role change keeps the routing word written for the
-old hop type. If it leaves after the change, the next router can drop it
-(``DROP_NOROUTE`` or ``DROP_MISROUTE``). Software therefore changes the role
-of a port in three steps: clear ``enable`` (waiting packets routed to the
-port are routed again as they reach the head of their list, and new ones
-avoid it), wait until ``PORT_RCF.idle`` reads 1 and every input has had time
-to re-route, then write the role and set ``enable``. The idle bit covers the
-output's column pools and VC allocation only, so the wait for the inputs is
-software's. A graceful disable is the first two steps.
+A role write that changes the role of a usable port from one of terminal,
+local and global to another is a hardware operation of the controller, the
+role change. Its job is to keep a packet that was routed for the old hop type
+from leaving under the new role. It runs as follows.
 
-A packet with no legal candidate is dropped with ``DROP_DISABLED`` instead of
-``DROP_NOROUTE`` when its table entry has at least one valid candidate with
-a port number below ``RADIX`` and every such candidate is on a port that is
-switched off (role disabled or enable bit clear). A port that is only down,
-or a candidate that the hop rules forbid, makes it ``DROP_NOROUTE``. For
-example, an entry with ports 5 and 9 gives ``DROP_DISABLED`` when both are
-disabled and ``DROP_NOROUTE`` when 5 is disabled and 9's link is down.
+1. Leave. The write is taken by ``rvr_ctrl_ports``, which keeps the old role
+   in ``PORT_CFG`` and hands the port and new role to the controller. The
+   controller sets the port's bit of ``rcf_role_pend_q`` on the next edge, and
+   ``rvr_ctrl_link`` drops the port from the candidate mask one edge later,
+   the same two edges that an enable clear takes. The port is also counted as
+   switched off, so a packet whose only candidate it was is dropped with
+   ``DROP_DISABLED``. The version steps, as for any change of the mask.
+2. Keep. The input lists do not see the candidate mask. They see the live
+   mask (``lnk_live_q``: link up, enabled and not disabled), in which the
+   port stays, so packets already routed to it are not routed again and leave
+   on it with the routing word they were given.
+3. Settle. The controller waits until the packets of the other colour (see
+   Presence counts) are all gone, which is at once unless an earlier role
+   change was aborted, and for at least ``ROLE_SETTLE`` (8) cycles from the
+   write. It then flips the router's colour. A route decision takes its
+   mask in its first route cycle and the colour with its result two cycles
+   later, so every packet that takes the new colour was routed without the
+   port. The packets that could have been routed to it all carry the old
+   colour.
+4. Drain. The controller waits ``ROLE_SETTLE`` more cycles, which covers the
+   latency of the counts and of the OR tree, and then until the old colour
+   has no packet left in the router: not in an input list, not in the
+   re-route pipeline, not in a tile, not in an output.
+5. Commit. In one edge the controller clears the pending bit and
+   ``rvr_ctrl_ports`` writes the new role into ``PORT_CFG``. One edge later
+   ``rvr_ctrl_link`` registers the new role and the port's return to the
+   candidate mask together, and the version steps once.
 
-Epoch-seen flags
-~~~~~~~~~~~~~~~~
+A time-out (``ROLE_TIMEOUT`` cycles from the write) that expires before step
+5 aborts the change. The pending bit is cleared, ``PORT_CFG`` keeps the old
+role, and the port is back in the candidate mask with its old role. A
+colour that was already flipped stays flipped, and the packets of the old
+colour that are still in the router are the reason the next role change
+first waits for the other colour in step 3. Nothing in the operation holds
+a grant or a list, so it stalls no input. Its only cost is that the port
+carries no new packets for the time of the drain.
+
+The colour and the counts are shared by the whole router, so the controller
+runs one role change at a time. A second role write that would start a role
+change while one is pending, at the same port or another, is refused with
+SLVERR and status ``BUSY``, and the pending change goes on. A write that
+does not change the role of a usable port (an enable, link enable or slot
+write, a role write to a port that is not usable, a write that makes the
+port disabled) acts at once as before, except that a write to the pending
+port that changes its role field is refused as a second role write. Clearing
+``enable`` of the pending port takes it out of the live mask, so its waiting
+packets are routed again, and the change goes on.
+
+The operations that can meet on this state work out as follows.
+
+* A remap of the pending port, or a role change of a port under remap. The
+  remap holds one (class, level) queue of the output and the role change
+  holds nothing, so they run side by side. The remap's hold is still bounded
+  by ``QUIESCE_BOUND``.
+* A link drop during the drain. Packets in the switch toward the port are
+  dropped at the output, which sends their departure notices, so the drain
+  goes on. The port's waiting packets are routed again because it leaves the
+  live mask. The change can commit while the link is down, and the port
+  joins the candidate mask when the link is up again.
+* A reset. Every count, the colour, the pending bit and the roles return to
+  their reset values, and every packet is lost as the reset rule states.
+* A commit while counting. A commit changes the active bank and steps the
+  version, but it does not touch the colour or the colour counts, so it meets
+  a role change only in the version, which steps once per cycle whatever
+  happens in it.
+* Wrap of the counts. A count cannot wrap. A packet of input p is in one of
+  p's own buffer, the row pools of p's lane and the column pools of the
+  outputs that p's tile row feeds, fewer than 8,192 flits in all at radix 64,
+  and a packet takes at least one flit. The counts are 14 bits, and the bound
+  checker asserts that none goes below zero or above that limit.
+
+For example, port 6 is local and carries traffic, and software writes
+``PORT_CFG`` of port 6 with the role global in cycle 0. From cycle 2 no
+header is routed to port 6, and 40 packets already routed to it wait in
+three inputs and the switch. In cycle 9 the colour flips from 0 to 1. The
+40 packets leave on port 6 with the local routing words they were given,
+the last tail in cycle 300. Its departure notice reaches input 3 two cycles
+later, input 3's count of colour 0 falls to zero in the next cycle, and the
+OR tree reports colour 0 empty three cycles after that. The controller
+commits, ``PORT_CFG`` of port 6 reads global, and headers routed from then on
+can take port 6 as a global port.
+
+Presence counts
+~~~~~~~~~~~~~~~
+
+The role change and the epoch-present flags both need to know whether any
+packet of some kind is still in the router. Each input keeps four counts of
+its own packets in ``rvr_inport_presence``: one per colour and one per epoch.
+A packet is counted from its route result until it leaves the router or is
+discarded at the input.
+
+* Its route result adds one to the count of the colour the input sees
+  (``rcf_colour_q``, registered once at the input) and one to the count of
+  the epoch in its result's routing word. A result that drops the packet
+  counts as well, because the packet stays in the buffer until its discard.
+* A re-route result keeps the packet's colour. When it routes the packet
+  with the other bank, it moves the packet from one epoch count to the other
+  in the same cycle.
+* A discard at the input subtracts the packet's colour and epoch, both kept
+  in its descriptor (``DESC_COLOUR_BIT`` and the epoch bit of the routing
+  word).
+* A departure notice subtracts the colour and epoch that it carries. The
+  input writes the colour into bit 30 of the header's routing word on the
+  row bus. The output keeps bits 30 and 14 of every header it grants for the
+  packet's VC and sends them with the packet's departure notice, and it
+  sends bit 30 as zero on the link. ``rvr_reconf_tally`` counts the notices
+  per input and per colour and epoch in two registered stages, like the
+  departure network, so any number of notices can meet on one input.
+
+Each input registers four busy bits (count not zero), and the controller ORs
+them over the router in a tree of two registered stages of up to eight inputs
+each. The tree's output is therefore three edges behind the counts. A packet
+that keeps its old colour through a re-route only delays a drain, and so does
+the count's lag, because a count that is late to fall only makes the drain
+end later. A count that is late to rise would be a fault, and it cannot
+happen for the colour, because a packet routed before the flip has its
+result, and so its count, before the flip.
+
+Epoch-seen and epoch-present flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each router keeps one sticky flag per epoch in ``EPOCH_SEEN``. A flag is set
 by every header of that epoch that an input sends into the switch, after any
 re-stamp. Software clears flags by writing 1. A header and a clearing write
-in the same cycle leave the flag set. The flags carry the bank reuse rule:
-after a fabric-wide commit, software clears the flags of the old epoch on
-every router, waits longer than the longest link delay plus the longest time
-a packet can stay in a router, and opens the old bank again only if every
-router's flag is still clear. A status bit that only said that this router
-holds no packet of the epoch would not be enough, because packets of that
-epoch can still be on a cable or in a neighbour. The hardware does not refuse
-the open, because only the fabric-wide view decides. The wait has no bound
-that the hardware guarantees, because a packet can wait for credits as long
-as its output is blocked. A packet of the old epoch held longer than the
-software wait is not seen by the flags (see the known issues).
+in the same cycle leave the flag set.
+
+Beside them, ``EPOCH_PRESENT`` bit e is the OR tree of the epoch e counts.
+It reads 1 while any packet routed with bank e is in the router, from its
+route result until it has left or been discarded, and it is not sticky. The
+bank reuse rule becomes: after a fabric-wide commit, software clears the
+flags of the old epoch on every router, waits longer than the longest link
+delay, and opens the old bank again only when on every router the seen flag
+is still clear and the present flag reads 0. A packet of the old epoch that
+waits in a neighbour for a long time keeps that neighbour's present flag set,
+so it is no longer missed. The hardware does not refuse the open, because
+only the fabric-wide view decides.
+
+Class 0 across link sessions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link that goes down and comes up again starts a new session. The router at
+the other end may have been reset, or its map may have been rewritten with
+link enable clear, so its class 0 levels can come back on any VC, and a new
+packet on VC b can belong to the same flow as an old packet that we still
+hold on VC a. The remap fence does not help here, because the other end has
+no fence state after a reset. We therefore fence at the input, against every
+VC at once.
+
+``rvr_inport_order`` keeps two counts per input over all VCs, modulo 2^14:
+the class 0 headers accepted, and the class 0 packets gone (departure notices
+and discards at the input). At every rising ``rvr_link_up`` the input stores
+the accepted count as the session target. A class 0 header accepted while
+the gone count is behind the session target is marked, and its descriptor
+keeps the target (``DESC_SESSION_BIT`` and ``DESC_SESSION_LSB``). A marked
+head does not enter the switch, and is not discarded either, until the gone
+count has reached its target, compared as a signed difference. The head
+keeps the opened state in its registers, as the remap fence does, so a long
+wait afterwards cannot wrap the compare. Packets of classes 1 to 3 are not
+held.
+
+The rule is exact because nothing newer can count as gone early. A packet
+accepted after the link came up is either marked, and then neither leaves nor
+is discarded before the target is reached, or it was accepted when the gone
+count had already reached the target. The same holds over several sessions,
+because every marked packet keeps its own target. Present class 0 packets of
+one input stay below 8,192 (see Presence counts), so the 14-bit compare
+cannot wrap. A session in which nothing was held marks nothing and costs
+nothing.
+
+For example, input 4 holds five class 0 packets on VC 0 when its link drops,
+with 120 class 0 headers accepted and 115 gone. The next router was reset,
+so when the link comes up the session target is 120, and its level 0 now
+comes on VC 0 again or on any other VC. Every class 0 header of the new
+session waits at the head of its list until the gone count is 120, which is
+when the last of the five has left.
+
+The rule also covers a reset of this router and a map written with link
+enable clear. In both cases our link goes down, so the next router's input
+fences the class 0 packets that it still holds from us.
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1206,6 +1365,34 @@ Controller interfaces
      - out
      - 1 each
      - interrupt events (one cycle)
+   * - ``cfg_role_start``, ``cfg_role_port``, ``cfg_role_role``, ``cfg_role_refused``
+     - in
+     - 1, PORT_BITS, 2, 1
+     - role change accepted or refused by ``rvr_ctrl_ports`` (one cycle, with the write)
+   * - ``rcf_role_pend_q``
+     - out
+     - RADIX
+     - port out of the candidate mask for a role change
+   * - ``rcf_role_wr_valid_q``, ``rcf_role_wr_port_q``, ``rcf_role_wr_role_q``
+     - out
+     - 1, PORT_BITS, 2
+     - role commit into ``PORT_CFG``
+   * - ``rcf_colour_q``
+     - out
+     - 1
+     - colour of new route results
+   * - ``inp_busy_q``
+     - in
+     - [RADIX] of 4
+     - an input's colour 0, colour 1, epoch 0 and epoch 1 counts are not zero
+   * - ``rvr_out_crd_valid``, ``rvr_out_crd_pool``, ``rvr_link_up``
+     - in
+     - RADIX each
+     - shared credit messages since link up (``PORT_RCF`` bit 29)
+   * - ``rcf_irq_role_done_q``, ``rcf_irq_role_abort_q``, ``rcf_irq_peer_q``
+     - out
+     - 1 each
+     - interrupt events (one cycle)
 
 The hold, the fence start and the map write are registered. The swap
 drives the fence start and the map write from one state transition and
@@ -1232,3 +1419,25 @@ any grant made in the cycle before the hold has shown up as busy.
    * - ``GAP``
      - no hold for ``RCF_GAP`` cycles
      - ``HOLD`` for the next port in the list
+
+The role change has a state machine of its own beside the walk, so a remap
+and a role change run side by side.
+
+.. list-table:: Role change states
+   :header-rows: 1
+
+   * - state
+     - action
+     - next
+   * - ``R_IDLE``
+     - wait for an accepted role write
+     - ``R_SETTLE``
+   * - ``R_SETTLE``
+     - count ``ROLE_SETTLE`` cycles, wait for the other colour to be empty
+     - ``R_DRAIN`` with the colour flipped
+   * - ``R_DRAIN``
+     - count ``ROLE_SETTLE`` cycles, then wait for the old colour to be empty
+     - ``R_IDLE`` with the commit
+   * - any but ``R_IDLE``
+     - count the time-out from the write
+     - ``R_IDLE`` with the abort when it expires

@@ -663,6 +663,24 @@ every older class 0 packet of its VC that is still in the switch carries the
 same tag. A class 0 packet whose output became unusable while it waited is
 routed again in its place in the queue. Classes 1 to 3 carry no order.
 
+The order is also kept across link sessions. At every rise of
+``rvr_link_up`` of port p, input p notes as its session target the number of
+class 0 headers that it has accepted so far on all VCs together (a header
+dropped for overflow, or a stray or bad-length one, is not counted). A class
+0 packet of input p is gone when it has left through an output, been dropped
+at an output, or been dropped at the input. A class 0 header that input p
+accepts while fewer class 0 packets of p than the session target are gone is
+held. It does not enter the switch, and is not dropped at the input either,
+before the number of gone class 0 packets of p has reached the target
+noted before its arrival, compared modulo 2^14 as a signed difference. Once
+a held packet has been let go it stays free. This holds whatever VC map the
+router at the other end came back with, so it covers a reset of that router
+and a map written there with link enable clear. For example, if input 4 has
+accepted 120 class 0 headers, 115 of them are gone and its link goes down and
+up, the class 0 packets of the new session on every VC wait until 120 are
+gone. A session that starts with every earlier class 0 packet gone holds
+nothing.
+
 Reset
 -----
 
@@ -788,7 +806,7 @@ changes nothing, and a refused read returns zero.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] credit overflow, [1] framing error, [2] link change, [3] reconfiguration abort, [4] reconfiguration done, [5] credit excess
+     - [0] credit overflow, [1] framing error, [2] link change, [3] reconfiguration abort, [4] reconfiguration done, [5] credit excess, [6] role change done, [7] role change abort, [8] peer reserved miss
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
@@ -937,7 +955,7 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
      - ``PORT_STATUS``
      - RO
      - 0, [27:16] live
-     - [0] link up, [1] usable, [2] link enable, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
+     - [0] link up, [1] usable (in the candidate sets), [2] link enable, [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
    * - +0x14
      - ``PORT_RCF``
      - RO
@@ -953,16 +971,20 @@ A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0``, ``PORT_VC_MAP1`` or
 ``PORT_DS_POOL`` is refused with SLVERR while the port's ``link_en`` bit is
 set, and a write of the first three also while a remap runs. A map write is
 also refused with SLVERR when the resulting map gives one VC to two
-different levels, or maps any entry to VC 12 to 15, or moves a class 0 entry
+different levels, or maps any entry to VC 12 to 15, or uses a VC that is not
+in the reserved set of the port's ``PORT_DS_POOL`` (bits 27:16), or moves a class 0 entry
 off a VC for which the last VC-empty vector received from the next router
 shows a packet, or while a remap fence of the port is set. A map change under
 traffic goes through ``RCF_CMD``. A reset of the router brings the maps back
-to their reset values without a fence, so class 0 order is not kept for
-packets that the next router holds on a VC that the old map used. ``PORT_CFG`` can be written at any
+to their reset values without a fence, and the next router keeps class 0
+order through the session rule of Class 0 order. ``PORT_CFG`` can be written at any
 time. Clearing ``enable`` or setting the role to disabled takes the port out
 of the usable set at once. Packets already in the switch toward it still
 leave while the link is up, and packets waiting at inputs are routed again.
-``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes,
+A write that changes the role of a usable port to another role that is not
+disabled starts a role change (see Role change under traffic), and the role
+field keeps the old role until the change commits.
+``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes (a role change leaving or rejoining it included),
 the role of a port that is usable before and after the change changes, or a
 commit is accepted, and by one only when several happen in the same cycle.
 For example, a commit accepted in the cycle in which a usable port's link
@@ -1087,8 +1109,15 @@ next router of port 5 stops reserving VC 7 while entry 7 of port 5 maps to
 VC 7, bit 28 of port 5 reads 1 from the first reserved credit message after
 link up, a remap of entry 0 on port 5 is refused with ``PEER`` and port 5,
 and a remap that moves entry 7 to an advertised VC of its level is accepted
-and clears the bit. Nothing is raised on an interrupt line, and traffic on
-the VC goes on using shared credits.
+and clears the bit. Traffic on the VC goes on using shared credits.
+
+``PORT_RCF`` bit 29 reads 1 while the link is up, a shared credit message
+has arrived on the port since the link came up, and no reserved credit
+message has. It flags a next router that reserves no VC at all, which bit 28
+cannot see. A next router whose reserved space was all full at link up also
+shows it until its first reserved credit comes back. ``IRQ_STATUS`` bit 8 is
+set in the cycle after bit 28 or bit 29 of any port changes from 0 to 1, and
+the bits themselves are live and are not cleared by software.
 
 Header fence
 ~~~~~~~~~~~~
@@ -1123,10 +1152,23 @@ Epoch-seen flags
 
 ``EPOCH_SEEN`` bit e is set by every header with epoch e that an input sends
 into the switch, after any re-stamp, and stays set until software writes 1
-to it. Before reopening bank e after a fabric-wide commit, software clears
-bit e on every router, waits longer than the longest link delay plus the
-longest time a packet can stay in a router, and opens the bank only if bit e
-is still clear on every router. The router does not enforce this.
+to it.
+
+``EPOCH_PRESENT`` bit e reads 1 while a packet routed with bank e is in the
+router, and is not sticky. A packet counts from its route decision until it
+has left through an output, been dropped at an output, or been dropped at
+the input, and a packet routed again counts under the bank of its latest
+decision. A dropped decision (containment) counts too, until the packet is
+discarded. The bit reads 1 no later than 8 cycles after the header of such a
+packet is on ``rvr_in_flit_*``, stays 1 at least until its tail has been on
+``rvr_out_flit_*`` or it has been dropped, and reads 0 no later than 16
+cycles after the last such packet has gone.
+
+Before reopening bank e after a fabric-wide commit, software clears
+``EPOCH_SEEN`` bit e on every router, waits longer than the longest link
+delay, and opens the bank only if on every router bit e of ``EPOCH_SEEN`` is
+still clear and bit e of ``EPOCH_PRESENT`` reads 0. The router does not
+enforce this.
 
 .. list-table:: Reconfiguration registers
    :header-rows: 1
@@ -1172,11 +1214,26 @@ is still clear on every router. The router does not enforce this.
      - RO
      - 0
      - the same for port 32 + p
+   * - 0x009C
+     - ``ROLE_STATUS``
+     - RO
+     - 0
+     - [0] busy, [7:4] status code, [13:8] port, [17:16] requested role (see Role change under traffic)
+   * - 0x00A0
+     - ``ROLE_TIMEOUT``
+     - RW
+     - 0x0001_0000
+     - [23:0] role change time-out in cycles; a value below 32 acts as 32
+   * - 0x00A4
+     - ``EPOCH_PRESENT``
+     - RO
+     - 0
+     - [0] a packet routed with bank 0 is in the router, [1] bank 1
    * - 0x1000 + 0x20*p + 0x14
      - ``PORT_RCF``
      - RO
      - 0x8
-     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up, [28] peer miss (the next router has advertised some reserved space since the link came up, but none for a VC that the port's map uses)
+     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up, [28] peer miss (the next router has advertised some reserved space since the link came up, but none for a VC that the port's map uses), [29] peer reserves nothing (a shared credit message and no reserved one since the link came up)
 
 .. list-table:: ``RCF_STATUS`` codes
    :header-rows: 1
@@ -1214,6 +1271,81 @@ Busy reads 1 from the write of an accepted command until its status is
 written. A refusal writes its code even while a remap runs, and busy still
 reads 1 then. The other offsets from 0x0080 to 0x00FF hold no register.
 
+Role change under traffic
+-------------------------
+
+The role of a usable port can change while the router carries traffic. A
+usable port has its link up, its ``enable`` bit set and a role other than
+disabled. A ``PORT_CFG`` write to such a port whose role field names another
+role that is not disabled, with ``enable`` still set in the written value,
+starts a role change. The other fields of the write take effect at once, and
+the role field keeps reading the old role. The router then works as follows.
+
+* The port leaves every candidate set at once. A header whose first route
+  cycle is after the write's response is not routed to the port, and a
+  packet whose only candidate is the port is dropped with ``DROP_DISABLED``.
+  ``PORT_STATUS`` bit 1 reads 0 and bit 3 reads 1.
+* Packets already routed to the port are not routed again. They leave on it
+  with the routing word they were given under the old role.
+* The new role is put in force once no packet whose header arrived before
+  the write is left in the router: none waits at an input, is being routed
+  again, or is in the switch or an output. This is at least 16 cycles after
+  the write, and usually a few cycles after the last such packet has left.
+  In one cycle ``PORT_CFG`` then reads the new role, ``PORT_STATUS`` bits 1
+  and 3 return to usable and not pending, ``ROLE_STATUS`` reads ``DONE`` with
+  the port and role, and ``IRQ_STATUS`` bit 6 is set. Headers whose first
+  route cycle is after that cycle see the port with its new role.
+* If the change has not been put in force ``ROLE_TIMEOUT`` cycles after the
+  write, it is aborted. The port keeps its old role and returns to the
+  candidate sets, ``ROLE_STATUS`` reads ``ABORT`` with the port, and
+  ``IRQ_STATUS`` bit 7 is set.
+
+The change stalls no input and holds no grant. ``ROUTE_VERSION`` steps when
+the port leaves the candidate sets and again when it returns, so class 0
+order is kept across the change. After an abort, the next role change also
+waits for every packet whose header arrived before the aborted write, so it
+can take longer than the first. ``ROLE_STATUS`` reads busy from the cycle
+after the write until its status is written.
+
+.. list-table:: ``ROLE_STATUS`` codes
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - ``NONE``
+     - no role change since reset
+   * - 1
+     - ``DONE``
+     - the last role change is in force
+   * - 2
+     - ``ABORT``
+     - the last role change reached ``ROLE_TIMEOUT`` and the old role is in force
+   * - 3
+     - ``BUSY``
+     - a ``PORT_CFG`` write was refused because a role change was pending
+
+One role change runs at a time. While one is pending, a ``PORT_CFG`` write
+that would start another one, at any port, and a write to the pending port
+that changes its role field (to disabled included) are refused with SLVERR
+and change nothing. ``ROLE_STATUS`` then reads ``BUSY`` with the port of the
+refused write, and busy still reads 1. A write to the pending port that
+changes only other fields acts at once. For example, clearing ``enable``
+takes the port out of the usable set, so its waiting packets are routed
+again, and the role change goes on and commits as usual. A write that makes
+a usable port disabled, or that changes the role of a port that is not
+usable, acts at once as before.
+
+For example, port 6 is local and carries traffic when software writes
+``PORT_CFG`` of port 6 with role 3 (global) and ``enable`` and ``link_en``
+set. Packets that were routed to port 6 before the write leave on port 6 as
+local packets, other new packets for the same destinations take other
+candidates, and once the last packet that arrived before the write has gone,
+``PORT_CFG`` reads role 3, ``ROLE_STATUS`` reads 0x0003_0610 (role 3, port 6,
+``DONE``, not busy) and ``IRQ_STATUS`` bit 6 is set.
+
 Interrupts
 ----------
 
@@ -1232,11 +1364,11 @@ as the bits it follows.
      - 0, 1, 5
      - credit overflow at an input, framing error, credit excess at an output
    * - ``rvr_irq_link``
-     - 2
-     - a link came up or went down
+     - 2, 8
+     - a link came up or went down, or a next router's reserved set misses a VC
    * - ``rvr_irq_reconfig``
-     - 3, 4
-     - reconfiguration aborted or done
+     - 3, 4, 6, 7
+     - reconfiguration or role change aborted or done
 
 A status bit is set by its event and cleared by writing 1. When an event and
 a clearing write meet in one cycle, the bit stays set, and the same holds for
@@ -1271,6 +1403,15 @@ register, clears the bits it has handled, and then clears the summary bit.
    * - 5
      - credit excess
      - any output discards excess credits (event ``CRD_EXCESS``)
+   * - 6
+     - role change done
+     - a role change is put in force
+   * - 7
+     - role change abort
+     - a role change ends with status ``ABORT``
+   * - 8
+     - peer reserved miss
+     - ``PORT_RCF`` bit 28 or bit 29 of any port changes from 0 to 1
 
 ``ERR_CAPTURE`` loads the port and code of the error that sets bit 0, 1 or 5
 while all three were clear. When several errors are reported in the same
@@ -1482,6 +1623,20 @@ Requests that meet
      - ignored like any message in that cycle; no ``CRD_EXCESS``
    * - ``PORT_DS_POOL`` write against a credit message of that port
      - cannot meet while the link is enabled, because the write is refused
+   * - role change and a remap of the same port
+     - both go ahead; the remap's hold and the role change share no state
+   * - second role change while one is pending
+     - refused with SLVERR, ``ROLE_STATUS`` ``BUSY``; the pending change goes on
+   * - link of the pending port falls during a role change
+     - packets toward it are dropped at its output as usual, which ends them, and the change commits; the port is usable again with the new role when the link is up
+   * - commit or usable-mask change during a role change
+     - both apply; ``ROUTE_VERSION`` steps once in a cycle whatever meets in it
+   * - reset during a role change
+     - the change is lost with the traffic; every role returns to its reset value
+   * - rise of ``rvr_link_up`` while class 0 packets of an earlier session are held
+     - each held packet keeps the target noted before its arrival; the new target covers the held packets too
+   * - class 0 header in the same cycle as the rise of ``rvr_link_up``
+     - the header belongs to the new session: the target is noted before the header is counted
 
 Zero-load latency
 -----------------

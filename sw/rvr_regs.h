@@ -50,6 +50,9 @@
 #define RVR_REG_EPOCH_SEEN 0x0090u
 #define RVR_REG_RCF_DONE0 0x0094u
 #define RVR_REG_RCF_DONE1 0x0098u
+#define RVR_REG_ROLE_STATUS 0x009Cu
+#define RVR_REG_ROLE_TIMEOUT 0x00A0u
+#define RVR_REG_EPOCH_PRESENT 0x00A4u
 /* adaptive selection */
 #define RVR_REG_HINT_CFG 0x0060u
 #define RVR_REG_OCC_THRESH 0x0064u
@@ -129,7 +132,10 @@
 #define RVR_IRQ_RECONFIG_ABORT 3
 #define RVR_IRQ_RECONFIG_DONE 4
 #define RVR_IRQ_CRD_EXCESS 5
-#define RVR_IRQ_BITS 6
+#define RVR_IRQ_ROLE_DONE 6
+#define RVR_IRQ_ROLE_ABORT 7
+#define RVR_IRQ_PEER_MISS 8
+#define RVR_IRQ_BITS 9
 #define RVR_IRQ_MASK(bit) (1u << (bit))
 
 /* STATS_CTRL */
@@ -218,10 +224,12 @@
 #define RVR_PSTATUS_LINK_UP_BIT 0
 #define RVR_PSTATUS_USABLE_BIT 1
 #define RVR_PSTATUS_LINK_EN_BIT 2
+#define RVR_PSTATUS_ROLE_PEND_BIT 3
 #define RVR_PSTATUS_EMPTY_LSB 16
 #define RVR_PSTATUS_LINK_UP (1u << RVR_PSTATUS_LINK_UP_BIT)
 #define RVR_PSTATUS_USABLE (1u << RVR_PSTATUS_USABLE_BIT)
 #define RVR_PSTATUS_LINK_EN (1u << RVR_PSTATUS_LINK_EN_BIT)
+#define RVR_PSTATUS_ROLE_PEND (1u << RVR_PSTATUS_ROLE_PEND_BIT)
 #define RVR_PSTATUS_VC_EMPTY(v) (((v) >> RVR_PSTATUS_EMPTY_LSB) & 0xFFFu)
 
 /* PORT_DS_POOL, limits of the next router's input for credit excess */
@@ -252,6 +260,20 @@
 #define RVR_PRCF_FENCE_VC(v, level) (((v) >> (4 + 4 * (level))) & 0xFu)
 #define RVR_PRCF_RSV_SEEN(v) (((v) >> 16) & 0xFFFu)
 #define RVR_PRCF_PEER_MISS (1u << 28)
+#define RVR_PRCF_PEER_NONE (1u << 29)
+
+/* ROLE_STATUS, ROLE_TIMEOUT and EPOCH_PRESENT */
+#define RVR_ROLE_STATUS_BUSY (1u << 0)
+#define RVR_ROLE_STATUS_CODE(v) (((v) >> 4) & 0xFu)
+#define RVR_ROLE_STATUS_PORT(v) (((v) >> 8) & 0x3Fu)
+#define RVR_ROLE_STATUS_ROLE(v) (((v) >> 16) & 0x3u)
+#define RVR_ROLE_CODE_NONE 0u
+#define RVR_ROLE_CODE_DONE 1u
+#define RVR_ROLE_CODE_ABORT 2u
+#define RVR_ROLE_CODE_BUSY 3u
+#define RVR_ROLE_TIMEOUT_MASK 0xFFFFFFu
+#define RVR_ROLE_TIMEOUT_RESET 0x00010000u
+#define RVR_EPOCH_PRESENT(v, e) (((v) >> (e)) & 1u)
 
 /* event codes */
 #define RVR_EVT_DROP_CRC 1u
