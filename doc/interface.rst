@@ -1116,8 +1116,8 @@ has arrived on the port since the link came up, and no reserved credit
 message has. It flags a next router that reserves no VC at all, which bit 28
 cannot see. A next router whose reserved space was all full at link up also
 shows it until its first reserved credit comes back. ``IRQ_STATUS`` bit 8 is
-set in the cycle after bit 28 or bit 29 of any port changes from 0 to 1, and
-the bits themselves are live and are not cleared by software.
+set no later than 3 cycles after bit 28 or bit 29 of any port changes from 0
+to 1. The two bits themselves are live and are not cleared by software.
 
 Header fence
 ~~~~~~~~~~~~

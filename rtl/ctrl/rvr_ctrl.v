@@ -80,6 +80,9 @@ module rvr_ctrl #(
     input wire [3:0] rcf_map_wr_vc_q,
     input wire rcf_irq_abort_q,
     input wire rcf_irq_done_q,
+    input wire rcf_irq_role_done_q,
+    input wire rcf_irq_role_abort_q,
+    input wire rcf_irq_peer_q,
 
     // table broadcast and read-back
     output wire cfg_tbl_wr_valid,
@@ -238,6 +241,9 @@ module rvr_ctrl #(
       .lnk_version_q(lnk_version_q),
       .rcf_irq_abort(rcf_irq_abort_q),
       .rcf_irq_done(rcf_irq_done_q),
+      .rcf_irq_role_done(rcf_irq_role_done_q),
+      .rcf_irq_role_abort(rcf_irq_role_abort_q),
+      .rcf_irq_peer(rcf_irq_peer_q),
       .cfg_own_group_q(cfg_own_group_q),
       .cfg_own_router_q(cfg_own_router_q),
       .cfg_hop_limit_q(cfg_hop_limit_q),

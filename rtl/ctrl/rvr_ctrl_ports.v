@@ -1,7 +1,7 @@
 // Per-port registers of the control plane: PORT_CFG, PORT_RSV_VC, the VC map,
 // PORT_STATUS and PORT_DS_POOL for every port below RADIX. A map write is merged with the current
 // map under its strobes and refused when the result gives one VC to two levels or
-// names VC 12 to 15. Reserved-set, map and downstream pool writes are refused while
+// names VC 12 to 15 or a VC outside the next router's reserved set. Reserved-set, map and downstream pool writes are refused while
 // link_en is set, and map and reserved-set writes also while a remap runs. A remap
 // swaps one map entry through its own write port. A class 0 map change through the
 // register is refused while the next router still holds packets of the old VC or a
@@ -162,9 +162,26 @@ module rvr_ctrl_ports #(
     end
   end
 
+  // VCs of the new map that the next router does not reserve
+  reg map_unreserved;
+
+  always @(*) begin : b_map_unreserved
+    integer e;
+    integer v;
+
+    map_unreserved = 1'b0;
+    for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        if ((map_next[e*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]) && !old_ds_rsv[v])
+          map_unreserved = 1'b1;
+      end
+    end
+  end
+
   // refusals
   wire map_refused = (wr_map0 || wr_map1) &&
-      (old_link_en || rcf_busy_q || rcf_map_wr_valid_q || class0_unsafe || !map_legal(
+      (old_link_en || rcf_busy_q || rcf_map_wr_valid_q || class0_unsafe || map_unreserved ||
+      !map_legal(
       map_next
   ));
   wire rsv_refused = wr_rsv && (old_link_en || rcf_busy_q || rcf_map_wr_valid_q);

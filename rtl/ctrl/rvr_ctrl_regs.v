@@ -31,6 +31,9 @@ module rvr_ctrl_regs #(
     input wire [7:0] lnk_version_q,
     input wire rcf_irq_abort,
     input wire rcf_irq_done,
+    input wire rcf_irq_role_done,
+    input wire rcf_irq_role_abort,
+    input wire rcf_irq_peer,
 
     // configuration
     output reg [9:0] cfg_own_group_q,
@@ -272,6 +275,9 @@ module rvr_ctrl_regs #(
   assign irq_set[IRQ_RECONFIG_ABORT] = rcf_irq_abort;
   assign irq_set[IRQ_RECONFIG_DONE] = cfg_bank_commit | rcf_irq_done;
   assign irq_set[IRQ_CRD_EXCESS] = |cfg_err_excess_q;
+  assign irq_set[IRQ_ROLE_DONE] = rcf_irq_role_done;
+  assign irq_set[IRQ_ROLE_ABORT] = rcf_irq_role_abort;
+  assign irq_set[IRQ_PEER_MISS] = rcf_irq_peer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,8 +289,9 @@ module rvr_ctrl_regs #(
       cfg_irq_status_q <= irq_status_next;
       rvr_irq_error <= irq_pending[IRQ_ERR_OVERFLOW] | irq_pending[IRQ_ERR_FRAMING] |
           irq_pending[IRQ_CRD_EXCESS];
-      rvr_irq_link <= irq_pending[IRQ_LINK_CHANGE];
-      rvr_irq_reconfig <= irq_pending[IRQ_RECONFIG_ABORT] | irq_pending[IRQ_RECONFIG_DONE];
+      rvr_irq_link <= irq_pending[IRQ_LINK_CHANGE] | irq_pending[IRQ_PEER_MISS];
+      rvr_irq_reconfig <= irq_pending[IRQ_RECONFIG_ABORT] | irq_pending[IRQ_RECONFIG_DONE] |
+          irq_pending[IRQ_ROLE_DONE] | irq_pending[IRQ_ROLE_ABORT];
     end
   end
 

@@ -31,6 +31,11 @@ module rvr_reconf #(
     input wire [RADIX*12-1:0] out_fence_vc_q,
     input wire [RADIX-1:0] out_idle_q,
 
+    // credit pins, for the peer that reserves nothing
+    input wire [RADIX-1:0] rvr_link_up,
+    input wire [RADIX-1:0] rvr_out_crd_valid,
+    input wire [RADIX-1:0] rvr_out_crd_pool,
+
     // headers entering the switch
     input wire [RADIX-1:0] inp_row_valid_s6,
     input wire [RADIX-1:0] inp_row_head_s6,
@@ -48,7 +53,8 @@ module rvr_reconf #(
 
     // interrupt events
     output reg rcf_irq_abort_q,
-    output reg rcf_irq_done_q
+    output reg rcf_irq_done_q,
+    output reg rcf_irq_peer_q
 );
 
   `include "rvr_defs.vh"
@@ -429,6 +435,46 @@ module rvr_reconf #(
     end
   end
 
+  // Peer reserved space. Bit 28 compares the map with the reserved VCs advertised since
+  // link up and cannot see a peer that advertises none, so bit 29 flags a session that
+  // has brought shared credits and no reserved ones. A message in the cycle of a link
+  // fall is ignored, as at the output.
+  reg [RADIX-1:0] peer_link_q;
+  reg [RADIX-1:0] peer_shared_q;
+  reg [RADIX-1:0] peer_shared_seen_q;
+  reg [RADIX-1:0] peer_miss_q;
+  reg [RADIX-1:0] peer_none_q;
+  reg [RADIX-1:0] peer_miss_shown;
+  reg [RADIX-1:0] peer_none_shown;
+
+  always @(*) begin : b_peer_shown
+    integer p;
+
+    for (p = 0; p < RADIX; p = p + 1) begin
+      peer_miss_shown[p] = peer_miss[p] && (|out_rsv_seen_q[p*VCS+:VCS]);
+      peer_none_shown[p] = peer_link_q[p] && peer_shared_seen_q[p] &&
+          !(|out_rsv_seen_q[p*VCS+:VCS]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_link_q <= {RADIX{1'b0}};
+      peer_shared_q <= {RADIX{1'b0}};
+      peer_shared_seen_q <= {RADIX{1'b0}};
+      peer_miss_q <= {RADIX{1'b0}};
+      peer_none_q <= {RADIX{1'b0}};
+      rcf_irq_peer_q <= 1'b0;
+    end else begin
+      peer_link_q <= rvr_link_up;
+      peer_shared_q <= rvr_out_crd_valid & rvr_out_crd_pool & rvr_link_up;
+      peer_shared_seen_q <= (peer_shared_seen_q | peer_shared_q) & peer_link_q;
+      peer_miss_q <= peer_miss_shown;
+      peer_none_q <= peer_none_shown;
+      rcf_irq_peer_q <= |((peer_miss_shown & ~peer_miss_q) | (peer_none_shown & ~peer_none_q));
+    end
+  end
+
   // read mux
   wire [INDEX_BITS-1:0] rd_port = cfg_bus_rd_addr[11:5];
   wire [PORT_BITS-1:0] rd_index = rd_port[PORT_BITS-1:0];
@@ -445,7 +491,8 @@ module rvr_reconf #(
       rcf_rd_data[PRCF_FENCE_VC_LSB+:FENCES*VC_BITS] =
           out_fence_vc_q[rd_index*FENCES*VC_BITS+:FENCES*VC_BITS];
       rcf_rd_data[PRCF_SEEN_LSB+:VCS] = out_rsv_seen_q[rd_index*VCS+:VCS];
-      rcf_rd_data[PRCF_PEER_MISS_BIT] = peer_miss[rd_index] && (|out_rsv_seen_q[rd_index*VCS+:VCS]);
+      rcf_rd_data[PRCF_PEER_MISS_BIT] = peer_miss_shown[rd_index];
+      rcf_rd_data[PRCF_PEER_NONE_BIT] = peer_none_shown[rd_index];
     end else begin
       case (cfg_bus_rd_addr)
         REG_RCF_CMD[15:2]: rcf_rd_data = 32'd0;

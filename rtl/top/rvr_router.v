@@ -248,6 +248,7 @@ module rvr_router #(
   wire [VC_BITS-1:0] rcf_map_wr_vc_q;
   wire rcf_irq_abort_q;
   wire rcf_irq_done_q;
+  wire rcf_irq_peer_q;
   wire [RADIX*QL_BITS*LEVELS-1:0] out_ql_busy_q;
   wire [RADIX*VCS-1:0] out_rsv_seen_q;
   wire [RADIX*LEVELS-1:0] out_fence_q;
@@ -335,6 +336,9 @@ module rvr_router #(
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
       .rcf_irq_done_q(rcf_irq_done_q),
+      .rcf_irq_role_done_q(1'b0),
+      .rcf_irq_role_abort_q(1'b0),
+      .rcf_irq_peer_q(rcf_irq_peer_q),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -623,6 +627,9 @@ module rvr_router #(
       .out_fence_q(out_fence_q),
       .out_fence_vc_q(out_fence_vc_q),
       .out_idle_q(out_idle_q),
+      .rvr_link_up(rvr_link_up),
+      .rvr_out_crd_valid(rvr_out_crd_valid),
+      .rvr_out_crd_pool(rvr_out_crd_pool),
       .inp_row_valid_s6(inp_row_valid_s6),
       .inp_row_head_s6(inp_row_head_s6),
       .inp_row_epoch_s6(inp_row_epoch_s6),
@@ -635,7 +642,8 @@ module rvr_router #(
       .rcf_map_wr_port_q(rcf_map_wr_port_q),
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
-      .rcf_irq_done_q(rcf_irq_done_q)
+      .rcf_irq_done_q(rcf_irq_done_q),
+      .rcf_irq_peer_q(rcf_irq_peer_q)
   );
 
   // adaptive selection: occupancy and hint broadcast

@@ -61,7 +61,10 @@ module tb_ctrl #(
   localparam int IRQ_LINK = 2;
   localparam int IRQ_DONE = 4;
   localparam int IRQ_EXCESS = 5;
-  localparam bit [31:0] IRQ_ALL = 32'h3F;
+  localparam int IRQ_ROLE_DONE = 6;
+  localparam int IRQ_ROLE_ABORT = 7;
+  localparam int IRQ_PEER = 8;
+  localparam bit [31:0] IRQ_ALL = 32'h1FF;
 
   localparam bit [3:0] EVT_DROP_OVERFLOW = 4'd2;
   localparam bit [3:0] EVT_FRAMING = 4'd10;
@@ -129,6 +132,9 @@ module tb_ctrl #(
   wire cfg_tbl_rd_bank;
   wire [9:0] cfg_tbl_rd_index;
   logic rte_tbl_rd_valid_q = 1'b0;
+  logic rcf_role_done = 1'b0;
+  logic rcf_role_abort = 1'b0;
+  logic rcf_peer = 1'b0;
   logic [43:0] rte_tbl_rd_data_q = '0;
   logic rte_init_done_q = 1'b0;
   logic [RADIX-1:0] evt_valid[SOURCES];
@@ -212,6 +218,9 @@ module tb_ctrl #(
       .rcf_map_wr_vc_q(4'd0),
       .rcf_irq_abort_q(1'b0),
       .rcf_irq_done_q(1'b0),
+      .rcf_irq_role_done_q(rcf_role_done),
+      .rcf_irq_role_abort_q(rcf_role_abort),
+      .rcf_irq_peer_q(rcf_peer),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -505,7 +514,7 @@ module tb_ctrl #(
       QUIESCE_BOUND: return 32'h0000_01FF;
       CLASS_MODE: return 32'h0000_00FC;
       CLASS_BIAS: return 32'hFFFF_FFFF;
-      IRQ_ENABLE: return 32'h0000_003F;
+      IRQ_ENABLE: return 32'h0000_01FF;
       TBL_ADDR: return 32'h0013_03FF;
       TBL_DATA0: return 32'hFFFF_FFFF;
       TBL_DATA1: return 32'h0000_0FFF;
@@ -953,6 +962,15 @@ module tb_ctrl #(
       rd_expect(port_addr(2 % RADIX, PORT_VC_MAP0), legal ? data0 : before0, OKAY,
                 "random map stored");
     end
+    // a map may use only VCs that the next router reserves (PORT_DS_POOL)
+    wr(port_addr(3 % RADIX, PORT_DS_POOL), 32'h0FDF_0194, 4'hF, OKAY, "next router drops VC 5");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, SLVERR, "map keeps VC 5");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), 32'h7624_3210, 4'hF, OKAY, "entry 5 onto VC 2");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), 32'h7654_3210, 4'hF, SLVERR, "entry 5 back onto VC 5");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP1), 32'h0000_BA95, 4'hF, SLVERR, "entry 8 onto VC 5");
+    rd_expect(port_addr(3 % RADIX, PORT_VC_MAP0), 32'h7624_3210, OKAY, "map kept");
+    wr(port_addr(3 % RADIX, PORT_DS_POOL), DS_POOL_RESET, 4'hF, OKAY, "pool back");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back at port 3");
     // refused while link_en is set
     wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back");
     wr(port_addr(1 % RADIX, PORT_VC_MAP1), MAP1_RESET, 4'hF, OKAY, "map1 back");
@@ -1175,6 +1193,33 @@ module tb_ctrl #(
     wr(IRQ_STATUS, 1 << IRQ_DONE, 4'hF, OKAY, "clear done");
     wr(BANK_CMD, CMD_COMMIT, 4'hF, OKAY, "commit back to bank 0");
     wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
+    // role change events go to the reconfiguration line, the peer miss to the link line
+    wr(IRQ_ENABLE, (1 << IRQ_ROLE_DONE) | (1 << IRQ_ROLE_ABORT) | (1 << IRQ_PEER), 4'hF, OKAY,
+       "enable role and peer bits");
+    rcf_role_done <= 1'b1;
+    @(posedge clk);
+    rcf_role_done <= 1'b0;
+    wait_cycles(2);
+    check(irq_reconfig && !irq_link && !irq_error, "role done on the reconfiguration line");
+    rd_expect(IRQ_STATUS, 1 << IRQ_ROLE_DONE, OKAY, "bit 6");
+    wr(IRQ_STATUS, 1 << IRQ_ROLE_DONE, 4'hF, OKAY, "clear bit 6");
+    rcf_role_abort <= 1'b1;
+    @(posedge clk);
+    rcf_role_abort <= 1'b0;
+    wait_cycles(2);
+    check(irq_reconfig && !irq_link, "role abort on the reconfiguration line");
+    rd_expect(IRQ_STATUS, 1 << IRQ_ROLE_ABORT, OKAY, "bit 7");
+    wr(IRQ_STATUS, 1 << IRQ_ROLE_ABORT, 4'hF, OKAY, "clear bit 7");
+    rcf_peer <= 1'b1;
+    @(posedge clk);
+    rcf_peer <= 1'b0;
+    wait_cycles(2);
+    check(irq_link && !irq_reconfig && !irq_error, "peer miss on the link line");
+    rd_expect(IRQ_STATUS, 1 << IRQ_PEER, OKAY, "bit 8");
+    rd_expect(ERR_CAPTURE, 0, OKAY, "peer miss is not captured");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
+    wait_cycles(2);
+    check(!irq_link && !irq_reconfig, "lines drop after the clear");
     wr(IRQ_ENABLE, 0, 4'hF, OKAY, "disable");
     rd(IRQ_STATUS, value);
     check(value == 0, "status clear at the end");

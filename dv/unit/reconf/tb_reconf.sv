@@ -49,6 +49,9 @@ module tb_reconf;
   logic [RADIX-1:0] row_valid = '0;
   logic [RADIX-1:0] row_head = '0;
   logic [RADIX-1:0] row_epoch = '0;
+  logic [RADIX-1:0] link_up = '0;
+  logic [RADIX-1:0] crd_valid = '0;
+  logic [RADIX-1:0] crd_pool = '0;
 
   wire rcf_busy_q;
   wire [RADIX-1:0] rcf_hold_q;
@@ -60,6 +63,7 @@ module tb_reconf;
   wire [3:0] rcf_map_wr_vc_q;
   wire rcf_irq_abort_q;
   wire rcf_irq_done_q;
+  wire rcf_irq_peer_q;
 
   int errors;
   int cycle;
@@ -87,6 +91,9 @@ module tb_reconf;
       .out_fence_q(fence),
       .out_fence_vc_q(fence_vc),
       .out_idle_q(idle),
+      .rvr_link_up(link_up),
+      .rvr_out_crd_valid(crd_valid),
+      .rvr_out_crd_pool(crd_pool),
       .inp_row_valid_s6(row_valid),
       .inp_row_head_s6(row_head),
       .inp_row_epoch_s6(row_epoch),
@@ -99,7 +106,8 @@ module tb_reconf;
       .rcf_map_wr_port_q(rcf_map_wr_port_q),
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
-      .rcf_irq_done_q(rcf_irq_done_q)
+      .rcf_irq_done_q(rcf_irq_done_q),
+      .rcf_irq_peer_q(rcf_irq_peer_q)
   );
 
   // output and register model: the map swap, the fence start and the trace of holds
@@ -109,6 +117,7 @@ module tb_reconf;
   int swaps[$];
   int aborts;
   int dones;
+  int peer_irqs;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -132,6 +141,7 @@ module tb_reconf;
       end
       if (rcf_irq_abort_q) aborts++;
       if (rcf_irq_done_q) dones++;
+      if (rcf_irq_peer_q) peer_irqs++;
     end
   end
 
@@ -205,6 +215,7 @@ module tb_reconf;
     swaps.delete();
     aborts = 0;
     dones  = 0;
+    peer_irqs = 0;
   endtask
 
   task automatic reset_all();
@@ -215,6 +226,9 @@ module tb_reconf;
     ql_busy = '0;
     rsv_seen = '1;
     quiesce = 9'd256;
+    link_up = '0;
+    crd_valid = '0;
+    crd_pool = '0;
     tick(3);
     rst_n = 1'b1;
     tick(2);
@@ -422,6 +436,70 @@ module tb_reconf;
     rsv_seen = '1;
   endtask
 
+  // one credit message on the pins of port p
+  task automatic credit(int p, bit shared);
+    crd_valid[p] = 1'b1;
+    crd_pool[p]  = shared;
+    tick();
+    crd_valid[p] = 1'b0;
+  endtask
+
+  task automatic test_peer_bits();
+    bit [31:0] data;
+    bit hit;
+    $display("test: peer reserved space, bits 28 and 29 and their interrupt");
+    clear_trace();
+    rsv_seen = '0;
+    link_up[1] = 1'b1;
+    tick(4);
+    rd(16'h1020 + 16'h14, data, hit);
+    check(data[29:28] == 2'b00 && peer_irqs == 0, "link up, nothing advertised yet");
+
+    // a peer that reserves nothing sends only a shared message
+    credit(1, 1'b1);
+    tick(3);
+    rd(16'h1020 + 16'h14, data, hit);
+    check(data[29] && !data[28], "bit 29 after a shared message alone");
+    check(peer_irqs == 1, $sformatf("one interrupt for bit 29, saw %0d", peer_irqs));
+    tick(10);
+    check(peer_irqs == 1, "no second interrupt while the bit stays");
+
+    // a reserved message for a VC that the map does not use: bit 29 clears, bit 28 sets
+    rsv_seen[1*12+:12] = 12'h001;
+    tick(2);
+    rd(16'h1020 + 16'h14, data, hit);
+    check(!data[29] && data[28], "bit 28 with one VC advertised");
+    check(peer_irqs == 2, $sformatf("interrupt for bit 28, saw %0d", peer_irqs));
+    rsv_seen[1*12+:12] = 12'hFFF;
+    tick(2);
+    rd(16'h1020 + 16'h14, data, hit);
+    check(data[29:28] == 2'b00, "both clear with every VC advertised");
+
+    // the link falls: the shared message of the fall cycle is ignored
+    link_up[1] = 1'b0;
+    crd_valid[1] = 1'b1;
+    crd_pool[1] = 1'b1;
+    tick();
+    crd_valid[1] = 1'b0;
+    rsv_seen = '0;
+    tick(3);
+    link_up[1] = 1'b1;
+    tick(4);
+    rd(16'h1020 + 16'h14, data, hit);
+    check(!data[29], "message in the fall cycle ignored");
+    check(peer_irqs == 2, $sformatf("no interrupt from it, saw %0d", peer_irqs));
+
+    // a reserved message on another port does not set bit 29 on port 1
+    link_up[2] = 1'b1;
+    credit(2, 1'b0);
+    tick(2);
+    rd(16'h1040 + 16'h14, data, hit);
+    check(!data[29], "reserved message alone sets no bit 29");
+    link_up = '0;
+    rsv_seen = '1;
+    tick(4);
+  endtask
+
   task automatic test_reset_in_walk();
     $display("test: reset during a hold");
     wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
@@ -455,6 +533,7 @@ module tb_reconf;
     test_abort(0, 3);
     test_epoch_seen();
     test_port_status();
+    test_peer_bits();
     test_reset_in_walk();
     if (errors == 0) $display("PASS reconf");
     else $display("FAIL reconf: %0d errors", errors);
