@@ -1092,9 +1092,19 @@ it sets at any port. A peer that advertises no reserved VC at all leaves bit 28
 clear, so the controller also keeps, per port, whether a shared credit
 message has arrived since the link came up (from the credit pins, cleared
 while the link is down). Bit 29 reads 1 when one has and no reserved message
-has, and its setting raises bit 8 as well. A peer whose reserved space was
-all full at link up shows bit 29 until its first reserved credit comes back,
-which is the conservative side.
+has for 16 cycles since the first shared message, and its setting raises
+bit 8 as well. The 16 cycles let a peer send its advertisement in any order,
+because the Credit protocol does not fix the order of the messages. A peer
+whose reserved space was all full at link up shows bit 29, and one whose
+reserved space of some mapped VC was full shows bit 28, until a reserved
+credit of that VC comes back. Both are on the conservative side, and software
+confirms with ``PORT_RCF`` after a credit round trip.
+
+``PORT_DS_POOL`` writes are not checked against the map. The register
+describes the next router as it is, and a next router that has dropped a VC
+from its reserved set must be recorded before the map can be moved off that
+VC. Bit 28 and ``IRQ_STATUS`` bit 8 report such a port until its map has
+moved.
 
 Class modes
 ~~~~~~~~~~~
@@ -1134,18 +1144,14 @@ from leaving under the new role. It runs as follows.
    mask (``lnk_live_q``: link up, enabled and not disabled), in which the
    port stays, so packets already routed to it are not routed again and leave
    on it with the routing word they were given.
-3. Settle. The controller waits until the packets of the other colour (see
-   Presence counts) are all gone, which is at once unless an earlier role
-   change was aborted, and for at least ``ROLE_SETTLE`` (8) cycles from the
-   write. It then flips the router's colour. A route decision takes its
-   mask in its first route cycle and the colour with its result two cycles
-   later, so every packet that takes the new colour was routed without the
-   port. The packets that could have been routed to it all carry the old
-   colour.
-4. Drain. The controller waits ``ROLE_SETTLE`` more cycles, which covers the
-   latency of the counts and of the OR tree, and then until the old colour
-   has no packet left in the router: not in an input list, not in the
-   re-route pipeline, not in a tile, not in an output.
+3. Settle. The controller waits ``ROLE_SETTLE`` (12) cycles. The last route
+   decision that could take the port has its first route cycle one cycle
+   after the write, its result two cycles later, and its route notice
+   reaches the port's count (see Route counts) four cycles after that, so by
+   then every packet routed to the port is counted.
+4. Drain. The controller waits until the route count of the port is zero:
+   no packet routed to it waits at an input or in the re-route pipeline, and
+   none is in a tile or in the port's output ahead of its header pick.
 5. Commit. In one edge the controller clears the pending bit and
    ``rvr_ctrl_ports`` writes the new role into ``PORT_CFG``. One edge later
    ``rvr_ctrl_link`` registers the new role and the port's return to the
@@ -1153,23 +1159,24 @@ from leaving under the new role. It runs as follows.
 
 A time-out (``ROLE_TIMEOUT`` cycles from the write) that expires before step
 5 aborts the change. The pending bit is cleared, ``PORT_CFG`` keeps the old
-role, and the port is back in the candidate mask with its old role. A
-colour that was already flipped stays flipped, and the packets of the old
-colour that are still in the router are the reason the next role change
-first waits for the other colour in step 3. Nothing in the operation holds
-a grant or a list, so it stalls no input. Its only cost is that the port
-carries no new packets for the time of the drain.
+role, and the port is back in the candidate mask with its old role. Nothing
+else was changed, so nothing is left over for the next change. When the
+drain ends in the cycle in which the time-out expires, the commit wins.
+Nothing in the operation holds a grant or a list, so it stalls no input. Its
+cost is that the port takes no new packets until its own packets have gone,
+and packets whose only candidate is the port are dropped for that time.
 
-The colour and the counts are shared by the whole router, so the controller
-runs one role change at a time. A second role write that would start a role
-change while one is pending, at the same port or another, is refused with
-SLVERR and status ``BUSY``, and the pending change goes on. A write that
-does not change the role of a usable port (an enable, link enable or slot
-write, a role write to a port that is not usable, a write that makes the
-port disabled) acts at once as before, except that a write to the pending
-port that changes its role field is refused as a second role write. Clearing
-``enable`` of the pending port takes it out of the live mask, so its waiting
-packets are routed again, and the change goes on.
+The controller runs one role change at a time. A second role write that
+would start a role change while one is pending, at the same port or
+another, is refused with SLVERR and status ``BUSY``, and the pending change
+goes on. A write in the cycle of the commit is still refused, because the
+pending state clears on that edge. A write that does not change the role of a
+usable port (an enable, link enable or slot write, a role write to a port that
+is not usable, a write that makes the port disabled) acts at once as before,
+except that a write to the pending port that changes its role field is
+refused as a second role write. Clearing ``enable`` of the pending port takes
+it out of the live mask, so its waiting packets are routed again, which
+moves them out of its count, and the change goes on.
 
 The operations that can meet on this state work out as follows.
 
@@ -1178,68 +1185,64 @@ The operations that can meet on this state work out as follows.
   holds nothing, so they run side by side. The remap's hold is still bounded
   by ``QUIESCE_BOUND``.
 * A link drop during the drain. Packets in the switch toward the port are
-  dropped at the output, which sends their departure notices, so the drain
-  goes on. The port's waiting packets are routed again because it leaves the
-  live mask. The change can commit while the link is down, and the port
+  dropped at the output, and each drop picks the header like a send, so the
+  count falls. The port's waiting packets are routed again because it leaves
+  the live mask. The change can commit while the link is down, and the port
   joins the candidate mask when the link is up again.
-* A reset. Every count, the colour, the pending bit and the roles return to
-  their reset values, and every packet is lost as the reset rule states.
+* A reset. Every count, the pending bit and the roles return to their reset
+  values, and every packet is lost as the reset rule states.
 * A commit while counting. A commit changes the active bank and steps the
-  version, but it does not touch the colour or the colour counts, so it meets
-  a role change only in the version, which steps once per cycle whatever
-  happens in it.
-* Wrap of the counts. A count cannot wrap. A packet of input p is in one of
-  p's own buffer, the row pools of p's lane and the column pools of the
-  outputs that p's tile row feeds, fewer than 8,192 flits in all at radix 64,
-  and a packet takes at least one flit. The counts are 14 bits, and the bound
-  checker asserts that none goes below zero or above that limit.
+  version. A route count keeps its packets under the epoch of their own
+  decision, so it meets a role change only in the version, which steps once
+  per cycle whatever happens in it.
+* Wrap of the counts. A count cannot wrap. Every packet routed to output p
+  is in the buffer of its input, in a row pool of its input's lane or in a
+  column pool of p, and the packets counted at p are fewer than
+  ``RADIX * BUF_FLITS`` plus the pool space, below 2^16 at radix 64. The
+  counts are 16 bits, and the bound checker asserts that none goes below zero
+  or above that limit.
 
 For example, port 6 is local and carries traffic, and software writes
 ``PORT_CFG`` of port 6 with the role global in cycle 0. From cycle 2 no
 header is routed to port 6, and 40 packets already routed to it wait in
-three inputs and the switch. In cycle 9 the colour flips from 0 to 1. The
-40 packets leave on port 6 with the local routing words they were given,
-the last tail in cycle 300. Its departure notice reaches input 3 two cycles
-later, input 3's count of colour 0 falls to zero in the next cycle, and the
-OR tree reports colour 0 empty three cycles after that. The controller
-commits, ``PORT_CFG`` of port 6 reads global, and headers routed from then on
-can take port 6 as a global port.
+three inputs and the switch, so the route count of port 6 reads 40 in cycle
+7. The 40 packets leave on port 6 with the local routing words they were
+given, the last header picked at the output in cycle 300. The count is zero
+in cycle 301, its busy bit one cycle later, and the controller commits in
+cycle 303. ``PORT_CFG`` of port 6 reads global, and headers routed from then
+on can take port 6 as a global port. A terminal output elsewhere that holds
+packets for 100,000 cycles does not delay it.
 
-Presence counts
-~~~~~~~~~~~~~~~
+Route counts
+~~~~~~~~~~~~
 
-The role change and the epoch-present flags both need to know whether any
-packet of some kind is still in the router. Each input keeps four counts of
-its own packets in ``rvr_inport_presence``: one per colour and one per epoch.
-A packet is counted from its route result until it leaves the router or is
-discarded at the input.
+The role change and the epoch-present flags both need to know which packets
+are still in the router. The controller's ``rvr_reconf_count`` keeps, for
+every output p and epoch e, the number of packets that were routed to p with
+bank e and have not yet had their header picked at p. A packet with a drop
+decision is not counted, because it will never use a bank or an output
+again.
 
-* Its route result adds one to the count of the colour the input sees
-  (``rcf_colour_q``, registered once at the input) and one to the count of
-  the epoch in its result's routing word. A result that drops the packet
-  counts as well, because the packet stays in the buffer until its discard.
-* A re-route result keeps the packet's colour. When it routes the packet
-  with the other bank, it moves the packet from one epoch count to the other
-  in the same cycle.
-* A discard at the input subtracts the packet's colour and epoch, both kept
-  in its descriptor (``DESC_COLOUR_BIT`` and the epoch bit of the routing
-  word).
-* A departure notice subtracts the colour and epoch that it carries. The
-  input writes the colour into bit 30 of the header's routing word on the
-  row bus. The output keeps bits 30 and 14 of every header it grants for the
-  packet's VC and sends them with the packet's departure notice, and it
-  sends bit 30 as zero on the link. ``rvr_reconf_tally`` counts the notices
-  per input and per colour and epoch in two registered stages, like the
-  departure network, so any number of notices can meet on one input.
+Each input sends up to three route notices per cycle, registered one cycle
+after the event: an add (a route result that forwards the packet, with its
+port and epoch), a subtract for a re-route result (the old port and epoch,
+taken from the descriptor), and a subtract for a discard at the input of a
+packet whose decision was a forward. A re-route result whose new decision
+is a drop sends only the subtract. The count network adds the notices per
+output and epoch in two registered stages, like the departure network: the
+first stage counts the notices of each tile row of inputs, and the second
+adds the rows. Each output reports every header that it picks, sent or
+dropped for a link that is down, with the header's epoch bit
+(``out_hdr_pick_q``, ``out_hdr_epoch_q``). The header is in the pick
+register at that moment, so the epoch is the picked packet's own and no copy
+is kept.
 
-Each input registers four busy bits (count not zero), and the controller ORs
-them over the router in a tree of two registered stages of up to eight inputs
-each. The tree's output is therefore three edges behind the counts. A packet
-that keeps its old colour through a re-route only delays a drain, and so does
-the count's lag, because a count that is late to fall only makes the drain
-end later. A count that is late to rise would be a fault, and it cannot
-happen for the colour, because a packet routed before the flip has its
-result, and so its count, before the flip.
+A count is updated three edges after its add notice and one edge after the
+output's pick report. The earliest header pick of a packet comes seven cycles
+after its route result, so no count ever goes below zero. Each output has a
+registered busy bit (its two counts are not both zero) for the role drain,
+and the controller ORs the epoch counts over the outputs in two registered
+stages of up to eight outputs for ``EPOCH_PRESENT``.
 
 Epoch-seen and epoch-present flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1249,16 +1252,25 @@ by every header of that epoch that an input sends into the switch, after any
 re-stamp. Software clears flags by writing 1. A header and a clearing write
 in the same cycle leave the flag set.
 
-Beside them, ``EPOCH_PRESENT`` bit e is the OR tree of the epoch e counts.
-It reads 1 while any packet routed with bank e is in the router, from its
-route result until it has left or been discarded, and it is not sticky. The
-bank reuse rule becomes: after a fabric-wide commit, software clears the
-flags of the old epoch on every router, waits longer than the longest link
-delay, and opens the old bank again only when on every router the seen flag
-is still clear and the present flag reads 0. A packet of the old epoch that
-waits in a neighbour for a long time keeps that neighbour's present flag set,
-so it is no longer missed. The hardware does not refuse the open, because
-only the fabric-wide view decides.
+Beside them, ``EPOCH_PRESENT`` bit e reads 1 while any route count of epoch
+e is not zero. It is not sticky. A packet routed with bank e keeps the bit
+set from its route result until its header has left the router or been
+dropped, or it has been discarded or routed again with the other bank. A
+packet of the old epoch that waits in a neighbour for a long time keeps that
+neighbour's present flag set, so it is no longer missed.
+
+Software reads the flags one router at a time, so a packet can move from a
+router not yet read to one already read between the reads. The bank reuse
+rule therefore takes two passes. After a fabric-wide commit, software clears
+the seen flags of the old epoch on every router and waits longer than the
+longest link delay. It then reads both flags on every router, waits longer
+than the longest link delay plus 16 cycles after its last read, and reads
+both flags on every router again. It opens the old bank only when every read
+of both passes shows the seen flag clear and the present flag at 0. A packet
+that slips past the first pass is on a cable during it, and by the second
+pass it has reached a router where it either is still present or has set
+the sticky seen flag. The hardware does not refuse the open, because only
+the fabric-wide view decides.
 
 Class 0 across link sessions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1273,31 +1285,47 @@ VC at once.
 
 ``rvr_inport_order`` keeps two counts per input over all VCs, modulo 2^14:
 the class 0 headers accepted, and the class 0 packets gone (departure notices
-and discards at the input). At every rising ``rvr_link_up`` the input stores
-the accepted count as the session target. A class 0 header accepted while
-the gone count is behind the session target is marked, and its descriptor
-keeps the target (``DESC_SESSION_BIT`` and ``DESC_SESSION_LSB``). A marked
-head does not enter the switch, and is not discarded either, until the gone
-count has reached its target, compared as a signed difference. The head
-keeps the opened state in its registers, as the remap fence does, so a long
-wait afterwards cannot wrap the compare. Packets of classes 1 to 3 are not
-held.
+and discards at the input). At every rising ``rvr_link_up`` at which the
+gone count is behind the accepted count, the input opens a session: it
+pushes the accepted count as the session's target onto a queue of
+``SESSIONS`` (4) entries and gives the session the next number of a 3-bit
+count. Every cycle the oldest entry is compared with the gone count, as a
+signed difference, and when the gone count has reached it the entry is
+popped and a second 3-bit count of opened sessions steps. Targets only grow,
+so sessions open in order, and because the compare runs every cycle on the
+live counts, the gone count can never run far past a target unseen.
+
+A class 0 header accepted while any session is pending is marked with the
+number of the newest one (``DESC_SESSION_BIT`` and ``DESC_SESSION_LSB``). A
+marked head is held while its number is among the pending ones, which are
+the numbers after the opened count up to the newest. A held head does not
+enter the switch and is not discarded either. Once free, the head clears its
+mark, as the remap fence does. A marked packet behind the head keeps only its
+number, so nothing of it can wrap while it waits. A number that has gone
+round the 3-bit count can only alias a session that is pending now, which
+delays the packet until that session opens and never holds it for good.
+Packets of classes 1 to 3 are not held.
 
 The rule is exact because nothing newer can count as gone early. A packet
-accepted after the link came up is either marked, and then neither leaves nor
-is discarded before the target is reached, or it was accepted when the gone
-count had already reached the target. The same holds over several sessions,
-because every marked packet keeps its own target. Present class 0 packets of
-one input stay below 8,192 (see Presence counts), so the 14-bit compare
-cannot wrap. A session in which nothing was held marks nothing and costs
-nothing.
+accepted after the link came up is either marked, and then neither leaves
+nor is discarded before its session opens, or it was accepted with no
+session pending. A rise that finds all four entries in use opens no new
+session, and the new session's packets are marked with the newest pending
+number, so they wait for everything older than the previous session but not
+for the previous session itself. It takes five link rises within one drain of
+the held packets. The bound checker asserts that the queue never holds more
+than four entries and that a full queue takes no push. A session in which
+nothing was held marks nothing and costs nothing.
 
 For example, input 4 holds five class 0 packets on VC 0 when its link drops,
 with 120 class 0 headers accepted and 115 gone. The next router was reset,
-so when the link comes up the session target is 120, and its level 0 now
-comes on VC 0 again or on any other VC. Every class 0 header of the new
-session waits at the head of its list until the gone count is 120, which is
-when the last of the five has left.
+so when the link comes up input 4 pushes target 120 as session 1, and its
+level 0 now comes on VC 0 again or on any other VC. Every class 0 header of
+the new session is marked with session 1 and waits at the head of its list
+until the gone count is 120, which is when the last of the five has left.
+The all-VC hold adds no channel-dependency cycle, because the wait chain of an
+older class 0 packet runs upward in the channel order on its minimal path
+and never returns to the holding input.
 
 The rule also covers a reset of this router and a map written with link
 enable clear. In both cases our link goes down, so the next router's input
@@ -1377,14 +1405,14 @@ Controller interfaces
      - out
      - 1, PORT_BITS, 2
      - role commit into ``PORT_CFG``
-   * - ``rcf_colour_q``
-     - out
-     - 1
-     - colour of new route results
-   * - ``inp_busy_q``
+   * - ``inp_rn_add_*``, ``inp_rn_sub_*``, ``inp_rn_dis_*``
      - in
-     - [RADIX] of 4
-     - an input's colour 0, colour 1, epoch 0 and epoch 1 counts are not zero
+     - [RADIX] of valid, PORT_BITS, epoch
+     - route notices of every input (add, re-route subtract, discard subtract)
+   * - ``out_hdr_pick_q``, ``out_hdr_epoch_q``
+     - in
+     - RADIX each
+     - header picked at an output, sent or dropped, and its epoch bit
    * - ``rvr_out_crd_valid``, ``rvr_out_crd_pool``, ``rvr_link_up``
      - in
      - RADIX each
@@ -1433,10 +1461,10 @@ and a role change run side by side.
      - wait for an accepted role write
      - ``R_SETTLE``
    * - ``R_SETTLE``
-     - count ``ROLE_SETTLE`` cycles, wait for the other colour to be empty
-     - ``R_DRAIN`` with the colour flipped
+     - count ``ROLE_SETTLE`` cycles
+     - ``R_DRAIN``
    * - ``R_DRAIN``
-     - count ``ROLE_SETTLE`` cycles, then wait for the old colour to be empty
+     - wait for the port's busy bit to be clear
      - ``R_IDLE`` with the commit
    * - any but ``R_IDLE``
      - count the time-out from the write

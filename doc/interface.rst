@@ -663,23 +663,29 @@ every older class 0 packet of its VC that is still in the switch carries the
 same tag. A class 0 packet whose output became unusable while it waited is
 routed again in its place in the queue. Classes 1 to 3 carry no order.
 
-The order is also kept across link sessions. At every rise of
-``rvr_link_up`` of port p, input p notes as its session target the number of
-class 0 headers that it has accepted so far on all VCs together (a header
-dropped for overflow, or a stray or bad-length one, is not counted). A class
-0 packet of input p is gone when it has left through an output, been dropped
-at an output, or been dropped at the input. A class 0 header that input p
-accepts while fewer class 0 packets of p than the session target are gone is
-held. It does not enter the switch, and is not dropped at the input either,
-before the number of gone class 0 packets of p has reached the target
-noted before its arrival, compared modulo 2^14 as a signed difference. Once
-a held packet has been let go it stays free. This holds whatever VC map the
-router at the other end came back with, so it covers a reset of that router
-and a map written there with link enable clear. For example, if input 4 has
-accepted 120 class 0 headers, 115 of them are gone and its link goes down and
-up, the class 0 packets of the new session on every VC wait until 120 are
-gone. A session that starts with every earlier class 0 packet gone holds
-nothing.
+The order is also kept across link sessions. A class 0 packet of input p is
+gone when it has left through an output, been dropped at an output, or been
+dropped at the input. At every rise of ``rvr_link_up`` of port p at which
+some class 0 packet accepted by input p is not yet gone, the input opens a
+session, whose target is the number of class 0 headers that it has accepted
+so far on all VCs together (a header dropped for overflow, or a stray or
+bad-length one, is not counted). The session is pending until that many
+class 0 packets of p are gone. A class 0 header that input p accepts while a
+session is pending belongs to the newest pending session and is held: it
+does not enter the switch, and is not dropped at the input either, before
+that session is no longer pending. Sessions stop pending in the order they
+were opened. Once a held packet has been let go it stays free. This holds
+whatever VC map the router at the other end came back with, so it covers a
+reset of that router and a map written there with link enable clear. For
+example, if input 4 has accepted 120 class 0 headers, 115 of them are gone
+and its link goes down and up, the class 0 packets of the new session on
+every VC wait until 120 are gone. A rise with every earlier class 0 packet
+gone opens no session and holds nothing.
+
+At most four sessions of one input are pending at a time. A rise that finds
+four pending opens none, and the packets that follow belong to the newest
+pending session. They then wait for every packet older than that session,
+but not for the packets of that session itself.
 
 Reset
 -----
@@ -994,7 +1000,11 @@ The reset value of ``PORT_DS_POOL`` describes a neighbour of the product
 build (512-flit buffer, every VC reserved), whatever this router's own
 ``BUF_FLITS``. Software that connects a port to a different input writes the
 neighbour's values before it sets ``link_en``. A wrong shared size never
-ends a remap fence early. It keeps the fence set.
+ends a remap fence early. It keeps the fence set. A ``PORT_DS_POOL`` write is
+not checked against the map, so for a neighbour that reserves fewer VCs
+software writes the map first and then the pool. Until the map has moved
+off a VC that the neighbour does not reserve, ``PORT_RCF`` bit 28 reports
+it after link up.
 
 .. list-table:: Per-port statistics, at 0x4000 + 0x100*p for port p below RADIX
    :header-rows: 1
@@ -1112,10 +1122,14 @@ and a remap that moves entry 7 to an advertised VC of its level is accepted
 and clears the bit. Traffic on the VC goes on using shared credits.
 
 ``PORT_RCF`` bit 29 reads 1 while the link is up, a shared credit message
-has arrived on the port since the link came up, and no reserved credit
-message has. It flags a next router that reserves no VC at all, which bit 28
-cannot see. A next router whose reserved space was all full at link up also
-shows it until its first reserved credit comes back. ``IRQ_STATUS`` bit 8 is
+has arrived on the port since the link came up at least 16 cycles ago, and no
+reserved credit message has arrived since the link came up. It flags a next
+router that reserves no VC at all, which bit 28 cannot see. The 16 cycles
+let the next router send its advertisement in any order. A next router whose
+reserved space was all full at link up also shows bit 29, and one whose
+reserved space of a mapped VC was full shows bit 28, until a reserved credit
+of that VC comes back, so software confirms either bit with ``PORT_RCF``
+after a credit round trip. ``IRQ_STATUS`` bit 8 is
 set no later than 3 cycles after bit 28 or bit 29 of any port changes from 0
 to 1. The two bits themselves are live and are not cleared by software.
 
@@ -1154,20 +1168,26 @@ Epoch-seen flags
 into the switch, after any re-stamp, and stays set until software writes 1
 to it.
 
-``EPOCH_PRESENT`` bit e reads 1 while a packet routed with bank e is in the
-router, and is not sticky. A packet counts from its route decision until it
-has left through an output, been dropped at an output, or been dropped at
-the input, and a packet routed again counts under the bank of its latest
-decision. A dropped decision (containment) counts too, until the packet is
-discarded. The bit reads 1 no later than 8 cycles after the header of such a
-packet is on ``rvr_in_flit_*``, stays 1 at least until its tail has been on
-``rvr_out_flit_*`` or it has been dropped, and reads 0 no later than 16
-cycles after the last such packet has gone.
+``EPOCH_PRESENT`` bit e reads 1 while a packet that a route decision with
+bank e sent toward an output is in the router, and is not sticky. A packet
+counts from that decision until its header has been on ``rvr_out_flit_*``,
+or has been dropped at the output because the link was down, or until the
+packet has been dropped at the input or routed again. A packet routed again
+counts under the bank of its new decision. A packet whose decision dropped
+it (containment) does not count. The bit reads 1 no later than 12 cycles
+after the header of such a packet is on ``rvr_in_flit_*``, stays 1 at least
+until the header is on ``rvr_out_flit_*``, and reads 0 no later than 8 cycles
+after the last such header has gone.
 
-Before reopening bank e after a fabric-wide commit, software clears
-``EPOCH_SEEN`` bit e on every router, waits longer than the longest link
-delay, and opens the bank only if on every router bit e of ``EPOCH_SEEN`` is
-still clear and bit e of ``EPOCH_PRESENT`` reads 0. The router does not
+Software reads the routers one at a time, so bank e is reopened after two
+passes. After a fabric-wide commit, software clears ``EPOCH_SEEN`` bit e on
+every router and waits longer than the longest link delay. It then reads
+``EPOCH_SEEN`` and ``EPOCH_PRESENT`` on every router, waits longer than the
+longest link delay plus 16 cycles after its last read, and reads both on
+every router again. It opens bank e only when in both passes every router
+showed bit e of ``EPOCH_SEEN`` clear and bit e of ``EPOCH_PRESENT`` at 0. A
+packet that moves between two routers during the first pass is present in,
+or has set the seen flag of, a router by the second. The router does not
 enforce this.
 
 .. list-table:: Reconfiguration registers
@@ -1287,25 +1307,30 @@ the role field keeps reading the old role. The router then works as follows.
   ``PORT_STATUS`` bit 1 reads 0 and bit 3 reads 1.
 * Packets already routed to the port are not routed again. They leave on it
   with the routing word they were given under the old role.
-* The new role is put in force once no packet whose header arrived before
-  the write is left in the router: none waits at an input, is being routed
-  again, or is in the switch or an output. This is at least 16 cycles after
-  the write, and usually a few cycles after the last such packet has left.
-  In one cycle ``PORT_CFG`` then reads the new role, ``PORT_STATUS`` bits 1
-  and 3 return to usable and not pending, ``ROLE_STATUS`` reads ``DONE`` with
-  the port and role, and ``IRQ_STATUS`` bit 6 is set. Headers whose first
-  route cycle is after that cycle see the port with its new role.
+* The new role is put in force once no packet that was routed to the port
+  before it left the candidate sets is left in the router ahead of its header
+  leaving on the port. Every such packet has had its header sent on the port
+  (or dropped there because the link is down), or has been routed again or
+  dropped at its input. Packets routed to other ports do not delay it. This
+  is at least 14 cycles after the write, and otherwise no more than 8 cycles
+  after the last such header has been on ``rvr_out_flit_*`` of the port. In
+  one cycle ``PORT_CFG`` then reads the new role, ``PORT_STATUS`` bits 1 and
+  3 return to usable and not pending, ``ROLE_STATUS`` reads ``DONE``, and
+  ``IRQ_STATUS`` bit 6 is set. Headers whose first route cycle is after that
+  cycle see the port with its new role.
 * If the change has not been put in force ``ROLE_TIMEOUT`` cycles after the
   write, it is aborted. The port keeps its old role and returns to the
-  candidate sets, ``ROLE_STATUS`` reads ``ABORT`` with the port, and
-  ``IRQ_STATUS`` bit 7 is set.
+  candidate sets, ``ROLE_STATUS`` reads ``ABORT``, and ``IRQ_STATUS`` bit 7
+  is set. When the change is put in force in the cycle in which the time-out
+  expires, it is put in force and is not aborted.
 
 The change stalls no input and holds no grant. ``ROUTE_VERSION`` steps when
 the port leaves the candidate sets and again when it returns, so class 0
-order is kept across the change. After an abort, the next role change also
-waits for every packet whose header arrived before the aborted write, so it
-can take longer than the first. ``ROLE_STATUS`` reads busy from the cycle
-after the write until its status is written.
+order is kept across the change. A packet whose only candidate is the port
+is dropped with ``DROP_DISABLED`` for as long as the change lasts. An
+accepted write loads the port and role fields of ``ROLE_STATUS`` and sets
+busy, and the code keeps its old value until the change ends, when it is
+written with busy clear.
 
 .. list-table:: ``ROLE_STATUS`` codes
    :header-rows: 1
@@ -1330,8 +1355,9 @@ after the write until its status is written.
 One role change runs at a time. While one is pending, a ``PORT_CFG`` write
 that would start another one, at any port, and a write to the pending port
 that changes its role field (to disabled included) are refused with SLVERR
-and change nothing. ``ROLE_STATUS`` then reads ``BUSY`` with the port of the
-refused write, and busy still reads 1. A write to the pending port that
+and change nothing, also in the cycle in which the pending change is put in
+force or aborted. ``ROLE_STATUS`` then reads ``BUSY`` in its code field, and
+busy, port and role still describe the pending change. A write to the pending port that
 changes only other fields acts at once. For example, clearing ``enable``
 takes the port out of the usable set, so its waiting packets are routed
 again, and the role change goes on and commits as usual. A write that makes
@@ -1623,6 +1649,10 @@ Requests that meet
      - ignored like any message in that cycle; no ``CRD_EXCESS``
    * - ``PORT_DS_POOL`` write against a credit message of that port
      - cannot meet while the link is enabled, because the write is refused
+   * - end of the drain in the cycle in which ``ROLE_TIMEOUT`` expires
+     - the change is put in force with ``DONE``
+   * - ``PORT_CFG`` write that would start a role change in the cycle in which the pending one ends
+     - refused with SLVERR, code ``BUSY``
    * - role change and a remap of the same port
      - both go ahead; the remap's hold and the role change share no state
    * - second role change while one is pending
