@@ -358,22 +358,24 @@ Role changes
 While a role change is pending, the model counts the port as switched off
 and out of the candidate sets, so a packet whose only candidate it is is
 expected as ``DROP_DISABLED``. The model keeps a log of every role change:
-the cycle of the write's response, the window in which it ended, and the
-old and new roles. Two checks use it at every exit.
+the cycle of the write's response, the window in which it ended, the old
+and new roles, and the last header that left on the port from a packet
+routed before the write. Three checks use it.
 
-* A packet whose header went in more than 8 cycles before the write of a
-  change that ended with ``DONE`` must have left by the end of that window,
-  whatever its output, because the new role comes into force only once no
-  such packet is left in the router.
 * On a port with a logged change, the phase, local flag and hop count of
-  the routing word must be those of a role that the port had, while it was
-  in the candidate sets, at some time between the packet's first route cycle
-  and its header leaving. The port has its first role up to the first write
-  and after each change the role that the change left in force, from the
-  start of its end window to the next write.
-
-A packet that was re-routed can only be placed in that window as a whole,
-so the second check accepts its decision anywhere in it.
+  every exit's routing word must be those of a role that the port had, while
+  it was in the candidate sets, at some time between the packet's first
+  route cycle and its header leaving. The port has its first role up to the
+  first write and after each change the role that the change left in force,
+  from the start of its end window to the next write. A packet that was
+  re-routed can only be placed in that window as a whole, so its decision
+  is accepted anywhere in it.
+* A packet routed to the port before the write of a change that ended with
+  ``DONE``, and carrying the old role's routing word, must have its header
+  out before the end of the window.
+* A change that ends with ``DONE`` must not be seen pending later than 8
+  cycles after the last such header left (one cycle is allowed for sampling
+  the pins), or 14 cycles after the write when that is later.
 
 Bound checker
 -------------
@@ -573,10 +575,10 @@ legal.
      - review case C15: class 1 packets decided in Valiant mode wait toward a global and a local port whose credits are held, then class 1 goes back to deterministic and the global port is switched off, so the packets waiting for it are routed again under the new mode. ``NONMIN`` must be at least the number of packets that left non-minimal and may exceed it by at most the ``REROUTE`` count, because a re-route reports no ``NONMIN``; every exit is checked by the scoreboard
      - class-mode change before a re-route
    * - ``role_change_load``
-     - the Role change under traffic section at 0.8 offered load: a local port changes to global and back through two role changes, then a terminal port becomes disabled and terminal again, 300 cycles apart. At each role change ``ROLE_STATUS`` must read busy, ``PORT_CFG`` the old role and ``PORT_STATUS`` not usable and pending, a role write to a global port in the meantime must be refused with SLVERR and leave ``ROLE_STATUS`` at ``BUSY`` with that port, and at the end ``ROLE_STATUS`` must read ``DONE`` with the port and role, ``PORT_CFG`` the new role, ``IRQ_STATUS`` bit 6 set and ``ROUTE_VERSION`` the model's. Every exit is checked against the role log (see Role changes), every packet not delivered must be counted as ``DROP_DISABLED``, no other drop is allowed and no input may stall over 256 cycles
+     - the Role change under traffic section at 0.8 offered load: a local port changes to global and back through two role changes, then a terminal port becomes disabled and terminal again, 300 cycles apart. At each role change ``ROLE_STATUS`` must read busy, ``PORT_CFG`` the old role and ``PORT_STATUS`` not usable and pending, a role write to a global port in the meantime must be refused with SLVERR, leave that port's ``PORT_CFG`` unchanged and set the code of ``ROLE_STATUS`` to ``BUSY`` with busy, port and role still those of the pending change, and at the end ``ROLE_STATUS`` must read ``DONE`` with the port and role, ``PORT_CFG`` the new role, ``IRQ_STATUS`` bit 6 set and ``ROUTE_VERSION`` the model's. Every exit is checked against the role log (see Role changes), every packet not delivered must be counted as ``DROP_DISABLED``, no other drop is allowed and no input may stall over 256 cycles
      - role change under load, second role change refused, switched-off role and back
    * - ``epoch_present``
-     - ``EPOCH_PRESENT`` reads 0 when idle, shows the active bank 8 cycles after a 9-flit header and 0 16 cycles after its tail. A class 1 packet is then held toward a terminal port whose credits are held, the bank is made standby by a commit and ``EPOCH_SEEN`` cleared, and for 2,000 cycles the bit of the packet's bank must stay set while ``EPOCH_SEEN`` stays clear. In round 0 the credits come back and the bit must read 0 16 cycles after the tail; in round 1 the output link goes down for 400 cycles and the bit must clear while the link is down
+     - ``EPOCH_PRESENT`` reads 0 when idle. A class 1 packet is held toward a terminal port whose credits are held, the bank is made standby by a commit and ``EPOCH_SEEN`` cleared, and for 2,000 cycles the bit of the packet's bank must stay set while ``EPOCH_SEEN`` stays clear. A packet of the new active bank is then sent behind it, and both bits must read 1 12 cycles after its header went in. In round 0 the credits come back and the bits must read 0 8 cycles after the last of the two headers left; in round 1 the output link goes down for 400 cycles and the bits must clear while the link is down
      - presence of a held packet of a standby bank, cleared by its exit and by a link-down drop
    * - ``c0_session``
      - class 0 across link sessions: a terminal input sends class 0 on VC 0 toward a port whose credits are held until it holds two whole packets, then its link drops for 40 cycles. In the new session it sends class 0 on VC 6 to the same port and on VC 7 to a free port, and class 1 to the free port: the class 1 packet must leave within 1,500 cycles and no class 0 packet of the session may. A third session sends class 0 on VC 9 to the free port while the second is held. Once the credits come back, every packet of a session must leave after every packet of the earlier one. Then the router is reset while it holds class 0 packets, and after the bring-up four class 0 packets must each leave within 400 cycles

@@ -22,8 +22,12 @@ package rvr_tb_pkg;
   localparam integer HINT_LOG = 32;
   localparam integer OCC_TRACE = 20;
 
-  // cycles between a register write's handshake and its response, at most
-  localparam integer ROLE_WRITE_MARGIN = 8;
+  // A role change ends no later than this many cycles after the last header
+  // routed to the port under the old role has left, and no earlier than
+  // ROLE_MIN_CYCLES after its write. One cycle is added for the sampling of
+  // the pins.
+  localparam integer ROLE_AFTER_HEAD = 8 + 1;
+  localparam integer ROLE_MIN_CYCLES = 14;
 
   // event codes that have a total register, 1 up to EVT_TOTALS - 1
   localparam integer EVT_TOTALS = 16;
@@ -265,6 +269,8 @@ package rvr_tb_pkg;
     longint unsigned end_hi;
     bit ended;
     bit aborted;
+    bit old_seen;
+    longint unsigned last_old_head;
   } role_change_t;
 
   // XOR of the ten 2-bit slices of the destination
@@ -427,7 +433,7 @@ package rvr_tb_pkg;
 
     // the write of the new role was answered: the port leaves the candidate sets
     function void role_change_start(int p, int new_role);
-      role_log.push_back('{p, role[p], new_role, cycle, 0, 0, 0, 0});
+      role_log.push_back('{p, role[p], new_role, cycle, 0, 0, 0, 0, 0, 0});
       role_pend[p] = 1;
       role_busy_port = p;
       mask_changed();
@@ -438,6 +444,17 @@ package rvr_tb_pkg;
     // abort) is in force and the port rejoins the candidate sets
     function void role_change_end(bit aborted, longint unsigned end_lo, longint unsigned end_hi);
       int p = role_log[$].port;
+      longint unsigned bound = role_log[$].write_cycle + ROLE_MIN_CYCLES;
+      if (role_log[$].old_seen && role_log[$].last_old_head + ROLE_AFTER_HEAD > bound)
+        bound = role_log[$].last_old_head + ROLE_AFTER_HEAD;
+      if (!aborted && end_lo > bound)
+        tb_error($sformatf(
+                 "role change of port %0d written at %0d still pending at %0d, the last header routed to it under the old role left at %0d",
+                 p,
+                 role_log[$].write_cycle,
+                 end_lo,
+                 role_log[$].last_old_head
+                 ));
       role_log[$].ended = 1;
       role_log[$].aborted = aborted;
       role_log[$].end_lo = end_lo;
@@ -1186,6 +1203,7 @@ package rvr_tb_pkg;
       end
       p.head_seen = 1;
       p.head_out_cycle = when;
+      role_head(p, port, when);
       if (model.hint_send && model.role[port] == ROLE_LOCAL) begin
         bit [31:0] rw = hdr_rw(h);
         int s = rw[RW_HINT_SLOT_LSB+:RW_HINT_SLOT_BITS];
@@ -1472,25 +1490,11 @@ package rvr_tb_pkg;
       live.delete(p.id);
     endfunction
 
-    // A role change comes into force only once no packet whose header arrived
-    // before its write is left in the router, and a port carries the routing
-    // word of the role it had when the packet was routed to it.
+    // A port carries the routing word of the role it had when the packet was
+    // routed to it, and a packet routed to it before a role change has its
+    // header out before the new role comes into force.
     function void role_checks(rvr_packet p, int port, bit [31:0] rw);
       bit fits = 0;
-      foreach (model.role_log[i]) begin
-        role_change_t r = model.role_log[i];
-        if (r.ended && !r.aborted && p.inject_cycle + ROLE_WRITE_MARGIN < r.write_cycle &&
-            cycle > r.end_hi)
-          tb_error($sformatf(
-                   "packet %0d, header in at %0d, left at %0d after the role change of port %0d (written at %0d) was seen in force at %0d",
-                   p.id,
-                   p.inject_cycle,
-                   cycle,
-                   r.port,
-                   r.write_cycle,
-                   r.end_hi
-                   ));
-      end
       if (!model.role_changed(port)) return;
       for (int r = ROLE_TERMINAL; r <= ROLE_GLOBAL; r++)
       if (model.role_fits_rw(p.flit[0], port, r, rw) &&
@@ -1505,6 +1509,33 @@ package rvr_tb_pkg;
                  port,
                  rw
                  ));
+      foreach (model.role_log[i]) begin
+        role_change_t r = model.role_log[i];
+        if (r.port != port || !r.ended || r.aborted || p.inject_cycle + 1 > r.write_cycle) continue;
+        if (model.role_fits_rw(p.flit[0], port, r.old_role, rw) &&
+            !model.role_fits_rw(p.flit[0], port, r.new_role, rw) && p.head_out_cycle > r.end_hi)
+          tb_error($sformatf(
+                   "packet %0d, routed to port %0d as role %0d before the role change written at %0d, has its header out at %0d after the new role was seen in force at %0d",
+                   p.id,
+                   port,
+                   r.old_role,
+                   r.write_cycle,
+                   p.head_out_cycle,
+                   r.end_hi
+                   ));
+      end
+    endfunction
+
+    // header out on a port with a role change pending
+    function void role_head(rvr_packet p, int port, longint unsigned when);
+      int i;
+      if (model.role_log.size() == 0) return;
+      i = model.role_log.size() - 1;
+      if (model.role_log[i].port != port || model.role_log[i].ended ||
+          p.inject_cycle + 1 > model.role_log[i].write_cycle)
+        return;
+      model.role_log[i].old_seen = 1;
+      if (when > model.role_log[i].last_old_head) model.role_log[i].last_old_head = when;
     endfunction
 
     // events that a packet causes whatever its fate

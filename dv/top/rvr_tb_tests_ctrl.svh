@@ -109,9 +109,9 @@ end
 
 // Each line is the registered OR of its enabled status bits. Checked while
 // nothing can set a status bit, two cycles after the status read.
-localparam [IRQ_BITS-1:0] LINE_ERROR = 6'b100011;
-localparam [IRQ_BITS-1:0] LINE_LINK = 6'b000100;
-localparam [IRQ_BITS-1:0] LINE_RECONFIG = 6'b011000;
+localparam [IRQ_BITS-1:0] LINE_ERROR = 9'b000_100011;
+localparam [IRQ_BITS-1:0] LINE_LINK = 9'b100_000100;
+localparam [IRQ_BITS-1:0] LINE_RECONFIG = 9'b011_011000;
 logic [31:0] irq_enable_shadow;
 
 task automatic set_irq_enable(logic [31:0] value);
@@ -574,7 +574,7 @@ task automatic walk_fields();
   step_rd(REG_CLASS_BIAS, '1, '1, AXI_RESP_OKAY, "CLASS_BIAS width");
   step_wr(REG_CLASS_BIAS, 0);
   step_wr(REG_IRQ_ENABLE, '1);
-  step_rd(REG_IRQ_ENABLE, 32'h3F, '1, AXI_RESP_OKAY, "IRQ_ENABLE width");
+  step_rd(REG_IRQ_ENABLE, 32'h1FF, '1, AXI_RESP_OKAY, "IRQ_ENABLE width");
   step_wr(REG_IRQ_ENABLE, 0);
   step_wr(REG_TBL_ADDR, '1);
   step_rd(REG_TBL_ADDR, 32'h0013_03FF, '1, AXI_RESP_OKAY, "TBL_ADDR width");
@@ -2348,8 +2348,8 @@ localparam integer RCF_PEER_MISS_BIT = 28;
 localparam integer RCF_PEER_NONE_BIT = 29;
 localparam integer ROLE_CODE_DONE = 1;
 localparam integer ROLE_CODE_BUSY = 3;
-localparam integer PRESENT_RISE = 8;
-localparam integer PRESENT_FALL = 16;
+localparam integer PRESENT_RISE = 12;
+localparam integer PRESENT_FALL = 8;
 
 function automatic logic [31:0] role_status_word(int p, int role, int code, bit busy);
   return (32'(role) << 16) | (32'(p) << 8) | (32'(code) << 4) | 32'(busy);
@@ -2371,9 +2371,9 @@ task automatic role_step(int p, int role, int probe);
     int probe_role = model.role[probe] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL;
     ut.port_cfg(probe, probe_role, 1, 1, model.slot[probe], 1);
     ut.rd(ADDR_ROLE_STATUS, data);
-    if (!data[0] || data[7:4] != 4'(ROLE_CODE_BUSY) || data[13:8] != 6'(probe))
-      tb_error($sformatf("role_change: ROLE_STATUS %h after a refused role write at port %0d", data,
-                         probe));
+    if (data != role_status_word(p, role, ROLE_CODE_BUSY, 1))
+      tb_error($sformatf("role_change: ROLE_STATUS %h after a refused role write at port %0d, %h expected",
+                         data, probe, role_status_word(p, role, ROLE_CODE_BUSY, 1)));
     ut.rd(ut.port_reg(probe, PREG_CFG), cfg);
     if (int'(cfg[1:0]) != model.role[probe])
       tb_error($sformatf("role_change: refused write changed PORT_CFG of port %0d to %h", probe, cfg));
@@ -2487,14 +2487,15 @@ task automatic hold_one(int src, int x, output rvr_packet stuck);
   end
 endtask
 
-// A packet routed with bank e keeps EPOCH_PRESENT bit e set while it is in
-// the router, also after a commit has made e the standby bank and EPOCH_SEEN
-// has been cleared. The bit clears once the packet has left (round 0) or has
-// been dropped because its output link went down (round 1).
+// A packet routed with bank e keeps EPOCH_PRESENT bit e set while its header
+// waits in the router, also after a commit has made e the standby bank and
+// EPOCH_SEEN has been cleared. A packet of the new bank sets its own bit
+// within 12 cycles of its header. The bits clear 8 cycles after the headers
+// have left (round 0), or once the output link has gone down and the held
+// packets are dropped (round 1).
 task automatic test_epoch_present();
   int src = term_ports[0];
   int x = term_ports[term_ports.size()-1];
-  int y = local_ports[0];
   rvr_packet p;
   rvr_packet stuck;
   logic [31:0] data;
@@ -2504,17 +2505,6 @@ task automatic test_epoch_present();
   wait_idle();
   repeat (PRESENT_FALL) @(posedge clk);
   present_expect(0, "idle");
-
-  // rise: a 9-flit packet to a free output, read 8 cycles after its header
-  p = gen_packet(src, y, MAX_PKT, 1);
-  port_ctl(src).send(p);
-  for (int i = 0; i < 2000 && !p.injected; i++) @(posedge clk);
-  while (cycle < p.inject_cycle + PRESENT_RISE) @(posedge clk);
-  present_expect(32'h1 << model.active_bank, "8 cycles after a header");
-  wait_delivered(p, 2000);
-  gone = cycle;
-  while (cycle < gone + PRESENT_FALL) @(posedge clk);
-  present_expect(0, "16 cycles after the tail");
 
   for (int round = 0; round < 2; round++) begin
     bank = model.active_bank;
@@ -2535,18 +2525,28 @@ task automatic test_epoch_present();
     if (data[bank])
       tb_error($sformatf("epoch_present: EPOCH_SEEN %h, no header of epoch %0d sent since the clear",
                          data, bank));
-    if (stuck.delivered) tb_error($sformatf("epoch_present: packet %0d left with credits held", stuck.id));
+
+    // a packet of the new active bank behind it
+    p = gen_packet(src, x, MAX_PKT, 1);
+    port_ctl(src).send(p);
+    for (int i = 0; i < 2000 && !p.injected; i++) @(posedge clk);
+    while (cycle < p.inject_cycle + PRESENT_RISE) @(posedge clk);
+    present_expect(32'h3, "12 cycles after a header of the new bank");
+    if (stuck.delivered || p.delivered)
+      tb_error($sformatf("epoch_present: packet %0d or %0d left with credits held", stuck.id, p.id));
 
     if (round == 0) begin
       hold_credits(x, 0);
-      wait_delivered(stuck, 4000);
-      gone = cycle;
-      if (!stuck.delivered)
-        tb_error($sformatf("epoch_present: packet %0d not delivered", stuck.id));
-      while (cycle < gone + PRESENT_FALL) @(posedge clk);
-      present_expect(0, "16 cycles after the held packet left");
+      wait_delivered(p, 4000);
+      if (!stuck.delivered || !p.delivered)
+        tb_error($sformatf("epoch_present: packets %0d and %0d not delivered", stuck.id, p.id));
+      else begin
+        gone = exit_cycle[p.id] > exit_cycle[stuck.id] ? exit_cycle[p.id] : exit_cycle[stuck.id];
+        while (cycle < gone + PRESENT_FALL) @(posedge clk);
+        present_expect(0, "8 cycles after the last held header left");
+      end
     end else begin
-      // the output link goes down, so the held packet is dropped
+      // the output link goes down, so the held packets are dropped
       port_ctl(x).drop(400, 0);
       wait_link_state(x, 0);
       for (int i = 0; i < 200; i++) begin
@@ -2555,10 +2555,11 @@ task automatic test_epoch_present();
         if (data == 0) break;
       end
       if (data != 0)
-        tb_error($sformatf("epoch_present: EPOCH_PRESENT %h 1,600 cycles after the output link of the held packet fell",
+        tb_error($sformatf("epoch_present: EPOCH_PRESENT %h 1,600 cycles after the output link of the held packets fell",
                            data));
-      if (stuck.delivered)
-        tb_error($sformatf("epoch_present: packet %0d left although its link fell", stuck.id));
+      if (stuck.delivered || p.delivered)
+        tb_error($sformatf("epoch_present: packet %0d or %0d left although its link fell", stuck.id,
+                           p.id));
       hold_credits(x, 0);
       wait_link_state(x, 1);
       repeat (40) @(posedge clk);
