@@ -70,9 +70,14 @@ module rvr_ctrl_chk #(
     end
   end
 
-  // ready and response valid low in reset
+  // Ready and response valid are low in reset from its first clock edge on.
+  // Flops that start from random state with the reset already low see no
+  // reset edge of their own and take the reset only at that first edge.
+  logic reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) reset_seen && !rst_n |->
       !rvr_axi_awready && !rvr_axi_wready && !rvr_axi_arready && !rvr_axi_bvalid &&
       !rvr_axi_rvalid);
 
