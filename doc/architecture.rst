@@ -1029,6 +1029,13 @@ has opened it stays open, so a long wait afterwards cannot wrap the compare.
 ``make test-inport`` (``remap_fence``) runs design review case D5 and the
 case where one of the older packets is discarded at the input.
 
+The target is compared only while the packet is at the head of its list.
+A fenced packet that waits behind a blocked head of its own list while more
+than 1,024 class 0 packets of VC a go can find the signed difference
+wrapped when it reaches the head, and is then held until about 1,024 more
+have gone, which never happens if VC a goes quiet. The session fence avoids this with session numbers, and
+the remap fence keeps the limit, which is listed in the known issues.
+
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1152,8 +1159,9 @@ from leaving under the new role. It runs as follows.
 4. Drain. The controller waits until the route count of the port is zero:
    no packet routed to it waits at an input or in the re-route pipeline, and
    none is in a tile or in the port's output ahead of its header pick.
-5. Commit. In one edge the controller clears the pending bit and
-   ``rvr_ctrl_ports`` writes the new role into ``PORT_CFG``. One edge later
+5. Commit. The controller raises ``rcf_role_wr_valid_q``, and on the next
+   edge it clears the pending bit while ``rvr_ctrl_ports`` writes the new
+   role into ``PORT_CFG``. One edge later
    ``rvr_ctrl_link`` registers the new role and the port's return to the
    candidate mask together, and the version steps once.
 
@@ -1405,14 +1413,10 @@ Controller interfaces
      - out
      - 1, PORT_BITS, 2
      - role commit into ``PORT_CFG``
-   * - ``inp_rn_add_*``, ``inp_rn_sub_*``, ``inp_rn_dis_*``
+   * - ``cnt_port_busy_q``, ``cnt_epoch_busy_q``
      - in
-     - [RADIX] of valid, PORT_BITS, epoch
-     - route notices of every input (add, re-route subtract, discard subtract)
-   * - ``out_hdr_pick_q``, ``out_hdr_epoch_q``
-     - in
-     - RADIX each
-     - header picked at an output, sent or dropped, and its epoch bit
+     - RADIX, 2
+     - route count of output p not zero, and any route count of epoch e not zero (from ``rvr_reconf_count``)
    * - ``rvr_out_crd_valid``, ``rvr_out_crd_pool``, ``rvr_link_up``
      - in
      - RADIX each
@@ -1447,6 +1451,26 @@ any grant made in the cycle before the hold has shown up as busy.
    * - ``GAP``
      - no hold for ``RCF_GAP`` cycles
      - ``HOLD`` for the next port in the list
+
+.. list-table:: ``rvr_reconf_count #(RADIX)``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``inp_rn_add_*``, ``inp_rn_sub_*``, ``inp_rn_dis_*``
+     - in
+     - [RADIX] of valid, PORT_BITS, epoch
+     - route notices of every input (add, re-route subtract, discard subtract)
+   * - ``out_hdr_pick_q``, ``out_hdr_epoch_q``
+     - in
+     - RADIX each
+     - header picked at an output, sent or dropped, and its epoch bit
+   * - ``cnt_port_busy_q``, ``cnt_epoch_busy_q``
+     - out
+     - RADIX, 2
+     - busy bits of the outputs and of the epochs
 
 The role change has a state machine of its own beside the walk, so a remap
 and a role change run side by side.

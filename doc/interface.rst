@@ -1313,11 +1313,12 @@ the role field keeps reading the old role. The router then works as follows.
   (or dropped there because the link is down), or has been routed again or
   dropped at its input. Packets routed to other ports do not delay it. This
   is at least 14 cycles after the write, and otherwise no more than 8 cycles
-  after the last such header has been on ``rvr_out_flit_*`` of the port. In
-  one cycle ``PORT_CFG`` then reads the new role, ``PORT_STATUS`` bits 1 and
-  3 return to usable and not pending, ``ROLE_STATUS`` reads ``DONE``, and
-  ``IRQ_STATUS`` bit 6 is set. Headers whose first route cycle is after that
-  cycle see the port with its new role.
+  after the last such header has been on ``rvr_out_flit_*`` of the port.
+  ``ROLE_STATUS`` then reads ``DONE``, and no more than two cycles later
+  ``PORT_CFG`` reads the new role, ``PORT_STATUS`` bits 1 and 3 have
+  returned to usable and not pending, and ``IRQ_STATUS`` bit 6 is set.
+  Headers whose first route cycle is after that see the port with its new
+  role, and no header sees it usable with its old role.
 * If the change has not been put in force ``ROLE_TIMEOUT`` cycles after the
   write, it is aborted. The port keeps its old role and returns to the
   candidate sets, ``ROLE_STATUS`` reads ``ABORT``, and ``IRQ_STATUS`` bit 7

@@ -25,6 +25,7 @@ rtl/inport/rvr_inport_ingress.v
 rtl/inport/rvr_inport_lists.v
 rtl/inport/rvr_inport_order.v
 rtl/inport/rvr_inport_reroute.v
+rtl/inport/rvr_inport_session.v
 rtl/outport/rvr_outport.v
 rtl/outport/rvr_outport_credit.v
 rtl/outport/rvr_outport_fence.v
@@ -33,6 +34,7 @@ rtl/outport/rvr_outport_occ.v
 rtl/outport/rvr_outport_vcalloc.v
 rtl/outport/rvr_outport_xmit.v
 rtl/reconf/rvr_reconf.v
+rtl/reconf/rvr_reconf_count.v
 rtl/route/rvr_route.v
 rtl/route/rvr_route_adapt.v
 rtl/route/rvr_route_bcast.v

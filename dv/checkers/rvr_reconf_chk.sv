@@ -11,7 +11,14 @@ module rvr_reconf_chk #(
     input logic rcf_map_wr_valid_q,
     input logic [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
     input logic rcf_irq_abort_q,
-    input logic rcf_irq_done_q
+    input logic rcf_irq_done_q,
+    input logic rcf_role_busy_q,
+    input logic [RADIX-1:0] rcf_role_pend_q,
+    input logic rcf_role_wr_valid_q,
+    input logic [$clog2(RADIX)-1:0] rcf_role_wr_port_q,
+    input logic [RADIX-1:0] cnt_port_busy_q,
+    input logic rcf_irq_role_done_q,
+    input logic rcf_irq_role_abort_q
 );
 
   localparam int QUIESCE_MAX = 256;
@@ -68,6 +75,37 @@ module rvr_reconf_chk #(
   a_irq_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(rcf_irq_abort_q && rcf_irq_done_q));
 
+  // role change: one port pending at most, and a commit only once its count is zero
+  a_role_pend_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(rcf_role_pend_q) && (!rcf_role_busy_q || (|rcf_role_pend_q)) &&
+      (!(|rcf_role_pend_q) || rcf_role_busy_q || rcf_role_wr_valid_q));
+
+  logic [RADIX-1:0] pend_last;
+  logic [RADIX-1:0] count_busy_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_last <= '0;
+      count_busy_last <= '0;
+    end else begin
+      pend_last <= rcf_role_pend_q;
+      count_busy_last <= cnt_port_busy_q;
+    end
+  end
+
+  a_role_commit_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcf_role_wr_valid_q |-> pend_last[rcf_role_wr_port_q] &&
+      !count_busy_last[rcf_role_wr_port_q] && !rcf_role_busy_q);
+
+  a_role_irq_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rcf_irq_role_done_q && rcf_irq_role_abort_q) && (rcf_irq_role_done_q == rcf_role_wr_valid_q));
+
+  c_role_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) rcf_role_wr_valid_q);
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) rcf_irq_abort_q);
 
@@ -87,5 +125,12 @@ bind rvr_reconf rvr_reconf_chk #(
     .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
     .rcf_map_wr_port_q(rcf_map_wr_port_q),
     .rcf_irq_abort_q(rcf_irq_abort_q),
-    .rcf_irq_done_q(rcf_irq_done_q)
+    .rcf_irq_done_q(rcf_irq_done_q),
+    .rcf_role_busy_q(rcf_role_busy_q),
+    .rcf_role_pend_q(rcf_role_pend_q),
+    .rcf_role_wr_valid_q(rcf_role_wr_valid_q),
+    .rcf_role_wr_port_q(rcf_role_wr_port_q),
+    .cnt_port_busy_q(cnt_port_busy_q),
+    .rcf_irq_role_done_q(rcf_irq_role_done_q),
+    .rcf_irq_role_abort_q(rcf_irq_role_abort_q)
 );

@@ -109,9 +109,9 @@ end
 
 // Each line is the registered OR of its enabled status bits. Checked while
 // nothing can set a status bit, two cycles after the status read.
-localparam [IRQ_BITS-1:0] LINE_ERROR = 6'b100011;
-localparam [IRQ_BITS-1:0] LINE_LINK = 6'b000100;
-localparam [IRQ_BITS-1:0] LINE_RECONFIG = 6'b011000;
+localparam [IRQ_BITS-1:0] LINE_ERROR = 9'b000_100011;
+localparam [IRQ_BITS-1:0] LINE_LINK = 9'b100_000100;
+localparam [IRQ_BITS-1:0] LINE_RECONFIG = 9'b011_011000;
 logic [31:0] irq_enable_shadow;
 
 task automatic set_irq_enable(logic [31:0] value);
@@ -503,7 +503,7 @@ endtask
 task automatic walk_refusals();
   logic [15:0] holes[$];
   area("holes answer DECERR");
-  holes = '{16'h001C, 16'h004C, 16'h0068, 16'h007C, 16'h009C, 16'h00FC, 16'h0100, 16'h0104,
+  holes = '{16'h001C, 16'h004C, 16'h0068, 16'h007C, 16'h00A8, 16'h00FC, 16'h0100, 16'h0104,
             16'h0180, 16'h01FC, 16'h0200, 16'h0800, 16'h0FFC, 16'h1800, 16'h2000, 16'h3FFC,
             16'h8000, 16'hFFFC};
   for (int p = 0; p < RADIX; p++) begin

@@ -1,5 +1,6 @@
-// Link state of the control plane: link enables, the usable and switched-off masks,
-// the role vector seen by the route lookups and the route version
+// Link state of the control plane: link enables, the candidate, live and switched-off
+// masks, the role vector seen by the route lookups and the route version. A port with
+// a role change pending is live for the input lists but no candidate for new routes.
 module rvr_ctrl_link #(
     parameter integer RADIX = 64
 ) (
@@ -11,9 +12,11 @@ module rvr_ctrl_link #(
     input wire [RADIX-1:0] cfg_port_link_en_q,
     input wire rte_init_done_q,
     input wire cfg_bank_commit,
+    input wire [RADIX-1:0] rcf_role_pend_q,
     output reg [RADIX-1:0] cfg_link_en_q,
     output reg [RADIX-1:0] lnk_link_up_q,
     output reg [RADIX-1:0] lnk_usable_q,
+    output reg [RADIX-1:0] lnk_live_q,
     output reg [RADIX-1:0] lnk_off_q,
     output reg [RADIX*2-1:0] lnk_role_q,
     output reg [7:0] lnk_version_q,
@@ -24,13 +27,16 @@ module rvr_ctrl_link #(
   `include "rvr_defs.vh"
 
   reg [RADIX-1:0] usable_next;
+  reg [RADIX-1:0] live_next;
   reg [RADIX-1:0] off_next;
   reg [RADIX-1:0] role_moved;
   integer p;
 
   always @(*) begin
     for (p = 0; p < RADIX; p = p + 1) begin
-      off_next[p] = !cfg_port_enable_q[p] ||
+      live_next[p] = rvr_link_up[p] && cfg_port_enable_q[p] &&
+          (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] != ROLE_DISABLED);
+      off_next[p] = !cfg_port_enable_q[p] || rcf_role_pend_q[p] ||
           (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] == ROLE_DISABLED);
       usable_next[p] = rvr_link_up[p] && !off_next[p];
       role_moved[p] = usable_next[p] && lnk_usable_q[p] &&
@@ -52,6 +58,7 @@ module rvr_ctrl_link #(
       cfg_link_en_q <= {RADIX{1'b0}};
       lnk_link_up_q <= {RADIX{1'b0}};
       lnk_usable_q  <= {RADIX{1'b0}};
+      lnk_live_q    <= {RADIX{1'b0}};
       lnk_off_q     <= {RADIX{1'b1}};
       lnk_role_q    <= {RADIX{ROLE_DISABLED}};
       lnk_version_q <= {VERSION_BITS{1'b0}};
@@ -59,6 +66,7 @@ module rvr_ctrl_link #(
       cfg_link_en_q <= cfg_port_link_en_q & {RADIX{rte_init_done_q}};
       lnk_link_up_q <= rvr_link_up;
       lnk_usable_q  <= usable_next;
+      lnk_live_q    <= live_next;
       lnk_off_q     <= off_next;
       lnk_role_q    <= cfg_port_role_q;
       if (version_step) lnk_version_q <= lnk_version_q + 8'd1;

@@ -5,7 +5,9 @@
 // link_en is set, and map and reserved-set writes also while a remap runs. A remap
 // swaps one map entry through its own write port. A class 0 map change through the
 // register is refused while the next router still holds packets of the old VC or a
-// remap fence of the port is set, because it has no fence of its own.
+// remap fence of the port is set, because it has no fence of its own. A role write
+// that changes a usable port from one used role to another is handed to the
+// reconfiguration controller, which writes the new role once the port has drained.
 module rvr_ctrl_ports #(
     parameter integer RADIX = 64
 ) (
@@ -36,6 +38,17 @@ module rvr_ctrl_ports #(
     input wire [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
     input wire [3:0] rcf_map_wr_entry_q,
     input wire [3:0] rcf_map_wr_vc_q,
+
+    // role change
+    input wire rcf_role_busy_q,
+    input wire [RADIX-1:0] rcf_role_pend_q,
+    input wire rcf_role_wr_valid_q,
+    input wire [$clog2(RADIX)-1:0] rcf_role_wr_port_q,
+    input wire [1:0] rcf_role_wr_role_q,
+    output wire cfg_role_start,
+    output wire [$clog2(RADIX)-1:0] cfg_role_port,
+    output wire [1:0] cfg_role_role,
+    output wire cfg_role_refused,
 
     // configuration
     output reg [RADIX*2-1:0] cfg_port_role_q,
@@ -186,7 +199,24 @@ module rvr_ctrl_ports #(
   ));
   wire rsv_refused = wr_rsv && (old_link_en || rcf_busy_q || rcf_map_wr_valid_q);
   wire ds_refused = wr_ds_pool && old_link_en;
-  wire wr_refused = map_refused || rsv_refused || ds_refused;
+
+  // Role change of a usable port. The role commit of the previous change counts as
+  // pending in its own cycle, so a write never merges with a role about to change.
+  wire [ROLE_BITS-1:0] new_role = wr_merged[CFG_ROLE_LSB+:ROLE_BITS];
+  wire role_moves = (new_role != old_role);
+  wire role_op = wr_cfg && role_moves && (old_role != ROLE_DISABLED) &&
+      (new_role != ROLE_DISABLED) && old_enable && wr_merged[CFG_ENABLE_BIT] &&
+      lnk_link_up_q[wr_index];
+  wire role_blocked = rcf_role_busy_q || rcf_role_wr_valid_q;
+  wire role_pending_here = rcf_role_pend_q[wr_index] ||
+      (rcf_role_wr_valid_q && (rcf_role_wr_port_q == wr_index));
+  wire role_refused = wr_cfg && role_blocked && (role_op || (role_pending_here && role_moves));
+  wire wr_refused = map_refused || rsv_refused || ds_refused || role_refused;
+
+  assign cfg_role_start = cfg_bus_wr_valid && role_op && !role_refused;
+  assign cfg_role_port = wr_index;
+  assign cfg_role_role = new_role;
+  assign cfg_role_refused = cfg_bus_wr_valid && role_refused;
   wire wr_accept = cfg_bus_wr_valid && !wr_refused;
 
   assign cfg_port_wr_hit = wr_cfg | wr_rsv | wr_map0 | wr_map1 | wr_status | wr_ds_pool;
@@ -214,7 +244,7 @@ module rvr_ctrl_ports #(
           cfg_ds_rsv_q[g*VCS+:VCS] <= RSV_VC_RESET;
         end else begin
           if (selected && wr_cfg) begin
-            cfg_port_role_q[g*ROLE_BITS+:ROLE_BITS] <= wr_merged[CFG_ROLE_LSB+:ROLE_BITS];
+            if (!role_op) cfg_port_role_q[g*ROLE_BITS+:ROLE_BITS] <= new_role;
             cfg_port_enable_q[g] <= wr_merged[CFG_ENABLE_BIT];
             cfg_port_link_en_q[g] <= wr_merged[CFG_LINK_EN_BIT];
             cfg_port_slot_q[g*SLOT_BITS+:SLOT_BITS] <= wr_merged[CFG_SLOT_LSB+:SLOT_BITS];
@@ -225,6 +255,10 @@ module rvr_ctrl_ports #(
             cfg_ds_shared_q[g*DS_SHARED_BITS+:DS_SHARED_BITS] <= wr_merged[DS_SHARED_BITS-1:0];
             cfg_ds_rsv_q[g*VCS+:VCS] <= wr_merged[DS_RSV_LSB+:VCS];
           end
+
+          // role commit of a role change
+          if (rcf_role_wr_valid_q && (rcf_role_wr_port_q == g))
+            cfg_port_role_q[g*ROLE_BITS+:ROLE_BITS] <= rcf_role_wr_role_q;
 
           // remap swap of one entry; map writes are refused in that cycle
           if (swap_here) begin
@@ -263,6 +297,7 @@ module rvr_ctrl_ports #(
         cfg_port_rd_data[PSTATUS_LINK_UP_BIT] = lnk_link_up_q[rd_index];
         cfg_port_rd_data[PSTATUS_USABLE_BIT] = lnk_usable_q[rd_index];
         cfg_port_rd_data[PSTATUS_LINK_EN_BIT] = cfg_link_en_q[rd_index];
+        cfg_port_rd_data[PSTATUS_ROLE_PEND_BIT] = rcf_role_pend_q[rd_index];
         cfg_port_rd_data[PSTATUS_EMPTY_LSB+:VCS] = out_vc_empty_q[rd_index*VCS+:VCS];
       end
       PREG_DS_POOL[4:2]: begin

@@ -43,6 +43,7 @@ module rvr_inport #(
     cfg_own_router,
     cfg_port_role,
     lnk_usable,
+    lnk_live,
     lnk_off,
     lnk_version,
     cfg_hop_limit,
@@ -71,7 +72,16 @@ module rvr_inport #(
     cfg_hint_age,
     rte_occ_bc_q,
     rte_hint_bc_q,
-    inp_hint
+    inp_hint,
+    inp_rn_add_valid_q,
+    inp_rn_add_port_q,
+    inp_rn_add_epoch_q,
+    inp_rn_sub_valid_q,
+    inp_rn_sub_port_q,
+    inp_rn_sub_epoch_q,
+    inp_rn_dis_valid_q,
+    inp_rn_dis_port_q,
+    inp_rn_dis_epoch_q
 );
 
   `include "rvr_defs.vh"
@@ -131,6 +141,7 @@ module rvr_inport #(
   input wire [LOCAL_IDX_BITS-1:0] cfg_own_router;
   input wire [RADIX*ROLE_BITS-1:0] cfg_port_role;
   input wire [RADIX-1:0] lnk_usable;
+  input wire [RADIX-1:0] lnk_live;
   input wire [RADIX-1:0] lnk_off;
   input wire [VERSION_BITS-1:0] lnk_version;
   input wire [RW_HOPS_BITS-1:0] cfg_hop_limit;
@@ -166,6 +177,17 @@ module rvr_inport #(
   input wire [RADIX*OCC_VEC_BITS-1:0] rte_occ_bc_q;
   input wire [RADIX*HINT_VEC_BITS-1:0] rte_hint_bc_q;
   output wire [HINT_VEC_BITS-1:0] inp_hint;
+
+  // route notices: a forward result, a re-route's old route, a discard of a routed packet
+  output reg inp_rn_add_valid_q;
+  output reg [PORT_BITS-1:0] inp_rn_add_port_q;
+  output reg inp_rn_add_epoch_q;
+  output reg inp_rn_sub_valid_q;
+  output reg [PORT_BITS-1:0] inp_rn_sub_port_q;
+  output reg inp_rn_sub_epoch_q;
+  output reg inp_rn_dis_valid_q;
+  output reg [PORT_BITS-1:0] inp_rn_dis_port_q;
+  output reg inp_rn_dis_epoch_q;
 
   // ingress
 
@@ -352,6 +374,10 @@ module rvr_inport #(
   reg rr_pool_s1;
   reg rr_fence_s1;
   reg [FENCE_CNT_BITS-1:0] rr_target_s1;
+  reg rr_session_s1;
+  reg [SESSION_BITS-1:0] rr_session_id_s1;
+  reg [PORT_BITS-1:0] rr_port_s1;
+  reg rr_epoch_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,6 +397,10 @@ module rvr_inport #(
     rr_pool_s1   <= rr_desc[DESC_POOL_BIT];
     rr_fence_s1  <= rr_desc[DESC_FENCE_BIT];
     rr_target_s1 <= rr_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
+    rr_session_s1 <= rr_desc[DESC_SESSION_BIT];
+    rr_session_id_s1 <= rr_desc[DESC_SESSION_LSB+:SESSION_BITS];
+    rr_port_s1 <= rr_desc[DESC_PORT_LSB+:PORT_BITS];
+    rr_epoch_s1 <= rr_desc[DESC_RW_LSB+RW_EPOCH_BIT];
   end
 
   // Remap fence of an arriving class 0 header. The target is the number of class 0
@@ -385,6 +415,31 @@ module rvr_inport #(
       (ing_fence_vc < VCS[VC_BITS-1:0]);
   wire [FENCE_CNT_BITS-1:0] ing_target =
       ord_arrived_q[ing_fence_vc*FENCE_CNT_BITS+:FENCE_CNT_BITS];
+
+  // class 0 session fence of this link
+  wire lst_drop_valid_q;
+  wire [VC_BITS-1:0] lst_drop_vc_q;
+  wire lst_drop_c0_q;
+  wire ses_mark;
+  wire [SESSION_BITS-1:0] ses_id;
+  wire [SESSION_BITS-1:0] ses_opened_q;
+  wire [2:0] ses_pending_q;
+  wire ing_session = ing_class0 && ses_mark;
+
+  rvr_inport_session #(
+      .RADIX(RADIX)
+  ) u_session (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ing_link_rise      (ing_link_rise),
+      .ing_c0_valid       (ing_c0_accept),
+      .dep_c0             (dep_c0),
+      .lst_c0_drop_valid_q(lst_drop_valid_q && lst_drop_c0_q),
+      .ses_mark           (ses_mark),
+      .ses_id             (ses_id),
+      .ses_opened_q       (ses_opened_q),
+      .ses_pending_q      (ses_pending_q)
+  );
 
   wire rte_res_valid_s3;
   wire [PORT_BITS-1:0] rte_res_port_s3;
@@ -461,6 +516,10 @@ module rvr_inport #(
   reg trk_pool_s2;
   reg trk_fence_s2;
   reg [FENCE_CNT_BITS-1:0] trk_target_s2;
+  reg trk_session_s2;
+  reg [SESSION_BITS-1:0] trk_session_id_s2;
+  reg [PORT_BITS-1:0] trk_old_port_s2;
+  reg trk_old_epoch_s2;
   reg [HDR_BITS-1:0] trk_hdr_s2;
   reg trk_valid_s3;
   reg trk_reroute_s3;
@@ -470,6 +529,10 @@ module rvr_inport #(
   reg trk_pool_s3;
   reg trk_fence_s3;
   reg [FENCE_CNT_BITS-1:0] trk_target_s3;
+  reg trk_session_s3;
+  reg [SESSION_BITS-1:0] trk_session_id_s3;
+  reg [PORT_BITS-1:0] trk_old_port_s3;
+  reg trk_old_epoch_s3;
   reg [HDR_BITS-1:0] trk_hdr_s3;
 
   // input VC of each list
@@ -503,13 +566,19 @@ module rvr_inport #(
       trk_pool_s2 <= rr_pool_s1;
       trk_fence_s2 <= rr_fence_s1;
       trk_target_s2 <= rr_target_s1;
+      trk_session_s2 <= rr_session_s1;
+      trk_session_id_s2 <= rr_session_id_s1;
     end else begin
       trk_vc_s2 <= ing_wr_vc;
       trk_slot_s2 <= buf_wr_slot;
       trk_pool_s2 <= ing_hdr_pool;
       trk_fence_s2 <= ing_fence;
       trk_target_s2 <= ing_target;
+      trk_session_s2 <= ing_session;
+      trk_session_id_s2 <= ses_id;
     end
+    trk_old_port_s2 <= rr_port_s1;
+    trk_old_epoch_s2 <= rr_epoch_s1;
     trk_reroute_s3 <= trk_reroute_s2;
     trk_vc_s3 <= trk_vc_s2;
     trk_rr_list_s3 <= trk_rr_list_s2;
@@ -517,6 +586,10 @@ module rvr_inport #(
     trk_pool_s3 <= trk_pool_s2;
     trk_fence_s3 <= trk_fence_s2;
     trk_target_s3 <= trk_target_s2;
+    trk_session_s3 <= trk_session_s2;
+    trk_session_id_s3 <= trk_session_id_s2;
+    trk_old_port_s3 <= trk_old_port_s2;
+    trk_old_epoch_s3 <= trk_old_epoch_s2;
     trk_hdr_s3 <= trk_hdr_s2;
   end
 
@@ -547,12 +620,37 @@ module rvr_inport #(
     trk_desc[DESC_POOL_BIT] = trk_pool_s3;
     trk_desc[DESC_FENCE_BIT] = trk_fence_s3;
     trk_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS] = trk_target_s3;
+    trk_desc[DESC_SESSION_BIT] = trk_session_s3;
+    trk_desc[DESC_SESSION_LSB+:SESSION_BITS] = trk_session_id_s3;
+  end
+
+  // route notices, registered once
+  wire lst_drop_fwd_q;
+  wire [PORT_BITS-1:0] lst_drop_port_q;
+  wire lst_drop_epoch_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inp_rn_add_valid_q <= 1'b0;
+      inp_rn_sub_valid_q <= 1'b0;
+      inp_rn_dis_valid_q <= 1'b0;
+    end else begin
+      inp_rn_add_valid_q <= trk_done && !rte_res_drop_s3;
+      inp_rn_sub_valid_q <= trk_done && trk_reroute_s3;
+      inp_rn_dis_valid_q <= lst_drop_valid_q && lst_drop_fwd_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    inp_rn_add_port_q  <= rte_res_port_s3;
+    inp_rn_add_epoch_q <= rte_res_rw_s3[RW_EPOCH_BIT];
+    inp_rn_sub_port_q  <= trk_old_port_s3;
+    inp_rn_sub_epoch_q <= trk_old_epoch_s3;
+    inp_rn_dis_port_q  <= lst_drop_port_q;
+    inp_rn_dis_epoch_q <= lst_drop_epoch_q;
   end
 
   // class 0 segments and remap fence counts
-  wire lst_drop_valid_q;
-  wire [VC_BITS-1:0] lst_drop_vc_q;
-  wire lst_drop_c0_q;
 
   rvr_inport_order #(
       .RADIX(RADIX)
@@ -574,7 +672,8 @@ module rvr_inport #(
       .ord_gone_q         (ord_gone_q)
   );
 
-  // descriptor store, indexed by the header slot
+  // Descriptor store, indexed by the header slot. An update in place is written too,
+  // because a second re-route of the same head reads its old port from here.
   wire lst_rf_re;
   wire [BUF_ADDR_BITS-1:0] lst_rf_raddr;
   wire [DESC_BITS-1:0] rf_rdata;
@@ -584,7 +683,7 @@ module rvr_inport #(
       .WIDTH(DESC_BITS)
   ) u_desc (
       .clk  (clk),
-      .we   (trk_done && !trk_in_place),
+      .we   (trk_done),
       .waddr(trk_slot_s3),
       .wdata(trk_desc),
       .re   (lst_rf_re),
@@ -671,8 +770,10 @@ module rvr_inport #(
       .buf_lk_cut       (buf_lk_cut),
       .lst_free_valid   (lst_free_valid),
       .lst_free_slot    (lst_free_slot),
-      .lnk_usable       (lnk_usable),
+      .lnk_usable       (lnk_live),
       .ord_segment_q    (ord_segment_q),
+      .ses_opened_q     (ses_opened_q),
+      .ses_pending_q    (ses_pending_q),
       .ord_gone_q       (ord_gone_q),
       .dep_c0           (dep_c0),
       .til_rcrd_valid   (til_rcrd_valid),
@@ -696,6 +797,9 @@ module rvr_inport #(
       .lst_drop_valid_q (lst_drop_valid_q),
       .lst_drop_vc_q    (lst_drop_vc_q),
       .lst_drop_c0_q    (lst_drop_c0_q),
+      .lst_drop_fwd_q   (lst_drop_fwd_q),
+      .lst_drop_port_q  (lst_drop_port_q),
+      .lst_drop_epoch_q (lst_drop_epoch_q),
       .lst_evt_inc_q    (lst_evt_inc_q)
   );
 

@@ -13,11 +13,18 @@ localparam integer DESC_REASON_LSB = 117;
 localparam integer DESC_POOL_BIT = 121;
 localparam integer DESC_FENCE_BIT = 122;
 localparam integer DESC_TARGET_LSB = 123;
-localparam integer DESC_BITS = 134;
+localparam integer DESC_SESSION_BIT = 134;
+localparam integer DESC_SESSION_LSB = 135;
+localparam integer DESC_BITS = 138;
 
 // class 0 segment tag, and the arrival and leave counts of the remap fence
 localparam integer SEG_BITS = 12;
 localparam integer FENCE_CNT_BITS = 11;
+
+// link sessions of the class 0 session fence: pending targets and session numbers
+localparam integer SESSIONS = 4;
+localparam integer SESSION_BITS = 3;
+localparam integer SESSION_CNT_BITS = 14;
 
 // event counts per code in one cycle
 localparam integer EVT_INC_BITS = 4;

@@ -58,6 +58,8 @@ module rvr_inport_lists #(
     lnk_usable,
     ord_segment_q,
     ord_gone_q,
+    ses_opened_q,
+    ses_pending_q,
     dep_c0,
     til_rcrd_valid,
     til_rcrd_vc,
@@ -80,6 +82,9 @@ module rvr_inport_lists #(
     lst_drop_valid_q,
     lst_drop_vc_q,
     lst_drop_c0_q,
+    lst_drop_fwd_q,
+    lst_drop_port_q,
+    lst_drop_epoch_q,
     lst_evt_inc_q
 );
 
@@ -164,6 +169,8 @@ module rvr_inport_lists #(
   input wire [RADIX-1:0] lnk_usable;
   input wire [VCS*SEG_BITS-1:0] ord_segment_q;
   input wire [VCS*FENCE_CNT_BITS-1:0] ord_gone_q;
+  input wire [SESSION_BITS-1:0] ses_opened_q;
+  input wire [2:0] ses_pending_q;
   input wire [VCS*DEP_BITS-1:0] dep_c0;
   input wire [TILE_DIM-1:0] til_rcrd_valid;
   input wire [TILE_DIM*VC_BITS-1:0] til_rcrd_vc;
@@ -190,6 +197,9 @@ module rvr_inport_lists #(
   output reg lst_drop_valid_q;
   output reg [VC_BITS-1:0] lst_drop_vc_q;
   output reg lst_drop_c0_q;
+  output reg lst_drop_fwd_q;
+  output reg [PORT_BITS-1:0] lst_drop_port_q;
+  output reg lst_drop_epoch_q;
   output reg [EVT_CODES*EVT_INC_BITS-1:0] lst_evt_inc_q;
 
   // list state
@@ -255,6 +265,13 @@ module rvr_inport_lists #(
   reg [VC_BITS-1:0] nx_remap_vc_q[0:VCS-1];
   reg [FENCE_CNT_BITS-1:0] nx_remap_target_q[0:VCS-1];
 
+  // session fence of the head and second packet of each class 0 list
+  reg [VCS-1:0] hd_ses_q;
+  reg [SESSION_BITS-1:0] hd_ses_id_q[0:VCS-1];
+  reg [VCS-1:0] nx_ses_q;
+  reg [SESSION_BITS-1:0] nx_ses_id_q[0:VCS-1];
+  reg [VCS-1:0] session_held;
+
   // row pool credits per tile column
   reg [RSV_CRD_BITS-1:0] row_rsv_q[0:TILE_DIM*VCS-1];
   reg [SH_CRD_BITS-1:0] row_sh_q[0:TILE_DIM-1];
@@ -282,12 +299,15 @@ module rvr_inport_lists #(
       wire list_active;
       wire list_hdr;
       wire list_sram;
+      wire list_session;
 
       if (l < C0_BASE) begin : g_c123
         assign list_col   = COL_CONST;
         assign list_fence = 1'b1;
+        assign list_session = 1'b1;
       end else begin : g_c0
         assign list_col = hd_port_q[l][TILE_BITS-1:0];
+        assign list_session = !session_held[LIST_VC];
         assign list_fence = !hd_remap_q[LIST_VC] &&
             ((fence_inflight_q[LIST_VC] == {INFLIGHT_BITS{1'b0}}) ||
              (!fence_stale_q[LIST_VC] && fence_tag_q[LIST_VC] == hd_tag_q[l]));
@@ -302,7 +322,7 @@ module rvr_inport_lists #(
       assign list_active = lst_valid[l] && hd_ready_q[l] && !hd_rr_q[l] && (rd_ok_q[l] || rd_fill_q[l]);
       assign list_hdr = !rd_started_q[l];
       assign list_sram = !rd_fill_q[l] && !lst_disc[l];
-      assign lst_cand[l] = list_active &&
+      assign lst_cand[l] = list_active && list_session &&
           (lst_disc[l] || (list_crd && (!list_hdr || (lst_usable[l] && list_fence))));
       assign lst_req[l] = lst_cand[l] &&
           !(buf_force_valid && list_sram && rd_slot_q[l][BUF_ADDR_BITS-1-:BANK_BITS] == buf_force_bank);
@@ -723,6 +743,45 @@ module rvr_inport_lists #(
     end
   end
 
+  // Session fence. A marked head is held, discard included, while its session number
+  // is among the pending ones, and clears its mark once free.
+  integer s;
+  reg [SESSION_BITS-1:0] session_age;
+
+  always @(*) begin
+    for (s = 0; s < VCS; s = s + 1) begin
+      session_age = hd_ses_id_q[s] - ses_opened_q - {{(SESSION_BITS - 1) {1'b0}}, 1'b1};
+      session_held[s] = hd_ses_q[s] && ({1'b0, session_age} < {{(SESSION_BITS - 2) {1'b0}}, ses_pending_q});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_ses_q <= {VCS{1'b0}};
+      nx_ses_q <= {VCS{1'b0}};
+    end else begin
+      hd_ses_q <= hd_ses_q & session_held;
+      if (ld_to_next && ld_is_c0) nx_ses_q[ld_c0] <= rf_rdata[DESC_SESSION_BIT];
+      if (adv_second && adv_is_c0) begin
+        hd_ses_q[adv_c0] <= adv_pending ? rf_rdata[DESC_SESSION_BIT] : nx_ses_q[adv_c0];
+      end
+      if (trk_ap_valid && ap_is_c0 && ap_empty) hd_ses_q[ap_c0] <= trk_ap_desc[DESC_SESSION_BIT];
+      if (trk_ap_valid && ap_is_c0 && ap_second) nx_ses_q[ap_c0] <= trk_ap_desc[DESC_SESSION_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ld_to_next && ld_is_c0) nx_ses_id_q[ld_c0] <= rf_rdata[DESC_SESSION_LSB+:SESSION_BITS];
+    if (adv_second && adv_is_c0) begin
+      hd_ses_id_q[adv_c0] <= adv_pending ? rf_rdata[DESC_SESSION_LSB+:SESSION_BITS] :
+          nx_ses_id_q[adv_c0];
+    end
+    if (trk_ap_valid && ap_is_c0 && ap_empty)
+      hd_ses_id_q[ap_c0] <= trk_ap_desc[DESC_SESSION_LSB+:SESSION_BITS];
+    if (trk_ap_valid && ap_is_c0 && ap_second)
+      nx_ses_id_q[ap_c0] <= trk_ap_desc[DESC_SESSION_LSB+:SESSION_BITS];
+  end
+
   // row pool credits
   integer c;
 
@@ -797,6 +856,9 @@ module rvr_inport_lists #(
     lst_ret_vc_q <= gnt_vc;
     lst_drop_vc_q <= gnt_vc;
     lst_drop_c0_q <= (hd_class_q[gnt_list] == 2'd0);
+    lst_drop_fwd_q <= !hd_drop_q[gnt_list];
+    lst_drop_port_q <= hd_port_q[gnt_list];
+    lst_drop_epoch_q <= hd_rw_q[gnt_list][RW_EPOCH_BIT];
   end
 
 endmodule

@@ -51,6 +51,8 @@ module rvr_outport #(
     out_dep_inport_q,
     out_dep_invc_q,
     out_dep_class0_q,
+    out_hdr_pick_q,
+    out_hdr_epoch_q,
     out_evt_valid_q,
     out_evt_code_q,
     out_vc_empty_q,
@@ -134,6 +136,8 @@ module rvr_outport #(
   output wire [PORT_BITS-1:0] out_dep_inport_q;
   output wire [VC_BITS-1:0] out_dep_invc_q;
   output wire out_dep_class0_q;
+  output wire out_hdr_pick_q;
+  output wire out_hdr_epoch_q;
   output wire out_evt_valid_q;
   output wire [EVT_BITS-1:0] out_evt_code_q;
   output wire [VCS-1:0] out_vc_empty_q;
@@ -402,6 +406,8 @@ module rvr_outport #(
       .out_dep_inport_q(out_dep_inport_q),
       .out_dep_invc_q(out_dep_invc_q),
       .out_dep_class0_q(out_dep_class0_q),
+      .out_hdr_pick_q(out_hdr_pick_q),
+      .out_hdr_epoch_q(out_hdr_epoch_q),
       .out_evt_valid_q(out_evt_valid_q),
       .out_evt_code_q(out_evt_code_q),
       .out_hint_insert(out_hint_insert),

@@ -44,6 +44,8 @@ module rvr_outport_xmit #(
     out_dep_inport_q,
     out_dep_invc_q,
     out_dep_class0_q,
+    out_hdr_pick_q,
+    out_hdr_epoch_q,
     out_evt_valid_q,
     out_evt_code_q,
     out_hint_insert,
@@ -112,6 +114,8 @@ module rvr_outport_xmit #(
   output reg [PORT_BITS-1:0] out_dep_inport_q;
   output reg [VC_BITS-1:0] out_dep_invc_q;
   output reg out_dep_class0_q;
+  output reg out_hdr_pick_q;
+  output reg out_hdr_epoch_q;
   output reg out_evt_valid_q;
   output reg [EVT_BITS-1:0] out_evt_code_q;
 
@@ -305,6 +309,8 @@ module rvr_outport_xmit #(
       out_dep_inport_q <= {PORT_BITS{1'b0}};
       out_dep_invc_q   <= {VC_BITS{1'b0}};
       out_dep_class0_q <= 1'b0;
+      out_hdr_pick_q   <= 1'b0;
+      out_hdr_epoch_q  <= 1'b0;
       out_evt_valid_q  <= 1'b0;
       out_evt_code_q   <= EVT_NONE;
     end else begin
@@ -312,6 +318,8 @@ module rvr_outport_xmit #(
       out_dep_inport_q <= sel_inport;
       out_dep_invc_q   <= sel_invc;
       out_dep_class0_q <= (pick_ql_s10 < CLASS0_QUEUES);
+      out_hdr_pick_q   <= pick_valid_s10 && sel_head;
+      out_hdr_epoch_q  <= sel_data[HDR_RW_LSB+RW_EPOCH_BIT];
       out_evt_valid_q  <= pick_valid_s10 && sel_tail && !flit_send;
       out_evt_code_q   <= (pick_valid_s10 && sel_tail && !flit_send) ? EVT_DROP_LINKDOWN : EVT_NONE;
     end

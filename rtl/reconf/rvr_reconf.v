@@ -1,8 +1,9 @@
-// Reconfiguration controller: VC remaps under traffic, walked one port at a time, and
-// the epoch-seen flags. An accepted remap holds one (class, level) queue at the current
-// output until that queue has no packet in progress, then swaps the map entry, starts
-// the class 0 fence and moves on after a short gap. A wait that reaches the quiesce
-// bound drops the hold with the port unchanged and aborts the walk.
+// Reconfiguration controller: VC remaps under traffic, walked one port at a time, role
+// changes, and the epoch flags. An accepted remap holds one (class, level) queue at the
+// current output until that queue has no packet in progress, then swaps the map entry,
+// starts the class 0 fence and moves on after a short gap. A wait that reaches the
+// quiesce bound drops the hold with the port unchanged and aborts the walk. A role
+// change keeps the port out of the candidate sets until its route count has drained.
 module rvr_reconf #(
     parameter integer RADIX = 64
 ) (
@@ -31,6 +32,14 @@ module rvr_reconf #(
     input wire [RADIX*12-1:0] out_fence_vc_q,
     input wire [RADIX-1:0] out_idle_q,
 
+    // role change requests and route counts
+    input wire cfg_role_start,
+    input wire [$clog2(RADIX)-1:0] cfg_role_port,
+    input wire [1:0] cfg_role_role,
+    input wire cfg_role_refused,
+    input wire [RADIX-1:0] cnt_port_busy_q,
+    input wire [1:0] cnt_epoch_busy_q,
+
     // credit pins, for the peer that reserves nothing
     input wire [RADIX-1:0] rvr_link_up,
     input wire [RADIX-1:0] rvr_out_crd_valid,
@@ -51,9 +60,18 @@ module rvr_reconf #(
     output reg [$clog2(RADIX)-1:0] rcf_map_wr_port_q,
     output reg [3:0] rcf_map_wr_vc_q,
 
+    // role change
+    output reg rcf_role_busy_q,
+    output reg [RADIX-1:0] rcf_role_pend_q,
+    output reg rcf_role_wr_valid_q,
+    output reg [$clog2(RADIX)-1:0] rcf_role_wr_port_q,
+    output reg [1:0] rcf_role_wr_role_q,
+
     // interrupt events
     output reg rcf_irq_abort_q,
     output reg rcf_irq_done_q,
+    output reg rcf_irq_role_done_q,
+    output reg rcf_irq_role_abort_q,
     output reg rcf_irq_peer_q
 );
 
@@ -130,9 +148,12 @@ module rvr_reconf #(
   wire wr_status = (cfg_bus_wr_addr == REG_RCF_STATUS[15:2]) ||
       (cfg_bus_wr_addr == REG_RCF_DONE0[15:2]) || (cfg_bus_wr_addr == REG_RCF_DONE1[15:2]);
   wire wr_seen = (cfg_bus_wr_addr == REG_EPOCH_SEEN[15:2]);
+  wire wr_timeout = (cfg_bus_wr_addr == REG_ROLE_TIMEOUT[15:2]);
+  wire wr_role_ro = (cfg_bus_wr_addr == REG_ROLE_STATUS[15:2]) ||
+      (cfg_bus_wr_addr == REG_EPOCH_PRESENT[15:2]);
   wire wr_port_rcf = (cfg_bus_wr_addr[15:12] == PORT_REGION) &&
       ({1'b0, wr_port} < RADIX_LIMIT) && (cfg_bus_wr_addr[4:2] == PREG_RCF[4:2]);
-  wire wr_read_only = wr_status || wr_port_rcf;
+  wire wr_read_only = wr_status || wr_port_rcf || wr_role_ro;
 
 
   // command fields
@@ -243,7 +264,7 @@ module rvr_reconf #(
   wire cmd_refused = (cmd_code != RCF_CODE_NONE);
   wire cmd_start = cmd_write && !cmd_refused;
 
-  assign rcf_wr_hit = wr_cmd | wr_ports0 | wr_ports1 | wr_seen | wr_read_only;
+  assign rcf_wr_hit = wr_cmd | wr_ports0 | wr_ports1 | wr_seen | wr_timeout | wr_read_only;
   assign rcf_wr_resp = wr_read_only ? AXI_RESP_DECERR :
       (wr_cmd && cmd_refused) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
@@ -276,20 +297,21 @@ module rvr_reconf #(
   // quiesce
   wire [WAIT_BITS-1:0] bound_raw = (cfg_quiesce_q > WAIT_MAX) ? WAIT_MAX : cfg_quiesce_q;
   wire [WAIT_BITS-1:0] bound = (bound_raw < WAIT_MIN) ? WAIT_MIN : bound_raw;
-  reg queue_busy;
+  // The held queue's busy bit is an AND-OR over one-hot port and entry selects, so it
+  // is a tree and not a chain of RADIX*12 priority muxes.
+  wire [MAP_ENTRIES-1:0] entry_onehot = {{(MAP_ENTRIES - 1) {1'b0}}, 1'b1} << rcf_entry_q;
+  wire [RADIX-1:0] port_onehot = {{(RADIX - 1) {1'b0}}, 1'b1} << rcf_port_q;
+  reg [RADIX-1:0] port_queue_busy;
 
   always @(*) begin : b_queue_busy
     integer p;
-    integer e;
 
-    queue_busy = 1'b0;
     for (p = 0; p < RADIX; p = p + 1) begin
-      for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
-        if ((rcf_port_q == p[PORT_BITS-1:0]) && (rcf_entry_q == e[3:0]))
-          queue_busy = out_ql_busy_q[p*MAP_ENTRIES+e];
-      end
+      port_queue_busy[p] = |(out_ql_busy_q[p*MAP_ENTRIES+:MAP_ENTRIES] & entry_onehot);
     end
   end
+
+  wire queue_busy = |(port_queue_busy & port_onehot);
   // The hold stays up for one cycle after the swap, until the new map has reached the
   // output, because a grant in that cycle would still take the old VC. A swap is
   // therefore only started while the hold can last one more cycle within the bound.
@@ -435,6 +457,108 @@ module rvr_reconf #(
     end
   end
 
+  // Role change. The port left the candidate sets with the request, and after the
+  // settle time every packet routed to it is in its route count, so the change commits
+  // once that count is zero. The drain wins over the time-out in the same cycle.
+  localparam [1:0] R_IDLE = 2'd0;
+  localparam [1:0] R_SETTLE = 2'd1;
+  localparam [1:0] R_DRAIN = 2'd2;
+  localparam integer SETTLE_BITS = 4;
+  localparam integer SETTLE_CYCLES = ROLE_SETTLE - 1;
+  localparam [SETTLE_BITS-1:0] SETTLE_LAST = SETTLE_CYCLES[SETTLE_BITS-1:0];
+  localparam [ROLE_TIMEOUT_BITS-1:0] TIMER_ONE = 1;
+
+  reg [1:0] role_state_q;
+  reg [SETTLE_BITS-1:0] role_settle_q;
+  reg [ROLE_TIMEOUT_BITS-1:0] role_timer_q;
+  reg [ROLE_TIMEOUT_BITS-1:0] role_timeout_q;
+  reg [PORT_BITS-1:0] role_port_q;
+  reg [1:0] role_new_q;
+  reg [3:0] role_code_q;
+
+  wire [ROLE_TIMEOUT_BITS-1:0] role_limit = (role_timeout_q < ROLE_TIMEOUT_MIN) ?
+      ROLE_TIMEOUT_MIN : role_timeout_q;
+  wire role_drained = (role_state_q == R_DRAIN) && !(|(cnt_port_busy_q & rcf_role_pend_q));
+  wire role_expired = (role_state_q != R_IDLE) && !role_drained && (role_timer_q >= role_limit);
+
+  always @(posedge clk or negedge rst_n) begin : b_timeout
+    integer b;
+
+    if (!rst_n) begin
+      role_timeout_q <= ROLE_TIMEOUT_RESET;
+    end else if (cfg_bus_wr_valid && wr_timeout) begin
+      for (b = 0; b < 3; b = b + 1) begin
+        if (cfg_bus_wr_strb[b]) role_timeout_q[8*b+:8] <= cfg_bus_wr_data[8*b+:8];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      role_state_q <= R_IDLE;
+      role_settle_q <= {SETTLE_BITS{1'b0}};
+      role_timer_q <= {ROLE_TIMEOUT_BITS{1'b0}};
+      role_port_q <= {PORT_BITS{1'b0}};
+      role_new_q <= ROLE_DISABLED;
+      role_code_q <= ROLE_CODE_NONE;
+      rcf_role_busy_q <= 1'b0;
+      rcf_role_pend_q <= {RADIX{1'b0}};
+      rcf_role_wr_valid_q <= 1'b0;
+      rcf_role_wr_port_q <= {PORT_BITS{1'b0}};
+      rcf_role_wr_role_q <= ROLE_DISABLED;
+      rcf_irq_role_done_q <= 1'b0;
+      rcf_irq_role_abort_q <= 1'b0;
+    end else begin
+      // The pending bit clears on the edge on which the port registers take the new role,
+      // so the port never rejoins the candidate sets with its old role.
+      rcf_role_wr_valid_q <= role_drained;
+      if (rcf_role_wr_valid_q) rcf_role_pend_q <= {RADIX{1'b0}};
+      rcf_irq_role_done_q <= role_drained;
+      rcf_irq_role_abort_q <= role_expired;
+      if (role_drained) begin
+        rcf_role_wr_port_q <= role_port_q;
+        rcf_role_wr_role_q <= role_new_q;
+      end
+      case (role_state_q)
+        R_IDLE: begin
+          if (cfg_role_start) begin
+            role_state_q <= R_SETTLE;
+            role_settle_q <= SETTLE_LAST;
+            role_timer_q <= TIMER_ONE;
+            role_port_q <= cfg_role_port;
+            role_new_q <= cfg_role_role;
+            rcf_role_busy_q <= 1'b1;
+            rcf_role_pend_q <= {{(RADIX - 1) {1'b0}}, 1'b1} << cfg_role_port;
+          end
+        end
+        default: begin
+          role_timer_q <= role_timer_q + TIMER_ONE;
+          if (role_state_q == R_SETTLE) begin
+            role_settle_q <= role_settle_q - 1'b1;
+            if (role_settle_q == {SETTLE_BITS{1'b0}}) role_state_q <= R_DRAIN;
+          end
+          if (role_drained || role_expired) begin
+            role_state_q <= R_IDLE;
+            role_code_q <= role_drained ? ROLE_CODE_DONE : ROLE_CODE_ABORT;
+            rcf_role_busy_q <= 1'b0;
+            if (role_expired) rcf_role_pend_q <= {RADIX{1'b0}};
+          end
+        end
+      endcase
+      if (cfg_role_refused) role_code_q <= ROLE_CODE_BUSY;
+    end
+  end
+
+  reg [31:0] role_image;
+
+  always @(*) begin
+    role_image = 32'd0;
+    role_image[ROLE_STATUS_BUSY_BIT] = rcf_role_busy_q;
+    role_image[ROLE_STATUS_CODE_LSB+:4] = role_code_q;
+    role_image[ROLE_STATUS_PORT_LSB+:PORT_BITS] = role_port_q;
+    role_image[ROLE_STATUS_ROLE_LSB+:2] = role_new_q;
+  end
+
   // Peer reserved space. Bit 28 compares the map with the reserved VCs advertised since
   // link up and cannot see a peer that advertises none, so bit 29 flags a session that
   // has brought shared credits and no reserved ones. A message in the cycle of a link
@@ -502,6 +626,9 @@ module rvr_reconf #(
         REG_RCF_DONE0[15:2]: rcf_rd_data = done_wide[31:0];
         REG_RCF_DONE1[15:2]: rcf_rd_data = done_wide[63:32];
         REG_EPOCH_SEEN[15:2]: rcf_rd_data[1:0] = rcf_seen_q;
+        REG_ROLE_STATUS[15:2]: rcf_rd_data = role_image;
+        REG_ROLE_TIMEOUT[15:2]: rcf_rd_data[ROLE_TIMEOUT_BITS-1:0] = role_timeout_q;
+        REG_EPOCH_PRESENT[15:2]: rcf_rd_data[1:0] = cnt_epoch_busy_q;
         default: rd_hit = 1'b0;
       endcase
     end

@@ -153,6 +153,7 @@ module rvr_router #(
   wire [BANKS*BANK_STATE_BITS-1:0] cfg_bank_state_q;
   wire [RADIX-1:0] cfg_link_en_q;
   wire [RADIX-1:0] lnk_usable_q;
+  wire [RADIX-1:0] lnk_live_q;
   wire [VERSION_BITS-1:0] lnk_version_q;
 
   wire cfg_tbl_wr_valid;
@@ -249,6 +250,32 @@ module rvr_router #(
   wire rcf_irq_abort_q;
   wire rcf_irq_done_q;
   wire rcf_irq_peer_q;
+
+  // role change and route counts
+  wire cfg_role_start;
+  wire [PORT_BITS-1:0] cfg_role_port;
+  wire [ROLE_BITS-1:0] cfg_role_role;
+  wire cfg_role_refused;
+  wire rcf_role_busy_q;
+  wire [RADIX-1:0] rcf_role_pend_q;
+  wire rcf_role_wr_valid_q;
+  wire [PORT_BITS-1:0] rcf_role_wr_port_q;
+  wire [ROLE_BITS-1:0] rcf_role_wr_role_q;
+  wire rcf_irq_role_done_q;
+  wire rcf_irq_role_abort_q;
+  wire [RADIX-1:0] inp_rn_add_valid_q;
+  wire [RADIX*PORT_BITS-1:0] inp_rn_add_port_q;
+  wire [RADIX-1:0] inp_rn_add_epoch_q;
+  wire [RADIX-1:0] inp_rn_sub_valid_q;
+  wire [RADIX*PORT_BITS-1:0] inp_rn_sub_port_q;
+  wire [RADIX-1:0] inp_rn_sub_epoch_q;
+  wire [RADIX-1:0] inp_rn_dis_valid_q;
+  wire [RADIX*PORT_BITS-1:0] inp_rn_dis_port_q;
+  wire [RADIX-1:0] inp_rn_dis_epoch_q;
+  wire [RADIX-1:0] out_hdr_pick_q;
+  wire [RADIX-1:0] out_hdr_epoch_q;
+  wire [RADIX-1:0] cnt_port_busy_q;
+  wire [1:0] cnt_epoch_busy_q;
   wire [RADIX*QL_BITS*LEVELS-1:0] out_ql_busy_q;
   wire [RADIX*VCS-1:0] out_rsv_seen_q;
   wire [RADIX*LEVELS-1:0] out_fence_q;
@@ -315,6 +342,7 @@ module rvr_router #(
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_live_q(lnk_live_q),
       .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
       .cfg_quiesce_q(cfg_quiesce_q),
@@ -336,8 +364,17 @@ module rvr_router #(
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
       .rcf_irq_done_q(rcf_irq_done_q),
-      .rcf_irq_role_done_q(1'b0),
-      .rcf_irq_role_abort_q(1'b0),
+      .rcf_role_busy_q(rcf_role_busy_q),
+      .rcf_role_pend_q(rcf_role_pend_q),
+      .rcf_role_wr_valid_q(rcf_role_wr_valid_q),
+      .rcf_role_wr_port_q(rcf_role_wr_port_q),
+      .rcf_role_wr_role_q(rcf_role_wr_role_q),
+      .cfg_role_start(cfg_role_start),
+      .cfg_role_port(cfg_role_port),
+      .cfg_role_role(cfg_role_role),
+      .cfg_role_refused(cfg_role_refused),
+      .rcf_irq_role_done_q(rcf_irq_role_done_q),
+      .rcf_irq_role_abort_q(rcf_irq_role_abort_q),
       .rcf_irq_peer_q(rcf_irq_peer_q),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
@@ -456,6 +493,7 @@ module rvr_router #(
           .cfg_own_router(cfg_own_router_q),
           .cfg_port_role(lnk_role_q),
           .lnk_usable(lnk_usable_q),
+          .lnk_live(lnk_live_q),
           .lnk_off(lnk_off_q),
           .lnk_version(lnk_version_q),
           .cfg_hop_limit(cfg_hop_limit_q),
@@ -484,7 +522,16 @@ module rvr_router #(
           .cfg_hint_age(cfg_hint_age_q),
           .rte_occ_bc_q(rte_occ_bc_q),
           .rte_hint_bc_q(rte_hint_bc_q),
-          .inp_hint(inp_hint[p*HINT_VEC_BITS+:HINT_VEC_BITS])
+          .inp_hint(inp_hint[p*HINT_VEC_BITS+:HINT_VEC_BITS]),
+          .inp_rn_add_valid_q(inp_rn_add_valid_q[p]),
+          .inp_rn_add_port_q(inp_rn_add_port_q[p*PORT_BITS+:PORT_BITS]),
+          .inp_rn_add_epoch_q(inp_rn_add_epoch_q[p]),
+          .inp_rn_sub_valid_q(inp_rn_sub_valid_q[p]),
+          .inp_rn_sub_port_q(inp_rn_sub_port_q[p*PORT_BITS+:PORT_BITS]),
+          .inp_rn_sub_epoch_q(inp_rn_sub_epoch_q[p]),
+          .inp_rn_dis_valid_q(inp_rn_dis_valid_q[p]),
+          .inp_rn_dis_port_q(inp_rn_dis_port_q[p*PORT_BITS+:PORT_BITS]),
+          .inp_rn_dis_epoch_q(inp_rn_dis_epoch_q[p])
       );
 
       rvr_outport #(
@@ -534,6 +581,8 @@ module rvr_router #(
           .out_dep_inport_q(out_dep_inport_q[p*PORT_BITS+:PORT_BITS]),
           .out_dep_invc_q(out_dep_invc_q[p*VC_BITS+:VC_BITS]),
           .out_dep_class0_q(out_dep_class0_q[p]),
+          .out_hdr_pick_q(out_hdr_pick_q[p]),
+          .out_hdr_epoch_q(out_hdr_epoch_q[p]),
           .out_evt_valid_q(out_evt_valid_q[p]),
           .out_evt_code_q(out_evt_code_q[p*EVT_BITS+:EVT_BITS]),
           .out_vc_empty_q(out_vc_empty_q[p*VCS+:VCS]),
@@ -627,6 +676,12 @@ module rvr_router #(
       .out_fence_q(out_fence_q),
       .out_fence_vc_q(out_fence_vc_q),
       .out_idle_q(out_idle_q),
+      .cfg_role_start(cfg_role_start),
+      .cfg_role_port(cfg_role_port),
+      .cfg_role_role(cfg_role_role),
+      .cfg_role_refused(cfg_role_refused),
+      .cnt_port_busy_q(cnt_port_busy_q),
+      .cnt_epoch_busy_q(cnt_epoch_busy_q),
       .rvr_link_up(rvr_link_up),
       .rvr_out_crd_valid(rvr_out_crd_valid),
       .rvr_out_crd_pool(rvr_out_crd_pool),
@@ -641,9 +696,37 @@ module rvr_router #(
       .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
       .rcf_map_wr_port_q(rcf_map_wr_port_q),
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_role_busy_q(rcf_role_busy_q),
+      .rcf_role_pend_q(rcf_role_pend_q),
+      .rcf_role_wr_valid_q(rcf_role_wr_valid_q),
+      .rcf_role_wr_port_q(rcf_role_wr_port_q),
+      .rcf_role_wr_role_q(rcf_role_wr_role_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
       .rcf_irq_done_q(rcf_irq_done_q),
+      .rcf_irq_role_done_q(rcf_irq_role_done_q),
+      .rcf_irq_role_abort_q(rcf_irq_role_abort_q),
       .rcf_irq_peer_q(rcf_irq_peer_q)
+  );
+
+  // route counts per output and epoch
+  rvr_reconf_count #(
+      .RADIX(RADIX)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .inp_rn_add_valid_q(inp_rn_add_valid_q),
+      .inp_rn_add_port_q(inp_rn_add_port_q),
+      .inp_rn_add_epoch_q(inp_rn_add_epoch_q),
+      .inp_rn_sub_valid_q(inp_rn_sub_valid_q),
+      .inp_rn_sub_port_q(inp_rn_sub_port_q),
+      .inp_rn_sub_epoch_q(inp_rn_sub_epoch_q),
+      .inp_rn_dis_valid_q(inp_rn_dis_valid_q),
+      .inp_rn_dis_port_q(inp_rn_dis_port_q),
+      .inp_rn_dis_epoch_q(inp_rn_dis_epoch_q),
+      .out_hdr_pick_q(out_hdr_pick_q),
+      .out_hdr_epoch_q(out_hdr_epoch_q),
+      .cnt_port_busy_q(cnt_port_busy_q),
+      .cnt_epoch_busy_q(cnt_epoch_busy_q)
   );
 
   // adaptive selection: occupancy and hint broadcast

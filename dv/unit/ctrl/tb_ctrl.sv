@@ -106,6 +106,7 @@ module tb_ctrl #(
   wire [RADIX*48-1:0] cfg_vc_map_q;
   wire [3:0] cfg_bank_state_q;
   wire [RADIX-1:0] lnk_usable_q;
+  wire [RADIX-1:0] lnk_live_q;
   wire [7:0] lnk_version_q;
   wire [RADIX-1:0] lnk_off_q;
   wire [8:0] cfg_quiesce_q;
@@ -135,6 +136,46 @@ module tb_ctrl #(
   logic rcf_role_done = 1'b0;
   logic rcf_role_abort = 1'b0;
   logic rcf_peer = 1'b0;
+
+  // reconfiguration controller model for role changes: commit after a fixed drain
+  localparam int ROLE_DRAIN = 14;
+  logic role_busy = 1'b0;
+  logic [RADIX-1:0] role_pend = '0;
+  logic role_wr_valid = 1'b0;
+  logic [$clog2(RADIX)-1:0] role_wr_port = '0;
+  logic [1:0] role_wr_role = '0;
+  wire cfg_role_start;
+  wire [$clog2(RADIX)-1:0] cfg_role_port;
+  wire [1:0] cfg_role_role;
+  wire cfg_role_refused;
+  int role_hold_drain = 0;
+  int role_timer = 0;
+  int role_starts = 0;
+  int role_refusals = 0;
+  logic [$clog2(RADIX)-1:0] role_port_held;
+  logic [1:0] role_role_held;
+
+  always @(posedge clk) begin
+    role_wr_valid <= 1'b0;
+    if (role_wr_valid) role_pend <= '0;
+    if (cfg_role_refused) role_refusals++;
+    if (cfg_role_start && !role_busy) begin
+      role_starts++;
+      role_busy <= 1'b1;
+      role_pend <= RADIX'(1) << cfg_role_port;
+      role_port_held <= cfg_role_port;
+      role_role_held <= cfg_role_role;
+      role_timer = 0;
+    end else if (role_busy) begin
+      role_timer++;
+      if (role_timer >= ROLE_DRAIN && role_hold_drain == 0) begin
+        role_busy <= 1'b0;
+        role_wr_valid <= 1'b1;
+        role_wr_port <= role_port_held;
+        role_wr_role <= role_role_held;
+      end
+    end
+  end
   logic [43:0] rte_tbl_rd_data_q = '0;
   logic rte_init_done_q = 1'b0;
   logic [RADIX-1:0] evt_valid[SOURCES];
@@ -191,6 +232,7 @@ module tb_ctrl #(
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_live_q(lnk_live_q),
       .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
       .cfg_quiesce_q(cfg_quiesce_q),
@@ -218,6 +260,15 @@ module tb_ctrl #(
       .rcf_map_wr_vc_q(4'd0),
       .rcf_irq_abort_q(1'b0),
       .rcf_irq_done_q(1'b0),
+      .rcf_role_busy_q(role_busy),
+      .rcf_role_pend_q(role_pend),
+      .rcf_role_wr_valid_q(role_wr_valid),
+      .rcf_role_wr_port_q(role_wr_port),
+      .rcf_role_wr_role_q(role_wr_role),
+      .cfg_role_start(cfg_role_start),
+      .cfg_role_port(cfg_role_port),
+      .cfg_role_role(cfg_role_role),
+      .cfg_role_refused(cfg_role_refused),
       .rcf_irq_role_done_q(rcf_role_done),
       .rcf_irq_role_abort_q(rcf_role_abort),
       .rcf_irq_peer_q(rcf_peer),
@@ -1233,6 +1284,67 @@ module tb_ctrl #(
     return mask;
   endfunction
 
+  task automatic test_role_change();
+    logic [31:0] version0, value;
+    int p = 2 % RADIX;
+    int q = 3 % RADIX;
+    $display("test: role change of a usable port");
+    rd(ROUTE_VERSION, version0);
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port p local");
+    wr(port_addr(q, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port q local");
+    check(role_starts == 0, "no role change while the links are down");
+    link_up <= link_up | (RADIX'(1) << p) | (RADIX'(1) << q);
+    wait_cycles(3);
+    check(lnk_usable_q[p] && lnk_live_q[p], "port p usable and live");
+    rd(ROUTE_VERSION, version0);
+    // local to global: handed over, the role field keeps local
+    role_hold_drain = 1;
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN, 4'hF, OKAY, "port p to global");
+    check(role_starts == 1, "one role change started");
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, OKAY,
+              "role field keeps local while pending");
+    wait_cycles(2);
+    check(!lnk_usable_q[p] && lnk_live_q[p] && lnk_off_q[p], "pending port: no candidate, live, off");
+    check(lnk_role_q[p*2+:2] == 2'(ROLE_LOCAL), "route lookups keep the old role");
+    rd(port_addr(p, PORT_STATUS), value);
+    check(value[3] && !value[1], "PORT_STATUS: pending, not usable");
+    rd_expect(ROUTE_VERSION, (version0 + 1) & 32'hFF, OKAY, "version steps as the port leaves");
+    // second role change and a role write to the pending port are refused
+    wr(port_addr(q, PORT_CFG), CFG_ENABLE | 1 | CFG_LINK_EN, 4'hF, SLVERR, "second role change");
+    rd_expect(port_addr(q, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, OKAY, "q unchanged");
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | CFG_LINK_EN, 4'hF, SLVERR, "pending port to disabled");
+    check(role_refusals == 2, "two refusals reported");
+    // other fields of the pending port act at once
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN | 32'h500, 4'hF, OKAY,
+       "slot write to the pending port");
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN | 32'h500, OKAY,
+              "slot written, role kept");
+    // a role write to a port that is not usable acts at once
+    wr(port_addr(q, PORT_CFG), ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "q enable clear");
+    wr(port_addr(q, PORT_CFG), 1 | CFG_LINK_EN, 4'hF, OKAY, "q to terminal, not usable");
+    rd_expect(port_addr(q, PORT_CFG), 1 | CFG_LINK_EN, OKAY, "q terminal at once");
+    // commit
+    role_hold_drain = 0;
+    while (role_busy) @(posedge clk);
+    wait_cycles(3);
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN | 32'h500, OKAY,
+              "role global after the commit");
+    check(lnk_usable_q[p] && lnk_role_q[p*2+:2] == 2'd3, "port p back with its new role");
+    // one step each as p leaves, as q's enable clears and as p returns with its new role
+    rd_expect(ROUTE_VERSION, (version0 + 3) & 32'hFF, OKAY, "version steps as the port returns");
+    check(role_starts == 1, "one role change in all");
+    // the same role, or a change to disabled, is no role change
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN, 4'hF, OKAY, "same role");
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | CFG_LINK_EN, 4'hF, OKAY, "disabled at once");
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | CFG_LINK_EN, OKAY, "disabled");
+    check(role_starts == 1, "neither starts a role change");
+    link_up <= '0;
+    wr(port_addr(p, PORT_CFG), 0, 4'hF, OKAY, "p off");
+    wr(port_addr(q, PORT_CFG), 0, 4'hF, OKAY, "q off");
+    wait_cycles(3);
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
+  endtask
+
   task automatic test_link_state();
     logic [31:0] version0, version1;
     bit [RADIX-1:0] enable = '0;
@@ -1524,6 +1636,7 @@ module tb_ctrl #(
     test_vc_map();
     test_interrupts();
     test_link_state();
+    test_role_change();
     test_totals();
     test_orders();
     test_random();

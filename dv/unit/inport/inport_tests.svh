@@ -561,3 +561,59 @@ task automatic test_reroute_rate();
   expect_modes();
   finish_test("reroute_rate");
 endtask
+
+// Class 0 session fence. Three class 0 packets of VC 0 are in the switch with their
+// departures held when the link goes down and up. Class 0 packets of the new session
+// on any VC wait until all three have gone, class 1 does not wait, and a second
+// session opened while the first is pending waits for the first session's packets too.
+task automatic test_session();
+  int old[3];
+  int n1, n2, n3, c1;
+  start();
+  dep_hold = 1;
+  for (int k = 0; k < 3; k++) c0_packet(old[k], 0);
+  for (int k = 0; k < 3; k++) while (!pkts[old[k]].delivered) wait_cycles(1);
+  drop_link(10);
+  wait_cycles(4);
+  n1 = new_packet(5, 1, OWN_GROUP, OWN_ROUTER, 2, 0, 32'd0, MODE_NORMAL);
+  n2 = new_packet(0, 2, OWN_GROUP, OWN_ROUTER, 1, 0, 32'd0, MODE_NORMAL);
+  c1 = new_packet(6, 1, OWN_GROUP, OWN_ROUTER, 3, 1, 32'd0, MODE_NORMAL);
+  wait_cycles(60);
+  if (!pkts[c1].delivered) fail("class 1 packet held by the session fence");
+  if (first_row_cycle.exists(n1) || first_row_cycle.exists(n2))
+    fail("class 0 packet of the new session entered before the old ones had gone");
+
+  // a second session while the first is pending
+  drop_link(10);
+  wait_cycles(4);
+  n3 = new_packet(7, 1, OWN_GROUP, OWN_ROUTER, 0, 0, 32'd0, MODE_NORMAL);
+  wait_cycles(40);
+  if (first_row_cycle.exists(n3)) fail("second session entered at once");
+
+  // two of the three old packets go: still held
+  dep_budget = 2;
+  dep_hold   = 0;
+  wait_cycles(60);
+  if (first_row_cycle.exists(n1) || first_row_cycle.exists(n2) || first_row_cycle.exists(n3))
+    fail("new session entered with one old packet left");
+  dep_hold = 1;
+  dep_budget = 1;
+  dep_hold = 0;
+  for (int k = 0; k < 200 && !(first_row_cycle.exists(n1) && first_row_cycle.exists(n2)); k++)
+    wait_cycles(1);
+  if (!first_row_cycle.exists(n1) || !first_row_cycle.exists(n2))
+    fail("first session still held after every old packet had gone");
+  else if (first_row_cycle[n1] <= dep_cycle[old[2]] && first_row_cycle[n1] <= dep_cycle[old[1]])
+    fail("first session entered before the last old departure");
+  wait_cycles(30);
+  if (first_row_cycle.exists(n3)) fail("second session entered before the first had gone");
+  dep_budget = -1;
+  drain("session fence");
+  if (!pkts[n3].delivered) fail("second session never entered");
+  else if (first_row_cycle[n3] <= dep_cycle[n1] || first_row_cycle[n3] <= dep_cycle[n2])
+    fail("second session entered before the first session's packets had gone");
+  $display("session fence: first session entered %0d cycles after the last old departure",
+           first_row_cycle[n1] - dep_cycle[old[2]]);
+  expect_modes();
+  finish_test("session");
+endtask

@@ -73,6 +73,15 @@ module tb_inport;
   wire [3:0] rd_evt_code;
   wire rte_evt_valid;
   wire [3:0] rte_evt_code;
+  wire rn_add_valid;
+  wire [PORT_BITS-1:0] rn_add_port;
+  wire rn_add_epoch;
+  wire rn_sub_valid;
+  wire [PORT_BITS-1:0] rn_sub_port;
+  wire rn_sub_epoch;
+  wire rn_dis_valid;
+  wire [PORT_BITS-1:0] rn_dis_port;
+  wire rn_dis_epoch;
 
   // bank states as {bank 1, bank 0}: active 0, standby 1, open 2
   localparam bit [3:0] BANKS_RESET = 4'b0100;
@@ -123,6 +132,7 @@ module tb_inport;
       .cfg_own_router     (5'(OWN_ROUTER)),
       .cfg_port_role      (port_role),
       .lnk_usable         (usable),
+      .lnk_live           (usable),
       .lnk_off            ({RADIX{1'b0}}),
       .lnk_version        (version),
       .cfg_hop_limit      (4'(HOP_LIMIT)),
@@ -151,8 +161,37 @@ module tb_inport;
       .cfg_hint_age       (12'd0),
       .rte_occ_bc_q       ('0),
       .rte_hint_bc_q      ('0),
-      .inp_hint           ()
+      .inp_hint           (),
+      .inp_rn_add_valid_q (rn_add_valid),
+      .inp_rn_add_port_q  (rn_add_port),
+      .inp_rn_add_epoch_q (rn_add_epoch),
+      .inp_rn_sub_valid_q (rn_sub_valid),
+      .inp_rn_sub_port_q  (rn_sub_port),
+      .inp_rn_sub_epoch_q (rn_sub_epoch),
+      .inp_rn_dis_valid_q (rn_dis_valid),
+      .inp_rn_dis_port_q  (rn_dis_port),
+      .inp_rn_dis_epoch_q (rn_dis_epoch)
   );
+
+  // Route notices against the headers on the row lane. Per output and epoch, adds less
+  // re-route and discard subtracts less headers sent must never go below zero, and
+  // must be zero whenever the input has drained.
+  int rn_count[RADIX][2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < RADIX; p++) rn_count[p] = '{0, 0};
+    end else begin
+      if (rn_add_valid) rn_count[rn_add_port][rn_add_epoch]++;
+      if (rn_sub_valid) rn_count[rn_sub_port][rn_sub_epoch]--;
+      if (rn_dis_valid) rn_count[rn_dis_port][rn_dis_epoch]--;
+      if (row_valid && row_head) rn_count[{row_orow, row_col}][row_data[32+14]]--;
+      for (int p = 0; p < RADIX; p++) begin
+        if (rn_count[p][0] < 0 || rn_count[p][1] < 0)
+          $error("route count of output %0d below zero: %0d %0d", p, rn_count[p][0], rn_count[p][1]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // failures
@@ -934,6 +973,11 @@ module tb_inport;
   task automatic finish_test(string name);
     drain(name);
     wait_cycles(crd_delay + 10);
+    for (int p = 0; p < RADIX; p++) begin
+      if (rn_count[p][0] != 0 || rn_count[p][1] != 0)
+        fail($sformatf("route count of output %0d is %0d %0d after the drain", p, rn_count[p][0],
+                       rn_count[p][1]));
+    end
     check_conservation();
     check_packets();
     if (errors == 0)
@@ -984,6 +1028,7 @@ module tb_inport;
       "rate": test_rate();
       "version_wrap": test_version_wrap();
       "remap_fence": test_remap_fence();
+      "session": test_session();
       "reroute_rate": test_reroute_rate();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", name);

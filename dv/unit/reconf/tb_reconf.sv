@@ -13,6 +13,9 @@ module tb_reconf;
   localparam bit [15:0] EPOCH_SEEN = 16'h0090;
   localparam bit [15:0] RCF_DONE0 = 16'h0094;
   localparam bit [15:0] RCF_DONE1 = 16'h0098;
+  localparam bit [15:0] ROLE_STATUS = 16'h009C;
+  localparam bit [15:0] ROLE_TIMEOUT = 16'h00A0;
+  localparam bit [15:0] EPOCH_PRESENT = 16'h00A4;
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
   localparam bit [1:0] DECERR = 2'b11;
@@ -52,6 +55,12 @@ module tb_reconf;
   logic [RADIX-1:0] link_up = '0;
   logic [RADIX-1:0] crd_valid = '0;
   logic [RADIX-1:0] crd_pool = '0;
+  logic role_start = 1'b0;
+  logic [1:0] role_port = '0;
+  logic [1:0] role_role = '0;
+  logic role_refused = 1'b0;
+  logic [RADIX-1:0] port_busy = '0;
+  logic [1:0] epoch_busy = '0;
 
   wire rcf_busy_q;
   wire [RADIX-1:0] rcf_hold_q;
@@ -64,6 +73,13 @@ module tb_reconf;
   wire rcf_irq_abort_q;
   wire rcf_irq_done_q;
   wire rcf_irq_peer_q;
+  wire rcf_role_busy_q;
+  wire [RADIX-1:0] rcf_role_pend_q;
+  wire rcf_role_wr_valid_q;
+  wire [1:0] rcf_role_wr_port_q;
+  wire [1:0] rcf_role_wr_role_q;
+  wire rcf_irq_role_done_q;
+  wire rcf_irq_role_abort_q;
 
   int errors;
   int cycle;
@@ -91,6 +107,12 @@ module tb_reconf;
       .out_fence_q(fence),
       .out_fence_vc_q(fence_vc),
       .out_idle_q(idle),
+      .cfg_role_start(role_start),
+      .cfg_role_port(role_port),
+      .cfg_role_role(role_role),
+      .cfg_role_refused(role_refused),
+      .cnt_port_busy_q(port_busy),
+      .cnt_epoch_busy_q(epoch_busy),
       .rvr_link_up(link_up),
       .rvr_out_crd_valid(crd_valid),
       .rvr_out_crd_pool(crd_pool),
@@ -105,8 +127,15 @@ module tb_reconf;
       .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
       .rcf_map_wr_port_q(rcf_map_wr_port_q),
       .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_role_busy_q(rcf_role_busy_q),
+      .rcf_role_pend_q(rcf_role_pend_q),
+      .rcf_role_wr_valid_q(rcf_role_wr_valid_q),
+      .rcf_role_wr_port_q(rcf_role_wr_port_q),
+      .rcf_role_wr_role_q(rcf_role_wr_role_q),
       .rcf_irq_abort_q(rcf_irq_abort_q),
       .rcf_irq_done_q(rcf_irq_done_q),
+      .rcf_irq_role_done_q(rcf_irq_role_done_q),
+      .rcf_irq_role_abort_q(rcf_irq_role_abort_q),
       .rcf_irq_peer_q(rcf_irq_peer_q)
   );
 
@@ -118,6 +147,11 @@ module tb_reconf;
   int aborts;
   int dones;
   int peer_irqs;
+  int role_writes;
+  int role_dones;
+  int role_aborts;
+  int role_commit_cycle;
+  int role_pend_cycles;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -142,6 +176,13 @@ module tb_reconf;
       if (rcf_irq_abort_q) aborts++;
       if (rcf_irq_done_q) dones++;
       if (rcf_irq_peer_q) peer_irqs++;
+      if (rcf_role_wr_valid_q) begin
+        role_writes++;
+        role_commit_cycle = cycle;
+      end
+      if (rcf_irq_role_done_q) role_dones++;
+      if (rcf_irq_role_abort_q) role_aborts++;
+      if (rcf_role_pend_q != 0) role_pend_cycles++;
     end
   end
 
@@ -216,6 +257,10 @@ module tb_reconf;
     aborts = 0;
     dones  = 0;
     peer_irqs = 0;
+    role_writes = 0;
+    role_dones = 0;
+    role_aborts = 0;
+    role_pend_cycles = 0;
   endtask
 
   task automatic reset_all();
@@ -229,6 +274,10 @@ module tb_reconf;
     link_up = '0;
     crd_valid = '0;
     crd_pool = '0;
+    role_start = 1'b0;
+    role_refused = 1'b0;
+    port_busy = '0;
+    epoch_busy = '0;
     tick(3);
     rst_n = 1'b1;
     tick(2);
@@ -243,6 +292,16 @@ module tb_reconf;
     rd_expect(RCF_STATUS, 0, "RCF_STATUS");
     rd_expect(EPOCH_SEEN, 0, "EPOCH_SEEN");
     rd_expect(RCF_DONE0, 0, "RCF_DONE0");
+    rd_expect(ROLE_STATUS, 0, "ROLE_STATUS");
+    rd_expect(ROLE_TIMEOUT, 32'h0001_0000, "ROLE_TIMEOUT");
+    rd_expect(EPOCH_PRESENT, 0, "EPOCH_PRESENT");
+    wr(ROLE_STATUS, 1, 4'hF, DECERR, "ROLE_STATUS is read-only");
+    wr(EPOCH_PRESENT, 1, 4'hF, DECERR, "EPOCH_PRESENT is read-only");
+    wr(ROLE_TIMEOUT, 32'hFFFF_FFFF, 4'hF, OKAY, "ROLE_TIMEOUT, all bits");
+    rd_expect(ROLE_TIMEOUT, 32'h00FF_FFFF, "24 bits");
+    wr(ROLE_TIMEOUT, 32'h0000_0000, 4'h2, OKAY, "ROLE_TIMEOUT, byte 1 only");
+    rd_expect(ROLE_TIMEOUT, 32'h00FF_00FF, "byte 1 written");
+    wr(ROLE_TIMEOUT, 32'h0001_0000, 4'hF, OKAY, "ROLE_TIMEOUT back");
     wr(RCF_PORTS0, 32'hFFFF_FFFF, 4'hF, OKAY, "ports, all bits");
     rd_expect(RCF_PORTS0, 32'h0000_000F, "only ports below RADIX");
     wr(RCF_PORTS0, 32'h0000_0000, 4'h2, OKAY, "ports, byte 1 only");
@@ -254,8 +313,8 @@ module tb_reconf;
     begin
       bit [31:0] data;
       bit hit;
-      rd(16'h009C, data, hit);
-      check(!hit, "0x009C holds no register");
+      rd(16'h00A8, data, hit);
+      check(!hit, "0x00A8 holds no register");
       rd(16'h1000 + 16'h20 * RADIX + 16'h14, data, hit);
       check(!hit, "no PORT_RCF above RADIX");
     end
@@ -500,6 +559,99 @@ module tb_reconf;
     tick(4);
   endtask
 
+  function automatic bit [31:0] role_status(bit busy, int code, int port, int role);
+    return 32'(busy) | 32'(code << 4) | 32'(port << 8) | 32'(role << 16);
+  endfunction
+
+  // one accepted role write as the port registers hand it over
+  task automatic role_request(int port, int role);
+    role_port  = 2'(port);
+    role_role  = 2'(role);
+    role_start = 1'b1;
+    tick();
+    role_start = 1'b0;
+  endtask
+
+  task automatic test_role_change();
+    int start;
+    $display("test: role change, drain, commit and refusal");
+    clear_trace();
+    port_busy[2] = 1'b1;
+    start = cycle;
+    role_request(2, 3);
+    check(rcf_role_pend_q == 4'b0100 && rcf_role_busy_q, "port 2 pending from the next edge");
+    rd_expect(ROLE_STATUS, role_status(1, 0, 2, 3), "busy with port and role, code kept");
+    // a second request is refused by the port registers; the controller writes BUSY
+    role_refused = 1'b1;
+    tick();
+    role_refused = 1'b0;
+    rd_expect(ROLE_STATUS, role_status(1, 3, 2, 3), "BUSY, the pending change kept");
+    tick(60);
+    check(role_writes == 0 && rcf_role_busy_q, "no commit while the port count is busy");
+    port_busy[2] = 1'b0;
+    tick(4);
+    check(role_writes == 1, "one role commit");
+    check(rcf_role_wr_port_q == 2 && rcf_role_wr_role_q == 3, "commit names port 2, role 3");
+    check(rcf_role_pend_q == 0 && !rcf_role_busy_q, "pending cleared");
+    check(role_dones == 1 && role_aborts == 0, "one done event");
+    rd_expect(ROLE_STATUS, role_status(0, 1, 2, 3), "DONE");
+
+    // an idle port commits after the settle time, not before
+    clear_trace();
+    start = cycle;
+    role_request(1, 2);
+    tick(30);
+    check(role_writes == 1, "idle port commits");
+    check(role_commit_cycle - start >= 13, $sformatf(
+          "commit %0d cycles after the request, at least the settle time", role_commit_cycle - start));
+    check(role_commit_cycle - start <= 16, "and soon after it");
+    rd_expect(ROLE_STATUS, role_status(0, 1, 1, 2), "DONE for port 1");
+  endtask
+
+  task automatic test_role_abort();
+    int start;
+    $display("test: role change time-out");
+    clear_trace();
+    wr(ROLE_TIMEOUT, 40, 4'hF, OKAY, "time-out 40");
+    port_busy[3] = 1'b1;
+    start = cycle;
+    role_request(3, 1);
+    tick(60);
+    check(role_aborts == 1 && role_writes == 0 && role_dones == 0, "aborted without a commit");
+    check(role_pend_cycles >= 38 && role_pend_cycles <= 41, $sformatf(
+          "pending %0d cycles against a time-out of 40", role_pend_cycles));
+    rd_expect(ROLE_STATUS, role_status(0, 2, 3, 1), "ABORT");
+    // a value below 32 acts as 32
+    clear_trace();
+    wr(ROLE_TIMEOUT, 5, 4'hF, OKAY, "time-out 5");
+    role_request(3, 1);
+    tick(50);
+    check(role_aborts == 1 && role_pend_cycles >= 30 && role_pend_cycles <= 33, $sformatf(
+          "time-out 5 acts as 32, pending %0d cycles", role_pend_cycles));
+    // the drain ends in the cycle of the time-out: the commit wins
+    clear_trace();
+    wr(ROLE_TIMEOUT, 40, 4'hF, OKAY, "time-out 40");
+    role_request(3, 1);
+    while (!(dut.role_timer_q == 24'd39)) tick();
+    port_busy[3] = 1'b0;
+    tick(4);
+    check(role_writes == 1 && role_dones == 1 && role_aborts == 0, "commit wins over the time-out");
+    wr(ROLE_TIMEOUT, 32'h0001_0000, 4'hF, OKAY, "ROLE_TIMEOUT back");
+  endtask
+
+  task automatic test_epoch_present();
+    $display("test: EPOCH_PRESENT follows the route counts");
+    epoch_busy = 2'b10;
+    tick();
+    rd_expect(EPOCH_PRESENT, 32'h2, "bank 1 present");
+    epoch_busy = 2'b01;
+    tick();
+    rd_expect(EPOCH_PRESENT, 32'h1, "bank 0 present");
+    epoch_busy = 2'b00;
+    tick();
+    rd_expect(EPOCH_PRESENT, 32'h0, "none present");
+  endtask
+
   task automatic test_reset_in_walk();
     $display("test: reset during a hold");
     wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
@@ -534,6 +686,9 @@ module tb_reconf;
     test_epoch_seen();
     test_port_status();
     test_peer_bits();
+    test_role_change();
+    test_role_abort();
+    test_epoch_present();
     test_reset_in_walk();
     if (errors == 0) $display("PASS reconf");
     else $display("FAIL reconf: %0d errors", errors);
