@@ -561,11 +561,16 @@ module rvr_reconf #(
 
   // Peer reserved space. Bit 28 compares the map with the reserved VCs advertised since
   // link up and cannot see a peer that advertises none, so bit 29 flags a session that
-  // has brought shared credits and no reserved ones. A message in the cycle of a link
-  // fall is ignored, as at the output.
+  // has brought shared credits and, for 16 cycles after the first of them, no reserved
+  // ones. The wait lets the peer send its advertisement in any order. A message in the
+  // cycle of a link fall is ignored, as at the output.
+  localparam integer WAIT_AGE_BITS = 5;
+  localparam [WAIT_AGE_BITS-1:0] WAIT_AGE_ONE = 1;
+  localparam [WAIT_AGE_BITS-1:0] WAIT_AGE_LIMIT = 5'd16;
   reg [RADIX-1:0] peer_link_q;
   reg [RADIX-1:0] peer_shared_q;
   reg [RADIX-1:0] peer_shared_seen_q;
+  reg [RADIX*WAIT_AGE_BITS-1:0] peer_age_q;
   reg [RADIX-1:0] peer_miss_q;
   reg [RADIX-1:0] peer_none_q;
   reg [RADIX-1:0] peer_miss_shown;
@@ -577,15 +582,18 @@ module rvr_reconf #(
     for (p = 0; p < RADIX; p = p + 1) begin
       peer_miss_shown[p] = peer_miss[p] && (|out_rsv_seen_q[p*VCS+:VCS]);
       peer_none_shown[p] = peer_link_q[p] && peer_shared_seen_q[p] &&
-          !(|out_rsv_seen_q[p*VCS+:VCS]);
+          (peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] == WAIT_AGE_LIMIT) && !(|out_rsv_seen_q[p*VCS+:VCS]);
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_peer
+    integer p;
+
     if (!rst_n) begin
       peer_link_q <= {RADIX{1'b0}};
       peer_shared_q <= {RADIX{1'b0}};
       peer_shared_seen_q <= {RADIX{1'b0}};
+      peer_age_q <= {(RADIX * WAIT_AGE_BITS) {1'b0}};
       peer_miss_q <= {RADIX{1'b0}};
       peer_none_q <= {RADIX{1'b0}};
       rcf_irq_peer_q <= 1'b0;
@@ -593,6 +601,12 @@ module rvr_reconf #(
       peer_link_q <= rvr_link_up;
       peer_shared_q <= rvr_out_crd_valid & rvr_out_crd_pool & rvr_link_up;
       peer_shared_seen_q <= (peer_shared_seen_q | peer_shared_q) & peer_link_q;
+      for (p = 0; p < RADIX; p = p + 1) begin
+        if (!peer_shared_seen_q[p] || !peer_link_q[p])
+          peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] <= {WAIT_AGE_BITS{1'b0}};
+        else if (peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] != WAIT_AGE_LIMIT)
+          peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] <= peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] + WAIT_AGE_ONE;
+      end
       peer_miss_q <= peer_miss_shown;
       peer_none_q <= peer_none_shown;
       rcf_irq_peer_q <= |((peer_miss_shown & ~peer_miss_q) | (peer_none_shown & ~peer_none_q));

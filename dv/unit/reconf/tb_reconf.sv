@@ -516,7 +516,10 @@ module tb_reconf;
 
     // a peer that reserves nothing sends only a shared message
     credit(1, 1'b1);
-    tick(3);
+    tick(12);
+    rd(16'h1020 + 16'h14, data, hit);
+    check(!data[29] && peer_irqs == 0, "bit 29 waits 16 cycles after the shared message");
+    tick(8);
     rd(16'h1020 + 16'h14, data, hit);
     check(data[29] && !data[28], "bit 29 after a shared message alone");
     check(peer_irqs == 1, $sformatf("one interrupt for bit 29, saw %0d", peer_irqs));
@@ -547,6 +550,17 @@ module tb_reconf;
     rd(16'h1020 + 16'h14, data, hit);
     check(!data[29], "message in the fall cycle ignored");
     check(peer_irqs == 2, $sformatf("no interrupt from it, saw %0d", peer_irqs));
+
+    // a peer that sends its shared message first and reserved ones after it
+    link_up[3] = 1'b1;
+    credit(3, 1'b1);
+    tick(5);
+    rsv_seen[3*12+:12] = 12'hFFF;
+    tick(30);
+    rd(16'h1060 + 16'h14, data, hit);
+    check(data[29:28] == 2'b00 && peer_irqs == 2, "shared message first raises nothing");
+    link_up[3] = 1'b0;
+    tick(2);
 
     // a reserved message on another port does not set bit 29 on port 1
     link_up[2] = 1'b1;
