@@ -503,7 +503,7 @@ endtask
 task automatic walk_refusals();
   logic [15:0] holes[$];
   area("holes answer DECERR");
-  holes = '{16'h001C, 16'h004C, 16'h0068, 16'h007C, 16'h009C, 16'h00FC, 16'h0100, 16'h0104,
+  holes = '{16'h001C, 16'h004C, 16'h0068, 16'h007C, 16'h00A8, 16'h00FC, 16'h0100, 16'h0104,
             16'h0180, 16'h01FC, 16'h0200, 16'h0800, 16'h0FFC, 16'h1800, 16'h2000, 16'h3FFC,
             16'h8000, 16'hFFFC};
   for (int p = 0; p < RADIX; p++) begin
