@@ -206,8 +206,11 @@ clears it checks the port and role fields and puts the new role in force in
 the model (the old one after ``ABORT``). The model then knows that the change
 ended after the last read that showed it busy was asked for, and before the
 read that showed it ended returned. A change that does not end with
-``DONE`` is counted as failed. ``port P ROLE`` keeps its old meaning in the
-model and acts at once.
+``DONE`` is counted as failed. ``port P ROLE`` that writes a new role for a
+usable port starts a role change as well, but returns at once and leaves the
+watcher to follow it. Any ``PORT_CFG`` write that a pending change would
+refuse first waits for the change to end, unless the test asks for the
+refusal.
 
 A command that is not built is parsed, skipped and listed at the end of the
 test.

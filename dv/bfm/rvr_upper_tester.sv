@@ -58,9 +58,6 @@ module rvr_upper_tester
 
   int accesses;
 
-  // A role write to a usable port through port_cfg acts at once in the model.
-  // role_change() takes the port through a hardware role change instead.
-  bit role_change_hw = 0;
   int roles_failed;
 
   function automatic string resp_name(logic [1:0] r);
@@ -214,7 +211,7 @@ module rvr_upper_tester
       return;
     end
     if (refused_by_role_change(p, role, enable)) role_wait();
-    starts = role_change_hw && starts_role_change(p, role, enable);
+    starts = starts_role_change(p, role, enable);
     was = model.usable(p);
     old_role = model.role[p];
     wr(port_reg(p, PREG_CFG), value);
@@ -557,9 +554,7 @@ module rvr_upper_tester
                          p, role));
       return;
     end
-    role_change_hw = 1;
     port_cfg(p, role, model.enable[p], model.link_en[p], model.slot[p]);
-    role_change_hw = 0;
     if (!wait_end) return;
     role_wait();
     code = role_last_code;
