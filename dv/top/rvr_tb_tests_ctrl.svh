@@ -2350,6 +2350,10 @@ localparam integer ROLE_CODE_DONE = 1;
 localparam integer ROLE_CODE_BUSY = 3;
 localparam integer PRESENT_RISE = 12;
 localparam integer PRESENT_FALL = 8;
+// Blocked phases stay well inside the 2,048 flit-idle cycles after which the
+// router checker expects every output credit back.
+localparam integer HOLD_READS = 6;
+localparam integer SESSION_HOLD = 800;
 
 function automatic logic [31:0] role_status_word(int p, int role, int code, bit busy);
   return (32'(role) << 16) | (32'(p) << 8) | (32'(code) << 4) | 32'(busy);
@@ -2517,7 +2521,7 @@ task automatic test_epoch_present();
     ut.bank_cmd(BANK_CMD_CLOSE, 1 - bank);
     ut.bank_cmd(BANK_CMD_COMMIT, 0);
     ut.wr(ADDR_EPOCH_SEEN, 32'h3);
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < HOLD_READS; i++) begin
       repeat (200) @(posedge clk);
       present_expect(32'h1 << bank, "with a packet of the standby bank held");
     end
@@ -2637,6 +2641,11 @@ task automatic test_c0_session();
     port_ctl(src).send(p);
     repeat (FLOW_SETTLE / 4) @(posedge clk);
   end
+  // a packet the sender has no credits for would go out in the next session
+  if (!first[$].injected) begin
+    port_ctl(src).clear_queues();
+    void'(first.pop_back());
+  end
   if (input_backlog(src) < 2 * MAX_PKT)
     tb_error($sformatf("c0_session: input %0d holds only %0d flits", src, input_backlog(src)));
   $display("c0_session: %0d class 0 packets sent on VC 0, input %0d holds %0d flits", first.size(),
@@ -2654,7 +2663,7 @@ task automatic test_c0_session();
   port_ctl(src).send(p);
   free_c1 = c0_to(src, 3, y, 1);
   port_ctl(src).send(free_c1);
-  repeat (FLOW_HOLD) @(posedge clk);
+  repeat (SESSION_HOLD) @(posedge clk);
   if (!free_c1.delivered)
     tb_error($sformatf("c0_session: class 1 packet %0d held with the class 0 packets", free_c1.id));
   foreach (second[i])
@@ -2669,7 +2678,7 @@ task automatic test_c0_session();
     third.push_back(p);
     port_ctl(src).send(p);
   end
-  repeat (FLOW_HOLD / 2) @(posedge clk);
+  repeat (SESSION_HOLD / 2) @(posedge clk);
   foreach (third[i])
     if (third[i].delivered)
       tb_error($sformatf("c0_session: packet %0d of the third session left while earlier ones wait",
