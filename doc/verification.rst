@@ -713,6 +713,10 @@ shows.
      - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the testbench before the route tests wrote ``PORT_DS_POOL``; not repeated on this tree
    * - ``top-run-r4-regmap`` and ``top-run-r16-regmap`` after the test waits for the framing status bit before it reads ``ERR_CAPTURE``
      - pass. The test used to read ``ERR_CAPTURE`` one cycle before the framing events of its stray flits reached the control plane (a probe in a copy of the RTL showed the capture load in the cycle after the read), so the earlier failure was the test's
+   * - every RADIX 4 test of ``TOP_TESTS`` on the tree with the hardware role change, epoch presence, session fence and peer checks, with ``rvr_ctrl_chk``, ``rvr_ctrl_cnt_chk``, ``rvr_route_adapt_chk``, ``rvr_route_valiant_chk`` and ``rvr_link_order_chk`` bound
+     - pass, except ``mode_reroute`` (known failure) and the first runs of ``epoch_present`` and ``c0_session``, which ``a_out_credits_back`` stopped because the tests held an output's credits for longer than the checker's 2,048-cycle quiescence window. The tests now hold for shorter phases and have not been run since. ``role_change_load`` passes (1,257 packets, 75 not delivered and 75 counted as ``DROP_DISABLED``, longest input stall 13 cycles, both role changes ``DONE``), ``peer_check`` passes, ``reconfig`` passes with a longest stall of 240 cycles
+   * - the same tests at RADIX 16
+     - not run on this tree. The RADIX 16 build with the checkers bound stopped every test at its first clock edge on ``a_reset_quiet`` of ``rvr_ctrl_chk``, which sampled before flops that start from random state had taken the reset. The property now starts at the first edge inside reset, and the build after that fix did not get a build slot in time
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
      - see the RADIX 64 rows of ``doc/known_issues.rst``
 
