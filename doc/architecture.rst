@@ -1028,18 +1028,19 @@ Reconfiguration controller
 --------------------------
 
 The reconfiguration controller (``rtl/reconf``, prefix ``rcf_``) changes a
-port's VC map under traffic. It also owns the epoch-seen flags, and it gives
-the class-mode register, the quiesce bound and the reconfiguration
-interrupts their meaning. Table commits, port roles and enables are not
-routed through it. They already take effect at packet boundaries in the
-route lookup (see below), and the controller only adds the drop reason and
-the route-version rule that they need.
+port's VC map and a usable port's role under traffic. It also owns the
+epoch-seen and epoch-present flags, and it gives the class-mode register,
+the quiesce bound and the reconfiguration interrupts their meaning. Table
+commits and enables are not routed through it. They already take effect at
+packet boundaries in the route lookup (see below), and the controller only
+adds the drop reason and the route-version rule that they need.
 
 The controller sits at the top level next to ``rvr_ctrl``. It decodes its own
 addresses on the control plane's internal register bus and answers reads in
 the same cycle, like the other register parts. It runs one operation at a
 time. One operation acts on a list of ports and visits them in ascending
-order, one port at a time, so only one output is ever held.
+order, one port at a time, so only one output is ever held. A role change
+(see Port roles and disables) runs beside it.
 
 VC remap, one port
 ~~~~~~~~~~~~~~~~~~
@@ -1125,6 +1126,13 @@ has opened it stays open, so a long wait afterwards cannot wrap the compare.
 ``make test-inport`` (``remap_fence``) runs design review case D5 and the
 case where one of the older packets is discarded at the input.
 
+The target is compared only while the packet is at the head of its list.
+A fenced packet that waits behind a blocked head of its own list while more
+than 1,024 class 0 packets of VC a go can find the signed difference
+wrapped when it reaches the head, and is then held until about 1,024 more
+have gone, which never happens if VC a goes quiet. The session fence avoids this with session numbers, and
+the remap fence keeps the limit, which is listed in the known issues.
+
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1176,10 +1184,31 @@ reads 0.
 ``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
 of their own. A write that moves a class 0 entry is therefore refused while
 the VC-empty vector last received from the next router shows a packet on
-the old VC, or while any fence of the port is set. After a reset of this
-router the map and the fences are back at their reset values, and class 0
-order is not kept for packets that the next router still holds on a VC that
-the old map used.
+the old VC, or while any fence of the port is set. A write is also refused
+when the resulting map uses a VC outside the reserved set of
+``PORT_DS_POOL``, because traffic on such a VC would run on shared credits
+alone. After a reset of this router the map and the fences are back at their
+reset values, and the next router's session fence (see Class 0 across link
+sessions) keeps the class 0 packets that it still holds ahead of ours.
+
+The live peer check of ``PORT_RCF`` bit 28 raises ``IRQ_STATUS`` bit 8 when
+it sets at any port. A peer that advertises no reserved VC at all leaves bit 28
+clear, so the controller also keeps, per port, whether a shared credit
+message has arrived since the link came up (from the credit pins, cleared
+while the link is down). Bit 29 reads 1 when one has and no reserved message
+has for 16 cycles since the first shared message, and its setting raises
+bit 8 as well. The 16 cycles let a peer send its advertisement in any order,
+because the Credit protocol does not fix the order of the messages. A peer
+whose reserved space was all full at link up shows bit 29, and one whose
+reserved space of some mapped VC was full shows bit 28, until a reserved
+credit of that VC comes back. Both are on the conservative side, and software
+confirms with ``PORT_RCF`` after a credit round trip.
+
+``PORT_DS_POOL`` writes are not checked against the map. The register
+describes the next router as it is, and a next router that has dropped a VC
+from its reserved set must be recorded before the map can be moved off that
+VC. Bit 28 and ``IRQ_STATUS`` bit 8 report such a port until its map has
+moved.
 
 Class modes
 ~~~~~~~~~~~
@@ -1196,50 +1225,216 @@ choice is already sticky in the header.
 Port roles and disables
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Role and enable changes act at once on the usable mask, as before. Headers
-routed after the change see the new mask and role, packets in the switch
-finish, and waiting class 0 packets whose output became unusable are routed
-again in place. The route version also steps when the role of a port that
-stays usable changes, because the role alone decides which candidates are
-legal. The role vector that the route lookups see is registered together
-with the usable mask and the version, so a header never pairs a new role
-with an old version.
+Enable changes, and role writes that make a port disabled or enabled, act at
+once on the usable mask. Headers routed after the change see the new mask,
+packets in the switch finish, and waiting class 0 packets whose output became
+unusable are routed again in place. The role vector that the route lookups see
+is registered together with the usable mask and the version, so a header never
+pairs a new role with an old version.
 
-A packet routed before a role change keeps the routing word written for the
-old hop type. If it leaves after the change, the next router can drop it
-(``DROP_NOROUTE`` or ``DROP_MISROUTE``). Software therefore changes the role
-of a port in three steps: clear ``enable`` (waiting packets routed to the
-port are routed again as they reach the head of their list, and new ones
-avoid it), wait until ``PORT_RCF.idle`` reads 1 and every input has had time
-to re-route, then write the role and set ``enable``. The idle bit covers the
-output's column pools and VC allocation only, so the wait for the inputs is
-software's. A graceful disable is the first two steps.
+A role write that changes the role of a usable port from one of terminal,
+local and global to another is a hardware operation of the controller, the
+role change. Its job is to keep a packet that was routed for the old hop type
+from leaving under the new role. It runs as follows.
 
-A packet with no legal candidate is dropped with ``DROP_DISABLED`` instead of
-``DROP_NOROUTE`` when its table entry has at least one valid candidate with
-a port number below ``RADIX`` and every such candidate is on a port that is
-switched off (role disabled or enable bit clear). A port that is only down,
-or a candidate that the hop rules forbid, makes it ``DROP_NOROUTE``. For
-example, an entry with ports 5 and 9 gives ``DROP_DISABLED`` when both are
-disabled and ``DROP_NOROUTE`` when 5 is disabled and 9's link is down.
+1. Leave. The write is taken by ``rvr_ctrl_ports``, which keeps the old role
+   in ``PORT_CFG`` and hands the port and new role to the controller. The
+   controller sets the port's bit of ``rcf_role_pend_q`` on the next edge, and
+   ``rvr_ctrl_link`` drops the port from the candidate mask one edge later,
+   the same two edges that an enable clear takes. The port is also counted as
+   switched off, so a packet whose only candidate it was is dropped with
+   ``DROP_DISABLED``. The version steps, as for any change of the mask.
+2. Keep. The input lists do not see the candidate mask. They see the live
+   mask (``lnk_live_q``: link up, enabled and not disabled), in which the
+   port stays, so packets already routed to it are not routed again and leave
+   on it with the routing word they were given.
+3. Settle. The controller waits ``ROLE_SETTLE`` (12) cycles. The last route
+   decision that could take the port has its first route cycle one cycle
+   after the write, its result two cycles later, and its route notice
+   reaches the port's count (see Route counts) four cycles after that, so by
+   then every packet routed to the port is counted.
+4. Drain. The controller waits until the route count of the port is zero:
+   no packet routed to it waits at an input or in the re-route pipeline, and
+   none is in a tile or in the port's output ahead of its header pick.
+5. Commit. The controller raises ``rcf_role_wr_valid_q``, and on the next
+   edge it clears the pending bit while ``rvr_ctrl_ports`` writes the new
+   role into ``PORT_CFG``. One edge later
+   ``rvr_ctrl_link`` registers the new role and the port's return to the
+   candidate mask together, and the version steps once.
 
-Epoch-seen flags
-~~~~~~~~~~~~~~~~
+A time-out (``ROLE_TIMEOUT`` cycles from the write) that expires before step
+5 aborts the change. The pending bit is cleared, ``PORT_CFG`` keeps the old
+role, and the port is back in the candidate mask with its old role. Nothing
+else was changed, so nothing is left over for the next change. When the
+drain ends in the cycle in which the time-out expires, the commit wins.
+Nothing in the operation holds a grant or a list, so it stalls no input. Its
+cost is that the port takes no new packets until its own packets have gone,
+and packets whose only candidate is the port are dropped for that time.
+
+The controller runs one role change at a time. A second role write that
+would start a role change while one is pending, at the same port or
+another, is refused with SLVERR and status ``BUSY``, and the pending change
+goes on. A write in the cycle of the commit is still refused, because the
+pending state clears on that edge. A write that does not change the role of a
+usable port (an enable, link enable or slot write, a role write to a port that
+is not usable, a write that makes the port disabled) acts at once as before,
+except that a write to the pending port that changes its role field is
+refused as a second role write. Clearing ``enable`` of the pending port takes
+it out of the live mask, so its waiting packets are routed again, which
+moves them out of its count, and the change goes on.
+
+The operations that can meet on this state work out as follows.
+
+* A remap of the pending port, or a role change of a port under remap. The
+  remap holds one (class, level) queue of the output and the role change
+  holds nothing, so they run side by side. The remap's hold is still bounded
+  by ``QUIESCE_BOUND``.
+* A link drop during the drain. Packets in the switch toward the port are
+  dropped at the output, and each drop picks the header like a send, so the
+  count falls. The port's waiting packets are routed again because it leaves
+  the live mask. The change can commit while the link is down, and the port
+  joins the candidate mask when the link is up again.
+* A reset. Every count, the pending bit and the roles return to their reset
+  values, and every packet is lost as the reset rule states.
+* A commit while counting. A commit changes the active bank and steps the
+  version. A route count keeps its packets under the epoch of their own
+  decision, so it meets a role change only in the version, which steps once
+  per cycle whatever happens in it.
+* Wrap of the counts. A count cannot wrap. Every packet routed to output p
+  is in the buffer of its input, in a row pool of its input's lane or in a
+  column pool of p, and the packets counted at p are fewer than
+  ``RADIX * BUF_FLITS`` plus the pool space, below 2^16 at radix 64. The
+  counts are 16 bits, and the bound checker asserts that none goes below zero
+  or above that limit.
+
+For example, port 6 is local and carries traffic, and software writes
+``PORT_CFG`` of port 6 with the role global in cycle 0. From cycle 2 no
+header is routed to port 6, and 40 packets already routed to it wait in
+three inputs and the switch, so the route count of port 6 reads 40 in cycle
+7. The 40 packets leave on port 6 with the local routing words they were
+given, the last header picked at the output in cycle 300. The count is zero
+in cycle 301, its busy bit one cycle later, and the controller commits in
+cycle 303. ``PORT_CFG`` of port 6 reads global, and headers routed from then
+on can take port 6 as a global port. A terminal output elsewhere that holds
+packets for 100,000 cycles does not delay it.
+
+Route counts
+~~~~~~~~~~~~
+
+The role change and the epoch-present flags both need to know which packets
+are still in the router. The controller's ``rvr_reconf_count`` keeps, for
+every output p and epoch e, the number of packets that were routed to p with
+bank e and have not yet had their header picked at p. A packet with a drop
+decision is not counted, because it will never use a bank or an output
+again.
+
+Each input sends up to three route notices per cycle, registered one cycle
+after the event: an add (a route result that forwards the packet, with its
+port and epoch), a subtract for a re-route result (the old port and epoch,
+taken from the descriptor), and a subtract for a discard at the input of a
+packet whose decision was a forward. A re-route result whose new decision
+is a drop sends only the subtract. The count network adds the notices per
+output and epoch in two registered stages, like the departure network: the
+first stage counts the notices of each tile row of inputs, and the second
+adds the rows. Each output reports every header that it picks, sent or
+dropped for a link that is down, with the header's epoch bit
+(``out_hdr_pick_q``, ``out_hdr_epoch_q``). The header is in the pick
+register at that moment, so the epoch is the picked packet's own and no copy
+is kept.
+
+A count is updated three edges after its add notice and one edge after the
+output's pick report. The earliest header pick of a packet comes seven cycles
+after its route result, so no count ever goes below zero. Each output has a
+registered busy bit (its two counts are not both zero) for the role drain,
+and the controller ORs the epoch counts over the outputs in two registered
+stages of up to eight outputs for ``EPOCH_PRESENT``.
+
+Epoch-seen and epoch-present flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each router keeps one sticky flag per epoch in ``EPOCH_SEEN``. A flag is set
 by every header of that epoch that an input sends into the switch, after any
 re-stamp. Software clears flags by writing 1. A header and a clearing write
-in the same cycle leave the flag set. The flags carry the bank reuse rule:
-after a fabric-wide commit, software clears the flags of the old epoch on
-every router, waits longer than the longest link delay plus the longest time
-a packet can stay in a router, and opens the old bank again only if every
-router's flag is still clear. A status bit that only said that this router
-holds no packet of the epoch would not be enough, because packets of that
-epoch can still be on a cable or in a neighbour. The hardware does not refuse
-the open, because only the fabric-wide view decides. The wait has no bound
-that the hardware guarantees, because a packet can wait for credits as long
-as its output is blocked. A packet of the old epoch held longer than the
-software wait is not seen by the flags (see the known issues).
+in the same cycle leave the flag set.
+
+Beside them, ``EPOCH_PRESENT`` bit e reads 1 while any route count of epoch
+e is not zero. It is not sticky. A packet routed with bank e keeps the bit
+set from its route result until its header has left the router or been
+dropped, or it has been discarded or routed again with the other bank. A
+packet of the old epoch that waits in a neighbour for a long time keeps that
+neighbour's present flag set, so it is no longer missed.
+
+Software reads the flags one router at a time, so a packet can move from a
+router not yet read to one already read between the reads. The bank reuse
+rule therefore takes two passes. After a fabric-wide commit, software clears
+the seen flags of the old epoch on every router and waits longer than the
+longest link delay. It then reads both flags on every router, waits longer
+than the longest link delay plus 16 cycles after its last read, and reads
+both flags on every router again. It opens the old bank only when every read
+of both passes shows the seen flag clear and the present flag at 0. A packet
+that slips past the first pass is on a cable during it, and by the second
+pass it has reached a router where it either is still present or has set
+the sticky seen flag. The hardware does not refuse the open, because only
+the fabric-wide view decides.
+
+Class 0 across link sessions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link that goes down and comes up again starts a new session. The router at
+the other end may have been reset, or its map may have been rewritten with
+link enable clear, so its class 0 levels can come back on any VC, and a new
+packet on VC b can belong to the same flow as an old packet that we still
+hold on VC a. The remap fence does not help here, because the other end has
+no fence state after a reset. We therefore fence at the input, against every
+VC at once.
+
+``rvr_inport_order`` keeps two counts per input over all VCs, modulo 2^14:
+the class 0 headers accepted, and the class 0 packets gone (departure notices
+and discards at the input). At every rising ``rvr_link_up`` at which the
+gone count is behind the accepted count, the input opens a session: it
+pushes the accepted count as the session's target onto a queue of
+``SESSIONS`` (4) entries and gives the session the next number of a 3-bit
+count. Every cycle the oldest entry is compared with the gone count, as a
+signed difference, and when the gone count has reached it the entry is
+popped and a second 3-bit count of opened sessions steps. Targets only grow,
+so sessions open in order, and because the compare runs every cycle on the
+live counts, the gone count can never run far past a target unseen.
+
+A class 0 header accepted while any session is pending is marked with the
+number of the newest one (``DESC_SESSION_BIT`` and ``DESC_SESSION_LSB``). A
+marked head is held while its number is among the pending ones, which are
+the numbers after the opened count up to the newest. A held head does not
+enter the switch and is not discarded either. Once free, the head clears its
+mark, as the remap fence does. A marked packet behind the head keeps only its
+number, so nothing of it can wrap while it waits. A number that has gone
+round the 3-bit count can only alias a session that is pending now, which
+delays the packet until that session opens and never holds it for good.
+Packets of classes 1 to 3 are not held.
+
+The rule is exact because nothing newer can count as gone early. A packet
+accepted after the link came up is either marked, and then neither leaves
+nor is discarded before its session opens, or it was accepted with no
+session pending. A rise that finds all four entries in use opens no new
+session, and the new session's packets are marked with the newest pending
+number, so they wait for everything older than the previous session but not
+for the previous session itself. It takes five link rises within one drain of
+the held packets. The bound checker asserts that the queue never holds more
+than four entries and that a full queue takes no push. A session in which
+nothing was held marks nothing and costs nothing.
+
+For example, input 4 holds five class 0 packets on VC 0 when its link drops,
+with 120 class 0 headers accepted and 115 gone. The next router was reset,
+so when the link comes up input 4 pushes target 120 as session 1, and its
+level 0 now comes on VC 0 again or on any other VC. Every class 0 header of
+the new session is marked with session 1 and waits at the head of its list
+until the gone count is 120, which is when the last of the five has left.
+The all-VC hold adds no channel-dependency cycle, because the wait chain of an
+older class 0 packet runs upward in the channel order on its minimal path
+and never returns to the holding input.
+
+The rule also covers a reset of this router and a map written with link
+enable clear. In both cases our link goes down, so the next router's input
+fences the class 0 packets that it still holds from us.
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1303,6 +1498,30 @@ Controller interfaces
      - out
      - 1 each
      - interrupt events (one cycle)
+   * - ``cfg_role_start``, ``cfg_role_port``, ``cfg_role_role``, ``cfg_role_refused``
+     - in
+     - 1, PORT_BITS, 2, 1
+     - role change accepted or refused by ``rvr_ctrl_ports`` (one cycle, with the write)
+   * - ``rcf_role_pend_q``
+     - out
+     - RADIX
+     - port out of the candidate mask for a role change
+   * - ``rcf_role_wr_valid_q``, ``rcf_role_wr_port_q``, ``rcf_role_wr_role_q``
+     - out
+     - 1, PORT_BITS, 2
+     - role commit into ``PORT_CFG``
+   * - ``cnt_port_busy_q``, ``cnt_epoch_busy_q``
+     - in
+     - RADIX, 2
+     - route count of output p not zero, and any route count of epoch e not zero (from ``rvr_reconf_count``)
+   * - ``rvr_out_crd_valid``, ``rvr_out_crd_pool``, ``rvr_link_up``
+     - in
+     - RADIX each
+     - shared credit messages since link up (``PORT_RCF`` bit 29)
+   * - ``rcf_irq_role_done_q``, ``rcf_irq_role_abort_q``, ``rcf_irq_peer_q``
+     - out
+     - 1 each
+     - interrupt events (one cycle)
 
 The hold, the fence start and the map write are registered. The swap
 drives the fence start and the map write from one state transition and
@@ -1329,3 +1548,45 @@ any grant made in the cycle before the hold has shown up as busy.
    * - ``GAP``
      - no hold for ``RCF_GAP`` cycles
      - ``HOLD`` for the next port in the list
+
+.. list-table:: ``rvr_reconf_count #(RADIX)``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``inp_rn_add_*``, ``inp_rn_sub_*``, ``inp_rn_dis_*``
+     - in
+     - [RADIX] of valid, PORT_BITS, epoch
+     - route notices of every input (add, re-route subtract, discard subtract)
+   * - ``out_hdr_pick_q``, ``out_hdr_epoch_q``
+     - in
+     - RADIX each
+     - header picked at an output, sent or dropped, and its epoch bit
+   * - ``cnt_port_busy_q``, ``cnt_epoch_busy_q``
+     - out
+     - RADIX, 2
+     - busy bits of the outputs and of the epochs
+
+The role change has a state machine of its own beside the walk, so a remap
+and a role change run side by side.
+
+.. list-table:: Role change states
+   :header-rows: 1
+
+   * - state
+     - action
+     - next
+   * - ``R_IDLE``
+     - wait for an accepted role write
+     - ``R_SETTLE``
+   * - ``R_SETTLE``
+     - count ``ROLE_SETTLE`` cycles
+     - ``R_DRAIN``
+   * - ``R_DRAIN``
+     - wait for the port's busy bit to be clear
+     - ``R_IDLE`` with the commit
+   * - any but ``R_IDLE``
+     - count the time-out from the write
+     - ``R_IDLE`` with the abort when it expires

@@ -61,7 +61,10 @@ module tb_ctrl #(
   localparam int IRQ_LINK = 2;
   localparam int IRQ_DONE = 4;
   localparam int IRQ_EXCESS = 5;
-  localparam bit [31:0] IRQ_ALL = 32'h3F;
+  localparam int IRQ_ROLE_DONE = 6;
+  localparam int IRQ_ROLE_ABORT = 7;
+  localparam int IRQ_PEER = 8;
+  localparam bit [31:0] IRQ_ALL = 32'h1FF;
 
   localparam bit [3:0] EVT_DROP_OVERFLOW = 4'd2;
   localparam bit [3:0] EVT_FRAMING = 4'd10;
@@ -103,6 +106,7 @@ module tb_ctrl #(
   wire [RADIX*48-1:0] cfg_vc_map_q;
   wire [3:0] cfg_bank_state_q;
   wire [RADIX-1:0] lnk_usable_q;
+  wire [RADIX-1:0] lnk_live_q;
   wire [7:0] lnk_version_q;
   wire [RADIX-1:0] lnk_off_q;
   wire [8:0] cfg_quiesce_q;
@@ -129,6 +133,49 @@ module tb_ctrl #(
   wire cfg_tbl_rd_bank;
   wire [9:0] cfg_tbl_rd_index;
   logic rte_tbl_rd_valid_q = 1'b0;
+  logic rcf_role_done = 1'b0;
+  logic rcf_role_abort = 1'b0;
+  logic rcf_peer = 1'b0;
+
+  // reconfiguration controller model for role changes: commit after a fixed drain
+  localparam int ROLE_DRAIN = 14;
+  logic role_busy = 1'b0;
+  logic [RADIX-1:0] role_pend = '0;
+  logic role_wr_valid = 1'b0;
+  logic [$clog2(RADIX)-1:0] role_wr_port = '0;
+  logic [1:0] role_wr_role = '0;
+  wire cfg_role_start;
+  wire [$clog2(RADIX)-1:0] cfg_role_port;
+  wire [1:0] cfg_role_role;
+  wire cfg_role_refused;
+  int role_hold_drain = 0;
+  int role_timer = 0;
+  int role_starts = 0;
+  int role_refusals = 0;
+  logic [$clog2(RADIX)-1:0] role_port_held;
+  logic [1:0] role_role_held;
+
+  always @(posedge clk) begin
+    role_wr_valid <= 1'b0;
+    if (role_wr_valid) role_pend <= '0;
+    if (cfg_role_refused) role_refusals++;
+    if (cfg_role_start && !role_busy) begin
+      role_starts++;
+      role_busy <= 1'b1;
+      role_pend <= RADIX'(1) << cfg_role_port;
+      role_port_held <= cfg_role_port;
+      role_role_held <= cfg_role_role;
+      role_timer = 0;
+    end else if (role_busy) begin
+      role_timer++;
+      if (role_timer >= ROLE_DRAIN && role_hold_drain == 0) begin
+        role_busy <= 1'b0;
+        role_wr_valid <= 1'b1;
+        role_wr_port <= role_port_held;
+        role_wr_role <= role_role_held;
+      end
+    end
+  end
   logic [43:0] rte_tbl_rd_data_q = '0;
   logic rte_init_done_q = 1'b0;
   logic [RADIX-1:0] evt_valid[SOURCES];
@@ -185,6 +232,7 @@ module tb_ctrl #(
       .cfg_vc_map_q(cfg_vc_map_q),
       .cfg_bank_state_q(cfg_bank_state_q),
       .lnk_usable_q(lnk_usable_q),
+      .lnk_live_q(lnk_live_q),
       .lnk_off_q(lnk_off_q),
       .lnk_version_q(lnk_version_q),
       .cfg_quiesce_q(cfg_quiesce_q),
@@ -212,6 +260,18 @@ module tb_ctrl #(
       .rcf_map_wr_vc_q(4'd0),
       .rcf_irq_abort_q(1'b0),
       .rcf_irq_done_q(1'b0),
+      .rcf_role_busy_q(role_busy),
+      .rcf_role_pend_q(role_pend),
+      .rcf_role_wr_valid_q(role_wr_valid),
+      .rcf_role_wr_port_q(role_wr_port),
+      .rcf_role_wr_role_q(role_wr_role),
+      .cfg_role_start(cfg_role_start),
+      .cfg_role_port(cfg_role_port),
+      .cfg_role_role(cfg_role_role),
+      .cfg_role_refused(cfg_role_refused),
+      .rcf_irq_role_done_q(rcf_role_done),
+      .rcf_irq_role_abort_q(rcf_role_abort),
+      .rcf_irq_peer_q(rcf_peer),
       .cfg_tbl_wr_valid(cfg_tbl_wr_valid),
       .cfg_tbl_wr_sel(cfg_tbl_wr_sel),
       .cfg_tbl_wr_bank(cfg_tbl_wr_bank),
@@ -505,7 +565,7 @@ module tb_ctrl #(
       QUIESCE_BOUND: return 32'h0000_01FF;
       CLASS_MODE: return 32'h0000_00FC;
       CLASS_BIAS: return 32'hFFFF_FFFF;
-      IRQ_ENABLE: return 32'h0000_003F;
+      IRQ_ENABLE: return 32'h0000_01FF;
       TBL_ADDR: return 32'h0013_03FF;
       TBL_DATA0: return 32'hFFFF_FFFF;
       TBL_DATA1: return 32'h0000_0FFF;
@@ -953,6 +1013,15 @@ module tb_ctrl #(
       rd_expect(port_addr(2 % RADIX, PORT_VC_MAP0), legal ? data0 : before0, OKAY,
                 "random map stored");
     end
+    // a map may use only VCs that the next router reserves (PORT_DS_POOL)
+    wr(port_addr(3 % RADIX, PORT_DS_POOL), 32'h0FDF_0194, 4'hF, OKAY, "next router drops VC 5");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, SLVERR, "map keeps VC 5");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), 32'h7624_3210, 4'hF, OKAY, "entry 5 onto VC 2");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), 32'h7654_3210, 4'hF, SLVERR, "entry 5 back onto VC 5");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP1), 32'h0000_BA95, 4'hF, SLVERR, "entry 8 onto VC 5");
+    rd_expect(port_addr(3 % RADIX, PORT_VC_MAP0), 32'h7624_3210, OKAY, "map kept");
+    wr(port_addr(3 % RADIX, PORT_DS_POOL), DS_POOL_RESET, 4'hF, OKAY, "pool back");
+    wr(port_addr(3 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back at port 3");
     // refused while link_en is set
     wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back");
     wr(port_addr(1 % RADIX, PORT_VC_MAP1), MAP1_RESET, 4'hF, OKAY, "map1 back");
@@ -1175,6 +1244,33 @@ module tb_ctrl #(
     wr(IRQ_STATUS, 1 << IRQ_DONE, 4'hF, OKAY, "clear done");
     wr(BANK_CMD, CMD_COMMIT, 4'hF, OKAY, "commit back to bank 0");
     wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
+    // role change events go to the reconfiguration line, the peer miss to the link line
+    wr(IRQ_ENABLE, (1 << IRQ_ROLE_DONE) | (1 << IRQ_ROLE_ABORT) | (1 << IRQ_PEER), 4'hF, OKAY,
+       "enable role and peer bits");
+    rcf_role_done <= 1'b1;
+    @(posedge clk);
+    rcf_role_done <= 1'b0;
+    wait_cycles(2);
+    check(irq_reconfig && !irq_link && !irq_error, "role done on the reconfiguration line");
+    rd_expect(IRQ_STATUS, 1 << IRQ_ROLE_DONE, OKAY, "bit 6");
+    wr(IRQ_STATUS, 1 << IRQ_ROLE_DONE, 4'hF, OKAY, "clear bit 6");
+    rcf_role_abort <= 1'b1;
+    @(posedge clk);
+    rcf_role_abort <= 1'b0;
+    wait_cycles(2);
+    check(irq_reconfig && !irq_link, "role abort on the reconfiguration line");
+    rd_expect(IRQ_STATUS, 1 << IRQ_ROLE_ABORT, OKAY, "bit 7");
+    wr(IRQ_STATUS, 1 << IRQ_ROLE_ABORT, 4'hF, OKAY, "clear bit 7");
+    rcf_peer <= 1'b1;
+    @(posedge clk);
+    rcf_peer <= 1'b0;
+    wait_cycles(2);
+    check(irq_link && !irq_reconfig && !irq_error, "peer miss on the link line");
+    rd_expect(IRQ_STATUS, 1 << IRQ_PEER, OKAY, "bit 8");
+    rd_expect(ERR_CAPTURE, 0, OKAY, "peer miss is not captured");
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear");
+    wait_cycles(2);
+    check(!irq_link && !irq_reconfig, "lines drop after the clear");
     wr(IRQ_ENABLE, 0, 4'hF, OKAY, "disable");
     rd(IRQ_STATUS, value);
     check(value == 0, "status clear at the end");
@@ -1187,6 +1283,67 @@ module tb_ctrl #(
     for (int p = 0; p < RADIX; p++) mask[p] = enable[p] && role[p*2+:2] != 2'd0 && up[p];
     return mask;
   endfunction
+
+  task automatic test_role_change();
+    logic [31:0] version0, value;
+    int p = 2 % RADIX;
+    int q = 3 % RADIX;
+    $display("test: role change of a usable port");
+    rd(ROUTE_VERSION, version0);
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port p local");
+    wr(port_addr(q, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port q local");
+    check(role_starts == 0, "no role change while the links are down");
+    link_up <= link_up | (RADIX'(1) << p) | (RADIX'(1) << q);
+    wait_cycles(3);
+    check(lnk_usable_q[p] && lnk_live_q[p], "port p usable and live");
+    rd(ROUTE_VERSION, version0);
+    // local to global: handed over, the role field keeps local
+    role_hold_drain = 1;
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN, 4'hF, OKAY, "port p to global");
+    check(role_starts == 1, "one role change started");
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, OKAY,
+              "role field keeps local while pending");
+    wait_cycles(2);
+    check(!lnk_usable_q[p] && lnk_live_q[p] && lnk_off_q[p], "pending port: no candidate, live, off");
+    check(lnk_role_q[p*2+:2] == 2'(ROLE_LOCAL), "route lookups keep the old role");
+    rd(port_addr(p, PORT_STATUS), value);
+    check(value[3] && !value[1], "PORT_STATUS: pending, not usable");
+    rd_expect(ROUTE_VERSION, (version0 + 1) & 32'hFF, OKAY, "version steps as the port leaves");
+    // second role change and a role write to the pending port are refused
+    wr(port_addr(q, PORT_CFG), CFG_ENABLE | 1 | CFG_LINK_EN, 4'hF, SLVERR, "second role change");
+    rd_expect(port_addr(q, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, OKAY, "q unchanged");
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | CFG_LINK_EN, 4'hF, SLVERR, "pending port to disabled");
+    check(role_refusals == 2, "two refusals reported");
+    // other fields of the pending port act at once
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN | 32'h500, 4'hF, OKAY,
+       "slot write to the pending port");
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN | 32'h500, OKAY,
+              "slot written, role kept");
+    // a role write to a port that is not usable acts at once
+    wr(port_addr(q, PORT_CFG), ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "q enable clear");
+    wr(port_addr(q, PORT_CFG), 1 | CFG_LINK_EN, 4'hF, OKAY, "q to terminal, not usable");
+    rd_expect(port_addr(q, PORT_CFG), 1 | CFG_LINK_EN, OKAY, "q terminal at once");
+    // commit
+    role_hold_drain = 0;
+    while (role_busy) @(posedge clk);
+    wait_cycles(3);
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN | 32'h500, OKAY,
+              "role global after the commit");
+    check(lnk_usable_q[p] && lnk_role_q[p*2+:2] == 2'd3, "port p back with its new role");
+    // one step each as p leaves, as q's enable clears and as p returns with its new role
+    rd_expect(ROUTE_VERSION, (version0 + 3) & 32'hFF, OKAY, "version steps as the port returns");
+    check(role_starts == 1, "one role change in all");
+    // the same role, or a change to disabled, is no role change
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN, 4'hF, OKAY, "same role");
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | CFG_LINK_EN, 4'hF, OKAY, "disabled at once");
+    rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | CFG_LINK_EN, OKAY, "disabled");
+    check(role_starts == 1, "neither starts a role change");
+    link_up <= '0;
+    wr(port_addr(p, PORT_CFG), 0, 4'hF, OKAY, "p off");
+    wr(port_addr(q, PORT_CFG), 0, 4'hF, OKAY, "q off");
+    wait_cycles(3);
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
+  endtask
 
   task automatic test_link_state();
     logic [31:0] version0, version1;
@@ -1479,6 +1636,7 @@ module tb_ctrl #(
     test_vc_map();
     test_interrupts();
     test_link_state();
+    test_role_change();
     test_totals();
     test_orders();
     test_random();
