@@ -18,10 +18,20 @@ export TMPDIR ?= /tmp
 
 # Job counts follow the machine. Each Verilator build compiles its C++ with VL_JOBS
 # processes, and only one on a machine of two cores, where make -j2 already runs a
-# job per core. The top-level builds lie on the critical path and take TOP_JOBS.
+# job per core. The top-level builds lie on the critical path and take TOP_JOBS, at
+# most one compiler per 2 GB of the memory available when make starts. The RADIX 64
+# testbench build runs alone and takes TOP_JOBS_r64, up to four and one per 3 GB.
 NPROC := $(shell nproc)
+MEM_AVAIL_GB := $(shell awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo)
+mem_jobs = $(shell n=$(1); m=$$(( $(or $(MEM_AVAIL_GB),0) / $(2) )); \
+  [ $$m -lt $$n ] && n=$$m; [ $$n -lt 1 ] && n=1; echo $$n)
 VL_JOBS ?= $(if $(filter 1 2,$(NPROC)),1,2)
-TOP_JOBS ?= $(if $(filter 1 2,$(NPROC)),1,3)
+ifeq ($(origin TOP_JOBS),undefined)
+TOP_JOBS := $(call mem_jobs,$(if $(filter 1 2,$(NPROC)),1,3),2)
+endif
+ifeq ($(origin TOP_JOBS_r64),undefined)
+TOP_JOBS_r64 := $(call mem_jobs,$(if $(filter 1 2 3,$(NPROC)),$(NPROC),4),3)
+endif
 
 # Verilator's C++ compile goes through ccache when it is installed, with its store
 # under build/ so that CI needs nothing outside the clone. A mutant copy of the RTL

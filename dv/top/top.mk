@@ -27,10 +27,16 @@ TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # RADIX 64 is verilated hierarchically. Every port and tile takes its number on
 # tie-off inputs, so each block listed in rvr_hier.vlt is compiled once for all its
-# instances. TOP_OPT_r64 is the C++ optimisation of this build alone.
+# instances. TOP_JOBS_r64 sets both the compile jobs and the blocks verilated at once,
+# and TOP_OPT_r64 is the C++ optimisation of this build alone.
+# Verilator 5.052 skips the libraries of parameterized blocks in the final top-level
+# run, and then verilates every block again inside the top-level model, unless that
+# run is given a parameter file. We pass an empty one. The block wrappers treat every
+# output as combinational, so the registered outputs make false loops (UNOPTFLAT).
 TOP_OPT_r64 ?= -O1
-TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hier.vlt \
-  -CFLAGS $(TOP_OPT_r64)
+TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS_r64) --build-jobs $(TOP_JOBS_r64) \
+  dv/top/rvr_hier.vlt --hierarchical-params-file $(TOP_BUILD)/r64/hier_params.v \
+  -Wno-UNOPTFLAT -CFLAGS $(TOP_OPT_r64)
 
 # tests of rvr_tb_tests_ctrl.svh
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
@@ -65,6 +71,7 @@ TOP_RTL_ROOT = $(abspath $(RTL_DIR)/..)
 $(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) dv/top/rvr_hier.vlt \
   $(wildcard $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/*.f)
 	@mkdir -p $(TOP_BUILD)/$*
+	@: > $(TOP_BUILD)/$*/hier_params.v
 	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
 	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$(or $(TOP_FLIST_$*),$*).f > $(TOP_BUILD)/$*/rtl.f
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
@@ -119,6 +126,13 @@ latency: $(call top_bin,r16)
 	$< $(TOP_RUN_FLAGS) +TEST=basic > $(TOP_BUILD)/latency.log 2>&1 || true
 	@grep -E '^latency:' $(TOP_BUILD)/latency.log || { echo "latency: no figure"; exit 1; }
 	@grep -q '^PASS' $(TOP_BUILD)/latency.log || { grep -m 5 ERROR $(TOP_BUILD)/latency.log; exit 1; }
+
+# the same on the RADIX 64 build, outside CI
+.PHONY: latency-r64
+latency-r64: $(call top_bin,r64)
+	$< $(TOP_RUN_FLAGS) +TEST=basic > $(TOP_BUILD)/latency-r64.log 2>&1 || true
+	@grep -E '^latency:' $(TOP_BUILD)/latency-r64.log || { echo "latency: no figure"; exit 1; }
+	@grep -q '^PASS' $(TOP_BUILD)/latency-r64.log || { grep -m 5 ERROR $(TOP_BUILD)/latency-r64.log; exit 1; }
 
 throughput: $(call top_bin,r64)
 	$< $(TOP_RUN_FLAGS) +TEST=throughput > $(TOP_BUILD)/throughput.log 2>&1 || true
