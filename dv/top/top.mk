@@ -33,9 +33,11 @@ TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 # run, and then verilates every block again inside the top-level model, unless that
 # run is given a parameter file. We pass an empty one. The block wrappers treat every
 # output as combinational, so the registered outputs make false loops (UNOPTFLAT).
+# Verilator joins its C++ files into one per build job unless told otherwise, which
+# gives compilers of several GB here, so the files are kept in groups of a few MB.
 TOP_OPT_r64 ?= -O1
 TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS_r64) --build-jobs $(TOP_JOBS_r64) \
-  dv/top/rvr_hier.vlt --hierarchical-params-file $(TOP_BUILD)/r64/hier_params.v \
+  --output-groups 40 dv/top/rvr_hier.vlt --hierarchical-params-file $(TOP_BUILD)/r64/hier_params.v \
   -Wno-UNOPTFLAT -CFLAGS $(TOP_OPT_r64)
 
 # tests of rvr_tb_tests_ctrl.svh
