@@ -27,16 +27,17 @@ TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # RADIX 64 is verilated hierarchically. Every port and tile takes its number on
 # tie-off inputs, so each block listed in rvr_hier.vlt is compiled once for all its
-# instances. TOP_JOBS_r64 sets both the compile jobs and the blocks verilated at once,
-# and TOP_OPT_r64 is the C++ optimisation of this build alone.
+# instances. TOP_OPT_r64 is the C++ optimisation of this build alone.
 # Verilator 5.052 skips the libraries of parameterized blocks in the final top-level
 # run, and then verilates every block again inside the top-level model, unless that
 # run is given a parameter file. We pass an empty one. The block wrappers treat every
 # output as combinational, so the registered outputs make false loops (UNOPTFLAT).
 # Verilator joins its C++ files into one per build job unless told otherwise, which
 # gives compilers of several GB here, so the files are kept in groups of a few MB.
+# The blocks are verilated and compiled TOP_JOBS_r64 at a time, but the model must
+# run them on one thread, because the generated main starts only one.
 TOP_OPT_r64 ?= -O1
-TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS_r64) --build-jobs $(TOP_JOBS_r64) \
+TOP_EXTRA_r64 = --hierarchical --hierarchical-threads 1 --build-jobs $(TOP_JOBS_r64) \
   --output-groups 40 dv/top/rvr_hier.vlt --hierarchical-params-file $(TOP_BUILD)/r64/hier_params.v \
   -Wno-UNOPTFLAT -CFLAGS $(TOP_OPT_r64)
 
