@@ -520,9 +520,10 @@ legal.
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
 but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16
-build, and the link model self-test. The RADIX 64 build runs outside CI:
-``make top-r64`` runs ``basic`` on it as the smoke test and ``make
-throughput`` takes the figure. A run passes when it prints ``PASS`` and exits
+build, and the link model self-test. The RADIX 64 build runs outside CI.
+``make top-r64`` runs ``basic`` on it as the smoke test, ``top-run-r64-<test>``
+runs any other test, and ``make throughput``, ``make latency-r64``, ``make
+adaptive-r64`` and ``make reconfig-r64`` take the figures. A run passes when it prints ``PASS`` and exits
 with status 0. ``TOP_SEED`` changes the seed. A test named in ``TOP_XFAIL`` in ``dv/top/top.mk`` is a known failure listed in ``doc/known_issues.rst``. It still runs and must print its figures, its failure is reported as a known issue and does not stop ``make test-top``, and a run that crashes before printing them fails as usual.
 
 The RADIX 64 testbench is verilated hierarchically. Every input port, output
@@ -532,11 +533,82 @@ the 64 instances of each have one parameter set. ``dv/top/rvr_hier.vlt`` makes
 ``rvr_inport`` (with its route unit), ``rvr_outport`` and ``rvr_tile``
 hierarchical blocks, each verilated and compiled once. The single instances of
 ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_depart`` are blocks too, so that they
-compile in parallel with the rest. ``TOP_JOBS`` sets the build jobs and the
-hierarchical threads, and ``TOP_OPT_r64`` the C++ optimisation (``-O1`` unless
-set). While the numbers were parameters, the build either produced 193 blocks
-and 1.8 GB of C++ or left a top-level model that had not finished verilating
-after 45 minutes.
+compile in parallel with the rest. RADIX 4 and 16 are still built flat.
+
+The earlier RADIX 64 builds (the first rows of the table below) were large
+because Verilator 5.052 does not link the libraries of parameterized
+hierarchical blocks into the final top-level run. Every block has ``RADIX`` as
+a parameter, so the final run verilated the whole router again inside the
+top-level model, after compiling each block on its own as well. A flat model
+has one copy of a module's code per instance, and the code of one input port
+or tile grows with ``RADIX`` too (13 MB and 6 MB at RADIX 64 against 3.6 MB
+and 2.5 MB at RADIX 16), so the flat top-level model would hold about 1.5 GB
+of C++ at RADIX 64, seven times the RADIX 16 one. We found this with
+``--stats`` and the sizes of the generated C++ on the RADIX 4 and 16 builds.
+The RADIX 16 top-level model came out at 214 MB of C++ with the blocks and
+without them, and the block wrappers were nowhere in it. The build now passes
+an empty ``--hierarchical-params-file`` to every run, which makes the final run
+use the block libraries. Earlier, while the port and tile numbers were
+parameters, the build either produced 193 blocks and 1.8 GB of C++ or left a
+top-level model that had not finished verilating after 45 minutes.
+
+.. list-table:: Generated C++ and Verilator memory (verilation only, ``--stats``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - build
+     - C++
+     - Verilator peak
+     - Verilator time
+   * - RADIX 4, flat
+     - 54 MB
+     - 0.5 GB
+     - 35 s
+   * - RADIX 16, flat
+     - 214 MB
+     - 1.5 GB
+     - 185 s
+   * - RADIX 16, six blocks, before the fix (top-level model only)
+     - 214 MB
+     - 1.5 GB
+     - 181 s
+   * - RADIX 16, six blocks, with the parameter file (top-level model only)
+     - 35 MB
+     - 0.6 GB
+     - 26 s
+   * - RADIX 64, with the parameter file, top-level model
+     - 95 MB
+     - 1.4 GB
+     - 82 s
+   * - RADIX 64, with the parameter file, the six blocks
+     - 124 MB (departure network 85 MB, input port 13 MB, control plane 11 MB, tile 6 MB, output port 5 MB, reconfiguration controller 3 MB)
+     - 1.1 GB (departure network)
+     - 176 s (departure network), under 20 s each for the others
+
+What is left in the RADIX 64 top-level model is mostly one copy per port of
+the testbench and of the block wrappers: the 64 link models (22 MB, their
+tasks are inlined per instance), the wrappers of the 192 port and tile blocks
+with the bound router checker (31 MB), and the tests with the upper tester,
+whose tasks Verilator inlines at every call (40 MB). Making the link model one
+class with its code once would save about a fifth of the top-level model. It
+was not done, because the build meets its target without it.
+
+Four more settings belong to the hierarchical build. The block wrappers treat
+every output as combinational, so the registered outputs make false loops
+through the blocks and ``UNOPTFLAT`` is turned off for this build. The
+generated main starts one thread, so ``--hierarchical-threads`` must stay at
+1, or the binary stops at once because the model asks for more threads than
+its context has. Verilator joins the C++ files into one per build job by
+default, which gave compilers of 2.8 GB in the earlier build, so this build
+keeps them in groups of a few MB (``--output-groups 40``). The number of
+blocks verilated and files compiled at once is ``TOP_JOBS_r64``, up to four
+and one per 3 GB of the memory available when make starts, and
+``TOP_OPT_r64`` is the C++ optimisation (``-O1`` unless set). A RADIX 4
+build with the same hierarchical settings, made by hand as a check, gave the
+flat build's figures exactly: ``basic`` 12 cycles, ``throughput`` 0.9616,
+``reconfig`` 143 cycles with 4,006 packets of which 145 were counted as
+``DROP_DISABLED``, ``adaptive`` 93.7%, and ``backpressure``, ``errors``,
+``linkdrop`` and ``reset`` passed.
 
 .. list-table:: RADIX 64 testbench build
    :header-rows: 1
@@ -547,7 +619,7 @@ after 45 minutes.
      - processor time
      - peak memory
      - result
-   * - ``make BUILD=build TOP_JOBS=3 build/top/r64/Vrvr_tb_top``, ``-O1``
+   * - ``make BUILD=build TOP_JOBS=3 build/top/r64/Vrvr_tb_top``, ``-O1``, blocks ignored by the final run
      - 25.2 minutes
      - 30.1 minutes (1,556 s user, 252 s system)
      - 4.2 GB in one process, 5.6 GB for the build
@@ -557,22 +629,32 @@ after 45 minutes.
      - not recorded
      - 3.5 GB for the build
      - stopped while ``rvr_depart`` compiled, before the top-level model
-   * - ``make BUILD=/tmp/r64b TOP_JOBS=3 /tmp/r64b/top/r64/Vrvr_tb_top`` on the tree with the six blocks of ``rvr_hier.vlt``, ``-O1``
+   * - ``make BUILD=/tmp/r64b TOP_JOBS=3 /tmp/r64b/top/r64/Vrvr_tb_top`` with the six blocks of ``rvr_hier.vlt``, ``-O1``, blocks ignored by the final run
      - about 45 minutes until stopped
      - not recorded
      - 8.6 GB in the top-level Verilator process, 2.8 GB in each compiler of the top-level model
-     - all six blocks compiled, the top-level model verilated (about 25 minutes) and its C++ compile had run about 10 minutes when it was stopped, because the machine ran out of memory beside other builds
+     - stopped during the C++ compile of the top-level model, because the machine ran out of memory beside other builds
+   * - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` on this tree, ``TOP_JOBS_r64`` 4 from 12 GB available, ``-O1``
+     - 30.3 minutes
+     - 71.5 minutes (4,091 s user, 194 s system)
+     - 1.45 GB in one process (the top-level Verilator run), 4.4 GB for the build (its processes summed every 5 s)
+     - built
 
-In that build the blocks of the ports, tiles, control plane and
-reconfiguration controller were verilated and compiled within about 12
-minutes. The departure network block was still compiling when the build was
-stopped, and the verilation of the top-level model had run for 13 minutes and
-held 4.2 GB, while the first Verilator process held another 1.2 GB waiting for
-it. The machine was shared with other builds and had no free memory for the
-last ten minutes, so the wall time is not a measure of the build alone. The
-second build had compiled the same five blocks after 11 minutes. Its processor
-time was lost, because stopping the Verilator process cut off the accounting
-of its children.
+That build ran under the big-job lock on the shared machine of 8 cores and
+24 GB, while other work kept the load average between 15 and 20 and left 1 to
+4 GB free for most of it, so the build alone would be shorter. A first start
+of the same build had found only 4 GB available, took one job and was stopped
+after three minutes for a restart. On two cores the processor time gives at
+least 36 minutes, and the verilation of the departure network (3 minutes) and
+of the top-level model (1.5 minutes) run alone, so the build should stay under
+an hour there too. That was not measured. The binary is about 45 MB in memory
+and simulates about 90 RADIX 64 cycles per second of processor time while
+the router is idle (``basic`` set-up), so several runs can go side by side.
+
+A RADIX 64 run does not fit in CI. The build alone takes 71.5 minutes of
+processor time, about half of the 135.8 minutes that the whole CI run used on
+six cores, and the two-core CI run is already expected to miss its 75
+minutes without it.
 
 Measured figures
 ----------------
@@ -655,7 +737,8 @@ after the unchanged build of its test. Each Verilator build compiles its C++
 with ``VL_JOBS`` processes and the top-level builds with ``TOP_JOBS``. Both are
 1 on a machine of one or two cores, where make already runs a job per core,
 and 2 and 3 above that, so a two-core machine never runs more than two
-compilers. The RADIX 16 top-level runs come first in ``test-top`` and the
+compilers. ``TOP_JOBS`` is also held to one compiler per 2 GB of the memory
+that ``/proc/meminfo`` reports available when make starts. The RADIX 16 top-level runs come first in ``test-top`` and the
 longest of them lead, because the RADIX 16 build and its longest run form the
 slowest chain.
 
