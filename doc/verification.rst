@@ -669,23 +669,23 @@ Measured figures
      - make target and conditions
    * - zero-load latency, header in to header out
      - at most 12 cycles
-     - 12 cycles (min, max and mean over 240 packets)
-     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``)
+     - 12 cycles (min, max and mean over 240 packets) at RADIX 16, and 12 cycles over 252 packets at RADIX 64
+     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``). ``make latency-r64``: the same test on the RADIX 64 build, where every active input sends four packets to random outputs
    * - accepted throughput
      - at least 85% of port bandwidth
-     - not measured at RADIX 64 (see known issues); 96.5% at RADIX 16 and 96.2% at RADIX 4 as an indication only
+     - 98.3% at RADIX 64; 96.5% at RADIX 16 and 96.2% at RADIX 4
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 720 cycles at port 7 at RADIX 16 (missed); 143 cycles at port 3 at RADIX 4
+     - 744 cycles at port 34 at RADIX 64 and 720 cycles at port 7 at RADIX 16 (both missed); 143 cycles at port 3 at RADIX 4
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load, credit delays 0 to 12, the scripts in ``dv/tests/cases/``
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006)
+     - none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006). At RADIX 64 none was lost uncounted, but 53 of the 88 packets not delivered (of 61,774) were counted as ``DROP_NOROUTE`` rather than ``DROP_DISABLED`` (missed)
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - 100.8% with UGAL (50.8% of it non-minimal) and 50.1% in minimal adaptive mode at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); both pass
+     - 99.4% with UGAL (49.8% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 64; 100.8% (50.8% non-minimal) and 50.1% at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); all pass
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
@@ -723,8 +723,16 @@ shows.
      - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the testbench before the route tests wrote ``PORT_DS_POOL``; not repeated on this tree
    * - ``top-run-r4-regmap`` and ``top-run-r16-regmap`` after the test waits for the framing status bit before it reads ``ERR_CAPTURE``
      - pass. The test used to read ``ERR_CAPTURE`` one cycle before the framing events of its stray flits reached the control plane (a probe in a copy of the RTL showed the capture load in the cycle after the read), so the earlier failure was the test's
-   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
-     - see the RADIX 64 rows of ``doc/known_issues.rst``
+   * - ``make top-r64`` and ``make latency-r64`` (``basic`` at RADIX 64)
+     - pass, 1,512 packets, latency 12 cycles (min, max and mean over 252 packets), 25,678 cycles in 288 s of processor time
+   * - ``top-run-r64-random``, ``-backpressure``, ``-errors``, ``-linkdrop`` and ``-reset``
+     - pass. ``random`` 1,008 packets, ``backpressure`` 2,520, ``errors`` 948 injected and 933 delivered with 14 CRC and 1 overflow drop counted, ``linkdrop`` 3,150 injected with 257 ``DROP_NOROUTE`` and 86 ``DROP_LINKDOWN`` counted, ``reset`` 7,276 injected over its two rounds. Each ran 20,000 to 24,000 cycles in 220 to 265 s of processor time
+   * - ``make throughput`` (RADIX 64)
+     - pass, 0.9830 of port bandwidth accepted at the outputs (0.9992 at the inputs), 281,630 packets, 43,138 cycles in 583 s of processor time
+   * - ``make adaptive-r64``
+     - pass, UGAL 99.4% of 0.5 (49.8% of it non-minimal), minimal adaptive 50.0%, 3,680 packets, 64,289 cycles in 707 s of processor time
+   * - ``make reconfig-r64`` (``reconfig`` is in ``TOP_XFAIL``, so make reports a known failure)
+     - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, just after the script switched port 54 from disabled back to global. Neither the drops nor the two exits have been traced to the router or the model
 
 CI run time
 -----------
@@ -915,8 +923,10 @@ Known issues
 
    * - issue
      - reason
-   * - RADIX 64 figures not measured
-     - the hierarchical build of the RADIX 64 testbench did not finish (see RADIX 64 testbench build above), so ``make throughput``, ``top-run-r64-basic``, ``make reconfig-r64`` and ``make adaptive-r64`` have no result yet
+   * - ``reconfig`` at RADIX 64
+     - ``make reconfig-r64`` fails: a 744-cycle input stall, 53 ``DROP_NOROUTE``, one refused remap and two exits on port 54 that the model does not allow, none of them traced yet (see Results)
+   * - RADIX 64 runs outside CI
+     - the RADIX 64 build takes 71.5 minutes of processor time, so its tests run only by hand (see RADIX 64 testbench build)
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt lines sampled
