@@ -723,6 +723,8 @@ shows.
      - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the testbench before the route tests wrote ``PORT_DS_POOL``; not repeated on this tree
    * - ``top-run-r4-regmap`` and ``top-run-r16-regmap`` after the test waits for the framing status bit before it reads ``ERR_CAPTURE``
      - pass. The test used to read ``ERR_CAPTURE`` one cycle before the framing events of its stray flits reached the control plane (a probe in a copy of the RTL showed the capture load in the cycle after the read), so the earlier failure was the test's
+   * - ``top-run-r4-basic``, ``-random``, ``-errors``, ``-throughput`` and ``-reconfig`` on a flat RADIX 4 build made after the job-count and RADIX 64 changes to the makefiles
+     - pass with the figures above (12 cycles, 0.9616, 143 cycles with 4,006 packets and 145 ``DROP_DISABLED``). The RADIX 16 tests were not run again, because these changes leave the flat builds' Verilator options unchanged apart from the job count
    * - ``make top-r64`` and ``make latency-r64`` (``basic`` at RADIX 64)
      - pass, 1,512 packets, latency 12 cycles (min, max and mean over 252 packets), 25,678 cycles in 288 s of processor time
    * - ``top-run-r64-random``, ``-backpressure``, ``-errors``, ``-linkdrop`` and ``-reset``
