@@ -592,9 +592,10 @@ legal.
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
 but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16
-build, and the link model self-test. The RADIX 64 build runs outside CI:
-``make top-r64`` runs ``basic`` on it as the smoke test and ``make
-throughput`` takes the figure. A run passes when it prints ``PASS`` and exits
+build, and the link model self-test. The RADIX 64 build runs outside CI.
+``make top-r64`` runs ``basic`` on it as the smoke test, ``top-run-r64-<test>``
+runs any other test, and ``make throughput``, ``make latency-r64``, ``make
+adaptive-r64`` and ``make reconfig-r64`` take the figures. A run passes when it prints ``PASS`` and exits
 with status 0. ``TOP_SEED`` changes the seed. A test named in ``TOP_XFAIL`` in ``dv/top/top.mk`` is a known failure listed in ``doc/known_issues.rst``. It still runs and must print its figures, its failure is reported as a known issue and does not stop ``make test-top``, and a run that crashes before printing them fails as usual.
 
 The RADIX 64 testbench is verilated hierarchically. Every input port, output
@@ -604,11 +605,82 @@ the 64 instances of each have one parameter set. ``dv/top/rvr_hier.vlt`` makes
 ``rvr_inport`` (with its route unit), ``rvr_outport`` and ``rvr_tile``
 hierarchical blocks, each verilated and compiled once. The single instances of
 ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_depart`` are blocks too, so that they
-compile in parallel with the rest. ``TOP_JOBS`` sets the build jobs and the
-hierarchical threads, and ``TOP_OPT_r64`` the C++ optimisation (``-O1`` unless
-set). While the numbers were parameters, the build either produced 193 blocks
-and 1.8 GB of C++ or left a top-level model that had not finished verilating
-after 45 minutes.
+compile in parallel with the rest. RADIX 4 and 16 are still built flat.
+
+The earlier RADIX 64 builds (the first rows of the table below) were large
+because Verilator 5.052 does not link the libraries of parameterized
+hierarchical blocks into the final top-level run. Every block has ``RADIX`` as
+a parameter, so the final run verilated the whole router again inside the
+top-level model, after compiling each block on its own as well. A flat model
+has one copy of a module's code per instance, and the code of one input port
+or tile grows with ``RADIX`` too (13 MB and 6 MB at RADIX 64 against 3.6 MB
+and 2.5 MB at RADIX 16), so the flat top-level model would hold about 1.5 GB
+of C++ at RADIX 64, seven times the RADIX 16 one. We found this with
+``--stats`` and the sizes of the generated C++ on the RADIX 4 and 16 builds.
+The RADIX 16 top-level model came out at 214 MB of C++ with the blocks and
+without them, and the block wrappers were nowhere in it. The build now passes
+an empty ``--hierarchical-params-file`` to every run, which makes the final run
+use the block libraries. Earlier, while the port and tile numbers were
+parameters, the build either produced 193 blocks and 1.8 GB of C++ or left a
+top-level model that had not finished verilating after 45 minutes.
+
+.. list-table:: Generated C++ and Verilator memory (verilation only, ``--stats``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - build
+     - C++
+     - Verilator peak
+     - Verilator time
+   * - RADIX 4, flat
+     - 54 MB
+     - 0.5 GB
+     - 35 s
+   * - RADIX 16, flat
+     - 214 MB
+     - 1.5 GB
+     - 185 s
+   * - RADIX 16, six blocks, before the fix (top-level model only)
+     - 214 MB
+     - 1.5 GB
+     - 181 s
+   * - RADIX 16, six blocks, with the parameter file (top-level model only)
+     - 35 MB
+     - 0.6 GB
+     - 26 s
+   * - RADIX 64, with the parameter file, top-level model
+     - 95 MB
+     - 1.4 GB
+     - 82 s
+   * - RADIX 64, with the parameter file, the six blocks
+     - 124 MB (departure network 85 MB, input port 13 MB, control plane 11 MB, tile 6 MB, output port 5 MB, reconfiguration controller 3 MB)
+     - 1.1 GB (departure network)
+     - 176 s (departure network), under 20 s each for the others
+
+What is left in the RADIX 64 top-level model is mostly one copy per port of
+the testbench and of the block wrappers: the 64 link models (22 MB, their
+tasks are inlined per instance), the wrappers of the 192 port and tile blocks
+with the bound router checker (31 MB), and the tests with the upper tester,
+whose tasks Verilator inlines at every call (40 MB). Making the link model one
+class with its code once would save about a fifth of the top-level model. It
+was not done, because the build meets its target without it.
+
+Four more settings belong to the hierarchical build. The block wrappers treat
+every output as combinational, so the registered outputs make false loops
+through the blocks and ``UNOPTFLAT`` is turned off for this build. The
+generated main starts one thread, so ``--hierarchical-threads`` must stay at
+1, or the binary stops at once because the model asks for more threads than
+its context has. Verilator joins the C++ files into one per build job by
+default, which gave compilers of 2.8 GB in the earlier build, so this build
+keeps them in groups of a few MB (``--output-groups 40``). The number of
+blocks verilated and files compiled at once is ``TOP_JOBS_r64``, up to four
+and one per 3 GB of the memory available when make starts, and
+``TOP_OPT_r64`` is the C++ optimisation (``-O1`` unless set). A RADIX 4
+build with the same hierarchical settings, made by hand as a check, gave the
+flat build's figures exactly: ``basic`` 12 cycles, ``throughput`` 0.9616,
+``reconfig`` 143 cycles with 4,006 packets of which 145 were counted as
+``DROP_DISABLED``, ``adaptive`` 93.7%, and ``backpressure``, ``errors``,
+``linkdrop`` and ``reset`` passed.
 
 .. list-table:: RADIX 64 testbench build
    :header-rows: 1
@@ -619,7 +691,7 @@ after 45 minutes.
      - processor time
      - peak memory
      - result
-   * - ``make BUILD=build TOP_JOBS=3 build/top/r64/Vrvr_tb_top``, ``-O1``
+   * - ``make BUILD=build TOP_JOBS=3 build/top/r64/Vrvr_tb_top``, ``-O1``, blocks ignored by the final run
      - 25.2 minutes
      - 30.1 minutes (1,556 s user, 252 s system)
      - 4.2 GB in one process, 5.6 GB for the build
@@ -629,22 +701,32 @@ after 45 minutes.
      - not recorded
      - 3.5 GB for the build
      - stopped while ``rvr_depart`` compiled, before the top-level model
-   * - ``make BUILD=/tmp/r64b TOP_JOBS=3 /tmp/r64b/top/r64/Vrvr_tb_top`` on the tree with the six blocks of ``rvr_hier.vlt``, ``-O1``
+   * - ``make BUILD=/tmp/r64b TOP_JOBS=3 /tmp/r64b/top/r64/Vrvr_tb_top`` with the six blocks of ``rvr_hier.vlt``, ``-O1``, blocks ignored by the final run
      - about 45 minutes until stopped
      - not recorded
      - 8.6 GB in the top-level Verilator process, 2.8 GB in each compiler of the top-level model
-     - all six blocks compiled, the top-level model verilated (about 25 minutes) and its C++ compile had run about 10 minutes when it was stopped, because the machine ran out of memory beside other builds
+     - stopped during the C++ compile of the top-level model, because the machine ran out of memory beside other builds
+   * - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` on this tree, ``TOP_JOBS_r64`` 4 from 12 GB available, ``-O1``
+     - 30.3 minutes
+     - 71.5 minutes (4,091 s user, 194 s system)
+     - 1.45 GB in one process (the top-level Verilator run), 4.4 GB for the build (its processes summed every 5 s)
+     - built
 
-In that build the blocks of the ports, tiles, control plane and
-reconfiguration controller were verilated and compiled within about 12
-minutes. The departure network block was still compiling when the build was
-stopped, and the verilation of the top-level model had run for 13 minutes and
-held 4.2 GB, while the first Verilator process held another 1.2 GB waiting for
-it. The machine was shared with other builds and had no free memory for the
-last ten minutes, so the wall time is not a measure of the build alone. The
-second build had compiled the same five blocks after 11 minutes. Its processor
-time was lost, because stopping the Verilator process cut off the accounting
-of its children.
+That build ran under the big-job lock on the shared machine of 8 cores and
+24 GB, while other work kept the load average between 15 and 20 and left 1 to
+4 GB free for most of it, so the build alone would be shorter. A first start
+of the same build had found only 4 GB available, took one job and was stopped
+after three minutes for a restart. On two cores the processor time gives at
+least 36 minutes, and the verilation of the departure network (3 minutes) and
+of the top-level model (1.5 minutes) run alone, so the build should stay under
+an hour there too. That was not measured. The binary is about 45 MB in memory
+and simulates about 90 RADIX 64 cycles per second of processor time while
+the router is idle (``basic`` set-up), so several runs can go side by side.
+
+A RADIX 64 run does not fit in CI. The build alone takes 71.5 minutes of
+processor time, about half of the 135.8 minutes that the whole CI run used on
+six cores, and the two-core CI run is already expected to miss its 75
+minutes without it.
 
 Measured figures
 ----------------
@@ -659,23 +741,23 @@ Measured figures
      - make target and conditions
    * - zero-load latency, header in to header out
      - at most 12 cycles
-     - 12 cycles (min, max and mean over 240 packets)
-     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``)
+     - 12 cycles (min, max and mean over 240 packets) at RADIX 16, and 12 cycles over 252 packets at RADIX 64
+     - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``). ``make latency-r64``: the same test on the RADIX 64 build, where every active input sends four packets to random outputs
    * - accepted throughput
      - at least 85% of port bandwidth
-     - not measured at RADIX 64 (see known issues); 96.5% at RADIX 16 and 96.2% at RADIX 4 as an indication only
+     - 98.3% at RADIX 64; 96.5% at RADIX 16 and 96.2% at RADIX 4
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - not measured on this tree with the final test (the builds did not get a slot in time). Before the lane turns and this traffic, 720 cycles at port 7 at RADIX 16 (missed) with one remap refused, which was the script's fault (``vc_remap 5 3 7`` puts level 0 on the VC of a level 1 entry, which the specification refuses with ``LEVEL``; the scripts now move it to VC 6). With the lane turns at RADIX 4 and an earlier state of this traffic (planned from class 1 decisions, which stopped most of the load once class 1 went to UGAL), 1 cycle with and without the script
+     - not measured on this tree with the final test (the builds did not get a slot in time). Before the lane turns and this traffic, 720 cycles at port 7 at RADIX 16 (missed) with one remap refused, which was the script's fault (``vc_remap 5 3 7`` puts level 0 on the VC of a level 1 entry, which the specification refuses with ``LEVEL``; the scripts now move it to VC 6). With the lane turns at RADIX 4 and an earlier state of this traffic (planned from class 1 decisions, which stopped most of the load once class 1 went to UGAL), 1 cycle with and without the script. At RADIX 64, on the test before these changes, 744 cycles at port 34 (``make reconfig-r64``)
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load as planned above, credit delays 0 to 12, the scripts in ``dv/tests/cases/``; ``+NO_SCRIPT`` for the figure without the script
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - before the lane turns and this traffic, none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006); not measured on this tree with the final test
+     - before the lane turns and this traffic, none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006); not measured on this tree with the final test. At RADIX 64, on the test before these changes, none was lost uncounted, but 53 of the 88 packets not delivered (of 61,774) were counted as ``DROP_NOROUTE`` rather than ``DROP_DISABLED`` (missed)
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - 100.8% with UGAL (50.8% of it non-minimal) and 50.1% in minimal adaptive mode at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); both pass
+     - 99.4% with UGAL (49.8% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 64; 100.8% (50.8% non-minimal) and 50.1% at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); all pass
      - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
@@ -721,8 +803,18 @@ shows.
      - pass, except ``mode_reroute`` (known failure) and the first runs of ``epoch_present`` and ``c0_session``, which ``a_out_credits_back`` stopped because the tests held an output's credits for longer than the checker's 2,048-cycle quiescence window. The tests now hold for shorter phases and have not been run since. ``role_change_load`` passes (1,257 packets, 75 not delivered and 75 counted as ``DROP_DISABLED``, longest input stall 13 cycles, both role changes ``DONE``), ``peer_check`` passes, ``reconfig`` passes with a longest stall of 240 cycles
    * - the same tests at RADIX 16
      - not run on this tree. The RADIX 16 build with the checkers bound stopped every test at its first clock edge on ``a_reset_quiet`` of ``rvr_ctrl_chk``, which sampled before flops that start from random state had taken the reset. The property now starts at the first edge inside reset, and the build after that fix did not get a build slot in time
-   * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
-     - see the RADIX 64 rows of ``doc/known_issues.rst``
+   * - ``top-run-r4-basic``, ``-random``, ``-errors``, ``-throughput`` and ``-reconfig`` on a flat RADIX 4 build made after the job-count and RADIX 64 changes to the makefiles
+     - pass with the figures above (12 cycles, 0.9616, 143 cycles with 4,006 packets and 145 ``DROP_DISABLED``). The RADIX 16 tests were not run again, because these changes leave the flat builds' Verilator options unchanged apart from the job count
+   * - ``make top-r64`` and ``make latency-r64`` (``basic`` at RADIX 64)
+     - pass, 1,512 packets, latency 12 cycles (min, max and mean over 252 packets), 25,678 cycles in 288 s of processor time
+   * - ``top-run-r64-random``, ``-backpressure``, ``-errors``, ``-linkdrop`` and ``-reset``
+     - pass. ``random`` 1,008 packets, ``backpressure`` 2,520, ``errors`` 948 injected and 933 delivered with 14 CRC and 1 overflow drop counted, ``linkdrop`` 3,150 injected with 257 ``DROP_NOROUTE`` and 86 ``DROP_LINKDOWN`` counted, ``reset`` 7,276 injected over its two rounds. Each ran 20,000 to 24,000 cycles in 220 to 265 s of processor time
+   * - ``make throughput`` (RADIX 64)
+     - pass, 0.9830 of port bandwidth accepted at the outputs (0.9992 at the inputs), 281,630 packets, 43,138 cycles in 583 s of processor time
+   * - ``make adaptive-r64``
+     - pass, UGAL 99.4% of 0.5 (49.8% of it non-minimal), minimal adaptive 50.0%, 3,680 packets, 64,289 cycles in 707 s of processor time
+   * - ``make reconfig-r64`` (``reconfig`` is in ``TOP_XFAIL``, so make reports a known failure)
+     - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). Neither the drops nor the two exits have been traced to the router or the model
 
 CI run time
 -----------
@@ -735,7 +827,8 @@ after the unchanged build of its test. Each Verilator build compiles its C++
 with ``VL_JOBS`` processes and the top-level builds with ``TOP_JOBS``. Both are
 1 on a machine of one or two cores, where make already runs a job per core,
 and 2 and 3 above that, so a two-core machine never runs more than two
-compilers. The RADIX 16 top-level runs come first in ``test-top`` and the
+compilers. ``TOP_JOBS`` is also held to one compiler per 2 GB of the memory
+that ``/proc/meminfo`` reports available when make starts. The RADIX 16 top-level runs come first in ``test-top`` and the
 longest of them lead, because the RADIX 16 build and its longest run form the
 slowest chain.
 
@@ -912,8 +1005,10 @@ Known issues
 
    * - issue
      - reason
-   * - RADIX 64 figures not measured
-     - the hierarchical build of the RADIX 64 testbench did not finish (see RADIX 64 testbench build above), so ``make throughput``, ``top-run-r64-basic``, ``make reconfig-r64`` and ``make adaptive-r64`` have no result yet
+   * - ``reconfig`` at RADIX 64
+     - ``make reconfig-r64`` fails: a 744-cycle input stall, 53 ``DROP_NOROUTE``, one refused remap and two exits on port 54 that the model does not allow, none of them traced yet (see Results)
+   * - RADIX 64 runs outside CI
+     - the RADIX 64 build takes 71.5 minutes of processor time, so its tests run only by hand (see RADIX 64 testbench build)
    * - cover points are listed, not collected
      - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
    * - interrupt lines sampled
