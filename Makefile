@@ -32,8 +32,20 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
 # The model's initialisation code runs once, so it is compiled without optimisation.
 # It is given as a make variable because Verilator puts its own -O flags on the g++
-# line ahead of the -CFLAGS ones.
-VL_OPT := -MAKEFLAGS OPT_SLOW=-O0
+# line ahead of the -CFLAGS ones. A mutant copy (MUTANT_COPY=1) runs one short test,
+# so all of its code is compiled without optimisation.
+VL_OPT := -MAKEFLAGS OPT_SLOW=-O0 $(if $(filter 1,$(MUTANT_COPY)),-MAKEFLAGS OPT_FAST=-O0)
+
+# Coverage. The CI builds of the unit and the RADIX 4 and 16 top-level testbenches
+# are instrumented, so that one build per configuration serves both make test and make
+# coverage. Every run writes its data file beside its log, and the testbench code
+# itself is left uninstrumented. COVERAGE=0 builds without it, as the mutant copies do.
+COVERAGE ?= 1
+COV_SRC = $(wildcard $(CURDIR)/dv/checkers/rvr_cover_*.sv) $(CURDIR)/dv/coverage/rvr_cover_bind.sv
+COV_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -I$(RTL_DIR)/include \
+  -CFLAGS -DVL_USER_FATAL $(CURDIR)/dv/coverage/rvr_cov_dv.vlt \
+  $(CURDIR)/dv/coverage/rvr_cov_exit.cpp $(COV_SRC))
+cov_file = +verilator+coverage+file+$(1)
 
 # shipped builds
 RADIX_r4 := 4
@@ -53,17 +65,17 @@ flist = $(RTL_NAME)/$(TOP)_$(1).f
 vparams = -GRADIX=$(RADIX_$(1)) -GBUF_FLITS=$(BUF_FLITS_$(1))
 sparams = -G RADIX=$(RADIX_$(1)) -G BUF_FLITS=$(BUF_FLITS_$(1))
 
-.PHONY: ci lint lint-r64-full elab test model mutants mutants-ci synth pnr clean help
+.PHONY: ci lint lint-r64-full elab test coverage model mutants mutants-ci synth pnr clean help
 
 help:
-	@echo "CI:      ci lint elab test mutants-ci"
+	@echo "CI:      ci lint elab test coverage formal mutants-ci"
 	@echo "others:  model mutants lint-r64-full synth pnr clean"
 
 # CI runs every check in one make with one job per core, so that the long builds
 # overlap. Each mutant row of CI is a job of that make on its own copy of the RTL.
 CI_JOBS ?= $(NPROC)
 ci:
-	$(MAKE) -k -j$(CI_JOBS) test formal lint elab mutants-ci
+	$(MAKE) -k -j$(CI_JOBS) test coverage formal lint elab mutants-ci
 
 # The radix-64 build is too large for Verilator and Yosys to read whole within the CI
 # time (Verilator lint alone takes about 11 minutes). These checks therefore read its
@@ -144,6 +156,12 @@ TEST_TARGETS :=
 test: $(TEST_TARGETS)
 	@echo "test: $(words $(TEST_TARGETS)) targets passed"
 
+# coverage: lines, branches and cover points over the data files of the test runs
+# (dv/coverage/coverage.mk), with the exclusions of dv/coverage/exclusions.tsv
+coverage: $(COV_TARGETS)
+	python3 dv/coverage/report.py --out $(COV_OUT) --exclude $(COV_EXCLUDE) \
+	  --points $(COV_POINTS) --root $(RTL_ROOT) $(addprefix --flist ,$(COV_FLISTS)) $(COV_DATA)
+
 # The Murphi models bring their own fragment, dv/model/model.mk.
 ifeq ($(wildcard dv/model/model.mk),)
 model:
@@ -161,10 +179,14 @@ MUTANT_CI_ROWS := $(shell awk -F'\t' '$$9 == "ci" {print $$1}' dv/mutants/mutant
 mutants-ci: $(MUTANT_CI_ROWS:%=mutant-%)
 	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --summary $(MUTANT_CI_ROWS)
 
-# A row starts after the unchanged build of its test, so that ccache already holds
-# every model file that the mutant leaves alone.
-$(foreach row,$(shell awk -F'\t' 'NR > 1 {print $$1 ":" $$8}' dv/mutants/mutants.tsv),\
-  $(eval mutant-$(firstword $(subst :, ,$(row))): $(lastword $(subst :, ,$(row)))-build))
+# Mutant copies are built without coverage and at -O0, so they share no object with
+# the instrumented builds of make test. The first CI row of each unit builds every
+# model file, and the other rows of that unit start after it, so that ccache already
+# holds every file that their changed line leaves alone.
+MUTANT_CHAIN := $(shell awk -F'\t' 'NR > 1 && $$9 == "ci" { if ($$2 in first) print $$1 ":" \
+  first[$$2]; else first[$$2] = $$1 }' dv/mutants/mutants.tsv)
+$(foreach pair,$(MUTANT_CHAIN),$(eval mutant-$(firstword $(subst :, ,$(pair))): \
+  | mutant-$(lastword $(subst :, ,$(pair)))))
 
 mutant-M%:
 	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --row M$*

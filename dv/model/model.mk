@@ -46,10 +46,12 @@ model-order-columns-retag:
 	  "class 0 order broken at the router" \
 	  $(ORDER_BASE) REMAPS=0 LIST_DESIGN=1 RETAG=1
 
+# Link changes are left out here, because the hang needs only a mask change and a
+# commit, and with them the run took more than five minutes.
 model-order-columns-hang:
 	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_columns_hang \
 	  "the routers do not drain" \
-	  $(ORDER_BASE) REMAPS=0 LIST_DESIGN=1 RETAG=0 CHECK_ORDER=0
+	  $(ORDER_BASE) REMAPS=0 LIST_DESIGN=1 RETAG=0 CHECK_ORDER=0 ALLOW_LINK=0
 
 model-remap-drain:
 	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) remap_drain pass \

@@ -10,7 +10,8 @@
 #   run would. make mutants-ci uses the last two, so that each row is one make job.
 #
 # Each row's RTL file is changed in build/mutants/<id>/rtl, and its test target is
-# built and then run with RTL_DIR and BUILD pointing at that copy. Results go to
+# built without coverage and at -O0 and then run, with RTL_DIR and BUILD pointing at
+# that copy. Results go to
 # build/mutants/results.tsv. A row that does not build, or whose line is gone, is
 # marked removed in the table. A wall-clock time-out is not a kill.
 set -uo pipefail
@@ -61,12 +62,12 @@ run_row() {
     return
   fi
   if ! make -C "$root" --no-print-directory "$target-build" RTL_DIR="$dir/rtl" \
-    BUILD="$dir/build" >"$dir/build.log" 2>&1; then
+    BUILD="$dir/build" COVERAGE=0 MUTANT_COPY=1 >"$dir/build.log" 2>&1; then
     printf '%s\tdoes not build\t%d\t%s\n' "$id" $((SECONDS - start)) "$dir/build.log"
     return
   fi
   timeout "$limit" make -C "$root" --no-print-directory "$target" RTL_DIR="$dir/rtl" \
-    BUILD="$dir/build" >"$dir/test.log" 2>&1
+    BUILD="$dir/build" COVERAGE=0 MUTANT_COPY=1 >"$dir/test.log" 2>&1
   rc=$?
   case $rc in
     0) printf '%s\tsurvived\t%d\t%s\n' "$id" $((SECONDS - start)) "$note" ;;

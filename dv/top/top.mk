@@ -32,6 +32,11 @@ TOP_OPT_r64 ?= -O1
 TOP_EXTRA_r64 = --hierarchical --hierarchical-threads $(TOP_JOBS) dv/top/rvr_hier.vlt \
   -CFLAGS $(TOP_OPT_r64)
 
+# The CI builds are instrumented for coverage, so that make coverage reads the runs of
+# make test. Each run writes its data file beside its log.
+TOP_COV_r4 = $(COV_FLAGS)
+TOP_COV_r16 = $(COV_FLAGS)
+
 # tests of rvr_tb_tests_ctrl.svh
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
   linkdrop_half remap_buffered reset_regs remap_chain remap_reuse remap_abort remap_drain \
@@ -67,7 +72,7 @@ $(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) dv/top/rvr_hier.vlt \
 	@mkdir -p $(TOP_BUILD)/$*
 	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
 	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$(or $(TOP_FLIST_$*),$*).f > $(TOP_BUILD)/$*/rtl.f
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_$*) $(TOP_COV_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
 	  -GRADIX=$(TOP_RADIX_$*) -GBUF_FLITS=$(TOP_BUF_$*) $(RTL_DIR)/lint_waivers.vlt \
 	  -f $(TOP_BUILD)/$*/rtl.f $(TOP_TB_SRC) > $(TOP_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
@@ -96,6 +101,7 @@ test-top-loop: $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
 define top_run_rule
 top-run-$(1)-%: $(call top_bin,$(1))
 	@rc=0; $$< $$(TOP_RUN_FLAGS) +TEST=$$* +SCRIPT=dv/tests/cases/reconfig_$(1).txt \
+	  $$(call cov_file,$$(TOP_BUILD)/$(1)-$$*.dat) \
 	  > $$(TOP_BUILD)/$(1)-$$*.log 2>&1 || rc=$$$$?; \
 	if [ $$$$rc -ne 0 ] || ! grep -q '^PASS' $$(TOP_BUILD)/$(1)-$$*.log; then \
 	  grep -m 12 -E 'ERROR|Error|FAIL|Fatal' $$(TOP_BUILD)/$(1)-$$*.log; \

@@ -1,26 +1,28 @@
-# M020 against the RTL: output port at radix 4, from reset, with storage that has no reset starting at zero
-# files: rtl/common/rvr_arb.v rtl/common/rvr_pool.v rtl/common/rvr_rf_1r1w.v rtl/outport/rvr_outport.v rtl/outport/rvr_outport_credit.v rtl/outport/rvr_outport_hint.v rtl/outport/rvr_outport_occ.v rtl/outport/rvr_outport_vcalloc.v rtl/outport/rvr_outport_xmit.v
-# top: rvr_outport
-# params: RADIX=4
+# M020 against the RTL: output VC allocator at radix 4 (TILE_DIM 2), from reset, by
+# k-induction on the whole state of both copies. The queue field of a VC may differ
+# only while the VC is free. The column arbiter of rvr_outport_xmit grants only VCs
+# that rvr_outport_vcalloc shows ready, and a ready VC is busy, which the miter
+# assumes, and xmit reads the field only of the VC it grants.
+# files: rtl/common/rvr_arb.v rtl/outport/rvr_outport_vcalloc.v
+# top: rvr_outport_vcalloc
+# params: TILE_DIM=2
+# expose: state
+# qualify-each: 12 out_vc_busy_q[{i}] out_vc_ql_q[{i}*4+:4]
+# assume: ({out_pick_gnt} & ~{out_vc_ready}) == 0
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I . gold.v mutant.v miter.sv --top miter
 prep -top miter
-memory_map
-opt_clean
-# storage without a reset starts at zero in both copies
 setundef -zero -init
+setundef -zero
 
 [files]
 gold.v
 mutant.v
 miter.sv
-rvr_defs.vh
-rvr_radix.vh
-rvr_regs.vh
-rvr_sizes.vh

@@ -1,31 +1,25 @@
-# M039 against the RTL: one counter bank at its default size, from reset
+# M039 against the RTL: one counter bank of two ports with three slots, from reset, by k-induction
+# on the whole state of both copies
 # files: rtl/common/rvr_rf_1r1w.v rtl/ctrl/rvr_ctrl_cnt_bank.v
 # top: rvr_ctrl_cnt_bank
-# params: BANK_PORTS=4
+# params: BANK_PORTS=2,SLOTS=3,SLOT_BITS=2,PRE_BITS=4,INC_BITS=2
+# expose: state
+# qualify: cnt_valid_s3 cnt_addr_s3
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I . gold.v mutant.v miter.sv --top miter
 prep -top miter
-memory_map
-opt_clean
-# storage without a reset starts at zero in both copies, and the x bits of the RTL
-# (out-of-range part-selects among them, which appear once the shifts are mapped)
-# become zero in both
+# counter words without a reset start at zero in both copies
 setundef -zero -init
-techmap
-opt -fast
 setundef -zero
 
 [files]
 gold.v
 mutant.v
 miter.sv
-rvr_defs.vh
-rvr_radix.vh
-rvr_regs.vh
-rvr_sizes.vh

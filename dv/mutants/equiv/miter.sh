@@ -49,6 +49,24 @@ for f in $files; do cp "$root/$(dirname "$f")"/*.vh "$work/" 2>/dev/null || true
 # port list of the top at the chosen parameters
 cd "$work"
 gflags=$(tr ',' '\n' <<<"$params" | sed -n 's/^\(.*\)$/-G \1/p' | tr '\n' ' ')
+
+# "# expose: state" flattens each copy at the chosen parameters and makes every flop,
+# RAM word included, an output. The miter then compares the whole state, which makes
+# the property inductive, and a k-induction engine can decide it.
+if grep -q '^# expose: state' "$config"; then
+  # "# expose-wire: NAME ..." also makes these internal wires outputs, to qualify others
+  wires=$(sed -n 's/^# expose-wire: //p' "$config" | tr ' ' '\n' | sed -n 's/^\(..*\)$/expose w:\1;/p' | tr '\n' ' ')
+  for side in gold mutant; do
+    TMPDIR=/tmp yosys -q -l "expose_$side.log" -p "read_slang -I . --top ${side}_$top $gflags $side.v; \
+      hierarchy -top ${side}_$top; proc; flatten; memory -nomap; memory_map; opt_clean; \
+      $wires expose -dff; opt_clean; bmuxmap; bwmuxmap; demuxmap; techmap t:\$shift t:\$shiftx; opt_clean; write_verilog -noattr $side.x.v" \
+      >/dev/null 2>&1 || { tail -20 "expose_$side.log"; echo "miter: cannot expose $top" >&2; exit 1; }
+    mv "$side.x.v" "$side.v"
+  done
+  params=""
+  gflags=""
+fi
+
 TMPDIR=/tmp yosys -q -l ports.log -p "read_slang -I . --top gold_$top $gflags gold.v; write_json ports.json" \
   >/dev/null 2>&1 || { tail -20 ports.log; echo "miter: cannot read $top" >&2; exit 1; }
 python3 "$here/miter.py" ports.json "$top" "$params" miter.sv "$config"

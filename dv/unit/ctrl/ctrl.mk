@@ -25,7 +25,8 @@ test-ctrl-build: $(CTRL_CONFIGS:%=$(BUILD)/ctrl/%/Vtb_ctrl)
 
 $(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl_counters.svh $(CTRL_DIR)/tb_ctrl.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(CTRL_FLAGS) -GRADIX=$(CTRL_RADIX_$*) -GBUF_FLITS=$(CTRL_BUF_$*) --Mdir $(@D) \
+	$(VERILATOR) $(CTRL_FLAGS) $(if $(filter r64,$*),,$(COV_FLAGS)) -GRADIX=$(CTRL_RADIX_$*) \
+	  -GBUF_FLITS=$(CTRL_BUF_$*) --Mdir $(@D) \
 	  $(CTRL_RTL) $(CTRL_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 # One target per configuration, so that both run side by side and a mutant row builds
@@ -36,4 +37,4 @@ $(CTRL_CONFIGS:%=test-ctrl-%-build): test-ctrl-%-build: $(BUILD)/ctrl/%/Vtb_ctrl
 
 $(CTRL_CONFIGS:%=test-ctrl-%): test-ctrl-%: test-ctrl-%-build
 	$(BUILD)/ctrl/$*/Vtb_ctrl +seed=$(CTRL_SEED_$*) +verilator+seed+$(CTRL_SEED_$*) \
-	  +verilator+rand+reset+2
+	  +verilator+rand+reset+2 $(call cov_file,$(BUILD)/ctrl/$*/run.dat)

@@ -20,13 +20,14 @@ test-inport-build: $(INPORT_BUILD)/Vtb_inport
 
 $(INPORT_BUILD)/Vtb_inport: $(INPORT_TB) $(INPORT_RTL) $(INPORT_DIR)/inport_tests.svh
 	@mkdir -p $(@D)
-	$(VERILATOR) $(INPORT_FLAGS) --Mdir $(@D) $(INPORT_RTL) $(INPORT_TB) >$(@D)/build.log 2>&1 || \
+	$(VERILATOR) $(INPORT_FLAGS) $(COV_FLAGS) --Mdir $(@D) $(INPORT_RTL) $(INPORT_TB) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
 test-inport: test-inport-build
 	@for run in $(INPORT_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; \
 	  $(INPORT_BUILD)/Vtb_inport +TEST=$$name +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,$(INPORT_BUILD)/$$name.$$seed.dat) \
 	    >$(INPORT_BUILD)/$$name.$$seed.log 2>&1 || { tail -30 $(INPORT_BUILD)/$$name.$$seed.log; \
 	    echo "test-inport: $$name seed $$seed failed"; exit 1; }; \
 	  grep -h "^PASS\|bank conflict\|zero-load\|CRC outcome\|single flow\|version wrap\|remap fence\|re-route rate" $(INPORT_BUILD)/$$name.$$seed.log; \

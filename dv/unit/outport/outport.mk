@@ -17,7 +17,7 @@ test-outport-build: $(OUTPORT_RADICES:%=$(BUILD)/outport/r%/Vtb_outport)
 
 $(BUILD)/outport/r%/Vtb_outport: $(OUTPORT_RTL) $(OUTPORT_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(OUTPORT_FLAGS) -GRADIX=$* --Mdir $(@D) $(OUTPORT_RTL) $(OUTPORT_TB) \
+	$(VERILATOR) $(OUTPORT_FLAGS) $(COV_FLAGS) -GRADIX=$* --Mdir $(@D) $(OUTPORT_RTL) $(OUTPORT_TB) \
 	  >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 # One target per radix, so that the two run side by side and a mutant row builds only
@@ -32,7 +32,8 @@ $(OUTPORT_RADICES:%=test-outport-r%): test-outport-r%: test-outport-r%-build
 	  name=$${t%%:*}; seed=$${t#*:}; [ "$$seed" = "$$t" ] && seed=1; \
 	  log=$(BUILD)/outport/r$*/$$name-$$seed.log; \
 	  $(BUILD)/outport/r$*/Vtb_outport +test=$$name +seed=$$seed +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 >$$log 2>&1 || { cat $$log; exit 1; }; \
+	    +verilator+rand+reset+2 $(call cov_file,$(BUILD)/outport/r$*/$$name-$$seed.dat) \
+	    >$$log 2>&1 || { cat $$log; exit 1; }; \
 	  grep -q "^PASS $$name" $$log || { cat $$log; exit 1; }; \
 	  echo "outport r$* $$name seed $$seed: $$(grep -E '^PASS' $$log)"; \
 	done

@@ -14,12 +14,13 @@ test-reconf-build: $(BUILD)/reconf/Vtb_reconf
 
 $(BUILD)/reconf/Vtb_reconf: $(RECONF_RTL) $(RECONF_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(RECONF_FLAGS) --Mdir $(@D) $(RECONF_RTL) $(RECONF_TB) \
+	$(VERILATOR) $(RECONF_FLAGS) $(COV_FLAGS) --Mdir $(@D) $(RECONF_RTL) $(RECONF_TB) \
 	  >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 # random initial state in every flop, on a fixed seed
 test-reconf: test-reconf-build
 	@$(BUILD)/reconf/Vtb_reconf +verilator+seed+3 +verilator+rand+reset+2 \
+	  $(call cov_file,$(BUILD)/reconf/run.dat) \
 	  >$(BUILD)/reconf/run.log 2>&1 || { tail -30 $(BUILD)/reconf/run.log; exit 1; }
 	@grep -q '^PASS reconf' $(BUILD)/reconf/run.log || { grep -m 20 -E 'ERROR|FAIL|Assert' \
 	  $(BUILD)/reconf/run.log; exit 1; }

@@ -33,13 +33,15 @@ test-route-build: $(ROUTE_CONFIGS:%=$(BUILD)/route/%/Vtb_route) \
 
 $(BUILD)/route/%/Vtb_route: $(ROUTE_RTL) $(ROUTE_TB) $(ROUTE_DIR)/tb_route.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ROUTE_FLAGS) --top-module tb_route -GRADIX=$(ROUTE_RADIX_$*) \
+	$(VERILATOR) $(ROUTE_FLAGS) $(if $(filter r64,$*),,$(COV_FLAGS)) --top-module tb_route \
+	  -GRADIX=$(ROUTE_RADIX_$*) \
 	  -GPORT_ID=$(ROUTE_PORT_$*) --Mdir $(@D) \
 	  $(ROUTE_RTL) $(ROUTE_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 $(BUILD)/route/adapt-%/Vtb_adapt: $(ADAPT_RTL) $(ADAPT_TB) $(ROUTE_DIR)/tb_route.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ROUTE_FLAGS) --top-module tb_adapt -GRADIX=$(ADAPT_RADIX_$*) --Mdir $(@D) \
+	$(VERILATOR) $(ROUTE_FLAGS) $(if $(filter r64,$*),,$(COV_FLAGS)) --top-module tb_adapt \
+	  -GRADIX=$(ADAPT_RADIX_$*) --Mdir $(@D) \
 	  $(ADAPT_RTL) $(ADAPT_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 # One target per radix, each running the route lookup and the adaptive selection test,
@@ -52,6 +54,6 @@ $(ROUTE_CONFIGS:%=test-route-%-build): test-route-%-build: $(BUILD)/route/%/Vtb_
 
 $(ROUTE_CONFIGS:%=test-route-%): test-route-%: test-route-%-build
 	$(BUILD)/route/$*/Vtb_route +seed=$(ROUTE_SEED_$*) +verilator+seed+$(ROUTE_SEED_$*) \
-	  +verilator+rand+reset+2
+	  +verilator+rand+reset+2 $(call cov_file,$(BUILD)/route/$*/run.dat)
 	$(BUILD)/route/adapt-$*/Vtb_adapt +seed=$(ADAPT_SEED_$*) +verilator+seed+$(ADAPT_SEED_$*) \
-	  +verilator+rand+reset+2
+	  +verilator+rand+reset+2 $(call cov_file,$(BUILD)/route/adapt-$*/run.dat)

@@ -29,26 +29,27 @@ test-switch-build: $(SWITCH_BINS)
 test-switch: test-switch-build
 	@for run in $(SWITCH_RUNS); do \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(SWITCH_BUILD)/$$(dirname $$b).$$s.log; \
-	  $(SWITCH_BUILD)/$$b $(SWITCH_RUN) +verilator+seed+$$s +seed=$$s >$$log 2>&1 || true; \
+	  $(SWITCH_BUILD)/$$b $(SWITCH_RUN) +verilator+seed+$$s +seed=$$s \
+	    $(call cov_file,$(SWITCH_BUILD)/$$(dirname $$b).$$s.dat) >$$log 2>&1 || true; \
 	  grep -v "^- \|^\[" $$log; \
 	  grep -q "^PASS" $$log || { tail -20 $$log; exit 1; }; \
 	done
 
 $(SWITCH_BUILD)/parts/Vtb_parts: $(SWITCH_DIR)/tb_parts.sv $(SWITCH_RTL) $(SWITCH_CHK)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SWITCH_FLAGS) --top-module tb_parts --Mdir $(@D) \
+	$(VERILATOR) $(SWITCH_FLAGS) $(COV_FLAGS) --top-module tb_parts --Mdir $(@D) \
 	  $(SWITCH_DIR)/tb_parts.sv $(SWITCH_RTL) $(SWITCH_CHK) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
 $(SWITCH_BUILD)/r%/Vtb_switch: $(SWITCH_DIR)/tb_switch.sv $(SWITCH_RTL) $(SWITCH_CHK)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SWITCH_FLAGS) -GRADIX=$* --top-module tb_switch --Mdir $(@D) \
+	$(VERILATOR) $(SWITCH_FLAGS) $(COV_FLAGS) -GRADIX=$* --top-module tb_switch --Mdir $(@D) \
 	  $(SWITCH_DIR)/tb_switch.sv $(SWITCH_RTL) $(SWITCH_CHK) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
 $(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SWITCH_FLAGS) -GRADIX=$* --top-module tb_depart --Mdir $(@D) \
+	$(VERILATOR) $(SWITCH_FLAGS) $(if $(filter 64,$*),,$(COV_FLAGS)) -GRADIX=$* --top-module tb_depart --Mdir $(@D) \
 	  $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
@@ -69,7 +70,8 @@ test-switch-quick-build: $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r4/Vtb_
 test-switch-quick: test-switch-quick-build
 	@for run in $(SWITCH_QUICK_RUNS); do \
 	  b=$${run%%:*}; s=$${run##*:}; log=$(SWITCH_BUILD)/$$(dirname $$b).$$s.log; \
-	  $(SWITCH_BUILD)/$$b $(SWITCH_RUN) +verilator+seed+$$s +seed=$$s >$$log 2>&1 || true; \
+	  $(SWITCH_BUILD)/$$b $(SWITCH_RUN) +verilator+seed+$$s +seed=$$s \
+	    $(call cov_file,$(SWITCH_BUILD)/$$(dirname $$b).$$s.dat) >$$log 2>&1 || true; \
 	  grep -v "^- \|^\[" $$log; \
 	  grep -q "^PASS" $$log || { tail -20 $$log; exit 1; }; \
 	done

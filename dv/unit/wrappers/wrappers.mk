@@ -15,14 +15,14 @@ test-wrappers-build: $(BUILD)/wrappers/flop/Vtb_wrappers $(BUILD)/wrappers/asap7
 
 $(BUILD)/wrappers/flop/Vtb_wrappers: $(WRAPPERS_TB) $(WRAPPERS_RTL)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(WRAPPERS_FLAGS) --Mdir $(@D) $(WRAPPERS_RTL) $(WRAPPERS_TB) >$(@D)/build.log 2>&1 || \
+	$(VERILATOR) $(WRAPPERS_FLAGS) $(COV_FLAGS) --Mdir $(@D) $(WRAPPERS_RTL) $(WRAPPERS_TB) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
 $(BUILD)/wrappers/asap7/Vtb_wrappers: $(WRAPPERS_TB) $(WRAPPERS_RTL) $(WRAPPERS_MACROS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(WRAPPERS_FLAGS) +define+RVR_ASAP7 --Mdir $(@D) $(WRAPPERS_RTL) \
+	$(VERILATOR) $(WRAPPERS_FLAGS) $(COV_FLAGS) +define+RVR_ASAP7 --Mdir $(@D) $(WRAPPERS_RTL) \
 	  $(WRAPPERS_MACROS) $(WRAPPERS_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 test-wrappers: test-wrappers-build
-	$(BUILD)/wrappers/flop/Vtb_wrappers +verilator+seed+1
-	$(BUILD)/wrappers/asap7/Vtb_wrappers +verilator+seed+1
+	$(BUILD)/wrappers/flop/Vtb_wrappers +verilator+seed+1 $(call cov_file,$(BUILD)/wrappers/flop/run.dat)
+	$(BUILD)/wrappers/asap7/Vtb_wrappers +verilator+seed+1 $(call cov_file,$(BUILD)/wrappers/asap7/run.dat)

@@ -1,0 +1,229 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point report from Verilator coverage data files."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+LIMIT = 90.0
+
+
+def fail(message):
+    print(f"coverage: {message}")
+    sys.exit(1)
+
+
+def rtl_path(name):
+    """Path below the repository root of an RTL file, or None for other files."""
+    match = re.search(r"(?:^|/)(rtl/.*)$", name)
+    return match.group(1) if match else None
+
+
+def read_flists(flists):
+    files = set()
+    for flist in flists:
+        for line in open(flist, encoding="utf-8"):
+            line = line.strip()
+            if line and not line.startswith("-"):
+                files.add(line)
+    return files
+
+
+def read_exclusions(path, files, root):
+    """Rows of file, line, kind, text and reason. The text must still be on the line."""
+    exclusions = {}
+    for number, line in enumerate(open(path, encoding="utf-8"), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != 5 or not fields[1].isdigit() or fields[2] not in ("line", "branch"):
+            fail(f"{path}:{number}: cannot parse the exclusion")
+        name, line_no, kind, text, reason = fields
+        if name not in files:
+            fail(f"{path}:{number}: {name} is not in the shipped file lists")
+        if not reason.strip():
+            fail(f"{path}:{number}: exclusion without a reason")
+        source = open(os.path.join(root, name), encoding="utf-8").read().split("\n")
+        if int(line_no) > len(source) or text not in source[int(line_no) - 1]:
+            fail(f"{path}:{number}: '{text}' is no longer on {name} line {line_no}")
+        exclusions.setdefault((name, int(line_no)), set()).add(kind)
+    return exclusions
+
+
+def read_info(path, files):
+    """DA and BRDA records of the RTL files, hit counts summed over instances."""
+    lines = {}
+    branches = {}
+    current = None
+    # verilator_coverage gives every branch of a line the same block number, so a
+    # branch is told apart by its place among the branches of its line
+    seen = {}
+    for number, line in enumerate(open(path, encoding="utf-8"), 1):
+        line = line.rstrip("\n")
+        if line.startswith("SF:"):
+            current = rtl_path(line[3:])
+            if current is not None and current not in files:
+                current = None
+        elif line.startswith("DA:"):
+            match = re.fullmatch(r"DA:(\d+),(\d+)", line)
+            if not match:
+                fail(f"{path}:{number}: cannot parse '{line}'")
+            if current:
+                key = (current, int(match.group(1)))
+                lines[key] = lines.get(key, 0) + int(match.group(2))
+        elif line.startswith("BRDA:"):
+            match = re.fullmatch(r"BRDA:(\d+),(\d+),([^,]+),(\d+|-)", line)
+            if not match:
+                fail(f"{path}:{number}: cannot parse '{line}'")
+            if current:
+                place = (current, int(match.group(1)))
+                seen[place] = seen.get(place, 0) + 1
+                key = (current, int(match.group(1)), seen[place], match.group(3))
+                count = 0 if match.group(4) == "-" else int(match.group(4))
+                branches[key] = branches.get(key, 0) + count
+        elif line == "end_of_record":
+            current = None
+            seen = {}
+        elif not re.match(r"(TN|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):", line):
+            fail(f"{path}:{number}: cannot parse '{line}'")
+    return lines, branches
+
+
+def read_points(path):
+    """User points of the merged data: hits summed by name over the instances."""
+    points = {}
+    for number, line in enumerate(open(path, encoding="latin-1"), 1):
+        line = line.rstrip("\n")
+        if number == 1 and line.startswith("# SystemC::Coverage"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            fail(f"{path}:{number}: cannot parse the data line")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        # only the cover checkers of the test plan, whose names other checkers may reuse
+        if fields.get("t") != "user" or not fields.get("page", "").startswith("v_user/rvr_cover_"):
+            continue
+        hier = fields.get("h", "").split(".")
+        name = hier[-1]
+        # an arbiter's point is named by the unit and the arbiter instance
+        if name == "c_arb_oldest_wins" and len(hier) >= 3:
+            scopes = [s for s in hier[:-3] if not s.startswith("g_")]
+            name = f"{name}@{scopes[-1] if scopes else '?'}.{hier[-3]}"
+        points[name] = points.get(name, 0) + int(match.group(2))
+    return points
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--points", required=True)
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--flist", action="append", required=True)
+    parser.add_argument("data", nargs="+")
+    args = parser.parse_args()
+
+    missing = [d for d in args.data if not os.path.isfile(d)]
+    if missing:
+        for name in missing:
+            print(f"coverage: data file {name} is missing")
+        fail(f"{len(missing)} of {len(args.data)} data files missing")
+
+    os.makedirs(args.out, exist_ok=True)
+    merged = os.path.join(args.out, "merged.dat")
+    info = os.path.join(args.out, "merged.info")
+    for command in (["verilator_coverage", "--write", merged] + args.data,
+                    ["verilator_coverage", "--write-info", info, merged]):
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+            fail(f"{command[0]} {command[1]} failed")
+
+    files = read_flists(args.flist)
+    exclusions = read_exclusions(args.exclude, files, args.root)
+    lines, branches = read_info(info, files)
+    points = read_points(merged)
+
+    # every file of the shipped builds must have been seen
+    seen = {name for name, _ in lines}
+    for name in sorted(files - seen):
+        fail(f"no coverage data for {name}")
+
+    per_file = {}
+    excluded_lines = excluded_branches = 0
+    for (name, number), count in lines.items():
+        if "line" in exclusions.get((name, number), ()):
+            excluded_lines += 1
+            continue
+        entry = per_file.setdefault(name, [0, 0, 0, 0])
+        entry[0] += 1
+        entry[1] += count > 0
+    for (name, number, _, _), count in branches.items():
+        if "branch" in exclusions.get((name, number), ()):
+            excluded_branches += 1
+            continue
+        entry = per_file.setdefault(name, [0, 0, 0, 0])
+        entry[2] += 1
+        entry[3] += count > 0
+
+    report = [f"{'file':44} {'lines':>15} {'branches':>15}"]
+    totals = [0, 0, 0, 0]
+    for name in sorted(per_file):
+        entry = per_file[name]
+        totals = [a + b for a, b in zip(totals, entry)]
+        report.append(f"{name:44} {entry[1]:6}/{entry[0]:<6}  {entry[3]:6}/{entry[2]:<6}")
+    line_pct = 100.0 * totals[1] / max(totals[0], 1)
+    branch_pct = 100.0 * totals[3] / max(totals[2], 1)
+    report.append(f"lines {totals[1]} of {totals[0]} ({line_pct:.1f}%), branches {totals[3]} of "
+                  f"{totals[2]} ({branch_pct:.1f}%), {excluded_lines} lines and "
+                  f"{excluded_branches} branches excluded, {len(args.data)} data files")
+
+    # lines and branches never reached, for the test writer
+    unhit = [f"{n}:{l} line" for (n, l), c in sorted(lines.items())
+             if c == 0 and "line" not in exclusions.get((n, l), ())]
+    unhit += [f"{n}:{l} branch {b}" for (n, l, _, b), c in sorted(branches.items())
+              if c == 0 and "branch" not in exclusions.get((n, l), ())]
+    with open(os.path.join(args.out, "unhit.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(unhit) + "\n")
+
+    # cover points of the test plan
+    errors = 0
+    report.append("")
+    for number, line in enumerate(open(args.points, encoding="utf-8"), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != 2:
+            fail(f"{args.points}:{number}: cannot parse the cover point")
+        name, what = fields
+        count = points.get(name)
+        if count is None:
+            state = "MISSED (not in the data)"
+            errors += 1
+        elif count == 0:
+            state = "MISSED"
+            errors += 1
+        else:
+            state = f"hit {count}"
+        report.append(f"cover {name:44} {state:24} {what}")
+
+    with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(report) + "\n")
+    print("\n".join(report))
+
+    if line_pct < LIMIT:
+        errors += 1
+        print(f"coverage: lines at {line_pct:.1f}%, under {LIMIT:.0f}%")
+    if branch_pct < LIMIT:
+        errors += 1
+        print(f"coverage: branches at {branch_pct:.1f}%, under {LIMIT:.0f}%")
+    if errors:
+        fail(f"{errors} checks failed, see {args.out}/report.txt and unhit.txt")
+    print("coverage: PASS")
+
+
+if __name__ == "__main__":
+    main()
