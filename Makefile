@@ -33,8 +33,11 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 # The model's initialisation code runs once, so it is compiled without optimisation.
 # It is given as a make variable because Verilator puts its own -O flags on the g++
 # line ahead of the -CFLAGS ones. A mutant copy (MUTANT_COPY=1) runs one short test,
-# so all of its code is compiled without optimisation.
-VL_OPT := -MAKEFLAGS OPT_SLOW=-O0 $(if $(filter 1,$(MUTANT_COPY)),-MAKEFLAGS OPT_FAST=-O0)
+# so all of its code is compiled without optimisation. Its C++ files are also compiled
+# one by one, because Verilator otherwise concatenates them into one file per build
+# job, and ccache could then reuse nothing of another copy.
+VL_OPT := -MAKEFLAGS OPT_SLOW=-O0 \
+  $(if $(filter 1,$(MUTANT_COPY)),-MAKEFLAGS OPT_FAST=-O0 --output-groups 0)
 
 # Coverage. The CI builds of the unit and the RADIX 4 and 16 top-level testbenches
 # are instrumented, so that one build per configuration serves both make test and make

@@ -38,18 +38,140 @@ most of it translating and compiling the generated C.
 
 A configuration's own time is mostly the translation and the C compile, which
 the ordering configurations share in size because they differ only in
-constants. We measured whole configurations again with one verifier thread,
-each under ``/usr/bin/time`` (``make model-credit`` and so on), on a heavily
-loaded machine, so only the processor time is given. ``model-credit`` took
-22 s, of which its verifier took 14 s (the same 804,452 states).
-``model-order`` took 193 s and ``model-order-buf3`` 222 s, of which their
-verifiers took 12 s and 39 s, so the translation and compile of the ordering
-model take about 180 s. The longest verifier of the earlier run took 43 s, so
-every configuration is expected to take under four minutes of processor time,
-inside the five-minute limit, and none has been cut down for time. On an
-idle machine with one core per run, that is also its elapsed time, and
-``make model`` takes about two rounds of that on eight cores. The other
-ordering configurations have not yet been measured whole with one thread.
+constants. We measured every configuration whole, translation, compile and
+verifier together, one at a time with one verifier thread, each as ``make
+model-...`` under ``/usr/bin/time``. The machine was shared and heavily
+loaded, so the elapsed time is given only for reference. We compare the user
+time with the five-minute limit. The system time is about 1 s in a quiet run,
+and it grew to 150 s in ``model-remap-drain-flap`` while the machine was short
+of memory, with the same verifier.
+
+.. list-table:: Whole configurations, one at a time, ``/usr/bin/time``
+   :header-rows: 1
+   :widths: 34 12 12 10 10 10 12
+
+   * - make target
+     - result
+     - states
+     - verifier (s)
+     - user (s)
+     - system (s)
+     - elapsed (s)
+   * - ``model-credit``
+     - pass
+     - 804,452
+     - 13
+     - 22
+     - 1
+     - 23
+   * - ``model-order``
+     - pass
+     - 161,351
+     - 12
+     - 116
+     - 1
+     - 117
+   * - ``model-order-buf3``
+     - pass
+     - 505,422
+     - 43
+     - 145
+     - 1
+     - 165
+   * - ``model-order-columns``
+     - pass
+     - 47,537
+     - 1
+     - 100
+     - 1
+     - 119
+   * - ``model-order-columns-retag``
+     - pass
+     - 20,686
+     - 0
+     - 100
+     - 1
+     - 131
+   * - ``model-order-columns-hang``
+     - pass
+     - 2,271,013
+     - 202
+     - 310
+     - 2
+     - 820
+   * - ``model-remap-drain``
+     - pass
+     - 11,583
+     - 0
+     - 103
+     - 1
+     - 554
+   * - ``model-remap-drain-flap``
+     - pass
+     - 307,372
+     - 30
+     - 151
+     - 150
+     - 1350
+   * - ``model-remap-first``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+   * - ``model-remap-first-snapshot``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+   * - ``model-remap-first-snapshot-flap``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+   * - ``model-remap-until``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+   * - ``model-remap-until-snapshot``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+   * - ``model-remap-until-snapshot-flap``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+   * - ``model-order-remap``
+     - not measured
+     -
+     -
+     -
+     -
+     -
+
+The translation and compile of the ordering model take about 100 s of
+user time, and of the credit model about 10 s. ``model-order-columns-hang``
+took 310 s of user time whole, over the limit, with 202 s in its verifier
+(2,271,013 states). It is therefore cut down: it runs without link changes
+(``ALLOW_LINK=0``), because the hang it must show needs only a mask change
+and a commit (see Findings). The configurations marked "not measured" did
+not get a run slot on the shared machine in the time available. Their
+verifiers took at most 43 s in the earlier run with two threads, so they are
+expected to take well under five minutes whole, but that has not been shown.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
@@ -386,6 +508,10 @@ the specification must state or a limit of the models.
 What the models leave out
 -------------------------
 
+* ``model-order-columns-hang`` runs without link changes, because with them
+  it took more than five minutes. The hang of lists per column with the tag
+  kept still shows, and link changes in that rejected design are not
+  explored.
 * The credit model runs one VC. With two VCs (1-flit packets, one reserved
   flit each and two shared) it had not finished after five minutes, at 36
   million states, so interleaving of two VCs on the link is not checked.

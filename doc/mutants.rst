@@ -110,12 +110,33 @@ committed as removed before the next run passes.
 
 In ``make mutants-ci`` each row is a make job of its own (``make mutant-M002``
 runs row M002 alone, whatever its status), so the rows share the job count of
-``make ci`` with every other target. A row starts only after the unchanged
-build of its test, and the C++ compile goes through ccache, so the mutant copy
-recompiles only the model files that its changed line reaches. The unit tests
-that build several configurations have one target per configuration
-(``test-outport-r4``, ``test-ctrl-r4``, ``test-route-r16`` and so on), and a row
-names the one configuration that catches it rather than the whole test.
+``make ci`` with every other target. A mutant copy is built without coverage
+and with all of its C++ at ``-O0`` (``COVERAGE=0 MUTANT_COPY=1``), because it
+runs one short test and its build costs more than its run. Such a build shares
+no object with the instrumented builds of ``make test``. The first CI row of
+each unit therefore compiles the whole model, and the other rows of that unit
+start after it. The C++ compile goes through ccache, so their copies recompile
+only the model files that the changed line reaches.
+
+A row names the shortest run that kills it. The unit tests that build several
+configurations have one target per configuration (``test-outport-r4``,
+``test-ctrl-r4`` and so on), and ``dv/mutants/mutants.mk`` adds targets for a
+single run of a unit testbench, each with its ``-build`` target that builds
+only the binary it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+   * - ``mt-inport-NAME.SEED``
+     - ``tb_inport`` with ``+TEST=NAME`` on seed ``SEED``
+   * - ``mt-outport4-NAME.SEED``
+     - ``tb_outport`` at RADIX 4 with ``+test=NAME`` on seed ``SEED``
+   * - ``mt-switch-parts.SEED``, ``mt-switch-r4.SEED``
+     - ``tb_parts``, or the RADIX 4 ``tb_switch``, on seed ``SEED``
+   * - ``mt-route16``, ``mt-adapt16``
+     - ``tb_route`` or ``tb_adapt`` at RADIX 16 on the seed of ``test-route-r16``
 
 A survivor gets a new test, or is proved equivalent to the original RTL, or is
 marked ``waived:`` with the reason. At most two rows are waived.
@@ -148,9 +169,27 @@ both copies, so a pass holds only from that start, and the row must say so.
 Many reset-value mutants change a field that the module drives while its
 valid is low, which its consumer ignores. A line ``# qualify: VALID NAME ...``
 in ``ID.sby`` makes the miter compare each named output only in cycles in
-which ``VALID`` is set, while ``VALID`` itself is compared in every cycle. Such
-a proof holds at the module boundary, so the row also names the consumer
+which ``VALID`` is set, while ``VALID`` itself is compared in every cycle.
+``VALID`` may hold wildcards, and then any matching output that is set will do.
+Such a proof holds at the module boundary, so the row also names the consumer
 lines that read those fields only under ``VALID``.
+
+Comparing outputs alone is rarely inductive, because two copies whose hidden
+state differs can keep their outputs equal for any number of cycles. A line
+``# expose: state`` therefore flattens each copy at the chosen parameters,
+maps its RAMs to flops and makes every flop an output (Yosys ``expose
+-dff``), so the miter compares the whole state, in reset as well. The state
+that the mutant may legally change is then qualified like an output. ``#
+qualify-each: N VALID PART`` does this slice by slice, with ``{i}`` standing
+for 0 to N-1 in both, for example ``# qualify-each: 12
+u_vcalloc.out_vc_busy_q[{i}] u_vcalloc.out_vc_ql_q[{i}*4+:4]`` compares the
+queue field of each VC only while that VC is busy. ``# expose-wire: NAME``
+also makes an internal wire an output, so that it can qualify another. With
+the whole state compared, the qualified property is inductive when the
+exemption is right, and ``smtbmc`` proves it by k-induction at a small depth,
+which the ``depth`` line of the configuration states. A counterexample to the
+induction step is a state in which the exemption does not hold, and the
+exemption must then be narrowed, never the RTL changed.
 
 .. list-table::
    :header-rows: 1
@@ -194,14 +233,14 @@ lines that read those fields only under ``VALID``.
        to without checking that the VC is busy, so a queue remapped to a VC
        that has not been granted since reset is the case a test would need.
    * - M021
-     - undecided, still open (status ``drawn``). The whole output port did not
-       finish (see M014). ``M021.sby`` now takes ``rvr_outport_xmit`` alone at
-       the product size. With every output compared it fails at once on
-       ``out_dep_inport_q``, which is loaded from the row that
-       ``pick_row_s10`` names while ``out_dep_valid_q`` is low. With the
-       departure fields qualified by ``out_dep_valid_q`` (the only consumer,
-       ``rvr_depart``, matches them only in ``port_hit``, which includes that
-       valid), abc pdr had not finished after 30 minutes.
+     - equivalent, proved by ``dv/mutants/equiv/M021.sby`` with
+       ``rvr_outport_xmit`` alone at the product size (radix 64), by
+       k-induction at depth 2 with the whole state of both copies compared.
+       ``pick_row_s10`` is compared only while ``pick_valid_s10`` is set,
+       because both are loaded by the same first pick after reset, and the
+       departure fields only while ``out_dep_valid_q`` is set (the only
+       consumer, ``rvr_depart``, matches them only in ``port_hit``, which
+       includes that valid). It ran in about a minute.
    * - M001
      - open (status ``drawn``). The reset miter
        ``dv/mutants/equiv/M001.sby`` of ``rvr_inport_lists`` at radix 4 fails
@@ -232,12 +271,14 @@ lines that read those fields only under ``VALID``.
        processor time with the unchanged testbench in ccache (``make
        mutant-M036``).
    * - M039
-     - survives ``test-ctrl-r4`` (status ``drawn``). ``cnt_addr_s3`` is read
-       only in ``fwd_s3`` together with ``cnt_valid_s3``, which both copies
-       reset to zero, so the row is expected to be equivalent. The reset
-       miter ``dv/mutants/equiv/M039.sby`` of one counter bank, whose
-       counter storage is mapped to flops, ran 15 minutes without an answer,
-       so the row is still undecided.
+     - equivalent, proved by ``dv/mutants/equiv/M039.sby`` by k-induction at
+       depth 2 with the whole state compared, for one counter bank of two
+       ports with three slots (``BANK_PORTS=2``, ``SLOTS=3``,
+       ``SLOT_BITS=2``, ``PRE_BITS=4``, ``INC_BITS=2``), in about 30 s.
+       ``cnt_addr_s3`` is compared only while ``cnt_valid_s3`` is set, because
+       ``fwd_s3`` reads it only together with that valid. The same proof at the
+       default size (128 counter words) had not ended its induction step after
+       20 minutes and was stopped.
    * - M040, M041, M042
      - killed by ``test-ctrl-r4`` (M040 and M041 by the counter checker's
        ``a_drained``, M042 by the link event readback), and in CI.

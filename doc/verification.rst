@@ -644,31 +644,262 @@ shows.
    * - ``top-run-r64-basic``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64``
      - see the RADIX 64 rows of ``doc/known_issues.rst``
 
+Coverage
+--------
+
+The builds that ``make test`` runs in CI are instrumented for coverage, so
+``make coverage`` needs no build and no run of its own. These are the unit
+testbenches at RADIX 4 and 16 (``test-inport``, ``test-outport``,
+``test-reconf``, ``test-switch``, ``test-ctrl-r4``, ``test-route-r16``,
+``test-wrappers``) and the RADIX 4 and 16 top-level testbenches. Each is
+verilated once with ``--coverage-line --coverage-user``, and every run writes
+its own data file beside its log (``+verilator+coverage+file+``). The RADIX 64
+builds and the mutant copies are not instrumented (``COVERAGE=0``). The
+testbench code itself is left out of line coverage by
+``dv/coverage/rvr_cov_dv.vlt``, and a run that stops in ``$fatal`` still writes
+its data, through the ``vl_fatal`` of ``dv/coverage/rvr_cov_exit.cpp``. The
+runs of the known failures in ``TOP_XFAIL`` therefore count as well.
+
+``make coverage`` hands the data files that those runs must have left
+(``COV_DATA`` in ``dv/coverage/coverage.mk``) to
+``dv/coverage/report.py``. It merges them with ``verilator_coverage --write``,
+turns the merged file into line and branch records with ``verilator_coverage
+--write-info``, and counts the lines and branches of the files in the shipped
+file lists ``rtl/rvr_router_r4.f`` and ``rtl/rvr_router_r16.f``, summed over
+every instance and build. A line counts as hit when any point on it was hit,
+and a branch is one arm of an ``if``, ``case`` or block as
+``verilator_coverage`` reports it. The target fails when a data file is
+missing, when a line of the merged data or of the records cannot be parsed,
+when a file of the lists has no data, when lines or branches are under 90%, or
+when a cover point of ``dv/coverage/cover_points.tsv`` was not hit. It writes
+``build/coverage/report.txt`` with the figures per file and
+``build/coverage/unhit.txt`` with every line and branch that no run reached.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one line or branch
+per row with the text that must still be on that line and the reason. A row
+whose text has moved fails the target, so an exclusion never silently covers
+other code.
+
+.. list-table:: Coverage on this tree
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - runs read
+     - lines
+     - branches
+     - state
+   * - every unit test run of ``make coverage`` (63 data files)
+     - 2,238 of 2,260 (99.0%)
+     - 3,631 of 3,727 (97.4%)
+     - measured with ``dv/coverage/report.py`` on the unit data files alone, one line excluded. ``rvr_router.v`` has no unit test, so it is not in these figures
+   * - every run of ``make coverage``, top level included
+     - not measured
+     - not measured
+     - the instrumented RADIX 16 and RADIX 4 top-level builds had not finished on the shared machine when this was written (see CI run time), so ``make coverage`` has not run to its end and the cover points are not yet known to be hit
+
+From the unit runs alone, every remap outcome is hit (in ``test-reconf``) and
+the oldest age class wins in the arbiters of the input lists, the output VC
+allocator, the output column arbiter and the tile pool arbiter. The tile column
+arbiter's point was not hit in the unit tile runs (RADIX 4 and 16), and the
+remap point of the output port not in the output port runs. The other points need
+the top-level runs. The lines that no unit run reached are mostly the
+reconfiguration paths of the control plane and the output port (remap map
+writes, the output fence, ``HINT_CFG`` and ``OCC_THRESH``), the re-route
+engine of the input port and the ``DROP_DISABLED`` choice of the route lookup,
+all of which the top-level tests drive. No test was added for coverage on this
+tree, because the top-level data that shows what stays unreached is not yet
+in.
+
+The exclusion file holds one row: the ``default`` arm of the re-route
+engine's state register in ``rvr_inport_reroute.v``, whose five named states
+leave three codes that no transition reaches.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are SVA ``cover property`` statements in
+checkers of their own, bound by ``dv/coverage/rvr_cover_bind.sv`` in every
+instrumented build that holds the unit. Verilator counts them with
+``--coverage-user``, and the report reads the counts from the merged data by
+name. Each arbiter's point is named after the arbiter instance. A point that
+is missing from the data, or was never hit, fails ``make coverage``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - cover point
+     - event
+     - checker
+   * - ``c_drop_crc``
+     - A packet dropped for its CRC (DROP_CRC)
+     - ``rvr_cover_router``
+   * - ``c_drop_overflow``
+     - A header dropped for credit overflow (DROP_OVERFLOW)
+     - ``rvr_cover_router``
+   * - ``c_drop_noroute``
+     - A packet contained with no route (DROP_NOROUTE)
+     - ``rvr_cover_router``
+   * - ``c_drop_misroute``
+     - A packet contained as misrouted (DROP_MISROUTE)
+     - ``rvr_cover_router``
+   * - ``c_drop_hoplimit``
+     - A packet contained at the hop limit (DROP_HOPLIMIT)
+     - ``rvr_cover_router``
+   * - ``c_drop_linkdown``
+     - A packet dropped at an output whose link is down (DROP_LINKDOWN)
+     - ``rvr_cover_router``
+   * - ``c_drop_disabled``
+     - A packet whose only route is switched off (DROP_DISABLED)
+     - ``rvr_cover_router``
+   * - ``c_mode_deterministic``
+     - A header enters while its class is deterministic
+     - ``rvr_cover_router``
+   * - ``c_mode_min_adaptive``
+     - A header enters while its class is minimal adaptive
+     - ``rvr_cover_router``
+   * - ``c_mode_ugal``
+     - A header enters while its class is in UGAL mode
+     - ``rvr_cover_router``
+   * - ``c_mode_valiant``
+     - A header enters while its class is in Valiant mode
+     - ``rvr_cover_router``
+   * - ``c_remap_done``
+     - A VC remap walk ends with DONE
+     - ``rvr_cover_reconf``
+   * - ``c_remap_abort``
+     - A VC remap aborts at the quiesce bound
+     - ``rvr_cover_reconf``
+   * - ``c_remap_refused_busy``
+     - A remap command refused with BUSY
+     - ``rvr_cover_reconf``
+   * - ``c_remap_refused_bad_arg``
+     - A remap command refused with BAD_ARG
+     - ``rvr_cover_reconf``
+   * - ``c_remap_refused_level``
+     - A remap command refused with LEVEL
+     - ``rvr_cover_reconf``
+   * - ``c_remap_refused_peer``
+     - A remap command refused with PEER
+     - ``rvr_cover_reconf``
+   * - ``c_remap_refused_fence``
+     - A remap command refused with FENCE
+     - ``rvr_cover_reconf``
+   * - ``c_remap_buffered``
+     - A remap holds a queue while a packet of its class and level waits at the output
+     - ``rvr_cover_vcalloc``
+   * - ``c_role_change_link_up``
+     - A port changes role with its link up
+     - ``rvr_cover_router``
+   * - ``c_role_to_disabled``
+     - A port's role is set to disabled
+     - ``rvr_cover_router``
+   * - ``c_role_from_disabled``
+     - A disabled port takes another role
+     - ``rvr_cover_router``
+   * - ``c_commit_mid_packet``
+     - An epoch commit lands between a header and its tail at an input
+     - ``rvr_cover_router``
+   * - ``c_linkdrop_out_half``
+     - A link falls while its output has sent part of a packet
+     - ``rvr_cover_router``
+   * - ``c_credit_at_link_fall``
+     - A credit message arrives in the cycle the link is first seen down
+     - ``rvr_cover_router``
+   * - ``c_valiant_all_disabled``
+     - A source decision whose every Valiant candidate is on a port that is not usable
+     - ``rvr_cover_route``
+   * - ``c_back_to_back_len1``
+     - An output sends a 1-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len2``
+     - An output sends a 2-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len3``
+     - An output sends a 3-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len4``
+     - An output sends a 4-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len5``
+     - An output sends a 5-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len6``
+     - An output sends a 6-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len7``
+     - An output sends a 7-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len8``
+     - An output sends a 8-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_back_to_back_len9``
+     - An output sends a 9-flit packet and the next header on the same VC in the next cycle
+     - ``rvr_cover_router``
+   * - ``c_arb_oldest_wins@u_lists.u_arb``
+     - A request of the oldest age class is granted while a younger one waits
+     - ``rvr_cover_arb``
+   * - ``c_arb_oldest_wins@u_vcalloc.u_arb``
+     - A request of the oldest age class is granted while a younger one waits
+     - ``rvr_cover_arb``
+   * - ``c_arb_oldest_wins@u_xmit.u_arb``
+     - A request of the oldest age class is granted while a younger one waits
+     - ``rvr_cover_arb``
+   * - ``c_arb_oldest_wins@u_pool_arb``
+     - A request of the oldest age class is granted while a younger one waits
+     - ``rvr_cover_arb``
+   * - ``c_arb_oldest_wins@u_column_arb``
+     - A request of the oldest age class is granted while a younger one waits
+     - ``rvr_cover_arb``
+
+The role change that software requests from the hardware is not built in this
+release, so it has no cover point. ``c_role_change_link_up`` and the two
+disabled-role points cover role writes to ``PORT_CFG``.
+
 CI run time
 -----------
 
-``make ci`` runs ``test``, ``formal``, ``lint``, ``elab`` and ``mutants-ci`` in
-one make with one job per core (``nproc``), so that the long builds overlap.
-Every mutant row of CI is a job of that make (``make mutant-M002`` runs one
-row), so the rows share the job count with the other targets, and a row starts
-after the unchanged build of its test. Each Verilator build compiles its C++
-with ``VL_JOBS`` processes and the top-level builds with ``TOP_JOBS``. Both are
-1 on a machine of one or two cores, where make already runs a job per core,
-and 2 and 3 above that, so a two-core machine never runs more than two
-compilers. The RADIX 16 top-level runs come first in ``test-top`` and the
-longest of them lead, because the RADIX 16 build and its longest run form the
-slowest chain.
+``make ci`` runs ``test``, ``coverage``, ``formal``, ``lint``, ``elab`` and
+``mutants-ci`` in one make with one job per core (``nproc``), so that the long
+builds overlap. ``coverage`` adds no build and no run, because the builds of
+``test`` are instrumented and it reads the data files of their runs (see
+Coverage). Every mutant row of CI is a job of that make (``make mutant-M002``
+runs one row), so the rows share the job count with the other targets. Each
+Verilator build compiles its C++ with ``VL_JOBS`` processes and the top-level
+builds with ``TOP_JOBS``. Both are 1 on a machine of one or two cores, where
+make already runs a job per core, and 2 and 3 above that, so a two-core
+machine never runs more than two compilers. The RADIX 16 top-level runs come
+first in ``test-top`` and the longest of them lead, because the RADIX 16 build
+and its longest run form the slowest chain.
+
+Verilator concatenates the generated C++ of a build into one file per build
+job (its ``--output-groups`` follows ``--build-jobs``). The instrumented
+RADIX 16 top-level model is 227 MB of C++ in 296 files, and with
+``TOP_JOBS=2`` it compiles as two translation units of about 100 MB each, at
+1.9 GB per compiler. A change to any of its files therefore recompiles a whole
+group, and ccache helps a build only when nothing in the group changed.
 
 The C++ compile goes through ccache, whose store is ``build/ccache``, so CI
 needs nothing outside the clone. ``.ci/run`` installs ccache from apt. The
-Verilator runtime is then compiled once per run, and a mutant copy of the RTL
-recompiles only the model files that its changed line reaches. The model's
-initialisation code is compiled at ``-O0`` (``VL_OPT``). It goes to
-Verilator's make as ``OPT_SLOW``, because the generated g++ line puts
-Verilator's own ``-O`` flags ahead of the ``-CFLAGS`` ones. The top-level
-testbench keeps ``-O1`` for its per-cycle code through ``OPT_FAST``, and the
-unit testbenches keep Verilator's default ``-Os``, because ``-O1`` made the
-RADIX 16 output port build no cheaper (91 s against 87 s of processor time).
+Verilator runtime is then compiled once per run. The model's initialisation
+code is compiled at ``-O0`` (``VL_OPT``). It goes to Verilator's make as
+``OPT_SLOW``, because the generated g++ line puts Verilator's own ``-O`` flags
+ahead of the ``-CFLAGS`` ones. The top-level testbench keeps ``-O1`` for its
+per-cycle code through ``OPT_FAST``, and the unit testbenches keep Verilator's
+default ``-Os``, because ``-O1`` made the RADIX 16 output port build no cheaper
+(91 s against 87 s of processor time).
+
+A mutant copy is built without coverage, with all of its C++ at ``-O0`` and
+with ``--output-groups 0`` (``COVERAGE=0 MUTANT_COPY=1``), and runs the one
+short test that kills it (see ``doc/mutants.rst``). The rows tried one test
+at a time (M002, M004, M015, M017 and M022 to M024) were killed within 4 s of
+processor time of simulation at ``-O0``, so a row costs its build. The first row of each unit compiles the whole model, and the other rows
+of that unit start after it, so that ccache gives them every file that their
+changed line leaves alone. On this tree's input port, ``--output-split-cfuncs
+5000`` leaves the largest file as it is (19.6 MB): it holds the testbench's
+test process, one coroutine of 276,000 lines that Verilator does not split.
+A mutant leaves that file unchanged, so ccache serves it to every row after the
+first, and the option is not used.
 
 The unit tests that build several configurations have one target per
 configuration (``test-outport-r4``, ``test-outport-r16``, ``test-route-r16``,
@@ -834,8 +1065,8 @@ Known issues
      - reason
    * - RADIX 64 figures not measured
      - the hierarchical build of the RADIX 64 testbench did not finish (see RADIX 64 testbench build above), so ``make throughput``, ``top-run-r64-basic``, ``make reconfig-r64`` and ``make adaptive-r64`` have no result yet
-   * - cover points are listed, not collected
-     - the testbench has no covergroups; the cover points in the test table are what each test drives, not a measured coverage
+   * - coverage not measured in full
+     - ``make coverage`` has not run to its end on this tree, see Coverage
    * - interrupt lines sampled
      - ``regmap``, ``crd_excess`` and ``remap_abort`` compare the ``rvr_irq_*`` lines with the status and enable bits at sampled points; there is no cycle-by-cycle check
    * - output credit check at quiescence is weak

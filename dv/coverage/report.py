@@ -110,10 +110,15 @@ def read_points(path):
             continue
         hier = fields.get("h", "").split(".")
         name = hier[-1]
-        # an arbiter's point is named by the unit and the arbiter instance
+        # An arbiter's point is named by its instance, and a plain u_arb by the unit
+        # that holds it. Verilator can leave generate scopes and inlined parents out of
+        # the hierarchy, so only these two names are relied on.
         if name == "c_arb_oldest_wins" and len(hier) >= 3:
-            scopes = [s for s in hier[:-3] if not s.startswith("g_")]
-            name = f"{name}@{scopes[-1] if scopes else '?'}.{hier[-3]}"
+            site = hier[-3]
+            if site == "u_arb":
+                scopes = [s for s in hier[:-3] if not s.startswith("g_")]
+                site = f"{scopes[-1] if scopes else '?'}.{site}"
+            name = f"{name}@{site}"
         points[name] = points.get(name, 0) + int(match.group(2))
     return points
 

@@ -2,12 +2,18 @@
 # k-induction on the whole state of both copies, with storage that has no reset
 # starting at zero. The start flag, and the read state that the writer's wake-ups
 # change through it, may differ only while the list is empty, and the lookup address
-# matters only in a cycle with a grant, because the buffer answers it from flops.
+# matters only in a cycle with a grant, because the buffer answers it from flops. The
+# output fields are compared while their valid is set.
 # files: rtl/common/rvr_arb.v rtl/inport/rvr_inport_lists.v
 # top: rvr_inport_lists
 # params: RADIX=4,BUF_FLITS=128
 # expose: state
 # expose-wire: gnt_any
+# qualify: lst_out_valid_s5 lst_out_fill_s5 lst_out_head_s5 lst_out_tail_s5 lst_out_stomp_s5 lst_out_col_s5 lst_out_orow_s5 lst_out_vc_s5 lst_out_level_s5 lst_out_class_s5 lst_out_pool_s5 lst_out_rw_s5
+# qualify: lst_free_valid lst_free_slot
+# qualify: lst_ret_valid_q lst_ret_pool_q lst_ret_vc_q
+# qualify: lst_drop_valid_q lst_drop_vc_q
+# qualify: lst_rd_valid lst_rd_slot
 # qualify: gnt_any lst_lk_slot
 # qualify-each: 36 lst_count_q[{i}*8+:8] rd_started_q[{i}]
 # qualify-each: 36 lst_count_q[{i}*8+:8] rd_ok_q[{i}]
