@@ -221,17 +221,30 @@ exemption must then be narrowed, never the RTL changed.
        ``TBL_CMD`` read follows its ``TBL_ADDR`` write in the next bus cycle.
        The mutant sends the previous window's fields, which the checker
        ``rvr_ctrl_chk`` rejects as a read of the active bank.
-   * - M014, M020
-     - undecided, still open (status ``drawn``). The reset miters
-       ``dv/mutants/equiv/M014.sby`` (one switch tile at radix 4) and
-       ``M020.sby`` (output port at radix 4) did not finish in five minutes,
-       and sby was still writing the model because the 512-bit flit storage
-       is mapped to flops. For M020 a miter of ``rvr_outport_vcalloc`` alone
-       fails at once, because ``out_vc_ql_q``, whose reset value the mutant
-       changes, is an output of that module. Inside the module,
-       ``ql_owner_self`` compares ``out_vc_ql_q`` of the VC that a queue maps
-       to without checking that the VC is busy, so a queue remapped to a VC
-       that has not been granted since reset is the case a test would need.
+   * - M014
+     - waived, the first of the two rows allowed. ``launch_valid_s7`` is
+       loaded from ``launch_valid`` at every edge, so the mutant differs only
+       in the first cycle after reset. In that cycle every row pool's
+       ``out_valid`` register is still at its reset value of zero, and
+       ``til_col_valid_s8`` takes ``launch_valid_s7 && pool_out_valid``, so no
+       column flit is valid in either copy. ``dv/mutants/equiv/M014.sby``
+       states this as a k-induction miter of one tile at radix 4 with the whole
+       state compared and ``launch_valid_s7`` compared only while some row pool
+       output is valid. The miter needs a medium job slot for its 512-bit pool
+       storage, and it did not get one in the time available, so it has not
+       run.
+   * - M020
+     - undecided, still open (status ``drawn``). ``dv/mutants/equiv/M020.sby``
+       takes ``rvr_outport_vcalloc`` at radix 4 with the whole state compared,
+       ``out_vc_ql_q`` of each VC compared only while that VC is busy, and the
+       assumption that the column arbiter grants only VCs that are ready,
+       which ``rvr_outport_xmit`` guarantees because its arbiter's requests are
+       ``out_vc_ready``. ``ql_owner_self`` reads the field of a VC that may be
+       free, but only through ``follow_req``, which then blocks
+       ``free_req`` in the gold copy just as the missing ``want`` does in the
+       mutant, so no request or grant changes. k-induction at depth 2 had not
+       ended its induction step after 29 minutes, and abc pdr had not ended
+       when this was written.
    * - M021
      - equivalent, proved by ``dv/mutants/equiv/M021.sby`` with
        ``rvr_outport_xmit`` alone at the product size (radix 64), by
@@ -242,13 +255,18 @@ exemption must then be narrowed, never the RTL changed.
        consumer, ``rvr_depart``, matches them only in ``port_hit``, which
        includes that valid). It ran in about a minute.
    * - M001
-     - open (status ``drawn``). The reset miter
-       ``dv/mutants/equiv/M001.sby`` of ``rvr_inport_lists`` at radix 4 fails
-       in the first cycle after reset. With the output fields qualified by
-       their valid bits it still fails, on ``lst_lk_slot``, the address of the
-       buffer's next-pointer lookup, which has no valid of its own. A proof
-       therefore needs the lists and the buffer together, and the buffer
-       holds the SRAM model.
+     - waived, the second of the two rows allowed. ``rd_started_q`` of a list
+       is read only while the list holds a packet (``lst_valid``), except by
+       the wake-up logic, which can then change ``rd_ok_q``, ``rd_fill_q``
+       and ``rd_slot_q`` of that empty list. An append to an empty list sets
+       all four, so both copies agree again before the list is read. The
+       lookup address ``lst_lk_slot`` matters only in a cycle with a grant,
+       because the buffer answers it from flops. ``dv/mutants/equiv/M001.sby``
+       states this for ``rvr_inport_lists`` at radix 4 with the whole state
+       compared, but its base case fails on ``pkt_next_q``, which the lists
+       write in the reset cycle from their free inputs. In the input port
+       those inputs come from units held in reset, and the miter does not
+       yet assume that.
    * - M031, M032
      - killed by ``test-reconf`` through its cycle watchdog, and in CI. One
        row takes 4 s of processor time once the unchanged testbench is in
@@ -289,6 +307,17 @@ exemption must then be narrowed, never the RTL changed.
        ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
        M026 and M028 to M030. The other rows keep the whole test until such
        a run has been made.
+   * - M002, M004, M015, M017, M022 to M024
+     - each run alone against every test of its unit, as a mutant copy at
+       ``-O0``, and killed by the first test of the list: ``smoke`` of
+       ``tb_inport`` (M002 in 0.14 s and M004 in 0.4 s of processor time),
+       seed 1 of the RADIX 4 tiles (M015, M017, about 4 s, while both seeds
+       of ``tb_parts`` pass) and ``latency`` of ``tb_outport`` at RADIX 4
+       (M022 to M024, under 0.1 s). Their rows now name those single runs.
+       ``make mutant-M002`` then took 24 s and ``make mutant-M004`` 31 s of
+       processor time with the unchanged files in ccache. The other rows of
+       CI keep their tests, because they have not been tried one test at a
+       time.
    * - M031 to M042
      - drawn for the units added later with ``dv/mutants/draw.sh reconf
        rtl/reconf 4 1 test-reconf``, ``route rtl/route 4 2 test-route`` and

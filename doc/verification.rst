@@ -851,10 +851,18 @@ is missing from the data, or was never hit, fails ``make coverage``.
    * - ``c_arb_oldest_wins@u_column_arb``
      - A request of the oldest age class is granted while a younger one waits
      - ``rvr_cover_arb``
+   * - ``c_role_op_done``
+     - A role change run by the reconfiguration controller ends with DONE
+     - ``rvr_cover_role``
 
-The role change that software requests from the hardware is not built in this
-release, so it has no cover point. ``c_role_change_link_up`` and the two
-disabled-role points cover role writes to ``PORT_CFG``.
+``c_role_change_link_up`` and the two disabled-role points cover role changes
+written to ``PORT_CFG``. The role change that the reconfiguration controller
+runs in hardware is not in this tree. Its cover point ``c_role_op_done``
+(``rvr_cover_role``) is bound to the route count block ``rvr_reconf_count``
+that comes with it and reads the end of the change on ``rvr_router``'s
+``rcf_irq_role_done_q``. The report requires the point only when
+``rvr_reconf_count.v`` is in the file lists, and otherwise lists it as not
+built.
 
 CI run time
 -----------

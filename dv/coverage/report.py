@@ -201,11 +201,14 @@ def main():
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.rstrip("\n").split("\t")
-        if len(fields) != 2:
+        if len(fields) not in (2, 3):
             fail(f"{args.points}:{number}: cannot parse the cover point")
-        name, what = fields
+        name, what = fields[:2]
         count = points.get(name)
-        if count is None:
+        # a third field names the RTL file of the unit; without it the point is not built
+        if len(fields) == 3 and fields[2] not in files:
+            state = f"not built ({fields[2]} is not in the file lists)"
+        elif count is None:
             state = "MISSED (not in the data)"
             errors += 1
         elif count == 0:

@@ -68,3 +68,12 @@ bind rvr_arb rvr_cover_arb #(
     .gnt(gnt),
     .accept(accept)
 );
+
+// The role change reports its end on rvr_router's rcf_irq_role_done_q, which is read by
+// name from the route count block beside the controller. A tree without that block
+// binds nothing here.
+bind rvr_reconf_count rvr_cover_role u_cover_role (
+    .clk(clk),
+    .rst_n(rst_n),
+    .role_done(rvr_router.rcf_irq_role_done_q)
+);
