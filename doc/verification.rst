@@ -1006,6 +1006,55 @@ alone here: the machine's build slots were taken by other work for the whole
 period. On an earlier tree of this branch ``lint-r4`` took 16 s of processor
 time, ``lint-r16`` 94 s, ``lint-r64`` 16 s and ``elab-r4`` 25 s.
 
+The pieces that coverage and the mutant changes touch were measured again
+on this tree, alone under ``/usr/bin/time``, on the same shared machine while
+it ran three to four times more work than it has cores. Processor time is
+user plus system. Builds marked "no ccache" ran before ccache was installed
+on the machine or with ``CCACHE_DISABLE=1``.
+
+.. list-table:: Processor time of the pieces changed on this tree
+   :header-rows: 1
+   :widths: 44 30 26
+
+   * - piece
+     - make target
+     - processor time (s)
+   * - output port testbench build, RADIX 16, without and with coverage, no ccache
+     - ``build/outport/r16/Vtb_outport`` with ``COVERAGE=0`` and ``1``
+     - 127 and 147 (+16%)
+   * - one output port run, RADIX 16, ``random`` seed 1, without and with coverage
+     - the binaries above
+     - 0.75 and 0.91 (+21%)
+   * - the instrumented unit tests, builds and runs, no ccache
+     - ``test-inport test-outport test-switch test-route-r16 test-wrappers``
+     - 2,174 (58 minutes elapsed at ``-j3``)
+   * - control plane unit test at RADIX 4, instrumented, build and run
+     - ``test-ctrl-r4``
+     - 166
+   * - one input port mutant row, later rows of the unit, ``-O0``, one test
+     - ``mutant-M002``, ``mutant-M004``
+     - 24 and 31 (was 45 for a row on the whole ``test-inport``)
+   * - one input port mutant copy built whole at ``-O0``, no ccache
+     - ``mt-inport-smoke.1-build`` on the copy of M002
+     - 104
+   * - RADIX 16 top-level testbench build, instrumented, no ccache
+     - ``build/top/r16/Vrvr_tb_top``
+     - not finished: after 52 minutes each of its two compilers had used
+       12 minutes of processor time
+   * - RADIX 16 top-level build and one long run without coverage
+     - ``COVERAGE=0``
+     - not measured, no medium job slot was free in time
+
+The cost of instrumentation on the RADIX 16 top-level build and on one of its
+long runs is therefore not known. On the output port it is about a sixth of
+the build and a fifth of a run, and the instrumented top-level build compiles
+two translation units of about 100 MB. Whether ``bash .ci/run`` with coverage
+still ends within 75 minutes on two cores and 30 minutes on eight has not
+been measured. The last measured run without coverage needed at least 68
+minutes on two cores from its processor time, so coverage makes the
+two-core aim less likely to be met, and CI's 120-minute limit is the bound to
+watch.
+
 .. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME
    :header-rows: 1
    :widths: 24 16 16 44
