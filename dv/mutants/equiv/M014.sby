@@ -9,10 +9,10 @@
 # qualify: *u_row_pool.out_valid launch_valid_s7
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . gold.v mutant.v miter.sv --top miter

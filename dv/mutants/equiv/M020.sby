@@ -1,5 +1,5 @@
 # M020 against the RTL: output VC allocator at radix 4 (TILE_DIM 2), from reset, by
-# abc pdr on the whole state of both copies. The queue field of a VC may differ
+# k-induction on the whole state of both copies. The queue field of a VC may differ
 # only while the VC is free. The column arbiter of rvr_outport_xmit grants only VCs
 # that rvr_outport_vcalloc shows ready, and a ready VC is busy, which the miter
 # assumes, and xmit reads the field only of the VC it grants.
@@ -11,16 +11,15 @@
 # assume: ({out_pick_gnt} & ~{out_vc_ready}) == 0
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -I . gold.v mutant.v miter.sv --top miter
 prep -top miter
 setundef -zero -init
-techmap
-opt -fast
 setundef -zero
 
 [files]
