@@ -695,7 +695,7 @@ other code.
    * - every run of ``make coverage``, top level included
      - not measured
      - not measured
-     - the instrumented RADIX 16 and RADIX 4 top-level builds had not finished on the shared machine when this was written (see CI run time), so ``make coverage`` has not run to its end and the cover points are not yet known to be hit
+     - the instrumented RADIX 16 top-level build had not finished on the shared machine when this was written, and the RADIX 4 one was stopped to free a job slot (see CI run time), so ``make coverage`` has not run to its end and the cover points of the top level are not yet known to be hit
 
 From the unit runs alone, every remap outcome is hit (in ``test-reconf``) and
 the oldest age class wins in the arbiters of the input lists, the output VC
@@ -705,10 +705,11 @@ remap point of the output port not in the output port runs. The other points nee
 the top-level runs. The lines that no unit run reached are mostly the
 reconfiguration paths of the control plane and the output port (remap map
 writes, the output fence, ``HINT_CFG`` and ``OCC_THRESH``), the re-route
-engine of the input port and the ``DROP_DISABLED`` choice of the route lookup,
-all of which the top-level tests drive. No test was added for coverage on this
-tree, because the top-level data that shows what stays unreached is not yet
-in.
+engine of the input port and the ``DROP_DISABLED`` choice of the route lookup.
+Top-level tests are written to drive each of them (``remap_buffered``,
+``regmap``, ``reroute_rate`` and ``disable_only_route``, for example), which the
+data has not yet confirmed. No test was added for coverage on this tree,
+because the top-level data that shows what stays unreached is not yet in.
 
 The exclusion file holds one row: the ``default`` arm of the re-route
 engine's state register in ``rvr_inport_reroute.v``, whose five named states
