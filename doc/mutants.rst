@@ -309,7 +309,7 @@ exemption must then be narrowed, never the RTL changed.
        ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
        M026 and M028 to M030. The other rows keep the whole test until such
        a run has been made.
-   * - M002, M004 to M008, M015, M017, M018, M022 to M024
+   * - M002, M004 to M008, M015, M017, M018, M022 to M024, M035
      - each run alone against single tests of its unit, as a mutant copy at
        ``-O0``. ``smoke`` of ``tb_inport`` kills M002 (in 0.14 s of
        processor time), M004 (0.4 s), M005 and M007, and ``reset`` kills M006.
@@ -319,9 +319,11 @@ exemption must then be narrowed, never the RTL changed.
        single runs. M008 survives ``smoke`` and ``crc`` seed 1 and keeps the
        whole ``test-inport``, which kills it. With the unchanged files in
        ccache, ``make mutant-M002`` took 24 s and ``make mutant-M004`` 31 s of
-       processor time, and a row of M005 to M008 25 to 32 s. The route, control
-       plane and reconfiguration rows keep their tests, because they have not
-       been tried one test at a time.
+       processor time, and a row of M005 to M008 25 to 32 s. M035 is killed by
+       ``tb_adapt`` at RADIX 16 alone (``mt-adapt16``, 75 s with a cold
+       build), where it used to build all four binaries of ``test-route``.
+       The other route, control plane and reconfiguration rows keep their
+       tests, because they have not been tried one test at a time.
    * - M031 to M042
      - drawn for the units added later with ``dv/mutants/draw.sh reconf
        rtl/reconf 4 1 test-reconf``, ``route rtl/route 4 2 test-route`` and
