@@ -92,13 +92,20 @@ of memory, with the same verifier.
      - 100
      - 1
      - 131
-   * - ``model-order-columns-hang``
+   * - ``model-order-columns-hang`` (with link changes, before the cut)
      - pass
      - 2,271,013
      - 202
      - 310
      - 2
      - 820
+   * - ``model-order-columns-hang`` (cut down, without link changes)
+     - not measured
+     -
+     -
+     -
+     -
+     -
    * - ``model-remap-drain``
      - pass
      - 11,583

@@ -695,7 +695,7 @@ other code.
    * - every run of ``make coverage``, top level included
      - not measured
      - not measured
-     - the instrumented RADIX 16 top-level build had not finished on the shared machine when this was written, and the RADIX 4 one was stopped to free a job slot (see CI run time), so ``make coverage`` has not run to its end and the cover points of the top level are not yet known to be hit
+     - the instrumented RADIX 16 top-level build took 108 minutes on the shared machine and the RADIX 4 one was stopped to free a job slot (see CI run time), so the top-level runs of ``make coverage`` have not been made and the cover points of the top level are not yet known to be hit
 
 From the unit runs alone, every remap outcome is hit (in ``test-reconf``) and
 the oldest age class wins in the arbiters of the input lists, the output VC
@@ -1038,18 +1038,18 @@ on the machine or with ``CCACHE_DISABLE=1``.
    * - one input port mutant copy built whole at ``-O0``, no ccache
      - ``mt-inport-smoke.1-build`` on the copy of M002
      - 104
-   * - RADIX 16 top-level testbench build, instrumented, no ccache
+   * - RADIX 16 top-level testbench build, instrumented, ``TOP_JOBS=2``, no ccache
      - ``build/top/r16/Vrvr_tb_top``
-     - not finished: after 52 minutes each of its two compilers had used
-       12 minutes of processor time
+     - 2,761 (46 minutes, 108 minutes elapsed, 3.7 GB in its largest process)
    * - RADIX 16 top-level build and one long run without coverage
      - ``COVERAGE=0``
      - not measured, no medium job slot was free in time
 
 The cost of instrumentation on the RADIX 16 top-level build and on one of its
-long runs is therefore not known. On the output port it is about a sixth of
-the build and a fifth of a run, and the instrumented top-level build compiles
-two translation units of about 100 MB. Whether ``bash .ci/run`` with coverage
+long runs is therefore not known, because the same build without coverage
+was not made. On the output port it is about a sixth of the build and a fifth
+of a run. The instrumented RADIX 16 top-level build alone took 46 minutes of
+processor time, a third of the 135.8 minutes of the whole last CI run. Whether ``bash .ci/run`` with coverage
 still ends within 75 minutes on two cores and 30 minutes on eight has not
 been measured. The last measured run without coverage needed at least 68
 minutes on two cores from its processor time, so coverage makes the
