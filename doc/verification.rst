@@ -691,25 +691,24 @@ other code.
    * - every unit test run of ``make coverage`` (63 data files)
      - 2,238 of 2,260 (99.0%)
      - 3,631 of 3,727 (97.4%)
-     - measured with ``dv/coverage/report.py`` on the unit data files alone, one line excluded. ``rvr_router.v`` has no unit test, so it is not in these figures
-   * - every run of ``make coverage``, top level included
+     - measured with ``dv/coverage/report.py`` on the unit data files alone, one line excluded
+   * - the unit runs and twelve RADIX 16 top-level runs (75 data files)
+     - 2,247 of 2,260 (99.4%)
+     - 3,857 of 3,933 (98.1%)
+     - the runs ``basic``, ``linkdrop_half``, ``crd_linkdown``, ``epoch_mid``, ``errors``, ``contain``, ``valiant_off``, ``role_change_c0``, ``role_disabled_input``, ``remap_buffered``, ``random`` and ``throughput`` on the instrumented RADIX 16 build, each passing. ``rvr_router.v`` holds no coverage point of its own
+   * - every run of ``make coverage``
      - not measured
      - not measured
-     - the instrumented RADIX 16 top-level build took 108 minutes on the shared machine and the RADIX 4 one was stopped to free a job slot (see CI run time), so the top-level runs of ``make coverage`` have not been made and the cover points of the top level are not yet known to be hit
+     - the instrumented RADIX 16 top-level build took 108 minutes on the shared machine and the RADIX 4 one was stopped to free a job slot (see CI run time), so the other top-level runs have not been made
 
-From the unit runs alone, every remap outcome is hit (in ``test-reconf``) and
-the oldest age class wins in the arbiters of the input lists, the output VC
-allocator, the output column arbiter and the tile pool arbiter. The tile column
-arbiter's point was not hit in the unit tile runs (RADIX 4 and 16), and the
-remap point of the output port not in the output port runs. The other points need
-the top-level runs. The lines that no unit run reached are mostly the
-reconfiguration paths of the control plane and the output port (remap map
-writes, the output fence, ``HINT_CFG`` and ``OCC_THRESH``), the re-route
-engine of the input port and the ``DROP_DISABLED`` choice of the route lookup.
-Top-level tests are written to drive each of them (``remap_buffered``,
-``regmap``, ``reroute_rate`` and ``disable_only_route``, for example), which the
-data has not yet confirmed. No test was added for coverage on this tree,
-because the top-level data that shows what stays unreached is not yet in.
+With the unit runs and those twelve top-level runs, every cover point of the
+list is hit except three. ``c_mode_min_adaptive`` and ``c_mode_ugal`` need
+``adaptive`` or ``reconfig``, which were not among the runs. The tile column
+arbiter's point ``c_arb_oldest_wins@u_column_arb`` was not hit in any run,
+``throughput`` and ``random`` included, so ``make coverage`` is expected to
+fail on it unless ``backpressure`` or ``single_vc`` reaches it. No test was
+added for coverage on this tree, because the data of every top-level run is
+not yet in.
 
 The exclusion file holds one row: the ``default`` arm of the re-route
 engine's state register in ``rvr_inport_reroute.v``, whose five named states
@@ -1041,6 +1040,9 @@ on the machine or with ``CCACHE_DISABLE=1``.
    * - RADIX 16 top-level testbench build, instrumented, ``TOP_JOBS=2``, no ccache
      - ``build/top/r16/Vrvr_tb_top``
      - 2,761 (46 minutes, 108 minutes elapsed, 3.7 GB in its largest process)
+   * - long RADIX 16 top-level runs, instrumented
+     - ``top-run-r16-throughput``, ``top-run-r16-random``
+     - 189 and 166 (simulation alone, from the run logs)
    * - RADIX 16 top-level build and one long run without coverage
      - ``COVERAGE=0``
      - not measured, no medium job slot was free in time
