@@ -1042,7 +1042,7 @@ on the machine or with ``CCACHE_DISABLE=1``.
      - 2,761 (46 minutes, 108 minutes elapsed, 3.7 GB in its largest process)
    * - long RADIX 16 top-level runs, instrumented
      - ``top-run-r16-throughput``, ``top-run-r16-random``
-     - 189 and 166 (simulation alone, from the run logs)
+     - 134 and 39 (simulation alone, from the run logs)
    * - RADIX 16 top-level build and one long run without coverage
      - ``COVERAGE=0``
      - not measured, no medium job slot was free in time
