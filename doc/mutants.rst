@@ -110,12 +110,33 @@ committed as removed before the next run passes.
 
 In ``make mutants-ci`` each row is a make job of its own (``make mutant-M002``
 runs row M002 alone, whatever its status), so the rows share the job count of
-``make ci`` with every other target. A row starts only after the unchanged
-build of its test, and the C++ compile goes through ccache, so the mutant copy
-recompiles only the model files that its changed line reaches. The unit tests
-that build several configurations have one target per configuration
-(``test-outport-r4``, ``test-ctrl-r4``, ``test-route-r16`` and so on), and a row
-names the one configuration that catches it rather than the whole test.
+``make ci`` with every other target. A mutant copy is built without coverage
+and with all of its C++ at ``-O0`` (``COVERAGE=0 MUTANT_COPY=1``), because it
+runs one short test and its build costs more than its run. Such a build shares
+no object with the instrumented builds of ``make test``. The first CI row of
+each unit therefore compiles the whole model, and the other rows of that unit
+start after it. The C++ compile goes through ccache, so their copies recompile
+only the model files that the changed line reaches.
+
+A row names the shortest run that kills it. The unit tests that build several
+configurations have one target per configuration (``test-outport-r4``,
+``test-ctrl-r4`` and so on), and ``dv/mutants/mutants.mk`` adds targets for a
+single run of a unit testbench, each with its ``-build`` target that builds
+only the binary it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+   * - ``mt-inport-NAME.SEED``
+     - ``tb_inport`` with ``+TEST=NAME`` on seed ``SEED``
+   * - ``mt-outport4-NAME.SEED``
+     - ``tb_outport`` at RADIX 4 with ``+test=NAME`` on seed ``SEED``
+   * - ``mt-switch-parts.SEED``, ``mt-switch-r4.SEED``
+     - ``tb_parts``, or the RADIX 4 ``tb_switch``, on seed ``SEED``
+   * - ``mt-route16``, ``mt-adapt16``
+     - ``tb_route`` or ``tb_adapt`` at RADIX 16 on the seed of ``test-route-r16``
 
 A survivor gets a new test, or is proved equivalent to the original RTL, or is
 marked ``waived:`` with the reason. At most two rows are waived.
@@ -148,9 +169,27 @@ both copies, so a pass holds only from that start, and the row must say so.
 Many reset-value mutants change a field that the module drives while its
 valid is low, which its consumer ignores. A line ``# qualify: VALID NAME ...``
 in ``ID.sby`` makes the miter compare each named output only in cycles in
-which ``VALID`` is set, while ``VALID`` itself is compared in every cycle. Such
-a proof holds at the module boundary, so the row also names the consumer
+which ``VALID`` is set, while ``VALID`` itself is compared in every cycle.
+``VALID`` may hold wildcards, and then any matching output that is set will do.
+Such a proof holds at the module boundary, so the row also names the consumer
 lines that read those fields only under ``VALID``.
+
+Comparing outputs alone is rarely inductive, because two copies whose hidden
+state differs can keep their outputs equal for any number of cycles. A line
+``# expose: state`` therefore flattens each copy at the chosen parameters,
+maps its RAMs to flops and makes every flop an output (Yosys ``expose
+-dff``), so the miter compares the whole state, in reset as well. The state
+that the mutant may legally change is then qualified like an output. ``#
+qualify-each: N VALID PART`` does this slice by slice, with ``{i}`` standing
+for 0 to N-1 in both, for example ``# qualify-each: 12
+u_vcalloc.out_vc_busy_q[{i}] u_vcalloc.out_vc_ql_q[{i}*4+:4]`` compares the
+queue field of each VC only while that VC is busy. ``# expose-wire: NAME``
+also makes an internal wire an output, so that it can qualify another. With
+the whole state compared, the qualified property is inductive when the
+exemption is right, and ``smtbmc`` proves it by k-induction at a small depth,
+which the ``depth`` line of the configuration states. A counterexample to the
+induction step is a state in which the exemption does not hold, and the
+exemption must then be narrowed, never the RTL changed.
 
 .. list-table::
    :header-rows: 1
@@ -182,34 +221,54 @@ lines that read those fields only under ``VALID``.
        ``TBL_CMD`` read follows its ``TBL_ADDR`` write in the next bus cycle.
        The mutant sends the previous window's fields, which the checker
        ``rvr_ctrl_chk`` rejects as a read of the active bank.
-   * - M014, M020
-     - undecided, still open (status ``drawn``). The reset miters
-       ``dv/mutants/equiv/M014.sby`` (one switch tile at radix 4) and
-       ``M020.sby`` (output port at radix 4) did not finish in five minutes,
-       and sby was still writing the model because the 512-bit flit storage
-       is mapped to flops. For M020 a miter of ``rvr_outport_vcalloc`` alone
-       fails at once, because ``out_vc_ql_q``, whose reset value the mutant
-       changes, is an output of that module. Inside the module,
-       ``ql_owner_self`` compares ``out_vc_ql_q`` of the VC that a queue maps
-       to without checking that the VC is busy, so a queue remapped to a VC
-       that has not been granted since reset is the case a test would need.
+   * - M014
+     - waived, the first of the two rows allowed. ``launch_valid_s7`` is
+       loaded from ``launch_valid`` at every edge, so the mutant differs only
+       in the first cycle after reset. In that cycle every row pool's
+       ``out_valid`` register is still at its reset value of zero, and
+       ``til_col_valid_s8`` takes ``launch_valid_s7 && pool_out_valid``, so no
+       column flit is valid in either copy. ``dv/mutants/equiv/M014.sby``
+       states this as a k-induction miter of one tile at radix 4 with the whole
+       state compared and ``launch_valid_s7`` compared only while some row pool
+       output is valid. The miter needs a medium job slot for its 512-bit pool
+       storage, and it did not get one in the time available, so it has not
+       run.
+   * - M020
+     - equivalent, proved by ``dv/mutants/equiv/M020.sby`` with
+       ``rvr_outport_vcalloc`` at radix 4, by k-induction at depth 1
+       (``smtbmc bitwuzla``) with the whole state of both copies compared,
+       in about a minute. ``out_vc_ql_q`` of each VC is compared only while
+       that VC is busy, and the miter assumes that the column arbiter grants
+       only VCs that are ready, which ``rvr_outport_xmit`` guarantees because
+       its arbiter's requests are ``out_vc_ready``, and xmit reads the field
+       only of the VC it grants. ``ql_owner_self`` does read the field of a
+       VC that may be free, but only through ``follow_req``, which then
+       blocks ``free_req`` in the gold copy just as the missing ``want`` does
+       in the mutant, so no request or grant changes. The same miter with
+       ``smtbmc yices`` at depth 2 had not ended its induction step after 29
+       minutes, and abc pdr not after 25.
    * - M021
-     - undecided, still open (status ``drawn``). The whole output port did not
-       finish (see M014). ``M021.sby`` now takes ``rvr_outport_xmit`` alone at
-       the product size. With every output compared it fails at once on
-       ``out_dep_inport_q``, which is loaded from the row that
-       ``pick_row_s10`` names while ``out_dep_valid_q`` is low. With the
-       departure fields qualified by ``out_dep_valid_q`` (the only consumer,
-       ``rvr_depart``, matches them only in ``port_hit``, which includes that
-       valid), abc pdr had not finished after 30 minutes.
+     - equivalent, proved by ``dv/mutants/equiv/M021.sby`` with
+       ``rvr_outport_xmit`` alone at the product size (radix 64), by
+       k-induction at depth 2 with the whole state of both copies compared.
+       ``pick_row_s10`` is compared only while ``pick_valid_s10`` is set,
+       because both are loaded by the same first pick after reset, and the
+       departure fields only while ``out_dep_valid_q`` is set (the only
+       consumer, ``rvr_depart``, matches them only in ``port_hit``, which
+       includes that valid). It ran in about a minute.
    * - M001
-     - open (status ``drawn``). The reset miter
-       ``dv/mutants/equiv/M001.sby`` of ``rvr_inport_lists`` at radix 4 fails
-       in the first cycle after reset. With the output fields qualified by
-       their valid bits it still fails, on ``lst_lk_slot``, the address of the
-       buffer's next-pointer lookup, which has no valid of its own. A proof
-       therefore needs the lists and the buffer together, and the buffer
-       holds the SRAM model.
+     - waived, the second of the two rows allowed. ``rd_started_q`` of a list
+       is read only while the list holds a packet (``lst_valid``), except by
+       the wake-up logic, which can then change ``rd_ok_q``, ``rd_fill_q``
+       and ``rd_slot_q`` of that empty list. An append to an empty list sets
+       all four, so both copies agree again before the list is read. The
+       lookup address ``lst_lk_slot`` matters only in a cycle with a grant,
+       because the buffer answers it from flops. ``dv/mutants/equiv/M001.sby``
+       states this for ``rvr_inport_lists`` at radix 4 with the whole state
+       compared, but its base case fails on ``pkt_next_q``, which the lists
+       write in the reset cycle from their free inputs. In the input port
+       those inputs come from units held in reset, and the miter does not
+       yet assume that.
    * - M031, M032
      - killed by ``test-reconf`` through its cycle watchdog, and in CI. One
        row takes 4 s of processor time once the unchanged testbench is in
@@ -232,12 +291,14 @@ lines that read those fields only under ``VALID``.
        processor time with the unchanged testbench in ccache (``make
        mutant-M036``).
    * - M039
-     - survives ``test-ctrl-r4`` (status ``drawn``). ``cnt_addr_s3`` is read
-       only in ``fwd_s3`` together with ``cnt_valid_s3``, which both copies
-       reset to zero, so the row is expected to be equivalent. The reset
-       miter ``dv/mutants/equiv/M039.sby`` of one counter bank, whose
-       counter storage is mapped to flops, ran 15 minutes without an answer,
-       so the row is still undecided.
+     - equivalent, proved by ``dv/mutants/equiv/M039.sby`` by k-induction at
+       depth 2 with the whole state compared, for one counter bank of two
+       ports with three slots (``BANK_PORTS=2``, ``SLOTS=3``,
+       ``SLOT_BITS=2``, ``PRE_BITS=4``, ``INC_BITS=2``), in about 30 s.
+       ``cnt_addr_s3`` is compared only while ``cnt_valid_s3`` is set, because
+       ``fwd_s3`` reads it only together with that valid. The same proof at the
+       default size (128 counter words) had not ended its induction step after
+       20 minutes and was stopped.
    * - M040, M041, M042
      - killed by ``test-ctrl-r4`` (M040 and M041 by the counter checker's
        ``a_drained``, M042 by the link event readback), and in CI.
@@ -248,6 +309,21 @@ lines that read those fields only under ``VALID``.
        ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
        M026 and M028 to M030. The other rows keep the whole test until such
        a run has been made.
+   * - M002, M004 to M008, M015, M017, M018, M022 to M024, M035
+     - each run alone against single tests of its unit, as a mutant copy at
+       ``-O0``. ``smoke`` of ``tb_inport`` kills M002 (in 0.14 s of
+       processor time), M004 (0.4 s), M005 and M007, and ``reset`` kills M006.
+       Seed 1 of the RADIX 4 tiles kills M015, M017 and M018 (about 4 s),
+       while both seeds of ``tb_parts`` pass. ``latency`` of ``tb_outport`` at
+       RADIX 4 kills M022 to M024 in under 0.1 s. Their rows now name those
+       single runs. M008 survives ``smoke`` and ``crc`` seed 1 and keeps the
+       whole ``test-inport``, which kills it. With the unchanged files in
+       ccache, ``make mutant-M002`` took 24 s and ``make mutant-M004`` 31 s of
+       processor time, and a row of M005 to M008 25 to 32 s. M035 is killed by
+       ``tb_adapt`` at RADIX 16 alone (``mt-adapt16``, 75 s with a cold
+       build), where it used to build all four binaries of ``test-route``.
+       The other route, control plane and reconfiguration rows keep their
+       tests, because they have not been tried one test at a time.
    * - M031 to M042
      - drawn for the units added later with ``dv/mutants/draw.sh reconf
        rtl/reconf 4 1 test-reconf``, ``route rtl/route 4 2 test-route`` and
