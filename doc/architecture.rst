@@ -832,27 +832,44 @@ Prefetch entry
 ~~~~~~~~~~~~~~
 
 The Valiant candidates come from one prefetched group table entry per input,
-so the header's own table read is not shared. In a cycle in which no lookup
-reads the active bank's group RAM and the tables are initialised, the route
-unit reads the active bank at a pseudo-random group. Every input runs the same
-11-bit LFSR, reset to 1 and stepped every cycle, and takes its low ten bits
-XOR the port number, so no two inputs read the same group in one cycle. The
-port number is folded in after the LFSR rather than into its seed so that the
-reset value stays a constant when an input port is synthesized alone. The
-read is skipped when that group is our own. The next cycle the entry is
-captured together with its group and its bank, provided it has at least one
-valid candidate, so a group the fabric does not use never replaces a good
-entry.
+so the header's own table read is not shared. Each bank of the group table is
+built as two RAMs, one holding the even groups and one the odd groups, and
+the prefetch reads the active bank every cycle once the tables are
+initialised. Every input runs the same 11-bit LFSR, reset to 1 and stepped
+every cycle, and takes its low ten bits XOR the port number, so no two inputs
+read the same group in one cycle. The port number is folded in after the LFSR
+rather than into its seed so that the reset value stays a constant when an
+input port is synthesized alone.
+
+When a lookup reads the active bank in the same cycle and its group falls in
+the same half as the LFSR's group, the prefetch flips the lowest bit and
+reads the neighbouring group in the other half instead. A lookup reads one
+RAM only, so the prefetch always has the other one. The read is skipped when
+the group it would read is our own. The next cycle the entry is captured
+together with its group and its bank, provided it has at least one valid
+candidate, so a group the fabric does not use never replaces a good entry.
+A source decision therefore uses the group read two cycles before its first
+route cycle, and back-to-back headers, one-flit packets included, get a new
+intermediate group in every cycle.
+
+The flip skews the choice only while lookups keep to one half. If every
+header of a run goes to an even group, for example, the run's intermediate
+groups are all odd, which still spreads them over 512 groups. With
+destinations in both halves the choice stays uniform. ``make test-route``
+(``tb_adapt``, prefetch case) sends 256 back-to-back one-flit headers in
+Valiant mode, half of them to each half of the table, and requires at least
+192 distinct intermediate groups and no group more than four times.
+
+The split needs no more macros than one RAM per bank, because a 1,024-word
+bank is built from four 256-word macros either way (see RAM macros).
+A second read port would need a dual-port macro, which the platform does not
+have, and a copy of the table for the prefetch would double the group
+table's 512 macros at radix 64.
 
 The entry is cleared in the cycle after the active bank changes, and a packet
 uses it only when the packet is routed with the entry's bank (design review
 case S5). A header that meets the clearing cycle sees no Valiant candidate
-and goes minimal. While headers arrive back to back, one-flit packets
-included, every cycle reads the group RAM and nothing is refilled. The read
-of the last idle cycle before the run is captured while the first header of
-the run is in its first route cycle, so the first header still sees the older
-entry and every later source decision of the run uses the new one, hence the
-same intermediate group. The entry changes again after the first idle cycle.
+and goes minimal.
 
 Occupancy and hint broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -3,9 +3,10 @@ RAM macros
 
 Every RAM in the design is an instance of ``rvr_sram_sp`` (one port, read or
 write) or ``rvr_rf_1r1w`` (one write port and one read port). Both return read
-data one cycle after the read. ``rvr_sram_sp`` holds its read data until the
-next read, and a read of ``rvr_rf_1r1w`` in the cycle of a write to the same
-word returns the old word. Storage is never reset.
+data one cycle after the read, and only in that cycle. After a write or an idle
+cycle the read data is undefined, and a read of ``rvr_rf_1r1w`` at the edge of a
+write to the same word is undefined too. A user that needs a word for longer
+registers it. Storage is never reset.
 
 In simulation, and for any array of 4,096 bits or fewer, the wrapper is a flop
 array. The synthesis flow defines ``RVR_ASAP7``, and then an array over 4,096
@@ -62,9 +63,10 @@ ones and waste less at our widths. A 128 by 512 buffer bank, for example, takes
 8 ``fakeram7_128x64`` (2,890 um\ :sup:`2`) against 4 ``fakeram7_64x256``
 (6,224 um\ :sup:`2`). A 32-word bank takes 12 ``fakeram_32x46``
 (817 um\ :sup:`2`) where two ``fakeram7_64x256`` would leave half their words
-empty (3,112 um\ :sup:`2`). A 1,024 by 44 group table fits 4
-``fakeram_256x64`` (2,809 um\ :sup:`2`), while the 39-bit ``fakeram7_2048x39``
-would need two columns at half depth (6,774 um\ :sup:`2`).
+empty (3,112 um\ :sup:`2`). A 1,024 by 44 group table bank fits 4
+``fakeram_256x64`` (2,809 um\ :sup:`2`), two for its even groups and two for
+its odd ones, while the 39-bit ``fakeram7_2048x39`` would need two columns at
+half depth (6,774 um\ :sup:`2`).
 
 Uses in the design
 ------------------
@@ -93,11 +95,11 @@ port holds 8 per pool.
      - 12 ``fakeram_32x46`` (40 bits unused)
      -
      - 64
-   * - group table bank
-     - ``rvr_sram_sp``, 1,024 x 44
-     - 4 ``fakeram_256x64`` (20 bits unused)
-     - 128
-     - 32
+   * - group table, one half of a bank (even or odd groups)
+     - ``rvr_sram_sp``, 512 x 44
+     - 2 ``fakeram_256x64`` (20 bits unused)
+     - 256
+     - 64
    * - row or column pool
      - ``rvr_rf_1r1w``, 64 x 512
      - 8 ``fakeregfile_64x64``
@@ -122,19 +124,51 @@ in the input ports.
 Simulation models
 -----------------
 
-The PDK gives the macros as LEF and Liberty views only, so the models in
-``rtl/common/asap7/`` are our own. They are used only by tests that define
-``RVR_ASAP7`` (``make test-wrappers``). Synthesis reads them too, but the flow
-replaces each one with its Liberty cell. The models assume the following, and
-the wrappers depend on it.
+The platform gives the macros as LEF and Liberty views, with Verilog models for
+the ``fakeram`` macros and for ``fakeregfile`` macros of a different, single-port
+interface. The Liberty views give no function for the read data, so the models
+in ``rtl/common/asap7/`` are our own and follow the platform's ``fakeram``
+models where those say something.
 
-* A read (``ce_in`` high, ``we_in`` low) loads ``rd_out`` at the clock edge, and
-  ``rd_out`` holds through writes and idle cycles. A macro that drove unknown
-  data while idle would need a hold register in ``rvr_sram_sp``.
-* A ``wmask_in`` bit of 1 writes its data bit. The wrappers tie every mask bit
-  to 1.
-* On the register files, a read and a write of the same word at one edge
-  return the old word.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - case
+     - platform model (``fakeram``)
+     - our models
+   * - read (``ce_in`` high, ``we_in`` low)
+     - word on ``rd_out`` after the edge
+     - the same
+   * - write
+     - ``rd_out`` takes the old word of the written address
+     - the same for ``fakeram``
+   * - idle (``ce_in`` or ``ren_in`` low)
+     - ``rd_out`` goes to X
+     - X
+   * - register-file read and write of one word at one edge
+     - not modelled
+     - X
+   * - write data
+     - ORed into the old word
+     - replaces the old word (``wmask_in`` bits of 1 on the register files)
+
+The platform's write model ORs the new word into the old one, which no RAM
+does, so we do not copy it. The wrappers' flop build (simulation, and arrays
+of 4,096 bits or fewer) drives X in the same cases as the macros, so every
+test, not only ``make test-wrappers``, shows a use of read data outside the
+cycle after its read. Verilator has no X, and with ``--x-assign unique`` each
+X is a random value fixed for the run, so such a use reads a wrong word. The
+wrappers tie every mask bit to 1. Synthesis reads the models too, but the flow
+replaces each one with its Liberty cell.
+
+The units take read data only in the cycle after the read: the input buffer
+into the row bus register, the descriptor store into the list registers and
+the re-route engine's hold state, the group table into the second route cycle
+and the prefetch capture, the pools into the column channel and transmit
+registers, and the counter banks into the add stage. The counter banks read
+every cycle and take a word written at the same edge from their forwarding
+path, so the undefined word is never used.
 
 The Liberty views of the macros have a single corner, so the flow times them
 with the same view at the slow and the fast corner.

@@ -1,23 +1,28 @@
 # OpenROAD flow runs, outside CI. The whole radix-64 router is too large for one
 # synthesis run, so make synth takes each unit of SYNTH_UNITS alone at the product
-# sizes (radix 64, 512-flit buffers), and make synth-parts runs the sub-blocks of
-# SYNTH_PARTS alone. make pnr lays out each block of PNR_UNITS at radix 16 with
-# 128-flit buffers. Both read syn/config.mk and syn/constraint.sdc, and results go to
-# $(BUILD)/syn/<variant>.
+# sizes (radix 64, 512-flit buffers) and then the top level with those units as black
+# boxes, timed against the Liberty models that the unit runs write. make synth-parts
+# runs the sub-blocks of SYNTH_PARTS alone. make pnr lays out each block of PNR_UNITS
+# at radix 16 with 128-flit buffers. All read syn/config.mk and syn/constraint.sdc, and
+# results go to $(BUILD)/syn/<variant>.
 
 SYN_WORK = $(abspath $(BUILD))/syn
-SYNTH_UNITS ?= $(R64_UNITS) rvr_reconf
+SYNTH_UNITS ?= $(R64_UNITS) rvr_reconf rvr_route_bcast
+SYNTH_TOP := rvr_router
 SYNTH_PARTS ?= rvr_tile_alloc rvr_pool rvr_route rvr_inport_buf rvr_inport_lists \
-  rvr_inport_ingress rvr_inport_credit rvr_ctrl_counters
+  rvr_inport_ingress rvr_inport_credit rvr_ctrl_counters rvr_outport_vcalloc
 SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_PARTS)
 
 # parameters of every synthesized block, as name=value pairs
 $(foreach u,$(R64_UNITS),$(eval SYN_PARAMS_$(u) := $(R64_PARAMS_$(u))))
 SYN_PARAMS_rvr_reconf := RADIX=64
+SYN_PARAMS_rvr_route_bcast := RADIX=64
+SYN_PARAMS_rvr_router := RADIX=64 BUF_FLITS=512
 SYN_PARAMS_rvr_tile_alloc := TILE_DIM=8 TILE_BITS=3
 SYN_PARAMS_rvr_pool := DEPTH=64 QUEUES=12 DATA_BITS=512 SIDE_BITS=11
 SYN_PARAMS_rvr_route := RADIX=64 PORT_ID=63
 SYN_PARAMS_rvr_ctrl_counters := RADIX=64
+SYN_PARAMS_rvr_outport_vcalloc := TILE_DIM=8
 $(foreach b,buf lists ingress credit,$(eval SYN_PARAMS_rvr_inport_$(b) := RADIX=64 BUF_FLITS=512))
 
 # Units that repeat a sub-block many times keep their hierarchy through synthesis,
@@ -29,6 +34,12 @@ SYN_FLOW_rvr_inport := $(SYN_HIER)
 SYN_FLOW_rvr_outport := $(SYN_HIER)
 SYN_FLOW_rvr_depart := $(SYN_HIER)
 SYN_FLOW_rvr_ctrl := $(SYN_HIER)
+
+# The top level keeps every unit as a black box, so only its own wiring and glue are
+# synthesized, and the paths between units are timed with OpenSTA through the units'
+# models (syn/top_timing.tcl).
+SYN_FLOW_rvr_router := SYNTH_BLACKBOXES="$(SYNTH_UNITS)"
+SYN_MODELS = $(foreach u,$(SYNTH_UNITS),$(SYN_WORK)/results/asap7/$(u)/r64/$(u)_$(1).lib)
 
 PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
@@ -42,23 +53,37 @@ orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_NAME=$(2) RVR_PARAMS="$(3)" RVR_RTL=$(abspath $(RTL_DIR)) \
   RVR_FLIST=$(abspath $(RTL_DIR))/$(TOP)_$(1).f $(SYN_FLOW_$(2))
 
-.PHONY: flow-home synth-parts $(SYNTH_ALL:%=synth-%)
+.PHONY: flow-home synth-parts $(SYNTH_ALL:%=synth-%) $(SYNTH_ALL:%=timing-%) synth-$(SYNTH_TOP)
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 
 synth: $(SYNTH_UNITS:%=synth-%)
-	syn/report.sh $(SYN_WORK) r64 $(SYNTH_UNITS)
+	$(MAKE) --no-print-directory synth-$(SYNTH_TOP)
+	syn/report.sh $(SYN_WORK) r64 $(SYNTH_UNITS) $(SYNTH_TOP)
 
 synth-parts: $(SYNTH_PARTS:%=synth-%)
 	syn/report.sh $(SYN_WORK) r64 $(SYNTH_PARTS)
 
-# Blocks run one flow each and can run in parallel (make -j).
+# Blocks run one flow each and can run in parallel (make -j). timing-<block> times a
+# netlist that is already there and writes its model.
 $(SYNTH_ALL:%=synth-%): synth-%: flow-home
 	@test -n "$(SYN_PARAMS_$*)" || { echo "synth: no SYN_PARAMS_$* in syn/flow.mk"; exit 1; }
 	$(call orfs,r64,$*,$(subst =, ,$(SYN_PARAMS_$*))) synth
+	$(MAKE) --no-print-directory timing-$*
+
+$(SYNTH_ALL:%=timing-%): timing-%: flow-home
 	$(call orfs,r64,$*,$(subst =, ,$(SYN_PARAMS_$*))) run \
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
+
+# The top level needs the model of every unit, from make synth-<unit> or timing-<unit>.
+synth-$(SYNTH_TOP): flow-home
+	@for m in $(call SYN_MODELS,WC) $(call SYN_MODELS,BC); do \
+	  test -f $$m || { echo "synth: no unit model $$m"; exit 1; }; done
+	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) synth
+	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) run \
+	  RUN_SCRIPT=$(abspath syn/top_timing.tcl) RUN_LOG_NAME_STEM=1_3_timing \
+	  RVR_MODELS_WC="$(call SYN_MODELS,WC)" RVR_MODELS_BC="$(call SYN_MODELS,BC)"
 
 pnr: $(PNR_UNITS:%=pnr-%)
 

@@ -22,3 +22,10 @@ report_tns -min
 report_checks -path_delay max -scenes WC -group_path_count 10 -format end
 report_checks -path_delay max -scenes WC
 report_checks -path_delay min -scenes BC
+
+# Liberty model of the block at each corner, which the top-level run reads in place
+# of the block
+foreach corner $::env(CORNERS) {
+  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+    -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
+}

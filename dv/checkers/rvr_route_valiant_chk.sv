@@ -7,6 +7,9 @@ module rvr_route_valiant_chk (
     rte_pf_read,
     rte_pf_bank,
     rte_lkp_active_busy,
+    rte_lkp_half,
+    rte_pf_group,
+    cfg_own_group,
     rte_pf_valid_q,
     rte_pf_bank_q,
     rte_pf_group_q,
@@ -25,6 +28,9 @@ module rvr_route_valiant_chk (
   input wire rte_pf_read;
   input wire rte_pf_bank;
   input wire rte_lkp_active_busy;
+  input wire rte_lkp_half;
+  input wire [GROUP_IDX_BITS-1:0] rte_pf_group;
+  input wire [GROUP_IDX_BITS-1:0] cfg_own_group;
   input wire rte_pf_valid_q;
   input wire rte_pf_bank_q;
   input wire [GROUP_IDX_BITS-1:0] rte_pf_group_q;
@@ -33,10 +39,19 @@ module rvr_route_valiant_chk (
   input wire rte_bank;
   input wire [CANDIDATES-1:0] rte_val_legal;
 
-  // the prefetch never meets a lookup on the active bank's RAM
+  // the prefetch never meets a lookup on one RAM of the active bank
   a_pf_no_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) rte_pf_read |->
-      !rte_lkp_active_busy && rte_pf_bank == rte_active_bank);
+      !(rte_lkp_active_busy && rte_lkp_half == rte_pf_group[0]) &&
+      rte_pf_bank == rte_active_bank);
+
+  // our own group is never read, moved or not
+  a_pf_not_own :
+  assert property (@(posedge clk) disable iff (!rst_n) rte_pf_read |-> rte_pf_group != cfg_own_group);
+
+  // under back-to-back lookups the entry is still refilled
+  c_pf_beside_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) rte_pf_read && rte_lkp_active_busy);
 
   // an entry from a bank that has stopped being active lives at most one cycle
   a_pf_bank_current :

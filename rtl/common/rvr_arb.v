@@ -42,8 +42,6 @@ module rvr_arb #(
   reg     [        N-1:0] age1;
   wire    [        N-1:0] top_req;
   integer                 i;
-  integer                 b;
-  integer                 g;
   integer                 w;
   integer                 r;
 
@@ -65,41 +63,45 @@ module rvr_arb #(
   wire         lone;
 
   // Prefix ORs of the bits below each position replace the usual x & -x and
-  // gnt - 1, which would put carry chains on the arbitration path.
-  reg  [N-1:0] upper_below;
-  reg  [N-1:0] top_below;
-  reg  [N-1:0] req_below;
-  reg  [N-1:0] gnt_below;
+  // gnt - 1, which would put carry chains on the arbitration path. They are built
+  // in log2(N) levels, because a loop that ORs bit by bit maps to a chain of N
+  // gates.
+  function automatic [N-1:0] below_or;
+    input [N-1:0] bits;
+    reg [N-1:0] prefix;
+    integer step;
+    begin
+      prefix = bits << 1;
+      for (step = 1; step < N; step = step * 2) begin
+        prefix = prefix | (prefix << step);
+      end
+      below_or = prefix;
+    end
+  endfunction
+
+  wire [N-1:0] upper_below;
+  wire [N-1:0] top_below;
+  wire [N-1:0] req_below;
+  wire         upper_any;
 
   assign upper_req = top_req & rr_mask_q;
-
-  always @(*) begin
-    upper_below[0] = 1'b0;
-    top_below[0]   = 1'b0;
-    req_below[0]   = 1'b0;
-    for (b = 1; b < N; b = b + 1) begin
-      upper_below[b] = upper_below[b-1] | upper_req[b-1];
-      top_below[b]   = top_below[b-1] | top_req[b-1];
-      req_below[b]   = req_below[b-1] | req[b-1];
-    end
-  end
+  assign upper_below = below_or(upper_req);
+  assign top_below = below_or(top_req);
+  assign req_below = below_or(req);
+  assign upper_any = |upper_req;
 
   assign upper_first = upper_req & ~upper_below;
   assign any_first = top_req & ~top_below;
-  assign rr_pick = (|upper_req) ? upper_first : any_first;
+  assign rr_pick = upper_any ? upper_first : any_first;
 
   // fast path for a single request
   assign lone = ~|(req & req_below);
   assign gnt = lone ? req : rr_pick;
   assign gnt_any = |req;
 
-  // pointer moves past the accepted grant
-  always @(*) begin
-    gnt_below[0] = 1'b0;
-    for (g = 1; g < N; g = g + 1) begin
-      gnt_below[g] = gnt_below[g-1] | gnt[g-1];
-    end
-  end
+  // The pointer moves past the accepted grant. The grant is the lowest bit of the
+  // vector it was picked from, so the bits below it are that vector's prefix.
+  wire [N-1:0] gnt_below = lone ? req_below : upper_any ? upper_below : top_below;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,8 +1,9 @@
 // Register file with one write and one read port and read data registered in the RAM.
 // Simulation and small arrays use a flop array. The ASAP7 build (RVR_ASAP7) tiles
 // arrays over FLOP_MAX_BITS from fakeregfile macros in rows and columns, with the
-// write row and the read row decoded separately from the high address bits. A read of
-// the word written in the same cycle returns the old word in both forms.
+// write row and the read row decoded separately from the high address bits. Read data
+// is good only in the cycle after a read, and a read of the word written at the same
+// edge returns no defined data, because the macro views promise neither.
 module rvr_rf_1r1w #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 512
@@ -142,8 +143,10 @@ module rvr_rf_1r1w #(
         if (we) mem[waddr] <= wdata;
       end
 
+      // X where the macros give no defined data, so that tests show any use of it
       always @(posedge clk) begin
-        if (re) rdata_q <= mem[raddr];
+        if (re && !(we && waddr == raddr)) rdata_q <= mem[raddr];
+        else rdata_q <= {WIDTH{1'bx}};
       end
 
       assign rdata = rdata_q;

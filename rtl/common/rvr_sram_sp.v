@@ -1,8 +1,8 @@
 // Single-port RAM with one access per cycle and read data registered in the RAM.
 // Simulation and small arrays use a flop array. The ASAP7 build (RVR_ASAP7) tiles
 // arrays over FLOP_MAX_BITS from fakeram macros in rows and columns: the high address
-// bits enable one row, and the row of the last read steers the output mux, so read
-// data holds until the next read.
+// bits enable one row, and the row of the last read steers the output mux. Read data
+// is good only in the cycle after a read, because the macros do not hold it.
 module rvr_sram_sp #(
     parameter integer DEPTH = 128,
     parameter integer WIDTH = 512
@@ -121,8 +121,11 @@ module rvr_sram_sp #(
         if (ce && we) mem[addr] <= wdata;
       end
 
+      // X after writes and idle cycles, where the macros give an old word or none, so
+      // that tests show any use of stale read data
       always @(posedge clk) begin
         if (ce && !we) rdata_q <= mem[addr];
+        else rdata_q <= {WIDTH{1'bx}};
       end
 
       assign rdata = rdata_q;

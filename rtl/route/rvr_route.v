@@ -261,6 +261,7 @@ module rvr_route #(
       .rte_active_bank    (rte_active_bank),
       .cfg_port_role      (cfg_port_role),
       .rte_lkp_active_busy(rte_lkp_active_busy),
+      .rte_lkp_half       (rte_target_group[0]),
       .rte_pf_read        (rte_pf_read),
       .rte_pf_bank        (rte_pf_bank),
       .rte_pf_group       (rte_pf_group),

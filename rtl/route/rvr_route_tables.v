@@ -1,7 +1,7 @@
-// Route tables of one input port. Each bank of the group table is its own single-port
-// RAM, and the router and terminal tables are flops, so a table write into an open bank
-// never meets a lookup, which only reads active or standby banks. After reset both
-// group RAMs are cleared in parallel, one entry per cycle, before init_done is set.
+// Route tables of one input port. Each bank of the group table has its own single-port
+// RAMs, and the router and terminal tables are flops, so a table write into an open bank
+// never meets a lookup, which only reads active or standby banks. After reset the
+// group RAMs are cleared in parallel before init_done is set.
 // A read-back request is answered two cycles later.
 module rvr_route_tables (
     clk,
@@ -90,11 +90,18 @@ module rvr_route_tables (
     end
   end
 
-  // group table, one RAM per bank
-  wire [GROUP_ENTRY_BITS-1:0] rte_group_rdata[0:BANKS-1];
+  // Group table, two RAMs per bank with the even groups in one and the odd groups in
+  // the other. The prefetch reads the half that a lookup leaves free, so it gets a read
+  // in every cycle without a second port.
+  localparam integer HALF_GROUPS = GROUPS / 2;
+  localparam integer HALF_IDX_BITS = GROUP_IDX_BITS - 1;
+
+  wire [GROUP_ENTRY_BITS-1:0] rte_group_rdata[0:BANKS*2-1];
   reg rte_lkp_bank_s2;
+  reg rte_lkp_half_s2;
 
   genvar b;
+  genvar h;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_group_bank
       localparam [0:0] BANK_INDEX = b;
@@ -102,10 +109,6 @@ module rvr_route_tables (
       wire rte_lkp_hit;
       wire rte_rd_hit;
       wire rte_pf_hit;
-      wire rte_ram_ce;
-      wire rte_ram_we;
-      reg [GROUP_IDX_BITS-1:0] rte_ram_addr;
-      wire [GROUP_ENTRY_BITS-1:0] rte_ram_wdata;
 
       assign rte_wr_hit = cfg_tbl_wr_valid && (cfg_tbl_wr_sel == TBL_GROUP) &&
           (cfg_tbl_wr_bank == BANK_INDEX);
@@ -115,45 +118,67 @@ module rvr_route_tables (
 
       assign rte_pf_hit = rte_pf_read && (rte_pf_bank == BANK_INDEX);
 
-      assign rte_ram_ce = !rte_init_done_q || rte_wr_hit || rte_lkp_hit || rte_pf_hit || rte_rd_hit;
-      assign rte_ram_we = !rte_init_done_q || rte_wr_hit;
-      assign rte_ram_wdata = rte_init_done_q ? cfg_tbl_wr_data[GROUP_ENTRY_BITS-1:0] :
-          {GROUP_ENTRY_BITS{1'b0}};
+      for (h = 0; h < 2; h = h + 1) begin : g_half
+        localparam [0:0] HALF_INDEX = h;
+        wire rte_wr_half;
+        wire rte_lkp_half;
+        wire rte_rd_half;
+        wire rte_pf_half;
+        wire rte_ram_ce;
+        wire rte_ram_we;
+        reg [HALF_IDX_BITS-1:0] rte_ram_addr;
+        wire [GROUP_ENTRY_BITS-1:0] rte_ram_wdata;
 
-      // Table commands run one at a time on an open bank, lookups never read an open
-      // bank and the prefetch reads the active bank only when no lookup does, so at
-      // most one of these hits a bank in a cycle. The checker asserts it.
-      always @(*) begin
-        if (!rte_init_done_q) rte_ram_addr = rte_clear_index_q;
-        else if (rte_wr_hit) rte_ram_addr = cfg_tbl_wr_index;
-        else if (rte_lkp_hit) rte_ram_addr = rte_lkp_group;
-        else if (rte_pf_hit) rte_ram_addr = rte_pf_group;
-        else rte_ram_addr = cfg_tbl_rd_index;
+        assign rte_wr_half = rte_wr_hit && (cfg_tbl_wr_index[0] == HALF_INDEX);
+        assign rte_lkp_half = rte_lkp_hit && (rte_lkp_group[0] == HALF_INDEX);
+        assign rte_rd_half = rte_rd_hit && (cfg_tbl_rd_index[0] == HALF_INDEX);
+        assign rte_pf_half = rte_pf_hit && (rte_pf_group[0] == HALF_INDEX);
+
+        assign rte_ram_ce = !rte_init_done_q || rte_wr_half || rte_lkp_half || rte_pf_half ||
+            rte_rd_half;
+        assign rte_ram_we = !rte_init_done_q || rte_wr_half;
+        assign rte_ram_wdata = rte_init_done_q ? cfg_tbl_wr_data[GROUP_ENTRY_BITS-1:0] :
+            {GROUP_ENTRY_BITS{1'b0}};
+
+        // Table commands run one at a time on an open bank, lookups never read an open
+        // bank and the prefetch reads the active bank's other half when a lookup reads
+        // it, so at most one of these hits a RAM in a cycle. The checkers assert it.
+        always @(*) begin
+          if (!rte_init_done_q) rte_ram_addr = rte_clear_index_q[GROUP_IDX_BITS-1:1];
+          else if (rte_wr_half) rte_ram_addr = cfg_tbl_wr_index[GROUP_IDX_BITS-1:1];
+          else if (rte_lkp_half) rte_ram_addr = rte_lkp_group[GROUP_IDX_BITS-1:1];
+          else if (rte_pf_half) rte_ram_addr = rte_pf_group[GROUP_IDX_BITS-1:1];
+          else rte_ram_addr = cfg_tbl_rd_index[GROUP_IDX_BITS-1:1];
+        end
+
+        rvr_sram_sp #(
+            .DEPTH(HALF_GROUPS),
+            .WIDTH(GROUP_ENTRY_BITS)
+        ) u_group_ram (
+            .clk  (clk),
+            .ce   (rte_ram_ce),
+            .we   (rte_ram_we),
+            .addr (rte_ram_addr),
+            .wdata(rte_ram_wdata),
+            .rdata(rte_group_rdata[b*2+h])
+        );
       end
-
-      rvr_sram_sp #(
-          .DEPTH(GROUPS),
-          .WIDTH(GROUP_ENTRY_BITS)
-      ) u_group_ram (
-          .clk  (clk),
-          .ce   (rte_ram_ce),
-          .we   (rte_ram_we),
-          .addr (rte_ram_addr),
-          .wdata(rte_ram_wdata),
-          .rdata(rte_group_rdata[b])
-      );
     end
   endgenerate
 
-  assign rte_group_entry_s2 = rte_group_rdata[rte_lkp_bank_s2];
+  assign rte_group_entry_s2 = rte_group_rdata[{rte_lkp_bank_s2, rte_lkp_half_s2}];
 
   reg rte_pf_bank_q;
+  reg rte_pf_half_q;
 
   always @(posedge clk) begin
-    if (rte_pf_read) rte_pf_bank_q <= rte_pf_bank;
+    if (rte_pf_read) begin
+      rte_pf_bank_q <= rte_pf_bank;
+      rte_pf_half_q <= rte_pf_group[0];
+    end
   end
 
-  assign rte_pf_entry = rte_group_rdata[rte_pf_bank_q];
+  assign rte_pf_entry = rte_group_rdata[{rte_pf_bank_q, rte_pf_half_q}];
 
   // router and terminal tables, both banks in flops
   wire rte_router_wr = cfg_tbl_wr_valid && cfg_tbl_wr_sel == TBL_ROUTER;
@@ -194,6 +219,7 @@ module rvr_route_tables (
   always @(posedge clk) begin
     if (rte_lkp_valid) begin
       rte_lkp_bank_s2 <= rte_lkp_bank;
+      rte_lkp_half_s2 <= rte_lkp_group[0];
       rte_router_entry_s2 <= rte_router_table[{rte_lkp_bank, rte_lkp_router}];
       rte_term_entry_s2 <= rte_term_table[{rte_lkp_bank, rte_lkp_terminal}];
     end
@@ -203,6 +229,7 @@ module rvr_route_tables (
   reg rte_rd_pending_q;
   reg [TBL_SEL_BITS-1:0] rte_rd_sel_q;
   reg rte_rd_bank_q;
+  reg rte_rd_half_q;
   reg [LOCAL_IDX_BITS-1:0] rte_rd_index_q;
   reg [TBL_DATA_BITS-1:0] rte_rd_data;
 
@@ -220,6 +247,7 @@ module rvr_route_tables (
     if (cfg_tbl_rd_valid) begin
       rte_rd_sel_q   <= cfg_tbl_rd_sel;
       rte_rd_bank_q  <= cfg_tbl_rd_bank;
+      rte_rd_half_q  <= cfg_tbl_rd_index[0];
       rte_rd_index_q <= cfg_tbl_rd_index[LOCAL_IDX_BITS-1:0];
     end
   end
@@ -227,7 +255,7 @@ module rvr_route_tables (
   always @(*) begin
     rte_rd_data = {TBL_DATA_BITS{1'b0}};
     case (rte_rd_sel_q)
-      TBL_GROUP: rte_rd_data[GROUP_ENTRY_BITS-1:0] = rte_group_rdata[rte_rd_bank_q];
+      TBL_GROUP: rte_rd_data[GROUP_ENTRY_BITS-1:0] = rte_group_rdata[{rte_rd_bank_q, rte_rd_half_q}];
       TBL_ROUTER:
       rte_rd_data[ROUTER_ENTRY_BITS-1:0] = rte_router_table[{rte_rd_bank_q, rte_rd_index_q}];
       TBL_TERMINAL:

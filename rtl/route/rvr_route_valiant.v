@@ -1,7 +1,7 @@
 // Valiant candidates of one input's route lookup. A prefetch register holds one group
-// table entry of a pseudo-random intermediate group, read from the active bank in
-// cycles when no lookup uses that bank's RAM, and is cleared when the active bank
-// changes. In the first route cycle of a source decision the entry's candidates are
+// table entry of a pseudo-random intermediate group, read from the active bank every
+// cycle from the RAM half that a lookup leaves free, and is cleared when the active
+// bank changes. In the first route cycle of a source decision the entry's candidates are
 // filtered and costed, and the best one and the UGAL threshold are registered.
 module rvr_route_valiant #(
     parameter integer RADIX = 64
@@ -14,6 +14,7 @@ module rvr_route_valiant #(
     rte_active_bank,
     cfg_port_role,
     rte_lkp_active_busy,
+    rte_lkp_half,
     rte_pf_read,
     rte_pf_bank,
     rte_pf_group,
@@ -51,6 +52,7 @@ module rvr_route_valiant #(
 
   // prefetch read of the active bank's group RAM
   input wire rte_lkp_active_busy;
+  input wire rte_lkp_half;
   output wire rte_pf_read;
   output wire rte_pf_bank;
   output wire [GROUP_IDX_BITS-1:0] rte_pf_group;
@@ -87,11 +89,19 @@ module rvr_route_valiant #(
   wire rte_active = rte_active_bank;
 
   // Every input runs the same sequence and folds its port number into the group, so the
-  // LFSR reset value stays a constant when the port is synthesized alone.
-  assign rte_pf_group = rte_lfsr_q[GROUP_IDX_BITS-1:0] ^
+  // LFSR reset value stays a constant when the port is synthesized alone. When a lookup
+  // reads the same half of the active bank, the read moves to the neighbouring group in
+  // the other half. Both own-group compares are made before the choice.
+  wire [GROUP_IDX_BITS-1:0] rte_pf_base = rte_lfsr_q[GROUP_IDX_BITS-1:0] ^
       {{(GROUP_IDX_BITS - PORT_BITS) {1'b0}}, cfg_port_id};
+  wire [GROUP_IDX_BITS-1:0] rte_pf_other = {rte_pf_base[GROUP_IDX_BITS-1:1], !rte_pf_base[0]};
+  wire rte_pf_base_own = (rte_pf_base == cfg_own_group);
+  wire rte_pf_other_own = (rte_pf_other == cfg_own_group);
+  wire rte_pf_move = rte_lkp_active_busy && (rte_lkp_half == rte_pf_base[0]);
+
+  assign rte_pf_group = rte_pf_move ? rte_pf_other : rte_pf_base;
   assign rte_pf_bank = rte_active;
-  assign rte_pf_read = rte_init_done_q && !rte_lkp_active_busy && (rte_pf_group != cfg_own_group);
+  assign rte_pf_read = rte_init_done_q && !(rte_pf_move ? rte_pf_other_own : rte_pf_base_own);
 
   // prefetch capture, cleared when the active bank changes
   reg rte_active_q;

@@ -752,25 +752,41 @@ module tb_adapt #(
     drain();
   endtask
 
+  // Back-to-back one-flit headers in Valiant mode, half of them to a destination in
+  // each half of the group table. The entry is refilled beside every lookup, so the
+  // intermediate groups of the run must spread: the non-minimal decisions name at
+  // least three quarters as many groups as there are headers, and no group more than
+  // four times.
+  localparam int PF_RUN = 256;
+
   task automatic test_prefetch();
     int first_group;
+    int uses[int];
+    int busiest;
     default_fabric();
     m_mode[3] = VALIANT;
     warm();
-    // Back to back headers reuse one entry. The read of the last idle cycle lands while
-    // the first header of the run is in its first cycle, so the run's entry starts with
-    // the second header.
     valiant_groups.delete();
-    for (int i = 0; i < 12; i++) begin
-      issue(make_hdr(3, 2'(i)), "back to back", 1);
+    for (int i = 0; i < PF_RUN; i++) begin
+      bit [9:0] group = (i % 4 < 2) ? DEST_GROUP : DEST_GROUP ^ 10'd1;
+      issue(make_hdr(3, 2'(i), group), "back to back");
       tick(1);
     end
     drain();
-    first_group = valiant_groups[1];
+    // an entry that holds the destination group offers no Valiant candidate
+    if (valiant_groups.size() < PF_RUN - 8) error("back to back headers not non-minimal");
     foreach (valiant_groups[i]) begin
-      if (i > 0 && valiant_groups[i] != first_group) error("back to back headers used two entries");
+      if (uses.exists(valiant_groups[i])) uses[valiant_groups[i]]++;
+      else uses[valiant_groups[i]] = 1;
     end
-    if (valiant_groups.size() != 12) error("back to back headers not all non-minimal");
+    busiest = 0;
+    foreach (uses[g]) if (uses[g] > busiest) busiest = uses[g];
+    $display("prefetch: %0d back-to-back decisions named %0d groups, at most %0d times each",
+             valiant_groups.size(), uses.num(), busiest);
+    if (uses.num() < PF_RUN * 3 / 4 || busiest > 4)
+      error("intermediate groups not spread under back-to-back headers");
+    first_group = valiant_groups[$];
+
     // the entry changes in idle cycles
     tick(6);
     issue(make_hdr(3, 0), "after idle", 1);

@@ -73,14 +73,15 @@ module rf_lane #(
     wdata <= random_word();
   end
 
-  // model of the next rising edge, the read taking the word before the write
+  // model of the next rising edge
   always @(posedge clk) begin
     if (rst) begin
       expect_valid <= 1'b0;
       collisions   <= 0;
       for (int i = 0; i < DEPTH; i++) written[i] <= 1'b0;
     end else begin
-      expect_valid <= re && written[raddr];
+      // a read of the word written at the same edge has no defined result
+      expect_valid <= re && written[raddr] && !(we && raddr == waddr);
       if (re) expected <= model[raddr];
       if (re && we && raddr == waddr) collisions <= collisions + 1;
       if (we) begin

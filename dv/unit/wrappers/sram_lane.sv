@@ -71,12 +71,15 @@ module sram_lane #(
     if (rst) begin
       expect_valid <= 1'b0;
       for (int i = 0; i < DEPTH; i++) written[i] <= 1'b0;
-    end else if (ce && we) begin
-      model[addr]   <= wdata;
-      written[addr] <= 1'b1;
-    end else if (ce) begin
-      expected     <= model[addr];
-      expect_valid <= written[addr];
+    end else begin
+      // read data is promised only in the cycle after a read
+      expect_valid <= ce && !we && written[addr];
+      if (ce && we) begin
+        model[addr]   <= wdata;
+        written[addr] <= 1'b1;
+      end else if (ce) begin
+        expected <= model[addr];
+      end
     end
   end
 

@@ -8,6 +8,7 @@ WRAPPERS_RTL = $(RTL_DIR)/common/rvr_sram_sp.v $(RTL_DIR)/common/rvr_rf_1r1w.v \
   $(RTL_DIR)/common/rvr_reset_sync.v
 WRAPPERS_MACROS = $(wildcard $(RTL_DIR)/common/asap7/*.v)
 WRAPPERS_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(VL_JOBS) $(VL_OPT) \
+  --x-assign unique --x-initial unique \
   --top-module tb_wrappers $(RTL_DIR)/lint_waivers.vlt
 
 .PHONY: test-wrappers test-wrappers-build

@@ -14,9 +14,11 @@ module fakeram_256x64 (
     if (ce_in && we_in) mem[addr_in] <= wd_in;
   end
 
-  // The output is assumed to hold through writes and idle cycles.
+  // As in the platform's own models, a write returns the old word of its address and
+  // an idle cycle drives X, so read data is good only in the cycle after a read.
   always @(posedge clk) begin
-    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    if (ce_in) rd_out <= mem[addr_in];
+    else rd_out <= {64{1'bx}};
   end
 
 endmodule

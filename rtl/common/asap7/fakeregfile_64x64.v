@@ -18,10 +18,11 @@ module fakeregfile_64x64 (
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
 
-  // A read in the cycle of a write to the same word returns the old word, and the
-  // output is assumed to hold while ren_in is low.
+  // The views give no read data while ren_in is low and say nothing of a read and a
+  // write of one word at the same edge, so both drive X.
   always @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) rdata_out <= mem[raddr_in];
+    else rdata_out <= {64{1'bx}};
   end
 
 endmodule
