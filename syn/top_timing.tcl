@@ -1,5 +1,5 @@
 # Timing of the top level with its units as black boxes, read by OpenSTA from the
-# Liberty models that the unit runs wrote (syn/timing.tcl)
+# boundary models that the unit runs wrote (syn/timing.tcl)
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
   foreach lib $::env(${corner}_LIB_FILES) {

@@ -3,7 +3,8 @@ module rvr_pool_chk #(
     parameter integer DEPTH = 64,
     parameter integer QUEUES = 12,
     parameter integer DATA_BITS = 512,
-    parameter integer SIDE_BITS = 8
+    parameter integer SIDE_BITS = 8,
+    parameter integer BYPASS = 1
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -82,6 +83,12 @@ module rvr_pool_chk #(
     end
   endgenerate
 
+  // without the bypass a flit must wait one cycle in an empty queue
+  if (BYPASS == 0) begin : g_no_bypass
+    a_no_bypass_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) !bypass);
+  end
+
   a_depth_power_of_two :
   assert property (@(posedge clk) (DEPTH & (DEPTH - 1)) == 0);
 
@@ -91,7 +98,8 @@ bind rvr_pool rvr_pool_chk #(
     .DEPTH(DEPTH),
     .QUEUES(QUEUES),
     .DATA_BITS(DATA_BITS),
-    .SIDE_BITS(SIDE_BITS)
+    .SIDE_BITS(SIDE_BITS),
+    .BYPASS(BYPASS)
 ) u_rvr_pool_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -3,8 +3,8 @@
 // and a FIFO of free slots sit in flops. Every queue keeps its head slot, the slot
 // after it and the head sideband in registers, so a pop only moves the second slot up
 // and reads one next pointer, and back-to-back pops of one queue run at full rate.
-// A flit written to an empty queue is its head in the same cycle and is passed
-// straight to the output register when it is popped at once. The sideband of the
+// A flit written to an empty queue is its head in the same cycle and, with BYPASS set,
+// is passed straight to the output register when it is popped at once. The sideband of the
 // entry behind each head is shown as well, so that a user can act on the next packet
 // while the current one sends its tail. DEPTH must be a power of two, because the
 // free-slot pointers wrap by overflow.
@@ -12,7 +12,8 @@ module rvr_pool #(
     parameter integer DEPTH = 64,
     parameter integer QUEUES = 12,
     parameter integer DATA_BITS = 512,
-    parameter integer SIDE_BITS = 8
+    parameter integer SIDE_BITS = 8,
+    parameter integer BYPASS = 1
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -56,8 +57,6 @@ module rvr_pool #(
   reg     [ ADDR_BITS-1:0] free_wr_q;
   reg     [COUNT_BITS-1:0] used_q;
 
-  reg                      bypass_q;
-  reg     [ DATA_BITS-1:0] bypass_data_q;
   wire    [ DATA_BITS-1:0] rf_rdata;
 
   integer                  q;
@@ -98,7 +97,15 @@ module rvr_pool #(
   wire [ADDR_BITS-1:0] refill_next;
   wire [SIDE_BITS-1:0] refill_next_side;
 
-  assign bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && queue_empty[wr_queue];
+  // A user that never pops a flit in the cycle it is written clears BYPASS, which
+  // removes a flit register and takes the pop off the write enable.
+  generate
+    if (BYPASS != 0) begin : g_bypass
+      assign bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && queue_empty[wr_queue];
+    end else begin : g_no_bypass
+      assign bypass = 1'b0;
+    end
+  endgenerate
   assign alloc = wr_valid && !bypass;
   assign release_slot = pop_valid && !bypass;
   assign alloc_addr = free_mem[free_rd_q];
@@ -209,23 +216,35 @@ module rvr_pool #(
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_side  <= {SIDE_BITS{1'b0}};
-      bypass_q  <= 1'b0;
     end else begin
       out_valid <= pop_valid;
-      bypass_q  <= bypass;
       if (pop_valid) begin
         out_side <= head_side_view[pop_queue];
       end
     end
   end
 
-  // The bypass copy needs no reset, because bypass_q selects it only after a write.
-  always @(posedge clk) begin
-    if (bypass) begin
-      bypass_data_q <= wr_data;
-    end
-  end
+  generate
+    if (BYPASS != 0) begin : g_bypass_data
+      reg                 bypass_q;
+      reg [DATA_BITS-1:0] bypass_data_q;
 
-  assign out_data = bypass_q ? bypass_data_q : rf_rdata;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) bypass_q <= 1'b0;
+        else bypass_q <= bypass;
+      end
+
+      // The bypass copy needs no reset, because bypass_q selects it only after a write.
+      always @(posedge clk) begin
+        if (bypass) begin
+          bypass_data_q <= wr_data;
+        end
+      end
+
+      assign out_data = bypass_q ? bypass_data_q : rf_rdata;
+    end else begin : g_rf_data
+      assign out_data = rf_rdata;
+    end
+  endgenerate
 
 endmodule

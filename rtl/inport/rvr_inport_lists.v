@@ -333,10 +333,15 @@ module rvr_inport_lists #(
   integer i_2;
   integer i_3;
 
+  // One OR tree per index bit. A loop that ORs the grant in list by list maps to a
+  // chain of NLISTS multiplexers on the pick path.
+  reg [NLISTS-1:0] gnt_bit;
+  integer gb;
+
   always @(*) begin
-    gnt_list = {LIST_BITS{1'b0}};
-    for (i = 0; i < NLISTS; i = i + 1) begin
-      if (gnt_onehot[i]) gnt_list = gnt_list | i[LIST_BITS-1:0];
+    for (gb = 0; gb < LIST_BITS; gb = gb + 1) begin
+      for (i = 0; i < NLISTS; i = i + 1) gnt_bit[i] = i[gb];
+      gnt_list[gb] = |(gnt_onehot & gnt_bit);
     end
   end
 
@@ -384,12 +389,32 @@ module rvr_inport_lists #(
   wire fin_valid = gnt_any && gnt_last;
   wire adv_valid = fin_valid || rr_pop_valid;
   wire [LIST_BITS-1:0] adv_list = fin_valid ? gnt_list : rr_pop_list;
-  wire [BUF_CNT_BITS-1:0] adv_count = lst_count_q[adv_list];
-  wire adv_second = adv_valid && (adv_count > ONE_PACKET);
-  wire adv_read = adv_valid && (adv_count > TWO_PACKETS);
-  wire adv_pending = !nx_valid_q[adv_list];
+
+  // The advance reads per-list flags for more than one and more than two packets
+  // through the one-hot grant, and the re-route side through its registered list, so
+  // that the tail bit of the granted slot only picks between the two at the end.
+  reg [NLISTS-1:0] lst_many_q;
+  reg [NLISTS-1:0] lst_more_q;
+  reg [BUF_ADDR_BITS-1:0] gnt_nx_link;
+  reg [NLISTS-1:0] link_bit;
+  integer lb;
+
+  always @(*) begin
+    for (lb = 0; lb < BUF_ADDR_BITS; lb = lb + 1) begin
+      for (i = 0; i < NLISTS; i = i + 1) link_bit[i] = nx_link_q[i][lb];
+      gnt_nx_link[lb] = |(gnt_onehot & link_bit);
+    end
+  end
+
+  wire fin_second = |(gnt_onehot & lst_many_q);
+  wire fin_more = |(gnt_onehot & lst_more_q);
+  wire fin_pending = !(|(gnt_onehot & nx_valid_q));
+  wire adv_second = fin_valid ? fin_second : (rr_pop_valid && lst_many_q[rr_pop_list]);
+  wire adv_read = fin_valid ? fin_more : (rr_pop_valid && lst_more_q[rr_pop_list]);
+  wire adv_pending = fin_valid ? fin_pending : !nx_valid_q[rr_pop_list];
   wire [BUF_ADDR_BITS-1:0] ld_link = pkt_next_q[ld_slot_q*BUF_ADDR_BITS+:BUF_ADDR_BITS];
-  wire [BUF_ADDR_BITS-1:0] adv_third = adv_pending ? ld_link : nx_link_q[adv_list];
+  wire [BUF_ADDR_BITS-1:0] adv_nx_link = fin_valid ? gnt_nx_link : nx_link_q[rr_pop_list];
+  wire [BUF_ADDR_BITS-1:0] adv_third = adv_pending ? ld_link : adv_nx_link;
   wire ld_to_next = ld_valid_q && !(adv_valid && adv_list == ld_list_q);
 
   assign lst_rr_pop_ack = rr_pop_valid && !fin_valid;
@@ -410,22 +435,38 @@ module rvr_inport_lists #(
   wire nx_bad = nx_bad_q[adv_list] ||
       (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[adv_list]);
 
-  // re-route candidate, lowest index first
-  reg rr_found;
+  // Re-route candidate, lowest index first. The lists below each one are found by a
+  // prefix OR in log2(NLISTS) levels, as in rvr_arb.
+  reg [NLISTS-1:0] rr_below;
+  reg [NLISTS-1:0] rr_first;
+  reg [NLISTS-1:0] rr_bit;
+  integer rs;
+  integer rb;
 
   always @(*) begin
-    rr_found = 1'b0;
-    lst_rr_cand_list = {LIST_BITS{1'b0}};
-    for (i_1 = NLISTS - 1; i_1 >= 0; i_1 = i_1 - 1) begin
-      if (lst_need_rr[i_1]) begin
-        rr_found = 1'b1;
-        lst_rr_cand_list = i_1[LIST_BITS-1:0];
-      end
+    rr_below = lst_need_rr << 1;
+    for (rs = 1; rs < NLISTS; rs = rs * 2) rr_below = rr_below | (rr_below << rs);
+    rr_first = lst_need_rr & ~rr_below;
+    for (rb = 0; rb < LIST_BITS; rb = rb + 1) begin
+      for (i_1 = 0; i_1 < NLISTS; i_1 = i_1 + 1) rr_bit[i_1] = i_1[rb];
+      lst_rr_cand_list[rb] = |(rr_first & rr_bit);
     end
   end
 
-  assign lst_rr_cand_valid = rr_found;
+  assign lst_rr_cand_valid = |lst_need_rr;
   assign lst_rr_cand_slot  = hd_slot_q[lst_rr_cand_list];
+
+  // packets per list
+  reg [BUF_CNT_BITS-1:0] lst_count_next[0:NLISTS-1];
+  integer cn;
+
+  always @(*) begin
+    for (cn = 0; cn < NLISTS; cn = cn + 1) begin
+      lst_count_next[cn] = lst_count_q[cn] +
+          {{(BUF_CNT_BITS - 1) {1'b0}}, trk_ap_valid && trk_ap_list == cn[LIST_BITS-1:0]} -
+          {{(BUF_CNT_BITS - 1) {1'b0}}, adv_valid && adv_list == cn[LIST_BITS-1:0]};
+    end
+  end
 
   // list state update
 
@@ -434,6 +475,8 @@ module rvr_inport_lists #(
       for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
         lst_count_q[i_2] <= {BUF_CNT_BITS{1'b0}};
       end
+      lst_many_q <= {NLISTS{1'b0}};
+      lst_more_q <= {NLISTS{1'b0}};
       hd_ready_q <= {NLISTS{1'b0}};
       hd_rr_q <= {NLISTS{1'b0}};
       hd_bad_q <= {NLISTS{1'b0}};
@@ -490,9 +533,9 @@ module rvr_inport_lists #(
 
       // packets per list
       for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
-        lst_count_q[i_2] <= lst_count_q[i_2] +
-            {{(BUF_CNT_BITS - 1) {1'b0}}, trk_ap_valid && trk_ap_list == i_2[LIST_BITS-1:0]} -
-            {{(BUF_CNT_BITS - 1) {1'b0}}, adv_valid && adv_list == i_2[LIST_BITS-1:0]};
+        lst_count_q[i_2] <= lst_count_next[i_2];
+        lst_many_q[i_2]  <= (lst_count_next[i_2] > ONE_PACKET);
+        lst_more_q[i_2]  <= (lst_count_next[i_2] > TWO_PACKETS);
       end
 
       // second packet from the descriptor store

@@ -93,24 +93,24 @@ module rvr_outport_vcalloc #(
   reg [VCS-1:0] out_vc_busy_q;
   reg [VCS-1:0] out_vc_last;
 
-  // owner queue head of each VC
+  // Owner queue head of each VC. The selects below are one-hot AND-OR trees, because
+  // a loop of ifs over the 96 queues maps to a chain of 96 multiplexers.
+  reg [REQS-1:0] vc_owner[0:VCS-1];
+
   always @(*) begin : b_owner_head
     integer r;
     integer q;
     integer v;
 
     for (v = 0; v < VCS; v = v + 1) begin
-      out_vc_ready[v] = 1'b0;
-      out_vc_last[v]  = 1'b0;
       for (r = 0; r < TILE_DIM; r = r + 1) begin
         for (q = 0; q < QUEUES; q = q + 1) begin
-          if ((out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0])
-              && (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0])) begin
-            out_vc_ready[v] = out_vc_busy_q[v] && out_head_valid[r*QUEUES+q];
-            out_vc_last[v]  = out_head_last[r*QUEUES+q];
-          end
+          vc_owner[v][r*QUEUES+q] = (out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0])
+              && (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
         end
       end
+      out_vc_ready[v] = out_vc_busy_q[v] && |(vc_owner[v] & out_head_valid);
+      out_vc_last[v]  = |(vc_owner[v] & out_head_last);
     end
   end
 
@@ -125,23 +125,28 @@ module rvr_outport_vcalloc #(
   always @(*) begin : b_ql_state
     integer q;
     integer v;
+    integer b;
+    reg [VCS-1:0] map_hit;
+    reg [VCS-1:0] self_hit;
+    reg [VCS-1:0] row_bit;
+    reg [VCS-1:0] crd_bit;
 
     for (q = 0; q < QUEUES; q = q + 1) begin
-      ql_vc_free[q] = 1'b0;
-      ql_vc_ending[q] = 1'b0;
-      ql_vc_tail_pick[q] = 1'b0;
-      ql_rsv_crd[q] = {CRD_COUNT_BITS{1'b0}};
-      ql_owner_row[q] = {TILE_BITS{1'b0}};
-      ql_owner_self[q] = 1'b0;
       for (v = 0; v < VCS; v = v + 1) begin
-        if (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]) begin
-          ql_owner_row[q] = out_vc_row_q[v*TILE_BITS+:TILE_BITS];
-          ql_owner_self[q] = (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
-          ql_vc_free[q] = !out_vc_busy_q[v];
-          ql_vc_ending[q] = out_vc_ready[v] && out_vc_last[v];
-          ql_vc_tail_pick[q] = out_pick_gnt[v] && out_vc_last[v];
-          ql_rsv_crd[q] = out_rsv_crd_q[v*CRD_COUNT_BITS+:CRD_COUNT_BITS];
-        end
+        map_hit[v]  = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+        self_hit[v] = (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
+      end
+      ql_owner_self[q] = |(map_hit & self_hit);
+      ql_vc_free[q] = |(map_hit & ~out_vc_busy_q);
+      ql_vc_ending[q] = |(map_hit & out_vc_ready & out_vc_last);
+      ql_vc_tail_pick[q] = |(map_hit & out_pick_gnt & out_vc_last);
+      for (b = 0; b < TILE_BITS; b = b + 1) begin
+        for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row_q[v*TILE_BITS+b];
+        ql_owner_row[q][b] = |(map_hit & row_bit);
+      end
+      for (b = 0; b < CRD_COUNT_BITS; b = b + 1) begin
+        for (v = 0; v < VCS; v = v + 1) crd_bit[v] = out_rsv_crd_q[v*CRD_COUNT_BITS+b];
+        ql_rsv_crd[q][b] = |(map_hit & crd_bit);
       end
     end
   end
@@ -221,23 +226,35 @@ module rvr_outport_vcalloc #(
   always @(*) begin : b_winner
     integer r;
     integer q;
+    integer b;
+    reg [REQS-1:0] row_bit;
+    reg [REQS-1:0] ql_bit;
+    reg [REQS-1:0] vc_bit;
+    reg [REQS-1:0] len_bit;
 
-    win_row = {TILE_BITS{1'b0}};
-    win_ql = {QL_BITS{1'b0}};
-    win_rsv = 1'b0;
-    out_take_vc = {VC_BITS{1'b0}};
-    out_take_len = {LEN_BITS{1'b0}};
-    for (r = 0; r < TILE_DIM; r = r + 1) begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        if (alloc_gnt[r*QUEUES+q]) begin
-          win_row = win_row | r[TILE_BITS-1:0];
-          win_ql = win_ql | q[QL_BITS-1:0];
-          win_rsv = win_rsv | rsv_cover[r*QUEUES+q];
-          out_take_vc = out_take_vc | cfg_vc_map[q*VC_BITS+:VC_BITS];
-          out_take_len = out_take_len | req_len[r*QUEUES+q];
-        end
+    for (b = 0; b < TILE_BITS; b = b + 1) begin
+      for (r = 0; r < TILE_DIM; r = r + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) row_bit[r*QUEUES+q] = r[b];
       end
+      win_row[b] = |(alloc_gnt & row_bit);
     end
+    for (b = 0; b < QL_BITS; b = b + 1) begin
+      for (r = 0; r < TILE_DIM; r = r + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) ql_bit[r*QUEUES+q] = q[b];
+      end
+      win_ql[b] = |(alloc_gnt & ql_bit);
+    end
+    for (b = 0; b < VC_BITS; b = b + 1) begin
+      for (r = 0; r < TILE_DIM; r = r + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) vc_bit[r*QUEUES+q] = cfg_vc_map[q*VC_BITS+b];
+      end
+      out_take_vc[b] = |(alloc_gnt & vc_bit);
+    end
+    for (b = 0; b < LEN_BITS; b = b + 1) begin
+      for (r = 0; r < REQS; r = r + 1) len_bit[r] = req_len[r][b];
+      out_take_len[b] = |(alloc_gnt & len_bit);
+    end
+    win_rsv = |(alloc_gnt & rsv_cover);
   end
 
   // fence mark of the winner, class 0 queues only
@@ -270,14 +287,17 @@ module rvr_outport_vcalloc #(
 
   always @(*) begin : b_pick
     integer v;
+    integer b;
+    reg [VCS-1:0] row_bit;
+    reg [VCS-1:0] ql_bit;
 
-    pick_row = {TILE_BITS{1'b0}};
-    pick_ql  = {QL_BITS{1'b0}};
-    for (v = 0; v < VCS; v = v + 1) begin
-      if (out_pick_gnt[v]) begin
-        pick_row = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
-        pick_ql  = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
-      end
+    for (b = 0; b < TILE_BITS; b = b + 1) begin
+      for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row_q[v*TILE_BITS+b];
+      pick_row[b] = |(out_pick_gnt & row_bit);
+    end
+    for (b = 0; b < QL_BITS; b = b + 1) begin
+      for (v = 0; v < VCS; v = v + 1) ql_bit[v] = out_vc_ql_q[v*QL_BITS+b];
+      pick_ql[b] = |(out_pick_gnt & ql_bit);
     end
   end
 

@@ -61,19 +61,24 @@ module rvr_route_bcast #(
     end
   endgenerate
 
-  // slot hints over our global ports
+  // Slot hints over our global ports. Each slot ORs the thermometer bits of its ports
+  // as one reduction, so the 64 ports form a tree rather than a chain.
   reg [GLOBAL_SLOTS*3-1:0] rte_slot_therm;
+  reg [RADIX-1:0] rte_slot_ports;
+  reg [RADIX-1:0] rte_therm_bit;
   integer s;
   integer q;
+  integer t;
 
   always @(*) begin
-    rte_slot_therm = {(GLOBAL_SLOTS * 3) {1'b0}};
     for (s = 0; s < GLOBAL_SLOTS; s = s + 1) begin
       for (q = 0; q < RADIX; q = q + 1) begin
-        if (cfg_port_role[q*ROLE_BITS+:ROLE_BITS] == ROLE_GLOBAL &&
-            cfg_port_slot[q*SLOT_BITS+:SLOT_BITS] == s[SLOT_BITS-1:0]) begin
-          rte_slot_therm[s*3+:3] = rte_slot_therm[s*3+:3] | rte_port_therm[q*3+:3];
-        end
+        rte_slot_ports[q] = cfg_port_role[q*ROLE_BITS+:ROLE_BITS] == ROLE_GLOBAL &&
+            cfg_port_slot[q*SLOT_BITS+:SLOT_BITS] == s[SLOT_BITS-1:0];
+      end
+      for (t = 0; t < 3; t = t + 1) begin
+        for (q = 0; q < RADIX; q = q + 1) rte_therm_bit[q] = rte_port_therm[q*3+t];
+        rte_slot_therm[s*3+t] = |(rte_slot_ports & rte_therm_bit);
       end
     end
   end

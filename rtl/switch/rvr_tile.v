@@ -142,11 +142,14 @@ module rvr_tile #(
         inp_row_head_s6[i]
       };
 
+      // A row pool flit is picked one cycle after its write at the earliest, so the
+      // pool has no bypass.
       rvr_pool #(
           .DEPTH(POOL_FLITS),
           .QUEUES(QUEUES),
           .DATA_BITS(FLIT_BITS),
-          .SIDE_BITS(SIDE_BITS)
+          .SIDE_BITS(SIDE_BITS),
+          .BYPASS(0)
       ) u_row_pool (
           .clk(clk),
           .rst_n(rst_n),
