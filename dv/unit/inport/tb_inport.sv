@@ -694,7 +694,7 @@ module tb_inport;
             "%0d advance list %0d count %0d pending %0d third %0d read %0d",
             cyc,
             dut.u_lists.adv_list,
-            dut.u_lists.adv_count,
+            dut.u_lists.lst_count_q[dut.u_lists.adv_list],
             dut.u_lists.adv_pending,
             dut.u_lists.adv_third,
             dut.u_lists.adv_read
