@@ -899,6 +899,38 @@ is registered again in ``rvr_route_bcast`` and reaches every route unit
 wiring of the feature: at radix 64 each route unit takes 2,048 hint bits and
 512 occupancy bits.
 
+Broadcast width
+~~~~~~~~~~~~~~~
+
+At radix 64 the broadcast is 2,560 nets, each from one register in
+``rvr_route_bcast`` to the route units of all 64 inputs, so 163,840 sink pins.
+The inputs sit in eight tile rows across the die, and a net that reaches all
+of them is about one trunk per row plus a spine, roughly nine die edges. With
+the unit areas of ``make synth`` (see Synthesis and timing) the die edge is
+about 4.5 mm at 50% utilisation, so each net is about 40 mm and the broadcast
+about 100 m of wire. With a repeater every 150 um that is some 700,000
+buffers, the cell count of two or three tiles. The farthest input is about
+9 mm of Manhattan distance from a central register, which at roughly 60 ps per
+mm of repeated upper metal is about 550 ps.
+
+We keep the full width. The route unit reads the hint of whichever port and
+slot its table entry names, and the tables are written at run time, so any
+entry can name any port and any of the 16 slots. No fixed subset of the bits
+can be left out, and a mask kept per input would save logic but no wires.
+The same holds for the port roles, which decide which hints count. The
+occupancy bits are all used too, because the class of the next packet picks
+its two bits per output only in the route unit.
+
+The timing budget is the one that the route unit is synthesized with: its
+broadcast inputs carry the quarter-period input delay (556 ps), and the route
+unit meets its clock with that (``make synth-rvr_route``). If layout shows a
+longer wire, the register in ``rvr_route_bcast`` is replicated once per tile
+row and placed with the row, each copy feeding the eight inputs of its row.
+That keeps the number of cycles, so the three cycles of occupancy delay that
+the specification gives stay as they are, and it shortens the longest leg to
+about one row's width. The replication is a placement choice and is not in
+this release.
+
 Link state
 ~~~~~~~~~~
 

@@ -4,9 +4,10 @@ Synthesis and timing
 The router is synthesized for ASAP7 at 450 MHz (2,222 ps) with the OpenROAD
 flow. The whole radix-64 router is too large for one synthesis run, so
 ``make synth`` takes each unit alone at the product sizes (radix 64, 512-flit
-buffers) from ``syn/config.mk`` and ``syn/constraint.sdc``, and
-``make synth-<unit>`` runs one of them. ``syn/report.sh`` then prints the
-cells, the macros, the worst setup and hold slack and the worst setup path of
+buffers) from ``syn/config.mk`` and ``syn/constraint.sdc``, and then the top
+level with every unit as a black box (``make synth-rvr_router``), so that the
+paths between units are timed too. ``make synth-<unit>`` runs one of them.
+``syn/report.sh`` then prints the cells, the macros, the worst setup and hold slack and the worst setup path of
 every run, with the make target that produced it. It fails when a log, a
 section of it or a value is missing. The results table below is its output
 with ``--rst``.
@@ -47,14 +48,42 @@ synth-parts``, each part alone with the same constraints. A part's ports then
 carry the quarter-period delays, which is stricter than the registered
 connections most of them have inside the unit.
 
+Top level with black boxes
+--------------------------
+
+``make synth-rvr_router`` synthesizes ``rvr_router`` with ``rvr_inport``,
+``rvr_outport``, ``rvr_tile``, ``rvr_depart``, ``rvr_ctrl``, ``rvr_reconf``
+and ``rvr_route_bcast`` as black boxes (``SYNTH_BLACKBOXES``), so only the top
+level's own glue and the reset synchronizer are mapped. OpenSTA then reads
+that netlist with a boundary model of each unit in place of the unit
+(``syn/top_timing.tcl``), and every path from one unit to another is timed
+from the launching unit's clock-to-output delay through the glue to the
+capturing unit's setup time.
+
+Each unit run writes its boundary model at the end of ``syn/timing.tcl``, as
+one Liberty cell per corner. For every port bus it holds the worst setup time
+into the unit and the worst clock-to-output delay, both taken from the unit's
+own slack against the SDC. A path that runs straight through a unit, input to
+output without a register, is therefore counted with the quarter-period port
+delay of the other side, as in the unit run. The model keeps the worst bit of
+each bus, which is pessimistic for wide buses, and has no hold arcs, so hold is
+checked only on the top level's own registers. OpenSTA alone estimates no wire
+parasitics, so wire delay between units is not in these figures and is left to
+layout. OpenSTA's own ``write_timing_model`` was tried and took more than ten
+minutes on a 15,000-cell part, so it is not used.
+
 Results at radix 64
 -------------------
 
 Slack is in picoseconds after synthesis, with ideal clocks and the wire
 parasitics of the platform's RC settings. "kept" marks a run with the
-hierarchy kept (see the flow settings). The tile is row 7, column 7, the
-control plane includes the per-port counters, and the route lookup (port 63)
-includes adaptive selection.
+hierarchy kept (see the flow settings). The output port is port 63, the tile
+is row 7, column 7, the control plane includes the per-port counters, and the
+input port (port 63) includes its route lookup with adaptive selection.
+
+The rows of this tree are the output of ``syn/report.sh --rst``. The tile,
+the control plane and the row allocator alone are the figures of the earlier
+tree (see below), and the units without any figure follow the table.
 
 .. list-table::
    :header-rows: 1
@@ -68,15 +97,31 @@ includes adaptive selection.
      - hierarchy
      - worst setup path
      - make target
-   * - ``rvr_ctrl``
-     - 238,889
-     - 16
-     - +830
-     - +1
+   * - ``rvr_outport``
+     - 266,231
+     - 64
+     - -1147
+     - -6
      - kept
-     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_port_link_en_q[12]``
-     - ``make synth-rvr_ctrl``
-   * - ``rvr_tile``
+     - ``til_col_ql_s8[16] to u_credit/g_rsv[6].rsv_q[0]``
+     - ``make synth-rvr_outport``
+   * - ``rvr_route_bcast``
+     - 14,425
+     - 0
+     - +1323
+     - +34
+     - flat
+     - ``cfg_port_role[116] to rte_slot_hint_q[10]``
+     - ``make synth-rvr_route_bcast``
+   * - ``rvr_route``
+     - 64,012
+     - 8
+     - +247
+     - +26
+     - flat
+     - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
+     - ``make synth-rvr_route``
+   * - ``rvr_tile`` (earlier tree)
      - 303,144
      - 64
      - +70
@@ -84,7 +129,15 @@ includes adaptive selection.
      - kept
      - ``u_alloc/g_pool[5].check_orow[0] to g_pool[7].u_row_pool/side_mem[10][6]``
      - ``make synth-rvr_tile``
-   * - ``rvr_tile_alloc``
+   * - ``rvr_ctrl`` (earlier tree)
+     - 238,889
+     - 16
+     - +830
+     - +1
+     - kept
+     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_port_link_en_q[12]``
+     - ``make synth-rvr_ctrl``
+   * - ``rvr_tile_alloc`` (earlier tree)
      - 64,322
      - 0
      - +414
@@ -92,27 +145,74 @@ includes adaptive selection.
      - flat
      - ``g_pool[2].check_orow[1] to til_pop_valid[6]``
      - ``make synth-rvr_tile_alloc``
-   * - ``rvr_route``
-     - 65,656
-     - 8
-     - +303
-     - +32
-     - flat
-     - ``cfg_own_group[0] to u_valiant.rte_val_port_s2[3]``
-     - ``make synth-rvr_route``
+   * - ``rvr_inport``, ``rvr_depart``, ``rvr_reconf``, ``rvr_router``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - no figure, see Failing paths
+     - 
 
-Every block that finished meets setup at the slow corner. The tile's worst
-path runs from a registered pick through its column arbiter and the pop into
-the pool's slot write enable. That enable waits on the pop only for the pool's
-write-and-pop bypass, which the tile can no longer use, because a flit is
-always stored for at least one cycle before its pick pops. The tile's hold
-figure comes from a row-bus input, with its 44 ps minimum input delay,
-straight into the data pin of a register-file macro. That is left to the hold
-repair of layout, as are all hold paths here, since the clock tree is still
-ideal.
+Failing paths
+-------------
 
-The following units have no figure from this release. Each is listed with
-the best figure it has, or with the reason it has none.
+The first attempt at the output port (``make synth-rvr_outport`` on the tree
+before the changes below) missed setup by 4,562 ps. Its worst path ran from a
+column channel input (``til_col_ql_s8[0]``) through the column pool's head
+view into the VC allocator's requests and its 96-request arbiter to the
+arbiter's pointer (``u_vcalloc/u_arb/rr_mask_q[94]``). About 200 of its gates
+were two chains. One was the arbiter's prefix ORs, written bit by bit, which
+the area script of ABC maps to a ripple of 96 gates, and which the pointer
+update then ran a second time on the grant. The other was the allocator's
+selects, written as loops of ``if`` over the 96 queues, which map to chains of
+96 multiplexers (the owner head of each VC, the winner's fields).
+
+We changed the RTL as follows, with the function unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - module
+     - change
+   * - ``rvr_arb``
+     - prefix ORs in log2(N) levels, and the pointer taken from the prefix of the vector the grant was picked from, so the grant is not scanned again
+   * - ``rvr_outport_vcalloc``
+     - owner head, VC state per queue, winner fields and picked row and queue as one-hot AND-OR trees
+   * - ``rvr_route_bcast``
+     - slot hints as one OR reduction per slot and level instead of a conditional loop over the ports
+   * - ``rvr_inport_lists``
+     - grant index and re-route candidate as OR trees and a log-depth prefix; per-list flags for more than one and more than two packets, and the one-hot grant selecting the third packet's slot, so the tail bit of the granted slot picks between the scheduler and the re-route side only at the end of the advance path
+   * - ``rvr_pool`` and ``rvr_tile``
+     - the row pools of the tile have no write-and-pop bypass (``BYPASS`` 0), because a row pool flit is never picked in the cycle of its write, which takes the pop off the slot write enable and removes a 512-bit register per pool
+   * - ``rvr_route_tables`` and ``rvr_route_valiant``
+     - the group table split into even and odd halves for the Valiant prefetch (see Prefetch entry in the microarchitecture), which adds a 2-to-1 select after the RAM
+
+The second attempt at the output port (``make synth-rvr_outport`` on this
+tree) misses by 1,147 ps. The chains are gone, and the worst path now runs
+from a column channel input (``til_col_ql_s8[16]``) through the pool's head
+view, the allocator's requests, the 96-request arbiter, the winner's length
+and the credit subtract into a reserved credit counter
+(``u_credit/g_rsv[6].rsv_q[0]``), about 3,330 ps against 2,185 ps. That path
+is a whole allocation in one cycle behind the column channel, which the
+zero-load budget needs: a header that reaches an empty column pool is
+allocated its VC in the cycle it arrives. Two attempts are spent, so the miss
+stays open (see the known issues). Cutting it needs either the allocation one
+cycle later, which takes the zero-load latency over 12 cycles unless a cycle
+is found elsewhere, or an allocator that grants from registered requests and
+checks the arriving header one cycle later.
+
+The route lookup with adaptive selection (``make synth-rvr_route``) keeps
++247 ps with the split group table (it had +303 ps). Its worst path starts
+at the port number (``cfg_port_id``), a tie-off at the top level, and runs
+through the prefetch group to the registered Valiant port. The broadcast unit
+has +1,323 ps. Hold after synthesis misses by 6 ps on the output port, from a
+column channel input with its 44 ps minimum delay straight into a pool's
+register-file macro, as on the tile before. With ideal clocks and no hold
+buffering these are left to the hold repair of layout.
+
+The following units have no figure from this tree.
 
 .. list-table::
    :header-rows: 1
@@ -120,14 +220,125 @@ the best figure it has, or with the reason it has none.
 
    * - unit
      - state
-   * - ``rvr_inport`` (port 63, with ``rvr_route`` and adaptive selection)
-     - No figure for the whole unit. The run with the hierarchy kept was stopped by the kernel for lack of memory after 20 minutes, in the ABC mapping of ``rvr_inport_buf``, while other work held the machine's memory. The earlier flat run had not finished ABC mapping after 90 minutes. Of its parts only the route lookup with adaptive selection (``rvr_route``, above) has run. The other input-port parts of ``make synth-parts`` were not run.
-   * - ``rvr_outport`` (port 63)
-     - No figure. Not run in this release. The earlier flat run, on the output port before its follow-on grant, finished synthesis with 173,451 cells and 64 macros, but its timing run was stopped before it reported.
+   * - ``rvr_inport`` (with ``rvr_route`` and adaptive selection)
+     - Not run whole. Only its route lookup has a figure (above). The list advance path, the pick-to-bank path of the buffer and the changes to ``rvr_inport_lists`` above are therefore not timed.
    * - ``rvr_depart``
-     - No figure. Not run in this release, and the earlier flat run did not finish.
+     - Not run.
    * - ``rvr_reconf``
-     - No figure. Not run.
+     - ``make synth-rvr_reconf`` was stopped after 19 minutes in ABC mapping of the flat unit, without a result.
+   * - ``rvr_tile``, ``rvr_ctrl``
+     - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
+   * - ``rvr_router`` with black boxes
+     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The boundary models of ``rvr_route_bcast`` were written at both corners and that of ``rvr_outport`` at the slow corner. Writing the output port's fast-corner model was stopped after two minutes, which shows that the model step adds minutes to a large unit.
+
+Area
+----
+
+The table gives each unit's cells and macros from its own run, the number of
+instances in the router and the product. A figure from an earlier tree is
+marked as such, and a unit without one adds nothing to the total, which is
+therefore a lower bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 8 8 12 10 34
+
+   * - unit
+     - cells
+     - macros
+     - instances
+     - cells in router
+     - macros in router
+     - source
+   * - ``rvr_inport``
+     - not run whole
+     - 48
+     - 64
+     - 
+     - 3,072
+     - macros from the RAM wrappers (see RAM macros); its route lookup alone is 64,012 cells (``make synth-rvr_route``), the rest has no figure
+   * - ``rvr_outport``
+     - 266,231
+     - 64
+     - 64
+     - 17,038,784
+     - 4,096
+     - ``make synth-rvr_outport``, second attempt
+   * - ``rvr_tile``
+     - 303,144
+     - 64
+     - 64
+     - 19,401,216
+     - 4,096
+     - ``make synth-rvr_tile`` on the earlier tree, before the row pools lost their bypass register
+   * - ``rvr_depart``
+     - not run
+     - 0
+     - 1
+     - 
+     - 0
+     - 
+   * - ``rvr_ctrl``
+     - 238,889
+     - 16
+     - 1
+     - 238,889
+     - 16
+     - ``make synth-rvr_ctrl`` on the earlier tree, whose control plane RTL is the same
+   * - ``rvr_reconf``
+     - not finished
+     - 0
+     - 1
+     - 
+     - 0
+     - ``make synth-rvr_reconf`` was stopped after 19 minutes in ABC mapping
+   * - ``rvr_route_bcast``
+     - 14,425
+     - 0
+     - 1
+     - 14,425
+     - 0
+     - ``make synth-rvr_route_bcast``
+   * - top-level glue
+     - not run
+     - 0
+     - 1
+     - 
+     - 0
+     - ``make synth-rvr_router`` needs the boundary model of every unit
+   * - total with figures
+     - 
+     - 
+     - 
+     - 36,693,314
+     - 11,280
+     - input ports, departure network, reconfiguration controller and glue not counted
+
+The output port and the tile are both dominated by their eight pools. In the
+first output port run each ``rvr_pool`` was about 28,200 cells (86% of the
+unit), of which 3,200 are flops: the per-slot sideband, next pointers and
+next sidebands (64 x 28 bits), the free list, the list state of 12 queues and,
+where the pool has one, the 512-bit bypass register. The rest is the 64-way
+write decode and read multiplexers of those arrays and the queue update. The
+tile holds eight pools of the same module, which make up about three quarters of
+its 303,144 cells, and its row allocator (``make synth-rvr_tile_alloc``,
+64,322 cells) most of the rest. The control plane's elaboration in Yosys
+(before mapping, radix 64) has 10,722 adders, 11,245 equality compares and
+10,524 multiplexers beside 16 counter RAMs. Its per-port counters alone are
+1,216 pre-counters (64 ports by 19 event codes), each with its own increment
+every cycle, which is where we expect most of its cells to be. A per-module
+breakdown of the control plane was not taken in this release.
+
+Of this, a tape-out team would not accept the bypass register of the tile's
+row pools, which no row pool can use, and it is removed (``BYPASS`` 0, 4,096
+flops and as many multiplexers per tile, about half a million cells in the
+router). The pools' sideband arrays stay in flops. They are 1,792 bits per
+pool, under the flow's 4,096-bit limit for a RAM, and the pool reads the
+link of its second entry in the cycle of the pop, which the register-file
+macros, with their registered read, cannot do without a third entry held in
+registers. The control plane's pre-counters take an increment in every cycle
+and stay in flops for the same reason, while the 64-bit words are already in
+register-file macros.
 
 Row allocator in two cycles
 ---------------------------
@@ -190,16 +401,6 @@ port does.
    * - exclusivity, lanes and column credit conservation
      - ``make formal-switch``, k-induction at ``TILE_DIM`` 2
 
-Failing paths
--------------
-
-No block that finished in this release fails setup. The one failing path
-found before, in the row allocator, is cut as described above. The route
-lookup with adaptive selection keeps +303 ps (it had +905 ps before adaptive
-selection was added). Its worst path runs from the router's own group
-input (``cfg_own_group``, with the quarter-period input delay) through the
-Valiant candidate choice to the registered Valiant port. Whether the units without a figure meet timing is
-not known.
 
 Departure network
 -----------------
