@@ -905,10 +905,14 @@ Broadcast width
 At radix 64 the broadcast is 2,560 nets, each from one register in
 ``rvr_route_bcast`` to the route units of all 64 inputs, so 163,840 sink pins.
 The inputs sit in eight tile rows across the die, and a net that reaches all
-of them is about one trunk per row plus a spine, roughly nine die edges. With
-the unit areas of ``make synth`` (see Synthesis and timing) the die edge is
-about 4.5 mm at 50% utilisation, so each net is about 40 mm and the broadcast
-about 100 m of wire. With a repeater every 150 um that is some 700,000
+of them is about one trunk per row plus a spine, roughly nine die edges. The
+output port is 50,209 um\ :sup:`2` after synthesis (``make synth-rvr_outport``,
+see Synthesis and timing). Taking the tile and the input port as the same,
+which their cell and macro counts suggest, the router's cells and macros are
+about 10 mm\ :sup:`2`, so the die edge is about 4.5 mm at 50% utilisation,
+each net is about 40 mm and the broadcast about 100 m of wire. These counts
+come from the RTL and the unit runs. The top level with black boxes has not
+been synthesized yet, so its netlist was not used. With a repeater every 150 um that is some 700,000
 buffers, the cell count of two or three tiles. The farthest input is about
 9 mm of Manhattan distance from a central register, which at roughly 60 ps per
 mm of repeated upper metal is about 550 ps.
