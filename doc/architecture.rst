@@ -929,27 +929,44 @@ Prefetch entry
 ~~~~~~~~~~~~~~
 
 The Valiant candidates come from one prefetched group table entry per input,
-so the header's own table read is not shared. In a cycle in which no lookup
-reads the active bank's group RAM and the tables are initialised, the route
-unit reads the active bank at a pseudo-random group. Every input runs the same
-11-bit LFSR, reset to 1 and stepped every cycle, and takes its low ten bits
-XOR the port number, so no two inputs read the same group in one cycle. The
-port number is folded in after the LFSR rather than into its seed so that the
-reset value stays a constant when an input port is synthesized alone. The
-read is skipped when that group is our own. The next cycle the entry is
-captured together with its group and its bank, provided it has at least one
-valid candidate, so a group the fabric does not use never replaces a good
-entry.
+so the header's own table read is not shared. Each bank of the group table is
+built as two RAMs, one holding the even groups and one the odd groups, and
+the prefetch reads the active bank every cycle once the tables are
+initialised. Every input runs the same 11-bit LFSR, reset to 1 and stepped
+every cycle, and takes its low ten bits XOR the port number, so no two inputs
+read the same group in one cycle. The port number is folded in after the LFSR
+rather than into its seed so that the reset value stays a constant when an
+input port is synthesized alone.
+
+When a lookup reads the active bank in the same cycle and its group falls in
+the same half as the LFSR's group, the prefetch flips the lowest bit and
+reads the neighbouring group in the other half instead. A lookup reads one
+RAM only, so the prefetch always has the other one. The read is skipped when
+the group it would read is our own. The next cycle the entry is captured
+together with its group and its bank, provided it has at least one valid
+candidate, so a group the fabric does not use never replaces a good entry.
+A source decision therefore uses the group read two cycles before its first
+route cycle, and back-to-back headers, one-flit packets included, get a new
+intermediate group in every cycle.
+
+The flip skews the choice only while lookups keep to one half. If every
+header of a run goes to an even group, for example, the run's intermediate
+groups are all odd, which still spreads them over 512 groups. With
+destinations in both halves the choice stays uniform. ``make test-route``
+(``tb_adapt``, prefetch case) sends 256 back-to-back one-flit headers in
+Valiant mode, half of them to each half of the table, and requires at least
+192 distinct intermediate groups and no group more than four times.
+
+The split needs no more macros than one RAM per bank, because a 1,024-word
+bank is built from four 256-word macros either way (see RAM macros).
+A second read port would need a dual-port macro, which the platform does not
+have, and a copy of the table for the prefetch would double the group
+table's 512 macros at radix 64.
 
 The entry is cleared in the cycle after the active bank changes, and a packet
 uses it only when the packet is routed with the entry's bank (design review
 case S5). A header that meets the clearing cycle sees no Valiant candidate
-and goes minimal. While headers arrive back to back, one-flit packets
-included, every cycle reads the group RAM and nothing is refilled. The read
-of the last idle cycle before the run is captured while the first header of
-the run is in its first route cycle, so the first header still sees the older
-entry and every later source decision of the run uses the new one, hence the
-same intermediate group. The entry changes again after the first idle cycle.
+and goes minimal.
 
 Occupancy and hint broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -978,6 +995,42 @@ is registered again in ``rvr_route_bcast`` and reaches every route unit
 (``rte_hint_bc_q``, ``32*RADIX`` bits). This broadcast is the widest new
 wiring of the feature: at radix 64 each route unit takes 2,048 hint bits and
 512 occupancy bits.
+
+Broadcast width
+~~~~~~~~~~~~~~~
+
+At radix 64 the broadcast is 2,560 nets, each from one register in
+``rvr_route_bcast`` to the route units of all 64 inputs, so 163,840 sink pins.
+The inputs sit in eight tile rows across the die, and a net that reaches all
+of them is about one trunk per row plus a spine, roughly nine die edges. The
+output port is 50,209 um\ :sup:`2` after synthesis (``make synth-rvr_outport``,
+see Synthesis and timing). Taking the tile and the input port as the same,
+which their cell and macro counts suggest, the router's cells and macros are
+about 10 mm\ :sup:`2`, so the die edge is about 4.5 mm at 50% utilisation,
+each net is about 40 mm and the broadcast about 100 m of wire. These counts
+come from the RTL and the unit runs. The top level with black boxes has not
+been synthesized yet, so its netlist was not used. With a repeater every 150 um that is some 700,000
+buffers, the cell count of two or three tiles. The farthest input is about
+9 mm of Manhattan distance from a central register, which at roughly 60 ps per
+mm of repeated upper metal is about 550 ps.
+
+We keep the full width. The route unit reads the hint of whichever port and
+slot its table entry names, and the tables are written at run time, so any
+entry can name any port and any of the 16 slots. No fixed subset of the bits
+can be left out, and a mask kept per input would save logic but no wires.
+The same holds for the port roles, which decide which hints count. The
+occupancy bits are all used too, because the class of the next packet picks
+its two bits per output only in the route unit.
+
+The timing budget is the one that the route unit is synthesized with: its
+broadcast inputs carry the quarter-period input delay (556 ps), and the route
+unit meets its clock with that (``make synth-rvr_route``). If layout shows a
+longer wire, the register in ``rvr_route_bcast`` is replicated once per tile
+row and placed with the row, each copy feeding the eight inputs of its row.
+That keeps the number of cycles, so the three cycles of occupancy delay that
+the specification gives stay as they are, and it shortens the longest leg to
+about one row's width. The replication is a placement choice and is not in
+this release.
 
 Link state
 ~~~~~~~~~~
