@@ -54,3 +54,10 @@ export PLACE_DENSITY ?= 0.60
 
 # The top level takes rst_n asynchronously, and a block takes it from the synchronizer.
 export RVR_ASYNC_RESET = $(if $(filter rvr_router,$(DESIGN_NAME)),1,0)
+
+# layout (make pnr)
+# Repair aims past zero, because slack after detailed routing and extraction comes out
+# a few picoseconds below the global-route estimate that repair works from.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 20
+export POST_FINAL_REPORT_TCL = $(RVR_ROOT)/syn/layout.tcl

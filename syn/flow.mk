@@ -30,11 +30,13 @@ SYN_FLOW_rvr_outport := $(SYN_HIER)
 SYN_FLOW_rvr_depart := $(SYN_HIER)
 SYN_FLOW_rvr_ctrl := $(SYN_HIER)
 
-PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
+# Smallest first, as the layouts run one at a time.
+PNR_UNITS ?= rvr_reconf rvr_route_bcast rvr_depart rvr_outport rvr_ctrl rvr_inport rvr_tile
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
 PNR_PARAMS_rvr_inport = RADIX 16 BUF_FLITS 128
-PNR_PARAMS_rvr_tile = RADIX 16
-PNR_PARAMS_rvr_outport = RADIX 16
+PNR_PARAMS_rvr_ctrl = RADIX 16 BUF_FLITS 128
+$(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
+  $(eval PNR_PARAMS_$(u) = RADIX 16))
 
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
@@ -61,8 +63,10 @@ $(SYNTH_ALL:%=synth-%): synth-%: flow-home
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 
 pnr: $(PNR_UNITS:%=pnr-%)
+	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_UNITS)
 
-pnr-%: flow-home
+# pnr-synth-<unit> stops after synthesis, for the cell count.
+pnr-synth-% pnr-%: flow-home
 	@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
-	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) finish
-	syn/report.sh $(SYN_WORK) r16 $*
+	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) $(if $(findstring pnr-synth-,$@),synth,finish)
+	$(if $(findstring pnr-synth-,$@),,syn/report.sh --pnr $(SYN_WORK) r16 $*)
