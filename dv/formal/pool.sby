@@ -1,4 +1,4 @@
-# Flit pool at 4 slots, 2 queues, against a FIFO per queue
+# Flit pool at 4 slots and 2 queues with one marked entry (1-bit data and sideband)
 [tasks]
 prove
 bmc
@@ -13,11 +13,11 @@ cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top rvr_fv_pool rvr_rf_1r1w.v rvr_pool.v rvr_fv_pool.sv
+read_slang --top rvr_fv_pool -G DATA_BITS=1 -G SIDE_BITS=1 rvr_rf_1r1w.v rvr_pool.v rvr_fv_pool.sv
 prep -top rvr_fv_pool
 
 [files]

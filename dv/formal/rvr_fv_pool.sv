@@ -1,4 +1,4 @@
-// Pool proof harness: the pool against a shift-register FIFO per queue
+// Pool proof harness: one marked entry through the pool
 module rvr_fv_pool #(
     parameter integer DEPTH = 4,
     parameter integer QUEUES = 2,
@@ -14,7 +14,6 @@ module rvr_fv_pool #(
     input wire [$clog2(QUEUES)-1:0] pop_queue
 );
 
-  localparam integer ENTRY_BITS = DATA_BITS + SIDE_BITS;
   localparam integer COUNT_BITS = $clog2(DEPTH + 1);
 
   // reset for the first cycle only
@@ -52,39 +51,63 @@ module rvr_fv_pool #(
       .out_side(out_side)
   );
 
-  // reference FIFOs, entry 0 at the front
-  reg [ENTRY_BITS-1:0] model_q      [QUEUES][DEPTH];
-  reg [COUNT_BITS-1:0] model_count_q[QUEUES];
-  reg [COUNT_BITS-1:0] stored_q;
-  reg [ENTRY_BITS-1:0] expect_q;
-  reg                  expect_valid_q;
+  // One write, picked by the solver, carries the mark (data and sideband all ones) and
+  // every other write carries zeros. Because the pool never looks at the data, an
+  // arbitrary marked entry leaving once and in order stands for every entry.
+  localparam [DATA_BITS-1:0] DATA_MARK = {DATA_BITS{1'b1}};
+  localparam [SIDE_BITS-1:0] SIDE_MARK = {SIDE_BITS{1'b1}};
 
-  wire model_empty = (model_count_q[wr_queue] == 0);
-  wire bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && model_empty;
-  wire push = wr_valid && !bypass;
-  wire pull = pop_valid && !bypass;
+  reg  [    COUNT_BITS-1:0] count_q      [QUEUES];
+  reg  [    COUNT_BITS-1:0] stored_q;
+  reg                       expect_valid_q;
+  reg                       expect_mark_q;
+
+  // marked entry: not yet written, stored with ahead_q entries in front, or gone
+  reg                       mark_sent_q;
+  reg                       mark_stored_q;
+  reg  [$clog2(QUEUES)-1:0] mark_queue_q;
+  reg  [    COUNT_BITS-1:0] ahead_q;
+
+  wire                      mark_write;
+  wire                      wr_mark = (wr_data == DATA_MARK) && (wr_side == SIDE_MARK);
+  wire                      wr_empty = (count_q[wr_queue] == 0);
+  wire                      bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && wr_empty;
+  wire                      push = wr_valid && !bypass;
+  wire                      pull = pop_valid && !bypass;
+  wire                      mark_pull = mark_stored_q && pull && (pop_queue == mark_queue_q);
+  wire                      mark_leaves = mark_pull && (ahead_q == 0);
+
+  assign mark_write = wr_valid && wr_mark;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int q = 0; q < QUEUES; q++) model_count_q[q] <= 0;
+      for (int q = 0; q < QUEUES; q++) count_q[q] <= 0;
       stored_q <= 0;
       expect_valid_q <= 1'b0;
+      expect_mark_q <= 1'b0;
+      mark_sent_q <= 1'b0;
+      mark_stored_q <= 1'b0;
+      mark_queue_q <= 0;
+      ahead_q <= 0;
     end else begin
       expect_valid_q <= pop_valid;
-      if (bypass) expect_q <= {wr_data, wr_side};
-      if (pull) expect_q <= model_q[pop_queue][0];
+      expect_mark_q <= (bypass && mark_write) || mark_leaves;
 
       for (int q = 0; q < QUEUES; q++) begin
-        if (pull && pop_queue == q) begin
-          for (int i = 0; i < DEPTH - 1; i++) model_q[q][i] <= model_q[q][i+1];
-        end
-        if (push && wr_queue == q) begin
-          if (pull && pop_queue == q) model_q[q][model_count_q[q]-1] <= {wr_data, wr_side};
-          else model_q[q][model_count_q[q]] <= {wr_data, wr_side};
-        end
-        model_count_q[q] <= model_count_q[q] + (push && wr_queue == q) - (pull && pop_queue == q);
+        count_q[q] <= count_q[q] + (push && wr_queue == q) - (pull && pop_queue == q);
       end
       stored_q <= stored_q + push - pull;
+
+      if (mark_write) mark_sent_q <= 1'b1;
+      if (mark_write && push) begin
+        mark_stored_q <= 1'b1;
+        mark_queue_q <= wr_queue;
+        ahead_q <= count_q[wr_queue] - (pull && pop_queue == wr_queue);
+      end else if (mark_leaves) begin
+        mark_stored_q <= 1'b0;
+      end else if (mark_pull) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
     end
   end
 
@@ -93,28 +116,34 @@ module rvr_fv_pool #(
     if (rst_n) begin
       assume (!push || stored_q < DEPTH);
       assume (!pop_valid || head_valid[pop_queue]);
+      assume (!wr_valid || wr_mark || (wr_data == 0 && wr_side == 0));
+      assume (!(mark_sent_q && mark_write));
     end
   end
 
-  // output in FIFO order, each entry once
+  // output: the mark leaves once, after the entries in front of it
   always @* begin
     if (rst_n) begin
       assert (out_valid == expect_valid_q);
-      assert (!out_valid || {out_data, out_side} == expect_q);
+      assert (!out_valid || out_data == (expect_mark_q ? DATA_MARK : 0));
+      assert (!out_valid || out_side == (expect_mark_q ? SIDE_MARK : 0));
     end
   end
 
-  // head and second views match the reference
+  // head and second views
   for (genvar g = 0; g < QUEUES; g++) begin : g_queue
     wire write_hit = wr_valid && wr_queue == g;
-    wire [COUNT_BITS-1:0] count = model_count_q[g];
+    wire [COUNT_BITS-1:0] count = count_q[g];
+    wire mark_here = mark_stored_q && mark_queue_q == g;
+    wire [SIDE_BITS-1:0] head_view = head_side[g*SIDE_BITS+:SIDE_BITS];
+    wire [SIDE_BITS-1:0] second_view = second_side[g*SIDE_BITS+:SIDE_BITS];
 
     always @* begin
       if (rst_n) begin
         assert (head_valid[g] == (count != 0 || write_hit));
-        assert (count == 0 || head_side[g*SIDE_BITS+:SIDE_BITS] == model_q[g][0][SIDE_BITS-1:0]);
+        assert (count == 0 || head_view == ((mark_here && ahead_q == 0) ? SIDE_MARK : 0));
         assert (second_valid[g] == (count > 1 || (count == 1 && write_hit)));
-        assert (count < 2 || second_side[g*SIDE_BITS+:SIDE_BITS] == model_q[g][1][SIDE_BITS-1:0]);
+        assert (count < 2 || second_view == ((mark_here && ahead_q == 1) ? SIDE_MARK : 0));
       end
     end
   end
@@ -123,9 +152,10 @@ module rvr_fv_pool #(
   always @* begin
     if (rst_n) begin
       cover (stored_q == DEPTH);
-      cover (model_count_q[0] == DEPTH);
+      cover (count_q[0] == DEPTH);
       cover (bypass);
       cover (out_valid && push && pull);
+      cover (out_valid && expect_mark_q && mark_sent_q && stored_q == DEPTH - 1);
     end
   end
 

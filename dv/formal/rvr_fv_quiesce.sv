@@ -1,0 +1,323 @@
+// Quiesce proof harness: rvr_reconf with the VC allocator of one output port on its
+// hold and busy signals, and the port VC map register of rvr_ctrl_ports as a model
+module rvr_fv_quiesce #(
+    parameter integer RADIX = 4,
+    parameter integer TILE_DIM = 2,
+    parameter integer PORT = 1
+) (
+    clk,
+    rst_n,
+    cfg_bus_wr_valid,
+    cfg_bus_wr_addr,
+    cfg_bus_wr_data,
+    cfg_bus_wr_strb,
+    cfg_bus_rd_addr,
+    cfg_quiesce_q,
+    sw_map_write,
+    sw_map,
+    other_ql_busy_q,
+    out_rsv_seen_q,
+    out_fence_q,
+    out_fence_vc_q,
+    out_idle_q,
+    inp_row_valid_s6,
+    inp_row_head_s6,
+    inp_row_epoch_s6,
+    out_head_valid,
+    out_head_first,
+    out_head_last,
+    out_head_len,
+    out_second_valid,
+    out_second_len,
+    out_fence_mark,
+    out_fence_mark_vc,
+    out_link_up_q,
+    out_rsv_crd_q,
+    out_shr_crd_q,
+    out_pick_gnt
+);
+  `include "rvr_defs.vh"
+
+  localparam integer QUEUES = CLASSES * LEVELS;
+  localparam integer MAP_BITS = QUEUES * VC_BITS;
+  localparam integer REQS = TILE_DIM * QUEUES;
+  localparam integer TILE_BITS = (TILE_DIM > 1) ? $clog2(TILE_DIM) : 1;
+  localparam integer QL_BITS = 4;
+  localparam integer HELD_BITS = 10;
+  localparam [HELD_BITS-1:0] QUIESCE_MAX = 10'd256;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_bus_wr_valid;
+  input wire [15:2] cfg_bus_wr_addr;
+  input wire [31:0] cfg_bus_wr_data;
+  input wire [3:0] cfg_bus_wr_strb;
+  input wire [15:2] cfg_bus_rd_addr;
+  input wire [8:0] cfg_quiesce_q;
+  input wire sw_map_write;
+  input wire [RADIX*MAP_BITS-1:0] sw_map;
+  input wire [RADIX*QUEUES-1:0] other_ql_busy_q;
+  input wire [RADIX*12-1:0] out_rsv_seen_q;
+  input wire [RADIX*3-1:0] out_fence_q;
+  input wire [RADIX*12-1:0] out_fence_vc_q;
+  input wire [RADIX-1:0] out_idle_q;
+  input wire [RADIX-1:0] inp_row_valid_s6;
+  input wire [RADIX-1:0] inp_row_head_s6;
+  input wire [RADIX-1:0] inp_row_epoch_s6;
+  input wire [REQS-1:0] out_head_valid;
+  input wire [REQS-1:0] out_head_first;
+  input wire [REQS-1:0] out_head_last;
+  input wire [REQS*LEN_BITS-1:0] out_head_len;
+  input wire [REQS-1:0] out_second_valid;
+  input wire [REQS*LEN_BITS-1:0] out_second_len;
+  input wire [LEVELS-1:0] out_fence_mark;
+  input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
+  input wire out_link_up_q;
+  input wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
+  input wire [CRD_COUNT_BITS-1:0] out_shr_crd_q;
+  input wire [VCS-1:0] out_pick_gnt;
+
+  wire [RADIX-1:0] rcf_hold_q;
+  wire [3:0] rcf_entry_q;
+  wire rcf_busy_q;
+  wire rcf_map_wr_valid_q;
+  wire [$clog2(RADIX)-1:0] rcf_map_wr_port_q;
+  wire [VC_BITS-1:0] rcf_map_wr_vc_q;
+  wire [QUEUES-1:0] out_ql_busy_q;
+  reg [RADIX*MAP_BITS-1:0] cfg_vc_map_q;
+
+  // busy of the connected port from its allocator, the others free
+  wire [RADIX*QUEUES-1:0] ql_busy;
+
+  genvar gp;
+  for (gp = 0; gp < RADIX; gp = gp + 1) begin : g_busy
+    if (gp == PORT) begin : g_connected
+      assign ql_busy[gp*QUEUES+:QUEUES] = out_ql_busy_q;
+    end else begin : g_free
+      assign ql_busy[gp*QUEUES+:QUEUES] = other_ql_busy_q[gp*QUEUES+:QUEUES];
+    end
+  end
+
+  rvr_reconf #(
+      .RADIX(RADIX)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bus_wr_valid(cfg_bus_wr_valid),
+      .cfg_bus_wr_addr(cfg_bus_wr_addr),
+      .cfg_bus_wr_data(cfg_bus_wr_data),
+      .cfg_bus_wr_strb(cfg_bus_wr_strb),
+      .cfg_bus_rd_addr(cfg_bus_rd_addr),
+      .rcf_wr_hit(),
+      .rcf_wr_resp(),
+      .rcf_rd_hit(),
+      .rcf_rd_data(),
+      .cfg_quiesce_q(cfg_quiesce_q),
+      .cfg_vc_map_q(cfg_vc_map_q),
+      .out_ql_busy_q(ql_busy),
+      .out_rsv_seen_q(out_rsv_seen_q),
+      .out_fence_q(out_fence_q),
+      .out_fence_vc_q(out_fence_vc_q),
+      .out_idle_q(out_idle_q),
+      .inp_row_valid_s6(inp_row_valid_s6),
+      .inp_row_head_s6(inp_row_head_s6),
+      .inp_row_epoch_s6(inp_row_epoch_s6),
+      .rcf_busy_q(rcf_busy_q),
+      .rcf_hold_q(rcf_hold_q),
+      .rcf_entry_q(rcf_entry_q),
+      .rcf_fence_set_q(),
+      .rcf_fence_vc_q(),
+      .rcf_map_wr_valid_q(rcf_map_wr_valid_q),
+      .rcf_map_wr_port_q(rcf_map_wr_port_q),
+      .rcf_map_wr_vc_q(rcf_map_wr_vc_q),
+      .rcf_irq_abort_q(),
+      .rcf_irq_done_q()
+  );
+
+  // Port VC map as rvr_ctrl_ports keeps it: the controller's entry write lands on the
+  // edge after rcf_map_wr_valid_q, and software writes are refused while a walk runs.
+  always @(posedge clk or negedge rst_n) begin : b_map
+    integer p;
+    integer e;
+
+    if (!rst_n) begin
+      cfg_vc_map_q <= sw_map;
+    end else if (rcf_map_wr_valid_q) begin
+      for (p = 0; p < RADIX; p = p + 1) begin
+        for (e = 0; e < QUEUES; e = e + 1) begin
+          if (rcf_map_wr_port_q == p && rcf_entry_q == e)
+            cfg_vc_map_q[p*MAP_BITS+e*VC_BITS+:VC_BITS] <= rcf_map_wr_vc_q;
+        end
+      end
+    end else if (sw_map_write && !rcf_busy_q) begin
+      cfg_vc_map_q <= sw_map;
+    end
+  end
+
+  // hold decode of rvr_outport
+  reg [QUEUES-1:0] rcf_hold_ql;
+
+  always @(*) begin : b_hold
+    integer h;
+
+    for (h = 0; h < QUEUES; h = h + 1)
+      rcf_hold_ql[h] = rcf_hold_q[PORT] && (rcf_entry_q == h[QL_BITS-1:0]);
+  end
+
+  rvr_outport_vcalloc #(
+      .TILE_DIM(TILE_DIM)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_head_valid(out_head_valid),
+      .out_head_first(out_head_first),
+      .out_head_last(out_head_last),
+      .out_head_len(out_head_len),
+      .out_second_valid(out_second_valid),
+      .out_second_len(out_second_len),
+      .cfg_vc_map(cfg_vc_map_q[PORT*MAP_BITS+:MAP_BITS]),
+      .rcf_hold(rcf_hold_ql),
+      .out_fence_mark(out_fence_mark),
+      .out_fence_mark_vc(out_fence_mark_vc),
+      .out_link_up_q(out_link_up_q),
+      .out_rsv_crd_q(out_rsv_crd_q),
+      .out_shr_crd_q(out_shr_crd_q),
+      .out_pick_gnt(out_pick_gnt),
+      .out_take_valid(),
+      .out_take_vc(),
+      .out_take_pool(),
+      .out_take_len(),
+      .out_vc_row_q(),
+      .out_vc_ql_q(),
+      .out_vc_pool_q(),
+      .out_vc_drop_q(),
+      .out_vc_fence_q(),
+      .out_vc_fence_vc_q(),
+      .out_ql_busy_q(out_ql_busy_q),
+      .out_vc_ready()
+  );
+
+  // start in reset
+  reg started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // The column arbiter picks at most one VC that is ready, and maps name real VCs.
+  always @(*) begin : b_contract
+    integer i;
+
+    if (!started_q) assume (!rst_n);
+    assume ((out_pick_gnt & (out_pick_gnt - 1'b1)) == {VCS{1'b0}});
+    assume ((out_pick_gnt & ~u_alloc.out_vc_ready) == {VCS{1'b0}});
+    for (i = 0; i < RADIX * QUEUES; i = i + 1) begin
+      assume (sw_map[i*VC_BITS+:VC_BITS] < VCS);
+    end
+  end
+
+  // ghosts: held cycles of the port, last cycle's grant and hold, the entry in force
+  reg [HELD_BITS-1:0] held_q;
+  reg granted_q;
+  reg [QL_BITS-1:0] granted_ql_q;
+  reg [QUEUES-1:0] held_ql_q;
+  reg swap_end_q;
+  reg [VC_BITS-1:0] swap_vc_q;
+  reg [3:0] swap_entry_q;
+
+  wire [QUEUES-1:0] active_ql;
+
+  genvar gq;
+  for (gq = 0; gq < QUEUES; gq = gq + 1) begin : g_active
+    wire [TILE_DIM-1:0] rows;
+
+    genvar gr;
+    for (gr = 0; gr < TILE_DIM; gr = gr + 1) begin : g_row
+      assign rows[gr] = u_alloc.queue_active_q[gr*QUEUES+gq];
+    end
+    assign active_ql[gq] = |rows;
+  end
+
+  wire hold_port = rcf_hold_q[PORT];
+  wire swap_here = rcf_map_wr_valid_q && (rcf_map_wr_port_q == PORT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {HELD_BITS{1'b0}};
+      granted_q <= 1'b0;
+      granted_ql_q <= {QL_BITS{1'b0}};
+      held_ql_q <= {QUEUES{1'b0}};
+      swap_end_q <= 1'b0;
+      swap_vc_q <= {VC_BITS{1'b0}};
+      swap_entry_q <= 4'd0;
+    end else begin
+      held_q <= hold_port ? held_q + 1'b1 : {HELD_BITS{1'b0}};
+      granted_q <= u_alloc.commit;
+      granted_ql_q <= u_alloc.win_ql;
+      held_ql_q <= rcf_hold_ql;
+      swap_end_q <= swap_here;
+      if (swap_here) begin
+        swap_vc_q <= rcf_map_wr_vc_q;
+        swap_entry_q <= rcf_entry_q;
+      end
+    end
+  end
+
+  wire [VC_BITS-1:0] entry_vc = cfg_vc_map_q[PORT*MAP_BITS+swap_entry_q*VC_BITS+:VC_BITS];
+
+  always @(*) begin
+    if (rst_n) begin
+      // the quiesce bound, with one output held at a time
+      assert (held_q <= QUIESCE_MAX);
+      assert ((rcf_hold_q & (rcf_hold_q - 1'b1)) == {RADIX{1'b0}});
+
+      // no header of a held queue is granted
+      assert (!(granted_q && held_ql_q[granted_ql_q]));
+
+      // at the map write no packet of the entry is in progress on the old VC
+      assert (!swap_here || !active_ql[rcf_entry_q]);
+
+      // the hold lasts until the new entry is in force
+      assert (!swap_here || hold_port);
+      assert (!swap_end_q || entry_vc == swap_vc_q);
+    end
+  end
+
+  // helper invariants for the induction
+  localparam [1:0] ST_HOLD = 2'd1;
+  localparam [1:0] ST_QUIESCE = 2'd2;
+  wire [1:0] state = dut.rcf_state_q;
+  wire [8:0] wait_count = dut.rcf_wait_q;
+  wire swapped = dut.rcf_swapped_q;
+  wire mine = (dut.rcf_port_q == PORT);
+
+  always @(*) begin
+    if (rst_n) begin
+      assert ((|rcf_hold_q) == ((state == ST_HOLD) || (state == ST_QUIESCE)));
+      assert (!(|rcf_hold_q) || rcf_hold_q[dut.rcf_port_q]);
+      if (state == ST_HOLD) assert (held_q == {HELD_BITS{1'b0}});
+      if (swapped) assert (state == ST_QUIESCE);
+      assert (rcf_map_wr_valid_q == swapped);
+      if (swapped) assert (rcf_map_wr_port_q == dut.rcf_port_q);
+      if (swapped) assert (rcf_map_wr_vc_q == dut.rcf_vc_q);
+      assert (rcf_entry_q < QUEUES);
+      if (state == ST_QUIESCE) begin
+        assert (wait_count >= 9'd2 && wait_count <= 9'd256);
+        if (mine) assert (held_q == {1'b0, wait_count} - 1'b1 + {9'd0, swapped});
+        if (swapped) assert (wait_count < 9'd256);
+        if (mine && !swapped) assert (!active_ql[rcf_entry_q] || out_ql_busy_q[rcf_entry_q]);
+        if (mine && swapped) assert (!active_ql[rcf_entry_q]);
+      end
+    end
+  end
+
+  // a swap and an abort at the connected port are reachable
+  always @(*) begin
+    if (rst_n) begin
+      cover (swap_end_q && active_ql != {QUEUES{1'b0}});
+      cover (held_q == 10'd12 && swapped && mine);
+      cover (dut.rcf_irq_abort_q && mine);
+    end
+  end
+
+endmodule
