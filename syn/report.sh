@@ -2,11 +2,63 @@
 # Cells, macros, slack and worst path of OpenROAD flow runs, one row per design
 #
 # usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN...
+#        syn/report.sh --pnr WORK_HOME VARIANT UNIT...
 #
 # A missing log, section or value fails the script, so a run that stopped early never
 # shows as a result. With --rst the rows are printed as the body of the results table
 # of doc/timing.rst.
 set -euo pipefail
+
+# Layouts of make pnr: one line per unit from the final report, the route metrics and
+# the slack lines that syn/layout.tcl adds to the final log
+pnr_report() {
+  local work=$1 variant=$2 status=0
+  shift 2
+  printf '%-16s %7s %6s %9s %6s %8s %8s %8s %8s %5s %8s %s\n' unit cells macros "area um2" util \
+    "setup WC" "hold WC" "setup BC" "hold BC" drc unrouted target
+  for unit in "$@"; do
+    local logs=$work/logs/asap7/$unit/$variant
+    local line
+    if ! line=$(python3 - "$logs" "$work/reports/asap7/$unit/$variant/synth_stat.txt" <<'PY'
+import json, re, sys
+logs, stat = sys.argv[1:3]
+def metrics(name):
+    return json.load(open(f"{logs}/{name}"))
+final, route = metrics("6_report.json"), metrics("5_2_route.json")
+text = open(f"{logs}/6_report.log").read()
+slack = dict(re.findall(r"^rvr corner (\w+ \w+) slack (\S+)$", text, re.M))
+unrouted = re.findall(r"^rvr unrouted nets (\d+)$", text, re.M)
+cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", open(stat).read(), re.M)
+row = [cells.group(1) if cells else None,
+       final.get("finish__design__instance__count__macros"),
+       final.get("finish__design__instance__area"),
+       final.get("finish__design__instance__utilization")]
+row += [slack.get(k) for k in ("WC max", "WC min", "BC max", "BC min")]
+row += [route.get("detailedroute__route__drc_errors"), unrouted[0] if unrouted else None]
+if any(v is None for v in row):
+    sys.exit("missing " + " ".join(str(i) for i, v in enumerate(row) if v is None))
+c, m, a, u = row[:4]
+s = [f"{float(v):+.0f}" for v in row[4:8]]
+print(f"{c} {m} {float(a):.0f} {100 * float(u):.0f}% {' '.join(s)} {row[8]} {row[9]}")
+PY
+    ); then
+      echo "report: $unit: layout reports incomplete under $logs" >&2
+      status=1
+      continue
+    fi
+    read -r cells macros area util swc hwc sbc hbc drc unrouted <<<"$line"
+    printf '%-16s %7s %6s %9s %6s %8s %8s %8s %8s %5s %8s %s\n' "$unit" "$cells" "$macros" "$area" \
+      "$util" "$swc" "$hwc" "$sbc" "$hbc" "$drc" "$unrouted" "make pnr-$unit"
+  done
+  return $status
+}
+
+if [[ ${1:-} == --pnr ]]; then
+  shift
+  [[ $# -ge 3 ]] || { echo "usage: syn/report.sh --pnr WORK_HOME VARIANT UNIT..." >&2; exit 2; }
+  pnr_report "$@"
+  exit
+fi
 
 rst=0
 if [[ ${1:-} == --rst ]]; then

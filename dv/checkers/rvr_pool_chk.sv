@@ -13,6 +13,8 @@ module rvr_pool_chk #(
     input wire [       SIDE_BITS-1:0] wr_side,
     input wire [          QUEUES-1:0] head_valid,
     input wire [QUEUES*SIDE_BITS-1:0] head_side,
+    input wire [          QUEUES-1:0] second_valid,
+    input wire [QUEUES*SIDE_BITS-1:0] second_side,
     input wire                        pop_valid,
     input wire [  $clog2(QUEUES)-1:0] pop_queue,
     input wire                        out_valid,
@@ -79,6 +81,18 @@ module rvr_pool_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (model[g].size() != 0) |->
           (head_valid[g] && head_side[g*SIDE_BITS+:SIDE_BITS] == model[g][0][SIDE_BITS-1:0]));
+
+      // head and second views exactly as the stored entries, as proved in dv/formal
+      a_head_valid_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[g] == (model[g].size() != 0 || (wr_valid && wr_queue == g)));
+      a_second_valid_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          second_valid[g] == (model[g].size() > 1 || (model[g].size() == 1 && wr_valid && wr_queue == g)));
+      a_second_side :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (model[g].size() > 1) |->
+          (second_side[g*SIDE_BITS+:SIDE_BITS] == model[g][1][SIDE_BITS-1:0]));
     end
   endgenerate
 
@@ -101,6 +115,8 @@ bind rvr_pool rvr_pool_chk #(
     .wr_side(wr_side),
     .head_valid(head_valid),
     .head_side(head_side),
+    .second_valid(second_valid),
+    .second_side(second_side),
     .pop_valid(pop_valid),
     .pop_queue(pop_queue),
     .out_valid(out_valid),

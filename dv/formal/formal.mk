@@ -7,7 +7,8 @@ SBY ?= sby
 
 # sby file and task of every run: proofs, bounded checks and reachability covers
 FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_link-prove \
-  outport_link-cover inport_credit-prove inport_credit-cover reconf-prove reconf-cover
+  outport_link-cover inport_credit-prove inport_credit-cover reconf-prove reconf-cover \
+  quiesce-prove quiesce-cover pool-prove pool-cover
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
@@ -38,8 +39,8 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 # The proved properties run again as concurrent SVA in Verilator. Their bound checkers
 # are compiled into the unit testbenches of the output and input ports, so every run of
 # test-outport and test-inport checks them, and one build serves both targets.
-.PHONY: formal-sva-outport formal-sva-inport formal-sva-reconf
-formal-sva: formal-sva-outport formal-sva-inport formal-sva-reconf
+.PHONY: formal-sva-outport formal-sva-inport formal-sva-reconf formal-sva-pool
+formal-sva: formal-sva-outport formal-sva-inport formal-sva-reconf formal-sva-pool
 
 # The quiesce bound runs as a_quiesce_bound in the reconfiguration unit test, which
 # binds rvr_reconf_chk.
@@ -51,3 +52,8 @@ formal-sva-outport: test-outport
 
 formal-sva-inport: test-inport
 	@echo "formal-sva inport: bound checkers passed in every test-inport run"
+
+# The pool properties run in rvr_pool_chk, bound to every pool of the output port and
+# tile testbenches.
+formal-sva-pool: test-outport test-switch
+	@echo "formal-sva pool: rvr_pool_chk held in every test-outport and test-switch run"

@@ -1,24 +1,23 @@
-# Flit pool at 4 slots and 2 queues with one marked entry (1-bit data and sideband)
+# Flit pool at 4 slots and 2 queues with one marked entry (1-bit data and sideband),
+# unbounded
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 24
+prove: depth 2
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang --top rvr_fv_pool -G DATA_BITS=1 -G SIDE_BITS=1 rvr_rf_1r1w.v rvr_pool.v rvr_fv_pool.sv
 prep -top rvr_fv_pool
+memory_map
+opt_clean
 
 [files]
 rtl/common/rvr_rf_1r1w.v

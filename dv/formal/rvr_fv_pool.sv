@@ -148,6 +148,71 @@ module rvr_fv_pool #(
     end
   end
 
+  // helper invariants for the induction: the lists, the free FIFO and the stored
+  // values, read from the pool's own state
+  localparam integer ADDR_BITS = $clog2(DEPTH);
+
+  reg [ADDR_BITS-1:0] list_slot[QUEUES][DEPTH];
+  reg [COUNT_BITS:0] owners[DEPTH];
+  reg [ADDR_BITS-1:0] free_slot;
+  reg [COUNT_BITS+1:0] count_total;
+
+  always @* begin
+    count_total = 0;
+    for (int q = 0; q < QUEUES; q++) count_total = count_total + count_q[q];
+    for (int q = 0; q < QUEUES; q++) begin
+      list_slot[q][0] = dut.head_addr_q[q];
+      list_slot[q][1] = dut.second_addr_q[q];
+      for (int k = 2; k < DEPTH; k++) list_slot[q][k] = dut.next_mem[list_slot[q][k-1]];
+    end
+    for (int s = 0; s < DEPTH; s++) begin
+      owners[s] = 0;
+      for (int i = 0; i < DEPTH; i++) begin
+        free_slot = dut.free_rd_q + i[ADDR_BITS-1:0];
+        if (i < DEPTH - stored_q && dut.free_mem[free_slot] == s) owners[s] = owners[s] + 1'b1;
+      end
+      for (int q = 0; q < QUEUES; q++) begin
+        for (int k = 0; k < DEPTH; k++) begin
+          if (k < count_q[q] && list_slot[q][k] == s) owners[s] = owners[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic marked(input integer q, input integer k);
+    marked = mark_stored_q && mark_queue_q == q && ahead_q == k;
+  endfunction
+
+  always @* begin
+    if (rst_n) begin
+      assert (dut.used_q == stored_q);
+      assert (stored_q <= DEPTH);
+      assert (count_total == stored_q);
+      assert (dut.free_wr_q - dut.free_rd_q == ADDR_BITS'(DEPTH - stored_q));
+      for (int s = 0; s < DEPTH; s++) assert (owners[s] == 1);
+      for (int q = 0; q < QUEUES; q++) begin
+        assert (dut.queue_count_q[q] == count_q[q]);
+        if (count_q[q] != 0) begin
+          assert (dut.tail_addr_q[q] == list_slot[q][count_q[q]-1]);
+          assert (dut.head_side_q[q] == (marked(q, 0) ? SIDE_MARK : 0));
+        end
+        if (count_q[q] > 1) assert (dut.second_side_q[q] == (marked(q, 1) ? SIDE_MARK : 0));
+        for (int k = 0; k < DEPTH; k++) begin
+          if (k < count_q[q]) begin
+            assert (dut.side_mem[list_slot[q][k]] == (marked(q, k) ? SIDE_MARK : 0));
+            assert (dut.u_data.g_flop.mem[list_slot[q][k]] == (marked(q, k) ? DATA_MARK : 0));
+          end
+          if (k + 1 < count_q[q]) begin
+            assert (dut.next_side_mem[list_slot[q][k]] == (marked(q, k + 1) ? SIDE_MARK : 0));
+          end
+        end
+      end
+      if (mark_stored_q) assert (mark_sent_q && ahead_q < count_q[mark_queue_q]);
+      if (expect_mark_q) assert (!mark_stored_q && mark_sent_q);
+      assert (!dut.bypass_q || expect_valid_q);
+    end
+  end
+
   // reachability
   always @* begin
     if (rst_n) begin
