@@ -25,7 +25,8 @@ reachable state, so none of the proofs is bounded. Where the induction needs
 helper invariants, they are proved alongside it in the same run. The run
 times are wall-clock times of ``make formal`` on the shared build machine,
 measured with other builds running. The whole of ``make -j3 formal`` took
-about 7 minutes, most of it in the two Verilator builds.
+about 7 minutes, most of it in the two Verilator builds, before the quiesce
+and pool proofs were added. Those two were timed alone.
 
 .. list-table::
    :header-rows: 1
@@ -78,6 +79,20 @@ about 7 minutes, most of it in the two Verilator builds.
        controller's wait counter
      - unbounded, k-induction depth 3
      - smtbmc yices, under 5 s (``make formal-reconf-prove``)
+   * - ``formal-quiesce-prove``
+     - ``rvr_reconf``, RADIX 4, with the VC allocator (``rvr_outport_vcalloc``, TILE_DIM 2) of output 1 on its hold and busy signals
+     - no output is held for more than 256 consecutive cycles and at most one is held at a time, no header of a held queue is
+       granted, at the map write no packet of the held (class, level) is in progress at the output, and the hold lasts until
+       the new map entry is in force
+     - unbounded, k-induction depth 3
+     - smtbmc yices, 13 to 35 s
+   * - ``formal-pool-prove``
+     - ``rvr_pool``, DEPTH 4, QUEUES 2, 1-bit data and sideband
+     - the flit written with the mark leaves exactly once, one cycle after its pop, and only after every flit written before
+       it to its queue, head and second valid bits equal the stored count of each queue (with the write bypass of an empty
+       queue), and the head and second sideband name the stored entries
+     - unbounded, k-induction depth 2
+     - smtbmc yices, 19 to 26 s
    * - ``formal-switch``
      - ``rvr_tile_alloc``, radix 4 (two pools, two column channels), the two-cycle pick and recheck
      - a pool feeds one column channel per cycle and every pop is a launch, a header takes only a
@@ -88,12 +103,14 @@ about 7 minutes, most of it in the two Verilator builds.
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
-``formal-inport_credit-cover``, ``formal-reconf-cover``) that must reach a
+``formal-inport_credit-cover``, ``formal-reconf-cover``,
+``formal-quiesce-cover``, ``formal-pool-cover``) that must reach a
 few states deep enough to show that the assumptions leave the interesting behaviour possible, for
 example a grant to a VC in the cycle its tail is picked, a grant from the
 shared pool, two packets in a row on one link VC, a rising link_up while
-flits are still allocated, and a hold of 20 cycles, an abort and a finished
-remap walk.
+flits are still allocated, a hold of 20 cycles, an abort and a finished
+remap walk, a swap while another queue of the output holds a VC, and a full
+pool whose marked flit leaves last.
 
 We checked that the runs can fail by repeating them on copies of the RTL with
 one-line faults. Each fault below made its proof fail or stay undecided, so
@@ -123,6 +140,18 @@ counterexample lies 257 cycles deep and was not searched for.
    * - ``rvr_arb``: the oldest age class needs a wait above AGE_T3
      - ``arb-n4``
      - cycle 17, a helper invariant of the age classes
+   * - ``rvr_outport_vcalloc``: a held queue still asks for a VC
+     - ``quiesce-prove``
+     - cycle 5, a header of the held queue granted
+   * - ``rvr_reconf``: swap without waiting for the queue to go idle
+     - ``quiesce-prove``
+     - cycle 6, a packet of the entry in progress at the map write
+   * - ``rvr_pool``: after a pop from a queue of three or more, the second slot is taken from the tail
+     - ``pool-prove``
+     - cycle 7, wrong second sideband (bounded run without the helper invariants, which fail first)
+   * - ``rvr_pool``: a released slot is not returned to the free list
+     - ``pool-prove``
+     - cycle 7, the marked flit read back as unmarked (bounded run without the helper invariants)
    * - ``rvr_reconf``: abort only when the wait is above the bound, not at it
      - ``reconf-prove``
      - no base-case trace within its depth of 3; the induction step fails on
@@ -185,6 +214,39 @@ Input credits
    credits is outside this proof. The ingress drops a header that does not
    fit, but it sees the free space, not the sender's credits.
 
+Quiesce with the output connected
+   The controller and the VC allocator of output 1 run together, with the
+   allocator's ``out_ql_busy_q`` on the controller's busy input for that port
+   and the controller's hold decoded per queue as ``rvr_outport`` does. The
+   busy inputs of the other three outputs stay free, which the controller
+   treats exactly as it treats output 1. The port VC map register of
+   ``rvr_ctrl_ports`` is modelled in the wrapper: the controller's entry write
+   lands on the edge after ``rcf_map_wr_valid_q``, and a software write of any
+   map is taken only while no walk runs, as the register refuses it
+   otherwise. The column arbiter is replaced by its contract (at most one
+   pick per cycle, of a VC whose owner has a flit at its head), and the column
+   pools by free head inputs. The ghosts are the held-cycle count, the grant
+   and the held queues of the previous cycle, and the entry and VC of the
+   last swap. The swap property reads the allocator's ``queue_active_q``,
+   which is set by a grant and cleared by the tail pick.
+
+Pool
+   One write, chosen by the solver, carries the mark (all ones in data and
+   sideband) and every other write carries zeros. The pool never looks at the
+   data, so one arbitrary marked flit that leaves once, in its place, stands
+   for every flit. The wrapper counts the flits of each queue and, for the
+   marked flit, its queue and the number of flits ahead of it. The input
+   contract is the pool's own: a write only with space left (the sender's
+   credits), a pop only from a queue with a head. The helper invariants walk
+   each list from its head and second registers through the next pointers,
+   require every slot to be in exactly one list or in the free FIFO, and tie
+   the stored sideband and data of every list position, the tail pointer and
+   the free FIFO fill to the ghost counts. The small memories are mapped to
+   flops for the proof (``memory_map``), because the list walk reads the
+   next-pointer memory with addresses taken from itself. Without the helpers
+   neither a bounded search (10 cycles in three minutes) nor ``abc pdr``
+   (undecided after 15 minutes) came near a result.
+
 Bound checkers in simulation
 ----------------------------
 
@@ -197,18 +259,23 @@ keep them. The arbiter checker binds to every ``rvr_arb`` in those
 testbenches, the VC allocator (N = 24 at radix 4) and the column arbiter
 (N = 12) among them. The output port checker states the link property for the
 whole unit with its real pools, which the formal proof replaces by their
-contract.
+contract. The pool checker ``rvr_pool_chk`` states the pool properties over a
+queue model with the full data, and binds to every pool of the output port
+and tile testbenches (``make formal-sva-pool`` runs ``test-outport`` and
+``test-switch``). The quiesce properties that involve the allocator have no
+bound checker yet, and only the bound itself (``a_quiesce_bound`` in
+``rvr_reconf_chk``) runs in simulation.
 
 Not covered
 -----------
 
-* The quiesce bound is proved on the reconfiguration controller alone, with the
-  output's busy vector as a free input. That no input waits more than 256
-  cycles for a hold rests on that bound and on the microarchitecture, not on
-  a proof of the whole router.
+* The quiesce proof connects the allocator of one output, with the column
+  arbiter and the pools replaced by their contracts and the map register
+  modelled. That no input waits more than 256 cycles for a hold rests on that
+  bound and on the microarchitecture, not on a proof of the whole router.
 * The whole-packet property of the output port assumes that the column pools
-  keep their contract. The pools themselves (``rvr_pool``, nothing lost or
-  duplicated, FIFO order per queue) are not proved.
+  keep their contract. The pool is proved on its own at 4 slots and 2 queues,
+  not at the sizes of the router (64 slots and 12 queues in a column pool).
 * The input port is proved only in its credit-return part. Allocation and
   freeing are free inputs under the contract above, and the ingress, the
   lists and the read side are not in the proof.
