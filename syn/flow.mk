@@ -38,6 +38,13 @@ PNR_PARAMS_rvr_ctrl = RADIX 16 BUF_FLITS 128
 $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
   $(eval PNR_PARAMS_$(u) = RADIX 16))
 
+# Parts of the units too large to lay out whole, at their radix-16 sizes: the column
+# pool (flit width, POOL_FLITS, 12 queues, 16 sideband bits) and the VC allocator of
+# the output port.
+PNR_PARTS ?= rvr_pool rvr_outport_vcalloc
+PNR_PARAMS_rvr_pool = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16
+PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
+
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) \
@@ -64,6 +71,9 @@ $(SYNTH_ALL:%=synth-%): synth-%: flow-home
 
 pnr: $(PNR_UNITS:%=pnr-%)
 	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_UNITS)
+
+pnr-parts: $(PNR_PARTS:%=pnr-%)
+	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_PARTS)
 
 # pnr-synth-<unit> stops after synthesis, for the cell count.
 pnr-synth-% pnr-%: flow-home

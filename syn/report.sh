@@ -28,8 +28,9 @@ final, route = metrics("6_report.json"), metrics("5_2_route.json")
 text = open(f"{logs}/6_report.log").read()
 slack = dict(re.findall(r"^rvr corner (\w+ \w+) slack (\S+)$", text, re.M))
 unrouted = re.findall(r"^rvr unrouted nets (\d+)$", text, re.M)
-cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", open(stat).read(), re.M)
-row = [cells.group(1) if cells else None,
+# the last count is the whole design's, also when the hierarchy is kept
+cells = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", open(stat).read(), re.M)
+row = [cells[-1] if cells else None,
        final.get("finish__design__instance__count__macros"),
        final.get("finish__design__instance__area"),
        final.get("finish__design__instance__utilization")]
