@@ -211,3 +211,156 @@ did not get past it. It now decodes each notice to one bit per input and VC
 and adds the bits of each counter in a block of its own, with the same two
 cycles of latency. The radix-16 and radix-64 departure tests pass on it
 (``make test-switch``).
+
+Layout at radix 16
+------------------
+
+``make pnr`` lays out the units of the radix-16 router (128-flit buffers) one
+at a time with the stock OpenROAD flow, from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as synthesis. Each run starts from the RTL and goes
+through synthesis, floorplan, placement, clock tree, routing and the final
+report. ``make pnr-<unit>`` runs one unit, ``make pnr-synth-<unit>`` stops
+after synthesis, and ``make pnr-parts`` lays out the parts listed below.
+``syn/report.sh --pnr`` prints one line per run from the final report, the
+routing metrics and the lines that ``syn/layout.tcl`` adds to the final log:
+the worst setup and hold slack at each corner with the extracted
+parasitics, and the count of signal nets with two or more pins and no wire.
+It fails when any of them is missing. After layout the resets are buffered,
+so recovery and removal are timed along with the data pins, and both checks
+are read at both corners.
+
+The layout adds these settings to the synthesis ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - setting
+     - reason
+   * - ``SETUP_SLACK_MARGIN = 20``, ``HOLD_SLACK_MARGIN = 20``
+     - repair works from the global-route estimate, and the slack after
+       detailed routing and extraction can come out a few picoseconds lower
+   * - ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60``
+     - room for the 512-bit buses and the hold buffers
+   * - ``MACRO_PLACE_HALO = 2 2``
+     - the halo of the platform's own macro power grid
+
+Units at radix 16
+~~~~~~~~~~~~~~~~~
+
+A unit is laid out whole when it has at most 40,000 cells after synthesis,
+and otherwise in parts, with the same config and SDC. A part's ports carry
+the quarter-period delays of the SDC, which is stricter than the registered
+connections most of them have inside the unit. The cell counts below are from
+``make pnr-synth-<unit>``, with the hierarchy kept where ``make synth`` keeps
+it.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 9 57
+
+   * - unit
+     - cells
+     - macros
+     - layout
+   * - ``rvr_route_bcast``
+     - 3,645
+     - 0
+     - whole
+   * - ``rvr_reconf``
+     - 12,317
+     - 0
+     - whole
+   * - ``rvr_depart``
+     - 52,478
+     - 0
+     - too large whole, no parts defined (it has no sub-blocks)
+   * - ``rvr_ctrl`` (kept)
+     - 73,125
+     - 4
+     - in parts, none defined yet
+   * - ``rvr_outport`` (kept)
+     - 132,791
+     - 32
+     - in parts: four column pools of 26,388 to 26,896 cells and 8 macros each, the VC allocator (9,172), occupancy (4,688), transmit (4,335), credits (3,138) and about 4,400 cells of its own
+   * - ``rvr_inport`` (kept)
+     - 203,406
+     - 59
+     - in parts, none run: the list manager (``rvr_inport_lists``) alone has 111,033 cells, more than the machine can lay out, and the flit buffer (``rvr_inport_buf``) has 18,331 cells and 48 macros
+   * - ``rvr_tile`` (kept)
+     - @TILE@
+     - @TILEM@
+     - @TILEL@
+
+The parts of ``make pnr-parts`` are the output port's column pool
+(``rvr_pool`` with 64 slots, 12 queues, 512-bit flits and 16 sideband bits,
+the same block as the tile's row pools apart from the sideband) and its VC
+allocator (``rvr_outport_vcalloc`` at TILE_DIM 4). The whole radix-16 router
+is far over 40,000 cells. Its own logic is the reset synchronizer and the
+wiring between the units, and a layout of it with the units as black boxes
+needs an abstract of every unit, so it has not been attempted.
+
+
+Layout results
+~~~~~~~~~~~~~~
+
+No unit reached the end of the flow in this release, so ``make pnr`` has
+no passing line yet and the requirement of a clean layout is not met. Each
+run below is listed with the best figures it reached. Slack is in
+picoseconds, and setup is at the slow corner and hold the worse of the two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 50 16
+
+   * - unit
+     - stage reached
+     - figures and state
+     - make target
+   * - ``rvr_reconf``
+     - detailed routing
+     - After global routing, 14,068 cells in 1,359 um\ :sup:`2` (40% of a 57.7 um square die), setup -545 ps on 39
+       endpoints (361 MHz), hold +22 ps, and no global-route overflow. The detailed router had 4,287 violations after
+       its first pass when the kernel stopped it for lack of memory on the shared machine, at 4.8 GB after 50 minutes.
+       The setup miss is in the RTL and is described below.
+     - ``make pnr-rvr_reconf``
+   * - ``rvr_route_bcast``, ``rvr_outport_vcalloc``, ``rvr_pool``
+     - not started
+     - Queued after ``rvr_reconf``, and held back by a radix-64 testbench build that had priority on the machine.
+     - ``make pnr-<unit>``
+
+The reconfiguration controller's failing path starts at the busy input
+``out_ql_busy_q`` (with the quarter-period input delay) and runs through
+about 60 AOI and OAI stages into the wait counter ``rcf_wait_q``. The busy bit
+of the held queue is chosen in ``b_queue_busy`` by a loop over every port and
+map entry in which the last match wins, and synthesis keeps that as a chain of
+RADIX x 12 two-way selects (192 at radix 16, 768 at radix 64) rather than a
+tree. An indexed select of the busy vector by port and entry, registered if
+it is still long, would remove the chain. It is an RTL change and has not
+been made here.
+
+Gate level
+----------
+
+``make gates`` checks the synthesized netlist of the radix-4 router (128-flit
+buffers) in two ways. ``make gates-synth`` synthesizes it with the same config
+and SDC as the layouts, with the hierarchy kept, because a flat run held
+4.4 GB and had not finished mapping after 30 minutes. The standard cells are
+simulated from the functions in their Liberty views, which Yosys writes out
+as Verilog modules (``read_liberty``), and the register-file and SRAM macros
+from the project's own models in ``rtl/common/asap7``.
+``dv/gates/rvr_router.v`` wraps the netlist in the ports and parameters of
+``rvr_router``, so the top-level testbench, its link models and the bound
+``rvr_router_chk`` run on it unchanged.
+
+The SystemVerilog testbench needs Verilator, so the top-level test runs on
+the netlist in Verilator, where every flop starts at a random value. The
+start from X runs in Icarus on a small testbench of its own
+(``dv/gates/rvr_gates_reset_tb.v``). Every flop and macro word starts at X,
+``rst_n`` is low from time zero for 8 cycles with all links down and all
+inputs idle, and the links come up 8 cycles after the release. The check
+fails on any X or Z, in the last cycle of reset and in each of the 64 cycles
+after it, on these outputs: ``rvr_link_en``, the flit and credit valids, the
+flit head, tail and stomp bits, the AXI4-Lite ``awready``, ``wready``,
+``bvalid``, ``arready`` and ``rvalid``, and the three interrupt lines.
