@@ -289,9 +289,9 @@ it.
      - 59
      - in parts, none run: the list manager (``rvr_inport_lists``) alone has 111,033 cells, more than the machine can lay out, and the flit buffer (``rvr_inport_buf``) has 18,331 cells and 48 macros
    * - ``rvr_tile`` (kept)
-     - @TILE@
-     - @TILEM@
-     - @TILEL@
+     - 113,696
+     - 32
+     - in parts, none run: four row pools of 20,034 to 20,627 cells and 8 macros each and the row allocator (``rvr_tile_alloc``, 13,858)
 
 The parts of ``make pnr-parts`` are the output port's column pool
 (``rvr_pool`` with 64 slots, 12 queues, 512-bit flits and 16 sideband bits,
