@@ -364,3 +364,29 @@ fails on any X or Z, in the last cycle of reset and in each of the 64 cycles
 after it, on these outputs: ``rvr_link_en``, the flit and credit valids, the
 flit head, tail and stomp bits, the AXI4-Lite ``awready``, ``wready``,
 ``bvalid``, ``arready`` and ``rvalid``, and the three interrupt lines.
+
+Neither check has a result in this release. The flat synthesis of the
+radix-4 router was stopped by the kernel for lack of memory, at 4.4 GB after
+30 minutes in technology mapping, and the run with the hierarchy kept was
+paused for memory by the shared machine after an hour, during the ABC
+mapping of the first input buffer, so no netlist was written and ``make
+gates`` fails at ``make gates-synth``. The reset testbench was run once on
+the RTL in Icarus instead of the netlist (same testbench, RTL file list of
+radix 4), to check the testbench itself, and every control output was known
+in reset and in the 64 cycles after. That run says nothing about the
+netlist, where X can also enter through the cell models and through flops
+that synthesis merged or removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - check
+     - result
+     - make target
+   * - basic traffic with the scoreboard, radix-4 netlist, Verilator
+     - not run (no netlist)
+     - ``make gates-top``
+   * - reset from X, radix-4 netlist, Icarus
+     - not run (no netlist)
+     - ``make gates-reset``
