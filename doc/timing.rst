@@ -325,10 +325,31 @@ picoseconds, and setup is at the slow corner and hold the worse of the two.
        its first pass when the kernel stopped it for lack of memory on the shared machine, at 4.8 GB after 50 minutes.
        The setup miss is in the RTL and is described below.
      - ``make pnr-rvr_reconf``
-   * - ``rvr_route_bcast``, ``rvr_outport_vcalloc``, ``rvr_pool``
+   * - ``rvr_route_bcast``
+     - clock tree
+     - After placement, 6,045 cells in 651 um\ :sup:`2` (51% of a 37.8 um square die, 1,410 pins on 1,512 slots) and
+       setup +1,116 ps. Hold repair after the clock tree found 826 endpoints failing by up to 122 ps (with the 20 ps
+       margin), inserted 1,224 buffers (+13% area), reached the resizer's buffer limit at -106 ps and stopped the flow.
+     - ``make pnr-rvr_route_bcast``
+   * - ``rvr_outport_vcalloc``, ``rvr_pool``
      - not started
-     - Queued after ``rvr_reconf``, and held back by a radix-64 testbench build that had priority on the machine.
+     - Queued behind the two runs above. A radix-64 testbench build had priority on the machine for most of the
+       time left, and no run was started that could not finish in the session.
      - ``make pnr-<unit>``
+
+The broadcast unit registers its inputs straight into flops
+(``rte_hint_bc_q``, ``rte_occ_bc_q``), and every one of those paths fails hold
+once the clock tree is built. The SDC times the inputs against the ideal
+clock with a minimum delay of 44 ps, but the capturing flops now sit behind
+the tree's insertion delay, about 120 ps later, and a hold buffer of the
+fast corner adds only a few picoseconds. In the router the launching flop of
+the neighbouring unit hangs on the same tree, so these paths are not real
+failures. The constraint should reference the port delays to a virtual clock
+with the tree's insertion delay as source latency (``set_clock_latency
+-source``, which a propagated clock keeps), or add that delay to the minimum
+input and output delays. The same applies to every unit that registers a
+bus at its inputs, the tile's row buses into the register-file macros among
+them. The SDC has not been changed, because the change has not been run.
 
 The reconfiguration controller's failing path starts at the busy input
 ``out_ql_busy_q`` (with the quarter-period input delay) and runs through
