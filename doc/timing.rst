@@ -390,8 +390,9 @@ Neither check has a result in this release. The flat synthesis of the
 radix-4 router was stopped by the kernel for lack of memory, at 4.4 GB after
 30 minutes in technology mapping, and the run with the hierarchy kept was
 paused for memory by the shared machine after an hour, during the ABC
-mapping of the first input buffer, so no netlist was written and ``make
-gates`` fails at ``make gates-synth``. The reset testbench was run once on
+mapping of the first input buffer, and then stopped unfinished after 90
+minutes. No netlist was written, so ``make gates`` fails at ``make
+gates-synth``. The reset testbench was run once on
 the RTL in Icarus instead of the netlist (same testbench, RTL file list of
 radix 4), to check the testbench itself, and every control output was known
 in reset and in the 64 cycles after. That run says nothing about the
