@@ -229,7 +229,7 @@ It fails when any of them is missing. After layout the resets are buffered,
 so recovery and removal are timed along with the data pins, and both checks
 are read at both corners.
 
-The layout adds these settings to the synthesis ones.
+The settings that matter only for layout are these.
 
 .. list-table::
    :header-rows: 1
