@@ -41,11 +41,21 @@ SYN_FLOW_rvr_ctrl := $(SYN_HIER)
 SYN_FLOW_rvr_router := SYNTH_BLACKBOXES="$(SYNTH_UNITS)"
 SYN_MODELS = $(foreach u,$(SYNTH_UNITS),$(SYN_WORK)/results/asap7/$(u)/r64/$(u)_$(1).lib)
 
-PNR_UNITS ?= rvr_inport rvr_tile rvr_outport
+
+# Smallest first, as the layouts run one at a time.
+PNR_UNITS ?= rvr_reconf rvr_route_bcast rvr_depart rvr_outport rvr_ctrl rvr_inport rvr_tile
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
 PNR_PARAMS_rvr_inport = RADIX 16 BUF_FLITS 128
-PNR_PARAMS_rvr_tile = RADIX 16
-PNR_PARAMS_rvr_outport = RADIX 16
+PNR_PARAMS_rvr_ctrl = RADIX 16 BUF_FLITS 128
+$(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
+  $(eval PNR_PARAMS_$(u) = RADIX 16))
+
+# Parts of the units too large to lay out whole, at their radix-16 sizes: the column
+# pool (flit width, POOL_FLITS, 12 queues, 16 sideband bits) and the VC allocator of
+# the output port.
+PNR_PARTS ?= rvr_pool rvr_outport_vcalloc
+PNR_PARAMS_rvr_pool = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16
+PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
@@ -86,8 +96,13 @@ synth-$(SYNTH_TOP): flow-home
 	  RVR_MODELS_WC="$(call SYN_MODELS,WC)" RVR_MODELS_BC="$(call SYN_MODELS,BC)"
 
 pnr: $(PNR_UNITS:%=pnr-%)
+	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_UNITS)
 
-pnr-%: flow-home
+pnr-parts: $(PNR_PARTS:%=pnr-%)
+	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_PARTS)
+
+# pnr-synth-<unit> stops after synthesis, for the cell count.
+pnr-synth-% pnr-%: flow-home
 	@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
-	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) finish
-	syn/report.sh $(SYN_WORK) r16 $*
+	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) $(if $(findstring pnr-synth-,$@),synth,finish)
+	$(if $(findstring pnr-synth-,$@),,syn/report.sh --pnr $(SYN_WORK) r16 $*)
