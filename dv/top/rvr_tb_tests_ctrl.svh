@@ -574,7 +574,7 @@ task automatic walk_fields();
   step_rd(REG_CLASS_BIAS, '1, '1, AXI_RESP_OKAY, "CLASS_BIAS width");
   step_wr(REG_CLASS_BIAS, 0);
   step_wr(REG_IRQ_ENABLE, '1);
-  step_rd(REG_IRQ_ENABLE, 32'h3F, '1, AXI_RESP_OKAY, "IRQ_ENABLE width");
+  step_rd(REG_IRQ_ENABLE, 32'h1FF, '1, AXI_RESP_OKAY, "IRQ_ENABLE width");
   step_wr(REG_IRQ_ENABLE, 0);
   step_wr(REG_TBL_ADDR, '1);
   step_rd(REG_TBL_ADDR, 32'h0013_03FF, '1, AXI_RESP_OKAY, "TBL_ADDR width");
