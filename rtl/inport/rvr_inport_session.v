@@ -79,7 +79,7 @@ module rvr_inport_session #(
       {{(PENDING_BITS - 1) {1'b0}}, pop};
 
   assign ses_mark = (pending_next != {PENDING_BITS{1'b0}});
-  assign ses_id = push ? ses_pushed_q + SESSION_ONE : ses_pushed_q;
+  assign ses_id   = push ? ses_pushed_q + SESSION_ONE : ses_pushed_q;
 
   always @(posedge clk or negedge rst_n) begin : b_session
     integer k;
@@ -101,7 +101,7 @@ module rvr_inport_session #(
         ses_pushed_q <= ses_pushed_q + SESSION_ONE;
       end
       if (pop) begin
-        ses_head_q <= ses_head_q + {{(QUEUE_BITS - 1) {1'b0}}, 1'b1};
+        ses_head_q   <= ses_head_q + {{(QUEUE_BITS - 1) {1'b0}}, 1'b1};
         ses_opened_q <= ses_opened_q + SESSION_ONE;
       end
     end

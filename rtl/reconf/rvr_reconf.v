@@ -197,7 +197,7 @@ module rvr_reconf #(
     for (p = 0; p < RADIX; p = p + 1) begin
       level_fail[p] = 1'b0;
       fence_fail[p] = 1'b0;
-      peer_fail[p]  = 1'b0;
+      peer_fail[p] = 1'b0;
       used_all = {VCS{1'b0}};
       used_after = VC_ONE << cmd_vc;
       for (e = 0; e < MAP_ENTRIES; e = e + 1) begin
@@ -513,7 +513,7 @@ module rvr_reconf #(
       // so the port never rejoins the candidate sets with its old role.
       rcf_role_wr_valid_q <= role_drained;
       if (rcf_role_wr_valid_q) rcf_role_pend_q <= {RADIX{1'b0}};
-      rcf_irq_role_done_q <= role_drained;
+      rcf_irq_role_done_q  <= role_drained;
       rcf_irq_role_abort_q <= role_expired;
       if (role_drained) begin
         rcf_role_wr_port_q <= role_port_q;
