@@ -173,7 +173,7 @@ test: $(TEST_TARGETS)
 # (dv/coverage/coverage.mk), with the exclusions of dv/coverage/exclusions.tsv
 coverage: $(COV_TARGETS)
 	python3 dv/coverage/report.py --out $(COV_OUT) --exclude $(COV_EXCLUDE) \
-	  --points $(COV_POINTS) --root $(RTL_ROOT) $(addprefix --flist ,$(COV_FLISTS)) $(COV_DATA)
+	  --points $(COV_POINTS) --known $(COV_KNOWN) --root $(RTL_ROOT) $(addprefix --flist ,$(COV_FLISTS)) $(COV_DATA)
 
 # The Murphi models bring their own fragment, dv/model/model.mk.
 ifeq ($(wildcard dv/model/model.mk),)

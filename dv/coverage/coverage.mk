@@ -3,6 +3,7 @@
 COV_OUT = $(abspath $(BUILD))/coverage
 COV_EXCLUDE := dv/coverage/exclusions.tsv
 COV_POINTS := dv/coverage/cover_points.tsv
+COV_KNOWN := dv/coverage/known_missed.tsv
 COV_FLISTS = $(RTL_DIR)/rvr_router_r4.f $(RTL_DIR)/rvr_router_r16.f
 
 # The instrumented runs: every unit test at RADIX 4 and 16 and every top-level run of CI

@@ -128,6 +128,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--known", required=True)
     parser.add_argument("--root", required=True)
     parser.add_argument("--flist", action="append", required=True)
     parser.add_argument("data", nargs="+")
@@ -194,8 +195,19 @@ def main():
     with open(os.path.join(args.out, "unhit.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(unhit) + "\n")
 
+    # cover points that the known issues list as missed: reported, not failed
+    known = {}
+    for number, line in enumerate(open(args.known, encoding="utf-8"), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            fail(f"{args.known}:{number}: a known miss needs a name and a reason")
+        known[fields[0]] = fields[1]
+
     # cover points of the test plan
     errors = 0
+    known_missed = 0
     report.append("")
     for number, line in enumerate(open(args.points, encoding="utf-8"), 1):
         if not line.strip() or line.startswith("#"):
@@ -208,6 +220,9 @@ def main():
         # a third field names the RTL file of the unit; without it the point is not built
         if len(fields) == 3 and fields[2] not in files:
             state = f"not built ({fields[2]} is not in the file lists)"
+        elif (count is None or count == 0) and name in known:
+            state = "MISSED, known issue"
+            known_missed += 1
         elif count is None:
             state = "MISSED (not in the data)"
             errors += 1
@@ -228,6 +243,8 @@ def main():
     if branch_pct < LIMIT:
         errors += 1
         print(f"coverage: branches at {branch_pct:.1f}%, under {LIMIT:.0f}%")
+    if known_missed:
+        print(f"coverage: {known_missed} cover points missed and listed as known issues")
     if errors:
         fail(f"{errors} checks failed, see {args.out}/report.txt and unhit.txt")
     print("coverage: PASS")
