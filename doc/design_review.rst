@@ -176,8 +176,8 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
    * - C6
      - A role change of a usable port does not step the route version, so a newer class 0 packet routed under the new role passes an older one. Packets routed before the change carry a routing word for the old hop type.
      - high
-     - The version steps on a role change of a port usable before and after, and the route lookups see the role registered with the version. The routing-word part has no hardware fix. The specification gives a three-step procedure (disable, wait for idle, write the role) and the known issues list it.
-     - ``make test-top`` (role_change_c0, RADIX 4 and 16) for the version step; the routing-word part is not covered
+     - The version steps on a role change of a port usable before and after, and the route lookups see the role registered with the version. A role write to a usable port is now a hardware operation of the reconfiguration controller: the port leaves the candidate sets at once, packets already routed to it leave under their routing word, and the new role is put in force once the port's route count is zero (see the presence review below).
+     - ``make test-top`` (role_change_c0, RADIX 4 and 16) for the version step; ``make test-reconf`` (role_change, reconf_count) and ``make test-top`` (role_change_load) for the operation
    * - C7
      - The output does not know the next router's shared pool size, and the largest count seen since link up reports a drained VC while a shared packet of a is still on the cable.
      - medium
@@ -186,18 +186,18 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
    * - C8
      - A ``PORT_VC_MAP`` write with link enable clear, or a reset of this router, changes a class 0 map with no fence while the next router holds old packets.
      - medium
-     - The fence state survives link drops. A register write that moves a class 0 entry is refused while the last VC-empty bit of the old VC is 0 or a fence is set. The reset case is stated in the specification and not fixed.
-     - ``make test-ctrl`` (class 0 entry refused while its VC is not empty) and ``make test-top`` (map_write_link_down, RADIX 4 and 16)
+     - The fence state survives link drops. A register write that moves a class 0 entry is refused while the last VC-empty bit of the old VC is 0 or a fence is set. For a reset of this router or any new link session, the next router's input holds class 0 packets of the new session until every class 0 packet of the older sessions has gone (session fence).
+     - ``make test-ctrl`` (class 0 entry refused while its VC is not empty), ``make test-top`` (map_write_link_down, RADIX 4 and 16), ``make test-inport`` (session) and ``make test-top`` (c0_session)
    * - C9
      - A packet of the old epoch held in a neighbour for longer than the software wait is not seen by any epoch-seen flag.
      - medium
-     - None yet. The fix (a flag held while a packet of the epoch is present, which needs the epoch in the departure notices and a count per input) is in the known issues.
-     - ``make test-top`` (epoch_late, RADIX 4 and 16) shows the flag missing a held header and how that header is then routed
+     - ``EPOCH_PRESENT`` reads 1 for a bank while any packet routed with it is in this router, from the per-output route counts, beside the sticky seen flags. Bank reuse reads both on every router in two passes (presence review P5).
+     - ``make test-top`` (epoch_late, RADIX 4 and 16), ``make test-reconf`` (reconf_count) and ``make test-top`` (epoch_present)
    * - C10
      - A VC whose reserved space was full at link up gets no advertisement, so a legal remap is refused. A peer that drops a VC from its reserved set at a link up makes an accepted map illegal without an error.
      - medium
-     - The first is accepted as conservative (software retries). For the second, the peer check covers every VC of the resulting map and ``PORT_RCF`` bit 28 shows the mismatch; no interrupt, see the known issues.
-     - ``make test-reconf`` (``PEER``) and ``make test-top`` (peer_rsv, RADIX 4 and 16, both parts, the second showing that nothing is reported)
+     - The first is accepted as conservative (software retries). For the second, the peer check covers every VC of the resulting map, ``PORT_RCF`` bit 28 shows the mismatch and raises ``IRQ_STATUS`` bit 8, bit 29 flags a peer that reserves no VC, and a ``PORT_VC_MAP`` write onto a VC outside the reserved set of ``PORT_DS_POOL`` is refused with SLVERR.
+     - ``make test-reconf`` (``PEER``, peer bits), ``make test-ctrl`` (map check) and ``make test-top`` (peer_rsv, peer_check)
    * - C11
      - A walk aborts at port k after earlier ports swapped, and undoing them is itself a remap that can time out.
      - medium
@@ -212,17 +212,17 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
      - 100 re-routes at 0.8 load with one-flit packets need more lookup slots and SRAM reads than are free.
      - medium
      - The re-route engine is pipelined. It takes one head whose output became unusable in every cycle in which the lookup is free, and several re-routes are in flight.
-     - ``make test-inport`` (reroute_rate: 48 re-routes in 99 cycles) and ``make test-top`` (reroute_rate), which passes at RADIX 4 (longest stall 32 cycles) and fails at RADIX 16 (300 cycles, known issue)
+     - ``make test-inport`` (reroute_rate: 48 re-routes in 99 cycles) and ``make test-top`` (reroute_rate). The 300-cycle stall at RADIX 16 came from the test's background load, which offered the re-route target Y about 1.27 of its line rate. The background now leaves Y out (see the known issues for the RADIX 16 figure)
    * - C14
      - The interface let the link reorder VCs, so a fenced packet can arrive before an older packet on the fence VC.
      - medium
      - Link channels now require delivery in the order sent across VCs.
-     - link model check not written
+     - ``rvr_link_order_chk``, bound to every link model in ``make test-top`` and ``make test-top-loop``
    * - C15
      - A re-route after a class-mode change gives a packet a second decision under another mode, and ``EVT_NONMIN`` can count a packet that leaves minimal.
      - low
      - One mode per route decision is specified. The counting belongs to adaptive selection.
-     - ``make test-top`` (mode_reroute, RADIX 4 and 16), a known failure whose end-of-test count expectation disagrees with the interface (known issues)
+     - ``make test-top`` (mode_reroute, RADIX 4 and 16). Its count expectation now follows the interface (the source decision is counted)
    * - C16
      - ``QUIESCE_BOUND`` holds 257 to 511.
      - low
@@ -301,3 +301,75 @@ answers A1 and A2 by construction and costs the zero-load latency one cycle
      - low
      - The launch register stays and the recheck shares the arbitration cycle, so the latency is 12, the limit.
      - ``make latency`` (12 cycles)
+
+Presence and lane-turn review
+-----------------------------
+
+The hardware role change, the presence flags, the class 0 session fence, the
+peer checks and the lane turns of the row allocator were reviewed against the
+requirements and their documents before their RTL was written. Each case was
+worked by hand. P8 was declined: ``PORT_DS_POOL`` describes the peer as it is,
+so software writes the map first, and bit 28 with interrupt bit 8 reports a
+mismatch. The lane-turn row L1 is the fault that the stall trace found and that
+the turns fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A marked class 0 packet waits behind a blocked head while the input's gone count runs 8,192 past its session target, so its compare at the head comes out negative and it and every class 0 packet behind it on its VC are held for ever.
+     - high
+     - Packets carry a 3-bit session number. A queue of four pending sessions is checked against the live gone count every cycle, and a packet is free once its session has opened.
+     - ``make test-inport`` (session) and the assertions of ``rvr_inport_session_chk``. The 8,192-departure case cannot arise by construction and is not run
+   * - P2
+     - The drain waited for every packet of the old colour in the router, so one output blocked by its credits made every role change time out, and packets whose only route was the changing port were dropped for the whole time-out.
+     - medium
+     - Per-output route counts (added at the route result, moved by a re-route, subtracted at an input discard and at the output's header pick). The drain waits for the changing port's count only.
+     - ``make test-reconf`` (reconf_count against a random model, role_change) and the route-notice monitor of ``make test-inport``
+   * - P3
+     - The interface and the architecture named different drain sets, so a model built from the interface predicted ``DONE`` where the hardware gave ``ABORT``.
+     - low
+     - Both documents state the drain set of P2's fix.
+     - ``make test-reconf`` (role_change)
+   * - P4
+     - The colour and epoch of a departure notice had no source for a packet dropped whole at a link-down output, and a per-VC copy could be overwritten by a back-to-back grant, leaving ``EPOCH_PRESENT`` stuck.
+     - medium
+     - The output reports its own header picks, link-down drops included, with the packet's port and epoch.
+     - ``make test-reconf`` (reconf_count model). Link-down picks are not checked in a unit test
+   * - P5
+     - Software reading the epoch flags one router at a time can miss a packet of the old epoch moving from an unread router to one already read, and reopen the bank under it.
+     - medium
+     - Bank reuse reads ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` on every router in two passes, the second more than the longest link delay plus 16 cycles after the first.
+     - software rule in the interface, no test
+   * - P6
+     - Three meetings had no stated outcome: the drain ending in the cycle of the time-out, a role write in the commit cycle, and ``ROLE_STATUS`` while a change is pending.
+     - low
+     - Outcomes are stated in Requests that meet: the commit wins over the time-out, a write in the commit cycle is refused, and the write loads port and role with busy set.
+     - ``make test-reconf`` (commit against time-out, status at the write). A write in the commit cycle is not run
+   * - P7
+     - ``PORT_RCF`` bit 29 set when a peer sent its shared advertisement before its reserved ones, raising interrupt bit 8 at every link up with no fault.
+     - low
+     - Bit 29 is decided 16 cycles after the first shared credit message, and the interface says that a reserved VC full at link up can also raise bit 8.
+     - ``make test-reconf`` (peer bits)
+   * - P8
+     - A ``PORT_DS_POOL`` write is not checked against the current map and can leave the map on a VC the next router does not reserve.
+     - low
+     - Declined, see above.
+     - ``make test-ctrl`` (map check against ``PORT_DS_POOL``)
+   * - S1
+     - The starvation bound was stated over turns and reserved switch space, which a testbench cannot see, and it was unclear whether a header's cycles on a free lane without a turn count.
+     - low
+     - The interface states which cycles count, including those on a free lane without a turn, and names the checker that counts them.
+     - ``a_head_bound`` of ``rvr_tile_chk`` in ``make test-switch`` and the top-level testbench, ``make formal-switch``
+   * - L1
+     - An input streaming back-to-back packets on one lane hands the lane to its own next header one cycle before another input can see it free, so another input's header waits through the whole stream (1,760 flits in the unit case).
+     - high
+     - Lane turns: when a tail leaves a lane, the lane goes to the next waiting queue in circular order, and only that queue's header may take it.
+     - ``make test-switch`` (lane_share), ``make formal-switch`` (row-pool head bound proved at TILE_DIM 2)
+

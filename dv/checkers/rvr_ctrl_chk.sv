@@ -73,7 +73,11 @@ module rvr_ctrl_chk #(
   // Ready and response valid are low in reset from its first clock edge on.
   // Flops that start from random state with the reset already low see no
   // reset edge of their own and take the reset only at that first edge.
+  // The flag has no reset of its own, because it exists to find the first edge of
+  // one, so it starts from its declaration value.
+  /* verilator lint_off PROCASSINIT */
   logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   a_reset_quiet :
