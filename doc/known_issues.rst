@@ -1,30 +1,13 @@
 Known issues
 ============
 
-This is the one list of what is missing, failing or unmet in this release.
-Each line gives the reason. A release needs every feature below built and
-no known data corruption or hang, so this tree is not a release: features
-below are missing and the reconfiguration stall limit is missed.
-
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - feature
-     - state
-   * - reserved space at the peer
-     - A map that a later link up makes illegal (the next router drops a VC from its reserved set, design review C10) is now shown in ``PORT_RCF`` bit 28 and refuses every remap of the port with ``PEER`` (``make test-reconf``). Three parts are not built: no interrupt is raised when the bit sets, a next router that advertises no reserved VC at all is not flagged (the bit needs one reserved message to tell an advertised session from a link that is down), and ``PORT_VC_MAP`` writes, which are made with link enable clear, are not checked against the reserved set of ``PORT_DS_POOL``. Traffic on such a VC keeps using shared credits, so a cycle of full shared pools is not excluded. The top-level testbench does not exercise the bit.
-   * - epoch presence
-     - The epoch-seen flags are set by headers only. A packet of an old epoch that waits in a neighbour for longer than software's wait is missed (design review C9). A flag held while any packet of the epoch is present needs the epoch in the departure notices and a count per input, and is not built.
-   * - role change under traffic
-     - Packets routed to a port before its role changes carry a routing word for the old hop type and can be dropped at the next router (design review C6). The specification gives a software procedure. ``PORT_RCF.idle`` covers the output only, so the wait for the inputs is software's and has no bound from the hardware.
-   * - reset and class 0 order
-     - A reset of this router returns the VC maps to their reset values without a fence. Class 0 packets that the next router still holds on a VC of the old map can be passed (design review C8).
-   * - coverage
-     - The coverage target (90% of lines and branches, and the test plan's cover points) is not built. Cover points are listed in ``doc/verification.rst`` but not collected.
+This is the one list of what is failing, unmet or weak in this tree. Each
+line gives the reason. A release needs every feature built, its targets met
+and no known data corruption or hang. Every feature of the requirements is now
+built, but this tree is not a release: timing at 450 MHz is not closed at
+radix 64, no unit has a finished layout, the reconfiguration stall limit has
+not been shown at radix 16 and 64, and some new top-level tests have not yet
+passed at radix 16.
 
 Unmet targets and checks
 ------------------------
@@ -36,29 +19,31 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r16-reconfig`` (script ``dv/tests/cases/reconfig_r16.txt``, 0.8 offered load, seed 1) prints a longest input stall of 720 cycles at port 7 against the 256-cycle limit, and one of its remaps is refused by the check that the model also predicts, which the test counts as an error because the script means every remap to succeed. It loses no packet: 105 of 12,191 were not delivered, and each is counted as ``DROP_DISABLED``. Two remaps finished and none aborted. ``top-run-r4-reconfig`` passes with a longest stall of 143 cycles (4,006 packets, 145 counted as ``DROP_DISABLED``, three remaps, none aborted). The pipelined re-route engine cut the radix-16 stall from 791 cycles, and re-routes alone are not the cause any more (``make test-inport``, ``reroute_rate``: 48 re-routes in 99 cycles). Pin traces of an earlier radix-4 run showed an input waiting on its class 0 packets while a remap of that class at the output it fed was in progress, but the stall at port 7 has not been traced to its cause. ``make reconfig-r64`` has not been run.
+     - The scripts were corrected (step 12 moved a level 0 entry onto a VC of a level 1 entry, which the specification refuses with ``LEVEL``, so the remap moves to VC 6), role changes 13 and 14 now go through the controller's role change (``role`` command), and the test offers exactly 0.8 per input with no output offered more than its line rate (``doc/verification.rst``, reconfiguration traffic). The tile gained lane turns, which removed a lane that one streaming input could keep for a whole stream. The 720-cycle figure of the earlier radix-16 run came from outputs offered up to 1.6 of their line rate and from that lane. The radix-16 and radix-4 results on this tree are in the known failing tests below. ``make reconfig-r64`` ran only on the tree before these changes and failed: longest stall 744 cycles at port 34, 88 of 61,774 packets not delivered, all counted, but 53 of them as ``DROP_NOROUTE``, one refused remap (the script fault above), and two class 3 exits on port 54 with routing word 0x0000c339 that the model does not allow, at the step that set port 54 to the disabled role. These have not been traced, and the run has not been repeated on this tree.
    * - radix-64 top-level simulation
-     - The port and tile numbers are tie-off inputs now, so ``dv/top/rvr_hier.vlt`` builds ``rvr_inport``, ``rvr_outport``, ``rvr_tile``, ``rvr_depart``, ``rvr_ctrl`` and ``rvr_reconf`` once each as hierarchical blocks. On this tree all six blocks compiled and the top-level model verilated in about 25 minutes, but that Verilator process held 8.6 GB and each compiler of the top-level model 2.8 GB, and the build was stopped during the C++ compile when the shared machine ran out of memory (see RADIX 64 testbench build in ``doc/verification.rst``). The smoke test (``make top-r64``), the throughput figure (``make throughput``), ``make reconfig-r64`` and ``make adaptive-r64`` have therefore still not run, and the best throughput figure is the radix-16 one in the README. The build needs a machine with about 16 GB free for itself. A radix-64 smoke test does not fit in CI on this evidence.
+     - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
    * - make synth
-     - At radix 64 the tile (``make synth-rvr_tile``, +70 ps setup), the control plane with its counters (``make synth-rvr_ctrl``, +830 ps), the row allocator alone (``make synth-rvr_tile_alloc``, +414 ps, was −607 ps before its two-cycle split) and the route lookup with adaptive selection alone (``make synth-rvr_route``, +303 ps) meet setup at the slow corner after synthesis. The tile's hold slack is −6 ps at the fast corner on a row-bus input into a register-file macro, which is left to hold repair in layout. The whole input port, the output port, the departure network and the reconfiguration controller have no figure from this release, so their timing at 450 MHz is not known. The input port run was stopped for lack of memory on a shared machine, and the others were not run in the time available. The figures in ``doc/timing.rst`` are after synthesis only, with ideal clocks.
-   * - make pnr and the gate-level reset check
-     - Not run. The synthesized netlist has not been simulated from X in Icarus.
+     - At radix 64, ``make synth-rvr_outport`` misses setup by 1,147 ps after two attempts (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping) have no figure, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
+   * - make pnr
+     - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. A virtual I/O clock with source latency is the intended fix and is not written. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
+   * - gate-level check
+     - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
+   * - coverage
+     - See ``doc/verification.rst`` (Coverage) for the figures of the CI run. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there, and no directed test for it is written. It is reported, and it does not fail ``make coverage``.
    * - CI run time
-     - ``bash .ci/run`` on a clean clone took 23.6 minutes on six cores (``taskset -c 2-7``) and 135.8 minutes of processor time, so the eight-core aim of 30 minutes is met. The two-core run (``taskset -c 0,1``) of the same commit had not finished when this list was written. From the processor time it needs at least 68 minutes, and after 55 minutes it had finished only 11 of its 78 top-level runs, so the 75-minute aim is expected to be missed, although well inside CI's 120-minute limit. The two largest shares left are the top-level testbench builds and the input port's mutant rows, whose model is one 14 MB C++ file that ccache cannot split (``--output-split-cfuncs`` not tried). The run writes about 10 GB under ``build/``.
-   * - mutant rows of the new units
-     - Rows M031 to M042 have run. M031, M032, M035 to M038 and M040 to M042 are killed and in CI, M033 and M034 are proved equivalent, and M039 survives ``test-ctrl-r4`` (see the next row).
-   * - mutant survivors
-     - Four reset-value rows are neither killed nor proved equivalent: M001 (list start flags), M014 (tile launch valid), M020 (output VC queue) and M021 (output pick row). Their whole-unit reset miters do not finish, and at module level each differs in a data field while its valid is low. M021 qualified by its valid ran past 30 minutes, and M001 qualified still differs on the buffer lookup address. None is waived, and they stay out of CI until decided. M039 (counter bank stage-3 address reset value) also survives ``test-ctrl-r4``. The address is read only together with a valid bit that resets to zero in both copies, so the row is expected to be equivalent, but its reset miter did not end in 15 minutes.
+     - See ``doc/verification.rst`` (CI run time) for the figures on two and six cores.
+   * - mutant rows
+     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf`` and has no test or proof yet, and M044 is killed. See ``doc/mutants.rst`` for M045 to M048.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
-     - ``model-credit``, ``model-order`` and ``model-order-buf3`` were measured whole with one verifier thread (22 s, 193 s and 222 s of processor time). The other twelve configurations share the ordering model's translation and compile (about 180 s) and are expected under four minutes each from the verifier times of the earlier run, but have not been measured whole, and ``make model`` has not run as a whole since.
+     - Measured whole with one verifier thread: credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 99 s, remap-drain 103 s, remap-drain-flap 151 s of processor time. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s). Seven configurations have not been measured whole.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - RADIX 64 departure network simulation
-     - It runs outside CI as ``make test-depart-r64``, because its build took about nine minutes of the last CI run. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64. It passed (``tb_depart`` RADIX 64, seed 1) in a ``make test-switch`` run on the row allocator's two-cycle split, before the port numbers became tie-off inputs. ``rvr_depart.v`` has not changed since, but the run has not been repeated on this tree.
+     - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The unit checkers of the control plane and of adaptive selection are bound only in their unit tests. The disabled input role, class modes 2 and 3 in the reconfiguration scripts and review cases C5, C9, C10, C13 and C15 now have tests (``role_disabled_input``, ``reconfig``, ``version_wrap``, ``epoch_late``, ``peer_rsv``, ``reroute_rate``, ``mode_reroute``), whose state is in the last table.
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). ``rvr_reconf_count_chk`` and ``rvr_inport_session_chk`` are bound in unit tests only. A role write in the commit cycle of another role change and a link-down header pick at an output are not run in any test. The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test.
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -66,17 +51,16 @@ Unmet targets and checks
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It has not come back on later RTL or other seeds and is not attributed.
    * - formal scope
-     - The pool (nothing lost or duplicated, FIFO order) is not proved. Only the credit part of the input port is proved. The quiesce bound is proved on the controller alone, so the claim that a hold stalls no input for more than 256 cycles rests on the controller's hold length and on the reasoning in the microarchitecture, not on a proof of the whole router.
+     - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Only the credit part of the input port is proved.
    * - ordering model size
-     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap.
-   * - RAM macro idle output
-     - The macro simulation models hold read data while the macro is idle. The stock ASAP7 macro views drive X when idle. If the real macros do that, ``rvr_sram_sp`` needs a hold register of one word per instance.
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap or the session fence.
 
 Known failing tests
 -------------------
 
 These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
 ``dv/top/top.mk``, so they run and print their figures without failing CI.
+The results are those of the CI run recorded in ``doc/verification.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -84,12 +68,48 @@ These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
 
    * - test
      - state
-   * - ``reconfig`` (RADIX 16)
-     - The input stall limit is missed (720 cycles at port 7) and one remap of the script is refused, see the reconfiguration target above. The radix-4 run passes.
-   * - ``reroute_rate`` (RADIX 16)
-     - Design review case C13. With 2,614 one-flit packets waiting toward port 1 when it is switched off, 1,409 are routed again and input 14 stalls for 300 cycles against 256. The radix-4 run passes (502 waiting, 277 routed again, longest stall 32 cycles). The cause is not traced. Every input re-routes its own packets at one per free lookup slot, and at radix 16 more inputs share each output than at radix 4.
-   * - ``mode_reroute`` (RADIX 4 and 16)
-     - Design review case C15. The test's own bound holds (at RADIX 4, ``NONMIN`` 45 with 37 packets leaving non-minimal and 8 re-routes), but the end-of-test counter checks expect ``NONMIN`` to equal the packets that left non-minimal. The interface (Adaptive selection) counts the source decision, so a packet whose first decision went non-minimal and which a re-route then sent minimal is counted once and leaves minimal. The router follows the interface, and the test's expectation must change.
+   * - ``reconfig``
+     - See the reconfiguration target above.
+   * - ``reroute_rate``
+     - The background load now leaves out the re-route target Y, which it used to offer about 1.27 of its line rate. It passes at RADIX 4 (34 cycles).
+   * - ``mode_reroute``
+     - Its counter check now follows the interface (``NONMIN`` counts the source decision, so non-minimal exits minus re-routes at most ``NONMIN``, at most exits plus re-routes plus packets that never left). It passes at RADIX 4.
+   * - ``role_change_load``, ``epoch_present``, ``c0_session``, ``peer_check``
+     - New tests of the hardware role change, the epoch-present flags, the session fence and the peer checks, written from the specification. ``role_change_load`` (1,257 packets, 75 counted as ``DROP_DISABLED``, longest stall 13 cycles) and ``peer_check`` passed at RADIX 4 before the last merge. The first runs of ``epoch_present`` and ``c0_session`` were stopped by ``a_out_credits_back``, because the tests held an output's credits past the checker's 2,048-cycle window, and the holds were shortened.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - weakness
+     - state
+   * - remap fence wrap
+     - A fenced packet waiting behind a blocked head while more than 1,024 class 0 packets of its fence VC go can find its 11-bit compare wrapped, and is held until about 1,024 more go (for ever if that VC goes quiet). The session fence avoids this with session numbers checked every cycle. The remap fence does not.
+   * - session queue limit
+     - The input keeps four pending sessions. A fifth link rise within one drain of held class 0 packets opens no session, so the new packets wait for the older sessions but not for the previous one itself.
+   * - input list advance path
+     - Per-list flags for more than one and more than two packets and a one-hot select of the third slot are in, but not timed, because ``rvr_inport`` was not synthesized whole.
+   * - lane-turn select
+     - The timing of the lane-turn select in ``rvr_tile_alloc`` has not been measured (``make synth-rvr_tile_alloc`` not run on it).
+   * - Valiant refill under one-half traffic
+     - The prefetch reads the half of the group table that the lookup is not using. Under back-to-back headers whose targets are all in one half, Valiant intermediate groups come only from the other half.
+   * - hint broadcast width
+     - Kept at full width (``doc/architecture.rst``, Broadcast width), from an estimate based on RTL counts and the output port's area, not a synthesized top. Per-row replication of the broadcast register is not built.
+   * - credit excess on the shared pool
+     - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
+   * - per-port counter timing
+     - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz. ``make synth-rvr_ctrl`` meets timing after synthesis only, without placement.
+   * - row credit loop through the tile
+     - The two-cycle row allocator makes the row credit loop five cycles, one more than the row pools' reserved share of four flits per VC. A VC that runs on reserved row credits alone, because other VCs hold the shared row space, is limited to four flits in five cycles. This comes from counting the loop and is not measured.
+   * - event queue depth
+     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
+   * - hint sample point
+     - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
+   * - radix-64 link models
+     - Each link model is a separate copy of its code in the radix-64 top-level model (22 MB of its 95 MB of C++).
 
 Model and testbench limits
 --------------------------
@@ -108,27 +128,3 @@ Model and testbench limits
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - DROP_DISABLED at a source decision
      - The interface does not say whether the candidates of the Valiant entry count toward ``DROP_DISABLED``. When a source decision has no legal candidate, its minimal entry has no switched-off candidate and some group the prefetch could hold has one, the model accepts either ``DROP_NOROUTE`` or ``DROP_DISABLED``.
-   * - weakness
-     - state
-   * - input list advance path
-     - When the scheduler picks a list, the tail bit of the granted slot decides whether the list advances, and the advance selects the list's packet count and the slot of its third packet for the descriptor store's read address. This path starts at the same grant as the pick-to-bank path, runs longer and has not been timed. Per-list flags for more than one and more than two packets and a one-hot select of the third slot would shorten it.
-   * - tile head starvation bound
-     - Each arbiter has a proven bound, but a row-pool head in a tile has none of its own, because its pool's request to a column channel can come and go with the pool's other queues.
-   * - credit excess on the shared pool
-     - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
-   * - control-plane checkers at the top level
-     - ``rvr_ctrl_chk`` and ``rvr_ctrl_cnt_chk`` are bound only in the control-plane unit test (``make test-ctrl``). The top-level testbench does not compile them, so their assertions do not run under router traffic.
-   * - per-port counter timing
-     - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz. ``make synth-rvr_ctrl`` now includes ``rvr_ctrl_counters`` and meets timing (``doc/timing.rst``), but only after synthesis, without placement.
-   * - row credit loop through the tile
-     - The two-cycle row allocator makes the row credit loop five cycles, one more than the row pools' reserved share of four flits per VC. A VC that runs on reserved row credits alone, because other VCs hold the shared row space, is limited to four flits in five cycles. This comes from counting the loop and is not measured. A reserved share of five for row pools would remove it, but it needs a new size in ``rvr_sizes.vh`` and a change to the input's row credits.
-   * - dropped picks and the pool arbiter
-     - The pool arbiter counts a queue as served when its pick is registered. A pick that then fails the second check is dropped and its queue's age starts again, so a header that keeps losing its lane race to other pools has no bound from the arbiter (see the tile head row above).
-   * - event queue depth
-     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
-   * - Valiant entry under back-to-back headers
-     - The prefetch entry is refilled only in cycles in which no lookup reads the active bank, so a long run of back-to-back headers sends every non-minimal packet of the run through one intermediate group.
-   * - hint broadcast width
-     - Every route unit takes every input's 32-bit hint vector and every output's 8-bit occupancy, 2,560 bits at radix 64. Its effect on layout has not been looked at.
-   * - hint sample point
-     - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.

@@ -339,3 +339,15 @@ exemption must then be narrowed, never the RTL changed.
    * - M013, M016
      - removed (line gone). The row allocator was split over two cycles, and
        the lines they changed are no longer in ``rvr_tile_alloc.v``.
+   * - M033
+     - removed (line gone). The controller's peer check was rewritten for the
+       map check against ``PORT_DS_POOL``, and the old text is no longer in
+       ``rvr_reconf.v``. Its equivalence proof no longer applies.
+   * - M043 to M048
+     - drawn over the units that the role change, the session fence and the
+       lane turns changed, with ``dv/mutants/draw.sh reconf rtl/reconf 2 7
+       test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch
+       rtl/switch 2 7 test-switch``, committed before any run. M044 is killed by
+       ``test-reconf``. M043 (reset value of ``peer_miss_q``) survives
+       ``test-reconf`` and is listed in the known issues until a test or a
+       proof decides it.

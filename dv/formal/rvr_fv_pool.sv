@@ -209,7 +209,7 @@ module rvr_fv_pool #(
       end
       if (mark_stored_q) assert (mark_sent_q && ahead_q < count_q[mark_queue_q]);
       if (expect_mark_q) assert (!mark_stored_q && mark_sent_q);
-      assert (!dut.bypass_q || expect_valid_q);
+      assert (!dut.g_bypass_data.bypass_q || expect_valid_q);
     end
   end
 

@@ -418,10 +418,11 @@ module rvr_inport_lists #(
   reg [BUF_ADDR_BITS-1:0] gnt_nx_link;
   reg [NLISTS-1:0] link_bit;
   integer lb;
+  integer li;
 
   always @(*) begin
     for (lb = 0; lb < BUF_ADDR_BITS; lb = lb + 1) begin
-      for (i = 0; i < NLISTS; i = i + 1) link_bit[i] = nx_link_q[i][lb];
+      for (li = 0; li < NLISTS; li = li + 1) link_bit[li] = nx_link_q[li][lb];
       gnt_nx_link[lb] = |(gnt_onehot & link_bit);
     end
   end

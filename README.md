@@ -28,20 +28,21 @@ tiles. The control port is AXI4-Lite.
 
 Built and tested in this release:
 
-- 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the radix-64 build is linted and elaborated and its units are tested, but the whole radix-64 router has not been simulated yet)
+- 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the whole radix-64 router is simulated outside CI)
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
-- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
-- class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, and the next router's remap fence)
+- adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank and is refilled every cycle from the half of the group table that the lookup is not reading, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
+- class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions)
 - input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
-- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator split over two cycles for 450 MHz, age-class arbiters with a stated starvation bound and a departure network
+- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator split over two cycles for 450 MHz, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-switch`) and a departure network
 - output port with VC allocation ahead of column arbitration, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
-- reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, a route-version step on role changes, sticky epoch-seen flags, and a remap check against the VCs the next router has reserved
+- reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, role changes of usable ports as a hardware operation (the port leaves the candidate sets, its own packets drain on per-output route counts, then the new role is put in force, with status, time-out, abort and interrupt), sticky epoch-seen flags and epoch-present flags, and peer checks (a remap or `PORT_VC_MAP` write onto a VC the next router does not reserve is refused, and a peer that reserves nothing raises an interrupt)
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
 - link-enable outputs held low in reset and until the group tables are cleared
+- coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-Not in this release: the coverage target. `doc/known_issues.rst` lists these and every other open point.
+This tree is not a release: timing is not closed at radix 64, no unit has a finished layout, and some top-level tests fail. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -77,23 +78,31 @@ make ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
-and top-level tests at radix 4 and 16, unit tests at radix 64), `formal`
-(SymbiYosys proofs at radix 4, see `doc/formal.rst`) and `mutants-ci` (the
-mutant rows that joined CI, see `doc/mutants.rst`) in one parallel make with
-one job per core. The top-level tests named in `TOP_XFAIL` in
-`dv/top/top.mk` are known failures, each listed in `doc/known_issues.rst`.
-They run to a verdict and print their figures without failing `make ci`.
-`bash .ci/run` checks the tools, installs what is missing (ccache among them)
-and runs it. Its run time on two and eight cores is recorded in
-`doc/verification.rst`.
+and top-level tests at radix 4 and 16, unit tests at radix 64), `coverage`
+(lines, branches and cover points over the runs of `test`, whose builds are
+instrumented), `formal` (SymbiYosys proofs at small sizes, see
+`doc/formal.rst`) and `mutants-ci` (the mutant rows that joined CI, see
+`doc/mutants.rst`) in one parallel make with one job per core. The top-level
+tests named in `TOP_XFAIL` in `dv/top/top.mk` and the cover points in
+`dv/coverage/known_missed.tsv` are known failures, each listed in
+`doc/known_issues.rst`. They run to a verdict and print their figures without
+failing `make ci`. `bash .ci/run` checks the tools, installs what is missing
+(ccache among them) and runs it. Its run time on two and eight cores is
+recorded in `doc/verification.rst`.
 
 Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
-package rumur), `make test-depart-r64` (departure network at radix 64), `make latency`, `make throughput` and `make top-r64`
-(radix-64 top level), `make lint-r64-full`, `make synth` and `make pnr`
-(OpenROAD flow with ASAP7; `make synth` takes each radix-64 unit alone, see `doc/timing.rst`; `make pnr` lays out `rvr_inport`, `rvr_tile` and
-`rvr_outport` one by one at radix 16 with 128-flit buffers from
-`syn/config.mk` and `syn/constraint.sdc`). The radix-64 testbench is built
-hierarchically (`dv/top/rvr_hier.vlt`), with each port and tile module compiled
-once. It stays outside CI because its build alone used 30 minutes of processor
-time and 5.6 GB without finishing. The test plan and results are in
+package rumur), `make test-depart-r64` (departure network at radix 64),
+`make latency`, and on the radix-64 top level `make top-r64`,
+`make latency-r64`, `make throughput`, `make adaptive-r64` and
+`make reconfig-r64`, `make lint-r64-full`, `make synth`, `make pnr` and
+`make gates`. `make synth` takes each radix-64 unit alone with the OpenROAD
+flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out each radix-16 unit of
+at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
+`make pnr-parts` parts of the larger ones (the output port's column pool and
+VC allocator), all from `syn/config.mk` and `syn/constraint.sdc`. No layout
+has finished yet, and `make gates` (the radix-4 netlist from X in Icarus) has
+no result yet. The radix-64 testbench is built hierarchically
+(`dv/top/rvr_hier.vlt`), with each port and tile module compiled once, in
+about 30 minutes and 4.4 GB on a shared eight-core machine (71.5 minutes of
+processor time), which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
