@@ -38,7 +38,7 @@ def read_exclusions(path, files, root):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.rstrip("\n").split("\t")
-        if len(fields) != 5 or not fields[1].isdigit() or fields[2] not in ("line", "branch"):
+        if len(fields) != 5 or not fields[1].isdigit() or fields[2] not in ("line", "branch", "file"):
             fail(f"{path}:{number}: cannot parse the exclusion")
         name, line_no, kind, text, reason = fields
         if name not in files:
@@ -153,9 +153,13 @@ def main():
     lines, branches = read_info(info, files)
     points = read_points(merged)
 
-    # every file of the shipped builds must have been seen
+    # every file of the shipped builds must have been seen, except a file excluded as a
+    # whole because it holds no statement that carries a point
     seen = {name for name, _ in lines}
-    for name in sorted(files - seen):
+    structural = {name for (name, _), kinds in exclusions.items() if "file" in kinds}
+    for name in sorted(structural & seen):
+        fail(f"{name} is excluded as a whole but has coverage points")
+    for name in sorted(files - seen - structural):
         fail(f"no coverage data for {name}")
 
     per_file = {}
