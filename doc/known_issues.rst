@@ -5,9 +5,9 @@ This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is now
 built, but this tree is not a release: timing at 450 MHz is not closed at
-radix 64, no unit has a finished layout, the reconfiguration stall limit has
-not been shown at radix 16 and 64, and some new top-level tests have not yet
-passed at radix 16.
+radix 64, no unit has a finished layout, the reconfiguration target has been
+met at radix 4 and 16 but not shown at radix 64 on this RTL, and two new
+top-level tests fail.
 
 Unmet targets and checks
 ------------------------
@@ -19,7 +19,7 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - The scripts were corrected (step 12 moved a level 0 entry onto a VC of a level 1 entry, which the specification refuses with ``LEVEL``, so the remap moves to VC 6), role changes 13 and 14 now go through the controller's role change (``role`` command), and the test offers exactly 0.8 per input with no output offered more than its line rate (``doc/verification.rst``, reconfiguration traffic). The tile gained lane turns, which removed a lane that one streaming input could keep for a whole stream. The 720-cycle figure of the earlier radix-16 run came from outputs offered up to 1.6 of their line rate and from that lane. The radix-16 and radix-4 results on this tree are in the known failing tests below. ``make reconfig-r64`` ran only on the tree before these changes and failed: longest stall 744 cycles at port 34, 88 of 61,774 packets not delivered, all counted, but 53 of them as ``DROP_NOROUTE``, one refused remap (the script fault above), and two class 3 exits on port 54 with routing word 0x0000c339 that the model does not allow, at the step that set port 54 to the disabled role. These have not been traced, and the run has not been repeated on this tree.
+     - The scripts were corrected (step 12 moved a level 0 entry onto a VC of a level 1 entry, which the specification refuses with ``LEVEL``, so the remap moves to VC 6), role changes 13 and 14 now go through the controller's role change (``role`` command), and the test offers exactly 0.8 per input with no output offered more than its line rate (``doc/verification.rst``, reconfiguration traffic). The tile gained lane turns, which removed a lane that one streaming input could keep for a whole stream. The 720-cycle figure of the earlier radix-16 run came from outputs offered up to 1.6 of their line rate and from that lane. On this tree ``top-run-r16-reconfig`` passes with a longest input stall of 1 cycle (13,603 packets, one not delivered and counted as ``DROP_DISABLED``) and ``top-run-r4-reconfig`` with 1 cycle (3,517 packets, one ``DROP_DISABLED``). ``make reconfig-r64`` ran only on the tree before these changes and failed: longest stall 744 cycles at port 34, 88 of 61,774 packets not delivered, all counted, but 53 of them as ``DROP_NOROUTE``, one refused remap (the script fault above), and two class 3 exits on port 54 with routing word 0x0000c339 that the model does not allow, at the step that set port 54 to the disabled role. These have not been traced, and the run has not been repeated on this tree.
    * - radix-64 top-level simulation
      - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
    * - make synth
@@ -29,11 +29,11 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
-     - See ``doc/verification.rst`` (Coverage) for the figures of the CI run. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there, and no directed test for it is written. It is reported, and it does not fail ``make coverage``.
+     - ``make coverage`` over the 151 data files of the CI run reaches 100.0% of lines (2,595 of 2,596) and 98.8% of branches (7,544 of 7,638). ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there, and no directed test for it is written. It is reported, and it does not fail ``make coverage``.
    * - CI run time
-     - See ``doc/verification.rst`` (CI run time) for the figures on two and six cores.
+     - ``bash .ci/run`` took 41.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run), 220.6 minutes of processor time, against the aim of 30 minutes on eight. The two-core run had not finished when this list was written. From the processor time it needs at least 110 minutes, which misses the 75-minute aim and is at CI's 120-minute limit on a two-core machine. Coverage instrumentation and the row-pool head bound proof (about 29 minutes on one core) are the new costs. Hierarchical Verilator builds of the RADIX 16 top level (35 MB of C++ against 214 MB flat, see RADIX 64 testbench build) are the largest saving not yet taken.
    * - mutant rows
-     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf`` and has no test or proof yet, and M044 is killed. See ``doc/mutants.rst`` for M045 to M048.
+     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf`` and has no test or proof yet.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
@@ -68,14 +68,10 @@ The results are those of the CI run recorded in ``doc/verification.rst``.
 
    * - test
      - state
-   * - ``reconfig``
-     - See the reconfiguration target above.
-   * - ``reroute_rate``
-     - The background load now leaves out the re-route target Y, which it used to offer about 1.27 of its line rate. It passes at RADIX 4 (34 cycles).
-   * - ``mode_reroute``
-     - Its counter check now follows the interface (``NONMIN`` counts the source decision, so non-minimal exits minus re-routes at most ``NONMIN``, at most exits plus re-routes plus packets that never left). It passes at RADIX 4.
-   * - ``role_change_load``, ``epoch_present``, ``c0_session``, ``peer_check``
-     - New tests of the hardware role change, the epoch-present flags, the session fence and the peer checks, written from the specification. ``role_change_load`` (1,257 packets, 75 counted as ``DROP_DISABLED``, longest stall 13 cycles) and ``peer_check`` passed at RADIX 4 before the last merge. The first runs of ``epoch_present`` and ``c0_session`` were stopped by ``a_out_credits_back``, because the tests held an output's credits past the checker's 2,048-cycle window, and the holds were shortened.
+   * - ``role_change_load`` (RADIX 4)
+     - It passes at RADIX 16 (4,866 packets, 71 counted as ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force). At RADIX 4 every packet is accounted for (1,225 packets, 69 ``DROP_DISABLED``, longest stall 16 cycles), but the test reads ``PORT_CFG`` as 0x00000133 and ``PORT_STATUS`` as 0x0b7f0007 for port 1 while its role change is pending, against the values it expects from the interface. Not yet attributed to the test or the design.
+   * - ``c0_session`` (RADIX 4 and 16)
+     - ``a_out_credits_back`` fires: an output holds 101 of the 128 credits it held before, at the quiescence the test creates after its link session (port 3 at RADIX 4, port 12 at RADIX 16). Not yet attributed. Delivery order was not the failing check.
 
 Weaknesses
 ----------

@@ -348,6 +348,8 @@ exemption must then be narrowed, never the RTL changed.
        lane turns changed, with ``dv/mutants/draw.sh reconf rtl/reconf 2 7
        test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch
        rtl/switch 2 7 test-switch``, committed before any run. M044 is killed by
-       ``test-reconf``. M043 (reset value of ``peer_miss_q``) survives
+       ``test-reconf``, M045 and M046 by ``test-inport``, and M047 and M048 by
+       ``test-switch`` (about 6 minutes of processor time each), and all five
+       are in CI. M043 (reset value of ``peer_miss_q``) survives
        ``test-reconf`` and is listed in the known issues until a test or a
        proof decides it.

@@ -781,6 +781,12 @@ shows.
 
    * - run
      - result
+   * - ``bash .ci/run`` on a clean clone of commit 9a4bf49 (the integrated tree), six cores
+     - every unit test, every top-level run of RADIX 4 and 16, lint, every formal proof but the pool and every CI mutant row (29 of 29 killed) pass. ``elab-r4``, ``elab-r64-rvr_inport``, ``formal-pool-prove``, ``formal-pool-cover`` and ``coverage`` failed, and the later commits fix them: a loop index of the input list driven from two processes, the pool proof's path to the bypass register, and three RTL files without any coverage point, now excluded as whole files. On this run ``reconfig`` passes at RADIX 16 (longest input stall 1 cycle, 13,603 packets, one not delivered and counted as ``DROP_DISABLED``, highest planned offer 0.867 of line rate) and at RADIX 4 (1 cycle, 3,517 packets, one ``DROP_DISABLED``), ``reroute_rate`` passes at RADIX 16 (2,614 waiting, 1,412 routed again, 178 cycles) and RADIX 4, ``mode_reroute`` passes at both (RADIX 16: 60 packets, 44 non-minimal, ``NONMIN`` 45, one re-route), ``role_change_load`` passes at RADIX 16 (4,866 packets, 71 ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force) and fails at RADIX 4, ``epoch_present`` and ``peer_check`` pass at both, and ``c0_session`` fails at both. Throughput at RADIX 16 is 0.9552, adaptive 100.5% with UGAL and 50.1% minimal, and zero-load latency 12 cycles at RADIX 16 and 4
+   * - ``make elab-r4 elab-r16 elab-r64-rvr_inport formal-pool-prove formal-pool-cover lint-r4`` and ``dv/coverage/report.py`` over the 151 data files of the run above, on the fixed tree
+     - pass: elaboration clean (128,632 cells at RADIX 4, 841,181 at RADIX 16, 26,204 for the RADIX 64 input port), the pool proved unbounded by k-induction and its covers reached, and coverage as in the table below
+   * - ``make mutant-M043`` to ``mutant-M048`` (rows drawn over the new RTL)
+     - M044 to M048 killed, M043 survives (``doc/mutants.rst``)
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
      - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
    * - ``make formal-switch``
@@ -868,13 +874,13 @@ other code.
      - 2,247 of 2,260 (99.4%)
      - 3,857 of 3,933 (98.1%)
      - the runs ``basic``, ``linkdrop_half``, ``crd_linkdown``, ``epoch_mid``, ``errors``, ``contain``, ``valiant_off``, ``role_change_c0``, ``role_disabled_input``, ``remap_buffered``, ``random`` and ``throughput`` on the instrumented RADIX 16 build, each passing. ``rvr_router.v`` holds no coverage point of its own
-   * - every run of ``make coverage``
-     - not measured
-     - not measured
-     - the instrumented RADIX 16 top-level build took 108 minutes on the shared machine and the RADIX 4 one was stopped to free a job slot (see CI run time), so the other top-level runs have not been made
+   * - every run of ``make coverage`` (151 data files of the CI run on commit 9a4bf49)
+     - 2,595 of 2,596 (100.0%)
+     - 7,544 of 7,638 (98.8%)
+     - one line excluded, and ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` excluded as whole files because they hold no statement that carries a point. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which ``dv/coverage/known_missed.tsv`` lists
 
-With the unit runs and those twelve top-level runs, every cover point of the
-list is hit except three. ``c_mode_min_adaptive`` and ``c_mode_ugal`` need
+The paragraph below was written before the whole run. With the unit runs and
+those twelve top-level runs, every cover point of the list is hit except three. ``c_mode_min_adaptive`` and ``c_mode_ugal`` need
 ``adaptive`` or ``reconfig``, which were not among the runs. The tile column
 arbiter's point ``c_arb_oldest_wins@u_column_arb`` was not hit in any run,
 ``throughput`` and ``random`` included, so ``make coverage`` is expected to
@@ -1225,12 +1231,8 @@ The cost of instrumentation on the RADIX 16 top-level build and on one of its
 long runs is therefore not known, because the same build without coverage
 was not made. On the output port it is about a sixth of the build and a fifth
 of a run. The instrumented RADIX 16 top-level build alone took 46 minutes of
-processor time, a third of the 135.8 minutes of the whole last CI run. Whether ``bash .ci/run`` with coverage
-still ends within 75 minutes on two cores and 30 minutes on eight has not
-been measured. The last measured run without coverage needed at least 68
-minutes on two cores from its processor time, so coverage makes the
-two-core aim less likely to be met, and CI's 120-minute limit is the bound to
-watch.
+processor time, a third of the 135.8 minutes of the whole last CI run. With coverage, the whole run on six cores took 41.6 minutes and 220.6 minutes
+of processor time (table below).
 
 .. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME
    :header-rows: 1
@@ -1240,18 +1242,14 @@ watch.
      - target
      - measured
      - run
-   * - 8
-     - under 30 minutes
-     - 40.4 minutes (2,421 s), missed
-     - commit 0ce3faa, before the changes above, on an otherwise idle machine. The run used 277 minutes of user and 8 of system processor time. The mutant rows of the input port, which each rebuilt the input port testbench, and the RADIX 64 departure network testbench were the longest parts
    * - 6 (``taskset -c 2-7``)
      - under 30 minutes on 8
-     - 23.6 minutes (1,415 s) on six cores, so the aim is met
-     - commit 08b4942, from a clean clone with an empty HOME, while the two-core run below used the other two cores. The run used 130.6 minutes of user and 5.2 of system processor time (135.8 in all), and its largest process held 6.1 GB. Every check passed, the four known failures ran to their verdicts, and all 29 mutant rows of CI were killed. The build directory grew to 9.9 GB. On eight cores the run can only be shorter, but it was not measured alone. Later commits changed only the ``regmap`` test's wait before its ``ERR_CAPTURE`` read and documents.
+     - 41.6 minutes (2,495 s), missed
+     - commit 9a4bf49, the integrated tree with coverage, while the two-core run below used the other two cores. The run used 214.0 minutes of user and 6.6 of system processor time (220.6 in all), and its largest process held 6.5 GB. Five quick targets failed on that commit and are fixed in the later commits (see Results), so the time of the fixed tree differs only by those targets. The longest chain is the instrumented RADIX 16 top-level build followed by its longest runs, and the row-pool head bound proof of ``make formal-switch`` (abc pdr, about 29 minutes on one core) runs beside it. On eight cores the run can only be shorter, but it was not measured alone
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
-     - not finished when this was written
-     - commit 08b4942, started at the same time as the run above. From the processor time of that run, two cores need at least 68 minutes. After 55 minutes it had built every testbench and finished 11 of its 78 top-level runs, with the mutant rows still to come, so it is expected to miss 75 minutes and to end well inside CI's 120-minute limit. Its end was not recorded.
+     - not finished when this was written, missed
+     - commit 9a4bf49, started with the run above. From the 220.6 minutes of processor time of that run, two cores need at least 110 minutes, so the 75-minute aim is missed, and a machine of two cores is at or over CI's 120-minute limit. Before coverage the same estimate was 68 minutes (commit 08b4942, 23.6 minutes on six cores, 135.8 minutes of processor time)
 
 Planned cases for units not built
 ---------------------------------

@@ -48,15 +48,18 @@ This tree is not a release: timing is not closed at radix 64, no unit has a fini
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| zero-load latency, header in to header out | at most 12 cycles | 12 cycles | `make latency` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | not run: the radix-64 testbench build verilated its top-level model (8.6 GB) but was stopped in its C++ compile for lack of memory, see `doc/known_issues.rst` | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 96.5% | `make throughput-r16` |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 16: UGAL 100.8% (50.8% of it non-minimal), minimal adaptive 50.1%; radix 4: UGAL 93.7%, minimal adaptive 50.0%; radix 64 not run | `make adaptive`, `top-run-r4-adaptive` |
-| reconfiguration script at 0.8 load | no loss, no input stalled over 256 cycles | no loss at radix 16 and 4 (every packet not delivered had its only route switched off and is counted as `DROP_DISABLED`); longest input stall 720 cycles at radix 16, missed, and 143 cycles at radix 4 | `make test-top` (reconfig) |
+| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 and 4; 12 at radix 64 on the RTL before this tree's lane turns, role change and timing changes | `make latency`, `make latency-r64` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.3%, on the RTL before this tree's lane turns, role change and timing changes (not repeated on this tree) | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | 95.5% | `make throughput-r16` |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 16: UGAL 100.5% (50.8% of it non-minimal), minimal adaptive 50.1%; radix 64 on the earlier RTL: UGAL 99.4%, minimal adaptive 50.0% | `make adaptive`, `make adaptive-r64` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: longest stall 1 cycle, 13,603 packets, one not delivered and counted as `DROP_DISABLED`; radix 4: 1 cycle, one `DROP_DISABLED`; radix 64 on the earlier RTL and test: 744 cycles and 53 `DROP_NOROUTE`, missed | `make test-top` (reconfig), `make reconfig-r64` |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | tile +70 ps, control plane with counters +830 ps, row allocator alone +414 ps, route lookup with adaptive selection alone +303 ps; whole input port, output port, departure network and reconfiguration controller not timed (see `doc/timing.rst`) | `make synth-<unit>` |
-| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 23.6 minutes on 6 cores (135.8 minutes of processor time); 2 cores: not finished when this was written, at least 68 minutes from the processor time and expected to miss 75 | `.ci/run` |
+| switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64; longest seen 36 cycles at radix 16 | `make formal-switch`, `make test-switch` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines, 98.8% of branches; 41 of 42 cover points hit, the tile column arbiter's oldest-wins point missed (known issue) | `make coverage` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −1,147 ps (missed after two attempts), route lookup alone +247 ps, broadcast +1,323 ps; tile +70 ps and control plane +830 ps on the earlier RTL; input port, departure network, controller and top-level glue not timed (see `doc/timing.rst`) | `make synth-<unit>` |
+| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
+| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 41.6 minutes on 6 cores (220.6 minutes of processor time), missed; 2 cores at least 110 minutes from the processor time, missed | `.ci/run` |
 
 ## Contents
 
