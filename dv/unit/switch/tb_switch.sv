@@ -17,6 +17,11 @@ module tb_switch;
   localparam integer WATCHDOG = 3000;
   localparam integer ARB_T3 = 16;
 
+  // A row credit on the wires in cycle n is counted by the input at the end of n, and
+  // the flit it allows is granted in n+1 and is on the row bus in n+3. The lane
+  // drivers hold every credit back that long, so the row credit loop is the input's.
+  localparam integer INPUT_CREDIT_LAG = 3;
+
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #1 clk = ~clk;
@@ -122,12 +127,21 @@ module tb_switch;
     int due;
   } ret_t;
 
+  typedef struct {
+    int p;
+    int c;
+    int v;
+    bit pool;
+    int due;
+  } row_ret_t;
+
   // lane drivers: packets waiting per (input, VC, tile column), row pool credits
   flit_t pending[RADIX][VCS][TILE_DIM][$];
   int rsv_credit[RADIX][TILE_DIM][VCS];
   int shared_credit[RADIX][TILE_DIM];
   int pending_flits[RADIX];
   int seq[RADIX][VCS];
+  row_ret_t row_returns[$];
 
   // scoreboard: flits expected per (input, VC, output), in lane order
   flit_t expected[RADIX][VCS][RADIX][$];
@@ -231,6 +245,7 @@ module tb_switch;
         end
       end
     end
+    row_returns.delete();
     outstanding = 0;
     sink_jitter = 0;
     gen_on = 0;
@@ -270,19 +285,28 @@ module tb_switch;
       for (int i = 0; i < TILE_DIM; i++) begin
         int lane = tile * TILE_DIM + i;
         if (rcrd_valid[lane]) begin
-          int p = (tile >> TILE_BITS) * TILE_DIM + i;
-          int c = tile & (TILE_DIM - 1);
-          int v = rcrd_vc[lane*VC_BITS+:VC_BITS];
-          if (rcrd_pool[lane] == POOL_RESERVED) begin
-            rsv_credit[p][c][v]++;
-            if (rsv_credit[p][c][v] > POOL_RSV)
-              fail($sformatf("row credit overflow p%0d c%0d v%0d", p, c, v));
-          end else begin
-            shared_credit[p][c]++;
-            if (shared_credit[p][c] > SHARED)
-              fail($sformatf("row shared credit overflow p%0d c%0d", p, c));
-          end
+          row_ret_t ret;
+          ret.p = (tile >> TILE_BITS) * TILE_DIM + i;
+          ret.c = tile & (TILE_DIM - 1);
+          ret.v = rcrd_vc[lane*VC_BITS+:VC_BITS];
+          ret.pool = rcrd_pool[lane];
+          ret.due = cycle + INPUT_CREDIT_LAG;
+          row_returns.push_back(ret);
         end
+      end
+    end
+
+    // credits that have reached the input's counters
+    while (row_returns.size() != 0 && row_returns[0].due <= cycle) begin
+      row_ret_t ret = row_returns.pop_front();
+      if (ret.pool == POOL_RESERVED) begin
+        rsv_credit[ret.p][ret.c][ret.v]++;
+        if (rsv_credit[ret.p][ret.c][ret.v] > POOL_RSV)
+          fail($sformatf("row credit overflow p%0d c%0d v%0d", ret.p, ret.c, ret.v));
+      end else begin
+        shared_credit[ret.p][ret.c]++;
+        if (shared_credit[ret.p][ret.c] > SHARED)
+          fail($sformatf("row shared credit overflow p%0d c%0d", ret.p, ret.c));
       end
     end
   endtask
@@ -462,6 +486,7 @@ module tb_switch;
   endtask
 
   function automatic bit busy_models();
+    if (row_returns.size() != 0) return 1;
     for (int p = 0; p < RADIX; p++) begin
       if (pending_flits[p] != 0) return 1;
       for (int r = 0; r < TILE_DIM; r++) if (returns[p][r].size() != 0) return 1;
