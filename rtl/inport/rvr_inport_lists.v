@@ -100,8 +100,8 @@ module rvr_inport_lists #(
   localparam integer INFLIGHT_BITS = 12;
   localparam integer RSV_CRD_BITS = 3;
   localparam integer SH_CRD_BITS = POOL_CNT_BITS;
-  localparam [RSV_CRD_BITS-1:0] ROW_RSV_INIT = POOL_RSV[RSV_CRD_BITS-1:0];
-  localparam integer ROW_SH_FLITS = POOL_FLITS - VCS * POOL_RSV;
+  localparam [RSV_CRD_BITS-1:0] ROW_RSV_INIT = ROW_POOL_RSV[RSV_CRD_BITS-1:0];
+  localparam integer ROW_SH_FLITS = POOL_FLITS - VCS * ROW_POOL_RSV;
   localparam [SH_CRD_BITS-1:0] ROW_SH_INIT = ROW_SH_FLITS[SH_CRD_BITS-1:0];
   localparam [EVT_INC_BITS-1:0] EVT_ONE = 1;
   localparam [BUF_CNT_BITS-1:0] ONE_PACKET = 1;

@@ -15,8 +15,8 @@ module tb_inport;
   localparam int OWN_GROUP = 5;
   localparam int OWN_ROUTER = 3;
   localparam int HOP_LIMIT = 5;
-  localparam int ROW_RSV = 4;
-  localparam int ROW_SHARED = 16;
+  localparam int ROW_RSV = 5;
+  localparam int ROW_SHARED = 4;
   localparam int WATCHDOG = 3000;
 
   bit clk = 0;
