@@ -39,7 +39,12 @@ The radix must be the square of a power of two. Port ``p`` sits in tile row
      - 64
      - 64
      - 64
-   * - reserved flits per VC in a pool (``POOL_RSV``)
+   * - reserved flits per VC in a row pool (``ROW_POOL_RSV``)
+     - 5
+     - 5
+     - 5
+     - 5
+   * - reserved flits per queue in a column pool (``POOL_RSV``)
      - 4
      - 4
      - 4
@@ -156,8 +161,8 @@ second cycle, so from ``til_col_*_s8`` on a suffix is one less than its edge.
 
 The output registers its credit channel and ``rvr_link_up`` once before use,
 which adds one cycle to the link credit loop, and returns a column pool credit
-two cycles after the pop, so the column credit loop is three cycles, within
-``POOL_RSV``.
+two cycles after the pop. The row and column credit loops through the tile are
+counted under Credit loops in the tile section below.
 
 Each unit keeps its share: the input port 6 edges from its pins to
 ``inp_row_*_s6``, the tile 3 edges from ``inp_row_*_s6`` to
@@ -518,8 +523,83 @@ packet already owns the column channel's lane for that (class, level) or the
 flit is a header and the lane is free for it. While a pool's pick waits, its
 queue offers the entry behind the head, so one queue can pop every cycle. A
 pick that loses to another pool is held, and a pick that fails the second
-check is dropped and the pool picks again. The row credit loop through the
-tile is two cycles.
+check is dropped and the pool picks again.
+
+Credit loops
+^^^^^^^^^^^^
+
+A reserved credit lets a VC send one flit per cycle alone only if the reserve
+covers the whole loop, from the cycle a credit is spent to the first cycle it
+can be spent again. Otherwise a VC whose pool has no shared space left, because
+blocked VCs hold it, sends ``reserve / loop`` flits per cycle.
+
+The row loop runs from the input's list grant that spends a credit to the
+first grant that can spend it again. Counted from the RTL, with cycle 0 the
+grant:
+
+.. list-table:: Row credit loop
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - cycle
+     - unit
+     - step, registered at the end of the cycle
+   * - 0
+     - input port
+     - list grant checks ``row_rsv_q`` and spends the credit, ``lst_out_*_s5``
+   * - 1
+     - input port
+     - buffer data and header rewrite, row bus register ``inp_row_*_s6``
+   * - 2
+     - tile
+     - row pool write, and the pool's queue pick sees the flit through the head bypass (``pick_*_q``)
+   * - 3
+     - tile
+     - second check, column grant and pop, row credit register ``til_rcrd_*_q``
+   * - 4
+     - input port
+     - credit on the row wires, ``row_rsv_q`` counts it
+   * - 5
+     - input port
+     - the credit can be granted again
+
+The row loop is therefore five cycles, and the row pools reserve
+``ROW_POOL_RSV`` = 5 flits per VC. With 12 VCs in a 64-flit pool this leaves
+4 shared flits, down from 16 with a reserve of four. For example, VC 3 of
+input 5 streams to one tile column while the other VCs of that input have
+filled the pool's shared space with packets whose outputs are stalled. VC 3
+spends its five reserved credits in cycles 0 to 4 and gets the first one back
+for cycle 5, so it never waits. With four it would wait in every fifth cycle.
+
+We sized the reserve rather than shorten the loop, because each cycle of the
+loop is a register that a long path needs. Cycle 3 cannot go without sending
+the credit straight from the column grant, the end of the tile's longest
+path, across the row to the input. Cycle 4 could go if an arriving credit
+counted in the same cycle at the input, but that puts the row wires into the
+list requests in front of the input's 108-way arbiter, which is the input's
+long path. The larger reserve costs no logic. The pool size is unchanged, the
+input's 3-bit reserved counters already hold 5, and the tile keeps no row
+credit state. What it costs is shared row space. One VC can keep at most 9
+flits of a pool instead of 20, which matters only while its column is slow,
+and then the input's scheduler sends other lists instead. Because the row
+credits are counted per flit, a packet does not need to fit in the pool.
+The tile checker (``a_row_credits_kept`` in ``rvr_tile_chk``) counts the
+flits of every row pool by the credit they used and fails when a VC holds
+more than ``ROW_POOL_RSV`` reserved flits or the pool more than its shared
+space.
+
+The column loop runs from the tile's second check to the next second check
+that spends the same credit. For a body flit of a packet that holds its
+output VC, it is six cycles. The tile spends the credit in cycle 0, the flit
+is registered on ``til_col_*_s8`` at the end of cycle 1, the output writes and
+pops it in cycle 2 through the pool bypass, ``out_ccrd_*_q`` is loaded at the
+end of cycle 3, the tile counts the credit at the end of cycle 4, the first
+check picks the next flit in cycle 5 and the second check spends the credit
+in cycle 6. This is more than ``POOL_RSV`` = 4, and six reserved flits for
+each of 12 queues do not fit in a 64-flit pool. A queue that runs on its
+reserved column credits alone is therefore limited to four flits in six
+cycles (``make test-switch``, case ``column_stream``). This is a known issue
+with no fix chosen yet.
 
 Lane turns
 ^^^^^^^^^^

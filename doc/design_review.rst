@@ -294,8 +294,8 @@ answers A1 and A2 by construction and costs the zero-load latency one cycle
    * - A9
      - The row credit loop grows from 4 to 5 cycles against ``POOL_RSV`` = 4, so a VC that runs on reserved row credits alone gets 0.8 of a flit per cycle.
      - low
-     - Not fixed. The fix is a larger reserved row pool in ``rvr_sizes.vh`` and the matching input row credits (known issues).
-     - not covered
+     - The row pools reserve five flits per VC (``ROW_POOL_RSV``), which covers the five-cycle loop. The shared row space goes from 16 to 4 flits, and no register width changes.
+     - ``make test-switch`` (stream, with the input's row credit timing: 0.800 before the change, 1.000 after)
    * - A10
      - The zero-load latency stays at 11 only if the launch register goes, and a separate recheck cycle makes it 13.
      - low

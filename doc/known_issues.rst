@@ -98,8 +98,8 @@ Weaknesses
      - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
    * - per-port counter timing
      - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz. ``make synth-rvr_ctrl`` meets timing after synthesis only, without placement.
-   * - row credit loop through the tile
-     - The two-cycle row allocator makes the row credit loop five cycles, one more than the row pools' reserved share of four flits per VC. A VC that runs on reserved row credits alone, because other VCs hold the shared row space, is limited to four flits in five cycles. This comes from counting the loop and is not measured.
+   * - column credit loop through the tile
+     - Counted from the RTL, the column credit loop is six cycles for a body flit (``doc/architecture.rst``, Credit loops), against a column pool reserve (``POOL_RSV``) of four flits per queue, and six flits for each of 12 queues do not fit in a 64-flit pool. A (class, level) queue of one tile row that runs on its reserved column credits alone, because stalled queues hold the shared column space, is limited to four flits in six cycles. ``make test-switch`` case ``column_stream`` measures it with the output's credit return time and reports it as a known issue without failing the run. No fix is chosen.
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - hint sample point

@@ -379,12 +379,9 @@ the requirement. Keeping 11 would need the register-file read in the pick
 cycle, and with it a hold register or a gated read for every pick that loses,
 so we did not do it. The column channel keeps its name ``til_col_*_s8``
 although it is now registered at edge 9. The row credit loop grows by one
-cycle too, from four to five, one more than the row pools' reserved share
-(``POOL_RSV``). A VC that runs on its reserved row credits alone, because
-other VCs hold the shared row space, is therefore limited to four flits in
-five cycles. This figure comes from counting the loop and has not been
-measured, because the switch test returns row credits faster than an input
-port does.
+cycle too, from four to five, so the row pools now reserve five flits per VC
+(``ROW_POOL_RSV``). The count and the reasons are in ``doc/architecture.rst``
+(Credit loops).
 
 .. list-table:: Allocator checks
    :header-rows: 1
@@ -394,7 +391,7 @@ port does.
      - where
    * - three edges from row bus to column channel at zero load
      - ``make test-switch``, case ``zero_load``
-   * - one queue at one flit per cycle with the shared space held
+   * - one VC at one flit per cycle on its reserved row credits, with the input's credit timing and the shared row and column space held
      - ``make test-switch``, case ``stream``
    * - a header takes only a free lane, no credit is taken at zero, every pop names a stored head
      - assertions of ``rvr_tile_alloc_chk``, in every switch test

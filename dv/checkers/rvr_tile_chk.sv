@@ -1,15 +1,27 @@
 // Bound checkers for rvr_tile and its row allocator
 
-// Column channel framing: one packet per (column channel, class-level) lane at a time
+// Column channel framing, one packet per (column channel, class-level) lane at a time,
+// and row pool occupancy against the input's row credits
 module rvr_tile_chk #(
-    parameter integer TILE_DIM  = 4,
-    parameter integer PORT_BITS = 4,
-    parameter integer VC_BITS   = 4,
-    parameter integer QL_BITS   = 4,
-    parameter integer QUEUES    = 12
+    parameter integer TILE_DIM   = 4,
+    parameter integer TILE_BITS  = 2,
+    parameter integer PORT_BITS  = 4,
+    parameter integer VC_BITS    = 4,
+    parameter integer QL_BITS    = 4,
+    parameter integer QUEUES     = 12,
+    parameter integer ROW_RSV    = 5,
+    parameter integer ROW_SHARED = 4
 ) (
     input wire                          clk,
     input wire                          rst_n,
+    input wire [         TILE_BITS-1:0] cfg_tile_col,
+    input wire [          TILE_DIM-1:0] inp_row_valid_s6,
+    input wire [TILE_DIM*TILE_BITS-1:0] inp_row_col_s6,
+    input wire [  TILE_DIM*VC_BITS-1:0] inp_row_vc_s6,
+    input wire [          TILE_DIM-1:0] inp_row_pool_s6,
+    input wire [          TILE_DIM-1:0] pop_valid,
+    input wire [  TILE_DIM*VC_BITS-1:0] pop_queue,
+    input wire [          TILE_DIM-1:0] pop_pool_bit,
     input wire [          TILE_DIM-1:0] til_col_valid_s8,
     input wire [          TILE_DIM-1:0] til_col_head_s8,
     input wire [          TILE_DIM-1:0] til_col_tail_s8,
@@ -58,6 +70,46 @@ module rvr_tile_chk #(
   a_stomp_on_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
       (til_col_valid_s8 & til_col_stomp_s8 & ~til_col_tail_s8) == '0);
+
+  // row pool flits held on each kind of row credit, pool bit 0 reserved
+  int   row_rsv_used   [TILE_DIM][QUEUES];
+  int   row_shared_used[TILE_DIM];
+  logic row_overdrawn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < TILE_DIM; i++) begin
+        row_shared_used[i] <= 0;
+        for (int q = 0; q < QUEUES; q++) row_rsv_used[i][q] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < TILE_DIM; i++) begin
+        automatic bit take = inp_row_valid_s6[i] &&
+            inp_row_col_s6[i*TILE_BITS+:TILE_BITS] == cfg_tile_col;
+        automatic int write_queue = inp_row_vc_s6[i*VC_BITS+:VC_BITS];
+        automatic int popped_queue = pop_queue[i*VC_BITS+:VC_BITS];
+        row_shared_used[i] <= row_shared_used[i] + int'(take && inp_row_pool_s6[i])
+            - int'(pop_valid[i] && pop_pool_bit[i]);
+        for (int q = 0; q < QUEUES; q++) begin
+          row_rsv_used[i][q] <= row_rsv_used[i][q]
+              + int'(take && !inp_row_pool_s6[i] && write_queue == q)
+              - int'(pop_valid[i] && !pop_pool_bit[i] && popped_queue == q);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    row_overdrawn = 1'b0;
+    for (int i = 0; i < TILE_DIM; i++) begin
+      if (row_shared_used[i] > ROW_SHARED || row_shared_used[i] < 0) row_overdrawn = 1'b1;
+      for (int q = 0; q < QUEUES; q++)
+        if (row_rsv_used[i][q] > ROW_RSV || row_rsv_used[i][q] < 0) row_overdrawn = 1'b1;
+    end
+  end
+
+  a_row_credits_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_overdrawn);
 
 endmodule
 
@@ -275,14 +327,25 @@ module rvr_tile_alloc_chk #(
 endmodule
 
 bind rvr_tile rvr_tile_chk #(
-    .TILE_DIM (TILE_DIM),
-    .PORT_BITS(PORT_BITS),
-    .VC_BITS  (VC_BITS),
-    .QL_BITS  (QL_BITS),
-    .QUEUES   (QUEUES)
+    .TILE_DIM  (TILE_DIM),
+    .TILE_BITS (TILE_BITS),
+    .PORT_BITS (PORT_BITS),
+    .VC_BITS   (VC_BITS),
+    .QL_BITS   (QL_BITS),
+    .QUEUES    (QUEUES),
+    .ROW_RSV   (ROW_POOL_RSV),
+    .ROW_SHARED(POOL_FLITS - VCS * ROW_POOL_RSV)
 ) u_rvr_tile_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_tile_col(cfg_tile_col),
+    .inp_row_valid_s6(inp_row_valid_s6),
+    .inp_row_col_s6(inp_row_col_s6),
+    .inp_row_vc_s6(inp_row_vc_s6),
+    .inp_row_pool_s6(inp_row_pool_s6),
+    .pop_valid(pop_valid),
+    .pop_queue(pop_queue),
+    .pop_pool_bit(pop_pool_bit),
     .til_col_valid_s8(til_col_valid_s8),
     .til_col_head_s8(til_col_head_s8),
     .til_col_tail_s8(til_col_tail_s8),
