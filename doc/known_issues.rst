@@ -89,7 +89,7 @@ Weaknesses
    * - input list advance path
      - Per-list flags for more than one and more than two packets and a one-hot select of the third slot are in, but not timed, because ``rvr_inport`` was not synthesized whole.
    * - lane-turn select
-     - The timing of the lane-turn select in ``rvr_tile_alloc`` has not been measured (``make synth-rvr_tile_alloc`` not run on it).
+     - The timing of the lane-turn select in ``rvr_tile_alloc`` has not been measured (``make synth-rvr_tile_alloc`` not run on it). ``doc/timing.rst`` (Lane-turn select) lists the paths that the turns join, read from the RTL, and names the second check as the one we expect to be tight.
    * - Valiant refill under one-half traffic
      - The prefetch reads the half of the group table that the lookup is not using. Under back-to-back headers whose targets are all in one half, Valiant intermediate groups come only from the other half.
    * - hint broadcast width

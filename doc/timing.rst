@@ -399,6 +399,63 @@ cycle too, from four to five, so the row pools now reserve five flits per VC
      - ``make formal-switch``, k-induction at ``TILE_DIM`` 2
 
 
+Lane-turn select
+----------------
+
+The lane turns were added to ``rvr_tile_alloc`` after its last synthesis, so
+the row allocator and tile figures above are from the RTL without them. This
+section says where the turns sit on the allocator's paths, read from the RTL.
+It is not a timing result. ``make synth-rvr_tile_alloc`` and ``make
+synth-rvr_tile`` have not been run on the lane-turn RTL.
+
+The turns add logic to both allocator cycles and one set of registers.
+
+.. list-table:: Turn logic on the allocator paths
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - where
+     - added logic
+     - path it joins
+   * - second check
+     - ``check_turn``: the lane's turn valid bit, pool and queue, selected out of 96 by the registered pick's ``pick_orow_q`` and ``pick_ql_q``, then a 7-bit compare with the pool number and ``pick_queue_q``
+     - ``pick_ready``, then the column arbiter, the pop and the pool's list update, the worst path of the earlier tile (+70 ps) and of the allocator alone (+414 ps)
+   * - first check, every queue
+     - ``turn_own``: the same select and compare, indexed by the offered entry's row and lane
+     - ``eligible``, then the pool arbiter and ``pick_*_q``
+   * - first check, entries on the waiting pick's lane
+     - ``others_wait``: 96 compares of a head's row and lane with the waiting pick, and their OR
+     - ``lane_free`` of those entries, then as above
+   * - turn update
+     - per pool, a priority select of the next holder over 96 heads (8 selects of 12 queues, one of 8 pools), then an 8-to-1 AND-OR by the column grant and a lane decode
+     - ``turn_valid_q``, ``turn_pool_q`` and ``turn_queue_q``, 96 lanes of 8 bits per tile at radix 64
+
+We expect the second check to be the path to watch. The turn select uses the
+same index as the ``lane_busy_q`` select beside it, so its multiplexers run in
+parallel, but the 7-bit compare that follows adds three or four gate levels
+to ``pick_ready`` in front of the column arbiter. The earlier tile had 70 ps
+to spare on this path, which may not be enough. If it is not, the compare can
+move a cycle earlier. The first check already works out ``turn_own`` for the
+entry it picks, so that bit could be registered with the pick, and the second
+check would then only have to catch a turn that changed at the edge in
+between. We have not written or checked this.
+
+The first check gains less. ``turn_own`` sits beside the lane and credit
+selects that the split left with slack, and ``others_wait`` is an OR of 96
+compares that run from the pool heads in parallel with them. The heads of an
+empty queue come straight from the row bus through the pool's write bypass,
+so these paths start at ``inp_row_*_s6``, a register in the input port at the
+far end of the row wires. A run of the tile alone times that wire only as the
+quarter-period input delay of the constraints.
+
+The holder select for the turn update is worked out from the pick registers
+and the heads in parallel with the second check, and only the 8-to-1 AND-OR
+by the column grant and the write enable of the lane decode sit behind the
+grant. The ``lane_busy_q`` update already has the same decode, so we do not
+expect this path to be worse than the existing ones. The 768 turn flops and
+the 8 x 96 lane compares per tile are new area that the earlier area figures
+do not include.
+
 Departure network
 -----------------
 
