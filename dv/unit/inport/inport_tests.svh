@@ -255,7 +255,9 @@ task automatic test_advert();
   // packets held in the buffer count as used
   tile_hold = '1;
   for (int i = 0; i < 30; i++) void'(random_packet(i % VCS, 1 + i % 3));
-  while (!all_sent()) wait_cycles(5);
+  // Whether 30 random packets fit beside held row pools depends on the row pools'
+  // shared space, so the test also goes on once the sender has stopped for 200 cycles.
+  while (!all_sent() && cyc - last_progress < 200) wait_cycles(5);
   wait_cycles(30);
   drop_link(6);
   tile_hold = '0;
