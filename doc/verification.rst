@@ -765,11 +765,11 @@ Measured figures
      - ``top-run-r16-single_flow`` and ``top-run-r4-single_flow`` (``+TEST=single_flow``), classes 1 and 0, credit delay 0
    * - one VC on its reserved row credits, the shared row and column space held by stalled VCs
      - one flit per cycle (design review R4)
-     - 1.000 at RADIX 4, seed 1 (0.800 at RADIX 4 and 16 with four reserved flits per VC)
+     - 1.000 at RADIX 4 (seeds 1 to 3) and 16 (0.800 at RADIX 4 and 16, seed 1, with four reserved flits per VC)
      - ``make test-switch``, case ``stream``: 2,000-cycle window, row credits reach the lane drivers three cycles after the tile returns them, as at the input port
    * - one (class, level) queue on its reserved column credits, the shared column space held by stalled queues
      - one flit per cycle (design review R4)
-     - 0.666 at RADIX 4, seed 1, missed (known issue)
+     - 0.666 at RADIX 4 (seeds 1 to 3) and 16, missed (known issue)
      - ``make test-switch``, case ``column_stream``: 2,000-cycle window, column credits returned two cycles after the flit reaches the sink, as at the output port
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
