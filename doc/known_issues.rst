@@ -22,6 +22,8 @@ Unmet targets and checks
      - The scripts were corrected (step 12 moved a level 0 entry onto a VC of a level 1 entry, which the specification refuses with ``LEVEL``, so the remap moves to VC 6), role changes 13 and 14 now go through the controller's role change (``role`` command), and the test offers exactly 0.8 per input with no output offered more than its line rate (``doc/verification.rst``, reconfiguration traffic). The tile gained lane turns, which removed a lane that one streaming input could keep for a whole stream. The 720-cycle figure of the earlier radix-16 run came from outputs offered up to 1.6 of their line rate and from that lane. On this tree ``top-run-r16-reconfig`` passes with a longest input stall of 1 cycle (13,603 packets, one not delivered and counted as ``DROP_DISABLED``) and ``top-run-r4-reconfig`` with 1 cycle (3,517 packets, one ``DROP_DISABLED``). ``make reconfig-r64`` ran only on the tree before these changes and failed: longest stall 744 cycles at port 34, 88 of 61,774 packets not delivered, all counted, but 53 of them as ``DROP_NOROUTE``, one refused remap (the script fault above), and two class 3 exits on port 54 with routing word 0x0000c339 that the model does not allow, at the step that set port 54 to the disabled role. These have not been traced, and the run has not been repeated on this tree.
    * - radix-64 top-level simulation
      - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
+   * - row pool reserve at the top level
+     - The row pools reserve five flits per VC (``ROW_POOL_RSV``), which leaves 4 shared flits instead of 16. ``make test-switch`` and ``make test-inport`` pass with it, but no top-level run, ``make throughput-r16`` or ``make latency`` has been made on this RTL, so the effect of the smaller shared row space on accepted throughput is not measured.
    * - make synth
      - At radix 64, ``make synth-rvr_outport`` misses setup by 1,147 ps after two attempts (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping) have no figure, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
    * - make pnr

@@ -801,6 +801,8 @@ shows.
      - pass on the lane-turn RTL: tile allocator and lane turns proved by k-induction, turn covers reached, row-pool head bound (144 at TILE_DIM 2 with two queues) proved by abc pdr in 29 minutes (now part of ``make formal``)
    * - ``top-run-r4-mode_reroute``, ``top-run-r4-reroute_rate`` and ``top-run-r4-reconfig`` on the lane-turn RTL, with the testbench before the class 0 plan of the reconfiguration traffic
      - ``mode_reroute`` pass (``NONMIN`` 45, 37 packets left non-minimal, 8 re-routes); ``reroute_rate`` pass, longest stall 34 cycles (502 waiting, 276 routed again); ``reconfig`` fail on its own offer check (1.067 of line rate at port 0 while a switched-off port's input still offered load, which the final test stops), longest stall 1 cycle, 1,676 packets, none lost. The RADIX 16 runs and the rest of ``TOP_TESTS`` were not run on the lane-turn RTL
+   * - ``make test-switch``, ``make test-inport``, ``make lint-r4``, ``formal-pool-prove``, ``formal-pool-cover``, and the allocator proof and the ``turns`` and ``cover`` tasks of ``make formal-switch``, on the RTL with ``ROW_POOL_RSV`` = 5
+     - pass. ``stream`` 1.000 at RADIX 4 (seeds 1 to 3) and 16, against 0.800 at both with the old reserve. ``column_stream`` 0.666 at every run, reported as a known issue. Longest row-pool head wait 31, 22 and 30 cycles at RADIX 4 (bound 524) and 31 at RADIX 16 (bound 576). All 21 input port runs pass, after the advertisement test was changed to go on once its sender stops (with the old test, seeds 1 and 3 of ``advert`` reached the cycle limit). The row-pool head bound task of ``make formal-switch`` was not run again, because neither ``rvr_tile_alloc.v`` nor its harness changed. The top-level runs (RADIX 4 and 16) and ``make latency`` and ``make throughput-r16`` were not run on this RTL
    * - ``make test-switch`` on the lane-turn RTL
      - pass (parts on two seeds, RADIX 4 on three, RADIX 16 and the RADIX 16 departure network on one); longest row-pool head wait ready to go 30, 31 and 31 cycles at RADIX 4 (bound 524) and 36 at RADIX 16 (bound 576); ``lane_share``: the second input gets through with at most 9 stream flits between two of its flits (the same case on the RTL without turns waits for the whole 1,760-flit stream)
    * - every ``top-run-r4-*`` test of ``TOP_TESTS``, and ``throughput`` at RADIX 4
