@@ -742,14 +742,162 @@ counters and the link transmit register.
      - [4] of 2
      - occupancy level per class
 
-Every pool shows the sideband of the entry behind each queue head as well
-as the head itself. A queue that owns its VC and shows its tail at the head
-asks the VC allocator for the packet behind it, with that packet's length.
-The request is served like one for a VC whose tail is being sent, so it
-stands only when the column arbiter picks the tail in the same cycle, and
-back-to-back packets of one queue then leave without a gap. ``make
-test-outport`` (``stream``) measures one flit per cycle for every length from
-1 to 9 from one queue.
+VC allocation
+^^^^^^^^^^^^^
+
+A header is granted its output VC in the cycle it first shows at the head of
+its column pool queue, which at zero load is the cycle it arrives on the
+column channel. The downstream credits for the whole packet are taken from
+the counters one cycle later. The grant therefore reads the credits as flags
+that were compared against fixed thresholds in the cycle before, and the
+counters never sit between a column channel and a register. Each cycle holds
+one of the steps:
+
+.. list-table:: Allocation pipeline
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - cycle
+     - work
+     - registered at its end
+   * - grant (t)
+     - head view of every queue, one request bit per queue, age-class
+       arbitration over the requests, follow-on decision
+     - VC ownership (owner row and queue, pool bit, drop, fence mark) and the
+       take register (``out_take_*_q``: VC, pool, length)
+   * - update (t + 1)
+     - the take register and the registered credit message update the
+       counters, with the excess clamp and the link-down clear, and the
+       counters' next values are compared with the thresholds
+     - counters and fit flags
+
+The credit unit keeps, beside each counter, one flag per threshold:
+``out_rsv_ge_q[v][k]`` is set when reserved counter v holds at least k
+credits (k = 1 to 9) and ``out_shr_ge_q[k]`` when the shared counter holds at
+least k (k = 1 to 18). A reserved counter never exceeds 9, so nine flags
+describe it fully. The flags of cycle t come from the counters of cycle t,
+which miss only the grant of cycle t - 1 sitting in the take register. The
+credit unit corrects for that grant with a shift of the flags of the pool it
+took from:
+
+* ``rsv_fit[v][k] = out_rsv_ge_q[v][k + len]`` when the take register holds a
+  reserved take of ``len`` on VC v, and ``out_rsv_ge_q[v][k]`` otherwise;
+* ``shr_fit[k] = out_shr_ge_q[k + len]`` when it holds a shared take, and
+  ``out_shr_ge_q[k]`` otherwise, for k = 1 to 9.
+
+A flag beyond the last one reads 0. The fit vectors then say exactly whether
+the credits left after every earlier grant cover k flits. For example, with
+20 shared credits in the counter and a 9-flit shared take in the register,
+``shr_fit[9]`` is ``out_shr_ge_q[18]``, which is set, and a 9-flit packet fits
+in the 11 credits left. Eighteen shared flags are enough, because the take
+in the register and the packet asking are at most 9 flits each. The fit
+vectors come from registers only and settle well inside the input delay of
+the column channel.
+
+A queue asks in the grant cycle when its head is a header of no granted
+packet, its (class, level) maps to a free VC, the remap hold of that queue is
+low, its map entry is the same as in the cycle before, and the credits cover
+the packet: ``rsv_fit[vc][len]`` or ``shr_fit[len]``, picked by the header's
+length field, or the link is down. The length picks one of nine flag bits
+beside the decode of the queue's head valid, so the credit check adds about
+two gate levels to the request and no compare. The reserved fit for the same
+length selects the pool bit of the winner, so a packet uses its VC's reserved
+credits whenever they cover its length, as the specification requires. The
+arbiter is ``rvr_arb`` over TILE_DIM x 12 requests (96 at radix 64), and its
+grant is accepted in every cycle that has a request.
+
+The credit counters of the update cycle are the only state that lags. The
+occupancy levels and the remap fence read the held credits
+(``out_rsv_crd``, ``out_shr_crd``), which are the counters less the take in
+the register. They are the values the counters held in the earlier design,
+so the occupancy timing of the specification and the fence drain are
+unchanged. A credit message is added in the update cycle as before. One
+excess case changes for the better. The earlier counter, clamped at its
+limit, lost the take of a grant in the same cycle. Now the clamp applies to
+the credits held before that grant, and its take follows in the next cycle.
+
+The zero-load pipeline is unchanged. A header that reaches an empty queue
+on ``til_col_*_s8`` is granted in that cycle, picked by the column arbiter in
+the next and on the output pins at edge 12.
+
+Follow-on grant
+^^^^^^^^^^^^^^^
+
+One queue streams back-to-back packets at one flit per cycle because the
+VC of a packet whose tail leaves is granted again to the packet behind it in
+the same cycle. Every pool shows the sideband of the entry behind each queue
+head as well as the head itself. For each VC v the allocator looks at its
+owner queue: if that queue shows v's tail at the head and a header behind
+it, still maps to v, is not held and its map entry is unchanged, and the fit
+vectors of v cover the second packet's length, v may follow on. The follow-on
+takes place when the column arbiter picks v's tail in that cycle and the
+arbiter has no request. It needs no arbitration, because the column arbiter
+picks at most one tail per cycle. It cannot hold up the arbiter's requests,
+so the arbiter's starvation bound of AGE_T3 + N - 1 grants (111 at radix 64)
+is a bound in cycles of a request asserted. ``make test-outport``
+(``stream``) measures one flit per cycle for every length from 1 to 9 from
+one queue.
+
+The earlier allocator also let a header of another queue take a VC in the
+cycle its tail left, through the arbiter. We gave that up to keep the column
+arbiter's pick out of the request path. Such a header now asks in the next
+cycle, when the VC is free, so a VC passed between tile rows is idle for one
+cycle. The link idles only if no other VC has a flit ready.
+
+Link state, holds and remaps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+While ``out_link_up_q`` is low a request needs no credits, the grant marks
+the packet for dropping and the take register stays empty. The counters and
+their flags read zero from the cycle after the link falls, and a take that
+sits in the register when it falls is dropped with the counters. When the
+link comes back the flags are zero until the first credit message has been
+added. A credit message that arrives with a grant is added in the update
+cycle of that grant, and one that arrives as the link falls is ignored.
+
+The remap hold and the map are read in the grant cycle itself, so a hold
+that rises after the flags were registered still stops the grant. A queue
+whose map entry changed is not granted in that cycle. The controller holds a
+remapped queue across the change anyway, and the check keeps the VC-free
+status and the grant VC from two different maps. The class 0 fence mark is
+taken at grant as before.
+
+.. list-table:: Allocation checks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - check
+     - where
+   * - every fit flag equals its threshold compare of the held credits
+     - assertions of ``rvr_outport_chk``, and ``make formal`` (``outport.sby``)
+   * - credit conservation per pool with takes at grant, VC exclusivity
+     - ``make formal`` (``outport.sby``, ``outport_link.sby``)
+   * - a grant every cycle to one VC while its credits fall through 9
+     - ``make test-outport``, case ``crdstep``
+   * - a credit message in the cycle of a grant, and in the cycle of a link fall
+     - ``make test-outport``, case ``crdmeet``
+   * - a follow-on grant on the last credits of a VC
+     - ``make test-outport``, case ``followlast``
+   * - a remap hold or map change that arrives in the grant cycle
+     - ``make test-outport``, case ``holdrise``
+   * - a VC passed between tile rows, one idle cycle
+     - ``make test-outport``, case ``handoff``
+
+Why this structure
+^^^^^^^^^^^^^^^^^^
+
+The earlier allocator took the credits in the grant cycle, and its worst path
+ran from the column channel through the head view, a length compare per
+request, the arbiter, the winner's length and the three-operand counter
+update (see ``doc/timing.rst``). Two other cuts were weighed. Flags that only
+say whether a VC can take a packet of the maximum length, with an exact check
+one cycle later for shorter packets, would save the two gate levels of the
+length select, but a VC with fewer than 9 credits, such as one running on its
+reserved credits while the shared pool is taken, would lose one or two cycles
+per packet. A request sent by the tile one cycle ahead of the header would
+take the request forming out of the grant cycle as well, but it changes the
+column channel and adds an output to the tile's pop cycle, which is the
+tile's own critical path.
 
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
