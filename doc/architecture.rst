@@ -748,10 +748,11 @@ VC allocation
 A header is granted its output VC in the cycle it first shows at the head of
 its column pool queue, which at zero load is the cycle it arrives on the
 column channel. The downstream credits for the whole packet are taken from
-the counters one cycle later. The grant therefore reads the credits as flags
-that were compared against fixed thresholds in the cycle before, and the
-counters never sit between a column channel and a register. Each cycle holds
-one of the steps:
+the counters one cycle later. We keep the long steps apart: the two
+96-request arbiters start from registers only, a header that arrives on the
+column channel goes through a small arbiter of its own, and the counters
+are updated in the cycle after the grant and read by the grant as
+registered flags.
 
 .. list-table:: Allocation pipeline
    :header-rows: 1
@@ -761,15 +762,38 @@ one of the steps:
      - work
      - registered at its end
    * - grant (t)
-     - head view of every queue, one request bit per queue, age-class
-       arbitration over the requests, follow-on decision
-     - VC ownership (owner row and queue, pool bit, drop, fence mark) and the
-       take register (``out_take_*_q``: VC, pool, length)
+     - arbitration among the waiting headers, the handoffs and the arriving
+       headers, column arbitration
+     - VC ownership (owner row and queue, pool bit, drop, fence mark), the
+       take register (``out_take_*_q``: VC, pool, length) and the
+       registered head view
    * - update (t + 1)
      - the take register and the registered credit message update the
        counters, with the excess clamp and the link-down clear, and the
        counters' next values are compared with the thresholds
      - counters and fit flags
+
+Registered head view
+^^^^^^^^^^^^^^^^^^^^
+
+The pools show each queue head through a write bypass, so that a flit
+written to an empty queue is its head in the same cycle. That view starts at
+the column channel. The allocator therefore keeps a registered copy of every
+queue head (valid, header and tail bits, length), loaded at each edge from
+the pool's view of the head it will have after that edge's pop: the entry
+behind the head when the queue pops, else the head. It equals the pool's
+head register whenever the queue holds a flit. The arbiters of waiting
+headers and handoffs and the column arbiter read only this copy. The column
+arbiter therefore never pops a flit in the cycle it is written. This costs
+nothing at zero load, because a header is stored while it is granted and
+its packet's next flit arrives one cycle behind it, so every flit is
+picked one cycle after it arrives. After a gap in a packet's arrival the
+next flit leaves one cycle later than a bypass would allow, and the gap on
+the link is the same. The column pools are built without their bypass
+register (``BYPASS`` 0).
+
+Credit flags
+^^^^^^^^^^^^
 
 The credit unit keeps, beside each counter, one flag per threshold:
 ``out_rsv_ge_q[v][k]`` is set when reserved counter v holds at least k
@@ -791,61 +815,74 @@ the credits left after every earlier grant cover k flits. For example, with
 ``shr_fit[9]`` is ``out_shr_ge_q[18]``, which is set, and a 9-flit packet fits
 in the 11 credits left. Eighteen shared flags are enough, because the take
 in the register and the packet asking are at most 9 flits each. The fit
-vectors come from registers only and settle well inside the input delay of
-the column channel.
+vectors come from registers only.
 
-A queue asks in the grant cycle when its head is a header of no granted
-packet, its (class, level) maps to a free VC, the remap hold of that queue is
-low, its map entry is the same as in the cycle before, and the credits cover
-the packet: ``rsv_fit[vc][len]`` or ``shr_fit[len]``, picked by the header's
-length field, or the link is down. The length picks one of nine flag bits
-beside the decode of the queue's head valid, so the credit check adds about
-two gate levels to the request and no compare. The reserved fit for the same
-length selects the pool bit of the winner, so a packet uses its VC's reserved
-credits whenever they cover its length, as the specification requires. The
-arbiter is ``rvr_arb`` over TILE_DIM x 12 requests (96 at radix 64), and its
-grant is accepted in every cycle that has a request.
+A packet is covered when ``rsv_fit[vc][len]`` or ``shr_fit[len]`` is set
+for its own length, or when the link is down. The reserved fit for the same
+length gives the packet's pool bit, so a packet uses its VC's reserved
+credits whenever they cover its length, as the specification requires.
 
-The credit counters of the update cycle are the only state that lags. The
-occupancy levels and the remap fence read the held credits
-(``out_rsv_crd``, ``out_shr_crd``), which are the counters less the take in
-the register. They are the values the counters held in the earlier design,
-so the occupancy timing of the specification and the fence drain are
-unchanged. A credit message is added in the update cycle as before. One
-excess case changes for the better. The earlier counter, clamped at its
-limit, lost the take of a grant in the same cycle. Now the clamp applies to
-the credits held before that grant, and its take follows in the next cycle.
+The counters are the only state that lags. The occupancy levels and the
+remap fence read the held credits (``out_rsv_crd``, ``out_shr_crd``), which
+are the counters less the take in the register. They are the values the
+counters held in the earlier design, so the occupancy timing of the
+specification and the fence drain are unchanged. A credit message is added
+in the update cycle as before. One excess case changes for the better. The
+earlier counter, clamped at its limit, lost the take of a grant in the same
+cycle. Now the clamp applies to the credits held before that grant, and its
+take follows in the next cycle.
+
+Three sources of grants
+^^^^^^^^^^^^^^^^^^^^^^^
+
+At most one packet is granted a VC per cycle. The sources are tried in this
+order, and a source is granted only when the ones before it have no
+request.
+
+1. Waiting headers. A queue asks the arbiter of waiting headers when its
+   registered head is a header of no granted packet, the VC that its
+   (class, level) maps to is free, the credits cover the header's length
+   and its hold is low. The map and the hold come from registered copies
+   of ``cfg_vc_map`` and the remap hold. The arbiter is ``rvr_arb`` over
+   TILE_DIM x 12 requests (96 at radix 64). Its grant stands in every cycle
+   that has a request, unless it is vetoed (below).
+2. Handoffs. VC v is ending when it is busy and its owner's registered head
+   is v's tail. A queue that waits for an ending VC asks the handoff arbiter
+   (a second ``rvr_arb`` of the same size) under the same conditions as
+   above, and so does v's owner queue for the packet behind its tail
+   (follow-on). A handoff stands only when the column arbiter picks v's tail
+   in the same cycle. For the owner it also needs the header behind the
+   tail, whose presence, length and credits are read from the pool's view of
+   the entry behind the head in that cycle. One queue streams back-to-back
+   packets at one flit per cycle this way, and packets of two tile rows on
+   one VC take turns without a gap.
+3. Arrivals. A header on the column channel of tile row r that reaches an
+   empty queue asks when its VC is free, the live hold of its queue is low,
+   its map entry is unchanged and the credits cover the length field of the
+   header. A round robin over the TILE_DIM rows picks one. An arrival that
+   is not granted is a waiting header from the next cycle on.
+
+The remap hold and the map are also read live. A grant of source 1 or 2 is
+vetoed when the hold of its queue is up or its map entry changed in that
+cycle, which happens only in the first cycle of a hold or after a map write.
+So a hold stops every grant of its queue from the cycle it is seen, as the
+remap steps require, and the VC-free status, credits and grant VC always come
+from one map. A vetoed grant is not accepted by its arbiter. The class 0
+fence mark is taken at grant as before.
 
 The zero-load pipeline is unchanged. A header that reaches an empty queue
-on ``til_col_*_s8`` is granted in that cycle, picked by the column arbiter in
-the next and on the output pins at edge 12.
+on ``til_col_*_s8`` is granted in that cycle as an arrival, picked by the
+column arbiter in the next and on the output pins at edge 12.
 
-Follow-on grant
-^^^^^^^^^^^^^^^
+Fairness follows from the order. The arbiter of waiting headers accepts a
+grant in every cycle with a request except a vetoed one, so its bound of
+AGE_T3 + N - 1 grants (111 at radix 64) is a bound in cycles plus one
+cycle per veto. A header that waits for a busy VC asks for a handoff and,
+once the VC is free, as a waiting header. An arrival that loses waits one
+cycle more than a stored header.
 
-One queue streams back-to-back packets at one flit per cycle because the
-VC of a packet whose tail leaves is granted again to the packet behind it in
-the same cycle. Every pool shows the sideband of the entry behind each queue
-head as well as the head itself. For each VC v the allocator looks at its
-owner queue: if that queue shows v's tail at the head and a header behind
-it, still maps to v, is not held and its map entry is unchanged, and the fit
-vectors of v cover the second packet's length, v may follow on. The follow-on
-takes place when the column arbiter picks v's tail in that cycle and the
-arbiter has no request. It needs no arbitration, because the column arbiter
-picks at most one tail per cycle. It cannot hold up the arbiter's requests,
-so the arbiter's starvation bound of AGE_T3 + N - 1 grants (111 at radix 64)
-is a bound in cycles of a request asserted. ``make test-outport``
-(``stream``) measures one flit per cycle for every length from 1 to 9 from
-one queue.
-
-The earlier allocator also let a header of another queue take a VC in the
-cycle its tail left, through the arbiter. We gave that up to keep the column
-arbiter's pick out of the request path. Such a header now asks in the next
-cycle, when the VC is free, so a VC passed between tile rows is idle for one
-cycle. The link idles only if no other VC has a flit ready.
-
-Link state, holds and remaps
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Link state
+^^^^^^^^^^
 
 While ``out_link_up_q`` is low a request needs no credits, the grant marks
 the packet for dropping and the take register stays empty. The counters and
@@ -854,13 +891,6 @@ sits in the register when it falls is dropped with the counters. When the
 link comes back the flags are zero until the first credit message has been
 added. A credit message that arrives with a grant is added in the update
 cycle of that grant, and one that arrives as the link falls is ignored.
-
-The remap hold and the map are read in the grant cycle itself, so a hold
-that rises after the flags were registered still stops the grant. A queue
-whose map entry changed is not granted in that cycle. The controller holds a
-remapped queue across the change anyway, and the check keeps the VC-free
-status and the grant VC from two different maps. The class 0 fence mark is
-taken at grant as before.
 
 .. list-table:: Allocation checks
    :header-rows: 1
@@ -872,6 +902,8 @@ taken at grant as before.
      - assertions of ``rvr_outport_chk``, and ``make formal`` (``outport.sby``)
    * - credit conservation per pool with takes at grant, VC exclusivity
      - ``make formal`` (``outport.sby``, ``outport_link.sby``)
+   * - the registered head view equals the pool's head whenever the queue holds a flit
+     - assertion of ``rvr_outport_chk``
    * - a grant every cycle to one VC while its credits fall through 9
      - ``make test-outport``, case ``crdstep``
    * - a credit message in the cycle of a grant, and in the cycle of a link fall
@@ -880,24 +912,26 @@ taken at grant as before.
      - ``make test-outport``, case ``followlast``
    * - a remap hold or map change that arrives in the grant cycle
      - ``make test-outport``, case ``holdrise``
-   * - a VC passed between tile rows, one idle cycle
-     - ``make test-outport``, case ``handoff``
+   * - one VC shared by two tile rows and streamed by one queue
+     - ``make test-outport``, case ``stream``
 
 Why this structure
 ^^^^^^^^^^^^^^^^^^
 
-The earlier allocator took the credits in the grant cycle, and its worst path
-ran from the column channel through the head view, a length compare per
-request, the arbiter, the winner's length and the three-operand counter
-update (see ``doc/timing.rst``). Two other cuts were weighed. Flags that only
-say whether a VC can take a packet of the maximum length, with an exact check
-one cycle later for shorter packets, would save the two gate levels of the
-length select, but a VC with fewer than 9 credits, such as one running on its
-reserved credits while the shared pool is taken, would lose one or two cycles
-per packet. A request sent by the tile one cycle ahead of the header would
-take the request forming out of the grant cycle as well, but it changes the
-column channel and adds an output to the tile's pop cycle, which is the
-tile's own critical path.
+The earlier allocator formed its requests from the pools' bypassed head view
+and took the credits in the grant cycle, and its worst path ran from the
+column channel through the head view, a length compare per request, the
+96-request arbiter, the winner's length and the three-operand counter update
+(see ``doc/timing.rst``). Moving only the counter update out leaves the
+96-request arbiter behind the column channel's input delay, which we judged
+too close to the period to rely on. Hence the registered head view and the
+small arbiter for arrivals. Two other cuts were weighed. Flags that only say
+whether a VC can take a packet of the maximum length, with an exact check one
+cycle later, would save the length select, but a VC with fewer than 9
+credits would lose one or two cycles per packet. A request sent by the tile
+one cycle ahead of the header would take the request forming out of the
+grant cycle as well, but it changes the column channel and adds an output to
+the tile's pop cycle, which is the tile's own critical path.
 
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
