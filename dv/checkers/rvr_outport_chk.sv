@@ -33,6 +33,18 @@ module rvr_outport_chk #(
     input wire [9:0] ds_shared,
     input wire [11:0] ds_rsv,
     input wire crd_excess_q,
+    input wire [12*9-1:0] rsv_fit,
+    input wire [8:0] shr_fit,
+
+    // registered head view and holds
+    input wire [TILE_DIM*12-1:0] hq_valid_q,
+    input wire [TILE_DIM*12-1:0] hq_first_q,
+    input wire [TILE_DIM*12-1:0] hq_last_q,
+    input wire [TILE_DIM*48-1:0] hq_len_q,
+    input wire [TILE_DIM*12-1:0] head_last,
+    input wire [TILE_DIM*48-1:0] head_len,
+    input wire [11:0] hold_ql,
+    input wire [3:0] win_ql,
 
     // allocation and picks
     input wire commit,
@@ -89,6 +101,39 @@ module rvr_outport_chk #(
   a_one_pop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop_valid));
 
+  // The registered head view is the pool's head whenever it is valid, and a head
+  // the view does not hold yet is a flit written in this cycle.
+  for (genvar i = 0; i < TILE_DIM * 12; i++) begin : g_head_view
+    a_view_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hq_valid_q[i] |-> head_valid[i] && hq_first_q[i] == head_first[i] &&
+        hq_last_q[i] == head_last[i] && hq_len_q[i*4+:4] == head_len[i*4+:4]);
+    a_view_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[i] && !hq_valid_q[i] |->
+        til_col_valid_s8[i/12] && til_col_ql_s8[(i/12)*4+:4] == i % 12);
+  end
+  for (genvar p2 = 0; p2 < TILE_DIM; p2++) begin : g_pop_stored
+    a_pop_stored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_valid[p2] |-> hq_valid_q[p2*12+pop_ql[p2*4+:4]]);
+  end
+
+  // no grant to a queue whose hold is up
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !hold_ql[win_ql]);
+
+  // every fit bit is exactly a compare of the held credits
+  for (genvar f = 0; f < 9; f++) begin : g_fit
+    a_shr_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) shr_fit[f] == (shr_crd_q >= f + 1));
+    for (genvar v2 = 0; v2 < VCS; v2++) begin : g_vc
+      a_rsv_fit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rsv_fit[v2*9+f] == (rsv_crd_q[v2*10+:10] >= f + 1));
+    end
+  end
+
   // credits never negative and never wrap
   a_take_rsv :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,10 +161,12 @@ module rvr_outport_chk #(
   end
   a_shr_limit :
   assert property (@(posedge clk) disable iff (!rst_n) shr_crd_q <= ds_shared);
+  // An excess is reported two cycles after its message is added, because the take
+  // of the grant in that cycle is known only one cycle later.
   a_excess_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) excess_now |=> crd_excess_q);
+  assert property (@(posedge clk) disable iff (!rst_n) excess_now |-> ##2 crd_excess_q);
   a_excess_only_then :
-  assert property (@(posedge clk) disable iff (!rst_n) crd_excess_q |-> $past(excess_now));
+  assert property (@(posedge clk) disable iff (!rst_n) crd_excess_q |-> $past(excess_now, 2));
   a_zero_down :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       link_up_q
@@ -205,15 +252,25 @@ bind rvr_outport rvr_outport_chk #(
     .crd_vc_q(u_credit.out_crd_vc_q),
     .crd_pool_q(u_credit.out_crd_pool_q),
     .crd_count_q(u_credit.out_crd_count_q),
-    .rsv_crd_q(out_rsv_crd_q),
-    .shr_crd_q(out_shr_crd_q),
-    .take_valid(out_take_valid),
-    .take_vc(out_take_vc),
-    .take_pool(out_take_pool),
-    .take_len(out_take_len),
+    .rsv_crd_q(out_rsv_crd),
+    .shr_crd_q(out_shr_crd),
+    .take_valid(u_vcalloc.commit && out_link_up_q),
+    .take_vc(u_vcalloc.win_vc),
+    .take_pool(u_vcalloc.win_pool),
+    .take_len(u_vcalloc.win_len),
     .ds_shared(cfg_ds_shared),
     .ds_rsv(cfg_ds_rsv),
     .crd_excess_q(out_crd_excess_q),
+    .rsv_fit(out_rsv_fit),
+    .shr_fit(out_shr_fit),
+    .hq_valid_q(u_vcalloc.hq_valid_q),
+    .hq_first_q(u_vcalloc.hq_first_q),
+    .hq_last_q(u_vcalloc.hq_last_q),
+    .hq_len_q(u_vcalloc.hq_len_q),
+    .head_last(out_head_last),
+    .head_len(out_head_len),
+    .hold_ql(rcf_hold_ql),
+    .win_ql(u_vcalloc.win_ql),
     .commit(u_vcalloc.commit),
     .vc_busy_q(u_vcalloc.out_vc_busy_q),
     .vc_last(u_vcalloc.out_vc_last),

@@ -157,6 +157,8 @@ module rvr_outport #(
 
   // entry behind each head, a header when the head is a tail
   wire [REQS-1:0] out_second_valid;
+  wire [REQS-1:0] out_second_first;
+  wire [REQS-1:0] out_second_last;
   wire [REQS*LEN_BITS-1:0] out_second_len;
 
   // pops and popped flits
@@ -193,7 +195,8 @@ module rvr_outport #(
           .DEPTH(POOL_FLITS),
           .QUEUES(QUEUES),
           .DATA_BITS(FLIT_BITS),
-          .SIDE_BITS(SIDE_BITS)
+          .SIDE_BITS(SIDE_BITS),
+          .BYPASS(0)
       ) u_pool (
           .clk(clk),
           .rst_n(rst_n),
@@ -217,6 +220,8 @@ module rvr_outport #(
         assign out_head_last[r*QUEUES+q] = head_side[q*SIDE_BITS+SIDE_TAIL];
         assign out_head_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS] =
             head_side[q*SIDE_BITS+SIDE_LEN_LSB+:LEN_BITS];
+        assign out_second_first[r*QUEUES+q] = second_side[q*SIDE_BITS+SIDE_HEAD];
+        assign out_second_last[r*QUEUES+q] = second_side[q*SIDE_BITS+SIDE_TAIL];
         assign out_second_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS] =
             second_side[q*SIDE_BITS+SIDE_LEN_LSB+:LEN_BITS];
       end
@@ -232,12 +237,14 @@ module rvr_outport #(
 
   // downstream credits
   wire out_link_up_q;
-  wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
-  wire [CRD_COUNT_BITS-1:0] out_shr_crd_q;
-  wire out_take_valid;
-  wire [VC_BITS-1:0] out_take_vc;
-  wire out_take_pool;
-  wire [LEN_BITS-1:0] out_take_len;
+  wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd;
+  wire [CRD_COUNT_BITS-1:0] out_shr_crd;
+  wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  wire [MAX_PKT-1:0] out_shr_fit;
+  wire out_take_valid_q;
+  wire [VC_BITS-1:0] out_take_vc_q;
+  wire out_take_pool_q;
+  wire [LEN_BITS-1:0] out_take_len_q;
 
   rvr_outport_credit u_credit (
       .clk(clk),
@@ -248,16 +255,18 @@ module rvr_outport #(
       .rvr_out_crd_pool(rvr_out_crd_pool),
       .rvr_out_crd_count(rvr_out_crd_count),
       .rvr_out_vc_empty(rvr_out_vc_empty),
-      .out_take_valid(out_take_valid),
-      .out_take_vc(out_take_vc),
-      .out_take_pool(out_take_pool),
-      .out_take_len(out_take_len),
+      .out_take_valid_q(out_take_valid_q),
+      .out_take_vc_q(out_take_vc_q),
+      .out_take_pool_q(out_take_pool_q),
+      .out_take_len_q(out_take_len_q),
       .cfg_ds_shared(cfg_ds_shared),
       .cfg_ds_rsv(cfg_ds_rsv),
       .out_crd_excess_q(out_crd_excess_q),
       .out_link_up_q(out_link_up_q),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_crd(out_rsv_crd),
+      .out_shr_crd(out_shr_crd),
+      .out_rsv_fit(out_rsv_fit),
+      .out_shr_fit(out_shr_fit),
       .out_vc_empty_q(out_vc_empty_q)
   );
 
@@ -278,8 +287,8 @@ module rvr_outport #(
       .rvr_out_crd_vc(rvr_out_crd_vc),
       .rvr_out_crd_pool(rvr_out_crd_pool),
       .out_link_up_q(out_link_up_q),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_crd_q(out_rsv_crd),
+      .out_shr_crd_q(out_shr_crd),
       .out_vc_empty_q(out_vc_empty_q),
       .cfg_ds_shared(cfg_ds_shared),
       .cfg_ds_rsv(cfg_ds_rsv),
@@ -316,19 +325,23 @@ module rvr_outport #(
       .out_head_last(out_head_last),
       .out_head_len(out_head_len),
       .out_second_valid(out_second_valid),
+      .out_second_first(out_second_first),
+      .out_second_last(out_second_last),
       .out_second_len(out_second_len),
+      .out_pop_valid(out_pop_valid),
+      .out_pop_ql(out_pop_ql),
       .cfg_vc_map(cfg_vc_map),
       .rcf_hold(rcf_hold_ql),
       .out_fence_mark(out_fence_mark),
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_fit(out_rsv_fit),
+      .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
-      .out_take_valid(out_take_valid),
-      .out_take_vc(out_take_vc),
-      .out_take_pool(out_take_pool),
-      .out_take_len(out_take_len),
+      .out_take_valid_q(out_take_valid_q),
+      .out_take_vc_q(out_take_vc_q),
+      .out_take_pool_q(out_take_pool_q),
+      .out_take_len_q(out_take_len_q),
       .out_vc_row_q(out_vc_row_q),
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
@@ -347,8 +360,8 @@ module rvr_outport #(
   rvr_outport_occ u_occ (
       .clk(clk),
       .rst_n(rst_n),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_crd_q(out_rsv_crd),
+      .out_shr_crd_q(out_shr_crd),
       .cfg_vc_map(cfg_vc_map),
       .cfg_occ_thresh(cfg_occ_thresh),
       .out_occ_q(out_occ_q)

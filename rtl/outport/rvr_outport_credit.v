@@ -1,11 +1,11 @@
 // Output port downstream credits.
 // We keep one reserved counter per VC and one shared counter for the next router's
-// input, fed by its credit messages and drained by VC allocation at grant time. The
-// credit channel and link_up are registered together, so a message that arrives in
-// the cycle link_up falls is seen with the link down and is dropped with the counts.
-// A message that would lift a counter above what the next input can have given
-// (9 on a VC of its reserved set, 0 on any other VC, its shared pool size) leaves
-// the counter at that limit and reports one credit excess.
+// input, fed by its credit messages and drained by the take register, which holds
+// the grant of the cycle before. The credits a grant may use are the counter less
+// that take, clamped at the limit, and they are offered to the allocator as fit
+// vectors built from flags registered one cycle ahead, so no grant waits on an
+// adder. A message that takes a pool above its limit is reported one cycle after
+// it is added, once the take of the grant in its cycle is known.
 module rvr_outport_credit (
     clk,
     rst_n,
@@ -15,20 +15,27 @@ module rvr_outport_credit (
     rvr_out_crd_pool,
     rvr_out_crd_count,
     rvr_out_vc_empty,
-    out_take_valid,
-    out_take_vc,
-    out_take_pool,
-    out_take_len,
+    out_take_valid_q,
+    out_take_vc_q,
+    out_take_pool_q,
+    out_take_len_q,
     cfg_ds_shared,
     cfg_ds_rsv,
     out_crd_excess_q,
     out_link_up_q,
-    out_rsv_crd_q,
-    out_shr_crd_q,
+    out_rsv_crd,
+    out_shr_crd,
+    out_rsv_fit,
+    out_shr_fit,
     out_vc_empty_q
 );
 
   `include "rvr_defs.vh"
+
+  localparam integer POOLS = VCS + 1;
+  localparam integer SHARED = VCS;
+  localparam integer NEXT_BITS = CRD_COUNT_BITS + 1;
+  localparam integer FLAGS = 2 * MAX_PKT;
 
   input wire clk;
   input wire rst_n;
@@ -41,11 +48,11 @@ module rvr_outport_credit (
   input wire [CRD_COUNT_BITS-1:0] rvr_out_crd_count;
   input wire [VCS-1:0] rvr_out_vc_empty;
 
-  // credits taken by a grant
-  input wire out_take_valid;
-  input wire [VC_BITS-1:0] out_take_vc;
-  input wire out_take_pool;
-  input wire [LEN_BITS-1:0] out_take_len;
+  // grant of the cycle before
+  input wire out_take_valid_q;
+  input wire [VC_BITS-1:0] out_take_vc_q;
+  input wire out_take_pool_q;
+  input wire [LEN_BITS-1:0] out_take_len_q;
 
   // limits of the next router's input
   input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
@@ -54,12 +61,14 @@ module rvr_outport_credit (
   output reg out_crd_excess_q;
 
   output reg out_link_up_q;
-  output wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
-  output reg [CRD_COUNT_BITS-1:0] out_shr_crd_q;
+  output wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd;
+  output wire [CRD_COUNT_BITS-1:0] out_shr_crd;
+  output wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  output wire [MAX_PKT-1:0] out_shr_fit;
   output reg [VCS-1:0] out_vc_empty_q;
 
   localparam [CRD_COUNT_BITS-1:0] CRD_ZERO = {CRD_COUNT_BITS{1'b0}};
-  localparam integer SUM_BITS = CRD_COUNT_BITS + 1;
+  localparam [NEXT_BITS-1:0] NEXT_ZERO = {NEXT_BITS{1'b0}};
   localparam [CRD_COUNT_BITS-1:0] RSV_LIMIT = MAX_PKT[CRD_COUNT_BITS-1:0];
 
   // input register
@@ -86,73 +95,117 @@ module rvr_outport_credit (
     end
   end
 
-  // per-pool add and take
-  wire [CRD_COUNT_BITS-1:0] take_count;
-  wire                      add_shared;
-  wire                      take_shared;
-
-  assign take_count  = {{(CRD_COUNT_BITS - LEN_BITS) {1'b0}}, out_take_len};
-  assign add_shared  = out_crd_valid_q && (out_crd_pool_q == POOL_SHARED);
-  assign take_shared = out_take_valid && (out_take_pool == POOL_SHARED);
-
-  // The sum is one bit wider than a counter, so a count plus a message never wraps
-  // before the limit check. A grant takes only credits it holds, so it never underflows.
-  wire [SUM_BITS-1:0] shr_sum = {1'b0, out_shr_crd_q} +
-      {1'b0, add_shared ? out_crd_count_q : CRD_ZERO} -
-      {1'b0, take_shared ? take_count : CRD_ZERO};
-  wire shr_excess = add_shared && (shr_sum > {1'b0, cfg_ds_shared});
+  // The limits change only while the link is disabled, so a registered copy keeps
+  // the configuration inputs off the counter path.
+  reg [CRD_COUNT_BITS-1:0] ds_shared_q;
+  reg [VCS-1:0] ds_rsv_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_shr_crd_q <= CRD_ZERO;
-    end else if (!out_link_up_q) begin
-      out_shr_crd_q <= CRD_ZERO;
-    end else if (shr_excess) begin
-      out_shr_crd_q <= cfg_ds_shared;
+      ds_shared_q <= CRD_ZERO;
+      ds_rsv_q    <= {VCS{1'b0}};
     end else begin
-      out_shr_crd_q <= shr_sum[CRD_COUNT_BITS-1:0];
+      ds_shared_q <= cfg_ds_shared;
+      ds_rsv_q    <= cfg_ds_rsv;
     end
   end
 
-  wire [VCS-1:0] rsv_excess;
+  wire [POOLS-1:0] excess;
 
-  // one message per cycle, so at most one counter can report
+  // one message per cycle, so at most one pool can report
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_crd_excess_q <= 1'b0;
-    else out_crd_excess_q <= out_link_up_q && (shr_excess || (|rsv_excess));
+    else out_crd_excess_q <= |excess;
   end
 
-  genvar v;
+  // Each pool keeps count_q = held credits at the last update plus the message added
+  // then. The held credits of this cycle are count_q less the take in the register,
+  // clamped at the limit, and the clamp is where an excess is seen.
+  genvar p;
   generate
-    for (v = 0; v < VCS; v = v + 1) begin : g_rsv
-      localparam [VC_BITS-1:0] VC_ID = v;
-      reg  [CRD_COUNT_BITS-1:0] rsv_q;
-      wire                      add_rsv;
-      wire                      take_rsv;
+    for (p = 0; p < POOLS; p = p + 1) begin : g_pool
+      localparam [VC_BITS-1:0] VC_ID = (p == SHARED) ? {VC_BITS{1'b0}} : p;
+
+      reg [NEXT_BITS-1:0] count_q;
+      reg [FLAGS-1:0] ge_q;
+      reg added_q;
       wire [CRD_COUNT_BITS-1:0] limit;
-      wire [      SUM_BITS-1:0] rsv_sum;
+      wire take_here;
+      wire [LEN_BITS-1:0] take_len;
+      wire [NEXT_BITS-1:0] held_raw;
+      wire over;
+      wire [CRD_COUNT_BITS-1:0] held;
+      wire add_here;
+      wire [NEXT_BITS-1:0] count_next;
 
-      assign add_rsv = out_crd_valid_q && (out_crd_pool_q == POOL_RESERVED) && (out_crd_vc_q == VC_ID);
-      assign take_rsv = out_take_valid && (out_take_pool == POOL_RESERVED) && (out_take_vc == VC_ID);
+      if (p == SHARED) begin : g_shared_match
+        assign limit = ds_shared_q;
+        assign take_here = out_take_valid_q && (out_take_pool_q == POOL_SHARED);
+        assign add_here = out_crd_valid_q && (out_crd_pool_q == POOL_SHARED);
+      end else begin : g_rsv_match
+        assign limit = ds_rsv_q[p] ? RSV_LIMIT : CRD_ZERO;
+        assign take_here = out_take_valid_q && (out_take_pool_q == POOL_RESERVED) &&
+            (out_take_vc_q == VC_ID);
+        assign add_here = out_crd_valid_q && (out_crd_pool_q == POOL_RESERVED) &&
+            (out_crd_vc_q == VC_ID);
+      end
 
-      assign limit = cfg_ds_rsv[v] ? RSV_LIMIT : CRD_ZERO;
-      assign rsv_sum = {1'b0, rsv_q} + {1'b0, add_rsv ? out_crd_count_q : CRD_ZERO} -
-          {1'b0, take_rsv ? take_count : CRD_ZERO};
-      assign rsv_excess[v] = add_rsv && (rsv_sum > {1'b0, limit});
+      // held credits
+      assign take_len = take_here ? out_take_len_q : {LEN_BITS{1'b0}};
+      assign held_raw = count_q - {{(NEXT_BITS - LEN_BITS) {1'b0}}, take_len};
+      assign over = (held_raw > {1'b0, limit});
+      assign held = over ? limit : held_raw[CRD_COUNT_BITS-1:0];
+      assign excess[p] = added_q && over;
+
+      // next count, cleared while the link is down
+      assign count_next = {1'b0, held} +
+          {1'b0, (add_here && out_link_up_q) ? out_crd_count_q : CRD_ZERO};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rsv_q <= CRD_ZERO;
+          count_q <= NEXT_ZERO;
+          added_q <= 1'b0;
         end else if (!out_link_up_q) begin
-          rsv_q <= CRD_ZERO;
-        end else if (rsv_excess[v]) begin
-          rsv_q <= limit;
+          count_q <= NEXT_ZERO;
+          added_q <= 1'b0;
         end else begin
-          rsv_q <= rsv_sum[CRD_COUNT_BITS-1:0];
+          count_q <= count_next;
+          added_q <= add_here;
         end
       end
 
-      assign out_rsv_crd_q[v*CRD_COUNT_BITS+:CRD_COUNT_BITS] = rsv_q;
+      // flag k-1 is set when the next count holds at least k credits
+      always @(posedge clk or negedge rst_n) begin : b_flags
+        integer k;
+
+        if (!rst_n) begin
+          ge_q <= {FLAGS{1'b0}};
+        end else begin
+          for (k = 1; k <= FLAGS; k = k + 1) begin
+            ge_q[k-1] <= out_link_up_q && (count_next >= k[NEXT_BITS-1:0]);
+          end
+        end
+      end
+
+      // fit vector: the flags shifted past the take, within the limit
+      wire [  FLAGS-1:0] shifted = ge_q >> take_len;
+      reg  [MAX_PKT-1:0] fit;
+
+      always @(*) begin : b_fit
+        integer k;
+
+        for (k = 1; k <= MAX_PKT; k = k + 1) begin
+          fit[k-1] = shifted[k-1] && (limit >= k[CRD_COUNT_BITS-1:0]);
+        end
+      end
+
+      if (p == SHARED) begin : g_shared_out
+        assign out_shr_crd = held;
+        assign out_shr_fit = fit;
+      end else begin : g_rsv_out
+        assign out_rsv_crd[p*CRD_COUNT_BITS+:CRD_COUNT_BITS] = held;
+        assign out_rsv_fit[p*MAX_PKT+:MAX_PKT] = fit;
+      end
     end
   endgenerate
 

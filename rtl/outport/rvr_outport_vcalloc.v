@@ -1,13 +1,11 @@
 // Output VC allocation and VC ownership.
-// Every column pool queue whose head is an unserved header asks for the VC that its
-// (class, level) maps to. A queue that owns its VC and shows its tail at the head
-// asks for the packet behind it, so back-to-back packets of one queue follow each
-// other without a gap. One request is granted per cycle, by age class and round
-// robin, when the VC is free and the reserved or else the shared downstream credits
-// cover the whole packet, and the credits are taken at grant. While the link is down
-// grants need no credits and the packet is marked for dropping. A remap holds the
-// grants of one queue, and a class 0 packet granted while its level is fenced takes
-// the fence mark with its VC.
+// One packet per cycle is granted a VC with downstream credits for its whole length,
+// from three sources in order: headers waiting at a queue head for a free VC, handoffs
+// of a VC whose tail is picked in this cycle (the owner's follow-on among them), and
+// headers that arrive on the column channel or are released by a remap hold. The two
+// age-class arbiters read only registers: a copy of every queue head, the map and hold
+// as seen one cycle before, and the credit fit vectors. Live hold and map changes veto
+// their grants, and the small third source reads the live view.
 module rvr_outport_vcalloc #(
     parameter integer TILE_DIM = 8
 ) (
@@ -18,19 +16,23 @@ module rvr_outport_vcalloc #(
     out_head_last,
     out_head_len,
     out_second_valid,
+    out_second_first,
+    out_second_last,
     out_second_len,
+    out_pop_valid,
+    out_pop_ql,
     cfg_vc_map,
     rcf_hold,
     out_fence_mark,
     out_fence_mark_vc,
     out_link_up_q,
-    out_rsv_crd_q,
-    out_shr_crd_q,
+    out_rsv_fit,
+    out_shr_fit,
     out_pick_gnt,
-    out_take_valid,
-    out_take_vc,
-    out_take_pool,
-    out_take_len,
+    out_take_valid_q,
+    out_take_vc_q,
+    out_take_pool_q,
+    out_take_len_q,
     out_vc_row_q,
     out_vc_ql_q,
     out_vc_pool_q,
@@ -51,13 +53,19 @@ module rvr_outport_vcalloc #(
   input wire clk;
   input wire rst_n;
 
-  // column pool queue heads, index row*QUEUES + ql
+  // column pool queue heads and the entries behind them, index row*QUEUES + ql
   input wire [REQS-1:0] out_head_valid;
   input wire [REQS-1:0] out_head_first;
   input wire [REQS-1:0] out_head_last;
   input wire [REQS*LEN_BITS-1:0] out_head_len;
   input wire [REQS-1:0] out_second_valid;
+  input wire [REQS-1:0] out_second_first;
+  input wire [REQS-1:0] out_second_last;
   input wire [REQS*LEN_BITS-1:0] out_second_len;
+
+  // pops of this cycle, one per pool
+  input wire [TILE_DIM-1:0] out_pop_valid;
+  input wire [TILE_DIM*QL_BITS-1:0] out_pop_ql;
 
   input wire [QUEUES*VC_BITS-1:0] cfg_vc_map;
 
@@ -66,19 +74,19 @@ module rvr_outport_vcalloc #(
   input wire [LEVELS-1:0] out_fence_mark;
   input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
 
-  // link state and downstream credits
+  // link state and the credits left after every earlier grant
   input wire out_link_up_q;
-  input wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
-  input wire [CRD_COUNT_BITS-1:0] out_shr_crd_q;
+  input wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  input wire [MAX_PKT-1:0] out_shr_fit;
 
   // column arbitration result this cycle
   input wire [VCS-1:0] out_pick_gnt;
 
-  // credits taken
-  output wire out_take_valid;
-  output reg [VC_BITS-1:0] out_take_vc;
-  output wire out_take_pool;
-  output reg [LEN_BITS-1:0] out_take_len;
+  // grant of the cycle before, for the credit counters
+  output reg out_take_valid_q;
+  output reg [VC_BITS-1:0] out_take_vc_q;
+  output reg out_take_pool_q;
+  output reg [LEN_BITS-1:0] out_take_len_q;
 
   // VC ownership
   output reg [VCS*TILE_BITS-1:0] out_vc_row_q;
@@ -90,12 +98,95 @@ module rvr_outport_vcalloc #(
   output reg [QUEUES-1:0] out_ql_busy_q;
   output reg [VCS-1:0] out_vc_ready;
 
-  reg [VCS-1:0] out_vc_busy_q;
-  reg [VCS-1:0] out_vc_last;
+  // one-hot of a packet length, bit k-1 for k flits
+  function automatic [MAX_PKT-1:0] len_hot;
+    input [LEN_BITS-1:0] len;
+    integer k;
+    begin
+      for (k = 1; k <= MAX_PKT; k = k + 1) len_hot[k-1] = (len == k[LEN_BITS-1:0]);
+    end
+  endfunction
 
-  // Owner queue head of each VC. The selects below are one-hot AND-OR trees, because
-  // a loop of ifs over the 96 queues maps to a chain of 96 multiplexers.
+  // bits below each position, in log2(N) levels
+  function automatic [REQS-1:0] below_or;
+    input [REQS-1:0] bits;
+    reg [REQS-1:0] prefix;
+    integer step;
+    begin
+      prefix = bits << 1;
+      for (step = 1; step < REQS; step = step * 2) prefix = prefix | (prefix << step);
+      below_or = prefix;
+    end
+  endfunction
+
+  reg [ VCS-1:0] out_vc_busy_q;
+  reg [ VCS-1:0] out_vc_last;
+  reg [REQS-1:0] queue_active_q;
+
+  // pops per queue
+  reg [REQS-1:0] pop_hit;
+
+  always @(*) begin : b_pop_hit
+    integer r;
+    integer q;
+
+    for (r = 0; r < TILE_DIM; r = r + 1) begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        pop_hit[r*QUEUES+q] = out_pop_valid[r] && (out_pop_ql[r*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
+      end
+    end
+  end
+
+  // Registered head view: the head each queue has after this edge's pop. It equals the
+  // pool's head register whenever the queue holds a flit.
+  reg [REQS-1:0] hq_valid_q;
+  reg [REQS-1:0] hq_first_q;
+  reg [REQS-1:0] hq_last_q;
+  reg [REQS*LEN_BITS-1:0] hq_len_q;
+
+  always @(posedge clk or negedge rst_n) begin : b_head_view
+    integer i;
+
+    if (!rst_n) begin
+      hq_valid_q <= {REQS{1'b0}};
+      hq_first_q <= {REQS{1'b0}};
+      hq_last_q  <= {REQS{1'b0}};
+      hq_len_q   <= {(REQS * LEN_BITS) {1'b0}};
+    end else begin
+      for (i = 0; i < REQS; i = i + 1) begin
+        hq_valid_q[i] <= out_head_valid[i] && !(pop_hit[i] && !out_second_valid[i]);
+        if (pop_hit[i]) begin
+          hq_first_q[i] <= out_second_first[i];
+          hq_last_q[i] <= out_second_last[i];
+          hq_len_q[i*LEN_BITS+:LEN_BITS] <= out_second_len[i*LEN_BITS+:LEN_BITS];
+        end else begin
+          hq_first_q[i] <= out_head_first[i];
+          hq_last_q[i] <= out_head_last[i];
+          hq_len_q[i*LEN_BITS+:LEN_BITS] <= out_head_len[i*LEN_BITS+:LEN_BITS];
+        end
+      end
+    end
+  end
+
+  // map and hold as seen one cycle before
+  reg [QUEUES*VC_BITS-1:0] map_q;
+  reg [QUEUES-1:0] hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_q  <= {(QUEUES * VC_BITS) {1'b0}};
+      hold_q <= {QUEUES{1'b0}};
+    end else begin
+      map_q  <= cfg_vc_map;
+      hold_q <= rcf_hold;
+    end
+  end
+
+  // Owner queue of each VC. The selects below are one-hot AND-OR trees, because a
+  // loop of ifs over the 96 queues maps to a chain of 96 multiplexers.
   reg [REQS-1:0] vc_owner[0:VCS-1];
+  wire [VCS-1:0] vc_ending;
+  wire [VCS-1:0] vc_tail_pick;
 
   always @(*) begin : b_owner_head
     integer r;
@@ -109,152 +200,219 @@ module rvr_outport_vcalloc #(
               && (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
         end
       end
-      out_vc_ready[v] = out_vc_busy_q[v] && |(vc_owner[v] & out_head_valid);
-      out_vc_last[v]  = |(vc_owner[v] & out_head_last);
+      out_vc_ready[v] = out_vc_busy_q[v] && |(vc_owner[v] & hq_valid_q);
+      out_vc_last[v]  = |(vc_owner[v] & hq_last_q);
     end
   end
 
-  // state of the VC each queue maps to
-  reg [QUEUES-1:0] ql_vc_free;
-  reg [QUEUES-1:0] ql_vc_ending;
-  reg [QUEUES-1:0] ql_vc_tail_pick;
-  reg [CRD_COUNT_BITS-1:0] ql_rsv_crd[0:QUEUES-1];
-  reg [TILE_BITS-1:0] ql_owner_row[0:QUEUES-1];
-  reg [QUEUES-1:0] ql_owner_self;
+  assign vc_ending = out_vc_ready & out_vc_last;
+  assign vc_tail_pick = out_pick_gnt & out_vc_last;
 
-  always @(*) begin : b_ql_state
+  // state of the VC each queue maps to, by the registered map
+  reg [QUEUES-1:0] qr_free;
+  reg [QUEUES-1:0] qr_ending;
+  reg [QUEUES-1:0] qr_tail_pick;
+  reg [QUEUES-1:0] qr_owner_self;
+  reg [TILE_BITS-1:0] qr_owner_row[0:QUEUES-1];
+  reg [MAX_PKT-1:0] qr_rsv_fit[0:QUEUES-1];
+
+  // and by the live map, for the third source and the vetoes
+  reg [QUEUES-1:0] ql_free;
+  reg [QUEUES-1:0] ql_cover_max;
+  reg [QUEUES-1:0] ql_map_same;
+  reg [MAX_PKT-1:0] ql_rsv_fit[0:QUEUES-1];
+
+  always @(*) begin : b_queue_state
     integer q;
     integer v;
     integer b;
-    reg [VCS-1:0] map_hit;
+    reg [VCS-1:0] hit;
+    reg [VCS-1:0] live_hit;
     reg [VCS-1:0] self_hit;
     reg [VCS-1:0] row_bit;
-    reg [VCS-1:0] crd_bit;
+    reg [VCS-1:0] fit_bit;
 
     for (q = 0; q < QUEUES; q = q + 1) begin
       for (v = 0; v < VCS; v = v + 1) begin
-        map_hit[v]  = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+        hit[v] = (map_q[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+        live_hit[v] = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
         self_hit[v] = (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
       end
-      ql_owner_self[q] = |(map_hit & self_hit);
-      ql_vc_free[q] = |(map_hit & ~out_vc_busy_q);
-      ql_vc_ending[q] = |(map_hit & out_vc_ready & out_vc_last);
-      ql_vc_tail_pick[q] = |(map_hit & out_pick_gnt & out_vc_last);
+      qr_free[q] = |(hit & ~out_vc_busy_q);
+      qr_ending[q] = |(hit & vc_ending);
+      qr_tail_pick[q] = |(hit & vc_tail_pick);
+      qr_owner_self[q] = |(hit & self_hit & out_vc_busy_q);
       for (b = 0; b < TILE_BITS; b = b + 1) begin
         for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row_q[v*TILE_BITS+b];
-        ql_owner_row[q][b] = |(map_hit & row_bit);
+        qr_owner_row[q][b] = |(hit & row_bit);
       end
-      for (b = 0; b < CRD_COUNT_BITS; b = b + 1) begin
-        for (v = 0; v < VCS; v = v + 1) crd_bit[v] = out_rsv_crd_q[v*CRD_COUNT_BITS+b];
-        ql_rsv_crd[q][b] = |(map_hit & crd_bit);
+      for (b = 0; b < MAX_PKT; b = b + 1) begin
+        for (v = 0; v < VCS; v = v + 1) fit_bit[v] = out_rsv_fit[v*MAX_PKT+b];
+        qr_rsv_fit[q][b] = |(hit & fit_bit);
+        ql_rsv_fit[q][b] = |(live_hit & fit_bit);
       end
+      ql_free[q] = |(live_hit & ~out_vc_busy_q);
+      ql_cover_max[q] = !out_link_up_q || ql_rsv_fit[q][MAX_PKT-1] || out_shr_fit[MAX_PKT-1];
+      ql_map_same[q] = (cfg_vc_map[q*VC_BITS+:VC_BITS] == map_q[q*VC_BITS+:VC_BITS]);
     end
   end
 
   // requests
-  reg [REQS-1:0] queue_active_q;
-  reg [REQS-1:0] rsv_cover;
-  reg [REQS-1:0] shr_cover;
-  reg [REQS-1:0] free_req;
-  reg [REQS-1:0] follow_req;
-  reg [REQS-1:0] ending_req;
-  reg [REQS-1:0] ending_pick;
-  reg [REQS-1:0] want;
-
-  // An active queue asks for the packet behind its head, which must then be the
-  // tail of the packet that owns the queue's VC.
-  reg [LEN_BITS-1:0] req_len[0:REQS-1];
+  reg [REQS-1:0] wait_req;
+  reg [REQS-1:0] hand_req;
+  reg [REQS-1:0] follow;
+  reg [REQS-1:0] hand_ok;
+  reg [REQS-1:0] live_req;
+  reg [REQS-1:0] veto;
+  reg [REQS-1:0] rsv_stored;
+  reg [REQS-1:0] rsv_follow;
+  reg [REQS-1:0] rsv_live;
 
   always @(*) begin : b_requests
     integer r;
     integer q;
-    reg [CRD_COUNT_BITS-1:0] need;
+    integer i;
+    reg [MAX_PKT-1:0] head_hot;
+    reg [MAX_PKT-1:0] second_hot;
+    reg [MAX_PKT-1:0] live_hot;
+    reg covered;
+    reg base;
+    reg follow_cover;
+    reg arrival;
+    reg released;
 
     for (r = 0; r < TILE_DIM; r = r + 1) begin
       for (q = 0; q < QUEUES; q = q + 1) begin
-        follow_req[r*QUEUES+q] = queue_active_q[r*QUEUES+q] && out_head_last[r*QUEUES+q]
-            && out_second_valid[r*QUEUES+q] && ql_owner_self[q]
-            && (ql_owner_row[q] == r[TILE_BITS-1:0]);
-        req_len[r*QUEUES+q] = queue_active_q[r*QUEUES+q] ?
-            out_second_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS] :
-            out_head_len[(r*QUEUES+q)*LEN_BITS+:LEN_BITS];
-        need = {{(CRD_COUNT_BITS - LEN_BITS) {1'b0}}, req_len[r*QUEUES+q]};
-        rsv_cover[r*QUEUES+q] = (ql_rsv_crd[q] >= need);
-        shr_cover[r*QUEUES+q] = (out_shr_crd_q >= need);
-        want[r*QUEUES+q] = out_head_valid[r*QUEUES+q]
-            && ((out_head_first[r*QUEUES+q] && !queue_active_q[r*QUEUES+q])
-                || follow_req[r*QUEUES+q])
-            && !rcf_hold[q]
-            && (!out_link_up_q || rsv_cover[r*QUEUES+q] || shr_cover[r*QUEUES+q]);
-        free_req[r*QUEUES+q] = want[r*QUEUES+q] && !follow_req[r*QUEUES+q] && ql_vc_free[q];
-        ending_req[r*QUEUES+q] = want[r*QUEUES+q] && ql_vc_ending[q];
-        ending_pick[r*QUEUES+q] = ql_vc_tail_pick[q];
+        i = r * QUEUES + q;
+        head_hot = len_hot(hq_len_q[i*LEN_BITS+:LEN_BITS]);
+        second_hot = len_hot(out_second_len[i*LEN_BITS+:LEN_BITS]);
+        live_hot = len_hot(out_head_len[i*LEN_BITS+:LEN_BITS]);
+
+        // waiting headers and handoffs, from registers
+        rsv_stored[i] = |(head_hot & qr_rsv_fit[q]);
+        covered = !out_link_up_q || rsv_stored[i] || |(head_hot & out_shr_fit);
+        base = hq_valid_q[i] && hq_first_q[i] && !queue_active_q[i] && !hold_q[q] && covered;
+        wait_req[i] = base && qr_free[q];
+        follow[i] = queue_active_q[i] && hq_valid_q[i] && hq_last_q[i] && !hold_q[q]
+            && qr_ending[q] && qr_owner_self[q] && (qr_owner_row[q] == r[TILE_BITS-1:0]);
+        hand_req[i] = (base && qr_ending[q]) || follow[i];
+
+        // The follow-on packet is the entry behind the owner's tail, so its presence
+        // and length are read from the pool when the handoff is decided.
+        rsv_follow[i] = |(second_hot & qr_rsv_fit[q]);
+        follow_cover = !out_link_up_q || rsv_follow[i] || |(second_hot & out_shr_fit);
+        hand_ok[i] = qr_tail_pick[q] && (!follow[i] ||
+            (out_second_valid[i] && out_second_first[i] && follow_cover));
+
+        // arrivals and headers released by the hold, from the live view
+        arrival = out_head_valid[i] && !hq_valid_q[i] && out_head_first[i];
+        released = hold_q[q] && !rcf_hold[q] && hq_valid_q[i] && hq_first_q[i];
+        rsv_live[i] = |(live_hot & ql_rsv_fit[q]);
+        live_req[i] = (arrival || released) && !queue_active_q[i] && !rcf_hold[q] && ql_free[q]
+            && ql_cover_max[q];
+
+        veto[i] = rcf_hold[q] || !ql_map_same[q];
       end
     end
   end
 
-  // Requests whose VC is sending its tail are granted only when no free VC is
-  // wanted, and the grant stands only if the tail is picked in the same cycle. This
-  // keeps the column arbiter out of the allocation path and still lets the next
-  // packet follow the tail without a gap on the VC.
-  wire            any_free;
-  wire [REQS-1:0] alloc_req;
-  wire [REQS-1:0] alloc_gnt;
-  wire            alloc_any;
-  wire            commit;
+  // arbitration
+  wire [REQS-1:0] wait_gnt;
+  wire [REQS-1:0] hand_gnt;
+  wire [REQS-1:0] live_gnt;
+  wire wait_any;
+  wire hand_any;
+  wire live_any;
+  wire wait_commit;
+  wire hand_commit;
+  wire live_commit;
+  wire commit;
 
-  assign any_free  = |free_req;
-  assign alloc_req = any_free ? free_req : ending_req;
-  assign commit    = alloc_any && (any_free || |(alloc_gnt & ending_pick));
+  assign wait_commit = wait_any && !(|(wait_gnt & veto));
+  assign hand_commit = !wait_any && hand_any && |(hand_gnt & hand_ok) && !(|(hand_gnt & veto));
+  assign live_commit = !wait_any && !hand_any && live_any;
+  assign commit = wait_commit || hand_commit || live_commit;
 
   rvr_arb #(
       .N(REQS)
-  ) u_arb (
+  ) u_wait_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(alloc_req),
-      .accept(commit),
-      .gnt(alloc_gnt),
-      .gnt_any(alloc_any)
+      .req(wait_req),
+      .accept(wait_commit),
+      .gnt(wait_gnt),
+      .gnt_any(wait_any)
   );
 
+  rvr_arb #(
+      .N(REQS)
+  ) u_hand_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(hand_req),
+      .accept(hand_commit),
+      .gnt(hand_gnt),
+      .gnt_any(hand_any)
+  );
+
+  // A header that loses here is a waiting header in the next cycle, so a fixed
+  // priority starves nobody.
+  assign live_gnt = live_req & ~below_or(live_req);
+  assign live_any = |live_req;
+
   // winner fields
+  wire [REQS-1:0] stored_sel = (wait_gnt & {REQS{wait_commit}}) | (hand_gnt & {REQS{hand_commit}});
+  wire [REQS-1:0] live_sel = live_gnt & {REQS{live_commit}};
+  wire [REQS-1:0] win_sel = stored_sel | live_sel;
   reg [TILE_BITS-1:0] win_row;
   reg [QL_BITS-1:0] win_ql;
+  reg [VC_BITS-1:0] win_vc;
+  reg [LEN_BITS-1:0] win_len;
   reg win_rsv;
 
   always @(*) begin : b_winner
     integer r;
     integer q;
+    integer i;
     integer b;
     reg [REQS-1:0] row_bit;
     reg [REQS-1:0] ql_bit;
-    reg [REQS-1:0] vc_bit;
+    reg [REQS-1:0] stored_vc_bit;
+    reg [REQS-1:0] live_vc_bit;
     reg [REQS-1:0] len_bit;
+    reg [REQS-1:0] follow_sel;
 
+    follow_sel = hand_gnt & follow & {REQS{hand_commit}};
     for (b = 0; b < TILE_BITS; b = b + 1) begin
       for (r = 0; r < TILE_DIM; r = r + 1) begin
         for (q = 0; q < QUEUES; q = q + 1) row_bit[r*QUEUES+q] = r[b];
       end
-      win_row[b] = |(alloc_gnt & row_bit);
+      win_row[b] = |(win_sel & row_bit);
     end
     for (b = 0; b < QL_BITS; b = b + 1) begin
       for (r = 0; r < TILE_DIM; r = r + 1) begin
         for (q = 0; q < QUEUES; q = q + 1) ql_bit[r*QUEUES+q] = q[b];
       end
-      win_ql[b] = |(alloc_gnt & ql_bit);
+      win_ql[b] = |(win_sel & ql_bit);
     end
     for (b = 0; b < VC_BITS; b = b + 1) begin
       for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) vc_bit[r*QUEUES+q] = cfg_vc_map[q*VC_BITS+b];
+        for (q = 0; q < QUEUES; q = q + 1) begin
+          stored_vc_bit[r*QUEUES+q] = map_q[q*VC_BITS+b];
+          live_vc_bit[r*QUEUES+q]   = cfg_vc_map[q*VC_BITS+b];
+        end
       end
-      out_take_vc[b] = |(alloc_gnt & vc_bit);
+      win_vc[b] = |(stored_sel & stored_vc_bit) || |(live_sel & live_vc_bit);
     end
     for (b = 0; b < LEN_BITS; b = b + 1) begin
-      for (r = 0; r < REQS; r = r + 1) len_bit[r] = req_len[r][b];
-      out_take_len[b] = |(alloc_gnt & len_bit);
+      for (i = 0; i < REQS; i = i + 1) begin
+        len_bit[i] = follow_sel[i] ? out_second_len[i*LEN_BITS+b] :
+            live_sel[i] ? out_head_len[i*LEN_BITS+b] : hq_len_q[i*LEN_BITS+b];
+      end
+      win_len[b] = |(win_sel & len_bit);
     end
-    win_rsv = |(alloc_gnt & rsv_cover);
+    win_rsv = |(stored_sel & ~follow_sel & rsv_stored) || |(follow_sel & rsv_follow)
+        || |(live_sel & rsv_live);
   end
 
   // fence mark of the winner, class 0 queues only
@@ -275,15 +433,29 @@ module rvr_outport_vcalloc #(
     end
   end
 
-  assign out_take_valid = commit && out_link_up_q;
-  assign out_take_pool  = win_rsv ? POOL_RESERVED : POOL_SHARED;
+  wire win_pool = win_rsv ? POOL_RESERVED : POOL_SHARED;
+
+  // take register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_take_valid_q <= 1'b0;
+      out_take_vc_q <= {VC_BITS{1'b0}};
+      out_take_pool_q <= POOL_RESERVED;
+      out_take_len_q <= {LEN_BITS{1'b0}};
+    end else begin
+      out_take_valid_q <= commit && out_link_up_q;
+      out_take_vc_q <= win_vc;
+      out_take_pool_q <= win_pool;
+      out_take_len_q <= win_len;
+    end
+  end
 
   // tail picked this cycle
   reg  [TILE_BITS-1:0] pick_row;
   reg  [  QL_BITS-1:0] pick_ql;
   wire                 tail_picked;
 
-  assign tail_picked = |(out_pick_gnt & out_vc_last);
+  assign tail_picked = |vc_tail_pick;
 
   always @(*) begin : b_pick
     integer v;
@@ -313,7 +485,7 @@ module rvr_outport_vcalloc #(
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             queue_active_q[gr*QUEUES+gq] <= 1'b0;
-          end else if (commit && alloc_gnt[gr*QUEUES+gq]) begin
+          end else if (win_sel[gr*QUEUES+gq]) begin
             queue_active_q[gr*QUEUES+gq] <= 1'b1;
           end else if (tail_picked && (pick_row == ROW_ID) && (pick_ql == QL_ID)) begin
             queue_active_q[gr*QUEUES+gq] <= 1'b0;
@@ -347,7 +519,7 @@ module rvr_outport_vcalloc #(
       localparam [VC_BITS-1:0] VC_ID = gv;
       wire grant_here;
 
-      assign grant_here = commit && (out_take_vc == VC_ID);
+      assign grant_here = commit && (win_vc == VC_ID);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -364,7 +536,7 @@ module rvr_outport_vcalloc #(
           out_vc_busy_q[gv] <= 1'b1;
           out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= win_row;
           out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= win_ql;
-          out_vc_pool_q[gv] <= out_take_pool;
+          out_vc_pool_q[gv] <= win_pool;
           out_vc_drop_q[gv] <= !out_link_up_q;
         end else begin
           if (out_pick_gnt[gv] && out_vc_last[gv]) begin

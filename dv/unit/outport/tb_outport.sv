@@ -50,6 +50,9 @@ module tb_outport;
   logic [VCS-1:0] rvr_out_vc_empty;
   logic rvr_link_up = 1'b0;
   logic [QUEUES*VC_BITS-1:0] cfg_vc_map;
+  logic rcf_hold = 1'b0;
+  logic [QL_BITS-1:0] rcf_entry = '0;
+  wire [QUEUES-1:0] out_ql_busy_q;
   wire out_crd_excess_q;
   wire out_dep_valid_q;
   wire [PORT_BITS-1:0] out_dep_inport_q;
@@ -93,11 +96,11 @@ module tb_outport;
       .cfg_ds_shared(10'h3FF),
       .cfg_ds_rsv(12'hFFF),
       .out_crd_excess_q(out_crd_excess_q),
-      .rcf_hold(1'b0),
-      .rcf_entry(4'd0),
+      .rcf_hold(rcf_hold),
+      .rcf_entry(rcf_entry),
       .rcf_fence_set(1'b0),
       .rcf_fence_vc(4'd0),
-      .out_ql_busy_q(),
+      .out_ql_busy_q(out_ql_busy_q),
       .out_rsv_seen_q(),
       .out_fence_q(),
       .out_fence_vc_q(),
@@ -784,6 +787,158 @@ module tb_outport;
     final_checks();
   endtask
 
+
+  // One queue, 1-flit packets, reserved credits only and none returned: a grant in
+  // every cycle while the credits fall from 9 through 0, then nothing.
+  task automatic test_crdstep();
+    int first, sent, prev_cycle;
+    adv_shr = 0;
+    link_set(1);
+    wait_cycles(20);
+    crd_hold = 1;
+    first = pkts.size();
+    for (int k = 0; k < 12; k++) void'(add_packet(0, 0, 1));
+    wait_cycles(100);
+    sent = 0;
+    prev_cycle = -1;
+    for (int k = first; k < pkts.size(); k++) begin
+      if (pkts[k].seen > 0) begin
+        sent++;
+        if (pkts[k].pool != POOL_RESERVED) fail($sformatf("crdstep packet %0d not reserved", k));
+        if (prev_cycle >= 0 && pkts[k].last_seen != prev_cycle + 1)
+          fail($sformatf("crdstep packet %0d left %0d cycles after the one before", k,
+                         pkts[k].last_seen - prev_cycle));
+        prev_cycle = pkts[k].last_seen;
+      end
+    end
+    if (sent != MAX_PKT) fail($sformatf("crdstep: %0d packets sent on 9 credits", sent));
+    // mixed lengths on 9 credits: 1, 1, 1, 5 fit, then 1 fits and 1 does not
+    crd_hold = 0;
+    wait_done();
+    crd_hold = 1;
+    link_set(0);
+    wait_cycles(5);
+    link_set(1);
+    wait_cycles(20);
+    first = pkts.size();
+    foreach (mixed_lens[k]) void'(add_packet(1 % TILE_DIM, 0, mixed_lens[k]));
+    wait_cycles(100);
+    foreach (mixed_lens[k]) begin
+      if ((pkts[first+k].seen > 0) != (k < 5))
+        fail($sformatf("crdstep mixed packet %0d of %0d flits sent %0d", k, mixed_lens[k],
+                       pkts[first+k].seen > 0));
+    end
+    crd_hold = 0;
+    final_checks();
+  endtask
+
+  int mixed_lens[6] = '{1, 1, 1, 5, 1, 1};
+
+  // Credit returns that land in grant cycles, at every delay of the return loop, and
+  // link falls with a credit message in the cycle of the fall.
+  task automatic test_crdmeet();
+    adv_shr = 0;
+    link_set(1);
+    for (int delay = 0; delay < 14; delay++) begin
+      crd_delay = delay;
+      wait_cycles(20);
+      for (int k = 0; k < 40; k++) void'(add_packet(k % TILE_DIM, (k % 2) * 3, 1 + (k % 3)));
+      wait_done();
+    end
+    adv_shr = 12;
+    for (int round = 0; round < 8; round++) begin
+      crd_delay = round;
+      for (int k = 0; k < 30; k++) void'(add_packet(k % TILE_DIM, k % QUEUES, 1 + (k % MAX_PKT)));
+      wait_cycles(10 + round * 3);
+      fall_msg.vc = round % VCS;
+      fall_msg.pool = round[0] ? POOL_SHARED : POOL_RESERVED;
+      fall_msg.count = 1 + round;
+      fall_credit = 1;
+      link_set(0);
+      wait_cycles(20);
+      link_set(1);
+      wait_done();
+    end
+    final_checks();
+  endtask
+
+  // A follow-on grant that takes exactly the last credits of the VC, from the
+  // reserved pool and then from the shared pool.
+  task automatic test_followlast();
+    int a, b, c;
+    for (int pass = 0; pass < 2; pass++) begin
+      adv_rsv = pass == 0 ? MAX_PKT : 0;
+      adv_shr = pass == 0 ? 0 : MAX_PKT;
+      link_set(0);
+      wait_cycles(5);
+      link_set(1);
+      wait_cycles(20);
+      crd_hold = 1;
+      a = add_packet(0, 0, 4);
+      b = add_packet(0, 0, 5);
+      c = add_packet(0, 0, 1);
+      wait_cycles(60);
+      if (pkts[b].seen != 5) fail($sformatf("followlast pass %0d: second packet not sent", pass));
+      else if (pkts[b].last_seen - pkts[a].last_seen != 5)
+        fail($sformatf("followlast pass %0d: gap of %0d cycles before the second packet", pass,
+                       pkts[b].last_seen - pkts[a].last_seen - 5));
+      if (pkts[b].pool != (pass == 0 ? POOL_RESERVED : POOL_SHARED))
+        fail($sformatf("followlast pass %0d: pool %0d", pass, pkts[b].pool));
+      if (pkts[c].seen != 0) fail($sformatf("followlast pass %0d: third packet sent", pass));
+      crd_hold = 0;
+      wait_done();
+    end
+    adv_rsv = MAX_PKT;
+    final_checks();
+  endtask
+
+  // A remap hold that rises at every offset against arriving and waiting headers of
+  // its queue. Once the queue has no packet in progress, no header of it may leave
+  // until the hold drops. The entry is moved to another VC while held, as the
+  // controller does, and released. That no grant is made in the cycle the hold is
+  // first seen is asserted in the bound checker.
+  bit hold_quiet = 0;
+  int hold_entry = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rvr_out_flit_valid && rvr_out_flit_head && hold_quiet) begin
+      int id;
+      id = int'(rvr_out_flit_data[ID_LSB+:32]);
+      if (id >= 0 && id < pkts.size() && pkts[id].ql == hold_entry)
+        fail($sformatf("header of held queue %0d sent after its queue was idle", hold_entry));
+    end
+  end
+
+  task automatic test_holdrise();
+    adv_shr = 404;
+    crd_delay = 4;
+    link_set(1);
+    wait_cycles(20);
+    for (int round = 0; round < 24; round++) begin
+      int entry, new_vc;
+      entry = round % QUEUES;
+      for (int k = 0; k < 16; k++)
+        void'(add_packet($urandom % TILE_DIM, (k % 3 == 0) ? entry : $urandom % QUEUES,
+                         1 + $urandom % MAX_PKT));
+      wait_cycles(round % 7);
+      hold_entry = entry;
+      rcf_entry <= QL_BITS'(entry);
+      rcf_hold <= 1'b1;
+      wait_cycles(2);
+      while (out_ql_busy_q[entry]) @(posedge clk);
+      wait_cycles(3);
+      hold_quiet = 1;
+      wait_cycles(4);
+      new_vc = (map_vc(entry) + 1 + $urandom % (VCS - 1)) % VCS;
+      cfg_vc_map[entry*VC_BITS+:VC_BITS] <= VC_BITS'(new_vc);
+      wait_cycles(3 + $urandom % 5);
+      hold_quiet = 0;
+      rcf_hold <= 1'b0;
+      wait_cycles(1);
+    end
+    final_checks();
+  endtask
+
   // ---------------------------------------------------------------------------
 
   initial begin
@@ -815,6 +970,10 @@ module tb_outport;
       "stream": test_stream();
       "contend": test_contend();
       "reset": test_reset();
+      "crdstep": test_crdstep();
+      "crdmeet": test_crdmeet();
+      "followlast": test_followlast();
+      "holdrise": test_holdrise();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", name, errors);
