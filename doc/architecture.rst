@@ -795,42 +795,39 @@ register (``BYPASS`` 0).
 Credit flags
 ^^^^^^^^^^^^
 
-The credit unit keeps, beside each counter, one flag per threshold:
-``out_rsv_ge_q[v][k]`` is set when reserved counter v holds at least k
-credits (k = 1 to 9) and ``out_shr_ge_q[k]`` when the shared counter holds at
-least k (k = 1 to 18). A reserved counter never exceeds 9, so nine flags
-describe it fully. The flags of cycle t come from the counters of cycle t,
-which miss only the grant of cycle t - 1 sitting in the take register. The
-credit unit corrects for that grant with a shift of the flags of the pool it
-took from:
+Each pool (one reserved pool per VC and the shared pool) keeps a count
+``count_q``: the credits it held at the last update plus the message added
+then. The credits held in a cycle are the count less the take in the take
+register, clamped at the pool's limit (9 or 0 for a reserved pool, the
+shared size of ``PORT_DS_POOL`` for the shared one). These held credits
+(``out_rsv_crd``, ``out_shr_crd``) are exactly the values the counters of the
+earlier design held, so the occupancy levels, the remap fence and the
+formal credit ghost read them unchanged.
 
-* ``rsv_fit[v][k] = out_rsv_ge_q[v][k + len]`` when the take register holds a
-  reserved take of ``len`` on VC v, and ``out_rsv_ge_q[v][k]`` otherwise;
-* ``shr_fit[k] = out_shr_ge_q[k + len]`` when it holds a shared take, and
-  ``out_shr_ge_q[k]`` otherwise, for k = 1 to 9.
+Beside each count the credit unit keeps one flag per threshold,
+``ge_q[k]`` set when the count is at least k, for k = 1 to 18, registered
+from the count's next value. In the grant cycle the flags are shifted past
+the take in the register and masked by the limit, which gives the fit
+vectors ``out_rsv_fit[v]`` and ``out_shr_fit``: bit k - 1 is set exactly when
+the held credits cover k flits. For example, with a shared count of 20 and a
+9-flit shared take in the register, ``out_shr_fit`` bit 8 is ``ge_q[18]``,
+which is set, and a 9-flit packet fits in the 11 credits left. Eighteen flags
+are enough, because the take and the packet asking are at most 9 flits each.
+The fit vectors come from registers only.
 
-A flag beyond the last one reads 0. The fit vectors then say exactly whether
-the credits left after every earlier grant cover k flits. For example, with
-20 shared credits in the counter and a 9-flit shared take in the register,
-``shr_fit[9]`` is ``out_shr_ge_q[18]``, which is set, and a 9-flit packet fits
-in the 11 credits left. Eighteen shared flags are enough, because the take
-in the register and the packet asking are at most 9 flits each. The fit
-vectors come from registers only.
+A packet is covered when ``out_rsv_fit[vc]`` or ``out_shr_fit`` has the bit
+of its own length, or when the link is down. The reserved bit gives the
+packet's pool, so a packet uses its VC's reserved credits whenever they
+cover its length, as the specification requires.
 
-A packet is covered when ``rsv_fit[vc][len]`` or ``shr_fit[len]`` is set
-for its own length, or when the link is down. The reserved fit for the same
-length gives the packet's pool bit, so a packet uses its VC's reserved
-credits whenever they cover its length, as the specification requires.
-
-The counters are the only state that lags. The occupancy levels and the
-remap fence read the held credits (``out_rsv_crd``, ``out_shr_crd``), which
-are the counters less the take in the register. They are the values the
-counters held in the earlier design, so the occupancy timing of the
-specification and the fence drain are unchanged. A credit message is added
-in the update cycle as before. One excess case changes for the better. The
-earlier counter, clamped at its limit, lost the take of a grant in the same
-cycle. Now the clamp applies to the credits held before that grant, and its
-take follows in the next cycle.
+The clamp is where an excess is seen. A message added in cycle t is
+compared in cycle t + 1, after the take of the grant made in cycle t, which
+is the order the specification gives for a message and a grant in one cycle:
+both apply and the comparison sees the count after both. The held credits
+then read the limit, and ``CRD_EXCESS`` is reported one cycle later than in
+the earlier design. For example, with 9 reserved credits on VC 3, a 5-flit
+reserved grant on VC 3 and a reserved message of 3 for VC 3 in the same cycle
+leave 7 credits and no excess.
 
 Three sources of grants
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -857,18 +854,23 @@ request.
    packets at one flit per cycle this way, and packets of two tile rows on
    one VC take turns without a gap.
 3. Arrivals. A header on the column channel of tile row r that reaches an
-   empty queue asks when its VC is free, the live hold of its queue is low,
-   its map entry is unchanged and the credits cover the length field of the
-   header. A round robin over the TILE_DIM rows picks one. An arrival that
-   is not granted is a waiting header from the next cycle on.
+   empty queue asks when its VC is free, the live hold of its queue is low
+   and the credits cover a packet of the maximum length, all by the live
+   map. In the cycle a remap hold falls, the stored headers of the released
+   queue ask here too, so the level can go again on its new VC in the first
+   cycle that the new map entry is in force. A fixed priority picks one. A
+   header that is not granted here, for example one whose VC holds fewer than
+   9 credits, is a waiting header from the next cycle on and is then checked
+   against its own length.
 
 The remap hold and the map are also read live. A grant of source 1 or 2 is
-vetoed when the hold of its queue is up or its map entry changed in that
-cycle, which happens only in the first cycle of a hold or after a map write.
-So a hold stops every grant of its queue from the cycle it is seen, as the
-remap steps require, and the VC-free status, credits and grant VC always come
-from one map. A vetoed grant is not accepted by its arbiter. The class 0
-fence mark is taken at grant as before.
+vetoed when the hold of its queue is up or its map entry differs from the
+registered copy, which happens only in the first cycle of a hold and in the
+cycle after a map write. So a hold stops every grant of its queue from the
+cycle it is seen, as the remap steps require, and the VC-free status,
+credits and grant VC of a grant always come from one map. A vetoed grant is
+not accepted by its arbiter. The class 0 fence mark is taken at grant for
+every source.
 
 The zero-load pipeline is unchanged. A header that reaches an empty queue
 on ``til_col_*_s8`` is granted in that cycle as an arrival, picked by the
@@ -877,9 +879,12 @@ column arbiter in the next and on the output pins at edge 12.
 Fairness follows from the order. The arbiter of waiting headers accepts a
 grant in every cycle with a request except a vetoed one, so its bound of
 AGE_T3 + N - 1 grants (111 at radix 64) is a bound in cycles plus one
-cycle per veto. A header that waits for a busy VC asks for a handoff and,
-once the VC is free, as a waiting header. An arrival that loses waits one
-cycle more than a stored header.
+cycle per veto. The owner's follow-on and the headers of other queues that
+wait for the same VC meet in the handoff arbiter, so a stream of one queue
+cannot keep a VC from another queue for longer than that arbiter's bound in
+handoffs. A header that waits for a busy VC asks for a handoff and, once the
+VC is free, as a waiting header. An arrival that loses waits one cycle more
+than a stored header.
 
 Link state
 ^^^^^^^^^^
@@ -908,10 +913,14 @@ cycle of that grant, and one that arrives as the link falls is ignored.
      - ``make test-outport``, case ``crdstep``
    * - a credit message in the cycle of a grant, and in the cycle of a link fall
      - ``make test-outport``, case ``crdmeet``
+   * - a message above the limit in the cycle of a grant, counted after the take
+     - assertions ``a_excess_reported`` and ``a_excess_only_then`` of ``rvr_outport_chk``, case ``crdmeet``
+   * - a stream of one queue and a header of another row for the same VC
+     - ``make test-outport``, case ``followfair``
    * - a follow-on grant on the last credits of a VC
      - ``make test-outport``, case ``followlast``
-   * - a remap hold or map change that arrives in the grant cycle
-     - ``make test-outport``, case ``holdrise``
+   * - a remap hold that arrives in the grant cycle, and the first grant after it falls
+     - assertion ``a_hold`` of ``rvr_outport_chk``, ``make test-outport``, case ``holdrise``
    * - one VC shared by two tile rows and streamed by one queue
      - ``make test-outport``, case ``stream``
 

@@ -16,6 +16,8 @@ module rvr_fv_outport_chk #(
     input wire [VC_BITS-1:0] rvr_out_crd_vc,
     input wire rvr_out_crd_pool,
     input wire [CRD_COUNT_BITS-1:0] rvr_out_crd_count,
+    input wire [CRD_COUNT_BITS-1:0] ds_shared,
+    input wire [VCS-1:0] ds_rsv,
 
     // grants, takes and tail picks
     input wire commit,
@@ -69,7 +71,9 @@ module rvr_fv_outport_chk #(
   endgenerate
 
   // Credit ghost: received while the link is up, minus taken at grant, cleared after
-  // a link fall, one cycle behind the pins like the unit's input register.
+  // a link fall, one cycle behind the pins like the unit's input register. A message
+  // that takes a pool above its limit after the take of the same cycle leaves the
+  // pool at the limit.
   logic link_d1;
   logic link_d2;
   logic crd_d1_valid;
@@ -99,13 +103,16 @@ module rvr_fv_outport_chk #(
       crd_d1_pool <= rvr_out_crd_pool;
       crd_d1_count <= rvr_out_crd_count;
       for (int p = 0; p < POOLS; p++) begin
+        int sum;
+        int limit;
+        bit add;
+        add = crd_d1_valid && pool_hit(p, crd_d1_pool, crd_d1_vc);
+        sum = ghost[p] + (add ? int'(crd_d1_count) : 0) -
+            ((take_valid && pool_hit(p, take_pool, take_vc)) ? int'(take_len) : 0);
+        limit = (p == SHARED_INDEX) ? int'(ds_shared) : (ds_rsv[p] ? 9 : 0);
         if (!link_d1) ghost[p] <= 0;
-        else
-          ghost[p] <= ghost[p] + ((crd_d1_valid && pool_hit(
-              p, crd_d1_pool, crd_d1_vc
-          )) ? int'(crd_d1_count) : 0) - ((take_valid && pool_hit(
-              p, take_pool, take_vc
-          )) ? int'(take_len) : 0);
+        else if (add && sum > limit) ghost[p] <= limit;
+        else ghost[p] <= sum;
       end
     end
   end
@@ -177,6 +184,8 @@ bind rvr_outport rvr_fv_outport_chk #(
     .rvr_out_crd_vc(rvr_out_crd_vc),
     .rvr_out_crd_pool(rvr_out_crd_pool),
     .rvr_out_crd_count(rvr_out_crd_count),
+    .ds_shared(cfg_ds_shared),
+    .ds_rsv(cfg_ds_rsv),
     .commit(u_vcalloc.commit),
     .take_valid(u_vcalloc.commit && out_link_up_q),
     .take_vc(u_vcalloc.win_vc),

@@ -141,10 +141,10 @@ module rvr_fv_outport #(
 
   // grant, take and tail pick as the unit sees them
   wire commit = dut.u_vcalloc.commit;
-  wire take_valid = dut.out_take_valid;
-  wire [VC_BITS-1:0] take_vc = dut.out_take_vc;
-  wire take_pool = dut.out_take_pool;
-  wire [LEN_BITS-1:0] take_len = dut.out_take_len;
+  wire take_valid = commit && dut.out_link_up_q;
+  wire [VC_BITS-1:0] take_vc = dut.u_vcalloc.win_vc;
+  wire take_pool = dut.u_vcalloc.win_pool;
+  wire [LEN_BITS-1:0] take_len = dut.u_vcalloc.win_len;
   wire [VCS-1:0] tail_pick = dut.out_pick_gnt & dut.u_vcalloc.out_vc_last;
   wire [VCS-1:0] vc_busy = dut.u_vcalloc.out_vc_busy_q;
 
@@ -154,6 +154,16 @@ module rvr_fv_outport #(
   always @(*) begin
     for (s = 0; s < QUEUES; s = s + 1) begin
       assume (cfg_vc_map[s*VC_BITS+:VC_BITS] < VCS);
+    end
+  end
+
+  // headers on the column channels carry a packet length of 1 to 9 flits
+  always @(*) begin
+    for (s = 0; s < TILE_DIM; s = s + 1) begin
+      if (til_col_valid_s8[s] && til_col_head_s8[s]) begin
+        assume (til_col_data_s8[s*FLIT_BITS+HDR_LEN_LSB+:LEN_BITS] >= 1);
+        assume (til_col_data_s8[s*FLIT_BITS+HDR_LEN_LSB+:LEN_BITS] <= MAX_PKT);
+      end
     end
   end
 
@@ -172,8 +182,8 @@ module rvr_fv_outport #(
 
   always @(*) begin
     for (p = 0; p < POOLS; p = p + 1) begin
-      unit_crd[p] = (p == SHARED_INDEX) ? dut.out_shr_crd_q :
-          dut.out_rsv_crd_q[p*CRD_COUNT_BITS+:CRD_COUNT_BITS];
+      unit_crd[p] = (p == SHARED_INDEX) ? dut.out_shr_crd :
+          dut.out_rsv_crd[p*CRD_COUNT_BITS+:CRD_COUNT_BITS];
       ghost_next[p] = ghost_q[p];
       if (crd_d1_valid_q && ((p == SHARED_INDEX) ? crd_d1_pool_q == POOL_SHARED :
           crd_d1_pool_q == POOL_RESERVED && crd_d1_vc_q == p)) begin
@@ -288,7 +298,46 @@ module rvr_fv_outport #(
       for (v = 0; v < VCS; v = v + 1) begin
         assert (vc_pkts_q[v] == {1'b0, vc_busy[v]});
       end
+      if (dut.out_link_up_q) begin
+        assert (dut.u_credit.ds_shared_q == cfg_ds_shared);
+        assert (dut.u_credit.ds_rsv_q == cfg_ds_rsv);
+      end
     end
   end
+
+  // The fit vectors are exact: bit k-1 is set when the held credits cover k flits.
+  integer f;
+
+  always @(*) begin
+    if (rst_n) begin
+      for (f = 1; f <= MAX_PKT; f = f + 1) begin
+        assert (dut.out_shr_fit[f-1] == (dut.out_shr_crd >= f));
+        for (v = 0; v < VCS; v = v + 1) begin
+          assert (dut.out_rsv_fit[v*MAX_PKT+f-1] ==
+              (dut.out_rsv_crd[v*CRD_COUNT_BITS+:CRD_COUNT_BITS] >= f));
+        end
+      end
+    end
+  end
+
+  // helper invariants of the credit pools: flags follow the counts, and the take in
+  // the register is covered without a clamp
+  genvar gp;
+  generate
+    for (gp = 0; gp <= VCS; gp = gp + 1) begin : g_pool_inv
+      integer k;
+
+      always @(*) begin
+        if (rst_n) begin
+          for (k = 1; k <= 2 * MAX_PKT; k = k + 1) begin
+            assert (dut.u_credit.g_pool[gp].ge_q[k-1] == (dut.u_credit.g_pool[gp].count_q >= k));
+          end
+          assert (dut.u_credit.g_pool[gp].count_q >= dut.u_credit.g_pool[gp].take_len);
+          assert ({1'b0, dut.u_credit.g_pool[gp].held_raw} == ghost_q[gp]);
+          if (!link_d2_q) assert (dut.u_credit.g_pool[gp].count_q == 0);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -9,6 +9,10 @@ module rvr_fv_outport_link #(
     out_head_first,
     out_head_last,
     out_head_len,
+    out_second_valid,
+    out_second_first,
+    out_second_last,
+    out_second_len,
     rvr_out_crd_valid,
     rvr_out_crd_vc,
     rvr_out_crd_pool,
@@ -36,6 +40,10 @@ module rvr_fv_outport_link #(
   input wire [REQS-1:0] out_head_first;
   input wire [REQS-1:0] out_head_last;
   input wire [REQS*LEN_BITS-1:0] out_head_len;
+  input wire [REQS-1:0] out_second_valid;
+  input wire [REQS-1:0] out_second_first;
+  input wire [REQS-1:0] out_second_last;
+  input wire [REQS*LEN_BITS-1:0] out_second_len;
 
   // credit channel, link state and map
   input wire rvr_out_crd_valid;
@@ -52,12 +60,12 @@ module rvr_fv_outport_link #(
 
   // units of rvr_outport, connected as there
   wire out_link_up_q;
-  wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
-  wire [CRD_COUNT_BITS-1:0] out_shr_crd_q;
-  wire out_take_valid;
-  wire [VC_BITS-1:0] out_take_vc;
-  wire out_take_pool;
-  wire [LEN_BITS-1:0] out_take_len;
+  wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  wire [MAX_PKT-1:0] out_shr_fit;
+  wire out_take_valid_q;
+  wire [VC_BITS-1:0] out_take_vc_q;
+  wire out_take_pool_q;
+  wire [LEN_BITS-1:0] out_take_len_q;
   wire [VCS-1:0] out_pick_gnt;
   wire [VCS*TILE_BITS-1:0] out_vc_row_q;
   wire [VCS*QL_BITS-1:0] out_vc_ql_q;
@@ -82,13 +90,18 @@ module rvr_fv_outport_link #(
       .rvr_out_crd_pool(rvr_out_crd_pool),
       .rvr_out_crd_count(rvr_out_crd_count),
       .rvr_out_vc_empty({VCS{1'b0}}),
-      .out_take_valid(out_take_valid),
-      .out_take_vc(out_take_vc),
-      .out_take_pool(out_take_pool),
-      .out_take_len(out_take_len),
+      .out_take_valid_q(out_take_valid_q),
+      .out_take_vc_q(out_take_vc_q),
+      .out_take_pool_q(out_take_pool_q),
+      .out_take_len_q(out_take_len_q),
+      .cfg_ds_shared(10'd20),
+      .cfg_ds_rsv({VCS{1'b1}}),
+      .out_crd_excess_q(),
       .out_link_up_q(out_link_up_q),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_crd(),
+      .out_shr_crd(),
+      .out_rsv_fit(out_rsv_fit),
+      .out_shr_fit(out_shr_fit),
       .out_vc_empty_q()
   );
 
@@ -101,18 +114,24 @@ module rvr_fv_outport_link #(
       .out_head_first(out_head_first),
       .out_head_last(out_head_last),
       .out_head_len(out_head_len),
+      .out_second_valid(out_second_valid),
+      .out_second_first(out_second_first),
+      .out_second_last(out_second_last),
+      .out_second_len(out_second_len),
+      .out_pop_valid(out_pop_valid),
+      .out_pop_ql(out_pop_ql),
       .cfg_vc_map(cfg_vc_map),
       .rcf_hold(rcf_hold),
       .out_fence_mark(out_fence_mark),
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_fit(out_rsv_fit),
+      .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
-      .out_take_valid(out_take_valid),
-      .out_take_vc(out_take_vc),
-      .out_take_pool(out_take_pool),
-      .out_take_len(out_take_len),
+      .out_take_valid_q(out_take_valid_q),
+      .out_take_vc_q(out_take_vc_q),
+      .out_take_pool_q(out_take_pool_q),
+      .out_take_len_q(out_take_len_q),
       .out_vc_row_q(out_vc_row_q),
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),
@@ -220,6 +239,10 @@ module rvr_fv_outport_link #(
   reg [REQS-1:0] first_q;
   reg [REQS-1:0] last_q;
   reg [REQS*LEN_BITS-1:0] len_q;
+  reg [REQS-1:0] next_q;
+  reg [REQS-1:0] second_first_q;
+  reg [REQS-1:0] second_last_q;
+  reg [REQS*LEN_BITS-1:0] second_len_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,7 +251,15 @@ module rvr_fv_outport_link #(
       first_q <= {REQS{1'b0}};
       last_q <= {REQS{1'b0}};
       len_q <= {(REQS * LEN_BITS) {1'b0}};
+      next_q <= {REQS{1'b0}};
+      second_first_q <= {REQS{1'b0}};
+      second_last_q <= {REQS{1'b0}};
+      second_len_q <= {(REQS * LEN_BITS) {1'b0}};
     end else begin
+      next_q <= popped & out_second_valid;
+      second_first_q <= out_second_first;
+      second_last_q <= out_second_last;
+      second_len_q <= out_second_len;
       keep_q  <= out_head_valid & ~popped;
       first_q <= out_head_first;
       last_q  <= out_head_last;
@@ -248,8 +279,22 @@ module rvr_fv_outport_link #(
           assume (out_head_last[i] == last_q[i]);
           assume (out_head_len[i*LEN_BITS+:LEN_BITS] == len_q[i*LEN_BITS+:LEN_BITS]);
         end
+        if (next_q[i]) begin
+          assume (out_head_valid[i]);
+          assume (out_head_first[i] == second_first_q[i]);
+          assume (out_head_last[i] == second_last_q[i]);
+          assume (out_head_len[i*LEN_BITS+:LEN_BITS] == second_len_q[i*LEN_BITS+:LEN_BITS]);
+        end
         if (out_head_valid[i]) begin
           assume (out_head_first[i] == !queue_open_q[i]);
+        end
+        if (out_second_valid[i]) begin
+          assume (out_head_valid[i]);
+          assume (out_second_first[i] == out_head_last[i]);
+        end
+        if (out_second_valid[i] && out_second_first[i]) begin
+          assume (out_second_len[i*LEN_BITS+:LEN_BITS] >= 1);
+          assume (out_second_len[i*LEN_BITS+:LEN_BITS] <= MAX_PKT);
         end
         if (out_head_valid[i] && out_head_first[i]) begin
           assume (out_head_len[i*LEN_BITS+:LEN_BITS] >= 1);
@@ -303,7 +348,9 @@ module rvr_fv_outport_link #(
   always @(*) begin
     if (rst_n) begin
       cover (tails_sent_q == 2'd2);
-      cover (u_vcalloc.commit && !u_vcalloc.any_free);
+      cover (u_vcalloc.hand_commit);
+      cover (u_vcalloc.hand_commit && |(u_vcalloc.hand_gnt & u_vcalloc.follow));
+      cover (u_vcalloc.live_commit);
     end
   end
 
@@ -360,6 +407,15 @@ module rvr_fv_outport_link #(
 
   always @(*) begin
     if (rst_n) begin
+      for (i = 0; i < REQS; i = i + 1) begin
+        if (u_vcalloc.hq_valid_q[i]) begin
+          assert (out_head_valid[i]);
+          assert (u_vcalloc.hq_first_q[i] == out_head_first[i]);
+          assert (u_vcalloc.hq_last_q[i] == out_head_last[i]);
+          assert (u_vcalloc.hq_len_q[i*LEN_BITS+:LEN_BITS] == out_head_len[i*LEN_BITS+:LEN_BITS]);
+        end
+        assert (u_vcalloc.hq_valid_q[i] == (keep_q[i] || next_q[i]));
+      end
       assert (pool_valid_q == (pick_valid_s10 ? (1 << pick_row_s10) : 0));
       assert (!pick_valid_s10 || pick_vc_s10 < VCS);
       assert (!flit_valid || flit_vc < VCS);

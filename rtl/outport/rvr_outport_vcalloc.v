@@ -309,7 +309,7 @@ module rvr_outport_vcalloc #(
         released = hold_q[q] && !rcf_hold[q] && hq_valid_q[i] && hq_first_q[i];
         rsv_live[i] = |(live_hot & ql_rsv_fit[q]);
         live_req[i] = (arrival || released) && !queue_active_q[i] && !rcf_hold[q] && ql_free[q]
-            && ql_cover_max[q];
+            && ql_cover_max[q] && |live_hot;
 
         veto[i] = rcf_hold[q] || !ql_map_same[q];
       end

@@ -294,6 +294,14 @@ module tb_outport;
     while (link_cmd >= 0) @(posedge clk);
   endtask
 
+  int inj_cycle = -1;
+  crd_t inj_msg;
+  int excess_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && out_crd_excess_q) excess_seen++;
+  end
+
   always @(posedge clk) begin
     link_hist.push_back(rvr_link_up);
     rvr_out_vc_empty  <= VCS'($urandom);
@@ -335,6 +343,9 @@ module tb_outport;
           fall_credit = 0;
         end
         link_cmd = -1;
+      end else if (cyc == inj_cycle && rvr_link_up) begin
+        c = inj_msg;
+        send = 1;
       end else if (adv_q.size() > 0 && rvr_link_up) begin
         c = adv_q.pop_front();
         send = 1;
@@ -834,6 +845,29 @@ module tb_outport;
 
   int mixed_lens[6] = '{1, 1, 1, 5, 1, 1};
 
+
+  // One queue streams 9-flit packets on a VC while a header of another tile row
+  // waits for the same VC. The follow-on and the waiting header meet in one
+  // arbiter, so the header leaves well before the stream ends.
+  task automatic test_followfair();
+    int first, b, start, waited;
+    adv_shr = 404;
+    crd_delay = 0;
+    link_set(1);
+    wait_cycles(20);
+    first = pkts.size();
+    for (int k = 0; k < 80; k++) void'(add_packet(0, 3, MAX_PKT));
+    wait_cycles(60);
+    b = add_packet(1 % TILE_DIM, 3, 2);
+    while (pkts[b].head_edge < 0) @(posedge clk);
+    while (pkts[b].seen == 0) @(posedge clk);
+    waited = cyc - pkts[b].head_edge;
+    $display("followfair: the other row's header waited %0d cycles", waited);
+    if (waited > 300) fail($sformatf("followfair: header waited %0d cycles", waited));
+    if (pkts[pkts.size()-2].seen == MAX_PKT) fail("followfair: the stream ended first");
+    final_checks();
+  endtask
+
   // Credit returns that land in grant cycles, at every delay of the return loop, and
   // link falls with a credit message in the cycle of the fall.
   task automatic test_crdmeet();
@@ -843,6 +877,34 @@ module tb_outport;
       crd_delay = delay;
       wait_cycles(20);
       for (int k = 0; k < 40; k++) void'(add_packet(k % TILE_DIM, (k % 2) * 3, 1 + (k % 3)));
+      wait_done();
+    end
+    // A reserved message of 3 for a VC that holds 9, added one cycle after, in and
+    // one cycle before the cycle in which a 5-flit header takes 5 of them. At zero
+    // load the header is granted in its column channel cycle, and a message is
+    // added in the cycle after it is on the pins. Only the message added before the
+    // grant lifts the VC above 9.
+    for (int d = 1; d <= 3; d++) begin
+      int c0, id, excess_before;
+      link_set(0);
+      wait_cycles(5);
+      crd_hold = 1;
+      link_set(1);
+      wait_cycles(30);
+      excess_before = excess_seen;
+      inj_msg.vc = 3;
+      inj_msg.pool = POOL_RESERVED;
+      inj_msg.count = 3;
+      c0 = cyc;
+      inj_cycle = c0 + 2;
+      wait_cycles(1 + d);
+      id = add_packet(0, 3, 5);
+      wait_cycles(20);
+      if (pkts[id].seen != 5) fail($sformatf("crdmeet offset %0d: packet not sent", d));
+      if (excess_seen - excess_before != (d == 3 ? 1 : 0))
+        fail($sformatf("crdmeet offset %0d: %0d excess reports", d, excess_seen - excess_before));
+      inj_cycle = -1;
+      crd_hold = 0;
       wait_done();
     end
     adv_shr = 12;
@@ -916,11 +978,14 @@ module tb_outport;
     wait_cycles(20);
     for (int round = 0; round < 24; round++) begin
       int entry, new_vc;
+      int lone, released_at;
       entry = round % QUEUES;
       for (int k = 0; k < 16; k++)
-        void'(add_packet($urandom % TILE_DIM, (k % 3 == 0) ? entry : $urandom % QUEUES,
-                         1 + $urandom % MAX_PKT));
+        void'(add_packet($urandom % TILE_DIM,
+                         (k % 3 == 0 && round % 2 == 0) ? entry :
+                         (entry + 1 + $urandom % (QUEUES - 1)) % QUEUES, 1 + $urandom % MAX_PKT));
       wait_cycles(round % 7);
+      if (round % 2 == 1) wait_done();
       hold_entry = entry;
       rcf_entry <= QL_BITS'(entry);
       rcf_hold <= 1'b1;
@@ -930,11 +995,29 @@ module tb_outport;
       hold_quiet = 1;
       wait_cycles(4);
       new_vc = (map_vc(entry) + 1 + $urandom % (VCS - 1)) % VCS;
-      cfg_vc_map[entry*VC_BITS+:VC_BITS] <= VC_BITS'(new_vc);
-      wait_cycles(3 + $urandom % 5);
-      hold_quiet = 0;
-      rcf_hold <= 1'b0;
-      wait_cycles(1);
+      if (round % 2 == 0) begin
+        cfg_vc_map[entry*VC_BITS+:VC_BITS] <= VC_BITS'(new_vc);
+        wait_cycles(3 + $urandom % 5);
+        hold_quiet = 0;
+        rcf_hold <= 1'b0;
+        wait_cycles(1);
+      end else begin
+        // With the output otherwise idle, a header of the held queue that waits
+        // is granted in the first cycle that the new map entry is in force, which
+        // is also the first cycle without the hold.
+        lone = add_packet(round % TILE_DIM, entry, 1);
+        while (pkts[lone].head_edge < 0) @(posedge clk);
+        wait_cycles(4);
+        hold_quiet = 0;
+        cfg_vc_map[entry*VC_BITS+:VC_BITS] <= VC_BITS'(new_vc);
+        rcf_hold <= 1'b0;
+        released_at = cyc;
+        while (pkts[lone].seen == 0) @(posedge clk);
+        if (pkts[lone].last_seen != released_at + 1 + PIPE_EDGES)
+          fail($sformatf("holdrise: header left %0d edges after the release, expected %0d",
+                         pkts[lone].last_seen - released_at, 1 + PIPE_EDGES));
+        wait_cycles(1);
+      end
     end
     final_checks();
   endtask
@@ -974,6 +1057,7 @@ module tb_outport;
       "crdmeet": test_crdmeet();
       "followlast": test_followlast();
       "holdrise": test_holdrise();
+      "followfair": test_followfair();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", name, errors);
