@@ -785,9 +785,9 @@ behind the head when the queue pops, else the head. It equals the pool's
 head register whenever the queue holds a flit. The arbiters of waiting
 headers and handoffs and the column arbiter read only this copy. The column
 arbiter therefore never pops a flit in the cycle it is written. This costs
-nothing at zero load, because a header is stored while it is granted and
-its packet's next flit arrives one cycle behind it, so every flit is
-picked one cycle after it arrives. After a gap in a packet's arrival the
+nothing at zero load, because a header is written to its pool in its grant
+cycle and the next flit of its packet arrives one cycle behind it, so every
+flit is picked one cycle after it arrives. After a gap in a packet's arrival the
 next flit leaves one cycle later than a bypass would allow, and the gap on
 the link is the same. The column pools are built without their bypass
 register (``BYPASS`` 0).

@@ -373,3 +373,58 @@ the turns fix.
      - Lane turns: when a tail leaves a lane, the lane goes to the next waiting queue in circular order, and only that queue's header may take it.
      - ``make test-switch`` (lane_share), ``make formal-switch`` (row-pool head bound proved at TILE_DIM 2)
 
+
+Output VC allocation review
+---------------------------
+
+The output port missed 450 MHz at radix 64 on a whole VC allocation in the
+header's arrival cycle, and the allocation was split into a grant cycle that
+reads registered credit fit flags and an update cycle that takes the credits
+(``doc/architecture.rst``, VC allocation). The first version of that design
+was reviewed against the requirements, the specification, the
+microarchitecture and the earlier allocator RTL, with the cases worked by
+hand. O1 and O2 were already addressed by the revised design posted a few
+minutes after the first, which the review did not see: the owner's follow-on
+and other queues' handoffs share one arbiter, and the arbiters read a
+registered copy of the map with a live path for the first cycle after a
+hold. O4 was found while the unit tests were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - O1
+     - Two tile rows feed one VC. Row 0 streams 9-flit packets, and the follow-on, decided outside any arbiter and only when the arbiter is idle, grants the VC back to row 0 at every tail, so row 1's header never has a request and waits as long as the stream lasts.
+     - high
+     - The follow-on of the owner and the headers of other queues that wait for the same VC are requests of one age-class handoff arbiter, granted in the cycle the tail is picked.
+     - ``make test-outport`` (followfair: the other row's header waits 8 cycles at radix 4)
+   * - O2
+     - A queue asked only when its map entry was unchanged from the cycle before, so the level stayed blocked in the first cycle after the controller's hold dropped, one cycle beyond ``QUIESCE_BOUND``.
+     - low
+     - No map-change condition on requests. The registered arbiters veto a grant whose map entry differs from their registered copy, and in the cycle a hold falls the released queue's stored headers ask through the live arrival path with the live map.
+     - ``make test-outport`` (holdrise: the waiting header leaves four edges after the release, as a zero-load grant in that cycle would)
+   * - O3
+     - A message and a grant in one cycle: the update added the message before the take of that cycle's grant, so 9 held, 5 granted and 3 returned gave an excess and 4 credits against the 7 and no excess that the specification states.
+     - low
+     - The count keeps the held credits plus the message, and the clamp and excess check come one cycle later, after the take of the grant of the message's cycle. The held credits are exactly those of the earlier counters, and ``CRD_EXCESS`` comes one cycle later. The claim of an improved excess case was withdrawn.
+     - ``make test-outport`` (crdmeet, message one cycle before, in and after the grant), ``a_excess_reported`` and ``a_excess_only_then`` of ``rvr_outport_chk``
+   * - O4
+     - Packets of two tile rows on one VC no longer took turns without a gap, because the first design gave up handoffs to queues other than the owner. The unit test's two-row stream requires 1.000 flits per cycle.
+     - medium
+     - Restored through the handoff arbiter of O1.
+     - ``make test-outport`` (stream: two rows at 1.000)
+   * - O5
+     - The review could not say whether the grant cycle meets 2,185 ps, because the design gave no delay figure and nothing was synthesized.
+     - open
+     - The arbiters read only registers, and only the small arrival path starts at the column channel. The synthesis result is in ``doc/timing.rst``.
+     - ``make synth-rvr_outport``
+   * - O6
+     - Whether the class 0 fence mark is taken on a follow-on grant, which no longer passes the arbiter's winner select, was not checked.
+     - none found
+     - The mark is taken from the granted queue's level for every source.
+     - ``make test-outport`` (random and flaps runs with the bound checkers), not a directed test

@@ -237,16 +237,15 @@ exemption must then be narrowed, never the RTL changed.
      - equivalent, proved by ``dv/mutants/equiv/M020.sby`` with
        ``rvr_outport_vcalloc`` at radix 4, by k-induction at depth 1
        (``smtbmc bitwuzla``) with the whole state of both copies compared,
-       in about a minute. ``out_vc_ql_q`` of each VC is compared only while
-       that VC is busy, and the miter assumes that the column arbiter grants
-       only VCs that are ready, which ``rvr_outport_xmit`` guarantees because
-       its arbiter's requests are ``out_vc_ready``, and xmit reads the field
-       only of the VC it grants. ``ql_owner_self`` does read the field of a
-       VC that may be free, but only through ``follow_req``, which then
-       blocks ``free_req`` in the gold copy just as the missing ``want`` does
-       in the mutant, so no request or grant changes. The same miter with
-       ``smtbmc yices`` at depth 2 had not ended its induction step after 29
-       minutes, and abc pdr not after 25.
+       in about a minute, last run on the allocator with the registered head
+       view. ``out_vc_ql_q`` of each VC is compared only while that VC is
+       busy, and the miter assumes that the column arbiter grants only VCs
+       that are ready, which ``rvr_outport_xmit`` guarantees because its
+       arbiter's requests are ``out_vc_ready``, and xmit reads the field
+       only of the VC it grants. Inside the allocator the field of a free VC
+       reaches ``qr_owner_self`` only together with the busy bit, and
+       ``out_vc_last`` only through the column pick and the busy clear,
+       which act on picked, and so busy, VCs.
    * - M021
      - equivalent, proved by ``dv/mutants/equiv/M021.sby`` with
        ``rvr_outport_xmit`` alone at the product size (radix 64), by
