@@ -858,7 +858,8 @@ request.
    and the credits cover a packet of the maximum length, all by the live
    map. In the cycle a remap hold falls, the stored headers of the released
    queue ask here too, so the level can go again on its new VC in the first
-   cycle that the new map entry is in force. A fixed priority picks one. A
+   cycle that the new map entry is in force. A round robin picks one, which
+   is the rule for new requests that meet, since their age classes are equal. A
    header that is not granted here, for example one whose VC holds fewer than
    9 credits, is a waiting header from the next cycle on and is then checked
    against its own length.

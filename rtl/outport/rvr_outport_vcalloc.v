@@ -355,10 +355,22 @@ module rvr_outport_vcalloc #(
       .gnt_any(hand_any)
   );
 
-  // A header that loses here is a waiting header in the next cycle, so a fixed
-  // priority starves nobody.
-  assign live_gnt = live_req & ~below_or(live_req);
+  // Round robin over the live requests, as for two headers that meet on one VC.
+  // They are all new, so their age classes are equal.
+  reg  [REQS-1:0] live_rr_q;
+  wire [REQS-1:0] live_upper = live_req & live_rr_q;
+
+  assign live_gnt = (|live_upper) ? (live_upper & ~below_or(
+      live_upper
+  )) : (live_req & ~below_or(
+      live_req
+  ));
   assign live_any = |live_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_rr_q <= {REQS{1'b0}};
+    else if (live_commit) live_rr_q <= below_or(live_gnt);
+  end
 
   // winner fields
   wire [REQS-1:0] stored_sel = (wait_gnt & {REQS{wait_commit}}) | (hand_gnt & {REQS{hand_commit}});
