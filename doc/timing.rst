@@ -203,6 +203,17 @@ cycle later, which takes the zero-load latency over 12 cycles unless a cycle
 is found elsewhere, or an allocator that grants from registered requests and
 checks the arriving header one cycle later.
 
+The allocator has since been rebuilt on that second line (see VC allocation
+in the microarchitecture). Its two 96-request arbiters read only registers: a
+registered copy of every queue head, the map and hold of the cycle before and
+credit fit flags registered a cycle ahead. Only a small path for headers
+that arrive on the column channel starts at the inputs, and the credit
+counters are updated in the cycle after the grant. The worst path of the old
+allocator no longer exists in this RTL. ``make synth-rvr_outport`` on it was
+queued behind the machine-wide lock for large jobs and had not started when
+this was written, so the new allocator has no timing figure yet, and the
+row above is still that of the old one.
+
 The route lookup with adaptive selection (``make synth-rvr_route``) keeps
 +247 ps with the split group table (it had +303 ps). Its worst path starts
 at the port number (``cfg_port_id``), a tie-off at the top level, and runs
