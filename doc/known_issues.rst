@@ -24,6 +24,8 @@ Unmet targets and checks
      - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
    * - make synth
      - At radix 64, ``make synth-rvr_outport`` missed setup by 1,147 ps after two attempts on the old output allocator (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. The allocator has been rebuilt so that its arbiters read only registers (``doc/timing.rst``, Failing paths), and ``make synth-rvr_outport`` has not yet run on the new RTL, so whether the output port closes at 450 MHz is not known. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping) have no figure, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
+   * - output allocator, checks not run
+     - The rebuilt output VC allocator passes ``make test-outport`` (20 cases at radix 4 and 16), the unbounded proofs ``formal-outport-alloc`` and ``formal-outport_link-prove``, the output port mutant rows M022 to M024 (killed) and the M020 equivalence proof. The top-level suite at radix 4 and 16, ``single_flow``, ``make latency`` and ``make throughput-r16`` have not run on it, because the top-level build waited for a shared build slot until the time ran out, and ``make synth-rvr_outport`` waited behind the machine-wide lock for large jobs and had not started. The zero-load latency of 12 cycles and one flit per cycle for one queue are shown only by the unit test (``latency``, ``stream``).
    * - make pnr
      - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. A virtual I/O clock with source latency is the intended fix and is not written. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
    * - gate-level check
