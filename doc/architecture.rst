@@ -822,14 +822,206 @@ counters and the link transmit register.
      - [4] of 2
      - occupancy level per class
 
-Every pool shows the sideband of the entry behind each queue head as well
-as the head itself. A queue that owns its VC and shows its tail at the head
-asks the VC allocator for the packet behind it, with that packet's length.
-The request is served like one for a VC whose tail is being sent, so it
-stands only when the column arbiter picks the tail in the same cycle, and
-back-to-back packets of one queue then leave without a gap. ``make
-test-outport`` (``stream``) measures one flit per cycle for every length from
-1 to 9 from one queue.
+VC allocation
+^^^^^^^^^^^^^
+
+A header is granted its output VC in the cycle it first shows at the head of
+its column pool queue, which at zero load is the cycle it arrives on the
+column channel. The downstream credits for the whole packet are taken from
+the counters one cycle later. We keep the long steps apart: the two
+96-request arbiters start from registers only, a header that arrives on the
+column channel goes through a small arbiter of its own, and the counters
+are updated in the cycle after the grant and read by the grant as
+registered flags.
+
+.. list-table:: Allocation pipeline
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - cycle
+     - work
+     - registered at its end
+   * - grant (t)
+     - arbitration among the waiting headers, the handoffs and the arriving
+       headers, column arbitration
+     - VC ownership (owner row and queue, pool bit, drop, fence mark), the
+       take register (``out_take_*_q``: VC, pool, length) and the
+       registered head view
+   * - update (t + 1)
+     - the take register and the registered credit message update the
+       counters, with the excess clamp and the link-down clear, and the
+       counters' next values are compared with the thresholds
+     - counters and fit flags
+
+Registered head view
+^^^^^^^^^^^^^^^^^^^^
+
+The pools show each queue head through a write bypass, so that a flit
+written to an empty queue is its head in the same cycle. That view starts at
+the column channel. The allocator therefore keeps a registered copy of every
+queue head (valid, header and tail bits, length), loaded at each edge from
+the pool's view of the head it will have after that edge's pop: the entry
+behind the head when the queue pops, else the head. It equals the pool's
+head register whenever the queue holds a flit. The arbiters of waiting
+headers and handoffs and the column arbiter read only this copy. The column
+arbiter therefore never pops a flit in the cycle it is written. This costs
+nothing at zero load, because a header is written to its pool in its grant
+cycle and the next flit of its packet arrives one cycle behind it, so every
+flit is picked one cycle after it arrives. After a gap in a packet's arrival the
+next flit leaves one cycle later than a bypass would allow, and the gap on
+the link is the same. The column pools are built without their bypass
+register (``BYPASS`` 0).
+
+Credit flags
+^^^^^^^^^^^^
+
+Each pool (one reserved pool per VC and the shared pool) keeps a count
+``count_q``: the credits it held at the last update plus the message added
+then. The credits held in a cycle are the count less the take in the take
+register, clamped at the pool's limit (9 or 0 for a reserved pool, the
+shared size of ``PORT_DS_POOL`` for the shared one). These held credits
+(``out_rsv_crd``, ``out_shr_crd``) are exactly the values the counters of the
+earlier design held, so the occupancy levels, the remap fence and the
+formal credit ghost read them unchanged.
+
+Beside each count the credit unit keeps one flag per threshold,
+``ge_q[k]`` set when the count is at least k, for k = 1 to 18, registered
+from the count's next value. In the grant cycle the flags are shifted past
+the take in the register and masked by the limit, which gives the fit
+vectors ``out_rsv_fit[v]`` and ``out_shr_fit``: bit k - 1 is set exactly when
+the held credits cover k flits. For example, with a shared count of 20 and a
+9-flit shared take in the register, ``out_shr_fit`` bit 8 is ``ge_q[18]``,
+which is set, and a 9-flit packet fits in the 11 credits left. Eighteen flags
+are enough, because the take and the packet asking are at most 9 flits each.
+The fit vectors come from registers only.
+
+A packet is covered when ``out_rsv_fit[vc]`` or ``out_shr_fit`` has the bit
+of its own length, or when the link is down. The reserved bit gives the
+packet's pool, so a packet uses its VC's reserved credits whenever they
+cover its length, as the specification requires.
+
+The clamp is where an excess is seen. A message added in cycle t is
+compared in cycle t + 1, after the take of the grant made in cycle t, which
+is the order the specification gives for a message and a grant in one cycle:
+both apply and the comparison sees the count after both. The held credits
+then read the limit, and ``CRD_EXCESS`` is reported one cycle later than in
+the earlier design. For example, with 9 reserved credits on VC 3, a 5-flit
+reserved grant on VC 3 and a reserved message of 3 for VC 3 in the same cycle
+leave 7 credits and no excess.
+
+Three sources of grants
+^^^^^^^^^^^^^^^^^^^^^^^
+
+At most one packet is granted a VC per cycle. The sources are tried in this
+order, and a source is granted only when the ones before it have no
+request.
+
+1. Waiting headers. A queue asks the arbiter of waiting headers when its
+   registered head is a header of no granted packet, the VC that its
+   (class, level) maps to is free, the credits cover the header's length
+   and its hold is low. The map and the hold come from registered copies
+   of ``cfg_vc_map`` and the remap hold. The arbiter is ``rvr_arb`` over
+   TILE_DIM x 12 requests (96 at radix 64). Its grant stands in every cycle
+   that has a request, unless it is vetoed (below).
+2. Handoffs. VC v is ending when it is busy and its owner's registered head
+   is v's tail. A queue that waits for an ending VC asks the handoff arbiter
+   (a second ``rvr_arb`` of the same size) under the same conditions as
+   above, and so does v's owner queue for the packet behind its tail
+   (follow-on). A handoff stands only when the column arbiter picks v's tail
+   in the same cycle. For the owner it also needs the header behind the
+   tail, whose presence, length and credits are read from the pool's view of
+   the entry behind the head in that cycle. One queue streams back-to-back
+   packets at one flit per cycle this way, and packets of two tile rows on
+   one VC take turns without a gap.
+3. Arrivals. A header on the column channel of tile row r that reaches an
+   empty queue asks when its VC is free, the live hold of its queue is low
+   and the credits cover a packet of the maximum length, all by the live
+   map. In the cycle a remap hold falls, the stored headers of the released
+   queue ask here too, so the level can go again on its new VC in the first
+   cycle that the new map entry is in force. A round robin picks one, which
+   is the rule for new requests that meet, since their age classes are equal. A
+   header that is not granted here, for example one whose VC holds fewer than
+   9 credits, is a waiting header from the next cycle on and is then checked
+   against its own length.
+
+The remap hold and the map are also read live. A grant of source 1 or 2 is
+vetoed when the hold of its queue is up or its map entry differs from the
+registered copy, which happens only in the first cycle of a hold and in the
+cycle after a map write. So a hold stops every grant of its queue from the
+cycle it is seen, as the remap steps require, and the VC-free status,
+credits and grant VC of a grant always come from one map. A vetoed grant is
+not accepted by its arbiter. The class 0 fence mark is taken at grant for
+every source.
+
+The zero-load pipeline is unchanged. A header that reaches an empty queue
+on ``til_col_*_s8`` is granted in that cycle as an arrival, picked by the
+column arbiter in the next and on the output pins at edge 12.
+
+Fairness follows from the order. The arbiter of waiting headers accepts a
+grant in every cycle with a request except a vetoed one, so its bound of
+AGE_T3 + N - 1 grants (111 at radix 64) is a bound in cycles plus one
+cycle per veto. The owner's follow-on and the headers of other queues that
+wait for the same VC meet in the handoff arbiter, so a stream of one queue
+cannot keep a VC from another queue for longer than that arbiter's bound in
+handoffs. A header that waits for a busy VC asks for a handoff and, once the
+VC is free, as a waiting header. An arrival that loses waits one cycle more
+than a stored header.
+
+Link state
+^^^^^^^^^^
+
+While ``out_link_up_q`` is low a request needs no credits, the grant marks
+the packet for dropping and the take register stays empty. The counters and
+their flags read zero from the cycle after the link falls, and a take that
+sits in the register when it falls is dropped with the counters. When the
+link comes back the flags are zero until the first credit message has been
+added. A credit message that arrives with a grant is added in the update
+cycle of that grant, and one that arrives as the link falls is ignored.
+
+.. list-table:: Allocation checks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - check
+     - where
+   * - every fit flag equals its threshold compare of the held credits
+     - assertions of ``rvr_outport_chk``, and ``make formal`` (``outport.sby``)
+   * - credit conservation per pool with takes at grant, VC exclusivity
+     - ``make formal`` (``outport.sby``, ``outport_link.sby``)
+   * - the registered head view equals the pool's head whenever the queue holds a flit
+     - assertion of ``rvr_outport_chk``
+   * - a grant every cycle to one VC while its credits fall through 9
+     - ``make test-outport``, case ``crdstep``
+   * - a credit message in the cycle of a grant, and in the cycle of a link fall
+     - ``make test-outport``, case ``crdmeet``
+   * - a message above the limit in the cycle of a grant, counted after the take
+     - assertions ``a_excess_reported`` and ``a_excess_only_then`` of ``rvr_outport_chk``, case ``crdmeet``
+   * - a stream of one queue and a header of another row for the same VC
+     - ``make test-outport``, case ``followfair``
+   * - a follow-on grant on the last credits of a VC
+     - ``make test-outport``, case ``followlast``
+   * - a remap hold that arrives in the grant cycle, and the first grant after it falls
+     - assertion ``a_hold`` of ``rvr_outport_chk``, ``make test-outport``, case ``holdrise``
+   * - one VC shared by two tile rows and streamed by one queue
+     - ``make test-outport``, case ``stream``
+
+Why this structure
+^^^^^^^^^^^^^^^^^^
+
+The earlier allocator formed its requests from the pools' bypassed head view
+and took the credits in the grant cycle, and its worst path ran from the
+column channel through the head view, a length compare per request, the
+96-request arbiter, the winner's length and the three-operand counter update
+(see ``doc/timing.rst``). Moving only the counter update out leaves the
+96-request arbiter behind the column channel's input delay, which we judged
+too close to the period to rely on. Hence the registered head view and the
+small arbiter for arrivals. Two other cuts were weighed. Flags that only say
+whether a VC can take a packet of the maximum length, with an exact check one
+cycle later, would save the length select, but a VC with fewer than 9
+credits would lose one or two cycles per packet. A request sent by the tile
+one cycle ahead of the header would take the request forming out of the
+grant cycle as well, but it changes the column channel and adds an output to
+the tile's pop cycle, which is the tile's own critical path.
 
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
