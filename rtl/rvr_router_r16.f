@@ -42,6 +42,7 @@ rtl/route/rvr_route_least.v
 rtl/route/rvr_route_tables.v
 rtl/route/rvr_route_valiant.v
 rtl/switch/rvr_depart.v
+rtl/switch/rvr_depart_port.v
 rtl/switch/rvr_tile.v
 rtl/switch/rvr_tile_alloc.v
 rtl/top/rvr_router.v

@@ -47,10 +47,12 @@ $(SWITCH_BUILD)/r%/Vtb_switch: $(SWITCH_DIR)/tb_switch.sv $(SWITCH_RTL) $(SWITCH
 	  $(SWITCH_DIR)/tb_switch.sv $(SWITCH_RTL) $(SWITCH_CHK) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
-$(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v
+DEPART_RTL = $(RTL_DIR)/switch/rvr_depart.v $(RTL_DIR)/switch/rvr_depart_port.v
+
+$(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(DEPART_RTL)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(SWITCH_FLAGS) $(if $(filter 64,$*),,$(COV_FLAGS)) -GRADIX=$* --top-module tb_depart --Mdir $(@D) \
-	  $(SWITCH_DIR)/tb_depart.sv $(RTL_DIR)/switch/rvr_depart.v >$(@D)/build.log 2>&1 || \
+	  $(SWITCH_DIR)/tb_depart.sv $(DEPART_RTL) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
 
 .PHONY: test-depart-r64
