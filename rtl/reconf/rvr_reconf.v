@@ -117,6 +117,28 @@ module rvr_reconf #(
   reg [1:0] rcf_seen_q;
   reg [1:0] rcf_seen_hit_q;
 
+  // Index of the lowest set bit, from a prefix OR in log2(RADIX) levels and one OR
+  // tree per index bit. A loop in which the last match wins maps to a chain of RADIX
+  // selects.
+  function automatic [PORT_BITS-1:0] lowest_port;
+    input [RADIX-1:0] bits;
+    reg [RADIX-1:0] below;
+    reg [RADIX-1:0] first;
+    reg [RADIX-1:0] bit_set;
+    integer s;
+    integer b;
+    integer p;
+    begin
+      below = bits << 1;
+      for (s = 1; s < RADIX; s = s * 2) below = below | (below << s);
+      first = bits & ~below;
+      for (b = 0; b < PORT_BITS; b = b + 1) begin
+        for (p = 0; p < RADIX; p = p + 1) bit_set[p] = p[b];
+        lowest_port[b] = |(first & bit_set);
+      end
+    end
+  endfunction
+
   // register images as read
   reg [MASK_BITS-1:0] ports_wide;
   reg [MASK_BITS-1:0] done_wide;
@@ -223,22 +245,9 @@ module rvr_reconf #(
   end
 
   // lowest failing port
-  reg [PORT_BITS-1:0] level_port;
-  reg [PORT_BITS-1:0] fence_port;
-  reg [PORT_BITS-1:0] peer_port;
-
-  always @(*) begin : b_fail_port
-    integer p;
-
-    level_port = {PORT_BITS{1'b0}};
-    fence_port = {PORT_BITS{1'b0}};
-    peer_port  = {PORT_BITS{1'b0}};
-    for (p = RADIX - 1; p >= 0; p = p - 1) begin
-      if (level_fail[p]) level_port = p[PORT_BITS-1:0];
-      if (fence_fail[p]) fence_port = p[PORT_BITS-1:0];
-      if (peer_fail[p]) peer_port = p[PORT_BITS-1:0];
-    end
-  end
+  wire [PORT_BITS-1:0] level_port = lowest_port(level_fail);
+  wire [PORT_BITS-1:0] fence_port = lowest_port(fence_fail);
+  wire [PORT_BITS-1:0] peer_port = lowest_port(peer_fail);
 
   // command outcome, first failing check wins
   reg [RCF_CODE_BITS-1:0] cmd_code;
@@ -283,16 +292,7 @@ module rvr_reconf #(
   end
 
   // next port of the walk, lowest first
-  reg [PORT_BITS-1:0] next_port;
-
-  always @(*) begin : b_next_port
-    integer p;
-
-    next_port = {PORT_BITS{1'b0}};
-    for (p = RADIX - 1; p >= 0; p = p - 1) begin
-      if (rcf_todo_q[p]) next_port = p[PORT_BITS-1:0];
-    end
-  end
+  wire [PORT_BITS-1:0] next_port = lowest_port(rcf_todo_q);
 
   // quiesce
   wire [WAIT_BITS-1:0] bound_raw = (cfg_quiesce_q > WAIT_MAX) ? WAIT_MAX : cfg_quiesce_q;
