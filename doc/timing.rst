@@ -22,6 +22,20 @@ top-level ``rst_n`` is the only false path, because it reaches only
 ``rvr_reset_sync``, which asserts asynchronously and releases on the clock.
 There is no multicycle path.
 
+The port delays are given against a virtual clock, ``io_clock``, with the
+same period and a source latency of 100 ps. The register on the far side of a
+port hangs on the same clock tree as the unit's own registers, so it launches
+late by the tree's insertion delay too. Against the bare clock, an input that
+goes straight into a register fails hold by the whole insertion delay once
+the tree is built, which is what stopped the first layout of the broadcast
+unit (about 120 ps of insertion, see Layout results). Before clock tree
+synthesis ``core_clock`` carries the same 100 ps as ideal latency, so the two
+cancel and the figures after synthesis are the same as with the bare clock.
+After clock tree synthesis the real insertion delay replaces the ideal
+latency. The 100 ps is kept below the insertion delay seen on the broadcast
+unit, so that hold at the ports is checked with some margin, and it must be
+compared with the insertion delay in the clock tree report of every layout.
+
 Resets are not buffered before placement, so the timing after synthesis
 (``syn/timing.tcl``) checks data pins only and leaves recovery and removal to
 ``make pnr``. Setup is read at the slow corner (``WC``) and hold at the fast
@@ -41,7 +55,7 @@ Flow settings
    * - ``ABC_AREA = 1``
      - the speed script maps five times over and had not finished the control plane after 25 minutes. The area script maps once, still against the clock period.
    * - ``SYNTH_HIERARCHICAL = 1`` for ``rvr_inport``, ``rvr_tile``, ``rvr_outport``, ``rvr_depart`` and ``rvr_ctrl``
-     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
+     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own, and a module that repeats with the same parameters once. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
 
 A unit that does not finish can also be synthesized in parts with ``make
 synth-parts``, each part alone with the same constraints. A part's ports then
@@ -188,6 +202,10 @@ We changed the RTL as follows, with the function unchanged.
      - the row pools of the tile have no write-and-pop bypass (``BYPASS`` 0), because a row pool flit is never picked in the cycle of its write, which takes the pop off the slot write enable and removes a 512-bit register per pool
    * - ``rvr_route_tables`` and ``rvr_route_valiant``
      - the group table split into even and odd halves for the Valiant prefetch (see Prefetch entry in the microarchitecture), which adds a 2-to-1 select after the RAM
+   * - ``rvr_reconf``
+     - the lowest failing port of a remap command and the next port of the walk found by a log-depth prefix OR and an OR tree per index bit (``lowest_port``), instead of loops over the ports in which the last match wins, which map to chains of 64 selects behind the register bus and the map checks
+   * - ``rvr_depart``
+     - the counters of each input port in a module of their own (``rvr_depart_port``), so that the hierarchy kept in synthesis maps one input's counters once instead of 768 counters flat (see Departure network)
 
 The second attempt at the output port (``make synth-rvr_outport`` on this
 tree) misses by 1,147 ps. The chains are gone, and the worst path now runs
@@ -413,6 +431,15 @@ and adds the bits of each counter in a block of its own, with the same two
 cycles of latency. The radix-16 and radix-64 departure tests pass on it
 (``make test-switch``).
 
+At radix 64 the network is still large, 349,120 cells in the Yosys
+elaboration (``make elab-r64-rvr_depart``), because every one of the 768
+input VC counters has eight column counts of eight notices each. As one
+flat module that is beyond what ABC maps in an hour, so the counters of one
+input port are now a module of their own, ``rvr_depart_port``, with the 64
+instances alike. The notice decode stays in ``rvr_depart`` and is shared by
+all of them. The unit behaves exactly as before, and the departure tests at
+radix 16 (three seeds) and radix 64 (``make test-depart-r64``) pass on it.
+
 Layout at radix 16
 ------------------
 
@@ -550,7 +577,7 @@ with the tree's insertion delay as source latency (``set_clock_latency
 -source``, which a propagated clock keeps), or add that delay to the minimum
 input and output delays. The same applies to every unit that registers a
 bus at its inputs, the tile's row buses into the register-file macros among
-them. The SDC has not been changed, because the change has not been run.
+them. The SDC now takes the first of these ways (see Constraints).
 
 The reconfiguration controller's failing path starts at the busy input
 ``out_ql_busy_q`` (with the quarter-period input delay) and runs through
