@@ -73,6 +73,7 @@ fi
 work=$1 variant=$2
 shift 2
 status=0
+number='^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$'
 
 fail() {
   echo "report: $*" >&2
@@ -143,6 +144,10 @@ for design in "$@"; do
     fail "$design: no slow-corner setup or fast-corner hold slack in $timing"
     continue
   fi
+  if ! [[ $cells =~ ^[0-9]+$ && $macros =~ ^[0-9]+$ && $setup =~ $number && $hold =~ $number ]]; then
+    fail "$design: unparsed cell count or slack in $timing"
+    continue
+  fi
   if [[ -z $path ]]; then
     fail "$design: no worst-path report in $timing"
     continue
@@ -161,7 +166,7 @@ keys = ("finish__timing__setup__ws", "finish__timing__hold__ws")
 print(" ".join(str(data.get(k, "missing")) for k in keys))
 PY
     )
-    if [[ $setup == missing || $hold == missing ]]; then
+    if ! [[ $setup =~ $number && $hold =~ $number ]]; then
       fail "$design: no final slack in $logs/6_report.json"
       continue
     fi
