@@ -23,9 +23,9 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
    * - make synth
-     - At radix 64, ``make synth-rvr_outport`` misses setup by 1,147 ps after two attempts (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping) have no figure, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
+     - At radix 64, ``make synth-rvr_outport`` misses setup by 1,147 ps after two attempts (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` (its counters since moved into one module per input port so that the run can finish) and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping, its port searches since rewritten as trees) have no figure, ``rvr_tile_alloc`` has none on its lane-turn RTL, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
    * - make pnr
-     - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. A virtual I/O clock with source latency is the intended fix and is not written. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
+     - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. ``syn/constraint.sdc`` now times the ports against a virtual clock with 100 ps of source latency for this, and no layout has run with it yet. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage

@@ -241,9 +241,9 @@ The following units have no figure from this tree.
    * - ``rvr_inport`` (with ``rvr_route`` and adaptive selection)
      - Not run whole. Only its route lookup has a figure (above). The list advance path, the pick-to-bank path of the buffer and the changes to ``rvr_inport_lists`` above are therefore not timed.
    * - ``rvr_depart``
-     - Not run.
+     - Not run. The counters of each input are now a module of their own so that a run with the hierarchy kept can finish (see Departure network), and that run has not taken place.
    * - ``rvr_reconf``
-     - ``make synth-rvr_reconf`` was stopped after 19 minutes in ABC mapping of the flat unit, without a result.
+     - ``make synth-rvr_reconf`` on the earlier tree was stopped after 19 minutes in ABC mapping of the flat unit, without a result. Its held-queue select and its port searches have since been rewritten as trees (see the changes above), and it has not been synthesized again.
    * - ``rvr_tile``, ``rvr_ctrl``
      - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
    * - ``rvr_router`` with black boxes
