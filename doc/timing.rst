@@ -437,8 +437,9 @@ input VC counters has eight column counts of eight notices each. As one
 flat module that is beyond what ABC maps in an hour, so the counters of one
 input port are now a module of their own, ``rvr_depart_port``, with the 64
 instances alike. The notice decode stays in ``rvr_depart`` and is shared by
-all of them. The unit behaves exactly as before, and the departure tests at
-radix 16 (three seeds) and radix 64 (``make test-depart-r64``) pass on it.
+all of them. The logic of each counter is moved unchanged, and the departure
+tests at radix 16 (three seeds) and radix 64 (``make test-depart-r64``) pass
+on it.
 
 Layout at radix 16
 ------------------
