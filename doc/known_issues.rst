@@ -25,11 +25,11 @@ Unmet targets and checks
    * - row pool reserve at the top level
      - The row pools reserve five flits per VC (``ROW_POOL_RSV``), which leaves 4 shared flits instead of 16. ``make test-switch`` and ``make test-inport`` pass with it, but no top-level run, ``make throughput-r16`` or ``make latency`` has been made on this RTL, so the effect of the smaller shared row space on accepted throughput is not measured.
    * - make synth
-     - At radix 64, ``make synth-rvr_outport`` missed setup by 1,147 ps after two attempts on the old output allocator (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. The allocator has been rebuilt so that its arbiters read only registers (``doc/timing.rst``, Failing paths), and ``make synth-rvr_outport`` has not yet run on the new RTL, so whether the output port closes at 450 MHz is not known. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping) have no figure, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
+     - At radix 64, ``make synth-rvr_outport`` missed setup by 1,147 ps after two attempts on the old output allocator (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. The allocator has been rebuilt so that its arbiters read only registers (``doc/timing.rst``, Failing paths), and ``make synth-rvr_outport`` has not yet run on the new RTL. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` (its counters since moved into one module per input port so that the run can finish) and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping, its port searches since rewritten as trees) have no figure, ``rvr_tile_alloc`` has none on its lane-turn RTL, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
    * - output allocator, checks not run
      - The rebuilt output VC allocator passes ``make test-outport`` (20 cases at radix 4 and 16), the unbounded proofs ``formal-outport-alloc`` and ``formal-outport_link-prove``, the output port mutant rows M022 to M024 (killed) and the M020 equivalence proof. The top-level suite at radix 4 and 16, ``single_flow``, ``make latency`` and ``make throughput-r16`` have not run on it, because the top-level build waited for a shared build slot until the time ran out, and ``make synth-rvr_outport`` waited behind the machine-wide lock for large jobs and had not started. The zero-load latency of 12 cycles and one flit per cycle for one queue are shown only by the unit test (``latency``, ``stream``).
    * - make pnr
-     - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. A virtual I/O clock with source latency is the intended fix and is not written. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
+     - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. ``syn/constraint.sdc`` now times the ports against a virtual clock with 100 ps of source latency for this, and no layout has run with it yet. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
