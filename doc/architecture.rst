@@ -273,7 +273,7 @@ instantiates its own ``rvr_route``.
    * - ``cfg_rsv_vc``
      - in
      - VCS
-     - this port's reserved VC set (sampled at a rising link_up)
+     - this port's reserved VC set (sampled at the advertisement)
    * - ``cfg_bank_state``
      - in
      - [BANKS] of 2
@@ -341,9 +341,9 @@ header slot may already have been freed and handed to a packet of another
 list. The links out of the second and later packets are therefore safe to
 read. The cost is a second set of head registers per list, 84 flops each with
 the slot and the link of the third packet. A radix-64 input has 108 lists,
-which gives 9,072 flops, and with the remap fence fields of the 12 ordered
-lists (192 flops) and the descriptor read stage (17 flops) about 9,300 flops
-per input.
+which gives 9,072 flops, and with the remap fence fields of the head and
+second packet of the 12 ordered lists (1,656 flops, with 64-bit targets) and
+the descriptor read stage (17 flops) about 10,700 flops per input.
 
 The pick of a list and the write bank choice of the buffer are the long path
 of the input port: the arbiter's grant selects the head's read slot, whose
@@ -1167,24 +1167,51 @@ Next router
 An input that receives a class 0 header with the fence flag on VC b and fence
 VC a stores with that packet a target. Each input VC counts the class 0
 headers it has accepted and the class 0 packets that have gone, by a
-departure notice or a discard at the input, both modulo 2,048. The target is
+departure notice or a discard at the input, both in 64 bits. The target is
 the accepted count of VC a when the fenced header is accepted, which equals
 the gone count so far plus the class 0 packets of VC a present. The fenced
 packet stays at the head of VC b's ordered list until the gone count of VC a
-has reached the target, compared as a signed difference. Later packets on VC
+has reached the target, compared as a signed difference of 64 bits. Later packets on VC
 a are themselves held behind a fence when needed, so the count cannot reach
-the target early. The target travels in the packet's descriptor and survives
+the target early. The exception is a later packet of VC a that is discarded
+at the input, which does not wait for its own fence and counts as gone at
+once. It can make up the count while an older packet of VC a is still in the
+switch, which the known issues list. The target travels in the packet's descriptor and survives
 a re-route, a discarded fenced packet does not wait, and once a head's fence
 has opened it stays open, so a long wait afterwards cannot wrap the compare.
 ``make test-inport`` (``remap_fence``) runs design review case D5 and the
 case where one of the older packets is discarded at the input.
 
-The target is compared only while the packet is at the head of its list.
-A fenced packet that waits behind a blocked head of its own list while more
-than 1,024 class 0 packets of VC a go can find the signed difference
-wrapped when it reaches the head, and is then held until about 1,024 more
-have gone, which never happens if VC a goes quiet. The session fence avoids this with session numbers, and
-the remap fence keeps the limit, which is listed in the known issues.
+The target is compared only while the packet is at the head of its list,
+and a fenced packet can wait behind a blocked head of its own list for any
+time while packets of VC a keep going. With the 11-bit counts of earlier
+trees the signed difference wrapped after 1,024 of them, and the packet was
+then held until about 1,024 more had gone, for ever if VC a went quiet. We
+now keep the accepted and gone counts and the target at 64 bits
+(``FENCE_CNT_BITS``). The gone count of one VC grows by at most one per cycle
+on average, because the input sends at most one flit into the switch and
+discards at most one packet per cycle, so 2^63 takes over 600 years at
+450 MHz and the difference cannot wrap in the life of the part. No queue,
+number or release event is needed, so there is nothing to fill up, and the
+compare at the head stays as it was.
+
+We looked at a release per fence as the session fence does it, with a small
+number in the descriptor and a queue of pending targets checked every cycle.
+Fences start under traffic, with up to a buffer of credits already at the
+sender, so a full queue cannot be kept closed by holding credits, and every
+way we found of folding a new target into a full queue makes an older packet
+wait for a newer one, which can deadlock when a level moves between two VCs
+and back while its old packets are held. Checking every pending target each
+cycle needs storage for as many targets as the buffer holds packets.
+
+The cost is the width. Per input the two counts take 1,536 flops (1,272 more
+than before), the head and second-packet targets of the ordered lists
+another 1,536 (1,272 more), and the route pipeline copies 159 more, about
+2,700 flops in all, or about 173,000 at radix 64. The descriptor grows from
+138 to 191 bits, which still fits the three 64-bit columns of register-file
+macros that 138 bits already take. The compare is a 64-bit signed difference
+behind the 12-to-1 select of the fence VC, into the register that holds the
+fence closed, and it is not in the request path.
 
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1467,13 +1494,8 @@ Packets of classes 1 to 3 are not held.
 The rule is exact because nothing newer can count as gone early. A packet
 accepted after the link came up is either marked, and then neither leaves
 nor is discarded before its session opens, or it was accepted with no
-session pending. A rise that finds all four entries in use opens no new
-session, and the new session's packets are marked with the newest pending
-number, so they wait for everything older than the previous session but not
-for the previous session itself. It takes five link rises within one drain of
-the held packets. The bound checker asserts that the queue never holds more
-than four entries and that a full queue takes no push. A session in which
-nothing was held marks nothing and costs nothing.
+session pending. A session in which nothing was held marks nothing and costs
+nothing.
 
 For example, input 4 holds five class 0 packets on VC 0 when its link drops,
 with 120 class 0 headers accepted and 115 gone. The next router was reset,
@@ -1488,6 +1510,44 @@ and never returns to the holding input.
 The rule also covers a reset of this router and a map written with link
 enable clear. In both cases our link goes down, so the next router's input
 fences the class 0 packets that it still holds from us.
+
+A rise that finds all four entries in use holds the credit advertisement.
+``rvr_inport_session`` raises ``ses_adv_hold`` in the cycle of the rise,
+remembers the rise in a wait bit while the link stays up, and handles it in
+the first cycle in which the queue has room. In that cycle it pushes the
+session if some class 0 packet is still not gone, and pulses
+``ses_advertise``, which ``rvr_inport_credit`` takes in place of the rise to
+load its pending counts with the free space. In the usual case the rise
+finds room and ``ses_advertise`` comes in the cycle of the rise itself. While
+the hold is up the pending counts stay at zero and nothing is sent. The
+advertisement reads the free space from the allocation counts, so every
+credit that freed during the hold is in it and none is sent twice. A fall
+clears the wait bit, and the next rise is judged afresh.
+
+We hold the whole advertisement rather than the class 0 credits because
+credits belong to VCs and to the shared pool, not to classes. The next
+router can bring its class 0 levels back on any VC, and every VC can take
+shared credits, so no subset of the advertisement keeps class 0 out. At a
+rise the sender holds no credit at all, since it zeroed its counters at the
+fall, so holding the advertisement stops every header at its source with
+nothing in flight. The target that the deferred push takes is therefore the
+one the rise would have taken. The hold waits only for class 0 packets that
+this input accepted earlier. They are already inside the router, and they
+came from the next router over this link on minimal routes, so none of them
+leaves through this port again. None of them needs a credit that we hold
+back, or one that the next router might hold back in turn when its own queue
+is full, so the hold cannot close a cycle. Its cost is
+that the port carries nothing until the oldest pending session opens, which
+only a link that rises five times within one drain of held packets will see.
+
+For example, input 4 has sessions 1 to 4 pending, the oldest with target
+120 and 117 gone, when its link rises again. ``ses_adv_hold`` rises and the
+peer gets no credit. When the 120th class 0 packet is gone, session 1 opens,
+the queue has room in the next cycle, and in that cycle the input pushes
+session 5 with the accepted count as target and starts its advertisement.
+The bound checker asserts that the queue never holds more than four entries,
+that a full queue takes no push, that no credit leaves while the hold is up,
+and that a waiting rise is handled in the first cycle with room.
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~

@@ -286,7 +286,10 @@ When ``rvr_link_up`` rises, the input advertises its free space: one reserved
 message for each VC of the reserved set that has free reserved flits, and one
 shared message for the free shared flits, sent one per cycle. Later frees are
 returned as usual. Credits that freed while the link was down are part of the
-advertisement and are never sent twice.
+advertisement and are never sent twice. An input whose class 0 session queue
+is full holds the advertisement (see Class 0 order). It then sends no credit
+on the port until the hold ends, and the advertisement that follows carries
+everything that freed in the meantime.
 
 When ``rvr_link_up`` falls, the output sets every credit counter of the port
 to zero. A credit message that arrives in the same cycle as the fall, or while
@@ -683,9 +686,17 @@ every VC wait until 120 are gone. A rise with every earlier class 0 packet
 gone opens no session and holds nothing.
 
 At most four sessions of one input are pending at a time. A rise that finds
-four pending opens none, and the packets that follow belong to the newest
-pending session. They then wait for every packet older than that session,
-but not for the packets of that session itself.
+four pending holds the input's credit advertisement until one of them is no
+longer pending. The input then handles the rise as if it happened at that
+moment: it opens a session if some accepted class 0 packet is not yet gone,
+and advertises. The sender holds no credit during the hold, because it set
+its counters to zero when the link fell, so no header arrives and the target
+is the one the rise would have taken. A fall of ``rvr_link_up`` during the
+hold ends it, and the next rise is handled afresh. The order therefore holds
+for any number of rises. For example, an input with four sessions pending
+whose link rises a fifth time sends no credit until the oldest of the four
+has seen its last class 0 packet gone, then opens a session whose target is
+every class 0 header accepted so far, and advertises.
 
 Reset
 -----
@@ -946,7 +957,7 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
      - ``PORT_RSV_VC``
      - RW
      - 0xFFF
-     - [11:0] reserved VC set of this input; takes effect at the next rising ``rvr_link_up`` at which the input holds no packet (until then the previous set stays in force)
+     - [11:0] reserved VC set of this input; takes effect at the next advertisement (a rising ``rvr_link_up``, or the end of a held advertisement) at which the input holds no packet (until then the previous set stays in force)
    * - +0x08
      - ``PORT_VC_MAP0``
      - RW
@@ -1153,8 +1164,11 @@ dropped for overflow, or a stray or bad-length one, is not counted). A class 0
 packet of VC a is gone when it has left through an output, been dropped at
 an output, or been dropped at the input (CRC, containment). The fenced
 packet does not enter the switch before the number of gone class 0 packets
-of VC a has reached the target, compared modulo 2^11 as a signed
-difference. Once the fence of a packet has opened it stays open. A fenced
+of VC a has reached the target. The counts are 64 bits wide, which do not go
+round in the life of the part (2^63 packets at one per cycle take over 600
+years), so a fenced packet leaves once its target is reached however long it
+waited behind other packets and however many packets of VC a went meanwhile.
+Once the fence of a packet has opened it stays open. A fenced
 packet that is itself dropped at the input does not wait. For example, with 40 class 0 headers received on VC 3 so far and 37 of
 them gone, a fenced header on VC 7 with fence VC 3 waits until three more
 are gone, whatever arrives on VC 3 after it. Packets of other VCs and classes are not held by it. A
@@ -1668,6 +1682,12 @@ Requests that meet
      - each held packet keeps the target noted before its arrival; the new target covers the held packets too
    * - class 0 header in the same cycle as the rise of ``rvr_link_up``
      - the header belongs to the new session: the target is noted before the header is counted
+   * - rise of ``rvr_link_up`` while four sessions of the input are pending
+     - the advertisement is held until one of them is no longer pending; the rise is then handled as a rise in that cycle
+   * - the oldest pending session ends in the cycle of a rise that finds four pending
+     - the rise is held for one cycle and handled in the next
+   * - fall of ``rvr_link_up`` while the advertisement is held
+     - the hold ends and no session is opened for that rise; the next rise is handled afresh
 
 Zero-load latency
 -----------------
