@@ -1173,10 +1173,22 @@ the gone count so far plus the class 0 packets of VC a present. The fenced
 packet stays at the head of VC b's ordered list until the gone count of VC a
 has reached the target, compared as a signed difference of 64 bits. Later packets on VC
 a are themselves held behind a fence when needed, so the count cannot reach
-the target early. The exception is a later packet of VC a that is discarded
-at the input, which does not wait for its own fence and counts as gone at
-once. It can make up the count while an older packet of VC a is still in the
-switch, which the known issues list. The target travels in the packet's descriptor and survives
+the target early. The exception was a later packet of VC a that is
+discarded at the input, which does not wait for its own fence. Counted as
+gone at once, it could make up the count while an older packet of VC a was
+still in the switch, and an older fenced packet on VC b could then leave
+before it. ``rvr_inport_order`` therefore counts a class 0 discard into the
+gone count of its VC only when no class 0 packet of that VC is in the switch.
+It keeps the number in the switch per VC (launches seen on the row bus lane
+at stage 5, minus departure notices) and a count of discards not yet
+counted, and adds the waiting discards in the first cycle in which the
+number in the switch is zero. A discard is reported from the same register
+stage as the lane, so every packet that entered before the discarded one is
+already in the number. Later packets of VC a in the switch delay the count
+too, which only makes the fence wait longer. Under the remap rules those
+later packets are fenced against VC b behind the very packet that waits, so
+they cannot keep the number above zero while it waits. The session counts
+take discards at once, because a marked packet is held, discard included. The target travels in the packet's descriptor and survives
 a re-route, a discarded fenced packet does not wait, and once a head's fence
 has opened it stays open, so a long wait afterwards cannot wrap the compare.
 ``make test-inport`` (``remap_fence``) runs design review case D5 and the
@@ -1511,43 +1523,34 @@ The rule also covers a reset of this router and a map written with link
 enable clear. In both cases our link goes down, so the next router's input
 fences the class 0 packets that it still holds from us.
 
-A rise that finds all four entries in use holds the credit advertisement.
-``rvr_inport_session`` raises ``ses_adv_hold`` in the cycle of the rise,
-remembers the rise in a wait bit while the link stays up, and handles it in
-the first cycle in which the queue has room. In that cycle it pushes the
-session if some class 0 packet is still not gone, and pulses
-``ses_advertise``, which ``rvr_inport_credit`` takes in place of the rise to
-load its pending counts with the free space. In the usual case the rise
-finds room and ``ses_advertise`` comes in the cycle of the rise itself. While
-the hold is up the pending counts stay at zero and nothing is sent. The
-advertisement reads the free space from the allocation counts, so every
-credit that freed during the hold is in it and none is sent twice. A fall
-clears the wait bit, and the next rise is judged afresh.
+Five link rises within one drain of held packets would need a fifth
+session. We do not let the fifth rise happen. ``rvr_inport_session`` sets
+``ses_block_q`` when the queue will hold four entries in the next cycle and
+the link is down, and ``rvr_router`` takes ``rvr_link_en`` of the port low
+with it (``rvr_link_en = cfg_link_en_q & ~inp_ses_block_q``). The link layer
+keeps ``rvr_link_up`` low for at least four cycles after a fall, and the
+block is on the pin from the second cycle, so the link cannot come back
+while the queue is full. Once the oldest session opens, the block drops in
+the next cycle, the link layer may train again, and the rise finds a free
+entry. The bound checker asserts that a rise never finds the queue full.
 
-We hold the whole advertisement rather than the class 0 credits because
-credits belong to VCs and to the shared pool, not to classes. The next
-router can bring its class 0 levels back on any VC, and every VC can take
-shared credits, so no subset of the advertisement keeps class 0 out. At a
-rise the sender holds no credit at all, since it zeroed its counters at the
-fall, so holding the advertisement stops every header at its source with
-nothing in flight. The target that the deferred push takes is therefore the
-one the rise would have taken. The hold waits only for class 0 packets that
-this input accepted earlier. They are already inside the router, and they
-came from the next router over this link on minimal routes, so none of them
-leaves through this port again. None of them needs a credit that we hold
-back, or one that the next router might hold back in turn when its own queue
-is full, so the hold cannot close a cycle. Its cost is
-that the port carries nothing until the oldest pending session opens, which
-only a link that rises five times within one drain of held packets will see.
+We first held the credit advertisement of a fifth rise instead, which keeps
+the link up with no credit on any VC. The design review showed that this can
+deadlock. The held link then blocks every VC level of the next router's
+output, and a wait chain that leaves this router at a low level can come back
+to the held link at a higher level, for example a Valiant packet on its way
+to one of our terminals behind class 1 traffic that waits behind the held
+class 0 packet. With the link down, the next router drops or re-routes
+everything it holds for us and counts it, as at any link drop, so nothing
+waits on the link. The cost is the time the link stays down, which only a
+link that falls with four sessions pending will see, and the packets that
+the next router drops meanwhile.
 
 For example, input 4 has sessions 1 to 4 pending, the oldest with target
-120 and 117 gone, when its link rises again. ``ses_adv_hold`` rises and the
-peer gets no credit. When the 120th class 0 packet is gone, session 1 opens,
-the queue has room in the next cycle, and in that cycle the input pushes
-session 5 with the accepted count as target and starts its advertisement.
-The bound checker asserts that the queue never holds more than four entries,
-that a full queue takes no push, that no credit leaves while the hold is up,
-and that a waiting rise is handled in the first cycle with room.
+120 and 117 gone, when its link falls again. Two cycles later
+``rvr_link_en`` of port 4 is low. When the 120th class 0 packet is gone,
+session 1 opens and ``rvr_link_en`` rises again. The link comes up, input 4
+pushes session 5 with the accepted count as its target, and advertises.
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~

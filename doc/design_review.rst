@@ -373,3 +373,33 @@ the turns fix.
      - Lane turns: when a tail leaves a lane, the lane goes to the next waiting queue in circular order, and only that queue's header may take it.
      - ``make test-switch`` (lane_share), ``make formal-switch`` (row-pool head bound proved at TILE_DIM 2)
 
+
+Class 0 order review
+--------------------
+
+The fix of the session queue limit and of the remap fence wrap was reviewed
+against the requirements, the interface and the architecture before its RTL
+was written. Both cases were worked by hand. The first design held the
+credit advertisement of a rise that found four sessions pending, and O1 is
+why the link is now kept down instead. The 64-bit remap fence counts were
+checked and no fault was found in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - O1
+     - Link W to X rises a fifth time while a class 0 packet a, which feeds the four pending sessions, waits at X for credits of a congested global link. X holds its whole advertisement, so W's output toward X has no credit on any VC. Valiant class 2 packets for X's terminal fill W's input from Z, class 2 fills Z's input from Y, class 1 fills Y's input from X, and a never gets its credits. Four waits close a cycle through the held link.
+     - high
+     - No held advertisement. While four sessions are pending and the link is down, ``rvr_link_en`` of the port is low, so the fifth rise waits for a free entry and the next router drops or re-routes what it holds for the port.
+     - ``make test-inport`` (session_full) and ``a_rise_room`` of ``rvr_inport_session_chk``. The five-router loop itself is not run, and the ordering model has no configuration with the hold
+   * - O2
+     - P0 of VC 3 is in X's switch. F arrives on VC 7 with fence VC 3 and target 1. The level moves back to VC 3, and P2 arrives there fenced against VC 7 and is dropped at the input for CRC. The drop makes the gone count of VC 3 reach 1, F leaves, and it can pass P0 in the row pool.
+     - medium
+     - A class 0 drop at the input counts toward the remap fence only once no class 0 packet of its VC is in the switch.
+     - ``make test-inport`` (remap_fence, third case)

@@ -145,10 +145,12 @@ no meaning. ``rvr_in_vc_empty`` is driven every cycle. The link layer delays the
 credit channel and the VC-empty vector by the same number of cycles, so the
 vector stays in order with the credits.
 
-``rvr_link_en`` is low during reset and whenever the port's ``link_en``
-register bit is clear. The link layer keeps ``rvr_link_up`` low while
-``rvr_link_en`` is low and may raise it at any time after ``rvr_link_en``
-rises. ``rvr_link_up`` can fall at any time, including in the middle of a
+``rvr_link_en`` is low during reset, whenever the port's ``link_en``
+register bit is clear, and while the port's input has four class 0 sessions
+pending with its link down (see Class 0 order). The link layer keeps
+``rvr_link_up`` low while ``rvr_link_en`` is low, keeps it low for at least
+four cycles after it falls, and may raise it at any time after that while
+``rvr_link_en`` is high. ``rvr_link_up`` can fall at any time, including in the middle of a
 packet in either direction. The link layer must show every drop to both
 ends, retrain only after both ends have seen the link down, and deliver no
 flit or credit of a new link session to an end before that end's
@@ -286,10 +288,7 @@ When ``rvr_link_up`` rises, the input advertises its free space: one reserved
 message for each VC of the reserved set that has free reserved flits, and one
 shared message for the free shared flits, sent one per cycle. Later frees are
 returned as usual. Credits that freed while the link was down are part of the
-advertisement and are never sent twice. An input whose class 0 session queue
-is full holds the advertisement (see Class 0 order). It then sends no credit
-on the port until the hold ends, and the advertisement that follows carries
-everything that freed in the meantime.
+advertisement and are never sent twice.
 
 When ``rvr_link_up`` falls, the output sets every credit counter of the port
 to zero. A credit message that arrives in the same cycle as the fall, or while
@@ -685,18 +684,17 @@ and its link goes down and up, the class 0 packets of the new session on
 every VC wait until 120 are gone. A rise with every earlier class 0 packet
 gone opens no session and holds nothing.
 
-At most four sessions of one input are pending at a time. A rise that finds
-four pending holds the input's credit advertisement until one of them is no
-longer pending. The input then handles the rise as if it happened at that
-moment: it opens a session if some accepted class 0 packet is not yet gone,
-and advertises. The sender holds no credit during the hold, because it set
-its counters to zero when the link fell, so no header arrives and the target
-is the one the rise would have taken. A fall of ``rvr_link_up`` during the
-hold ends it, and the next rise is handled afresh. The order therefore holds
-for any number of rises. For example, an input with four sessions pending
-whose link rises a fifth time sends no credit until the oldest of the four
-has seen its last class 0 packet gone, then opens a session whose target is
-every class 0 header accepted so far, and advertises.
+At most four sessions of one input are pending at a time. When
+``rvr_link_up`` of port p falls while four sessions of input p are pending,
+the router keeps ``rvr_link_en`` of port p low from the second cycle after
+the fall until one of them is no longer pending. The link cannot come up
+again before then, so every rise finds room for its session and the order
+holds for any number of link drops. The next router sees the link down for
+that time and drops or re-routes what it holds for the port, as it does at
+any link drop. For example, if input 4 has four sessions pending and its
+link falls, ``rvr_link_en`` of port 4 stays low until the class 0 packets
+that the oldest session waits for have gone, and only then may the link
+layer train the link again.
 
 Reset
 -----
@@ -957,7 +955,7 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
      - ``PORT_RSV_VC``
      - RW
      - 0xFFF
-     - [11:0] reserved VC set of this input; takes effect at the next advertisement (a rising ``rvr_link_up``, or the end of a held advertisement) at which the input holds no packet (until then the previous set stays in force)
+     - [11:0] reserved VC set of this input; takes effect at the next rising ``rvr_link_up`` at which the input holds no packet (until then the previous set stays in force)
    * - +0x08
      - ``PORT_VC_MAP0``
      - RW
@@ -1161,8 +1159,12 @@ marked. The fence bits of a received header are not forwarded.
 An input that receives a class 0 header with the fence bit on VC b stores a
 target, the number of class 0 headers accepted on VC a so far (a header
 dropped for overflow, or a stray or bad-length one, is not counted). A class 0
-packet of VC a is gone when it has left through an output, been dropped at
-an output, or been dropped at the input (CRC, containment). The fenced
+packet of VC a is gone when it has left through an output or been dropped
+at an output. A class 0 packet of VC a that is dropped at the input (CRC,
+containment) counts as gone for this fence only once no class 0 packet of VC
+a is in the switch, that is, entered from this input and not yet left or
+dropped at its output. Otherwise a later packet of VC a dropped at the input
+could make up the count for an older one that is still in the switch. The fenced
 packet does not enter the switch before the number of gone class 0 packets
 of VC a has reached the target. The counts are 64 bits wide, which do not go
 round in the life of the part (2^63 packets at one per cycle take over 600
@@ -1682,12 +1684,14 @@ Requests that meet
      - each held packet keeps the target noted before its arrival; the new target covers the held packets too
    * - class 0 header in the same cycle as the rise of ``rvr_link_up``
      - the header belongs to the new session: the target is noted before the header is counted
-   * - rise of ``rvr_link_up`` while four sessions of the input are pending
-     - the advertisement is held until one of them is no longer pending; the rise is then handled as a rise in that cycle
-   * - the oldest pending session ends in the cycle of a rise that finds four pending
-     - the rise is held for one cycle and handled in the next
-   * - fall of ``rvr_link_up`` while the advertisement is held
-     - the hold ends and no session is opened for that rise; the next rise is handled afresh
+   * - fall of ``rvr_link_up`` while four sessions of the input are pending
+     - ``rvr_link_en`` of the port is low from the second cycle after the fall until one of them is no longer pending
+   * - the oldest pending session ends in the cycle of a fall with four pending
+     - ``rvr_link_en`` is low for at most one cycle
+   * - rise of ``rvr_link_up`` that finds four sessions pending (a link layer that broke the rule above)
+     - no session is opened; the class 0 packets that follow wait for every session pending, but not for the packets of the newest one
+   * - class 0 packet of VC a dropped at the input while a class 0 packet of VC a is in the switch
+     - it counts as gone for the remap fence once no class 0 packet of VC a is in the switch
 
 Zero-load latency
 -----------------
