@@ -7,7 +7,7 @@ and no known data corruption or hang. Every feature of the requirements is now
 built, but this tree is not a release: timing at 450 MHz is not closed at
 radix 64, no unit has a finished layout, the reconfiguration target has been
 met at radix 4 and 16 but not shown at radix 64 on this RTL, and two new
-top-level tests fail.
+top-level tests are still listed as failing.
 
 Unmet targets and checks
 ------------------------
@@ -71,7 +71,7 @@ The results are those of the CI run recorded in ``doc/verification.rst``.
    * - ``role_change_load`` (RADIX 4)
      - It passes at RADIX 16 (4,866 packets, 71 counted as ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force). At RADIX 4 every packet is accounted for (1,225 packets, 69 ``DROP_DISABLED``, longest stall 16 cycles), but the test reads ``PORT_CFG`` as 0x00000133 and ``PORT_STATUS`` as 0x0b7f0007 for port 1 while its role change is pending, against the values it expects from the interface. Not yet attributed to the test or the design.
    * - ``c0_session`` (RADIX 4 and 16)
-     - ``a_out_credits_back`` fires: an output holds 101 of the 128 credits it held before, at the quiescence the test creates after its link session (port 3 at RADIX 4, port 12 at RADIX 16). Not yet attributed. Delivery order was not the failing check.
+     - ``a_out_credits_back`` fired because the test held the credits of output x (port 3 at RADIX 4, port 12 at RADIX 16) while the router stood idle for more than the checker's 2,048 cycles. The second and third packets of session 2 on VC 6 needed shared credits that the held packets of session 1 had taken, so ``new_session`` waited out its 4,000-cycle limit. The output held 101 credits and the link model the other 27 for the three packets it had received, so no credit was lost. The test now sends session 2 on VCs 6, 8 and 10, one packet each, and passes at RADIX 4 (``top-run-r4-c0_session``). It stays listed until it has passed at RADIX 16, whose build was stopped by the shared machine running out of memory.
 
 Weaknesses
 ----------

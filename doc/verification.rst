@@ -584,7 +584,7 @@ legal.
      - ``EPOCH_PRESENT`` reads 0 when idle. A class 1 packet is held toward a terminal port whose credits are held, the bank is made standby by a commit and ``EPOCH_SEEN`` cleared, and for 1,200 cycles the bit of the packet's bank must stay set while ``EPOCH_SEEN`` stays clear. A packet of the new active bank is then sent behind it, and both bits must read 1 12 cycles after its header went in. In round 0 the credits come back and the bits must read 0 8 cycles after the last of the two headers left; in round 1 the output link goes down for 400 cycles and the bits must clear while the link is down
      - presence of a held packet of a standby bank, cleared by its exit and by a link-down drop
    * - ``c0_session``
-     - class 0 across link sessions: a terminal input sends class 0 on VC 0 toward a port whose credits are held until it holds two whole packets, then its link drops for 40 cycles. In the new session it sends class 0 on VC 6 to the same port and on VC 7 to a free port, and class 1 to the free port: the class 1 packet must leave within 800 cycles and no class 0 packet of the session may. A third session sends class 0 on VC 9 to the free port while the second is held. Once the credits come back, every packet of a session must leave after every packet of the earlier one. Then the router is reset while it holds class 0 packets, and after the bring-up four class 0 packets must each leave within 400 cycles
+     - class 0 across link sessions: a terminal input sends class 0 on VC 0 toward a port whose credits are held until it holds two whole packets, then its link drops for 40 cycles. In the new session it sends one class 0 packet on each of VCs 6, 8 and 10 to the same port, which fit the credits that the held packets leave, and one on VC 7 to a free port, and class 1 to the free port: the class 1 packet must leave within 800 cycles and no class 0 packet of the session may. A third session sends class 0 on VC 9 to the free port while the second is held. Once the credits come back, every packet of a session must leave after every packet of the earlier one. Then the router is reset while it holds class 0 packets, and after the bring-up four class 0 packets must each leave within 400 cycles
      - session target, several sessions pending, classes 1 to 3 not held, reset of the router
    * - ``peer_check``
      - the link model of a local port leaves VC 7 out of its reserved set at a link up: ``PORT_RCF`` bit 28 sets, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (with bit 8 alone enabled) go high, the clear takes them low and bit 28 stays. Then the peer reserves no VC at all: bit 29 sets with bit 28 and [27:16] clear, bit 8 is raised again, and class 1 to 3 packets still leave. With link enable clear, class 3 level 0 is moved to VC 0, ``PORT_DS_POOL`` leaves VC 9 out of the reserved set, and ``PORT_VC_MAP1`` writes that would put an entry on VC 9 are refused with SLVERR and leave the map unchanged, while a write within the set is accepted

@@ -2658,10 +2658,13 @@ task automatic test_c0_session();
   $display("c0_session: %0d class 0 packets sent on VC 0, input %0d holds %0d flits", first.size(),
            src, input_backlog(src));
 
-  // session 2 on other VCs and another output, with class 1 beside it
+  // Session 2 on other VCs and another output, with class 1 beside it. Each packet to x
+  // takes its own VC, because session 1 leaves too few shared credits for a second packet
+  // on one VC, and an unsent packet would keep new_session waiting past the quiescence
+  // window while x's credits are held.
   new_session(src);
   for (int i = 0; i < 3; i++) begin
-    p = c0_to(src, 6, x);
+    p = c0_to(src, 6 + 2 * i, x);
     second.push_back(p);
     port_ctl(src).send(p);
   end
