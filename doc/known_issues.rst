@@ -82,10 +82,12 @@ Weaknesses
 
    * - weakness
      - state
-   * - remap fence wrap
-     - A fenced packet waiting behind a blocked head while more than 1,024 class 0 packets of its fence VC go can find its 11-bit compare wrapped, and is held until about 1,024 more go (for ever if that VC goes quiet). The session fence avoids this with session numbers checked every cycle. The remap fence does not.
-   * - session queue limit
-     - The input keeps four pending sessions. A fifth link rise within one drain of held class 0 packets opens no session, so the new packets wait for the older sessions but not for the previous one itself.
+   * - remap fence width
+     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. Neither the area nor the timing is measured, because ``rvr_inport`` has not been synthesized whole.
+   * - drops at the input and the remap fence
+     - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
+   * - link down with four sessions pending
+     - While four class 0 sessions of an input are pending and its link is down, ``rvr_link_en`` of the port stays low until one opens, and the next router drops or re-routes what it holds for the port meanwhile. The deadlock that holding the credit advertisement instead would cause (design review O1) needs five routers, and no test or model runs that loop. The ordering model has no configuration with the link hold.
    * - input list advance path
      - Per-list flags for more than one and more than two packets and a one-hot select of the third slot are in, but not timed, because ``rvr_inport`` was not synthesized whole.
    * - lane-turn select

@@ -1,5 +1,6 @@
 // Bound checker of the class 0 session fence: the queue of pending sessions never
-// holds more than its four entries, a full queue takes no new session, and a session
+// holds more than its four entries, a rise always finds room, the port's link_en is
+// held low exactly while the queue is full and the link is down, and a session
 // opens only once the gone count has reached its target
 module rvr_inport_session_chk (
     input logic clk,
@@ -7,7 +8,11 @@ module rvr_inport_session_chk (
     input logic [2:0] ses_pending_q,
     input logic push,
     input logic pop,
-    input logic full
+    input logic full,
+    input logic ing_link_s1,
+    input logic ing_link_rise,
+    input logic held_any,
+    input logic ses_block_q
 );
 
   localparam int SESSIONS = 4;
@@ -21,8 +26,25 @@ module rvr_inport_session_chk (
   a_pop_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> ses_pending_q != 3'd0);
 
+  // the link_en hold keeps every rise away from a full queue
+  a_rise_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_link_rise |-> !full);
+
+  a_rise_push :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_link_rise && held_any |-> push);
+
+  a_block_full_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ses_pending_q == 3'(SESSIONS) && $past(!ing_link_s1) |-> ses_block_q);
+
+  a_block_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) ses_block_q |-> full);
+
   c_two_pending :
   cover property (@(posedge clk) disable iff (!rst_n) ses_pending_q >= 3'd2);
+
+  c_block :
+  cover property (@(posedge clk) disable iff (!rst_n) ses_block_q);
 
 endmodule
 
@@ -32,5 +54,9 @@ bind rvr_inport_session rvr_inport_session_chk u_session_chk (
     .ses_pending_q(ses_pending_q),
     .push(push),
     .pop(pop),
-    .full(full)
+    .full(full),
+    .ing_link_s1(ing_link_s1),
+    .ing_link_rise(ing_link_rise),
+    .held_any(held_any),
+    .ses_block_q(ses_block_q)
 );

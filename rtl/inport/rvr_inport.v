@@ -23,6 +23,7 @@ module rvr_inport #(
     inp_crd_pool_q,
     inp_crd_count_q,
     inp_vc_empty_q,
+    inp_ses_block_q,
     inp_row_valid_s6,
     inp_row_data_s6,
     inp_row_col_s6,
@@ -115,6 +116,9 @@ module rvr_inport #(
   output wire inp_crd_pool_q;
   output wire [CRD_COUNT_BITS-1:0] inp_crd_count_q;
   output wire [VCS-1:0] inp_vc_empty_q;
+
+  // link_en hold while four class 0 sessions are pending with the link down
+  output wire inp_ses_block_q;
 
   // row bus lane
   output reg inp_row_valid_s6;
@@ -431,6 +435,7 @@ module rvr_inport #(
   ) u_session (
       .clk                (clk),
       .rst_n              (rst_n),
+      .ing_link_s1        (ing_link_s1),
       .ing_link_rise      (ing_link_rise),
       .ing_c0_valid       (ing_c0_accept),
       .dep_c0             (dep_c0),
@@ -438,7 +443,8 @@ module rvr_inport #(
       .ses_mark           (ses_mark),
       .ses_id             (ses_id),
       .ses_opened_q       (ses_opened_q),
-      .ses_pending_q      (ses_pending_q)
+      .ses_pending_q      (ses_pending_q),
+      .ses_block_q        (inp_ses_block_q)
   );
 
   wire rte_res_valid_s3;
@@ -651,6 +657,11 @@ module rvr_inport #(
   end
 
   // class 0 segments and remap fence counts
+  wire lst_out_valid_s5;
+  wire lst_out_fill_s5;
+  wire lst_out_head_s5;
+  wire [VC_BITS-1:0] lst_out_vc_s5;
+  wire [HDR_CLASS_BITS-1:0] lst_out_class_s5;
 
   rvr_inport_order #(
       .RADIX(RADIX)
@@ -669,6 +680,9 @@ module rvr_inport #(
       .dep_c0             (dep_c0),
       .lst_c0_drop_valid_q(lst_drop_valid_q && lst_drop_c0_q),
       .lst_c0_drop_vc_q   (lst_drop_vc_q),
+      .lst_c0_launch_s5   (lst_out_valid_s5 && lst_out_head_s5 && !lst_out_fill_s5 &&
+                           lst_out_class_s5 == 2'd0),
+      .lst_launch_vc_s5   (lst_out_vc_s5),
       .ord_gone_q         (ord_gone_q)
   );
 
@@ -704,16 +718,11 @@ module rvr_inport #(
   wire rr_pop_valid;
   wire [LIST_BITS-1:0] rr_pop_list;
   wire lst_rr_pop_ack;
-  wire lst_out_valid_s5;
-  wire lst_out_fill_s5;
-  wire lst_out_head_s5;
   wire lst_out_tail_s5;
   wire lst_out_stomp_s5;
   wire [TILE_BITS-1:0] lst_out_col_s5;
   wire [TILE_BITS-1:0] lst_out_orow_s5;
-  wire [VC_BITS-1:0] lst_out_vc_s5;
   wire [RW_PHASE_BITS-1:0] lst_out_level_s5;
-  wire [HDR_CLASS_BITS-1:0] lst_out_class_s5;
   wire lst_out_pool_s5;
   wire [HDR_RW_BITS-1:0] lst_out_rw_s5;
   wire lst_ret_valid_q;

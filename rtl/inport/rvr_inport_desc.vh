@@ -13,13 +13,14 @@ localparam integer DESC_REASON_LSB = 117;
 localparam integer DESC_POOL_BIT = 121;
 localparam integer DESC_FENCE_BIT = 122;
 localparam integer DESC_TARGET_LSB = 123;
-localparam integer DESC_SESSION_BIT = 134;
-localparam integer DESC_SESSION_LSB = 135;
-localparam integer DESC_BITS = 138;
+localparam integer DESC_SESSION_BIT = 187;
+localparam integer DESC_SESSION_LSB = 188;
+localparam integer DESC_BITS = 191;
 
-// class 0 segment tag, and the arrival and leave counts of the remap fence
+// Class 0 segment tag, and the arrival and leave counts of the remap fence. The
+// counts are 64 bits so that the fence compare cannot wrap while a packet waits.
 localparam integer SEG_BITS = 12;
-localparam integer FENCE_CNT_BITS = 11;
+localparam integer FENCE_CNT_BITS = 64;
 
 // link sessions of the class 0 session fence: pending targets and session numbers
 localparam integer SESSIONS = 4;

@@ -2,12 +2,15 @@
 // accepted class 0 packet has not yet gone opens a session whose target is the
 // accepted count, and class 0 packets accepted while a session is pending carry the
 // newest session number and are held until that session has opened. Targets open
-// in order, checked against the live gone count in every cycle.
+// in order, checked against the live gone count in every cycle. While the queue is
+// full and the link is down, the block keeps the port's link_en low, so no rise can
+// find the queue full.
 module rvr_inport_session #(
     parameter integer RADIX = 64
 ) (
     clk,
     rst_n,
+    ing_link_s1,
     ing_link_rise,
     ing_c0_valid,
     dep_c0,
@@ -15,7 +18,8 @@ module rvr_inport_session #(
     ses_mark,
     ses_id,
     ses_opened_q,
-    ses_pending_q
+    ses_pending_q,
+    ses_block_q
 );
 
   `include "rvr_defs.vh"
@@ -31,7 +35,8 @@ module rvr_inport_session #(
   input wire clk;
   input wire rst_n;
 
-  // link rise and class 0 headers accepted, both in the ingress stage
+  // link state and rise, and class 0 headers accepted, all in the ingress stage
+  input wire ing_link_s1;
   input wire ing_link_rise;
   input wire ing_c0_valid;
 
@@ -46,6 +51,9 @@ module rvr_inport_session #(
   // pending sessions, for the list heads
   output reg [SESSION_BITS-1:0] ses_opened_q;
   output reg [PENDING_BITS-1:0] ses_pending_q;
+
+  // link_en hold of the port
+  output reg ses_block_q;
 
   reg [SESSION_CNT_BITS-1:0] ses_arrived_q;
   reg [SESSION_CNT_BITS-1:0] ses_gone_q;
@@ -91,11 +99,13 @@ module rvr_inport_session #(
       ses_pushed_q <= {SESSION_BITS{1'b0}};
       ses_opened_q <= {SESSION_BITS{1'b0}};
       ses_pending_q <= {PENDING_BITS{1'b0}};
+      ses_block_q <= 1'b0;
       for (k = 0; k < SESSIONS; k = k + 1) ses_target_q[k] <= {SESSION_CNT_BITS{1'b0}};
     end else begin
       ses_arrived_q <= ses_arrived_q + {{(SESSION_CNT_BITS - 1) {1'b0}}, ing_c0_valid};
       ses_gone_q <= ses_gone_q + gone_sum;
       ses_pending_q <= pending_next;
+      ses_block_q <= (pending_next == PENDING_FULL) && !ing_link_s1;
       if (push) begin
         ses_target_q[tail_slot] <= ses_arrived_q;
         ses_pushed_q <= ses_pushed_q + SESSION_ONE;

@@ -295,7 +295,10 @@ module rvr_router #(
   wire [RADIX*HINT_VEC_BITS-1:0] rte_hint_bc_q;
   wire [HINT_VEC_BITS-1:0] rte_slot_hint_q;
 
-  assign rvr_link_en = cfg_link_en_q;
+  // A port whose input has four class 0 sessions pending stays down until one opens.
+  wire [RADIX-1:0] inp_ses_block_q;
+
+  assign rvr_link_en = cfg_link_en_q & ~inp_ses_block_q;
 
   // control plane
   rvr_ctrl #(
@@ -473,6 +476,7 @@ module rvr_router #(
           .inp_crd_pool_q(rvr_in_crd_pool[p]),
           .inp_crd_count_q(rvr_in_crd_count[p*CRD_COUNT_BITS+:CRD_COUNT_BITS]),
           .inp_vc_empty_q(rvr_in_vc_empty[p*VCS+:VCS]),
+          .inp_ses_block_q(inp_ses_block_q[p]),
           .inp_row_valid_s6(inp_row_valid_s6[p]),
           .inp_row_data_s6(inp_row_data_s6[p*FLIT_BITS+:FLIT_BITS]),
           .inp_row_col_s6(inp_row_col_s6[p*TILE_BITS+:TILE_BITS]),

@@ -199,6 +199,8 @@ task automatic drop_link(int cycles);
     end
   end
   wait_cycles(cycles);
+  // the link layer trains again only once the port's link_en is back
+  while (ses_block) wait_cycles(1);
   link_up = 1'b1;
   send_en = 1;
 endtask
@@ -466,11 +468,14 @@ localparam int FENCE_VC = 3;
 localparam int FENCED_VC = 5;
 
 task automatic test_remap_fence();
-  int a1, a2, a3, f, d, a4, g;
+  int a1, a2, a3, f, d, a4, g, p0, f2, p2;
   bit [31:0] rw = '0;
+  bit [31:0] rw_back = '0;
   start();
   rw[25] = 1'b1;
   rw[29:26] = 4'(FENCE_VC);
+  rw_back[25] = 1'b1;
+  rw_back[29:26] = 4'(FENCED_VC);
   dep_hold = 1;
   c0_packet(a1, FENCE_VC);
   c0_packet(a2, FENCE_VC);
@@ -505,7 +510,23 @@ task automatic test_remap_fence();
   drain("remap fence with a drop");
   if (!pkts[g].delivered || first_row_cycle[g] <= dep_cycle[a4])
     fail("G did not wait for the departure of a4");
-  $display("remap fence: F left %0d cycles after the second notice, G after a4",
+
+  // design review O2: a later VC 3 packet dropped at the input must not count for
+  // an older one that is still in the switch
+  dep_hold = 1;
+  c0_packet(p0, FENCE_VC);
+  while (!pkts[p0].delivered) wait_cycles(1);
+  f2 = new_packet(FENCED_VC, 1, OWN_GROUP, OWN_ROUTER, 2, 0, rw, MODE_NORMAL);
+  while (pkts[f2].inject_cycle < 0) wait_cycles(1);
+  p2 = new_packet(FENCE_VC, 2, OWN_GROUP, OWN_ROUTER, 1, 0, rw_back, MODE_CORRUPT);
+  while (pkts[p2].inject_cycle < 0) wait_cycles(1);
+  wait_cycles(60);
+  if (first_row_cycle.exists(f2)) fail("fenced packet entered while p0 was in the switch");
+  dep_hold = 0;
+  drain("remap fence with a later drop");
+  if (!pkts[f2].delivered || first_row_cycle[f2] <= dep_cycle[p0])
+    fail("fenced packet did not wait for the departure of p0");
+  $display("remap fence: F left %0d cycles after the second notice, G after a4, and a later drop did not count",
            first_row_cycle[f] - dep_cycle[a2]);
   expect_modes();
   finish_test("remap_fence");
@@ -616,4 +637,129 @@ task automatic test_session();
            first_row_cycle[n1] - dep_cycle[old[2]]);
   expect_modes();
   finish_test("session");
+endtask
+
+// Six link drops within one drain of held class 0 packets. The fifth and the sixth
+// fall with four sessions pending, so the port must keep link_en low until the
+// oldest of them opens, and every session's packet may enter only after the packets
+// of the sessions before it have gone.
+task automatic session_rise(output int id, input int vc);
+  drop_link(10);
+  wait_cycles(4);
+  id = new_packet(vc, 1, OWN_GROUP, OWN_ROUTER, 2, 0, 32'd0, MODE_NORMAL);
+endtask
+
+// Takes the link down with four sessions pending and checks that link_en stays low.
+task automatic expect_block(string what);
+  if (dut.u_session.ses_pending_q != 3'd4)
+    fail($sformatf("%s: %0d sessions pending, expected four", what, dut.u_session.ses_pending_q));
+  send_en = 0;
+  wait_cycles(1);
+  link_up = 1'b0;
+  wait_cycles(3);
+  for (int k = 0; k < 60; k++) begin
+    if (!ses_block) fail($sformatf("%s: link_en back with four sessions pending", what));
+    wait_cycles(1);
+  end
+endtask
+
+task automatic test_session_full();
+  int old[3];
+  int s[6];
+  int block_end;
+  start();
+  dep_hold = 1;
+  for (int k = 0; k < 3; k++) c0_packet(old[k], 0);
+  for (int k = 0; k < 3; k++) while (!pkts[old[k]].delivered) wait_cycles(1);
+  for (int k = 0; k < 4; k++) begin
+    session_rise(s[k], 1 + k);
+    while (pkts[s[k]].inject_cycle < 0) wait_cycles(1);
+  end
+
+  // fifth drop: the three old packets go, session 1 opens and link_en returns
+  expect_block("fifth drop");
+  dep_budget = 3;
+  dep_hold   = 0;
+  for (int k = 0; k < 200 && ses_block; k++) wait_cycles(1);
+  if (ses_block) fail("link_en still low after the oldest session opened");
+  block_end = cyc;
+  link_up = 1'b1;
+  send_en = 1;
+  wait_cycles(4);
+  s[4] = new_packet(5, 1, OWN_GROUP, OWN_ROUTER, 2, 0, 32'd0, MODE_NORMAL);
+  while (pkts[s[4]].inject_cycle < 0) wait_cycles(1);
+  for (int k = 0; k < 200 && !first_row_cycle.exists(s[0]); k++) wait_cycles(1);
+  if (!first_row_cycle.exists(s[0])) fail("first session never entered");
+  wait_cycles(20);
+
+  // sixth drop while sessions 2 to 5 are pending
+  expect_block("sixth drop");
+  dep_budget = -1;
+  while (ses_block) wait_cycles(1);
+  link_up = 1'b1;
+  send_en = 1;
+  wait_cycles(4);
+  s[5] = new_packet(6, 1, OWN_GROUP, OWN_ROUTER, 2, 0, 32'd0, MODE_NORMAL);
+  drain("session queue full");
+  foreach (s[k]) begin
+    if (!pkts[s[k]].delivered || !first_row_cycle.exists(s[k])) begin
+      fail($sformatf("session %0d packet not delivered", k + 1));
+    end else if (k == 0) begin
+      foreach (old[j])
+        if (first_row_cycle[s[0]] <= dep_cycle[old[j]])
+          fail("session 1 entered before an old packet had gone");
+    end else begin
+      for (int j = 0; j < k; j++)
+        if (first_row_cycle[s[k]] <= dep_cycle[s[j]])
+          fail($sformatf("session %0d entered before the packet of session %0d had gone", k + 1,
+                         j + 1));
+    end
+  end
+  $display("session queue full: six drops, link_en back %0d cycles after the last old departure",
+           block_end - dep_cycle[old[2]]);
+  expect_modes();
+  finish_test("session_full");
+endtask
+
+// Remap fence behind a blocked head. F (VC 5, fence VC 3) waits behind H, whose column
+// has no row credits, while 1,100 class 0 packets of VC 3 pass and go. With 11-bit
+// counts the difference would have wrapped and F would wait for ever once VC 3 is
+// quiet, so F must leave as soon as H does.
+localparam int WRAP_PACKETS = 1100;
+
+task automatic test_fence_wrap();
+  int a1, h, f, last;
+  bit [31:0] rw = '0;
+  start();
+  rw[25] = 1'b1;
+  rw[29:26] = 4'(FENCE_VC);
+  dep_hold = 1;
+  c0_packet(a1, FENCE_VC);
+  while (!pkts[a1].delivered) wait_cycles(1);
+
+  // column 1 out of row credits, reserved and shared
+  tile_hold[1] = 1'b1;
+  for (int v = 0; v < VCS; v++) rr_filler(v, ROW_RSV);
+  rr_filler(0, ROW_SHARED / 2);
+  rr_filler(1, ROW_SHARED / 2);
+  h = new_packet(FENCED_VC, 1, OWN_GROUP, 1, 0, 0, 32'd0, MODE_NORMAL);
+  f = new_packet(FENCED_VC, 1, OWN_GROUP, OWN_ROUTER, 2, 0, rw, MODE_NORMAL);
+  while (pkts[f].inject_cycle < 0) wait_cycles(1);
+  dep_hold = 0;
+
+  for (int i = 0; i < WRAP_PACKETS; i++) last = new_packet(FENCE_VC, 1, OWN_GROUP, OWN_ROUTER, 1, 0, 32'd0, MODE_NORMAL);
+  while (!dep_cycle.exists(last)) wait_cycles(1);
+  wait_cycles(20);
+  if (first_row_cycle.exists(h) || first_row_cycle.exists(f)) fail("H or F entered without row credits");
+
+  // VC 3 is quiet; H gets its credits and F must follow
+  tile_hold[1] = 1'b0;
+  for (int k = 0; k < 200 && !first_row_cycle.exists(f); k++) wait_cycles(1);
+  if (!first_row_cycle.exists(f)) fail("F held after its fence had opened");
+  drain("fence wrap");
+  if (pkts[f].delivered && first_row_cycle[f] <= first_row_cycle[h]) fail("F entered before H");
+  $display("remap fence behind a blocked head: F left %0d cycles after H, %0d VC %0d packets gone meanwhile",
+           first_row_cycle[f] - first_row_cycle[h], WRAP_PACKETS + 1, FENCE_VC);
+  expect_modes();
+  finish_test("fence_wrap");
 endtask

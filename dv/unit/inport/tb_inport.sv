@@ -39,6 +39,7 @@ module tb_inport;
   wire crd_pool;
   wire [9:0] crd_count;
   wire [VCS-1:0] vc_empty;
+  wire ses_block;
   wire row_valid;
   wire [511:0] row_data;
   wire [TILE_BITS-1:0] row_col;
@@ -112,6 +113,7 @@ module tb_inport;
       .inp_crd_pool_q     (crd_pool),
       .inp_crd_count_q    (crd_count),
       .inp_vc_empty_q     (vc_empty),
+      .inp_ses_block_q    (ses_block),
       .inp_row_valid_s6   (row_valid),
       .inp_row_data_s6    (row_data),
       .inp_row_col_s6     (row_col),
@@ -1029,6 +1031,8 @@ module tb_inport;
       "version_wrap": test_version_wrap();
       "remap_fence": test_remap_fence();
       "session": test_session();
+      "session_full": test_session_full();
+      "fence_wrap": test_fence_wrap();
       "reroute_rate": test_reroute_rate();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", name);
