@@ -785,6 +785,12 @@ shows.
      - every unit test, every top-level run of RADIX 4 and 16, lint, every formal proof but the pool and every CI mutant row (29 of 29 killed) pass. ``elab-r4``, ``elab-r64-rvr_inport``, ``formal-pool-prove``, ``formal-pool-cover`` and ``coverage`` failed, and the later commits fix them: a loop index of the input list driven from two processes, the pool proof's path to the bypass register, and three RTL files without any coverage point, now excluded as whole files. On this run ``reconfig`` passes at RADIX 16 (longest input stall 1 cycle, 13,603 packets, one not delivered and counted as ``DROP_DISABLED``, highest planned offer 0.867 of line rate) and at RADIX 4 (1 cycle, 3,517 packets, one ``DROP_DISABLED``), ``reroute_rate`` passes at RADIX 16 (2,614 waiting, 1,412 routed again, 178 cycles) and RADIX 4, ``mode_reroute`` passes at both (RADIX 16: 60 packets, 44 non-minimal, ``NONMIN`` 45, one re-route), ``role_change_load`` passes at RADIX 16 (4,866 packets, 71 ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force) and fails at RADIX 4, ``epoch_present`` and ``peer_check`` pass at both, and ``c0_session`` fails at both. Throughput at RADIX 16 is 0.9552, adaptive 100.5% with UGAL and 50.1% minimal, and zero-load latency 12 cycles at RADIX 16 and 4
    * - ``make elab-r4 elab-r16 elab-r64-rvr_inport formal-pool-prove formal-pool-cover lint-r4`` and ``dv/coverage/report.py`` over the 151 data files of the run above, on the fixed tree
      - pass: elaboration clean (128,632 cells at RADIX 4, 841,181 at RADIX 16, 26,204 for the RADIX 64 input port), the pool proved unbounded by k-induction and its covers reached, and coverage as in the table below
+   * - ``top-run-r4-c0_session`` with the test's session 2 on VCs 6, 8 and 10, on the RTL before the session link hold, the 64-bit remap fence counts and the held drops
+     - pass (30 packets, 24 delivered). The RADIX 16 build did not finish on the shared machine, so ``c0_session`` stays in ``TOP_XFAIL``
+   * - ``make test-inport`` runs on the RTL with the session link hold, the 64-bit remap fence counts and the held drops, with the new session and order checkers bound
+     - the 21 earlier runs, ``session_full`` and ``remap_fence`` with its third case pass. ``fence_wrap`` passes: F leaves 2 cycles after H with 1,101 class 0 packets of its fence VC gone meanwhile. The new runs were not tried on the earlier RTL
+   * - ``make lint-r4``, ``make formal-inport_credit-prove formal-inport_credit-cover`` on the same RTL
+     - lint clean. ``inport_credit`` proved unbounded (``rvr_inport_credit`` is unchanged) and its covers reached. ``lint-r16`` was stopped after 15 minutes on the shared machine and has no result. No top-level run, ``elab`` or synthesis has been made on this RTL
    * - ``make mutant-M043`` to ``mutant-M048`` (rows drawn over the new RTL)
      - M044 to M048 killed, M043 survives (``doc/mutants.rst``)
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
