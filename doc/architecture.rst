@@ -278,7 +278,7 @@ instantiates its own ``rvr_route``.
    * - ``cfg_rsv_vc``
      - in
      - VCS
-     - this port's reserved VC set (sampled at a rising link_up)
+     - this port's reserved VC set (sampled at the advertisement)
    * - ``cfg_bank_state``
      - in
      - [BANKS] of 2
@@ -346,9 +346,9 @@ header slot may already have been freed and handed to a packet of another
 list. The links out of the second and later packets are therefore safe to
 read. The cost is a second set of head registers per list, 84 flops each with
 the slot and the link of the third packet. A radix-64 input has 108 lists,
-which gives 9,072 flops, and with the remap fence fields of the 12 ordered
-lists (192 flops) and the descriptor read stage (17 flops) about 9,300 flops
-per input.
+which gives 9,072 flops, and with the remap fence fields of the head and
+second packet of the 12 ordered lists (1,656 flops, with 64-bit targets) and
+the descriptor read stage (17 flops) about 10,700 flops per input.
 
 The pick of a list and the write bank choice of the buffer are the long path
 of the input port: the arbiter's grant selects the head's read slot, whose
@@ -1439,24 +1439,63 @@ Next router
 An input that receives a class 0 header with the fence flag on VC b and fence
 VC a stores with that packet a target. Each input VC counts the class 0
 headers it has accepted and the class 0 packets that have gone, by a
-departure notice or a discard at the input, both modulo 2,048. The target is
+departure notice or a discard at the input, both in 64 bits. The target is
 the accepted count of VC a when the fenced header is accepted, which equals
 the gone count so far plus the class 0 packets of VC a present. The fenced
 packet stays at the head of VC b's ordered list until the gone count of VC a
-has reached the target, compared as a signed difference. Later packets on VC
+has reached the target, compared as a signed difference of 64 bits. Later packets on VC
 a are themselves held behind a fence when needed, so the count cannot reach
-the target early. The target travels in the packet's descriptor and survives
+the target early. The exception was a later packet of VC a that is
+discarded at the input, which does not wait for its own fence. Counted as
+gone at once, it could make up the count while an older packet of VC a was
+still in the switch, and an older fenced packet on VC b could then leave
+before it. ``rvr_inport_order`` therefore counts a class 0 discard into the
+gone count of its VC only when no class 0 packet of that VC is in the switch.
+It keeps the number in the switch per VC (launches seen on the row bus lane
+at stage 5, minus departure notices) and a count of discards not yet
+counted, and adds the waiting discards in the first cycle in which the
+number in the switch is zero. A discard is reported from the same register
+stage as the lane, so every packet that entered before the discarded one is
+already in the number. Later packets of VC a in the switch delay the count
+too, which only makes the fence wait longer. Under the remap rules those
+later packets are fenced against VC b behind the very packet that waits, so
+they cannot keep the number above zero while it waits. The session counts
+take discards at once, because a marked packet is held, discard included. The target travels in the packet's descriptor and survives
 a re-route, a discarded fenced packet does not wait, and once a head's fence
 has opened it stays open, so a long wait afterwards cannot wrap the compare.
 ``make test-inport`` (``remap_fence``) runs design review case D5 and the
 case where one of the older packets is discarded at the input.
 
-The target is compared only while the packet is at the head of its list.
-A fenced packet that waits behind a blocked head of its own list while more
-than 1,024 class 0 packets of VC a go can find the signed difference
-wrapped when it reaches the head, and is then held until about 1,024 more
-have gone, which never happens if VC a goes quiet. The session fence avoids this with session numbers, and
-the remap fence keeps the limit, which is listed in the known issues.
+The target is compared only while the packet is at the head of its list,
+and a fenced packet can wait behind a blocked head of its own list for any
+time while packets of VC a keep going. With the 11-bit counts of earlier
+trees the signed difference wrapped after 1,024 of them, and the packet was
+then held until about 1,024 more had gone, for ever if VC a went quiet. We
+now keep the accepted and gone counts and the target at 64 bits
+(``FENCE_CNT_BITS``). The gone count of one VC grows by at most one per cycle
+on average, because the input sends at most one flit into the switch and
+discards at most one packet per cycle, so 2^63 takes over 600 years at
+450 MHz and the difference cannot wrap in the life of the part. No queue,
+number or release event is needed, so there is nothing to fill up, and the
+compare at the head stays as it was.
+
+We looked at a release per fence as the session fence does it, with a small
+number in the descriptor and a queue of pending targets checked every cycle.
+Fences start under traffic, with up to a buffer of credits already at the
+sender, so a full queue cannot be kept closed by holding credits, and every
+way we found of folding a new target into a full queue makes an older packet
+wait for a newer one, which can deadlock when a level moves between two VCs
+and back while its old packets are held. Checking every pending target each
+cycle needs storage for as many targets as the buffer holds packets.
+
+The cost is the width. Per input the two counts take 1,536 flops (1,272 more
+than before), the head and second-packet targets of the ordered lists
+another 1,536 (1,272 more), and the route pipeline copies 159 more, about
+2,700 flops in all, or about 173,000 at radix 64. The descriptor grows from
+138 to 191 bits, which still fits the three 64-bit columns of register-file
+macros that 138 bits already take. The compare is a 64-bit signed difference
+behind the 12-to-1 select of the fence VC, into the register that holds the
+fence closed, and it is not in the request path.
 
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1739,13 +1778,8 @@ Packets of classes 1 to 3 are not held.
 The rule is exact because nothing newer can count as gone early. A packet
 accepted after the link came up is either marked, and then neither leaves
 nor is discarded before its session opens, or it was accepted with no
-session pending. A rise that finds all four entries in use opens no new
-session, and the new session's packets are marked with the newest pending
-number, so they wait for everything older than the previous session but not
-for the previous session itself. It takes five link rises within one drain of
-the held packets. The bound checker asserts that the queue never holds more
-than four entries and that a full queue takes no push. A session in which
-nothing was held marks nothing and costs nothing.
+session pending. A session in which nothing was held marks nothing and costs
+nothing.
 
 For example, input 4 holds five class 0 packets on VC 0 when its link drops,
 with 120 class 0 headers accepted and 115 gone. The next router was reset,
@@ -1760,6 +1794,35 @@ and never returns to the holding input.
 The rule also covers a reset of this router and a map written with link
 enable clear. In both cases our link goes down, so the next router's input
 fences the class 0 packets that it still holds from us.
+
+Five link rises within one drain of held packets would need a fifth
+session. We do not let the fifth rise happen. ``rvr_inport_session`` sets
+``ses_block_q`` when the queue will hold four entries in the next cycle and
+the link is down, and ``rvr_router`` takes ``rvr_link_en`` of the port low
+with it (``rvr_link_en = cfg_link_en_q & ~inp_ses_block_q``). The link layer
+keeps ``rvr_link_up`` low for at least four cycles after a fall, and the
+block is on the pin from the second cycle, so the link cannot come back
+while the queue is full. Once the oldest session opens, the block drops in
+the next cycle, the link layer may train again, and the rise finds a free
+entry. The bound checker asserts that a rise never finds the queue full.
+
+We first held the credit advertisement of a fifth rise instead, which keeps
+the link up with no credit on any VC. The design review showed that this can
+deadlock. The held link then blocks every VC level of the next router's
+output, and a wait chain that leaves this router at a low level can come back
+to the held link at a higher level, for example a Valiant packet on its way
+to one of our terminals behind class 1 traffic that waits behind the held
+class 0 packet. With the link down, the next router drops or re-routes
+everything it holds for us and counts it, as at any link drop, so nothing
+waits on the link. The cost is the time the link stays down, which only a
+link that falls with four sessions pending will see, and the packets that
+the next router drops meanwhile.
+
+For example, input 4 has sessions 1 to 4 pending, the oldest with target
+120 and 117 gone, when its link falls again. Two cycles later
+``rvr_link_en`` of port 4 is low. When the 120th class 0 packet is gone,
+session 1 opens and ``rvr_link_en`` rises again. The link comes up, input 4
+pushes session 5 with the accepted count as its target, and advertises.
 
 Controller interfaces
 ~~~~~~~~~~~~~~~~~~~~~

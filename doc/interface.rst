@@ -145,10 +145,12 @@ no meaning. ``rvr_in_vc_empty`` is driven every cycle. The link layer delays the
 credit channel and the VC-empty vector by the same number of cycles, so the
 vector stays in order with the credits.
 
-``rvr_link_en`` is low during reset and whenever the port's ``link_en``
-register bit is clear. The link layer keeps ``rvr_link_up`` low while
-``rvr_link_en`` is low and may raise it at any time after ``rvr_link_en``
-rises. ``rvr_link_up`` can fall at any time, including in the middle of a
+``rvr_link_en`` is low during reset, whenever the port's ``link_en``
+register bit is clear, and while the port's input has four class 0 sessions
+pending with its link down (see Class 0 order). The link layer keeps
+``rvr_link_up`` low while ``rvr_link_en`` is low, keeps it low for at least
+four cycles after it falls, and may raise it at any time after that while
+``rvr_link_en`` is high. ``rvr_link_up`` can fall at any time, including in the middle of a
 packet in either direction. The link layer must show every drop to both
 ends, retrain only after both ends have seen the link down, and deliver no
 flit or credit of a new link session to an end before that end's
@@ -682,10 +684,17 @@ and its link goes down and up, the class 0 packets of the new session on
 every VC wait until 120 are gone. A rise with every earlier class 0 packet
 gone opens no session and holds nothing.
 
-At most four sessions of one input are pending at a time. A rise that finds
-four pending opens none, and the packets that follow belong to the newest
-pending session. They then wait for every packet older than that session,
-but not for the packets of that session itself.
+At most four sessions of one input are pending at a time. When
+``rvr_link_up`` of port p falls while four sessions of input p are pending,
+the router keeps ``rvr_link_en`` of port p low from the second cycle after
+the fall until one of them is no longer pending. The link cannot come up
+again before then, so every rise finds room for its session and the order
+holds for any number of link drops. The next router sees the link down for
+that time and drops or re-routes what it holds for the port, as it does at
+any link drop. For example, if input 4 has four sessions pending and its
+link falls, ``rvr_link_en`` of port 4 stays low until the class 0 packets
+that the oldest session waits for have gone, and only then may the link
+layer train the link again.
 
 Reset
 -----
@@ -1150,11 +1159,18 @@ marked. The fence bits of a received header are not forwarded.
 An input that receives a class 0 header with the fence bit on VC b stores a
 target, the number of class 0 headers accepted on VC a so far (a header
 dropped for overflow, or a stray or bad-length one, is not counted). A class 0
-packet of VC a is gone when it has left through an output, been dropped at
-an output, or been dropped at the input (CRC, containment). The fenced
+packet of VC a is gone when it has left through an output or been dropped
+at an output. A class 0 packet of VC a that is dropped at the input (CRC,
+containment) counts as gone for this fence only once no class 0 packet of VC
+a is in the switch, that is, entered from this input and not yet left or
+dropped at its output. Otherwise a later packet of VC a dropped at the input
+could make up the count for an older one that is still in the switch. The fenced
 packet does not enter the switch before the number of gone class 0 packets
-of VC a has reached the target, compared modulo 2^11 as a signed
-difference. Once the fence of a packet has opened it stays open. A fenced
+of VC a has reached the target. The counts are 64 bits wide, which do not go
+round in the life of the part (2^63 packets at one per cycle take over 600
+years), so a fenced packet leaves once its target is reached however long it
+waited behind other packets and however many packets of VC a went meanwhile.
+Once the fence of a packet has opened it stays open. A fenced
 packet that is itself dropped at the input does not wait. For example, with 40 class 0 headers received on VC 3 so far and 37 of
 them gone, a fenced header on VC 7 with fence VC 3 waits until three more
 are gone, whatever arrives on VC 3 after it. Packets of other VCs and classes are not held by it. A
@@ -1668,6 +1684,14 @@ Requests that meet
      - each held packet keeps the target noted before its arrival; the new target covers the held packets too
    * - class 0 header in the same cycle as the rise of ``rvr_link_up``
      - the header belongs to the new session: the target is noted before the header is counted
+   * - fall of ``rvr_link_up`` while four sessions of the input are pending
+     - ``rvr_link_en`` of the port is low from the second cycle after the fall until one of them is no longer pending
+   * - the oldest pending session ends in the cycle of a fall with four pending
+     - ``rvr_link_en`` is low for at most one cycle
+   * - rise of ``rvr_link_up`` that finds four sessions pending (a link layer that broke the rule above)
+     - no session is opened; the class 0 packets that follow wait for every session pending, but not for the packets of the newest one
+   * - class 0 packet of VC a dropped at the input while a class 0 packet of VC a is in the switch
+     - it counts as gone for the remap fence once no class 0 packet of VC a is in the switch
 
 Zero-load latency
 -----------------

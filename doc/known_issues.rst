@@ -7,7 +7,7 @@ and no known data corruption or hang. Every feature of the requirements is now
 built, but this tree is not a release: timing at 450 MHz is not closed at
 radix 64, no unit has a finished layout, the reconfiguration target has been
 met at radix 4 and 16 but not shown at radix 64 on this RTL, and two new
-top-level tests fail.
+top-level tests are still listed as failing.
 
 Unmet targets and checks
 ------------------------
@@ -75,7 +75,7 @@ The results are those of the CI run recorded in ``doc/verification.rst``.
    * - ``role_change_load`` (RADIX 4)
      - It passes at RADIX 16 (4,866 packets, 71 counted as ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force). At RADIX 4 every packet is accounted for (1,225 packets, 69 ``DROP_DISABLED``, longest stall 16 cycles), but the test reads ``PORT_CFG`` as 0x00000133 and ``PORT_STATUS`` as 0x0b7f0007 for port 1 while its role change is pending, against the values it expects from the interface. Not yet attributed to the test or the design.
    * - ``c0_session`` (RADIX 4 and 16)
-     - ``a_out_credits_back`` fires: an output holds 101 of the 128 credits it held before, at the quiescence the test creates after its link session (port 3 at RADIX 4, port 12 at RADIX 16). Not yet attributed. Delivery order was not the failing check.
+     - ``a_out_credits_back`` fired because the test held the credits of output x (port 3 at RADIX 4, port 12 at RADIX 16) while the router stood idle for more than the checker's 2,048 cycles. The second and third packets of session 2 on VC 6 needed shared credits that the held packets of session 1 had taken, so ``new_session`` waited out its 4,000-cycle limit. The output held 101 credits and the link model the other 27 for the three packets it had received, so no credit was lost. The test now sends session 2 on VCs 6, 8 and 10, one packet each, and passes at RADIX 4 (``top-run-r4-c0_session``). It stays listed until it has passed at RADIX 16, whose build was stopped by the shared machine running out of memory.
 
 Weaknesses
 ----------
@@ -86,10 +86,12 @@ Weaknesses
 
    * - weakness
      - state
-   * - remap fence wrap
-     - A fenced packet waiting behind a blocked head while more than 1,024 class 0 packets of its fence VC go can find its 11-bit compare wrapped, and is held until about 1,024 more go (for ever if that VC goes quiet). The session fence avoids this with session numbers checked every cycle. The remap fence does not.
-   * - session queue limit
-     - The input keeps four pending sessions. A fifth link rise within one drain of held class 0 packets opens no session, so the new packets wait for the older sessions but not for the previous one itself.
+   * - remap fence width
+     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. Neither the area nor the timing is measured, because ``rvr_inport`` has not been synthesized whole.
+   * - drops at the input and the remap fence
+     - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
+   * - link down with four sessions pending
+     - While four class 0 sessions of an input are pending and its link is down, ``rvr_link_en`` of the port stays low until one opens, and the next router drops or re-routes what it holds for the port meanwhile. The deadlock that holding the credit advertisement instead would cause (design review Q1) needs five routers, and no test or model runs that loop. The ordering model has no configuration with the link hold.
    * - input list advance path
      - Per-list flags for more than one and more than two packets and a one-hot select of the third slot are in, but not timed, because ``rvr_inport`` was not synthesized whole.
    * - lane-turn select
