@@ -49,6 +49,12 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 VL_OPT := -MAKEFLAGS OPT_SLOW=-O0 \
   $(if $(filter 1,$(MUTANT_COPY)),-MAKEFLAGS OPT_FAST=-O0 --output-groups 0)
 
+# The unit testbenches at RADIX 64 are not instrumented and run for a second or two,
+# so their build is nearly all of their cost. They compile every file at -O0, which
+# took the route lookup pair from 216 s to 137 s of processor time, while its two runs
+# went from 0.5 s to 2.8 s.
+UNIT_R64_OPT := -MAKEFLAGS OPT_FAST=-O0
+
 # Coverage. The CI builds of the unit and the RADIX 4 and 16 top-level testbenches
 # are instrumented, so that one build per configuration serves both make test and make
 # coverage. Every run writes its data file beside its log, and the testbench code

@@ -316,8 +316,8 @@ exemption must then be narrowed, never the RTL changed.
        Seed 1 of the RADIX 4 tiles kills M015, M017 and M018 (about 4 s),
        while both seeds of ``tb_parts`` pass. ``latency`` of ``tb_outport`` at
        RADIX 4 kills M022 to M024 in under 0.1 s. Their rows now name those
-       single runs. M008 survives ``smoke`` and ``crc`` seed 1 and keeps the
-       whole ``test-inport``, which kills it. With the unchanged files in
+       single runs. M008 survives ``smoke`` and ``crc`` seed 1 and is killed by
+       ``random`` seed 1 (``mt-inport-random.1``). With the unchanged files in
        ccache, ``make mutant-M002`` took 24 s and ``make mutant-M004`` 31 s of
        processor time, and a row of M005 to M008 25 to 32 s. M035 is killed by
        ``tb_adapt`` at RADIX 16 alone (``mt-adapt16``, 75 s with a cold
@@ -350,6 +350,8 @@ exemption must then be narrowed, never the RTL changed.
        rtl/switch 2 7 test-switch``, committed before any run. M044 is killed by
        ``test-reconf``, M045 and M046 by ``test-inport``, and M047 and M048 by
        ``test-switch`` (about 6 minutes of processor time each), and all five
-       are in CI. M043 (reset value of ``peer_miss_q``) survives
+       are in CI. M008, M045 and M046 now name one input port test and M047
+       and M048 seed 1 of the RADIX 4 tiles (``mt-switch-r4.1``), each run
+       against it and killed. M043 (reset value of ``peer_miss_q``) survives
        ``test-reconf`` and is listed in the known issues until a test or a
        proof decides it.

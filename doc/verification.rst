@@ -590,9 +590,10 @@ legal.
      - the link model of a local port leaves VC 7 out of its reserved set at a link up: ``PORT_RCF`` bit 28 sets, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (with bit 8 alone enabled) go high, the clear takes them low and bit 28 stays. Then the peer reserves no VC at all: bit 29 sets with bit 28 and [27:16] clear, bit 8 is raised again, and class 1 to 3 packets still leave. With link enable clear, class 3 level 0 is moved to VC 0, ``PORT_DS_POOL`` leaves VC 9 out of the reserved set, and ``PORT_VC_MAP1`` writes that would put an entry on VC 9 are refused with SLVERR and leave the map unchanged, while a write within the set is accepted
      - peer reserved miss interrupt, peer that reserves nothing, map writes against the peer's reserved set
 
-``make test-top`` builds RADIX 4 and 16 once each and runs every test above
-but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16
-build, and the link model self-test. The RADIX 64 build runs outside CI.
+``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
+test above but ``throughput`` on the RADIX 4 build, the tests of
+``TOP_R16_TESTS`` in ``dv/top/top.mk`` and ``throughput`` on the RADIX 16
+build, and the link model self-test (see CI run time). The RADIX 64 build runs outside CI.
 ``make top-r64`` runs ``basic`` on it as the smoke test, ``top-run-r64-<test>``
 runs any other test, and ``make throughput``, ``make latency-r64``, ``make
 adaptive-r64`` and ``make reconfig-r64`` take the figures. A run passes when it prints ``PASS`` and exits
@@ -605,7 +606,8 @@ the 64 instances of each have one parameter set. ``dv/top/rvr_hier.vlt`` makes
 ``rvr_inport`` (with its route unit), ``rvr_outport`` and ``rvr_tile``
 hierarchical blocks, each verilated and compiled once. The single instances of
 ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_depart`` are blocks too, so that they
-compile in parallel with the rest. RADIX 4 and 16 are still built flat.
+compile in parallel with the rest. RADIX 16 is built the same way, and RADIX 4
+is built flat.
 
 The earlier RADIX 64 builds (the first rows of the table below) were large
 because Verilator 5.052 does not link the libraries of parameterized
@@ -790,7 +792,7 @@ shows.
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
      - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
    * - ``make formal-switch``
-     - pass on the lane-turn RTL: tile allocator and lane turns proved by k-induction, turn covers reached, row-pool head bound (144 at TILE_DIM 2 with two queues) proved by abc pdr in 29 minutes (now part of ``make formal``)
+     - pass on the lane-turn RTL: tile allocator and lane turns proved by k-induction, turn covers reached, row-pool head bound (144 at TILE_DIM 2 with two queues) proved by abc pdr in 29 minutes (now ``make formal-long``, outside CI)
    * - ``top-run-r4-mode_reroute``, ``top-run-r4-reroute_rate`` and ``top-run-r4-reconfig`` on the lane-turn RTL, with the testbench before the class 0 plan of the reconfiguration traffic
      - ``mode_reroute`` pass (``NONMIN`` 45, 37 packets left non-minimal, 8 re-routes); ``reroute_rate`` pass, longest stall 34 cycles (502 waiting, 276 routed again); ``reconfig`` fail on its own offer check (1.067 of line rate at port 0 while a switched-off port's input still offered load, which the final test stops), longest stall 1 cycle, 1,676 packets, none lost. The RADIX 16 runs and the rest of ``TOP_TESTS`` were not run on the lane-turn RTL
    * - ``make test-switch`` on the lane-turn RTL
@@ -1060,12 +1062,19 @@ make starts. The RADIX 16 top-level runs come
 first in ``test-top`` and the longest of them lead, because the RADIX 16 build
 and its longest run form the slowest chain.
 
-Verilator concatenates the generated C++ of a build into one file per build
-job (its ``--output-groups`` follows ``--build-jobs``). The instrumented
-RADIX 16 top-level model is 227 MB of C++ in 296 files, and with
-``TOP_JOBS=2`` it compiles as two translation units of about 100 MB each, at
-1.9 GB per compiler. A change to any of its files therefore recompiles a whole
-group, and ccache helps a build only when nothing in the group changed.
+The RADIX 16 top-level model is built hierarchically with the blocks of
+``dv/top/rvr_hier.vlt``, as the RADIX 64 one is. The instrumented flat build
+was 227 MB of C++, compiled as two translation units of about 100 MB at 1.9 GB
+per compiler, and its Verilator process held up to 6.5 GB. One flat build on
+the shared machine was stopped by the kernel for memory. The hierarchical
+build has about 90 MB of C++ (47 MB in the six blocks, 44 MB in the top level,
+almost all of it testbench), and its largest process held 1.1 GB. Its
+processor time was about the same in the one measurement we have (2,695 s
+with every file at ``-O1``, against 2,761 s for the flat build, both on a
+loaded machine), so the gain is the memory and the blocks compiling side by
+side. The build now keeps its slow code at ``-O0``. Coverage works through the
+blocks: Verilator writes the points of a block's instances as it does for a
+flat model, with the instances joined in the hierarchy name.
 
 The C++ compile goes through ccache, whose store is ``build/ccache``, so CI
 needs nothing outside the clone. ``.ci/run`` installs ccache from apt. The
@@ -1095,13 +1104,68 @@ configuration (``test-outport-r4``, ``test-outport-r16``, ``test-route-r16``,
 configurations run side by side and a mutant row builds only the one that
 catches it (see ``doc/mutants.rst``).
 
-One check left CI: the RADIX 64 departure network simulation (``make
-test-depart-r64``), whose build alone took about nine minutes of the last CI
-run. The requirements ask CI for self-checking unit and top-level tests but
-name no size for them, and the RADIX 64 top level already runs outside CI.
-The same RTL is still simulated in CI at RADIX 16 (``tb_depart`` in
-``test-switch``) and read at RADIX 64 by ``lint-r64-rvr_depart`` and
-``elab-r64-rvr_depart``. Every other check of the earlier CI still runs.
+What CI runs
+~~~~~~~~~~~~
+
+CI keeps every kind of check: lint and elaboration of every shipped build,
+every unit testbench, every top-level test, coverage over those runs, the
+short proofs and every mutant row marked ``ci``. To bring the processor time
+down, some of these run in one configuration instead of two, and four long
+checks run only outside CI.
+
+Every top-level test of ``TOP_TESTS`` runs once at RADIX 4, where a run takes
+a few seconds. The tests of ``TOP_R16_TESTS`` run at RADIX 16 as well:
+``throughput``, ``adaptive`` and ``reconfig`` for their figures at the
+lengths of the targets (20,000-cycle window, 20-operation script at 0.8
+load), ``random``, ``backpressure``, ``single_flow``, ``valiant_off``,
+``contain``, ``linkdrop`` and ``role_change_load`` (a known failure at RADIX
+4 that passes at RADIX 16). A RADIX 16 run costs ten to twenty times a RADIX
+4 run. No run was shortened.
+
+To add a top-level test to CI, add its name to ``TOP_TESTS`` (or
+``TOP_CTRL_TESTS``) in ``dv/top/top.mk``. It then runs at RADIX 4 in
+``make test-top``, and ``make coverage`` reads its data file. Add it to
+``TOP_R16_TESTS`` as well if its outcome depends on the number of ports or
+tiles or if it measures a figure at RADIX 16, and to ``TOP_R16_ONLY`` if it
+cannot run at RADIX 4. A name in either list that is not in ``TOP_TESTS``
+stops make. A known failure also goes in ``TOP_XFAIL``.
+
+The RADIX 64 unit testbenches (``test-ctrl-r64``, ``test-route-r64``) are
+not instrumented and their runs take a second or two, so they compile every
+file at ``-O0`` (``UNIT_R64_OPT`` in the ``Makefile``). On the route lookup
+pair this took the build from 216 s to 137 s of processor time, and the two
+runs from 0.5 s to 2.8 s.
+
+The mutant rows M008, M045 and M046 name one input port test
+(``mt-inport-random.1``, ``mt-inport-smoke.1``) and M047 and M048 one seed of
+the RADIX 4 tiles (``mt-switch-r4.1``) instead of the whole unit test. Each was
+run against that test as a mutant copy and killed by it (M008 by the
+testbench's error limit, the others by an assertion of the unit checker).
+
+.. list-table:: Checks outside CI
+   :header-rows: 1
+   :widths: 24 36 16 24
+
+   * - target
+     - check and reason
+     - time
+     - last result
+   * - ``make formal-long``
+     - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
+     - about 29 minutes of one core
+     - running on commit 4d4f70c when this was written, no result yet
+   * - ``make test-depart-r64``
+     - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
+     - build about 9 minutes
+     - no result recorded for this tree
+   * - ``make top-r64`` and the RADIX 64 figures
+     - the RADIX 64 top level, whose build takes 71.5 minutes of processor time (see RADIX 64 testbench build)
+     - about 72 minutes of processor time for the build
+     - see Results
+   * - ``make lint-r64-full``
+     - Verilator lint of the whole RADIX 64 build. CI lints its top level with slang and each unit with Verilator
+     - about 11 minutes
+     - no result recorded for this tree
 
 The pieces below were measured alone with ``/usr/bin/time -v`` on a shared
 machine that was heavily loaded, so only processor time (user plus system) is
@@ -1234,7 +1298,10 @@ of a run. The instrumented RADIX 16 top-level build alone took 46 minutes of
 processor time, a third of the 135.8 minutes of the whole last CI run. With coverage, the whole run on six cores took 41.6 minutes and 220.6 minutes
 of processor time (table below).
 
-.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME
+The two runs below were made before the changes of What CI runs. The
+measurements of this tree go in the table after them.
+
+.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME, earlier tree
    :header-rows: 1
    :widths: 24 16 16 44
 
@@ -1245,11 +1312,28 @@ of processor time (table below).
    * - 6 (``taskset -c 2-7``)
      - under 30 minutes on 8
      - 41.6 minutes (2,495 s), missed
-     - commit 9a4bf49, the integrated tree with coverage, while the two-core run below used the other two cores. The run used 214.0 minutes of user and 6.6 of system processor time (220.6 in all), and its largest process held 6.5 GB. Five quick targets failed on that commit and are fixed in the later commits (see Results), so the time of the fixed tree differs only by those targets. The longest chain is the instrumented RADIX 16 top-level build followed by its longest runs, and the row-pool head bound proof of ``make formal-switch`` (abc pdr, about 29 minutes on one core) runs beside it. On eight cores the run can only be shorter, but it was not measured alone
+     - commit 9a4bf49, the integrated tree with coverage, while the two-core run below used the other two cores. The run used 214.0 minutes of user and 6.6 of system processor time (220.6 in all), and its largest process held 6.5 GB. The longest chain was the instrumented RADIX 16 top-level build followed by its longest runs, with the row-pool head bound proof (about 29 minutes on one core) beside it
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
-     - not finished when this was written, missed
-     - commit 9a4bf49, started with the run above. From the 220.6 minutes of processor time of that run, two cores need at least 110 minutes, so the 75-minute aim is missed, and a machine of two cores is at or over CI's 120-minute limit. Before coverage the same estimate was 68 minutes (commit 08b4942, 23.6 minutes on six cores, 135.8 minutes of processor time)
+     - not finished after 63 minutes, missed
+     - commit 9a4bf49, started with the run above. Its 220.6 minutes of processor time need at least 110 minutes on two cores
+
+.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME, this tree
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - cores
+     - target
+     - measured
+     - run
+   * - 8
+     - under 30 minutes
+     - not measured yet
+     -
+   * - 2 (``taskset -c 0,1``)
+     - under 75 minutes
+     - not measured yet
+     -
 
 Planned cases for units not built
 ---------------------------------

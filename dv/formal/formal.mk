@@ -1,5 +1,6 @@
 # SymbiYosys proofs at radix 4 and the same properties as bound checkers in Verilator.
-# Not part of TEST_TARGETS; run with make formal.
+# Not part of TEST_TARGETS; run with make formal. The row-pool head bound of the tile
+# allocator runs outside CI (formal-long in dv/unit/switch/switch.mk).
 
 FORMAL_DIR := dv/formal
 FORMAL_OUT = $(abspath $(BUILD))/formal
@@ -12,8 +13,8 @@ FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_lin
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
-formal: formal-proofs formal-sva formal-switch
-	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs and the tile allocator proof passed, bound checkers passed in simulation"
+formal: formal-proofs formal-sva formal-tile
+	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs and the tile allocator proofs passed, bound checkers passed in simulation; the row-pool head bound is not run here (make formal-long)"
 
 formal-proofs: $(FORMAL_PROOFS:%=formal-%)
 

@@ -48,6 +48,12 @@ TOP_EXTRA_r64 = --hierarchical --hierarchical-threads 1 --build-jobs $(TOP_JOBS_
   --output-groups 40 dv/top/rvr_hier.vlt --hierarchical-params-file $(TOP_BUILD)/r64/hier_params.v \
   -Wno-UNOPTFLAT -CFLAGS $(TOP_OPT_r64)
 
+# RADIX 16 is verilated hierarchically as well, with the same blocks. It keeps the
+# instrumented build's largest process near 1 GB, where the flat build needed several,
+# and lets the blocks compile side by side. Its slow code stays at -O0 (OPT_SLOW).
+TOP_EXTRA_r16 = --hierarchical --hierarchical-threads 1 --output-groups 40 dv/top/rvr_hier.vlt \
+  --hierarchical-params-file $(TOP_BUILD)/r16/hier_params.v -Wno-UNOPTFLAT
+
 # The CI builds are instrumented for coverage, so that make coverage reads the runs of
 # make test. Each run writes its data file beside its log.
 TOP_COV_r4 = $(COV_FLAGS)
@@ -66,13 +72,25 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
 TOP_XFAIL := role_change_load c0_session
-# The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
-# and the throughput figure run outside CI (top-r64, throughput).
+# CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds. The tests
+# of TOP_R16_TESTS run at RADIX 16 as well: the figure runs, the random traffic, and
+# the tests whose outcome depends on the number of ports or tiles. A RADIX 16 run costs
+# ten to twenty times a RADIX 4 one. A test that cannot run at RADIX 4 goes in
+# TOP_R16_ONLY too. The RADIX 64 testbench takes far longer to compile than CI allows,
+# so its smoke test and the throughput figure run outside CI (top-r64, throughput).
+TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
+  linkdrop role_change_load
+TOP_R16_ONLY :=
+TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
+$(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
+  $(error dv/top/top.mk: $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)) not in TOP_TESTS))
+
 # The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
 # of CI (RADIX 16 build, then its longest run) starts at once.
-TOP_LONG := $(filter $(TOP_TESTS),adaptive reconfig random single_vc single_flow)
-TOP_CI_RUNS := r16-throughput $(TOP_LONG:%=r16-%) $(addprefix r16-,$(filter-out $(TOP_LONG),$(TOP_TESTS))) \
-  $(TOP_LONG:%=r4-%) $(addprefix r4-,$(filter-out $(TOP_LONG),$(TOP_TESTS)))
+TOP_LONG := adaptive reconfig random
+TOP_R16_RUNS = $(filter $(TOP_LONG),$(TOP_R16_TESTS)) \
+  $(filter-out $(TOP_LONG),$(sort $(TOP_R16_TESTS) $(TOP_R16_ONLY)))
+TOP_CI_RUNS = r16-throughput $(TOP_R16_RUNS:%=r16-%) $(TOP_R4_TESTS:%=r4-%)
 
 .PHONY: test-top test-top-build test-top-loop latency throughput
 

@@ -25,7 +25,7 @@ test-ctrl-build: $(CTRL_CONFIGS:%=$(BUILD)/ctrl/%/Vtb_ctrl)
 
 $(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl_counters.svh $(CTRL_DIR)/tb_ctrl.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(CTRL_FLAGS) $(if $(filter r64,$*),,$(COV_FLAGS)) -GRADIX=$(CTRL_RADIX_$*) \
+	$(VERILATOR) $(CTRL_FLAGS) $(if $(filter r64,$*),$(UNIT_R64_OPT),$(COV_FLAGS)) -GRADIX=$(CTRL_RADIX_$*) \
 	  -GBUF_FLITS=$(CTRL_BUF_$*) --Mdir $(@D) \
 	  $(CTRL_RTL) $(CTRL_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 

@@ -33,14 +33,14 @@ test-route-build: $(ROUTE_CONFIGS:%=$(BUILD)/route/%/Vtb_route) \
 
 $(BUILD)/route/%/Vtb_route: $(ROUTE_RTL) $(ROUTE_TB) $(ROUTE_DIR)/tb_route.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ROUTE_FLAGS) $(if $(filter r64,$*),,$(COV_FLAGS)) --top-module tb_route \
+	$(VERILATOR) $(ROUTE_FLAGS) $(if $(filter r64,$*),$(UNIT_R64_OPT),$(COV_FLAGS)) --top-module tb_route \
 	  -GRADIX=$(ROUTE_RADIX_$*) \
 	  -GPORT_ID=$(ROUTE_PORT_$*) --Mdir $(@D) \
 	  $(ROUTE_RTL) $(ROUTE_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 $(BUILD)/route/adapt-%/Vtb_adapt: $(ADAPT_RTL) $(ADAPT_TB) $(ROUTE_DIR)/tb_route.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ROUTE_FLAGS) $(if $(filter r64,$*),,$(COV_FLAGS)) --top-module tb_adapt \
+	$(VERILATOR) $(ROUTE_FLAGS) $(if $(filter r64,$*),$(UNIT_R64_OPT),$(COV_FLAGS)) --top-module tb_adapt \
 	  -GRADIX=$(ADAPT_RADIX_$*) --Mdir $(@D) \
 	  $(ADAPT_RTL) $(ADAPT_TB) >$(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 

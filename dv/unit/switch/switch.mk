@@ -77,22 +77,37 @@ test-switch-quick: test-switch-quick-build
 	done
 
 # Proofs of the tile allocator at radix 4, outside TEST_TARGETS like the other proofs:
-# exclusivity, lanes and credits, then the lane turns, their covers and the row-pool
-# head bound at TILE_DIM 2 with two queues. The bound task (abc pdr) takes about half
-# an hour. sby exits non-zero on a failed or undecided proof or an unreached cover.
-FV_TURN_TASKS := turns cover bound
+# exclusivity, lanes and credits, then the lane turns and their covers at TILE_DIM 2
+# with two queues (formal-tile, in make formal). The row-pool head bound of the same
+# wrapper takes abc pdr about half an hour of one core, so it has its own target
+# outside CI (formal-long). formal-switch runs both. sby exits non-zero on a failed or
+# undecided proof or an unreached cover.
+FV_TURN_TASKS := turns cover
 
-.PHONY: formal-switch
-formal-switch:
+.PHONY: formal-switch formal-tile formal-long
+formal-switch: formal-tile formal-long
+	@echo "formal-switch: tile allocator, lane turns and row-pool head bound proved, turn covers reached"
+
+formal-tile:
 	@mkdir -p $(SWITCH_BUILD)
 	TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_tile_alloc $(SWITCH_DIR)/fv_tile_alloc.sby \
 	  >$(SWITCH_BUILD)/fv_tile_alloc.log 2>&1 || \
-	  { tail -20 $(SWITCH_BUILD)/fv_tile_alloc.log; echo "formal-switch: FAIL or undecided"; exit 1; }
+	  { tail -20 $(SWITCH_BUILD)/fv_tile_alloc.log; echo "formal-tile: FAIL or undecided"; exit 1; }
 	@grep -q '^PASS' $(SWITCH_BUILD)/fv_tile_alloc/status || { cat $(SWITCH_BUILD)/fv_tile_alloc/status; exit 1; }
 	@for t in $(FV_TURN_TASKS); do \
 	  TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t $(SWITCH_DIR)/fv_tile_alloc_bound.sby $$t \
 	    >$(SWITCH_BUILD)/fv_tile_alloc_bound_$$t.log 2>&1 || \
-	    { tail -20 $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t.log; echo "formal-switch: $$t FAIL or undecided"; exit 1; }; \
+	    { tail -20 $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t.log; echo "formal-tile: $$t FAIL or undecided"; exit 1; }; \
 	  grep -q '^PASS' $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t/status || { cat $(SWITCH_BUILD)/fv_tile_alloc_bound_$$t/status; exit 1; }; \
 	done
-	@echo "formal-switch: tile allocator, lane turns and row-pool head bound proved, turn covers reached"
+	@echo "formal-tile: tile allocator and lane turns proved, turn covers reached"
+
+formal-long:
+	@mkdir -p $(SWITCH_BUILD)
+	TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_tile_alloc_bound_bound $(SWITCH_DIR)/fv_tile_alloc_bound.sby bound \
+	  >$(SWITCH_BUILD)/fv_tile_alloc_bound_bound.log 2>&1 || \
+	  { tail -20 $(SWITCH_BUILD)/fv_tile_alloc_bound_bound.log; echo "formal-long: FAIL or undecided"; exit 1; }
+	@grep -q '^PASS' $(SWITCH_BUILD)/fv_tile_alloc_bound_bound/status || \
+	  { cat $(SWITCH_BUILD)/fv_tile_alloc_bound_bound/status; exit 1; }
+	@echo "formal-long: row-pool head bound proved, $$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: //p' \
+	  $(SWITCH_BUILD)/fv_tile_alloc_bound_bound.log | tail -1)"

@@ -81,8 +81,9 @@ make ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
-and top-level tests at radix 4 and 16, unit tests at radix 64), `coverage`
-(lines, branches and cover points over the runs of `test`, whose builds are
+tests at radix 4 and 16 and three at radix 64, every top-level test at radix 4
+and the figure, random and port-count tests at radix 16), `coverage` (lines,
+branches and cover points over the runs of `test`, whose builds are
 instrumented), `formal` (SymbiYosys proofs at small sizes, see
 `doc/formal.rst`) and `mutants-ci` (the mutant rows that joined CI, see
 `doc/mutants.rst`) in one parallel make with one job per core. The top-level
@@ -93,19 +94,27 @@ failing `make ci`. `bash .ci/run` checks the tools, installs what is missing
 (ccache among them) and runs it. Its run time on two and eight cores is
 recorded in `doc/verification.rst`.
 
-Outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
-package rumur), `make test-depart-r64` (departure network at radix 64),
-`make latency`, and on the radix-64 top level `make top-r64`,
-`make latency-r64`, `make throughput`, `make adaptive-r64` and
-`make reconfig-r64`, `make lint-r64-full`, `make synth`, `make pnr` and
-`make gates`. `make synth` takes each radix-64 unit alone with the OpenROAD
+Some checks run only outside CI, because each takes more processor time than
+CI can give it. `doc/verification.rst` (CI run time) lists them with their
+last result.
+
+| target | what | time | last result |
+|---|---|---|---|
+| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | about 29 minutes of one core | see `doc/verification.rst` |
+| `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | no result recorded for this tree |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 71.5 minutes of processor time | see Measured results |
+| `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | no result recorded for this tree |
+
+Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
+package rumur), `make latency`, `make single-vc`, `make synth`, `make pnr`
+and `make gates`. `make synth` takes each radix-64 unit alone with the OpenROAD
 flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out each radix-16 unit of
 at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` parts of the larger ones (the output port's column pool and
 VC allocator), all from `syn/config.mk` and `syn/constraint.sdc`. No layout
 has finished yet, and `make gates` (the radix-4 netlist from X in Icarus) has
-no result yet. The radix-64 testbench is built hierarchically
-(`dv/top/rvr_hier.vlt`), with each port and tile module compiled once, in
-about 30 minutes and 4.4 GB on a shared eight-core machine (71.5 minutes of
-processor time), which does not fit in CI. The test plan and results are in
+no result yet. The radix-64 and radix-16 testbenches are built hierarchically
+(`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
+radix-64 build took about 30 minutes and 4.4 GB on a shared eight-core machine
+(71.5 minutes of processor time), which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
