@@ -31,7 +31,9 @@ Unmet targets and checks
    * - coverage
      - ``make coverage`` over the 151 data files of the CI run reaches 100.0% of lines (2,595 of 2,596) and 98.8% of branches (7,544 of 7,638). ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there, and no directed test for it is written. It is reported, and it does not fail ``make coverage``.
    * - CI run time
-     - ``bash .ci/run`` took 41.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run), 220.6 minutes of processor time, against the aim of 30 minutes on eight. The two-core run had not finished when this list was written. From the processor time it needs at least 110 minutes, which misses the 75-minute aim and is at CI's 120-minute limit on a two-core machine. Coverage instrumentation and the row-pool head bound proof (about 29 minutes on one core) are the new costs. Hierarchical Verilator builds of the RADIX 16 top level (35 MB of C++ against 214 MB flat, see RADIX 64 testbench build) are the largest saving not yet taken.
+     - The last whole run (commit 9a4bf49) took 41.6 minutes on six cores and 220.6 minutes of processor time, against the aim of 30 minutes on eight and 75 on two. This tree runs each top-level test once at RADIX 4 and a set at RADIX 16, builds the RADIX 16 testbench hierarchically, moves the row-pool head bound proof to ``make formal-long``, compiles the RADIX 64 unit testbenches at ``-O0`` and gives five mutant rows a single test (``doc/verification.rst``, CI run time). Its run time has not been measured: a two-core run on a machine loaded far beyond its cores gave no figure in 37 minutes and was stopped.
+   * - row-pool head bound proof
+     - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows
      - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf`` and has no test or proof yet.
    * - single-VC reach at 512 flits

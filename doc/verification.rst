@@ -1153,7 +1153,7 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make formal-long``
      - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
      - about 29 minutes of one core
-     - running on commit 4d4f70c when this was written, no result yet
+     - proved by abc pdr in 29 minutes on the lane-turn RTL (see Results). A rerun on commit 4d4f70c, whose allocator RTL this tree keeps, was stopped undecided after 41 minutes on a machine at a load of about 30 on eight cores, so it is listed in ``doc/known_issues.rst`` until a run finishes
    * - ``make test-depart-r64``
      - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
      - build about 9 minutes
@@ -1298,6 +1298,13 @@ of a run. The instrumented RADIX 16 top-level build alone took 46 minutes of
 processor time, a third of the 135.8 minutes of the whole last CI run. With coverage, the whole run on six cores took 41.6 minutes and 220.6 minutes
 of processor time (table below).
 
+Further levers were measured but are not in this tree. The largest C++ file
+of the RADIX 16 top level (4.5 MB, the testbench's initial process, a
+coroutine that Verilator does not split) took 188 s of processor time at
+``-O1`` and 66 s at ``-O0``. The testbench code is about 44 MB in each
+top-level build, so compiling it at ``-O0`` while the RTL keeps ``-O1`` is the
+next step, but Verilator 5.052 gives one ``OPT_FAST`` to the whole model.
+
 The two runs below were made before the changes of What CI runs. The
 measurements of this tree go in the table after them.
 
@@ -1332,8 +1339,8 @@ measurements of this tree go in the table after them.
      -
    * - 2 (``taskset -c 0,1``)
      - under 75 minutes
-     - not measured yet
-     -
+     - not measured, stopped after 37 minutes
+     - commit 2773e4f, on a clean clone with an empty HOME, while the machine ran a load of 17 to 30 on its eight cores. In 37 minutes only the link model build (87 s of processor time) and the verilation of the six RADIX 16 blocks (52 s in all) had finished, and the RADIX 4 and RADIX 16 top-level builds were still compiling, so the run gives no figure
 
 Planned cases for units not built
 ---------------------------------

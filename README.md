@@ -100,7 +100,7 @@ last result.
 
 | target | what | time | last result |
 |---|---|---|---|
-| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | about 29 minutes of one core | see `doc/verification.rst` |
+| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | about 29 minutes of one core | proved on the lane-turn RTL; the rerun on this tree was stopped undecided (known issue) |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | no result recorded for this tree |
 | `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 71.5 minutes of processor time | see Measured results |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | no result recorded for this tree |
