@@ -150,7 +150,9 @@ register bit is clear, and while the port's input has four class 0 sessions
 pending with its link down (see Class 0 order). The link layer keeps
 ``rvr_link_up`` low while ``rvr_link_en`` is low, keeps it low for at least
 four cycles after it falls, and may raise it at any time after that while
-``rvr_link_en`` is high. ``rvr_link_up`` can fall at any time, including in the middle of a
+``rvr_link_en`` is high. A link joins two ends, and it trains only while
+``rvr_link_en`` is high at both of them, so neither end sees ``rvr_link_up``
+rise while the other end holds its link enable low. ``rvr_link_up`` can fall at any time, including in the middle of a
 packet in either direction. The link layer must show every drop to both
 ends, retrain only after both ends have seen the link down, and deliver no
 flit or credit of a new link session to an end before that end's
@@ -688,8 +690,10 @@ At most four sessions of one input are pending at a time. When
 ``rvr_link_up`` of port p falls while four sessions of input p are pending,
 the router keeps ``rvr_link_en`` of port p low from the second cycle after
 the fall until one of them is no longer pending. The link cannot come up
-again before then, so every rise finds room for its session and the order
-holds for any number of link drops. The next router sees the link down for
+again at either end before then, so every rise finds room for its session and
+the order holds for any number of link drops. The far end must stay down as
+well, because a far end that came up on its own would count the port as
+usable with no credits and wait for it instead of dropping. The next router sees the link down for
 that time and drops or re-routes what it holds for the port, as it does at
 any link drop. For example, if input 4 has four sessions pending and its
 link falls, ``rvr_link_en`` of port 4 stays low until the class 0 packets

@@ -34,7 +34,9 @@ module rvr_inport_order #(
   localparam [SEG_BITS-1:0] SEG_ONE = 1;
   localparam [VERSION_BITS-1:0] VERSION_HALF = 1 << (VERSION_BITS - 1);
   localparam integer FLIGHT_BITS = 12;
-  localparam integer WAIT_BITS = 12;
+  // Drops that wait for their VC to drain are counted as wide as the fence counts,
+  // because any number of drops can pass one packet held in the switch.
+  localparam integer WAIT_BITS = FENCE_CNT_BITS;
 
   input wire clk;
   input wire rst_n;
@@ -115,7 +117,7 @@ module rvr_inport_order #(
           {{(WAIT_BITS - 1) {1'b0}}, lst_c0_drop_valid_q && lst_c0_drop_vc_q == v_2[VC_BITS-1:0]};
       drop_done[v_2] = {FENCE_CNT_BITS{1'b0}};
       if (flight_next[v_2] == {FLIGHT_BITS{1'b0}}) begin
-        drop_done[v_2] = {{(FENCE_CNT_BITS - WAIT_BITS) {1'b0}}, drop_wait_next[v_2]};
+        drop_done[v_2] = drop_wait_next[v_2];
         drop_wait_next[v_2] = {WAIT_BITS{1'b0}};
       end
     end
