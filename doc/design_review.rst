@@ -458,3 +458,38 @@ checked and no fault was found in them.
      - medium
      - A class 0 drop at the input counts toward the remap fence only once no class 0 packet of its VC is in the switch.
      - ``make test-inport`` (remap_fence, third case)
+
+Review of the revised order and allocation designs
+--------------------------------------------------
+
+The designs as revised after the two reviews above (the link enable hold, the
+held drops and the 64-bit fence counts at the input, and the allocator with
+its handoff arbiter) were reviewed again against the requirements, the
+interface, the architecture and the RTL, with the cases worked by hand. The
+grant-cycle timing, the pool's pop-while-write case without bypass and the
+five-router loop of Q1 were not examined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - One class 0 packet of VC 3 is held in the switch while 4,096 one-flit class 0 packets of VC 3 are dropped at the input. The 12-bit count of drops waiting for the VC to drain wraps to zero, the gone count of VC 3 stays 4,096 short, and a packet fenced against VC 3 waits until reset.
+     - high
+     - The count of waiting drops is as wide as the fence counts (64 bits), so it cannot wrap in the life of the part.
+     - ``make lint-r4``, ``make test-inport`` (remap_fence) on the wider count. No test drops 4,096 packets behind a held one.
+   * - V2
+     - The interface kept the link of a port down only at the end whose ``rvr_link_en`` was low. A link layer that followed it could bring the far end up alone, and the far router would then count the port as usable with no credits and wait on it, which brings back the loop of Q1.
+     - high
+     - The interface states that a link trains only while ``rvr_link_en`` is high at both ends (Link interface).
+     - None. The link models of the testbench are single-ended, so the rule is one for the link layer and is not checked in simulation.
+   * - V3
+     - The owner's follow-on request is raised when its tail is at the head even with no packet behind it. It ages in the handoff arbiter, later wins a handoff it cannot commit, and another row's header for the same VC is granted one cycle late, with one idle cycle on the VC.
+     - low
+     - Not changed. Requesting the follow-on only with a packet behind the tail puts the pool's second entry on the arbiter's request path, whose timing is not yet measured. Order and the stated bounds hold. Listed in the known issues.
+     - None
