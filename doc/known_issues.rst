@@ -43,7 +43,7 @@ Unmet targets and checks
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). ``rvr_reconf_count_chk`` and ``rvr_inport_session_chk`` are bound in unit tests only. A role write in the commit cycle of another role change and a link-down header pick at an output are not run in any test. The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test.
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``role_commit`` and ``linkdown_pick`` cannot see the internal commit or pick cycle, so they sweep the write or the link fall over a window of cycles around it and judge each trial from the pins (``doc/verification.rst``).
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines

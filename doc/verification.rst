@@ -578,7 +578,7 @@ legal.
      - review case C15: class 1 packets decided in Valiant mode wait toward a global and a local port whose credits are held, then class 1 goes back to deterministic and the global port is switched off, so the packets waiting for it are routed again under the new mode. ``NONMIN`` counts source decisions, so it must be at least the number of packets that left non-minimal (the re-routes run in deterministic mode) and at most that number plus the ``REROUTE`` count, because a packet whose first decision went non-minimal and which a re-route sent minimal counts once and leaves minimal. The end-of-test checks of the total and of each port's counter allow the general range, from the non-minimal exits less the re-routes to the exits plus the re-routes and the packets that never left; every exit is checked by the scoreboard
      - class-mode change before a re-route
    * - ``role_change_load``
-     - the Role change under traffic section at 0.8 offered load: a local port changes to global and back through two role changes, then a terminal port becomes disabled and terminal again, 300 cycles apart. At each role change ``ROLE_STATUS`` must read busy, ``PORT_CFG`` the old role and ``PORT_STATUS`` not usable and pending, a role write to a global port in the meantime must be refused with SLVERR, leave that port's ``PORT_CFG`` unchanged and set the code of ``ROLE_STATUS`` to ``BUSY`` with busy, port and role still those of the pending change, and at the end ``ROLE_STATUS`` must read ``DONE`` with the port and role, ``PORT_CFG`` the new role, ``IRQ_STATUS`` bit 6 set and ``ROUTE_VERSION`` the model's. Every exit is checked against the role log (see Role changes), every packet not delivered must be counted as ``DROP_DISABLED``, no other drop is allowed and no input may stall over 256 cycles
+     - the Role change under traffic section at 0.8 offered load: a local port changes to global and back through two role changes, then a terminal port becomes disabled and terminal again, 300 cycles apart. Right after the first write a role write to a global port must be refused with SLVERR and leave that port's ``PORT_CFG`` unchanged. ``PORT_CFG`` and ``PORT_STATUS`` of the changing port are then read, followed by ``ROLE_STATUS``. When that read still shows busy, the change was pending at both reads, so ``PORT_CFG`` must hold the old role, ``PORT_STATUS`` must read not usable and pending, and after the refused write the code must read ``BUSY`` with busy, port and role still those of the pending change. When it shows the change ended, it must read ``DONE`` with the port and role. A change can be put in force 14 cycles after its write when little is routed to the port, which is often the case at RADIX 4, so the test prints how many changes it saw pending. At the end ``ROLE_STATUS`` must read ``DONE``, ``PORT_CFG`` the new role, ``IRQ_STATUS`` bit 6 set and ``ROUTE_VERSION`` the model's. Every exit is checked against the role log (see Role changes), every packet not delivered must be counted as ``DROP_DISABLED``, no other drop is allowed and no input may stall over 256 cycles
      - role change under load, second role change refused, switched-off role and back
    * - ``epoch_present``
      - ``EPOCH_PRESENT`` reads 0 when idle. A class 1 packet is held toward a terminal port whose credits are held, the bank is made standby by a commit and ``EPOCH_SEEN`` cleared, and for 1,200 cycles the bit of the packet's bank must stay set while ``EPOCH_SEEN`` stays clear. A packet of the new active bank is then sent behind it, and both bits must read 1 12 cycles after its header went in. In round 0 the credits come back and the bits must read 0 8 cycles after the last of the two headers left; in round 1 the output link goes down for 400 cycles and the bits must clear while the link is down
@@ -589,6 +589,21 @@ legal.
    * - ``peer_check``
      - the link model of a local port leaves VC 7 out of its reserved set at a link up: ``PORT_RCF`` bit 28 sets, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (with bit 8 alone enabled) go high, the clear takes them low and bit 28 stays. Then the peer reserves no VC at all: bit 29 sets with bit 28 and [27:16] clear, bit 8 is raised again, and class 1 to 3 packets still leave. With link enable clear, class 3 level 0 is moved to VC 0, ``PORT_DS_POOL`` leaves VC 9 out of the reserved set, and ``PORT_VC_MAP1`` writes that would put an entry on VC 9 are refused with SLVERR and leave the map unchanged, while a write within the set is accepted
      - peer reserved miss interrupt, peer that reserves nothing, map writes against the peer's reserved set
+   * - ``fence_wrap``
+     - the next router's remap fence after the gone count has run more than 1,024 past the target. Six class 0 packets of VC 0 wait toward a port whose credits are held, and a class 0 packet on VC 3 waits toward a second held port. A one-flit class 0 header on VC 3 with the fence bit and fence VC 0 arrives behind it. The first port is let go, its older packets leave, and 1,100 one-flit class 0 packets of VC 0 pass. VC 0 then goes quiet and the second port is let go. The fenced packet, whose fence opened when the older packets had gone, must leave within 2,000 cycles and after the packet ahead of it. If it does not, 1,100 more packets of VC 0 are sent so that the run drains
+     - remap fence compare past half its range, fence VC quiet
+   * - ``session_flap``
+     - a terminal input holds class 0 packets of VC 0 toward a port whose credits are held, and its link goes down and up six times, 30 cycles down each time. After each rise one two-flit class 0 packet for the same destination arrives on a VC of its own (1 to 6) and one class 1 packet for a free port. The class 1 packets after the first four rises must leave while the credits are held, and none of the class 0 packets after them may. Once the credits come back, every class 0 packet must leave exactly once and after every packet that arrived before its rise, and a new class 0 packet must then leave within 400 cycles. The test checks order per input and destination across all six rises. It does not check whether the link layer gets credits after the fifth and sixth rise
+     - more link sessions than the input keeps pending
+   * - ``role_commit``
+     - a role change of a local port with no traffic, then a ``PORT_CFG`` write that would start a role change at a global port, written 2 to 40 cycles after the first, one trial per offset. The commit cycle of the first change is taken from ``rvr_irq_reconfig`` with only ``IRQ_STATUS`` bit 6 enabled, and the second write's cycle from the later of its address and data handshakes. A write more than four cycles before the rise of the line must be refused with SLVERR and leave the port's ``PORT_CFG`` unchanged, and a write after the rise must start the second change, which must end ``DONE``. Writes in the four cycles up to the rise may go either way, with the outcome checked for consistency, and the sweep must produce at least one of them and both outcomes. ``ROUTE_VERSION`` is checked against the model after each trial
+     - role write in the cycle in which another role change is put in force
+   * - ``linkdown_pick``
+     - a 3-flit and a 9-flit packet from a terminal input toward a local port on an idle router, and the output's link is dropped for 30 cycles 2 to 28 cycles after the first header is on the input, one trial per offset, which covers the cycles in which the output picks either header and sends either tail. Each packet must leave whole or be counted once, as ``DROP_LINKDOWN`` at the output or, when its header is routed while the link is down, as ``DROP_NOROUTE`` at the input, and a packet sent after the link is back must leave within 400 cycles on the new advertisement. Credits are checked at the link model and by ``rvr_router_chk`` as in every test
+     - link down in the cycle in which an output picks a header
+   * - ``peer_reset``
+     - ``PORT_RCF`` bits 28 and 29 and ``IRQ_STATUS`` bit 8 after the bring-up. The link model of a local port then leaves VC 7 out of its reserved set, bit 28 and bit 8 set, and the router is reset with the miss live. ``PORT_RCF`` of that port must read 0x8 in the first access after the reset, bits 28 and 29 of every port and ``IRQ_STATUS`` bit 8 must read 0 before any link is up, and again after a bring-up with every VC reserved at the peers
+     - peer check state and interrupt from reset
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs every test above
 but ``throughput`` on both builds on seed 1, ``throughput`` on the RADIX 16

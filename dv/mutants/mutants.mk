@@ -42,3 +42,11 @@ mt-route16: mt-route16-build
 mt-adapt16: mt-adapt16-build
 	$(BUILD)/route/adapt-r16/Vtb_adapt +seed=$(ADAPT_SEED_r16) +verilator+seed+$(ADAPT_SEED_r16) \
 	  +verilator+rand+reset+2
+
+# mt-top4-NAME: one top-level test on the RADIX 4 testbench
+mt-top4-%-build: $(BUILD)/top/r4/Vrvr_tb_top ;
+
+mt-top4-%: $(BUILD)/top/r4/Vrvr_tb_top
+	$< $(TOP_RUN_FLAGS) +TEST=$* >$(BUILD)/top/mt-r4-$*.log 2>&1 \
+	  || { grep -m 12 -E 'ERROR|FAIL|Fatal' $(BUILD)/top/mt-r4-$*.log; exit 1; }
+	@grep -q '^PASS' $(BUILD)/top/mt-r4-$*.log

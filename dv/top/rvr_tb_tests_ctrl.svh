@@ -2369,36 +2369,47 @@ endfunction
 // One role change of a usable port, checked at the registers. With probe set
 // to another usable port, a second role change is asked for there while the
 // first is pending and must be refused.
+int roles_seen_pending;
+
 task automatic role_step(int p, int role, int probe);
   logic [31:0] data;
   logic [31:0] cfg;
+  logic [31:0] status;
   int old_role = model.role[p];
   int code;
   ut.wr(REG_IRQ_STATUS, (32'h1 << IRQ_ROLE_DONE_BIT) | (32'h1 << IRQ_ROLE_ABORT_BIT));
   ut.role_change(p, role, code, 0);
 
-  // the change takes at least 16 cycles, so these accesses meet it pending
+  // The change can be put in force 14 cycles after its write when little is
+  // routed to the port, so only the probe is sure to meet it pending. The
+  // port registers are judged by a ROLE_STATUS read that follows them.
   if (probe >= 0) begin
     int probe_role = model.role[probe] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL;
     ut.port_cfg(probe, probe_role, 1, 1, model.slot[probe], 1);
-    ut.rd(ADDR_ROLE_STATUS, data);
-    if (data != role_status_word(p, role, ROLE_CODE_BUSY, 1))
+  end
+  ut.rd(ut.port_reg(p, PREG_CFG), cfg);
+  ut.rd(ut.port_reg(p, PREG_STATUS), status);
+  ut.rd(ADDR_ROLE_STATUS, data);
+  if (data[0]) begin
+    roles_seen_pending++;
+    if (probe >= 0 && data != role_status_word(p, role, ROLE_CODE_BUSY, 1))
       tb_error($sformatf("role_change: ROLE_STATUS %h after a refused role write at port %0d, %h expected",
                          data, probe, role_status_word(p, role, ROLE_CODE_BUSY, 1)));
+    if (int'(cfg[1:0]) != old_role)
+      tb_error($sformatf("role_change: PORT_CFG of port %0d reads %h while the change is pending", p,
+                         cfg));
+    if (status[1] || !status[STATUS_ROLE_PEND_BIT])
+      tb_error($sformatf("role_change: PORT_STATUS of port %0d reads %h while the change is pending",
+                         p, status));
+  end else if (data != role_status_word(p, role, ROLE_CODE_DONE, 0)) begin
+    tb_error($sformatf("role_change: ROLE_STATUS %h once the change of port %0d has ended, %h expected",
+                       data, p, role_status_word(p, role, ROLE_CODE_DONE, 0)));
+  end
+  if (probe >= 0) begin
     ut.rd(ut.port_reg(probe, PREG_CFG), cfg);
     if (int'(cfg[1:0]) != model.role[probe])
       tb_error($sformatf("role_change: refused write changed PORT_CFG of port %0d to %h", probe, cfg));
   end
-  ut.rd(ut.port_reg(p, PREG_CFG), cfg);
-  ut.rd(ut.port_reg(p, PREG_STATUS), data);
-  if (ut.role_watch_on) begin
-    if (int'(cfg[1:0]) != old_role)
-      tb_error($sformatf("role_change: PORT_CFG of port %0d reads %h while the change is pending", p,
-                         cfg));
-    if (data[1] || !data[STATUS_ROLE_PEND_BIT])
-      tb_error($sformatf("role_change: PORT_STATUS of port %0d reads %h while the change is pending",
-                         p, data));
-  end else tb_error($sformatf("role_change: port %0d no longer pending a few cycles after the write", p));
 
   ut.role_wait();
   if (ut.role_last_code != ROLE_CODE_DONE) begin
@@ -2458,9 +2469,9 @@ task automatic test_role_change_load();
       worst_port = active_ports[k];
     end
   $display(
-      "role_change_load: %0d packets, %0d not delivered, DROP_DISABLED %0d, longest input stall %0d cycles at port %0d (limit %0d), %0d role changes in force, %0d aborted",
+      "role_change_load: %0d packets, %0d not delivered, DROP_DISABLED %0d, longest input stall %0d cycles at port %0d (limit %0d), %0d role changes in force, %0d aborted, %0d seen pending at the port registers",
       sb.injected, undelivered, got[EVT_DROP_DISABLED], worst, worst_port, STALL_LIMIT,
-      ut.roles_done, ut.roles_aborted);
+      ut.roles_done, ut.roles_aborted, roles_seen_pending);
   if (worst > STALL_LIMIT)
     tb_error($sformatf("role_change_load: input %0d stalled %0d cycles, limit %0d", worst_port, worst,
                        STALL_LIMIT));
@@ -2816,7 +2827,8 @@ function automatic bit ctrl_test_known(string test);
                       "role_change_c0", "disable_only_route", "epoch_seen", "fence_input",
                       "role_disabled_input", "version_wrap", "epoch_late", "peer_rsv",
                       "reroute_rate", "mode_reroute", "role_change_load", "epoch_present",
-                      "c0_session", "peer_check"};
+                      "c0_session", "peer_check", "fence_wrap", "session_flap", "role_commit",
+                      "linkdown_pick", "peer_reset"};
 endfunction
 
 // tests that bring the router up themselves
@@ -2857,6 +2869,11 @@ function automatic int ctrl_test_id(string test);
     "epoch_present": return 26;
     "c0_session": return 27;
     "peer_check": return 28;
+    "fence_wrap": return 29;
+    "session_flap": return 30;
+    "role_commit": return 31;
+    "linkdown_pick": return 32;
+    "peer_reset": return 33;
     default: return 0;
   endcase
 endfunction

@@ -202,6 +202,7 @@ module rvr_tb_top;
   `include "rvr_tb_tests.svh"
   `include "rvr_tb_tests_route.svh"
   `include "rvr_tb_tests_ctrl.svh"
+  `include "rvr_tb_tests_edge.svh"
 
 endmodule
 

@@ -6,12 +6,14 @@ TOP_SEED ?= 1
 # Unit checkers that carry their own bind into the router's units, so that their
 # assertions also run under router traffic
 TOP_UNIT_CHK := dv/checkers/rvr_ctrl_chk.sv dv/checkers/rvr_ctrl_cnt_chk.sv \
-  dv/checkers/rvr_route_adapt_chk.sv dv/checkers/rvr_route_valiant_chk.sv
+  dv/checkers/rvr_route_adapt_chk.sv dv/checkers/rvr_route_valiant_chk.sv \
+  dv/checkers/rvr_reconf_count_chk.sv dv/checkers/rvr_inport_session_chk.sv
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
   dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/checkers/rvr_tile_chk.sv \
   $(TOP_UNIT_CHK) \
   dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
-TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh
+TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh \
+  dv/top/rvr_tb_tests_edge.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
   dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
@@ -58,7 +60,8 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
   linkdrop_half remap_buffered reset_regs remap_chain remap_reuse remap_abort remap_drain \
   map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
   role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute \
-  role_change_load epoch_present c0_session peer_check
+  role_change_load epoch_present c0_session peer_check fence_wrap session_flap role_commit \
+  linkdown_pick peer_reset
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
 

@@ -1,0 +1,525 @@
+// Corner-case tests of fences, sessions, role changes and link drops, included in rvr_tb_top
+
+// ---------------------------------------------------------------- pin history
+
+longint unsigned axi_aw_cycle;
+longint unsigned axi_w_cycle;
+longint unsigned irq_reconfig_rise;
+bit irq_reconfig_last;
+
+always @(posedge clk) begin
+  if (axi_awvalid && axi_awready) axi_aw_cycle <= cycle;
+  if (axi_wvalid && axi_wready) axi_w_cycle <= cycle;
+  if (irq_reconfig && !irq_reconfig_last) irq_reconfig_rise <= cycle;
+  irq_reconfig_last <= irq_reconfig;
+end
+
+// class 0 packet from another router, of any length
+function automatic rvr_packet c0_len(int src, int vc, int out_port, int len, bit fence = 0,
+                                     int fence_vc = 0);
+  bit [31:0] rw = make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, model.active_bank, 2);
+  rw[RW_FENCE_BIT] = fence;
+  rw[RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = fence_vc[RW_FENCE_VC_BITS-1:0];
+  return sb.make(src, vc, 0, len, direct_dest[out_port], rw);
+endfunction
+
+// ---------------------------------------------------------------- remap fence wrap
+
+localparam integer WRAP_PACKETS = 1100;
+localparam integer WRAP_WAIT = 2000;
+
+// A fenced packet on VC b waits in the input behind a blocked head of its own
+// VC while the older class 0 packets of its fence VC a leave and 1,100 more
+// of VC a pass it. Its fence opened when the older ones had gone, so once VC a is quiet
+// and the head is let go, it must leave within WRAP_WAIT cycles.
+task automatic test_fence_wrap();
+  int src = local_ports[0];
+  int x = term_ports[0];
+  int y = term_ports.size() > 1 ? term_ports[1] : global_ports[0];
+  int a = 0;
+  int b = 3;
+  int waiting = 0;
+  int backlog;
+  longint unsigned released;
+  rvr_packet older[$];
+  rvr_packet passing[$];
+  rvr_packet head;
+  rvr_packet fenced;
+  calm_links();
+
+  // older packets of VC a held toward x
+  hold_credits(x, 1);
+  for (int i = 0; i < FENCE_OLDER; i++) begin
+    older.push_back(c0_from(src, a, x));
+    port_ctl(src).send(older[$]);
+  end
+  repeat (300) @(posedge clk);
+  foreach (older[i]) if (!older[i].delivered) waiting++;
+  if (waiting == 0) tb_error($sformatf("fence_wrap: no class 0 packet of VC %0d waits", a));
+
+  // VC b toward y until a packet waits in the input, where the fenced packet
+  // queues behind it
+  backlog = input_backlog(src);
+  hold_credits(y, 1);
+  for (int i = 0; i < 8 * BUF_FLITS / MAX_PKT && input_backlog(src) < backlog + MAX_PKT; i++) begin
+    head = c0_from(src, b, y);
+    port_ctl(src).send(head);
+    repeat (FLOW_SETTLE / 4) @(posedge clk);
+  end
+  if (input_backlog(src) < backlog + MAX_PKT) begin
+    tb_error($sformatf("fence_wrap: no packet of VC %0d waits in input %0d toward port %0d", b, src, y));
+    hold_credits(y, 0);
+    hold_credits(x, 0);
+    return;
+  end
+  fenced = c0_len(src, b, y, 1, 1, a);
+  port_ctl(src).send(fenced);
+  for (int i = 0; i < 2000 && !fenced.injected; i++) @(posedge clk);
+  repeat (100) @(posedge clk);
+
+  // the older packets leave, then more than 1,024 of VC a pass the fenced one
+  hold_credits(x, 0);
+  for (int i = 0; i < WRAP_PACKETS; i++) begin
+    passing.push_back(c0_len(src, a, x, 1));
+    port_ctl(src).send(passing[$]);
+  end
+  wait_delivered(passing[$], 20 * WRAP_PACKETS);
+  foreach (older[i])
+    if (!older[i].delivered) tb_error($sformatf("fence_wrap: older packet %0d not delivered", older[i].id));
+  if (!passing[$].delivered)
+    tb_error($sformatf("fence_wrap: the %0d packets of VC %0d did not all leave", WRAP_PACKETS, a));
+  if (fenced.delivered || head.delivered)
+    tb_error($sformatf("fence_wrap: packet %0d or %0d left with port %0d credits held", head.id,
+                       fenced.id, y));
+
+  // VC a is quiet, the head is let go
+  repeat (100) @(posedge clk);
+  released = cycle;
+  hold_credits(y, 0);
+  wait_delivered(fenced, WRAP_WAIT);
+  if (fenced.delivered)
+    $display("fence_wrap: %0d class 0 packets of VC %0d passed the fenced packet, which left %0d cycles after its head was let go",
+             WRAP_PACKETS + waiting, a, exit_cycle[fenced.id] - released);
+  else begin
+    $display("fence_wrap: %0d class 0 packets of VC %0d passed the fenced packet, which is still held %0d cycles after its head was let go",
+             WRAP_PACKETS + waiting, a, WRAP_WAIT);
+    tb_error($sformatf("fence_wrap: fenced packet %0d held with VC %0d quiet and every older packet gone",
+                       fenced.id, a));
+
+    // More packets of VC a bring a wrapped compare round, so that the run drains.
+    for (int i = 0; i < WRAP_PACKETS; i++) port_ctl(src).send(c0_len(src, a, x, 1));
+    wait_delivered(fenced, 40 * WRAP_PACKETS);
+    if (!fenced.delivered) tb_error($sformatf("fence_wrap: fenced packet %0d never left", fenced.id));
+  end
+  if (head.delivered && fenced.delivered && exit_cycle[fenced.id] < exit_cycle[head.id])
+    tb_error($sformatf("fence_wrap: fenced packet %0d left before packet %0d ahead of it on VC %0d",
+                       fenced.id, head.id, b));
+  wait_idle();
+endtask
+
+// ---------------------------------------------------------------- link sessions in quick succession
+
+localparam integer FLAP_RISES = 6;
+localparam integer FLAP_SEND_WAIT = 150;
+localparam integer FLAP_PACKETS = 3;
+
+// link of src down and up once, with nothing of src on the wire
+task automatic flap_link(int src);
+  for (int i = 0; i < FLAP_SEND_WAIT && (port_ctl(src).queued() > 0 || port_ctl(src).tx_active > 0);
+       i++)
+    @(posedge clk);
+  for (int i = 0; i < 2000 && port_ctl(src).tx_active > 0; i++) @(posedge clk);
+  port_ctl(src).drop(30, 0);
+  wait_link_state(src, 0);
+  wait_link_state(src, 1);
+  repeat (20) @(posedge clk);
+endtask
+
+// Input src holds class 0 packets toward x, whose credits are held, while
+// its link rises six times. After each rise three class 0 packets for the
+// same destination arrive on a VC of its own (1 to 6), and one class 1 packet
+// for the free port y. Once x is let go, every class 0 packet must leave exactly
+// once and after every packet that arrived before its rise, and new traffic
+// must flow.
+task automatic test_session_flap();
+  int src = term_ports[0];
+  int x = term_ports[term_ports.size()-1];
+  int y = local_ports[0];
+  rvr_packet first[$];
+  rvr_packet session[FLAP_RISES][$];
+  rvr_packet earlier[$];
+  rvr_packet free_c1[$];
+  rvr_packet p;
+  calm_links();
+
+  // class 0 packets of VC 0 held in the input
+  hold_credits(x, 1);
+  for (int i = 0; i < 8 * BUF_FLITS / MAX_PKT && input_backlog(src) < 2 * MAX_PKT; i++) begin
+    p = c0_to(src, 0, x);
+    first.push_back(p);
+    port_ctl(src).send(p);
+    repeat (FLOW_SETTLE / 4) @(posedge clk);
+  end
+  if (!first[$].injected) begin
+    port_ctl(src).clear_queues();
+    void'(first.pop_back());
+  end
+  if (input_backlog(src) < 2 * MAX_PKT)
+    tb_error($sformatf("session_flap: input %0d holds only %0d flits", src, input_backlog(src)));
+
+  // six rises, each followed by new packets
+  for (int s = 0; s < FLAP_RISES; s++) begin
+    flap_link(src);
+    for (int i = 0; i < FLAP_PACKETS; i++) begin
+      p = sb.make(src, s + 1, 0, 2, direct_dest[x], 32'h0);
+      session[s].push_back(p);
+      port_ctl(src).send(p);
+    end
+    p = c0_to(src, VCS - 1, y, 1);
+    free_c1.push_back(p);
+    port_ctl(src).send(p);
+  end
+  repeat (FLAP_SEND_WAIT) @(posedge clk);
+
+  // the first four rises open sessions, which hold their class 0 packets
+  for (int s = 0; s < 4; s++) begin
+    if (!free_c1[s].delivered)
+      tb_error($sformatf("session_flap: class 1 packet %0d after rise %0d held", free_c1[s].id, s + 1));
+    foreach (session[s][i])
+      if (session[s][i].delivered)
+        tb_error($sformatf("session_flap: packet %0d after rise %0d left while older ones wait",
+                           session[s][i].id, s + 1));
+  end
+
+  // x goes again
+  hold_credits(x, 0);
+  foreach (first[i]) wait_delivered(first[i], 20000);
+  for (int s = 0; s < FLAP_RISES; s++)
+    foreach (session[s][i]) wait_delivered(session[s][i], 20000);
+  foreach (free_c1[i]) wait_delivered(free_c1[i], 20000);
+  wait_idle();
+
+  // order per input and destination across every rise
+  for (int s = 0; s < FLAP_RISES; s++)
+    foreach (session[s][i])
+      $display("session_flap: packet %0d after rise %0d on VC %0d left at %0d", session[s][i].id,
+               s + 1, session[s][i].vc, session[s][i].delivered ? exit_cycle[session[s][i].id] : 0);
+  earlier = first;
+  for (int s = 0; s < FLAP_RISES; s++) begin
+    check_sessions(earlier, session[s], $sformatf("session_flap rise %0d", s + 1));
+    foreach (session[s][i]) earlier.push_back(session[s][i]);
+  end
+  foreach (free_c1[i])
+    if (!free_c1[i].delivered) tb_error($sformatf("session_flap: class 1 packet %0d not delivered", free_c1[i].id));
+
+  // traffic flows again
+  p = c0_to(src, 0, x);
+  port_ctl(src).send(p);
+  wait_delivered(p, 400);
+  if (!p.delivered) tb_error($sformatf("session_flap: packet %0d after the flaps not delivered", p.id));
+endtask
+
+// ---------------------------------------------------------------- role write against the commit
+
+localparam integer COMMIT_FIRST = 2;
+localparam integer COMMIT_LAST = 40;
+localparam integer ROLE_IRQ_WAIT = 2000;
+
+function automatic logic [31:0] cfg_word(int p, int role);
+  return (32'(role) << CFG_ROLE_LSB) | (32'(model.enable[p]) << CFG_ENABLE_BIT) |
+      (32'(model.link_en[p]) << CFG_LINK_EN_BIT) | (32'(model.slot[p]) << CFG_SLOT_LSB);
+endfunction
+
+// polls ROLE_STATUS until busy clears and returns the cycles around the end
+task automatic role_poll_end(output logic [31:0] data, output longint unsigned end_lo,
+                             output longint unsigned end_hi);
+  longint unsigned asked;
+  end_lo = cycle;
+  data = 32'h1;
+  for (int i = 0; i < 4000 && data[0]; i++) begin
+    repeat (4) @(posedge clk);
+    asked = cycle;
+    ut.rd(ADDR_ROLE_STATUS, data);
+    if (data[0]) end_lo = asked;
+  end
+  end_hi = cycle;
+  if (data[0]) tb_error("role_commit: role change still pending after 16,000 cycles");
+endtask
+
+// One trial: a role change of p, then offset cycles later a PORT_CFG write
+// that would start one at q. Written no later than the cycle in which p's
+// change is put in force, it is refused with SLVERR and changes nothing.
+// Written after it, it starts q's change. The commit cycle is taken from
+// rvr_irq_reconfig, which follows IRQ_STATUS bit 6 up to two cycles after
+// ROLE_STATUS reads DONE, and the write counts from the later of its address
+// and data handshakes. Writes within a few cycles of the commit may go
+// either way.
+task automatic commit_trial(int p, int q, int offset, ref int refused, ref int accepted,
+                            ref int near);
+  int p_role = model.role[p] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL;
+  int q_role = model.role[q] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL;
+  logic [31:0] q_before = cfg_word(q, model.role[q]);
+  logic [31:0] data;
+  logic [1:0] resp;
+  bit lost;
+  longint unsigned start;
+  longint unsigned wrote;
+  longint unsigned rise_before;
+  longint unsigned rise;
+  longint unsigned end_lo;
+  longint unsigned end_hi;
+  ut.wr(REG_IRQ_STATUS, (32'h1 << IRQ_ROLE_DONE_BIT) | (32'h1 << IRQ_ROLE_ABORT_BIT));
+  repeat (2) @(posedge clk);
+  rise_before = irq_reconfig_rise;
+
+  ut.wr(ut.port_reg(p, PREG_CFG), cfg_word(p, p_role));
+  model.role_change_start(p, p_role);
+  start = cycle;
+  while (cycle < start + offset) @(posedge clk);
+  ut.transfer(1, ut.port_reg(q, PREG_CFG), cfg_word(q, q_role), 4'hF, data, resp, lost);
+  wrote = axi_aw_cycle > axi_w_cycle ? axi_aw_cycle : axi_w_cycle;
+
+  // end of p's change
+  for (int i = 0; i < ROLE_IRQ_WAIT && irq_reconfig_rise == rise_before; i++) @(posedge clk);
+  if (irq_reconfig_rise == rise_before) begin
+    tb_error($sformatf("role_commit: no role change done interrupt %0d cycles after the write to port %0d",
+                       ROLE_IRQ_WAIT, p));
+    return;
+  end
+  rise = irq_reconfig_rise;
+  model.role_change_end(0, rise - 2, rise);
+
+  // outcome of the write to q
+  if (resp == AXI_RESP_SLVERR) refused++;
+  else if (resp == AXI_RESP_OKAY) accepted++;
+  else tb_error($sformatf("role_commit: PORT_CFG write of port %0d answered %0d", q, resp));
+  if (wrote + 4 < rise && resp != AXI_RESP_SLVERR)
+    tb_error($sformatf("role_commit: role write at port %0d in cycle %0d accepted, role change of port %0d put in force at %0d",
+                       q, wrote, p, rise));
+  else if (wrote > rise && resp != AXI_RESP_OKAY)
+    tb_error($sformatf("role_commit: role write at port %0d in cycle %0d refused, role change of port %0d put in force at %0d",
+                       q, wrote, p, rise));
+  else if (wrote + 4 >= rise && wrote <= rise) near++;
+  if (wrote + 6 >= rise && wrote <= rise + 6)
+    $display("role_commit: write at port %0d %0d cycles from the rise of rvr_irq_reconfig, %s", q,
+             longint'(wrote) - longint'(rise), resp == AXI_RESP_OKAY ? "accepted" : "refused");
+
+  if (resp == AXI_RESP_OKAY) begin
+    model.role_change_start(q, q_role);
+    role_poll_end(data, end_lo, end_hi);
+    model.role_change_end(data[7:4] == ROLE_CODE_DONE ? 0 : 1, end_lo, end_hi);
+    if (data != role_status_word(q, q_role, ROLE_CODE_DONE, 0))
+      tb_error($sformatf("role_commit: ROLE_STATUS %h after the role change of port %0d", data, q));
+    ut.rd_expect(ut.port_reg(q, PREG_CFG), cfg_word(q, q_role), '1, "role_commit: PORT_CFG of the second port");
+  end else begin
+    ut.rd(ADDR_ROLE_STATUS, data);
+    if (data[0] || int'(data[13:8]) != p || int'(data[17:16]) != p_role ||
+        !(int'(data[7:4]) inside {ROLE_CODE_DONE, ROLE_CODE_BUSY}))
+      tb_error($sformatf("role_commit: ROLE_STATUS %h after a refused write, port %0d role %0d expected",
+                         data, p, p_role));
+    if (int'(data[7:4]) == ROLE_CODE_BUSY)
+      $display("role_commit: ROLE_STATUS %h, refusal at %0d met the end of the change at %0d", data,
+               wrote, rise);
+    ut.rd_expect(ut.port_reg(q, PREG_CFG), q_before, '1, "role_commit: PORT_CFG after a refused write");
+  end
+  ut.rd_expect(ut.port_reg(p, PREG_CFG), cfg_word(p, p_role), '1, "role_commit: PORT_CFG of the first port");
+  ut.rd(REG_IRQ_STATUS, data);
+  if (data[IRQ_ROLE_ABORT_BIT]) tb_error($sformatf("role_commit: IRQ_STATUS %h, a role change aborted", data));
+  ut.rd_expect(REG_ROUTE_VERSION, 32'(model.route_version), '1, "role_commit: ROUTE_VERSION");
+endtask
+
+// A role write at another port swept over the cycles around the commit of a
+// role change, with no traffic so that the change ends 14 or so cycles after
+// its write.
+task automatic test_role_commit();
+  int p = local_ports[0];
+  int q = global_ports[0];
+  int refused = 0;
+  int accepted = 0;
+  int near = 0;
+  int code;
+  calm_links();
+  wait_idle();
+  set_irq_enable(32'h1 << IRQ_ROLE_DONE_BIT);
+  for (int offset = COMMIT_FIRST; offset <= COMMIT_LAST; offset++)
+    commit_trial(p, q, offset, refused, accepted, near);
+  $display("role_commit: %0d writes refused, %0d accepted, %0d within 4 cycles before the commit",
+           refused, accepted, near);
+  if (refused == 0 || accepted == 0 || near == 0)
+    tb_error("role_commit: the sweep did not reach both sides of the commit cycle");
+  set_irq_enable(0);
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+
+  // roles back as planned
+  if (model.role[p] != role_of[p]) ut.role_change(p, role_of[p], code);
+  if (model.role[q] != role_of[q]) ut.role_change(q, role_of[q], code);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  inject_random(5);
+endtask
+
+// ---------------------------------------------------------------- link down at a header pick
+
+localparam integer PICK_FIRST = 2;
+localparam integer PICK_LAST = 28;
+
+// Two packets for x, then x's link falls d cycles after the first header is
+// on the input, for every d from before the first header reaches the output
+// to after the second tail has left. Each packet leaves whole or is counted
+// once, as DROP_LINKDOWN at x or, when its header is routed while the link is
+// down, as DROP_NOROUTE at src. x sends the next packet after the new
+// advertisement.
+task automatic test_linkdown_pick();
+  int src = term_ports[0];
+  int x = local_ports[0];
+  int whole = 0;
+  int dropped = 0;
+  calm_links();
+  for (int d = PICK_FIRST; d <= PICK_LAST; d++) begin
+    rvr_packet pkt[2];
+    longint unsigned count_before;
+    longint unsigned count_after;
+    longint unsigned noroute_before;
+    longint unsigned noroute_after;
+    int lost = 0;
+    int either = 0;
+    wait_idle();
+    ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, count_before);
+    ut.read_cnt(src, 8 * EVT_DROP_NOROUTE, noroute_before);
+    pkt[0] = gen_packet(src, x, 3, 1);
+    pkt[1] = gen_packet(src, x, MAX_PKT, 2);
+    foreach (pkt[k]) port_ctl(src).send(pkt[k]);
+    for (int i = 0; i < 2000 && !pkt[0].injected; i++) @(posedge clk);
+    while (cycle < pkt[0].inject_cycle + d) @(posedge clk);
+    port_ctl(x).drop(30, 0);
+    wait_link_state(x, 0);
+    wait_link_state(x, 1);
+    wait_idle();
+
+    ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, count_after);
+    ut.read_cnt(src, 8 * EVT_DROP_NOROUTE, noroute_after);
+    count_after += noroute_after - noroute_before;
+    foreach (pkt[k]) begin
+      if (pkt[k].delivered) whole++;
+      else begin
+        dropped++;
+        if (pkt[k].partial_seen && pkt[k].tail_only_lost) either++;
+        else lost++;
+      end
+    end
+    if (count_after - count_before < longint'(lost) || count_after - count_before > longint'(lost + either))
+      tb_error($sformatf("linkdown_pick: fall %0d cycles after the header, DROP_LINKDOWN of port %0d and DROP_NOROUTE of port %0d grew by %0d for %0d packets not delivered",
+                         d, x, src, count_after - count_before, lost + either));
+
+    // the next packet goes on the new advertisement
+    pkt[0] = gen_packet(src, x, MAX_PKT, 1);
+    port_ctl(src).send(pkt[0]);
+    wait_delivered(pkt[0], 400);
+    if (!pkt[0].delivered)
+      tb_error($sformatf("linkdown_pick: packet %0d after the fall at %0d not delivered", pkt[0].id, d));
+  end
+  $display("linkdown_pick: %0d falls, %0d packets left whole, %0d cut or dropped", PICK_LAST - PICK_FIRST + 1,
+           whole, dropped);
+endtask
+
+// ---------------------------------------------------------------- peer check after reset
+
+// PORT_RCF bits 28 and 29 of every port, and IRQ_STATUS bit 8 unless the
+// links have been up since it was cleared
+task automatic peer_clear_check(string what, bit irq);
+  logic [31:0] data;
+  for (int p = 0; p < RADIX; p++) begin
+    ut.rd(ut.port_reg(p, PREG_RCF), data);
+    if (data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT])
+      tb_error($sformatf("peer_reset: PORT_RCF of port %0d reads %h %s", p, data, what));
+  end
+  ut.rd(REG_IRQ_STATUS, data);
+  if (irq && data[IRQ_PEER_MISS_BIT]) tb_error($sformatf("peer_reset: IRQ_STATUS %h %s", data, what));
+endtask
+
+// A bring-up can set IRQ_STATUS bit 8 while the advertisement arrives, so the
+// bit is cleared once every link is up and must then stay clear.
+task automatic peer_after_bringup(string what);
+  repeat (40) @(posedge clk);
+  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_PEER_MISS_BIT);
+  repeat (100) @(posedge clk);
+  peer_clear_check(what, 1);
+endtask
+
+task automatic router_reset();
+  #0.4 rst_n = 0;
+  repeat (4) @(posedge clk);
+  for (int q = 0; q < RADIX; q++) port_ctl(q).clear_queues();
+  repeat (4) @(posedge clk);
+  sb.on_reset();
+  model.reset();
+  irq_enable_shadow = 0;
+  for (int q = 0; q < RADIX; q++) port_ctl(q).excess_sent = 0;
+  @(negedge clk);
+  rst_n = 1;
+endtask
+
+// PORT_RCF and IRQ_STATUS bit 8 from reset: clear after a bring-up with
+// every VC reserved at the peers, then after a reset that meets a live peer
+// miss, in the first access, before any link is up and after the next
+// bring-up.
+task automatic test_peer_reset();
+  int x = local_ports[0];
+  int v = 7;
+  rvr_link_ctl c = port_ctl(x);
+  logic [31:0] data;
+  peer_after_bringup("after the bring-up");
+
+  // a live peer miss: the next router of x stops reserving VC 7
+  c.ds_rsv_set = 12'hFFF & ~(12'h1 << v);
+  relink(x, ut.port_reg(x, PREG_DS_POOL),
+         {4'h0, c.ds_rsv_set, 16'h0} | 32'(BUF_FLITS - (VCS - 1) * MAX_PKT));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (!data[RCF_PEER_MISS_BIT])
+    tb_error($sformatf("peer_reset: PORT_RCF of port %0d reads %h with VC %0d not reserved", x, data, v));
+  ut.rd(REG_IRQ_STATUS, data);
+  if (!data[IRQ_PEER_MISS_BIT]) tb_error($sformatf("peer_reset: IRQ_STATUS %h with a peer miss", data));
+
+  // reset with the miss live, then read before any link is up
+  router_reset();
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data != RCF_IDLE)
+    tb_error($sformatf("peer_reset: PORT_RCF of port %0d reads %h in the first access after reset", x,
+                       data));
+  peer_clear_check("before any link is up", 1);
+  c.ds_rsv_set = 12'hFFF;
+  setup(0);
+  peer_after_bringup("after the bring-up that follows the reset");
+  inject_random(5);
+endtask
+
+// ---------------------------------------------------------------- dispatch
+
+initial begin
+  wait (ctrl_request == 29);
+  test_fence_wrap();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 30);
+  test_session_flap();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 31);
+  test_role_commit();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 32);
+  test_linkdown_pick();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 33);
+  test_peer_reset();
+  ctrl_finished++;
+end
