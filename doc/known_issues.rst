@@ -33,7 +33,7 @@ Unmet targets and checks
    * - CI run time
      - ``bash .ci/run`` took 41.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run), 220.6 minutes of processor time, against the aim of 30 minutes on eight. The two-core run had not finished when this list was written. From the processor time it needs at least 110 minutes, which misses the 75-minute aim and is at CI's 120-minute limit on a two-core machine. Coverage instrumentation and the row-pool head bound proof (about 29 minutes on one core) are the new costs. Hierarchical Verilator builds of the RADIX 16 top level (35 MB of C++ against 214 MB flat, see RADIX 64 testbench build) are the largest saving not yet taken.
    * - mutant rows
-     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf`` and has no test or proof yet.
+     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf``. Its row now names the top-level test ``peer_reset`` (``mt-top4-peer_reset``). Neither that test in its committed form nor the mutant against it has been run, so the row is not in CI.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
@@ -68,6 +68,10 @@ The results are those of the CI run recorded in ``doc/verification.rst``.
 
    * - test
      - state
+   * - ``fence_wrap`` (RADIX 4 and 16)
+     - Written for the remap fence wrap listed under Weaknesses, so it is expected to fail on this RTL: the fenced packet waits in the input behind a blocked head while 1,100 class 0 packets of its fence VC pass, and must leave within 2,000 cycles once that VC is quiet. An earlier form, in which the blocked head had already left the input, so that the fenced packet was at the head of its list, passed at RADIX 4 (the fenced packet left 15 cycles after its head). The committed form has not been run yet.
+   * - ``session_flap`` (RADIX 4 and 16)
+     - Written for the session queue limit listed under Weaknesses, so it is expected to fail on this RTL: after six link rises the three class 0 packets of each of the fifth and sixth rises can leave before those of the fourth, which breaks class 0 order per input and destination. An earlier form with one packet per rise passed at RADIX 4, because the packets of the fourth to sixth rises were let go together and left in arrival order. The committed form has not been run yet.
    * - ``c0_session`` (RADIX 4 and 16)
      - ``a_out_credits_back`` fires: an output holds 101 of the 128 credits it held before, at the quiescence the test creates after its link session (port 3 at RADIX 4, port 12 at RADIX 16). Not yet attributed. Delivery order was not the failing check.
 
@@ -81,9 +85,9 @@ Weaknesses
    * - weakness
      - state
    * - remap fence wrap
-     - A fenced packet waiting behind a blocked head while more than 1,024 class 0 packets of its fence VC go can find its 11-bit compare wrapped, and is held until about 1,024 more go (for ever if that VC goes quiet). The session fence avoids this with session numbers checked every cycle. The remap fence does not.
+     - A fenced packet waiting behind a blocked head while more than 1,024 class 0 packets of its fence VC go can find its 11-bit compare wrapped, and is held until about 1,024 more go (for ever if that VC goes quiet). The session fence avoids this with session numbers checked every cycle. The remap fence does not. ``fence_wrap`` runs the case.
    * - session queue limit
-     - The input keeps four pending sessions. A fifth link rise within one drain of held class 0 packets opens no session, so the new packets wait for the older sessions but not for the previous one itself.
+     - The input keeps four pending sessions. A fifth link rise within one drain of held class 0 packets opens no session, so the new packets wait for the older sessions but not for the previous one itself. The interface states this, but it breaks class 0 order per input and destination. ``session_flap`` runs the case.
    * - ``ROLE_STATUS`` after a refusal in the end cycle
      - The Role change under traffic section refuses a role write also in the cycle in which the pending change ends, but does not say which code ``ROLE_STATUS`` keeps when the refusal and the end meet. ``role_commit`` at RADIX 4 saw ``BUSY`` with busy clear after such a refusal (0x00030130 and 0x00020130), so software cannot read from ``ROLE_STATUS`` whether the change ended ``DONE`` or ``ABORT`` and must use ``IRQ_STATUS`` bits 6 and 7. Proposed wording: "When a refused write and the end of the pending change meet in one cycle, the code reads the outcome of the change (``DONE`` or ``ABORT``) with busy clear." The test accepts either code until the interface decides.
    * - peer interrupt at every link-up

@@ -137,6 +137,8 @@ only the binary it runs.
      - ``tb_parts``, or the RADIX 4 ``tb_switch``, on seed ``SEED``
    * - ``mt-route16``, ``mt-adapt16``
      - ``tb_route`` or ``tb_adapt`` at RADIX 16 on the seed of ``test-route-r16``
+   * - ``mt-top4-NAME``
+     - the top-level test ``NAME`` on the RADIX 4 testbench, seed 1
 
 A survivor gets a new test, or is proved equivalent to the original RTL, or is
 marked ``waived:`` with the reason. At most two rows are waived.
@@ -351,5 +353,7 @@ exemption must then be narrowed, never the RTL changed.
        ``test-reconf``, M045 and M046 by ``test-inport``, and M047 and M048 by
        ``test-switch`` (about 6 minutes of processor time each), and all five
        are in CI. M043 (reset value of ``peer_miss_q``) survives
-       ``test-reconf`` and is listed in the known issues until a test or a
-       proof decides it.
+       ``test-reconf``. Its row now names ``mt-top4-peer_reset``, the
+       top-level test of the peer check state and interrupt after a reset,
+       and stays ``drawn`` until a run of ``make mutant-M043`` against it
+       has been made, which has not happened yet.

@@ -802,6 +802,8 @@ shows.
      - every unit test, every top-level run of RADIX 4 and 16, lint, every formal proof but the pool and every CI mutant row (29 of 29 killed) pass. ``elab-r4``, ``elab-r64-rvr_inport``, ``formal-pool-prove``, ``formal-pool-cover`` and ``coverage`` failed, and the later commits fix them: a loop index of the input list driven from two processes, the pool proof's path to the bypass register, and three RTL files without any coverage point, now excluded as whole files. On this run ``reconfig`` passes at RADIX 16 (longest input stall 1 cycle, 13,603 packets, one not delivered and counted as ``DROP_DISABLED``, highest planned offer 0.867 of line rate) and at RADIX 4 (1 cycle, 3,517 packets, one ``DROP_DISABLED``), ``reroute_rate`` passes at RADIX 16 (2,614 waiting, 1,412 routed again, 178 cycles) and RADIX 4, ``mode_reroute`` passes at both (RADIX 16: 60 packets, 44 non-minimal, ``NONMIN`` 45, one re-route), ``role_change_load`` passes at RADIX 16 (4,866 packets, 71 ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force) and fails at RADIX 4, ``epoch_present`` and ``peer_check`` pass at both, and ``c0_session`` fails at both. Throughput at RADIX 16 is 0.9552, adaptive 100.5% with UGAL and 50.1% minimal, and zero-load latency 12 cycles at RADIX 16 and 4
    * - ``make elab-r4 elab-r16 elab-r64-rvr_inport formal-pool-prove formal-pool-cover lint-r4`` and ``dv/coverage/report.py`` over the 151 data files of the run above, on the fixed tree
      - pass: elaboration clean (128,632 cells at RADIX 4, 841,181 at RADIX 16, 26,204 for the RADIX 64 input port), the pool proved unbounded by k-induction and its covers reached, and coverage as in the table below
+   * - the RADIX 4 testbench with the session and route count checkers bound, plain (``top-run-r4-<test>``) and instrumented (``COVERAGE=1``), on the tests of ``rvr_tb_tests_edge.svh`` before their last changes
+     - ``role_change_load`` passes in both builds (plain: 1,268 packets, 81 ``DROP_DISABLED``, longest stall 12 cycles, both changes seen pending at the port registers; instrumented: 1,231 packets, 69 ``DROP_DISABLED``, 16 cycles, one change seen pending). ``role_commit`` passes (10 writes refused, 29 accepted, 5 within 4 cycles before the commit; refusals up to 2 cycles before the rise of ``rvr_irq_reconfig``, acceptances from 1 cycle before it). ``linkdown_pick`` passes (27 falls, 18 packets whole, 36 cut or dropped, each counted once). The earlier forms of ``fence_wrap`` and ``session_flap`` passed, and ``peer_reset`` failed on ``IRQ_STATUS`` bit 8 after an ordinary bring-up (see ``doc/known_issues.rst``). ``backpressure`` and ``random`` pass in the instrumented build, and no run hit ``c_arb_oldest_wins@u_column_arb``. Each of these runs takes about 3 s of processor time. The committed forms of ``fence_wrap``, ``session_flap`` and ``peer_reset`` and every RADIX 16 run of the new tests had not been run when this was written
    * - ``make mutant-M043`` to ``mutant-M048`` (rows drawn over the new RTL)
      - M044 to M048 killed, M043 survives (``doc/mutants.rst``)
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``

@@ -68,7 +68,7 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := c0_session
+TOP_XFAIL := c0_session fence_wrap session_flap
 # The RADIX 64 testbench takes far longer to compile than CI allows, so its smoke test
 # and the throughput figure run outside CI (top-r64, throughput).
 # The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
