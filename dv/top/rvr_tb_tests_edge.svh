@@ -30,8 +30,8 @@ localparam integer WRAP_WAIT = 2000;
 
 // A fenced packet on VC b waits in the input behind a blocked head of its own
 // VC while the older class 0 packets of its fence VC a leave and 1,100 more
-// of VC a pass it. Its fence opened when the older ones had gone, so once VC a is quiet
-// and the head is let go, it must leave within WRAP_WAIT cycles.
+// of VC a pass it. Its fence opened when the older ones had gone, so once VC
+// a is quiet and the head is let go, it must leave within WRAP_WAIT cycles.
 task automatic test_fence_wrap();
   int src = local_ports[0];
   int x = term_ports[0];
