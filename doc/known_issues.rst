@@ -33,13 +33,13 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
-     - ``make coverage`` over the 151 data files of the CI run reaches 100.0% of lines (2,595 of 2,596) and 98.8% of branches (7,544 of 7,638). ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there, and no directed test for it is written. It is reported, and it does not fail ``make coverage``.
+     - ``make coverage`` over the 151 data files of the CI run reaches 100.0% of lines (2,595 of 2,596) and 98.8% of branches (7,544 of 7,638). ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there. It is reported, and it does not fail ``make coverage``. No directed top-level test for it was written, because the point looks unreachable at RADIX 4 and 16. By reasoning from the Starvation bound section of the architecture, a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants, which keeps its wait count below the first age step of 4. ``sby -f dv/unit/switch/fv_column_age.sby`` (outside CI, on the proof wrapper of the tile allocator at TILE_DIM 2 with free inputs) reaches the pool arbiter's oldest class in step 17. Its run was stopped at step 43 on a loaded machine with neither column cover reached, and the same two column covers in an otherwise equal wrapper reached neither within the full 64 steps. This is a bounded result. An unbounded proof, or the point's removal from the plan at TILE_DIM 2 and 4, is for the designers to decide.
    * - CI run time
      - The last whole run (commit 9a4bf49) took 41.6 minutes on six cores and 220.6 minutes of processor time, against the aim of 30 minutes on eight and 75 on two. This tree runs each top-level test once at RADIX 4 and a set at RADIX 16, builds the RADIX 16 testbench hierarchically, moves the row-pool head bound proof to ``make formal-long``, compiles the RADIX 64 unit testbenches at ``-O0`` and gives five mutant rows a single test (``doc/verification.rst``, CI run time). Its run time has not been measured: a two-core run on a machine loaded far beyond its cores gave no figure in 37 minutes and was stopped.
    * - row-pool head bound proof
      - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows
-     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf`` and has no test or proof yet.
+     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf``. Its row now names the top-level test ``peer_reset`` (``mt-top4-peer_reset``). Neither that test in its committed form nor the mutant against it has been run, so the row is not in CI.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
@@ -49,7 +49,7 @@ Unmet targets and checks
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). ``rvr_reconf_count_chk`` and ``rvr_inport_session_chk`` are bound in unit tests only. A role write in the commit cycle of another role change and a link-down header pick at an output are not run in any test. The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test.
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``role_commit`` and ``linkdown_pick`` cannot see the internal commit or pick cycle, so they sweep the write or the link fall over a window of cycles around it and judge each trial from the pins (``doc/verification.rst``).
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -74,8 +74,10 @@ The results are those of the CI run recorded in ``doc/verification.rst``.
 
    * - test
      - state
-   * - ``role_change_load`` (RADIX 4)
-     - It passes at RADIX 16 (4,866 packets, 71 counted as ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force). At RADIX 4 every packet is accounted for (1,225 packets, 69 ``DROP_DISABLED``, longest stall 16 cycles), but the test reads ``PORT_CFG`` as 0x00000133 and ``PORT_STATUS`` as 0x0b7f0007 for port 1 while its role change is pending, against the values it expects from the interface. Not yet attributed to the test or the design.
+   * - ``fence_wrap`` (RADIX 4 and 16)
+     - Written for the remap fence wrap listed under Weaknesses, so it is expected to fail on this RTL: the fenced packet waits in the input behind a blocked head while 1,100 class 0 packets of its fence VC pass, and must leave within 2,000 cycles once that VC is quiet. An earlier form, in which the blocked head had already left the input, so that the fenced packet was at the head of its list, passed at RADIX 4 (the fenced packet left 15 cycles after its head). The committed form has not been run yet.
+   * - ``session_flap`` (RADIX 4 and 16)
+     - Written for the session queue limit listed under Weaknesses, so it is expected to fail on this RTL: after six link rises the three class 0 packets of each of the fifth and sixth rises can leave before those of the fourth, which breaks class 0 order per input and destination. An earlier form with one packet per rise passed at RADIX 4, because the packets of the fourth to sixth rises were let go together and left in arrival order. The committed form has not been run yet.
    * - ``c0_session`` (RADIX 4 and 16)
      - ``a_out_credits_back`` fired because the test held the credits of output x (port 3 at RADIX 4, port 12 at RADIX 16) while the router stood idle for more than the checker's 2,048 cycles. The second and third packets of session 2 on VC 6 needed shared credits that the held packets of session 1 had taken, so ``new_session`` waited out its 4,000-cycle limit. The output held 101 credits and the link model the other 27 for the three packets it had received, so no credit was lost. The test now sends session 2 on VCs 6, 8 and 10, one packet each, and passes at RADIX 4 (``top-run-r4-c0_session``). It stays listed until it has passed at RADIX 16, whose build was stopped by the shared machine running out of memory.
 
@@ -94,6 +96,10 @@ Weaknesses
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending
      - While four class 0 sessions of an input are pending and its link is down, ``rvr_link_en`` of the port stays low until one opens, and the next router drops or re-routes what it holds for the port meanwhile. The deadlock that holding the credit advertisement instead would cause (design review Q1) needs five routers, and no test or model runs that loop. The ordering model has no configuration with the link hold.
+   * - ``ROLE_STATUS`` after a refusal in the end cycle
+     - The Role change under traffic section refuses a role write also in the cycle in which the pending change ends, but does not say which code ``ROLE_STATUS`` keeps when the refusal and the end meet. ``role_commit`` at RADIX 4 saw ``BUSY`` with busy clear after such a refusal (0x00030130 and 0x00020130), so software cannot read from ``ROLE_STATUS`` whether the change ended ``DONE`` or ``ABORT`` and must use ``IRQ_STATUS`` bits 6 and 7. Proposed wording: "When a refused write and the end of the pending change meet in one cycle, the code reads the outcome of the change (``DONE`` or ``ABORT``) with busy clear." The test accepts either code until the interface decides.
+   * - peer interrupt at every link-up
+     - ``IRQ_STATUS`` bit 8 is set after an ordinary bring-up in which every peer reserves every VC (``peer_reset`` read 0x114), while ``PORT_RCF`` bits 28 and 29 of every port read 0 afterwards. Read literally, the interface makes bit 28 read 1 for the few cycles between the first reserved message of an advertisement and the message for the last mapped VC, and it gives only bit 29 a 16-cycle grace, which would explain the interrupt. The registers cannot show which of the two bits rose, and it has not been traced further. Proposed wording: bit 28 reads 1 only from 16 cycles after the link came up, like bit 29, so that a complete advertisement never raises bit 8. ``peer_reset`` clears bit 8 40 cycles after the links are up and checks it from then on.
    * - input list advance path
      - Per-list flags for more than one and more than two packets and a one-hot select of the third slot are in, but not timed, because ``rvr_inport`` was not synthesized whole.
    * - lane-turn select
