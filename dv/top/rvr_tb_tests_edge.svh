@@ -123,24 +123,38 @@ localparam integer FLAP_RISES = 6;
 localparam integer FLAP_SEND_WAIT = 150;
 localparam integer FLAP_PACKETS = 3;
 
-// link of src down and up once, with nothing of src on the wire
-task automatic flap_link(int src);
+// Link of src down and up once, with nothing of src on the wire. A drop that
+// finds four sessions pending keeps the port's link enable low until one of
+// them opens, so with x given the link must stay down for a while, and then x
+// is let go and the link must come back.
+localparam integer FLAP_HOLD_CHECK = 200;
+
+task automatic flap_link(int src, int x = -1);
   for (int i = 0; i < FLAP_SEND_WAIT && (port_ctl(src).queued() > 0 || port_ctl(src).tx_active > 0);
        i++)
     @(posedge clk);
   for (int i = 0; i < 2000 && port_ctl(src).tx_active > 0; i++) @(posedge clk);
   port_ctl(src).drop(30, 0);
   wait_link_state(src, 0);
+  if (x >= 0) begin
+    for (int i = 0; i < FLAP_HOLD_CHECK; i++) begin
+      @(posedge clk);
+      if (link_en[src] || port_ctl(src).up)
+        tb_error($sformatf("session_flap: port %0d link enabled with four sessions pending", src));
+    end
+    hold_credits(x, 0);
+  end
   wait_link_state(src, 1);
   repeat (20) @(posedge clk);
 endtask
 
 // Input src holds class 0 packets toward x, whose credits are held, while
-// its link rises six times. After each rise three class 0 packets for the
+// its link drops six times. After each rise three class 0 packets for the
 // same destination arrive on a VC of its own (1 to 6), and one class 1 packet
-// for the free port y. Once x is let go, every class 0 packet must leave exactly
-// once and after every packet that arrived before its rise, and new traffic
-// must flow.
+// for the free port y. The fifth drop finds four sessions pending, so the link
+// stays down until x is let go. Every class 0 packet must leave exactly once
+// and after every packet that arrived before its rise, and new traffic must
+// flow.
 task automatic test_session_flap();
   int src = term_ports[0];
   int x = term_ports[term_ports.size()-1];
@@ -167,9 +181,23 @@ task automatic test_session_flap();
   if (input_backlog(src) < 2 * MAX_PKT)
     tb_error($sformatf("session_flap: input %0d holds only %0d flits", src, input_backlog(src)));
 
-  // six rises, each followed by new packets
+  // six drops. The first four rises open sessions, which hold their class 0
+  // packets, and the fifth drop finds four pending.
   for (int s = 0; s < FLAP_RISES; s++) begin
-    flap_link(src);
+    if (s == 4) begin
+      repeat (FLAP_SEND_WAIT) @(posedge clk);
+      for (int r = 0; r < 4; r++) begin
+        wait_delivered(free_c1[r], 2000);
+        if (!free_c1[r].delivered)
+          tb_error($sformatf("session_flap: class 1 packet %0d after rise %0d held", free_c1[r].id,
+                             r + 1));
+        foreach (session[r][i])
+          if (session[r][i].delivered)
+            tb_error($sformatf("session_flap: packet %0d after rise %0d left while older ones wait",
+                               session[r][i].id, r + 1));
+      end
+    end
+    flap_link(src, s == 4 ? x : -1);
     for (int i = 0; i < FLAP_PACKETS; i++) begin
       p = sb.make(src, s + 1, 0, 2, direct_dest[x], 32'h0);
       session[s].push_back(p);
@@ -179,20 +207,7 @@ task automatic test_session_flap();
     free_c1.push_back(p);
     port_ctl(src).send(p);
   end
-  repeat (FLAP_SEND_WAIT) @(posedge clk);
-
-  // the first four rises open sessions, which hold their class 0 packets
-  for (int s = 0; s < 4; s++) begin
-    if (!free_c1[s].delivered)
-      tb_error($sformatf("session_flap: class 1 packet %0d after rise %0d held", free_c1[s].id, s + 1));
-    foreach (session[s][i])
-      if (session[s][i].delivered)
-        tb_error($sformatf("session_flap: packet %0d after rise %0d left while older ones wait",
-                           session[s][i].id, s + 1));
-  end
-
-  // x goes again
-  hold_credits(x, 0);
+  // every packet leaves
   foreach (first[i]) wait_delivered(first[i], 20000);
   for (int s = 0; s < FLAP_RISES; s++)
     foreach (session[s][i]) wait_delivered(session[s][i], 20000);
