@@ -31,7 +31,7 @@ Unmet targets and checks
    * - coverage
      - ``make coverage`` over the 151 data files of the CI run reaches 100.0% of lines (2,595 of 2,596) and 98.8% of branches (7,544 of 7,638). ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there, and no directed test for it is written. It is reported, and it does not fail ``make coverage``.
    * - CI run time
-     - The last whole run (commit 9a4bf49) took 41.6 minutes on six cores and 220.6 minutes of processor time, against the aim of 30 minutes on eight and 75 on two. This tree runs each top-level test once at RADIX 4 and a set at RADIX 16, builds the RADIX 16 testbench hierarchically, moves the row-pool head bound proof to ``make formal-long``, compiles the RADIX 64 unit testbenches at ``-O0`` and gives five mutant rows a single test (``doc/verification.rst``, CI run time). Its run time has not been measured: a two-core run on a machine loaded far beyond its cores gave no figure in 37 minutes and was stopped.
+     - The last whole run (commit 9a4bf49) took 41.6 minutes on six cores and 220.6 minutes of processor time, against the aim of 25 minutes on eight and 60 on two. This tree runs each top-level test once at RADIX 4 and a set at RADIX 16, builds the RADIX 4 and 16 testbenches hierarchically with the testbench at ``-O0`` and the router blocks at ``-O1``, moves the row-pool head bound proof to ``make formal-long``, compiles the RADIX 64 unit testbenches at ``-O0`` and gives five mutant rows a single test (``doc/verification.rst``, CI run time). Its run time has not been measured: a two-core run on a machine loaded far beyond its cores gave no figure in 37 minutes and was stopped. The sum of its groups, measured in part and estimated for the rest, is about 136 minutes of processor time without the formal proofs, above the 120 that two cores give in 60 minutes, so the two-core target is expected to be missed.
    * - row-pool head bound proof
      - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows

@@ -606,8 +606,7 @@ the 64 instances of each have one parameter set. ``dv/top/rvr_hier.vlt`` makes
 ``rvr_inport`` (with its route unit), ``rvr_outport`` and ``rvr_tile``
 hierarchical blocks, each verilated and compiled once. The single instances of
 ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_depart`` are blocks too, so that they
-compile in parallel with the rest. RADIX 16 is built the same way, and RADIX 4
-is built flat.
+compile in parallel with the rest. RADIX 4 and 16 are built the same way.
 
 The earlier RADIX 64 builds (the first rows of the table below) were large
 because Verilator 5.052 does not link the libraries of parameterized
@@ -1062,29 +1061,40 @@ make starts. The RADIX 16 top-level runs come
 first in ``test-top`` and the longest of them lead, because the RADIX 16 build
 and its longest run form the slowest chain.
 
-The RADIX 16 top-level model is built hierarchically with the blocks of
-``dv/top/rvr_hier.vlt``, as the RADIX 64 one is. The instrumented flat build
-was 227 MB of C++, compiled as two translation units of about 100 MB at 1.9 GB
-per compiler, and its Verilator process held up to 6.5 GB. One flat build on
-the shared machine was stopped by the kernel for memory. The hierarchical
-build has about 90 MB of C++ (47 MB in the six blocks, 44 MB in the top level,
-almost all of it testbench), and its largest process held 1.1 GB. Its
-processor time was about the same in the one measurement we have (2,695 s
-with every file at ``-O1``, against 2,761 s for the flat build, both on a
-loaded machine), so the gain is the memory and the blocks compiling side by
-side. The build now keeps its slow code at ``-O0``. Coverage works through the
-blocks: Verilator writes the points of a block's instances as it does for a
-flat model, with the instances joined in the hierarchy name.
+The RADIX 4 and 16 top-level models are built hierarchically with the blocks
+of ``dv/top/rvr_hier.vlt``, as the RADIX 64 one is. The instrumented flat
+RADIX 16 build was 227 MB of C++, compiled as two translation units of about
+100 MB at 1.9 GB per compiler, and its Verilator process held up to 6.5 GB.
+One flat build on the shared machine was stopped by the kernel for memory.
+The hierarchical build has about 90 MB of C++ (47 MB in the six blocks, 44 MB
+in the top level, almost all of it testbench), and its largest process held
+1.1 GB. At RADIX 4 the blocks hold 23 MB and the top level 24 MB. Coverage
+works through the blocks: Verilator writes the points of a block's instances
+as it does for a flat model, with the instances joined in the hierarchy name.
+
+Because the blocks hold all of the router and the top-level model holds the
+testbench, the two are compiled at different levels: the blocks at ``-O1``
+and the top-level model at ``-O0``. Verilator 5.052 passes one ``OPT_FAST`` to
+every make of a hierarchical build, so ``dv/top/top.mk`` passes it
+unexpanded, as a make conditional on ``VM_PREFIX``, which each block's make
+sets on its own command line (``TOP_SPLIT_OPT``). The top-level model's largest file, the
+testbench's initial process (a 4.5 MB coroutine that Verilator does not
+split), took 188 s of processor time at ``-O1`` and 66 s at ``-O0``. The
+measured effect on the builds and runs is in the table of Processor time by
+group below.
 
 The C++ compile goes through ccache, whose store is ``build/ccache``, so CI
 needs nothing outside the clone. ``.ci/run`` installs ccache from apt. The
 Verilator runtime is then compiled once per run. The model's initialisation
 code is compiled at ``-O0`` (``VL_OPT``). It goes to Verilator's make as
 ``OPT_SLOW``, because the generated g++ line puts Verilator's own ``-O`` flags
-ahead of the ``-CFLAGS`` ones. The top-level testbench keeps ``-O1`` for its
-per-cycle code through ``OPT_FAST``, and the unit testbenches keep Verilator's
-default ``-Os``, because ``-O1`` made the RADIX 16 output port build no cheaper
-(91 s against 87 s of processor time).
+ahead of the ``-CFLAGS`` ones. The unit testbenches keep Verilator's default
+``-Os``. ``-O1`` made the RADIX 16 output port build no cheaper (91 s against
+87 s of processor time), and ``-O0`` made the instrumented RADIX 4 output port
+test dearer, because its runs slowed more than its build gained (194 s against
+112 s for the build and its runs). On ``test-reconf``, whose run is short,
+``-O0`` took 75 s against 89 s, which is too little to give the unit tests two
+levels.
 
 A mutant copy is built without coverage, with all of its C++ at ``-O0`` and
 with ``--output-groups 0`` (``COVERAGE=0 MUTANT_COPY=1``), and runs the one
@@ -1298,12 +1308,70 @@ of a run. The instrumented RADIX 16 top-level build alone took 46 minutes of
 processor time, a third of the 135.8 minutes of the whole last CI run. With coverage, the whole run on six cores took 41.6 minutes and 220.6 minutes
 of processor time (table below).
 
-Further levers were measured but are not in this tree. The largest C++ file
-of the RADIX 16 top level (4.5 MB, the testbench's initial process, a
-coroutine that Verilator does not split) took 188 s of processor time at
-``-O1`` and 66 s at ``-O0``. The testbench code is about 44 MB in each
-top-level build, so compiling it at ``-O0`` while the RTL keeps ``-O1`` is the
-next step, but Verilator 5.052 gives one ``OPT_FAST`` to the whole model.
+Processor time by group
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table sums ``make ci`` on this tree by group. "Measured" pieces were run
+alone under ``/usr/bin/time`` on the shared eight-core machine at a load of
+about 8 to 30, with ``CCACHE_DISABLE=1`` where a build is named, so only
+processor time (user plus system) is given. An estimate says what it is
+scaled from. The RADIX 4 top-level build was measured piece by piece on a
+hierarchical build of this tree with ``-j1``: the verilation of the top level
+and the six blocks, the blocks' C++ and the top-level model's C++.
+
+.. list-table:: Processor time of ``make ci`` by group
+   :header-rows: 1
+   :widths: 30 30 12 28
+
+   * - group
+     - make targets
+     - time (s)
+     - source
+   * - RADIX 4 top-level build, instrumented
+     - ``build/top/r4/Vrvr_tb_top``
+     - 733
+     - measured: verilation 46, blocks 459, top-level model at ``-O0`` 205, runtime and user files 23. With the top-level model at ``-O1`` it took 627 instead, so the build would take 1,155
+   * - RADIX 16 top-level build, instrumented
+     - ``build/top/r16/Vrvr_tb_top``
+     - 1,480
+     - estimate: verilation 140 (measured), blocks and top-level model scaled from RADIX 4 by their C++ (47 MB against 23 MB, 44 MB against 24 MB). The same build with every file at ``-O1`` took 2,695 (measured)
+   * - RADIX 16 top-level runs, 10 runs
+     - ``top-run-r16-*``
+     - 950
+     - estimate: ``throughput`` 134 and ``random`` 39 measured with the testbench at ``-O1``, the other eight taken at 30 each, 413 in all, scaled by 2.3, the RADIX 4 slowdown below
+   * - RADIX 4 top-level runs, 44 runs, and the link model self-test
+     - ``top-run-r4-*``, ``test-top-loop``
+     - 480
+     - estimate: ``random`` took 8.4 and ``backpressure`` 10.1 on the build above (against 3.1 and 5.2 with the top-level model at ``-O1``, a slowdown of 2.0 to 2.7), 44 runs taken at 9 each, and the link model build 87 (measured)
+   * - unit tests
+     - ``test-inport test-outport test-switch test-route test-wrappers test-ctrl test-reconf``
+     - 2,700
+     - measured: 2,174 for the first five without ``test-route-r64``, 166 for ``test-ctrl-r4``, 89 for ``test-reconf``, 137 for the ``test-route-r64`` builds. ``test-ctrl-r64`` not measured, taken at 137 as well
+   * - mutant rows, 33 rows of ``mutants.tsv`` marked ``ci``
+     - ``mutants-ci``
+     - 1,580
+     - estimate: the first row of each of the seven unit builds about 110 (104 measured for an input port copy), each later row about 30 (24 to 45 measured)
+   * - lint and elaboration
+     - ``lint``, ``elab``
+     - 250
+     - estimate: ``lint-r4`` 16, ``lint-r16`` 94, ``lint-r64`` 16 and ``elab-r4`` 25 measured on an earlier tree, the rest not measured
+   * - formal proofs and the coverage report
+     - ``formal``, ``coverage``
+     - not measured
+     -
+   * - total without formal and the coverage report
+     -
+     - 8,170
+     - about 136 minutes of processor time
+
+Two cores give at most 120 minutes of processor time in the 60 minutes of the
+target, and less in practice, because the longest chain (the RADIX 16 build and
+its longest run) leaves a core idle at times. The sum above is well over that,
+so the two-core target is expected to be missed until the unit tests and the
+mutant rows come down as well. The unit tests are now the largest group. Their
+builds are instrumented for coverage, which cost a sixth of the output port
+build, and whether the top-level runs alone reach the coverage target has not
+been checked.
 
 The two runs below were made before the changes of What CI runs. The
 measurements of this tree go in the table after them.
@@ -1317,11 +1385,11 @@ measurements of this tree go in the table after them.
      - measured
      - run
    * - 6 (``taskset -c 2-7``)
-     - under 30 minutes on 8
+     - under 25 minutes on 8
      - 41.6 minutes (2,495 s), missed
      - commit 9a4bf49, the integrated tree with coverage, while the two-core run below used the other two cores. The run used 214.0 minutes of user and 6.6 of system processor time (220.6 in all), and its largest process held 6.5 GB. The longest chain was the instrumented RADIX 16 top-level build followed by its longest runs, with the row-pool head bound proof (about 29 minutes on one core) beside it
    * - 2 (``taskset -c 0,1``)
-     - under 75 minutes
+     - under 60 minutes
      - not finished after 63 minutes, missed
      - commit 9a4bf49, started with the run above. Its 220.6 minutes of processor time need at least 110 minutes on two cores
 
@@ -1334,11 +1402,11 @@ measurements of this tree go in the table after them.
      - measured
      - run
    * - 8
-     - under 30 minutes
+     - under 25 minutes
      - not measured yet
      -
    * - 2 (``taskset -c 0,1``)
-     - under 75 minutes
+     - under 60 minutes
      - not measured, stopped after 37 minutes
      - commit 2773e4f, on a clean clone with an empty HOME, while the machine ran a load of 17 to 30 on its eight cores. In 37 minutes only the link model build (87 s of processor time) and the verilation of the six RADIX 16 blocks (52 s in all) had finished, and the RADIX 4 and RADIX 16 top-level builds were still compiling, so the run gives no figure
 

@@ -48,11 +48,23 @@ TOP_EXTRA_r64 = --hierarchical --hierarchical-threads 1 --build-jobs $(TOP_JOBS_
   --output-groups 40 dv/top/rvr_hier.vlt --hierarchical-params-file $(TOP_BUILD)/r64/hier_params.v \
   -Wno-UNOPTFLAT -CFLAGS $(TOP_OPT_r64)
 
-# RADIX 16 is verilated hierarchically as well, with the same blocks. It keeps the
-# instrumented build's largest process near 1 GB, where the flat build needed several,
-# and lets the blocks compile side by side. Its slow code stays at -O0 (OPT_SLOW).
-TOP_EXTRA_r16 = --hierarchical --hierarchical-threads 1 --output-groups 40 dv/top/rvr_hier.vlt \
-  --hierarchical-params-file $(TOP_BUILD)/r16/hier_params.v -Wno-UNOPTFLAT
+# RADIX 4 and 16 are verilated hierarchically as well, with the same blocks. The
+# instrumented RADIX 16 build then keeps its largest process near 1 GB, where the flat
+# build needed several, and the blocks compile side by side. Slow code stays at -O0.
+top_hier = --hierarchical --hierarchical-threads 1 --output-groups 40 dv/top/rvr_hier.vlt \
+  --hierarchical-params-file $(TOP_BUILD)/$(1)/hier_params.v -Wno-UNOPTFLAT
+TOP_EXTRA_r4 = $(call top_hier,r4)
+TOP_EXTRA_r16 = $(call top_hier,r16)
+
+# In these two builds the blocks hold the router and the top-level model holds the
+# testbench, whose C++ compiles three times faster at -O0. Its runs take about twice as
+# long there, which costs less than the compile saves.
+# Verilator hands one OPT_FAST to every make of the build, so it is passed unexpanded
+# and each make picks -O0 or -O1 from its own VM_PREFIX. The single quotes keep the
+# shell that Verilator starts make with from expanding it. Mutant copies stay at -O0.
+TOP_SPLIT_OPT := -MAKEFLAGS "'OPT_FAST=\$$(if \$$(filter Vrvr_tb_top,\$$(VM_PREFIX)),-O0,-O1)'"
+TOP_TB_OPT_r4 = $(if $(filter 1,$(MUTANT_COPY)),,$(TOP_SPLIT_OPT))
+TOP_TB_OPT_r16 = $(TOP_TB_OPT_r4)
 
 # The CI builds are instrumented for coverage, so that make coverage reads the runs of
 # make test. Each run writes its data file beside its log.
@@ -108,7 +120,7 @@ $(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) dv/top/rvr_hier.vlt \
 	@: > $(TOP_BUILD)/$*/hier_params.v
 	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
 	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$(or $(TOP_FLIST_$*),$*).f > $(TOP_BUILD)/$*/rtl.f
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_$*) $(TOP_COV_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_TB_OPT_$*) $(TOP_EXTRA_$*) $(TOP_COV_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
 	  -GRADIX=$(TOP_RADIX_$*) -GBUF_FLITS=$(TOP_BUF_$*) $(RTL_DIR)/lint_waivers.vlt \
 	  -f $(TOP_BUILD)/$*/rtl.f $(TOP_TB_SRC) > $(TOP_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }

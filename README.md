@@ -59,7 +59,7 @@ This tree is not a release: timing is not closed at radix 64, no unit has a fini
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines, 98.8% of branches; 41 of 42 cover points hit, the tile column arbiter's oldest-wins point missed (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −1,147 ps (missed after two attempts), route lookup alone +247 ps, broadcast +1,323 ps; tile +70 ps and control plane +830 ps on the earlier RTL; input port, departure network, controller and top-level glue not timed (see `doc/timing.rst`) | `make synth-<unit>` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
-| `bash .ci/run` | under 30 minutes on 8 cores, under 75 on 2 | 41.6 minutes on 6 cores (220.6 minutes of processor time), missed; 2 cores at least 110 minutes from the processor time, missed | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 41.6 minutes on 6 cores (220.6 minutes of processor time), missed; 2 cores at least 110 minutes from the processor time, missed | `.ci/run` |
 
 ## Contents
 
