@@ -39,7 +39,7 @@ Unmet targets and checks
    * - row-pool head bound proof
      - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows
-     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) survives ``make test-reconf``. Its row now names the top-level test ``peer_reset`` (``mt-top4-peer_reset``). Neither that test in its committed form nor the mutant against it has been run, so the row is not in CI.
+     - M020, M021 and M039 are proved equivalent (M039 only at a reduced counter-bank size, 2 ports and 3 slots, because the full size did not finish in 20 minutes). M001 and M014 are the two waived rows, each with its reason in ``doc/mutants.rst``. M033 is removed because its line is gone. Of the six rows drawn over the new RTL, M044 to M048 are killed and in CI, and M043 (reset value of ``peer_miss_q`` in the controller) is now killed by ``make test-reconf`` and in CI.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times

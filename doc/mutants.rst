@@ -353,8 +353,9 @@ exemption must then be narrowed, never the RTL changed.
        ``test-switch`` (about 6 minutes of processor time each), and all five
        are in CI. M008, M045 and M046 now name one input port test and M047
        and M048 seed 1 of the RADIX 4 tiles (``mt-switch-r4.1``), each run
-       against it and killed. M043 (reset value of ``peer_miss_q``) survives
-       ``test-reconf``. Its row now names ``mt-top4-peer_reset``, the
-       top-level test of the peer check state and interrupt after a reset,
-       and stays ``drawn`` until a run of ``make mutant-M043`` against it
-       has been made.
+       against it and killed. M043 (reset value of ``peer_miss_q``) survived
+       ``test-reconf`` as it was, because no peer miss was present in the cycle
+       reset ends. ``test_peer_at_reset`` of ``tb_reconf`` now holds a peer that
+       misses the map through reset and expects one interrupt, and
+       ``make mutant-M043`` is killed by ``test-reconf`` (27 s with the
+       unchanged files in ccache), so the row is in CI.

@@ -686,6 +686,23 @@ module tb_reconf;
     rd_expect(RCF_PORTS0, 32'h2, "written");
   endtask
 
+  // A peer that misses the map when reset ends counts as a rise of bit 28, so the
+  // interrupt is raised once, as for a miss that appears later.
+  task automatic test_peer_at_reset();
+    $display("test: peer reserved miss present as reset ends");
+    rst_n = 1'b0;
+    rsv_seen = '1;
+    rsv_seen[1*12+:12] = 12'h001;
+    link_up = '0;
+    tick(3);
+    clear_trace();
+    rst_n = 1'b1;
+    tick(6);
+    check(peer_irqs == 1, $sformatf("one interrupt for the miss at reset, saw %0d", peer_irqs));
+    rsv_seen = '1;
+    tick(4);
+  endtask
+
   initial begin
     errors = 0;
     cycle  = 0;
@@ -704,6 +721,7 @@ module tb_reconf;
     test_role_abort();
     test_epoch_present();
     test_reset_in_walk();
+    test_peer_at_reset();
     if (errors == 0) $display("PASS reconf");
     else $display("FAIL reconf: %0d errors", errors);
     $finish;
