@@ -137,6 +137,8 @@ task automatic flap_link(int src, int x = -1);
   port_ctl(src).drop(30, 0);
   wait_link_state(src, 0);
   if (x >= 0) begin
+    // link enable falls in the second cycle after the link
+    repeat (3) @(posedge clk);
     for (int i = 0; i < FLAP_HOLD_CHECK; i++) begin
       @(posedge clk);
       if (link_en[src] || port_ctl(src).up)
