@@ -380,6 +380,18 @@ routed before the write. Three checks use it.
   cycles after the last such header left (one cycle is allowed for sampling
   the pins), or 14 cycles after the write when that is later.
 
+A ``PORT_CFG`` write that changes a role at once, such as setting a usable
+port to disabled, is not a role change in this sense. Packets already in the
+switch toward the port still leave on it, with the routing word of the role
+it had when they were routed. The model keeps every such write with the old
+role and the cycle of its response. An exit on that port of a packet whose
+header came in before the write is also judged with the old role, with the
+relaxed rules above. Before this was added, the RADIX 64 script failed on two
+class 3 packets that left port 54 as Valiant packets over a global hop just
+after step 16 set the port to disabled, because the model worked out their
+routing word for a disabled port. That cause was found from the words in the
+log of that run, and no RADIX 64 run has checked the fix yet.
+
 Bound checker
 -------------
 
@@ -820,7 +832,7 @@ shows.
    * - ``make adaptive-r64``
      - pass, UGAL 99.4% of 0.5 (49.8% of it non-minimal), minimal adaptive 50.0%, 3,680 packets, 64,289 cycles in 707 s of processor time
    * - ``make reconfig-r64`` (``reconfig`` is in ``TOP_XFAIL``, so make reports a known failure)
-     - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). Neither the drops nor the two exits have been traced to the router or the model
+     - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). The two exits were later traced to the model (see Role changes). The stall and the drops have not been traced
 
 Coverage
 --------
@@ -1251,6 +1263,37 @@ of processor time (table below).
      - not finished when this was written, missed
      - commit 9a4bf49, started with the run above. From the 220.6 minutes of processor time of that run, two cores need at least 110 minutes, so the 75-minute aim is missed, and a machine of two cores is at or over CI's 120-minute limit. Before coverage the same estimate was 68 minutes (commit 08b4942, 23.6 minutes on six cores, 135.8 minutes of processor time)
 
+Checker seed sweep
+------------------
+
+One early RADIX 4 ``random`` run fired ``a_rsv_bound``, and the firing has
+not been attributed (``doc/known_issues.rst``). To look for it again we ran
+``random`` on many seeds with every checker bound, on the normal top-level
+build without coverage (``COVERAGE=0``), two runs at a time:
+
+::
+
+  make COVERAGE=0 TOP_JOBS=2 VL_JOBS=2 build/top/r4/Vrvr_tb_top
+  build/top/r4/Vrvr_tb_top +verilator+rand+reset+2 +verilator+seed+$s +TEST=random
+
+The test has no plusarg for a shorter run, so each seed runs the whole test.
+A seed passes when the run prints ``PASS`` and exits with status 0, and the
+log is also searched for any assertion message.
+
+.. list-table:: Seed sweep of ``random``
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - build
+     - seeds
+     - result
+   * - RADIX 4
+     - 1 to 600
+     - all pass, no assertion fires. 800 packets and about 5,840 cycles per seed, 2.5 s of processor time each
+   * - RADIX 16
+     - none
+     - not run, because the build did not finish in time on the shared machine
+
 Planned cases for units not built
 ---------------------------------
 
@@ -1296,7 +1339,7 @@ Known issues
    * - issue
      - reason
    * - ``reconfig`` at RADIX 64
-     - ``make reconfig-r64`` fails: a 744-cycle input stall, 53 ``DROP_NOROUTE``, one refused remap and two exits on port 54 that the model does not allow, none of them traced yet (see Results)
+     - ``make reconfig-r64`` failed on the earlier tree with a 744-cycle input stall, 53 ``DROP_NOROUTE``, one refused remap and two exits on port 54 that the model did not allow (see Results). The refused remap was the script's step 7 and the two exits were the model's fault (see Role changes), and both are fixed. The run has not been repeated on this tree, so the stall and the drops are not traced
    * - RADIX 64 runs outside CI
      - the RADIX 64 build takes 71.5 minutes of processor time, so its tests run only by hand (see RADIX 64 testbench build)
    * - coverage not measured in full

@@ -223,6 +223,7 @@ module rvr_upper_tester
       role_watch_on = 1;
       return;
     end
+    if (role != old_role) model.role_writes.push_back('{p, old_role, cycle});
     model.role[p] = role;
     model.enable[p] = enable;
     model.link_en[p] = link_en;

@@ -273,6 +273,14 @@ package rvr_tb_pkg;
     longint unsigned last_old_head;
   } role_change_t;
 
+  // A PORT_CFG write that changed a role at once, for example to disabled.
+  // Packets already routed to the port still leave with the old role's word.
+  typedef struct {
+    int port;
+    int old_role;
+    longint unsigned cycle;
+  } role_write_t;
+
   // XOR of the ten 2-bit slices of the destination
   function automatic int hash_slot(bit [19:0] d);
     bit [1:0] x = '0;
@@ -324,6 +332,7 @@ package rvr_tb_pkg;
     bit role_pend[MAX_PORTS];
     int role_busy_port;
     role_change_t role_log[$];
+    role_write_t role_writes[$];
     bit [11:0] rsv_vc[MAX_PORTS];
     int class_mode[CLASSES];
     int bank_state[BANKS];
@@ -394,6 +403,7 @@ package rvr_tb_pkg;
       route_version = 0;
       role_busy_port = -1;
       role_log.delete();
+      role_writes.delete();
       commit_cycle = cycle;
       mask_changed();
       table_changed();
@@ -1318,6 +1328,34 @@ package rvr_tb_pkg;
       return 1;
     endfunction
 
+    // the exit is legal in either bank with link state and enables relaxed
+    function bit relaxed_fit(rvr_packet p, int port, int vc, bit [31:0] rw, bit went_nonmin);
+      for (int b = 0; b < BANKS; b++) begin
+        rvr_route_pred rp = model.predict(p.flit[0], p.src_port, 1, b);
+        int k = rp.find(port);
+        if (!went_nonmin && k >= 0 && rp.vc[k] == vc && rp.rw[k] == rw) begin
+          p.relaxed_route = 1;
+          return 1;
+        end
+        if (went_nonmin && rp.source) begin
+          int v = rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
+          bit legal[CANDIDATES];
+          int cport[CANDIDATES];
+          int cslot[CANDIDATES];
+          bit [31:0] nrw;
+          int nvc;
+          void'(model.valiant_cands(p.flit[0], b, v, 1, legal, cport, cslot));
+          model.valiant_exit(p.flit[0], b, v, port, nrw, nvc);
+          for (int j = 0; j < CANDIDATES; j++)
+          if (legal[j] && cport[j] == port && nrw == rw && nvc == vc) begin
+            p.relaxed_route = 1;
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
     // route check against the prediction, relaxed while the usable set or banks moved
     function bit route_ok(rvr_packet p, int port, int vc, bit [31:0] rw, output string why);
       int k;
@@ -1359,31 +1397,20 @@ package rvr_tb_pkg;
         end
       end
 
-      if (!stable(p)) begin
-        for (int b = 0; b < BANKS; b++) begin
-          rvr_route_pred rp = model.predict(p.flit[0], p.src_port, 1, b);
-          k = rp.find(port);
-          if (!went_nonmin && k >= 0 && rp.vc[k] == vc && rp.rw[k] == rw) begin
-            p.relaxed_route = 1;
-            return 1;
-          end
-          if (went_nonmin && rp.source) begin
-            int v = rw[RW_VGROUP_LSB+:RW_VGROUP_BITS];
-            bit legal[CANDIDATES];
-            int cport[CANDIDATES];
-            int cslot[CANDIDATES];
-            bit [31:0] nrw;
-            int nvc;
-            void'(model.valiant_cands(p.flit[0], b, v, 1, legal, cport, cslot));
-            model.valiant_exit(p.flit[0], b, v, port, nrw, nvc);
-            for (int j = 0; j < CANDIDATES; j++)
-            if (legal[j] && cport[j] == port && nrw == rw && nvc == vc) begin
-              p.relaxed_route = 1;
-              return 1;
-            end
-          end
-        end
+      if (!stable(p) && relaxed_fit(p, port, vc, rw, went_nonmin)) return 1;
+
+      // the exit port's role was written at once after the packet came in
+      foreach (model.role_writes[i]) begin
+        int saved_role = model.role[port];
+        bit fits;
+        if (model.role_writes[i].port != port || model.role_writes[i].cycle < p.inject_cycle + 1)
+          continue;
+        model.role[port] = model.role_writes[i].old_role;
+        fits = relaxed_fit(p, port, vc, rw, went_nonmin);
+        model.role[port] = saved_role;
+        if (fits) return 1;
       end
+
       // the exit port changed its role while the packet was in the router
       if (model.role_changed(port) && !went_nonmin && p.head_seen) begin
         for (int r = ROLE_TERMINAL; r <= ROLE_GLOBAL; r++) begin
