@@ -831,6 +831,8 @@ shows.
      - pass, 0.9830 of port bandwidth accepted at the outputs (0.9992 at the inputs), 281,630 packets, 43,138 cycles in 583 s of processor time
    * - ``make adaptive-r64``
      - pass, UGAL 99.4% of 0.5 (49.8% of it non-minimal), minimal adaptive 50.0%, 3,680 packets, 64,289 cycles in 707 s of processor time
+   * - ``top-run-r4-reconfig``, ``top-run-r4-random`` and ``top-run-r4-role_change_load`` on a RADIX 4 build without coverage, after the model learned the old role of a port whose role was written at once
+     - pass. ``reconfig`` gives the figures of the CI run (longest stall 1 cycle, 3,517 packets, one ``DROP_DISABLED``). The other tests of ``TOP_TESTS`` were not run on this change
    * - ``make reconfig-r64`` (``reconfig`` is in ``TOP_XFAIL``, so make reports a known failure)
      - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). The two exits were later traced to the model (see Role changes). The stall and the drops have not been traced
 
