@@ -21,7 +21,7 @@ Unmet targets and checks
    * - reconfiguration target
      - The scripts were corrected (step 7 moved a level 0 entry onto a VC of a level 1 entry, which the specification refuses with ``LEVEL``, so the remap moves to VC 6), role changes 13 and 14 now go through the controller's role change (``role`` command), and the test offers exactly 0.8 per input with no output offered more than its line rate (``doc/verification.rst``, reconfiguration traffic). The RADIX 64 script has both corrections, and every port it names has the role that its table entries and commands need at RADIX 64 (21, 33 and 61 local, 42, 50 and 54 global, 36 terminal). The tile gained lane turns, which removed a lane that one streaming input could keep for a whole stream. The 720-cycle figure of the earlier radix-16 run came from outputs offered up to 1.6 of their line rate and from that lane. On this tree ``top-run-r16-reconfig`` passes with a longest input stall of 1 cycle (13,603 packets, one not delivered and counted as ``DROP_DISABLED``) and ``top-run-r4-reconfig`` with 1 cycle (3,517 packets, one ``DROP_DISABLED``). ``make reconfig-r64`` ran only on the tree before these changes and failed: longest stall 744 cycles at port 34, 88 of 61,774 packets not delivered, all counted, but 53 of them as ``DROP_NOROUTE``, one refused remap (the step 7 fault above), and two class 3 exits on port 54 with routing word 0x0000c339. Those two exits were a fault of the reference model, now fixed: step 16 sets port 54 to the disabled role at once, the two packets were already in the switch toward it and left with the global hop's word (phase 1, hops 1), as the interface allows, but the model computed the word for a disabled port (0x00004338). The run has not been repeated on this tree, because the RADIX 64 testbench build did not finish in time, so the stall and the ``DROP_NOROUTE`` count are not traced. The stall came with the earlier uniform destinations, which offered outputs more than their line rate as at RADIX 16. A likely source of the ``DROP_NOROUTE`` count, not confirmed, is the multi-candidate tables of the test: a router entry can hold a switched-off local port beside a terminal port of another router, which the escalation rule never allows, and the Containment section then counts the packet as ``DROP_NOROUTE``, although its only route was the switched-off port.
    * - radix-64 top-level simulation
-     - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. A build of this tree with ``VL_JOBS=2 TOP_JOBS_r64=3`` under the big-job lock had not finished after 1 hour 50 minutes on the loaded shared machine, partly because a testbench edit made during the build made it verilate the six blocks again (every block depends on every source file, the testbench included). No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
+     - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. A build of this tree with ``VL_JOBS=2 TOP_JOBS_r64=3`` under the big-job lock had not finished after 1 hour 55 minutes on the loaded shared machine (103 of the 158 files of the top-level model compiled), partly because a testbench edit made during the build made it verilate the six blocks again (every block depends on every source file, the testbench included). No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
    * - make synth
      - At radix 64, ``make synth-rvr_outport`` misses setup by 1,147 ps after two attempts (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping) have no figure, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
    * - make pnr
