@@ -845,8 +845,8 @@ registered flags.
      - arbitration among the waiting headers, the handoffs and the arriving
        headers, column arbitration
      - VC ownership (owner row and queue, pool bit, drop, fence mark), the
-       take register (``out_take_*_q``: VC, pool, length) and the
-       registered head view
+       take register (``out_take_*_q``: VC, pool, length, and the take as a
+       one-hot shift per pool) and the registered head view
    * - update (t + 1)
      - the take register and the registered credit message update the
        counters, with the excess clamp and the link-down clear, and the
@@ -894,6 +894,13 @@ the held credits cover k flits. For example, with a shared count of 20 and a
 which is set, and a 9-flit packet fits in the 11 credits left. Eighteen flags
 are enough, because the take and the packet asking are at most 9 flits each.
 The fit vectors come from registers only.
+
+The shift does not decode the take register. The allocator registers the
+take a second time as ``out_take_shift_q``, one 10-bit one-hot per pool
+(bit 0 when the pool has no take, bit j for a take of j flits), decoded from
+the winner at the end of the grant cycle. Each fit bit is then an AND-OR of
+that one-hot with ten flags. This took the match of the take's VC and pool
+and its fan-out to all 13 pools off the front of the request forming.
 
 A packet is covered when ``out_rsv_fit[vc]`` or ``out_shr_fit`` has the bit
 of its own length, or when the link is down. The reserved bit gives the
@@ -951,7 +958,10 @@ cycle after a map write. So a hold stops every grant of its queue from the
 cycle it is seen, as the remap steps require, and the VC-free status,
 credits and grant VC of a grant always come from one map. A vetoed grant is
 not accepted by its arbiter. The class 0 fence mark is taken at grant for
-every source.
+every source. The write enable of each VC's ownership state and the fence
+mark are selected straight from the one-hot winner rather than from its
+encoded VC and queue, to keep an encode and a compare off the end of the
+grant path.
 
 The zero-load pipeline is unchanged. A header that reaches an empty queue
 on ``til_col_*_s8`` is granted in that cycle as an arrival, picked by the

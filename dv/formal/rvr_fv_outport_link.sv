@@ -66,6 +66,7 @@ module rvr_fv_outport_link #(
   wire [VC_BITS-1:0] out_take_vc_q;
   wire out_take_pool_q;
   wire [LEN_BITS-1:0] out_take_len_q;
+  wire [(VCS+1)*(MAX_PKT+1)-1:0] out_take_shift_q;
   wire [VCS-1:0] out_pick_gnt;
   wire [VCS*TILE_BITS-1:0] out_vc_row_q;
   wire [VCS*QL_BITS-1:0] out_vc_ql_q;
@@ -94,6 +95,7 @@ module rvr_fv_outport_link #(
       .out_take_vc_q(out_take_vc_q),
       .out_take_pool_q(out_take_pool_q),
       .out_take_len_q(out_take_len_q),
+      .out_take_shift_q(out_take_shift_q),
       .cfg_ds_shared(10'd20),
       .cfg_ds_rsv({VCS{1'b1}}),
       .out_crd_excess_q(),
@@ -132,6 +134,7 @@ module rvr_fv_outport_link #(
       .out_take_vc_q(out_take_vc_q),
       .out_take_pool_q(out_take_pool_q),
       .out_take_len_q(out_take_len_q),
+      .out_take_shift_q(out_take_shift_q),
       .out_vc_row_q(out_vc_row_q),
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),

@@ -245,6 +245,7 @@ module rvr_outport #(
   wire [VC_BITS-1:0] out_take_vc_q;
   wire out_take_pool_q;
   wire [LEN_BITS-1:0] out_take_len_q;
+  wire [(VCS+1)*(MAX_PKT+1)-1:0] out_take_shift_q;
 
   rvr_outport_credit u_credit (
       .clk(clk),
@@ -259,6 +260,7 @@ module rvr_outport #(
       .out_take_vc_q(out_take_vc_q),
       .out_take_pool_q(out_take_pool_q),
       .out_take_len_q(out_take_len_q),
+      .out_take_shift_q(out_take_shift_q),
       .cfg_ds_shared(cfg_ds_shared),
       .cfg_ds_rsv(cfg_ds_rsv),
       .out_crd_excess_q(out_crd_excess_q),
@@ -342,6 +344,7 @@ module rvr_outport #(
       .out_take_vc_q(out_take_vc_q),
       .out_take_pool_q(out_take_pool_q),
       .out_take_len_q(out_take_len_q),
+      .out_take_shift_q(out_take_shift_q),
       .out_vc_row_q(out_vc_row_q),
       .out_vc_ql_q(out_vc_ql_q),
       .out_vc_pool_q(out_vc_pool_q),

@@ -19,6 +19,7 @@ module rvr_outport_credit (
     out_take_vc_q,
     out_take_pool_q,
     out_take_len_q,
+    out_take_shift_q,
     cfg_ds_shared,
     cfg_ds_rsv,
     out_crd_excess_q,
@@ -53,6 +54,7 @@ module rvr_outport_credit (
   input wire [VC_BITS-1:0] out_take_vc_q;
   input wire out_take_pool_q;
   input wire [LEN_BITS-1:0] out_take_len_q;
+  input wire [POOLS*(MAX_PKT+1)-1:0] out_take_shift_q;
 
   // limits of the next router's input
   input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
@@ -187,15 +189,21 @@ module rvr_outport_credit (
         end
       end
 
-      // fit vector: the flags shifted past the take, within the limit
-      wire [  FLAGS-1:0] shifted = ge_q >> take_len;
+      // Fit vector: the flags shifted past the take, within the limit. The shift is
+      // an AND-OR over the registered one-hot of this pool, which is far shallower
+      // than matching the take register here.
+      wire [  MAX_PKT:0] shift_hot = out_take_shift_q[p*(MAX_PKT+1)+:MAX_PKT+1];
       reg  [MAX_PKT-1:0] fit;
 
       always @(*) begin : b_fit
         integer k;
+        integer j;
+        reg shifted;
 
         for (k = 1; k <= MAX_PKT; k = k + 1) begin
-          fit[k-1] = shifted[k-1] && (limit >= k[CRD_COUNT_BITS-1:0]);
+          shifted = 1'b0;
+          for (j = 0; j <= MAX_PKT; j = j + 1) shifted = shifted | (shift_hot[j] & ge_q[k-1+j]);
+          fit[k-1] = shifted && (limit >= k[CRD_COUNT_BITS-1:0]);
         end
       end
 

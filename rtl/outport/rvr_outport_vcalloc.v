@@ -33,6 +33,7 @@ module rvr_outport_vcalloc #(
     out_take_vc_q,
     out_take_pool_q,
     out_take_len_q,
+    out_take_shift_q,
     out_vc_row_q,
     out_vc_ql_q,
     out_vc_pool_q,
@@ -87,6 +88,9 @@ module rvr_outport_vcalloc #(
   output reg [VC_BITS-1:0] out_take_vc_q;
   output reg out_take_pool_q;
   output reg [LEN_BITS-1:0] out_take_len_q;
+
+  // the same take as a one-hot shift per credit pool, bit 0 for no take
+  output reg [(VCS+1)*(MAX_PKT+1)-1:0] out_take_shift_q;
 
   // VC ownership
   output reg [VCS*TILE_BITS-1:0] out_vc_row_q;
@@ -427,21 +431,42 @@ module rvr_outport_vcalloc #(
         || |(live_sel & rsv_live);
   end
 
-  // fence mark of the winner, class 0 queues only
-  wire win_class0 = (win_ql < LEVELS[QL_BITS-1:0]);
+  // Fence mark of the winner, class 0 queues only. The mark and the granted VC are
+  // selected straight from the one-hot winner rather than from win_ql and win_vc, to
+  // keep an encode and a compare off the end of the grant path.
   reg win_fence;
   reg [VC_BITS-1:0] win_fence_vc;
+  reg [VCS-1:0] grant_vc;
 
   always @(*) begin : b_win_fence
+    integer r;
     integer l;
+    integer q;
+    integer v;
+    reg [LEVELS-1:0] level_sel;
+    reg [REQS-1:0] stored_hit;
+    reg [REQS-1:0] live_hit;
 
-    win_fence = 1'b0;
-    win_fence_vc = {VC_BITS{1'b0}};
     for (l = 0; l < LEVELS; l = l + 1) begin
-      if (win_class0 && (win_ql == l[QL_BITS-1:0])) begin
-        win_fence = out_fence_mark[l];
-        win_fence_vc = out_fence_mark_vc[l*VC_BITS+:VC_BITS];
+      level_sel[l] = 1'b0;
+      for (r = 0; r < TILE_DIM; r = r + 1) level_sel[l] = level_sel[l] | win_sel[r*QUEUES+l];
+    end
+    win_fence = |(level_sel & out_fence_mark);
+    for (v = 0; v < VC_BITS; v = v + 1) begin
+      win_fence_vc[v] = 1'b0;
+      for (l = 0; l < LEVELS; l = l + 1) begin
+        win_fence_vc[v] = win_fence_vc[v] | (level_sel[l] & out_fence_mark_vc[l*VC_BITS+v]);
       end
+    end
+
+    for (v = 0; v < VCS; v = v + 1) begin
+      for (r = 0; r < TILE_DIM; r = r + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) begin
+          stored_hit[r*QUEUES+q] = (map_q[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+          live_hit[r*QUEUES+q]   = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+        end
+      end
+      grant_vc[v] = |(stored_sel & stored_hit) || |(live_sel & live_hit);
     end
   end
 
@@ -459,6 +484,29 @@ module rvr_outport_vcalloc #(
       out_take_vc_q <= win_vc;
       out_take_pool_q <= win_pool;
       out_take_len_q <= win_len;
+    end
+  end
+
+  // Per-pool take shift. The credit unit corrects its fit flags with this one-hot, so
+  // no decode of the take register sits in front of the requests.
+  always @(posedge clk or negedge rst_n) begin : b_take_shift
+    integer p;
+    integer j;
+    reg here;
+
+    if (!rst_n) begin
+      for (p = 0; p <= VCS; p = p + 1) begin
+        out_take_shift_q[p*(MAX_PKT+1)+:MAX_PKT+1] <= {{MAX_PKT{1'b0}}, 1'b1};
+      end
+    end else begin
+      for (p = 0; p <= VCS; p = p + 1) begin
+        if (p == VCS) here = commit && out_link_up_q && (win_pool == POOL_SHARED);
+        else here = commit && out_link_up_q && (win_pool == POOL_RESERVED) && grant_vc[p];
+        out_take_shift_q[p*(MAX_PKT+1)] <= !here || (win_len == {LEN_BITS{1'b0}});
+        for (j = 1; j <= MAX_PKT; j = j + 1) begin
+          out_take_shift_q[p*(MAX_PKT+1)+j] <= here && (win_len == j[LEN_BITS-1:0]);
+        end
+      end
     end
   end
 
@@ -528,11 +576,6 @@ module rvr_outport_vcalloc #(
   genvar gv;
   generate
     for (gv = 0; gv < VCS; gv = gv + 1) begin : g_vc
-      localparam [VC_BITS-1:0] VC_ID = gv;
-      wire grant_here;
-
-      assign grant_here = commit && (win_vc == VC_ID);
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           out_vc_busy_q[gv] <= 1'b0;
@@ -542,7 +585,7 @@ module rvr_outport_vcalloc #(
           out_vc_drop_q[gv] <= 1'b0;
           out_vc_fence_q[gv] <= 1'b0;
           out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= {VC_BITS{1'b0}};
-        end else if (grant_here) begin
+        end else if (grant_vc[gv]) begin
           out_vc_fence_q[gv] <= win_fence;
           out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= win_fence_vc;
           out_vc_busy_q[gv] <= 1'b1;
