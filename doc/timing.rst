@@ -95,9 +95,11 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The rows of this tree are the output of ``syn/report.sh --rst``. The tile,
-the control plane and the row allocator alone are the figures of the earlier
-tree (see below), and the units without any figure follow the table.
+The rows of this tree are the output of ``syn/report.sh``. The tile and the
+control plane are the figures of the earlier tree (see below), and the units
+without any figure follow the table. The row allocator alone grew from 64,322
+cells on the earlier tree to 227,184 with the lane turns and still meets
+timing with 287 ps to spare.
 
 .. list-table::
    :header-rows: 1
@@ -112,12 +114,12 @@ tree (see below), and the units without any figure follow the table.
      - worst setup path
      - make target
    * - ``rvr_outport``
-     - 266,231
+     - 271,002
      - 64
-     - -1147
+     - -453
      - -6
      - kept
-     - ``til_col_ql_s8[16] to u_credit/g_rsv[6].rsv_q[0]``
+     - ``u_credit/g_pool[0].ge_q[8] to u_vcalloc/out_take_shift_q[31]``
      - ``make synth-rvr_outport``
    * - ``rvr_route_bcast``
      - 14,425
@@ -151,13 +153,13 @@ tree (see below), and the units without any figure follow the table.
      - kept
      - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_port_link_en_q[12]``
      - ``make synth-rvr_ctrl``
-   * - ``rvr_tile_alloc`` (earlier tree)
-     - 64,322
+   * - ``rvr_tile_alloc``
+     - 227,184
      - 0
-     - +414
+     - +287
      - +37
      - flat
-     - ``g_pool[2].check_orow[1] to til_pop_valid[6]``
+     - ``til_head_ql[212] to g_pool[2].check_ql[2]``
      - ``make synth-rvr_tile_alloc``
    * - ``rvr_inport``, ``rvr_depart``, ``rvr_reconf``, ``rvr_router``
      - 
@@ -227,10 +229,29 @@ registered copy of every queue head, the map and hold of the cycle before and
 credit fit flags registered a cycle ahead. Only a small path for headers
 that arrive on the column channel starts at the inputs, and the credit
 counters are updated in the cycle after the grant. The worst path of the old
-allocator no longer exists in this RTL. ``make synth-rvr_outport`` on it was
-queued behind the machine-wide lock for large jobs and had not started when
-this was written, so the new allocator has no timing figure yet, and the
-row above is still that of the old one.
+allocator no longer exists in this RTL, and two attempts were made on the new
+one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - attempt
+     - setup, WC
+     - worst path
+   * - rebuilt allocator
+     - -736 ps
+     - ``u_vcalloc/out_take_valid_q`` through the fit flags corrected by the take in flight (630 ps), request forming (670 ps), the handoff arbiter (800 ps) and the winner's VC state into ``u_vcalloc/out_vc_fence_vc_q[0]``, 3,020 ps against 2,284 ps
+   * - take as a one-hot shift per pool, VC state written from the one-hot winner
+     - -453 ps
+     - ``u_credit/g_pool[0].ge_q[8]`` through the fit AND-OR (320 ps), request forming (620 ps), the waiting-header arbiter (760 ps) and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]``, 2,738 ps against 2,285 ps
+
+The grant cycle still holds request forming, a 96-request arbiter and the
+winner-dependent register writes. Closing it needs a cut that changes the
+cycle behaviour: the winner registered before the VC state and the take are
+updated, with the pending VC masked from the next grant, or the per-queue fit
+and request terms registered one cycle ahead. Neither is built, and the miss
+is listed in the known issues.
 
 The route lookup with adaptive selection (``make synth-rvr_route``) keeps
 +247 ps with the split group table (it had +303 ps). Its worst path starts
