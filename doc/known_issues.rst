@@ -3,11 +3,12 @@ Known issues
 
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
-and no known data corruption or hang. Every feature of the requirements is now
-built, but this tree is not a release: timing at 450 MHz is not closed at
-radix 64, no unit has a finished layout, the reconfiguration target has been
-met at radix 4 and 16 but not shown at radix 64 on this RTL, and two new
-top-level tests are still listed as failing.
+and no known data corruption or hang. Every feature of the requirements is
+built and no top-level test of CI is known to fail, but this tree is not a
+release: timing at 450 MHz is not closed at radix 64 (the output port misses
+by 453 ps and most units have no figure on this RTL), no unit has a finished
+layout, the radix-64 reconfiguration run counts two of its drops with the
+wrong reason, and CI misses its two-core time.
 
 Unmet targets and checks
 ------------------------
@@ -19,15 +20,11 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - The scripts were corrected (step 7 moved a level 0 entry onto a VC of a level 1 entry, which the specification refuses with ``LEVEL``, so the remap moves to VC 6), role changes 13 and 14 now go through the controller's role change (``role`` command), and the test offers exactly 0.8 per input with no output offered more than its line rate (``doc/verification.rst``, reconfiguration traffic). The RADIX 64 script has both corrections, and every port it names has the role that its table entries and commands need at RADIX 64 (21, 33 and 61 local, 42, 50 and 54 global, 36 terminal). The tile gained lane turns, which removed a lane that one streaming input could keep for a whole stream. The 720-cycle figure of the earlier radix-16 run came from outputs offered up to 1.6 of their line rate and from that lane. On this tree ``top-run-r16-reconfig`` passes with a longest input stall of 1 cycle (13,603 packets, one not delivered and counted as ``DROP_DISABLED``) and ``top-run-r4-reconfig`` with 1 cycle (3,517 packets, one ``DROP_DISABLED``). ``make reconfig-r64`` ran only on the tree before these changes and failed: longest stall 744 cycles at port 34, 88 of 61,774 packets not delivered, all counted, but 53 of them as ``DROP_NOROUTE``, one refused remap (the step 7 fault above), and two class 3 exits on port 54 with routing word 0x0000c339. Those two exits were a fault of the reference model, now fixed: step 16 sets port 54 to the disabled role at once, the two packets were already in the switch toward it and left with the global hop's word (phase 1, hops 1), as the interface allows, but the model computed the word for a disabled port (0x00004338). The run has not been repeated on this tree, because the RADIX 64 testbench build did not finish in time, so the stall and the ``DROP_NOROUTE`` count are not traced. The stall came with the earlier uniform destinations, which offered outputs more than their line rate as at RADIX 16. A likely source of the ``DROP_NOROUTE`` count, not confirmed, is the multi-candidate tables of the test: a router entry can hold a switched-off local port beside a terminal port of another router, which the escalation rule never allows, and the Containment section then counts the packet as ``DROP_NOROUTE``, although its only route was the switched-off port.
+     - ``top-run-r16-reconfig`` and ``top-run-r4-reconfig`` pass on this tree. ``make reconfig-r64`` on commit 78a200f, whose RTL differs from this tree only in the output allocator's take register (one-hot take and VC state written from the one-hot winner, same cycle behaviour), gives a longest input stall of 1 cycle (limit 256), 57,663 packets, 3 remaps done, and 2 packets not delivered, both counted, but as ``DROP_NOROUTE`` after a re-route rather than as ``DROP_DISABLED``, so the test fails. The scoreboard agrees with ``DROP_NOROUTE``, which the Containment section of the interface gives whenever a valid candidate that is not switched off remains, even one that escalation never allows. The likely case, not traced, is a table entry of the test that holds a switched-off port beside a candidate that escalation rules out, so that the packet's only route was the switched-off port. The requirement counts such a packet as lost to a disabled port. The fix is to count only candidates that pass escalation in that rule (interface, route unit and model), which is not made. The earlier faults are gone: the 744-cycle stall came with test traffic that offered outputs more than their line rate, and the two exits on port 54 that the model rejected were a fault of the model, fixed (``doc/verification.rst``).
    * - radix-64 top-level simulation
-     - ``make VL_JOBS=1 build/top/r64/Vrvr_tb_top`` builds in 30.3 minutes on a shared eight-core machine (71.5 minutes of processor time, 4.4 GB for the build, 1.45 GB in its largest process). Verilator 5.052 had flattened the hierarchical blocks again into the top-level model, and the build now passes an empty ``--hierarchical-params-file``. ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``throughput`` (98.3%), ``adaptive`` and the 12-cycle latency pass at radix 64 on the RTL before this tree's lane turns, role change, session fence and timing changes. They have not been repeated on this tree. No radix-64 run is in CI, because the build's processor time does not fit, and the two-core build time was not measured.
-   * - row pool reserve at the top level
-     - The row pools reserve five flits per VC (``ROW_POOL_RSV``), which leaves 4 shared flits instead of 16. ``make test-switch`` and ``make test-inport`` pass with it, but no top-level run, ``make throughput-r16`` or ``make latency`` has been made on this RTL, so the effect of the smaller shared row space on accepted throughput is not measured.
+     - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``top-run-r64-random`` passes. ``make reconfig-r64`` fails as above. The other radix-64 runs are recorded in ``doc/verification.rst`` with their state. No radix-64 run is in CI, because the build's processor time does not fit.
    * - make synth
-     - At radix 64, ``make synth-rvr_outport`` missed setup by 1,147 ps after two attempts on the old output allocator (first −4,562 ps), on the path from ``til_col_ql_s8`` through the pool head, the VC requests, the 96-request arbiter and the credit subtract into ``u_credit/g_rsv[6].rsv_q[0]``, a whole VC allocation in the cycle a header arrives. The allocator has been rebuilt so that its arbiters read only registers (``doc/timing.rst``, Failing paths), and ``make synth-rvr_outport`` has not yet run on the new RTL. ``make synth-rvr_route_bcast`` gives +1,323 ps and ``make synth-rvr_route`` +247 ps. ``rvr_inport`` whole, ``rvr_depart`` (its counters since moved into one module per input port so that the run can finish) and ``rvr_reconf`` (stopped after 19 minutes in ABC mapping, its port searches since rewritten as trees) have no figure, ``rvr_tile_alloc`` has none on its lane-turn RTL, and the tile (+70 ps) and control plane (+830 ps) figures are from the earlier RTL. ``make synth-rvr_router`` (the top level with the units as black boxes) has not run, so the paths between units are not timed. Hold after synthesis (−6 ps on the output port, a port into a register-file macro) is left to layout.
-   * - output allocator, checks not run
-     - The rebuilt output VC allocator passes ``make test-outport`` (20 cases at radix 4 and 16), the unbounded proofs ``formal-outport-alloc`` and ``formal-outport_link-prove``, the output port mutant rows M022 to M024 (killed) and the M020 equivalence proof. The top-level suite at radix 4 and 16, ``single_flow``, ``make latency`` and ``make throughput-r16`` have not run on it, because the top-level build waited for a shared build slot until the time ran out, and ``make synth-rvr_outport`` waited behind the machine-wide lock for large jobs and had not started. The zero-load latency of 12 cycles and one flit per cycle for one queue are shown only by the unit test (``latency``, ``stream``).
+     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_inport`` whole, ``rvr_depart``, ``rvr_tile`` and ``rvr_ctrl`` on this RTL and ``rvr_router`` with the units as black boxes have no figure, so the input list advance path, the second route cycle, the lane-turn select inside the tile and the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port, a column channel input into a register-file macro) is left to layout.
    * - make pnr
      - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. ``syn/constraint.sdc`` now times the ports against a virtual clock with 100 ps of source latency for this, and no layout has run with it yet. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
    * - gate-level check
@@ -55,7 +52,7 @@ Unmet targets and checks
    * - interrupt lines
      - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap``, ``crd_excess`` and ``remap_abort`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
-     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It is not attributed. A seed sweep of ``random`` on this tree with every checker bound did not bring it back: RADIX 4 seeds 1 to 600 all pass with no assertion firing (``doc/verification.rst``, Checker seed sweep). The RADIX 16 sweep of at least 50 seeds has not run, because its build did not finish in time.
+     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Only the credit part of the input port is proved.
    * - ordering model size

@@ -161,7 +161,15 @@ timing with 287 ps to spare.
      - flat
      - ``til_head_ql[212] to g_pool[2].check_ql[2]``
      - ``make synth-rvr_tile_alloc``
-   * - ``rvr_inport``, ``rvr_depart``, ``rvr_reconf``, ``rvr_router``
+   * - ``rvr_reconf``
+     - 60,421
+     - 0
+     - +684
+     - +33
+     - flat
+     - ``cfg_bus_wr_data[16] to done_wide[58]``
+     - ``make synth-rvr_reconf``
+   * - ``rvr_inport``, ``rvr_depart``, ``rvr_router``
      - 
      - 
      - 
@@ -274,8 +282,6 @@ The following units have no figure from this tree.
      - Not run whole. Only its route lookup has a figure (above). The list advance path, the pick-to-bank path of the buffer and the changes to ``rvr_inport_lists`` above are therefore not timed.
    * - ``rvr_depart``
      - Not run. The counters of each input are now a module of their own so that a run with the hierarchy kept can finish (see Departure network), and that run has not taken place.
-   * - ``rvr_reconf``
-     - ``make synth-rvr_reconf`` on the earlier tree was stopped after 19 minutes in ABC mapping of the flat unit, without a result. Its held-queue select and its port searches have since been rewritten as trees (see the changes above), and it has not been synthesized again.
    * - ``rvr_tile``, ``rvr_ctrl``
      - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
    * - ``rvr_router`` with black boxes
@@ -308,12 +314,12 @@ therefore a lower bound.
      - 3,072
      - macros from the RAM wrappers (see RAM macros); its route lookup alone is 64,012 cells (``make synth-rvr_route``), the rest has no figure
    * - ``rvr_outport``
-     - 266,231
+     - 271,002
      - 64
      - 64
-     - 17,038,784
+     - 17,344,128
      - 4,096
-     - ``make synth-rvr_outport``, second attempt
+     - ``make synth-rvr_outport``, second attempt on the rebuilt allocator
    * - ``rvr_tile``
      - 303,144
      - 64
@@ -336,12 +342,12 @@ therefore a lower bound.
      - 16
      - ``make synth-rvr_ctrl`` on the earlier tree, whose control plane RTL is the same
    * - ``rvr_reconf``
-     - not finished
+     - 60,421
      - 0
      - 1
-     - 
+     - 60,421
      - 0
-     - ``make synth-rvr_reconf`` was stopped after 19 minutes in ABC mapping
+     - ``make synth-rvr_reconf``
    * - ``rvr_route_bcast``
      - 14,425
      - 0
@@ -360,9 +366,9 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 36,693,314
+     - 37,059,079
      - 11,280
-     - input ports, departure network, reconfiguration controller and glue not counted
+     - input ports, departure network and glue not counted
 
 The output port and the tile are both dominated by their eight pools. In the
 first output port run each ``rvr_pool`` was about 28,200 cells (86% of the
