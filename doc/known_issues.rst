@@ -61,22 +61,14 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-These tests stay in ``make test-top`` and are listed in ``TOP_XFAIL`` in
-``dv/top/top.mk``, so they run and print their figures without failing CI.
-The results are those of the CI run recorded in ``doc/verification.rst``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - state
-   * - ``fence_wrap`` (RADIX 4 and 16)
-     - Written for the remap fence wrap listed under Weaknesses, so it is expected to fail on this RTL: the fenced packet waits in the input behind a blocked head while 1,100 class 0 packets of its fence VC pass, and must leave within 2,000 cycles once that VC is quiet. An earlier form, in which the blocked head had already left the input, so that the fenced packet was at the head of its list, passed at RADIX 4 (the fenced packet left 15 cycles after its head). The committed form has not been run yet.
-   * - ``session_flap`` (RADIX 4 and 16)
-     - Written for the session queue limit listed under Weaknesses, so it is expected to fail on this RTL: after six link rises the three class 0 packets of each of the fifth and sixth rises can leave before those of the fourth, which breaks class 0 order per input and destination. An earlier form with one packet per rise passed at RADIX 4, because the packets of the fourth to sixth rises were let go together and left in arrival order. The committed form has not been run yet.
-   * - ``c0_session`` (RADIX 4 and 16)
-     - ``a_out_credits_back`` fired because the test held the credits of output x (port 3 at RADIX 4, port 12 at RADIX 16) while the router stood idle for more than the checker's 2,048 cycles. The second and third packets of session 2 on VC 6 needed shared credits that the held packets of session 1 had taken, so ``new_session`` waited out its 4,000-cycle limit. The output held 101 credits and the link model the other 27 for the three packets it had received, so no credit was lost. The test now sends session 2 on VCs 6, 8 and 10, one packet each, and passes at RADIX 4 (``top-run-r4-c0_session``). It stays listed until it has passed at RADIX 16, whose build was stopped by the shared machine running out of memory.
+``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
+passes. ``role_change_load`` and ``c0_session`` failed on the earlier tree
+because of their own expectations, which the interface did not support (a
+pending state read after the change had already ended, and credits held by
+the link model counted as lost), and both tests were corrected. ``fence_wrap``
+and ``session_flap`` were written for the remap fence wrap and the session
+queue limit and pass with their fixes. Outside CI, ``make reconfig-r64``
+fails as described under Unmet targets and checks.
 
 Weaknesses
 ----------
