@@ -28,12 +28,16 @@ module rvr_fv_quiesce #(
     out_head_last,
     out_head_len,
     out_second_valid,
+    out_second_first,
+    out_second_last,
     out_second_len,
+    out_pop_valid,
+    out_pop_ql,
     out_fence_mark,
     out_fence_mark_vc,
     out_link_up_q,
-    out_rsv_crd_q,
-    out_shr_crd_q,
+    out_rsv_fit,
+    out_shr_fit,
     out_pick_gnt
 );
   `include "rvr_defs.vh"
@@ -69,12 +73,16 @@ module rvr_fv_quiesce #(
   input wire [REQS-1:0] out_head_last;
   input wire [REQS*LEN_BITS-1:0] out_head_len;
   input wire [REQS-1:0] out_second_valid;
+  input wire [REQS-1:0] out_second_first;
+  input wire [REQS-1:0] out_second_last;
   input wire [REQS*LEN_BITS-1:0] out_second_len;
+  input wire [TILE_DIM-1:0] out_pop_valid;
+  input wire [TILE_DIM*QL_BITS-1:0] out_pop_ql;
   input wire [LEVELS-1:0] out_fence_mark;
   input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
   input wire out_link_up_q;
-  input wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd_q;
-  input wire [CRD_COUNT_BITS-1:0] out_shr_crd_q;
+  input wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  input wire [MAX_PKT-1:0] out_shr_fit;
   input wire [VCS-1:0] out_pick_gnt;
 
   wire [RADIX-1:0] rcf_hold_q;
@@ -174,19 +182,24 @@ module rvr_fv_quiesce #(
       .out_head_last(out_head_last),
       .out_head_len(out_head_len),
       .out_second_valid(out_second_valid),
+      .out_second_first(out_second_first),
+      .out_second_last(out_second_last),
       .out_second_len(out_second_len),
+      .out_pop_valid(out_pop_valid),
+      .out_pop_ql(out_pop_ql),
       .cfg_vc_map(cfg_vc_map_q[PORT*MAP_BITS+:MAP_BITS]),
       .rcf_hold(rcf_hold_ql),
       .out_fence_mark(out_fence_mark),
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
-      .out_rsv_crd_q(out_rsv_crd_q),
-      .out_shr_crd_q(out_shr_crd_q),
+      .out_rsv_fit(out_rsv_fit),
+      .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
-      .out_take_valid(),
-      .out_take_vc(),
-      .out_take_pool(),
-      .out_take_len(),
+      .out_take_valid_q(),
+      .out_take_vc_q(),
+      .out_take_pool_q(),
+      .out_take_len_q(),
+      .out_take_shift_q(),
       .out_vc_row_q(),
       .out_vc_ql_q(),
       .out_vc_pool_q(),
