@@ -22,7 +22,7 @@ Unmet targets and checks
    * - reconfiguration target
      - ``top-run-r16-reconfig`` and ``top-run-r4-reconfig`` pass on this tree. ``make reconfig-r64`` on commit 78a200f, whose RTL differs from this tree only in the output allocator's take register (one-hot take and VC state written from the one-hot winner, same cycle behaviour), gives a longest input stall of 1 cycle (limit 256), 57,663 packets, 3 remaps done, and 2 packets not delivered, both counted, but as ``DROP_NOROUTE`` after a re-route rather than as ``DROP_DISABLED``, so the test fails. The scoreboard agrees with ``DROP_NOROUTE``, which the Containment section of the interface gives whenever a valid candidate that is not switched off remains, even one that escalation never allows. The likely case, not traced, is a table entry of the test that holds a switched-off port beside a candidate that escalation rules out, so that the packet's only route was the switched-off port. The requirement counts such a packet as lost to a disabled port. The fix is to count only candidates that pass escalation in that rule (interface, route unit and model), which is not made. The earlier faults are gone: the 744-cycle stall came with test traffic that offered outputs more than their line rate, and the two exits on port 54 that the model rejected were a fault of the model, fixed (``doc/verification.rst``).
    * - radix-64 top-level simulation
-     - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``top-run-r64-random`` passes. ``make reconfig-r64`` fails as above. The other radix-64 runs are recorded in ``doc/verification.rst`` with their state. No radix-64 run is in CI, because the build's processor time does not fit.
+     - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass. ``make reconfig-r64`` fails as above. The radix-64 runs were not repeated on the final commit, whose output allocator takes its credits through a one-hot take register with the same cycle behaviour (``make test-outport`` and the allocator proofs pass on it). No radix-64 run is in CI, because the build's processor time does not fit.
    * - make synth
      - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_inport`` whole, ``rvr_depart``, ``rvr_tile`` and ``rvr_ctrl`` on this RTL and ``rvr_router`` with the units as black boxes have no figure, so the input list advance path, the second route cycle, the lane-turn select inside the tile and the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port, a column channel input into a register-file macro) is left to layout.
    * - make pnr

@@ -32,34 +32,39 @@ Built and tested in this release:
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
 - adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank and is refilled every cycle from the half of the group table that the lookup is not reading, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
-- class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions)
+- class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
 - input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
-- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools, a separable row allocator split over two cycles for 450 MHz, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-switch`) and a departure network
-- output port with VC allocation ahead of column arbitration, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
+- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools (five flits reserved per VC in a row pool, which covers the row credit loop), a separable row allocator split over two cycles for 450 MHz, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-switch`) and a departure network
+- output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, with the credit counters updated in the cycle after the grant, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
 - reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, role changes of usable ports as a hardware operation (the port leaves the candidate sets, its own packets drain on per-output route counts, then the new role is put in force, with status, time-out, abort and interrupt), sticky epoch-seen flags and epoch-present flags, and peer checks (a remap or `PORT_VC_MAP` write onto a VC the next router does not reserve is refused, and a peer that reserves nothing raises an interrupt)
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64, no unit has a finished layout, and some top-level tests fail. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the output port misses by 453 ps, and the input port, departure network, tile, control plane and top-level glue have no figure on this RTL), no unit has a finished layout, the radix-64 reconfiguration run counts two drops as `DROP_NOROUTE` rather than `DROP_DISABLED`, and CI misses its two-core time. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
+Figures of this tree unless the row says otherwise. The radix-64 runs were made
+on commit 78a200f, whose RTL differs from this tree only in the output
+allocator's take register (same cycle behaviour).
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 and 4; 12 at radix 64 on the RTL before this tree's lane turns, role change and timing changes | `make latency`, `make latency-r64` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.3%, on the RTL before this tree's lane turns, role change and timing changes (not repeated on this tree) | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 95.5% | `make throughput-r16` |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 16: UGAL 100.5% (50.8% of it non-minimal), minimal adaptive 50.1%; radix 64 on the earlier RTL: UGAL 99.4%, minimal adaptive 50.0% | `make adaptive`, `make adaptive-r64` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: longest stall 1 cycle, 13,603 packets, one not delivered and counted as `DROP_DISABLED`; radix 4: 1 cycle, one `DROP_DISABLED`; radix 64 on the earlier RTL and test: 744 cycles and 53 `DROP_NOROUTE`, missed | `make test-top` (reconfig), `make reconfig-r64` |
+| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | @THR16@ | `make throughput-r16` (in CI) |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: @ADA16@ | `make adaptive-r64`, `make adaptive` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: @RCF16@; radix 4: @RCF4@; radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered and counted as `DROP_NOROUTE` rather than `DROP_DISABLED`, missed (known issue) | `make test-top` (reconfig), `make reconfig-r64` |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
-| single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
-| switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64; longest seen 36 cycles at radix 16 | `make formal-switch`, `make test-switch` |
-| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines, 98.8% of branches; 41 of 42 cover points hit, the tile column arbiter's oldest-wins point missed (known issue) | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −1,147 ps (missed after two attempts), route lookup alone +247 ps, broadcast +1,323 ps; tile +70 ps and control plane +830 ps on the earlier RTL; input port, departure network, controller and top-level glue not timed (see `doc/timing.rst`) | `make synth-<unit>` |
+| one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 (0.800 with four reserved flits) | `make test-switch` (stream) |
+| single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
+| switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on the lane-turn RTL | `make formal-long`, `make test-switch` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | @COV@ | `make coverage` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 41.6 minutes on 6 cores (220.6 minutes of processor time), missed; 2 cores at least 110 minutes from the processor time, missed | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | @CI@ | `.ci/run` |
 
 ## Contents
 
@@ -101,8 +106,8 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | about 29 minutes of one core | proved on the lane-turn RTL; the rerun on this tree was stopped undecided (known issue) |
-| `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | no result recorded for this tree |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 71.5 minutes of processor time | see Measured results |
+| `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 62.5 minutes of processor time | see Measured results |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | no result recorded for this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
@@ -113,8 +118,8 @@ at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` parts of the larger ones (the output port's column pool and
 VC allocator), all from `syn/config.mk` and `syn/constraint.sdc`. No layout
 has finished yet, and `make gates` (the radix-4 netlist from X in Icarus) has
-no result yet. The radix-64 and radix-16 testbenches are built hierarchically
+no result yet. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
-radix-64 build took about 30 minutes and 4.4 GB on a shared eight-core machine
-(71.5 minutes of processor time), which does not fit in CI. The test plan and results are in
+radix-64 build took 32 minutes on a loaded eight-core machine (62.5 minutes of
+processor time, 1.9 GB in its largest process), which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
