@@ -86,7 +86,7 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := c0_session fence_wrap session_flap
+TOP_XFAIL :=
 # CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds. The tests
 # of TOP_R16_TESTS run at RADIX 16 as well: the figure runs, the random traffic, and
 # the tests whose outcome depends on the number of ports or tiles. A RADIX 16 run costs
