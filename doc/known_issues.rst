@@ -30,9 +30,9 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
-     - ``make coverage`` over the 151 data files of the CI run reaches 100.0% of lines (2,595 of 2,596) and 98.8% of branches (7,544 of 7,638). ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv``: no run has made an older column request wait behind a younger one there. It is reported, and it does not fail ``make coverage``. No directed top-level test for it was written, because the point looks unreachable at RADIX 4 and 16. By reasoning from the Starvation bound section of the architecture, a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants, which keeps its wait count below the first age step of 4. ``sby -f dv/unit/switch/fv_column_age.sby`` (outside CI, on the proof wrapper of the tile allocator at TILE_DIM 2 with free inputs) reaches the pool arbiter's oldest class in step 17. Its run was stopped at step 43 on a loaded machine with neither column cover reached, and the same two column covers in an otherwise equal wrapper reached neither within the full 64 steps. This is a bounded result. An unbounded proof, or the point's removal from the plan at TILE_DIM 2 and 4, is for the designers to decide.
+     - ``make coverage`` over the 134 data files of the six-core CI run reaches 100.0% of lines (2,742 of 2,742) and 98.2% of branches (8,011 of 8,161). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
    * - CI run time
-     - The last whole run (commit 9a4bf49) took 41.6 minutes on six cores and 220.6 minutes of processor time, against the aim of 25 minutes on eight and 60 on two. This tree runs each top-level test once at RADIX 4 and a set at RADIX 16, builds the RADIX 4 and 16 testbenches hierarchically with the testbench at ``-O0`` and the router blocks at ``-O1``, moves the row-pool head bound proof to ``make formal-long``, compiles the RADIX 64 unit testbenches at ``-O0`` and gives five mutant rows a single test (``doc/verification.rst``, CI run time). Its run time has not been measured: a two-core run on a machine loaded far beyond its cores gave no figure in 37 minutes and was stopped. The sum of its groups, measured in part and estimated for the rest, is about 136 minutes of processor time without the formal proofs, above the 120 that two cores give in 60 minutes, so the two-core target is expected to be missed.
+     - ``bash .ci/run`` on a clean clone with an empty HOME took 40.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run and part of the time beside other jobs) and 167.7 minutes of processor time, against the targets of 25 minutes on eight cores and 60 on two. The two-core run: @TWO@. From the processor time two cores need at least 84 minutes. Two attempts were made on this tree (hierarchical RADIX 4 and 16 builds with the testbench at ``-O0``, every top-level test once at RADIX 4 and ten at RADIX 16, the row-pool head bound proof in ``make formal-long``), and both targets are missed. The unit tests with their instrumented builds, the two top-level builds and their runs and the 35 mutant rows take most of the time (``doc/verification.rst``, CI run time). No eight-core run was made alone.
    * - row-pool head bound proof
      - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows

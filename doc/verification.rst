@@ -1454,14 +1454,21 @@ measurements of this tree go in the table after them.
      - target
      - measured
      - run
-   * - 8
-     - under 25 minutes
-     - not measured yet
-     -
+   * - 6 (``taskset -c 2-7``)
+     - under 25 minutes on 8
+     - 40.6 minutes (2,438 s), missed
+     - commit 4198b85 with ``CI=true``, beside the two-core run below, and for its first half beside radix-64 runs and a synthesis that were pinned to the same six cores. 158.5 minutes of user and 9.2 of system processor time (167.7 in all), largest process 6.7 GB. Every unit test, all 58 top-level runs, lint, elaboration, every proof but the quiesce pair and all 35 CI mutant rows passed. ``formal-quiesce-prove`` and ``formal-quiesce-cover`` failed because their harness still named the old allocator ports, and ``coverage`` failed on the departure network's decode file, which has no point left, and on the old name of the allocator's arbiter point. Commits 0ae71fb and 20d7145 fix the harness, the exclusion list and the point name. Both proofs were then run alone (proved unbounded in 9 s, covers reached in 27 s), and ``dv/coverage/report.py`` over the run's 134 data files passes with 100.0% of lines and 98.2% of branches. No eight-core run was made alone, so the eight-core target has no figure of its own, and the six-core figure is far over it
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - not measured, stopped after 37 minutes
-     - commit 2773e4f, on a clean clone with an empty HOME, while the machine ran a load of 17 to 30 on its eight cores. In 37 minutes only the link model build (87 s of processor time) and the verilation of the six RADIX 16 blocks (52 s in all) had finished, and the RADIX 4 and RADIX 16 top-level builds were still compiling, so the run gives no figure
+     - @TWO@, missed
+     - commit 4198b85 with ``CI=true``, started with the run above on the two other cores. @TWOREST@
+
+The processor time of the whole run is 167.7 minutes, so two cores need at
+least 84 minutes even with no idle time. The largest groups are the unit
+tests with their instrumented builds, the two top-level builds and their runs,
+and the mutant rows (see Processor time by group). Two attempts at the CI time
+were made on this tree, the hierarchical builds with the testbench at
+``-O0`` and the shorter top-level set, and both targets remain missed.
 
 Checker seed sweep
 ------------------

@@ -54,17 +54,17 @@ allocator's take register (same cycle behaviour).
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | @THR16@ | `make throughput-r16` (in CI) |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: @ADA16@ | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: @RCF16@; radix 4: @RCF4@; radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered and counted as `DROP_NOROUTE` rather than `DROP_DISABLED`, missed (known issue) | `make test-top` (reconfig), `make reconfig-r64` |
+| accepted throughput, same traffic at radix 16 (16 ports) | | 96.38% | `make throughput-r16` (in CI) |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: UGAL 101.2% (50.9% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.0%, minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: longest stall 1 cycle, 13,510 packets, one not delivered and counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED`; radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered and counted as `DROP_NOROUTE` rather than `DROP_DISABLED`, missed (known issue) | `make test-top` (reconfig), `make reconfig-r64` |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 (0.800 with four reserved flits) | `make test-switch` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on the lane-turn RTL | `make formal-long`, `make test-switch` |
-| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | @COV@ | `make coverage` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | @CI@ | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: @TWO@, missed | `.ci/run` |
 
 ## Contents
 
