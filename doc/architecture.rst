@@ -447,6 +447,11 @@ The first cycle reads the group table and works out the bank, the table, the
 hop-limit and misroute checks and a legal-hop bit per port, and costs the
 Valiant candidates of a source decision. The second filters and costs the
 candidates, chooses one, rewrites the routing word and registers the result.
+Beside the choice, the second cycle also sorts the candidates that escalation
+allows into switched-off ports and others, from the role of each candidate's
+port and three escalation bits registered in the first cycle. A drop takes
+``DROP_DISABLED`` from that sort, and the found bit of the choice joins it
+only at the last gate. The Valiant candidates take no part in it.
 A ``RESTAMP`` or ``NONMIN`` event comes out in the same cycle as its result. On a
 drop the port, level and routing word carry no meaning, and on a forward the
 reason is ``EVT_NONE``. A table read-back is answered two cycles after
@@ -1616,7 +1621,8 @@ from leaving under the new role. It runs as follows.
    controller sets the port's bit of ``rcf_role_pend_q`` on the next edge, and
    ``rvr_ctrl_link`` drops the port from the candidate mask one edge later,
    the same two edges that an enable clear takes. The port is also counted as
-   switched off, so a packet whose only candidate it was is dropped with
+   switched off under its old role, so a packet whose counted candidates
+   (interface, Containment) are all switched off is dropped with
    ``DROP_DISABLED``. The version steps, as for any change of the mask.
 2. Keep. The input lists do not see the candidate mask. They see the live
    mask (``lnk_live_q``: link up, enabled and not disabled), in which the

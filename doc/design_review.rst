@@ -493,3 +493,26 @@ five-router loop of Q1 were not examined.
      - low
      - Not changed. Requesting the follow-on only with a packet behind the tail puts the pool's second entry on the arbiter's request path, whose timing is not yet measured. Order and the stated bounds hold. Listed in the known issues.
      - None
+
+Drop reason of a switched-off route
+-----------------------------------
+
+The radix-64 reconfiguration run counted two packets as ``DROP_NOROUTE``
+whose only route was a switched-off port. The case below was traced from the
+route unit's RTL, the interface and the test's tables and script, without a
+radix-64 run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K1
+     - The testbench gives each router table entry up to three extra candidates, some of them terminal ports. The script switches off local port 21 (router 5) and puts local port 61 (router 16) through a role change. A packet for such a router whose other candidates are terminal ports has no legal candidate, and escalation never allows a terminal hop toward another router, so its only route was the switched-off port. The route unit counted every valid candidate below ``RADIX`` and gave ``DROP_NOROUTE``, at the first routing and when a waiting packet was routed again, and the run failed its check that every lost packet is counted as ``DROP_DISABLED``.
+     - medium
+     - Only candidates that escalation allows are counted, a disabled role always counts, and ``DROP_DISABLED`` needs at least one counted candidate on a switched-off port and none on any other port. The Valiant entry of a source decision is not counted (interface, Containment). The route unit sorts the candidates from each candidate's role and three escalation bits registered in the first cycle, beside the choice.
+     - ``make test-route`` (switched-off candidates: the case as a first routing and as a re-route, with escalation, down-port, disabled-role and terminal variants; adaptive test: source decisions with a switched-off minimal entry). ``make reconfig-r64`` has not been run on the fix

@@ -495,7 +495,8 @@ and the routing word leaves with nonmin set and Valiant group ``v``, besides
 the usual rewrite of the hop. Otherwise it takes the least-cost legal minimal
 candidate, with nonmin clear. When every Valiant candidate is filtered out,
 the packet goes minimal. When no candidate of either set is legal, the packet
-is contained as ``DROP_NOROUTE``. For example, with ``bias`` 0, ``M`` = 3 and
+is contained, and its minimal entry alone decides between ``DROP_DISABLED``
+and ``DROP_NOROUTE`` (see Containment). For example, with ``bias`` 0, ``M`` = 3 and
 ``V`` = 1 the packet stays minimal (3 is not above 2), and with ``M`` = 4 it
 goes non-minimal. A bias of 7 or more keeps UGAL minimal whenever a minimal
 candidate is legal.
@@ -601,12 +602,12 @@ at line rate, never enters the switch, and is counted with its reason.
    * - case
      - event
      - note
-   * - no legal candidate, the entry has a valid candidate below ``RADIX``, and every such candidate is on a port that is switched off
+   * - no legal candidate, at least one counted candidate, and every counted candidate on a switched-off port
      - ``DROP_DISABLED``
-     - switched off means role disabled or ``enable`` clear; a port that is only down does not count
+     - counted candidates are defined below
    * - no legal candidate otherwise
      - ``DROP_NOROUTE``
-     - also an invalid or empty table entry
+     - also an invalid or empty entry, an entry with no counted candidate, and one with a counted candidate on a port that is only down
    * - arrives over a global port in a group that is neither its Valiant group (non-minimal in phase 1) nor its destination group
      - ``DROP_MISROUTE``
      - checked only at global inputs
@@ -616,6 +617,38 @@ at line rate, never enters the switch, and is counted with its reason.
    * - header whose epoch names an open bank
      - ``RESTAMP``
      - routed with the active bank and re-stamped; never dropped
+
+A packet with no legal candidate is dropped with ``DROP_DISABLED`` or
+``DROP_NOROUTE``, decided from the candidates of the entry that its lookup
+reads (see Routing). A candidate is counted when it is valid, its port number
+is below ``RADIX`` and escalation allows a hop to the role of its port,
+whatever the state of the port's link. A port whose role is disabled has no
+hop type and is always counted. The role is the one the route lookups see, so
+a port with a role change pending is judged under its old role. A port is
+switched off while its ``enable`` bit is clear, its role is disabled or a role
+change is pending on it. A port that is only down is not switched off, so a
+counted candidate on it makes the drop ``DROP_NOROUTE``.
+
+For example, take a router table entry that holds local port 21 and terminal
+port 36, and a packet for that router with the local flag clear. The entry is
+read only for a destination router other than ours, where escalation never
+allows a terminal hop, so port 36 is never counted. While port 21 is switched
+off the packet is dropped with ``DROP_DISABLED``, and while it is only down
+with ``DROP_NOROUTE``. The same packet with the local flag set has no counted
+candidate and is dropped with ``DROP_NOROUTE`` in both cases. A minimal
+packet in phase 1 whose entry holds a global port and a port with role
+disabled is dropped with ``DROP_DISABLED``, because the disabled port is
+counted while the global hop is not allowed.
+
+At a source decision only the minimal entry is counted. The Valiant candidates
+of the prefetch entry never are, so a source decision with no legal candidate
+in either set is dropped with the code that its minimal entry gives alone.
+
+A waiting packet that is routed again at its input, because its output was
+switched off or went down, is judged by the same rule. The decision uses its
+header as received and the tables, roles and port states of the moment it is
+routed again. The hop-limit and misroute checks are not made again, so such a
+packet is dropped only with ``DROP_DISABLED`` or ``DROP_NOROUTE``.
 
 Epochs and table banks
 ----------------------
@@ -1322,8 +1355,10 @@ starts a role change. The other fields of the write take effect at once, and
 the role field keeps reading the old role. The router then works as follows.
 
 * The port leaves every candidate set at once. A header whose first route
-  cycle is after the write's response is not routed to the port, and a
-  packet whose only candidate is the port is dropped with ``DROP_DISABLED``.
+  cycle is after the write's response is not routed to the port. The port
+  counts as switched off and keeps its old role for the rule of Containment,
+  so a packet whose counted candidates are this port and other switched-off
+  ports only is dropped with ``DROP_DISABLED``.
   ``PORT_STATUS`` bit 1 reads 0 and bit 3 reads 1.
 * Packets already routed to the port are not routed again. They leave on it
   with the routing word they were given under the old role.
@@ -1502,7 +1537,7 @@ contained, and ``REROUTE`` counts waiting packets routed again.
      - a header does not fit its pool
    * - 3
      - ``DROP_NOROUTE``
-     - a packet has no legal candidate
+     - a packet has no legal candidate and is not counted as ``DROP_DISABLED`` (see Containment)
    * - 4
      - ``DROP_MISROUTE``
      - a packet arrives in a wrong group
@@ -1532,7 +1567,7 @@ contained, and ``REROUTE`` counts waiting packets routed again.
      - a waiting packet is routed again
    * - 13
      - ``DROP_DISABLED``
-     - a packet has no legal candidate because its candidates are on switched-off ports (see Containment)
+     - a packet has no legal candidate, and its counted candidates are all on switched-off ports (see Containment)
    * - 14
      - ``CRD_EXCESS``
      - an output discards credits beyond what it gave (one per credit message)

@@ -241,13 +241,14 @@ module rvr_route_chk #(
 
   a_drop_reason :
   assert property (@(posedge clk) disable iff (!rst_n) rte_res_valid_s3 |->
-      (rte_res_drop_s3 ? (rte_res_reason_s3 inside {EVT_DROP_NOROUTE, EVT_DROP_MISROUTE,
-                                                     EVT_DROP_HOPLIMIT}) :
+      (rte_res_drop_s3 ? (rte_res_reason_s3 inside {EVT_DROP_NOROUTE, EVT_DROP_DISABLED,
+                                                     EVT_DROP_MISROUTE, EVT_DROP_HOPLIMIT}) :
                          (rte_res_reason_s3 == EVT_NONE)));
 
   a_drop_noroute_only_after_checks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rte_res_valid_s3 && rte_res_drop_s3 && rte_res_reason_s3 == EVT_DROP_NOROUTE |->
+      rte_res_valid_s3 && rte_res_drop_s3 &&
+      rte_res_reason_s3 inside {EVT_DROP_NOROUTE, EVT_DROP_DISABLED} |->
       !req_hop_fail && !req_misroute);
 
   a_nonmin_at_decision :
@@ -330,6 +331,9 @@ module rvr_route_chk #(
   c_drop_noroute :
   cover property (@(posedge clk) disable iff (!rst_n)
       rte_res_valid_s3 && rte_res_drop_s3 && rte_res_reason_s3 == EVT_DROP_NOROUTE);
+  c_drop_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rte_res_valid_s3 && rte_res_drop_s3 && rte_res_reason_s3 == EVT_DROP_DISABLED);
   c_drop_misroute :
   cover property (@(posedge clk) disable iff (!rst_n)
       rte_res_valid_s3 && rte_res_drop_s3 && rte_res_reason_s3 == EVT_DROP_MISROUTE);

@@ -298,6 +298,9 @@ module rvr_route #(
   reg [TBL_SEL_BITS-1:0] rte_table_s2;
   reg [CAND_IDX_BITS-1:0] rte_hash_s2;
   reg [RADIX-1:0] rte_hop_ok_s2;
+  reg rte_local_ok_s2;
+  reg rte_global_ok_s2;
+  reg rte_terminal_ok_s2;
   reg [RADIX-1:0] rte_off_s2;
   reg [RADIX*ROLE_BITS-1:0] rte_role_s2;
   reg [RW_PHASE_BITS-1:0] rte_phase_s2;
@@ -331,6 +334,9 @@ module rvr_route #(
       rte_table_s2 <= rte_table;
       rte_hash_s2 <= rte_hash;
       rte_hop_ok_s2 <= rte_hop_ok;
+      rte_local_ok_s2 <= rte_local_ok;
+      rte_global_ok_s2 <= rte_global_ok;
+      rte_terminal_ok_s2 <= rte_terminal_ok;
       rte_off_s2 <= lnk_off;
       rte_role_s2 <= cfg_port_role;
       rte_phase_s2 <= rte_phase;
@@ -348,8 +354,9 @@ module rvr_route #(
   wire [CANDIDATES*PORT_BITS-1:0] rte_cand_port;
   wire [CANDIDATES*ROLE_BITS-1:0] rte_cand_role;
   wire [CANDIDATES-1:0] rte_cand_legal;
-  wire [CANDIDATES-1:0] rte_cand_real;
+  wire [CANDIDATES-1:0] rte_cand_allowed;
   wire [CANDIDATES-1:0] rte_cand_off;
+  wire [CANDIDATES-1:0] rte_cand_open;
   wire [CANDIDATES*COST_BITS-1:0] rte_cand_cost;
   wire rte_costed = (rte_mode_s2 != MODE_DETERMINISTIC);
 
@@ -365,6 +372,7 @@ module rvr_route #(
       wire [OCC_BITS-1:0] rte_occ;
       wire [RW_HINT_BITS-1:0] rte_hint;
       wire rte_hinted;
+      wire rte_hop_type_ok;
 
       // a terminal entry has the layout of one router-table candidate
       always @(*) begin
@@ -389,14 +397,23 @@ module rvr_route #(
       assign rte_cand_port[k*PORT_BITS+:PORT_BITS] = rte_port[PORT_BITS-1:0];
       assign rte_cand_role[k*ROLE_BITS+:ROLE_BITS] =
           rte_role_s2[rte_port[PORT_BITS-1:0]*ROLE_BITS+:ROLE_BITS];
+      assign rte_role = rte_cand_role[k*ROLE_BITS+:ROLE_BITS];
       assign rte_cand_legal[k] = rte_ready_s2 && rte_valid && rte_in_range &&
           rte_hop_ok_s2[rte_port[PORT_BITS-1:0]];
-      assign rte_cand_real[k] = rte_ready_s2 && rte_valid && rte_in_range;
-      assign rte_cand_off[k] = rte_cand_real[k] && rte_off_s2[rte_port[PORT_BITS-1:0]];
+
+      // Containment sorts the candidates that escalation allows, with or without a
+      // usable link. A disabled role has no hop type and counts, because such a port is
+      // always switched off. These bits sit beside the choice, not behind it.
+      assign rte_hop_type_ok = (rte_role == ROLE_DISABLED) ||
+          (rte_role == ROLE_LOCAL && rte_local_ok_s2) ||
+          (rte_role == ROLE_GLOBAL && rte_global_ok_s2) ||
+          (rte_role == ROLE_TERMINAL && rte_terminal_ok_s2);
+      assign rte_cand_allowed[k] = rte_ready_s2 && rte_valid && rte_in_range && rte_hop_type_ok;
+      assign rte_cand_off[k] = rte_cand_allowed[k] && rte_off_s2[rte_port[PORT_BITS-1:0]];
+      assign rte_cand_open[k] = rte_cand_allowed[k] && !rte_off_s2[rte_port[PORT_BITS-1:0]];
 
       // cost: occupancy, plus the remote hint of a local hop toward another group
       assign rte_slot = rte_group_entry_s2[k*GCAND_BITS+GCAND_SLOT_LSB+:SLOT_BITS];
-      assign rte_role = rte_cand_role[k*ROLE_BITS+:ROLE_BITS];
       assign rte_occ = rte_occ_s2[rte_port[PORT_BITS-1:0]*OCC_BITS+:OCC_BITS];
       assign rte_hint = rte_hint_bc_q[{rte_port[PORT_BITS-1:0], rte_slot}*RW_HINT_BITS+:RW_HINT_BITS];
       assign rte_hinted = (rte_table_s2 == TBL_GROUP) && (rte_role == ROLE_LOCAL);
@@ -455,6 +472,7 @@ module rvr_route #(
   end
 
   // containment, hop limit first
+  wire rte_only_off = (|rte_cand_off) && !(|rte_cand_open);
   reg rte_drop;
   reg [EVT_BITS-1:0] rte_reason;
 
@@ -462,8 +480,7 @@ module rvr_route #(
     rte_drop = 1'b1;
     if (rte_hop_fail_s2) rte_reason = EVT_DROP_HOPLIMIT;
     else if (rte_misroute_s2) rte_reason = EVT_DROP_MISROUTE;
-    else if (!rte_sel_found && (|rte_cand_real) && (rte_cand_off == rte_cand_real))
-      rte_reason = EVT_DROP_DISABLED;
+    else if (!rte_sel_found && rte_only_off) rte_reason = EVT_DROP_DISABLED;
     else if (!rte_sel_found) rte_reason = EVT_DROP_NOROUTE;
     else begin
       rte_drop   = 1'b0;

@@ -35,6 +35,7 @@ module tb_adapt #(
   localparam bit [3:0] MISROUTE = 4'd4;
   localparam bit [3:0] HOPLIMIT = 4'd5;
   localparam bit [3:0] RESTAMP = 4'd11;
+  localparam bit [3:0] DROP_DISABLED = 4'd13;
   localparam bit [3:0] NONMIN = 4'd15;
 
   localparam int GROUPS = 1024;
@@ -84,6 +85,7 @@ module tb_adapt #(
   wire [7:0] rte_res_version_s3;
   logic [2*RADIX-1:0] cfg_port_role;
   logic [RADIX-1:0] lnk_usable;
+  logic [RADIX-1:0] lnk_off;
   logic [3:0] cfg_bank_state;
   logic [7:0] cfg_class_mode;
   logic [31:0] cfg_class_bias;
@@ -120,7 +122,7 @@ module tb_adapt #(
       .cfg_own_router    (OWN_ROUTER),
       .cfg_port_role     (cfg_port_role),
       .lnk_usable        (lnk_usable),
-      .lnk_off           ({RADIX{1'b0}}),
+      .lnk_off           (lnk_off),
       .lnk_version       (8'd0),
       .cfg_hop_limit     (4'd5),
       .cfg_bank_state    (cfg_bank_state),
@@ -149,16 +151,28 @@ module tb_adapt #(
   bit [27:0] m_router[2][32];
   bit [1:0] m_role[RADIX];
   bit m_usable[RADIX];
+  bit m_off[RADIX];
   bit [1:0] m_bank_state[2];
   int m_mode[4];
   int m_bias[4];
   bit [1:0] m_occ[RADIX][4];
   bit [1:0] m_hint[RADIX][SLOTS];
 
+  // A port is switched off by its enable bit or a disabled role, and a switched-off
+  // port is never usable, as the control plane derives both.
+  function automatic bit switched_off(int p);
+    return m_off[p] || m_role[p] == DISABLED;
+  endfunction
+
+  function automatic bit usable(int p);
+    return m_usable[p] && !switched_off(p);
+  endfunction
+
   task automatic drive_config();
     for (int p = 0; p < RADIX; p++) begin
       cfg_port_role[2*p+:2] = m_role[p];
-      lnk_usable[p] = m_usable[p];
+      lnk_usable[p] = usable(p);
+      lnk_off[p] = switched_off(p);
       for (int c = 0; c < 4; c++) rte_occ_bc_q[8*p+2*c+:2] = m_occ[p][c];
       for (int s = 0; s < SLOTS; s++) rte_hint_bc_q[32*p+2*s+:2] = m_hint[p][s];
     end
@@ -257,6 +271,8 @@ module tb_adapt #(
     bit found;
     bit [1:0] chosen_role;
     bit [9:0] expect_group;
+    bit any_off = 0;
+    bit any_open = 0;
 
     r = '{default: 0};
     r.issued = cycle();
@@ -287,13 +303,16 @@ module tb_adapt #(
     for (int k = 0; k < 4; k++) begin
       bit ok = valid[k] && port[k] < RADIX;
       if (ok) begin
-        ok = m_usable[port[k]];
+        bit hop_ok;
         case (m_role[port[k]])
-          LOCAL: ok = ok && !local_flag;
-          GLOBAL: ok = ok && (phase < (nonmin ? 2 : 1));
-          TERMINAL: ok = ok && dest_here;
-          default: ok = 0;
+          LOCAL: hop_ok = !local_flag;
+          GLOBAL: hop_ok = phase < (nonmin ? 2 : 1);
+          TERMINAL: hop_ok = dest_here;
+          default: hop_ok = 1;
         endcase
+        if (hop_ok && switched_off(port[k])) any_off = 1;
+        if (hop_ok && !switched_off(port[k])) any_open = 1;
+        ok = hop_ok && usable(port[k]);
       end
       legal[k] = ok;
       cost[k] = 0;
@@ -315,7 +334,7 @@ module tb_adapt #(
       bit ok = use_entry && c[10] && int'(c[5:0]) < RADIX;
       vport[k] = int'(c[5:0]);
       if (ok) begin
-        ok = m_usable[vport[k]] && (m_role[vport[k]] == LOCAL || m_role[vport[k]] == GLOBAL);
+        ok = usable(vport[k]) && (m_role[vport[k]] == LOCAL || m_role[vport[k]] == GLOBAL);
       end
       vlegal[k] = ok;
       vcost[k] = 0;
@@ -340,8 +359,9 @@ module tb_adapt #(
       r.drop   = 1;
       r.reason = MISROUTE;
     end else if (!found && !go_valiant) begin
+      // the Valiant entry does not count toward DROP_DISABLED
       r.drop   = 1;
-      r.reason = NOROUTE;
+      r.reason = (any_off && !any_open) ? DROP_DISABLED : NOROUTE;
     end
 
     // result and routing word
@@ -564,6 +584,7 @@ module tb_adapt #(
     for (int p = 0; p < RADIX; p++) begin
       m_role[p] = (p < 4) ? TERMINAL : (p < 10) ? LOCAL : GLOBAL;
       m_usable[p] = 1;
+      m_off[p] = 0;
       for (int c = 0; c < 4; c++) m_occ[p][c] = 0;
       for (int s = 0; s < SLOTS; s++) m_hint[p][s] = 0;
     end
@@ -719,6 +740,26 @@ module tb_adapt #(
     tick(2);
     drain();
     if (last.reason != NOROUTE) error("no legal candidate: not contained as no route");
+    // Minimal candidates switched off and no legal Valiant candidate. The Valiant entry
+    // holds the disabled port 6 and ports that are only down, and it is not counted.
+    for (int p = 4; p < 6; p++) m_off[p] = 1;
+    for (int p = 10; p < 12; p++) m_off[p] = 1;
+    issue(make_hdr(3, 0), "minimal entry switched off");
+    tick(2);
+    drain();
+    if (last.reason != DROP_DISABLED) error("minimal entry switched off: not DROP_DISABLED");
+    // one minimal candidate only down
+    m_off[11] = 0;
+    issue(make_hdr(3, 1), "one minimal candidate down");
+    tick(2);
+    drain();
+    if (last.reason != NOROUTE) error("one minimal candidate down: not DROP_NOROUTE");
+    // minimal entry switched off, a Valiant candidate legal: non-minimal
+    m_off[11] = 1;
+    m_usable[12] = 1;
+    issue(make_hdr(3, 2), "valiant past a switched-off entry", 1, 12);
+    tick(2);
+    drain();
   endtask
 
   task automatic test_no_decision();
@@ -824,6 +865,7 @@ module tb_adapt #(
         end
         for (int p = 0; p < RADIX; p++) begin
           m_usable[p] = ($urandom_range(0, 5) != 0);
+          m_off[p] = ($urandom_range(0, 7) == 0);
           for (int c = 0; c < 4; c++) m_occ[p][c] = 2'($urandom);
           for (int s = 0; s < SLOTS; s++) m_hint[p][s] = 2'($urandom);
         end

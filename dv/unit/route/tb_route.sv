@@ -35,6 +35,7 @@ module tb_route #(
   localparam bit [3:0] MISROUTE = 4'd4;
   localparam bit [3:0] HOPLIMIT = 4'd5;
   localparam bit [3:0] RESTAMP = 4'd11;
+  localparam bit [3:0] DROP_DISABLED = 4'd13;
 
   localparam int GROUP_ENTRIES = 1024;
   localparam int LOCAL_ENTRIES = 32;
@@ -59,6 +60,7 @@ module tb_route #(
   logic [4:0] cfg_own_router;
   logic [2*RADIX-1:0] cfg_port_role;
   logic [RADIX-1:0] lnk_usable;
+  logic [RADIX-1:0] lnk_off;
   logic [7:0] lnk_version;
   logic [3:0] cfg_hop_limit;
   logic [3:0] cfg_bank_state;
@@ -97,7 +99,7 @@ module tb_route #(
       .cfg_own_router    (cfg_own_router),
       .cfg_port_role     (cfg_port_role),
       .lnk_usable        (lnk_usable),
-      .lnk_off           ({RADIX{1'b0}}),
+      .lnk_off           (lnk_off),
       .lnk_version       (lnk_version),
       .cfg_hop_limit     (cfg_hop_limit),
       .cfg_bank_state    (cfg_bank_state),
@@ -150,6 +152,7 @@ module tb_route #(
   bit [1:0] m_bank_state[2];
   bit [1:0] m_role[RADIX];
   bit m_usable[RADIX];
+  bit m_off[RADIX];
 
   typedef struct {
     int issued;
@@ -226,6 +229,8 @@ module tb_route #(
     bit found = 0;
     bit [1:0] start;
     int chosen = 0;
+    bit any_off = 0;
+    bit any_open = 0;
 
     r = '{default: 0};
     r.issued = cycle();
@@ -268,13 +273,17 @@ module tb_route #(
     for (int k = 0; k < 4; k++) begin
       bit ok = cand_valid[k] && cand_port[k] < RADIX;
       if (ok) begin
-        ok = lnk_usable[cand_port[k]];
-        case (cfg_port_role[2*cand_port[k]+:2])
-          LOCAL: ok = ok && !local_flag;
-          GLOBAL: ok = ok && (phase < (nonmin ? 2 : 1));
-          TERMINAL: ok = ok && dest_here;
-          default: ok = 0;
+        bit hop_ok;
+        bit [1:0] role = cfg_port_role[2*cand_port[k]+:2];
+        case (role)
+          LOCAL: hop_ok = !local_flag;
+          GLOBAL: hop_ok = phase < (nonmin ? 2 : 1);
+          TERMINAL: hop_ok = dest_here;
+          default: hop_ok = 1;
         endcase
+        if (hop_ok && lnk_off[cand_port[k]]) any_off = 1;
+        if (hop_ok && !lnk_off[cand_port[k]]) any_open = 1;
+        ok = hop_ok && role != DISABLED && lnk_usable[cand_port[k]];
       end
       r.legal[k] = ok;
     end
@@ -299,7 +308,7 @@ module tb_route #(
       r.reason = MISROUTE;
     end else if (!found) begin
       r.drop   = 1;
-      r.reason = NOROUTE;
+      r.reason = (any_off && !any_open) ? DROP_DISABLED : NOROUTE;
     end else begin
       r.reason = NONE;
     end
@@ -327,10 +336,13 @@ module tb_route #(
 
   // driver
 
+  // The control plane switches a port off for its enable bit or a disabled role, and a
+  // switched-off port is never usable.
   task automatic drive_config();
     for (int p = 0; p < RADIX; p++) begin
       cfg_port_role[2*p+:2] = m_role[p];
-      lnk_usable[p] = m_usable[p];
+      lnk_off[p] = m_off[p] || m_role[p] == DISABLED;
+      lnk_usable[p] = m_usable[p] && !lnk_off[p];
     end
     cfg_bank_state = {m_bank_state[1], m_bank_state[0]};
   endtask
@@ -640,6 +652,7 @@ module tb_route #(
       int pick = $urandom_range(0, 7);
       m_role[p]   = (pick == 0) ? DISABLED : (pick == 1) ? TERMINAL : (pick < 5) ? LOCAL : GLOBAL;
       m_usable[p] = $urandom_range(0, 7) != 0;
+      m_off[p]    = $urandom_range(0, 7) == 0;
     end
   endtask
 
@@ -677,7 +690,10 @@ module tb_route #(
   task automatic test_init();
     $display("test init");
     m_role[PORT_ID] = LOCAL;
-    for (int p = 0; p < RADIX; p++) m_usable[p] = 1;
+    for (int p = 0; p < RADIX; p++) begin
+      m_usable[p] = 1;
+      m_off[p] = 0;
+    end
     // an access in the first cycle after reset ends
     issue(make_hdr(groups[1], 0, 0, 0, 0, 0, 0, 0, 0));
     expect_last("lookup in the first cycle after reset", 1, NOROUTE);
@@ -777,7 +793,10 @@ module tb_route #(
   task automatic test_roles_escalation();
     bit [1:0] own_roles[3] = '{TERMINAL, LOCAL, GLOBAL};
     $display("test roles and escalation");
-    for (int p = 0; p < RADIX; p++) m_usable[p] = 1;
+    for (int p = 0; p < RADIX; p++) begin
+      m_usable[p] = 1;
+      m_off[p] = 0;
+    end
     bank_open(!active_bank());
     tick();
     // group entry: one candidate of each role, plus a disabled one
@@ -840,7 +859,8 @@ module tb_route #(
     expect_last("terminal entry naming a local port after a local hop", 1, NOROUTE);
     tick();
     issue(make_hdr(own_group, routers[0], 3, 1, 1, 0, 0, active_bank(), 2));
-    expect_last("minimal packet in phase 1 after a local hop", 1, NOROUTE);
+    expect_last("minimal packet in phase 1 after a local hop, disabled port 2 counts", 1,
+                DROP_DISABLED);
     tick();
     issue(make_hdr(own_group, routers[0], 3, 1, 0, 1, groups[1], active_bank(), 2));
     expect_last("non-minimal packet in phase 1 may take a global hop", 0, NONE);
@@ -856,6 +876,7 @@ module tb_route #(
     for (int p = 0; p < RADIX; p++) begin
       m_role[p]   = LOCAL;
       m_usable[p] = 1;
+      m_off[p]    = 0;
     end
     m_role[global_port] = GLOBAL;
     m_role[PORT_ID] = LOCAL;
@@ -894,6 +915,7 @@ module tb_route #(
     for (int p = 0; p < RADIX; p++) begin
       m_role[p]   = LOCAL;
       m_usable[p] = 1;
+      m_off[p]    = 0;
     end
     m_role[3] = GLOBAL;
     cfg_hop_limit = 5;
@@ -947,7 +969,7 @@ module tb_route #(
     m_usable[3] = 1;
     m_role[3]   = DISABLED;
     issue(make_hdr(groups[3], 0, 0, 0, 0, 0, 0, active_bank(), 1));
-    expect_last("only candidate disabled", 1, NOROUTE);
+    expect_last("only candidate disabled", 1, DROP_DISABLED);
     tick();
     m_role[3] = GLOBAL;
     for (int limit = 0; limit < 16; limit += 5) begin
@@ -961,6 +983,96 @@ module tb_route #(
     drain();
   endtask
 
+  // DROP_DISABLED against DROP_NOROUTE: only candidates that escalation allows count,
+  // whether their port is switched off or only down, and a disabled role always counts
+  task automatic test_switched_off();
+    bit [10:0] beyond = (RADIX < 64) ? gcand(RADIX, 1) : gcand(0, 0);
+    $display("test switched-off candidates");
+    for (int p = 0; p < RADIX; p++) begin
+      m_role[p]   = LOCAL;
+      m_usable[p] = 1;
+      m_off[p]    = 0;
+    end
+    m_role[1] = TERMINAL;
+    m_role[2] = DISABLED;
+    m_role[3] = GLOBAL;
+    m_role[PORT_ID] = LOCAL;
+    bank_open(!active_bank());
+    tick();
+    write_entry(SEL_ROUTER, !active_bank(), routers[3], {
+                16'd0, rcand(0, 0), rcand(0, 0), rcand(1, 1), rcand(4, 1)});
+    tick();
+    write_entry(SEL_ROUTER, !active_bank(), routers[1], {
+                16'd0, rcand(2, 1), rcand(7, 0), rcand(6, 1), rcand(4, 1)});
+    tick();
+    write_entry(SEL_GROUP, !active_bank(), groups[6], {gcand(0, 0), beyond, gcand(4, 1), gcand(3, 1)});
+    tick();
+    write_entry(SEL_TERMINAL, !active_bank(), 9, {37'd0, rcand(1, 1)});
+    tick();
+    bank_close(!active_bank());
+    tick();
+    bank_commit();
+    tick();
+
+    // a local port switched off beside a terminal port of another router
+    m_off[4] = 1;
+    issue(make_hdr(own_group, routers[3], 0, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("switched-off port beside one escalation rules out", 1, DROP_DISABLED);
+    tick();
+    issue(make_hdr(own_group, routers[3], 0, 0, 0, 0, 0, active_bank(), 1), 1);
+    expect_last("the same as a re-route", 1, DROP_DISABLED);
+    tick();
+    issue(make_hdr(own_group, routers[3], 0, 0, 0, 0, 0, active_bank(), 15), 1);
+    expect_last("re-route over the hop limit", 1, DROP_DISABLED);
+    tick();
+    issue(make_hdr(own_group, routers[3], 0, 0, 1, 0, 0, active_bank(), 1));
+    expect_last("switched-off port that escalation rules out", 1, NOROUTE);
+    tick();
+    m_off[4] = 0;
+    m_usable[4] = 0;
+    issue(make_hdr(own_group, routers[3], 0, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("local port only down", 1, NOROUTE);
+    tick();
+
+    // switched off, down, invalid and disabled side by side
+    m_off[4] = 1;
+    m_usable[6] = 0;
+    issue(make_hdr(own_group, routers[1], 0, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("switched-off port beside one only down", 1, NOROUTE);
+    tick();
+    m_usable[6] = 1;
+    issue(make_hdr(own_group, routers[1], 0, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("the one left usable", 0, NONE, 6);
+    tick();
+    m_off[6] = 1;
+    issue(make_hdr(own_group, routers[1], 0, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("every allowed candidate switched off", 1, DROP_DISABLED);
+    tick();
+
+    // a global port under escalation, with a port number beyond RADIX beside it
+    m_off[3] = 1;
+    m_off[4] = 0;
+    m_usable[4] = 1;
+    issue(make_hdr(groups[6], 0, 0, 0, 1, 0, 0, active_bank(), 1));
+    expect_last("switched-off global port after a local hop", 1, DROP_DISABLED);
+    tick();
+    issue(make_hdr(groups[6], 0, 0, 1, 1, 0, 0, active_bank(), 2));
+    expect_last("switched-off global port that escalation rules out", 1, NOROUTE);
+    tick();
+
+    // terminal port at its own router
+    m_off[1] = 1;
+    issue(make_hdr(own_group, own_router, 9, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("switched-off terminal port", 1, DROP_DISABLED);
+    tick();
+    m_off[1] = 0;
+    m_usable[1] = 0;
+    issue(make_hdr(own_group, own_router, 9, 0, 0, 0, 0, active_bank(), 1));
+    expect_last("terminal port only down", 1, NOROUTE);
+    tick();
+    drain();
+  endtask
+
   // headers naming an open bank, at each input role
   task automatic test_restamp();
     bit open_bank;
@@ -968,6 +1080,7 @@ module tb_route #(
     for (int p = 0; p < RADIX; p++) begin
       m_role[p]   = LOCAL;
       m_usable[p] = 1;
+      m_off[p]    = 0;
     end
     open_bank = !active_bank();
     bank_open(open_bank);
@@ -1010,6 +1123,7 @@ module tb_route #(
     for (int p = 0; p < RADIX; p++) begin
       m_role[p]   = LOCAL;
       m_usable[p] = 1;
+      m_off[p]    = 0;
     end
     m_role[PORT_ID] = TERMINAL;
     first_bank = !active_bank();
@@ -1120,6 +1234,7 @@ module tb_route #(
     for (int p = 0; p < RADIX; p++) begin
       m_role[p]   = LOCAL;
       m_usable[p] = 1;
+      m_off[p]    = 0;
     end
     reset_router(4);
 
@@ -1128,6 +1243,7 @@ module tb_route #(
     test_roles_escalation();
     test_local_then_global();
     test_containment();
+    test_switched_off();
     test_restamp();
     test_commit();
     test_random(20000);
@@ -1135,11 +1251,14 @@ module tb_route #(
     test_tables();
     test_random(5000);
 
-    $display("results %0d: forwarded %0d, no route %0d, misroute %0d, hop limit %0d",
-             results_checked, forwarded, dropped[NOROUTE], dropped[MISROUTE], dropped[HOPLIMIT]);
+    $display(
+        "results %0d: forwarded %0d, no route %0d, disabled %0d, misroute %0d, hop limit %0d",
+        results_checked, forwarded, dropped[NOROUTE], dropped[DROP_DISABLED], dropped[MISROUTE],
+        dropped[HOPLIMIT]);
     $display("restamps %0d, read-backs %0d, hand-worked results %0d", restamps, reads_checked,
              hand_checked);
-    if (forwarded == 0 || dropped[NOROUTE] == 0 || dropped[MISROUTE] == 0 ||
+    if (forwarded == 0 || dropped[NOROUTE] == 0 || dropped[DROP_DISABLED] == 0 ||
+        dropped[MISROUTE] == 0 ||
         dropped[HOPLIMIT] == 0 || restamps == 0 || reads_checked == 0) begin
       error("a result kind was never seen");
     end
