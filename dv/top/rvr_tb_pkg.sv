@@ -234,7 +234,6 @@ package rvr_tb_pkg;
     int m_hi;
     bit either;
     bit rescue;
-    bit drop_either;
     string occ_note;
 
     // source decision: Valiant summary for every group the prefetch can hold
@@ -743,9 +742,21 @@ package rvr_tb_pkg;
       return epoch;
     endfunction
 
+    // A candidate counts toward DROP_DISABLED when escalation allows a hop to
+    // the role of its port, whatever its link. A disabled role always counts.
+    function bit counted(int p, bit [31:0] rw, int dgroup, int drouter);
+      int nphase;
+      bit nlocal;
+      int nhops;
+      if (p >= radix) return 0;
+      if (role[p] == ROLE_DISABLED) return 1;
+      return hop_ok(p, rw, dgroup, drouter, nphase, nlocal, nhops);
+    endfunction
+
     // Legal candidates of one header. relax ignores link state and enables,
-    // use_bank forces the table bank (-1 follows the epoch rules).
-    function rvr_route_pred predict(flit_t h, int in_port, bit relax, int use_bank);
+    // use_bank forces the table bank (-1 follows the epoch rules), and again
+    // routes a waiting packet anew, without the hop-limit and misroute checks.
+    function rvr_route_pred predict(flit_t h, int in_port, bit relax, int use_bank, bit again = 0);
       rvr_route_pred pr = new();
       bit [31:0] rw = hdr_rw(h);
       int phase = rw[RW_PHASE_LSB+:RW_PHASE_BITS];
@@ -761,8 +772,6 @@ package rvr_tb_pkg;
       bit cand_valid[CANDIDATES];
       int ncand;
       bit restamp;
-      bit all_off = 1;
-      bit any_real = 0;
       pr.kind = EVT_NONE;
       pr.n = 0;
       pr.cls = cls;
@@ -770,11 +779,11 @@ package rvr_tb_pkg;
       pr.mode = cls == 0 ? MODE_DETERMINISTIC : class_mode[cls];
 
       // containment checks, hop limit first
-      if (hops > hop_limit) begin
+      if (!again && hops > hop_limit) begin
         pr.kind = EVT_DROP_HOPLIMIT;
         return pr;
       end
-      if (role[in_port] == ROLE_GLOBAL && dgroup != own_group &&
+      if (!again && role[in_port] == ROLE_GLOBAL && dgroup != own_group &&
           !(nonmin && phase == PHASE_ONE_GLOBAL && vgroup == own_group)) begin
         pr.kind = EVT_DROP_MISROUTE;
         return pr;
@@ -840,35 +849,20 @@ package rvr_tb_pkg;
         pr.costed = 1;
       end
 
-      // no legal candidate: disabled when every valid candidate is on a switched-off port
+      // No legal candidate. Only the minimal entry decides the code, also at
+      // a source decision, whose Valiant set may still take the packet.
       if (pr.n == 0) begin
-        bit any_real = 0;
+        bit any_counted = 0;
         bit all_off = 1;
         for (int k = 0; k < ncand; k++)
-        if (cand_valid[k] && pr.cand_port[k] < radix) begin
-          any_real = 1;
+        if (cand_valid[k] && counted(pr.cand_port[k], rw, dgroup, drouter)) begin
+          any_counted = 1;
           if (!switched_off(pr.cand_port[k])) all_off = 0;
         end
-        pr.kind = (any_real && all_off) ? EVT_DROP_DISABLED : EVT_DROP_NOROUTE;
-        if (pr.source) begin
-          pr.rescue = any_valiant(h, bank, relax);
-          if (pr.kind == EVT_DROP_NOROUTE) pr.drop_either = any_switched_off(bank);
-        end
+        pr.kind = (any_counted && all_off) ? EVT_DROP_DISABLED : EVT_DROP_NOROUTE;
+        if (pr.source) pr.rescue = any_valiant(h, bank, relax);
       end
       return pr;
-    endfunction
-
-    // The interface does not say whether the Valiant entry counts for
-    // DROP_DISABLED at a source decision, so either code is accepted when it could.
-    function bit any_switched_off(int bank);
-      int groups[$];
-      prefetch_groups(bank, groups);
-      foreach (groups[i])
-      for (int k = 0; k < CANDIDATES; k++) begin
-        bit [GCAND_BITS-1:0] c = group_tbl[bank][groups[i]][GCAND_BITS*k+:GCAND_BITS];
-        if (c[GCAND_VALID_BIT] && switched_off(c[GCAND_PORT_LSB+:PORT_ID_BITS])) return 1;
-      end
-      return 0;
     endfunction
 
     // some group the prefetch can hold offers a legal Valiant candidate
@@ -1651,7 +1645,7 @@ package rvr_tb_pkg;
         case (p.kind)
           EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: expect_fixed[p.kind]++;
           EVT_DROP_NOROUTE, EVT_DROP_DISABLED: begin
-            if (stable(p) && !p.pred.drop_either) expect_fixed[p.kind]++;
+            if (stable(p)) expect_fixed[p.kind]++;
             else flex++;
           end
           default: begin

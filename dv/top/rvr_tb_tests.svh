@@ -750,7 +750,9 @@ task automatic test_contain();
       p.flit[0][HDR_RW_LSB+:HDR_RW_BITS] = make_rw(1, 0, 0, 0, model.active_bank, 1);
       c.send(p);
     end
-    // local hop already taken: only global and terminal candidates are legal
+    // Local hop already taken: only global and terminal candidates are legal.
+    // A router entry with disabled port RADIX-1 beside local ports gives
+    // DROP_DISABLED, as the disabled port counts and the local ones do not.
     if (role_of[src] == ROLE_LOCAL) begin
       for (int i = 0; i < 4; i++) begin
         p = gen_packet(src);
