@@ -1640,6 +1640,11 @@ task automatic test_disable_only_route();
   int t = local_ports[0];
   int r = router_of_local(1 % local_ports.size());
   int both[$];
+  rvr_packet p;
+  longint unsigned disabled_before;
+  longint unsigned disabled_after;
+  longint unsigned noroute_before;
+  longint unsigned noroute_after;
   calm_links();
   traffic_on = 1;
   fork
@@ -1657,9 +1662,9 @@ task automatic test_disable_only_route();
   traffic_on = 0;
   wait_idle();
 
-  // An entry with a switched-off local port and a terminal port, which is
-  // never legal toward another router: no legal candidate, but not every
-  // valid candidate is switched off, so DROP_NOROUTE.
+  // An entry with a switched-off local port and a terminal port. Escalation
+  // never allows the terminal hop toward another router, so only the local
+  // port counts and the packet is dropped with DROP_DISABLED.
   both = '{t, x};
   ut.bank_cmd(BANK_CMD_OPEN, 1 - model.active_bank);
   ut.tbl_write(TBL_ROUTER, 1 - model.active_bank, r, router_entry(both));
@@ -1667,8 +1672,18 @@ task automatic test_disable_only_route();
   ut.bank_cmd(BANK_CMD_COMMIT, 0);
   ut.set_enable(t, 0);
   repeat (MASK_SETTLE + 8) @(posedge clk);
-  port_ctl(x).send(sb.make(x, 3, 1, 2, make_dest(OWN_GROUP, r, 4), 32'h0));
+  ut.read_evt(EVT_DROP_DISABLED, disabled_before);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_before);
+  p = sb.make(x, 3, 1, 2, make_dest(OWN_GROUP, r, 4), 32'h0);
+  port_ctl(x).send(p);
   wait_idle();
+  ut.read_evt(EVT_DROP_DISABLED, disabled_after);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_after);
+  if (p.kind != EVT_DROP_DISABLED)
+    tb_error($sformatf("disable_only_route: the model predicts code %0d beside a terminal port", p.kind));
+  if (p.delivered || disabled_after - disabled_before != 1 || noroute_after != noroute_before)
+    tb_error($sformatf("disable_only_route: beside a terminal port, DROP_DISABLED grew by %0d and DROP_NOROUTE by %0d, 1 and 0 expected",
+                       disabled_after - disabled_before, noroute_after - noroute_before));
   ut.set_enable(t, 1);
   repeat (MASK_SETTLE + 8) @(posedge clk);
 endtask
