@@ -1688,6 +1688,154 @@ task automatic test_disable_only_route();
   repeat (MASK_SETTLE + 8) @(posedge clk);
 endtask
 
+// A router entry that holds local port l beside terminal port x. Toward
+// another router escalation never allows the terminal hop, so l is the only
+// counted candidate. The packets are dropped with DROP_DISABLED while l is
+// switched off, whether they are routed for the first time or waited for l
+// and are routed again, and with DROP_NOROUTE when l is only down or the
+// local flag is set.
+function automatic rvr_packet counted_packet(int src, int r, bit local_hop, int vc, int len);
+  bit [31:0] rw = '0;
+  if (role_of[src] != ROLE_TERMINAL || local_hop)
+    rw = make_rw(PHASE_ONE_GLOBAL, local_hop, 1, OWN_GROUP, model.active_bank, 1 + local_hop);
+  return sb.make(src, vc, vc / LEVELS, len, make_dest(OWN_GROUP, r, $urandom_range(TERMINALS - 1)),
+                 rw);
+endfunction
+
+task automatic counted_round(string what, int r, int code, bit local_hop, int sources[$]);
+  rvr_packet sent[$];
+  longint unsigned disabled_before;
+  longint unsigned disabled_after;
+  longint unsigned noroute_before;
+  longint unsigned noroute_after;
+  int expect_disabled = code == EVT_DROP_DISABLED ? 1 : 0;
+  ut.read_evt(EVT_DROP_DISABLED, disabled_before);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_before);
+  foreach (sources[k])
+    for (int i = 0; i < 4; i++) begin
+      sent.push_back(counted_packet(sources[k], r, local_hop, $urandom_range(VCS - 1), 1 + i * 2));
+      port_ctl(sources[k]).send(sent[$]);
+    end
+  wait_idle();
+  ut.read_evt(EVT_DROP_DISABLED, disabled_after);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_after);
+  foreach (sent[i]) begin
+    if (sent[i].kind != code)
+      tb_error($sformatf("drop_disabled: %s, the model predicts code %0d for packet %0d, %0d expected",
+                         what, sent[i].kind, sent[i].id, code));
+    if (sent[i].delivered) tb_error($sformatf("drop_disabled: %s, packet %0d left", what, sent[i].id));
+  end
+  $display("drop_disabled: %s: %0d packets, DROP_DISABLED grew by %0d, DROP_NOROUTE by %0d", what,
+           sent.size(), disabled_after - disabled_before, noroute_after - noroute_before);
+  if (disabled_after - disabled_before != longint'(expect_disabled * sent.size()) ||
+      noroute_after - noroute_before != longint'((1 - expect_disabled) * sent.size()))
+    tb_error($sformatf("drop_disabled: %s, DROP_DISABLED grew by %0d and DROP_NOROUTE by %0d for %0d packets, code %0d expected",
+                       what, disabled_after - disabled_before, noroute_after - noroute_before,
+                       sent.size(), code));
+endtask
+
+task automatic test_drop_disabled();
+  int l = local_ports[0];
+  int x = term_ports[0];
+  int r = router_of_local(0);
+  int standby = 1 - model.active_bank;
+  int both[$];
+  int sources[$];
+  int relayed[$];
+  rvr_packet held[$];
+  longint unsigned off_cycle;
+  longint unsigned disabled_before;
+  longint unsigned disabled_after;
+  longint unsigned noroute_before;
+  longint unsigned noroute_after;
+  longint unsigned reroute_before;
+  longint unsigned reroute_after;
+  int waiting = 0;
+  int undelivered = 0;
+  int routed_again = 0;
+  int expect_disabled = 0;
+  int expect_noroute = 0;
+  calm_links();
+  both = '{l, x};
+  ut.bank_cmd(BANK_CMD_OPEN, standby);
+  ut.tbl_write(TBL_ROUTER, standby, r, router_entry(both));
+  ut.bank_cmd(BANK_CMD_CLOSE, standby);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  foreach (active_ports[k]) if (active_ports[k] != l) sources.push_back(active_ports[k]);
+  foreach (sources[k]) if (role_of[sources[k]] != ROLE_TERMINAL) relayed.push_back(sources[k]);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+
+  // first routing
+  ut.set_enable(l, 0);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  counted_round("enable clear", r, EVT_DROP_DISABLED, 0, sources);
+  counted_round("enable clear, local flag set", r, EVT_DROP_NOROUTE, 1, relayed);
+  ut.set_enable(l, 1);
+  ut.set_link_en(l, 0);
+  wait_link_state(l, 0);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  counted_round("link down", r, EVT_DROP_NOROUTE, 0, sources);
+  ut.set_link_en(l, 1);
+  wait_link_state(l, 1);
+  repeat (MASK_SETTLE + 40) @(posedge clk);
+
+  // Routed again: l's credits held until packets for r wait at the inputs,
+  // then l switched off and its credits let go. Packets in the switch leave
+  // on l, and every packet that waited at an input must be counted.
+  hold_credits(l, 1);
+  foreach (sources[k])
+    for (int i = 0; i < BUF_FLITS; i++) begin
+      held.push_back(counted_packet(sources[k], r, 0, i % VCS, 1));
+      port_ctl(sources[k]).send(held[$]);
+    end
+  repeat (800) @(posedge clk);
+  foreach (held[i]) if (held[i].injected && !held[i].delivered) waiting++;
+  ut.read_evt(EVT_DROP_DISABLED, disabled_before);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_before);
+  ut.read_evt(EVT_REROUTE, reroute_before);
+  off_cycle = cycle;
+  ut.set_enable(l, 0);
+  hold_credits(l, 0);
+
+  // the pins were idle during the hold, so the credits must flow first
+  repeat (200) @(posedge clk);
+  wait_idle();
+  ut.read_evt(EVT_DROP_DISABLED, disabled_after);
+  ut.read_evt(EVT_DROP_NOROUTE, noroute_after);
+  ut.read_evt(EVT_REROUTE, reroute_after);
+  foreach (held[i]) begin
+    rvr_route_pred again;
+    if (held[i].delivered) continue;
+    undelivered++;
+    if (held[i].inject_cycle < off_cycle) routed_again++;
+    again = model.predict(held[i].flit[0], held[i].src_port, 0, -1, 1);
+    if (again.kind == EVT_DROP_DISABLED) expect_disabled++;
+    else if (again.kind == EVT_DROP_NOROUTE) expect_noroute++;
+    else tb_error($sformatf("drop_disabled: packet %0d not delivered, the model predicts code %0d",
+                            held[i].id, again.kind));
+  end
+  $display("drop_disabled: %0d packets for port %0d, %0d waiting when it was switched off, %0d of them not delivered, %0d sent later; DROP_DISABLED grew by %0d, DROP_NOROUTE by %0d, REROUTE by %0d",
+           held.size(), l, waiting, routed_again, undelivered - routed_again,
+           disabled_after - disabled_before, noroute_after - noroute_before,
+           reroute_after - reroute_before);
+  if (routed_again == 0)
+    tb_error("drop_disabled: no packet that waited for the switched-off port was left to route again");
+  if (reroute_after - reroute_before < longint'(routed_again))
+    tb_error($sformatf("drop_disabled: REROUTE grew by %0d, %0d waiting packets were dropped",
+                       reroute_after - reroute_before, routed_again));
+  if (expect_noroute != 0)
+    tb_error($sformatf("drop_disabled: the model predicts DROP_NOROUTE for %0d packets routed again",
+                       expect_noroute));
+  if (disabled_after - disabled_before != longint'(expect_disabled) ||
+      noroute_after != noroute_before)
+    tb_error($sformatf("drop_disabled: %0d packets not delivered, DROP_DISABLED grew by %0d and DROP_NOROUTE by %0d, %0d and 0 expected",
+                       undelivered, disabled_after - disabled_before,
+                       noroute_after - noroute_before, expect_disabled));
+  ut.set_enable(l, 1);
+  repeat (MASK_SETTLE + 8) @(posedge clk);
+  inject_random(10);
+endtask
+
 // S4, C9: epoch flags follow the bank each header is routed with
 task automatic test_epoch_seen();
   int src_t = term_ports[0];
@@ -2846,7 +2994,7 @@ function automatic bit ctrl_test_known(string test);
                       "role_disabled_input", "version_wrap", "epoch_late", "peer_rsv",
                       "reroute_rate", "mode_reroute", "role_change_load", "epoch_present",
                       "c0_session", "peer_check", "fence_wrap", "session_flap", "role_commit",
-                      "linkdown_pick", "peer_reset"};
+                      "linkdown_pick", "peer_reset", "drop_disabled"};
 endfunction
 
 // tests that bring the router up themselves
@@ -2892,6 +3040,7 @@ function automatic int ctrl_test_id(string test);
     "role_commit": return 31;
     "linkdown_pick": return 32;
     "peer_reset": return 33;
+    "drop_disabled": return 34;
     default: return 0;
   endcase
 endfunction
@@ -3078,6 +3227,12 @@ end
 initial begin
   wait (ctrl_request == 28);
   test_peer_check();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 34);
+  test_drop_disabled();
   ctrl_finished++;
 end
 

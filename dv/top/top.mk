@@ -79,7 +79,7 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
   map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
   role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute \
   role_change_load epoch_present c0_session peer_check fence_wrap session_flap role_commit \
-  linkdown_pick peer_reset
+  linkdown_pick peer_reset drop_disabled
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
 
