@@ -192,11 +192,19 @@ MUTANT_JOBS ?= 4
 mutants:
 	MUTANT_BUILD=$(abspath $(BUILD))/mutants dv/mutants/run.sh --jobs $(MUTANT_JOBS)
 
+# CI runs every row of the table. A row in CI runs its test and a row proved
+# equivalent runs its proof, each as a make job of its own, and the summary then
+# counts every row, waived and removed ones included. The rows run in a make of their
+# own and succeed once they have a result, so that a failed row neither stops the
+# later rows of its unit nor the summary, and the summary decides.
 MUTANT_OUT = $(abspath $(BUILD))/mutants
-MUTANT_CI_ROWS := $(shell awk -F'\t' '$$9 == "ci" {print $$1}' dv/mutants/mutants.tsv)
+MUTANT_TESTED := $(shell awk -F'\t' '$$9 == "ci" {print $$1}' dv/mutants/mutants.tsv)
+MUTANT_PROVED := $(shell awk -F'\t' '$$9 ~ /^equivalent, proved by / {print $$1}' dv/mutants/mutants.tsv)
 
-mutants-ci: $(MUTANT_CI_ROWS:%=mutant-%)
-	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --summary $(MUTANT_CI_ROWS)
+mutants-ci:
+	$(MAKE) --no-print-directory -k $(MUTANT_PROVED:%=mutant-%) $(MUTANT_TESTED:%=mutant-%) \
+	  MUTANT_ROW_FLAGS=--keep-going || true
+	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --summary
 
 # Mutant copies are built without coverage and at -O0, so they share no object with
 # the instrumented builds of make test. The first CI row of each unit builds every
@@ -207,8 +215,10 @@ MUTANT_CHAIN := $(shell awk -F'\t' 'NR > 1 && $$9 == "ci" { if ($$2 in first) pr
 $(foreach pair,$(MUTANT_CHAIN),$(eval mutant-$(firstword $(subst :, ,$(pair))): \
   | mutant-$(lastword $(subst :, ,$(pair)))))
 
+# one row, whatever its status; it fails unless the row is killed or proved
+MUTANT_ROW_FLAGS ?=
 mutant-M%:
-	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --row M$*
+	MUTANT_BUILD=$(MUTANT_OUT) dv/mutants/run.sh --row M$* $(MUTANT_ROW_FLAGS)
 
 # synthesis and layout with the OpenROAD flow, outside CI
 include syn/flow.mk
