@@ -4,8 +4,9 @@ Mutants
 A mutant is a deliberate test bug: one line of RTL changed by one fault
 operator. We apply it to a copy of the RTL, never to the RTL itself, and run the
 test that should catch it. A mutant that the test does not catch shows a gap in
-that test. The table ``dv/mutants/mutants.tsv`` holds every mutant, and it is
-committed before any of its rows is run.
+that test, unless a proof shows that the change cannot be seen. The table
+``dv/mutants/mutants.tsv`` holds every mutant. It was committed before any of
+its rows was run, and it is changed only by hand.
 
 Drawing rows
 ------------
@@ -63,7 +64,7 @@ The table has one row per mutant.
    * - ``id``
      - ``M`` and a number, never reused
    * - ``unit``, ``file``, ``line``
-     - where the fault is
+     - where the fault is, with the line number of the draw
    * - ``old``, ``new``
      - the line without its comment, before and after
    * - ``class``
@@ -71,17 +72,26 @@ The table has one row per mutant.
    * - ``test``
      - the make target that must catch it
    * - ``status``
-     - ``drawn``, ``ci`` once the unit's share runs in CI, ``removed: does not
-       build``, ``removed: line gone``, ``equivalent, proved by`` and its proof
-       script, or ``waived:`` with its reason
+     - ``drawn`` until the row has run, ``ci`` once it runs in CI and is
+       killed, ``equivalent, proved by`` and its proof script, ``waived:`` with
+       its reason, or ``removed:`` with the reason and the row that carries
+       its fault now
+
+A row leaves the table only when its line is gone or it no longer builds, and
+then it stays in the file, marked ``removed``. When the logic of a removed row
+is still in the design, its fault comes back as a new row on the line that now
+does the same job (see Rows brought back).
 
 Running rows
 ------------
 
-``make mutants`` runs every row that is drawn or in CI, and ``make mutants-ci``
-runs the rows in CI. For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
+For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, changes the line there and runs the row's test with
-``RTL_DIR`` and ``BUILD`` pointing at the copy. The outcome is one of these.
+``RTL_DIR`` and ``BUILD`` pointing at the copy. When the old text has moved, the
+copy nearest to the recorded line is changed. A row marked equivalent runs its
+proof instead (see Proving a survivor equivalent). The build, the test and the
+proof each run under ``/usr/bin/time``, and the result line gives their
+processor time (user plus system). The outcome of a row is one of these.
 
 .. list-table::
    :header-rows: 1
@@ -90,33 +100,69 @@ runs the rows in CI. For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
      - meaning
    * - killed
      - the test failed, including by its own cycle watchdog
+   * - proved equivalent
+     - the row's proof ended with every pair or assertion proved
    * - survived
      - the test passed
-   * - does not build
-     - the test's build target failed, and the row is marked removed
-   * - line gone
-     - the old text is no longer in the file, and the row is marked removed
-   * - timeout
-     - the test ran past ``MUTANT_TIMEOUT`` seconds of wall-clock time (900 by
-       default), which is not a kill
-   * - no build target
-     - the test has no ``-build`` target, so a build error could not be told
-       from a kill
+   * - proof failed
+     - the proof found a trace from reset in which the two copies differ,
+       counted as a survivor
+   * - proof undecided, timeout
+     - the proof ended without a verdict, or the test or proof ran past its
+       wall-clock limit (``MUTANT_TIMEOUT``, 900 s, and
+       ``MUTANT_PROOF_TIMEOUT``, 1,800 s), which is not a kill
+   * - line gone, does not build
+     - the old text is no longer in the file, or the test's build target
+       failed
+   * - no build target, tool missing, proof error
+     - the test has no ``-build`` target (so a build error could not be told
+       from a kill), a tool of the proof is not installed, or the proof
+       stopped without a verdict
 
-When the old text has moved to another line, the copy nearest to the recorded
-line is changed. The results go to ``build/mutants/results.tsv``. Both targets
-fail unless every row they run is killed, so a row that was removed must be
-committed as removed before the next run passes.
+The runner never edits the table. A row whose line is gone or that does not
+build fails like any other row that is neither killed nor proved, and the
+table is then changed by hand.
 
-In ``make mutants-ci`` each row is a make job of its own (``make mutant-M002``
-runs row M002 alone, whatever its status), so the rows share the job count of
-``make ci`` with every other target. A mutant copy is built without coverage
-and with all of its C++ at ``-O0`` (``COVERAGE=0 MUTANT_COPY=1``), because it
-runs one short test and its build costs more than its run. Such a build shares
-no object with the instrumented builds of ``make test``. The first CI row of
-each unit therefore compiles the whole model, and the other rows of that unit
-start after it. The C++ compile goes through ccache, so their copies recompile
-only the model files that the changed line reaches.
+``make mutant-M002`` runs one row, whatever its status, and fails unless the
+row is killed or proved. ``make mutants`` runs every row that is drawn, in CI
+or proved equivalent, ``MUTANT_JOBS`` at a time, and prints the summary.
+
+In CI, ``make mutants-ci`` runs the whole table. The test of every row marked
+``ci`` and the proof of every row marked equivalent run as make jobs of their
+own, in a make that takes its job slots from ``make ci``, and then
+``run.sh --summary`` reads the table and the results. It prints one line per
+row, waived rows with their reason and removed rows with their note, and a
+count line, and writes the same lines to ``build/mutants/results.tsv``. The
+target fails on any survivor, failed or undecided proof, row without a
+result, row still drawn, or more than two waived rows. A row that fails does
+not stop the other rows, so that the summary always covers every row. These
+are lines of a run on this tree.
+
+::
+
+   M001  waived             the start flag matters only for an empty list, and an append ...
+   M002  killed             mt-inport-smoke.1 failed, line 576, build 132.1 s, run 0.2 s (156 s)
+   M003  removed            line gone, its fault is carried by M050
+   ...
+   M039  proved equivalent  M039.ys, 7.3 s processor time, peak 107 MB (10 s)
+   ...
+   M053  killed             mt-switch-r4.1 failed, line 180, build 18.4 s, run 0.1 s (25 s)
+   mutants: 40 killed, 7 proved equivalent, 1 waived, 5 removed, 0 survived, 0 undecided, 0 not run, 53 rows
+
+The line is where the old text was found, the build, run and proof times are
+processor time, and the wall-clock seconds of the row follow in parentheses.
+That run (``make -j2 mutants-ci`` on a shared machine at a load of about 21 on
+eight cores) took 27.7 minutes and 2,650 s of processor time. Its ccache store
+already held the input port, switch, route lookup and reconfiguration
+controller builds of earlier single rows, so a run from an empty store costs more.
+
+A mutant copy is built without coverage and with all of its C++ at ``-O0``
+(``COVERAGE=0 MUTANT_COPY=1``), because it runs one short test and its build
+costs more than its run. Such a build shares no object with the instrumented
+builds of ``make test``. The first CI row of each unit therefore compiles the
+whole model, and the other rows of that unit start after it. The C++ compile
+goes through ccache, so their copies recompile only the model files that the
+changed line reaches.
 
 A row names the shortest run that kills it. The unit tests that build several
 configurations have one target per configuration (``test-outport-r4``,
@@ -146,34 +192,46 @@ marked ``waived:`` with the reason. At most two rows are waived.
 Proving a survivor equivalent
 -----------------------------
 
-``dv/mutants/equiv/prove.sh ID`` applies the row to a copy of ``rtl/``, renames
-the modules named on the ``# files:`` line of ``dv/mutants/equiv/ID.ys`` to
-``gold_`` and ``mutant_`` in the two copies, and runs that Yosys script on
-them. The script pairs every signal of the gold module with the same signal of
-the mutant (``equiv_make``), proves the pairs by SAT and by induction over two
-cycles, and fails unless every pair is proved. This only works when the two
-copies have the same reset values, so a mutant that changes a reset value needs
-a miter that starts both copies from reset instead. For example, M022 is
-rejected by the same script with four unproved pairs.
+We prove equivalence in one of two ways, both with Yosys, and the row's status
+names the script.
 
-For a row that changes a reset value we use
+A structural proof (``dv/mutants/equiv/ID.ys``) is run by
+``dv/mutants/equiv/prove.sh ID``. It applies the row to a copy of ``rtl/``,
+renames the modules named on the ``# files:`` line to ``gold_`` and
+``mutant_`` in the two copies, and runs the script on them. The script pairs
+every signal of the gold module with the same signal of the mutant
+(``equiv_make``), proves the pairs by SAT over two cycles (``equiv_simple``,
+and ``equiv_induct`` where it applies), and fails unless every pair is proved.
+A mutant that changes a reset value leaves the changed register unpaired
+(``rename -hide``), so the proof shows that nothing else can differ. Two
+scripts read a submodule that the fault does not touch as a black box
+(``--blackboxed-module``): M039 the counter RAM, and M014 the pool storage and
+the row allocator. Yosys then merges the two copies' instances into one once
+their inputs are paired, so the proof holds for any contents and any
+allocator decision, and it no longer grows with the storage. ``equiv_induct``
+has no model of a black box, so these two scripts prove every pair with
+``equiv_simple`` alone. We checked both scripts against a changed copy that
+does differ (the read data's reset value of the counter bank, and a launch
+register loaded with ``| rst_n`` in the tile), and each failed as it should.
+
+A reset miter (``dv/mutants/equiv/ID.sby``) is run by
 ``dv/mutants/equiv/miter.sh ID``. It prepares the two renamed copies in the
 same way, and ``miter.py`` writes a miter of the module named on the ``# top:``
-line of ``dv/mutants/equiv/ID.sby``, built at the ``# params:`` values. Both
-copies share every input. The miter holds ``rst_n`` low in the first cycle and
-asserts that every output of the two copies is equal in each later cycle in
-which ``rst_n`` is high. sby then runs ``ID.sby`` on it, and the script fails
-unless sby ends with a pass. A flop or RAM without a reset would start from
-its own unconstrained value in each copy, and the data outputs would differ
-for that reason alone. The scripts therefore start such storage at zero in
-both copies, so a pass holds only from that start, and the row must say so.
+line, built at the ``# params:`` values. Both copies share every input. The
+miter holds ``rst_n`` low in the first cycle and asserts that every output of
+the two copies is equal in each later cycle in which ``rst_n`` is high. sby
+then runs ``ID.sby`` on it, and the script fails unless sby ends with a pass.
+A flop or RAM without a reset would start from its own unconstrained value in
+each copy, and the data outputs would differ for that reason alone. The
+scripts therefore start such storage at zero in both copies, so a pass holds
+only from that start, and the row's note says so.
 
 Many reset-value mutants change a field that the module drives while its
 valid is low, which its consumer ignores. A line ``# qualify: VALID NAME ...``
 in ``ID.sby`` makes the miter compare each named output only in cycles in
 which ``VALID`` is set, while ``VALID`` itself is compared in every cycle.
 ``VALID`` may hold wildcards, and then any matching output that is set will do.
-Such a proof holds at the module boundary, so the row also names the consumer
+Such a proof holds at the module boundary, so the note also names the consumer
 lines that read those fields only under ``VALID``.
 
 Comparing outputs alone is rarely inductive, because two copies whose hidden
@@ -193,169 +251,545 @@ which the ``depth`` line of the configuration states. A counterexample to the
 induction step is a state in which the exemption does not hold, and the
 exemption must then be narrowed, never the RTL changed.
 
-.. list-table::
+Each proof is a make job of ``make mutants-ci``. In a ``make -j2 mutants-ci``
+run of this tree, on a shared machine at a load of about 23 on eight cores,
+they took the processor time below, none more than two minutes.
+
+.. list-table:: Equivalence proofs
    :header-rows: 1
+   :widths: 8 22 40 15 15
 
    * - row
-     - outcome
-   * - M018
-     - killed by the ``column_fill`` case of ``tb_switch``, in which one queue
-       must fill its reserved and the whole shared column space of a stalled
-       output
-   * - M019
-     - equivalent, proved by ``dv/mutants/equiv/M019.ys`` at radix 16. The
-       default of ``sel_head`` is never used because ``pick_row_s10`` always
-       matches one of the ``TILE_DIM`` rows.
-   * - M006
-     - killed by the ``reset`` case of ``tb_inport``. The input port is reset
-       twice more with one bank open, first bank 1 and then bank 0, and no
-       route event may follow. The mutant starts a lookup of the stale header
-       in the first cycle after reset, which raises a re-stamp event when that
-       header's epoch bank is open.
-   * - M027
-     - equivalent, proved by ``dv/mutants/equiv/M027.ys`` at radix 4. The
-       default branch of ``wr_image`` serves ``PORT_VC_MAP1`` and the offsets
-       with no register, and only its low ``MAP1_BITS`` are ever stored. The
-       script leaves ``wr_image`` and ``wr_merged`` unpaired, because they do
-       differ above those bits, and proves every other signal.
-   * - M029
-     - killed by the back-to-back table read case of ``tb_ctrl``, in which each
-       ``TBL_CMD`` read follows its ``TBL_ADDR`` write in the next bus cycle.
-       The mutant sends the previous window's fields, which the checker
-       ``rvr_ctrl_chk`` rejects as a read of the active bank.
+     - script
+     - size and method
+     - processor time (s)
+     - peak (MB)
    * - M014
-     - waived, the first of the two rows allowed. ``launch_valid_s7`` is
-       loaded from ``launch_valid`` at every edge, so the mutant differs only
-       in the first cycle after reset. In that cycle every row pool's
-       ``out_valid`` register is still at its reset value of zero, and
-       ``til_col_valid_s8`` takes ``launch_valid_s7 && pool_out_valid``, so no
-       column flit is valid in either copy. ``dv/mutants/equiv/M014.sby``
-       states this as a k-induction miter of one tile at radix 4 with the whole
-       state compared and ``launch_valid_s7`` compared only while some row pool
-       output is valid. The miter needs a medium job slot for its 512-bit pool
-       storage, and it did not get one in the time available, so it has not
-       run.
+     - ``M014.ys``
+     - switch tile at radix 4, structural, row allocator and pool storage as black boxes
+     - 43.6
+     - 201
+   * - M019
+     - ``M019.ys``
+     - output transmitter at radix 16, structural with induction
+     - 11.0
+     - 79
    * - M020
-     - equivalent, proved by ``dv/mutants/equiv/M020.sby`` with
-       ``rvr_outport_vcalloc`` at radix 4, by k-induction at depth 1
-       (``smtbmc bitwuzla``) with the whole state of both copies compared,
-       in about a minute, last run on the allocator with the registered head
-       view. ``out_vc_ql_q`` of each VC is compared only while that VC is
-       busy, and the miter assumes that the column arbiter grants only VCs
-       that are ready, which ``rvr_outport_xmit`` guarantees because its
-       arbiter's requests are ``out_vc_ready``, and xmit reads the field
-       only of the VC it grants. Inside the allocator the field of a free VC
-       reaches ``qr_owner_self`` only together with the busy bit, and
-       ``out_vc_last`` only through the column pick and the busy clear,
-       which act on picked, and so busy, VCs.
+     - ``M020.sby``
+     - output VC allocator at radix 4, k-induction at depth 1 (bitwuzla)
+     - 50.6
+     - 155
    * - M021
-     - equivalent, proved by ``dv/mutants/equiv/M021.sby`` with
-       ``rvr_outport_xmit`` alone at the product size (radix 64), by
-       k-induction at depth 2 with the whole state of both copies compared.
-       ``pick_row_s10`` is compared only while ``pick_valid_s10`` is set,
-       because both are loaded by the same first pick after reset, and the
-       departure fields only while ``out_dep_valid_q`` is set (the only
-       consumer, ``rvr_depart``, matches them only in ``port_hit``, which
-       includes that valid). It ran in about a minute.
-   * - M001
-     - waived, the second of the two rows allowed. ``rd_started_q`` of a list
-       is read only while the list holds a packet (``lst_valid``), except by
-       the wake-up logic, which can then change ``rd_ok_q``, ``rd_fill_q``
-       and ``rd_slot_q`` of that empty list. An append to an empty list sets
-       all four, so both copies agree again before the list is read. The
-       lookup address ``lst_lk_slot`` matters only in a cycle with a grant,
-       because the buffer answers it from flops. ``dv/mutants/equiv/M001.sby``
-       states this for ``rvr_inport_lists`` at radix 4 with the whole state
-       compared, but its base case fails on ``pkt_next_q``, which the lists
-       write in the reset cycle from their free inputs. In the input port
-       those inputs come from units held in reset, and the miter does not
-       yet assume that.
-   * - M031, M032
-     - killed by ``test-reconf`` through its cycle watchdog, and in CI. One
-       row takes 4 s of processor time once the unchanged testbench is in
-       ccache (``make mutant-M031``).
-   * - M033
-     - equivalent, proved by ``dv/mutants/equiv/M033.sby`` at radix 4 from
-       reset. The default of ``peer_fail`` matters only for a command VC of 12
-       to 15, which ``BAD_ARG`` refuses first.
+     - ``M021.sby``
+     - output transmitter at radix 64, k-induction at depth 2 (yices)
+     - 31.8
+     - 61
+   * - M027
+     - ``M027.ys``
+     - port registers at radix 4, structural with induction
+     - 13.7
+     - 90
    * - M034
-     - equivalent, proved by ``dv/mutants/equiv/M034.sby`` at radix 4 from
-       reset. ``rcf_todo_q`` is loaded from ``rcf_ports_q`` before the walk
-       reads it, so its reset value is never used.
-   * - M035
-     - killed by ``test-route`` and in CI. Every bit of ``rte_slot_hint_q``
-       is rewritten in each cycle after reset, so the mutant differs only in
-       the first cycle after reset. ``tb_adapt`` now checks the broadcast
-       registers, occupancy levels and hints in that cycle.
-   * - M036, M037, M038
-     - killed by ``test-route-r16``, and in CI. One row takes 20 s of
-       processor time with the unchanged testbench in ccache (``make
-       mutant-M036``).
+     - ``M034.sby``
+     - reconfiguration controller at radix 4, abc pdr
+     - 96.0
+     - 382
    * - M039
-     - equivalent, proved by ``dv/mutants/equiv/M039.sby`` by k-induction at
-       depth 2 with the whole state compared, for one counter bank of two
-       ports with three slots (``BANK_PORTS=2``, ``SLOTS=3``,
-       ``SLOT_BITS=2``, ``PRE_BITS=4``, ``INC_BITS=2``), in about 30 s.
-       ``cnt_addr_s3`` is compared only while ``cnt_valid_s3`` is set, because
-       ``fwd_s3`` reads it only together with that valid. The same proof at the
-       default size (128 counter words) had not ended its induction step after
-       20 minutes and was stopped.
-   * - M040, M041, M042
-     - killed by ``test-ctrl-r4`` (M040 and M041 by the counter checker's
-       ``a_drained``, M042 by the link event readback), and in CI.
-   * - M010 to M030
-     - The rows in CI now name the configuration that kills them, checked by
-       a run of each row against it: ``test-route-r16`` for M010 to M012,
-       ``test-switch-quick`` for M017,
-       ``test-outport-r4`` for M022 to M024 and ``test-ctrl-r4`` for M025,
-       M026 and M028 to M030. The other rows keep the whole test until such
-       a run has been made.
-   * - M002, M004 to M008, M015, M017, M018, M022 to M024, M035
-     - each run alone against single tests of its unit, as a mutant copy at
-       ``-O0``. ``smoke`` of ``tb_inport`` kills M002 (in 0.14 s of
-       processor time), M004 (0.4 s), M005 and M007, and ``reset`` kills M006.
-       Seed 1 of the RADIX 4 tiles kills M015, M017 and M018 (about 4 s),
-       while both seeds of ``tb_parts`` pass. ``latency`` of ``tb_outport`` at
-       RADIX 4 kills M022 to M024 in under 0.1 s. Their rows now name those
-       single runs. M008 survives ``smoke`` and ``crc`` seed 1 and is killed by
-       ``random`` seed 1 (``mt-inport-random.1``). With the unchanged files in
-       ccache, ``make mutant-M002`` took 24 s and ``make mutant-M004`` 31 s of
-       processor time, and a row of M005 to M008 25 to 32 s. M035 is killed by
-       ``tb_adapt`` at RADIX 16 alone (``mt-adapt16``, 75 s with a cold
-       build), where it used to build all four binaries of ``test-route``.
-       The other route, control plane and reconfiguration rows keep their
-       tests, because they have not been tried one test at a time.
-   * - M031 to M042
-     - drawn for the units added later with ``dv/mutants/draw.sh reconf
-       rtl/reconf 4 1 test-reconf``, ``route rtl/route 4 2 test-route`` and
-       ``ctrl rtl/ctrl 4 2 test-ctrl``, committed before any run, and first
-       run against one configuration of those tests.
-   * - M009
-     - removed (line gone). The route table's RAM enable gained the Valiant
-       prefetch read, so the old text is no longer in ``rvr_route_tables.v``.
+     - ``M039.ys``
+     - counter bank at its shipped size, structural, RAM as a black box
+     - 7.3
+     - 107
+   * - all seven
+     -
+     -
+     - 254
+     -
+
+The argument of each proof is below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - row
+     - why the change cannot be seen
+   * - M014
+     - ``launch_valid_s7`` is loaded from ``launch_valid`` at every edge, so
+       the mutant differs only in the first cycle after reset. In that cycle
+       every row pool's ``out_valid`` register is still at its reset value of
+       zero, and ``til_col_valid_s8`` takes ``launch_valid_s7 &&
+       pool_out_valid``, so no column flit is valid in either copy. This
+       mutant was waived until the structural proof of ``M014.ys`` replaced
+       the tile miter, which never ran.
+   * - M019
+     - The default of ``sel_head`` is never used because ``pick_row_s10``
+       always matches one of the ``TILE_DIM`` rows.
+   * - M020
+     - ``out_vc_ql_q`` of each VC is compared only while that VC is busy, and
+       the miter assumes that the column arbiter grants only VCs that are
+       ready, which ``rvr_outport_xmit`` guarantees because its arbiter's
+       requests are ``out_vc_ready``, and xmit reads the field only of the VC
+       it grants. Inside the allocator the field of a free VC reaches
+       ``qr_owner_self`` only together with the busy bit, and ``out_vc_last``
+       only through the column pick and the busy clear, which act on picked,
+       and so busy, VCs.
+   * - M021
+     - ``pick_row_s10`` is compared only while ``pick_valid_s10`` is set,
+       because both are loaded by the same first pick after reset. The
+       departure fields are compared only while ``out_dep_valid_q`` is set
+       (their one consumer, ``rvr_depart``, matches them only in ``port_hit``,
+       which includes that valid), and ``out_hdr_epoch_q`` only while
+       ``out_hdr_pick_q`` is set (``rvr_reconf_count`` reads it only ANDed
+       with that pick). The epoch line was added to the miter on this tree,
+       because the output was added after the proof was written and the
+       induction step failed on it. Flit data without a reset starts at zero.
+   * - M027
+     - The default branch of ``wr_image`` serves ``PORT_VC_MAP1`` and the
+       offsets with no register, and only its low ``MAP1_BITS`` are ever
+       stored. The script leaves ``wr_image`` and ``wr_merged`` unpaired,
+       because they do differ above those bits, and proves every other signal.
+   * - M034
+     - ``rcf_todo_q`` is loaded from ``rcf_ports_q`` before the walk reads it,
+       so its reset value is never used.
+   * - M039
+     - ``cnt_addr_s3`` is loaded from ``cnt_addr_s2`` at every edge and read
+       only by ``fwd_s3`` together with ``cnt_valid_s3``, which is zero in the
+       first cycle after reset. The earlier miter of this row ran only at a
+       reduced bank (two ports of three slots), because the shipped bank of
+       128 counter words had not ended its induction step after 20 minutes.
+       The structural proof with the RAM as a black box runs at the shipped
+       bank (``BANK_PORTS`` 4, ``SLOTS`` 19, ``PRE_BITS`` 9, the same at every
+       radix) and replaces it.
+
+Waived row
+----------
+
+One row is waived, of the two allowed.
+
+M001 changes the reset value of ``rd_started_q`` in the input lists. The flag
+of a list is read only while the list holds a packet (``lst_valid``), except by
+the wake-up logic, which can then change ``rd_ok_q``, ``rd_fill_q`` and
+``rd_slot_q`` of that empty list. An append to an empty list sets all four, so
+both copies agree again before the list is read. The difference can last for
+any number of cycles, so a structural proof over two cycles cannot show it.
+``dv/mutants/equiv/M001.sby`` states the argument as a k-induction miter of
+``rvr_inport_lists`` at radix 4 with the whole state compared, but its base case
+fails on ``pkt_next_q``, which the lists write in the reset cycle from their
+free inputs. In the input port those inputs come from units held in reset, and
+the miter does not assume that. ``make mutant-M001`` against the whole
+``test-inport`` survives on this tree.
+
+Rows brought back
+-----------------
+
+Five rows were removed because their line was gone: M003, M009, M013 and M016,
+which were killed and in CI when their RTL was rewritten, and M033, which had
+been proved equivalent. The logic of each is still in the design, so each fault
+came back as a new row with the same operator on the line that now does the
+same job. The old rows stay in the table as removed, each naming its new row.
+Every new row was run with ``make mutant-ID`` and is in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 28 34 22
+
+   * - new row
+     - old row
+     - line now
+     - job of the line and fault
+     - test and result
+   * - M049
+     - M033
+     - ``rvr_reconf.v:222``
+     - default of ``peer_fail`` for a port, zero-to-one. The peer check now
+       covers every VC of the new map and sets the flag only on a miss, so
+       the default is the answer for a map that passes, and the mutant
+       refuses with ``RCF_CODE_PEER`` every remap that passes the level and
+       fence checks. The old proof no longer applies
+     - ``test-reconf``, killed (remaps refused, then the cycle watchdog)
+   * - M050
+     - M003
+     - ``rvr_inport_lists.v:552``
+     - clear of the discard flag of a list when its next packet becomes the
+       head, zero-to-one. The clear moved from the descriptor load into the
+       head advance with the second-packet registers
+     - ``mt-inport-fill.1``, killed (a packet lost and one drop counted
+       for none). It survives ``mt-inport-smoke.1``
+   * - M051
+     - M009
+     - ``rvr_route_tables.v:137``
+     - enable of a group table RAM, first ``||`` to ``&&``, so the tables are
+       not cleared after reset. The enable is now per RAM half and includes
+       the Valiant prefetch read
+     - ``mt-route16``, killed (read-backs of entries that were never cleared
+       differ from the model)
+   * - M052
+     - M013
+     - ``rvr_tile_alloc.v:387``
+     - credit pool of the granted pick at a column, ``&`` to ``|``. The pool
+       now comes from the registered pick's second check (``pick_cpool``)
+     - ``mt-switch-r4.1``, killed (``a_shared_not_negative``)
+   * - M053
+     - M016
+     - ``rvr_tile_alloc.v:180``
+     - default of the popped queue index, zero-to-one. The index is now
+       worked out with the pick and registered (``pick_queue_q``), which
+       ``til_pop_queue`` sends
+     - ``mt-switch-r4.1``, killed (``a_pop_has_head``)
+
+No row has been redrawn and no fault rewritten. Each new row's ``new`` text is
+what ``mutate.py`` draws on that line. Its ``old`` text is the line as it is
+now, which differs from the old row in the signal names and, for M049, only in
+its spacing. The proof scripts changed where the RTL or the method did: M014
+and M039 have the structural proofs above instead of their miters (the M014
+miter never ran, and the M039 miter ran only at a reduced size), M021 gained
+the qualification of ``out_hdr_epoch_q``, and the scripts of M033 and of the
+two replaced miters were removed.
+
+Rows
+----
+
+The line numbers are those of the draw. The runner takes the copy of the old
+text nearest to that line, which ``make mutant-ID`` prints.
+
+.. list-table:: Rows of the mutant table
+   :header-rows: 1
+   :widths: 8 10 30 10 22 20
+
+   * - row
+     - unit
+     - place
+     - class
+     - run
+     - status
+   * - M001
+     - inport
+     - ``rvr_inport_lists.v:397``
+     - data
+     - none
+     - waived
+   * - M002
+     - inport
+     - ``rvr_inport_lists.v:466``
+     - data
+     - ``mt-inport-smoke.1``
+     - in CI, killed
    * - M003
-     - removed (line gone). The input list's link write moved into the
-       second-packet logic, so the old text is no longer in
-       ``rvr_inport_lists.v``.
-   * - M013, M016
-     - removed (line gone). The row allocator was split over two cycles, and
-       the lines they changed are no longer in ``rvr_tile_alloc.v``.
+     - inport
+     - ``rvr_inport_lists.v:455``
+     - data
+     - none
+     - removed, line gone, fault carried by M050
+   * - M004
+     - inport
+     - ``rvr_inport_lists.v:461``
+     - control
+     - ``mt-inport-smoke.1``
+     - in CI, killed
+   * - M005
+     - inport
+     - ``rvr_inport_ingress.v:255``
+     - data
+     - ``mt-inport-smoke.1``
+     - in CI, killed
+   * - M006
+     - inport
+     - ``rvr_inport.v:335``
+     - control
+     - ``mt-inport-reset.1``
+     - in CI, killed
+   * - M007
+     - inport
+     - ``rvr_inport_lists.v:590``
+     - control
+     - ``mt-inport-smoke.1``
+     - in CI, killed
+   * - M008
+     - inport
+     - ``rvr_inport_lists.v:416``
+     - control
+     - ``mt-inport-random.1``
+     - in CI, killed
+   * - M009
+     - route
+     - ``rvr_route_tables.v:105``
+     - data
+     - none
+     - removed, line gone, fault carried by M051
+   * - M010
+     - route
+     - ``rvr_route_tables.v:78``
+     - data
+     - ``test-route-r16``
+     - in CI, killed
+   * - M011
+     - route
+     - ``rvr_route_tables.v:152``
+     - control
+     - ``test-route-r16``
+     - in CI, killed
+   * - M012
+     - route
+     - ``rvr_route.v:343``
+     - control
+     - ``test-route-r16``
+     - in CI, killed
+   * - M013
+     - switch
+     - ``rvr_tile_alloc.v:177``
+     - data
+     - none
+     - removed, line gone, fault carried by M052
+   * - M014
+     - switch
+     - ``rvr_tile.v:235``
+     - control
+     - ``M014.ys``
+     - in CI, proved equivalent
+   * - M015
+     - switch
+     - ``rvr_tile_alloc.v:121``
+     - data
+     - ``mt-switch-r4.1``
+     - in CI, killed
+   * - M016
+     - switch
+     - ``rvr_tile_alloc.v:197``
+     - data
+     - none
+     - removed, line gone, fault carried by M053
+   * - M017
+     - switch
+     - ``rvr_tile_alloc.v:237``
+     - control
+     - ``mt-switch-r4.1``
+     - in CI, killed
+   * - M018
+     - switch
+     - ``rvr_tile_alloc.v:230``
+     - control
+     - ``mt-switch-r4.1``
+     - in CI, killed
+   * - M019
+     - outport
+     - ``rvr_outport_xmit.v:224``
+     - data
+     - ``M019.ys``
+     - in CI, proved equivalent
+   * - M020
+     - outport
+     - ``rvr_outport_vcalloc.v:583``
+     - data
+     - ``M020.sby``
+     - in CI, proved equivalent
+   * - M021
+     - outport
+     - ``rvr_outport_xmit.v:193``
+     - data
+     - ``M021.sby``
+     - in CI, proved equivalent
+   * - M022
+     - outport
+     - ``rvr_outport_xmit.v:173``
+     - control
+     - ``mt-outport4-latency.1``
+     - in CI, killed
+   * - M023
+     - outport
+     - ``rvr_outport_xmit.v:295``
+     - control
+     - ``mt-outport4-latency.1``
+     - in CI, killed
+   * - M024
+     - outport
+     - ``rvr_outport_xmit.v:323``
+     - control
+     - ``mt-outport4-latency.1``
+     - in CI, killed
+   * - M025
+     - ctrl
+     - ``rvr_ctrl_ports.v:144``
+     - data
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M026
+     - ctrl
+     - ``rvr_ctrl_ports.v:189``
+     - data
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M027
+     - ctrl
+     - ``rvr_ctrl_ports.v:115``
+     - data
+     - ``M027.ys``
+     - in CI, proved equivalent
+   * - M028
+     - ctrl
+     - ``rvr_ctrl_regs.v:138``
+     - control
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M029
+     - ctrl
+     - ``rvr_ctrl_tables.v:202``
+     - control
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M030
+     - ctrl
+     - ``rvr_ctrl_regs.v:224``
+     - control
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M031
+     - reconf
+     - ``rvr_reconf.v:167``
+     - control
+     - ``test-reconf``
+     - in CI, killed
+   * - M032
+     - reconf
+     - ``rvr_reconf.v:181``
+     - control
+     - ``test-reconf``
+     - in CI, killed
    * - M033
-     - removed (line gone). The controller's peer check was rewritten for the
-       map check against ``PORT_DS_POOL``, and the old text is no longer in
-       ``rvr_reconf.v``. Its equivalence proof no longer applies.
-   * - M043 to M048
-     - drawn over the units that the role change, the session fence and the
-       lane turns changed, with ``dv/mutants/draw.sh reconf rtl/reconf 2 7
-       test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch
-       rtl/switch 2 7 test-switch``, committed before any run. M044 is killed by
-       ``test-reconf``, M045 and M046 by ``test-inport``, and M047 and M048 by
-       ``test-switch`` (about 6 minutes of processor time each), and all five
-       are in CI. M008, M045 and M046 now name one input port test and M047
-       and M048 seed 1 of the RADIX 4 tiles (``mt-switch-r4.1``), each run
-       against it and killed. M043 (reset value of ``peer_miss_q``) survived
-       ``test-reconf`` as it was, because no peer miss was present in the cycle
-       reset ends. ``test_peer_at_reset`` of ``tb_reconf`` now holds a peer that
-       misses the map through reset and expects one interrupt, and
-       ``make mutant-M043`` is killed by ``test-reconf`` (27 s with the
-       unchanged files in ccache), so the row is in CI.
+     - reconf
+     - ``rvr_reconf.v:165``
+     - data
+     - none
+     - removed, line gone, fault carried by M049
+   * - M034
+     - reconf
+     - ``rvr_reconf.v:287``
+     - data
+     - ``M034.sby``
+     - in CI, proved equivalent
+   * - M035
+     - route
+     - ``rvr_route_bcast.v:85``
+     - data
+     - ``mt-adapt16``
+     - in CI, killed
+   * - M036
+     - route
+     - ``rvr_route_tables.v:116``
+     - data
+     - ``test-route-r16``
+     - in CI, killed
+   * - M037
+     - route
+     - ``rvr_route.v:498``
+     - control
+     - ``test-route-r16``
+     - in CI, killed
+   * - M038
+     - route
+     - ``rvr_route.v:479``
+     - control
+     - ``test-route-r16``
+     - in CI, killed
+   * - M039
+     - ctrl
+     - ``rvr_ctrl_cnt_bank.v:206``
+     - data
+     - ``M039.ys``
+     - in CI, proved equivalent
+   * - M040
+     - ctrl
+     - ``rvr_ctrl_cnt_bank.v:49``
+     - control
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M041
+     - ctrl
+     - ``rvr_ctrl_cnt_bank.v:48``
+     - control
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M042
+     - ctrl
+     - ``rvr_ctrl_link.v:48``
+     - data
+     - ``test-ctrl-r4``
+     - in CI, killed
+   * - M043
+     - reconf
+     - ``rvr_reconf.v:597``
+     - data
+     - ``test-reconf``
+     - in CI, killed
+   * - M044
+     - reconf
+     - ``rvr_reconf.v:400``
+     - control
+     - ``test-reconf``
+     - in CI, killed
+   * - M045
+     - inport
+     - ``rvr_inport_buf.v:119``
+     - data
+     - ``mt-inport-smoke.1``
+     - in CI, killed
+   * - M046
+     - inport
+     - ``rvr_inport_credit.v:188``
+     - control
+     - ``mt-inport-smoke.1``
+     - in CI, killed
+   * - M047
+     - switch
+     - ``rvr_tile_alloc.v:459``
+     - control
+     - ``mt-switch-r4.1``
+     - in CI, killed
+   * - M048
+     - switch
+     - ``rvr_tile_alloc.v:444``
+     - data
+     - ``mt-switch-r4.1``
+     - in CI, killed
+   * - M049
+     - reconf
+     - ``rvr_reconf.v:222``
+     - data
+     - ``test-reconf``
+     - in CI, killed
+   * - M050
+     - inport
+     - ``rvr_inport_lists.v:552``
+     - data
+     - ``mt-inport-fill.1``
+     - in CI, killed
+   * - M051
+     - route
+     - ``rvr_route_tables.v:137``
+     - data
+     - ``mt-route16``
+     - in CI, killed
+   * - M052
+     - switch
+     - ``rvr_tile_alloc.v:387``
+     - data
+     - ``mt-switch-r4.1``
+     - in CI, killed
+   * - M053
+     - switch
+     - ``rvr_tile_alloc.v:180``
+     - data
+     - ``mt-switch-r4.1``
+     - in CI, killed
+
+The rows were drawn in four groups, each committed before any of its rows ran:
+M001 to M030 over the first units, M031 to M042 over the reconfiguration
+controller, route lookup and counters (``draw.sh reconf rtl/reconf 4 1
+test-reconf``, ``route rtl/route 4 2 test-route`` and ``ctrl rtl/ctrl 4 2
+test-ctrl``), and M043 to M048 over the units that the role change, the
+session fence and the lane turns changed (``draw.sh reconf rtl/reconf 2 7
+test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch rtl/switch
+2 7 test-switch``). M049 to M053 were not drawn: they are the five removed
+faults brought back. M043 survived ``test-reconf`` at first, because no peer
+miss was present in the cycle reset ends. ``test_peer_at_reset`` of
+``tb_reconf`` now holds a peer that misses the map through reset and expects
+one interrupt, which kills it.

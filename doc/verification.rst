@@ -835,8 +835,10 @@ shows.
      - lint clean. ``inport_credit`` proved unbounded (``rvr_inport_credit`` is unchanged) and its covers reached. ``lint-r16`` was stopped after 15 minutes on the shared machine and has no result. No top-level run, ``elab`` or synthesis has been made on this RTL
    * - the RADIX 4 testbench with the session and route count checkers bound, plain (``top-run-r4-<test>``) and instrumented (``COVERAGE=1``), on the tests of ``rvr_tb_tests_edge.svh`` before their last changes
      - ``role_change_load`` passes in both builds (plain: 1,268 packets, 81 ``DROP_DISABLED``, longest stall 12 cycles, both changes seen pending at the port registers; instrumented: 1,231 packets, 69 ``DROP_DISABLED``, 16 cycles, one change seen pending). ``role_commit`` passes (10 writes refused, 29 accepted, 5 within 4 cycles before the commit; refusals up to 2 cycles before the rise of ``rvr_irq_reconfig``, acceptances from 1 cycle before it). ``linkdown_pick`` passes (27 falls, 18 packets whole, 36 cut or dropped, each counted once). The earlier forms of ``fence_wrap`` and ``session_flap`` passed, and ``peer_reset`` failed on ``IRQ_STATUS`` bit 8 after an ordinary bring-up (see ``doc/known_issues.rst``). ``backpressure`` and ``random`` pass in the instrumented build, and no run hit ``c_arb_oldest_wins@u_column_arb``. Each of these runs takes about 3 s of processor time. The committed forms of ``fence_wrap``, ``session_flap`` and ``peer_reset`` and every RADIX 16 run of the new tests had not been run when this was written
+   * - ``make -j2 mutants-ci`` on commit 03871b2 (the whole mutant table, with the five removed faults back as M049 to M053)
+     - pass: 40 rows killed, 7 proved equivalent (M014, M019, M020, M021, M027, M034, M039, 254 s of processor time in all), 1 waived (M001), 5 removed, none survived, undecided or not run. 27.7 minutes and 2,650 s of processor time on two jobs (``doc/mutants.rst``)
    * - ``make mutant-M043`` to ``mutant-M048`` (rows drawn over the new RTL)
-     - M044 to M048 killed, M043 survives (``doc/mutants.rst``)
+     - M044 to M048 killed. M043 survived and is now killed by ``test_peer_at_reset`` of ``tb_reconf`` (``doc/mutants.rst``)
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
      - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
    * - ``make formal-switch``
@@ -1103,8 +1105,10 @@ CI run time
 ``mutants-ci`` in one make with one job per core (``nproc``), so that the long
 builds overlap. ``coverage`` adds no build and no run, because the builds of
 ``test`` are instrumented and it reads the data files of their runs (see
-Coverage). Every mutant row of CI is a job of that make (``make mutant-M002``
-runs one row), so the rows share the job count with the other targets. Each
+Coverage). Every row of the mutant table that runs, a test or an equivalence
+proof, is a job of a make that ``mutants-ci`` starts with the job slots of
+``make ci`` (``make mutant-M002`` runs one row), so the rows share the job count
+with the other targets. Each
 Verilator build compiles its C++ with ``VL_JOBS`` processes and the top-level
 builds with ``TOP_JOBS``. Both are 1 on a machine of one or two cores, where
 make already runs a job per core, and 2 and 3 above that, so a two-core
@@ -1172,7 +1176,9 @@ What CI runs
 
 CI keeps every kind of check: lint and elaboration of every shipped build,
 every unit testbench, every top-level test, coverage over those runs, the
-short proofs and every mutant row marked ``ci``. To bring the processor time
+short proofs and the whole mutant table: the test of every row marked ``ci``,
+the proof of every row proved equivalent, and a summary that counts every row,
+waived and removed ones included (``doc/mutants.rst``). To bring the processor time
 down, some of these run in one configuration instead of two, and four long
 checks run only outside CI.
 
@@ -1400,10 +1406,10 @@ and the six blocks, the blocks' C++ and the top-level model's C++.
      - ``test-inport test-outport test-switch test-route test-wrappers test-ctrl test-reconf``
      - 2,700
      - measured: 2,174 for the first five without ``test-route-r64``, 166 for ``test-ctrl-r4``, 89 for ``test-reconf``, 137 for the ``test-route-r64`` builds. ``test-ctrl-r64`` not measured, taken at 137 as well
-   * - mutant rows, 33 rows of ``mutants.tsv`` marked ``ci``
+   * - mutant table, 40 test rows and 7 equivalence proofs
      - ``mutants-ci``
-     - 1,580
-     - estimate: the first row of each of the seven unit builds about 110 (104 measured for an input port copy), each later row about 30 (24 to 45 measured)
+     - 2,650
+     - measured: ``make -j2 mutants-ci`` alone under ``/usr/bin/time`` at a load of about 21, 27.7 minutes elapsed, with the ccache store already holding four of the unit builds (``doc/mutants.rst``). The proofs took 254 of it. The earlier estimate for the 33 rows then in CI was 1,580
    * - lint and elaboration
      - ``lint``, ``elab``
      - 250
@@ -1414,8 +1420,8 @@ and the six blocks, the blocks' C++ and the top-level model's C++.
      -
    * - total without formal and the coverage report
      -
-     - 8,170
-     - about 136 minutes of processor time
+     - 9,240
+     - about 154 minutes of processor time
 
 Two cores give at most 120 minutes of processor time in the 60 minutes of the
 target, and less in practice, because the longest chain (the RADIX 16 build and

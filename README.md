@@ -63,6 +63,7 @@ allocator's take register (same cycle behaviour).
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on the lane-turn RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
+| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: @TWO@, missed | `.ci/run` |
 
@@ -90,8 +91,9 @@ tests at radix 4 and 16 and three at radix 64, every top-level test at radix 4
 and the figure, random and port-count tests at radix 16), `coverage` (lines,
 branches and cover points over the runs of `test`, whose builds are
 instrumented), `formal` (SymbiYosys proofs at small sizes, see
-`doc/formal.rst`) and `mutants-ci` (the mutant rows that joined CI, see
-`doc/mutants.rst`) in one parallel make with one job per core. The top-level
+`doc/formal.rst`) and `mutants-ci` (every row of the mutant table: the test of
+each row in CI, the proof of each row proved equivalent and a count of all rows,
+see `doc/mutants.rst`) in one parallel make with one job per core. The top-level
 tests named in `TOP_XFAIL` in `dv/top/top.mk` and the cover points in
 `dv/coverage/known_missed.tsv` are known failures, each listed in
 `doc/known_issues.rst`. They run to a verdict and print their figures without
