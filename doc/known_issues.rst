@@ -36,7 +36,7 @@ Unmet targets and checks
    * - row-pool head bound proof
      - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows
-     - No row survives. Of the 53 rows of the table, 40 are killed by their tests and 7 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails in the reset cycle, where the inputs of the input lists are free, so it is not a proof. The proofs from reset (M020, M021, M034) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
+     - No row survives. Of the 53 rows of the table, 40 are killed by their tests and 7 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (an append to a list number out of range), so it is not a proof, and the run took 864 s of processor time. The proofs from reset (M020, M021, M034) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times

@@ -373,11 +373,16 @@ the wake-up logic, which can then change ``rd_ok_q``, ``rd_fill_q`` and
 both copies agree again before the list is read. The difference can last for
 any number of cycles, so a structural proof over two cycles cannot show it.
 ``dv/mutants/equiv/M001.sby`` states the argument as a k-induction miter of
-``rvr_inport_lists`` at radix 4 with the whole state compared, but its base case
-fails on ``pkt_next_q``, which the lists write in the reset cycle from their
-free inputs. In the input port those inputs come from units held in reset, and
-the miter does not assume that. ``make mutant-M001`` against the whole
-``test-inport`` survives on this tree.
+``rvr_inport_lists`` at radix 4 with the whole state compared, but it is no
+proof. Run on this tree (``dv/mutants/equiv/miter.sh M001``, 864 s of
+processor time), its base case fails on ``pkt_next_q`` in the cycle after
+reset. The miter leaves the inputs free while reset is held, and the trace
+appends a packet to list 36 of 36 lists (``trk_ap_list`` out of range) in the
+reset cycle, after which ``pkt_next_q`` differs between the copies. The input
+port neither appends in reset nor names a list out of range, and the miter
+does not yet assume either. Even a passing miter of this size would take far
+more processor time than CI can give one row. ``make mutant-M001`` against the
+whole ``test-inport`` survives on this tree.
 
 Rows brought back
 -----------------
