@@ -87,27 +87,30 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
 TOP_XFAIL :=
-# CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds. The tests
-# of TOP_R16_TESTS run at RADIX 16 as well: the figure runs, the random traffic, and
-# the tests whose outcome depends on the number of ports or tiles. A RADIX 16 run costs
-# ten to twenty times a RADIX 4 one. A test that cannot run at RADIX 4 goes in
-# TOP_R16_ONLY too. The RADIX 64 testbench takes far longer to compile than CI allows,
-# so its smoke test and the throughput figure run outside CI (top-r64, throughput).
+# CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds, and the
+# throughput figure over the same 20,000-cycle window. The RADIX 16 build takes about
+# 14 minutes of processor time and its runs 15 more, which a two-core CI cannot give,
+# so the tests of TOP_R16_TESTS run at RADIX 16 outside CI (test-top-r16): the figure
+# runs, the random traffic and the tests whose outcome depends on the number of ports
+# or tiles. A test that cannot run at RADIX 4 goes in TOP_R16_ONLY too. The RADIX 64
+# testbench takes far longer to compile, so its smoke test and the throughput figure
+# run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
   linkdrop role_change_load
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
   $(error dv/top/top.mk: $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)) not in TOP_TESTS))
+$(if $(TOP_R16_ONLY),$(error dv/top/top.mk: CI runs no RADIX 16 test, so TOP_R16_ONLY must stay empty))
 
-# The RADIX 16 runs go first and the longest of them lead, so that the slowest chain
-# of CI (RADIX 16 build, then its longest run) starts at once.
+# The longest runs lead, so that they start as soon as the build is done.
 TOP_LONG := adaptive reconfig random
 TOP_R16_RUNS = $(filter $(TOP_LONG),$(TOP_R16_TESTS)) \
   $(filter-out $(TOP_LONG),$(sort $(TOP_R16_TESTS) $(TOP_R16_ONLY)))
-TOP_CI_RUNS = r16-throughput $(TOP_R16_RUNS:%=r16-%) $(TOP_R4_TESTS:%=r4-%)
+TOP_CI_RUNS = r4-throughput $(addprefix r4-,$(filter $(TOP_LONG),$(TOP_R4_TESTS)) \
+  $(filter-out $(TOP_LONG),$(TOP_R4_TESTS)))
 
-.PHONY: test-top test-top-build test-top-loop latency throughput
+.PHONY: test-top test-top-r16 test-top-build test-top-loop latency throughput
 
 TEST_TARGETS += test-top
 
@@ -134,7 +137,7 @@ $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb: $(TOP_LOOP_SRC)
 	  $(TOP_LOOP_SRC) > $(TOP_BUILD)/loop/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/loop/build.log; exit 1; }
 
-test-top-build: $(call top_bin,r4) $(call top_bin,r16) $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
+test-top-build: $(call top_bin,r4) $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
 
 .PHONY: top-r64 throughput-r16 reconfig-r64
 top-r64: top-run-r64-basic
@@ -170,6 +173,10 @@ $(foreach b,r4 r16 r64 r4b512,$(eval $(call top_run_rule,$(b))))
 
 test-top: test-top-loop $(addprefix top-run-,$(TOP_CI_RUNS))
 	@echo "test-top: $(words $(TOP_CI_RUNS)) runs and the link model self-test passed"
+
+# the RADIX 16 set, outside CI
+test-top-r16: top-run-r16-throughput $(addprefix top-run-r16-,$(TOP_R16_RUNS))
+	@echo "test-top-r16: $(words $(TOP_R16_RUNS) throughput) runs passed"
 
 # measured figures: latency on the RADIX 16 build, throughput on RADIX 64
 latency: $(call top_bin,r16)

@@ -21,7 +21,7 @@ CTRL_FLAGS = --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
   $(RTL_DIR)/lint_waivers.vlt $(CTRL_DIR)/tb_ctrl.vlt
 
 .PHONY: test-ctrl test-ctrl-build
-test-ctrl-build: $(CTRL_CONFIGS:%=$(BUILD)/ctrl/%/Vtb_ctrl)
+test-ctrl-build: $(BUILD)/ctrl/r4/Vtb_ctrl
 
 $(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl_counters.svh $(CTRL_DIR)/tb_ctrl.vlt
 	@mkdir -p $(@D)
@@ -31,7 +31,10 @@ $(BUILD)/ctrl/%/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB) $(CTRL_DIR)/tb_ctrl_counters.sv
 
 # One target per configuration, so that both run side by side and a mutant row builds
 # only the one that catches it. Random initial state in every flop, on a fixed seed.
-test-ctrl: $(CTRL_CONFIGS:%=test-ctrl-%)
+# CI runs radix 4. The radix 64 build and run take about five minutes of processor
+# time, so test-ctrl-r64 runs outside CI, and CI lints and elaborates the control
+# plane at radix 64.
+test-ctrl: test-ctrl-r4
 
 $(CTRL_CONFIGS:%=test-ctrl-%-build): test-ctrl-%-build: $(BUILD)/ctrl/%/Vtb_ctrl
 

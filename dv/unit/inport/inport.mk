@@ -8,7 +8,11 @@ INPORT_TB = $(INPORT_DIR)/inport_tb_pkg.sv $(INPORT_DIR)/tb_inport.sv dv/checker
   dv/checkers/rvr_fv_arb_chk.sv dv/checkers/rvr_fv_inport_credit_chk.sv
 INPORT_RTL = $(wildcard $(RTL_DIR)/inport/*.v) $(wildcard $(RTL_DIR)/route/*.v) \
   $(RTL_DIR)/common/rvr_arb.v $(RTL_DIR)/common/rvr_sram_sp.v $(RTL_DIR)/common/rvr_rf_1r1w.v
+# The testbench's test process becomes one coroutine of about 300,000 lines, which
+# g++ took 761 s of processor time to compile at -Os and 57 s at -O0. The runs take
+# about three seconds in all, so the whole model is compiled at -O0.
 INPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) $(VL_OPT) \
+  -MAKEFLAGS OPT_FAST=-O0 \
   -x-assign unique -x-initial unique --timescale 1ns/1ps --top-module tb_inport \
   -I$(RTL_DIR)/include -I$(RTL_DIR)/inport -I$(INPORT_DIR)
 

@@ -2,13 +2,14 @@
 
 SWITCH_DIR := dv/unit/switch
 SWITCH_BUILD = $(BUILD)/switch
-# Radix 4 runs three seeds and the slower radix 16 build one. Module inlining and
-# loop unrolling are turned down because the radix 16 model is otherwise too large to
-# compile in CI time. The radix 64 departure network takes about nine minutes to build,
-# so it runs outside CI (test-depart-r64). CI simulates the same RTL at radix 16 and
-# lints and elaborates it at radix 64 (lint-r64-rvr_depart, elab-r64-rvr_depart).
+# CI runs the parts, three seeds of the radix 4 tiles and the departure network at
+# radix 16. Module inlining and loop unrolling are turned down because the radix 16
+# tile model is otherwise too large to compile. Even so its build takes about 14
+# minutes of processor time and its run three, so the radix 16 tiles run outside CI
+# (test-switch-r16), as does the radix 64 departure network, whose build takes about
+# nine minutes (test-depart-r64). CI lints and elaborates both at radix 64.
 SWITCH_RUNS := parts/Vtb_parts:1 parts/Vtb_parts:2 r4/Vtb_switch:1 r4/Vtb_switch:2 \
-	r4/Vtb_switch:3 r16/Vtb_switch:1 dep16/Vtb_depart:1
+	r4/Vtb_switch:3 dep16/Vtb_depart:1
 SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VL_JOBS) $(VL_OPT) \
 	--output-split 20000 -fno-inline --unroll-count 4 -I$(RTL_DIR)/include
 SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
@@ -17,8 +18,8 @@ SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
 SWITCH_CHK := dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv \
 	dv/checkers/rvr_tile_chk.sv
 SWITCH_RUN := +verilator+rand+reset+2
-SWITCH_BINS = $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r16/Vtb_switch \
-	$(SWITCH_BUILD)/r4/Vtb_switch $(SWITCH_BUILD)/dep16/Vtb_depart
+SWITCH_BINS = $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r4/Vtb_switch \
+	$(SWITCH_BUILD)/dep16/Vtb_depart
 
 TEST_TARGETS += test-switch
 
@@ -54,6 +55,13 @@ $(SWITCH_BUILD)/dep%/Vtb_depart: $(SWITCH_DIR)/tb_depart.sv $(DEPART_RTL)
 	$(VERILATOR) $(SWITCH_FLAGS) $(if $(filter 64,$*),,$(COV_FLAGS)) -GRADIX=$* --top-module tb_depart --Mdir $(@D) \
 	  $(SWITCH_DIR)/tb_depart.sv $(DEPART_RTL) >$(@D)/build.log 2>&1 || \
 	  { cat $(@D)/build.log; exit 1; }
+
+.PHONY: test-switch-r16
+test-switch-r16: $(SWITCH_BUILD)/r16/Vtb_switch
+	@log=$(SWITCH_BUILD)/r16.1.log; \
+	$< $(SWITCH_RUN) +verilator+seed+1 +seed=1 $(call cov_file,$(SWITCH_BUILD)/r16.1.dat) >$$log 2>&1 || true; \
+	grep -v "^- \|^\[" $$log; \
+	grep -q "^PASS" $$log || { tail -20 $$log; exit 1; }
 
 .PHONY: test-depart-r64
 test-depart-r64: $(SWITCH_BUILD)/dep64/Vtb_depart
