@@ -32,7 +32,7 @@ Unmet targets and checks
    * - coverage
      - ``make coverage`` over the 134 data files of the six-core CI run reaches 100.0% of lines (2,742 of 2,742) and 98.2% of branches (8,011 of 8,161). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
    * - CI run time
-     - ``bash .ci/run`` on a clean clone with an empty HOME took 40.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run and part of the time beside other jobs) and 167.7 minutes of processor time, against the targets of 25 minutes on eight cores and 60 on two. The two-core run: @TWO@. From the processor time two cores need at least 84 minutes. Two attempts were made on this tree (hierarchical RADIX 4 and 16 builds with the testbench at ``-O0``, every top-level test once at RADIX 4 and ten at RADIX 16, the row-pool head bound proof in ``make formal-long``), and both targets are missed. The unit tests with their instrumented builds, the two top-level builds and their runs and the 35 mutant rows take most of the time (``doc/verification.rst``, CI run time). No eight-core run was made alone.
+     - ``bash .ci/run`` on a clean clone with an empty HOME took 40.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run and part of the time beside other jobs) and 167.7 minutes of processor time, against the targets of 25 minutes on eight cores and 60 on two. The two-core run did not finish, because the machine was shut down about 60 minutes into it. From the processor time two cores need at least 84 minutes. Two attempts were made on this tree (hierarchical RADIX 4 and 16 builds with the testbench at ``-O0``, every top-level test once at RADIX 4 and ten at RADIX 16, the row-pool head bound proof in ``make formal-long``), and both targets are missed. The unit tests with their instrumented builds, the two top-level builds and their runs and the 35 mutant rows take most of the time (``doc/verification.rst``, CI run time). No eight-core run was made alone.
    * - row-pool head bound proof
      - ``make formal-long`` proved the bound in 29 minutes on the lane-turn RTL. It is outside CI, and its rerun on this tree's allocator RTL was stopped undecided after 41 minutes on a heavily loaded machine, so no result on this tree is recorded.
    * - mutant rows

@@ -1172,32 +1172,50 @@ What CI runs
 
 CI keeps every kind of check: lint and elaboration of every shipped build,
 every unit testbench, every top-level test, coverage over those runs, the
-short proofs and every mutant row marked ``ci``. To bring the processor time
-down, some of these run in one configuration instead of two, and four long
-checks run only outside CI.
+short proofs and the whole mutant table. To fit a two-core machine, each
+top-level test runs in one configuration and the checks whose build alone
+costs five minutes or more of one core run only outside CI, each with a make
+target of its own and its last result in the table below.
 
 Every top-level test of ``TOP_TESTS`` runs once at RADIX 4, where a run takes
-a few seconds. The tests of ``TOP_R16_TESTS`` run at RADIX 16 as well:
-``throughput``, ``adaptive`` and ``reconfig`` for their figures at the
-lengths of the targets (20,000-cycle window, 20-operation script at 0.8
-load), ``random``, ``backpressure``, ``single_flow``, ``valiant_off``,
-``contain``, ``linkdrop`` and ``role_change_load`` (a known failure at RADIX
-4 that passes at RADIX 16). A RADIX 16 run costs ten to twenty times a RADIX
-4 run. No run was shortened.
+a few seconds, and so does the throughput figure over its 20,000-cycle window
+(``top-run-r4-throughput``, 96.44% on a run of this tree, 37 s of processor
+time). ``adaptive`` and ``reconfig`` run at RADIX 4 at the lengths of their
+targets. The RADIX 16 set, ``TOP_R16_TESTS`` (the figure runs, ``random``,
+``backpressure``, ``single_flow``, ``valiant_off``, ``contain``, ``linkdrop``
+and ``role_change_load``), runs outside CI with ``make test-top-r16``. In the
+profile below its build took 842 s of processor time and its ten runs 918 s,
+while the whole RADIX 4 set of 49 runs took 462 s. No run was shortened.
+
+The unit tests keep one configuration in CI where a second one costs more
+than its share: the tiles run at RADIX 4 and in parts (``test-switch``), and
+at RADIX 16 with ``make test-switch-r16`` (a 14-minute build and a 3-minute
+run of processor time). The control plane runs at RADIX 4 in CI and at RADIX
+64 with ``make test-ctrl-r64`` (about 5 minutes). CI still lints and
+elaborates both units at RADIX 64, and the route lookup and adaptive
+selection keep their RADIX 64 unit tests in CI.
+
+The input port testbench is compiled at ``-O0``. Its test process becomes one
+coroutine of about 300,000 lines of C++, which g++ compiled in 761 s of
+processor time at ``-Os`` and in 57 s at ``-O0``, and its 23 runs take about
+three seconds in all.
+
+Coverage over the runs that CI keeps was checked on the profile run below by
+leaving the RADIX 16 data files out of the report: 100.0% of lines and 98.5% of
+branches, and the same cover points hit as with them.
 
 To add a top-level test to CI, add its name to ``TOP_TESTS`` (or
 ``TOP_CTRL_TESTS``) in ``dv/top/top.mk``. It then runs at RADIX 4 in
 ``make test-top``, and ``make coverage`` reads its data file. Add it to
 ``TOP_R16_TESTS`` as well if its outcome depends on the number of ports or
-tiles or if it measures a figure at RADIX 16, and to ``TOP_R16_ONLY`` if it
-cannot run at RADIX 4. A name in either list that is not in ``TOP_TESTS``
-stops make. A known failure also goes in ``TOP_XFAIL``.
+tiles, so that ``make test-top-r16`` runs it. A name in that list that is not
+in ``TOP_TESTS`` stops make, and ``TOP_R16_ONLY`` must stay empty, because CI
+runs no RADIX 16 top-level test. A known failure also goes in ``TOP_XFAIL``.
 
 The RADIX 64 unit testbenches (``test-ctrl-r64``, ``test-route-r64``) are
-not instrumented and their runs take a second or two, so they compile every
-file at ``-O0`` (``UNIT_R64_OPT`` in the ``Makefile``). On the route lookup
-pair this took the build from 216 s to 137 s of processor time, and the two
-runs from 0.5 s to 2.8 s.
+not instrumented, so they compile every file at ``-O0`` (``UNIT_R64_OPT`` in
+the ``Makefile``). On the route lookup pair this took the build from 216 s to
+137 s of processor time, and the two runs from 0.5 s to 2.8 s.
 
 The mutant rows M008, M045 and M046 name one input port test
 (``mt-inport-random.1``, ``mt-inport-smoke.1``) and M047 and M048 one seed of
@@ -1217,6 +1235,18 @@ testbench's error limit, the others by an assertion of the unit checker).
      - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
      - about 29 minutes of one core
      - proved by abc pdr in 29 minutes on the lane-turn RTL (see Results). A rerun on commit 4d4f70c, whose allocator RTL this tree keeps, was stopped undecided after 41 minutes on a machine at a load of about 30 on eight cores, so it is listed in ``doc/known_issues.rst`` until a run finishes
+   * - ``make test-top-r16``
+     - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
+     - build about 14 minutes and runs about 15 minutes of processor time
+     - @R16RESULT@
+   * - ``make test-switch-r16``
+     - the tiles at RADIX 16, one seed. CI runs the parts and three seeds at RADIX 4
+     - build about 14 minutes and run about 3 minutes of processor time
+     - @SW16RESULT@
+   * - ``make test-ctrl-r64``
+     - the control plane at RADIX 64. CI runs it at RADIX 4 and lints and elaborates it at RADIX 64
+     - about 5 minutes of processor time
+     - @CTRL64RESULT@
    * - ``make test-depart-r64``
      - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
      - build about 9 minutes
@@ -1460,8 +1490,8 @@ measurements of this tree go in the table after them.
      - commit 4198b85 with ``CI=true``, beside the two-core run below, and for its first half beside radix-64 runs and a synthesis that were pinned to the same six cores. 158.5 minutes of user and 9.2 of system processor time (167.7 in all), largest process 6.7 GB. Every unit test, all 58 top-level runs, lint, elaboration, every proof but the quiesce pair and all 35 CI mutant rows passed. ``formal-quiesce-prove`` and ``formal-quiesce-cover`` failed because their harness still named the old allocator ports, and ``coverage`` failed on the departure network's decode file, which has no point left, and on the old name of the allocator's arbiter point. Commits 0ae71fb and 20d7145 fix the harness, the exclusion list and the point name. Both proofs were then run alone (proved unbounded in 9 s, covers reached in 27 s), and ``dv/coverage/report.py`` over the run's 134 data files passes with 100.0% of lines and 98.2% of branches. No eight-core run was made alone, so the eight-core target has no figure of its own, and the six-core figure is far over it
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - @TWO@, missed
-     - commit 4198b85 with ``CI=true``, started with the run above on the two other cores. @TWOREST@
+     - not finished, missed
+     - commit 4198b85 with ``CI=true``, started with the run above on the two other cores. The machine was shut down about 60 minutes into the run, when 8 top-level runs and 19 mutant rows had finished. The 167.7 minutes of processor time of the six-core run need at least 84 minutes on two cores
 
 The processor time of the whole run is 167.7 minutes, so two cores need at
 least 84 minutes even with no idle time. The largest groups are the unit

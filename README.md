@@ -64,7 +64,7 @@ allocator's take register (same cycle behaviour).
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: @TWO@, missed | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: not finished (the machine was shut down about 60 minutes into the run), missed | `.ci/run` |
 
 ## Contents
 
