@@ -54,7 +54,7 @@ allocator's take register (same cycle behaviour).
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) | | 96.38% | `make throughput-r16` (in CI) |
+| accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 96.38%; radix 4: 96.44% | `make throughput-r16`, `make test-top` (throughput, in CI) |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: UGAL 101.2% (50.9% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.0%, minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
 | reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: longest stall 1 cycle, 13,510 packets, one not delivered and counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED`; radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered and counted as `DROP_NOROUTE` rather than `DROP_DISABLED`, missed (known issue) | `make test-top` (reconfig), `make reconfig-r64` |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
@@ -86,11 +86,11 @@ make ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang), `elab` (Yosys), `test` (unit
-tests at radix 4 and 16 and three at radix 64, every top-level test at radix 4
-and the figure, random and port-count tests at radix 16), `coverage` (lines,
+tests at radix 4 and 16 and two at radix 64, and every top-level test with the
+throughput figure at radix 4), `coverage` (lines,
 branches and cover points over the runs of `test`, whose builds are
 instrumented), `formal` (SymbiYosys proofs at small sizes, see
-`doc/formal.rst`) and `mutants-ci` (the mutant rows that joined CI, see
+`doc/formal.rst`) and `mutants-ci` (every row of the mutant table, see
 `doc/mutants.rst`) in one parallel make with one job per core. The top-level
 tests named in `TOP_XFAIL` in `dv/top/top.mk` and the cover points in
 `dv/coverage/known_missed.tsv` are known failures, each listed in
@@ -106,6 +106,9 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | about 29 minutes of one core | proved on the lane-turn RTL; the rerun on this tree was stopped undecided (known issue) |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | @R16RESULT@ |
+| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | @SW16RESULT@ |
+| `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | @CTRL64RESULT@ |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
 | `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 62.5 minutes of processor time | see Measured results |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | no result recorded for this tree |
