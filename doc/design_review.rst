@@ -515,4 +515,4 @@ radix-64 run.
      - The testbench gives each router table entry up to three extra candidates, some of them terminal ports. The script switches off local port 21 (router 5) and puts local port 61 (router 16) through a role change. A packet for such a router whose other candidates are terminal ports has no legal candidate, and escalation never allows a terminal hop toward another router, so its only route was the switched-off port. The route unit counted every valid candidate below ``RADIX`` and gave ``DROP_NOROUTE``, at the first routing and when a waiting packet was routed again, and the run failed its check that every lost packet is counted as ``DROP_DISABLED``.
      - medium
      - Only candidates that escalation allows are counted, a disabled role always counts, and ``DROP_DISABLED`` needs at least one counted candidate on a switched-off port and none on any other port. The Valiant entry of a source decision is not counted (interface, Containment). The route unit sorts the candidates from each candidate's role and three escalation bits registered in the first cycle, beside the choice.
-     - ``make test-route`` (switched-off candidates: the case as a first routing and as a re-route, with escalation, down-port, disabled-role and terminal variants; adaptive test: source decisions with a switched-off minimal entry). ``make reconfig-r64`` has not been run on the fix
+     - ``make test-route`` (switched-off candidates: the case as a first routing and as a re-route, with escalation, down-port, disabled-role and terminal variants; adaptive test: source decisions with a switched-off minimal entry). ``make test-top`` (``drop_disabled``: the same entry at the top level, at the first routing and when waiting packets are routed again). ``make reconfig-r64`` has not been run on the fix

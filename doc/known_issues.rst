@@ -20,7 +20,7 @@ Unmet targets and checks
    * - check
      - state
    * - reconfiguration target
-     - ``top-run-r4-reconfig`` passes on this tree (3,517 packets, one ``DROP_DISABLED``, longest stall 1 cycle). ``top-run-r16-reconfig`` passed before the drop-reason fix below and has not been run since. ``make reconfig-r64`` on commit 78a200f, whose RTL differs from this tree only in the output allocator's take register (one-hot take and VC state written from the one-hot winner, same cycle behaviour), gives a longest input stall of 1 cycle (limit 256), 57,663 packets, 3 remaps done, and 2 packets not delivered, both counted, but as ``DROP_NOROUTE`` after a re-route rather than as ``DROP_DISABLED``, so the test fails. The cause was traced from the RTL and the test's tables, not from a run (design review K1): a router table entry that holds the switched-off local port beside terminal ports, which escalation never allows toward another router. The interface now counts only candidates that escalation allows (Containment) and the route unit follows it (``make test-route``), but ``make reconfig-r64`` has not been run since, and the top-level model still counts every valid candidate below ``RADIX`` (see Model and testbench limits). The earlier faults are gone: the 744-cycle stall came with test traffic that offered outputs more than their line rate, and the two exits on port 54 that the model rejected were a fault of the model, fixed (``doc/verification.rst``).
+     - ``top-run-r4-reconfig`` and ``top-run-r16-reconfig`` pass on this tree (RADIX 4: 3,517 packets, one ``DROP_DISABLED``; RADIX 16: 13,510 packets, one ``DROP_DISABLED``; longest stall 1 cycle at both, on builds without coverage). ``make reconfig-r64`` on commit 78a200f, whose RTL differs from this tree only in the output allocator's take register (one-hot take and VC state written from the one-hot winner, same cycle behaviour), gives a longest input stall of 1 cycle (limit 256), 57,663 packets, 3 remaps done, and 2 packets not delivered, both counted, but as ``DROP_NOROUTE`` after a re-route rather than as ``DROP_DISABLED``, so the test fails. The cause was traced from the RTL and the test's tables, not from a run (design review K1): a router table entry that holds the switched-off local port beside terminal ports, which escalation never allows toward another router. The interface now counts only candidates that escalation allows (Containment), and the route unit (``make test-route``) and the top-level model follow it. The top-level test ``drop_disabled`` runs that case, as a first routing and as a re-route of waiting packets, at RADIX 4 in CI and passed at RADIX 16 as well, but ``make reconfig-r64`` has not been repeated on the fix. The earlier faults are gone: the 744-cycle stall came with test traffic that offered outputs more than their line rate, and the two exits on port 54 that the model rejected were a fault of the model, fixed (``doc/verification.rst``).
    * - radix-64 top-level simulation
      - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass. ``make reconfig-r64`` fails as above. The radix-64 runs were not repeated on the final commit, whose output allocator takes its credits through a one-hot take register with the same cycle behaviour (``make test-outport`` and the allocator proofs pass on it). No radix-64 run is in CI, because the build's processor time does not fit.
    * - make synth
@@ -128,5 +128,3 @@ Model and testbench limits
      - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival, with credits allowed to reach the router's counters up to 4 cycles late and packets to take their credits up to 12 cycles before their headers show, and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass. The interface does not bound how long before its header a packet may take its credits, so the 12 cycles (one whole packet ahead on the link plus the output pipeline) are the testbench's assumption, and the wide range lets many decisions count as "either".
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
-   * - DROP_DISABLED rule in the model
-     - The top-level model predicts ``DROP_DISABLED`` when every valid candidate below ``RADIX`` is switched off, which is the interface's earlier rule. The interface now counts only candidates that escalation allows, with a disabled role always counted, and never counts the Valiant entry of a source decision, where the model still accepts either code when some group the prefetch could hold has a switched-off candidate. The model has not been brought to the new rule. The last case of ``disable_only_route`` (a switched-off local port beside a terminal port) is written for ``DROP_NOROUTE``, which the route unit now counts as ``DROP_DISABLED``, and it still passes at RADIX 4 only because the enable write after it makes the packet's outcome flexible. At RADIX 16 the ``contain`` test sends packets with the local flag set toward router entries that may hold disabled port 15 beside local ports, which the route unit now counts as ``DROP_DISABLED`` and the model as ``DROP_NOROUTE``. That run has not been made on this tree.

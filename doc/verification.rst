@@ -257,10 +257,21 @@ uncounted, as the Link down at an output section allows. A bad-CRC packet is acc
 ``RESTAMP`` is checked exactly except in the reconfiguration test, where a bank
 opens under traffic.
 
-A packet with no legal candidate is predicted as ``DROP_DISABLED`` when its
-entry has a valid candidate below RADIX and every such candidate is on a port
-whose role is disabled or whose ``enable`` is clear, and as ``DROP_NOROUTE``
-otherwise. Once a remap command
+A packet with no legal candidate is predicted by the rule of the Containment
+section of the interface. The model counts a candidate of the entry that the
+lookup reads when it is valid, below RADIX, and either on a port whose role
+is disabled or one to whose role escalation allows the hop, whatever its
+link. The role is the one the lookups see, so a port with a role change
+pending counts under its old role. The packet is expected as
+``DROP_DISABLED`` when at least one candidate counts and every counted one is
+on a switched-off port (``enable`` clear, role disabled or a role change
+pending), and as ``DROP_NOROUTE`` otherwise. For example, a router entry that
+holds a switched-off local port beside a terminal port gives
+``DROP_DISABLED`` for a packet with the local flag clear, because the
+terminal hop toward another router is never allowed and so is not counted,
+and ``DROP_NOROUTE`` for one with the flag set, which counts neither port.
+
+Once a remap command
 for a port is accepted, the model accepts the old and the new VC of that pair
 on the port for the rest of the test, because a packet buffered before the
 swap may leave on either. The link model checks the fence bits of every
@@ -339,9 +350,11 @@ may hold the destination group (which offers no Valiant candidate) or nothing.
 The scoreboard counts the minimal exits for which every other group would
 have gone non-minimal, and the tests print that count. A source decision
 with no legal minimal candidate may still leave non-minimal, or be contained
-as ``DROP_NOROUTE`` when the entry offers nothing. The model treats such a
-packet as a flexible drop unless no group the prefetch can hold offers a
-legal Valiant candidate, in which case the drop is certain.
+with the code that its minimal entry gives alone, as the Valiant candidates
+are never counted. The model accepts either outcome for such a packet (a
+non-minimal exit or a drop with that code) unless
+no group the prefetch can hold offers a legal Valiant candidate, in which
+case the drop is certain.
 
 Class mode, bias, threshold and hint register writes count as changes for the
 32-cycle relaxation above. With ``HINT_CFG.send`` set, the hint fields that
@@ -351,15 +364,19 @@ by one per header from 0. The ``NONMIN`` total must lie between the
 non-minimal exits less the ``REROUTE`` total (a re-route reports no
 ``NONMIN``) and the non-minimal exits plus the packets whose fate is open.
 
-A packet whose only candidates are on switched-off ports is expected as
-``DROP_DISABLED``, other packets without a legal candidate as
-``DROP_NOROUTE``, and the relaxed packets above may land in either.
+A packet that waited at its input while its output was switched off is
+routed again there, at a time the pins do not show, so its drop is one of the
+flexible ones above. The model can still predict the code of such a
+re-route from the header as received and the state after the switch-off,
+without the hop-limit and misroute checks, and ``drop_disabled`` checks
+that prediction where the state stays put until every packet is gone.
 
 Role changes
 ~~~~~~~~~~~~
 
-While a role change is pending, the model counts the port as switched off
-and out of the candidate sets, so a packet whose only candidate it is is
+While a role change is pending, the model takes the port out of the
+candidate sets and counts it as switched off under its old role, so a packet
+whose counted candidates are this port and other switched-off ports is
 expected as ``DROP_DISABLED``. The model keeps a log of every role change:
 the cycle of the write's response, the window in which it ended, the old
 and new roles, and the last header that left on the port from a packet
@@ -493,7 +510,7 @@ legal.
      - reset in the middle of traffic with the links otherwise up, an AXI read in the first cycle after release, full bring-up and traffic again
      - reset under traffic, links and credits coming back
    * - ``contain``
-     - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set, then headers naming an open bank
+     - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set (at RADIX 16 a router entry with disabled port 15 beside local ports gives ``DROP_DISABLED``, as the disabled port counts and the local ones do not), then headers naming an open bank
      - every containment reason, re-stamp, escalation filter
    * - ``reconfig``
      - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes (one class to UGAL, one to Valiant and one back to deterministic), three VC remaps including a class 0 level and its remap back). Every input whose link is up offers exactly 0.8 of its line rate in packets of 1 to 9 flits of random class and level, and each packet goes to an output drawn uniformly from those that the routes of the moment reach from its input, with a destination that the model routes there. The plan is worked out again whenever the tables or the usable ports change, and the test fails if it would offer some output more than its line rate. Drawing destinations uniformly instead would overload ports after some steps (the first commit sends terminals 1 and 2 both to port 3 at RADIX 16, which would offer it 1.6 of its line rate), and no router can serve that without stalling its inputs. The link models add no gaps of their own. Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall, the discards per reason and the highest offer to one output. With ``+NO_SCRIPT`` the same traffic runs for the script's wait cycles without the script
@@ -565,8 +582,11 @@ legal.
      - review case C6: a class 0 packet held toward X, X changes role between local and global, ``ROUTE_VERSION`` grows by one, the next packet of the flow must leave after the held one
      - role change of a usable port
    * - ``disable_only_route``
-     - a destination whose only route is switched off under 0.5 load: every packet to it is ``DROP_DISABLED``, delivered again after the enable; an entry with a switched-off local port and a terminal port toward another router gives ``DROP_NOROUTE``, because not every valid candidate is switched off
+     - a destination whose only route is switched off under 0.5 load: every packet to it is ``DROP_DISABLED``, delivered again after the enable; an entry with a switched-off local port and a terminal port toward another router gives ``DROP_DISABLED``, because the terminal hop is never allowed there and is not counted, and ``DROP_DISABLED`` must grow by one and ``DROP_NOROUTE`` not at all
      - the containment rule for switched-off ports
+   * - ``drop_disabled``
+     - a router entry holds local port L beside terminal port X, for a router other than ours. With L's enable clear, four packets (1, 3, 5 and 7 flits) from every other input must each be counted as ``DROP_DISABLED`` with the local flag clear and as ``DROP_NOROUTE`` with it set (no counted candidate), and with L enabled and its link down as ``DROP_NOROUTE``. Then ``BUF_FLITS`` one-flit packets per input, spread over the 12 VCs, wait for L with its credits held, and L is switched off as the credits are let go. Packets in the switch leave on L, and those that waited at an input are routed again and dropped. ``DROP_DISABLED`` must grow by the undelivered packets that the model predicts as ``DROP_DISABLED`` from the header as received and the state after the switch-off (every one of them), ``DROP_NOROUTE`` must not grow, ``REROUTE`` must grow by at least the number of waiting packets dropped, and at least one must have waited
+     - the counted-candidate rule at the first routing and on a re-route (the case of the RADIX 64 reconfiguration run)
    * - ``epoch_seen``
      - review case S4: ``EPOCH_SEEN`` set by a terminal header (active bank), by a header keeping a standby epoch, and for the active bank by a re-stamped header; 20 clears under traffic after which the flag comes back
      - epoch flags
@@ -873,6 +893,8 @@ shows.
      - pass, UGAL 99.4% of 0.5 (49.8% of it non-minimal), minimal adaptive 50.0%, 3,680 packets, 64,289 cycles in 707 s of processor time
    * - ``top-run-r4-reconfig``, ``top-run-r4-random`` and ``top-run-r4-role_change_load`` on a RADIX 4 build without coverage, after the model learned the old role of a port whose role was written at once
      - pass. ``reconfig`` gives the figures of the CI run (longest stall 1 cycle, 3,517 packets, one ``DROP_DISABLED``). The other tests of ``TOP_TESTS`` were not run on this change
+   * - ``top-run-r4-<test>`` for ``drop_disabled``, ``disable_only_route``, ``contain``, ``reconfig``, ``role_change_load``, ``order_disable``, ``reroute_rate``, ``mode_reroute``, ``linkdrop``, ``random`` and ``basic``, and ``top-run-r16-<test>`` for ``contain``, ``reconfig``, ``role_change_load``, ``random`` and ``drop_disabled``, on builds without coverage, after the model took the counted-candidate rule of the interface
+     - pass. ``drop_disabled`` at RADIX 4 counted 12, 4 and 12 packets with the expected code in its three first-routing cases, and of 384 packets for port 1, 292 waited when it was switched off and 29 of them were routed again and counted as ``DROP_DISABLED`` (``REROUTE`` 29). At RADIX 16 the figures are 56, 28 and 56, then 1,700 of 1,792 waiting and 612 routed again and counted. ``reconfig`` at RADIX 16: longest stall 1 cycle, 13,510 packets, one ``DROP_DISABLED``, and at RADIX 4 the figures of the CI run. ``role_change_load`` at RADIX 16: 4,780 packets, 75 ``DROP_DISABLED``, longest stall 118 cycles, and at RADIX 4 1,227 packets, 69 and 13 cycles. ``contain`` at RADIX 16 counted no ``DROP_DISABLED`` with the default seed, so it was also run with ``+verilator+seed+N`` for N from 2 to 7: seeds 6 and 7 counted 2 and 1 ``DROP_DISABLED`` as the model predicted, the others none, and all passed. The other tests of ``TOP_TESTS`` were not run on this change
    * - ``make reconfig-r64`` (``reconfig`` is in ``TOP_XFAIL``, so make reports a known failure)
      - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). The two exits were later traced to the model (see Role changes). The stall and the drops have not been traced
 
@@ -982,7 +1004,7 @@ is missing from the data, or was never hit, fails ``make coverage``.
      - A packet dropped at an output whose link is down (DROP_LINKDOWN)
      - ``rvr_cover_router``
    * - ``c_drop_disabled``
-     - A packet whose only route is switched off (DROP_DISABLED)
+     - A packet whose counted candidates are all switched off (DROP_DISABLED)
      - ``rvr_cover_router``
    * - ``c_mode_deterministic``
      - A header enters while its class is deterministic
