@@ -60,7 +60,7 @@ allocator's take register (same cycle behaviour).
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 (0.800 with four reserved flits) | `make test-switch` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
-| switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on the lane-turn RTL | `make formal-long`, `make test-switch` |
+| switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
@@ -107,7 +107,7 @@ last result.
 
 | target | what | time | last result |
 |---|---|---|---|
-| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | about 29 minutes of one core | proved on the lane-turn RTL; the rerun on this tree was stopped undecided (known issue) |
+| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 23 to 29 minutes of one core | proved on this tree's allocator RTL in 23 minutes |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | @R16RESULT@ |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | @SW16RESULT@ |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | @CTRL64RESULT@ |
