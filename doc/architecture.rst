@@ -359,7 +359,8 @@ advance is a second path from the same grant: the tail bit of the granted
 slot decides the advance, which selects the list's count and the slot of its
 third packet for the descriptor store address. It has not been timed.
 
-The re-route engine marks a head whose output has become unusable and reads
+The re-route engine marks a head whose output has left the live mask
+(``lnk_live_q``, see Port roles and disables) and reads
 its descriptor in the same cycle, holds it one cycle and issues it into the
 route pipeline in a cycle in which no new header arrives. It marks the next
 head in the cycle in which it issues, so it sends a re-route every second
@@ -1352,7 +1353,7 @@ the segment that a new decision would take in the same cycle.
 Each input VC keeps the tag of the last class 0 packet it sent into the
 switch and the number of those packets whose departure has not yet been
 reported. The head of the ordered list is sent only when that number is zero
-or its tag matches. When the head's output has become unusable, the header
+or its tag matches. When the head's output has left the live mask, the header
 is read again and routed in place, and it takes the current segment. The
 older packets are either delivered or dropped by their output, and both send
 a departure notice, so the fence always opens. A sticky bit per VC closes
@@ -1604,11 +1605,19 @@ choice is already sticky in the header.
 Port roles and disables
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Enable changes, and role writes that make a port disabled or enabled, act at
-once on the usable mask. Headers routed after the change see the new mask,
-packets in the switch finish, and waiting class 0 packets whose output became
-unusable are routed again in place. The role vector that the route lookups see
-is registered together with the usable mask and the version, so a header never
+Enable changes, and role writes that make a port disabled or enabled, reach
+the route lookups two edges after the write is taken: ``PORT_CFG`` is written
+on the first, and ``rvr_ctrl_link`` registers the usable, switched-off and live
+masks (``lnk_usable_q``, ``lnk_off_q``, ``lnk_live_q``) on the second. A
+header whose first route cycle is the cycle after the write therefore still
+sees the old state, and the interface gives the write's response as the
+boundary. A link edge takes one edge, because ``rvr_ctrl_link`` reads
+``rvr_link_up`` straight from the pins, so a header sees the link as it was
+in the cycle before its first route cycle. Packets in the switch finish, and
+waiting packets whose output has left the live mask are routed again (class
+0 in place). The live mask is link up, enabled and not disabled, and a
+pending role change does not touch it. The role vector that the route lookups
+see is registered together with the masks and the version, so a header never
 pairs a new role with an old version.
 
 A role write that changes the role of a usable port from one of terminal,
@@ -1649,7 +1658,8 @@ else was changed, so nothing is left over for the next change. When the
 drain ends in the cycle in which the time-out expires, the commit wins.
 Nothing in the operation holds a grant or a list, so it stalls no input. Its
 cost is that the port takes no new packets until its own packets have gone,
-and packets whose only candidate is the port are dropped for that time.
+and packets whose counted candidates are all switched off are dropped for
+that time.
 
 The controller runs one role change at a time. A second role write that
 would start a role change while one is pending, at the same port or

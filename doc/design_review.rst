@@ -516,3 +516,46 @@ radix-64 run.
      - medium
      - Only candidates that escalation allows are counted, a disabled role always counts, and ``DROP_DISABLED`` needs at least one counted candidate on a switched-off port and none on any other port. The Valiant entry of a source decision is not counted (interface, Containment). The route unit sorts the candidates from each candidate's role and three escalation bits registered in the first cycle, beside the choice.
      - ``make test-route`` (switched-off candidates: the case as a first routing and as a re-route, with escalation, down-port, disabled-role and terminal variants; adaptive test: source decisions with a switched-off minimal entry). ``make test-top`` (``drop_disabled``: the same entry at the top level, at the first routing and when waiting packets are routed again). ``make reconfig-r64`` has not been run on the fix
+
+Review of the counted-candidate rule
+------------------------------------
+
+The rule of K1 was worked through the interface, the route unit, the input
+lists (``lnk_live_q`` at the re-route check) and the link state of the
+control plane, case by case. All five findings held, and every fix below is
+to the documents only. No test or run was made for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K2
+     - A router table entry holds local ports 6 and 7, and packet X waits at input 3, routed to port 6. A role change of port 6 from local to global starts. Containment said a waiting packet is routed again when its output is switched off, which now includes a pending role change, so it predicted one ``REROUTE`` and an exit on port 7. The input lists see the live mask, which keeps a pending port, and Role change under traffic says such packets are not routed again: X leaves on port 6 and no ``REROUTE`` is counted. Class 0 order said "became unusable", and ``PORT_STATUS`` bit 1 reads 0 while the change is pending, so it had the same fault.
+     - medium
+     - Containment and Class 0 order say that a waiting packet is routed again when its output leaves the live set (``enable`` cleared, role made disabled, link down), and that a pending role change routes no packet again. Requests that meet has a row for the role change. The architecture names the live mask at the re-route engine and the class 0 fence.
+     - Document only. ``role_change_load`` and ``role_change_c0`` (``make test-top``) run packets that wait toward a port when its role change starts, and ``role_change_load`` checks each exit's routing word against a role its port had, but neither checks that such a packet stays on its port or that ``REROUTE`` does not grow
+   * - K3
+     - A ``PORT_CFG`` write that clears ``enable`` of port 21 is taken in cycle w. ``PORT_CFG`` changes on the next edge and the masks that the route lookups read one edge later, so a header whose first route cycle is w + 1 is still routed to port 21 or given the old drop code, where the interface said "at once". For an edge of ``rvr_link_up`` no cycle was given. A re-route was judged by "the state at the moment it is routed again", which the pins do not show and nothing bounds, because the engine issues only in cycles in which its input receives no header.
+     - medium
+     - Requests that meet gives the write's response as the boundary for enable and disabled-role writes (either state before it), and for a link edge the value of ``rvr_link_up`` in the cycle before the first route cycle, read from ``rvr_ctrl_link``. It makes the state of a re-route free within the window from the change that started it to its result, and lists the outcomes a verifier must accept: a forward legal in such a state, ``DROP_DISABLED``, ``DROP_NOROUTE``, ``DROP_LINKDOWN`` at the new output, a further re-route, and one ``REROUTE`` per re-route. The architecture gives the edges.
+     - None, document only. ``drop_disabled`` (re-routes after an enable clear, state held until every packet is gone) and ``linkdown_pick`` (a link fall swept over a window of cycles) exercise the behaviour. No test routes a header in the boundary cycles of a ``PORT_CFG`` write
+   * - K4
+     - Port 6 is local with a change to global pending, router entry [6], and a header with the local flag set. Role change under traffic said that a packet whose only candidate is the port is dropped with ``DROP_DISABLED``. Containment and the RTL judge port 6 under its old local role, which escalation rules out, so nothing is counted and the drop is ``DROP_NOROUTE``.
+     - low
+     - Role change under traffic and the architecture say that packets whose counted candidates are all switched off are dropped with ``DROP_DISABLED`` while the change lasts.
+     - ``make test-route`` (switched-off candidates: a switched-off port that escalation rules out gives ``DROP_NOROUTE``; the route unit sees a pending port only as switched off under its old role). No top-level test sends a packet with the local flag set during a role change
+   * - K5
+     - The Containment example said the packet with the local flag set is dropped with ``DROP_NOROUTE`` whenever port 21 is switched off or down. When port 21 is switched off by a write of role disabled, the disabled role counts for every packet and the drop is ``DROP_DISABLED``.
+     - low
+     - The example names enable clear, a pending role change and link down for ``DROP_NOROUTE`` and adds the disabled-role case. Containment states that a role-disabled port counts for every packet, so a stale entry that names a port disabled since reset gives ``DROP_DISABLED``. That is listed as a weakness. Judging a role-disabled port under its previous role (2 bits per port) would remove it and is not made.
+     - ``make test-top-r16`` (``contain``: random router entries can hold port ``RADIX`` - 1, disabled since reset, beside local ports, and packets after a local hop are then counted as ``DROP_DISABLED``; the default seed draws no such case, seeds 6 and 7 gave 2 and 1). ``make test-route`` checks a disabled-role candidate with the local flag clear only. The example itself is document only
+   * - K6
+     - The reconfiguration target of the requirements allows losses "whose only route was a disabled port". During a role change the port leaves the candidate sets, and packets whose counted candidates are all on it are dropped with ``DROP_DISABLED``. The radix-64 reconfiguration script has role changes (steps 13 and 14, port 61), and no document said how those drops stand against the target.
+     - low
+     - Role change under traffic states the reading: a port under a role change counts as disabled for the target for the whole change. The known issues list that the reconfiguration test counts role-change drops inside the disabled-port allowance and does not report them apart.
+     - None, document only. ``make reconfig-r64`` and ``role_change_load`` count these drops together with those of disabled ports

@@ -623,32 +623,44 @@ A packet with no legal candidate is dropped with ``DROP_DISABLED`` or
 reads (see Routing). A candidate is counted when it is valid, its port number
 is below ``RADIX`` and escalation allows a hop to the role of its port,
 whatever the state of the port's link. A port whose role is disabled has no
-hop type and is always counted. The role is the one the route lookups see, so
-a port with a role change pending is judged under its old role. A port is
-switched off while its ``enable`` bit is clear, its role is disabled or a role
-change is pending on it. A port that is only down is not switched off, so a
-counted candidate on it makes the drop ``DROP_NOROUTE``.
+hop type and is always counted, for any packet whatever its phase and local
+flag. A stale table entry that names a port disabled since reset therefore
+gives ``DROP_DISABLED``, not ``DROP_NOROUTE``. The role is the one the route
+lookups see, so a port with a role change pending is judged under its old
+role. A port is switched off while its ``enable`` bit is clear, its role is
+disabled or a role change is pending on it. A port that is only down is not
+switched off, so a counted candidate on it makes the drop ``DROP_NOROUTE``.
 
 For example, take a router table entry that holds local port 21 and terminal
 port 36, and a packet for that router with the local flag clear. The entry is
 read only for a destination router other than ours, where escalation never
 allows a terminal hop, so port 36 is never counted. While port 21 is switched
 off the packet is dropped with ``DROP_DISABLED``, and while it is only down
-with ``DROP_NOROUTE``. The same packet with the local flag set has no counted
-candidate and is dropped with ``DROP_NOROUTE`` in both cases. A minimal
-packet in phase 1 whose entry holds a global port and a port with role
-disabled is dropped with ``DROP_DISABLED``, because the disabled port is
-counted while the global hop is not allowed.
+with ``DROP_NOROUTE``. The same packet with the local flag set is dropped
+with ``DROP_NOROUTE`` while port 21 has its ``enable`` bit clear, has a role
+change pending or is only down, because escalation rules out the local hop
+and no candidate is counted. If port 21 is switched off by a write of role
+disabled instead, it counts for this packet as well, and the packet is
+dropped with ``DROP_DISABLED``. A minimal packet in phase 1 whose entry holds
+a global port and a port with role disabled is dropped with
+``DROP_DISABLED``, because the disabled port is counted while the global hop
+is not allowed.
 
 At a source decision only the minimal entry is counted. The Valiant candidates
 of the prefetch entry never are, so a source decision with no legal candidate
 in either set is dropped with the code that its minimal entry gives alone.
 
-A waiting packet that is routed again at its input, because its output was
-switched off or went down, is judged by the same rule. The decision uses its
-header as received and the tables, roles and port states of the moment it is
-routed again. The hop-limit and misroute checks are not made again, so such a
-packet is dropped only with ``DROP_DISABLED`` or ``DROP_NOROUTE``.
+A port is live while its link is up, its ``enable`` bit is set and its role
+is not disabled. A packet that waits at its input is routed again there when
+its output leaves the live set, that is when the output's ``enable`` bit is
+cleared, its role is made disabled or its link goes down. A pending role
+change keeps the port live, so it routes no waiting packet again, although
+the port is switched off for new headers (see Role change under traffic). A
+re-route is judged by the same rule, from the header as received, and counts
+one ``REROUTE`` whatever its result. The hop-limit and misroute checks are
+not made again, so such a packet is dropped only with ``DROP_DISABLED`` or
+``DROP_NOROUTE``. The state that a re-route sees is bounded in Requests that
+meet.
 
 Epochs and table banks
 ----------------------
@@ -697,8 +709,10 @@ class 0 route decision with a segment number that moves on whenever the
 route version has stepped since the VC's previous decision, however many
 steps that was. An input lets a class 0 packet into the switch only when
 every older class 0 packet of its VC that is still in the switch carries the
-same tag. A class 0 packet whose output became unusable while it waited is
-routed again in its place in the queue. Classes 1 to 3 carry no order.
+same tag. A class 0 packet whose output left the live set while it waited
+(``enable`` cleared, role made disabled or link down, see Containment) is
+routed again in its place in the queue. A pending role change routes no
+packet again. Classes 1 to 3 carry no order.
 
 The order is also kept across link sessions. A class 0 packet of input p is
 gone when it has left through an output, been dropped at an output, or been
@@ -1031,8 +1045,10 @@ traffic goes through ``RCF_CMD``. A reset of the router brings the maps back
 to their reset values without a fence, and the next router keeps class 0
 order through the session rule of Class 0 order. ``PORT_CFG`` can be written at any
 time. Clearing ``enable`` or setting the role to disabled takes the port out
-of the usable set at once. Packets already in the switch toward it still
-leave while the link is up, and packets waiting at inputs are routed again.
+of the usable set for every header whose first route cycle is after the
+write's response (see Requests that meet). Packets already in the switch
+toward it still leave while the link is up, and packets waiting at inputs are
+routed again.
 A write that changes the role of a usable port to another role that is not
 disabled starts a role change (see Role change under traffic), and the role
 field keeps the old role until the change commits.
@@ -1356,9 +1372,7 @@ the role field keeps reading the old role. The router then works as follows.
 
 * The port leaves every candidate set at once. A header whose first route
   cycle is after the write's response is not routed to the port. The port
-  counts as switched off and keeps its old role for the rule of Containment,
-  so a packet whose counted candidates are this port and other switched-off
-  ports only is dropped with ``DROP_DISABLED``.
+  counts as switched off and keeps its old role for the rule of Containment.
   ``PORT_STATUS`` bit 1 reads 0 and bit 3 reads 1.
 * Packets already routed to the port are not routed again. They leave on it
   with the routing word they were given under the old role.
@@ -1382,8 +1396,12 @@ the role field keeps reading the old role. The router then works as follows.
 
 The change stalls no input and holds no grant. ``ROUTE_VERSION`` steps when
 the port leaves the candidate sets and again when it returns, so class 0
-order is kept across the change. A packet whose only candidate is the port
-is dropped with ``DROP_DISABLED`` for as long as the change lasts. An
+order is kept across the change. A packet whose counted candidates are all
+switched off (see Containment) is dropped with ``DROP_DISABLED`` for as long
+as the change lasts. The reconfiguration target of the requirements allows
+the loss of packets whose only route was a disabled port. For that target a
+port under a role change counts as disabled for the whole change, so these
+drops are among the allowed losses. An
 accepted write loads the port and role fields of ``ROLE_STATUS`` and sets
 busy, and the code keeps its old value until the change ends, when it is
 written with busy clear.
@@ -1685,6 +1703,18 @@ Requests that meet
      - the flag stays set
    * - ``CLASS_MODE`` write against headers being routed
      - a header whose first route cycle is after the write's response uses the new mode; earlier headers use the old one
+   * - ``PORT_CFG`` write that clears or sets ``enable``, or makes a role disabled or not disabled, against headers and re-routes being routed
+     - a header or re-route whose first route cycle is after the write's response sees the new state, for its choice and for the rule of Containment. One whose first route cycle is at or before the response may see the old state or the new one
+   * - fall or rise of ``rvr_link_up`` of an output against headers and re-routes being routed
+     - a header or re-route sees the output's link as ``rvr_link_up`` shows it in the cycle before its first route cycle. For a new header that is the cycle in which it is on ``rvr_in_flit_*``
+   * - role change of an output while a packet routed to it waits at an input
+     - the change routes the packet nowhere else and counts no ``REROUTE``. It leaves on the port with the routing word of the old role, unless the port leaves the live set meanwhile (``enable`` cleared or link down), when the next rows apply
+   * - output leaves the live set while a packet routed to it waits at an input
+     - the packet is routed again. A packet whose header had entered the switch before the change is not, and leaves on the old output or is dropped there as ``DROP_LINKDOWN``
+   * - re-route against the change that started it and any later change of ports, roles, enables or tables
+     - the order is free. The re-route waits for a cycle in which its input receives no header, so the pins bound neither its cycle nor the state it sees. Its outcome is the one that the rules of Routing and Containment give for the tables, roles, enables and links as they stood in some cycle between the change that started it and its result. The result comes before the packet's header leaves or its drop is counted
+   * - outcomes of a re-route that a verifier must accept
+     - a forward to a candidate that is legal in such a state, ``DROP_DISABLED`` or ``DROP_NOROUTE`` as Containment gives for such a state, ``DROP_LINKDOWN`` at the new output when its link falls before the packet has left, and a further re-route when the new output leaves the live set in turn. ``REROUTE`` counts one for every re-route, including one that ends in a drop
    * - AXI read and write to one register in one cycle
      - the read returns the value before the write
    * - interrupt event and a clearing write in one cycle

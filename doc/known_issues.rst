@@ -112,6 +112,8 @@ Weaknesses
      - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - radix-64 link models
      - Each link model is a separate copy of its code in the radix-64 top-level model (22 MB of its 95 MB of C++).
+   * - disabled role counts for every packet
+     - A port whose role is disabled counts as a switched-off candidate for any packet, whatever escalation allows (interface, Containment). A stale table entry that names a port disabled since reset, or a table or escalation fault that leaves a packet with such an entry, therefore gives ``DROP_DISABLED`` rather than ``DROP_NOROUTE``, and the loss falls within the disabled-port allowance of the reconfiguration target (design review K5). Judging a role-disabled port under the role it had before, 2 bits per port in the control plane's link state, would avoid this. It is not made.
 
 Model and testbench limits
 --------------------------
@@ -128,3 +130,5 @@ Model and testbench limits
      - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival, with credits allowed to reach the router's counters up to 4 cycles late and packets to take their credits up to 12 cycles before their headers show, and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass. The interface does not bound how long before its header a packet may take its credits, so the 12 cycles (one whole packet ahead on the link plus the output pipeline) are the testbench's assumption, and the wide range lets many decisions count as "either".
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
+   * - role-change drops in the reconfiguration check
+     - ``reconfig`` (and ``make reconfig-r64``, whose script changes the role of port 61 in steps 13 and 14) requires every undelivered packet to be counted as ``DROP_DISABLED`` and prints one figure for them. Drops during a role change are counted inside the disabled-port allowance with those of enable clears and disabled roles, and are not reported apart (design review K6). ``role_change_load`` does the same.
