@@ -364,9 +364,11 @@ by one per header from 0. The ``NONMIN`` total must lie between the
 non-minimal exits less the ``REROUTE`` total (a re-route reports no
 ``NONMIN``) and the non-minimal exits plus the packets whose fate is open.
 
-A packet that waited at its input while its output was switched off is
-routed again there, at a time the pins do not show, so its drop is one of the
-flexible ones above. The model can still predict the code of such a
+A packet that waited at its input while its output left the live set
+(``enable`` cleared, role made disabled, link down) is routed again there, at
+a time the pins do not show, so its drop is one of the flexible ones above. A
+pending role change leaves the port live for the packets already routed to
+it, so they are not routed again. The model can still predict the code of such a
 re-route from the header as received and the state after the switch-off,
 without the hop-limit and misroute checks, and ``drop_disabled`` checks
 that prediction where the state stays put until every packet is gone.
