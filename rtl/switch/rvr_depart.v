@@ -33,8 +33,8 @@ module rvr_depart #(
   output wire [COUNTERS*DEP_BITS-1:0] dep_c0_q;
 
   // Every notice is decoded once here to one bit per input and one per VC, and each
-  // input counts its own bits in an rvr_depart_port. All inputs share one module, so
-  // synthesis with the hierarchy kept maps the counters once.
+  // input counts its own bits in an rvr_depart_port, so that synthesis with the
+  // hierarchy kept maps one input's counters at a time.
   wire [RADIX-1:0] port_hit[0:RADIX-1];
   wire [RADIX*VCS-1:0] vc_hit;
 
