@@ -55,7 +55,7 @@ Flow settings
    * - ``ABC_AREA = 1``
      - the speed script maps five times over and had not finished the control plane after 25 minutes. The area script maps once, still against the clock period.
    * - ``SYNTH_HIERARCHICAL = 1`` for ``rvr_inport``, ``rvr_tile``, ``rvr_outport``, ``rvr_depart`` and ``rvr_ctrl``
-     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own, and a module that repeats with the same parameters once. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
+     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own. The slang front end names every instance as a module of its own (``rvr_depart_port$rvr_depart.g_inport[2].u_port``), so a module that repeats is still mapped once per instance, but each run is small. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
 
 A unit that does not finish can also be synthesized in parts with ``make
 synth-parts``, each part alone with the same constraints. A part's ports then
@@ -169,7 +169,15 @@ timing with 287 ps to spare.
      - flat
      - ``cfg_bus_wr_data[16] to done_wide[58]``
      - ``make synth-rvr_reconf``
-   * - ``rvr_inport``, ``rvr_depart``, ``rvr_router``
+   * - ``rvr_depart``
+     - 628,568
+     - 0
+     - +134
+     - +62
+     - kept
+     - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
+     - ``make synth-rvr_depart``
+   * - ``rvr_inport``, ``rvr_router``
      - 
      - 
      - 
@@ -215,7 +223,7 @@ We changed the RTL as follows, with the function unchanged.
    * - ``rvr_reconf``
      - the lowest failing port of a remap command and the next port of the walk found by a log-depth prefix OR and an OR tree per index bit (``lowest_port``), instead of loops over the ports in which the last match wins, which map to chains of 64 selects behind the register bus and the map checks
    * - ``rvr_depart``
-     - the counters of each input port in a module of their own (``rvr_depart_port``), so that the hierarchy kept in synthesis maps one input's counters once instead of 768 counters flat (see Departure network)
+     - the counters of each input port in a module of their own (``rvr_depart_port``), so that the hierarchy kept in synthesis maps one input's counters at a time instead of 768 counters flat (see Departure network)
 
 The second attempt at the output port (``make synth-rvr_outport`` on this
 tree) misses by 1,147 ps. The chains are gone, and the worst path now runs
@@ -280,8 +288,6 @@ The following units have no figure from this tree.
      - state
    * - ``rvr_inport`` (with ``rvr_route`` and adaptive selection)
      - Not run whole. Only its route lookup has a figure (above). The list advance path, the pick-to-bank path of the buffer and the changes to ``rvr_inport_lists`` above are therefore not timed.
-   * - ``rvr_depart``
-     - Not run. The counters of each input are now a module of their own so that a run with the hierarchy kept can finish (see Departure network), and that run has not taken place.
    * - ``rvr_tile``, ``rvr_ctrl``
      - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
    * - ``rvr_router`` with black boxes
@@ -328,12 +334,12 @@ therefore a lower bound.
      - 4,096
      - ``make synth-rvr_tile`` on the earlier tree, before the row pools lost their bypass register
    * - ``rvr_depart``
-     - not run
+     - 628,568
      - 0
      - 1
-     - 
+     - 628,568
      - 0
-     - 
+     - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
      - 238,889
      - 16
@@ -366,9 +372,9 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 37,059,079
+     - 37,687,647
      - 11,280
-     - input ports, departure network and glue not counted
+     - input ports and glue not counted
 
 The output port and the tile are both dominated by their eight pools. In the
 first output port run each ``rvr_pool`` was about 28,200 cells (86% of the
@@ -532,6 +538,15 @@ instances alike. The notice decode stays in ``rvr_depart`` and is shared by
 all of them. The logic of each counter is moved unchanged, and the departure
 tests at radix 16 (three seeds) and radix 64 (``make test-depart-r64``) pass
 on it.
+
+With the hierarchy kept, ``make synth-rvr_depart`` maps the decode and the 64
+input modules in 65 ABC runs (21 minutes, 4.2 GB) to 628,568 cells, of which
+59,904 are flops, and meets setup with 134 ps to spare. The worst path starts
+at a VC number input (``out_dep_invc_q``) with its quarter-period delay. The
+VC decode of one output drives the counters of that VC in all 64 input
+modules, and with no buffering before placement that one gate takes 829 ps.
+The adder of the column count behind it is short. Placement will buffer the
+decode, so we expect this path to improve in layout rather than worsen.
 
 Layout at radix 16
 ------------------
