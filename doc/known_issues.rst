@@ -5,8 +5,9 @@ This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
-release: timing at 450 MHz is not closed at radix 64 (the output port misses
-by 453 ps and most units have no figure on this RTL), no unit has a finished
+release: timing at 450 MHz is not closed at radix 64 (the input port misses
+by 2,335 ps, the output port by 453 ps, and the tile, the control plane and the
+top level have no figure on this RTL), no unit has a finished
 layout, the radix-64 reconfiguration run counts two of its drops with the
 wrong reason, and CI misses its two-core time.
 
@@ -24,7 +25,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass. ``make reconfig-r64`` fails as above. The radix-64 runs were not repeated on the final commit, whose output allocator takes its credits through a one-hot take register with the same cycle behaviour (``make test-outport`` and the allocator proofs pass on it). No radix-64 run is in CI, because the build's processor time does not fit.
    * - make synth
-     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_inport`` whole, ``rvr_depart``, ``rvr_tile`` and ``rvr_ctrl`` on this RTL and ``rvr_router`` with the units as black boxes have no figure, so the input list advance path, the second route cycle, the lane-turn select inside the tile and the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port, a column channel input into a register-file macro) is left to layout.
+     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 2,335 ps on its first run (``make synth-rvr_inport``), on the list scheduler's pick, the sideband lookup of the picked slot and the list advance in one cycle (``doc/timing.rst``, Failing paths). ``rvr_depart`` meets timing with +134 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_tile`` and ``rvr_ctrl`` on this RTL and ``rvr_router`` with the units as black boxes have no figure, so the lane-turn select inside the tile and the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port, a column channel input into a register-file macro) is left to layout.
    * - make pnr
      - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. ``syn/constraint.sdc`` now times the ports against a virtual clock with 100 ps of source latency for this, and no layout has run with it yet. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
    * - gate-level check
@@ -80,7 +81,7 @@ Weaknesses
    * - weakness
      - state
    * - remap fence width
-     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. Neither the area nor the timing is measured, because ``rvr_inport`` has not been synthesized whole.
+     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it was not separated, and its paths are far from the worst.
    * - drops at the input and the remap fence
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending
@@ -90,7 +91,7 @@ Weaknesses
    * - peer interrupt at every link-up
      - ``IRQ_STATUS`` bit 8 is set after an ordinary bring-up in which every peer reserves every VC (``peer_reset`` read 0x114), while ``PORT_RCF`` bits 28 and 29 of every port read 0 afterwards. Read literally, the interface makes bit 28 read 1 for the few cycles between the first reserved message of an advertisement and the message for the last mapped VC, and it gives only bit 29 a 16-cycle grace, which would explain the interrupt. The registers cannot show which of the two bits rose, and it has not been traced further. Proposed wording: bit 28 reads 1 only from 16 cycles after the link came up, like bit 29, so that a complete advertisement never raises bit 8. ``peer_reset`` clears bit 8 40 cycles after the links are up and checks it from then on.
    * - input list advance path
-     - Per-list flags for more than one and more than two packets and a one-hot select of the third slot are in, but not timed, because ``rvr_inport`` was not synthesized whole.
+     - Timed in ``make synth-rvr_inport``, and it is the input port's worst path (see Unmet targets and checks).
    * - lane-turn select
      - The timing of the lane-turn select in ``rvr_tile_alloc`` has not been measured (``make synth-rvr_tile_alloc`` not run on it). ``doc/timing.rst`` (Lane-turn select) lists the paths that the turns join, read from the RTL, and names the second check as the one we expect to be tight.
    * - Valiant refill under one-half traffic

@@ -177,7 +177,15 @@ timing with 287 ps to spare.
      - kept
      - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
      - ``make synth-rvr_depart``
-   * - ``rvr_inport``, ``rvr_router``
+   * - ``rvr_inport``
+     - 492,427
+     - 52
+     - -2335
+     - +7
+     - kept
+     - ``lnk_live[53] to u_lists/hd_bad_q[28]``
+     - ``make synth-rvr_inport``
+   * - ``rvr_router``
      - 
      - 
      - 
@@ -278,6 +286,21 @@ column channel input with its 44 ps minimum delay straight into a pool's
 register-file macro, as on the tile before. With ideal clocks and no hold
 buffering these are left to the hold repair of layout.
 
+The input port (``make synth-rvr_inport``, port 63 with its route lookup)
+misses setup by 2,335 ps on its first run. The worst path starts at a link
+state input (``lnk_live``, with the quarter-period input delay) and runs
+through the eligibility of a list (470 ps), the scheduler's 108-list arbiter
+(800 ps), the encode of the granted list and the selects of its read slot
+(1,180 ps), the sideband lookup of that slot in the buffer (570 ps) and the
+list advance that the slot's tail bit enables (940 ps), into
+``u_lists/hd_bad_q[28]``. About 650 ps of the select step is a chain of
+buffers on the encoded list number, which fans out to every indexed read and
+write of the granted list. From registers alone the same cone misses by
+2,070 ps, from the buffer's bank free counts (``u_buf/fl_count_q``), which
+decide the forced bank that list requests keep off. Nearly every register of
+the list manager and the read address of the descriptor store end in this
+cone. Hold is met (+7 ps).
+
 The following units have no figure from this tree.
 
 .. list-table::
@@ -286,8 +309,6 @@ The following units have no figure from this tree.
 
    * - unit
      - state
-   * - ``rvr_inport`` (with ``rvr_route`` and adaptive selection)
-     - Not run whole. Only its route lookup has a figure (above). The list advance path, the pick-to-bank path of the buffer and the changes to ``rvr_inport_lists`` above are therefore not timed.
    * - ``rvr_tile``, ``rvr_ctrl``
      - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
    * - ``rvr_router`` with black boxes
@@ -313,12 +334,12 @@ therefore a lower bound.
      - macros in router
      - source
    * - ``rvr_inport``
-     - not run whole
-     - 48
+     - 492,427
+     - 52
      - 64
-     - 
-     - 3,072
-     - macros from the RAM wrappers (see RAM macros); its route lookup alone is 64,012 cells (``make synth-rvr_route``), the rest has no figure
+     - 31,515,328
+     - 3,328
+     - ``make synth-rvr_inport``, first run
    * - ``rvr_outport``
      - 271,002
      - 64
@@ -372,9 +393,9 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 37,687,647
-     - 11,280
-     - input ports and glue not counted
+     - 69,202,975
+     - 11,536
+     - glue not counted
 
 The output port and the tile are both dominated by their eight pools. In the
 first output port run each ``rvr_pool`` was about 28,200 cells (86% of the
