@@ -81,7 +81,7 @@ Weaknesses
    * - weakness
      - state
    * - remap fence width
-     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it was not separated, and its paths are far from the worst.
+     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it and the timing of the fence compare were not separated.
    * - drops at the input and the remap fence
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending
