@@ -95,9 +95,9 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The rows of this tree are the output of ``syn/report.sh``. The tile and the
-control plane are the figures of the earlier tree (see below), and the units
-without any figure follow the table. The row allocator alone grew from 64,322
+The rows of this tree are the output of ``syn/report.sh``. The control plane
+is the figure of the earlier tree (see below), and the units without any
+figure follow the table. The row allocator alone grew from 64,322
 cells on the earlier tree to 227,184 with the lane turns and still meets
 timing with 287 ps to spare.
 
@@ -137,13 +137,13 @@ timing with 287 ps to spare.
      - flat
      - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
      - ``make synth-rvr_route``
-   * - ``rvr_tile`` (earlier tree)
-     - 303,144
+   * - ``rvr_tile``
+     - 422,751
      - 64
-     - +70
+     - -543
      - -6
      - kept
-     - ``u_alloc/g_pool[5].check_orow[0] to g_pool[7].u_row_pool/side_mem[10][6]``
+     - ``cfg_tile_col[1] to u_alloc/pick_tail_q[4]``
      - ``make synth-rvr_tile``
    * - ``rvr_ctrl`` (earlier tree)
      - 238,889
@@ -301,6 +301,21 @@ decide the forced bank that list requests keep off. Nearly every register of
 the list manager and the read address of the descriptor store end in this
 cone. Hold is met (+7 ps).
 
+The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
+on its first run. Its worst path is the first check of a flit that the row
+bus writes into an empty queue of a row pool, which is the head of that queue
+in the same cycle. It starts at the tile's column number (``cfg_tile_col``, a
+tie-off at the top level, but a port here with the quarter-period delay like
+the row bus inputs ``inp_row_*_s6``) and runs through the column match of the
+row flit, whose gate drives the pool's whole write side (410 ps), the pool's
+head view of the written queue (400 ps), the first check of the entry, where
+that head joins the heads that wait for the lane of the pool's waiting pick
+(580 ps), the pool's queue arbiter (490 ps) and the fields of the picked
+entry into ``u_alloc/pick_tail_q[4]`` (320 ps). All ten worst endpoints are
+pick registers of the first check. Hold misses by 6 ps on a row bus input
+straight into a register-file macro, as on the earlier tile, and is left to
+layout like the output port's.
+
 The following units have no figure from this tree.
 
 .. list-table::
@@ -309,8 +324,8 @@ The following units have no figure from this tree.
 
    * - unit
      - state
-   * - ``rvr_tile``, ``rvr_ctrl``
-     - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
+   * - ``rvr_ctrl``
+     - Not run on this tree. The figure above is from the earlier tree.
    * - ``rvr_router`` with black boxes
      - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The boundary models of ``rvr_route_bcast`` were written at both corners and that of ``rvr_outport`` at the slow corner. Writing the output port's fast-corner model was stopped after two minutes, which shows that the model step adds minutes to a large unit.
 
@@ -348,12 +363,12 @@ therefore a lower bound.
      - 4,096
      - ``make synth-rvr_outport``, second attempt on the rebuilt allocator
    * - ``rvr_tile``
-     - 303,144
+     - 422,751
      - 64
      - 64
-     - 19,401,216
+     - 27,056,064
      - 4,096
-     - ``make synth-rvr_tile`` on the earlier tree, before the row pools lost their bypass register
+     - ``make synth-rvr_tile``
    * - ``rvr_depart``
      - 628,568
      - 0
@@ -393,19 +408,25 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 69,202,975
+     - 76,857,823
      - 11,536
      - glue not counted
 
-The output port and the tile are both dominated by their eight pools. In the
-first output port run each ``rvr_pool`` was about 28,200 cells (86% of the
-unit), of which 3,200 are flops: the per-slot sideband, next pointers and
-next sidebands (64 x 28 bits), the free list, the list state of 12 queues and,
-where the pool has one, the 512-bit bypass register. The rest is the 64-way
-write decode and read multiplexers of those arrays and the queue update. The
-tile holds eight pools of the same module, which make up about three quarters of
-its 303,144 cells, and its row allocator (``make synth-rvr_tile_alloc``,
-64,322 cells) most of the rest. The control plane's elaboration in Yosys
+The output port is dominated by its eight pools. In the first output port run
+each ``rvr_pool`` was about 28,200 cells (86% of the unit), of which 3,200 are
+flops: the per-slot sideband, next pointers and next sidebands (64 x 28 bits),
+the free list, the list state of 12 queues and, where the pool has one, the
+512-bit bypass register. The rest is the 64-way write decode and read
+multiplexers of those arrays and the queue update. The tile is now dominated
+by its row allocator. Of its 422,751 cells the allocator is 195,479 (46%),
+the eight row pools 146,534 (35%, about 18,300 each without the bypass
+register), the tile's own logic 70,097 and the 16 arbiters 10,569. The
+allocator had 64,322 cells on the earlier tree, before the lane turns, and no
+breakdown of the growth inside it was taken. The input port is dominated by its
+list manager (``rvr_inport_lists``, 267,087 of 492,427 cells), which holds
+the head and second packet of 108 lists in registers. The buffer's free
+lists and slot sideband are 69,920, the ordering unit 45,550 and the route
+lookup about 63,700. The control plane's elaboration in Yosys
 (before mapping, radix 64) has 10,722 adders, 11,245 equality compares and
 10,524 multiplexers beside 16 counter RAMs. Its per-port counters alone are
 1,216 pre-counters (64 ports by 19 event codes), each with its own increment
@@ -485,11 +506,9 @@ cycle too, from four to five, so the row pools now reserve five flits per VC
 Lane-turn select
 ----------------
 
-The lane turns were added to ``rvr_tile_alloc`` after its last synthesis, so
-the row allocator and tile figures above are from the RTL without them. This
-section says where the turns sit on the allocator's paths, read from the RTL.
-It is not a timing result. ``make synth-rvr_tile_alloc`` and ``make
-synth-rvr_tile`` have not been run on the lane-turn RTL.
+The row allocator and tile figures above are from the RTL with the lane
+turns. This section says where the turns sit on the allocator's paths, read
+from the RTL before those runs, and the runs are compared with it at the end.
 
 The turns add logic to both allocator cycles and one set of registers.
 
@@ -538,6 +557,11 @@ grant. The ``lane_busy_q`` update already has the same decode, so we do not
 expect this path to be worse than the existing ones. The 768 turn flops and
 the 8 x 96 lane compares per tile are new area that the earlier area figures
 do not include.
+
+The tile run did not bear out the second check as the tight path. The worst
+ten endpoints of ``make synth-rvr_tile`` are all pick registers of the first
+check (see Failing paths), on the row bus path of an empty queue described
+above, and the second check is not among them.
 
 Departure network
 -----------------
