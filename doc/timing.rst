@@ -55,7 +55,7 @@ Flow settings
    * - ``ABC_AREA = 1``
      - the speed script maps five times over and had not finished the control plane after 25 minutes. The area script maps once, still against the clock period.
    * - ``SYNTH_HIERARCHICAL = 1`` for ``rvr_inport``, ``rvr_tile``, ``rvr_outport``, ``rvr_depart`` and ``rvr_ctrl``
-     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own, and a module that repeats with the same parameters once. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
+     - flat runs of the tile, the input port and the departure network had not finished ABC mapping after 90 minutes. With the hierarchy kept, ABC maps each module above 1,000 gate equivalents on its own. The slang front end names every instance as a module of its own (``rvr_depart_port$rvr_depart.g_inport[2].u_port``), so a module that repeats is still mapped once per instance, but each run is small. Paths that cross a kept boundary are still timed whole, but they are not optimized across it, so these figures lean to the pessimistic side.
 
 A unit that does not finish can also be synthesized in parts with ``make
 synth-parts``, each part alone with the same constraints. A part's ports then
@@ -95,9 +95,9 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The rows of this tree are the output of ``syn/report.sh``. The tile and the
-control plane are the figures of the earlier tree (see below), and the units
-without any figure follow the table. The row allocator alone grew from 64,322
+The rows of this tree are the output of ``syn/report.sh``. The control plane
+is the figure of the earlier tree (see below), and the units without any
+figure follow the table. The row allocator alone grew from 64,322
 cells on the earlier tree to 227,184 with the lane turns and still meets
 timing with 287 ps to spare.
 
@@ -137,13 +137,13 @@ timing with 287 ps to spare.
      - flat
      - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
      - ``make synth-rvr_route``
-   * - ``rvr_tile`` (earlier tree)
-     - 303,144
+   * - ``rvr_tile``
+     - 422,751
      - 64
-     - +70
+     - -543
      - -6
      - kept
-     - ``u_alloc/g_pool[5].check_orow[0] to g_pool[7].u_row_pool/side_mem[10][6]``
+     - ``cfg_tile_col[1] to u_alloc/pick_tail_q[4]``
      - ``make synth-rvr_tile``
    * - ``rvr_ctrl`` (earlier tree)
      - 238,889
@@ -169,7 +169,23 @@ timing with 287 ps to spare.
      - flat
      - ``cfg_bus_wr_data[16] to done_wide[58]``
      - ``make synth-rvr_reconf``
-   * - ``rvr_inport``, ``rvr_depart``, ``rvr_router``
+   * - ``rvr_depart``
+     - 628,568
+     - 0
+     - +134
+     - +62
+     - kept
+     - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
+     - ``make synth-rvr_depart``
+   * - ``rvr_inport``
+     - 492,427
+     - 52
+     - -2335
+     - +7
+     - kept
+     - ``lnk_live[53] to u_lists/hd_bad_q[28]``
+     - ``make synth-rvr_inport``
+   * - ``rvr_router``
      - 
      - 
      - 
@@ -215,7 +231,7 @@ We changed the RTL as follows, with the function unchanged.
    * - ``rvr_reconf``
      - the lowest failing port of a remap command and the next port of the walk found by a log-depth prefix OR and an OR tree per index bit (``lowest_port``), instead of loops over the ports in which the last match wins, which map to chains of 64 selects behind the register bus and the map checks
    * - ``rvr_depart``
-     - the counters of each input port in a module of their own (``rvr_depart_port``), so that the hierarchy kept in synthesis maps one input's counters once instead of 768 counters flat (see Departure network)
+     - the counters of each input port in a module of their own (``rvr_depart_port``), so that the hierarchy kept in synthesis maps one input's counters at a time instead of 768 counters flat (see Departure network)
 
 The second attempt at the output port (``make synth-rvr_outport`` on this
 tree) misses by 1,147 ps. The chains are gone, and the worst path now runs
@@ -270,6 +286,36 @@ column channel input with its 44 ps minimum delay straight into a pool's
 register-file macro, as on the tile before. With ideal clocks and no hold
 buffering these are left to the hold repair of layout.
 
+The input port (``make synth-rvr_inport``, port 63 with its route lookup)
+misses setup by 2,335 ps on its first run. The worst path starts at a link
+state input (``lnk_live``, with the quarter-period input delay) and runs
+through the eligibility of a list (470 ps), the scheduler's 108-list arbiter
+(800 ps), the encode of the granted list and the selects of its read slot
+(1,180 ps), the sideband lookup of that slot in the buffer (570 ps) and the
+list advance that the slot's tail bit enables (940 ps), into
+``u_lists/hd_bad_q[28]``. About 650 ps of the select step is a chain of
+buffers on the encoded list number, which fans out to every indexed read and
+write of the granted list. From registers alone the same cone misses by
+2,070 ps, from the buffer's bank free counts (``u_buf/fl_count_q``), which
+decide the forced bank that list requests keep off. Nearly every register of
+the list manager and the read address of the descriptor store end in this
+cone. Hold is met (+7 ps).
+
+The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
+on its first run. Its worst path is the first check of a flit that the row
+bus writes into an empty queue of a row pool, which is the head of that queue
+in the same cycle. It starts at the tile's column number (``cfg_tile_col``, a
+tie-off at the top level, but a port here with the quarter-period delay like
+the row bus inputs ``inp_row_*_s6``) and runs through the column match of the
+row flit, whose gate drives the pool's whole write side (410 ps), the pool's
+head view of the written queue (400 ps), the first check of the entry, where
+that head joins the heads that wait for the lane of the pool's waiting pick
+(580 ps), the pool's queue arbiter (490 ps) and the fields of the picked
+entry into ``u_alloc/pick_tail_q[4]`` (320 ps). All ten worst endpoints are
+pick registers of the first check. Hold misses by 6 ps on a row bus input
+straight into a register-file macro, as on the earlier tile, and is left to
+layout like the output port's.
+
 The following units have no figure from this tree.
 
 .. list-table::
@@ -278,12 +324,8 @@ The following units have no figure from this tree.
 
    * - unit
      - state
-   * - ``rvr_inport`` (with ``rvr_route`` and adaptive selection)
-     - Not run whole. Only its route lookup has a figure (above). The list advance path, the pick-to-bank path of the buffer and the changes to ``rvr_inport_lists`` above are therefore not timed.
-   * - ``rvr_depart``
-     - Not run. The counters of each input are now a module of their own so that a run with the hierarchy kept can finish (see Departure network), and that run has not taken place.
-   * - ``rvr_tile``, ``rvr_ctrl``
-     - Not run on this tree. The figures above are from the earlier tree. The control plane RTL is unchanged since. The tile's row pools have since lost their bypass register, which removes the pop from the slot write enable of its earlier worst path.
+   * - ``rvr_ctrl``
+     - Not run on this tree. The figure above is from the earlier tree.
    * - ``rvr_router`` with black boxes
      - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The boundary models of ``rvr_route_bcast`` were written at both corners and that of ``rvr_outport`` at the slow corner. Writing the output port's fast-corner model was stopped after two minutes, which shows that the model step adds minutes to a large unit.
 
@@ -307,12 +349,12 @@ therefore a lower bound.
      - macros in router
      - source
    * - ``rvr_inport``
-     - not run whole
-     - 48
+     - 492,427
+     - 52
      - 64
-     - 
-     - 3,072
-     - macros from the RAM wrappers (see RAM macros); its route lookup alone is 64,012 cells (``make synth-rvr_route``), the rest has no figure
+     - 31,515,328
+     - 3,328
+     - ``make synth-rvr_inport``, first run
    * - ``rvr_outport``
      - 271,002
      - 64
@@ -321,19 +363,19 @@ therefore a lower bound.
      - 4,096
      - ``make synth-rvr_outport``, second attempt on the rebuilt allocator
    * - ``rvr_tile``
-     - 303,144
+     - 422,751
      - 64
      - 64
-     - 19,401,216
+     - 27,056,064
      - 4,096
-     - ``make synth-rvr_tile`` on the earlier tree, before the row pools lost their bypass register
+     - ``make synth-rvr_tile``
    * - ``rvr_depart``
-     - not run
+     - 628,568
      - 0
      - 1
-     - 
+     - 628,568
      - 0
-     - 
+     - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
      - 238,889
      - 16
@@ -366,19 +408,25 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 37,059,079
-     - 11,280
-     - input ports, departure network and glue not counted
+     - 76,857,823
+     - 11,536
+     - glue not counted
 
-The output port and the tile are both dominated by their eight pools. In the
-first output port run each ``rvr_pool`` was about 28,200 cells (86% of the
-unit), of which 3,200 are flops: the per-slot sideband, next pointers and
-next sidebands (64 x 28 bits), the free list, the list state of 12 queues and,
-where the pool has one, the 512-bit bypass register. The rest is the 64-way
-write decode and read multiplexers of those arrays and the queue update. The
-tile holds eight pools of the same module, which make up about three quarters of
-its 303,144 cells, and its row allocator (``make synth-rvr_tile_alloc``,
-64,322 cells) most of the rest. The control plane's elaboration in Yosys
+The output port is dominated by its eight pools. In the first output port run
+each ``rvr_pool`` was about 28,200 cells (86% of the unit), of which 3,200 are
+flops: the per-slot sideband, next pointers and next sidebands (64 x 28 bits),
+the free list, the list state of 12 queues and, where the pool has one, the
+512-bit bypass register. The rest is the 64-way write decode and read
+multiplexers of those arrays and the queue update. The tile is now dominated
+by its row allocator. Of its 422,751 cells the allocator is 195,479 (46%),
+the eight row pools 146,534 (35%, about 18,300 each without the bypass
+register), the tile's own logic 70,097 and the 16 arbiters 10,569. The
+allocator had 64,322 cells on the earlier tree, before the lane turns, and no
+breakdown of the growth inside it was taken. The input port is dominated by its
+list manager (``rvr_inport_lists``, 267,087 of 492,427 cells), which holds
+the head and second packet of 108 lists in registers. The buffer's free
+lists and slot sideband are 69,920, the ordering unit 45,550 and the route
+lookup about 63,700. The control plane's elaboration in Yosys
 (before mapping, radix 64) has 10,722 adders, 11,245 equality compares and
 10,524 multiplexers beside 16 counter RAMs. Its per-port counters alone are
 1,216 pre-counters (64 ports by 19 event codes), each with its own increment
@@ -458,11 +506,9 @@ cycle too, from four to five, so the row pools now reserve five flits per VC
 Lane-turn select
 ----------------
 
-The lane turns were added to ``rvr_tile_alloc`` after its last synthesis, so
-the row allocator and tile figures above are from the RTL without them. This
-section says where the turns sit on the allocator's paths, read from the RTL.
-It is not a timing result. ``make synth-rvr_tile_alloc`` and ``make
-synth-rvr_tile`` have not been run on the lane-turn RTL.
+The row allocator and tile figures above are from the RTL with the lane
+turns. This section says where the turns sit on the allocator's paths, read
+from the RTL before those runs, and the runs are compared with it at the end.
 
 The turns add logic to both allocator cycles and one set of registers.
 
@@ -512,6 +558,11 @@ expect this path to be worse than the existing ones. The 768 turn flops and
 the 8 x 96 lane compares per tile are new area that the earlier area figures
 do not include.
 
+The tile run did not bear out the second check as the tight path. The worst
+ten endpoints of ``make synth-rvr_tile`` are all pick registers of the first
+check (see Failing paths), on the row bus path of an empty queue described
+above, and the second check is not among them.
+
 Departure network
 -----------------
 
@@ -532,6 +583,15 @@ instances alike. The notice decode stays in ``rvr_depart`` and is shared by
 all of them. The logic of each counter is moved unchanged, and the departure
 tests at radix 16 (three seeds) and radix 64 (``make test-depart-r64``) pass
 on it.
+
+With the hierarchy kept, ``make synth-rvr_depart`` maps the decode and the 64
+input modules in 65 ABC runs (21 minutes, 4.2 GB) to 628,568 cells, of which
+59,904 are flops, and meets setup with 134 ps to spare. The worst path starts
+at a VC number input (``out_dep_invc_q``) with its quarter-period delay. The
+VC decode of one output drives the counters of that VC in all 64 input
+modules, and with no buffering before placement that one gate takes 829 ps.
+The adder of the column count behind it is short. Placement will buffer the
+decode, so we expect this path to improve in layout rather than worsen.
 
 Layout at radix 16
 ------------------
