@@ -546,7 +546,9 @@ after synthesis, and ``make pnr-parts`` lays out the parts listed below.
 routing metrics and the lines that ``syn/layout.tcl`` adds to the final log:
 the worst setup and hold slack at each corner with the extracted
 parasitics, and the count of signal nets with two or more pins and no wire.
-It fails when any of them is missing. After layout the resets are buffered,
+It fails when any of them is missing or when the final report is older
+than the unit's synthesis log, which marks a report left from an earlier run.
+With ``--rst`` it prints the rows of the results table below. After layout the resets are buffered,
 so recovery and removal are timed along with the data pins, and both checks
 are read at both corners.
 
@@ -586,7 +588,7 @@ it.
      - macros
      - layout
    * - ``rvr_route_bcast``
-     - 3,645
+     - 3,640
      - 0
      - whole
    * - ``rvr_reconf``
@@ -626,10 +628,57 @@ needs an abstract of every unit, so it has not been attempted.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit reached the end of the flow in this release, so ``make pnr`` has
-no passing line yet and the requirement of a clean layout is not met. Each
-run below is listed with the best figures it reached. Slack is in
-picoseconds, and setup is at the slow corner and hold the worse of the two.
+The table is the output of ``syn/report.sh --rst --pnr`` for the units that
+reached the end of the flow. Cells are the standard cells of the finished
+layout, with the port and hold buffers and the tap and tie cells, and without
+fill. Slack is in picoseconds with the extracted parasitics, setup and hold at
+each corner. DRC is the detailed router's violation count, and unrouted is
+the count of signal nets with two or more pins and no wire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 7 6 7 6 7 7 7 7 5 7 18
+
+   * - unit
+     - cells
+     - macros
+     - area, um\ :sup:`2`
+     - util.
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - make target
+   * - ``rvr_route_bcast``
+     - 7,256
+     - 0
+     - 752
+     - 59%
+     - +1,223
+     - +29
+     - +1,396
+     - +80
+     - 0
+     - 0
+     - ``make pnr-rvr_route_bcast``
+
+The broadcast unit is clean. It has 3,640 cells after synthesis and took 17
+minutes from RTL to the final report. The clock tree has three levels, with
+an insertion delay of 124 to 146 ps, so the 100 ps source latency of
+``io_clock`` leaves every input that is registered at once (``rte_hint_bc_q``,
+``rte_occ_bc_q``) 25 to 45 ps short of hold before repair. The flow inserted
+1,149 hold buffers for these, 1,101 after clock tree synthesis and 48 after
+global routing, beside 1,409 port buffers, so the unit doubles in cells. In the router
+the launching register of the neighbouring unit hangs on the same tree, so
+most of these buffers would not be needed there. Its first run, with the port
+delays against the bare clock, stopped in hold repair after clock tree
+synthesis at -106 ps, when the resizer reached its buffer limit.
+
+The units below have not reached the end of the flow in this release, and
+the requirement of a clean layout is not met for them. Each is listed with
+the best figures it reached.
 
 .. list-table::
    :header-rows: 1
@@ -641,46 +690,23 @@ picoseconds, and setup is at the slow corner and hold the worse of the two.
      - make target
    * - ``rvr_reconf``
      - detailed routing
-     - After global routing, 14,068 cells in 1,359 um\ :sup:`2` (40% of a 57.7 um square die), setup -545 ps on 39
+     - On the earlier RTL, after global routing, 14,068 cells in 1,359 um\ :sup:`2` (40% of a 57.7 um square die), setup -545 ps on 39
        endpoints (361 MHz), hold +22 ps, and no global-route overflow. The detailed router had 4,287 violations after
        its first pass when the kernel stopped it for lack of memory on the shared machine, at 4.8 GB after 50 minutes.
-       The setup miss is in the RTL and is described below.
+       The failing path has since been rewritten (below).
      - ``make pnr-rvr_reconf``
-   * - ``rvr_route_bcast``
-     - clock tree
-     - After placement, 6,045 cells in 651 um\ :sup:`2` (51% of a 37.8 um square die, 1,410 pins on 1,512 slots) and
-       setup +1,116 ps. Hold repair after the clock tree found 826 endpoints failing by up to 122 ps (with the 20 ps
-       margin), inserted 1,224 buffers (+13% area), reached the resizer's buffer limit at -106 ps and stopped the flow.
-     - ``make pnr-rvr_route_bcast``
    * - ``rvr_outport_vcalloc``, ``rvr_pool``
      - not started
-     - Queued behind the two runs above. A radix-64 testbench build had priority on the machine for most of the
-       time left, and no run was started that could not finish in the session.
+     - 
      - ``make pnr-<unit>``
 
-The broadcast unit registers its inputs straight into flops
-(``rte_hint_bc_q``, ``rte_occ_bc_q``), and every one of those paths fails hold
-once the clock tree is built. The SDC times the inputs against the ideal
-clock with a minimum delay of 44 ps, but the capturing flops now sit behind
-the tree's insertion delay, about 120 ps later, and a hold buffer of the
-fast corner adds only a few picoseconds. In the router the launching flop of
-the neighbouring unit hangs on the same tree, so these paths are not real
-failures. The constraint should reference the port delays to a virtual clock
-with the tree's insertion delay as source latency (``set_clock_latency
--source``, which a propagated clock keeps), or add that delay to the minimum
-input and output delays. The same applies to every unit that registers a
-bus at its inputs, the tile's row buses into the register-file macros among
-them. The SDC now takes the first of these ways (see Constraints).
-
-The reconfiguration controller's failing path starts at the busy input
-``out_ql_busy_q`` (with the quarter-period input delay) and runs through
+The reconfiguration controller's failing path on the earlier RTL started at the busy input
+``out_ql_busy_q`` (with the quarter-period input delay) and ran through
 about 60 AOI and OAI stages into the wait counter ``rcf_wait_q``. The busy bit
-of the held queue is chosen in ``b_queue_busy`` by a loop over every port and
-map entry in which the last match wins, and synthesis keeps that as a chain of
-RADIX x 12 two-way selects (192 at radix 16, 768 at radix 64) rather than a
-tree. An indexed select of the busy vector by port and entry, registered if
-it is still long, would remove the chain. It is an RTL change and has not
-been made here.
+of the held queue was chosen by a loop over every port and
+map entry in which the last match wins, which synthesis kept as a chain of
+RADIX x 12 two-way selects (192 at radix 16, 768 at radix 64). It is now an
+AND-OR over one-hot port and entry selects (``b_queue_busy``).
 
 Gate level
 ----------

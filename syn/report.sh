@@ -2,7 +2,7 @@
 # Cells, macros, slack and worst path of OpenROAD flow runs, one row per design
 #
 # usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN...
-#        syn/report.sh --pnr WORK_HOME VARIANT UNIT...
+#        syn/report.sh [--rst] --pnr WORK_HOME VARIANT UNIT...
 #
 # A missing log, section or value fails the script, so a run that stopped early never
 # shows as a result. With --rst the rows are printed as the body of the results table
@@ -10,37 +10,53 @@
 set -euo pipefail
 
 # Layouts of make pnr: one line per unit from the final report, the route metrics and
-# the slack lines that syn/layout.tcl adds to the final log
+# the slack lines that syn/layout.tcl adds to the final log. Cells are the standard
+# cells of the finished layout, hold buffers and tap cells included, and without fill.
 pnr_report() {
-  local work=$1 variant=$2 status=0
-  shift 2
-  printf '%-16s %7s %6s %9s %6s %8s %8s %8s %8s %5s %8s %s\n' unit cells macros "area um2" util \
-    "setup WC" "hold WC" "setup BC" "hold BC" drc unrouted target
+  local rst=$1 work=$2 variant=$3 status=0
+  shift 3
+  if [[ $rst -eq 0 ]]; then
+    printf '%-16s %7s %6s %9s %5s %8s %8s %8s %8s %5s %8s %s\n' unit cells macros "area um2" util \
+      "setup WC" "hold WC" "setup BC" "hold BC" drc unrouted target
+  fi
   for unit in "$@"; do
     local logs=$work/logs/asap7/$unit/$variant
     local line
-    if ! line=$(python3 - "$logs" "$work/reports/asap7/$unit/$variant/synth_stat.txt" <<'PY'
+    # A final report older than the synthesis log is left from an earlier run.
+    if [[ -f $logs/6_report.json && $logs/1_2_yosys.log -nt $logs/6_report.json ]]; then
+      echo "report: $unit: the final report under $logs is older than its synthesis" >&2
+      status=1
+      continue
+    fi
+    if ! line=$(python3 - "$logs" <<'PY'
 import json, re, sys
-logs, stat = sys.argv[1:3]
-def metrics(name):
-    return json.load(open(f"{logs}/{name}"))
-final, route = metrics("6_report.json"), metrics("5_2_route.json")
-text = open(f"{logs}/6_report.log").read()
+logs = sys.argv[1]
+try:
+    final = json.load(open(f"{logs}/6_report.json"))
+    route = json.load(open(f"{logs}/5_2_route.json"))
+    text = open(f"{logs}/6_report.log").read()
+except (OSError, ValueError) as error:
+    sys.exit(f"unreadable report: {error}")
 slack = dict(re.findall(r"^rvr corner (\w+ \w+) slack (\S+)$", text, re.M))
 unrouted = re.findall(r"^rvr unrouted nets (\d+)$", text, re.M)
-# the last count is the whole design's, also when the hierarchy is kept
-cells = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", open(stat).read(), re.M)
-row = [cells[-1] if cells else None,
+row = [final.get("finish__design__instance__count__stdcell"),
        final.get("finish__design__instance__count__macros"),
        final.get("finish__design__instance__area"),
        final.get("finish__design__instance__utilization")]
 row += [slack.get(k) for k in ("WC max", "WC min", "BC max", "BC min")]
 row += [route.get("detailedroute__route__drc_errors"), unrouted[0] if unrouted else None]
-if any(v is None for v in row):
-    sys.exit("missing " + " ".join(str(i) for i, v in enumerate(row) if v is None))
-c, m, a, u = row[:4]
-s = [f"{float(v):+.0f}" for v in row[4:8]]
-print(f"{c} {m} {float(a):.0f} {100 * float(u):.0f}% {' '.join(s)} {row[8]} {row[9]}")
+names = ("cells", "macros", "area", "utilization", "WC setup", "WC hold", "BC setup", "BC hold",
+         "DRC count", "unrouted nets")
+missing = [n for n, v in zip(names, row) if v is None]
+if missing:
+    sys.exit("missing " + ", ".join(missing))
+try:
+    c, m, d, n = (int(row[i]) for i in (0, 1, 8, 9))
+    a, u = float(row[2]), float(row[3])
+    s = [f"{float(v):+.0f}" for v in row[4:8]]
+except ValueError as error:
+    sys.exit(f"unparsed value: {error}")
+print(f"{c} {m} {a:.0f} {100 * u:.0f}% {' '.join(s)} {d} {n}")
 PY
     ); then
       echo "report: $unit: layout reports incomplete under $logs" >&2
@@ -48,23 +64,36 @@ PY
       continue
     fi
     read -r cells macros area util swc hwc sbc hbc drc unrouted <<<"$line"
-    printf '%-16s %7s %6s %9s %6s %8s %8s %8s %8s %5s %8s %s\n' "$unit" "$cells" "$macros" "$area" \
-      "$util" "$swc" "$hwc" "$sbc" "$hbc" "$drc" "$unrouted" "make pnr-$unit"
+    if [[ $rst -eq 1 ]]; then
+      printf '   * - ``%s``\n' "$unit"
+      for value in "$cells" "$macros" "$area" "$util" "$swc" "$hwc" "$sbc" "$hbc" "$drc" \
+        "$unrouted"; do
+        printf '     - %s\n' "$(group "$value")"
+      done
+      printf '     - ``make pnr-%s``\n' "$unit"
+    else
+      printf '%-16s %7s %6s %9s %5s %8s %8s %8s %8s %5s %8s %s\n' "$unit" "$cells" "$macros" "$area" \
+        "$util" "$swc" "$hwc" "$sbc" "$hbc" "$drc" "$unrouted" "make pnr-$unit"
+    fi
   done
   return $status
 }
 
-if [[ ${1:-} == --pnr ]]; then
-  shift
-  [[ $# -ge 3 ]] || { echo "usage: syn/report.sh --pnr WORK_HOME VARIANT UNIT..." >&2; exit 2; }
-  pnr_report "$@"
-  exit
-fi
+group() {
+  sed ':a;s/\B[0-9]\{3\}\>/,&/;ta' <<<"$1"
+}
 
 rst=0
 if [[ ${1:-} == --rst ]]; then
   rst=1
   shift
+fi
+
+if [[ ${1:-} == --pnr ]]; then
+  shift
+  [[ $# -ge 3 ]] || { echo "usage: syn/report.sh [--rst] --pnr WORK_HOME VARIANT UNIT..." >&2; exit 2; }
+  pnr_report "$rst" "$@"
+  exit
 fi
 if [[ $# -lt 3 ]]; then
   echo "usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN..." >&2
@@ -106,10 +135,6 @@ path_of() {
          print start " to " end
          exit
        }' "$1"
-}
-
-group() {
-  sed ':a;s/\B[0-9]\{3\}\>/,&/;ta' <<<"$1"
 }
 
 round() {
