@@ -1,13 +1,22 @@
 # Per-corner slack and unrouted nets of a finished layout, run by the flow after its
 # final report with the extracted parasitics loaded
+# find_timing_paths gives the worst path of each path group (core_clock, io_clock,
+# asynchronous), so the slack printed is the least of them.
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    set paths [find_timing_paths -path_delay $delay -scenes $corner]
+    set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
     if {[llength $paths] == 0} {
       puts "rvr corner $corner $delay: no constrained path"
       continue
     }
-    puts "rvr corner $corner $delay slack [get_property [lindex $paths 0] slack]"
+    set worst ""
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    puts "rvr corner $corner $delay slack $worst"
   }
 }
 
