@@ -592,7 +592,7 @@ it.
      - 0
      - whole
    * - ``rvr_reconf``
-     - 12,317
+     - 16,863
      - 0
      - whole
    * - ``rvr_depart``
@@ -659,26 +659,56 @@ the count of signal nets with two or more pins and no wire.
      - +1,223
      - +29
      - +1,396
-     - +80
+     - +64
      - 0
      - 0
      - ``make pnr-rvr_route_bcast``
+   * - ``rvr_reconf``
+     - 18,956
+     - 0
+     - 1,871
+     - 43%
+     - +64
+     - +43
+     - +630
+     - +28
+     - 0
+     - 0
+     - ``make pnr-rvr_reconf``
 
-The broadcast unit is clean. It has 3,640 cells after synthesis and took 17
-minutes from RTL to the final report. The clock tree has three levels, with
-an insertion delay of 124 to 146 ps, so the 100 ps source latency of
-``io_clock`` leaves every input that is registered at once (``rte_hint_bc_q``,
-``rte_occ_bc_q``) 25 to 45 ps short of hold before repair. The flow inserted
-1,149 hold buffers for these, 1,101 after clock tree synthesis and 48 after
-global routing, beside 1,409 port buffers, so the unit doubles in cells. In the router
-the launching register of the neighbouring unit hangs on the same tree, so
-most of these buffers would not be needed there. Its first run, with the port
-delays against the bare clock, stopped in hold repair after clock tree
-synthesis at -106 ps, when the resizer reached its buffer limit.
+Both units are clean. The broadcast unit has 3,640 cells after synthesis and
+took 17 minutes from RTL to the final report, with 3.8 GB at most in detailed
+routing. The reconfiguration controller has 16,863 cells after synthesis and
+took 56 minutes, of which 43 in detailed routing at 6.9 GB, where the
+violations went from 3,878 after the first pass to none after the seventh.
+
+The clock trees have three levels, with an insertion delay of 124 to 146 ps
+on the broadcast unit and 118 to 142 ps on the controller. The 100 ps source
+latency of ``io_clock`` therefore leaves an input that is registered at once
+25 to 45 ps short of hold before repair, and the broadcast unit registers all
+its inputs that way (``rte_hint_bc_q``, ``rte_occ_bc_q``). The flow inserted
+1,149 hold buffers there, 1,101 after clock tree synthesis and 48 after
+global routing, beside 1,409 port buffers, so that unit doubles in cells. In
+the router the launching register of the neighbouring unit hangs on the same
+tree, so most of these buffers would not be needed there. The first run of
+the broadcast unit, with the port delays against the bare clock, stopped in
+hold repair after clock tree synthesis at -106 ps, when the resizer reached
+its buffer limit.
+
+The controller's worst setup path is combinational from port to port. It
+runs from the register bus write data (``cfg_bus_wr_data[10]``) through the
+level, fence and peer checks of a remap command to the write response
+(``rcf_wr_resp[1]``), and so has 1,111 ps between the two quarter-period port
+delays, with 64 ps left. At radix 64 the checks cover four times the ports.
+Its registered paths have more than 540 ps to spare. The path that failed the
+earlier run, from the busy input ``out_ql_busy_q`` into the wait counter
+``rcf_wait_q`` at -545 ps, went through a loop over every port and map entry
+in which the last match wins, which synthesis kept as a chain of RADIX x 12
+two-way selects. The held queue's busy bit is now an AND-OR over one-hot port
+and entry selects (``b_queue_busy``), and the path no longer shows.
 
 The units below have not reached the end of the flow in this release, and
-the requirement of a clean layout is not met for them. Each is listed with
-the best figures it reached.
+the requirement of a clean layout is not met for them.
 
 .. list-table::
    :header-rows: 1
@@ -688,25 +718,10 @@ the best figures it reached.
      - stage reached
      - figures and state
      - make target
-   * - ``rvr_reconf``
-     - detailed routing
-     - On the earlier RTL, after global routing, 14,068 cells in 1,359 um\ :sup:`2` (40% of a 57.7 um square die), setup -545 ps on 39
-       endpoints (361 MHz), hold +22 ps, and no global-route overflow. The detailed router had 4,287 violations after
-       its first pass when the kernel stopped it for lack of memory on the shared machine, at 4.8 GB after 50 minutes.
-       The failing path has since been rewritten (below).
-     - ``make pnr-rvr_reconf``
    * - ``rvr_outport_vcalloc``, ``rvr_pool``
      - not started
      - 
      - ``make pnr-<unit>``
-
-The reconfiguration controller's failing path on the earlier RTL started at the busy input
-``out_ql_busy_q`` (with the quarter-period input delay) and ran through
-about 60 AOI and OAI stages into the wait counter ``rcf_wait_q``. The busy bit
-of the held queue was chosen by a loop over every port and
-map entry in which the last match wins, which synthesis kept as a chain of
-RADIX x 12 two-way selects (192 at radix 16, 768 at radix 64). It is now an
-AND-OR over one-hot port and entry selects (``b_queue_busy``).
 
 Gate level
 ----------

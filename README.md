@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the output port misses by 453 ps, and the input port, departure network, tile, control plane and top-level glue have no figure on this RTL), only the broadcast unit has a finished layout, the radix-64 reconfiguration run counts two drops as `DROP_NOROUTE` rather than `DROP_DISABLED`, and CI misses its two-core time. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the output port misses by 453 ps, and the input port, departure network, tile, control plane and top-level glue have no figure on this RTL), only the broadcast unit and the reconfiguration controller have a finished layout, the radix-64 reconfiguration run counts two drops as `DROP_NOROUTE` rather than `DROP_DISABLED`, and CI misses its two-core time. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -63,7 +63,7 @@ allocator's take register (same cycle behaviour).
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on the lane-turn RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
-| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | broadcast unit clean (7,256 cells, 752 um², setup +1,223 ps at the slow corner, hold +29 ps); the other units have no finished layout, missed (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr` |
+| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); the other units have no finished layout, missed (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: @TWO@, missed | `.ci/run` |
 
 ## Contents
@@ -117,7 +117,7 @@ flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out each radix-16 unit of
 at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` parts of the larger ones (the output port's column pool and
 VC allocator), all from `syn/config.mk` and `syn/constraint.sdc`. Only the
-broadcast unit has a finished layout, and `make gates` (the radix-4 netlist from X in Icarus) has
+broadcast unit and the reconfiguration controller have a finished layout, and `make gates` (the radix-4 netlist from X in Icarus) has
 no result yet. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
 radix-64 build took 32 minutes on a loaded eight-core machine (62.5 minutes of
