@@ -1268,15 +1268,15 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
-     - @R16RESULT@
+     - pass on commit 83bbbc3: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED``
    * - ``make test-switch-r16``
      - the tiles at RADIX 16, one seed. CI runs the parts and three seeds at RADIX 4
      - build about 14 minutes and run about 3 minutes of processor time
-     - @SW16RESULT@
+     - pass on commit 83bbbc3 (seed 1)
    * - ``make test-ctrl-r64``
      - the control plane at RADIX 64. CI runs it at RADIX 4 and lints and elaborates it at RADIX 64
      - about 5 minutes of processor time
-     - @CTRL64RESULT@
+     - pass on commit 83bbbc3 (seed 64, 45,011 checks)
    * - ``make test-depart-r64``
      - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
      - build about 9 minutes

@@ -108,9 +108,9 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 23 to 29 minutes of one core | proved on this tree's allocator RTL in 23 minutes |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | @R16RESULT@ |
-| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | @SW16RESULT@ |
-| `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | @CTRL64RESULT@ |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on commit 83bbbc3: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
+| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 83bbbc3 (seed 1) |
+| `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 83bbbc3 (seed 64, 45,011 checks) |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
 | `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 62.5 minutes of processor time | see Measured results |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | no result recorded for this tree |
