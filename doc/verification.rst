@@ -1138,9 +1138,8 @@ builds with ``TOP_JOBS``. Both are 1 on a machine of one or two cores, where
 make already runs a job per core, and 2 and 3 above that, so a two-core
 machine never runs more than two compilers. ``TOP_JOBS`` is also held to one
 compiler per 2 GB of the memory that ``/proc/meminfo`` reports available when
-make starts. The RADIX 16 top-level runs come
-first in ``test-top`` and the longest of them lead, because the RADIX 16 build
-and its longest run form the slowest chain.
+make starts. The longest RADIX 4 top-level runs come first in ``test-top``,
+so that they start as soon as the build is done.
 
 The RADIX 4 and 16 top-level models are built hierarchically with the blocks
 of ``dv/top/rvr_hier.vlt``, as the RADIX 64 one is. The instrumented flat
@@ -1160,9 +1159,7 @@ every make of a hierarchical build, so ``dv/top/top.mk`` passes it
 unexpanded, as a make conditional on ``VM_PREFIX``, which each block's make
 sets on its own command line (``TOP_SPLIT_OPT``). The top-level model's largest file, the
 testbench's initial process (a 4.5 MB coroutine that Verilator does not
-split), took 188 s of processor time at ``-O1`` and 66 s at ``-O0``. The
-measured effect on the builds and runs is in the table of Processor time by
-group below.
+split), took 188 s of processor time at ``-O1`` and 66 s at ``-O0``.
 
 The C++ compile goes through ccache, whose store is ``build/ccache``, so CI
 needs nothing outside the clone. ``.ci/run`` installs ccache from apt. The
@@ -1170,7 +1167,7 @@ Verilator runtime is then compiled once per run. The model's initialisation
 code is compiled at ``-O0`` (``VL_OPT``). It goes to Verilator's make as
 ``OPT_SLOW``, because the generated g++ line puts Verilator's own ``-O`` flags
 ahead of the ``-CFLAGS`` ones. The unit testbenches keep Verilator's default
-``-Os``. ``-O1`` made the RADIX 16 output port build no cheaper (91 s against
+``-Os``, except the input port's (see What CI runs). ``-O1`` made the RADIX 16 output port build no cheaper (91 s against
 87 s of processor time), and ``-O0`` made the instrumented RADIX 4 output port
 test dearer, because its runs slowed more than its build gained (194 s against
 112 s for the build and its runs). On ``test-reconf``, whose run is short,
@@ -1424,72 +1421,66 @@ of processor time (table below).
 Processor time by group
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The table sums ``make ci`` on this tree by group. "Measured" pieces were run
-alone under ``/usr/bin/time`` on the shared eight-core machine at a load of
-about 8 to 30, with ``CCACHE_DISABLE=1`` where a build is named, so only
-processor time (user plus system) is given. An estimate says what it is
-scaled from. The RADIX 4 top-level build was measured piece by piece on a
-hierarchical build of this tree with ``-j1``: the verilation of the top level
-and the six blocks, the blocks' C++ and the top-level model's C++.
+The set above was chosen from a profile of ``make ci`` on commit a12f702,
+the tree before it, in which every recipe ran under ``/usr/bin/time``. That
+machine had no ccache installed (``.ci/run`` installs it, ``make ci`` alone
+does not), so every mutant copy compiled its whole model, and it shared the
+eight cores with a synthesis, a layout and other builds at a load of 14 to
+21, which inflates processor time as well. The figures are therefore only a
+ranking.
 
-.. list-table:: Processor time of ``make ci`` by group
+.. list-table:: Processor time of ``make ci`` on commit a12f702, by group
    :header-rows: 1
-   :widths: 30 30 12 28
+   :widths: 44 14 42
 
    * - group
-     - make targets
-     - time (s)
-     - source
-   * - RADIX 4 top-level build, instrumented
-     - ``build/top/r4/Vrvr_tb_top``
-     - 733
-     - measured: verilation 46, blocks 459, top-level model at ``-O0`` 205, runtime and user files 23. With the top-level model at ``-O1`` it took 627 instead, so the build would take 1,155
-   * - RADIX 16 top-level build, instrumented
-     - ``build/top/r16/Vrvr_tb_top``
-     - 1,480
-     - estimate: verilation 140 (measured), blocks and top-level model scaled from RADIX 4 by their C++ (47 MB against 23 MB, 44 MB against 24 MB). The same build with every file at ``-O1`` took 2,695 (measured)
-   * - RADIX 16 top-level runs, 10 runs
-     - ``top-run-r16-*``
-     - 950
-     - estimate: ``throughput`` 134 and ``random`` 39 measured with the testbench at ``-O1``, the other eight taken at 30 each, 413 in all, scaled by 2.3, the RADIX 4 slowdown below
-   * - RADIX 4 top-level runs, 44 runs, and the link model self-test
-     - ``top-run-r4-*``, ``test-top-loop``
-     - 480
-     - estimate: ``random`` took 8.4 and ``backpressure`` 10.1 on the build above (against 3.1 and 5.2 with the top-level model at ``-O1``, a slowdown of 2.0 to 2.7), 44 runs taken at 9 each, and the link model build 87 (measured)
-   * - unit tests
-     - ``test-inport test-outport test-switch test-route test-wrappers test-ctrl test-reconf``
-     - 2,700
-     - measured: 2,174 for the first five without ``test-route-r64``, 166 for ``test-ctrl-r4``, 89 for ``test-reconf``, 137 for the ``test-route-r64`` builds. ``test-ctrl-r64`` not measured, taken at 137 as well
-   * - mutant table, 40 test rows and 7 equivalence proofs
-     - ``mutants-ci``
-     - 2,650
-     - measured: ``make -j2 mutants-ci`` alone under ``/usr/bin/time`` at a load of about 21, 27.7 minutes elapsed, with the ccache store already holding four of the unit builds (``doc/mutants.rst``). The proofs took 254 of it. The earlier estimate for the 33 rows then in CI was 1,580
-   * - lint and elaboration
-     - ``lint``, ``elab``
-     - 250
-     - estimate: ``lint-r4`` 16, ``lint-r16`` 94, ``lint-r64`` 16 and ``elab-r4`` 25 measured on an earlier tree, the rest not measured
-   * - formal proofs and the coverage report
-     - ``formal``, ``coverage``
-     - not measured
+     - minutes
+     - largest pieces
+   * - unit test builds and runs
+     - 60
+     - input port build 15.4 (one C++ file of 761 s), RADIX 16 tiles build 14.9 and run 3.1, control plane at RADIX 64 build 1.8 and run 3.2, output port builds 6.2
+   * - mutant rows, without ccache
+     - 60
+     - the first row of each unit compiles its whole model
+   * - top-level builds
+     - 25
+     - RADIX 4 10.6, RADIX 16 14.0
+   * - top-level runs
+     - 23
+     - ten RADIX 16 runs 15.3 (``adaptive`` 4.9, ``throughput`` 3.3), 49 RADIX 4 runs 7.7
+   * - elaboration, formal proofs, lint
+     - 21
+     - 8.1, 7.1 and 6.0
+   * - total
+     - 189
      -
-   * - total without formal and the coverage report
-     -
-     - 9,240
-     - about 154 minutes of processor time
 
-Two cores give at most 120 minutes of processor time in the 60 minutes of the
-target, and less in practice, because the longest chain (the RADIX 16 build and
-its longest run) leaves a core idle at times. The sum above is well over that,
-so the two-core target is expected to be missed until the unit tests and the
-mutant rows come down as well. The unit tests are now the largest group. Their
-builds are instrumented for coverage, which cost a sixth of the output port
-build, and whether the top-level runs alone reach the coverage target has not
-been checked.
+The RADIX 16 top-level set, the RADIX 16 tiles, the RADIX 64 control plane
+and the input port's ``-Os`` compile came to about 50 of these minutes, and
+CI drops them as What CI runs describes.
 
-The two runs below were made before the changes of What CI runs. The
-measurements of this tree go in the table after them.
+.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME, this tree
+   :header-rows: 1
+   :widths: 24 16 16 44
 
-.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME, earlier tree
+   * - cores
+     - target
+     - measured
+     - run
+   * - 2 (``taskset -c 0,1``)
+     - under 60 minutes
+     - 39.2 minutes (2,351 s), met
+     - commit 83bbbc3, with every other process of the machine pinned to the six other cores. 70.1 minutes of user and 7.2 of system processor time (77.3 in all), largest process 6.7 GB. Every check passed: 8 test targets with 50 top-level runs, coverage (100.0% of lines, 98.6% of branches over 125 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (40 killed, 7 proved equivalent, 1 waived, 5 removed)
+   * - 8
+     - under 25 minutes
+     - @EIGHT@
+     - @EIGHTREST@
+
+The source and test changes after commit 83bbbc3 are the ``drop_disabled``
+test's documents and the review's corrections of the interface, so the RTL and
+the testbench of the two runs are the same.
+
+.. list-table:: ``bash .ci/run`` on earlier trees
    :header-rows: 1
    :widths: 24 16 16 44
 
@@ -1500,35 +1491,19 @@ measurements of this tree go in the table after them.
    * - 6 (``taskset -c 2-7``)
      - under 25 minutes on 8
      - 41.6 minutes (2,495 s), missed
-     - commit 9a4bf49, the integrated tree with coverage, while the two-core run below used the other two cores. The run used 214.0 minutes of user and 6.6 of system processor time (220.6 in all), and its largest process held 6.5 GB. The longest chain was the instrumented RADIX 16 top-level build followed by its longest runs, with the row-pool head bound proof (about 29 minutes on one core) beside it
+     - commit 9a4bf49, beside the two-core run below. 220.6 minutes of processor time, largest process 6.5 GB
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
      - not finished after 63 minutes, missed
-     - commit 9a4bf49, started with the run above. Its 220.6 minutes of processor time need at least 110 minutes on two cores
-
-.. list-table:: ``bash .ci/run`` on a clean clone with an empty HOME, this tree
-   :header-rows: 1
-   :widths: 24 16 16 44
-
-   * - cores
-     - target
-     - measured
-     - run
+     - commit 9a4bf49, started with the run above
    * - 6 (``taskset -c 2-7``)
      - under 25 minutes on 8
      - 40.6 minutes (2,438 s), missed
-     - commit 4198b85 with ``CI=true``, beside the two-core run below, and for its first half beside radix-64 runs and a synthesis that were pinned to the same six cores. 158.5 minutes of user and 9.2 of system processor time (167.7 in all), largest process 6.7 GB. Every unit test, all 58 top-level runs, lint, elaboration, every proof but the quiesce pair and all 35 CI mutant rows passed. ``formal-quiesce-prove`` and ``formal-quiesce-cover`` failed because their harness still named the old allocator ports, and ``coverage`` failed on the departure network's decode file, which has no point left, and on the old name of the allocator's arbiter point. Commits 0ae71fb and 20d7145 fix the harness, the exclusion list and the point name. Both proofs were then run alone (proved unbounded in 9 s, covers reached in 27 s), and ``dv/coverage/report.py`` over the run's 134 data files passes with 100.0% of lines and 98.2% of branches. No eight-core run was made alone, so the eight-core target has no figure of its own, and the six-core figure is far over it
+     - commit 4198b85, beside the two-core run below and radix-64 runs and a synthesis. 167.7 minutes of processor time, largest process 6.7 GB. The quiesce proofs failed on their harness and coverage on its exclusion list, both fixed in commits 0ae71fb and 20d7145
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
      - not finished, missed
-     - commit 4198b85 with ``CI=true``, started with the run above on the two other cores. The machine was shut down about 60 minutes into the run, when 8 top-level runs and 19 mutant rows had finished. The 167.7 minutes of processor time of the six-core run need at least 84 minutes on two cores
-
-The processor time of the whole run is 167.7 minutes, so two cores need at
-least 84 minutes even with no idle time. The largest groups are the unit
-tests with their instrumented builds, the two top-level builds and their runs,
-and the mutant rows (see Processor time by group). Two attempts at the CI time
-were made on this tree, the hierarchical builds with the testbench at
-``-O0`` and the shorter top-level set, and both targets remain missed.
+     - commit 4198b85, started with the run above. The machine was shut down about 60 minutes into the run, when 8 top-level runs and 19 mutant rows had finished
 
 Checker seed sweep
 ------------------
