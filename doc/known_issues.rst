@@ -8,9 +8,9 @@ built and no top-level test of CI is known to fail, but this tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
 by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control
 plane and the top level have no figure on this RTL), only the broadcast unit
-and the reconfiguration controller have a finished layout at radix 16, the
-radix-64 reconfiguration run has not been repeated since its drop reason was
-fixed, and CI misses its two-core time.
+and the reconfiguration controller have a finished layout at radix 16, and
+the radix-64 reconfiguration run has not been repeated since its drop reason
+was fixed.
 
 Unmet targets and checks
 ------------------------
@@ -33,8 +33,6 @@ Unmet targets and checks
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
      - ``make coverage`` over the 134 data files of the six-core CI run reaches 100.0% of lines (2,742 of 2,742) and 98.2% of branches (8,011 of 8,161). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
-   * - CI run time
-     - ``bash .ci/run`` on a clean clone with an empty HOME took 40.6 minutes on six cores (``taskset -c 2-7``, beside the two-core run and part of the time beside other jobs) and 167.7 minutes of processor time, against the targets of 25 minutes on eight cores and 60 on two. The two-core run did not finish, because the machine was shut down about 60 minutes into it. From the processor time two cores need at least 84 minutes. Two attempts were made on this tree (hierarchical RADIX 4 and 16 builds with the testbench at ``-O0``, every top-level test once at RADIX 4 and ten at RADIX 16, the row-pool head bound proof in ``make formal-long``), and both targets are missed. The unit tests with their instrumented builds, the two top-level builds and their runs and the mutant rows (40 tests, and 7 equivalence proofs of 254 s of processor time in all) take most of the time (``doc/verification.rst``, CI run time). No eight-core run was made alone.
    * - mutant rows
      - No row survives. Of the 53 rows of the table, 40 are killed by their tests and 7 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (an append to a list number out of range), so it is not a proof, and the run took 864 s of processor time. The proofs from reset (M020, M021, M034) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits

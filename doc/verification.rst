@@ -1473,12 +1473,11 @@ CI drops them as What CI runs describes.
      - commit 83bbbc3, with every other process of the machine pinned to the six other cores. 70.1 minutes of user and 7.2 of system processor time (77.3 in all), largest process 6.7 GB. Every check passed: 8 test targets with 50 top-level runs, coverage (100.0% of lines, 98.6% of branches over 125 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (40 killed, 7 proved equivalent, 1 waived, 5 removed)
    * - 8
      - under 25 minutes
-     - @EIGHT@
-     - @EIGHTREST@
+     - 11.3 minutes (680 s), met
+     - commit 0f42be0, with the layout, synthesis and radix-64 runs of the machine stopped for its duration. 77.6 minutes of user and 7.7 of system processor time (85.3 in all), largest process 6.7 GB. Every check passed, with the same counts and coverage as the two-core run
 
-The source and test changes after commit 83bbbc3 are the ``drop_disabled``
-test's documents and the review's corrections of the interface, so the RTL and
-the testbench of the two runs are the same.
+Commit 0f42be0 differs from 83bbbc3 in documents, the layout scripts and a
+comment of ``rvr_depart.v``, so the two runs check the same RTL and testbench.
 
 .. list-table:: ``bash .ci/run`` on earlier trees
    :header-rows: 1

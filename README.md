@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port misses by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control plane and top-level glue have no figure on this RTL), only the broadcast unit and the reconfiguration controller have a finished layout, the radix-64 reconfiguration run has not been repeated since its drop reason was fixed, and CI misses its two-core time. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the input port misses by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control plane and top-level glue have no figure on this RTL), only the broadcast unit and the reconfiguration controller have a finished layout, the radix-64 reconfiguration run has not been repeated since its drop reason was fixed. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -65,7 +65,7 @@ allocator's take register (same cycle behaviour).
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −2,335 ps and tile −543 ps (missed, first runs); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); the other units have no finished layout, missed (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: not finished (the machine was shut down about 60 minutes into the run), missed | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time | `.ci/run` |
 
 ## Contents
 
@@ -99,7 +99,7 @@ tests named in `TOP_XFAIL` in `dv/top/top.mk` and the cover points in
 `doc/known_issues.rst`. They run to a verdict and print their figures without
 failing `make ci`. `bash .ci/run` checks the tools, installs what is missing
 (ccache among them) and runs it. Its run time on two and eight cores is
-recorded in `doc/verification.rst`.
+recorded in `doc/verification.rst` (CI run time).
 
 Some checks run only outside CI, because each takes more processor time than
 CI can give it. `doc/verification.rst` (CI run time) lists them with their
