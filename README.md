@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port misses by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control plane and top-level glue have no figure on this RTL), only the broadcast unit and the reconfiguration controller have a finished layout, the radix-64 reconfiguration run has not been repeated since its drop reason was fixed. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the input port misses by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control plane and top-level glue have no figure on this RTL), only the broadcast unit and the reconfiguration controller have a finished layout, and the radix-64 reconfiguration run has not been repeated since its drop reason was fixed. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
