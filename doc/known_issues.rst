@@ -21,10 +21,8 @@ Unmet targets and checks
 
    * - check
      - state
-   * - reconfiguration target
-     - ``top-run-r4-reconfig`` and ``top-run-r16-reconfig`` pass on this tree (RADIX 4: 3,517 packets, one ``DROP_DISABLED``; RADIX 16: 13,510 packets, one ``DROP_DISABLED``; longest stall 1 cycle at both, on builds without coverage). ``make reconfig-r64`` on commit 78a200f, whose RTL differs from this tree only in the output allocator's take register (one-hot take and VC state written from the one-hot winner, same cycle behaviour), gives a longest input stall of 1 cycle (limit 256), 57,663 packets, 3 remaps done, and 2 packets not delivered, both counted, but as ``DROP_NOROUTE`` after a re-route rather than as ``DROP_DISABLED``, so the test fails. The cause was traced from the RTL and the test's tables, not from a run (design review K1): a router table entry that holds the switched-off local port beside terminal ports, which escalation never allows toward another router. The interface now counts only candidates that escalation allows (Containment), and the route unit (``make test-route``) and the top-level model follow it. The top-level test ``drop_disabled`` runs that case, as a first routing and as a re-route of waiting packets, at RADIX 4 in CI and passed at RADIX 16 as well, but ``make reconfig-r64`` has not been repeated on the fix. The earlier faults are gone: the 744-cycle stall came with test traffic that offered outputs more than their line rate, and the two exits on port 54 that the model rejected were a fault of the model, fixed (``doc/verification.rst``).
    * - radix-64 top-level simulation
-     - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass. ``make reconfig-r64`` fails as above. The radix-64 runs were not repeated on the final commit, whose output allocator takes its credits through a one-hot take register with the same cycle behaviour (``make test-outport`` and the allocator proofs pass on it). No radix-64 run is in CI, because the build's processor time does not fit.
+     - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``.
    * - make synth
      - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 2,335 ps on its first run (``make synth-rvr_inport``), on the list scheduler's pick, the sideband lookup of the picked slot and the list advance in one cycle (``doc/timing.rst``, Failing paths). The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. ``rvr_depart`` meets timing with +134 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_ctrl`` on this RTL and ``rvr_router`` with the units as black boxes have no figure, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port, a column channel input into a register-file macro) is left to layout.
    * - make pnr
@@ -65,9 +63,8 @@ because of their own expectations, which the interface did not support (a
 pending state read after the change had already ended, and credits held by
 the link model counted as lost), and both tests were corrected. ``fence_wrap``
 and ``session_flap`` were written for the remap fence wrap and the session
-queue limit and pass with their fixes. Outside CI, ``make reconfig-r64``
-failed as described under Unmet targets and checks and has not been run on
-the fix.
+queue limit and pass with their fixes. Outside CI, every radix-64 run and
+the radix-16 set (``make test-top-r16``) pass on commit 83bbbc3.
 
 Weaknesses
 ----------

@@ -845,6 +845,10 @@ shows.
      - 47 of 48 pass at RADIX 16 and 47 of 48 at RADIX 4. ``session_flap`` failed at both, at RADIX 16 because the test waited for a link that the router rightly held down with four sessions pending, and at RADIX 4 in an earlier form of the test. The test now lets x go after checking the hold, from the third cycle after the fall, when link enable has fallen. On commit d4e5769 (this RTL, with the one-hot take) ``session_flap``, ``random``, ``single_flow``, ``linkdrop``, ``backpressure`` and ``reconfig`` pass at RADIX 4, ``session_flap`` passes at RADIX 16, ``make latency`` gives 12 cycles (240 packets, min, max and mean 12), and the whole suite runs in CI
    * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` on commit 78a200f (RTL of this tree but the output allocator's one-hot take, which keeps the cycle behaviour)
      - latency 12 cycles (252 packets, min, max and mean 12). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 0.497 flits per cycle, 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 0.250, 50.0%. ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass (359 to 507 s each). ``reconfig`` fails: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered and counted as ``DROP_NOROUTE`` after a re-route (see the known issues). Run times 525 s for the latency, 825 s for the throughput, 1,054 s for the adaptive and 586 s for the reconfiguration run, two at a time on a loaded machine
+   * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled`` on commit 83bbbc3 (this RTL and testbench), five runs at a time on a loaded machine
+     - every run passes. Latency 12 cycles (252 packets). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered, both counted as ``DROP_DISABLED``, and 2 re-routes. ``role_change_load``: 20,142 packets, 90 counted as ``DROP_DISABLED``, longest stall 20 cycles. ``drop_disabled``: 248, 124 and 248 packets in the three first-routing cases with the codes the model predicts, and 26,916 packets routed again and counted as ``DROP_DISABLED`` at the switch-off. The build took 50.4 minutes of processor time and the 15 runs 95 minutes
+   * - ``make test-top-r16``, ``make test-switch-r16`` and ``make test-ctrl-r64`` on commit 83bbbc3
+     - pass. RADIX 16: throughput 0.9638, UGAL 101.2% (50.9% non-minimal) with minimal adaptive 50.0%, ``reconfig`` longest stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED``, and the other seven tests pass. The RADIX 16 tiles pass seed 1, and the RADIX 64 control plane seed 64 with 45,011 checks
    * - ``bash .ci/run`` on a clean clone of commit 9a4bf49 (the integrated tree), six cores
      - every unit test, every top-level run of RADIX 4 and 16, lint, every formal proof but the pool and every CI mutant row (29 of 29 killed) pass. ``elab-r4``, ``elab-r64-rvr_inport``, ``formal-pool-prove``, ``formal-pool-cover`` and ``coverage`` failed, and the later commits fix them: a loop index of the input list driven from two processes, the pool proof's path to the bypass register, and three RTL files without any coverage point, now excluded as whole files. On this run ``reconfig`` passes at RADIX 16 (longest input stall 1 cycle, 13,603 packets, one not delivered and counted as ``DROP_DISABLED``, highest planned offer 0.867 of line rate) and at RADIX 4 (1 cycle, 3,517 packets, one ``DROP_DISABLED``), ``reroute_rate`` passes at RADIX 16 (2,614 waiting, 1,412 routed again, 178 cycles) and RADIX 4, ``mode_reroute`` passes at both (RADIX 16: 60 packets, 44 non-minimal, ``NONMIN`` 45, one re-route), ``role_change_load`` passes at RADIX 16 (4,866 packets, 71 ``DROP_DISABLED``, longest stall 15 cycles, two role changes in force) and fails at RADIX 4, ``epoch_present`` and ``peer_check`` pass at both, and ``c0_session`` fails at both. Throughput at RADIX 16 is 0.9552, adaptive 100.5% with UGAL and 50.1% minimal, and zero-load latency 12 cycles at RADIX 16 and 4
    * - ``make elab-r4 elab-r16 elab-r64-rvr_inport formal-pool-prove formal-pool-cover lint-r4`` and ``dv/coverage/report.py`` over the 151 data files of the run above, on the fixed tree

@@ -42,13 +42,12 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port misses by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control plane and top-level glue have no figure on this RTL), only the broadcast unit and the reconfiguration controller have a finished layout, and the radix-64 reconfiguration run has not been repeated since its drop reason was fixed. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the input port misses by 2,335 ps, the tile by 543 ps and the output port by 453 ps, and the control plane and top-level glue have no figure on this RTL), and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
 Figures of this tree unless the row says otherwise. The radix-64 runs were made
-on commit 78a200f, whose RTL differs from this tree only in the output
-allocator's take register (same cycle behaviour).
+on commit 83bbbc3, whose RTL and testbench are those of this tree.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -56,7 +55,7 @@ allocator's take register (same cycle behaviour).
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 96.38%; radix 4: 96.44% | `make throughput-r16`, `make test-top` (throughput, in CI) |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: UGAL 101.2% (50.9% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.0%, minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 16: longest stall 1 cycle, 13,510 packets, one not delivered and counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED`; radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered and counted as `DROP_NOROUTE` rather than `DROP_DISABLED`, missed (known issue) | `make test-top` (reconfig), `make reconfig-r64` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered, both counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,510 packets, one counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 (0.800 with four reserved flits) | `make test-switch` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
@@ -112,7 +111,7 @@ last result.
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 83bbbc3 (seed 1) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 83bbbc3 (seed 64, 45,011 checks) |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 62.5 minutes of processor time | see Measured results |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 50.4 minutes of processor time (33 minutes at three jobs on a loaded machine) and runs 95 minutes | pass on commit 83bbbc3: the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | no result recorded for this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
@@ -125,6 +124,6 @@ VC allocator), all from `syn/config.mk` and `syn/constraint.sdc`. Only the
 broadcast unit and the reconfiguration controller have a finished layout, and `make gates` (the radix-4 netlist from X in Icarus) has
 no result yet. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
-radix-64 build took 32 minutes on a loaded eight-core machine (62.5 minutes of
-processor time, 1.9 GB in its largest process), which does not fit in CI. The test plan and results are in
+radix-64 build took 33 minutes at three compile jobs on a loaded eight-core
+machine (50.4 minutes of processor time, 2.1 GB in its largest process), which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
