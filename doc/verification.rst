@@ -801,16 +801,16 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - not measured on this tree with the final test (the builds did not get a slot in time). Before the lane turns and this traffic, 720 cycles at port 7 at RADIX 16 (missed) with one remap refused, which was the script's fault (``vc_remap 5 3 7`` puts level 0 on the VC of a level 1 entry, which the specification refuses with ``LEVEL``; the scripts now move it to VC 6). With the lane turns at RADIX 4 and an earlier state of this traffic (planned from class 1 decisions, which stopped most of the load once class 1 went to UGAL), 1 cycle with and without the script. At RADIX 64, on the test before these changes, 744 cycles at port 34 (``make reconfig-r64``)
+     - 1 cycle at RADIX 64, 16 and 4 on commit 83bbbc3 (``make reconfig-r64``, ``make test-top-r16``, ``make test-top``), met
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load as planned above, credit delays 0 to 12, the scripts in ``dv/tests/cases/``; ``+NO_SCRIPT`` for the figure without the script
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - before the lane turns and this traffic, none lost at RADIX 16 (105 of 12,191 packets not delivered, all counted as ``DROP_DISABLED``) and at RADIX 4 (145 of 4,006); not measured on this tree with the final test. At RADIX 64, on the test before these changes, none was lost uncounted, but 53 of the 88 packets not delivered (of 61,774) were counted as ``DROP_NOROUTE`` rather than ``DROP_DISABLED`` (missed)
+     - none lost uncounted on commit 83bbbc3: 2 of 57,663 packets not delivered at RADIX 64, 1 of 13,510 at RADIX 16 and 1 of 3,517 at RADIX 4, each counted as ``DROP_DISABLED``, met
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
      - 99.4% with UGAL (49.8% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 64; 100.8% (50.8% non-minimal) and 50.1% at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); all pass
-     - ``make adaptive`` (RADIX 16, also in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
+     - ``make adaptive`` (RADIX 16, in ``make test-top-r16``; RADIX 4 in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
      - 1.000 flits per cycle for every length in classes 1 and 0 at RADIX 4 and 16
