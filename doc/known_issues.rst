@@ -41,6 +41,8 @@ Unmet targets and checks
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
+   * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
+     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
      - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``role_commit`` and ``linkdown_pick`` cannot see the internal commit or pick cycle, so they sweep the write or the link fall over a window of cycles around it and judge each trial from the pins (``doc/verification.rst``).
    * - 64-bit counter reads
