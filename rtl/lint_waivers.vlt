@@ -22,3 +22,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rvr_router.v" -match "*rte_tbl_rd_*"
 // and the output's VC allocation reads only its length.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile.v" -match "*second_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/outport/rvr_outport.v" -match "*second_side*"
+
+// The list checker and the input port testbench read the advance as one valid and one
+// flag, while the list state takes it per list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/inport/rvr_inport_lists.v" -match "*'adv_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/inport/rvr_inport_lists.v" -match "*'adv_second'*"

@@ -370,12 +370,30 @@ module rvr_inport_lists #(
   wire [VC_BITS-1:0] gnt_vc = list_vc_of(gnt_list);
   wire [PORT_BITS-1:0] gnt_port = hd_port_q[gnt_list];
   wire [TILE_BITS-1:0] gnt_col = gnt_c0 ? gnt_port[TILE_BITS-1:0] : gnt_list[TILE_BITS-1:0];
-  wire [BUF_ADDR_BITS-1:0] gnt_slot = rd_slot_q[gnt_list];
-  wire gnt_fill = rd_fill_q[gnt_list];
-  wire gnt_disc = lst_disc[gnt_list];
-  wire gnt_hdr = !rd_started_q[gnt_list];
-  wire [LEN_BITS-1:0] gnt_sent_next = rd_sent_q[gnt_list] + 1'b1;
-  wire gnt_last = gnt_fill ? (gnt_sent_next == hd_len_q[gnt_list]) : buf_lk_tail;
+
+  // The read slot, the read state and the filler count of the granted list are
+  // AND-OR selects of the one-hot grant. Indexed by gnt_list they waited for its
+  // encode and for the buffer tree of its fanout, ahead of the sideband lookup.
+  reg [BUF_ADDR_BITS-1:0] gnt_slot;
+  reg [NLISTS-1:0] slot_bit;
+  reg [NLISTS-1:0] lst_fill_last;
+  integer sb;
+  integer fl;
+
+  always @(*) begin
+    for (sb = 0; sb < BUF_ADDR_BITS; sb = sb + 1) begin
+      for (fl = 0; fl < NLISTS; fl = fl + 1) slot_bit[fl] = rd_slot_q[fl][sb];
+      gnt_slot[sb] = |(gnt_onehot & slot_bit);
+    end
+    for (fl = 0; fl < NLISTS; fl = fl + 1) begin
+      lst_fill_last[fl] = (rd_sent_q[fl] + 1'b1 == hd_len_q[fl]);
+    end
+  end
+
+  wire gnt_fill = |(gnt_onehot & rd_fill_q);
+  wire gnt_disc = |(gnt_onehot & lst_disc);
+  wire gnt_hdr = !(|(gnt_onehot & rd_started_q));
+  wire gnt_last = gnt_fill ? (|(gnt_onehot & lst_fill_last)) : buf_lk_tail;
   wire gnt_lane = gnt_any && !gnt_disc;
   wire gnt_launch_c0 = gnt_lane && gnt_hdr && gnt_c0;
   wire gnt_rsv_ok = (row_rsv_q[row_index(gnt_col, gnt_vc)] != {RSV_CRD_BITS{1'b0}});
@@ -410,9 +428,9 @@ module rvr_inport_lists #(
   wire adv_valid = fin_valid || rr_pop_valid;
   wire [LIST_BITS-1:0] adv_list = fin_valid ? gnt_list : rr_pop_list;
 
-  // The advance reads per-list flags for more than one and more than two packets
-  // through the one-hot grant, and the re-route side through its registered list, so
-  // that the tail bit of the granted slot only picks between the two at the end.
+  // The third slot's read takes per-list flags for more than two packets through the
+  // one-hot grant, and the re-route side through its registered list, so that the
+  // tail bit of the granted slot only picks between the two at the end.
   reg [NLISTS-1:0] lst_many_q;
   reg [NLISTS-1:0] lst_more_q;
   reg [BUF_ADDR_BITS-1:0] gnt_nx_link;
@@ -436,7 +454,26 @@ module rvr_inport_lists #(
   wire [BUF_ADDR_BITS-1:0] ld_link = pkt_next_q[ld_slot_q*BUF_ADDR_BITS+:BUF_ADDR_BITS];
   wire [BUF_ADDR_BITS-1:0] adv_nx_link = fin_valid ? gnt_nx_link : nx_link_q[rr_pop_list];
   wire [BUF_ADDR_BITS-1:0] adv_third = adv_pending ? ld_link : adv_nx_link;
-  wire ld_to_next = ld_valid_q && !(adv_valid && adv_list == ld_list_q);
+
+  // Per-list advance, with the tail bit of the granted slot as the last select, so
+  // that the list state updates do not wait for adv_list and its decode.
+  wire [NLISTS-1:0] rr_pop_hit;
+  wire [NLISTS-1:0] adv_hit;
+  wire [NLISTS-1:0] ap_hit;
+  wire [NLISTS-1:0] ld_hit;
+  wire [NLISTS-1:0] nx_bad_now;
+
+  generate
+    for (l = 0; l < NLISTS; l = l + 1) begin : g_adv
+      assign rr_pop_hit[l] = rr_pop_valid && (rr_pop_list == l);
+      assign adv_hit[l] = gnt_last ? (gnt_onehot[l] || (!gnt_any && rr_pop_hit[l])) : rr_pop_hit[l];
+      assign ap_hit[l] = (trk_ap_list == l);
+      assign ld_hit[l] = (ld_list_q == l);
+      assign nx_bad_now[l] = nx_bad_q[l] || (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[l]);
+    end
+  endgenerate
+
+  wire ld_to_next = ld_valid_q && !(|(adv_hit & ld_hit));
 
   assign lst_rr_pop_ack = rr_pop_valid && !fin_valid;
   assign lst_rr_rf_ack = rr_rf_req && !adv_read;
@@ -444,7 +481,7 @@ module rvr_inport_lists #(
   assign lst_rf_raddr = adv_read ? adv_third : rr_rf_slot;
 
   // place of an appended packet in its list: 0 head, 1 second, 2 third
-  wire ap_adv = adv_valid && (adv_list == trk_ap_list);
+  wire ap_adv = |(adv_hit & ap_hit);
   wire [BUF_CNT_BITS-1:0] ap_place = lst_count_q[trk_ap_list] - {{(BUF_CNT_BITS - 1) {1'b0}}, ap_adv};
   wire ap_empty = (ap_place == {BUF_CNT_BITS{1'b0}});
   wire ap_second = (ap_place == ONE_PACKET);
@@ -453,8 +490,6 @@ module rvr_inport_lists #(
   // CRC flag of a header slot, forwarding the write in flight
   wire ap_bad = (ev_bad_valid && ev_bad_slot == trk_ap_slot) ? ev_bad_value : slot_bad_q[trk_ap_slot];
   wire ld_bad = (ev_bad_valid && ev_bad_slot == ld_slot_q) ? ev_bad_value : slot_bad_q[ld_slot_q];
-  wire nx_bad = nx_bad_q[adv_list] ||
-      (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[adv_list]);
 
   // Re-route candidate, lowest index first. The lists below each one are found by a
   // prefix OR in log2(NLISTS) levels, as in rvr_arb.
@@ -485,7 +520,7 @@ module rvr_inport_lists #(
     for (cn = 0; cn < NLISTS; cn = cn + 1) begin
       lst_count_next[cn] = lst_count_q[cn] +
           {{(BUF_CNT_BITS - 1) {1'b0}}, trk_ap_valid && trk_ap_list == cn[LIST_BITS-1:0]} -
-          {{(BUF_CNT_BITS - 1) {1'b0}}, adv_valid && adv_list == cn[LIST_BITS-1:0]};
+          {{(BUF_CNT_BITS - 1) {1'b0}}, adv_hit[cn]};
     end
   end
 
@@ -527,13 +562,15 @@ module rvr_inport_lists #(
       end
 
       // granted list
-      if (gnt_any) begin
-        rd_started_q[gnt_list] <= 1'b1;
-        if (gnt_hdr && gnt_disc) rd_discard_q[gnt_list] <= 1'b1;
-        if (!gnt_last && !gnt_fill && buf_lk_cut) begin
-          rd_fill_q[gnt_list] <= 1'b1;
-        end else if (!gnt_last && !gnt_fill && !buf_lk_nextv) begin
-          rd_ok_q[gnt_list] <= 1'b0;
+      for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
+        if (gnt_onehot[i_2]) begin
+          rd_started_q[i_2] <= 1'b1;
+          if (!rd_started_q[i_2] && lst_disc[i_2]) rd_discard_q[i_2] <= 1'b1;
+          if (!gnt_last && !rd_fill_q[i_2] && buf_lk_cut) begin
+            rd_fill_q[i_2] <= 1'b1;
+          end else if (!gnt_last && !rd_fill_q[i_2] && !buf_lk_nextv) begin
+            rd_ok_q[i_2] <= 1'b0;
+          end
         end
       end
 
@@ -541,15 +578,17 @@ module rvr_inport_lists #(
       ld_valid_q <= adv_read;
       ld_list_q  <= adv_list;
       ld_slot_q  <= adv_third;
-      if (adv_valid) begin
-        hd_ready_q[adv_list] <= adv_second;
-        nx_valid_q[adv_list] <= 1'b0;
-        hd_rr_q[adv_list] <= 1'b0;
-        hd_bad_q[adv_list] <= adv_pending ? ld_bad : nx_bad;
-        rd_ok_q[adv_list] <= 1'b1;
-        rd_fill_q[adv_list] <= 1'b0;
-        rd_started_q[adv_list] <= 1'b0;
-        rd_discard_q[adv_list] <= 1'b0;
+      for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
+        if (adv_hit[i_2]) begin
+          hd_ready_q[i_2] <= lst_many_q[i_2];
+          nx_valid_q[i_2] <= 1'b0;
+          hd_rr_q[i_2] <= 1'b0;
+          hd_bad_q[i_2] <= nx_valid_q[i_2] ? nx_bad_now[i_2] : ld_bad;
+          rd_ok_q[i_2] <= 1'b1;
+          rd_fill_q[i_2] <= 1'b0;
+          rd_started_q[i_2] <= 1'b0;
+          rd_discard_q[i_2] <= 1'b0;
+        end
       end
 
       // packets per list
@@ -591,9 +630,11 @@ module rvr_inport_lists #(
   // Head fields and pointers hold no reset, because the valid and ready bits above
   // guard every read of them.
   always @(posedge clk) begin
-    if (gnt_any && !gnt_last) begin
-      rd_sent_q[gnt_list] <= gnt_sent_next;
-      if (!gnt_fill && !buf_lk_cut && buf_lk_nextv) rd_slot_q[gnt_list] <= buf_lk_next;
+    for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
+      if (gnt_onehot[i_3] && !gnt_last) begin
+        rd_sent_q[i_3] <= rd_sent_q[i_3] + 1'b1;
+        if (!rd_fill_q[i_3] && !buf_lk_cut && buf_lk_nextv) rd_slot_q[i_3] <= buf_lk_next;
+      end
     end
 
     for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
@@ -608,13 +649,15 @@ module rvr_inport_lists #(
       nx_link_q[ld_list_q] <= ld_link;
     end
 
-    if (adv_second) begin
-      if (adv_pending) load_desc(adv_list, rf_rdata);
-      else move_next(adv_list);
-      hd_slot_q[adv_list] <= nx_slot_q[adv_list];
-      rd_slot_q[adv_list] <= nx_slot_q[adv_list];
-      rd_sent_q[adv_list] <= {LEN_BITS{1'b0}};
-      if (adv_read) nx_slot_q[adv_list] <= adv_third;
+    for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
+      if (adv_hit[i_3] && lst_many_q[i_3]) begin
+        if (nx_valid_q[i_3]) move_next(i_3[LIST_BITS-1:0]);
+        else load_desc(i_3[LIST_BITS-1:0], rf_rdata);
+        hd_slot_q[i_3] <= nx_slot_q[i_3];
+        rd_slot_q[i_3] <= nx_slot_q[i_3];
+        rd_sent_q[i_3] <= {LEN_BITS{1'b0}};
+        if (lst_more_q[i_3]) nx_slot_q[i_3] <= nx_valid_q[i_3] ? nx_link_q[i_3] : ld_link;
+      end
     end
 
     // A tail that is the head may have had its header slot freed and handed to
@@ -746,11 +789,14 @@ module rvr_inport_lists #(
   end
 
   wire [VC_BITS-1:0] ap_c0 = list_vc_of(trk_ap_list);
-  wire [VC_BITS-1:0] adv_c0 = list_vc_of(adv_list);
   wire [VC_BITS-1:0] ld_c0 = list_vc_of(ld_list_q);
   wire ap_is_c0 = (trk_ap_list >= C0_BASE[LIST_BITS-1:0]);
-  wire adv_is_c0 = (adv_list >= C0_BASE[LIST_BITS-1:0]);
   wire ld_is_c0 = (ld_list_q >= C0_BASE[LIST_BITS-1:0]);
+
+  // class 0 heads that move up, per input VC
+  wire [VCS-1:0] c0_move = adv_hit[C0_BASE+:VCS] & lst_many_q[C0_BASE+:VCS];
+  wire [VCS-1:0] c0_pending = ~nx_valid_q[C0_BASE+:VCS];
+  integer m;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -759,8 +805,8 @@ module rvr_inport_lists #(
     end else begin
       hd_remap_q <= hd_remap_q & ~remap_open;
       if (ld_to_next && ld_is_c0) nx_remap_q[ld_c0] <= rf_rdata[DESC_FENCE_BIT];
-      if (adv_second && adv_is_c0) begin
-        hd_remap_q[adv_c0] <= adv_pending ? rf_rdata[DESC_FENCE_BIT] : nx_remap_q[adv_c0];
+      for (m = 0; m < VCS; m = m + 1) begin
+        if (c0_move[m]) hd_remap_q[m] <= c0_pending[m] ? rf_rdata[DESC_FENCE_BIT] : nx_remap_q[m];
       end
       if (trk_ap_valid && ap_is_c0 && ap_empty) hd_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
       if (trk_ap_valid && ap_is_c0 && ap_second) nx_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
@@ -772,10 +818,12 @@ module rvr_inport_lists #(
       nx_remap_vc_q[ld_c0] <= rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS];
       nx_remap_target_q[ld_c0] <= rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS];
     end
-    if (adv_second && adv_is_c0) begin
-      hd_remap_vc_q[adv_c0] <= adv_pending ? rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS] : nx_remap_vc_q[adv_c0];
-      hd_remap_target_q[adv_c0] <= adv_pending ? rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS] :
-          nx_remap_target_q[adv_c0];
+    for (m = 0; m < VCS; m = m + 1) begin
+      if (c0_move[m]) begin
+        hd_remap_vc_q[m] <= c0_pending[m] ? rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS] : nx_remap_vc_q[m];
+        hd_remap_target_q[m] <= c0_pending[m] ? rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS] :
+            nx_remap_target_q[m];
+      end
     end
     if (trk_ap_valid && ap_is_c0 && ap_empty) begin
       hd_remap_vc_q[ap_c0] <= trk_ap_desc[DESC_FENCE_VC_LSB+:VC_BITS];
@@ -806,8 +854,8 @@ module rvr_inport_lists #(
     end else begin
       hd_ses_q <= hd_ses_q & session_held;
       if (ld_to_next && ld_is_c0) nx_ses_q[ld_c0] <= rf_rdata[DESC_SESSION_BIT];
-      if (adv_second && adv_is_c0) begin
-        hd_ses_q[adv_c0] <= adv_pending ? rf_rdata[DESC_SESSION_BIT] : nx_ses_q[adv_c0];
+      for (m = 0; m < VCS; m = m + 1) begin
+        if (c0_move[m]) hd_ses_q[m] <= c0_pending[m] ? rf_rdata[DESC_SESSION_BIT] : nx_ses_q[m];
       end
       if (trk_ap_valid && ap_is_c0 && ap_empty) hd_ses_q[ap_c0] <= trk_ap_desc[DESC_SESSION_BIT];
       if (trk_ap_valid && ap_is_c0 && ap_second) nx_ses_q[ap_c0] <= trk_ap_desc[DESC_SESSION_BIT];
@@ -816,9 +864,10 @@ module rvr_inport_lists #(
 
   always @(posedge clk) begin
     if (ld_to_next && ld_is_c0) nx_ses_id_q[ld_c0] <= rf_rdata[DESC_SESSION_LSB+:SESSION_BITS];
-    if (adv_second && adv_is_c0) begin
-      hd_ses_id_q[adv_c0] <= adv_pending ? rf_rdata[DESC_SESSION_LSB+:SESSION_BITS] :
-          nx_ses_id_q[adv_c0];
+    for (m = 0; m < VCS; m = m + 1) begin
+      if (c0_move[m]) begin
+        hd_ses_id_q[m] <= c0_pending[m] ? rf_rdata[DESC_SESSION_LSB+:SESSION_BITS] : nx_ses_id_q[m];
+      end
     end
     if (trk_ap_valid && ap_is_c0 && ap_empty)
       hd_ses_id_q[ap_c0] <= trk_ap_desc[DESC_SESSION_LSB+:SESSION_BITS];
