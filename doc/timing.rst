@@ -327,7 +327,7 @@ The following units have no figure from this tree.
    * - ``rvr_ctrl``
      - Not run on this tree. The figure above is from the earlier tree.
    * - ``rvr_router`` with black boxes
-     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The boundary models of ``rvr_route_bcast`` were written at both corners and that of ``rvr_outport`` at the slow corner. Writing the output port's fast-corner model was stopped after two minutes, which shows that the model step adds minutes to a large unit.
+     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport`` and ``rvr_tile`` on this tree wrote their models at both corners. The model step adds minutes to a large unit (about four minutes per corner on the tile).
 
 Area
 ----
