@@ -414,10 +414,12 @@ Every new row was run with ``make mutant-ID`` and is in CI.
      - ``test-reconf``, killed (remaps refused, then the cycle watchdog)
    * - M050
      - M003
-     - ``rvr_inport_lists.v:552``
+     - ``rvr_inport_lists.v:590``
      - clear of the discard flag of a list when its next packet becomes the
        head, zero-to-one. The clear moved from the descriptor load into the
-       head advance with the second-packet registers
+       head advance with the second-packet registers, and then into each
+       list's own advance enable (line 552 until the advance was split per
+       list, where the row was first run and killed)
      - ``mt-inport-fill.1``, killed (a packet lost and one drop counted
        for none). It survives ``mt-inport-smoke.1``
    * - M051
@@ -763,7 +765,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M050
      - inport
-     - ``rvr_inport_lists.v:552``
+     - ``rvr_inport_lists.v:590``
      - data
      - ``mt-inport-fill.1``
      - in CI, killed
