@@ -606,7 +606,7 @@ it.
    * - ``rvr_outport`` (kept)
      - 132,791
      - 32
-     - in parts: four column pools of 26,388 to 26,896 cells and 8 macros each, the VC allocator (9,172), occupancy (4,688), transmit (4,335), credits (3,138) and about 4,400 cells of its own
+     - in parts: four column pools of 26,388 to 26,896 cells and 8 macros each, the VC allocator (9,172 before it was rebuilt, 29,488 alone on this RTL), occupancy (4,688), transmit (4,335), credits (3,138) and about 4,400 cells of its own
    * - ``rvr_inport`` (kept)
      - 203,406
      - 59
@@ -718,10 +718,33 @@ the requirement of a clean layout is not met for them.
      - stage reached
      - figures and state
      - make target
-   * - ``rvr_outport_vcalloc``, ``rvr_pool``
-     - not started
+   * - ``rvr_outport_vcalloc``
+     - clock tree, in setup repair
+     - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement,
+       -344 ps when setup repair after clock tree synthesis began and -248 ps after 60 of its iterations, on 549
+       endpoints. The run was stopped there, so that the column pool could have its turn in the time left. One
+       attempt.
+     - ``make pnr-rvr_outport_vcalloc``
+   * - ``rvr_pool``
+     - running
      - 
-     - ``make pnr-<unit>``
+     - ``make pnr-rvr_pool``
+
+The VC allocator's worst path after placement starts at the reserved-credit
+fit flags (``out_rsv_fit[7]``), an input with the quarter-period delay, and
+runs through the fit AND-OR, request forming, the 48-request arbiter and the
+winner's fields into the fence VC register (``out_vc_fence_vc_q[34]``). It is
+2,135 ps of logic and wire from the port, 43 gates and 15 buffers that
+placement added, against 1,631 ps left after the input delay. It is the same
+grant cycle that misses at radix 64 (see Failing paths), shorter by one
+arbiter level. In the output port the fit flags come from the registers of
+the credit unit, so there the path starts about 500 ps earlier than in the
+part, which would leave it close to zero slack. The SDC's rule for ports
+holds for the part all the same, and no flow setting recovers 500 ps. The fix
+is in the RTL of the allocator, which this release does not change: register
+the per-queue fit and request terms one cycle ahead, so that the arbiter
+starts from registers, or register the winner before the VC state and the
+take are written.
 
 Gate level
 ----------
