@@ -720,9 +720,9 @@ the requirement of a clean layout is not met for them.
      - make target
    * - ``rvr_outport_vcalloc``
      - clock tree, in setup repair
-     - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement,
-       -344 ps when setup repair after clock tree synthesis began and -248 ps after 60 of its iterations, on 549
-       endpoints. The run was stopped there, so that the column pool could have its turn in the time left. One
+     - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement. In the
+       setup repair after clock tree synthesis the resizer reported -364 ps at the start and -268 ps after 60
+       iterations, on 549 endpoints. The run was stopped there, so that the column pool could have its turn in the time left. One
        attempt.
      - ``make pnr-rvr_outport_vcalloc``
    * - ``rvr_pool``
