@@ -568,7 +568,7 @@ The settings that matter only for layout are these.
    * - ``MACRO_PLACE_HALO = 2 2``
      - the halo of the platform's own macro power grid
    * - ``CORE_UTILIZATION = 30``, ``PLACE_DENSITY = 0.45`` for ``rvr_pool`` (``PNR_FLOW_rvr_pool`` in ``syn/flow.mk``)
-     - every data bit of the pool goes from its input straight into a register-file macro. The macros' clock
+     - the data bits of the pool go from its input straight into the register-file macros. The macros' clock
        arrives through five buffer levels, well after the 100 ps of ``io_clock``, so hold repair put 4,999
        buffers at the macro pins in the first run, and 14 of them could not be legalized
 
@@ -732,7 +732,7 @@ the requirement of a clean layout is not met for them.
    * - ``rvr_pool``
      - clock tree (first attempt), second attempt running
      - 26,467 cells and 8 register-file macros after synthesis in a 118.4 um square die (41%), setup +355 ps after
-       placement. Hold repair after clock tree synthesis found 1,828 endpoints failing by up to 177 ps, almost all
+       placement. Hold repair after clock tree synthesis found 1,828 endpoints failing by up to 177 ps, the worst
        of them data inputs of the macros (``wdata_in``), and fixed them with 4,999 buffers (+6.4% area). Detailed
        placement could then not legalize 14 of those buffers, which stopped the flow. The second attempt runs
        with more room (see the flow settings above).

@@ -57,9 +57,9 @@ PNR_PARTS ?= rvr_pool rvr_outport_vcalloc
 PNR_PARAMS_rvr_pool = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 
-# Every data bit of the pool goes from its input straight into a register-file macro,
-# whose clock arrives well after the port's virtual clock, so each needs a few hold
-# buffers at the macro pins. At the default density these could not all be legalized.
+# The pool's data bits go from its input straight into the register-file macros, whose
+# clock arrives well after the port's virtual clock, so each needs a few hold buffers
+# at the macro pins. At the default density these could not all be legalized.
 PNR_FLOW_rvr_pool := CORE_UTILIZATION=30 PLACE_DENSITY=0.45
 
 # $(call orfs,variant,design,parameters)
