@@ -567,10 +567,6 @@ The settings that matter only for layout are these.
      - room for the 512-bit buses and the hold buffers
    * - ``MACRO_PLACE_HALO = 2 2``
      - the halo of the platform's own macro power grid
-   * - ``CORE_UTILIZATION = 30``, ``PLACE_DENSITY = 0.45`` for ``rvr_pool`` (``PNR_FLOW_rvr_pool`` in ``syn/flow.mk``)
-     - the data bits of the pool go from its input straight into the register-file macros. The macros' clock
-       arrives through five buffer levels, well after the 100 ps of ``io_clock``, so hold repair put 4,999
-       buffers at the macro pins in the first run, and 14 of them could not be legalized
 
 Units at radix 16
 ~~~~~~~~~~~~~~~~~
@@ -730,12 +726,14 @@ the requirement of a clean layout is not met for them.
        attempt.
      - ``make pnr-rvr_outport_vcalloc``
    * - ``rvr_pool``
-     - clock tree (first attempt), second attempt running
-     - 26,467 cells and 8 register-file macros after synthesis in a 118.4 um square die (41%), setup +355 ps after
-       placement. Hold repair after clock tree synthesis found 1,828 endpoints failing by up to 177 ps, the worst
-       of them data inputs of the macros (``wdata_in``), and fixed them with 4,999 buffers (+6.4% area). Detailed
-       placement could then not legalize 14 of those buffers, which stopped the flow. The second attempt runs
-       with more room (see the flow settings above).
+     - clock tree, two attempts
+     - 26,467 cells and 8 register-file macros after synthesis, setup +355 ps after placement in both attempts.
+       First attempt, at the settings of every unit (118.4 um square die, 41%): hold repair after clock tree
+       synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers (+6.4% area),
+       after which detailed placement could not legalize 14 of those buffers and the flow stopped. Second
+       attempt, at 30% utilization and a placement density of 0.45 for more room (136.5 um square die): hold
+       failed by up to 246 ps on 2,092 endpoints, and repair stopped at the resizer's buffer limit with 6,075
+       buffers (+7.7%) and -66 ps left, as the resizer reports it.
      - ``make pnr-rvr_pool``
 
 The VC allocator's worst path after placement starts at the reserved-credit
@@ -753,6 +751,23 @@ is in the RTL of the allocator, which this release does not change: register
 the per-queue fit and request terms one cycle ahead, so that the arbiter
 starts from registers, or register the winner before the VC state and the
 take are written.
+
+The column pool misses on hold at its inputs. Its write data goes from the
+input pins straight into the register-file macros (``wdata_in``), whose hold
+time is 50 ps, and the clock reaches the macros through five buffer levels,
+against three on the broadcast unit and the controller. The 100 ps source
+latency of ``io_clock`` is below the insertion delay of those three-level
+trees, so the part sees the whole difference as a hold failure, which grows
+with the die (177 ps at 118 um, 246 ps at 136 um) and takes about three
+buffers per failing endpoint. In the output port the write data comes from the
+column channel registers of the tile, on the same tree, and the failure would
+mostly not exist. We did not raise the source latency for this part, because
+that loosens the hold check at every port below the SDC's rule. A third
+attempt would try the clock tree first: a tree that reaches the macros in
+fewer levels (``CTS_CLUSTER_SIZE`` and ``CTS_CLUSTER_DIAMETER``), or the
+source latency of ``io_clock`` set from each unit's measured insertion delay
+as the Constraints section describes it, with the rule written down in the
+SDC.
 
 Gate level
 ----------

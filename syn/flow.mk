@@ -57,10 +57,6 @@ PNR_PARTS ?= rvr_pool rvr_outport_vcalloc
 PNR_PARAMS_rvr_pool = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 
-# The pool's data bits go from its input straight into the register-file macros, whose
-# clock arrives well after the port's virtual clock, so each needs a few hold buffers
-# at the macro pins. At the default density these could not all be legalized.
-PNR_FLOW_rvr_pool := CORE_UTILIZATION=30 PLACE_DENSITY=0.45
 
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
@@ -109,5 +105,5 @@ pnr-parts: $(PNR_PARTS:%=pnr-%)
 # pnr-synth-<unit> stops after synthesis, for the cell count.
 pnr-synth-% pnr-%: flow-home
 	@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
-	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) $(PNR_FLOW_$*) $(if $(findstring pnr-synth-,$@),synth,finish)
+	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) $(if $(findstring pnr-synth-,$@),synth,finish)
 	$(if $(findstring pnr-synth-,$@),,syn/report.sh --pnr $(SYN_WORK) r16 $*)
