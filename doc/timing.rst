@@ -682,8 +682,9 @@ routing. The reconfiguration controller has 16,863 cells after synthesis and
 took 56 minutes, of which 43 in detailed routing at 6.9 GB, where the
 violations went from 3,878 after the first pass to none after the seventh.
 
-The clock trees have three levels, with an insertion delay of 124 to 146 ps
-on the broadcast unit and 118 to 142 ps on the controller. The 100 ps source
+The clock trees have three buffer levels, and the two ends of the worst skew
+pair see 124 and 146 ps of insertion delay on the broadcast unit and 118 and
+142 ps on the controller. The 100 ps source
 latency of ``io_clock`` therefore leaves an input that is registered at once
 25 to 45 ps short of hold before repair, and the broadcast unit registers all
 its inputs that way (``rte_hint_bc_q``, ``rte_occ_bc_q``). The flow inserted
@@ -700,7 +701,7 @@ runs from the register bus write data (``cfg_bus_wr_data[10]``) through the
 level, fence and peer checks of a remap command to the write response
 (``rcf_wr_resp[1]``), and so has 1,111 ps between the two quarter-period port
 delays, with 64 ps left. At radix 64 the checks cover four times the ports.
-Its registered paths have more than 540 ps to spare. The path that failed the
+Every path that ends in one of its registers has at least 543 ps to spare. The path that failed the
 earlier run, from the busy input ``out_ql_busy_q`` into the wait counter
 ``rcf_wait_q`` at -545 ps, went through a loop over every port and map entry
 in which the last match wins, which synthesis kept as a chain of RADIX x 12
@@ -727,7 +728,7 @@ the requirement of a clean layout is not met for them.
      - ``make pnr-rvr_outport_vcalloc``
    * - ``rvr_pool``
      - clock tree, two attempts
-     - 26,467 cells and 8 register-file macros after synthesis, setup +355 ps after placement in both attempts.
+     - 26,467 cells and 8 register-file macros after synthesis, setup +355 and +354 ps after placement.
        First attempt, at the settings of every unit (118.4 um square die, 41%): hold repair after clock tree
        synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers (+6.4% area),
        after which detailed placement could not legalize 14 of those buffers and the flow stopped. Second
@@ -754,9 +755,10 @@ take are written.
 
 The column pool misses on hold at its inputs. Its write data goes from the
 input pins straight into the register-file macros (``wdata_in``), whose hold
-time is 50 ps, and the clock reaches the macros through five buffer levels,
-against three on the broadcast unit and the controller. The 100 ps source
-latency of ``io_clock`` is below the insertion delay of those three-level
+time is 50 ps. The pool's clock tree has five buffer levels to its 4,042
+registers, against three on the broadcast unit and the controller, and the
+macros' clock arrives about as late, as the size of the hold failure shows.
+The 100 ps source latency of ``io_clock`` is below even the three-level
 trees, so the part sees the whole difference as a hold failure, which grows
 with the die (177 ps at 118 um, 246 ps at 136 um) and takes about three
 buffers per failing endpoint. In the output port the write data comes from the
