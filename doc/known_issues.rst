@@ -26,7 +26,7 @@ Unmet targets and checks
    * - make synth
      - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_inport`` whole, ``rvr_depart``, ``rvr_tile`` and ``rvr_ctrl`` on this RTL and ``rvr_router`` with the units as black boxes have no figure, so the input list advance path, the second route cycle, the lane-turn select inside the tile and the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port, a column channel input into a register-file macro) is left to layout.
    * - make pnr
-     - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and are laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. The fix is in the allocator's RTL (fit and request terms registered one cycle ahead, or the winner registered before the VC state and the take are written), which is not made. The column pool (``make pnr-rvr_pool``) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. The top-level glue was not attempted.
+     - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. The fix is in the allocator's RTL (fit and request terms registered one cycle ahead, or the winner registered before the VC state and the take are written), which is not made. The column pool (``make pnr-rvr_pool``) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. The top-level glue was not attempted.
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
