@@ -666,7 +666,7 @@ it.
    * - ``rvr_outport`` (kept)
      - 132,791
      - 32
-     - in parts: four column pools of 26,388 to 26,896 cells and 8 macros each, the VC allocator (9,172), occupancy (4,688), transmit (4,335), credits (3,138) and about 4,400 cells of its own
+     - in parts: four column pools of 26,388 to 26,896 cells and 8 macros each, the VC allocator (9,172 before it was rebuilt, 29,488 alone on this RTL), occupancy (4,688), transmit (4,335), credits (3,138) and about 4,400 cells of its own
    * - ``rvr_inport`` (kept)
      - 203,406
      - 59
@@ -742,8 +742,9 @@ routing. The reconfiguration controller has 16,863 cells after synthesis and
 took 56 minutes, of which 43 in detailed routing at 6.9 GB, where the
 violations went from 3,878 after the first pass to none after the seventh.
 
-The clock trees have three levels, with an insertion delay of 124 to 146 ps
-on the broadcast unit and 118 to 142 ps on the controller. The 100 ps source
+The clock trees have three buffer levels, and the two ends of the worst skew
+pair see 124 and 146 ps of insertion delay on the broadcast unit and 118 and
+142 ps on the controller. The 100 ps source
 latency of ``io_clock`` therefore leaves an input that is registered at once
 25 to 45 ps short of hold before repair, and the broadcast unit registers all
 its inputs that way (``rte_hint_bc_q``, ``rte_occ_bc_q``). The flow inserted
@@ -760,7 +761,7 @@ runs from the register bus write data (``cfg_bus_wr_data[10]``) through the
 level, fence and peer checks of a remap command to the write response
 (``rcf_wr_resp[1]``), and so has 1,111 ps between the two quarter-period port
 delays, with 64 ps left. At radix 64 the checks cover four times the ports.
-Its registered paths have more than 540 ps to spare. The path that failed the
+Every path that ends in one of its registers has at least 543 ps to spare. The path that failed the
 earlier run, from the busy input ``out_ql_busy_q`` into the wait counter
 ``rcf_wait_q`` at -545 ps, went through a loop over every port and map entry
 in which the last match wins, which synthesis kept as a chain of RADIX x 12
@@ -778,10 +779,57 @@ the requirement of a clean layout is not met for them.
      - stage reached
      - figures and state
      - make target
-   * - ``rvr_outport_vcalloc``, ``rvr_pool``
-     - not started
-     - 
-     - ``make pnr-<unit>``
+   * - ``rvr_outport_vcalloc``
+     - clock tree, in setup repair
+     - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement. In the
+       setup repair after clock tree synthesis the resizer reported -364 ps at the start and -268 ps after 60
+       iterations, on 549 endpoints. The run was stopped there, so that the column pool could have its turn in the time left. One
+       attempt.
+     - ``make pnr-rvr_outport_vcalloc``
+   * - ``rvr_pool``
+     - clock tree, two attempts
+     - 26,467 cells and 8 register-file macros after synthesis, setup +355 and +354 ps after placement.
+       First attempt, at the settings of every unit (118.4 um square die, 41%): hold repair after clock tree
+       synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers (+6.4% area),
+       after which detailed placement could not legalize 14 of those buffers and the flow stopped. Second
+       attempt, at 30% utilization and a placement density of 0.45 for more room (136.5 um square die): hold
+       failed by up to 246 ps on 2,092 endpoints, and repair stopped at the resizer's buffer limit with 6,075
+       buffers (+7.7%) and -66 ps left, as the resizer reports it.
+     - ``make pnr-rvr_pool``
+
+The VC allocator's worst path after placement starts at the reserved-credit
+fit flags (``out_rsv_fit[7]``), an input with the quarter-period delay, and
+runs through the fit AND-OR, request forming, the 48-request arbiter and the
+winner's fields into the fence VC register (``out_vc_fence_vc_q[34]``). It is
+2,135 ps of logic and wire from the port, 43 gates and 15 buffers that
+placement added, against 1,631 ps left after the input delay. It is the same
+grant cycle that misses at radix 64 (see Failing paths), shorter by one
+arbiter level. In the output port the fit flags come from the registers of
+the credit unit, so there the path starts about 500 ps earlier than in the
+part, which would leave it close to zero slack. The SDC's rule for ports
+holds for the part all the same, and no flow setting recovers 500 ps. The fix
+is in the RTL of the allocator, which this release does not change: register
+the per-queue fit and request terms one cycle ahead, so that the arbiter
+starts from registers, or register the winner before the VC state and the
+take are written.
+
+The column pool misses on hold at its inputs. Its write data goes from the
+input pins straight into the register-file macros (``wdata_in``), whose hold
+time is 50 ps. The pool's clock tree has five buffer levels to its 4,042
+registers, against three on the broadcast unit and the controller, and the
+macros' clock arrives about as late, as the size of the hold failure shows.
+The 100 ps source latency of ``io_clock`` is below even the three-level
+trees, so the part sees the whole difference as a hold failure, which grows
+with the die (177 ps at 118 um, 246 ps at 136 um) and takes about three
+buffers per failing endpoint. In the output port the write data comes from the
+column channel registers of the tile, on the same tree, and the failure would
+mostly not exist. We did not raise the source latency for this part, because
+that loosens the hold check at every port below the SDC's rule. A third
+attempt would try the clock tree first: a tree that reaches the macros in
+fewer levels (``CTS_CLUSTER_SIZE`` and ``CTS_CLUSTER_DIAMETER``), or the
+source latency of ``io_clock`` set from each unit's measured insertion delay
+as the Constraints section describes it, with the rule written down in the
+SDC.
 
 Gate level
 ----------

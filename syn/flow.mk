@@ -57,6 +57,7 @@ PNR_PARTS ?= rvr_pool rvr_outport_vcalloc
 PNR_PARAMS_rvr_pool = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 
+
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) \
