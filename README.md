@@ -61,16 +61,10 @@ on commit 83bbbc3, whose RTL and testbench are those of this tree.
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
-<<<<<<< HEAD
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −2,335 ps and tile −543 ps (missed, first runs); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
-| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); the other units have no finished layout, missed (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time | `.ci/run` |
-=======
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); input port, departure network, tile, control plane and top-level glue have no figure on this RTL (see `doc/timing.rst`) | `make synth-<unit>` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); output port parts missed: VC allocator −503 ps setup after placement (one attempt, stopped), column pool hold not repaired in two attempts; the other units have no layout (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: @TWO@, missed | `.ci/run` |
->>>>>>> layout
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time | `.ci/run` |
 
 ## Contents
 
