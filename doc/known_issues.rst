@@ -66,7 +66,9 @@ pending state read after the change had already ended, and credits held by
 the link model counted as lost), and both tests were corrected. ``fence_wrap``
 and ``session_flap`` were written for the remap fence wrap and the session
 queue limit and pass with their fixes. Outside CI, every radix-64 run and
-the radix-16 set (``make test-top-r16``) pass on commit 83bbbc3.
+the radix-16 set (``make test-top-r16``) pass on commit 83bbbc3. They were
+not repeated after the input port's list advance was split per list, which
+``make ci`` checks at radix 4.
 
 Weaknesses
 ----------
