@@ -178,12 +178,12 @@ timing with 287 ps to spare.
      - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
      - ``make synth-rvr_depart``
    * - ``rvr_inport``
-     - 492,427
+     - 496,490
      - 52
-     - -2335
+     - -1504
      - +7
      - kept
-     - ``lnk_live[53] to u_lists/hd_bad_q[28]``
+     - ``lnk_live[18] to u_lists/nx_link_q[103][7]``
      - ``make synth-rvr_inport``
    * - ``rvr_router``
      - 
@@ -287,7 +287,7 @@ register-file macro, as on the tile before. With ideal clocks and no hold
 buffering these are left to the hold repair of layout.
 
 The input port (``make synth-rvr_inport``, port 63 with its route lookup)
-misses setup by 2,335 ps on its first run. The worst path starts at a link
+missed setup by 2,335 ps on its first run. The worst path starts at a link
 state input (``lnk_live``, with the quarter-period input delay) and runs
 through the eligibility of a list (470 ps), the scheduler's 108-list arbiter
 (800 ps), the encode of the granted list and the selects of its read slot
@@ -300,6 +300,40 @@ write of the granted list. From registers alone the same cone misses by
 decide the forced bank that list requests keep off. Nearly every register of
 the list manager and the read address of the descriptor store end in this
 cone. Hold is met (+7 ps).
+
+For the second attempt we changed ``rvr_inport_lists`` without changing its
+cycle behaviour. The granted list's read slot, filler and start flags and
+its filler count are now AND-OR selects of the one-hot grant, so the encoded
+list number only feeds the registered outputs. Every list takes the advance
+by its own enable, a select between the re-route pop and the grant with the
+tail bit of the granted slot as the select, and moves its own second packet
+up, so the list state no longer waits for ``adv_list`` and its decode. The
+input port test passes on it (``make test-inport``, 23 runs, 6 edges from the
+pins to the row bus at zero load as before), and the input port now misses by
+1,504 ps (4,063 cells more).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - attempt
+     - setup, WC
+     - worst path
+   * - first run
+     - -2,335 ps
+     - ``lnk_live[53]`` through the list eligibility (470 ps), the arbiter (800 ps), the encode and index selects of the granted slot (1,180 ps), the sideband lookup (570 ps) and the advance into ``u_lists/hd_bad_q[28]`` (940 ps)
+   * - one-hot selects, per-list advance
+     - -1,504 ps
+     - ``lnk_live[18]`` through the list eligibility (510 ps), the arbiter (790 ps), the one-hot select of the granted slot (370 ps), the sideband lookup (570 ps) and from the tail bit through the advance into the place of the packet appended in the same cycle and its list's write enable, into ``u_lists/nx_link_q[103][7]`` (900 ps)
+
+Two attempts are spent, so the miss stays open (see the known issues). The
+pick, the lookup of the picked slot's sideband and the list update still
+share one cycle. The next steps we see are to work out the appended packet's
+place for both outcomes of the advance and select it with the advance last,
+and to keep a tail flag per list beside its read slot, so that the lookup
+leaves the path to the advance. The path from the link state input
+(``lnk_live``, a register of the control plane at the top level) is timed
+here with the quarter-period input delay.
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
@@ -349,12 +383,12 @@ therefore a lower bound.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 492,427
+     - 496,490
      - 52
      - 64
-     - 31,515,328
+     - 31,775,360
      - 3,328
-     - ``make synth-rvr_inport``, first run
+     - ``make synth-rvr_inport``, second attempt
    * - ``rvr_outport``
      - 271,002
      - 64
@@ -408,7 +442,7 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 76,857,823
+     - 77,117,855
      - 11,536
      - glue not counted
 
@@ -423,8 +457,8 @@ the eight row pools 146,534 (35%, about 18,300 each without the bypass
 register), the tile's own logic 70,097 and the 16 arbiters 10,569. The
 allocator had 64,322 cells on the earlier tree, before the lane turns, and no
 breakdown of the growth inside it was taken. The input port is dominated by its
-list manager (``rvr_inport_lists``, 267,087 of 492,427 cells), which holds
-the head and second packet of 108 lists in registers. The buffer's free
+list manager (``rvr_inport_lists``, 271,847 of 496,490 cells on the second
+attempt), which holds the head and second packet of 108 lists in registers. The buffer's free
 lists and slot sideband are 69,920, the ordering unit 45,550 and the route
 lookup about 63,700. The control plane's elaboration in Yosys
 (before mapping, radix 64) has 10,722 adders, 11,245 equality compares and
