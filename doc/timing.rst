@@ -350,6 +350,16 @@ pick registers of the first check. Hold misses by 6 ps on a row bus input
 straight into a register-file macro, as on the earlier tile, and is left to
 layout like the output port's.
 
+No RTL attempt has been made on the tile in this tree. The cut we see keeps
+the cycle behaviour: the first check of the row bus flit is worked out beside
+its pool from the row bus fields (one flit per pool and cycle), and the pool
+gives the allocator its stored-head flags, so that the column match and the
+pool's head view leave the path to the queue arbiter. That changes the ports
+of ``rvr_tile_alloc`` and of its formal harnesses. In the router the row bus
+starts at a register of the input port, and the top-level run with the
+boundary models will show how much of the quarter-period input delay the
+real wire leaves.
+
 The following units have no figure from this tree.
 
 .. list-table::
