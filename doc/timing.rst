@@ -95,9 +95,8 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The rows of this tree are the output of ``syn/report.sh``. The control plane
-is the figure of the earlier tree (see below), and the units without any
-figure follow the table. The row allocator alone grew from 64,322
+The rows are the output of ``syn/report.sh`` on this tree, and the top level
+without a figure follows the table. The row allocator alone grew from 64,322
 cells on the earlier tree to 227,184 with the lane turns and still meets
 timing with 287 ps to spare.
 
@@ -145,13 +144,13 @@ timing with 287 ps to spare.
      - kept
      - ``cfg_tile_col[1] to u_alloc/pick_tail_q[4]``
      - ``make synth-rvr_tile``
-   * - ``rvr_ctrl`` (earlier tree)
-     - 238,889
+   * - ``rvr_ctrl``
+     - 240,456
      - 16
-     - +830
+     - +774
      - +1
      - kept
-     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_port_link_en_q[12]``
+     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_rsv_vc_q[226]``
      - ``make synth-rvr_ctrl``
    * - ``rvr_tile_alloc``
      - 227,184
@@ -368,8 +367,6 @@ The following units have no figure from this tree.
 
    * - unit
      - state
-   * - ``rvr_ctrl``
-     - Not run on this tree. The figure above is from the earlier tree.
    * - ``rvr_router`` with black boxes
      - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport`` and ``rvr_tile`` on this tree wrote their models at both corners. The model step adds minutes to a large unit (about four minutes per corner on the tile).
 
@@ -421,12 +418,12 @@ therefore a lower bound.
      - 0
      - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
-     - 238,889
+     - 240,456
      - 16
      - 1
-     - 238,889
+     - 240,456
      - 16
-     - ``make synth-rvr_ctrl`` on the earlier tree, whose control plane RTL is the same
+     - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
      - 60,421
      - 0
@@ -452,7 +449,7 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 77,117,855
+     - 77,119,422
      - 11,536
      - glue not counted
 
@@ -470,12 +467,13 @@ breakdown of the growth inside it was taken. The input port is dominated by its
 list manager (``rvr_inport_lists``, 271,847 of 496,490 cells on the second
 attempt), which holds the head and second packet of 108 lists in registers. The buffer's free
 lists and slot sideband are 69,920, the ordering unit 45,550 and the route
-lookup about 63,700. The control plane's elaboration in Yosys
-(before mapping, radix 64) has 10,722 adders, 11,245 equality compares and
-10,524 multiplexers beside 16 counter RAMs. Its per-port counters alone are
-1,216 pre-counters (64 ports by 19 event codes), each with its own increment
-every cycle, which is where we expect most of its cells to be. A per-module
-breakdown of the control plane was not taken in this release.
+lookup about 63,700. The control plane is dominated by its per-port
+counters. Of its 240,456 cells the 16 counter banks (``rvr_ctrl_cnt_bank``,
+four ports each) are 104,493 (43%), with the 1,216 pre-counters (64 ports by
+19 event codes) that take an increment every cycle and the split 64-bit add.
+The per-port configuration registers (``rvr_ctrl_ports``) are 64,770 (27%),
+the statistics 41,326, the counter front end (``rvr_ctrl_counters``) 22,657
+and the rest under 8,000.
 
 Of this, a tape-out team would not accept the bypass register of the tile's
 row pools, which no row pool can use, and it is removed (``BYPASS`` 0, 4,096
