@@ -25,7 +25,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - On commit 78a200f (RTL as above) the radix-64 testbench built in 32 minutes on a loaded eight-core machine (62.5 minutes of processor time, 1.9 GB in its largest process). Verilator 5.052 left the departure network's library without its fast code once (a link error on ``Vrvr_depart_a::evalFinal``), and rebuilding that library from its objects and linking again gave the binary. ``make latency-r64`` gives 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass. ``make reconfig-r64`` fails as above. The radix-64 runs were not repeated on the final commit, whose output allocator takes its credits through a one-hot take register with the same cycle behaviour (``make test-outport`` and the allocator proofs pass on it). No radix-64 run is in CI, because the build's processor time does not fit.
    * - make synth
-     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). Closing it needs the appended packet's place worked out for both outcomes of the advance and a tail flag per list beside its read slot, which are not built. The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. The cut we see is to work out the first check of the row bus flit beside its pool from the row bus fields, with the pool's stored-head flags, so that the column match and the pool's head view leave the path. That changes the ports of ``rvr_tile_alloc`` and of its formal harnesses, and it is not built. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` (+1,323 ps) and ``rvr_route`` (+247 ps) keep the figures of the earlier tree, as their RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). Closing it needs the appended packet's place worked out for both outcomes of the advance and a tail flag per list beside its read slot, which are not built. The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. The cut we see is to work out the first check of the row bus flit beside its pool from the row bus fields, with the pool's stored-head flags, so that the column match and the pool's head view leave the path. That changes the ports of ``rvr_tile_alloc`` and of its formal harnesses, and it is not built. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
      - No unit has a finished layout at radix 16. ``make pnr-rvr_reconf`` reached detailed routing with −545 ps setup after global routing, from the held-queue select of the controller (since rewritten as an AND-OR tree, not laid out again), and the kernel stopped it for lack of memory on a shared machine. ``make pnr-rvr_route_bcast`` stopped in hold repair after clock tree synthesis at −106 ps on inputs registered at once, because the port delays are timed against the ideal clock while the capturing flops sit about 120 ps behind the clock tree. ``syn/constraint.sdc`` now times the ports against a virtual clock with 100 ps of source latency for this, and no layout has run with it yet. ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16, and no part of them has been laid out. The top-level glue was not attempted. Each unit has had at most one attempt.
    * - gate-level check

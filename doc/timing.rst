@@ -368,7 +368,7 @@ The following units have no figure from this tree.
    * - unit
      - state
    * - ``rvr_router`` with black boxes
-     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport``, ``rvr_tile``, ``rvr_ctrl`` and ``rvr_reconf`` on this tree wrote their models at both corners (``rvr_reconf`` was run again for its model and gave the same figures). The model step adds minutes to a large unit (about four minutes per corner on the tile).
+     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport``, ``rvr_tile``, ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_route_bcast`` on this tree wrote their models at both corners (``rvr_reconf`` and ``rvr_route_bcast`` were run again for their models and gave the same figures). The output port's run for its model was still going when these figures were recorded. The model step adds minutes to a large unit (about four minutes per corner on the tile).
 
 Area
 ----

@@ -62,7 +62,7 @@ allocator's take register (same cycle behaviour).
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on the lane-turn RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,742 of 2,742), 98.2% of branches (8,011 of 8,161) over 134 data files; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed); tile −543 ps (missed, first run); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; route lookup +247 ps and broadcast +1,323 ps (RTL unchanged since their runs); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed); tile −543 ps (missed, first run); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; broadcast +1,323 ps; route lookup +247 ps (RTL unchanged since its run); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | no unit finished (see `doc/known_issues.rst`) | `make pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 6 cores (`taskset -c 2-7`, beside the two-core run): 40.6 minutes, 167.7 minutes of processor time, missed; 2 cores: @TWO@, missed | `.ci/run` |
 
