@@ -95,9 +95,8 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The rows of this tree are the output of ``syn/report.sh``. The control plane
-is the figure of the earlier tree (see below), and the units without any
-figure follow the table. The row allocator alone grew from 64,322
+The rows are the output of ``syn/report.sh`` on this tree, and the top level
+without a figure follows the table. The row allocator alone grew from 64,322
 cells on the earlier tree to 227,184 with the lane turns and still meets
 timing with 287 ps to spare.
 
@@ -145,13 +144,13 @@ timing with 287 ps to spare.
      - kept
      - ``cfg_tile_col[1] to u_alloc/pick_tail_q[4]``
      - ``make synth-rvr_tile``
-   * - ``rvr_ctrl`` (earlier tree)
-     - 238,889
+   * - ``rvr_ctrl``
+     - 240,456
      - 16
-     - +830
+     - +774
      - +1
      - kept
-     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_port_link_en_q[12]``
+     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_rsv_vc_q[226]``
      - ``make synth-rvr_ctrl``
    * - ``rvr_tile_alloc``
      - 227,184
@@ -178,12 +177,12 @@ timing with 287 ps to spare.
      - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
      - ``make synth-rvr_depart``
    * - ``rvr_inport``
-     - 492,427
+     - 496,490
      - 52
-     - -2335
+     - -1504
      - +7
      - kept
-     - ``lnk_live[53] to u_lists/hd_bad_q[28]``
+     - ``lnk_live[18] to u_lists/nx_link_q[103][7]``
      - ``make synth-rvr_inport``
    * - ``rvr_router``
      - 
@@ -287,7 +286,7 @@ register-file macro, as on the tile before. With ideal clocks and no hold
 buffering these are left to the hold repair of layout.
 
 The input port (``make synth-rvr_inport``, port 63 with its route lookup)
-misses setup by 2,335 ps on its first run. The worst path starts at a link
+missed setup by 2,335 ps on its first run. The worst path starts at a link
 state input (``lnk_live``, with the quarter-period input delay) and runs
 through the eligibility of a list (470 ps), the scheduler's 108-list arbiter
 (800 ps), the encode of the granted list and the selects of its read slot
@@ -300,6 +299,40 @@ write of the granted list. From registers alone the same cone misses by
 decide the forced bank that list requests keep off. Nearly every register of
 the list manager and the read address of the descriptor store end in this
 cone. Hold is met (+7 ps).
+
+For the second attempt we changed ``rvr_inport_lists`` without changing its
+cycle behaviour. The granted list's read slot, filler and start flags and
+its filler count are now AND-OR selects of the one-hot grant, so the encoded
+list number only feeds the registered outputs. Every list takes the advance
+by its own enable, a select between the re-route pop and the grant with the
+tail bit of the granted slot as the select, and moves its own second packet
+up, so the list state no longer waits for ``adv_list`` and its decode. The
+input port test passes on it (``make test-inport``, 23 runs, 6 edges from the
+pins to the row bus at zero load as before), and the input port now misses by
+1,504 ps (4,063 cells more).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - attempt
+     - setup, WC
+     - worst path
+   * - first run
+     - -2,335 ps
+     - ``lnk_live[53]`` through the list eligibility (470 ps), the arbiter (800 ps), the encode and index selects of the granted slot (1,180 ps), the sideband lookup (570 ps) and the advance into ``u_lists/hd_bad_q[28]`` (940 ps)
+   * - one-hot selects, per-list advance
+     - -1,504 ps
+     - ``lnk_live[18]`` through the list eligibility (510 ps), the arbiter (790 ps), the one-hot select of the granted slot (370 ps), the sideband lookup (570 ps) and from the tail bit through the advance into the place of the packet appended in the same cycle and its list's write enable, into ``u_lists/nx_link_q[103][7]`` (900 ps)
+
+Two attempts are spent, so the miss stays open (see the known issues). The
+pick, the lookup of the picked slot's sideband and the list update still
+share one cycle. The next steps we see are to work out the appended packet's
+place for both outcomes of the advance and select it with the advance last,
+and to keep a tail flag per list beside its read slot, so that the lookup
+leaves the path to the advance. The path from the link state input
+(``lnk_live``, a register of the control plane at the top level) is timed
+here with the quarter-period input delay.
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
@@ -316,6 +349,16 @@ pick registers of the first check. Hold misses by 6 ps on a row bus input
 straight into a register-file macro, as on the earlier tile, and is left to
 layout like the output port's.
 
+No RTL attempt has been made on the tile in this tree. The cut we see keeps
+the cycle behaviour: the first check of the row bus flit is worked out beside
+its pool from the row bus fields (one flit per pool and cycle), and the pool
+gives the allocator its stored-head flags, so that the column match and the
+pool's head view leave the path to the queue arbiter. That changes the ports
+of ``rvr_tile_alloc`` and of its formal harnesses. In the router the row bus
+starts at a register of the input port, and the top-level run with the
+boundary models will show how much of the quarter-period input delay the
+real wire leaves.
+
 The following units have no figure from this tree.
 
 .. list-table::
@@ -324,10 +367,8 @@ The following units have no figure from this tree.
 
    * - unit
      - state
-   * - ``rvr_ctrl``
-     - Not run on this tree. The figure above is from the earlier tree.
    * - ``rvr_router`` with black boxes
-     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport`` and ``rvr_tile`` on this tree wrote their models at both corners. The model step adds minutes to a large unit (about four minutes per corner on the tile).
+     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport``, ``rvr_tile``, ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_route_bcast`` on this tree wrote their models at both corners (``rvr_reconf`` and ``rvr_route_bcast`` were run again for their models and gave the same figures). The output port's run for its model was still going when these figures were recorded. The model step adds minutes to a large unit (about four minutes per corner on the tile).
 
 Area
 ----
@@ -349,12 +390,12 @@ therefore a lower bound.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 492,427
+     - 496,490
      - 52
      - 64
-     - 31,515,328
+     - 31,775,360
      - 3,328
-     - ``make synth-rvr_inport``, first run
+     - ``make synth-rvr_inport``, second attempt
    * - ``rvr_outport``
      - 271,002
      - 64
@@ -377,12 +418,12 @@ therefore a lower bound.
      - 0
      - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
-     - 238,889
+     - 240,456
      - 16
      - 1
-     - 238,889
+     - 240,456
      - 16
-     - ``make synth-rvr_ctrl`` on the earlier tree, whose control plane RTL is the same
+     - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
      - 60,421
      - 0
@@ -408,7 +449,7 @@ therefore a lower bound.
      - 
      - 
      - 
-     - 76,857,823
+     - 77,119,422
      - 11,536
      - glue not counted
 
@@ -423,15 +464,16 @@ the eight row pools 146,534 (35%, about 18,300 each without the bypass
 register), the tile's own logic 70,097 and the 16 arbiters 10,569. The
 allocator had 64,322 cells on the earlier tree, before the lane turns, and no
 breakdown of the growth inside it was taken. The input port is dominated by its
-list manager (``rvr_inport_lists``, 267,087 of 492,427 cells), which holds
-the head and second packet of 108 lists in registers. The buffer's free
+list manager (``rvr_inport_lists``, 271,847 of 496,490 cells on the second
+attempt), which holds the head and second packet of 108 lists in registers. The buffer's free
 lists and slot sideband are 69,920, the ordering unit 45,550 and the route
-lookup about 63,700. The control plane's elaboration in Yosys
-(before mapping, radix 64) has 10,722 adders, 11,245 equality compares and
-10,524 multiplexers beside 16 counter RAMs. Its per-port counters alone are
-1,216 pre-counters (64 ports by 19 event codes), each with its own increment
-every cycle, which is where we expect most of its cells to be. A per-module
-breakdown of the control plane was not taken in this release.
+lookup about 63,700. The control plane is dominated by its per-port
+counters. Of its 240,456 cells the 16 counter banks (``rvr_ctrl_cnt_bank``,
+four ports each) are 104,493 (43%), with the 1,216 pre-counters (64 ports by
+19 event codes) that take an increment every cycle and the split 64-bit add.
+The per-port configuration registers (``rvr_ctrl_ports``) are 64,770 (27%),
+the statistics 41,326, the counter front end (``rvr_ctrl_counters``) 22,657
+and the rest under 8,000.
 
 Of this, a tape-out team would not accept the bypass register of the tile's
 row pools, which no row pool can use, and it is removed (``BYPASS`` 0, 4,096
