@@ -18,17 +18,20 @@ export TMPDIR ?= /tmp
 
 # Job counts follow the machine. Each Verilator build compiles its C++ with VL_JOBS
 # processes, and only one on a machine of two cores, where make -j2 already runs a
-# job per core. The top-level builds lie on the critical path and take TOP_JOBS, at
-# most one compiler per 2 GB of the memory available when make starts. The RADIX 64
-# testbench build runs alone and takes TOP_JOBS_r64, up to four and one per 3 GB.
+# job per core. The RADIX 64 testbench build runs alone and takes TOP_JOBS_r64, up to
+# four and one per 3 GB of the memory available when make starts.
+#
+# The RADIX 4 and 16 top-level builds take one job (TOP_JOBS). In a hierarchical build
+# Verilator 5.052 lets the top-level model's make build a block library that the
+# hierarchy's own make is still archiving, and two ar runs on one file leave a
+# malformed archive and a failed link. One job keeps the two apart. The RADIX 64 build
+# has the same race, which a rerun after deleting the broken library clears.
 NPROC := $(shell nproc)
 MEM_AVAIL_GB := $(shell awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo)
 mem_jobs = $(shell n=$(1); m=$$(( $(or $(MEM_AVAIL_GB),0) / $(2) )); \
   [ $$m -lt $$n ] && n=$$m; [ $$n -lt 1 ] && n=1; echo $$n)
 VL_JOBS ?= $(if $(filter 1 2,$(NPROC)),1,2)
-ifeq ($(origin TOP_JOBS),undefined)
-TOP_JOBS := $(call mem_jobs,$(if $(filter 1 2,$(NPROC)),1,3),2)
-endif
+TOP_JOBS ?= 1
 ifeq ($(origin TOP_JOBS_r64),undefined)
 TOP_JOBS_r64 := $(call mem_jobs,$(if $(filter 1 2 3,$(NPROC)),$(NPROC),4),3)
 endif

@@ -1137,12 +1137,15 @@ Coverage). Every row of the mutant table that runs, a test or an equivalence
 proof, is a job of a make that ``mutants-ci`` starts with the job slots of
 ``make ci`` (``make mutant-M002`` runs one row), so the rows share the job count
 with the other targets. Each
-Verilator build compiles its C++ with ``VL_JOBS`` processes and the top-level
-builds with ``TOP_JOBS``. Both are 1 on a machine of one or two cores, where
-make already runs a job per core, and 2 and 3 above that, so a two-core
-machine never runs more than two compilers. ``TOP_JOBS`` is also held to one
-compiler per 2 GB of the memory that ``/proc/meminfo`` reports available when
-make starts. The longest RADIX 4 top-level runs come first in ``test-top``,
+Verilator build compiles its C++ with ``VL_JOBS`` processes, 1 on a machine of
+one or two cores, where make already runs a job per core, and 2 above that.
+The RADIX 4 and 16 top-level builds take one job (``TOP_JOBS``). With more, a
+CI run on this tree failed to link the RADIX 4 model: Verilator 5.052 let the
+top-level model's make build the output port's block library while the
+hierarchy's own make was still archiving it, and the two ``ar`` runs left a
+malformed archive. The RADIX 64 build, outside CI, keeps ``TOP_JOBS_r64`` and
+has met the same fault once, which a rerun after deleting the broken library
+cleared. The longest RADIX 4 top-level runs come first in ``test-top``,
 so that they start as soon as the build is done.
 
 The RADIX 4 and 16 top-level models are built hierarchically with the blocks

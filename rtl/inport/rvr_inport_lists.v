@@ -796,7 +796,10 @@ module rvr_inport_lists #(
   // class 0 heads that move up, per input VC
   wire [VCS-1:0] c0_move = adv_hit[C0_BASE+:VCS] & lst_many_q[C0_BASE+:VCS];
   wire [VCS-1:0] c0_pending = ~nx_valid_q[C0_BASE+:VCS];
-  integer m;
+  integer m_1;
+  integer m_2;
+  integer m_3;
+  integer m_4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -805,8 +808,8 @@ module rvr_inport_lists #(
     end else begin
       hd_remap_q <= hd_remap_q & ~remap_open;
       if (ld_to_next && ld_is_c0) nx_remap_q[ld_c0] <= rf_rdata[DESC_FENCE_BIT];
-      for (m = 0; m < VCS; m = m + 1) begin
-        if (c0_move[m]) hd_remap_q[m] <= c0_pending[m] ? rf_rdata[DESC_FENCE_BIT] : nx_remap_q[m];
+      for (m_1 = 0; m_1 < VCS; m_1 = m_1 + 1) begin
+        if (c0_move[m_1]) hd_remap_q[m_1] <= c0_pending[m_1] ? rf_rdata[DESC_FENCE_BIT] : nx_remap_q[m_1];
       end
       if (trk_ap_valid && ap_is_c0 && ap_empty) hd_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
       if (trk_ap_valid && ap_is_c0 && ap_second) nx_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
@@ -818,11 +821,11 @@ module rvr_inport_lists #(
       nx_remap_vc_q[ld_c0] <= rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS];
       nx_remap_target_q[ld_c0] <= rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS];
     end
-    for (m = 0; m < VCS; m = m + 1) begin
-      if (c0_move[m]) begin
-        hd_remap_vc_q[m] <= c0_pending[m] ? rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS] : nx_remap_vc_q[m];
-        hd_remap_target_q[m] <= c0_pending[m] ? rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS] :
-            nx_remap_target_q[m];
+    for (m_2 = 0; m_2 < VCS; m_2 = m_2 + 1) begin
+      if (c0_move[m_2]) begin
+        hd_remap_vc_q[m_2] <= c0_pending[m_2] ? rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS] : nx_remap_vc_q[m_2];
+        hd_remap_target_q[m_2] <= c0_pending[m_2] ? rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS] :
+            nx_remap_target_q[m_2];
       end
     end
     if (trk_ap_valid && ap_is_c0 && ap_empty) begin
@@ -854,8 +857,8 @@ module rvr_inport_lists #(
     end else begin
       hd_ses_q <= hd_ses_q & session_held;
       if (ld_to_next && ld_is_c0) nx_ses_q[ld_c0] <= rf_rdata[DESC_SESSION_BIT];
-      for (m = 0; m < VCS; m = m + 1) begin
-        if (c0_move[m]) hd_ses_q[m] <= c0_pending[m] ? rf_rdata[DESC_SESSION_BIT] : nx_ses_q[m];
+      for (m_3 = 0; m_3 < VCS; m_3 = m_3 + 1) begin
+        if (c0_move[m_3]) hd_ses_q[m_3] <= c0_pending[m_3] ? rf_rdata[DESC_SESSION_BIT] : nx_ses_q[m_3];
       end
       if (trk_ap_valid && ap_is_c0 && ap_empty) hd_ses_q[ap_c0] <= trk_ap_desc[DESC_SESSION_BIT];
       if (trk_ap_valid && ap_is_c0 && ap_second) nx_ses_q[ap_c0] <= trk_ap_desc[DESC_SESSION_BIT];
@@ -864,9 +867,9 @@ module rvr_inport_lists #(
 
   always @(posedge clk) begin
     if (ld_to_next && ld_is_c0) nx_ses_id_q[ld_c0] <= rf_rdata[DESC_SESSION_LSB+:SESSION_BITS];
-    for (m = 0; m < VCS; m = m + 1) begin
-      if (c0_move[m]) begin
-        hd_ses_id_q[m] <= c0_pending[m] ? rf_rdata[DESC_SESSION_LSB+:SESSION_BITS] : nx_ses_id_q[m];
+    for (m_4 = 0; m_4 < VCS; m_4 = m_4 + 1) begin
+      if (c0_move[m_4]) begin
+        hd_ses_id_q[m_4] <= c0_pending[m_4] ? rf_rdata[DESC_SESSION_LSB+:SESSION_BITS] : nx_ses_id_q[m_4];
       end
     end
     if (trk_ap_valid && ap_is_c0 && ap_empty)
