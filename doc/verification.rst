@@ -1485,6 +1485,12 @@ CI drops them as What CI runs describes.
 
 Commit 0f42be0 differs from 83bbbc3 in documents, the layout scripts and a
 comment of ``rvr_depart.v``, so the two runs check the same RTL and testbench.
+The tree then took the input port's per-list advance and one build job for the
+RADIX 4 and 16 testbenches. ``bash .ci/run`` on that tree (commit 8dcfad1) on
+eight cores, beside a synthesis of two cores, took 13.5 minutes (811 s) and
+83.6 minutes of processor time, largest process 6.9 GB, and every check passed
+with 100.0% of lines and 98.7% of branches. The two-core run used one top-level
+build job already, and it was not repeated on this tree.
 
 .. list-table:: ``bash .ci/run`` on earlier trees
    :header-rows: 1

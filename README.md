@@ -67,7 +67,7 @@ mutant rows pass on it. The radix-16 and radix-64 runs were not repeated on it.
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed); tile −543 ps (missed, first run); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; broadcast +1,323 ps; route lookup +247 ps (RTL unchanged since its run); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); output port parts missed: VC allocator −503 ps setup after placement (one attempt, stopped), column pool hold not repaired in two attempts; the other units have no layout (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes alone (commit 0f42be0), 13.5 minutes on this tree beside a synthesis; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time (commit 83bbbc3) | `.ci/run` |
 
 ## Contents
 
