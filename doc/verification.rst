@@ -1236,7 +1236,10 @@ three seconds in all.
 
 Coverage over the runs that CI keeps was checked on the profile run below by
 leaving the RADIX 16 data files out of the report: 100.0% of lines and 98.5% of
-branches, and the same cover points hit as with them.
+branches, and the same cover points hit as with them. The report counts the
+branch points found in the data files, and without the RADIX 16 builds about
+4,000 remain of about 8,000, because the generate branches and per-instance
+points of the larger configuration are no longer in any file.
 
 To add a top-level test to CI, add its name to ``TOP_TESTS`` (or
 ``TOP_CTRL_TESTS``) in ``dv/top/top.mk``. It then runs at RADIX 4 in
