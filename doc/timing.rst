@@ -368,7 +368,7 @@ The following units have no figure from this tree.
    * - unit
      - state
    * - ``rvr_router`` with black boxes
-     - Not run, because it needs the boundary model of every unit. So the paths between units are not timed yet. The runs of ``rvr_depart``, ``rvr_inport``, ``rvr_tile``, ``rvr_ctrl``, ``rvr_reconf`` and ``rvr_route_bcast`` on this tree wrote their models at both corners (``rvr_reconf`` and ``rvr_route_bcast`` were run again for their models and gave the same figures). The output port's run for its model was still going when these figures were recorded. The model step adds minutes to a large unit (about four minutes per corner on the tile).
+     - No figure. Every unit run of this tree wrote its boundary model at both corners (the output port's run again gave -453 ps). ``make synth-rvr_router`` then mapped the glue, but the netlist it wrote keeps the parameter overrides of the black-box instances (``rvr_inport #(...)``), which OpenSTA's Verilog reader rejects as a syntax error, so the flow stopped before timing. Removing the parameters of the black-box cells before the netlist is written is the next step. The paths between units are therefore not timed yet
 
 Area
 ----
