@@ -644,6 +644,9 @@ at a time with the stock OpenROAD flow, from the same ``syn/config.mk`` and
 through synthesis, floorplan, placement, clock tree, routing and the final
 report. ``make pnr-<unit>`` runs one unit, ``make pnr-synth-<unit>`` stops
 after synthesis, and ``make pnr-parts`` lays out the parts listed below.
+``make pnr-synth-parts`` synthesizes every part and glue and prints their
+cells with ``syn/report.sh --cells``, which fails on a run without
+statistics or with statistics older than the start of its synthesis.
 ``syn/report.sh --pnr`` prints one line per run from the final report, the
 routing metrics and the lines that ``syn/layout.tcl`` adds to the final log:
 the worst setup and hold slack at each corner with the extracted
@@ -676,10 +679,9 @@ Units at radix 16
 A unit is laid out whole when it has at most 40,000 cells after synthesis,
 and otherwise in parts, with the same config and SDC. A part's ports carry
 the quarter-period delays of the SDC, which is stricter than the registered
-connections most of them have inside the unit. The cell counts below are from
+connections most of them have inside the unit. The unit counts below are from
 ``make pnr-synth-<unit>``, with the hierarchy kept where ``make synth`` keeps
 it.
-
 
 .. list-table::
    :header-rows: 1
@@ -700,31 +702,243 @@ it.
    * - ``rvr_depart``
      - 52,478
      - 0
-     - too large whole, no parts defined (it has no sub-blocks)
+     - in parts
    * - ``rvr_ctrl`` (kept)
      - 73,125
      - 4
-     - in parts, none defined yet
+     - in parts
    * - ``rvr_outport`` (kept)
      - 132,791
      - 32
-     - in parts: four column pools of 26,388 to 26,896 cells and 8 macros each, the VC allocator (9,172 before it was rebuilt, 29,488 alone on this RTL), occupancy (4,688), transmit (4,335), credits (3,138) and about 4,400 cells of its own
+     - in parts
    * - ``rvr_inport`` (kept)
      - 203,406
      - 59
-     - in parts, none run: the list manager (``rvr_inport_lists``) alone has 111,033 cells, more than the machine can lay out, and the flit buffer (``rvr_inport_buf``) has 18,331 cells and 48 macros
+     - in parts, three of which must be split first
    * - ``rvr_tile`` (kept)
      - 113,696
      - 32
-     - in parts, none run: four row pools of 20,034 to 20,627 cells and 8 macros each and the row allocator (``rvr_tile_alloc``, 13,858)
+     - in parts, one of which must be split first
 
-The parts of ``make pnr-parts`` are the output port's column pool
-(``rvr_pool`` with 64 slots, 12 queues, 512-bit flits and 16 sideband bits,
-the same block as the tile's row pools apart from the sideband) and its VC
-allocator (``rvr_outport_vcalloc`` at TILE_DIM 4). The whole radix-16 router
-is far over 40,000 cells. Its own logic is the reset synchronizer and the
-wiring between the units, and a layout of it with the units as black boxes
-needs an abstract of every unit, so it has not been attempted.
+A layout needs about 18 GB at 60,000 cells, and about 30,000 cells route in
+an hour, so a part is kept well below the limit, and below 30,000 cells
+wherever a module boundary allows it. Every part is a module of its
+unit, taken alone at the sizes it has in the radix-16 router
+(``PNR_PARTS`` and ``PNR_PARAMS_<part>`` in ``syn/flow.mk``). What is left of
+a unit is its glue: the unit synthesized with its parts as black boxes
+(``PNR_GLUE``), which holds the unit's own logic and every small module that
+is not a part. The parts and the glue together are therefore the whole unit.
+The tile's row pools and the output port's column pools are the same module,
+``rvr_pool`` with 64 slots, 12 queues, 512-bit flits and no bypass, and
+differ only in the sideband (10 bits in the tile, 16 in the output port), so
+their runs are named ``rvr_pool_row`` and ``rvr_pool_column``.
+
+The cells and macros are the output of ``syn/report.sh --cells`` after
+``make pnr-synth-parts``, grouped by unit, with the unit and the instance
+count added. Cells are the standard cells of the flat Yosys netlist, without
+macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
+the counts do not add up exactly to the unit counts above, which keep the
+hierarchy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 9 9 8 38
+
+   * - part
+     - unit
+     - instances
+     - cells
+     - macros
+     - make target
+   * - ``rvr_depart_port``
+     - ``rvr_depart``
+     - 16
+     - 3,035
+     - 0
+     - ``make pnr-synth-rvr_depart_port``
+   * - ``rvr_depart_glue``
+     - ``rvr_depart``
+     - 1
+     - 817
+     - 0
+     - ``make pnr-synth-rvr_depart_glue``
+   * - ``rvr_ctrl_cnt_bank``
+     - ``rvr_ctrl``
+     - 4
+     - 6,536
+     - 1
+     - ``make pnr-synth-rvr_ctrl_cnt_bank``
+   * - ``rvr_ctrl_ports``
+     - ``rvr_ctrl``
+     - 1
+     - 16,935
+     - 0
+     - ``make pnr-synth-rvr_ctrl_ports``
+   * - ``rvr_ctrl_stats``
+     - ``rvr_ctrl``
+     - 1
+     - 21,409
+     - 0
+     - ``make pnr-synth-rvr_ctrl_stats``
+   * - ``rvr_ctrl_glue``
+     - ``rvr_ctrl``
+     - 1
+     - 8,805
+     - 0
+     - ``make pnr-synth-rvr_ctrl_glue``
+   * - ``rvr_pool_column``
+     - ``rvr_outport``
+     - 4
+     - 23,050
+     - 8
+     - ``make pnr-synth-rvr_pool_column``
+   * - ``rvr_outport_vcalloc``
+     - ``rvr_outport``
+     - 1
+     - 29,488
+     - 0
+     - ``make pnr-synth-rvr_outport_vcalloc``
+   * - ``rvr_outport_glue``
+     - ``rvr_outport``
+     - 1
+     - 10,689
+     - 0
+     - ``make pnr-synth-rvr_outport_glue``
+   * - ``rvr_pool_row``
+     - ``rvr_tile``
+     - 4
+     - 17,214
+     - 8
+     - ``make pnr-synth-rvr_pool_row``
+   * - ``rvr_tile_alloc``
+     - ``rvr_tile``
+     - 1
+     - 47,566
+     - 0
+     - ``make pnr-synth-rvr_tile_alloc``
+   * - ``rvr_tile_glue``
+     - ``rvr_tile``
+     - 1
+     - 14,864
+     - 0
+     - ``make pnr-synth-rvr_tile_glue``
+   * - ``rvr_inport_credit``
+     - ``rvr_inport``
+     - 1
+     - 4,491
+     - 0
+     - ``make pnr-synth-rvr_inport_credit``
+   * - ``rvr_inport_ingress``
+     - ``rvr_inport``
+     - 1
+     - 16,201
+     - 0
+     - ``make pnr-synth-rvr_inport_ingress``
+   * - ``rvr_inport_buf``
+     - ``rvr_inport``
+     - 1
+     - 17,817
+     - 48
+     - ``make pnr-synth-rvr_inport_buf``
+   * - ``rvr_route``
+     - ``rvr_inport``
+     - 1
+     - 31,971
+     - 8
+     - ``make pnr-synth-rvr_route``
+   * - ``rvr_inport_order``
+     - ``rvr_inport``
+     - 1
+     - 41,525
+     - 0
+     - ``make pnr-synth-rvr_inport_order``
+   * - ``rvr_inport_lists``
+     - ``rvr_inport``
+     - 1
+     - 149,434
+     - 0
+     - ``make pnr-synth-rvr_inport_lists``
+   * - ``rvr_inport_glue``
+     - ``rvr_inport``
+     - 1
+     - 9,649
+     - 3
+     - ``make pnr-synth-rvr_inport_glue``
+
+The glue of each unit holds these modules besides the unit's own logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - glue
+     - modules inside
+   * - ``rvr_depart_glue``
+     - none, only the notice decode of ``rvr_depart``
+   * - ``rvr_ctrl_glue``
+     - ``rvr_ctrl_axil`` with its skid buffers, ``rvr_ctrl_regs``, ``rvr_ctrl_tables``, ``rvr_ctrl_link`` and ``rvr_ctrl_counters`` without its four banks
+   * - ``rvr_outport_glue``
+     - ``rvr_outport_credit``, ``rvr_outport_fence``, ``rvr_outport_occ``, ``rvr_outport_hint`` and ``rvr_outport_xmit`` with its arbiter
+   * - ``rvr_tile_glue``
+     - none, only the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
+   * - ``rvr_inport_glue``
+     - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq`` and the descriptor store (``rvr_rf_1r1w``, 3 macros)
+
+The counters of the control plane (``rvr_ctrl_counters``) have 38,363 cells
+and 4 macros as one block (``make pnr-synth-rvr_ctrl_counters``), which is
+too close to the limit, so its four banks are the part and its read path
+stays in the glue. The route lookup is one part of 31,971 cells, just over
+the aim of 30,000 but within the limit. Its tables, Valiant prefetch and
+adaptive selection are modules of their own and could be parts, but they
+have not been synthesized alone at radix 16.
+
+Three parts are over 40,000 cells even alone, and none has a module
+boundary inside that would split it into parts of a size that can be laid
+out. They need an RTL change before a layout, and ``make pnr-<part>``
+refuses them (``PNR_SPLIT``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - part
+     - cells
+     - what splitting it takes
+   * - ``rvr_inport_lists``
+     - 149,434
+     - The list manager holds the head and second packet of 60 lists in registers at radix 16 (48 lists of classes 1 to 3 and 12 ordered lists of class 0), with each list's read position, counts and advance (149,434 cells over 60 lists is about 2,500 a list, scheduler included). The per-list state and its advance would move into a module of its own, instanced per list as ``rvr_depart_port`` is per input, and the scheduler's arbiter, the one-hot selects of the granted list, the per-VC fence, remap and session state and the row credits would stay in ``rvr_inport_lists``. That is a new module boundary with the cycle behaviour unchanged, after which ``make test-inport`` and the input port's mutant rows must pass again.
+   * - ``rvr_tile_alloc``
+     - 47,566
+     - The row allocator's only sub-blocks are its arbiters. The per-pool first check and pick (with the lane waiters of every head) and the per-column lane turns would each become a module instanced per pool and per column. The lane and credit state that the allocator's formal harnesses read (``lane_busy_q``, ``turn_valid_q``, ``rsv_credit_q``) would move into those modules, so the harnesses change with it, and ``make test-switch`` and ``make formal-switch`` must pass again.
+   * - ``rvr_inport_order``
+     - 41,525
+     - The ordering unit keeps three 64-bit counts per input VC (arrived, gone and the drops that wait), with their adders (about 3,500 cells a VC). The state of one VC would become a module instanced 12 times, with the cycle behaviour unchanged, after which ``make test-inport`` must pass again.
+
+A repeated part is laid out once. The layouts run one at a time and
+smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
+them.
+
+#. The eleven parts that can be laid out now: ``rvr_depart_port``,
+   ``rvr_inport_credit``, ``rvr_ctrl_cnt_bank``, ``rvr_inport_ingress``,
+   ``rvr_ctrl_ports``, ``rvr_pool_row``, ``rvr_inport_buf``,
+   ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
+   ``rvr_route``, about 188,000 cells together after synthesis, which at
+   30,000 cells an hour is at least six hours of layout. The VC allocator needs its RTL fix first
+   to close (see Layout results), and the column pool its hold at the macro
+   inputs.
+#. The three parts above, once they are split, in as many layouts as they
+   have distinct modules.
+#. The glue of each unit. Its netlist keeps the parts as black boxes, so a
+   layout of it needs an abstract (LEF and Liberty) of every part, which the
+   stock flow builds in its hierarchical mode (``BLOCKS``). That mode is not
+   set up for this design, so ``make pnr-<unit>_glue`` refuses the run.
+
+A unit's layout requirement is met when every one of its parts and its glue
+is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
+until each of them has a finished layout. The whole radix-16 router is far
+over 40,000 cells. Its own logic is the reset synchronizer and the wiring
+between the units, and a layout of it with the units as black boxes needs an
+abstract of every unit in the same way, so it has not been attempted.
 
 
 Layout results
@@ -828,16 +1042,19 @@ the requirement of a clean layout is not met for them.
        iterations, on 549 endpoints. The run was stopped there, so that the column pool could have its turn in the time left. One
        attempt.
      - ``make pnr-rvr_outport_vcalloc``
-   * - ``rvr_pool``
+   * - ``rvr_pool`` (column pool with the bypass)
      - clock tree, two attempts
-     - 26,467 cells and 8 register-file macros after synthesis, setup +355 and +354 ps after placement.
+     - Run on an earlier tree with the pool's default bypass (``BYPASS`` 1), which the output port's pools do
+       not have, so the part then carried a 512-bit bypass register that the unit does not. 26,467 cells and 8
+       register-file macros after synthesis, setup +355 and +354 ps after placement.
        First attempt, at the settings of every unit (118.4 um square die, 41%): hold repair after clock tree
        synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers (+6.4% area),
        after which detailed placement could not legalize 14 of those buffers and the flow stopped. Second
        attempt, at 30% utilization and a placement density of 0.45 for more room (136.5 um square die): hold
        failed by up to 246 ps on 2,092 endpoints, and repair stopped at the resizer's buffer limit with 6,075
-       buffers (+7.7%) and -66 ps left, as the resizer reports it.
-     - ``make pnr-rvr_pool``
+       buffers (+7.7%) and -66 ps left, as the resizer reports it. The part is now ``rvr_pool_column`` without
+       the bypass (23,050 cells after synthesis) and has not been laid out.
+     - ``make pnr-rvr_pool`` on the earlier tree, now ``make pnr-rvr_pool_column``
 
 The VC allocator's worst path after placement starts at the reserved-credit
 fit flags (``out_rsv_fit[7]``), an input with the quarter-period delay, and
@@ -866,8 +1083,10 @@ with the die (177 ps at 118 um, 246 ps at 136 um) and takes about three
 buffers per failing endpoint. In the output port the write data comes from the
 column channel registers of the tile, on the same tree, and the failure would
 mostly not exist. We did not raise the source latency for this part, because
-that loosens the hold check at every port below the SDC's rule. A third
-attempt would try the clock tree first: a tree that reaches the macros in
+that loosens the hold check at every port below the SDC's rule. Both
+attempts carried the bypass register that the output port's pools do not
+have. A third attempt, on ``rvr_pool_column`` without it, would try the clock
+tree first: a tree that reaches the macros in
 fewer levels (``CTS_CLUSTER_SIZE`` and ``CTS_CLUSTER_DIAMETER``), or the
 source latency of ``io_clock`` set from each unit's measured insertion delay
 as the Constraints section describes it, with the rule written down in the

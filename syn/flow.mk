@@ -19,7 +19,7 @@ SYN_PARAMS_rvr_reconf := RADIX=64
 SYN_PARAMS_rvr_route_bcast := RADIX=64
 SYN_PARAMS_rvr_router := RADIX=64 BUF_FLITS=512
 SYN_PARAMS_rvr_tile_alloc := TILE_DIM=8 TILE_BITS=3
-SYN_PARAMS_rvr_pool := DEPTH=64 QUEUES=12 DATA_BITS=512 SIDE_BITS=11
+SYN_PARAMS_rvr_pool := DEPTH=64 QUEUES=12 DATA_BITS=512 SIDE_BITS=11 BYPASS=0
 SYN_PARAMS_rvr_route := RADIX=64 PORT_ID=63
 SYN_PARAMS_rvr_ctrl_counters := RADIX=64
 SYN_PARAMS_rvr_outport_vcalloc := TILE_DIM=8
@@ -50,12 +50,50 @@ PNR_PARAMS_rvr_ctrl = RADIX 16 BUF_FLITS 128
 $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
   $(eval PNR_PARAMS_$(u) = RADIX 16))
 
-# Parts of the units too large to lay out whole, at their radix-16 sizes: the column
-# pool (flit width, POOL_FLITS, 12 queues, 16 sideband bits) and the VC allocator of
-# the output port.
-PNR_PARTS ?= rvr_pool rvr_outport_vcalloc
-PNR_PARAMS_rvr_pool = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16
+# Parts of the units too large to lay out whole, at their radix-16 sizes and smallest
+# first. A part is a module of the unit, named by its module unless PNR_DESIGN_<part>
+# gives the module. The tile's row pools and the output port's column pools are both
+# rvr_pool, with the sideband of each unit and no bypass in either.
+PNR_PARTS ?= rvr_depart_port rvr_inport_credit rvr_ctrl_cnt_bank rvr_inport_ingress \
+  rvr_ctrl_ports rvr_pool_row rvr_inport_buf rvr_ctrl_stats rvr_pool_column \
+  rvr_outport_vcalloc rvr_route rvr_inport_order rvr_tile_alloc rvr_inport_lists
+PNR_DESIGN_rvr_pool_row = rvr_pool
+PNR_DESIGN_rvr_pool_column = rvr_pool
+PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0
+PNR_PARAMS_rvr_pool_column = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16 BYPASS 0
+PNR_PARAMS_rvr_tile_alloc = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4 \
+  POOL_FLITS 64 POOL_RSV 4
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
+PNR_PARAMS_rvr_ctrl_cnt_bank = BANK_PORTS 4 SLOTS 19 SLOT_BITS 5 PRE_BITS 9 INC_BITS 3
+$(foreach p,rvr_depart_port rvr_ctrl_counters rvr_ctrl_stats rvr_ctrl_ports rvr_inport_order \
+  rvr_route,$(eval PNR_PARAMS_$(p) = RADIX 16))
+$(foreach p,rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_lists,\
+  $(eval PNR_PARAMS_$(p) = RADIX 16 BUF_FLITS 128))
+
+# Parts that are over 40,000 cells even alone. Their RTL must be split before they
+# can be laid out, so make pnr-<part> refuses them and make pnr-parts fails on them.
+PNR_SPLIT ?= rvr_tile_alloc rvr_inport_order rvr_inport_lists
+
+# The glue of a unit is the unit with its parts as black boxes, so that the parts and
+# the glue together are the unit. A glue run stops after synthesis, because a layout
+# of it needs an abstract of every part. It is synthesized flat, because the flow
+# cannot weigh a black box when it decides which hierarchy to keep.
+PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inport_glue
+PNR_BOXES_rvr_depart = rvr_depart_port
+PNR_BOXES_rvr_ctrl = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
+PNR_BOXES_rvr_outport = rvr_pool rvr_outport_vcalloc
+PNR_BOXES_rvr_tile = rvr_pool rvr_tile_alloc
+PNR_BOXES_rvr_inport = rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_order \
+  rvr_route rvr_inport_lists
+$(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport,\
+  $(eval PNR_DESIGN_$(u)_glue = $(u))\
+  $(eval PNR_PARAMS_$(u)_glue = $(PNR_PARAMS_$(u)))\
+  $(eval PNR_FLOW_$(u)_glue = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(PNR_BOXES_$(u))"))
+pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
+
+# A glue netlist keeps the parameters of its black-box instances, which OpenSTA's
+# Verilog reader rejects, so a glue run ends with the Yosys netlist and its statistics.
+pnr_synth_goal = $(if $(filter $(1),$(PNR_GLUE)),$(SYN_WORK)/results/asap7/$(1)/r16/1_2_yosys.v,synth)
 
 
 # $(call orfs,variant,design,parameters)
@@ -64,7 +102,7 @@ orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_NAME=$(2) RVR_PARAMS="$(3)" RVR_RTL=$(abspath $(RTL_DIR)) \
   RVR_FLIST=$(abspath $(RTL_DIR))/$(TOP)_$(1).f $(SYN_FLOW_$(2))
 
-.PHONY: flow-home synth-parts $(SYNTH_ALL:%=synth-%) $(SYNTH_ALL:%=timing-%) synth-$(SYNTH_TOP)
+.PHONY: flow-home synth-parts pnr-parts pnr-synth-parts $(SYNTH_ALL:%=synth-%) $(SYNTH_ALL:%=timing-%) synth-$(SYNTH_TOP)
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
@@ -99,11 +137,22 @@ synth-$(SYNTH_TOP): flow-home
 pnr: $(PNR_UNITS:%=pnr-%)
 	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_UNITS)
 
-pnr-parts: $(PNR_PARTS:%=pnr-%)
-	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_PARTS)
+# The report covers every part and glue, so it fails until each has a layout.
+pnr-parts: $(addprefix pnr-,$(filter-out $(PNR_SPLIT),$(PNR_PARTS)))
+	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_PARTS) $(PNR_GLUE)
 
-# pnr-synth-<unit> stops after synthesis, for the cell count.
+# cells and macros after synthesis of every part and glue
+pnr-synth-parts: $(PNR_PARTS:%=pnr-synth-%) $(PNR_GLUE:%=pnr-synth-%)
+	syn/report.sh --cells $(SYN_WORK) r16 $(PNR_PARTS) $(PNR_GLUE)
+
+# pnr-synth-<block> stops after synthesis, for the cell count. Results go under the
+# block's own name, which for the pools and the glue runs is not their module's.
 pnr-synth-% pnr-%: flow-home
 	@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
-	$(call orfs,r16,$*,$(PNR_PARAMS_$*)) $(if $(findstring pnr-synth-,$@),synth,finish)
+	@test "$@" != "pnr-$*" -o -z "$(filter $*,$(PNR_GLUE))" || \
+	  { echo "pnr: $* keeps its parts as black boxes, and has no layout without their abstracts"; exit 1; }
+	@test "$@" != "pnr-$*" -o -z "$(filter $*,$(PNR_SPLIT))" || \
+	  { echo "pnr: $* is over 40,000 cells alone and must be split before layout"; exit 1; }
+	$(call orfs,r16,$(call pnr_design,$*),$(PNR_PARAMS_$*)) DESIGN_NICKNAME=$* $(PNR_FLOW_$*) \
+	  $(if $(findstring pnr-synth-,$@),$(call pnr_synth_goal,$*),finish)
 	$(if $(findstring pnr-synth-,$@),,syn/report.sh --pnr $(SYN_WORK) r16 $*)

@@ -3,6 +3,7 @@
 #
 # usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN...
 #        syn/report.sh [--rst] --pnr WORK_HOME VARIANT UNIT...
+#        syn/report.sh [--rst] --cells WORK_HOME VARIANT BLOCK...
 #
 # A missing log, section or value fails the script, so a run that stopped early never
 # shows as a result. With --rst the rows are printed as the body of the results table
@@ -79,6 +80,62 @@ PY
   return $status
 }
 
+# Cells after synthesis alone (make pnr-synth-<block>), from the Yosys statistics of
+# the flat netlist. Cells are standard cells, without the macros and without the
+# black-box instances that a glue run keeps in place of its parts.
+cells_report() {
+  local rst=$1 work=$2 variant=$3 status=0
+  shift 3
+  if [[ $rst -eq 0 ]]; then
+    printf '%-22s %7s %6s %6s %s\n' block cells macros boxes target
+  fi
+  for block in "$@"; do
+    local stat=$work/reports/asap7/$block/$variant/synth_stat.txt
+    local start=$work/logs/asap7/$block/$variant/1_1_yosys_canonicalize.log
+    local line
+    if [[ ! -f $stat || ! -f $start ]]; then
+      echo "report: $block: no synthesis statistics under $work/reports/asap7/$block/$variant" >&2
+      status=1
+      continue
+    fi
+    # Statistics older than the start of synthesis are left from an earlier run.
+    if [[ $start -nt $stat ]]; then
+      echo "report: $block: $stat is older than its synthesis" >&2
+      status=1
+      continue
+    fi
+    if ! line=$(awk '
+        /^=== design hierarchy ===/ {kept = 1}
+        /^=== .* ===$/ {sections++; inside = 1; next}
+        inside && $3 == "cells" && NF == 3 {total = $1; counting = 1; next}
+        counting && NF == 3 && $1 ~ /^[0-9]+$/ {
+          if ($2 == "-") boxes += $1
+          else if ($3 ~ /^fake/) macros += $1
+          else cells += $1
+          sum += $1
+          next
+        }
+        counting {counting = 0; inside = 0}
+        END {
+          if (kept || sections != 1) {print "kept hierarchy, not summed"; exit 1}
+          if (total == "" || sum != total) {print "cell list does not add up to its total"; exit 1}
+          printf "%d %d %d\n", cells, macros, boxes
+        }' "$stat"); then
+      echo "report: $block: $stat: $line" >&2
+      status=1
+      continue
+    fi
+    read -r cells macros boxes <<<"$line"
+    if [[ $rst -eq 1 ]]; then
+      printf '   * - ``%s``\n     - %s\n     - %s\n     - ``make pnr-synth-%s``\n' \
+        "$block" "$(group "$cells")" "$macros" "$block"
+    else
+      printf '%-22s %7s %6s %6s %s\n' "$block" "$cells" "$macros" "$boxes" "make pnr-synth-$block"
+    fi
+  done
+  return $status
+}
+
 group() {
   sed ':a;s/\B[0-9]\{3\}\>/,&/;ta' <<<"$1"
 }
@@ -93,6 +150,12 @@ if [[ ${1:-} == --pnr ]]; then
   shift
   [[ $# -ge 3 ]] || { echo "usage: syn/report.sh [--rst] --pnr WORK_HOME VARIANT UNIT..." >&2; exit 2; }
   pnr_report "$rst" "$@"
+  exit
+fi
+if [[ ${1:-} == --cells ]]; then
+  shift
+  [[ $# -ge 3 ]] || { echo "usage: syn/report.sh [--rst] --cells WORK_HOME VARIANT BLOCK..." >&2; exit 2; }
+  cells_report "$rst" "$@"
   exit
 fi
 if [[ $# -lt 3 ]]; then

@@ -122,8 +122,8 @@ package rumur), `make latency`, `make single-vc`, `make synth`, `make pnr`
 and `make gates`. `make synth` takes each radix-64 unit alone with the OpenROAD
 flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out each radix-16 unit of
 at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
-`make pnr-parts` parts of the larger ones (the output port's column pool and
-VC allocator), all from `syn/config.mk` and `syn/constraint.sdc`. Only the
+`make pnr-parts` the parts of the larger ones (`doc/timing.rst`, Units at
+radix 16), all from `syn/config.mk` and `syn/constraint.sdc`. Only the
 broadcast unit and the reconfiguration controller have a finished layout, and `make gates` (the radix-4 netlist from X in Icarus) has
 no result yet. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
