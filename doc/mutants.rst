@@ -432,13 +432,13 @@ Every new row was run with ``make mutant-ID`` and is in CI.
        differ from the model)
    * - M052
      - M013
-     - ``rvr_tile_alloc.v:387``
+     - ``rvr_tile_alloc.v:517``
      - credit pool of the granted pick at a column, ``&`` to ``|``. The pool
        now comes from the registered pick's second check (``pick_cpool``)
      - ``mt-switch-r4.1``, killed (``a_shared_not_negative``)
    * - M053
      - M016
-     - ``rvr_tile_alloc.v:180``
+     - ``rvr_tile_alloc.v:289``
      - default of the popped queue index, zero-to-one. The index is now
        worked out with the pick and registered (``pick_queue_q``), which
        ``til_pop_queue`` sends
@@ -549,13 +549,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - removed, line gone, fault carried by M052
    * - M014
      - switch
-     - ``rvr_tile.v:235``
+     - ``rvr_tile.v:274``
      - control
      - ``M014.ys``
      - in CI, proved equivalent
    * - M015
      - switch
-     - ``rvr_tile_alloc.v:121``
+     - ``rvr_tile_alloc.v:292``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -567,13 +567,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - removed, line gone, fault carried by M053
    * - M017
      - switch
-     - ``rvr_tile_alloc.v:237``
+     - ``rvr_tile_alloc.v:601``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M018
      - switch
-     - ``rvr_tile_alloc.v:230``
+     - ``rvr_tile_alloc.v:568``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -747,13 +747,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M047
      - switch
-     - ``rvr_tile_alloc.v:459``
+     - ``rvr_tile_alloc.v:589``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M048
      - switch
-     - ``rvr_tile_alloc.v:444``
+     - ``rvr_tile_alloc.v:574``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -777,13 +777,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M052
      - switch
-     - ``rvr_tile_alloc.v:387``
+     - ``rvr_tile_alloc.v:517``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M053
      - switch
-     - ``rvr_tile_alloc.v:180``
+     - ``rvr_tile_alloc.v:289``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed

@@ -23,6 +23,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rvr_router.v" -match "*rte_tbl_rd_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile.v" -match "*second_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/outport/rvr_outport.v" -match "*second_side*"
 
+// The row allocator checks the row bus flit itself and reads only the stored entries
+// of its pools, while the output's VC allocation reads the pool's head view.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/switch/rvr_tile.v" -match "*'head_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/switch/rvr_tile.v" -match "*'second_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/outport/rvr_outport.v" -match "*'stored_*"
+
 // The list checker and the input port testbench read the advance as one valid and one
 // flag, while the list state takes it per list.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/inport/rvr_inport_lists.v" -match "*'adv_valid'*"

@@ -130,10 +130,21 @@ module rvr_tile_alloc_chk #(
     parameter integer SHARED      = 16,
     parameter integer QUEUE_BITS  = 4,
     parameter integer QL_BITS     = 4,
+    parameter integer CLASS_BITS  = 2,
+    parameter integer LEVEL_BITS  = 2,
+    parameter integer LEVELS      = 3,
     parameter integer AGE_T3      = 16
 ) (
     input wire                                   clk,
     input wire                                   rst_n,
+    input wire [              $clog2(TILE_DIM)-1:0] cfg_tile_col,
+    input wire [                   TILE_DIM-1:0] inp_row_valid_s6,
+    input wire [  TILE_DIM*$clog2(TILE_DIM)-1:0] inp_row_col_s6,
+    input wire [        TILE_DIM*QUEUE_BITS-1:0] inp_row_vc_s6,
+    input wire [  TILE_DIM*$clog2(TILE_DIM)-1:0] inp_row_orow_s6,
+    input wire [        TILE_DIM*CLASS_BITS-1:0] inp_row_class_s6,
+    input wire [        TILE_DIM*LEVEL_BITS-1:0] inp_row_level_s6,
+    input wire [                   TILE_DIM-1:0] inp_row_head_s6,
     input wire [            TILE_DIM*QUEUES-1:0] til_head_valid,
     input wire [            TILE_DIM*QUEUES-1:0] til_head_head,
     input wire [TILE_DIM*QUEUES*$clog2(TILE_DIM)-1:0] til_head_orow,
@@ -159,6 +170,33 @@ module rvr_tile_alloc_chk #(
   localparam integer PICK_SPAN = AGE_T3 + TILE_DIM + 1;
   localparam integer HEAD_BOUND = 2 * (2 * AGE_T3 + QUEUES * PICK_SPAN + TILE_DIM);
   localparam integer COUNT_BITS = $clog2(HEAD_BOUND + 2);
+
+  // Head of each queue as the pool shows it: the stored head, or the row bus flit
+  // that lands in an empty queue.
+  logic [HEADS-1:0] view_valid;
+  logic [HEADS-1:0] view_head;
+  int               view_orow [HEADS];
+  int               view_ql   [HEADS];
+
+  always_comb begin
+    for (int h = 0; h < HEADS; h++) begin
+      automatic int p = h / QUEUES;
+      automatic bit lands = !til_head_valid[h] && inp_row_valid_s6[p]
+          && inp_row_col_s6[p*TILE_BITS+:TILE_BITS] == cfg_tile_col
+          && inp_row_vc_s6[p*QUEUE_BITS+:QUEUE_BITS] == h % QUEUES;
+      view_valid[h] = til_head_valid[h] || lands;
+      if (til_head_valid[h]) begin
+        view_head[h] = til_head_head[h];
+        view_orow[h] = til_head_orow[h*TILE_BITS+:TILE_BITS];
+        view_ql[h]   = til_head_ql[h*QL_BITS+:QL_BITS];
+      end else begin
+        view_head[h] = inp_row_head_s6[p];
+        view_orow[h] = inp_row_orow_s6[p*TILE_BITS+:TILE_BITS];
+        view_ql[h] = inp_row_class_s6[p*CLASS_BITS+:CLASS_BITS] * LEVELS
+            + inp_row_level_s6[p*LEVEL_BITS+:LEVEL_BITS];
+      end
+    end
+  end
 
   // every popped pool feeds exactly one column channel
   logic [TILE_DIM-1:0] launched_pools;
@@ -224,13 +262,13 @@ module rvr_tile_alloc_chk #(
     for (int h = 0; h < HEADS; h++) begin
       automatic int p = h / QUEUES;
       automatic int q = h % QUEUES;
-      automatic int j = til_head_orow[h*TILE_BITS+:TILE_BITS];
-      automatic int e = til_head_ql[h*QL_BITS+:QL_BITS];
+      automatic int j = view_orow[h];
+      automatic int e = view_ql[h];
       automatic int at = j * QUEUES + e;
       automatic bit turn_own = !turn_valid_q[at] ||
           (turn_pool_q[at*TILE_BITS+:TILE_BITS] == p && turn_queue_q[at*QUEUE_BITS+:QUEUE_BITS] == q);
-      ready[h] = til_head_valid[h] && e < QUEUES && rsv_credit_q[at*RSV_BITS+:RSV_BITS] != 0 &&
-          (!til_head_head[h] || (!lane_busy_q[at] && turn_own));
+      ready[h] = view_valid[h] && e < QUEUES && rsv_credit_q[at*RSV_BITS+:RSV_BITS] != 0 &&
+          (!view_head[h] || (!lane_busy_q[at] && turn_own));
       popped[h] = til_pop_valid[p] && til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] == q;
     end
   end
@@ -240,7 +278,7 @@ module rvr_tile_alloc_chk #(
       for (int h = 0; h < HEADS; h++) ready_count_q[h] <= '0;
     end else begin
       for (int h = 0; h < HEADS; h++) begin
-        if (popped[h] || !til_head_valid[h]) ready_count_q[h] <= '0;
+        if (popped[h] || !view_valid[h]) ready_count_q[h] <= '0;
         else if (ready[h] && ready_count_q[h] != '1) ready_count_q[h] <= ready_count_q[h] + 1'b1;
       end
     end
@@ -254,15 +292,15 @@ module rvr_tile_alloc_chk #(
 
   always_comb begin
     for (int h = 0; h < HEADS; h++) begin
-      automatic int at = til_head_orow[h*TILE_BITS+:TILE_BITS] * QUEUES + til_head_ql[h*QL_BITS+:QL_BITS];
-      own_stretch[h] = !til_head_head[h] || (turn_valid_q[at] &&
+      automatic int at = view_orow[h] * QUEUES + view_ql[h];
+      own_stretch[h] = !view_head[h] || (turn_valid_q[at] &&
           turn_pool_q[at*TILE_BITS+:TILE_BITS] == h / QUEUES &&
           turn_queue_q[at*QUEUE_BITS+:QUEUE_BITS] == h % QUEUES);
     end
     for (int l = 0; l < HEADS; l++) begin
       automatic int h = turn_pool_q[l*TILE_BITS+:TILE_BITS] * QUEUES + turn_queue_q[l*QUEUE_BITS+:QUEUE_BITS];
-      holder_ok[l] = !turn_valid_q[l] || (h < HEADS && til_head_valid[h] && til_head_head[h] &&
-          til_head_orow[h*TILE_BITS+:TILE_BITS] * QUEUES + til_head_ql[h*QL_BITS+:QL_BITS] == l);
+      holder_ok[l] = !turn_valid_q[l] || (h < HEADS && view_valid[h] && view_head[h] &&
+          view_orow[h] * QUEUES + view_ql[h] == l);
     end
   end
 
@@ -363,10 +401,21 @@ bind rvr_tile_alloc rvr_tile_alloc_chk #(
     .POOL_RSV(POOL_RSV),
     .SHARED(SHARED_FLITS),
     .QUEUE_BITS(QUEUE_BITS),
-    .QL_BITS(QL_BITS)
+    .QL_BITS(QL_BITS),
+    .CLASS_BITS(CLASS_BITS),
+    .LEVEL_BITS(LEVEL_BITS),
+    .LEVELS(LEVELS)
 ) u_rvr_tile_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_tile_col(cfg_tile_col),
+    .inp_row_valid_s6(inp_row_valid_s6),
+    .inp_row_col_s6(inp_row_col_s6),
+    .inp_row_vc_s6(inp_row_vc_s6),
+    .inp_row_orow_s6(inp_row_orow_s6),
+    .inp_row_class_s6(inp_row_class_s6),
+    .inp_row_level_s6(inp_row_level_s6),
+    .inp_row_head_s6(inp_row_head_s6),
     .til_head_valid(til_head_valid),
     .til_head_head(til_head_head),
     .til_head_orow(til_head_orow),

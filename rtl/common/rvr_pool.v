@@ -6,8 +6,10 @@
 // A flit written to an empty queue is its head in the same cycle and, with BYPASS set,
 // is passed straight to the output register when it is popped at once. The sideband of the
 // entry behind each head is shown as well, so that a user can act on the next packet
-// while the current one sends its tail. DEPTH must be a power of two, because the
-// free-slot pointers wrap by overflow.
+// while the current one sends its tail. The stored head and second entries are also
+// shown without the write of the cycle, for a user that checks the written flit on a
+// path of its own. DEPTH must be a power of two, because the free-slot pointers wrap
+// by overflow.
 module rvr_pool #(
     parameter integer DEPTH = 64,
     parameter integer QUEUES = 12,
@@ -25,6 +27,10 @@ module rvr_pool #(
     output wire [QUEUES*SIDE_BITS-1:0] head_side,
     output wire [          QUEUES-1:0] second_valid,
     output wire [QUEUES*SIDE_BITS-1:0] second_side,
+    output wire [          QUEUES-1:0] stored_head_valid,
+    output wire [QUEUES*SIDE_BITS-1:0] stored_head_side,
+    output wire [          QUEUES-1:0] stored_second_valid,
+    output wire [QUEUES*SIDE_BITS-1:0] stored_second_side,
     input  wire                        pop_valid,
     input  wire [  $clog2(QUEUES)-1:0] pop_queue,
     output reg                         out_valid,
@@ -83,6 +89,12 @@ module rvr_pool #(
           ((queue_count_q[g] == COUNT_ONE) && write_hit[g]);
       assign second_side[g*SIDE_BITS+:SIDE_BITS] =
           (queue_count_q[g] == COUNT_ONE) ? wr_side : second_side_q[g];
+
+      // stored entries only
+      assign stored_head_valid[g] = !queue_empty[g];
+      assign stored_head_side[g*SIDE_BITS+:SIDE_BITS] = head_side_q[g];
+      assign stored_second_valid[g] = (queue_count_q[g] > COUNT_ONE);
+      assign stored_second_side[g*SIDE_BITS+:SIDE_BITS] = second_side_q[g];
     end
   endgenerate
 

@@ -1,10 +1,10 @@
 // Switch tile at one row and column of the tile array.
 // Every input lane of the row has its own row pool, queued by input VC, which takes
 // the lane's flits addressed to this tile column. The row allocator registers one
-// queue pick per pool, then pops at most one flit per pool and launches at most one
-// per column channel each cycle, and the popped flits are muxed onto the column
-// channel registers one cycle later. A header crosses the tile in three clock edges
-// at zero load.
+// queue pick per pool, from the pools' stored entries and the row bus flits of the
+// cycle, then pops at most one flit per pool and launches at most one per column
+// channel each cycle, and the popped flits are muxed onto the column channel registers
+// one cycle later. A header crosses the tile in three clock edges at zero load.
 module rvr_tile #(
     parameter integer RADIX = 64
 ) (
@@ -157,10 +157,14 @@ module rvr_tile #(
           .wr_queue(inp_row_vc_s6[i*VC_BITS+:VC_BITS]),
           .wr_data(inp_row_data_s6[i*FLIT_BITS+:FLIT_BITS]),
           .wr_side(side),
-          .head_valid(head_valid[i*QUEUES+:QUEUES]),
-          .head_side(head_side[i*QUEUES*SIDE_BITS+:QUEUES*SIDE_BITS]),
-          .second_valid(second_valid[i*QUEUES+:QUEUES]),
-          .second_side(second_side[i*QUEUES*SIDE_BITS+:QUEUES*SIDE_BITS]),
+          .head_valid(),
+          .head_side(),
+          .second_valid(),
+          .second_side(),
+          .stored_head_valid(head_valid[i*QUEUES+:QUEUES]),
+          .stored_head_side(head_side[i*QUEUES*SIDE_BITS+:QUEUES*SIDE_BITS]),
+          .stored_second_valid(second_valid[i*QUEUES+:QUEUES]),
+          .stored_second_side(second_side[i*QUEUES*SIDE_BITS+:QUEUES*SIDE_BITS]),
           .pop_valid(pop_valid[i]),
           .pop_queue(pop_queue[i*VC_BITS+:VC_BITS]),
           .out_valid(pool_out_valid[i]),
@@ -168,7 +172,7 @@ module rvr_tile #(
           .out_side(pool_out_side[i*SIDE_BITS+:SIDE_BITS])
       );
 
-      // head fields for the allocator
+      // stored head fields for the allocator
       for (q = 0; q < QUEUES; q = q + 1) begin : g_head
         localparam integer IDX = i * QUEUES + q;
         wire [SIDE_BITS-1:0] head_fields;
@@ -203,11 +207,15 @@ module rvr_tile #(
       .QUEUES(QUEUES),
       .QUEUE_BITS(VC_BITS),
       .QL_BITS(QL_BITS),
+      .CLASS_BITS(CLASS_BITS),
+      .LEVEL_BITS(LEVEL_BITS),
+      .LEVELS(LEVELS),
       .POOL_FLITS(POOL_FLITS),
       .POOL_RSV(POOL_RSV)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_tile_col(cfg_tile_col),
       .til_head_valid(head_valid),
       .til_head_head(head_head),
       .til_head_tail(head_tail),
@@ -218,6 +226,14 @@ module rvr_tile #(
       .til_second_tail(second_tail),
       .til_second_orow(second_orow),
       .til_second_ql(second_ql),
+      .inp_row_valid_s6(inp_row_valid_s6),
+      .inp_row_col_s6(inp_row_col_s6),
+      .inp_row_vc_s6(inp_row_vc_s6),
+      .inp_row_orow_s6(inp_row_orow_s6),
+      .inp_row_class_s6(inp_row_class_s6),
+      .inp_row_level_s6(inp_row_level_s6),
+      .inp_row_head_s6(inp_row_head_s6),
+      .inp_row_tail_s6(inp_row_tail_s6),
       .til_pop_valid(pop_valid),
       .til_pop_queue(pop_queue),
       .til_launch_valid(launch_valid),

@@ -6,32 +6,48 @@
 // so one queue still sends a flit every cycle. A pick that loses to another pool is
 // held, and one that fails the second check is dropped. When a packet's tail leaves a
 // lane that other queue heads wait for, the lane's turn goes to the next of them in
-// circular order, so no queue can keep a lane from the others.
+// circular order, so no queue can keep a lane from the others. The pools show only
+// their stored entries, and the flit that the row bus writes in the pick cycle is
+// checked once per pool from the row bus fields, beside the checks of the stored ones.
 module rvr_tile_alloc #(
     parameter integer TILE_DIM = 4,
     parameter integer TILE_BITS = 2,
     parameter integer QUEUES = 12,
     parameter integer QUEUE_BITS = 4,
     parameter integer QL_BITS = 4,
+    parameter integer CLASS_BITS = 2,
+    parameter integer LEVEL_BITS = 2,
+    parameter integer LEVELS = 3,
     parameter integer POOL_FLITS = 64,
     parameter integer POOL_RSV = 4
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [TILE_BITS-1:0] cfg_tile_col,
 
-    // row pool heads, index pool*QUEUES + queue
+    // stored row pool heads, index pool*QUEUES + queue
     input wire [          TILE_DIM*QUEUES-1:0] til_head_valid,
     input wire [          TILE_DIM*QUEUES-1:0] til_head_head,
     input wire [          TILE_DIM*QUEUES-1:0] til_head_tail,
     input wire [TILE_DIM*QUEUES*TILE_BITS-1:0] til_head_orow,
     input wire [  TILE_DIM*QUEUES*QL_BITS-1:0] til_head_ql,
 
-    // entries behind the heads
+    // stored entries behind the heads
     input wire [          TILE_DIM*QUEUES-1:0] til_second_valid,
     input wire [          TILE_DIM*QUEUES-1:0] til_second_head,
     input wire [          TILE_DIM*QUEUES-1:0] til_second_tail,
     input wire [TILE_DIM*QUEUES*TILE_BITS-1:0] til_second_orow,
     input wire [  TILE_DIM*QUEUES*QL_BITS-1:0] til_second_ql,
+
+    // row bus, one lane per pool
+    input wire [           TILE_DIM-1:0] inp_row_valid_s6,
+    input wire [ TILE_DIM*TILE_BITS-1:0] inp_row_col_s6,
+    input wire [TILE_DIM*QUEUE_BITS-1:0] inp_row_vc_s6,
+    input wire [ TILE_DIM*TILE_BITS-1:0] inp_row_orow_s6,
+    input wire [TILE_DIM*CLASS_BITS-1:0] inp_row_class_s6,
+    input wire [TILE_DIM*LEVEL_BITS-1:0] inp_row_level_s6,
+    input wire [           TILE_DIM-1:0] inp_row_head_s6,
+    input wire [           TILE_DIM-1:0] inp_row_tail_s6,
 
     // pops, one per pool
     output wire [           TILE_DIM-1:0] til_pop_valid,
@@ -80,6 +96,13 @@ module rvr_tile_alloc #(
   wire [      TILE_DIM*TILE_BITS-1:0] next_pool;
   wire [     TILE_DIM*QUEUE_BITS-1:0] next_queue;
 
+  // row bus flit of each pool
+  wire [                TILE_DIM-1:0] row_take;
+  wire [        TILE_DIM*QL_BITS-1:0] row_ql;
+  wire [         TILE_DIM*QUEUES-1:0] row_hit;
+  wire [                TILE_DIM-1:0] row_lands;
+  wire [                TILE_DIM-1:0] row_ok;
+
   // queue pick of every pool
   wire [                  QUEUES-1:0] eligible        [0:TILE_DIM-1];
   wire [                  QUEUES-1:0] pool_pick       [0:TILE_DIM-1];
@@ -109,6 +132,38 @@ module rvr_tile_alloc #(
   wire [                QUEUE_BITS-1:0] column_next_queue[0:TILE_DIM-1];
 
   generate
+    // The column match and the lane of the row flit are worked out here from the row
+    // bus rather than taken from the pool, whose write enable drives its whole write
+    // side and is too slow for the pick.
+    for (p = 0; p < TILE_DIM; p = p + 1) begin : g_row
+      localparam [QL_BITS-1:0] LEVEL_COUNT = LEVELS[QL_BITS-1:0];
+      reg [QL_BITS-1:0] class_wide;
+      reg [QL_BITS-1:0] level_wide;
+
+      assign row_take[p] = inp_row_valid_s6[p]
+          && (inp_row_col_s6[p*TILE_BITS+:TILE_BITS] == cfg_tile_col);
+
+      // (class, level) to lane, class*LEVELS + level
+      always @(*) begin
+        class_wide = {QL_BITS{1'b0}};
+        class_wide[CLASS_BITS-1:0] = inp_row_class_s6[p*CLASS_BITS+:CLASS_BITS];
+        level_wide = {QL_BITS{1'b0}};
+        level_wide[LEVEL_BITS-1:0] = inp_row_level_s6[p*LEVEL_BITS+:LEVEL_BITS];
+      end
+
+      assign row_ql[p*QL_BITS+:QL_BITS] = class_wide * LEVEL_COUNT + level_wide;
+
+      for (q = 0; q < QUEUES; q = q + 1) begin : g_hit
+        localparam [QUEUE_BITS-1:0] QUEUE_ID = q;
+
+        assign row_hit[p*QUEUES+q] = row_take[p]
+            && (inp_row_vc_s6[p*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID);
+      end
+
+      // written to an empty queue, where it is the head
+      assign row_lands[p] = |(row_hit[p*QUEUES+:QUEUES] & ~til_head_valid[p*QUEUES+:QUEUES]);
+    end
+
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pool
       localparam [TILE_BITS-1:0] POOL_ID = p;
       wire    [ TILE_BITS-1:0] orow_of    [0:QUEUES-1];
@@ -117,6 +172,14 @@ module rvr_tile_alloc #(
       wire    [    QUEUES-1:0] tail_of;
       wire    [ TILE_BITS-1:0] wait_orow;
       wire    [   QL_BITS-1:0] wait_ql;
+      wire    [ TILE_BITS-1:0] row_orow;
+      wire    [   QL_BITS-1:0] row_lane;
+      wire    [QUEUE_BITS-1:0] row_queue;
+      wire    [     HEADS-1:0] row_rsv_at;
+      wire    [     HEADS-1:0] row_open_at;
+      wire    [  TILE_DIM-1:0] row_shared_at;
+      wire                     row_same_lane;
+      wire                     row_free;
       wire    [ TILE_BITS-1:0] check_orow;
       wire    [   QL_BITS-1:0] check_ql;
       wire                     check_rsv;
@@ -131,37 +194,83 @@ module rvr_tile_alloc #(
       assign wait_orow = pick_orow_q[p*TILE_BITS+:TILE_BITS];
       assign wait_ql   = pick_ql_q[p*QL_BITS+:QL_BITS];
 
+      // first check of the row flit, once per pool
+      assign row_orow  = inp_row_orow_s6[p*TILE_BITS+:TILE_BITS];
+      assign row_lane  = row_ql[p*QL_BITS+:QL_BITS];
+      assign row_queue = inp_row_vc_s6[p*QUEUE_BITS+:QUEUE_BITS];
+
+      for (g = 0; g < HEADS; g = g + 1) begin : g_row_lane
+        localparam integer COLUMN = g / QUEUES;
+        localparam integer LANE = g % QUEUES;
+        localparam [TILE_BITS-1:0] COLUMN_ID = COLUMN[TILE_BITS-1:0];
+        localparam [QL_BITS-1:0] LANE_ID = LANE[QL_BITS-1:0];
+        wire at;
+
+        assign at = (row_orow == COLUMN_ID) && (row_lane == LANE_ID);
+        assign row_rsv_at[g] = at && rsv_ready[COLUMN][LANE];
+        assign row_open_at[g] = at && !lane_busy_q[g]
+            && (!turn_valid_q[g]
+                || ((turn_pool_q[g*TILE_BITS+:TILE_BITS] == POOL_ID)
+                    && (turn_queue_q[g*QUEUE_BITS+:QUEUE_BITS] == row_queue)));
+      end
+
+      for (g = 0; g < TILE_DIM; g = g + 1) begin : g_row_column
+        localparam [TILE_BITS-1:0] COLUMN_ID = g;
+
+        assign row_shared_at[g] = (row_orow == COLUMN_ID) && shared_ready[g];
+      end
+
+      assign row_same_lane = pick_valid_q[p] && (row_orow == wait_orow) && (row_lane == wait_ql);
+      assign row_free = row_same_lane ? (pick_tail_q[p] && !others_wait[p]) : (|row_open_at);
+      assign row_ok[p] = ((|row_rsv_at) || (|row_shared_at))
+          && (!inp_row_head_s6[p] || row_free);
+
       // entry offered by each queue
       for (q = 0; q < QUEUES; q = q + 1) begin : g_head
         localparam integer IDX = p * QUEUES + q;
         localparam [QUEUE_BITS-1:0] QUEUE_ID = q;
         wire behind;
-        wire valid;
+        wire open;
+        wire stored_valid;
+        wire stored_head;
+        wire stored_tail;
+        wire [TILE_BITS-1:0] stored_orow;
+        wire [QL_BITS-1:0] stored_ql;
         wire same_lane;
         wire lane_free;
         wire turn_own;
         wire credit;
 
+        // The offered entry is stored, or it is the row flit when that is written to
+        // the place of the offered entry (an empty queue, or behind a lone head).
         assign behind = pick_valid_q[p] && (pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID);
-        assign valid = behind ? til_second_valid[IDX] : til_head_valid[IDX];
-        assign head_of[q] = behind ? til_second_head[IDX] : til_head_head[IDX];
-        assign tail_of[q] = behind ? til_second_tail[IDX] : til_head_tail[IDX];
-        assign orow_of[q] = behind ? til_second_orow[IDX*TILE_BITS+:TILE_BITS]
+        assign open = behind ? (til_head_valid[IDX] && !til_second_valid[IDX]) : !til_head_valid[IDX];
+        assign stored_valid = behind ? til_second_valid[IDX] : til_head_valid[IDX];
+        assign stored_head = behind ? til_second_head[IDX] : til_head_head[IDX];
+        assign stored_tail = behind ? til_second_tail[IDX] : til_head_tail[IDX];
+        assign stored_orow = behind ? til_second_orow[IDX*TILE_BITS+:TILE_BITS]
             : til_head_orow[IDX*TILE_BITS+:TILE_BITS];
-        assign ql_of[q] = behind ? til_second_ql[IDX*QL_BITS+:QL_BITS]
+        assign stored_ql = behind ? til_second_ql[IDX*QL_BITS+:QL_BITS]
             : til_head_ql[IDX*QL_BITS+:QL_BITS];
 
         // The waiting pick is assumed to win, because a new pick is loaded only when it
         // does. On its own lane it leaves the lane free exactly when it is a tail that
         // no other head waits behind, because otherwise the lane's turn moves on.
-        assign same_lane = pick_valid_q[p] && (orow_of[q] == wait_orow) && (ql_of[q] == wait_ql);
-        assign turn_own = !turn_valid[orow_of[q]][ql_of[q]]
-            || ((turn_pool[orow_of[q]][ql_of[q]*TILE_BITS+:TILE_BITS] == POOL_ID)
-                && (turn_queue[orow_of[q]][ql_of[q]*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID));
+        assign same_lane = pick_valid_q[p] && (stored_orow == wait_orow) && (stored_ql == wait_ql);
+        assign turn_own = !turn_valid[stored_orow][stored_ql]
+            || ((turn_pool[stored_orow][stored_ql*TILE_BITS+:TILE_BITS] == POOL_ID)
+                && (turn_queue[stored_orow][stored_ql*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID));
         assign lane_free = same_lane ? (pick_tail_q[p] && !others_wait[p])
-            : (!lane_busy[orow_of[q]][ql_of[q]] && turn_own);
-        assign credit = rsv_ready[orow_of[q]][ql_of[q]] || shared_ready[orow_of[q]];
-        assign eligible[p][q] = valid && credit && (!head_of[q] || lane_free);
+            : (!lane_busy[stored_orow][stored_ql] && turn_own);
+        assign credit = rsv_ready[stored_orow][stored_ql] || shared_ready[stored_orow];
+        assign eligible[p][q] = (stored_valid && credit && (!stored_head || lane_free))
+            || (open && row_hit[IDX] && row_ok[p]);
+
+        // fields of the offered entry for the pick
+        assign head_of[q] = open ? inp_row_head_s6[p] : stored_head;
+        assign tail_of[q] = open ? inp_row_tail_s6[p] : stored_tail;
+        assign orow_of[q] = open ? row_orow : stored_orow;
+        assign ql_of[q] = open ? row_lane : stored_ql;
       end
 
       // queue pick
@@ -229,9 +338,14 @@ module rvr_tile_alloc #(
 
     // Heads waiting for the lane of each pool's pick. They are worked out from the
     // registered pick and the pool heads, beside the arbiters, and the column grant
-    // only selects one pool's result.
+    // only selects one pool's result. A row flit written to an empty queue is a head
+    // that waits too, and its lane match is ANDed in last, once per pool.
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_waiters
       wire    [QUEUE_BITS-1:0] own_queue;
+      wire    [     HEADS-1:0] stored_waiting;
+      wire    [     HEADS-1:0] row_landing;
+      wire    [  TILE_DIM-1:0] row_match;
+      wire    [  TILE_DIM-1:0] row_waits;
       wire    [     HEADS-1:0] waiting;
       wire    [     HEADS-1:0] after;
       wire    [     HEADS-1:0] upper;
@@ -257,15 +371,31 @@ module rvr_tile_alloc #(
         wire own;
 
         assign own = (HEAD_POOL == p) && (own_queue == HEAD_QUEUE);
-        assign waiting[q] = !own && til_head_valid[q] && til_head_head[q]
+        assign stored_waiting[q] = !own && til_head_valid[q] && til_head_head[q]
             && (til_head_orow[q*TILE_BITS+:TILE_BITS] == pick_orow_q[p*TILE_BITS+:TILE_BITS])
             && (til_head_ql[q*QL_BITS+:QL_BITS] == pick_ql_q[p*QL_BITS+:QL_BITS]);
+        assign row_landing[q] = !own && !til_head_valid[q] && row_hit[q];
+        assign waiting[q] = stored_waiting[q] || (row_landing[q] && row_match[HEAD_POOL]);
         if (HEAD_POOL > p) begin : g_later_pool
           assign after[q] = 1'b1;
         end else if ((HEAD_POOL == p) && (HEAD_QUEUE_INT > 0)) begin : g_own_pool
           assign after[q] = own_queue < HEAD_QUEUE;
         end else begin : g_earlier
           assign after[q] = 1'b0;
+        end
+      end
+
+      // The row flit hits one queue at most, so it is the pick's own queue exactly
+      // when its VC is.
+      for (g = 0; g < TILE_DIM; g = g + 1) begin : g_row_match
+        assign row_match[g] = inp_row_head_s6[g]
+            && (inp_row_orow_s6[g*TILE_BITS+:TILE_BITS] == pick_orow_q[p*TILE_BITS+:TILE_BITS])
+            && (row_ql[g*QL_BITS+:QL_BITS] == pick_ql_q[p*QL_BITS+:QL_BITS]);
+        if (g == p) begin : g_own
+          assign row_waits[g] = row_lands[g] && row_match[g]
+              && (inp_row_vc_s6[g*QUEUE_BITS+:QUEUE_BITS] != own_queue);
+        end else begin : g_other
+          assign row_waits[g] = row_lands[g] && row_match[g];
         end
       end
 
@@ -331,7 +461,7 @@ module rvr_tile_alloc #(
         end
       end
 
-      assign others_wait[p] = |waiting;
+      assign others_wait[p] = (|stored_waiting) || (|row_waits);
       assign next_pool[p*TILE_BITS+:TILE_BITS] = holder_pool;
       assign next_queue[p*QUEUE_BITS+:QUEUE_BITS] = holder_queue;
     end

@@ -12,6 +12,15 @@ module fv_tile_alloc (
     input wire [23:0] second_tail,
     input wire [23:0] second_orow,
     input wire [95:0] second_ql,
+    input wire        tile_col,
+    input wire [ 1:0] row_valid,
+    input wire [ 1:0] row_col,
+    input wire [ 7:0] row_vc,
+    input wire [ 1:0] row_orow,
+    input wire [ 3:0] row_class,
+    input wire [ 3:0] row_level,
+    input wire [ 1:0] row_head,
+    input wire [ 1:0] row_tail,
     input wire [ 1:0] ccrd_valid,
     input wire [ 7:0] ccrd_ql,
     input wire [ 1:0] ccrd_pool
@@ -42,6 +51,7 @@ module fv_tile_alloc (
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_tile_col(tile_col),
       .til_head_valid(head_valid),
       .til_head_head(head_head),
       .til_head_tail(head_tail),
@@ -52,6 +62,14 @@ module fv_tile_alloc (
       .til_second_tail(second_tail),
       .til_second_orow(second_orow),
       .til_second_ql(second_ql),
+      .inp_row_valid_s6(row_valid),
+      .inp_row_col_s6(row_col),
+      .inp_row_vc_s6(row_vc),
+      .inp_row_orow_s6(row_orow),
+      .inp_row_class_s6(row_class),
+      .inp_row_level_s6(row_level),
+      .inp_row_head_s6(row_head),
+      .inp_row_tail_s6(row_tail),
       .til_pop_valid(pop_valid),
       .til_pop_queue(pop_queue),
       .til_launch_valid(launch_valid),
@@ -73,9 +91,12 @@ module fv_tile_alloc (
     if (!started_q) assume (!rst_n);
   end
 
-  // heads name a real (class, level)
+  // heads and row flits name a real (class, level)
   genvar h;
   generate
+    for (h = 0; h < TILE_DIM; h = h + 1) begin : g_rows
+      always @(*) assume (row_level[h*2+:2] < 3);
+    end
     for (h = 0; h < TILE_DIM * QUEUES; h = h + 1) begin : g_heads
       always @(*) assume (head_ql[h*QL_BITS+:QL_BITS] < QUEUES);
       always @(*) assume (second_ql[h*QL_BITS+:QL_BITS] < QUEUES);

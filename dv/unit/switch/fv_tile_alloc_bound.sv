@@ -3,16 +3,25 @@
 module fv_tile_alloc_bound (
     input wire       clk,
     input wire       rst_n,
-    input wire [3:0] head_valid,
-    input wire [3:0] head_head,
-    input wire [3:0] head_tail,
-    input wire [3:0] head_orow,
-    input wire [3:0] head_ql,
-    input wire [3:0] second_valid,
-    input wire [3:0] second_head,
-    input wire [3:0] second_tail,
-    input wire [3:0] second_orow,
-    input wire [3:0] second_ql,
+    input wire [3:0] stored_valid,
+    input wire [3:0] stored_head,
+    input wire [3:0] stored_tail,
+    input wire [3:0] stored_orow,
+    input wire [3:0] stored_ql,
+    input wire [3:0] stored_second_valid,
+    input wire [3:0] stored_second_head,
+    input wire [3:0] stored_second_tail,
+    input wire [3:0] stored_second_orow,
+    input wire [3:0] stored_second_ql,
+    input wire       tile_col,
+    input wire [1:0] row_valid,
+    input wire [1:0] row_col,
+    input wire [1:0] row_vc,
+    input wire [1:0] row_orow,
+    input wire [1:0] row_class,
+    input wire [1:0] row_level,
+    input wire [1:0] row_head,
+    input wire [1:0] row_tail,
     input wire [1:0] ccrd_valid,
     input wire [1:0] ccrd_ql,
     input wire [1:0] ccrd_pool
@@ -41,21 +50,33 @@ module fv_tile_alloc_bound (
       .QUEUES(QUEUES),
       .QUEUE_BITS(1),
       .QL_BITS(1),
+      .CLASS_BITS(1),
+      .LEVEL_BITS(1),
+      .LEVELS(1),
       .POOL_FLITS(POOL_FLITS),
       .POOL_RSV(POOL_RSV)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .til_head_valid(head_valid),
-      .til_head_head(head_head),
-      .til_head_tail(head_tail),
-      .til_head_orow(head_orow),
-      .til_head_ql(head_ql),
-      .til_second_valid(second_valid),
-      .til_second_head(second_head),
-      .til_second_tail(second_tail),
-      .til_second_orow(second_orow),
-      .til_second_ql(second_ql),
+      .cfg_tile_col(tile_col),
+      .til_head_valid(stored_valid),
+      .til_head_head(stored_head),
+      .til_head_tail(stored_tail),
+      .til_head_orow(stored_orow),
+      .til_head_ql(stored_ql),
+      .til_second_valid(stored_second_valid),
+      .til_second_head(stored_second_head),
+      .til_second_tail(stored_second_tail),
+      .til_second_orow(stored_second_orow),
+      .til_second_ql(stored_second_ql),
+      .inp_row_valid_s6(row_valid),
+      .inp_row_col_s6(row_col),
+      .inp_row_vc_s6(row_vc),
+      .inp_row_orow_s6(row_orow),
+      .inp_row_class_s6(row_class),
+      .inp_row_level_s6(row_level),
+      .inp_row_head_s6(row_head),
+      .inp_row_tail_s6(row_tail),
       .til_pop_valid(pop_valid),
       .til_pop_queue(pop_queue),
       .til_launch_valid(launch_valid),
@@ -81,6 +102,39 @@ module fv_tile_alloc_bound (
   integer j;
   integer q;
 
+  // Entries as the pool shows them, built from the stored entries and the row flit
+  // as rvr_pool does: the flit is the head of an empty queue and the second entry
+  // of a queue with one. The one level of a class maps lane = class.
+  reg [HEADS-1:0] head_valid;
+  reg [HEADS-1:0] head_head;
+  reg [HEADS-1:0] head_tail;
+  reg [HEADS-1:0] head_orow;
+  reg [HEADS-1:0] head_ql;
+  reg [HEADS-1:0] second_valid;
+  reg [HEADS-1:0] second_head;
+  reg [HEADS-1:0] second_tail;
+  reg [HEADS-1:0] second_orow;
+  reg [HEADS-1:0] second_ql;
+  reg             hit;
+  reg             lone;
+
+  always @(*) begin
+    for (h = 0; h < HEADS; h = h + 1) begin
+      hit = row_valid[h/QUEUES] && (row_col[h/QUEUES] == tile_col) && (row_vc[h/QUEUES] == (h % QUEUES));
+      lone = stored_valid[h] && !stored_second_valid[h];
+      head_valid[h] = stored_valid[h] || hit;
+      head_head[h] = stored_valid[h] ? stored_head[h] : row_head[h/QUEUES];
+      head_tail[h] = stored_valid[h] ? stored_tail[h] : row_tail[h/QUEUES];
+      head_orow[h] = stored_valid[h] ? stored_orow[h] : row_orow[h/QUEUES];
+      head_ql[h] = stored_valid[h] ? stored_ql[h] : row_class[h/QUEUES];
+      second_valid[h] = stored_second_valid[h] || (lone && hit);
+      second_head[h] = lone ? row_head[h/QUEUES] : stored_second_head[h];
+      second_tail[h] = lone ? row_tail[h/QUEUES] : stored_second_tail[h];
+      second_orow[h] = lone ? row_orow[h/QUEUES] : stored_second_orow[h];
+      second_ql[h] = lone ? row_class[h/QUEUES] : stored_second_ql[h];
+    end
+  end
+
   // pops per head
   reg [HEADS-1:0] popped;
 
@@ -89,7 +143,8 @@ module fv_tile_alloc_bound (
   end
 
   // Pool contract: a head stays until it is popped, the entry behind it moves up
-  // on a pop, and the flits of a queue are whole packets on one lane.
+  // on a pop, and the flits of a queue are whole packets on one lane. An entry that
+  // the pool shows in one cycle is stored in the next.
   reg [HEADS-1:0] last_valid_q;
   reg [HEADS-1:0] last_head_q;
   reg [HEADS-1:0] last_tail_q;
@@ -144,26 +199,28 @@ module fv_tile_alloc_bound (
   end
 
   always @(*) begin
+    for (h = 0; h < TILE_DIM; h = h + 1) assume (row_level[h] == 1'b0);
     if (rst_n && started_q) begin
       for (h = 0; h < HEADS; h = h + 1) begin
         if (last_valid_q[h] && !last_popped_q[h]) begin
-          assume (head_valid[h] && head_head[h] == last_head_q[h] && head_tail[h] == last_tail_q[h]
-                  && head_orow[h] == last_orow_q[h] && head_ql[h] == last_ql_q[h]);
+          assume (stored_valid[h] && stored_head[h] == last_head_q[h] && stored_tail[h] == last_tail_q[h]
+                  && stored_orow[h] == last_orow_q[h] && stored_ql[h] == last_ql_q[h]);
         end
         if (last_popped_q[h] && last_second_valid_q[h]) begin
-          assume (head_valid[h] && head_head[h] == last_second_head_q[h]
-                  && head_tail[h] == last_second_tail_q[h] && head_orow[h] == last_second_orow_q[h]
-                  && head_ql[h] == last_second_ql_q[h]);
+          assume (stored_valid[h] && stored_head[h] == last_second_head_q[h]
+                  && stored_tail[h] == last_second_tail_q[h] && stored_orow[h] == last_second_orow_q[h]
+                  && stored_ql[h] == last_second_ql_q[h]);
         end
         if (last_second_valid_q[h] && !last_popped_q[h]) begin
-          assume (second_valid[h] && second_head[h] == last_second_head_q[h]
-                  && second_tail[h] == last_second_tail_q[h]
-                  && second_orow[h] == last_second_orow_q[h]
-                  && second_ql[h] == last_second_ql_q[h]);
+          assume (stored_second_valid[h] && stored_second_head[h] == last_second_head_q[h]
+                  && stored_second_tail[h] == last_second_tail_q[h]
+                  && stored_second_orow[h] == last_second_orow_q[h]
+                  && stored_second_ql[h] == last_second_ql_q[h]);
         end
       end
     end
     for (h = 0; h < HEADS; h = h + 1) begin
+      if (stored_second_valid[h]) assume (stored_valid[h]);
       if (second_valid[h]) begin
         assume (head_valid[h]);
         assume (second_head[h] == head_tail[h]);
