@@ -432,13 +432,13 @@ Every new row was run with ``make mutant-ID`` and is in CI.
        differ from the model)
    * - M052
      - M013
-     - ``rvr_tile_alloc.v:517``
+     - ``rvr_tile_alloc.v:526``
      - credit pool of the granted pick at a column, ``&`` to ``|``. The pool
        now comes from the registered pick's second check (``pick_cpool``)
      - ``mt-switch-r4.1``, killed (``a_shared_not_negative``)
    * - M053
      - M016
-     - ``rvr_tile_alloc.v:289``
+     - ``rvr_tile_alloc.v:298``
      - default of the popped queue index, zero-to-one. The index is now
        worked out with the pick and registered (``pick_queue_q``), which
        ``til_pop_queue`` sends
@@ -555,7 +555,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, proved equivalent
    * - M015
      - switch
-     - ``rvr_tile_alloc.v:292``
+     - ``rvr_tile_alloc.v:301``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -567,13 +567,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - removed, line gone, fault carried by M053
    * - M017
      - switch
-     - ``rvr_tile_alloc.v:601``
+     - ``rvr_tile_alloc.v:610``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M018
      - switch
-     - ``rvr_tile_alloc.v:568``
+     - ``rvr_tile_alloc.v:577``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -747,13 +747,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M047
      - switch
-     - ``rvr_tile_alloc.v:589``
+     - ``rvr_tile_alloc.v:598``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M048
      - switch
-     - ``rvr_tile_alloc.v:574``
+     - ``rvr_tile_alloc.v:583``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -777,13 +777,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M052
      - switch
-     - ``rvr_tile_alloc.v:517``
+     - ``rvr_tile_alloc.v:526``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M053
      - switch
-     - ``rvr_tile_alloc.v:289``
+     - ``rvr_tile_alloc.v:298``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed

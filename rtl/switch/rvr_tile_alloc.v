@@ -101,7 +101,6 @@ module rvr_tile_alloc #(
   wire [        TILE_DIM*QL_BITS-1:0] row_ql;
   wire [         TILE_DIM*QUEUES-1:0] row_hit;
   wire [                TILE_DIM-1:0] row_lands;
-  wire [                TILE_DIM-1:0] row_ok;
 
   // queue pick of every pool
   wire [                  QUEUES-1:0] eligible        [0:TILE_DIM-1];
@@ -137,6 +136,7 @@ module rvr_tile_alloc #(
     // side and is too slow for the pick.
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_row
       localparam [QL_BITS-1:0] LEVEL_COUNT = LEVELS[QL_BITS-1:0];
+      wire [QUEUES-1:0] vc_hot;
       reg [QL_BITS-1:0] class_wide;
       reg [QL_BITS-1:0] level_wide;
 
@@ -156,12 +156,12 @@ module rvr_tile_alloc #(
       for (q = 0; q < QUEUES; q = q + 1) begin : g_hit
         localparam [QUEUE_BITS-1:0] QUEUE_ID = q;
 
-        assign row_hit[p*QUEUES+q] = row_take[p]
-            && (inp_row_vc_s6[p*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID);
+        assign vc_hot[q] = (inp_row_vc_s6[p*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID);
+        assign row_hit[p*QUEUES+q] = row_take[p] && vc_hot[q];
       end
 
       // written to an empty queue, where it is the head
-      assign row_lands[p] = |(row_hit[p*QUEUES+:QUEUES] & ~til_head_valid[p*QUEUES+:QUEUES]);
+      assign row_lands[p] = row_take[p] && (|(vc_hot & ~til_head_valid[p*QUEUES+:QUEUES]));
     end
 
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pool
@@ -179,7 +179,9 @@ module rvr_tile_alloc #(
       wire    [     HEADS-1:0] row_open_at;
       wire    [  TILE_DIM-1:0] row_shared_at;
       wire                     row_same_lane;
-      wire                     row_free;
+      wire                     row_credit;
+      wire                     row_go;
+      wire                     row_hold;
       wire    [ TILE_BITS-1:0] check_orow;
       wire    [   QL_BITS-1:0] check_ql;
       wire                     check_rsv;
@@ -221,9 +223,9 @@ module rvr_tile_alloc #(
       end
 
       assign row_same_lane = pick_valid_q[p] && (row_orow == wait_orow) && (row_lane == wait_ql);
-      assign row_free = row_same_lane ? (pick_tail_q[p] && !others_wait[p]) : (|row_open_at);
-      assign row_ok[p] = ((|row_rsv_at) || (|row_shared_at))
-          && (!inp_row_head_s6[p] || row_free);
+      assign row_credit = (|row_rsv_at) || (|row_shared_at);
+      assign row_go = row_credit && (!inp_row_head_s6[p] || (!row_same_lane && (|row_open_at)));
+      assign row_hold = row_credit && inp_row_head_s6[p] && row_same_lane && pick_tail_q[p];
 
       // entry offered by each queue
       for (q = 0; q < QUEUES; q = q + 1) begin : g_head
@@ -237,9 +239,11 @@ module rvr_tile_alloc #(
         wire [TILE_BITS-1:0] stored_orow;
         wire [QL_BITS-1:0] stored_ql;
         wire same_lane;
-        wire lane_free;
         wire turn_own;
         wire credit;
+        wire row_here;
+        wire go;
+        wire hold;
 
         // The offered entry is stored, or it is the row flit when that is written to
         // the place of the offered entry (an empty queue, or behind a lone head).
@@ -255,16 +259,21 @@ module rvr_tile_alloc #(
 
         // The waiting pick is assumed to win, because a new pick is loaded only when it
         // does. On its own lane it leaves the lane free exactly when it is a tail that
-        // no other head waits behind, because otherwise the lane's turn moves on.
+        // no other head waits behind, because otherwise the lane's turn moves on. That
+        // case (hold) takes others_wait, the latest term, in the last gate.
         assign same_lane = pick_valid_q[p] && (stored_orow == wait_orow) && (stored_ql == wait_ql);
         assign turn_own = !turn_valid[stored_orow][stored_ql]
             || ((turn_pool[stored_orow][stored_ql*TILE_BITS+:TILE_BITS] == POOL_ID)
                 && (turn_queue[stored_orow][stored_ql*QUEUE_BITS+:QUEUE_BITS] == QUEUE_ID));
-        assign lane_free = same_lane ? (pick_tail_q[p] && !others_wait[p])
-            : (!lane_busy[stored_orow][stored_ql] && turn_own);
         assign credit = rsv_ready[stored_orow][stored_ql] || shared_ready[stored_orow];
-        assign eligible[p][q] = (stored_valid && credit && (!stored_head || lane_free))
-            || (open && row_hit[IDX] && row_ok[p]);
+        assign row_here = open && row_hit[IDX];
+        assign go = (stored_valid && credit && (!stored_head
+                                                || (!same_lane && !lane_busy[stored_orow][stored_ql]
+                                                    && turn_own)))
+            || (row_here && row_go);
+        assign hold = (stored_valid && credit && stored_head && same_lane && pick_tail_q[p])
+            || (row_here && row_hold);
+        assign eligible[p][q] = go || (hold && !others_wait[p]);
 
         // fields of the offered entry for the pick
         assign head_of[q] = open ? inp_row_head_s6[p] : stored_head;
