@@ -531,6 +531,45 @@ queue offers the entry behind the head, so one queue can pop every cycle. A
 pick that loses to another pool is held, and a pick that fails the second
 check is dropped and the pool picks again.
 
+The allocator reads the row pools' stored entries and the row bus, not the
+head view that a pool builds with the write of the cycle. Each pool gives it
+the head of every queue and the entry behind it as they stand in the pool's
+registers (``stored_head_*`` and ``stored_second_*`` of ``rvr_pool``), and the
+allocator takes the row bus lane of each pool itself. It matches the tile
+column and maps the flit's (class, level) to its lane on its own gates, and it
+checks the flit once per pool against the lanes, turns and credits, beside the
+checks of the stored entries. The entry a queue offers is its stored entry,
+or the row bus flit when the flit is written to the place of that entry,
+which is an empty queue, or the queue of the waiting pick while that holds
+its head alone. For example, a header that arrives for the empty queue of VC 5
+is offered by that queue in the cycle of its write, with the lane and credit
+check of the row bus flit, and from the next cycle on as the queue's stored
+head. A row bus flit written to an empty queue also counts among the heads
+that wait for the lane of another pool's pick. This keeps the pool's write
+enable, which drives its whole write side, and its head view off the pick
+path, and the cycle behaviour is the same as with the head view. The pool's
+head view outputs are left open in the tile, and the output port's column
+pools use them.
+
+.. list-table:: Row allocator inputs from the pools and the row bus
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``til_head_valid``, ``til_head_head``, ``til_head_tail``, ``til_head_orow``, ``til_head_ql``
+     - [TILE_DIM x 12] of 1, 1, 1, TILE_BITS, 4
+     - stored head of each row pool queue, index pool*12 + VC, valid while the queue holds a flit
+   * - ``til_second_valid``, ``til_second_head``, ``til_second_tail``, ``til_second_orow``, ``til_second_ql``
+     - [TILE_DIM x 12] of 1, 1, 1, TILE_BITS, 4
+     - stored entry behind that head, valid while the queue holds two flits or more
+   * - ``inp_row_valid_s6``, ``inp_row_col_s6``, ``inp_row_vc_s6``, ``inp_row_orow_s6``, ``inp_row_class_s6``, ``inp_row_level_s6``, ``inp_row_head_s6``, ``inp_row_tail_s6``
+     - [TILE_DIM] of the row lane fields
+     - the tile's row bus inputs, one lane per pool
+   * - ``cfg_tile_col``
+     - TILE_BITS
+     - the tile's column, for the column match of the row bus flit
+
 Credit loops
 ^^^^^^^^^^^^
 
@@ -558,7 +597,7 @@ grant:
      - buffer data and header rewrite, row bus register ``inp_row_*_s6``
    * - 2
      - tile
-     - row pool write, and the pool's queue pick sees the flit through the head bypass (``pick_*_q``)
+     - row pool write, and the queue pick checks the flit from the row bus fields (``pick_*_q``)
    * - 3
      - tile
      - second check, column grant and pop, row credit register ``til_rcrd_*_q``

@@ -102,7 +102,7 @@ and pool proofs were added. Those two were timed alone.
      - unbounded, k-induction depth 6
      - smtbmc yices, about 10 s
    * - ``formal-switch`` (``fv_tile_alloc_bound``, tasks ``turns`` and ``cover``)
-     - ``rvr_tile_alloc`` at TILE_DIM 2 with two queues, row pools replaced by their contract
+     - ``rvr_tile_alloc`` at TILE_DIM 2 with two queues, row pools replaced by their contract on the stored entries and the row bus flit, with the head view built from them as ``rvr_pool`` builds it
      - only the turn holder's header takes a lane that has a turn, a turn's holder is a header for
        that lane at the head of its queue, and a row-pool head that is ready to go in its own
        stretch stays ready until it pops; covers reach a turn and a holder's launch

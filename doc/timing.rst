@@ -96,7 +96,8 @@ is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
 The rows are the output of ``syn/report.sh`` on this tree, and the top level
-without a figure follows the table. The row allocator alone grew from 64,322
+without a figure follows the table. The tile's row is from its first run, on
+the RTL before its second attempt (see Failing paths). The row allocator alone grew from 64,322
 cells on the earlier tree to 227,184 with the lane turns and still meets
 timing with 287 ps to spare.
 
@@ -349,15 +350,96 @@ pick registers of the first check. Hold misses by 6 ps on a row bus input
 straight into a register-file macro, as on the earlier tile, and is left to
 layout like the output port's.
 
-No RTL attempt has been made on the tile in this tree. The cut we see keeps
-the cycle behaviour: the first check of the row bus flit is worked out beside
-its pool from the row bus fields (one flit per pool and cycle), and the pool
-gives the allocator its stored-head flags, so that the column match and the
-pool's head view leave the path to the queue arbiter. That changes the ports
-of ``rvr_tile_alloc`` and of its formal harnesses. In the router the row bus
-starts at a register of the input port, and the top-level run with the
-boundary models will show how much of the quarter-period input delay the
-real wire leaves.
+For the second attempt we changed ``rvr_pool``, ``rvr_tile`` and
+``rvr_tile_alloc`` without changing the cycle behaviour. The allocator no
+longer reads the pools' head view. Each pool gives it the entries it holds in
+registers (``stored_head_*`` and ``stored_second_*``), and the allocator reads
+the row bus of every pool itself. It has its own column match and its own map
+of (class, level) to the lane, so the pool's write enable and the lane adder in
+``rvr_tile``, which both drive a pool's whole write side, are off the pick path.
+The row bus flit is checked once per pool against the lanes, turns and
+credits, beside the checks of the stored entries, and the result goes only to
+the queue in which the flit is the offered entry. A flit that lands in an
+empty queue also waits for the lane of another pool's pick. That term is now
+worked out once per pool, as the column match ANDed with an OR over the empty
+queues that the flit's VC can name, and then ANDed with one lane compare per
+pick. Every request then takes ``others_wait`` in its last AND-OR, in place of
+the lane-free select and the request gate behind it
+(``rvr_tile_alloc.v``, ``go`` and ``hold``). The architecture describes the
+new allocator inputs (Tile, row allocator inputs).
+
+Counted from the RTL, the failing path now looks as follows. Levels are gates
+of up to four inputs, and the fan-out is the number of gates a net drives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - segment
+     - first run
+     - second attempt
+   * - column match
+     - 410 ps, a 3-bit compare whose output is the pool's write enable and drives the slot enables, the free list, the register file and the queue state
+     - 2 levels in the allocator, fan-out 13, beside the VC decode
+   * - head view
+     - 400 ps, the queue decode and the bypass OR into the head valid of every queue, which feeds the 96 head compares of every pool
+     - gone, the stored flags are pool register outputs; the landing term takes its place, the VC decode, an AND-OR over 12 queues and the AND with the column match (about 6 levels, fan-out 8)
+   * - heads waiting for the pick's lane, request
+     - 580 ps, the 96-head AND-OR, the lane-free select and the request gate
+     - lane compare AND (1 level), OR over the eight pools and the stored part (2), the request AND-OR (2)
+   * - queue arbiter, picked fields
+     - 490 ps and 320 ps
+     - unchanged
+
+From the row bus inputs to the arbiter's request this is about 11 levels,
+and no net on it drives more than 20 gates (``others_wait``, into its pool's
+12 requests and the column selects of the turn update). Before, it was about
+13 levels, with the write enable that drives a pool's whole write side and
+head valid bits that feed the 96 head compares of every pool. We expect the path to gain about 700 ps, most of it from
+the 810 ps that the column match and the head view took, which leaves it at
+roughly +150 ps. This is an estimate from the RTL, and the figure is left to
+``make synth-rvr_tile``.
+
+The new logic makes three other paths from the row bus. The row flit's own
+check maps its output row and lane to a one-hot lane (3 levels), ANDs it with
+each lane's state and the turn compare of the flit's VC (2), ORs over the 96
+lanes (4) and forms the request term (4). It has the shape of the check of
+one stored entry, which is the worst path of the allocator alone
+(``make synth-rvr_tile_alloc``, +287 ps with the quarter-period delay on every
+head input), with the lane map in place of the binary lane select, so we
+expect about the same margin. The waiting heads of the lane-turn update now
+see the row flit about 600 ps earlier than before, and the stored entries come
+from pool registers rather than through the head view. The allocator grows by
+one row check per pool and pool-by-lane terms (``make elab-r64-rvr_tile``
+counts 66,242 cells against 44,161 on the first attempt's RTL, in Yosys cells
+before mapping).
+
+The change keeps the cycle behaviour. ``make test-switch`` gives the same
+output on every run as on the first attempt's RTL (zero-load latency of three
+edges, one flit per cycle in ``stream``, the same flit counts and head waits),
+and a Yosys equivalence proof of the first attempt's allocator behind the
+pools' head view against the new one behind the stored entries and the row
+bus (``equiv_simple`` and ``equiv_induct``, TILE_DIM 2, every (class, level)
+in range) proves every register and output equal. That proof reads both
+versions of the RTL, so it is not kept in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - attempt
+     - setup, WC
+     - worst path
+   * - first run
+     - -543 ps
+     - ``cfg_tile_col[1]`` through the column match (410 ps), the pool's head view (400 ps), the first check with the heads waiting for the pick's lane (580 ps), the queue arbiter (490 ps) and the picked fields into ``u_alloc/pick_tail_q[4]`` (320 ps)
+   * - stored entries and the row flit checked in the allocator
+     - pending ``make synth-rvr_tile``
+     - pending ``make synth-rvr_tile``
+
+In the router the row bus starts at a register of the input port, and the
+top-level run with the boundary models will show how much of the
+quarter-period input delay the real wire leaves.
 
 The following units have no figure from this tree.
 
@@ -508,7 +590,7 @@ pick that does not leave.
 
 A pool keeps one flit per cycle on one queue by looking past its own waiting
 pick. While a pick of queue q waits, queue q offers the entry behind its head
-(``til_second_*``, the row-bus flit when the queue holds one entry), and the
+(``til_second_*``, or the row bus flit when the queue holds one entry), and the
 pool arbiter still sees every other queue. The new pick is loaded only when
 the waiting one pops, so an entry behind a head never leaves before it. On
 the waiting pick's own lane the first check treats the lane as free when that
@@ -586,11 +668,12 @@ between. We have not written or checked this.
 
 The first check gains less. ``turn_own`` sits beside the lane and credit
 selects that the split left with slack, and ``others_wait`` is an OR of 96
-compares that run from the pool heads in parallel with them. The heads of an
-empty queue come straight from the row bus through the pool's write bypass,
-so these paths start at ``inp_row_*_s6``, a register in the input port at the
-far end of the row wires. A run of the tile alone times that wire only as the
-quarter-period input delay of the constraints.
+compares that run from the pool heads in parallel with them. A flit written
+to an empty queue is checked from the row bus fields in the same cycle (see
+Failing paths for the second attempt), so these paths start at
+``inp_row_*_s6``, a register in the input port at the far end of the row
+wires. A run of the tile alone times that wire only as the quarter-period
+input delay of the constraints.
 
 The holder select for the turn update is worked out from the pick registers
 and the heads in parallel with the second check, and only the 8-to-1 AND-OR

@@ -84,51 +84,51 @@ module rvr_tile_alloc #(
 
   // lane turns: holder pool and queue per (column channel, class-level)
   localparam integer HEADS = TILE_DIM * QUEUES;
-  reg  [         TILE_DIM*QUEUES-1:0] turn_valid_q;
-  reg  [TILE_DIM*QUEUES*TILE_BITS-1:0] turn_pool_q;
+  reg  [           TILE_DIM*QUEUES-1:0] turn_valid_q;
+  reg  [ TILE_DIM*QUEUES*TILE_BITS-1:0] turn_pool_q;
   reg  [TILE_DIM*QUEUES*QUEUE_BITS-1:0] turn_queue_q;
-  wire [                  QUEUES-1:0] turn_valid      [0:TILE_DIM-1];
-  wire [        QUEUES*TILE_BITS-1:0] turn_pool       [0:TILE_DIM-1];
-  wire [       QUEUES*QUEUE_BITS-1:0] turn_queue      [0:TILE_DIM-1];
+  wire [                    QUEUES-1:0] turn_valid        [0:TILE_DIM-1];
+  wire [          QUEUES*TILE_BITS-1:0] turn_pool         [0:TILE_DIM-1];
+  wire [         QUEUES*QUEUE_BITS-1:0] turn_queue        [0:TILE_DIM-1];
 
   // other heads waiting for the lane of each pool's pick, and the next holder
-  wire [                TILE_DIM-1:0] others_wait;
-  wire [      TILE_DIM*TILE_BITS-1:0] next_pool;
-  wire [     TILE_DIM*QUEUE_BITS-1:0] next_queue;
+  wire [                  TILE_DIM-1:0] others_wait;
+  wire [        TILE_DIM*TILE_BITS-1:0] next_pool;
+  wire [       TILE_DIM*QUEUE_BITS-1:0] next_queue;
 
   // row bus flit of each pool
-  wire [                TILE_DIM-1:0] row_take;
-  wire [        TILE_DIM*QL_BITS-1:0] row_ql;
-  wire [         TILE_DIM*QUEUES-1:0] row_hit;
-  wire [                TILE_DIM-1:0] row_lands;
+  wire [                  TILE_DIM-1:0] row_take;
+  wire [          TILE_DIM*QL_BITS-1:0] row_ql;
+  wire [           TILE_DIM*QUEUES-1:0] row_hit;
+  wire [                  TILE_DIM-1:0] row_lands;
 
   // queue pick of every pool
-  wire [                  QUEUES-1:0] eligible        [0:TILE_DIM-1];
-  wire [                  QUEUES-1:0] pool_pick       [0:TILE_DIM-1];
-  wire [                TILE_DIM-1:0] pool_pick_any;
-  wire [                TILE_DIM-1:0] pool_load;
+  wire [                    QUEUES-1:0] eligible          [0:TILE_DIM-1];
+  wire [                    QUEUES-1:0] pool_pick         [0:TILE_DIM-1];
+  wire [                  TILE_DIM-1:0] pool_pick_any;
+  wire [                  TILE_DIM-1:0] pool_load;
 
   // registered picks
-  reg  [                TILE_DIM-1:0] pick_valid_q;
-  reg  [     TILE_DIM*QUEUE_BITS-1:0] pick_queue_q;
-  reg  [      TILE_DIM*TILE_BITS-1:0] pick_orow_q;
-  reg  [        TILE_DIM*QL_BITS-1:0] pick_ql_q;
-  reg  [                TILE_DIM-1:0] pick_head_q;
-  reg  [                TILE_DIM-1:0] pick_tail_q;
-  wire [                TILE_DIM-1:0] pick_ready;
-  wire [                TILE_DIM-1:0] pick_cpool;
-  wire [                TILE_DIM-1:0] pool_win;
+  reg  [                  TILE_DIM-1:0] pick_valid_q;
+  reg  [       TILE_DIM*QUEUE_BITS-1:0] pick_queue_q;
+  reg  [        TILE_DIM*TILE_BITS-1:0] pick_orow_q;
+  reg  [          TILE_DIM*QL_BITS-1:0] pick_ql_q;
+  reg  [                  TILE_DIM-1:0] pick_head_q;
+  reg  [                  TILE_DIM-1:0] pick_tail_q;
+  wire [                  TILE_DIM-1:0] pick_ready;
+  wire [                  TILE_DIM-1:0] pick_cpool;
+  wire [                  TILE_DIM-1:0] pool_win;
 
   // column choice
-  wire [                TILE_DIM-1:0] column_req      [0:TILE_DIM-1];
-  wire [                TILE_DIM-1:0] column_gnt      [0:TILE_DIM-1];
-  wire [                TILE_DIM-1:0] column_any;
-  wire [                 QL_BITS-1:0] column_ql       [0:TILE_DIM-1];
-  wire [                TILE_DIM-1:0] column_head;
-  wire [                TILE_DIM-1:0] column_tail;
-  wire [                TILE_DIM-1:0] column_next_valid;
-  wire [                 TILE_BITS-1:0] column_next_pool [0:TILE_DIM-1];
-  wire [                QUEUE_BITS-1:0] column_next_queue[0:TILE_DIM-1];
+  wire [                  TILE_DIM-1:0] column_req        [0:TILE_DIM-1];
+  wire [                  TILE_DIM-1:0] column_gnt        [0:TILE_DIM-1];
+  wire [                  TILE_DIM-1:0] column_any;
+  wire [                   QL_BITS-1:0] column_ql         [0:TILE_DIM-1];
+  wire [                  TILE_DIM-1:0] column_head;
+  wire [                  TILE_DIM-1:0] column_tail;
+  wire [                  TILE_DIM-1:0] column_next_valid;
+  wire [                 TILE_BITS-1:0] column_next_pool  [0:TILE_DIM-1];
+  wire [                QUEUE_BITS-1:0] column_next_queue [0:TILE_DIM-1];
 
   generate
     // The column match and the lane of the row flit are worked out here from the row
@@ -136,9 +136,9 @@ module rvr_tile_alloc #(
     // side and is too slow for the pick.
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_row
       localparam [QL_BITS-1:0] LEVEL_COUNT = LEVELS[QL_BITS-1:0];
-      wire [QUEUES-1:0] vc_hot;
-      reg [QL_BITS-1:0] class_wide;
-      reg [QL_BITS-1:0] level_wide;
+      wire [ QUEUES-1:0] vc_hot;
+      reg  [QL_BITS-1:0] class_wide;
+      reg  [QL_BITS-1:0] level_wide;
 
       assign row_take[p] = inp_row_valid_s6[p]
           && (inp_row_col_s6[p*TILE_BITS+:TILE_BITS] == cfg_tile_col);
@@ -166,8 +166,8 @@ module rvr_tile_alloc #(
 
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pool
       localparam [TILE_BITS-1:0] POOL_ID = p;
-      wire    [ TILE_BITS-1:0] orow_of    [0:QUEUES-1];
-      wire    [   QL_BITS-1:0] ql_of      [0:QUEUES-1];
+      wire    [ TILE_BITS-1:0] orow_of       [0:QUEUES-1];
+      wire    [   QL_BITS-1:0] ql_of         [0:QUEUES-1];
       wire    [    QUEUES-1:0] head_of;
       wire    [    QUEUES-1:0] tail_of;
       wire    [ TILE_BITS-1:0] wait_orow;
@@ -350,26 +350,26 @@ module rvr_tile_alloc #(
     // only selects one pool's result. A row flit written to an empty queue is a head
     // that waits too, and its lane match is ANDed in last, once per pool.
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_waiters
-      wire    [QUEUE_BITS-1:0] own_queue;
-      wire    [     HEADS-1:0] stored_waiting;
-      wire    [     HEADS-1:0] row_landing;
-      wire    [  TILE_DIM-1:0] row_match;
-      wire    [  TILE_DIM-1:0] row_waits;
-      wire    [     HEADS-1:0] waiting;
-      wire    [     HEADS-1:0] after;
-      wire    [     HEADS-1:0] upper;
-      wire    [  TILE_DIM-1:0] group_any;
-      wire    [  TILE_DIM-1:0] group_upper_any;
+      wire    [         QUEUE_BITS-1:0] own_queue;
+      wire    [              HEADS-1:0] stored_waiting;
+      wire    [              HEADS-1:0] row_landing;
+      wire    [           TILE_DIM-1:0] row_match;
+      wire    [           TILE_DIM-1:0] row_waits;
+      wire    [              HEADS-1:0] waiting;
+      wire    [              HEADS-1:0] after;
+      wire    [              HEADS-1:0] upper;
+      wire    [           TILE_DIM-1:0] group_any;
+      wire    [           TILE_DIM-1:0] group_upper_any;
       wire    [TILE_DIM*QUEUE_BITS-1:0] group_queue;
       wire    [TILE_DIM*QUEUE_BITS-1:0] group_upper_queue;
-      reg     [  TILE_DIM-1:0] any_below;
-      reg     [  TILE_DIM-1:0] upper_below;
-      wire                     use_upper;
-      wire    [  TILE_DIM-1:0] group_pick;
-      reg     [ TILE_BITS-1:0] holder_pool;
-      reg     [QUEUE_BITS-1:0] holder_queue;
-      integer                  b;
-      integer                  c;
+      reg     [           TILE_DIM-1:0] any_below;
+      reg     [           TILE_DIM-1:0] upper_below;
+      wire                              use_upper;
+      wire    [           TILE_DIM-1:0] group_pick;
+      reg     [          TILE_BITS-1:0] holder_pool;
+      reg     [         QUEUE_BITS-1:0] holder_queue;
+      integer                           b;
+      integer                           c;
 
       assign own_queue = pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS];
 
@@ -456,7 +456,7 @@ module rvr_tile_alloc #(
         end
       end
 
-      assign use_upper = |group_upper_any;
+      assign use_upper  = |group_upper_any;
       assign group_pick = use_upper ? (group_upper_any & ~upper_below) : (group_any & ~any_below);
 
       always @(*) begin
@@ -478,15 +478,15 @@ module rvr_tile_alloc #(
     // column pick
     for (j = 0; j < TILE_DIM; j = j + 1) begin : g_column
       localparam [TILE_BITS-1:0] COLUMN_ID = j;
-      reg     [TILE_BITS-1:0] pool_index;
-      reg     [  QL_BITS-1:0] ql;
-      reg                     head;
-      reg                     tail;
-      reg                     cpool;
-      reg                     next_valid;
-      reg     [TILE_BITS-1:0] next_holder_pool;
+      reg     [ TILE_BITS-1:0] pool_index;
+      reg     [   QL_BITS-1:0] ql;
+      reg                      head;
+      reg                      tail;
+      reg                      cpool;
+      reg                      next_valid;
+      reg     [ TILE_BITS-1:0] next_holder_pool;
       reg     [QUEUE_BITS-1:0] next_holder_queue;
-      integer                 k;
+      integer                  k;
 
       for (p = 0; p < TILE_DIM; p = p + 1) begin : g_req
         assign column_req[j][p] = pick_ready[p] && (pick_orow_q[p*TILE_BITS+:TILE_BITS] == COLUMN_ID);
