@@ -356,7 +356,8 @@ longer reads the pools' head view. Each pool gives it the entries it holds in
 registers (``stored_head_*`` and ``stored_second_*``), and the allocator reads
 the row bus of every pool itself. It has its own column match and its own map
 of (class, level) to the lane, so the pool's write enable and the lane adder in
-``rvr_tile``, which both drive a pool's whole write side, are off the pick path.
+``rvr_tile``, which drive the pool's slot enables and sideband storage, are off
+the pick path.
 The row bus flit is checked once per pool against the lanes, turns and
 credits, beside the checks of the stored entries, and the result goes only to
 the queue in which the flit is the offered entry. A flit that lands in an
@@ -383,7 +384,7 @@ of up to four inputs, and the fan-out is the number of gates a net drives.
      - 2 levels in the allocator, fan-out 13, beside the VC decode
    * - head view
      - 400 ps, the queue decode and the bypass OR into the head valid of every queue, which feeds the 96 head compares of every pool
-     - gone, the stored flags are pool register outputs; the landing term takes its place, the VC decode, an AND-OR over 12 queues and the AND with the column match (about 6 levels, fan-out 8)
+     - gone, because the stored flags are register outputs of the pool. The landing term takes its place, which is the VC decode, an AND-OR over 12 queues and the AND with the column match (about 6 levels, fan-out 8)
    * - heads waiting for the pick's lane, request
      - 580 ps, the 96-head AND-OR, the lane-free select and the request gate
      - lane compare AND (1 level), OR over the eight pools and the stored part (2), the request AND-OR (2)
@@ -395,10 +396,10 @@ From the row bus inputs to the arbiter's request this is about 11 levels,
 and no net on it drives more than 20 gates (``others_wait``, into its pool's
 12 requests and the column selects of the turn update). Before, it was about
 13 levels, with the write enable that drives a pool's whole write side and
-head valid bits that feed the 96 head compares of every pool. We expect the path to gain about 700 ps, most of it from
-the 810 ps that the column match and the head view took, which leaves it at
-roughly +150 ps. This is an estimate from the RTL, and the figure is left to
-``make synth-rvr_tile``.
+head valid bits that feed the 96 head compares of every pool. We expect the
+path to gain about 700 ps, most of it from the 810 ps that the column match
+and the head view took, which leaves it at roughly +150 ps. This is an
+estimate from the RTL, and the figure is left to ``make synth-rvr_tile``.
 
 The new logic makes three other paths from the row bus. The row flit's own
 check maps its output row and lane to a one-hot lane (3 levels), ANDs it with
