@@ -16,6 +16,10 @@ module rvr_pool_chk #(
     input wire [QUEUES*SIDE_BITS-1:0] head_side,
     input wire [          QUEUES-1:0] second_valid,
     input wire [QUEUES*SIDE_BITS-1:0] second_side,
+    input wire [          QUEUES-1:0] stored_head_valid,
+    input wire [QUEUES*SIDE_BITS-1:0] stored_head_side,
+    input wire [          QUEUES-1:0] stored_second_valid,
+    input wire [QUEUES*SIDE_BITS-1:0] stored_second_side,
     input wire                        pop_valid,
     input wire [  $clog2(QUEUES)-1:0] pop_queue,
     input wire                        out_valid,
@@ -94,6 +98,16 @@ module rvr_pool_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (model[g].size() > 1) |->
           (second_side[g*SIDE_BITS+:SIDE_BITS] == model[g][1][SIDE_BITS-1:0]));
+
+      // stored entries without the write of the cycle
+      a_stored_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stored_head_valid[g] == (model[g].size() != 0) && (model[g].size() == 0
+          || stored_head_side[g*SIDE_BITS+:SIDE_BITS] == model[g][0][SIDE_BITS-1:0]));
+      a_stored_second :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stored_second_valid[g] == (model[g].size() > 1) && (model[g].size() < 2
+          || stored_second_side[g*SIDE_BITS+:SIDE_BITS] == model[g][1][SIDE_BITS-1:0]));
     end
   endgenerate
 
@@ -125,6 +139,10 @@ bind rvr_pool rvr_pool_chk #(
     .head_side(head_side),
     .second_valid(second_valid),
     .second_side(second_side),
+    .stored_head_valid(stored_head_valid),
+    .stored_head_side(stored_head_side),
+    .stored_second_valid(stored_second_valid),
+    .stored_second_side(stored_second_side),
     .pop_valid(pop_valid),
     .pop_queue(pop_queue),
     .out_valid(out_valid),
