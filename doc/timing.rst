@@ -420,8 +420,8 @@ output on every run as on the first attempt's RTL (zero-load latency of three
 edges, one flit per cycle in ``stream``, the same flit counts and head waits),
 and a Yosys equivalence proof of the first attempt's allocator behind the
 pools' head view against the new one behind the stored entries and the row
-bus (``equiv_simple`` and ``equiv_induct``, TILE_DIM 2, every (class, level)
-in range) proves every register and output equal. That proof reads both
+bus (``equiv_simple`` and ``equiv_induct``, at TILE_DIM 2 and 4, every
+(class, level) in range) proves every register and output equal. That proof reads both
 versions of the RTL, so it is not kept in this tree.
 
 .. list-table::

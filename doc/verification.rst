@@ -1270,8 +1270,8 @@ testbench's error limit, the others by an assertion of the unit checker).
      - last result
    * - ``make formal-long``
      - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
-     - 23 to 29 minutes of one core
-     - proved by abc pdr in 23 minutes (1,381 s) on commit 83bbbc3, whose allocator RTL is that of this tree, on a machine at a load of about 14 on eight cores
+     - 21 to 29 minutes of one core
+     - proved by abc pdr in 21 minutes (1,265 s, 1,011 s of processor time) on this tree's allocator RTL, with the wrapper's pools given as stored entries and a row bus flit, beside other jobs
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time

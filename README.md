@@ -109,7 +109,7 @@ last result.
 
 | target | what | time | last result |
 |---|---|---|---|
-| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 23 to 29 minutes of one core | proved on this tree's allocator RTL in 23 minutes |
+| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 29 minutes of one core | proved on this tree's allocator RTL in 21 minutes |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on commit 83bbbc3: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 83bbbc3 (seed 1) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 83bbbc3 (seed 64, 45,011 checks) |
