@@ -350,14 +350,52 @@ which gives 9,072 flops, and with the remap fence fields of the head and
 second packet of the 12 ordered lists (1,656 flops, with 64-bit targets) and
 the descriptor read stage (17 flops) about 10,700 flops per input.
 
-The pick of a list and the write bank choice of the buffer are the long path
-of the input port: the arbiter's grant selects the head's read slot, whose
-bank the write must avoid. The second-packet registers add nothing to it, and
-the 12-bit tag compare of the class 0 fence enters the request beside the
-select of the output's usable bit, which is deeper (a RADIX-to-1 mux). The
-advance is a second path from the same grant: the tail bit of the granted
-slot decides the advance, which selects the list's count and the slot of its
-third packet for the descriptor store address. It has not been timed.
+Each list also keeps the sideband of its read slot in flops: the tail,
+stomp, CRC and cut bits, the next slot and its valid bit. The buffer's
+sideband is read only in the cycle after a list moves to a slot. The buffer
+has two lookup ports for this, a read port for the list granted in the cycle
+before (its next flit, or the header of its second packet) and a head port
+for a list that took a new head by an append to an empty list or by a
+re-route pop. In that cycle the list uses the lookup result, and from the
+next cycle on its copy. The writer can still link a next flit to the slot or
+mark it cut, so the copy takes the link and cut events of every cycle, and a
+waiting head that the writer wakes takes the new flit's sideband from the
+link event itself. The copy therefore always equals what a lookup of the
+slot would return in that cycle. For example, a one-flit packet appended to
+an empty list at edge 4 is looked up on the head port in cycle 4, picked in
+the same cycle with the lookup's tail bit, and the list's next packet, if
+any, is looked up on the read port in cycle 5. The copy, the two lookup
+flags and the usable flag are 17 flops per list, 1,836 per input at radix 64.
+
+The pick of a list is the long path of the input port, because the grant
+decides the list advance and the bank of the buffer's read, which the write
+must avoid. The eligibility of every list is worked out from flops (its
+usable flag, credits, fences, the read state and the forced bank), the
+108-list arbiter picks, and every field of the granted list, its tail flag
+among them, is an AND-OR of the one-hot grant. Each list takes the advance
+from its own grant bit and tail flag, and the decisions that depend on the
+advance (the appended packet's place, the second packet's descriptor load,
+the packet count) are worked out for both outcomes and selected last. The
+path counts are in the timing notes (Failing paths).
+
+The usable flag of each list is registered from the live mask. It is worked
+out from next cycle's head (the head, the second packet, a descriptor read or
+an append) and ``lnk_live``, so the lists see the live mask one edge later
+than the route lookups. This changes no pin behaviour. Which packets are
+routed again is decided inside the unit by the cycle in which the header
+enters the switch, which the interface leaves free (Requests that meet). A
+header that enters the switch in that extra cycle leaves on the old output or
+is dropped there as ``DROP_LINKDOWN``, as the interface allows for a packet
+already in the switch. The zero-load path is not touched, because a header
+routed with the old mask is appended at edge 4 and picked in cycle 4, after
+the mask change has reached its flag. A re-route starts one cycle later, and
+``make test-inport`` case ``reroute_rate`` takes 100 cycles for 48 re-routes
+where it took 99.
+
+A re-route pop waits while a packet is appended to an empty list, because
+both need the head port. The engine already holds a pop until it is
+accepted, and re-route results are appended to non-empty lists in the common
+case, so this costs a cycle only when the two meet.
 
 The re-route engine marks a head whose output has left the live mask
 (``lnk_live_q``, see Port roles and disables) and reads

@@ -22,7 +22,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``.
    * - make synth
-     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). Closing it needs the appended packet's place worked out for both outcomes of the advance and a tail flag per list beside its read slot, which are not built. The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. The cut we see is to work out the first check of the row bus flit beside its pool from the row bus fields, with the pool's stored-head flags, so that the column match and the pool's head view leave the path. That changes the ports of ``rvr_tile_alloc`` and of its formal harnesses, and it is not built. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure, because its netlist keeps the parameters of the black-box instances, which OpenSTA rejects, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). A third attempt is in the RTL of this tree and has not been synthesized (``make synth-rvr_inport`` pending): each list keeps the sideband of its read slot in flops and the buffer is looked up in the cycle after a list moves, the usable flag of each list is registered from ``lnk_live``, every field of the granted list is a one-hot AND-OR and the advance is selected last. Counted from the RTL, its longest path is the buffer's write side at about 2,160 ps against the 2,222 ps period (``doc/timing.rst``, Failing paths), so it may still miss by a small margin. The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. The cut we see is to work out the first check of the row bus flit beside its pool from the row bus fields, with the pool's stored-head flags, so that the column match and the pool's head view leave the path. That changes the ports of ``rvr_tile_alloc`` and of its formal harnesses, and it is not built. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure, because its netlist keeps the parameters of the black-box instances, which OpenSTA rejects, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
      - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. The fix is in the allocator's RTL (fit and request terms registered one cycle ahead, or the winner registered before the VC state and the take are written), which is not made. The column pool (``make pnr-rvr_pool``) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. The top-level glue was not attempted.
    * - gate-level check
@@ -88,7 +88,7 @@ Weaknesses
    * - peer interrupt at every link-up
      - ``IRQ_STATUS`` bit 8 is set after an ordinary bring-up in which every peer reserves every VC (``peer_reset`` read 0x114), while ``PORT_RCF`` bits 28 and 29 of every port read 0 afterwards. Read literally, the interface makes bit 28 read 1 for the few cycles between the first reserved message of an advertisement and the message for the last mapped VC, and it gives only bit 29 a 16-cycle grace, which would explain the interrupt. The registers cannot show which of the two bits rose, and it has not been traced further. Proposed wording: bit 28 reads 1 only from 16 cycles after the link came up, like bit 29, so that a complete advertisement never raises bit 8. ``peer_reset`` clears bit 8 40 cycles after the links are up and checks it from then on.
    * - input list advance path
-     - Timed in ``make synth-rvr_inport``, and it is the input port's worst path (see Unmet targets and checks).
+     - The second attempt's worst path (``make synth-rvr_inport``, −1,504 ps). The third attempt removes the sideband lookup and the link state input from it and has no synthesis figure yet (see Unmet targets and checks).
    * - lane-turn select
      - Measured in ``make synth-rvr_tile_alloc`` (+287 ps) and ``make synth-rvr_tile`` (-543 ps). The second check, which ``doc/timing.rst`` (Lane-turn select) expected to be tight, is not among the tile's worst endpoints, and the tile's miss is on the first check (see Unmet targets and checks).
    * - Valiant refill under one-half traffic

@@ -96,7 +96,8 @@ is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
 The rows are the output of ``syn/report.sh`` on this tree, and the top level
-without a figure follows the table. The row allocator alone grew from 64,322
+without a figure follows the table. The ``rvr_inport`` row is from the RTL of
+the second attempt, and the third is pending (see Failing paths). The row allocator alone grew from 64,322
 cells on the earlier tree to 227,184 with the lane turns and still meets
 timing with 287 ps to spare.
 
@@ -325,14 +326,93 @@ pins to the row bus at zero load as before), and the input port now misses by
      - -1,504 ps
      - ``lnk_live[18]`` through the list eligibility (510 ps), the arbiter (790 ps), the one-hot select of the granted slot (370 ps), the sideband lookup (570 ps) and from the tail bit through the advance into the place of the packet appended in the same cycle and its list's write enable, into ``u_lists/nx_link_q[103][7]`` (900 ps)
 
-Two attempts are spent, so the miss stays open (see the known issues). The
-pick, the lookup of the picked slot's sideband and the list update still
-share one cycle. The next steps we see are to work out the appended packet's
-place for both outcomes of the advance and select it with the advance last,
-and to keep a tail flag per list beside its read slot, so that the lookup
-leaves the path to the advance. The path from the link state input
-(``lnk_live``, a register of the control plane at the top level) is timed
-here with the quarter-period input delay.
+After two attempts the pick, the lookup of the picked slot's sideband and
+the list update still shared one cycle, and the path from the link state
+input (``lnk_live``, a register of the control plane at the top level) was
+timed with the quarter-period input delay. The third attempt takes the input
+and the lookup off the pick cycle and reworks what is left after the arbiter.
+It changes ``rvr_inport_lists``, ``rvr_inport_buf`` and their wiring in
+``rvr_inport``.
+
+* Each list keeps the sideband of its read slot in flops (tail, stomp, CRC,
+  cut, next slot and its valid bit). The buffer's sideband is read in the
+  cycle after a list moves to a slot, on a read port for the list that was
+  granted and a head port for a list that took a new head by an append or a
+  pop, and in that cycle the list uses the lookup result. The writer's link
+  and cut events of the cycle are merged into the copy, so the copy always
+  equals what a lookup of the slot would return (``a_sb_tail``, ``a_sb_flags``
+  and ``a_sb_next`` of ``rvr_inport_sb_chk`` check this on every read grant).
+  The tail flag of the granted list is then an AND-OR of per-list flags that
+  are ready before the grant.
+* Each list registers the usable bit of next cycle's head from ``lnk_live``,
+  so the eligibility starts from a flag and the RADIX-to-1 select moves before
+  the register. The lists see the live mask one edge later than before (see
+  the microarchitecture, Input port).
+* Every field of the granted list is one AND-OR of the one-hot grant. The
+  encoded list number is left only for the descriptor read stage and the
+  checker, because its buffer tree (about 650 ps in the first run) still sat
+  on the registered outputs and the event code.
+* The appended packet's place, the descriptor load of the second packet and
+  the packet counts and their flags are worked out for both outcomes of the
+  advance, and the advance selects last. The row credit takes and the class 0
+  fence tags are written per list and per VC from the grant bits.
+* The buffer registers a free flag per bank, so the forced bank that list
+  requests keep off starts from four flops. It reads each bank's next free
+  index before the bank choice and decodes the sideband write enables per
+  bank, so that the late bank choice only selects among four.
+
+The cycle behaviour at the pins is unchanged. ``make test-inport`` passes all
+23 runs, with 6 edges from the pins to the row bus at zero load and 1.000
+flits per cycle for every length in classes 0 and 1 (case ``rate``). The
+re-route case (``reroute_rate``) takes 100 cycles for 48 re-routes, one more
+than before, because of the live mask's extra edge. The limit is 104.
+
+The paths below are counted from the RTL. The arbiter, the one-hot select and
+the lookup use the figures of the second run, and the other steps are counted
+at about 50 ps a gate level, which is what the second run's eligibility gives
+(510 ps for about ten levels). Every path starts at a flop, with about 50 ps
+from the clock.
+
+.. list-table:: Third attempt, paths counted from the RTL
+   :header-rows: 1
+   :widths: 28 54 18
+
+   * - path
+     - steps
+     - estimate
+   * - tail flag to the appended packet's place (``nx_link_q``, the worst endpoint of the second run)
+     - eligibility from flops, about 11 levels (550 ps), arbiter (790 ps), AND-OR of the per-list last flags (370 ps), then the advance select, the place select and the write enable, 4 levels (200 ps)
+     - 1,960 ps
+   * - grant to the buffer's sideband write enables
+     - eligibility (550 ps), arbiter (790 ps), AND-OR of the read slot's bank and read flag (370 ps), write bank select, 4 levels (200 ps), bank decode and enable, 2 levels, and the fanout to the slot's flops, 2 levels (200 ps)
+     - 2,160 ps
+   * - grant and a pop to the list counts and head registers
+     - eligibility, arbiter and last-flag AND-OR as above, then the pop term of each list's advance and the count select, 2 levels, and the fanout of the head register enables, 2 levels (200 ps)
+     - 1,960 ps
+   * - lookup of the read slot to the pick
+     - lookup from a flop (570 ps), the per-list select of lookup or copy with its fanout, 3 levels (150 ps), ready before the grant at about 1,390 ps
+     - off the path
+   * - ``lnk_live`` to the usable flags
+     - input delay (556 ps), RADIX-to-1 select (300 ps), then the advance select into the flag, which waits for the tail AND-OR (about 1,760 ps) and adds 2 levels
+     - 1,860 ps
+
+The longest is the write side of the buffer at about 2,160 ps, against the
+2,222 ps period less the flop setup, so the margin is small. These are
+estimates, and the figure will be that of the synthesis run, which is
+pending. If the write side fails, the next step is a one-hot read
+bank from the lists, with the write bank for each read bank worked out before
+the grant, which takes two levels off it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - attempt
+     - setup, WC
+     - worst path
+   * - sideband copies per list, registered usable flags, one-hot fields, advance selected last
+     - pending ``make synth-rvr_inport``
+     - not run. The table of results above still shows the second attempt.
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row

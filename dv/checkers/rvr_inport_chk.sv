@@ -77,7 +77,8 @@ module rvr_inport_buf_chk #(
     input logic lst_free_valid,
     input logic [$clog2(BUF_FLITS)-1:0] lst_free_slot,
     input logic [$clog2(BUF_FLITS)-1:0] buf_wr_slot,
-    input logic [$clog2(BUF_FLITS/4):0] fl_count_q[4]
+    input logic [$clog2(BUF_FLITS/4):0] fl_count_q[4],
+    input logic [3:0] fl_open_q
 );
 
   localparam int ADDR_BITS = $clog2(BUF_FLITS);
@@ -90,6 +91,14 @@ module rvr_inport_buf_chk #(
   assert property (buf_force_valid && lst_rd_valid |-> lst_rd_slot[ADDR_BITS-1-:2] != buf_force_bank);
   a_free_not_full :
   assert property (lst_free_valid |-> fl_count_q[lst_free_slot[ADDR_BITS-1-:2]] < BUF_FLITS / 4);
+
+  // the registered open flags follow the free counts
+  generate
+    for (genvar b = 0; b < 4; b++) begin : g_bank
+      a_open_flag :
+      assert property (fl_open_q[b] == (fl_count_q[b] != 0));
+    end
+  endgenerate
 
   // a slot is never handed out twice: track written and freed slots
   bit [BUF_FLITS-1:0] used;
@@ -231,6 +240,64 @@ module rvr_inport_lists_chk #(
 
 endmodule
 
+// The sideband a granted list reads from its own copy or from a lookup of the cycle
+// before is the buffer's sideband of the slot now.
+module rvr_inport_sb_chk #(
+    parameter int NLISTS = 36,
+    parameter int BUF_FLITS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NLISTS-1:0] gnt_onehot,
+    input logic [NLISTS-1:0] rd_fill_q,
+    input logic [NLISTS-1:0] lst_sb_tail,
+    input logic [NLISTS-1:0] lst_sb_stomp,
+    input logic [NLISTS-1:0] lst_sb_crcbad,
+    input logic [NLISTS-1:0] lst_sb_cut,
+    input logic [NLISTS-1:0] lst_sb_nextv,
+    input logic [$clog2(BUF_FLITS)-1:0] lst_sb_next[NLISTS],
+    input logic [$clog2(BUF_FLITS)-1:0] gnt_slot,
+    input logic [BUF_FLITS*$clog2(BUF_FLITS)-1:0] sb_next_q,
+    input logic [BUF_FLITS-1:0] sb_nextv_q,
+    input logic [BUF_FLITS-1:0] sb_tail_q,
+    input logic [BUF_FLITS-1:0] sb_stomp_q,
+    input logic [BUF_FLITS-1:0] sb_crcbad_q,
+    input logic [BUF_FLITS-1:0] sb_cut_q
+);
+
+  localparam int ADDR_BITS = $clog2(BUF_FLITS);
+
+  logic read_grant;
+  logic tail_ok;
+  logic flags_ok;
+  logic next_ok;
+
+  always_comb begin
+    read_grant = 1'b0;
+    tail_ok = 1'b1;
+    flags_ok = 1'b1;
+    next_ok = 1'b1;
+    for (int l = 0; l < NLISTS; l++) begin
+      if (gnt_onehot[l] && !rd_fill_q[l]) begin
+        read_grant = 1'b1;
+        tail_ok = lst_sb_tail[l] == sb_tail_q[gnt_slot];
+        flags_ok = lst_sb_stomp[l] == sb_stomp_q[gnt_slot] && lst_sb_crcbad[l] == sb_crcbad_q[gnt_slot] &&
+            lst_sb_cut[l] == sb_cut_q[gnt_slot] && lst_sb_nextv[l] == sb_nextv_q[gnt_slot];
+        next_ok = !sb_nextv_q[gnt_slot] ||
+            lst_sb_next[l] == sb_next_q[gnt_slot*ADDR_BITS+:ADDR_BITS];
+      end
+    end
+  end
+
+  a_sb_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> tail_ok);
+  a_sb_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> flags_ok);
+  a_sb_next :
+  assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> next_ok);
+
+endmodule
+
 // credit accounting
 module rvr_inport_credit_chk #(
     parameter int BUF_FLITS = 512,
@@ -304,6 +371,29 @@ bind rvr_inport rvr_inport_chk #(
     .ing_pin_hdr     (ing_pin_hdr)
 );
 
+bind rvr_inport rvr_inport_sb_chk #(
+    .NLISTS   (NLISTS),
+    .BUF_FLITS(BUF_FLITS)
+) u_sb_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .gnt_onehot   (u_lists.gnt_onehot),
+    .rd_fill_q    (u_lists.rd_fill_q),
+    .lst_sb_tail  (u_lists.lst_sb_tail),
+    .lst_sb_stomp (u_lists.lst_sb_stomp),
+    .lst_sb_crcbad(u_lists.lst_sb_crcbad),
+    .lst_sb_cut   (u_lists.lst_sb_cut),
+    .lst_sb_nextv (u_lists.lst_sb_nextv),
+    .lst_sb_next  (u_lists.lst_sb_next),
+    .gnt_slot     (u_lists.gnt_slot),
+    .sb_next_q    (u_buf.sb_next_q),
+    .sb_nextv_q   (u_buf.sb_nextv_q),
+    .sb_tail_q    (u_buf.sb_tail_q),
+    .sb_stomp_q   (u_buf.sb_stomp_q),
+    .sb_crcbad_q  (u_buf.sb_crcbad_q),
+    .sb_cut_q     (u_buf.sb_cut_q)
+);
+
 bind rvr_inport_buf rvr_inport_buf_chk #(
     .BUF_FLITS(BUF_FLITS)
 ) u_buf_chk (
@@ -317,7 +407,8 @@ bind rvr_inport_buf rvr_inport_buf_chk #(
     .lst_free_valid (lst_free_valid),
     .lst_free_slot  (lst_free_slot),
     .buf_wr_slot    (buf_wr_slot),
-    .fl_count_q     (fl_count_q)
+    .fl_count_q     (fl_count_q),
+    .fl_open_q      (fl_open_q)
 );
 
 bind rvr_inport_lists rvr_inport_lists_chk #(
@@ -333,7 +424,7 @@ bind rvr_inport_lists rvr_inport_lists_chk #(
     .lst_valid_q     (lst_valid),
     .hd_ready_q      (hd_ready_q),
     .hd_rr_q         (hd_rr_q),
-    .gnt_launch_c0   (gnt_launch_c0),
+    .gnt_launch_c0   (|c0_launch),
     .gnt_fill        (gnt_fill),
     .gnt_any         (gnt_any),
     .lst_rd_valid    (lst_rd_valid),

@@ -294,6 +294,13 @@ module rvr_inport #(
   wire buf_lk_stomp;
   wire buf_lk_crcbad;
   wire buf_lk_cut;
+  wire [BUF_ADDR_BITS-1:0] lst_lk_head_slot;
+  wire [BUF_ADDR_BITS-1:0] buf_lk_head_next;
+  wire buf_lk_head_nextv;
+  wire buf_lk_head_tail;
+  wire buf_lk_head_stomp;
+  wire buf_lk_head_crcbad;
+  wire buf_lk_head_cut;
 
   rvr_inport_buf #(
       .RADIX    (RADIX),
@@ -326,7 +333,14 @@ module rvr_inport #(
       .buf_lk_tail    (buf_lk_tail),
       .buf_lk_stomp   (buf_lk_stomp),
       .buf_lk_crcbad  (buf_lk_crcbad),
-      .buf_lk_cut     (buf_lk_cut)
+      .buf_lk_cut     (buf_lk_cut),
+      .lst_lk_head_slot  (lst_lk_head_slot),
+      .buf_lk_head_next  (buf_lk_head_next),
+      .buf_lk_head_nextv (buf_lk_head_nextv),
+      .buf_lk_head_tail  (buf_lk_head_tail),
+      .buf_lk_head_stomp (buf_lk_head_stomp),
+      .buf_lk_head_crcbad(buf_lk_head_crcbad),
+      .buf_lk_head_cut   (buf_lk_head_cut)
   );
 
   // ingress events seen by the lists one cycle later
@@ -334,6 +348,10 @@ module rvr_inport #(
   reg [VC_BITS-1:0] ev_link_vc_q;
   reg [BUF_ADDR_BITS-1:0] ev_link_prev_q;
   reg [BUF_ADDR_BITS-1:0] ev_link_new_q;
+  reg ev_link_tail_q;
+  reg ev_link_stomp_q;
+  reg ev_link_crcbad_q;
+  reg ev_link_cut_q;
   reg [VCS-1:0] ev_cut_valid_q;
   reg [VCS*BUF_ADDR_BITS-1:0] ev_cut_slot_q;
   reg ev_bad_valid_q;
@@ -356,6 +374,10 @@ module rvr_inport #(
     ev_link_vc_q   <= ing_wr_vc;
     ev_link_prev_q <= ing_wr_prev;
     ev_link_new_q  <= buf_wr_slot;
+    ev_link_tail_q <= ing_wr_tail;
+    ev_link_stomp_q <= ing_wr_stomp;
+    ev_link_crcbad_q <= ing_wr_crcbad;
+    ev_link_cut_q  <= ing_wr_cut;
     ev_cut_slot_q  <= ing_cut_slot;
     ev_bad_slot_q  <= ing_bad_slot;
     ev_bad_value_q <= ing_bad_value;
@@ -761,6 +783,10 @@ module rvr_inport #(
       .ev_link_vc       (ev_link_vc_q),
       .ev_link_prev     (ev_link_prev_q),
       .ev_link_new      (ev_link_new_q),
+      .ev_link_tail     (ev_link_tail_q),
+      .ev_link_stomp    (ev_link_stomp_q),
+      .ev_link_crcbad   (ev_link_crcbad_q),
+      .ev_link_cut      (ev_link_cut_q),
       .ev_cut_valid     (ev_cut_valid_q),
       .ev_cut_slot      (ev_cut_slot_q),
       .ev_bad_valid     (ev_bad_valid_q),
@@ -777,6 +803,13 @@ module rvr_inport #(
       .buf_lk_stomp     (buf_lk_stomp),
       .buf_lk_crcbad    (buf_lk_crcbad),
       .buf_lk_cut       (buf_lk_cut),
+      .lst_lk_head_slot (lst_lk_head_slot),
+      .buf_lk_head_next (buf_lk_head_next),
+      .buf_lk_head_nextv(buf_lk_head_nextv),
+      .buf_lk_head_tail (buf_lk_head_tail),
+      .buf_lk_head_stomp(buf_lk_head_stomp),
+      .buf_lk_head_crcbad(buf_lk_head_crcbad),
+      .buf_lk_head_cut  (buf_lk_head_cut),
       .lst_free_valid   (lst_free_valid),
       .lst_free_slot    (lst_free_slot),
       .lnk_usable       (lnk_live),

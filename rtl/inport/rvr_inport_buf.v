@@ -2,6 +2,8 @@
 // sideband that chains the flits of a packet. A write goes to the emptiest bank that
 // the read side is not using this cycle. Only when three banks are full must the
 // write take the last one, and the read side is then told to keep off that bank.
+// The sideband has two lookup ports, one for the list that was granted and one for a
+// list that has just taken a new head.
 module rvr_inport_buf #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -33,7 +35,14 @@ module rvr_inport_buf #(
     buf_lk_tail,
     buf_lk_stomp,
     buf_lk_crcbad,
-    buf_lk_cut
+    buf_lk_cut,
+    lst_lk_head_slot,
+    buf_lk_head_next,
+    buf_lk_head_nextv,
+    buf_lk_head_tail,
+    buf_lk_head_stomp,
+    buf_lk_head_crcbad,
+    buf_lk_head_cut
 );
 
   `include "rvr_defs.vh"
@@ -80,6 +89,13 @@ module rvr_inport_buf #(
   output wire buf_lk_stomp;
   output wire buf_lk_crcbad;
   output wire buf_lk_cut;
+  input wire [BUF_ADDR_BITS-1:0] lst_lk_head_slot;
+  output wire [BUF_ADDR_BITS-1:0] buf_lk_head_next;
+  output wire buf_lk_head_nextv;
+  output wire buf_lk_head_tail;
+  output wire buf_lk_head_stomp;
+  output wire buf_lk_head_crcbad;
+  output wire buf_lk_head_cut;
 
   // free lists, one ring per bank holding the free slot indexes
 
@@ -87,6 +103,7 @@ module rvr_inport_buf #(
   reg [BANK_ADDR_BITS-1:0] fl_head_q[0:BUF_BANKS-1];
   reg [BANK_ADDR_BITS-1:0] fl_tail_q[0:BUF_BANKS-1];
   reg [BANK_CNT_BITS-1:0] fl_count_q[0:BUF_BANKS-1];
+  reg [BUF_BANKS-1:0] fl_open_q;
 
   // bank choice
   reg [BUF_BANKS-1:0] buf_nonfull;
@@ -103,7 +120,7 @@ module rvr_inport_buf #(
     buf_nonfull_count = 3'd0;
     buf_last_nonfull  = {BANK_BITS{1'b0}};
     for (b = 0; b < BUF_BANKS; b = b + 1) begin
-      buf_nonfull[b] = (fl_count_q[b] != {BANK_CNT_BITS{1'b0}});
+      buf_nonfull[b] = fl_open_q[b];
       buf_nonfull_count = buf_nonfull_count + {2'b00, buf_nonfull[b]};
       if (buf_nonfull[b]) buf_last_nonfull = b[BANK_BITS-1:0];
     end
@@ -129,7 +146,24 @@ module rvr_inport_buf #(
   wire [BANK_BITS-1:0] buf_rd_bank = lst_rd_slot[BUF_ADDR_BITS-1-:BANK_BITS];
   wire [BANK_BITS-1:0] buf_wr_bank = buf_forced ? buf_last_nonfull :
       lst_rd_valid ? buf_best_excl[buf_rd_bank] : buf_best_all;
-  wire [BANK_ADDR_BITS-1:0] buf_wr_index = fl_ring_q[buf_wr_bank][fl_head_q[buf_wr_bank]];
+
+  // Each bank's next free index is read from its ring ahead of the bank choice, which
+  // then only selects among four, and the sideband write enables are decoded per bank
+  // for the same reason.
+  reg [BANK_ADDR_BITS-1:0] fl_next_index[0:BUF_BANKS-1];
+  reg [BUF_FLITS-1:0] sb_wr_hit;
+  integer n;
+  integer h;
+
+  always @(*) begin
+    for (n = 0; n < BUF_BANKS; n = n + 1) fl_next_index[n] = fl_ring_q[n][fl_head_q[n]];
+    for (h = 0; h < BUF_FLITS; h = h + 1) begin
+      sb_wr_hit[h] = ing_wr_valid && buf_wr_bank == h[BUF_ADDR_BITS-1-:BANK_BITS] &&
+          fl_next_index[h[BUF_ADDR_BITS-1-:BANK_BITS]] == h[BANK_ADDR_BITS-1:0];
+    end
+  end
+
+  wire [BANK_ADDR_BITS-1:0] buf_wr_index = fl_next_index[buf_wr_bank];
 
   assign buf_force_valid = ing_valid_s1 && buf_forced;
   assign buf_force_bank = buf_last_nonfull;
@@ -140,17 +174,41 @@ module rvr_inport_buf #(
   wire [BANK_ADDR_BITS-1:0] buf_free_index = lst_free_slot[BANK_ADDR_BITS-1:0];
   integer i;
 
+  // A bank's open flag is registered from its count and this cycle's write and free,
+  // so the forced bank that list requests keep off starts from flops. The count can
+  // reach zero only from one, by a write without a free.
+  reg [BUF_BANKS-1:0] fl_open_next;
+  reg [BUF_BANKS-1:0] fl_take;
+  reg [BUF_BANKS-1:0] fl_give;
+  integer o;
+
+  always @(*) begin
+    for (o = 0; o < BUF_BANKS; o = o + 1) begin
+      fl_take[o] = ing_wr_valid && buf_wr_bank == o[BANK_BITS-1:0];
+      fl_give[o] = lst_free_valid && buf_free_bank == o[BANK_BITS-1:0];
+      if (fl_count_q[o] == {BANK_CNT_BITS{1'b0}}) begin
+        fl_open_next[o] = fl_give[o];
+      end else if (fl_count_q[o] == {{(BANK_CNT_BITS - 1) {1'b0}}, 1'b1}) begin
+        fl_open_next[o] = !fl_take[o] || fl_give[o];
+      end else begin
+        fl_open_next[o] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (b_2 = 0; b_2 < BUF_BANKS; b_2 = b_2 + 1) begin
         fl_head_q[b_2]  <= {BANK_ADDR_BITS{1'b0}};
         fl_tail_q[b_2]  <= {BANK_ADDR_BITS{1'b0}};
         fl_count_q[b_2] <= BANK_FULL_FREE;
+        fl_open_q[b_2] <= 1'b1;
         for (i = 0; i < BANK_DEPTH; i = i + 1) begin
           fl_ring_q[b_2][i] <= i[BANK_ADDR_BITS-1:0];
         end
       end
     end else begin
+      fl_open_q <= fl_open_next;
       for (b_2 = 0; b_2 < BUF_BANKS; b_2 = b_2 + 1) begin
         if (ing_wr_valid && buf_wr_bank == b_2[BANK_BITS-1:0]) begin
           fl_head_q[b_2] <= fl_head_q[b_2] + 1'b1;
@@ -211,13 +269,17 @@ module rvr_inport_buf #(
   reg [BUF_FLITS-1:0] sb_cut_q;
   integer v;
 
+  integer w;
+
   always @(posedge clk) begin
-    if (ing_wr_valid) begin
-      sb_nextv_q[buf_wr_slot]  <= 1'b0;
-      sb_tail_q[buf_wr_slot]   <= ing_wr_tail;
-      sb_stomp_q[buf_wr_slot]  <= ing_wr_stomp;
-      sb_crcbad_q[buf_wr_slot] <= ing_wr_crcbad;
-      sb_cut_q[buf_wr_slot]    <= ing_wr_cut;
+    for (w = 0; w < BUF_FLITS; w = w + 1) begin
+      if (sb_wr_hit[w]) begin
+        sb_nextv_q[w]  <= 1'b0;
+        sb_tail_q[w]   <= ing_wr_tail;
+        sb_stomp_q[w]  <= ing_wr_stomp;
+        sb_crcbad_q[w] <= ing_wr_crcbad;
+        sb_cut_q[w]    <= ing_wr_cut;
+      end
     end
     if (ing_wr_valid && ing_wr_link_sb) begin
       sb_next_q[ing_wr_prev*BUF_ADDR_BITS+:BUF_ADDR_BITS] <= buf_wr_slot;
@@ -234,5 +296,12 @@ module rvr_inport_buf #(
   assign buf_lk_stomp = sb_stomp_q[lst_lk_slot];
   assign buf_lk_crcbad = sb_crcbad_q[lst_lk_slot];
   assign buf_lk_cut = sb_cut_q[lst_lk_slot];
+
+  assign buf_lk_head_next = sb_next_q[lst_lk_head_slot*BUF_ADDR_BITS+:BUF_ADDR_BITS];
+  assign buf_lk_head_nextv = sb_nextv_q[lst_lk_head_slot];
+  assign buf_lk_head_tail = sb_tail_q[lst_lk_head_slot];
+  assign buf_lk_head_stomp = sb_stomp_q[lst_lk_head_slot];
+  assign buf_lk_head_crcbad = sb_crcbad_q[lst_lk_head_slot];
+  assign buf_lk_head_cut = sb_cut_q[lst_lk_head_slot];
 
 endmodule

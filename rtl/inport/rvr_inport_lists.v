@@ -1,11 +1,10 @@
 // Packet lists and read scheduler of the input port. Packets with a known route wait
 // in lists per (input VC, target column) for classes 1 to 3 and in one ordered list
-// per input VC for class 0. Each list head keeps its own read position, so the
-// scheduler interleaves packets of different lists flit by flit, and picks one list
-// per cycle by age class and round robin among heads that hold a row pool credit,
-// have their next flit written (or owe a filler) and, for a class 0 header, pass the
-// ordering fence. Every list also holds its second packet's descriptor in registers,
-// so a finished head is replaced at once and one list can send back-to-back packets.
+// per input VC for class 0, and the scheduler picks one head per cycle by age class
+// and round robin, interleaving lists flit by flit. Every list holds its second
+// packet's descriptor and the sideband of its read slot in registers, so the pick, the
+// tail decision and the advance run from flops and one list can stream back-to-back
+// packets. The buffer's sideband is read in the cycle after a list moves to a slot.
 module rvr_inport_lists #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -37,6 +36,10 @@ module rvr_inport_lists #(
     ev_link_vc,
     ev_link_prev,
     ev_link_new,
+    ev_link_tail,
+    ev_link_stomp,
+    ev_link_crcbad,
+    ev_link_cut,
     ev_cut_valid,
     ev_cut_slot,
     ev_bad_valid,
@@ -53,6 +56,13 @@ module rvr_inport_lists #(
     buf_lk_stomp,
     buf_lk_crcbad,
     buf_lk_cut,
+    lst_lk_head_slot,
+    buf_lk_head_next,
+    buf_lk_head_nextv,
+    buf_lk_head_tail,
+    buf_lk_head_stomp,
+    buf_lk_head_crcbad,
+    buf_lk_head_cut,
     lst_free_valid,
     lst_free_slot,
     lnk_usable,
@@ -106,6 +116,7 @@ module rvr_inport_lists #(
   localparam [EVT_INC_BITS-1:0] EVT_ONE = 1;
   localparam [BUF_CNT_BITS-1:0] ONE_PACKET = 1;
   localparam [BUF_CNT_BITS-1:0] TWO_PACKETS = 2;
+  localparam [BUF_CNT_BITS-1:0] THREE_PACKETS = 3;
   localparam [SEG_BITS-1:0] SEG_HALF = 1 << (SEG_BITS - 1);
   localparam integer DESC_FENCE_VC_LSB = DESC_HDR_LSB + HDR_RW_LSB + RW_FENCE_VC_LSB;
 
@@ -144,6 +155,10 @@ module rvr_inport_lists #(
   input wire [VC_BITS-1:0] ev_link_vc;
   input wire [BUF_ADDR_BITS-1:0] ev_link_prev;
   input wire [BUF_ADDR_BITS-1:0] ev_link_new;
+  input wire ev_link_tail;
+  input wire ev_link_stomp;
+  input wire ev_link_crcbad;
+  input wire ev_link_cut;
   input wire [VCS-1:0] ev_cut_valid;
   input wire [VCS*BUF_ADDR_BITS-1:0] ev_cut_slot;
   input wire ev_bad_valid;
@@ -155,13 +170,20 @@ module rvr_inport_lists #(
   input wire [BANK_BITS-1:0] buf_force_bank;
   output wire lst_rd_valid;
   output wire [BUF_ADDR_BITS-1:0] lst_rd_slot;
-  output wire [BUF_ADDR_BITS-1:0] lst_lk_slot;
+  output reg [BUF_ADDR_BITS-1:0] lst_lk_slot;
   input wire [BUF_ADDR_BITS-1:0] buf_lk_next;
   input wire buf_lk_nextv;
   input wire buf_lk_tail;
   input wire buf_lk_stomp;
   input wire buf_lk_crcbad;
   input wire buf_lk_cut;
+  output reg [BUF_ADDR_BITS-1:0] lst_lk_head_slot;
+  input wire [BUF_ADDR_BITS-1:0] buf_lk_head_next;
+  input wire buf_lk_head_nextv;
+  input wire buf_lk_head_tail;
+  input wire buf_lk_head_stomp;
+  input wire buf_lk_head_crcbad;
+  input wire buf_lk_head_cut;
   output reg lst_free_valid;
   output reg [BUF_ADDR_BITS-1:0] lst_free_slot;
 
@@ -208,6 +230,8 @@ module rvr_inport_lists #(
   // A header slot is freed when the header is read, so only the links out of
   // packets that have not started are written and read.
   reg [BUF_CNT_BITS-1:0] lst_count_q[0:NLISTS-1];
+  reg [NLISTS-1:0] lst_many_q;
+  reg [NLISTS-1:0] lst_more_q;
   wire [NLISTS-1:0] lst_valid;
   reg [BUF_ADDR_BITS-1:0] lst_tail_q[0:NLISTS-1];
   // one flat vector, so that synthesis keeps the links in flops
@@ -251,6 +275,17 @@ module rvr_inport_lists #(
   reg [NLISTS-1:0] rd_discard_q;
   reg [BUF_ADDR_BITS-1:0] rd_slot_q[0:NLISTS-1];
   reg [LEN_BITS-1:0] rd_sent_q[0:NLISTS-1];
+  reg [NLISTS-1:0] hd_usable_q;
+
+  // sideband of the read slot, and the lists looked up in this cycle
+  reg [NLISTS-1:0] rd_tail_q;
+  reg [NLISTS-1:0] rd_stomp_q;
+  reg [NLISTS-1:0] rd_crcbad_q;
+  reg [NLISTS-1:0] rd_cut_q;
+  reg [NLISTS-1:0] rd_nextv_q;
+  reg [BUF_ADDR_BITS-1:0] rd_next_q[0:NLISTS-1];
+  reg [NLISTS-1:0] rd_fresh_q;
+  reg [NLISTS-1:0] hd_fresh_q;
 
   // class 0 fence per input VC
   reg [SEG_BITS-1:0] fence_tag_q[0:VCS-1];
@@ -272,9 +307,22 @@ module rvr_inport_lists #(
   reg [SESSION_BITS-1:0] nx_ses_id_q[0:VCS-1];
   reg [VCS-1:0] session_held;
 
+  // advance, append and descriptor read per list
+  wire [NLISTS-1:0] rr_pop_hit;
+  wire [NLISTS-1:0] adv_hit;
+  wire [NLISTS-1:0] ap_hit;
+  wire [NLISTS-1:0] ld_hit;
+  wire [NLISTS-1:0] nx_bad_now;
+
   // row pool credits per tile column
   reg [RSV_CRD_BITS-1:0] row_rsv_q[0:TILE_DIM*VCS-1];
   reg [SH_CRD_BITS-1:0] row_sh_q[0:TILE_DIM-1];
+  reg [TILE_DIM-1:0] row_sh_ok;
+  integer so;
+
+  always @(*) begin
+    for (so = 0; so < TILE_DIM; so = so + 1) row_sh_ok[so] = (row_sh_q[so] != {SH_CRD_BITS{1'b0}});
+  end
 
   // eligibility per list
 
@@ -283,7 +331,11 @@ module rvr_inport_lists #(
   wire [NLISTS-1:0] lst_cand;
   wire [NLISTS-1:0] lst_req;
   wire [NLISTS-1:0] lst_need_rr;
+  wire [NLISTS-1:0] lst_rsv_ok;
+  wire [NLISTS-1:0] lst_live_hd;
+  wire [NLISTS-1:0] lst_live_nx;
   wire [NLISTS*VC_BITS-1:0] lst_vc_table;
+  wire [NLISTS*TILE_BITS-1:0] lst_col;
 
   genvar l;
   generate
@@ -293,8 +345,9 @@ module rvr_inport_lists #(
       localparam [TILE_BITS-1:0] COL_CONST = LIST_COL[TILE_BITS-1:0];
       localparam [VC_BITS-1:0] VC_CONST = LIST_VC[VC_BITS-1:0];
       wire [TILE_BITS-1:0] list_orow = hd_port_q[l][PORT_BITS-1:TILE_BITS];
+      wire [TILE_BITS-1:0] next_orow = nx_port_q[l][PORT_BITS-1:TILE_BITS];
       wire [TILE_BITS-1:0] list_col;
-      wire list_crd;
+      wire [TILE_BITS-1:0] next_col;
       wire list_fence;
       wire list_active;
       wire list_hdr;
@@ -303,10 +356,12 @@ module rvr_inport_lists #(
 
       if (l < C0_BASE) begin : g_c123
         assign list_col   = COL_CONST;
+        assign next_col   = COL_CONST;
         assign list_fence = 1'b1;
         assign list_session = 1'b1;
       end else begin : g_c0
         assign list_col = hd_port_q[l][TILE_BITS-1:0];
+        assign next_col = nx_port_q[l][TILE_BITS-1:0];
         assign list_session = !session_held[LIST_VC];
         assign list_fence = !hd_remap_q[LIST_VC] &&
             ((fence_inflight_q[LIST_VC] == {INFLIGHT_BITS{1'b0}}) ||
@@ -314,22 +369,103 @@ module rvr_inport_lists #(
       end
 
       assign lst_vc_table[l*VC_BITS+:VC_BITS] = VC_CONST;
+      assign lst_col[l*TILE_BITS+:TILE_BITS] = list_col;
       assign lst_valid[l] = (lst_count_q[l] != {BUF_CNT_BITS{1'b0}});
-      assign lst_usable[l] = lnk_usable[{list_orow, list_col}];
-      assign list_crd = (row_rsv_q[list_col*VCS+LIST_VC] != {RSV_CRD_BITS{1'b0}}) ||
-          (row_sh_q[list_col] != {SH_CRD_BITS{1'b0}});
+      assign lst_live_hd[l] = lnk_usable[{list_orow, list_col}];
+      assign lst_live_nx[l] = lnk_usable[{next_orow, next_col}];
+      assign lst_usable[l] = hd_usable_q[l];
+      assign lst_rsv_ok[l] = (row_rsv_q[list_col*VCS+LIST_VC] != {RSV_CRD_BITS{1'b0}});
       assign lst_disc[l] = rd_discard_q[l] || (!rd_started_q[l] && (hd_drop_q[l] || hd_bad_q[l]));
       assign list_active = lst_valid[l] && hd_ready_q[l] && !hd_rr_q[l] && (rd_ok_q[l] || rd_fill_q[l]);
       assign list_hdr = !rd_started_q[l];
       assign list_sram = !rd_fill_q[l] && !lst_disc[l];
       assign lst_cand[l] = list_active && list_session &&
-          (lst_disc[l] || (list_crd && (!list_hdr || (lst_usable[l] && list_fence))));
-      assign lst_req[l] = lst_cand[l] &&
-          !(buf_force_valid && list_sram && rd_slot_q[l][BUF_ADDR_BITS-1-:BANK_BITS] == buf_force_bank);
+          (lst_disc[l] || ((lst_rsv_ok[l] || row_sh_ok[list_col]) && (!list_hdr || (lst_usable[l] && list_fence))));
+      assign lst_req[l] = lst_cand[l] && !(list_sram && buf_force_valid &&
+          rd_slot_q[l][BUF_ADDR_BITS-1-:BANK_BITS] == buf_force_bank);
       assign lst_need_rr[l] = lst_valid[l] && hd_ready_q[l] && !hd_rr_q[l] && list_hdr &&
           !lst_disc[l] && !lst_usable[l];
     end
   endgenerate
+
+  // sideband of the read slot
+
+  // A list that moved to a slot at the last edge takes the slot's sideband from the
+  // lookup of this cycle, the read port after a grant and the head port after an
+  // append or a pop. Otherwise it uses its own copy, with the writer's link and cut
+  // of this cycle merged in, which is what a lookup of the slot would return now.
+  wire [NLISTS-1:0] ev_link_hit;
+  wire [NLISTS-1:0] ev_cut_hit;
+  wire [NLISTS-1:0] lst_wake;
+  reg [NLISTS-1:0] lst_sb_tail;
+  reg [NLISTS-1:0] lst_sb_stomp;
+  reg [NLISTS-1:0] lst_sb_crcbad;
+  reg [NLISTS-1:0] lst_sb_cut;
+  reg [NLISTS-1:0] lst_sb_nextv;
+  reg [BUF_ADDR_BITS-1:0] lst_sb_next[0:NLISTS-1];
+
+  generate
+    for (l = 0; l < NLISTS; l = l + 1) begin : g_snoop
+      localparam integer SNOOP_VC = (l < C0_BASE) ? (l / TILE_DIM) : (l - C0_BASE);
+      assign ev_link_hit[l] = ev_link_valid && ev_link_vc == SNOOP_VC[VC_BITS-1:0] &&
+          ev_link_prev == rd_slot_q[l];
+      assign ev_cut_hit[l] = ev_cut_valid[SNOOP_VC] &&
+          ev_cut_slot[SNOOP_VC*BUF_ADDR_BITS+:BUF_ADDR_BITS] == rd_slot_q[l];
+      assign lst_wake[l] = rd_started_q[l] && !rd_ok_q[l] && !rd_fill_q[l] && ev_link_hit[l];
+    end
+  endgenerate
+
+  integer sn;
+
+  always @(*) begin
+    for (sn = 0; sn < NLISTS; sn = sn + 1) begin
+      if (rd_fresh_q[sn]) begin
+        lst_sb_tail[sn] = buf_lk_tail;
+        lst_sb_stomp[sn] = buf_lk_stomp;
+        lst_sb_crcbad[sn] = buf_lk_crcbad;
+        lst_sb_cut[sn] = buf_lk_cut;
+        lst_sb_nextv[sn] = buf_lk_nextv;
+        lst_sb_next[sn] = buf_lk_next;
+      end else if (hd_fresh_q[sn]) begin
+        lst_sb_tail[sn] = buf_lk_head_tail;
+        lst_sb_stomp[sn] = buf_lk_head_stomp;
+        lst_sb_crcbad[sn] = buf_lk_head_crcbad;
+        lst_sb_cut[sn] = buf_lk_head_cut;
+        lst_sb_nextv[sn] = buf_lk_head_nextv;
+        lst_sb_next[sn] = buf_lk_head_next;
+      end else begin
+        lst_sb_tail[sn] = rd_tail_q[sn];
+        lst_sb_stomp[sn] = rd_stomp_q[sn];
+        lst_sb_crcbad[sn] = rd_crcbad_q[sn];
+        lst_sb_cut[sn] = rd_cut_q[sn];
+        lst_sb_nextv[sn] = rd_nextv_q[sn];
+        lst_sb_next[sn] = rd_next_q[sn];
+      end
+      lst_sb_cut[sn] = lst_sb_cut[sn] || ev_cut_hit[sn];
+      lst_sb_nextv[sn] = lst_sb_nextv[sn] || ev_link_hit[sn];
+      if (ev_link_hit[sn]) lst_sb_next[sn] = ev_link_new;
+    end
+  end
+
+  // last flit and next read slot of every head, ahead of the pick
+  reg [NLISTS-1:0] lst_fill_last;
+  reg [NLISTS-1:0] lst_last;
+  reg [NLISTS-1:0] lst_step;
+  reg [NLISTS-1:0] lst_stomp;
+  reg [NLISTS-1:0] lst_crcbad;
+  reg [BUF_ADDR_BITS-1:0] lst_move_slot[0:NLISTS-1];
+  integer fl;
+
+  always @(*) begin
+    for (fl = 0; fl < NLISTS; fl = fl + 1) begin
+      lst_fill_last[fl] = (rd_sent_q[fl] + 1'b1 == hd_len_q[fl]);
+      lst_last[fl] = rd_fill_q[fl] ? lst_fill_last[fl] : lst_sb_tail[fl];
+      lst_step[fl] = !rd_fill_q[fl] && !lst_sb_cut[fl] && lst_sb_nextv[fl];
+      lst_stomp[fl] = rd_fill_q[fl] || lst_sb_stomp[fl] || lst_sb_crcbad[fl];
+      lst_crcbad[fl] = !rd_fill_q[fl] && lst_sb_crcbad[fl];
+      lst_move_slot[fl] = lst_last[fl] ? nx_slot_q[fl] : lst_sb_next[fl];
+    end
+  end
 
   // pick
 
@@ -347,18 +483,80 @@ module rvr_inport_lists #(
       .gnt_any(gnt_any)
   );
 
+  // Every field of the granted list is an AND-OR of the one-hot grant. Indexed by the
+  // encoded list number they waited for its encode and for a buffer tree of about
+  // 650 ps on its fanout.
+  localparam integer GF_SLOT = 0;
+  localparam integer GF_MOVE = GF_SLOT + BUF_ADDR_BITS;
+  localparam integer GF_LINK = GF_MOVE + BUF_ADDR_BITS;
+  localparam integer GF_PORT = GF_LINK + BUF_ADDR_BITS;
+  localparam integer GF_COL = GF_PORT + PORT_BITS;
+  localparam integer GF_VC = GF_COL + TILE_BITS;
+  localparam integer GF_LEVEL = GF_VC + VC_BITS;
+  localparam integer GF_CLASS = GF_LEVEL + RW_PHASE_BITS;
+  localparam integer GF_RW = GF_CLASS + HDR_CLASS_BITS;
+  localparam integer GF_REASON = GF_RW + HDR_RW_BITS;
+  localparam integer GF_FLAGS = GF_REASON + EVT_BITS;
+  localparam integer GF_FILL = GF_FLAGS;
+  localparam integer GF_DISC = GF_FLAGS + 1;
+  localparam integer GF_STARTED = GF_FLAGS + 2;
+  localparam integer GF_LAST = GF_FLAGS + 3;
+  localparam integer GF_STOMP = GF_FLAGS + 4;
+  localparam integer GF_CRCBAD = GF_FLAGS + 5;
+  localparam integer GF_RSV = GF_FLAGS + 6;
+  localparam integer GF_POOL = GF_FLAGS + 7;
+  localparam integer GF_DROP = GF_FLAGS + 8;
+  localparam integer GF_MANY = GF_FLAGS + 9;
+  localparam integer GF_MORE = GF_FLAGS + 10;
+  localparam integer GF_NXVALID = GF_FLAGS + 11;
+  localparam integer GF_AP = GF_FLAGS + 12;
+  localparam integer GF_LD = GF_FLAGS + 13;
+  localparam integer GF_BITS = GF_FLAGS + 14;
+
+  reg [GF_BITS-1:0] lst_fields[0:NLISTS-1];
+  reg [GF_BITS-1:0] gnt_fields;
+  reg [NLISTS-1:0] field_bit;
+  reg [NLISTS-1:0] gnt_bit;
   reg [LIST_BITS-1:0] gnt_list;
+  integer gf;
+  integer gb;
   integer i;
   integer i_1;
   integer i_2;
   integer i_3;
 
-  // One OR tree per index bit. A loop that ORs the grant in list by list maps to a
-  // chain of NLISTS multiplexers on the pick path.
-  reg [NLISTS-1:0] gnt_bit;
-  integer gb;
-
   always @(*) begin
+    for (gf = 0; gf < NLISTS; gf = gf + 1) begin
+      lst_fields[gf] = {GF_BITS{1'b0}};
+      lst_fields[gf][GF_SLOT+:BUF_ADDR_BITS] = rd_slot_q[gf];
+      lst_fields[gf][GF_MOVE+:BUF_ADDR_BITS] = lst_move_slot[gf];
+      lst_fields[gf][GF_LINK+:BUF_ADDR_BITS] = nx_link_q[gf];
+      lst_fields[gf][GF_PORT+:PORT_BITS] = hd_port_q[gf];
+      lst_fields[gf][GF_COL+:TILE_BITS] = lst_col[gf*TILE_BITS+:TILE_BITS];
+      lst_fields[gf][GF_VC+:VC_BITS] = lst_vc_table[gf*VC_BITS+:VC_BITS];
+      lst_fields[gf][GF_LEVEL+:RW_PHASE_BITS] = hd_level_q[gf];
+      lst_fields[gf][GF_CLASS+:HDR_CLASS_BITS] = hd_class_q[gf];
+      lst_fields[gf][GF_RW+:HDR_RW_BITS] = hd_rw_q[gf];
+      lst_fields[gf][GF_REASON+:EVT_BITS] = hd_reason_q[gf];
+      lst_fields[gf][GF_FILL] = rd_fill_q[gf];
+      lst_fields[gf][GF_DISC] = lst_disc[gf];
+      lst_fields[gf][GF_STARTED] = rd_started_q[gf];
+      lst_fields[gf][GF_LAST] = lst_last[gf];
+      lst_fields[gf][GF_STOMP] = lst_stomp[gf];
+      lst_fields[gf][GF_CRCBAD] = lst_crcbad[gf];
+      lst_fields[gf][GF_RSV] = lst_rsv_ok[gf];
+      lst_fields[gf][GF_POOL] = hd_pool_q[gf];
+      lst_fields[gf][GF_DROP] = hd_drop_q[gf];
+      lst_fields[gf][GF_MANY] = lst_many_q[gf];
+      lst_fields[gf][GF_MORE] = lst_more_q[gf];
+      lst_fields[gf][GF_NXVALID] = nx_valid_q[gf];
+      lst_fields[gf][GF_AP] = ap_hit[gf];
+      lst_fields[gf][GF_LD] = ld_hit[gf];
+    end
+    for (gb = 0; gb < GF_BITS; gb = gb + 1) begin
+      for (i = 0; i < NLISTS; i = i + 1) field_bit[i] = lst_fields[i][gb];
+      gnt_fields[gb] = |(gnt_onehot & field_bit);
+    end
     for (gb = 0; gb < LIST_BITS; gb = gb + 1) begin
       for (i = 0; i < NLISTS; i = i + 1) gnt_bit[i] = i[gb];
       gnt_list[gb] = |(gnt_onehot & gnt_bit);
@@ -366,45 +564,22 @@ module rvr_inport_lists #(
   end
 
   // granted list fields
-  wire gnt_c0 = (gnt_list >= C0_BASE[LIST_BITS-1:0]);
-  wire [VC_BITS-1:0] gnt_vc = list_vc_of(gnt_list);
-  wire [PORT_BITS-1:0] gnt_port = hd_port_q[gnt_list];
-  wire [TILE_BITS-1:0] gnt_col = gnt_c0 ? gnt_port[TILE_BITS-1:0] : gnt_list[TILE_BITS-1:0];
-
-  // The read slot, the read state and the filler count of the granted list are
-  // AND-OR selects of the one-hot grant. Indexed by gnt_list they waited for its
-  // encode and for the buffer tree of its fanout, ahead of the sideband lookup.
-  reg [BUF_ADDR_BITS-1:0] gnt_slot;
-  reg [NLISTS-1:0] slot_bit;
-  reg [NLISTS-1:0] lst_fill_last;
-  integer sb;
-  integer fl;
-
-  always @(*) begin
-    for (sb = 0; sb < BUF_ADDR_BITS; sb = sb + 1) begin
-      for (fl = 0; fl < NLISTS; fl = fl + 1) slot_bit[fl] = rd_slot_q[fl][sb];
-      gnt_slot[sb] = |(gnt_onehot & slot_bit);
-    end
-    for (fl = 0; fl < NLISTS; fl = fl + 1) begin
-      lst_fill_last[fl] = (rd_sent_q[fl] + 1'b1 == hd_len_q[fl]);
-    end
-  end
-
-  wire gnt_fill = |(gnt_onehot & rd_fill_q);
-  wire gnt_disc = |(gnt_onehot & lst_disc);
-  wire gnt_hdr = !(|(gnt_onehot & rd_started_q));
-  wire gnt_last = gnt_fill ? (|(gnt_onehot & lst_fill_last)) : buf_lk_tail;
+  wire [BUF_ADDR_BITS-1:0] gnt_slot = gnt_fields[GF_SLOT+:BUF_ADDR_BITS];
+  wire [PORT_BITS-1:0] gnt_port = gnt_fields[GF_PORT+:PORT_BITS];
+  wire [TILE_BITS-1:0] gnt_col = gnt_fields[GF_COL+:TILE_BITS];
+  wire [VC_BITS-1:0] gnt_vc = gnt_fields[GF_VC+:VC_BITS];
+  wire [EVT_BITS-1:0] gnt_reason = gnt_fields[GF_REASON+:EVT_BITS];
+  wire gnt_fill = gnt_fields[GF_FILL];
+  wire gnt_disc = gnt_fields[GF_DISC];
+  wire gnt_hdr = !gnt_fields[GF_STARTED];
+  wire gnt_last = gnt_fields[GF_LAST];
+  wire gnt_stomp = gnt_fields[GF_STOMP];
+  wire gnt_crcbad = gnt_fields[GF_CRCBAD];
+  wire gnt_rsv_ok = gnt_fields[GF_RSV];
+  wire gnt_drop = gnt_fields[GF_DROP];
   wire gnt_lane = gnt_any && !gnt_disc;
-  wire gnt_launch_c0 = gnt_lane && gnt_hdr && gnt_c0;
-  wire gnt_rsv_ok = (row_rsv_q[row_index(gnt_col, gnt_vc)] != {RSV_CRD_BITS{1'b0}});
-
-  function automatic integer row_index;
-    input [TILE_BITS-1:0] col;
-    input [VC_BITS-1:0] vc;
-    begin
-      row_index = {28'd0, col} * VCS + {28'd0, vc};
-    end
-  endfunction
+  wire [VCS-1:0] c0_launch = gnt_onehot[C0_BASE+:VCS] & ~rd_started_q[C0_BASE+:VCS] &
+      ~lst_disc[C0_BASE+:VCS];
 
   function automatic [VC_BITS-1:0] list_vc_of;
     input [LIST_BITS-1:0] index;
@@ -413,79 +588,56 @@ module rvr_inport_lists #(
     end
   endfunction
 
-  assign lst_lk_slot  = gnt_slot;
   assign lst_rd_valid = gnt_lane && !gnt_fill;
   assign lst_rd_slot  = gnt_slot;
 
   // Head advance: the granted list sends its tail, or the re-route engine takes out a
   // class 1-3 head. The second packet moves up in the same edge, from its registers or
-  // from the descriptor read of the last cycle, and the third is read now.
+  // from the descriptor read of the last cycle, and the third is read now. Each list
+  // takes the advance from its own grant bit and tail flag, and the shared decisions
+  // below are worked out for both outcomes with the tail flag of the grant last.
   reg ld_valid_q;
   reg [LIST_BITS-1:0] ld_list_q;
   reg [BUF_ADDR_BITS-1:0] ld_slot_q;
 
+  // A pop waits while a packet is appended to an empty list, which takes the head
+  // lookup port that the popped list's new head needs.
+  wire [BUF_CNT_BITS-1:0] ap_count = lst_count_q[trk_ap_list];
+  wire pop_go = rr_pop_valid && !(trk_ap_valid && ap_count == {BUF_CNT_BITS{1'b0}});
   wire fin_valid = gnt_any && gnt_last;
-  wire adv_valid = fin_valid || rr_pop_valid;
+  wire adv_valid = fin_valid || pop_go;
   wire [LIST_BITS-1:0] adv_list = fin_valid ? gnt_list : rr_pop_list;
-
-  // The third slot's read takes per-list flags for more than two packets through the
-  // one-hot grant, and the re-route side through its registered list, so that the
-  // tail bit of the granted slot only picks between the two at the end.
-  reg [NLISTS-1:0] lst_many_q;
-  reg [NLISTS-1:0] lst_more_q;
-  reg [BUF_ADDR_BITS-1:0] gnt_nx_link;
-  reg [NLISTS-1:0] link_bit;
-  integer lb;
-  integer li;
-
-  always @(*) begin
-    for (lb = 0; lb < BUF_ADDR_BITS; lb = lb + 1) begin
-      for (li = 0; li < NLISTS; li = li + 1) link_bit[li] = nx_link_q[li][lb];
-      gnt_nx_link[lb] = |(gnt_onehot & link_bit);
-    end
-  end
-
-  wire fin_second = |(gnt_onehot & lst_many_q);
-  wire fin_more = |(gnt_onehot & lst_more_q);
-  wire fin_pending = !(|(gnt_onehot & nx_valid_q));
-  wire adv_second = fin_valid ? fin_second : (rr_pop_valid && lst_many_q[rr_pop_list]);
-  wire adv_read = fin_valid ? fin_more : (rr_pop_valid && lst_more_q[rr_pop_list]);
-  wire adv_pending = fin_valid ? fin_pending : !nx_valid_q[rr_pop_list];
+  wire adv_second = fin_valid ? gnt_fields[GF_MANY] : (pop_go && lst_many_q[rr_pop_list]);
+  wire adv_read = fin_valid ? gnt_fields[GF_MORE] : (pop_go && lst_more_q[rr_pop_list]);
+  wire adv_pending = fin_valid ? !gnt_fields[GF_NXVALID] : !nx_valid_q[rr_pop_list];
   wire [BUF_ADDR_BITS-1:0] ld_link = pkt_next_q[ld_slot_q*BUF_ADDR_BITS+:BUF_ADDR_BITS];
-  wire [BUF_ADDR_BITS-1:0] adv_nx_link = fin_valid ? gnt_nx_link : nx_link_q[rr_pop_list];
+  wire [BUF_ADDR_BITS-1:0] adv_nx_link = fin_valid ? gnt_fields[GF_LINK+:BUF_ADDR_BITS] :
+      nx_link_q[rr_pop_list];
   wire [BUF_ADDR_BITS-1:0] adv_third = adv_pending ? ld_link : adv_nx_link;
-
-  // Per-list advance, with the tail bit of the granted slot as the last select, so
-  // that the list state updates do not wait for adv_list and its decode.
-  wire [NLISTS-1:0] rr_pop_hit;
-  wire [NLISTS-1:0] adv_hit;
-  wire [NLISTS-1:0] ap_hit;
-  wire [NLISTS-1:0] ld_hit;
-  wire [NLISTS-1:0] nx_bad_now;
 
   generate
     for (l = 0; l < NLISTS; l = l + 1) begin : g_adv
-      assign rr_pop_hit[l] = rr_pop_valid && (rr_pop_list == l);
-      assign adv_hit[l] = gnt_last ? (gnt_onehot[l] || (!gnt_any && rr_pop_hit[l])) : rr_pop_hit[l];
+      assign rr_pop_hit[l] = pop_go && (rr_pop_list == l);
+      assign adv_hit[l] = (gnt_onehot[l] && lst_last[l]) || (rr_pop_hit[l] && !fin_valid);
       assign ap_hit[l] = (trk_ap_list == l);
       assign ld_hit[l] = (ld_list_q == l);
       assign nx_bad_now[l] = nx_bad_q[l] || (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[l]);
     end
   endgenerate
 
-  wire ld_to_next = ld_valid_q && !(|(adv_hit & ld_hit));
+  wire ld_adv = fin_valid ? gnt_fields[GF_LD] : (pop_go && rr_pop_list == ld_list_q);
+  wire ld_to_next = ld_valid_q && !ld_adv;
 
-  assign lst_rr_pop_ack = rr_pop_valid && !fin_valid;
+  assign lst_rr_pop_ack = pop_go && !fin_valid;
   assign lst_rr_rf_ack = rr_rf_req && !adv_read;
   assign lst_rf_re = adv_read || rr_rf_req;
   assign lst_rf_raddr = adv_read ? adv_third : rr_rf_slot;
 
   // place of an appended packet in its list: 0 head, 1 second, 2 third
-  wire ap_adv = |(adv_hit & ap_hit);
-  wire [BUF_CNT_BITS-1:0] ap_place = lst_count_q[trk_ap_list] - {{(BUF_CNT_BITS - 1) {1'b0}}, ap_adv};
-  wire ap_empty = (ap_place == {BUF_CNT_BITS{1'b0}});
-  wire ap_second = (ap_place == ONE_PACKET);
-  wire ap_third = (ap_place == TWO_PACKETS);
+  wire ap_adv = fin_valid ? gnt_fields[GF_AP] : (pop_go && rr_pop_list == trk_ap_list);
+  wire ap_empty = ap_adv ? (ap_count == ONE_PACKET) : (ap_count == {BUF_CNT_BITS{1'b0}});
+  wire ap_second = ap_adv ? (ap_count == TWO_PACKETS) : (ap_count == ONE_PACKET);
+  wire ap_third = ap_adv ? (ap_count == THREE_PACKETS) : (ap_count == TWO_PACKETS);
 
   // CRC flag of a header slot, forwarding the write in flight
   wire ap_bad = (ev_bad_valid && ev_bad_slot == trk_ap_slot) ? ev_bad_value : slot_bad_q[trk_ap_slot];
@@ -512,15 +664,46 @@ module rvr_inport_lists #(
   assign lst_rr_cand_valid = |lst_need_rr;
   assign lst_rr_cand_slot  = hd_slot_q[lst_rr_cand_list];
 
-  // packets per list
+  // packets per list, for both outcomes of the advance
+  reg [BUF_CNT_BITS-1:0] lst_count_keep[0:NLISTS-1];
+  reg [BUF_CNT_BITS-1:0] lst_count_adv[0:NLISTS-1];
   reg [BUF_CNT_BITS-1:0] lst_count_next[0:NLISTS-1];
+  reg [NLISTS-1:0] lst_many_next;
+  reg [NLISTS-1:0] lst_more_next;
   integer cn;
 
   always @(*) begin
     for (cn = 0; cn < NLISTS; cn = cn + 1) begin
-      lst_count_next[cn] = lst_count_q[cn] +
-          {{(BUF_CNT_BITS - 1) {1'b0}}, trk_ap_valid && trk_ap_list == cn[LIST_BITS-1:0]} -
-          {{(BUF_CNT_BITS - 1) {1'b0}}, adv_hit[cn]};
+      lst_count_keep[cn] = lst_count_q[cn] +
+          {{(BUF_CNT_BITS - 1) {1'b0}}, trk_ap_valid && ap_hit[cn]};
+      lst_count_adv[cn] = lst_count_keep[cn] - ONE_PACKET;
+      lst_count_next[cn] = adv_hit[cn] ? lst_count_adv[cn] : lst_count_keep[cn];
+      lst_many_next[cn] = adv_hit[cn] ? (lst_count_adv[cn] > ONE_PACKET) : (lst_count_keep[cn] > ONE_PACKET);
+      lst_more_next[cn] = adv_hit[cn] ? (lst_count_adv[cn] > TWO_PACKETS) : (lst_count_keep[cn] > TWO_PACKETS);
+    end
+  end
+
+  // usable flag of next cycle's head
+
+  // The lists see the live mask one edge after the route lookups, so that the pick
+  // starts from a flag per list instead of a RADIX-to-1 select behind the input.
+  wire live_rf = lnk_usable[rf_rdata[DESC_PORT_LSB+:PORT_BITS]];
+  wire live_ap = lnk_usable[trk_ap_desc[DESC_PORT_LSB+:PORT_BITS]];
+  wire live_up = lnk_usable[trk_up_desc[DESC_PORT_LSB+:PORT_BITS]];
+  reg [NLISTS-1:0] hd_usable_next;
+  integer un;
+
+  always @(*) begin
+    for (un = 0; un < NLISTS; un = un + 1) begin
+      if (trk_up_valid && trk_up_list == un[LIST_BITS-1:0]) begin
+        hd_usable_next[un] = live_up;
+      end else if (trk_ap_valid && ap_hit[un] && ap_empty) begin
+        hd_usable_next[un] = live_ap;
+      end else if (adv_hit[un] && lst_many_q[un]) begin
+        hd_usable_next[un] = nx_valid_q[un] ? lst_live_nx[un] : live_rf;
+      end else begin
+        hd_usable_next[un] = lst_live_hd[un];
+      end
     end
   end
 
@@ -536,12 +719,15 @@ module rvr_inport_lists #(
       hd_ready_q <= {NLISTS{1'b0}};
       hd_rr_q <= {NLISTS{1'b0}};
       hd_bad_q <= {NLISTS{1'b0}};
+      hd_usable_q <= {NLISTS{1'b0}};
       nx_valid_q <= {NLISTS{1'b0}};
       nx_bad_q <= {NLISTS{1'b0}};
       rd_ok_q <= {NLISTS{1'b0}};
       rd_fill_q <= {NLISTS{1'b0}};
       rd_started_q <= {NLISTS{1'b0}};
       rd_discard_q <= {NLISTS{1'b0}};
+      rd_fresh_q <= {NLISTS{1'b0}};
+      hd_fresh_q <= {NLISTS{1'b0}};
       ld_valid_q <= 1'b0;
       ld_list_q <= {LIST_BITS{1'b0}};
       ld_slot_q <= {BUF_ADDR_BITS{1'b0}};
@@ -549,13 +735,8 @@ module rvr_inport_lists #(
       // wake-ups of heads waiting for the writer
       for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
         if (rd_started_q[i_2] && !rd_ok_q[i_2] && !rd_fill_q[i_2]) begin
-          if (ev_link_valid && ev_link_vc == lst_vc_table[i_2*VC_BITS+:VC_BITS] && ev_link_prev == rd_slot_q[i_2]) begin
-            rd_ok_q[i_2] <= 1'b1;
-          end
-          if (ev_cut_valid[lst_vc_table[i_2*VC_BITS+:VC_BITS]] &&
-              ev_cut_slot[lst_vc_table[i_2*VC_BITS+:VC_BITS]*BUF_ADDR_BITS+:BUF_ADDR_BITS] == rd_slot_q[i_2]) begin
-            rd_fill_q[i_2] <= 1'b1;
-          end
+          if (ev_link_hit[i_2]) rd_ok_q[i_2] <= 1'b1;
+          if (ev_cut_hit[i_2]) rd_fill_q[i_2] <= 1'b1;
         end
         if (ev_bad_valid && ev_bad_value && ev_bad_slot == hd_slot_q[i_2]) hd_bad_q[i_2] <= 1'b1;
         if (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q[i_2]) nx_bad_q[i_2] <= 1'b1;
@@ -566,13 +747,18 @@ module rvr_inport_lists #(
         if (gnt_onehot[i_2]) begin
           rd_started_q[i_2] <= 1'b1;
           if (!rd_started_q[i_2] && lst_disc[i_2]) rd_discard_q[i_2] <= 1'b1;
-          if (!gnt_last && !rd_fill_q[i_2] && buf_lk_cut) begin
+          if (!lst_last[i_2] && !rd_fill_q[i_2] && lst_sb_cut[i_2]) begin
             rd_fill_q[i_2] <= 1'b1;
-          end else if (!gnt_last && !rd_fill_q[i_2] && !buf_lk_nextv) begin
+          end else if (!lst_last[i_2] && !rd_fill_q[i_2] && !lst_sb_nextv[i_2]) begin
             rd_ok_q[i_2] <= 1'b0;
           end
         end
       end
+
+      // slots looked up in the next cycle
+      rd_fresh_q <= gnt_onehot & ((lst_last & lst_many_q) | (~lst_last & lst_step));
+      hd_fresh_q <= {NLISTS{1'b0}};
+      if (lst_rr_pop_ack) hd_fresh_q <= rr_pop_hit & lst_many_q;
 
       // advance
       ld_valid_q <= adv_read;
@@ -591,12 +777,13 @@ module rvr_inport_lists #(
         end
       end
 
-      // packets per list
+      // packets per list, and the head's usable flag
       for (i_2 = 0; i_2 < NLISTS; i_2 = i_2 + 1) begin
         lst_count_q[i_2] <= lst_count_next[i_2];
-        lst_many_q[i_2]  <= (lst_count_next[i_2] > ONE_PACKET);
-        lst_more_q[i_2]  <= (lst_count_next[i_2] > TWO_PACKETS);
+        lst_many_q[i_2]  <= lst_many_next[i_2];
+        lst_more_q[i_2]  <= lst_more_next[i_2];
       end
+      hd_usable_q <= hd_usable_next;
 
       // second packet from the descriptor store
       if (ld_to_next) begin
@@ -610,6 +797,7 @@ module rvr_inport_lists #(
           hd_ready_q[trk_ap_list] <= 1'b1;
           hd_rr_q[trk_ap_list] <= 1'b0;
           hd_bad_q[trk_ap_list] <= ap_bad;
+          hd_fresh_q[trk_ap_list] <= 1'b1;
           rd_ok_q[trk_ap_list] <= 1'b1;
           rd_fill_q[trk_ap_list] <= 1'b0;
           rd_started_q[trk_ap_list] <= 1'b0;
@@ -627,19 +815,30 @@ module rvr_inport_lists #(
   end
 
 
-  // Head fields and pointers hold no reset, because the valid and ready bits above
-  // guard every read of them.
+  // Head fields, pointers and sideband copies hold no reset, because the valid, ready
+  // and lookup flags above guard every read of them.
   always @(posedge clk) begin
     for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
-      if (gnt_onehot[i_3] && !gnt_last) begin
+      rd_tail_q[i_3] <= lst_wake[i_3] ? ev_link_tail : lst_sb_tail[i_3];
+      rd_stomp_q[i_3] <= lst_wake[i_3] ? ev_link_stomp : lst_sb_stomp[i_3];
+      rd_crcbad_q[i_3] <= lst_wake[i_3] ? ev_link_crcbad : lst_sb_crcbad[i_3];
+      rd_cut_q[i_3] <= lst_wake[i_3] ? ev_link_cut : lst_sb_cut[i_3];
+      rd_nextv_q[i_3] <= lst_wake[i_3] ? 1'b0 : lst_sb_nextv[i_3];
+      rd_next_q[i_3] <= lst_sb_next[i_3];
+    end
+
+    lst_lk_slot <= gnt_fields[GF_MOVE+:BUF_ADDR_BITS];
+    lst_lk_head_slot <= (trk_ap_valid && ap_empty) ? trk_ap_slot : nx_slot_q[rr_pop_list];
+
+    for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
+      if (gnt_onehot[i_3] && !lst_last[i_3]) begin
         rd_sent_q[i_3] <= rd_sent_q[i_3] + 1'b1;
-        if (!rd_fill_q[i_3] && !buf_lk_cut && buf_lk_nextv) rd_slot_q[i_3] <= buf_lk_next;
+        if (lst_step[i_3]) rd_slot_q[i_3] <= lst_sb_next[i_3];
       end
     end
 
     for (i_3 = 0; i_3 < NLISTS; i_3 = i_3 + 1) begin
-      if (rd_started_q[i_3] && !rd_ok_q[i_3] && !rd_fill_q[i_3] && ev_link_valid &&
-          ev_link_vc == lst_vc_table[i_3*VC_BITS+:VC_BITS] && ev_link_prev == rd_slot_q[i_3]) begin
+      if (lst_wake[i_3]) begin
         rd_slot_q[i_3] <= ev_link_new;
       end
     end
@@ -748,7 +947,7 @@ module rvr_inport_lists #(
   always @(*) begin
     for (v_2 = 0; v_2 < VCS; v_2 = v_2 + 1) begin
       fence_inflight_next[v_2] = fence_inflight_q[v_2] +
-          {{(INFLIGHT_BITS - 1) {1'b0}}, gnt_launch_c0 && gnt_vc == v_2[VC_BITS-1:0]} -
+          {{(INFLIGHT_BITS - 1) {1'b0}}, c0_launch[v_2]} -
           {{(INFLIGHT_BITS - DEP_BITS) {1'b0}}, dep_c0[v_2*DEP_BITS+:DEP_BITS]};
       fence_distance[v_2] = ord_segment_q[v_2*SEG_BITS+:SEG_BITS] - fence_tag_q[v_2];
     end
@@ -768,7 +967,9 @@ module rvr_inport_lists #(
             (fence_inflight_next[v] != {INFLIGHT_BITS{1'b0}}) &&
             (fence_stale_q[v] || fence_distance[v] >= SEG_HALF);
       end
-      if (gnt_launch_c0) fence_tag_q[gnt_vc] <= hd_tag_q[gnt_list];
+      for (v = 0; v < VCS; v = v + 1) begin
+        if (c0_launch[v]) fence_tag_q[v] <= hd_tag_q[C0_BASE+v];
+      end
     end
   end
 
@@ -879,7 +1080,32 @@ module rvr_inport_lists #(
   end
 
   // row pool credits
+  // A granted list takes the reserved credit of its column and VC when it has one and
+  // a shared one otherwise. The takes are worked out per list from the one-hot grant.
   integer c;
+  reg [TILE_DIM*VCS-1:0] row_rsv_take;
+  reg [TILE_DIM-1:0] row_sh_take;
+  reg [NLISTS-1:0] lst_take_rsv;
+  reg [NLISTS-1:0] lst_take_sh;
+  integer tk;
+  integer tc;
+  integer tv;
+
+  always @(*) begin
+    for (tk = 0; tk < NLISTS; tk = tk + 1) begin
+      lst_take_rsv[tk] = gnt_onehot[tk] && !lst_disc[tk] && lst_rsv_ok[tk];
+      lst_take_sh[tk] = gnt_onehot[tk] && !lst_disc[tk] && !lst_rsv_ok[tk];
+    end
+    for (tc = 0; tc < TILE_DIM; tc = tc + 1) begin
+      row_sh_take[tc] = 1'b0;
+      for (tv = 0; tv < VCS; tv = tv + 1) begin
+        row_rsv_take[tc*VCS+tv] = lst_take_rsv[tv*TILE_DIM+tc] ||
+            (lst_take_rsv[C0_BASE+tv] && lst_col[(C0_BASE+tv)*TILE_BITS+:TILE_BITS] == tc[TILE_BITS-1:0]);
+        row_sh_take[tc] = row_sh_take[tc] || lst_take_sh[tv*TILE_DIM+tc] ||
+            (lst_take_sh[C0_BASE+tv] && lst_col[(C0_BASE+tv)*TILE_BITS+:TILE_BITS] == tc[TILE_BITS-1:0]);
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -893,19 +1119,19 @@ module rvr_inport_lists #(
       for (c = 0; c < TILE_DIM; c = c + 1) begin
         row_sh_q[c] <= row_sh_q[c] +
             {{(SH_CRD_BITS - 1) {1'b0}}, til_rcrd_valid[c] && til_rcrd_pool[c] == POOL_SHARED} -
-            {{(SH_CRD_BITS - 1) {1'b0}}, gnt_lane && !gnt_rsv_ok && gnt_col == c[TILE_BITS-1:0]};
+            {{(SH_CRD_BITS - 1) {1'b0}}, row_sh_take[c]};
         for (v_1 = 0; v_1 < VCS; v_1 = v_1 + 1) begin
           row_rsv_q[c*VCS+v_1] <= row_rsv_q[c*VCS+v_1] +
               {{(RSV_CRD_BITS - 1) {1'b0}}, til_rcrd_valid[c] && til_rcrd_pool[c] == POOL_RESERVED &&
                til_rcrd_vc[c*VC_BITS+:VC_BITS] == v_1[VC_BITS-1:0]} -
-              {{(RSV_CRD_BITS - 1) {1'b0}}, gnt_lane && gnt_rsv_ok &&
-               gnt_col == c[TILE_BITS-1:0] && gnt_vc == v_1[VC_BITS-1:0]};
+              {{(RSV_CRD_BITS - 1) {1'b0}}, row_rsv_take[c*VCS+v_1]};
         end
       end
     end
   end
 
   // flit toward the row bus
+  wire [EVT_BITS-1:0] gnt_evt_code = gnt_drop ? gnt_reason : EVT_DROP_CRC;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -921,40 +1147,34 @@ module rvr_inport_lists #(
       lst_drop_valid_q <= gnt_any && gnt_disc && gnt_last;
       lst_evt_inc_q <= {(EVT_CODES * EVT_INC_BITS) {1'b0}};
       if (gnt_any && gnt_last && gnt_disc) begin
-        lst_evt_inc_q[evt_code(gnt_list)*EVT_INC_BITS+:EVT_INC_BITS] <= EVT_ONE;
-      end else if (gnt_lane && gnt_last && !gnt_fill && buf_lk_crcbad) begin
+        lst_evt_inc_q[gnt_evt_code*EVT_INC_BITS+:EVT_INC_BITS] <= EVT_ONE;
+      end else if (gnt_lane && gnt_last && gnt_crcbad) begin
         lst_evt_inc_q[EVT_STOMP_CRC*EVT_INC_BITS+:EVT_INC_BITS] <= EVT_ONE;
       end
     end
   end
 
-  function automatic [EVT_BITS-1:0] evt_code;
-    input [LIST_BITS-1:0] index;
-    begin
-      evt_code = hd_drop_q[index] ? hd_reason_q[index] : EVT_DROP_CRC;
-    end
-  endfunction
 
   always @(posedge clk) begin
     lst_out_fill_s5 <= gnt_fill;
     lst_out_head_s5 <= gnt_hdr;
     lst_out_tail_s5 <= gnt_last;
-    lst_out_stomp_s5 <= gnt_last && (gnt_fill || buf_lk_stomp || buf_lk_crcbad);
+    lst_out_stomp_s5 <= gnt_last && gnt_stomp;
     lst_out_col_s5 <= gnt_col;
     lst_out_orow_s5 <= gnt_port[PORT_BITS-1:TILE_BITS];
     lst_out_vc_s5 <= gnt_vc;
-    lst_out_level_s5 <= hd_level_q[gnt_list];
-    lst_out_class_s5 <= hd_class_q[gnt_list];
+    lst_out_level_s5 <= gnt_fields[GF_LEVEL+:RW_PHASE_BITS];
+    lst_out_class_s5 <= gnt_fields[GF_CLASS+:HDR_CLASS_BITS];
     lst_out_pool_s5 <= gnt_rsv_ok ? POOL_RESERVED : POOL_SHARED;
-    lst_out_rw_s5 <= hd_rw_q[gnt_list];
+    lst_out_rw_s5 <= gnt_fields[GF_RW+:HDR_RW_BITS];
     lst_free_slot <= gnt_slot;
-    lst_ret_pool_q <= hd_pool_q[gnt_list];
+    lst_ret_pool_q <= gnt_fields[GF_POOL];
     lst_ret_vc_q <= gnt_vc;
     lst_drop_vc_q <= gnt_vc;
-    lst_drop_c0_q <= (hd_class_q[gnt_list] == 2'd0);
-    lst_drop_fwd_q <= !hd_drop_q[gnt_list];
-    lst_drop_port_q <= hd_port_q[gnt_list];
-    lst_drop_epoch_q <= hd_rw_q[gnt_list][RW_EPOCH_BIT];
+    lst_drop_c0_q <= (gnt_fields[GF_CLASS+:HDR_CLASS_BITS] == 2'd0);
+    lst_drop_fwd_q <= !gnt_drop;
+    lst_drop_port_q <= gnt_port;
+    lst_drop_epoch_q <= gnt_fields[GF_RW+RW_EPOCH_BIT];
   end
 
 endmodule
