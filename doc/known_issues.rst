@@ -5,8 +5,8 @@ This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
-release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 1,504 ps, the tile by 543 ps and the output port by 453 ps, and the top
+release: timing at 450 MHz is not closed at radix 64 (the input port missed
+by 1,504 ps on its second attempt and its third is not synthesized yet, the tile by 543 ps and the output port by 453 ps, and the top
 level has no figure on this RTL), and only the broadcast unit and the
 reconfiguration controller have a finished layout at radix 16.
 
