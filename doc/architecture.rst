@@ -381,14 +381,15 @@ path counts are in the timing notes (Failing paths).
 The usable flag of each list is registered from the live mask. It is worked
 out from next cycle's head (the head, the second packet, a descriptor read or
 an append) and ``lnk_live``, so the lists see the live mask one edge later
-than the route lookups. This changes no pin behaviour. Which packets are
-routed again is decided inside the unit by the cycle in which the header
-enters the switch, which the interface leaves free (Requests that meet). A
-header that enters the switch in that extra cycle leaves on the old output or
+than the route lookups. The interface does not fix this cycle at the pins.
+Whether a waiting packet is routed again depends on the cycle in which its
+header enters the switch, which no pin shows (Requests that meet), and a
+header that enters the switch in the extra cycle leaves on the old output or
 is dropped there as ``DROP_LINKDOWN``, as the interface allows for a packet
-already in the switch. The zero-load path is not touched, because a header
-routed with the old mask is appended at edge 4 and picked in cycle 4, after
-the mask change has reached its flag. A re-route starts one cycle later, and
+already in the switch. The latency is not touched, because the flag of an
+appended head is worked out in the append cycle from its descriptor, so a
+header appended at edge 4 is still picked in cycle 4. A re-route starts one
+cycle later, and
 ``make test-inport`` case ``reroute_rate`` takes 100 cycles for 48 re-routes
 where it took 99.
 

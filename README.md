@@ -47,8 +47,9 @@ This tree is not a release: timing is not closed at radix 64 (the input port mis
 ## Measured results
 
 Figures of this tree unless the row says otherwise. The radix-64 runs were made
-on commit 83bbbc3. This tree differs from it in the input port's list advance,
-which is now split per list for timing (`rtl/inport/rvr_inport_lists.v`), and
+on commit 83bbbc3. This tree differs from it in the input port's list manager
+and buffer, which were reworked twice since for timing
+(`rtl/inport/rvr_inport_lists.v`, `rtl/inport/rvr_inport_buf.v`), and
 `make test-inport`, every top-level test at radix 4 and the input port's
 mutant rows pass on it. The radix-16 and radix-64 runs were not repeated on it.
 
