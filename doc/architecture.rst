@@ -1558,8 +1558,7 @@ after the remap, not only b, because the next router can drop a VC from its
 reserved set at a later link up and so make an accepted map illegal. The
 same comparison of the current map against ``out_rsv_seen_q`` is shown live
 in ``PORT_RCF`` bit 28, qualified by any bit of ``out_rsv_seen_q`` being set
-so that a port whose link is down or whose advertisement has not started
-reads 0.
+and by the end of the advertisement grace described below.
 
 ``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
 of their own. A write that moves a class 0 entry is therefore refused while
@@ -1572,17 +1571,32 @@ reset values, and the next router's session fence (see Class 0 across link
 sessions) keeps the class 0 packets that it still holds ahead of ours.
 
 The live peer check of ``PORT_RCF`` bit 28 raises ``IRQ_STATUS`` bit 8 when
-it sets at any port. A peer that advertises no reserved VC at all leaves bit 28
-clear, so the controller also keeps, per port, whether a shared credit
-message has arrived since the link came up (from the credit pins, cleared
-while the link is down). Bit 29 reads 1 when one has and no reserved message
-has for 16 cycles since the first shared message, and its setting raises
-bit 8 as well. The 16 cycles let a peer send its advertisement in any order,
-because the Credit protocol does not fix the order of the messages. A peer
-whose reserved space was all full at link up shows bit 29, and one whose
-reserved space of some mapped VC was full shows bit 28, until a reserved
-credit of that VC comes back. Both are on the conservative side, and software
-confirms with ``PORT_RCF`` after a credit round trip.
+it sets at any port. A peer that advertises no reserved VC at all leaves bit
+28 clear, so bit 29 reads 1 when no reserved message has been seen. Neither
+bit may look at a session before its advertisement is in, or every link-up
+would see a map that uses VCs whose messages are still on their way and raise
+bit 8. The controller therefore keeps, per port, a flag that a credit message
+of either pool has arrived since the link came up (``peer_crd_seen_q``, from
+the credit pins and cleared while the link is down) and a 5-bit count of the
+cycles since then (``peer_age_q``), which stops at 16. Both bits are ANDed
+with the link state registered from the pins and with the count at 16, so
+they read 0 up to the 17th cycle after the first message and from the
+cycle after a link fall. The grace starts at the first message and not at
+the rise of ``rvr_link_up``, because on a long cable the advertisement
+arrives a cable delay after the rise. An input of this design sends its
+advertisement in at most 13 consecutive cycles, so the last message is in
+``out_rsv_seen_q`` four cycles before the grace ends.
+
+Bit 29 needs no flag of its own for the shared pool. Once the grace has
+ended with no bit of ``out_rsv_seen_q`` set, every message of the session
+was a shared one. The grace also lets a peer send its advertisement in any
+order, because the Credit protocol does not fix the order of the messages. A
+peer whose reserved space was all full at link up shows bit 29, and one
+whose reserved space of some mapped VC was full shows bit 28, until a
+reserved credit of that VC comes back. Both are on the conservative side,
+and software confirms with ``PORT_RCF`` after a credit round trip. The remap
+checks do not wait for the grace. They read ``out_rsv_seen_q`` directly, so
+a remap onto a VC not yet advertised is refused during the grace as well.
 
 ``PORT_DS_POOL`` writes are not checked against the map. The register
 describes the next router as it is, and a next router that has dropped a VC
@@ -1664,8 +1678,13 @@ that time.
 The controller runs one role change at a time. A second role write that
 would start a role change while one is pending, at the same port or
 another, is refused with SLVERR and status ``BUSY``, and the pending change
-goes on. A write in the cycle of the commit is still refused, because the
-pending state clears on that edge. A write that does not change the role of a
+goes on. A write in the end cycle of the change (drain done or time-out)
+is refused, and so is one in the commit cycle that follows a drain, because
+``rvr_ctrl_ports`` counts ``rcf_role_wr_valid_q`` as pending so that a new
+role never merges with the one being written. Such a late refusal must not
+hide the outcome, so ``role_code_q`` takes ``BUSY`` only when the change is
+still pending after the cycle (state not ``R_IDLE``, neither drained nor
+expired), and the outcome written in the end cycle stays. A write that does not change the role of a
 usable port (an enable, link enable or slot write, a role write to a port that
 is not usable, a write that makes the port disabled) acts at once as before,
 except that a write to the pending port that changes its role field is
@@ -1928,10 +1947,10 @@ Controller interfaces
      - in
      - RADIX, 2
      - route count of output p not zero, and any route count of epoch e not zero (from ``rvr_reconf_count``)
-   * - ``rvr_out_crd_valid``, ``rvr_out_crd_pool``, ``rvr_link_up``
+   * - ``rvr_out_crd_valid``, ``rvr_link_up``
      - in
      - RADIX each
-     - shared credit messages since link up (``PORT_RCF`` bit 29)
+     - credit messages since link up (advertisement grace of ``PORT_RCF`` bits 28 and 29)
    * - ``rcf_irq_role_done_q``, ``rcf_irq_role_abort_q``, ``rcf_irq_peer_q``
      - out
      - 1 each

@@ -773,6 +773,13 @@ register. Writes honour ``wstrb`` byte by byte, except that command registers
 strobes set. Unused bits read as zero and ignore writes. A read of a
 write-only register returns zero with OKAY.
 
+Where a rule below names the cycle of a register access, it is the cycle in
+which the register file takes the access. That is the cycle after the later of
+a write's address and data handshakes, and the cycle after a read's address
+handshake, when no earlier access of the same kind is waiting and the
+response channel has room. A read returns the register as it stands in that
+cycle, and a write acts on the edge at its end.
+
 The map is divided into ranges. An address inside a range that holds no
 register answers like an address outside every range.
 
@@ -1066,7 +1073,7 @@ ends a remap fence early. It keeps the fence set. A ``PORT_DS_POOL`` write is
 not checked against the map, so for a neighbour that reserves fewer VCs
 software writes the map first and then the pool. Until the map has moved
 off a VC that the neighbour does not reserve, ``PORT_RCF`` bit 28 reports
-it after link up.
+it once the advertisement grace after link up has passed (see Peer checks).
 
 .. list-table:: Per-port statistics, at 0x4000 + 0x100*p for port p below RADIX
    :header-rows: 1
@@ -1172,28 +1179,87 @@ the walk itself. A port whose link is down has had no advertisement, so a
 remap there is refused with ``PEER``. Maps of such ports are written through
 ``PORT_VC_MAP`` with link enable clear.
 
-The next router can leave a VC out of its reserved set at a later link up,
-which makes a map that was accepted before use a VC with no reserved space
-there. ``PORT_RCF`` bit 28 then reads
-1, and every remap on that port is refused with ``PEER`` until the map no
-longer uses the VC or a reserved credit for it arrives. For example, if the
-next router of port 5 stops reserving VC 7 while entry 7 of port 5 maps to
-VC 7, bit 28 of port 5 reads 1 from the first reserved credit message after
-link up, a remap of entry 0 on port 5 is refused with ``PEER`` and port 5,
-and a remap that moves entry 7 to an advertised VC of its level is accepted
-and clears the bit. Traffic on the VC goes on using shared credits.
+Peer checks
+~~~~~~~~~~~
 
-``PORT_RCF`` bit 29 reads 1 while the link is up, a shared credit message
-has arrived on the port since the link came up at least 16 cycles ago, and no
-reserved credit message has arrived since the link came up. It flags a next
-router that reserves no VC at all, which bit 28 cannot see. The 16 cycles
-let the next router send its advertisement in any order. A next router whose
-reserved space was all full at link up also shows bit 29, and one whose
-reserved space of a mapped VC was full shows bit 28, until a reserved credit
-of that VC comes back, so software confirms either bit with ``PORT_RCF``
-after a credit round trip. ``IRQ_STATUS`` bit 8 is
-set no later than 3 cycles after bit 28 or bit 29 of any port changes from 0
-to 1. The two bits themselves are live and are not cleared by software.
+The output learns the next router's reserved set from the reserved credit
+messages it receives. ``PORT_RCF`` bit 16+v reads 1 from the second cycle
+after a reserved credit message for VC v is on ``rvr_out_crd_*`` while the
+link is up, and it stays set until the link falls. The remap checks above use
+these bits at once. Bits 28 and 29 report a next router whose reserved set
+does not cover the port's map, and they first give the advertisement time to
+arrive.
+
+That time is the advertisement grace. It starts with the first credit message
+of the link session, reserved or shared. Cycles in this section count at the
+pins, and a read shows the state of its own cycle (see Registers). When the
+first message is on the pins in cycle t, bits 28 and 29 read 0 up to cycle t + 17. From cycle t + 18 on, while
+the link stays up, they read as follows.
+
+* Bit 28 (peer miss) reads 1 while bits 27:16 show at least one VC and the
+  port's map uses a VC that they do not show.
+* Bit 29 (peer reserves nothing) reads 1 while bits 27:16 show no VC. It can
+  only read 1 when the first message was a shared one.
+
+The two bits never read 1 together. A message that arrives no later than
+cycle t + 16 is shown in bits 27:16 by cycle t + 18, so it is inside the grace.
+An input of this router sends its advertisement in consecutive cycles, at
+most 13 messages (12 reserved and one shared), so a whole advertisement from
+such an input, carried by a link layer that keeps the messages one cycle
+apart, ends in cycle t + 12 and never makes either bit read 1. The grace is
+counted from the first message rather than from the rise of
+``rvr_link_up``, because on a long cable the advertisement arrives a cable
+delay after the rise.
+
+When bit 28 or bit 29 of any port reads 1 in cycle c and read 0 in cycle
+c - 1, ``IRQ_STATUS`` bit 8 reads 1 from cycle c + 2. The two ``PORT_RCF``
+bits themselves are live and are not cleared by software.
+
+When ``rvr_link_up`` falls, with cycle f the first cycle in which it is low,
+bits 28 and 29 read 0 from cycle f + 1 and bits 27:16 from cycle f + 2. A
+credit message in cycle f is ignored (see Credit protocol). The next session
+starts its grace again with its own first message. A link that falls within
+the grace therefore sets neither bit, and no interrupt is raised for that
+session.
+
+A bit can also read 1 for a next router that reserves every VC of the map.
+One whose reserved space of a mapped VC was full at link up sends no
+message for that VC, so bit 28 reads 1 from cycle t + 18 until a reserved
+credit of the VC comes back. One whose reserved space was all full shows bit
+29 in the same way. A link layer that spreads the advertisement over more than
+17 cycles has the same effect. Each case sets bit 8, so software confirms
+either bit with another read of ``PORT_RCF`` after a credit round trip. When
+the first reserved message arrives while bit 29 reads 1, bit 29 clears, and
+bit 28 sets in the same cycle if the map uses a VC not yet shown, which sets
+bit 8 again.
+
+The next router can also leave a VC out of its reserved set at a later link
+up, which makes a map that was accepted before use a VC with no reserved
+space there. Bit 28 then reads 1 after the grace, and every remap on that
+port is refused with ``PEER`` until the map no longer uses the VC or a
+reserved credit for it arrives. During the grace a remap is refused by the
+same check, although bit 28 still reads 0. Traffic on the VC goes on using
+shared credits.
+
+The examples below are for port 5, whose map uses all 12 VCs, with
+``rvr_link_up`` rising in cycle 200 and the first credit message in the same
+cycle.
+
+* The next router reserves every VC. Its reserved messages for VCs 0 to 11
+  arrive in cycles 200 to 211 and its shared message in cycle 212. Bits 27:16
+  fill from cycle 202 to 213, bits 28 and 29 read 0 throughout, and bit 8 is
+  not set.
+* The next router no longer reserves VC 7, and entry 7 maps to VC 7. Its 11
+  reserved messages and the shared one arrive in cycles 200 to 211. Bit 28
+  reads 1 from cycle 218 and ``IRQ_STATUS`` bit 8 from cycle 220. A remap of
+  entry 0 on port 5 is refused with ``PEER`` and port 5, and a remap that
+  moves entry 7 to an advertised VC of its level is accepted, after which bit
+  28 reads 0.
+* The next router reserves nothing and sends its shared message alone, in
+  cycle 200. Bit 29 reads 1 from cycle 218 and bit 8 from cycle 220.
+* The link of the first case falls in cycle 210, inside the grace. Neither
+  bit reads 1 in that session, and after the next rise the grace waits for
+  the first message again.
 
 Header fence
 ~~~~~~~~~~~~
@@ -1322,7 +1388,7 @@ enforce this.
      - ``PORT_RCF``
      - RO
      - 0x8
-     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up, [28] peer miss (the next router has advertised some reserved space since the link came up, but none for a VC that the port's map uses), [29] peer reserves nothing (a shared credit message and no reserved one since the link came up)
+     - [2:0] fence set for class 0 level 0 to 2, [3] idle (no packet in the output's column pools and none being sent), [15:4] fence VC of level 0 to 2 (4 bits each, meaningful while the fence is set), [27:16] VCs for which the next router has advertised reserved space since the link came up, [28] peer miss (after the advertisement grace, some reserved space advertised, but none for a VC that the port's map uses), [29] peer reserves nothing (after the advertisement grace, no reserved space advertised); see Peer checks
 
 .. list-table:: ``RCF_STATUS`` codes
    :header-rows: 1
@@ -1385,9 +1451,10 @@ the role field keeps reading the old role. The router then works as follows.
   after the last such header has been on ``rvr_out_flit_*`` of the port.
   ``ROLE_STATUS`` then reads ``DONE``, and no more than two cycles later
   ``PORT_CFG`` reads the new role, ``PORT_STATUS`` bits 1 and 3 have
-  returned to usable and not pending, and ``IRQ_STATUS`` bit 6 is set.
-  Headers whose first route cycle is after that see the port with its new
-  role, and no header sees it usable with its old role.
+  returned to usable and not pending, and ``IRQ_STATUS`` bit 6 is set (see
+  End of a role change for the exact cycles). Headers whose first route
+  cycle is after that see the port with its new role, and no header sees it
+  usable with its old role.
 * If the change has not been put in force ``ROLE_TIMEOUT`` cycles after the
   write, it is aborted. The port keeps its old role and returns to the
   candidate sets, ``ROLE_STATUS`` reads ``ABORT``, and ``IRQ_STATUS`` bit 7
@@ -1403,8 +1470,10 @@ the loss of packets whose only route was a disabled port. For that target a
 port under a role change counts as disabled for the whole change, so these
 drops are among the allowed losses. An
 accepted write loads the port and role fields of ``ROLE_STATUS`` and sets
-busy, and the code keeps its old value until the change ends, when it is
-written with busy clear.
+busy. The code keeps its old value until the change ends, and then the
+outcome (``DONE`` or ``ABORT``) is written with busy clear. ``ROLE_STATUS``
+never reads ``BUSY`` with busy clear, so with busy clear the code always
+names the outcome of the last change.
 
 .. list-table:: ``ROLE_STATUS`` codes
    :header-rows: 1
@@ -1429,9 +1498,12 @@ written with busy clear.
 One role change runs at a time. While one is pending, a ``PORT_CFG`` write
 that would start another one, at any port, and a write to the pending port
 that changes its role field (to disabled included) are refused with SLVERR
-and change nothing, also in the cycle in which the pending change is put in
-force or aborted. ``ROLE_STATUS`` then reads ``BUSY`` in its code field, and
-busy, port and role still describe the pending change. A write to the pending port that
+and change nothing. Such a write is also refused in the end cycle of the
+change and, when the change is put in force, in the cycle after it (see End
+of a role change). A refusal while the change stays pending writes ``BUSY``
+into the code field, and busy, port and role still describe the pending
+change. A refusal in the end cycle or in the cycle after it leaves the code
+alone, so the outcome of the change is not hidden. A write to the pending port that
 changes only other fields acts at once. For example, clearing ``enable``
 takes the port out of the usable set, so its waiting packets are routed
 again, and the role change goes on and commits as usual. A write that makes
@@ -1445,6 +1517,47 @@ local packets, other new packets for the same destinations take other
 candidates, and once the last packet that arrived before the write has gone,
 ``PORT_CFG`` reads role 3, ``ROLE_STATUS`` reads 0x0003_0610 (role 3, port 6,
 ``DONE``, not busy) and ``IRQ_STATUS`` bit 6 is set.
+
+End of a role change
+~~~~~~~~~~~~~~~~~~~~
+
+The end cycle E of a change is the last cycle in which ``ROLE_STATUS`` reads
+busy. Cycles are those of register accesses (see Registers). A role write
+below is a ``PORT_CFG`` write that would start a role change, or one to the
+pending port that changes its role field.
+
+.. list-table:: Cycles at the end of a role change
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - cycle
+     - change put in force
+     - change aborted
+   * - before E
+     - ``ROLE_STATUS`` reads busy. A role write is refused and ``ROLE_STATUS`` reads ``BUSY`` from the next cycle
+     - the same
+   * - E
+     - ``ROLE_STATUS`` reads busy. A role write is refused and does not change the code
+     - the same
+   * - E + 1
+     - ``ROLE_STATUS`` reads ``DONE`` with busy clear, and ``PORT_CFG`` still reads the old role. A role write is refused, because the new role is written into ``PORT_CFG`` on this edge, and ``ROLE_STATUS`` keeps reading ``DONE``
+     - ``ROLE_STATUS`` reads ``ABORT`` with busy clear, and ``PORT_STATUS`` bit 3 reads 0. A role write is accepted and can start the next change
+   * - E + 2
+     - ``PORT_CFG`` reads the new role, ``PORT_STATUS`` bit 3 reads 0, ``IRQ_STATUS`` bit 6 reads 1, and ``rvr_irq_reconfig`` is high when bit 6 is enabled. A role write is accepted
+     - ``PORT_STATUS`` bit 1 reads 1 when the port is usable, ``IRQ_STATUS`` bit 7 reads 1, and ``rvr_irq_reconfig`` is high when bit 7 is enabled
+   * - E + 3
+     - ``PORT_STATUS`` bit 1 reads 1 when the port is usable
+     - 
+
+For example, a change of port 1 to role 3 (global) has its end cycle in
+cycle 100 and is put in force. A write that would start a change at port 2,
+taken in cycle 100 or 101, is answered with SLVERR. ``ROLE_STATUS`` reads
+0x0003_0110 (role 3, port 1, ``DONE``, not busy) from cycle 101 whichever
+of the two it was, and ``rvr_irq_reconfig`` rises in cycle 102. The same
+write taken in cycle 102 starts the change of port 2. Had the change of port
+1 been aborted in cycle 100, a write taken in cycle 100 would be refused and
+``ROLE_STATUS`` would read 0x0003_0120 (``ABORT``, not busy) from cycle 101,
+and the same write taken in cycle 101 would start the change of port 2.
 
 Interrupts
 ----------
@@ -1737,12 +1850,16 @@ Requests that meet
      - cannot meet while the link is enabled, because the write is refused
    * - end of the drain in the cycle in which ``ROLE_TIMEOUT`` expires
      - the change is put in force with ``DONE``
-   * - ``PORT_CFG`` write that would start a role change in the cycle in which the pending one ends
-     - refused with SLVERR, code ``BUSY``
+   * - ``PORT_CFG`` write that would start a role change in the end cycle of the pending one, or in the cycle after it when the change is put in force
+     - refused with SLVERR; ``ROLE_STATUS`` reads the outcome of the change that ends (``DONE`` or ``ABORT``) with busy clear, never ``BUSY`` (see End of a role change)
    * - role change and a remap of the same port
      - both go ahead; the remap's hold and the role change share no state
    * - second role change while one is pending
-     - refused with SLVERR, ``ROLE_STATUS`` ``BUSY``; the pending change goes on
+     - refused with SLVERR, ``ROLE_STATUS`` ``BUSY`` with busy set; the pending change goes on
+   * - fall of ``rvr_link_up`` within the advertisement grace of ``PORT_RCF`` bits 28 and 29
+     - neither bit reads 1 in that session and ``IRQ_STATUS`` bit 8 is not set by it; the next session starts its own grace with its first credit message
+   * - first reserved credit message of a session after the grace, while bit 29 reads 1
+     - bit 29 clears and, if the map uses a VC still not advertised, bit 28 sets in the same cycle, which sets ``IRQ_STATUS`` bit 8
    * - link of the pending port falls during a role change
      - packets toward it are dropped at its output as usual, which ends them, and the change commits; the port is usable again with the new role when the link is up
    * - commit or usable-mask change during a role change

@@ -4,8 +4,10 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built and no top-level test of CI is known to fail, but this tree is not a
-release: timing at 450 MHz is not closed at radix 64 (the input port misses
+built, and three top-level tests of CI (``role_commit``, ``peer_reset`` and
+``peer_check``) are known to fail, because the reconfiguration controller does
+not yet follow two interface rules. This tree is not a release, also because
+timing at 450 MHz is not closed at radix 64 (the input port misses
 by 1,504 ps, the tile by 543 ps and the output port by 453 ps, and the top
 level has no figure on this RTL), and only the broadcast unit and the
 reconfiguration controller have a finished layout at radix 16.
@@ -42,7 +44,7 @@ Unmet targets and checks
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
      - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``role_commit`` and ``linkdown_pick`` cannot see the internal commit or pick cycle, so they sweep the write or the link fall over a window of cycles around it and judge each trial from the pins (``doc/verification.rst``).
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``).
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -57,8 +59,24 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
-passes. ``role_change_load`` and ``c0_session`` failed on the earlier tree
+``TOP_XFAIL`` in ``dv/top/top.mk`` lists the three tests below. Each fails on
+its own check of a rule that the interface now states exactly, and the RTL of
+``rvr_reconf`` has not been changed to follow it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - failure and reason
+   * - ``role_commit``
+     - A role write refused in the end cycle of a change or in the commit cycle after it must leave ``ROLE_STATUS`` reading ``DONE`` with busy clear (interface, End of a role change). At RADIX 4 the two trials whose writes are taken in those cycles read 0x00030130 and 0x00020130 (``BUSY``, busy clear) instead of 0x00030110 and 0x00020110, because ``role_code_q`` takes ``BUSY`` on every refusal, after the outcome. The refusal window itself matches the rule in every trial (refused up to 2 cycles before the rise of ``rvr_irq_reconfig``, accepted from 1 cycle before it).
+   * - ``peer_reset``
+     - After an ordinary bring-up, with every peer reserving every VC, ``IRQ_STATUS`` must not have bit 8 set (interface, Peer checks). At RADIX 4 it reads 0x114 after both bring-ups, because ``PORT_RCF`` bit 28 has no advertisement grace in the RTL and reads 1 between the first and the last reserved message of each advertisement.
+   * - ``peer_check``
+     - The same rule at the end of the test, after a link up of one port with every VC reserved: ``IRQ_STATUS`` reads 0x104 and ``rvr_irq_link`` is high. The rest of the test passes.
+
+``role_change_load`` and ``c0_session`` failed on the earlier tree
 because of their own expectations, which the interface did not support (a
 pending state read after the change had already ended, and credits held by
 the link model counted as lost), and both tests were corrected. ``fence_wrap``
@@ -83,10 +101,6 @@ Weaknesses
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending
      - While four class 0 sessions of an input are pending and its link is down, ``rvr_link_en`` of the port stays low until one opens, and the next router drops or re-routes what it holds for the port meanwhile. The deadlock that holding the credit advertisement instead would cause (design review Q1) needs five routers, and no test or model runs that loop. The ordering model has no configuration with the link hold.
-   * - ``ROLE_STATUS`` after a refusal in the end cycle
-     - The Role change under traffic section refuses a role write also in the cycle in which the pending change ends, but does not say which code ``ROLE_STATUS`` keeps when the refusal and the end meet. ``role_commit`` at RADIX 4 saw ``BUSY`` with busy clear after such a refusal (0x00030130 and 0x00020130), so software cannot read from ``ROLE_STATUS`` whether the change ended ``DONE`` or ``ABORT`` and must use ``IRQ_STATUS`` bits 6 and 7. Proposed wording: "When a refused write and the end of the pending change meet in one cycle, the code reads the outcome of the change (``DONE`` or ``ABORT``) with busy clear." The test accepts either code until the interface decides.
-   * - peer interrupt at every link-up
-     - ``IRQ_STATUS`` bit 8 is set after an ordinary bring-up in which every peer reserves every VC (``peer_reset`` read 0x114), while ``PORT_RCF`` bits 28 and 29 of every port read 0 afterwards. Read literally, the interface makes bit 28 read 1 for the few cycles between the first reserved message of an advertisement and the message for the last mapped VC, and it gives only bit 29 a 16-cycle grace, which would explain the interrupt. The registers cannot show which of the two bits rose, and it has not been traced further. Proposed wording: bit 28 reads 1 only from 16 cycles after the link came up, like bit 29, so that a complete advertisement never raises bit 8. ``peer_reset`` clears bit 8 40 cycles after the links are up and checks it from then on.
    * - input list advance path
      - Timed in ``make synth-rvr_inport``, and it is the input port's worst path (see Unmet targets and checks).
    * - lane-turn select

@@ -623,7 +623,7 @@ legal.
      - class 0 across link sessions: a terminal input sends class 0 on VC 0 toward a port whose credits are held until it holds two whole packets, then its link drops for 40 cycles. In the new session it sends one class 0 packet on each of VCs 6, 8 and 10 to the same port, which fit the credits that the held packets leave, and one on VC 7 to a free port, and class 1 to the free port: the class 1 packet must leave within 800 cycles and no class 0 packet of the session may. A third session sends class 0 on VC 9 to the free port while the second is held. Once the credits come back, every packet of a session must leave after every packet of the earlier one. Then the router is reset while it holds class 0 packets, and after the bring-up four class 0 packets must each leave within 400 cycles
      - session target, several sessions pending, classes 1 to 3 not held, reset of the router
    * - ``peer_check``
-     - the link model of a local port leaves VC 7 out of its reserved set at a link up: ``PORT_RCF`` bit 28 sets, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (with bit 8 alone enabled) go high, the clear takes them low and bit 28 stays. Then the peer reserves no VC at all: bit 29 sets with bit 28 and [27:16] clear, bit 8 is raised again, and class 1 to 3 packets still leave. With link enable clear, class 3 level 0 is moved to VC 0, ``PORT_DS_POOL`` leaves VC 9 out of the reserved set, and ``PORT_VC_MAP1`` writes that would put an entry on VC 9 are refused with SLVERR and leave the map unchanged, while a write within the set is accepted
+     - the link model of a local port leaves VC 7 out of its reserved set at a link up: ``PORT_RCF`` bit 28 sets, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (with bit 8 alone enabled) go high, the clear takes them low and bit 28 stays. Then the peer reserves no VC at all: bit 29 sets with bit 28 and [27:16] clear, bit 8 is raised again, and class 1 to 3 packets still leave. With link enable clear, class 3 level 0 is moved to VC 0, ``PORT_DS_POOL`` leaves VC 9 out of the reserved set, and ``PORT_VC_MAP1`` writes that would put an entry on VC 9 are refused with SLVERR and leave the map unchanged, while a write within the set is accepted. With the map and ``PORT_DS_POOL`` restored and bit 8 cleared, the link comes up with every VC reserved at the peer, and 40 cycles later bits 28 and 29, ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` must all read 0
      - peer reserved miss interrupt, peer that reserves nothing, map writes against the peer's reserved set
    * - ``fence_wrap``
      - the next router's remap fence after the gone count has run more than 1,024 past the target. Six class 0 packets of VC 0 wait toward a port whose credits are held, and class 0 packets of VC 3 are sent toward a second held port until one waits in the input. A one-flit class 0 header on VC 3 with the fence bit and fence VC 0 queues behind it. The first port is let go, its older packets leave, and 1,100 one-flit class 0 packets of VC 0 pass. VC 0 then goes quiet and the second port is let go. The fenced packet, whose fence opened when the older packets had gone, must leave within 2,000 cycles and after the packet ahead of it. If it does not, 1,100 more packets of VC 0 are sent so that the run drains
@@ -632,13 +632,13 @@ legal.
      - a terminal input holds class 0 packets of VC 0 toward a port whose credits are held, and its link goes down and up six times, 30 cycles down each time. After each rise three two-flit class 0 packets for the same destination arrive on a VC of their own (1 to 6), and one class 1 packet for a free port. The class 1 packets after the first four rises must leave while the credits are held, and none of the class 0 packets after them may. Once the credits come back, every class 0 packet must leave exactly once and after every packet that arrived before its rise, and a new class 0 packet must then leave within 400 cycles. This is class 0 order per input and destination across all six rises, which the four pending sessions of the Class 0 order section do not give for the fifth and sixth. The test does not check when the link layer gets its credits after each rise
      - more link sessions than the input keeps pending
    * - ``role_commit``
-     - a role change of a local port with no traffic, then a ``PORT_CFG`` write that would start a role change at a global port, written 2 to 40 cycles after the first, one trial per offset. The commit cycle of the first change is taken from ``rvr_irq_reconfig`` with only ``IRQ_STATUS`` bit 6 enabled, and the second write's cycle from the later of its address and data handshakes. A write more than four cycles before the rise of the line must be refused with SLVERR and leave the port's ``PORT_CFG`` unchanged, and a write after the rise must start the second change, which must end ``DONE``. Writes in the four cycles up to the rise may go either way, and the sweep must produce at least one of them and both outcomes. After a refusal ``ROLE_STATUS`` must name the first change with busy clear and code ``DONE`` or ``BUSY`` (the interface does not say which code a refusal in the end cycle leaves, see ``doc/known_issues.rst``). ``ROUTE_VERSION`` is checked against the model after each trial
+     - a role change of a local port with no traffic, then a ``PORT_CFG`` write that would start a role change at a global port, written 2 to 40 cycles after the first, one trial per offset. The end cycle E of the first change is taken from ``rvr_irq_reconfig`` with only ``IRQ_STATUS`` bit 6 enabled, which rises in cycle E + 2 (interface, End of a role change), and the second write's cycle from the later of its address and data handshakes, the register file taking it one cycle later. A write whose later handshake is two or more cycles before the rise is taken in E + 1 or earlier and must be refused with SLVERR and leave the port's ``PORT_CFG`` unchanged, and a later one must start the second change, which must end ``DONE``. After a refusal ``ROLE_STATUS`` must read exactly the first change's port and role, ``DONE`` and busy clear. The sweep must produce both outcomes and at least one refusal taken in E or E + 1. ``ROUTE_VERSION`` is checked against the model after each trial
      - role write in the cycle in which another role change is put in force
    * - ``linkdown_pick``
      - a 3-flit and a 9-flit packet from a terminal input toward a local port on an idle router, and the output's link is dropped for 30 cycles 2 to 28 cycles after the first header is on the input, one trial per offset, which covers the cycles in which the output picks either header and sends either tail. Each packet must leave whole or be counted once, as ``DROP_LINKDOWN`` at the output or, when its header is routed while the link is down, as ``DROP_NOROUTE`` at the input, and a packet sent after the link is back must leave within 400 cycles on the new advertisement. Credits are checked at the link model and by ``rvr_router_chk`` as in every test
      - link down in the cycle in which an output picks a header
    * - ``peer_reset``
-     - ``PORT_RCF`` bits 28 and 29 of every port read 0 after the bring-up, and ``IRQ_STATUS`` bit 8, cleared 40 cycles after the links are up, stays clear. The link model of a local port then leaves VC 7 out of its reserved set, bit 28 and bit 8 set, and the router is reset with the miss live. ``PORT_RCF`` of that port must read 0x8 in the first access after the reset, and bits 28 and 29 of every port and ``IRQ_STATUS`` bit 8 must read 0 before any link is up and, as above, after the next bring-up with every VC reserved at the peers
+     - ``PORT_RCF`` bits 28 and 29 of every port read 0 140 cycles after the bring-up, and ``IRQ_STATUS`` bit 8 has stayed clear since reset, because every peer reserves every VC and sends its whole advertisement within the grace of the Peer checks section. The link model of a local port then leaves VC 7 out of its reserved set, bit 28 and bit 8 set, and the router is reset with the miss live. ``PORT_RCF`` of that port must read 0x8 in the first access after the reset, and bits 28 and 29 of every port and ``IRQ_STATUS`` bit 8 must read 0 before any link is up and, as above, after the next bring-up with every VC reserved at the peers
      - peer check state and interrupt from reset
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every

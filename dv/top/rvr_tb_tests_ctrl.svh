@@ -2979,6 +2979,13 @@ task automatic test_peer_check();
   ut.rd(ut.port_reg(x, PREG_RCF), data);
   if (data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT])
     tb_error($sformatf("peer_check: PORT_RCF %h with every VC reserved again", data));
+
+  // the whole advertisement came within the grace, so bit 8 stayed clear
+  ut.rd(REG_IRQ_STATUS, data);
+  repeat (2) @(posedge clk);
+  if (data[IRQ_PEER_MISS_BIT] || irq_link)
+    tb_error($sformatf("peer_check: IRQ_STATUS %h, rvr_irq_link %b after a link up with every VC reserved",
+                       data, irq_link));
   set_irq_enable(0);
   ut.wr(REG_IRQ_STATUS, 32'h1FF);
   inject_random(10);

@@ -264,13 +264,13 @@ task automatic role_poll_end(output logic [31:0] data, output longint unsigned e
 endtask
 
 // One trial: a role change of p, then offset cycles later a PORT_CFG write
-// that would start one at q. Written no later than the cycle in which p's
-// change is put in force, it is refused with SLVERR and changes nothing.
-// Written after it, it starts q's change. The commit cycle is taken from
-// rvr_irq_reconfig, which follows IRQ_STATUS bit 6 up to two cycles after
-// ROLE_STATUS reads DONE, and the write counts from the later of its address
-// and data handshakes. Writes within a few cycles of the commit may go
-// either way.
+// that would start one at q. The register file takes the write in the cycle
+// after the later of its address and data handshakes. rvr_irq_reconfig rises
+// two cycles after the end cycle of p's change, so a write whose later
+// handshake is two or more cycles before the rise is taken no later than the
+// commit cycle that follows the end cycle and is refused, and a later one
+// starts q's change. A refusal leaves ROLE_STATUS with p's outcome, DONE, and
+// busy clear.
 task automatic commit_trial(int p, int q, int offset, ref int refused, ref int accepted,
                             ref int near);
   int p_role = model.role[p] == ROLE_LOCAL ? ROLE_GLOBAL : ROLE_LOCAL;
@@ -310,13 +310,13 @@ task automatic commit_trial(int p, int q, int offset, ref int refused, ref int a
   if (resp == AXI_RESP_SLVERR) refused++;
   else if (resp == AXI_RESP_OKAY) accepted++;
   else tb_error($sformatf("role_commit: PORT_CFG write of port %0d answered %0d", q, resp));
-  if (wrote + 4 < rise && resp != AXI_RESP_SLVERR)
-    tb_error($sformatf("role_commit: role write at port %0d in cycle %0d accepted, role change of port %0d put in force at %0d",
-                       q, wrote, p, rise));
-  else if (wrote > rise && resp != AXI_RESP_OKAY)
-    tb_error($sformatf("role_commit: role write at port %0d in cycle %0d refused, role change of port %0d put in force at %0d",
-                       q, wrote, p, rise));
-  else if (wrote + 4 >= rise && wrote <= rise) near++;
+  if (wrote + 2 <= rise && resp != AXI_RESP_SLVERR)
+    tb_error($sformatf("role_commit: role write at port %0d in cycle %0d accepted, rvr_irq_reconfig rose at %0d",
+                       q, wrote, rise));
+  else if (wrote + 2 > rise && resp != AXI_RESP_OKAY)
+    tb_error($sformatf("role_commit: role write at port %0d in cycle %0d refused, rvr_irq_reconfig rose at %0d",
+                       q, wrote, rise));
+  if (resp == AXI_RESP_SLVERR && wrote + 3 >= rise) near++;
   if (wrote + 6 >= rise && wrote <= rise + 6)
     $display("role_commit: write at port %0d %0d cycles from the rise of rvr_irq_reconfig, %s", q,
              longint'(wrote) - longint'(rise), resp == AXI_RESP_OKAY ? "accepted" : "refused");
@@ -330,13 +330,9 @@ task automatic commit_trial(int p, int q, int offset, ref int refused, ref int a
     ut.rd_expect(ut.port_reg(q, PREG_CFG), cfg_word(q, q_role), '1, "role_commit: PORT_CFG of the second port");
   end else begin
     ut.rd(ADDR_ROLE_STATUS, data);
-    if (data[0] || int'(data[13:8]) != p || int'(data[17:16]) != p_role ||
-        !(int'(data[7:4]) inside {ROLE_CODE_DONE, ROLE_CODE_BUSY}))
-      tb_error($sformatf("role_commit: ROLE_STATUS %h after a refused write, port %0d role %0d expected",
-                         data, p, p_role));
-    if (int'(data[7:4]) == ROLE_CODE_BUSY)
-      $display("role_commit: ROLE_STATUS %h, refusal at %0d met the end of the change at %0d", data,
-               wrote, rise);
+    if (data != role_status_word(p, p_role, ROLE_CODE_DONE, 0))
+      tb_error($sformatf("role_commit: ROLE_STATUS %h after the write at %0d was refused, %h expected (rvr_irq_reconfig rose at %0d)",
+                         data, wrote, role_status_word(p, p_role, ROLE_CODE_DONE, 0), rise));
     ut.rd_expect(ut.port_reg(q, PREG_CFG), q_before, '1, "role_commit: PORT_CFG after a refused write");
   end
   ut.rd_expect(ut.port_reg(p, PREG_CFG), cfg_word(p, p_role), '1, "role_commit: PORT_CFG of the first port");
@@ -360,10 +356,10 @@ task automatic test_role_commit();
   set_irq_enable(32'h1 << IRQ_ROLE_DONE_BIT);
   for (int offset = COMMIT_FIRST; offset <= COMMIT_LAST; offset++)
     commit_trial(p, q, offset, refused, accepted, near);
-  $display("role_commit: %0d writes refused, %0d accepted, %0d within 4 cycles before the commit",
+  $display("role_commit: %0d writes refused, %0d accepted, %0d refused in the end or commit cycle",
            refused, accepted, near);
   if (refused == 0 || accepted == 0 || near == 0)
-    tb_error("role_commit: the sweep did not reach both sides of the commit cycle");
+    tb_error("role_commit: the sweep did not reach the end cycle and both sides of it");
   set_irq_enable(0);
   ut.wr(REG_IRQ_STATUS, 32'h1FF);
 
@@ -440,9 +436,8 @@ endtask
 
 // ---------------------------------------------------------------- peer check after reset
 
-// PORT_RCF bits 28 and 29 of every port, and IRQ_STATUS bit 8 unless the
-// links have been up since it was cleared
-task automatic peer_clear_check(string what, bit irq);
+// PORT_RCF bits 28 and 29 of every port, and IRQ_STATUS bit 8
+task automatic peer_clear_check(string what);
   logic [31:0] data;
   for (int p = 0; p < RADIX; p++) begin
     ut.rd(ut.port_reg(p, PREG_RCF), data);
@@ -450,16 +445,14 @@ task automatic peer_clear_check(string what, bit irq);
       tb_error($sformatf("peer_reset: PORT_RCF of port %0d reads %h %s", p, data, what));
   end
   ut.rd(REG_IRQ_STATUS, data);
-  if (irq && data[IRQ_PEER_MISS_BIT]) tb_error($sformatf("peer_reset: IRQ_STATUS %h %s", data, what));
+  if (data[IRQ_PEER_MISS_BIT]) tb_error($sformatf("peer_reset: IRQ_STATUS %h %s", data, what));
 endtask
 
-// A bring-up can set IRQ_STATUS bit 8 while the advertisement arrives, so the
-// bit is cleared once every link is up and must then stay clear.
+// Every peer sends its whole advertisement within the grace, so neither bit
+// has read 1 at any port and IRQ_STATUS bit 8 has stayed clear since reset.
 task automatic peer_after_bringup(string what);
-  repeat (40) @(posedge clk);
-  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_PEER_MISS_BIT);
-  repeat (100) @(posedge clk);
-  peer_clear_check(what, 1);
+  repeat (140) @(posedge clk);
+  peer_clear_check(what);
 endtask
 
 task automatic router_reset();
@@ -502,7 +495,7 @@ task automatic test_peer_reset();
   if (data != RCF_IDLE)
     tb_error($sformatf("peer_reset: PORT_RCF of port %0d reads %h in the first access after reset", x,
                        data));
-  peer_clear_check("before any link is up", 1);
+  peer_clear_check("before any link is up");
   c.ds_rsv_set = 12'hFFF;
   setup(0);
   peer_after_bringup("after the bring-up that follows the reset");

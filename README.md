@@ -50,7 +50,11 @@ Figures of this tree unless the row says otherwise. The radix-64 runs were made
 on commit 83bbbc3. This tree differs from it in the input port's list advance,
 which is now split per list for timing (`rtl/inport/rvr_inport_lists.v`), and
 `make test-inport`, every top-level test at radix 4 and the input port's
-mutant rows pass on it. The radix-16 and radix-64 runs were not repeated on it.
+mutant rows pass on it. It also states the end of a role change and the peer
+check grace exactly, and the three top-level tests that check them
+(`role_commit`, `peer_reset`, `peer_check`) fail at radix 4 until the
+reconfiguration controller follows them (`doc/known_issues.rst`). The
+radix-16 and radix-64 runs were not repeated on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
