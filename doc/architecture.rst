@@ -266,7 +266,7 @@ instantiates its own ``rvr_route``.
    * - ``lnk_usable``
      - in
      - RADIX
-     - usable mask
+     - candidate mask (usable ports without a pending role change)
    * - ``lnk_version``
      - in
      - VERSION_BITS
@@ -1077,7 +1077,7 @@ outputs are registered and fan out to every port.
    * - ``lnk_usable_q``, ``lnk_version_q``
      - out
      - RADIX, VERSION_BITS
-     - usable mask and route version
+     - candidate mask and route version
    * - ``cfg_class_mode_q``, ``cfg_class_bias_q``, ``cfg_hint_age_q``, ``cfg_hint_send_q``, ``cfg_occ_thresh_q``, ``cfg_port_slot_q``
      - out
      - [4] of 2 (class 0 field zero), [4] of 8, 12, 1, 30, [RADIX] of 4
@@ -1578,14 +1578,21 @@ would see a map that uses VCs whose messages are still on their way and raise
 bit 8. The controller therefore keeps, per port, a flag that a credit message
 of either pool has arrived since the link came up (``peer_crd_seen_q``, from
 the credit pins and cleared while the link is down) and a 5-bit count of the
-cycles since then (``peer_age_q``), which stops at 16. Both bits are ANDed
-with the link state registered from the pins and with the count at 16, so
-they read 0 up to the 17th cycle after the first message and from the
-cycle after a link fall. The grace starts at the first message and not at
+cycles since then (``peer_age_q``), which stops at 16. The flag takes the
+credit valid registered from the pins ANDed with the link registered in the
+same cycle, so a message in the cycle of a link fall starts nothing. Both
+bits are ANDed with that registered link and with the count at 16, so they
+read 0 up to the 17th cycle after the first message (t + 17), still show in
+the first cycle in which the link pin is low, and read 0 from the cycle after
+it. The count reaches 16 only while the flag is set, so the flag needs no
+term of its own in the AND. ``rcf_irq_peer_q`` takes the rise of each bit of
+each port on its own, so a fall of bit 29 and a rise of bit 28 in one cycle
+still raise ``IRQ_STATUS`` bit 8. The grace starts at the first message and not at
 the rise of ``rvr_link_up``, because on a long cable the advertisement
 arrives a cable delay after the rise. An input of this design sends its
-advertisement in at most 13 consecutive cycles, so the last message is in
-``out_rsv_seen_q`` four cycles before the grace ends.
+advertisement in one round of at most 13 consecutive cycles, served round
+robin from the pending counts that the rise loads (``rvr_inport_credit``), so
+the last message is in ``out_rsv_seen_q`` four cycles before the grace ends.
 
 Bit 29 needs no flag of its own for the shared pool. Once the grace has
 ended with no bit of ``out_rsv_seen_q`` set, every message of the session
@@ -1597,6 +1604,12 @@ reserved credit of that VC comes back. Both are on the conservative side,
 and software confirms with ``PORT_RCF`` after a credit round trip. The remap
 checks do not wait for the grace. They read ``out_rsv_seen_q`` directly, so
 a remap onto a VC not yet advertised is refused during the grace as well.
+They are made once, at the command, and not again when the walk reaches a
+port, so a port whose link flaps during the walk can be swapped onto a VC
+that its new session does not advertise. Bit 28 and bit 8 then report it. A
+``PORT_VC_MAP`` write with link enable clear but the link still up can do
+the same, because it is checked against ``PORT_DS_POOL``. The interface
+lists both as expected causes of bit 8.
 
 ``PORT_DS_POOL`` writes are not checked against the map. The register
 describes the next router as it is, and a next router that has dropped a VC
@@ -1629,8 +1642,12 @@ boundary. A link edge takes one edge, because ``rvr_ctrl_link`` reads
 ``rvr_link_up`` straight from the pins, so a header sees the link as it was
 in the cycle before its first route cycle. Packets in the switch finish, and
 waiting packets whose output has left the live mask are routed again (class
-0 in place). The live mask is link up, enabled and not disabled, and a
-pending role change does not touch it. The role vector that the route lookups
+0 in place). The live mask is link up, enabled and not disabled, which is
+what the interface calls usable, and a pending role change does not touch
+it. The mask the route lookups filter with, ``lnk_usable_q``, is the
+interface's candidate sets: the live mask less any port with a role change
+pending. Despite its name it is not the usable set, and ``PORT_STATUS`` bit 1
+reads it. The role vector that the route lookups
 see is registered together with the masks and the version, so a header never
 pairs a new role with an old version.
 
@@ -1663,10 +1680,20 @@ from leaving under the new role. It runs as follows.
    edge it clears the pending bit while ``rvr_ctrl_ports`` writes the new
    role into ``PORT_CFG``. One edge later
    ``rvr_ctrl_link`` registers the new role and the port's return to the
-   candidate mask together, and the version steps once.
+   candidate mask together, and the version steps once. A ``PORT_CFG`` write
+   to the port in the commit cycle that keeps the old role in its role field
+   is no role write and is accepted. ``rvr_ctrl_ports`` writes its other
+   fields and the commit's role on the same edge, and the commit is written
+   after the register write in the same block so that it wins the role
+   field.
 
-A time-out (``ROLE_TIMEOUT`` cycles from the write) that expires before step
-5 aborts the change. The pending bit is cleared, ``PORT_CFG`` keeps the old
+A time-out that expires before step 5 aborts the change. ``role_timer_q`` is
+1 in the cycle after the write and counts every cycle, and the change
+expires in the first cycle in which it reaches the limit (``ROLE_TIMEOUT``,
+at least 32), so a change written in cycle w ends in cycle w + T. The limit
+is read from ``role_timeout_q`` in every cycle, so a ``ROLE_TIMEOUT`` write
+applies from the next cycle, and one at or below the count ends the change in that
+cycle. The settle time puts the earliest drained end at w + 13. The pending bit is cleared, ``PORT_CFG`` keeps the old
 role, and the port is back in the candidate mask with its old role. Nothing
 else was changed, so nothing is left over for the next change. When the
 drain ends in the cycle in which the time-out expires, the commit wins.

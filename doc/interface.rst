@@ -288,9 +288,20 @@ credits of one pool into one message where several are waiting.
 
 When ``rvr_link_up`` rises, the input advertises its free space: one reserved
 message for each VC of the reserved set that has free reserved flits, and one
-shared message for the free shared flits, sent one per cycle. Later frees are
-returned as usual. Credits that freed while the link was down are part of the
-advertisement and are never sent twice.
+shared message for the free shared flits. Credits that freed while the link
+was down are part of the advertisement and are never sent twice.
+
+The input sends the advertisement as one round over its 13 pools (12 reserved
+and one shared). From its first message after the rise it sends a message on
+``rvr_in_crd_*`` in every cycle, one pool after another, until every pool
+that has credits to return has sent once, so the round is at most 13
+messages in consecutive cycles. A credit freed during the round is added to
+its pool. It goes out in that pool's message of the round when the pool has
+not sent yet, and in a message after the round otherwise. A pool that had
+nothing to advertise, because its reserved space was full, sends in the round
+only when a credit of it frees before its turn. No pool sends twice in the
+round, and no message comes between two messages of the round. Later frees
+are returned as usual.
 
 When ``rvr_link_up`` falls, the output sets every credit counter of the port
 to zero. A credit message that arrives in the same cycle as the fall, or while
@@ -375,7 +386,10 @@ Routing
 
 A router knows its own group and router numbers (register ``OWN_ID``) and the
 role of each port: terminal, local, global or disabled. A port is usable when
-its ``enable`` bit is set, its role is not disabled and its link is up.
+its ``enable`` bit is set, its role is not disabled and its link is up. The
+candidate sets hold every usable port except one whose role change is pending
+(see Role change under traffic), and ``PORT_STATUS`` bit 1 shows whether a
+port is in them.
 
 The target group is the Valiant group while a non-minimal packet is in
 phase 0, and the destination group otherwise. The rule is applied as written
@@ -392,7 +406,7 @@ table, read in the bank named by the packet's epoch:
   port).
 
 A candidate is legal when it is valid, its port number is below ``RADIX``,
-the port is usable and the hop is allowed by escalation:
+the port is in the candidate sets and the hop is allowed by escalation:
 
 * a hop to a local port is allowed when the local flag is clear;
 * a hop to a global port is allowed when the phase is below 1 for a minimal
@@ -650,8 +664,7 @@ At a source decision only the minimal entry is counted. The Valiant candidates
 of the prefetch entry never are, so a source decision with no legal candidate
 in either set is dropped with the code that its minimal entry gives alone.
 
-A port is live while its link is up, its ``enable`` bit is set and its role
-is not disabled. A packet that waits at its input is routed again there when
+The live set is the set of usable ports. A packet that waits at its input is routed again there when
 its output leaves the live set, that is when the output's ``enable`` bit is
 cleared, its role is made disabled or its link goes down. A pending role
 change keeps the port live, so it routes no waiting packet again, although
@@ -703,8 +716,8 @@ Class 0 order
 
 Class 0 packets that enter on one input port and VC and go to one destination
 leave the router in the order they arrived, through every change of the
-usable mask and every commit. The route version is an 8-bit count of usable-mask
-changes and commits (register ``ROUTE_VERSION``). Each input VC tags every
+candidate sets and every commit. The route version is an 8-bit count of
+candidate-set changes and commits (register ``ROUTE_VERSION``). Each input VC tags every
 class 0 route decision with a segment number that moves on whenever the
 route version has stepped since the VC's previous decision, however many
 steps that was. An input lets a class 0 packet into the switch only when
@@ -1028,7 +1041,7 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
      - ``PORT_STATUS``
      - RO
      - 0, [27:16] live
-     - [0] link up, [1] usable (in the candidate sets), [2] link enable, [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
+     - [0] link up, [1] in the candidate sets (usable and no role change pending, see Routing), [2] link enable, [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
    * - +0x14
      - ``PORT_RCF``
      - RO
@@ -1052,18 +1065,19 @@ traffic goes through ``RCF_CMD``. A reset of the router brings the maps back
 to their reset values without a fence, and the next router keeps class 0
 order through the session rule of Class 0 order. ``PORT_CFG`` can be written at any
 time. Clearing ``enable`` or setting the role to disabled takes the port out
-of the usable set for every header whose first route cycle is after the
-write's response (see Requests that meet). Packets already in the switch
+of the usable set, and so out of the candidate sets, for every header whose
+first route cycle is after the write's response (see Requests that meet). Packets already in the switch
 toward it still leave while the link is up, and packets waiting at inputs are
 routed again.
 A write that changes the role of a usable port to another role that is not
 disabled starts a role change (see Role change under traffic), and the role
 field keeps the old role until the change commits.
-``ROUTE_VERSION`` grows by one in every cycle in which the usable set changes (a role change leaving or rejoining it included),
-the role of a port that is usable before and after the change changes, or a
-commit is accepted, and by one only when several happen in the same cycle.
-For example, a commit accepted in the cycle in which a usable port's link
-goes down adds one.
+``ROUTE_VERSION`` grows by one in every cycle in which the candidate sets
+change (a port leaving them for a role change and returning at its end
+included), the role of a port that is in the candidate sets before and after
+the change changes, or a commit is accepted, and by one only when several
+happen in the same cycle. For example, a commit accepted in the cycle in
+which the link of a port in the candidate sets goes down adds one.
 
 The reset value of ``PORT_DS_POOL`` describes a neighbour of the product
 build (512-flit buffer, every VC reserved), whatever this router's own
@@ -1177,7 +1191,8 @@ the lowest failing port. The checks, in order:
 A remap to the VC the entry already uses is accepted and changes nothing but
 the walk itself. A port whose link is down has had no advertisement, so a
 remap there is refused with ``PEER``. Maps of such ports are written through
-``PORT_VC_MAP`` with link enable clear.
+``PORT_VC_MAP`` with link enable clear. The checks are made once, when the
+command is written, and not again when the walk reaches a port.
 
 Peer checks
 ~~~~~~~~~~~
@@ -1193,8 +1208,9 @@ arrive.
 That time is the advertisement grace. It starts with the first credit message
 of the link session, reserved or shared. Cycles in this section count at the
 pins, and a read shows the state of its own cycle (see Registers). When the
-first message is on the pins in cycle t, bits 28 and 29 read 0 up to cycle t + 17. From cycle t + 18 on, while
-the link stays up, they read as follows.
+first message is on the pins in cycle t and f is the first cycle in which
+``rvr_link_up`` is low again, bits 28 and 29 read 0 up to cycle t + 17. From
+cycle t + 18 up to and including cycle f they read as follows.
 
 * Bit 28 (peer miss) reads 1 while bits 27:16 show at least one VC and the
   port's map uses a VC that they do not show.
@@ -1203,21 +1219,25 @@ the link stays up, they read as follows.
 
 The two bits never read 1 together. A message that arrives no later than
 cycle t + 16 is shown in bits 27:16 by cycle t + 18, so it is inside the grace.
-An input of this router sends its advertisement in consecutive cycles, at
-most 13 messages (12 reserved and one shared), so a whole advertisement from
-such an input, carried by a link layer that keeps the messages one cycle
-apart, ends in cycle t + 12 and never makes either bit read 1. The grace is
+An input of this router sends its advertisement in one round of at most 13
+messages in consecutive cycles (see Credit protocol), so a whole
+advertisement from such an input, carried by a link layer that keeps the
+messages one cycle apart, ends in cycle t + 12 and never makes either bit
+read 1. The grace is
 counted from the first message rather than from the rise of
 ``rvr_link_up``, because on a long cable the advertisement arrives a cable
 delay after the rise.
 
-When bit 28 or bit 29 of any port reads 1 in cycle c and read 0 in cycle
-c - 1, ``IRQ_STATUS`` bit 8 reads 1 from cycle c + 2. The two ``PORT_RCF``
-bits themselves are live and are not cleared by software.
+When either bit of any port reads 1 in cycle c and that same bit read 0 in
+cycle c - 1, ``IRQ_STATUS`` bit 8 reads 1 from cycle c + 2. Each bit is taken
+on its own, so a fall of bit 29 and a rise of bit 28 of one port in the same
+cycle set bit 8. The two ``PORT_RCF`` bits themselves are live and are not
+cleared by software.
 
-When ``rvr_link_up`` falls, with cycle f the first cycle in which it is low,
-bits 28 and 29 read 0 from cycle f + 1 and bits 27:16 from cycle f + 2. A
-credit message in cycle f is ignored (see Credit protocol). The next session
+When ``rvr_link_up`` falls, bits 28 and 29 still read as above in cycle f,
+because they follow the link state registered from the pins, and read 0
+from cycle f + 1. Bits 27:16 read 0 from cycle f + 2. A credit message in
+cycle f is ignored (see Credit protocol). The next session
 starts its grace again with its own first message. A link that falls within
 the grace therefore sets neither bit, and no interrupt is raised for that
 session.
@@ -1240,6 +1260,23 @@ port is refused with ``PEER`` until the map no longer uses the VC or a
 reserved credit for it arrives. During the grace a remap is refused by the
 same check, although bit 28 still reads 0. Traffic on the VC goes on using
 shared credits.
+
+Two map changes can also make bit 28 rise after the grace, and each sets
+``IRQ_STATUS`` bit 8 as above. This is expected, and software reads
+``PORT_RCF`` again to see whether the map still misses.
+
+* A ``PORT_VC_MAP`` write needs ``link_en`` clear, not the link down, and is
+  checked against ``PORT_DS_POOL`` and not against bits 27:16. The link layer
+  takes ``rvr_link_up`` low at its own pace after ``rvr_link_en`` falls, and
+  the router does not bound that time. A map write taken in cycle w while the
+  link is still up, whose map uses a VC that bits 27:16 do not show, makes
+  bit 28 read 1 from cycle w + 1. Software that wants no interrupt waits for
+  ``PORT_STATUS`` bit 0 to read 0 before it writes the map.
+* A remap is checked for ``PEER`` when it is written only. When the link of a
+  listed port falls and rises again before the walk reaches it, and the new
+  session does not advertise a VC of the port's new map, the swap goes ahead
+  and bit 28 reads 1 from the first cycle in which ``PORT_VC_MAP`` reads the
+  new entry, or from cycle t + 18 of the new session if that is later.
 
 The examples below are for port 5, whose map uses all 12 VCs, with
 ``rvr_link_up`` rising in cycle 200 and the first credit message in the same
@@ -1417,7 +1454,7 @@ enforce this.
      - a command was refused because another level of the named port uses the new VC
    * - 6
      - ``PEER``
-     - a command was refused because the next router of the named port advertised no reserved space for the new VC
+     - a command was refused because the next router of the named port has not advertised reserved space, since its link came up, for a VC that the port's map would use after the remap (the new VC or any other)
    * - 7
      - ``FENCE``
      - a command was refused by the fence rules at the named port
@@ -1429,12 +1466,13 @@ reads 1 then. The other offsets from 0x0080 to 0x00FF hold no register.
 Role change under traffic
 -------------------------
 
-The role of a usable port can change while the router carries traffic. A
-usable port has its link up, its ``enable`` bit set and a role other than
-disabled. A ``PORT_CFG`` write to such a port whose role field names another
+The role of a usable port (see Routing) can change while the router carries
+traffic. A ``PORT_CFG`` write to such a port whose role field names another
 role that is not disabled, with ``enable`` still set in the written value,
 starts a role change. The other fields of the write take effect at once, and
-the role field keeps reading the old role. The router then works as follows.
+the role field keeps reading the old role. Below, w is the cycle of the write
+and E is the end cycle of the change, the last cycle in which ``ROLE_STATUS``
+reads busy (see End of a role change). The router then works as follows.
 
 * The port leaves every candidate set at once. A header whose first route
   cycle is after the write's response is not routed to the port. The port
@@ -1446,20 +1484,24 @@ the role field keeps reading the old role. The router then works as follows.
   before it left the candidate sets is left in the router ahead of its header
   leaving on the port. Every such packet has had its header sent on the port
   (or dropped there because the link is down), or has been routed again or
-  dropped at its input. Packets routed to other ports do not delay it. This
-  is at least 14 cycles after the write, and otherwise no more than 8 cycles
-  after the last such header has been on ``rvr_out_flit_*`` of the port.
-  ``ROLE_STATUS`` then reads ``DONE``, and no more than two cycles later
-  ``PORT_CFG`` reads the new role, ``PORT_STATUS`` bits 1 and 3 have
-  returned to usable and not pending, and ``IRQ_STATUS`` bit 6 is set (see
-  End of a role change for the exact cycles). Headers whose first route
-  cycle is after that see the port with its new role, and no header sees it
-  usable with its old role.
-* If the change has not been put in force ``ROLE_TIMEOUT`` cycles after the
-  write, it is aborted. The port keeps its old role and returns to the
-  candidate sets, ``ROLE_STATUS`` reads ``ABORT``, and ``IRQ_STATUS`` bit 7
-  is set. When the change is put in force in the cycle in which the time-out
-  expires, it is put in force and is not aborted.
+  dropped at its input. Packets routed to other ports do not delay it. E is
+  at least w + 13, because the router first waits for the route decisions
+  already under way to be counted. When the last such packet has its header on
+  ``rvr_out_flit_*`` of the port in cycle h, E is no later than the later of
+  w + 13 and h + 7. ``ROLE_STATUS`` reads ``DONE`` from cycle E + 1,
+  ``PORT_CFG`` reads the new role and ``IRQ_STATUS`` bit 6 is set from
+  E + 2, and ``PORT_STATUS`` bit 3 reads 0 from E + 2 and bit 1 reads 1 from
+  E + 3 when the port is usable (see End of a role change). Headers whose
+  first route cycle is E + 3 or later see the port with its new role, and no
+  header sees it in the candidate sets with its old role.
+* Let T be the value of ``ROLE_TIMEOUT`` (32 when it is below 32). If the
+  drain has not ended by cycle w + T, the change is aborted with E = w + T.
+  The port keeps its old role and returns to the candidate sets,
+  ``ROLE_STATUS`` reads ``ABORT`` from E + 1, and ``IRQ_STATUS`` bit 7 is set
+  from E + 2. When the drain ends in cycle w + T itself, the change is put in
+  force and is not aborted. A ``ROLE_TIMEOUT`` write taken while the change
+  is pending applies from the next cycle, so the change is aborted in the
+  first cycle after the write that is at or past w plus the new T.
 
 The change stalls no input and holds no grant. ``ROUTE_VERSION`` steps when
 the port leaves the candidate sets and again when it returns, so class 0
@@ -1495,10 +1537,10 @@ names the outcome of the last change.
      - ``BUSY``
      - a ``PORT_CFG`` write was refused because a role change was pending
 
-One role change runs at a time. While one is pending, a ``PORT_CFG`` write
-that would start another one, at any port, and a write to the pending port
-that changes its role field (to disabled included) are refused with SLVERR
-and change nothing. Such a write is also refused in the end cycle of the
+One role change runs at a time. A role write is a ``PORT_CFG`` write that
+would start a role change, at any port, or a write to the pending port that
+changes its role field (to disabled included). While a change is pending, a
+role write is refused with SLVERR and changes nothing. Such a write is also refused in the end cycle of the
 change and, when the change is put in force, in the cycle after it (see End
 of a role change). A refusal while the change stays pending writes ``BUSY``
 into the code field, and busy, port and role still describe the pending
@@ -1508,7 +1550,9 @@ changes only other fields acts at once. For example, clearing ``enable``
 takes the port out of the usable set, so its waiting packets are routed
 again, and the role change goes on and commits as usual. A write that makes
 a usable port disabled, or that changes the role of a port that is not
-usable, acts at once as before.
+usable, acts at once as before. Once a role write is accepted again after the
+end of a change (see End of a role change), it starts a new change at any
+usable port, the port of the change that has just ended included.
 
 For example, port 6 is local and carries traffic when software writes
 ``PORT_CFG`` of port 6 with role 3 (global) and ``enable`` and ``link_en``
@@ -1522,9 +1566,8 @@ End of a role change
 ~~~~~~~~~~~~~~~~~~~~
 
 The end cycle E of a change is the last cycle in which ``ROLE_STATUS`` reads
-busy. Cycles are those of register accesses (see Registers). A role write
-below is a ``PORT_CFG`` write that would start a role change, or one to the
-pending port that changes its role field.
+busy. Cycles are those of register accesses (see Registers), and role writes
+are those of Role change under traffic.
 
 .. list-table:: Cycles at the end of a role change
    :header-rows: 1
@@ -1540,7 +1583,7 @@ pending port that changes its role field.
      - ``ROLE_STATUS`` reads busy. A role write is refused and does not change the code
      - the same
    * - E + 1
-     - ``ROLE_STATUS`` reads ``DONE`` with busy clear, and ``PORT_CFG`` still reads the old role. A role write is refused, because the new role is written into ``PORT_CFG`` on this edge, and ``ROLE_STATUS`` keeps reading ``DONE``
+     - ``ROLE_STATUS`` reads ``DONE`` with busy clear, ``PORT_CFG`` still reads the old role and ``PORT_STATUS`` bit 3 still reads 1. A role write is refused, because the new role is written into ``PORT_CFG`` on this edge, and ``ROLE_STATUS`` keeps reading ``DONE``. A ``PORT_CFG`` write to the port that leaves its role field at the old role is accepted, its other fields are written, and the role field takes the new role
      - ``ROLE_STATUS`` reads ``ABORT`` with busy clear, and ``PORT_STATUS`` bit 3 reads 0. A role write is accepted and can start the next change
    * - E + 2
      - ``PORT_CFG`` reads the new role, ``PORT_STATUS`` bit 3 reads 0, ``IRQ_STATUS`` bit 6 reads 1, and ``rvr_irq_reconfig`` is high when bit 6 is enabled. A role write is accepted
@@ -1558,6 +1601,9 @@ write taken in cycle 102 starts the change of port 2. Had the change of port
 1 been aborted in cycle 100, a write taken in cycle 100 would be refused and
 ``ROLE_STATUS`` would read 0x0003_0120 (``ABORT``, not busy) from cycle 101,
 and the same write taken in cycle 101 would start the change of port 2.
+A write taken in cycle 101 that sets ``enable`` and the slot of port 1 and
+leaves its role field at local is accepted after the change put in force,
+and ``PORT_CFG`` reads role 3 with the new slot from cycle 102.
 
 Interrupts
 ----------
@@ -1624,7 +1670,7 @@ register, clears the bits it has handled, and then clears the summary bit.
      - a role change ends with status ``ABORT``
    * - 8
      - peer reserved miss
-     - ``PORT_RCF`` bit 28 or bit 29 of any port changes from 0 to 1
+     - ``PORT_RCF`` bit 28 or bit 29 of any port changes from 0 to 1, each bit taken on its own (see Peer checks)
 
 ``ERR_CAPTURE`` loads the port and code of the error that sets bit 0, 1 or 5
 while all three were clear. When several errors are reported in the same
@@ -1850,19 +1896,29 @@ Requests that meet
      - cannot meet while the link is enabled, because the write is refused
    * - end of the drain in the cycle in which ``ROLE_TIMEOUT`` expires
      - the change is put in force with ``DONE``
-   * - ``PORT_CFG`` write that would start a role change in the end cycle of the pending one, or in the cycle after it when the change is put in force
-     - refused with SLVERR; ``ROLE_STATUS`` reads the outcome of the change that ends (``DONE`` or ``ABORT``) with busy clear, never ``BUSY`` (see End of a role change)
+   * - ``ROLE_TIMEOUT`` write while a role change is pending
+     - the new value applies from the next cycle; when the change is already older than the new value, it is aborted in the cycle after the write
+   * - role write of either kind (one that would start a role change, or one to the pending port that changes its role field) in the end cycle E of the pending change, or in E + 1 when the change is put in force
+     - refused with SLVERR. ``ROLE_STATUS`` reads the outcome of the change that ends (``DONE`` or ``ABORT``) with busy clear, never ``BUSY`` (see End of a role change)
+   * - ``PORT_CFG`` write to the port of a change put in force, taken in E + 1, that leaves the role field at the old role
+     - accepted. The written fields take effect, and the role field takes the new role of the change, which is written on the same edge
+   * - role write to the port of the change that has just ended, once role writes are accepted again (E + 1 after an abort, E + 2 after a change put in force)
+     - starts a new change of that port like any other. The port is back in the candidate sets for one cycle between the two changes when the write is taken in the first cycle it is accepted
    * - role change and a remap of the same port
      - both go ahead; the remap's hold and the role change share no state
-   * - second role change while one is pending
+   * - role write of either kind taken before the end cycle of the pending change
      - refused with SLVERR, ``ROLE_STATUS`` ``BUSY`` with busy set; the pending change goes on
    * - fall of ``rvr_link_up`` within the advertisement grace of ``PORT_RCF`` bits 28 and 29
      - neither bit reads 1 in that session and ``IRQ_STATUS`` bit 8 is not set by it; the next session starts its own grace with its first credit message
    * - first reserved credit message of a session after the grace, while bit 29 reads 1
      - bit 29 clears and, if the map uses a VC still not advertised, bit 28 sets in the same cycle, which sets ``IRQ_STATUS`` bit 8
+   * - ``PORT_VC_MAP`` write with ``link_en`` clear while ``rvr_link_up`` is still high, onto a VC that ``PORT_RCF`` bits 27:16 do not show
+     - accepted when ``PORT_DS_POOL`` allows it; ``PORT_RCF`` bit 28 reads 1 from the cycle after the write and sets ``IRQ_STATUS`` bit 8 (see Peer checks)
+   * - link of a port in a remap's list falls and rises before the walk reaches it, and the new session does not advertise a VC of the new map
+     - the swap goes ahead, because the ``PEER`` check is made at the command only; ``PORT_RCF`` bit 28 reads 1 after the swap and sets ``IRQ_STATUS`` bit 8
    * - link of the pending port falls during a role change
-     - packets toward it are dropped at its output as usual, which ends them, and the change commits; the port is usable again with the new role when the link is up
-   * - commit or usable-mask change during a role change
+     - packets toward it are dropped at its output as usual, which ends them, and the change commits; the port is back in the candidate sets with the new role when the link is up
+   * - commit or candidate-set change during a role change
      - both apply; ``ROUTE_VERSION`` steps once in a cycle whatever meets in it
    * - reset during a role change
      - the change is lost with the traffic; every role returns to its reset value
