@@ -350,13 +350,13 @@ the turns fix.
    * - P6
      - Three meetings had no stated outcome: the drain ending in the cycle of the time-out, a role write in the commit cycle, and ``ROLE_STATUS`` while a change is pending.
      - low
-     - Outcomes are stated in Requests that meet: the commit wins over the time-out, a write in the commit cycle is refused, and the write loads port and role with busy set.
-     - ``make test-reconf`` (commit against time-out, status at the write). A write in the commit cycle is not run
+     - Outcomes are stated in Requests that meet: the commit wins over the time-out, a role write in the end cycle or the commit cycle after it is refused and leaves the outcome in ``ROLE_STATUS`` (interface, End of a role change), and the write loads port and role with busy set.
+     - ``make test-reconf`` (commit against time-out, status at the write, refusals in the end and commit cycles). ``role_commit`` in ``make test-top`` sweeps a role write over the end of a change
    * - P7
      - ``PORT_RCF`` bit 29 set when a peer sent its shared advertisement before its reserved ones, raising interrupt bit 8 at every link up with no fault.
      - low
-     - Bit 29 is decided 16 cycles after the first shared credit message, and the interface says that a reserved VC full at link up can also raise bit 8.
-     - ``make test-reconf`` (peer bits)
+     - Bits 28 and 29 both read 0 until 18 cycles after the first credit message of the session, of either pool (interface, Peer checks), and the interface says that a reserved VC full at link up can also raise bit 8.
+     - ``make test-reconf`` (peer bits, exact first cycle of each bit); ``peer_reset`` and ``peer_check`` in ``make test-top`` (no bit 8 at a bring-up with every VC reserved)
    * - P8
      - A ``PORT_DS_POOL`` write is not checked against the current map and can leave the map on a VC the next router does not reserve.
      - low
@@ -559,3 +559,86 @@ to the documents only. No test or run was made for them.
      - low
      - Role change under traffic states the reading: a port under a role change counts as disabled for the target for the whole change. The known issues list that the reconfiguration test counts role-change drops inside the disabled-port allowance and does not report them apart.
      - None, document only. ``make reconfig-r64`` and ``role_change_load`` count these drops together with those of disabled ports
+
+Review of the end of a role change and the peer grace
+-----------------------------------------------------
+
+The interface rules for the cycles at the end of a role change and for the
+advertisement grace of ``PORT_RCF`` bits 28 and 29 were worked case by case
+from the interface and the architecture. In the rows, E is the end cycle of a
+role change, w the cycle of a register write, t the cycle of the first credit
+message of a link session and f the first cycle with ``rvr_link_up`` low.
+Every finding held. For E2, E4, E7 and E8 the RTL of ``rvr_reconf`` and
+``rvr_ctrl_ports`` was read, and the documents now state what it does. E11
+was declined as an RTL change, because checking the peer again at each port
+of a walk would need a refusal path in the middle of a walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - A role change of port 5 is aborted in cycle E, and a role write to port 5 is taken in E + 1. Routing and Role change under traffic called a port usable when its link is up, ``enable`` is set and its role is not disabled, while ``PORT_STATUS`` bit 1 ("usable") reads 0 until E + 2 and ``ROUTE_VERSION`` said that a role change leaves the usable set. The write could be read as starting a change or as acting at once.
+     - medium
+     - Usable is defined once, in Routing. The candidate sets are the usable ports without a pending role change, and ``PORT_STATUS`` bit 1, ``ROUTE_VERSION`` and Class 0 order name them. The live set of Containment is the usable set. Requests that meet says that an accepted role write to the port of the change that has just ended starts a new change.
+     - Document only. No test writes the role of the same port in E + 1 or E + 2. ``role_commit`` (``make test-top``) writes the role of a second port
+   * - E2
+     - A ``PORT_CFG`` write that sets the slot of the pending port and keeps its old role field is taken in E + 1 of a change put in force, on the edge on which the commit writes the new role. The interface did not say which role ``PORT_CFG`` reads afterwards.
+     - medium
+     - The written fields take effect and the role field takes the new role (End of a role change, Requests that meet). ``rvr_ctrl_ports`` already wrote the commit after the register write in one block, so the RTL is unchanged and a comment there states the order.
+     - ``make test-ctrl`` (``test_role_commit_write``: the write swept over the commit cycle of the testbench's role model, before, in and after it)
+   * - E3
+     - The table of End of a role change did not give ``PORT_STATUS`` bit 3 in E + 1 of a change put in force.
+     - low
+     - It still reads 1, because the pending bit clears on the commit edge.
+     - Document only
+   * - E4
+     - "Aborted if not put in force ``ROLE_TIMEOUT`` cycles after the write" fits both E = w + T and E + 1 = w + T. A ``ROLE_TIMEOUT`` write while a change is pending had no rule, where ``QUIESCE_BOUND`` has one.
+     - low
+     - E = w + T with T the value in force, at least 32. A ``ROLE_TIMEOUT`` write applies from the next cycle and ends a change already that old in that cycle (Role change under traffic, Requests that meet). Both follow ``role_timer_q``, which is 1 in w + 1, and ``role_limit``, read in every cycle.
+     - ``make test-reconf`` (busy for exactly 40 and 32 cycles, a time-out raised to 60 in w + 10, one lowered to 40 in w + 50 that ends the change in w + 51)
+   * - E5
+     - The row "second role change while one is pending" (``BUSY`` with busy set) also covered a write in E, which the end-cycle row refuses without ``BUSY``, and the end-cycle row named only writes that would start a change.
+     - low
+     - The first row now covers writes before the end cycle, and the end-cycle row names both kinds of role write. The RTL writes ``BUSY`` only for a refusal that meets a change that stays pending.
+     - ``make test-reconf`` (a refusal before E writes ``BUSY``, one in E or E + 1 keeps ``DONE``, one in E of an abort keeps ``ABORT``); ``role_commit`` in ``make test-top`` (``ROLE_STATUS`` after refusals taken in E and E + 1)
+   * - E6
+     - "At least 14 cycles after the write", "no more than 8 cycles after the last header" and "headers whose first route cycle is after that" were not tied to E.
+     - low
+     - E is at least w + 13 and no later than the later of w + 13 and h + 7, h being the cycle of the last such header on ``rvr_out_flit_*``, and headers whose first route cycle is E + 3 or later see the new role. These are the earlier figures with the change put in force in E + 1.
+     - ``make test-reconf`` (an idle port is busy for exactly 13 cycles). The h + 7 bound and the route cycle E + 3 are document only
+   * - E7
+     - Bits 28 and 29 in cycle f: the bullets said "while the link stays up" (0 in f), the fall paragraph said 0 from f + 1, and the architecture ANDs them with the registered link, which shows them in f.
+     - low
+     - They read as the rules give from t + 18 up to and including f, and 0 from f + 1, as the RTL does.
+     - ``make test-reconf`` (bit 28 reads 1 in f and 0 in f + 1)
+   * - E8
+     - Bit 8 read as a rise of bit 28 OR bit 29, so a fall of bit 29 and a rise of bit 28 in one cycle would set nothing, against "which sets bit 8 again".
+     - low
+     - Each bit of each port is taken on its own (Peer checks and the interrupt table). ``rcf_irq_peer_q`` already did so.
+     - ``make test-reconf`` (bit 29 falls as bit 28 rises, one interrupt)
+   * - E9
+     - The ``RCF_STATUS`` code ``PEER`` read "no reserved space for the new VC", but the check covers every VC of the map after the remap.
+     - low
+     - Reworded to name any VC of the resulting map.
+     - ``make test-reconf`` (``PEER`` at port 1 for VC 7, which the remap does not touch)
+   * - E10
+     - The grace relies on an advertisement of at most 13 messages in consecutive cycles, which was stated in Peer checks only. The Credit protocol said one message per cycle and not whether a freed credit can go between advertisement messages.
+     - low
+     - The Credit protocol states the advertisement as one round over the 13 pools in consecutive cycles, with no message between those of the round, and a freed credit merged into its pool's message or sent after the round, as ``rvr_inport_credit`` does.
+     - Document only. No test checks the round at ``rvr_in_crd_*``. ``peer_reset`` and ``peer_check`` (``make test-top``) see no bit 8 at a bring-up through the router's own inputs
+   * - E11
+     - Two map changes raise bit 28 after the grace: a ``PORT_VC_MAP`` write with ``link_en`` clear onto a VC not advertised in this session, taken before ``rvr_link_up`` falls (the time from ``rvr_link_en`` low to ``rvr_link_up`` low is the link layer's), and a remap walk that reaches a port whose link has flapped since the command and whose new advertisement leaves out the new VC.
+     - low
+     - Declined as an RTL change. Peer checks states both as expected causes of bit 8, with the cycle from which bit 28 reads 1, and that software waits for ``PORT_STATUS`` bit 0 to read 0 before a map write. VC remap under traffic says that the checks are made once, when the command is written.
+     - Document only
+   * - E12
+     - This document was stale: P7 still said that bit 29 is decided 16 cycles after the first shared credit message, and P6 that a write in the commit cycle is not run, which ``role_commit`` now sweeps.
+     - low
+     - P6 and P7 are updated.
+     - Document only

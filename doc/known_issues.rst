@@ -4,10 +4,8 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built, and three top-level tests of CI (``role_commit``, ``peer_reset`` and
-``peer_check``) are known to fail, because the reconfiguration controller does
-not yet follow two interface rules. This tree is not a release, also because
-timing at 450 MHz is not closed at radix 64 (the input port misses
+built and no top-level test of CI is known to fail, but this tree is not a
+release: timing at 450 MHz is not closed at radix 64 (the input port misses
 by 1,504 ps, the tile by 543 ps and the output port by 453 ps, and the top
 level has no figure on this RTL), and only the broadcast unit and the
 reconfiguration controller have a finished layout at radix 16.
@@ -32,7 +30,7 @@ Unmet targets and checks
    * - coverage
      - ``make coverage`` over the 125 data files of the CI run of this tree reaches 100.0% of lines (2,757 of 2,757) and 98.7% of branches (3,965 of 4,019). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
    * - mutant rows
-     - No row survives. Of the 53 rows of the table, 40 are killed by their tests and 7 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (an append to a list number out of range), so it is not a proof, and the run took 864 s of processor time. The proofs from reset (M020, M021, M034) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
+     - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (an append to a list number out of range), so it is not a proof, and the run took 864 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
@@ -44,7 +42,7 @@ Unmet targets and checks
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
      - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``).
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). No test writes the role of the port of a change that has just ended, in E + 1 after an abort or E + 2 after a commit, checks the bound of E against the last header of the drain or the first route cycle that sees the new role, or checks the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10).
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -59,23 +57,10 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` lists the three tests below. Each fails on
-its own check of a rule that the interface now states exactly, and the RTL of
-``rvr_reconf`` has not been changed to follow it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - test
-     - failure and reason
-   * - ``role_commit``
-     - A role write refused in the end cycle of a change or in the commit cycle after it must leave ``ROLE_STATUS`` reading ``DONE`` with busy clear (interface, End of a role change). At RADIX 4 the two trials whose writes are taken in those cycles read 0x00030130 and 0x00020130 (``BUSY``, busy clear) instead of 0x00030110 and 0x00020110, because ``role_code_q`` takes ``BUSY`` on every refusal, after the outcome. The refusal window itself matches the rule in every trial (refused up to 2 cycles before the rise of ``rvr_irq_reconfig``, accepted from 1 cycle before it).
-   * - ``peer_reset``
-     - After an ordinary bring-up, with every peer reserving every VC, ``IRQ_STATUS`` must not have bit 8 set (interface, Peer checks). At RADIX 4 it reads 0x114 after both bring-ups, because ``PORT_RCF`` bit 28 has no advertisement grace in the RTL and reads 1 between the first and the last reserved message of each advertisement.
-   * - ``peer_check``
-     - The same rule at the end of the test, after a link up of one port with every VC reserved: ``IRQ_STATUS`` reads 0x104 and ``rvr_irq_link`` is high. The rest of the test passes.
-
+``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
+passes. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
+cdbe59a, in which the interface first stated the end of a role change and the
+peer grace, and pass now that ``rvr_reconf`` follows those rules.
 ``role_change_load`` and ``c0_session`` failed on the earlier tree
 because of their own expectations, which the interface did not support (a
 pending state read after the change had already ended, and credits held by
@@ -83,8 +68,9 @@ the link model counted as lost), and both tests were corrected. ``fence_wrap``
 and ``session_flap`` were written for the remap fence wrap and the session
 queue limit and pass with their fixes. Outside CI, every radix-64 run and
 the radix-16 set (``make test-top-r16``) pass on commit 83bbbc3. They were
-not repeated after the input port's list advance was split per list, which
-``make ci`` checks at radix 4.
+not repeated after the input port's list advance was split per list, or
+after the peer grace and the role status of ``rvr_reconf`` were changed,
+which ``make ci`` checks at radix 4.
 
 Weaknesses
 ----------
@@ -123,6 +109,8 @@ Weaknesses
      - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - radix-64 link models
      - Each link model is a separate copy of its code in the radix-64 top-level model (22 MB of its 95 MB of C++).
+   * - peer check of a remap at the command only
+     - A remap is checked for ``PEER`` when it is written, not when the walk reaches each port. A listed port whose link falls and rises during the walk can be swapped onto a VC that its new session does not reserve, and a ``PORT_VC_MAP`` write with link enable clear but the link still up is checked against ``PORT_DS_POOL`` only. ``PORT_RCF`` bit 28 and ``IRQ_STATUS`` bit 8 report both, the interface states them as expected (Peer checks), and traffic on the VC runs on shared credits. No test makes either case (design review E11).
    * - disabled role counts for every packet
      - A port whose role is disabled counts as a switched-off candidate for any packet, whatever escalation allows (interface, Containment). A stale table entry that names a port disabled since reset, or a table or escalation fault that leaves a packet with such an entry, therefore gives ``DROP_DISABLED`` rather than ``DROP_NOROUTE``, and the loss falls within the disabled-port allowance of the reconfiguration target (design review K5). Judging a role-disabled port under the role it had before, 2 bits per port in the control plane's link state, would avoid this. It is not made.
 

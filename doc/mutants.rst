@@ -136,7 +136,8 @@ count line, and writes the same lines to ``build/mutants/results.tsv``. The
 target fails on any survivor, failed or undecided proof, row without a
 result, row still drawn, or more than two waived rows. A row that fails does
 not stop the other rows, so that the summary always covers every row. These
-are lines of a run on this tree.
+are lines of a run on an earlier tree (commit 03871b2), in which M043 was
+still killed by a test and the table had 40 killed and 7 proved rows.
 
 ::
 
@@ -252,8 +253,10 @@ induction step is a state in which the exemption does not hold, and the
 exemption must then be narrowed, never the RTL changed.
 
 Each proof is a make job of ``make mutants-ci``. In a ``make -j2 mutants-ci``
-run of this tree, on a shared machine at a load of about 23 on eight cores,
-they took the processor time below, none more than two minutes.
+run of commit 03871b2, on a shared machine at a load of about 23 on eight
+cores, the first seven took the processor time below, none more than two
+minutes. M043 was proved later by ``dv/mutants/equiv/miter.sh M043`` alone,
+at a load of about 17, in 2.0 minutes of wall-clock time.
 
 .. list-table:: Equivalence proofs
    :header-rows: 1
@@ -294,12 +297,17 @@ they took the processor time below, none more than two minutes.
      - reconfiguration controller at radix 4, abc pdr
      - 96.0
      - 382
+   * - M043
+     - ``M043.sby``
+     - reconfiguration controller at radix 4, abc pdr
+     - 74.6
+     - 368
    * - M039
      - ``M039.ys``
      - counter bank at its shipped size, structural, RAM as a black box
      - 7.3
      - 107
-   * - all seven
+   * - the first seven
      -
      -
      - 254
@@ -351,6 +359,14 @@ The argument of each proof is below.
    * - M034
      - ``rcf_todo_q`` is loaded from ``rcf_ports_q`` before the walk reads it,
        so its reset value is never used.
+   * - M043
+     - ``peer_miss_q`` is read only as ``peer_miss_shown & ~peer_miss_q``, and
+       ``peer_miss_shown`` needs ``peer_link_q``, which is 0 in the first
+       cycle after reset, so the interrupt does not see the reset value, and
+       ``peer_miss_q`` is loaded from ``peer_miss_shown`` at the first edge.
+       Before the advertisement grace a miss could be shown in that cycle,
+       and ``test_peer_at_reset`` killed the row. The test now expects no
+       interrupt until the grace after the first credit message.
    * - M039
      - ``cnt_addr_s3`` is loaded from ``cnt_addr_s2`` at every edge and read
        only by ``fwd_s3`` together with ``cnt_valid_s3``, which is zero in the
@@ -725,8 +741,8 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - reconf
      - ``rvr_reconf.v:597``
      - data
-     - ``test-reconf``
-     - in CI, killed
+     - ``M043.sby``
+     - in CI, proved equivalent
    * - M044
      - reconf
      - ``rvr_reconf.v:400``
@@ -798,5 +814,8 @@ test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch rtl/switch
 2 7 test-switch``). M049 to M053 were not drawn: they are the five removed
 faults brought back. M043 survived ``test-reconf`` at first, because no peer
 miss was present in the cycle reset ends. ``test_peer_at_reset`` of
-``tb_reconf`` now holds a peer that misses the map through reset and expects
-one interrupt, which kills it.
+``tb_reconf`` then held a peer that misses the map through reset and expected
+one interrupt, which killed it. Once bits 28 and 29 waited for the
+advertisement grace, that interrupt was wrong, the test was changed to
+expect none before the grace, and the row became equivalent. It is proved
+by ``M043.sby`` (see Proving a survivor equivalent).

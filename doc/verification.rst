@@ -864,7 +864,9 @@ shows.
    * - ``make -j2 mutants-ci`` on commit 03871b2 (the whole mutant table, with the five removed faults back as M049 to M053)
      - pass: 40 rows killed, 7 proved equivalent (M014, M019, M020, M021, M027, M034, M039, 254 s of processor time in all), 1 waived (M001), 5 removed, none survived, undecided or not run. 27.7 minutes and 2,650 s of processor time on two jobs (``doc/mutants.rst``)
    * - ``make mutant-M043`` to ``mutant-M048`` (rows drawn over the new RTL)
-     - M044 to M048 killed. M043 survived and is now killed by ``test_peer_at_reset`` of ``tb_reconf`` (``doc/mutants.rst``)
+     - M044 to M048 killed. M043 survived, and was killed by ``test_peer_at_reset`` of ``tb_reconf`` until the advertisement grace made it equivalent (``doc/mutants.rst``)
+   * - ``make test-reconf``, ``make test-ctrl``, ``make test-top`` (RADIX 4, with ``TOP_XFAIL`` empty), ``make lint-r4``, ``make elab-r4``, Yosys elaboration (``syn/elab.tcl``) and Verilator lint of ``rvr_reconf`` alone at RADIX 64, and ``dv/mutants/run.sh --row`` for the six rows of ``rvr_reconf.v``, on the RTL with the peer grace and the end-of-change status
+     - pass. ``make test-top``: 50 runs and the link model self-test, ``role_commit`` with 10 writes refused, 29 accepted and 2 refused in the end or commit cycle, ``peer_reset`` and ``peer_check`` with no bit 8 after a bring-up. ``tb_reconf`` checks bits 28 and 29 cycle by cycle from t + 1 to t + 18, a whole advertisement, a fall within the grace and the rules at reset, and the end cycles of a role change (13 busy cycles for an idle port, 40 and 32 for time-outs, a ``ROLE_TIMEOUT`` write raising and lowering the limit, refusals in E and E + 1). ``tb_ctrl`` swept the ``PORT_CFG`` write over the commit cycle with 10 writes before it, 1 in it and 1 after it. ``elab-r4`` 171,628 cells, ``rvr_reconf`` at RADIX 64 11,778 cells. M031, M032, M044 and M049 killed by ``test-reconf``, M034 and M043 proved equivalent (91.8 s and 74.6 s of processor time). ``tb_reconf`` was also run against a copy of the RTL with the old ``BUSY`` write on every refusal (5 errors) and one with a grace of 15 cycles (3 errors)
    * - ``make test-inport test-outport test-route test-switch test-ctrl test-reconf test-wrappers formal``
      - pass (31 minutes of processor time, 12 minutes at ``-j3`` beside other builds)
    * - ``make formal-switch``

@@ -256,7 +256,8 @@ module rvr_ctrl_ports #(
             cfg_ds_rsv_q[g*VCS+:VCS] <= wr_merged[DS_RSV_LSB+:VCS];
           end
 
-          // role commit of a role change
+          // Role commit of a role change. It comes after the register write, so a write to
+          // the port in the commit cycle keeps its other fields and takes the new role.
           if (rcf_role_wr_valid_q && (rcf_role_wr_port_q == g))
             cfg_port_role_q[g*ROLE_BITS+:ROLE_BITS] <= rcf_role_wr_role_q;
 

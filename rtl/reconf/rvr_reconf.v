@@ -40,10 +40,9 @@ module rvr_reconf #(
     input wire [RADIX-1:0] cnt_port_busy_q,
     input wire [1:0] cnt_epoch_busy_q,
 
-    // credit pins, for the peer that reserves nothing
+    // credit pins, for the advertisement grace of the peer checks
     input wire [RADIX-1:0] rvr_link_up,
     input wire [RADIX-1:0] rvr_out_crd_valid,
-    input wire [RADIX-1:0] rvr_out_crd_pool,
 
     // headers entering the switch
     input wire [RADIX-1:0] inp_row_valid_s6,
@@ -480,6 +479,7 @@ module rvr_reconf #(
       ROLE_TIMEOUT_MIN : role_timeout_q;
   wire role_drained = (role_state_q == R_DRAIN) && !(|(cnt_port_busy_q & rcf_role_pend_q));
   wire role_expired = (role_state_q != R_IDLE) && !role_drained && (role_timer_q >= role_limit);
+  wire role_stays = (role_state_q != R_IDLE) && !role_drained && !role_expired;
 
   always @(posedge clk or negedge rst_n) begin : b_timeout
     integer b;
@@ -545,7 +545,9 @@ module rvr_reconf #(
           end
         end
       endcase
-      if (cfg_role_refused) role_code_q <= ROLE_CODE_BUSY;
+      // A refusal in the end cycle, or in the commit cycle after it, must not hide the
+      // outcome, so only a refusal that meets a change still pending writes BUSY.
+      if (cfg_role_refused && role_stays) role_code_q <= ROLE_CODE_BUSY;
     end
   end
 
@@ -560,49 +562,55 @@ module rvr_reconf #(
   end
 
   // Peer reserved space. Bit 28 compares the map with the reserved VCs advertised since
-  // link up and cannot see a peer that advertises none, so bit 29 flags a session that
-  // has brought shared credits and, for 16 cycles after the first of them, no reserved
-  // ones. The wait lets the peer send its advertisement in any order. A message in the
-  // cycle of a link fall is ignored, as at the output.
+  // link up and cannot see a peer that advertises none, which bit 29 shows. Neither is
+  // shown until 16 cycles after the first credit message of the session, of either
+  // pool, so that the whole advertisement is in out_rsv_seen_q first. A message in the
+  // cycle of a link fall is ignored, as at the output, because the flag takes the link
+  // registered in the same cycle as the message.
   localparam integer WAIT_AGE_BITS = 5;
   localparam [WAIT_AGE_BITS-1:0] WAIT_AGE_ONE = 1;
   localparam [WAIT_AGE_BITS-1:0] WAIT_AGE_LIMIT = 5'd16;
   reg [RADIX-1:0] peer_link_q;
-  reg [RADIX-1:0] peer_shared_q;
-  reg [RADIX-1:0] peer_shared_seen_q;
+  reg [RADIX-1:0] peer_crd_q;
+  reg [RADIX-1:0] peer_crd_seen_q;
   reg [RADIX*WAIT_AGE_BITS-1:0] peer_age_q;
   reg [RADIX-1:0] peer_miss_q;
   reg [RADIX-1:0] peer_none_q;
+  reg [RADIX-1:0] peer_graced;
   reg [RADIX-1:0] peer_miss_shown;
   reg [RADIX-1:0] peer_none_shown;
 
+  // The count reaches its limit only while the flag is set, so the flag needs no term of
+  // its own here.
   always @(*) begin : b_peer_shown
     integer p;
 
     for (p = 0; p < RADIX; p = p + 1) begin
-      peer_miss_shown[p] = peer_miss[p] && (|out_rsv_seen_q[p*VCS+:VCS]);
-      peer_none_shown[p] = peer_link_q[p] && peer_shared_seen_q[p] &&
-          (peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] == WAIT_AGE_LIMIT) && !(|out_rsv_seen_q[p*VCS+:VCS]);
+      peer_graced[p] = peer_link_q[p] &&
+          (peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] == WAIT_AGE_LIMIT);
+      peer_miss_shown[p] = peer_graced[p] && peer_miss[p] && (|out_rsv_seen_q[p*VCS+:VCS]);
+      peer_none_shown[p] = peer_graced[p] && !(|out_rsv_seen_q[p*VCS+:VCS]);
     end
   end
 
+  // grace count, and the interrupt on a rise of either bit
   always @(posedge clk or negedge rst_n) begin : b_peer
     integer p;
 
     if (!rst_n) begin
       peer_link_q <= {RADIX{1'b0}};
-      peer_shared_q <= {RADIX{1'b0}};
-      peer_shared_seen_q <= {RADIX{1'b0}};
+      peer_crd_q <= {RADIX{1'b0}};
+      peer_crd_seen_q <= {RADIX{1'b0}};
       peer_age_q <= {(RADIX * WAIT_AGE_BITS) {1'b0}};
       peer_miss_q <= {RADIX{1'b0}};
       peer_none_q <= {RADIX{1'b0}};
       rcf_irq_peer_q <= 1'b0;
     end else begin
       peer_link_q <= rvr_link_up;
-      peer_shared_q <= rvr_out_crd_valid & rvr_out_crd_pool & rvr_link_up;
-      peer_shared_seen_q <= (peer_shared_seen_q | peer_shared_q) & peer_link_q;
+      peer_crd_q <= rvr_out_crd_valid;
+      peer_crd_seen_q <= (peer_crd_seen_q | peer_crd_q) & peer_link_q;
       for (p = 0; p < RADIX; p = p + 1) begin
-        if (!peer_shared_seen_q[p] || !peer_link_q[p])
+        if (!peer_crd_seen_q[p] || !peer_link_q[p])
           peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] <= {WAIT_AGE_BITS{1'b0}};
         else if (peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] != WAIT_AGE_LIMIT)
           peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] <= peer_age_q[p*WAIT_AGE_BITS+:WAIT_AGE_BITS] + WAIT_AGE_ONE;

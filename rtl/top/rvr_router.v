@@ -688,7 +688,6 @@ module rvr_router #(
       .cnt_epoch_busy_q(cnt_epoch_busy_q),
       .rvr_link_up(rvr_link_up),
       .rvr_out_crd_valid(rvr_out_crd_valid),
-      .rvr_out_crd_pool(rvr_out_crd_pool),
       .inp_row_valid_s6(inp_row_valid_s6),
       .inp_row_head_s6(inp_row_head_s6),
       .inp_row_epoch_s6(inp_row_epoch_s6),

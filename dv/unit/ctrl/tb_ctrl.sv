@@ -1345,6 +1345,84 @@ module tb_ctrl #(
     wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
   endtask
 
+  // Cycles in which the register file takes a PORT_CFG write of role_write_port, and
+  // the last commit cycle of the role change model.
+  int role_write_port = -1;
+  longint unsigned role_cycle = 0;
+  longint unsigned role_taken_cycle = 0;
+  longint unsigned role_commit_cycle = 0;
+
+  always @(posedge clk) begin
+    role_cycle <= role_cycle + 1;
+    if (bus_wr_valid && role_write_port >= 0 &&
+        bus_wr_addr == 14'(port_addr(role_write_port, PORT_CFG) >> 2))
+      role_taken_cycle <= role_cycle;
+    if (role_wr_valid) role_commit_cycle <= role_cycle;
+  end
+
+  // A PORT_CFG write to the port of a role change that keeps the old role in its role
+  // field, swept over the commit cycle by releasing the model's drain 0 to 11 cycles
+  // after the write is issued. Taken up to and including the commit cycle it
+  // is no role write: its slot is written and the role field ends at the new role.
+  // Taken later it is a role write back to local and starts a second change.
+  task automatic test_role_commit_write();
+    int p = 1 % RADIX;
+    int in_commit = 0;
+    int earlier = 0;
+    int later = 0;
+    logic [31:0] value;
+    $display("test: PORT_CFG write to the port of a role change in its commit cycle");
+    wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port p local");
+    link_up <= link_up | (RADIX'(1) << p);
+    wait_cycles(3);
+    role_write_port = p;
+    for (int delay = 0; delay < 12; delay++) begin
+      int starts;
+      bit [31:0] slot = 32'((delay % 15) + 1) << 8;
+      role_hold_drain = 1;
+      wr(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN, 4'hF, OKAY, "port p to global");
+      wait_cycles(ROLE_DRAIN + 4);
+      starts = role_starts;
+      fork
+        begin
+          wait_cycles(delay);
+          role_hold_drain = 0;
+        end
+        begin
+          wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN | slot, 4'hF, OKAY,
+             "write keeping the old role field");
+        end
+      join
+      wait_cycles(4);
+      if (role_taken_cycle <= role_commit_cycle) begin
+        if (role_taken_cycle == role_commit_cycle) in_commit++;
+        else earlier++;
+        check(role_starts == starts, $sformatf("delay %0d: write at or before the commit started a change", delay));
+        rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN | slot, OKAY,
+                  $sformatf("delay %0d: slot written, role field at the new role", delay));
+        // back to local for the next trial
+        wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port p back to local");
+      end else begin
+        later++;
+        check(role_starts == starts + 1, $sformatf("delay %0d: write after the commit started no change", delay));
+        rd_expect(port_addr(p, PORT_CFG), CFG_ENABLE | 3 | CFG_LINK_EN | slot, OKAY,
+                  $sformatf("delay %0d: slot written, role field kept during the second change", delay));
+      end
+      while (role_busy) @(posedge clk);
+      wait_cycles(4);
+      rd(port_addr(p, PORT_CFG), value);
+      check(value[1:0] == 2'(ROLE_LOCAL), $sformatf("delay %0d: port p local again, PORT_CFG %h", delay, value));
+    end
+    $display("test_role_commit_write: %0d writes before the commit cycle, %0d in it, %0d after it", earlier,
+             in_commit, later);
+    check(in_commit > 0 && later > 0, "the sweep reaches the commit cycle and the cycles after it");
+    role_write_port = -1;
+    link_up <= '0;
+    wr(port_addr(p, PORT_CFG), 0, 4'hF, OKAY, "p off");
+    wait_cycles(3);
+    wr(IRQ_STATUS, IRQ_ALL, 4'hF, OKAY, "clear irq");
+  endtask
+
   task automatic test_link_state();
     logic [31:0] version0, version1;
     bit [RADIX-1:0] enable = '0;
@@ -1637,6 +1715,7 @@ module tb_ctrl #(
     test_interrupts();
     test_link_state();
     test_role_change();
+    test_role_commit_write();
     test_totals();
     test_orders();
     test_random();

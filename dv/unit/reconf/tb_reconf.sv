@@ -54,7 +54,6 @@ module tb_reconf;
   logic [RADIX-1:0] row_epoch = '0;
   logic [RADIX-1:0] link_up = '0;
   logic [RADIX-1:0] crd_valid = '0;
-  logic [RADIX-1:0] crd_pool = '0;
   logic role_start = 1'b0;
   logic [1:0] role_port = '0;
   logic [1:0] role_role = '0;
@@ -115,7 +114,6 @@ module tb_reconf;
       .cnt_epoch_busy_q(epoch_busy),
       .rvr_link_up(link_up),
       .rvr_out_crd_valid(crd_valid),
-      .rvr_out_crd_pool(crd_pool),
       .inp_row_valid_s6(row_valid),
       .inp_row_head_s6(row_head),
       .inp_row_epoch_s6(row_epoch),
@@ -152,6 +150,7 @@ module tb_reconf;
   int role_aborts;
   int role_commit_cycle;
   int role_pend_cycles;
+  int role_busy_cycles;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -183,6 +182,7 @@ module tb_reconf;
       if (rcf_irq_role_done_q) role_dones++;
       if (rcf_irq_role_abort_q) role_aborts++;
       if (rcf_role_pend_q != 0) role_pend_cycles++;
+      if (rcf_role_busy_q) role_busy_cycles++;
     end
   end
 
@@ -261,6 +261,7 @@ module tb_reconf;
     role_dones = 0;
     role_aborts = 0;
     role_pend_cycles = 0;
+    role_busy_cycles = 0;
   endtask
 
   task automatic reset_all();
@@ -273,7 +274,6 @@ module tb_reconf;
     quiesce = 9'd256;
     link_up = '0;
     crd_valid = '0;
-    crd_pool = '0;
     role_start = 1'b0;
     role_refused = 1'b0;
     port_busy = '0;
@@ -346,7 +346,8 @@ module tb_reconf;
     rsv_seen[1*12+7] = 1'b0;
     wr(RCF_CMD, remap(0, 3), 4'hF, SLVERR, "map of port 1 keeps VC 7");
     rd_expect(RCF_STATUS, status(0, PEER, 1), "PEER names port 1");
-    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h1F7F_0000, "PORT_RCF of port 1 flags it");
+    // the link is down here, so bit 28 stays clear while the remap check refuses
+    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h0F7F_0000, "PORT_RCF of port 1, link down");
     rd_expect(16'h1000 + 16'h40 + 16'h14, 32'h0FFF_0000, "PORT_RCF of port 2");
     check(!rcf_busy_q && rcf_hold_q == 0 && swaps.size() == 0, "refusals start nothing");
     // moving entry 7 off VC 7 is accepted and clears the flag
@@ -488,86 +489,165 @@ module tb_reconf;
     idle = 4'b0010;
     rsv_seen = '0;
     rsv_seen[1*12+:12] = 12'hA5A;
-    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h1A5A_9000 | 32'h5 | 32'h8, "PORT_RCF of port 1");
+    // the map uses VCs outside 27:16, but with the link down bit 28 reads 0
+    rd_expect(16'h1000 + 16'h20 + 16'h14, 32'h0A5A_9000 | 32'h5 | 32'h8, "PORT_RCF of port 1");
     rd_expect(16'h1000 + 16'h14, 32'h0, "PORT_RCF of port 0");
     fence = '0;
     idle = '0;
     rsv_seen = '1;
   endtask
 
-  // one credit message on the pins of port p
-  task automatic credit(int p, bit shared);
+  // one credit message on the pins of port p, in the current cycle
+  task automatic credit(int p);
     crd_valid[p] = 1'b1;
-    crd_pool[p]  = shared;
     tick();
     crd_valid[p] = 1'b0;
   endtask
 
-  task automatic test_peer_bits();
+  // PORT_RCF bits 29:28 of port p as read in the current cycle
+  task automatic peer_read(int p, output bit [1:0] bits);
     bit [31:0] data;
     bit hit;
-    $display("test: peer reserved space, bits 28 and 29 and their interrupt");
+    rd(16'h1000 + 16'(p) * 16'h20 + 16'h14, data, hit);
+    bits = data[29:28];
+  endtask
+
+  // Called in cycle t + 1 after the first message in cycle t: bits 29:28 of port p read 0
+  // up to t + 17 and expect_bits in t + 18, which is the current cycle on return.
+  task automatic peer_grace(int p, bit [1:0] expect_bits, string what);
+    bit [1:0] bits;
+    for (int k = 1; k <= 17; k++) begin
+      peer_read(p, bits);
+      check(bits == 2'b00, $sformatf("%s: bits 29:28 read %b in cycle t + %0d", what, bits, k));
+      tick();
+    end
+    peer_read(p, bits);
+    check(bits == expect_bits, $sformatf("%s: bits 29:28 read %b in cycle t + 18, expected %b",
+                                         what, bits, expect_bits));
+  endtask
+
+  // An advertisement of this router's input: reserved messages for the VCs of rsv_set in
+  // consecutive cycles from cycle t, then the shared one. out_rsv_seen_q shows each
+  // reserved message two cycles after it is on the pins. Returns two cycles after the
+  // last message.
+  task automatic advertise(int p, bit [11:0] rsv_set);
+    bit [11:0] shown = '0;
+    bit [11:0] pending[$];
+    for (int v = 0; v <= VCS; v++) begin
+      bit [11:0] now_msg = '0;
+      if (v < VCS && !rsv_set[v]) continue;
+      if (v < VCS) now_msg[v] = 1'b1;
+      crd_valid[p] = 1'b1;
+      pending.push_back(now_msg);
+      if (pending.size() > 2) shown |= pending.pop_front();
+      rsv_seen[p*12+:12] = shown;
+      tick();
+    end
+    crd_valid[p] = 1'b0;
+    while (pending.size() > 0) begin
+      shown |= pending.pop_front();
+      rsv_seen[p*12+:12] = shown;
+      if (pending.size() > 0) tick();
+    end
+  endtask
+
+  task automatic test_peer_bits();
+    bit [1:0] bits;
+    $display("test: peer reserved space, bits 28 and 29, the grace and the interrupt");
     clear_trace();
     rsv_seen = '0;
     link_up[1] = 1'b1;
-    tick(4);
-    rd(16'h1020 + 16'h14, data, hit);
-    check(data[29:28] == 2'b00 && peer_irqs == 0, "link up, nothing advertised yet");
+    tick(30);
+    peer_read(1, bits);
+    check(bits == 2'b00 && peer_irqs == 0, "link up, no message yet, no grace");
 
     // a peer that reserves nothing sends only a shared message
-    credit(1, 1'b1);
-    tick(12);
-    rd(16'h1020 + 16'h14, data, hit);
-    check(!data[29] && peer_irqs == 0, "bit 29 waits 16 cycles after the shared message");
-    tick(8);
-    rd(16'h1020 + 16'h14, data, hit);
-    check(data[29] && !data[28], "bit 29 after a shared message alone");
+    credit(1);
+    peer_grace(1, 2'b10, "shared message alone");
+    tick(2);
     check(peer_irqs == 1, $sformatf("one interrupt for bit 29, saw %0d", peer_irqs));
     tick(10);
     check(peer_irqs == 1, "no second interrupt while the bit stays");
 
-    // a reserved message for a VC that the map does not use: bit 29 clears, bit 28 sets
+    // A reserved message for a VC that the map uses alone. Bit 29 falls and bit 28 rises
+    // in the same cycle, and the rise of bit 28 alone raises the interrupt.
     rsv_seen[1*12+:12] = 12'h001;
+    peer_read(1, bits);
+    check(bits == 2'b01, $sformatf("bit 28 with one VC advertised, read %b", bits));
     tick(2);
-    rd(16'h1020 + 16'h14, data, hit);
-    check(!data[29] && data[28], "bit 28 with one VC advertised");
     check(peer_irqs == 2, $sformatf("interrupt for bit 28, saw %0d", peer_irqs));
-    rsv_seen[1*12+:12] = 12'hFFF;
-    tick(2);
-    rd(16'h1020 + 16'h14, data, hit);
-    check(data[29:28] == 2'b00, "both clear with every VC advertised");
 
-    // the link falls: the shared message of the fall cycle is ignored
+    // The link falls in cycle f with the miss live. The bits still read 1 in f and 0 from
+    // f + 1, and a message in f starts no grace.
     link_up[1] = 1'b0;
     crd_valid[1] = 1'b1;
-    crd_pool[1] = 1'b1;
+    peer_read(1, bits);
+    check(bits == 2'b01, "bit 28 still reads 1 in the first cycle of the fall");
     tick();
     crd_valid[1] = 1'b0;
+    peer_read(1, bits);
+    check(bits == 2'b00, "bits clear in the cycle after the fall");
+    tick();
     rsv_seen = '0;
-    tick(3);
+    tick(2);
     link_up[1] = 1'b1;
-    tick(4);
-    rd(16'h1020 + 16'h14, data, hit);
-    check(!data[29], "message in the fall cycle ignored");
-    check(peer_irqs == 2, $sformatf("no interrupt from it, saw %0d", peer_irqs));
-
-    // a peer that sends its shared message first and reserved ones after it
-    link_up[3] = 1'b1;
-    credit(3, 1'b1);
-    tick(5);
-    rsv_seen[3*12+:12] = 12'hFFF;
     tick(30);
-    rd(16'h1060 + 16'h14, data, hit);
-    check(data[29:28] == 2'b00 && peer_irqs == 2, "shared message first raises nothing");
+    peer_read(1, bits);
+    check(bits == 2'b00, "message in the fall cycle ignored");
+    check(peer_irqs == 2, $sformatf("no interrupt from it, saw %0d", peer_irqs));
+    link_up[1] = 1'b0;
+    tick(3);
+
+    // a whole advertisement of this router's input raises nothing
+    link_up[3] = 1'b1;
+    tick(5);
+    advertise(3, 12'hFFF);
+    for (int k = 0; k < 40; k++) begin
+      peer_read(3, bits);
+      check(bits == 2'b00, $sformatf("whole advertisement: bits read %b", bits));
+      tick();
+    end
+    check(peer_irqs == 2, $sformatf("no interrupt for a whole advertisement, saw %0d", peer_irqs));
     link_up[3] = 1'b0;
     tick(2);
-
-    // a reserved message on another port does not set bit 29 on port 1
-    link_up[2] = 1'b1;
-    credit(2, 1'b0);
+    rsv_seen[3*12+:12] = '0;
     tick(2);
-    rd(16'h1040 + 16'h14, data, hit);
-    check(!data[29], "reserved message alone sets no bit 29");
+
+    // Without VC 7, bit 28 rises in cycle t + 18 exactly. The 12 messages end in t + 11.
+    link_up[2] = 1'b1;
+    tick();
+    advertise(2, 12'hF7F);
+    for (int k = 13; k <= 17; k++) begin
+      peer_read(2, bits);
+      check(bits == 2'b00, $sformatf("VC 7 missing: bits read %b in cycle t + %0d", bits, k));
+      tick();
+    end
+    peer_read(2, bits);
+    check(bits == 2'b01, $sformatf("VC 7 missing: bits read %b in cycle t + 18", bits));
+    tick(2);
+    check(peer_irqs == 3, $sformatf("one interrupt for the miss, saw %0d", peer_irqs));
+    link_up[2] = 1'b0;
+    tick(2);
+    rsv_seen[2*12+:12] = '0;
+    tick(2);
+
+    // a link that falls within the grace sets neither bit in that session
+    link_up[1] = 1'b1;
+    tick();
+    credit(1);
+    rsv_seen[1*12+:12] = 12'h001;
+    tick(8);
+    link_up[1] = 1'b0;
+    tick(2);
+    rsv_seen[1*12+:12] = '0;
+    tick(3);
+    link_up[1] = 1'b1;
+    for (int k = 0; k < 30; k++) begin
+      peer_read(1, bits);
+      check(bits == 2'b00, $sformatf("fall within the grace: bits read %b", bits));
+      tick();
+    end
+    check(peer_irqs == 3, $sformatf("no interrupt from the short session, saw %0d", peer_irqs));
     link_up = '0;
     rsv_seen = '1;
     tick(4);
@@ -602,24 +682,45 @@ module tb_reconf;
     rd_expect(ROLE_STATUS, role_status(1, 3, 2, 3), "BUSY, the pending change kept");
     tick(60);
     check(role_writes == 0 && rcf_role_busy_q, "no commit while the port count is busy");
+    // the count clears in this cycle, the end cycle, and a refusal meets it
     port_busy[2] = 1'b0;
-    tick(4);
+    role_refused = 1'b1;
+    tick();
+    role_refused = 1'b0;
+    check(rcf_role_wr_valid_q && !rcf_role_busy_q, "commit cycle follows the end cycle");
+    rd_expect(ROLE_STATUS, role_status(0, 1, 2, 3), "refusal in the end cycle keeps DONE");
+    tick(3);
     check(role_writes == 1, "one role commit");
     check(rcf_role_wr_port_q == 2 && rcf_role_wr_role_q == 3, "commit names port 2, role 3");
     check(rcf_role_pend_q == 0 && !rcf_role_busy_q, "pending cleared");
     check(role_dones == 1 && role_aborts == 0, "one done event");
     rd_expect(ROLE_STATUS, role_status(0, 1, 2, 3), "DONE");
 
-    // an idle port commits after the settle time, not before
+    // an idle port ends 13 cycles after the write, so the commit cycle is w + 14
     clear_trace();
     start = cycle;
     role_request(1, 2);
     tick(30);
     check(role_writes == 1, "idle port commits");
-    check(role_commit_cycle - start >= 13, $sformatf(
-          "commit %0d cycles after the request, at least the settle time", role_commit_cycle - start));
-    check(role_commit_cycle - start <= 16, "and soon after it");
+    check(role_busy_cycles == 13 && role_pend_cycles == 14, $sformatf(
+          "busy %0d and pending %0d cycles for an idle port, 13 and 14 expected", role_busy_cycles,
+          role_pend_cycles));
     rd_expect(ROLE_STATUS, role_status(0, 1, 1, 2), "DONE for port 1");
+
+    // a refusal in the commit cycle after the end cycle keeps DONE
+    clear_trace();
+    port_busy[1] = 1'b1;
+    role_request(1, 3);
+    tick(20);
+    port_busy[1] = 1'b0;
+    tick();
+    check(rcf_role_wr_valid_q, "commit cycle");
+    role_refused = 1'b1;
+    tick();
+    role_refused = 1'b0;
+    rd_expect(ROLE_STATUS, role_status(0, 1, 1, 3), "refusal in the commit cycle keeps DONE");
+    check(role_writes == 1 && role_dones == 1, "the change was put in force");
+    tick(3);
   endtask
 
   task automatic test_role_abort();
@@ -630,18 +731,45 @@ module tb_reconf;
     port_busy[3] = 1'b1;
     start = cycle;
     role_request(3, 1);
-    tick(60);
+    // the end cycle is w + 40, and a refusal in it keeps ABORT
+    tick(39);
+    check(rcf_role_busy_q, "busy in cycle w + 40");
+    role_refused = 1'b1;
+    tick();
+    role_refused = 1'b0;
+    check(!rcf_role_busy_q, "busy clear in cycle w + 41");
+    rd_expect(ROLE_STATUS, role_status(0, 2, 3, 1), "refusal in the end cycle keeps ABORT");
+    tick(20);
     check(role_aborts == 1 && role_writes == 0 && role_dones == 0, "aborted without a commit");
-    check(role_pend_cycles >= 38 && role_pend_cycles <= 41, $sformatf(
-          "pending %0d cycles against a time-out of 40", role_pend_cycles));
+    check(role_busy_cycles == 40 && role_pend_cycles == 40, $sformatf(
+          "busy %0d and pending %0d cycles against a time-out of 40", role_busy_cycles,
+          role_pend_cycles));
     rd_expect(ROLE_STATUS, role_status(0, 2, 3, 1), "ABORT");
     // a value below 32 acts as 32
     clear_trace();
     wr(ROLE_TIMEOUT, 5, 4'hF, OKAY, "time-out 5");
     role_request(3, 1);
     tick(50);
-    check(role_aborts == 1 && role_pend_cycles >= 30 && role_pend_cycles <= 33, $sformatf(
-          "time-out 5 acts as 32, pending %0d cycles", role_pend_cycles));
+    check(role_aborts == 1 && role_busy_cycles == 32, $sformatf(
+          "time-out 5 acts as 32, busy %0d cycles", role_busy_cycles));
+    // a write while a change is pending applies from the next cycle
+    clear_trace();
+    wr(ROLE_TIMEOUT, 40, 4'hF, OKAY, "time-out 40");
+    role_request(3, 1);
+    tick(9);
+    wr(ROLE_TIMEOUT, 60, 4'hF, OKAY, "time-out raised to 60 in cycle w + 10");
+    tick(70);
+    check(role_aborts == 1 && role_busy_cycles == 60, $sformatf(
+          "raised time-out: busy %0d cycles, 60 expected", role_busy_cycles));
+    clear_trace();
+    wr(ROLE_TIMEOUT, 32'h0001_0000, 4'hF, OKAY, "time-out 65536");
+    role_request(3, 1);
+    tick(49);
+    wr(ROLE_TIMEOUT, 40, 4'hF, OKAY, "time-out lowered to 40 in cycle w + 50");
+    tick(10);
+    check(role_aborts == 1 && role_busy_cycles == 51, $sformatf(
+          "lowered time-out: busy %0d cycles, 51 expected (end in the cycle after the write)",
+          role_busy_cycles));
     // the drain ends in the cycle of the time-out: the commit wins
     clear_trace();
     wr(ROLE_TIMEOUT, 40, 4'hF, OKAY, "time-out 40");
@@ -686,19 +814,30 @@ module tb_reconf;
     rd_expect(RCF_PORTS0, 32'h2, "written");
   endtask
 
-  // A peer that misses the map when reset ends counts as a rise of bit 28, so the
-  // interrupt is raised once, as for a miss that appears later.
+  // A miss that is live as reset ends raises nothing until the grace after the first
+  // credit message of the session has passed.
   task automatic test_peer_at_reset();
+    bit [1:0] bits;
     $display("test: peer reserved miss present as reset ends");
     rst_n = 1'b0;
     rsv_seen = '1;
     rsv_seen[1*12+:12] = 12'h001;
     link_up = '0;
+    link_up[1] = 1'b1;
     tick(3);
     clear_trace();
     rst_n = 1'b1;
-    tick(6);
-    check(peer_irqs == 1, $sformatf("one interrupt for the miss at reset, saw %0d", peer_irqs));
+    for (int k = 0; k < 30; k++) begin
+      peer_read(1, bits);
+      check(bits == 2'b00, $sformatf("after reset, no message: bits read %b", bits));
+      tick();
+    end
+    check(peer_irqs == 0, $sformatf("no interrupt before a message, saw %0d", peer_irqs));
+    credit(1);
+    peer_grace(1, 2'b01, "first message after reset");
+    tick(2);
+    check(peer_irqs == 1, $sformatf("one interrupt after the grace, saw %0d", peer_irqs));
+    link_up = '0;
     rsv_seen = '1;
     tick(4);
   endtask

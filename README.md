@@ -51,10 +51,11 @@ on commit 83bbbc3. This tree differs from it in the input port's list advance,
 which is now split per list for timing (`rtl/inport/rvr_inport_lists.v`), and
 `make test-inport`, every top-level test at radix 4 and the input port's
 mutant rows pass on it. It also states the end of a role change and the peer
-check grace exactly, and the three top-level tests that check them
-(`role_commit`, `peer_reset`, `peer_check`) fail at radix 4 until the
-reconfiguration controller follows them (`doc/known_issues.rst`). The
-radix-16 and radix-64 runs were not repeated on it.
+check grace exactly, and the reconfiguration controller follows them
+(`rtl/reconf/rvr_reconf.v`). `make test-reconf`, `make test-ctrl`, every
+top-level test at radix 4, `make lint-r4`, `make elab-r4` and the
+controller's mutant rows pass on that RTL. The radix-16 and radix-64 runs,
+and the controller's synthesis and layout, were not repeated on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -69,7 +70,7 @@ radix-16 and radix-64 runs were not repeated on it.
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,757 of 2,757), 98.7% of branches (3,965 of 4,019) over the 125 data files of the CI run of this tree; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed); tile −543 ps (missed, first run); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; broadcast +1,323 ps; route lookup +247 ps (RTL unchanged since its run); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
-| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
+| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived. The whole table ran on commit 03871b2 (40 killed, 7 proved); on this tree the six rows of the reconfiguration controller ran again, M043 now proved equivalent | `make mutants-ci` (in CI), `make mutant-M043` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); output port parts missed: VC allocator −503 ps setup after placement (one attempt, stopped), column pool hold not repaired in two attempts; the other units have no layout (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes alone (commit 0f42be0), 13.5 minutes on this tree beside a synthesis; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time (commit 83bbbc3) | `.ci/run` |
 
