@@ -31,7 +31,7 @@ Unmet targets and checks
    * - coverage
      - ``make coverage`` over the 125 data files of the CI run of this tree reaches 100.0% of lines (2,757 of 2,757) and 98.7% of branches (3,965 of 4,019). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
    * - mutant rows
-     - No row survives. Of the 53 rows of the table, 40 are killed by their tests and 7 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (an append to a list number out of range), so it is not a proof, and the run took 864 s of processor time. The proofs from reset (M020, M021, M034) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
+     - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (an append to a list number out of range), so it is not a proof, and the run took 864 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
@@ -43,7 +43,7 @@ Unmet targets and checks
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
      - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``role_commit`` and ``linkdown_pick`` cannot see the internal commit or pick cycle, so they sweep the write or the link fall over a window of cycles around it and judge each trial from the pins (``doc/verification.rst``).
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). No test writes the role of the port of a change that has just ended, in E + 1 after an abort or E + 2 after a commit, checks the bound of E against the last header of the drain or the first route cycle that sees the new role, or checks the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10).
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -59,15 +59,19 @@ Known failing tests
 -------------------
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
-passes. ``role_change_load`` and ``c0_session`` failed on the earlier tree
+passes. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
+cdbe59a, in which the interface first stated the end of a role change and the
+peer grace, and pass now that ``rvr_reconf`` follows those rules.
+``role_change_load`` and ``c0_session`` failed on the earlier tree
 because of their own expectations, which the interface did not support (a
 pending state read after the change had already ended, and credits held by
 the link model counted as lost), and both tests were corrected. ``fence_wrap``
 and ``session_flap`` were written for the remap fence wrap and the session
 queue limit and pass with their fixes. Outside CI, every radix-64 run and
 the radix-16 set (``make test-top-r16``) pass on commit 83bbbc3. They were
-not repeated after the input port's list advance was split per list, which
-``make ci`` checks at radix 4.
+not repeated after the input port's list advance was split per list, or
+after the peer grace and the role status of ``rvr_reconf`` were changed,
+which ``make ci`` checks at radix 4.
 
 Weaknesses
 ----------
@@ -84,10 +88,6 @@ Weaknesses
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending
      - While four class 0 sessions of an input are pending and its link is down, ``rvr_link_en`` of the port stays low until one opens, and the next router drops or re-routes what it holds for the port meanwhile. The deadlock that holding the credit advertisement instead would cause (design review Q1) needs five routers, and no test or model runs that loop. The ordering model has no configuration with the link hold.
-   * - ``ROLE_STATUS`` after a refusal in the end cycle
-     - The Role change under traffic section refuses a role write also in the cycle in which the pending change ends, but does not say which code ``ROLE_STATUS`` keeps when the refusal and the end meet. ``role_commit`` at RADIX 4 saw ``BUSY`` with busy clear after such a refusal (0x00030130 and 0x00020130), so software cannot read from ``ROLE_STATUS`` whether the change ended ``DONE`` or ``ABORT`` and must use ``IRQ_STATUS`` bits 6 and 7. Proposed wording: "When a refused write and the end of the pending change meet in one cycle, the code reads the outcome of the change (``DONE`` or ``ABORT``) with busy clear." The test accepts either code until the interface decides.
-   * - peer interrupt at every link-up
-     - ``IRQ_STATUS`` bit 8 is set after an ordinary bring-up in which every peer reserves every VC (``peer_reset`` read 0x114), while ``PORT_RCF`` bits 28 and 29 of every port read 0 afterwards. Read literally, the interface makes bit 28 read 1 for the few cycles between the first reserved message of an advertisement and the message for the last mapped VC, and it gives only bit 29 a 16-cycle grace, which would explain the interrupt. The registers cannot show which of the two bits rose, and it has not been traced further. Proposed wording: bit 28 reads 1 only from 16 cycles after the link came up, like bit 29, so that a complete advertisement never raises bit 8. ``peer_reset`` clears bit 8 40 cycles after the links are up and checks it from then on.
    * - input list advance path
      - The second attempt's worst path (``make synth-rvr_inport``, −1,504 ps). The third attempt removes the sideband lookup and the link state input from it and has no synthesis figure yet (see Unmet targets and checks).
    * - lane-turn select
@@ -110,6 +110,8 @@ Weaknesses
      - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - radix-64 link models
      - Each link model is a separate copy of its code in the radix-64 top-level model (22 MB of its 95 MB of C++).
+   * - peer check of a remap at the command only
+     - A remap is checked for ``PEER`` when it is written, not when the walk reaches each port. A listed port whose link falls and rises during the walk can be swapped onto a VC that its new session does not reserve, and a ``PORT_VC_MAP`` write with link enable clear but the link still up is checked against ``PORT_DS_POOL`` only. ``PORT_RCF`` bit 28 and ``IRQ_STATUS`` bit 8 report both, the interface states them as expected (Peer checks), and traffic on the VC runs on shared credits. No test makes either case (design review E11).
    * - disabled role counts for every packet
      - A port whose role is disabled counts as a switched-off candidate for any packet, whatever escalation allows (interface, Containment). A stale table entry that names a port disabled since reset, or a table or escalation fault that leaves a packet with such an entry, therefore gives ``DROP_DISABLED`` rather than ``DROP_NOROUTE``, and the loss falls within the disabled-port allowance of the reconfiguration target (design review K5). Judging a role-disabled port under the role it had before, 2 bits per port in the control plane's link state, would avoid this. It is not made.
 
