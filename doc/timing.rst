@@ -68,23 +68,63 @@ Top level with black boxes
 ``make synth-rvr_router`` synthesizes ``rvr_router`` with ``rvr_inport``,
 ``rvr_outport``, ``rvr_tile``, ``rvr_depart``, ``rvr_ctrl``, ``rvr_reconf``
 and ``rvr_route_bcast`` as black boxes (``SYNTH_BLACKBOXES``), so only the top
-level's own glue and the reset synchronizer are mapped. OpenSTA then reads
-that netlist with a boundary model of each unit in place of the unit
-(``syn/top_timing.tcl``), and every path from one unit to another is timed
-from the launching unit's clock-to-output delay through the glue to the
-capturing unit's setup time.
+level's own glue, the per-output route counts (``rvr_reconf_count``) and the
+reset synchronizer are mapped. OpenSTA then reads that netlist with a boundary
+model of each unit in place of the unit (``syn/top_timing.tcl``), and every
+path from one unit to another is timed from the launching unit's
+clock-to-output delay through the glue to the capturing unit's setup time.
+
+The slang front end keeps a black-box instance as a cell named after its unit
+(``rvr_inport``, with no parameter suffix), and it puts every parameter of the
+instance on that cell, the derived localparams included. Yosys would write
+them as parameter overrides (``rvr_inport #(...) g_port[0].u_inport``), which
+the Verilog reader of OpenSTA rejects as a syntax error. The flow therefore
+runs ``syn/blackbox.tcl`` right after elaboration (``SYNTH_CANONICALIZE_TCL``
+in ``syn/config.mk``), which removes them. Because one model stands for every
+instance of a unit, the script first checks that all instances of a unit have
+the same parameters and stops the run if they differ. The top level passes
+only ``RADIX``, and ``BUF_FLITS`` to the input ports and the control plane,
+while the port number and the tile row and column arrive as input ports. So at
+radix 64 the 64 input ports, the 64 output ports and the 64 tiles each share
+one parameter set, and the script prints how many cells and parameters it
+handled for each unit.
+
+The flow's synthesis stops at the netlist (``1_2_yosys.v``) for this design.
+The flow's next step would load it into OpenROAD, whose link needs a LEF
+master for every instance, and the units have none. For the same reason
+``syn/top_timing.tcl`` runs in OpenSTA alone (the flow's ``OPENSTA_EXE``).
 
 Each unit run writes its boundary model at the end of ``syn/timing.tcl``, as
-one Liberty cell per corner. For every port bus it holds the worst setup time
-into the unit and the worst clock-to-output delay, both taken from the unit's
-own slack against the SDC. A path that runs straight through a unit, input to
-output without a register, is therefore counted with the quarter-period port
-delay of the other side, as in the unit run. The model keeps the worst bit of
-each bus, which is pessimistic for wide buses, and has no hold arcs, so hold is
-checked only on the top level's own registers. OpenSTA alone estimates no wire
-parasitics, so wire delay between units is not in these figures and is left to
-layout. OpenSTA's own ``write_timing_model`` was tried and took more than ten
-minutes on a 15,000-cell part, so it is not used.
+one Liberty cell per corner. The cell is named after the unit, as the netlist
+cells are, and its buses have the widths of the unit's ports at the sizes of
+the unit run, which are the sizes the top level gives its units at radix 64.
+For every port bus the model holds the worst setup time into the unit and the
+worst clock-to-output delay, both taken from the unit's own slack against the
+SDC. A path that runs straight through a unit, input to output without a
+register, is therefore counted with the quarter-period port delay of the other
+side, as in the unit run. The model keeps the worst bit of each bus, which is
+pessimistic for wide buses, and has no hold arcs, so hold is checked only on
+the top level's own registers. OpenSTA alone estimates no wire parasitics, so
+wire delay between units is not in these figures and is left to layout.
+OpenSTA's own ``write_timing_model`` was tried and took more than ten minutes
+on a 15,000-cell part, so it is not used.
+
+``syn/top_timing.tcl`` stops with an error in these cases:
+
+- a unit has no model at a corner, or its model holds another cell than the unit
+- the netlist has no instance of a unit
+- reading or linking the netlist gives any warning
+
+The link runs with ``-no_black_boxes``, under which an instance without a
+Liberty cell is reported as a module not found, and a bus whose width differs
+from the model's is reported as a port size that does not match the net. Both
+are only warnings in OpenSTA and would leave pins untimed, which is why any
+warning fails the run.
+
+The reset pins (``rst_n``) of the units are not timed in this run. They hang
+on one net from the reset synchronizer, which is not buffered before
+placement, and like the recovery and removal checks inside the units they are
+left to layout.
 
 Results at radix 64
 -------------------
@@ -368,7 +408,7 @@ The following units have no figure from this tree.
    * - unit
      - state
    * - ``rvr_router`` with black boxes
-     - No figure. Every unit run of this tree wrote its boundary model at both corners (the output port's run again gave -453 ps). ``make synth-rvr_router`` then mapped the glue, but the netlist it wrote keeps the parameter overrides of the black-box instances (``rvr_inport #(...)``), which OpenSTA's Verilog reader rejects as a syntax error, so the flow stopped before timing. Removing the parameters of the black-box cells before the netlist is written is the next step. The paths between units are therefore not timed yet
+     - No figure. Every unit run of this tree wrote its boundary model at both corners (the output port's run again gave -453 ps). The first ``make synth-rvr_router`` mapped the glue, but the netlist it wrote kept the parameter overrides of the black-box instances (``rvr_inport #(...)``), which OpenSTA's Verilog reader rejects, so the flow stopped before timing. The flow now removes them (see Top level with black boxes) and has not been run again with the unit models. A check of the flow alone, with stand-in models built from the ports of each unit and fixed delays, read the netlist, linked every instance and reported paths at radix 4 (128-flit buffers) and radix 16, which gives no figure. At radix 64 it showed two problems, listed in the known issues. The glue synthesis held 7.0 GB after five minutes of coarse optimization and was stopped, because nearly all of the glue is the per-output route counts (``rvr_reconf_count``, 113,528 of about 113,700 cells before mapping). With that module as a black box too, the glue mapped to 197 cells in under a minute (3.4 GB at most), and the timing run read the netlist, linked all 197 unit instances and reported paths, but it took 44 minutes, nearly all of it in the first timing update. The time of that update grows much faster than the number of top-level inputs that carry an input delay. At radix 16 (8,881 input bits) the search took 43 to 59 s with the SDC's port delays, 43 s with the input delays alone and 4 s with the clock alone, and radix 64 has 35,281 input bits. The paths between units are therefore not timed yet
 
 Area
 ----

@@ -88,12 +88,17 @@ $(SYNTH_ALL:%=timing-%): timing-%: flow-home
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 
 # The top level needs the model of every unit, from make synth-<unit> or timing-<unit>.
+# The flow's synth target stops at the netlist here, because its next step loads the
+# netlist into OpenROAD, whose link wants a LEF master for every black box. For the
+# same reason the timing script runs in OpenSTA alone (OPENSTA_EXE of the flow).
+SYN_TOP_NETLIST = $(SYN_WORK)/results/asap7/$(SYNTH_TOP)/r64/1_2_yosys.v
 synth-$(SYNTH_TOP): flow-home
 	@for m in $(call SYN_MODELS,WC) $(call SYN_MODELS,BC); do \
 	  test -f $$m || { echo "synth: no unit model $$m"; exit 1; }; done
-	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) synth
+	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) $(SYN_TOP_NETLIST)
 	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) run \
-	  RUN_SCRIPT=$(abspath syn/top_timing.tcl) RUN_LOG_NAME_STEM=1_3_timing \
+	  OPENROAD_EXE='$$(OPENSTA_EXE)' RUN_SCRIPT=$(abspath syn/top_timing.tcl) \
+	  RUN_LOG_NAME_STEM=1_3_timing RVR_UNITS="$(SYNTH_UNITS)" \
 	  RVR_MODELS_WC="$(call SYN_MODELS,WC)" RVR_MODELS_BC="$(call SYN_MODELS,BC)"
 
 pnr: $(PNR_UNITS:%=pnr-%)
