@@ -408,7 +408,7 @@ The following units have no figure from this tree.
    * - unit
      - state
    * - ``rvr_router`` with black boxes
-     - No figure. Every unit run of this tree wrote its boundary model at both corners (the output port's run again gave -453 ps). The first ``make synth-rvr_router`` mapped the glue, but the netlist it wrote kept the parameter overrides of the black-box instances (``rvr_inport #(...)``), which OpenSTA's Verilog reader rejects, so the flow stopped before timing. The flow now removes them (see Top level with black boxes) and has not been run again with the unit models. A check of the flow alone, with stand-in models built from the ports of each unit and fixed delays, read the netlist, linked every instance and reported paths at radix 4 (128-flit buffers) and radix 16, which gives no figure. At radix 64 it showed two problems, listed in the known issues. The glue synthesis held 7.0 GB after five minutes of coarse optimization and was stopped, because nearly all of the glue is the per-output route counts (``rvr_reconf_count``, 113,528 of about 113,700 cells before mapping). With that module as a black box too, the glue mapped to 197 cells in under a minute (3.4 GB at most), and the timing run read the netlist, linked all 197 unit instances and reported paths, but it took 44 minutes, nearly all of it in the first timing update. The time of that update grows much faster than the number of top-level inputs that carry an input delay. At radix 16 (8,881 input bits) the search took 43 to 59 s with the SDC's port delays, 43 s with the input delays alone and 4 s with the clock alone, and radix 64 has 35,281 input bits. The paths between units are therefore not timed yet
+     - No figure. Every unit run of this tree wrote its boundary model at both corners (the output port's run again gave -453 ps). The first ``make synth-rvr_router`` mapped the glue, but the netlist it wrote kept the parameter overrides of the black-box instances (``rvr_inport #(...)``), which OpenSTA's Verilog reader rejects, so the flow stopped before timing. The flow now removes them (see Top level with black boxes) and has not been run again with the unit models. A check of the flow alone, with stand-in models built from the ports of each unit and fixed delays, read the netlist, linked every instance and reported paths at radix 4 (128-flit buffers) and radix 16, which gives no figure. At radix 64 it showed two problems, listed in the known issues. The glue synthesis held 7.0 GB after five minutes of coarse optimization and was stopped, because nearly all of the glue is the per-output route counts (``rvr_reconf_count``, 113,528 of about 113,700 cells before mapping). With that module as a black box too, the glue mapped to 197 cells in under a minute (3.4 GB at most), and the timing run read the netlist, linked all 197 unit instances and reported paths, but it took 44 minutes with eight threads and 29 minutes with one, both beside other jobs, nearly all of it in the first timing update. The time of that update grows much faster than the number of top-level inputs that carry an input delay. At radix 16 (8,881 input bits) the search took 43 to 59 s with the SDC's port delays, 43 s with the input delays alone and 4 s with the clock alone, and radix 64 has 35,281 input bits. The paths between units are therefore not timed yet
 
 Area
 ----
