@@ -7,7 +7,9 @@
 # results go to $(BUILD)/syn/<variant>.
 
 SYN_WORK = $(abspath $(BUILD))/syn
-SYNTH_UNITS ?= $(R64_UNITS) rvr_reconf rvr_route_bcast
+# The per-output route counts sit at the top level, but they are a unit here, because
+# synthesized flat with the glue they made up nearly all of it and held it above 7 GB.
+SYNTH_UNITS ?= $(R64_UNITS) rvr_reconf rvr_reconf_count rvr_route_bcast
 SYNTH_TOP := rvr_router
 SYNTH_PARTS ?= rvr_tile_alloc rvr_pool rvr_route rvr_inport_buf rvr_inport_lists \
   rvr_inport_ingress rvr_inport_credit rvr_ctrl_counters rvr_outport_vcalloc
@@ -16,6 +18,7 @@ SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_PARTS)
 # parameters of every synthesized block, as name=value pairs
 $(foreach u,$(R64_UNITS),$(eval SYN_PARAMS_$(u) := $(R64_PARAMS_$(u))))
 SYN_PARAMS_rvr_reconf := RADIX=64
+SYN_PARAMS_rvr_reconf_count := RADIX=64
 SYN_PARAMS_rvr_route_bcast := RADIX=64
 SYN_PARAMS_rvr_router := RADIX=64 BUF_FLITS=512
 SYN_PARAMS_rvr_tile_alloc := TILE_DIM=8 TILE_BITS=3
@@ -126,12 +129,17 @@ $(SYNTH_ALL:%=timing-%): timing-%: flow-home
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 
 # The top level needs the model of every unit, from make synth-<unit> or timing-<unit>.
+# The flow's synth target stops at the netlist here, because its next step loads the
+# netlist into OpenROAD, whose link wants a LEF master for every black box. For the
+# same reason the timing script runs in OpenSTA alone (OPENSTA_EXE of the flow).
+SYN_TOP_NETLIST = $(SYN_WORK)/results/asap7/$(SYNTH_TOP)/r64/1_2_yosys.v
 synth-$(SYNTH_TOP): flow-home
 	@for m in $(call SYN_MODELS,WC) $(call SYN_MODELS,BC); do \
 	  test -f $$m || { echo "synth: no unit model $$m"; exit 1; }; done
-	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) synth
+	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) $(SYN_TOP_NETLIST)
 	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) run \
-	  RUN_SCRIPT=$(abspath syn/top_timing.tcl) RUN_LOG_NAME_STEM=1_3_timing \
+	  OPENROAD_EXE='$$(OPENSTA_EXE)' RUN_SCRIPT=$(abspath syn/top_timing.tcl) \
+	  RUN_LOG_NAME_STEM=1_3_timing RVR_UNITS="$(SYNTH_UNITS)" \
 	  RVR_MODELS_WC="$(call SYN_MODELS,WC)" RVR_MODELS_BC="$(call SYN_MODELS,BC)"
 
 pnr: $(PNR_UNITS:%=pnr-%)
