@@ -440,12 +440,27 @@ from the clock.
      - input delay (556 ps), RADIX-to-1 select (300 ps), then the advance select into the flag, which waits for the tail AND-OR (about 1,760 ps) and adds 2 levels
      - 1,860 ps
 
-The longest is the write side of the buffer at about 2,160 ps, against the
-2,222 ps period less the flop setup, so the margin is small. These are
-estimates, and the figure will be that of the synthesis run, which is
-pending. If the write side fails, the next step is a one-hot read
-bank from the lists, with the write bank for each read bank worked out before
-the grant, which takes two levels off it.
+The longest of these is the write side of the buffer at about 2,160 ps,
+against the 2,222 ps period less the flop setup. These were estimates made
+before the run below.
+
+The synthesis of this RTL (``make synth-rvr_inport``) misses setup by 542 ps,
+against 1,504 ps on the second attempt, with 504,662 cells (8,172 more) and
+hold met (+7 ps). The sideband lookup and the link state input are gone from
+the worst path, as intended, but the path that remains is the read side, not
+the write side that the count put first. It starts at a list's column
+register (``u_lists/g_list[101].list_col``) and runs through the eligibility
+(590 ps), the 108-list arbiter (830 ps), the one-hot select of the granted
+list's read slot (460 ps), the buffer's choice of read bank and address (330
+ps) and the fanout of the address to the bank's SRAM macros (500 ps), into
+``addr_in`` of a ``fakeram7_128x64`` of bank 3, 2,814 ps against 2,272 ps.
+The last two cells drive every macro of the bank without buffers, which is
+what placement repairs, so part of that 500 ps is a figure of synthesis
+alone. The pick and the SRAM read of the picked flit still share one cycle.
+Closing the path needs them apart: the read address registered from the
+grant, with the read one cycle later and the empty-list bypass keeping the 6
+edges at zero load, or the lists' eligibility and arbiter request registered
+a cycle ahead. Neither is built.
 
 .. list-table::
    :header-rows: 1
@@ -455,8 +470,8 @@ the grant, which takes two levels off it.
      - setup, WC
      - worst path
    * - sideband copies per list, registered usable flags, one-hot fields, advance selected last
-     - pending ``make synth-rvr_inport``
-     - not run. The table of results above still shows the second attempt.
+     - -542 ps
+     - ``u_lists/g_list[101].list_col[0]`` through the eligibility (590 ps), the arbiter (830 ps), the one-hot select of the granted read slot (460 ps), the read bank and address choice (330 ps) and the unbuffered fanout to the macros (500 ps) into ``u_buf/g_bank[3]`` SRAM ``addr_in``, 2,814 ps against 2,272 ps
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
