@@ -429,8 +429,10 @@ module rvr_upper_tester
     wr(RCF_PORTS0_ADDR, ports[31:0]);
     wr(RCF_PORTS1_ADDR, ports[63:32]);
     // packets may take the new VC as soon as the command is in
-    if (expect_code == 0)
+    if (expect_code == 0) begin
       for (int p = 0; p < RADIX; p++) if (ports[p]) model.remap_seen(p, model.vc_map[p][entry], vc);
+      model.table_changed();
+    end
     transfer(1, RCF_CMD_ADDR, 32'h1 | (32'(entry) << 8) | (32'(vc) << 16), 4'hF, data, resp, lost);
     if (meet_drop && resp == AXI_RESP_SLVERR) expect_code = RCF_PEER;
     else if (resp !== (expect_code == 0 ? AXI_RESP_OKAY : AXI_RESP_SLVERR))
@@ -446,10 +448,15 @@ module rvr_upper_tester
                            entry, vc, status, port, expect_code, expect_port));
       return;
     end
+    // The router swaps each port's map before the model learns of it here, and
+    // the occupancy of a class counts the VCs of the map in force. Decisions
+    // are therefore not costed strictly while the walk runs and for the
+    // settle time after the model's maps change.
     data = 32'h1;
     for (int i = 0; i < limit && data[0]; i += 8) begin
       repeat (8) @(posedge clk);
       rd(RCF_STATUS_ADDR, data);
+      model.table_changed();
     end
     status = int'(data[7:4]);
     port = int'(data[13:8]);
@@ -470,6 +477,7 @@ module rvr_upper_tester
       model.vc_map[p][entry] = vc[3:0];
       model.remap_seen(p, from, vc);
     end
+    model.table_changed();
   endtask
 
   // Role change of a usable port. The port leaves the candidate sets with the
