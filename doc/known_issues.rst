@@ -40,7 +40,7 @@ Unmet targets and checks
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
-     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
+     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. ``make test-top-r16`` also passes on this tree, with the same figures. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
      - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``role_commit`` and ``linkdown_pick`` cannot see the internal commit or pick cycle, so they sweep the write or the link fall over a window of cycles around it and judge each trial from the pins (``doc/verification.rst``).
    * - 64-bit counter reads
@@ -48,7 +48,7 @@ Unmet targets and checks
    * - interrupt lines
      - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap``, ``crd_excess`` and ``remap_abort`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
-     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
+     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 577 radix-4 runs of ``make sweep-top`` on this tree (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Only the credit part of the input port is proved.
    * - ordering model size
@@ -63,10 +63,13 @@ because of their own expectations, which the interface did not support (a
 pending state read after the change had already ended, and credits held by
 the link model counted as lost), and both tests were corrected. ``fence_wrap``
 and ``session_flap`` were written for the remap fence wrap and the session
-queue limit and pass with their fixes. Outside CI, every radix-64 run and
-the radix-16 set (``make test-top-r16``) pass on commit 83bbbc3. They were
-not repeated after the input port's list advance was split per list, which
-``make ci`` checks at radix 4.
+queue limit and pass with their fixes. Outside CI, every radix-64 run passes
+on commit 83bbbc3 and was not repeated after the input port's list advance was
+split per list, which ``make ci`` checks at radix 4. The radix-16 set
+(``make test-top-r16``) passes on this tree, and so does the seed sweep at
+radix 4 (``make sweep-top``, ``doc/verification.rst``, Checker seed sweep)
+once a fault of the reference model, shown by two ``reconfig`` seeds, was
+fixed. Those seeds are kept as ``make sweep-keep``.
 
 Weaknesses
 ----------
@@ -127,5 +130,7 @@ Model and testbench limits
      - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival, with credits allowed to reach the router's counters up to 4 cycles late and packets to take their credits up to 12 cycles before their headers show, and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass. The interface does not bound how long before its header a packet may take its credits, so the 12 cycles (one whole packet ahead on the link plus the output pipeline) are the testbench's assumption, and the wide range lets many decisions count as "either".
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
+   * - occupancy during a VC remap
+     - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role-change drops in the reconfiguration check
      - ``reconfig`` (and ``make reconfig-r64``, whose script changes the role of port 61 in steps 13 and 14) requires every undelivered packet to be counted as ``DROP_DISABLED`` and prints one figure for them. Drops during a role change are counted inside the disabled-port allowance with those of enable clears and disabled roles, and are not reported apart (design review K6). ``role_change_load`` does the same.

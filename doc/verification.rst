@@ -357,7 +357,10 @@ no group the prefetch can hold offers a legal Valiant candidate, in which
 case the drop is certain.
 
 Class mode, bias, threshold and hint register writes count as changes for the
-32-cycle relaxation above. With ``HINT_CFG.send`` set, the hint fields that
+32-cycle relaxation above. So does a VC remap, from its command until its walk
+has ended and the model has moved its maps, because the router swaps each
+port's map at a cycle the pins do not show and the occupancy of a class counts
+the VCs of the map in force. With ``HINT_CFG.send`` set, the hint fields that
 an output on a local port writes are left out of the routing word compare,
 and the scoreboard checks that the slot numbers on each such port count up
 by one per header from 0. The ``NONMIN`` total must lie between the
@@ -847,6 +850,8 @@ shows.
      - latency 12 cycles (252 packets, min, max and mean 12). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 0.497 flits per cycle, 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 0.250, 50.0%. ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass (359 to 507 s each). ``reconfig`` fails: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered and counted as ``DROP_NOROUTE`` after a re-route (see the known issues). Run times 525 s for the latency, 825 s for the throughput, 1,054 s for the adaptive and 586 s for the reconfiguration run, two at a time on a loaded machine
    * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled`` on commit 83bbbc3 (this RTL and testbench), five runs at a time on a loaded machine
      - every run passes. Latency 12 cycles (252 packets). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered, both counted as ``DROP_DISABLED``, and 2 re-routes. ``role_change_load``: 20,142 packets, 90 counted as ``DROP_DISABLED``, longest stall 20 cycles. ``drop_disabled``: 248, 124 and 248 packets in the three first-routing cases with the codes the model predicts, and 26,916 packets routed again and counted as ``DROP_DISABLED`` at the switch-off. The build took 50.4 minutes of processor time and the 15 runs 95 minutes
+   * - ``make -j2 test-top-r16`` on this tree (the input port's list advance split per list), from an empty build
+     - pass, 10 runs, 10.9 minutes of wall time for the build and the runs on a loaded machine. ``throughput`` 0.9638 of port bandwidth out (0.9643 in). ``adaptive``: UGAL 0.506 flits per cycle, 101.2% of 0.5 (50.9% of it non-minimal), minimal adaptive 0.250, 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps done, none aborted, 13,510 packets, one not delivered and counted as ``DROP_DISABLED``, highest planned offer 0.867 of line rate. ``role_change_load``: 4,780 packets, 75 ``DROP_DISABLED``, longest stall 118 cycles. ``single_flow`` 1.000 for all 18 flows. ``valiant_off``: 84 of 84 non-minimal, 84 minimal, 84 counted as ``DROP_DISABLED``. ``random`` (1,200 packets), ``backpressure`` (600), ``contain`` and ``linkdrop`` (750 injected, 664 delivered, the rest counted) pass. Every figure equals that of commit 83bbbc3
    * - ``make test-top-r16``, ``make test-switch-r16`` and ``make test-ctrl-r64`` on commit 83bbbc3
      - pass. RADIX 16: throughput 0.9638, UGAL 101.2% (50.9% non-minimal) with minimal adaptive 50.0%, ``reconfig`` longest stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED``, and the other seven tests pass. The RADIX 16 tiles pass seed 1, and the RADIX 64 control plane seed 64 with 45,011 checks
    * - ``bash .ci/run`` on a clean clone of commit 9a4bf49 (the integrated tree), six cores
@@ -1275,7 +1280,11 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
-     - pass on commit 83bbbc3: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED``
+     - pass on this tree: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED`` (the figures of commit 83bbbc3)
+   * - ``make -j2 sweep-top``
+     - seed sweep of the stressing top-level tests at RADIX 4 (Checker seed sweep)
+     - about 6 s of processor time per run, 11 s for ``reconfig``
+     - see Checker seed sweep
    * - ``make test-switch-r16``
      - the tiles at RADIX 16, one seed. CI runs the parts and three seeds at RADIX 4
      - build about 14 minutes and run about 3 minutes of processor time
@@ -1523,33 +1532,87 @@ build job already, and it was not repeated on this tree.
 Checker seed sweep
 ------------------
 
-One early RADIX 4 ``random`` run fired ``a_rsv_bound``, and the firing has
-not been attributed (``doc/known_issues.rst``). To look for it again we ran
-``random`` on many seeds with every checker bound, on the normal top-level
-build without coverage (``COVERAGE=0``), two or three runs at a time:
+One seed shows a credit leak, a hang or an order break only if its timing
+happens to reach it, so the top-level tests are also run on many seeds with
+every checker bound and the scoreboard on. ``make sweep-top`` runs each test
+of ``SWEEP_TESTS`` once on each seed of ``SWEEP_SEEDS`` on a RADIX 4 build
+without coverage (``build/top/sweep``), two at a time with ``-j2``:
 
 ::
 
-  make COVERAGE=0 TOP_JOBS=2 VL_JOBS=2 build/top/r4/Vrvr_tb_top
-  build/top/r4/Vrvr_tb_top +verilator+rand+reset+2 +verilator+seed+$s +TEST=random
+  make -j2 sweep-top
+  make -j2 sweep-top SWEEP_TESTS="c0_session session_flap fence_wrap" SWEEP_SEEDS="$(seq 2 11)"
+  make TOP_SEED=38 top-run-sweep-reconfig
 
-The test has no plusarg for a shorter run, so each seed runs the whole test.
-A seed passes when the run prints ``PASS`` and exits with status 0, and the
-log is also searched for any assertion message.
+The defaults are the six tests whose traffic is drawn from the seed
+(``random``, ``backpressure``, ``linkdrop``, ``reconfig``,
+``role_change_load`` and ``drop_disabled``) on seeds 2 to 101. Many directed
+tests (``c0_session``, ``session_flap``, ``fence_wrap``, ``epoch_mid``,
+``linkdrop_half`` and ``order_disable`` among them) run the same stimulus and
+the same number of cycles on every seed, so for them the seed varies only the
+random initial state. A run passes when it prints ``PASS``, exits with status
+0 and its log holds no assertion message or error. The sweep fails when any
+run fails and prints the first error line of each failed run. A run is made
+again only when the binary is newer than its verdict file. ``make
+sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_SEEDS`` in
+``dv/top/top.mk``).
 
-.. list-table:: Seed sweep of ``random``
+.. list-table:: Seed sweeps
    :header-rows: 1
-   :widths: 14 20 66
+   :widths: 30 14 56
 
-   * - build
+   * - tests
      - seeds
      - result
-   * - RADIX 4
+   * - ``random``, ``backpressure``, ``linkdrop``, ``role_change_load``, ``drop_disabled``, RADIX 4, this tree
+     - 2 to 60 (``random``, ``backpressure`` and ``linkdrop`` to 61)
+     - all 298 pass, no assertion fires. ``role_change_load``: longest input stall 154 cycles over all seeds (limit 256). These runs were made on the testbench before the remap change described below, which none of these tests reaches
+   * - ``reconfig``, RADIX 4, this tree, testbench before the remap change
+     - 2 to 60
+     - 57 of 59 pass. Seeds 38 and 50 fail on the scoreboard's choice check, a fault of the reference model (see below)
+   * - ``reconfig``, RADIX 4, this tree
+     - 2 to 101
+     - all 100 pass (seeds 38 and 50 through ``make sweep-keep``). Longest input stall 1 cycle on 97 seeds and 3, 4 and 5 cycles on the other three (limit 256), 3 remaps done and none aborted on every seed, and 348,113 packets in all, of which 260 were not delivered and every one was counted as ``DROP_DISABLED``, with no other discard
+   * - every test of ``TOP_TESTS`` and ``throughput``, RADIX 4, this tree
+     - 1
+     - all 50 pass
+   * - ``c0_session``, ``session_flap``, ``fence_wrap``, RADIX 4, this tree
+     - 2 to 11
+     - all 30 pass
+   * - ``errors``, ``reset``, ``contain``, ``remap_buffered``, ``remap_drain``, ``remap_chain``, ``linkdown_pick``, ``crd_linkdown``, RADIX 4, this tree
+     - 2 to 6
+     - all 40 pass
+   * - ``random``, RADIX 4
      - 1 to 600
-     - all pass, no assertion fires. 800 packets and about 5,840 cycles per seed, 2.5 s of processor time each, on the RTL of commit 4d4f70c (before the output allocator, row reserve and order changes of this tree)
-   * - RADIX 16
+     - all pass, no assertion fires. 800 packets and about 5,840 cycles per seed, 2.5 s of processor time each, on the RTL of commit 4d4f70c (before the output allocator, row reserve and order changes of this tree), run by hand before ``sweep-top`` existed
+   * - ``random``, RADIX 16
      - 2 to 51
-     - all pass, no assertion fires, about 15 s each, three at a time, on the RTL of this tree (the hierarchical RADIX 16 build without coverage)
+     - all pass, no assertion fires, about 15 s each, three at a time, on an earlier tree, before the input port's list advance was split per list (the hierarchical RADIX 16 build without coverage), run by hand
+
+No run of the sweep lost a credit, hung or broke class 0 order. The credit
+assertions of ``rvr_router_chk`` (``a_credits_back`` and
+``a_out_credits_back`` among them), the cycle limit, the 6,000-cycle watchdog
+and the scoreboard's order and once-only checks passed in every run, the two
+failed ones included, and ``a_rsv_bound`` did not fire.
+
+``reconfig`` seeds 38 and 50 failed with the same message, for seed 38
+``ERROR @3027: packet 1053 from port 1 left on port 2 VC 4 ... port 2 is
+legal but mode 2 takes one of ports 0000000000000002``. Both candidates of the
+class 1 packet (UGAL mode, not a source decision) cost 0 in the model, so the
+tie rule of the Adaptive selection section gives port 1. A debug print of the
+model's window, in a scratch copy of the testbench, showed why. Step 7 of the script moves class 1 level 0 of port
+1 from VC 3 to VC 6, and the model changes its map only when the upper tester
+reads ``DONE`` from ``RCF_STATUS``, which it polls every 8 cycles. The router
+swaps the map earlier (VC remap under traffic), and the Cost section counts
+the reserved credits of the VCs that the map gives to the class. The window
+of this decision straddled the swap, so the model took the old VCs and its
+sum of returned credits across the change came out at -22, which hid every
+level above 0. VC 6 carries class 2 level 0 on that port as well, so with the
+new map port 1 can be at level 1 and port 2 a legal choice. The swap cycle is
+not visible at the pins, so the upper tester now counts a remap as a change
+for the 32-cycle relaxation of the scoreboard, from the command through every
+poll to the update of its maps. Both seeds pass with that change (``make
+sweep-keep``). The router's own counter in those cycles was not traced.
 
 Planned cases for units not built
 ---------------------------------

@@ -154,7 +154,7 @@ test-top-loop: $(TOP_BUILD)/loop/Vrvr_bfm_loop_tb
 # one run per build and test: top-run-r16-random runs +TEST=random on the RADIX 16 binary
 define top_run_rule
 top-run-$(1)-%: $(call top_bin,$(1))
-	@rc=0; $$< $$(TOP_RUN_FLAGS) +TEST=$$* +SCRIPT=dv/tests/cases/reconfig_$(1).txt \
+	@rc=0; $$< $$(TOP_RUN_FLAGS) +TEST=$$* +SCRIPT=dv/tests/cases/reconfig_$$(or $$(TOP_FLIST_$(1)),$(1)).txt \
 	  $$(call cov_file,$$(TOP_BUILD)/$(1)-$$*.dat) \
 	  > $$(TOP_BUILD)/$(1)-$$*.log 2>&1 || rc=$$$$?; \
 	if [ $$$$rc -ne 0 ] || ! grep -q '^PASS' $$(TOP_BUILD)/$(1)-$$*.log; then \
@@ -169,7 +169,7 @@ top-run-$(1)-%: $(call top_bin,$(1))
 	  echo "top $(1) $$*: PASS, but listed as a known failure (TOP_XFAIL)"; else \
 	  echo "top $(1) $$*: PASS"; fi
 endef
-$(foreach b,r4 r16 r64 r4b512,$(eval $(call top_run_rule,$(b))))
+$(foreach b,r4 r16 r64 r4b512 sweep,$(eval $(call top_run_rule,$(b))))
 
 test-top: test-top-loop $(addprefix top-run-,$(TOP_CI_RUNS))
 	@echo "test-top: $(words $(TOP_CI_RUNS)) runs and the link model self-test passed"
@@ -210,3 +210,55 @@ single-vc: top-run-r4b512-single_vc
 .PHONY: adaptive adaptive-r64
 adaptive: top-run-r16-adaptive
 adaptive-r64: top-run-r64-adaptive
+
+# Seed sweep, outside CI. Every test of SWEEP_TESTS runs once on every seed of
+# SWEEP_SEEDS, two at a time with make -j2, on a RADIX 4 build that is not
+# instrumented for coverage and has every checker bound as in CI. A run passes when it
+# prints PASS, exits with status 0 and logs no assertion message or error. A run is
+# made again only when the binary is newer than its verdict file, so a stopped sweep
+# goes on where it left off. One run again: make TOP_SEED=17 top-run-sweep-random.
+TOP_RADIX_sweep := 4
+TOP_BUF_sweep := 128
+TOP_FLIST_sweep := r4
+TOP_EXTRA_sweep = $(call top_hier,sweep)
+TOP_TB_OPT_sweep = $(TOP_TB_OPT_r4)
+
+# The default tests draw their traffic from the seed. Many directed tests
+# (c0_session, session_flap and fence_wrap among them) run the same stimulus on every
+# seed, so there the seed varies only the random initial state.
+SWEEP_TESTS ?= random backpressure linkdrop reconfig role_change_load drop_disabled
+SWEEP_SEEDS ?= $(shell seq 2 101)
+SWEEP_OUT = $(TOP_BUILD)/sweep-runs
+SWEEP_RUNS = $(foreach s,$(SWEEP_SEEDS),$(foreach t,$(SWEEP_TESTS),$(t).$(s)))
+
+.PHONY: sweep-top
+$(SWEEP_OUT)/%.res: $(call top_bin,sweep)
+	@mkdir -p $(SWEEP_OUT)
+	@test=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(SWEEP_OUT)/$*.log; rc=0; \
+	$< +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=$$test \
+	  +SCRIPT=dv/tests/cases/reconfig_r4.txt > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^PASS' $$log && ! grep -q -E '%Error|%Warning|ERROR' $$log; then \
+	  verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$test $$seed $$verdict rc $$rc $$(grep -o -E '[0-9]+ cycles$$' $$log | tail -1)" > $@.tmp; \
+	mv $@.tmp $@; \
+	echo "sweep $$test seed $$seed: $$verdict"
+
+# Seeds that once failed, kept as directed runs. Both reconfig seeds caught the
+# model costing decisions with the old VC map during a remap walk.
+SWEEP_KEEP_SEEDS := 38 50
+.PHONY: sweep-keep
+sweep-keep:
+	$(MAKE) sweep-top SWEEP_TESTS=reconfig SWEEP_SEEDS="$(SWEEP_KEEP_SEEDS)"
+
+# Any failed run fails the sweep.
+sweep-top: $(SWEEP_RUNS:%=$(SWEEP_OUT)/%.res)
+	@cat $^ > $(SWEEP_OUT)/summary.txt
+	@for t in $(SWEEP_TESTS); do \
+	  echo "sweep $$t: $$(grep -c "^$$t .* PASS " $(SWEEP_OUT)/summary.txt || true) of" \
+	    "$$(grep -c "^$$t " $(SWEEP_OUT)/summary.txt) runs pass"; done
+	@if grep -q ' FAIL ' $(SWEEP_OUT)/summary.txt; then \
+	  grep ' FAIL ' $(SWEEP_OUT)/summary.txt | while read test seed rest; do \
+	    echo "sweep FAIL $$test seed $$seed: $$(grep -m 1 -E '%Error|ERROR|FAIL' \
+	      $(SWEEP_OUT)/$$test.$$seed.log) (log $(SWEEP_OUT)/$$test.$$seed.log)"; done; \
+	  exit 1; fi
+	@echo "sweep-top: $(words $(SWEEP_RUNS)) runs passed"

@@ -49,8 +49,9 @@ This tree is not a release: timing is not closed at radix 64 (the input port mis
 Figures of this tree unless the row says otherwise. The radix-64 runs were made
 on commit 83bbbc3. This tree differs from it in the input port's list advance,
 which is now split per list for timing (`rtl/inport/rvr_inport_lists.v`), and
-`make test-inport`, every top-level test at radix 4 and the input port's
-mutant rows pass on it. The radix-16 and radix-64 runs were not repeated on it.
+`make test-inport`, every top-level test at radix 4, the radix-16 set
+(`make test-top-r16`), the radix-4 seed sweep (`make sweep-top`) and the input
+port's mutant rows pass on it. The radix-64 runs were not repeated on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -110,7 +111,8 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 23 to 29 minutes of one core | proved on this tree's allocator RTL in 23 minutes |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on commit 83bbbc3: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on this tree: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
+| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | pass on this tree, 577 runs; two `reconfig` seeds first failed on a fault of the reference model, which is fixed (`doc/verification.rst`, Checker seed sweep) |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 83bbbc3 (seed 1) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 83bbbc3 (seed 64, 45,011 checks) |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
