@@ -55,8 +55,9 @@ mutant rows pass on it. It also states the end of a role change and the peer
 check grace exactly, and the reconfiguration controller follows them
 (`rtl/reconf/rvr_reconf.v`). `make test-reconf`, `make test-ctrl`, every
 top-level test at radix 4, `make lint-r4`, `make elab-r4` and the
-controller's mutant rows pass on that RTL. The radix-16 and radix-64 runs,
-and the controller's synthesis and layout, were not repeated on it.
+controller's mutant rows pass on that RTL. The radix-16 set (`make test-top-r16`) and the radix-4 seed sweep (`make sweep-top`)
+pass on commit 772ece0, before these changes. The radix-16 and radix-64 runs,
+and the controller's synthesis and layout, were not repeated on this RTL.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -116,7 +117,8 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 29 minutes of one core | proved on this tree's allocator RTL in 21 minutes |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on commit 83bbbc3: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on commit 772ece0 (and 83bbbc3): 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
+| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | pass on commit 772ece0, 577 runs; two `reconfig` seeds first failed on a fault of the reference model, which is fixed (`doc/verification.rst`, Checker seed sweep) |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 83bbbc3 (seed 1) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 83bbbc3 (seed 64, 45,011 checks) |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
