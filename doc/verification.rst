@@ -1566,22 +1566,22 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_SEEDS`` in
    * - tests
      - seeds
      - result
-   * - ``random``, ``backpressure``, ``linkdrop``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 772ece0
+   * - ``random``, ``backpressure``, ``linkdrop``, ``role_change_load``, ``drop_disabled``, RADIX 4, RTL of commit 772ece0
      - 2 to 60 (``random``, ``backpressure`` and ``linkdrop`` to 61)
      - all 298 pass, no assertion fires. ``role_change_load``: longest input stall 154 cycles over all seeds (limit 256). These runs were made on the testbench before the remap change described below, which none of these tests reaches
-   * - ``reconfig``, RADIX 4, commit 772ece0, testbench before the remap change
+   * - ``reconfig``, RADIX 4, RTL of commit 772ece0, testbench before the remap change
      - 2 to 60
      - 57 of 59 pass. Seeds 38 and 50 fail on the scoreboard's choice check, a fault of the reference model (see below)
-   * - ``reconfig``, RADIX 4, commit 772ece0
+   * - ``reconfig``, RADIX 4, RTL of commit 772ece0
      - 2 to 101
      - all 100 pass (seeds 38 and 50 through ``make sweep-keep``). Longest input stall 1 cycle on 97 seeds and 3, 4 and 5 cycles on the other three (limit 256), 3 remaps done and none aborted on every seed, and 348,113 packets in all, of which 260 were not delivered and every one was counted as ``DROP_DISABLED``, with no other discard
-   * - every test of ``TOP_TESTS`` and ``throughput``, RADIX 4, commit 772ece0
+   * - every test of ``TOP_TESTS`` and ``throughput``, RADIX 4, RTL of commit 772ece0
      - 1
      - all 50 pass
-   * - ``c0_session``, ``session_flap``, ``fence_wrap``, RADIX 4, commit 772ece0
+   * - ``c0_session``, ``session_flap``, ``fence_wrap``, RADIX 4, RTL of commit 772ece0
      - 2 to 11
      - all 30 pass
-   * - ``errors``, ``reset``, ``contain``, ``remap_buffered``, ``remap_drain``, ``remap_chain``, ``linkdown_pick``, ``crd_linkdown``, RADIX 4, commit 772ece0
+   * - ``errors``, ``reset``, ``contain``, ``remap_buffered``, ``remap_drain``, ``remap_chain``, ``linkdown_pick``, ``crd_linkdown``, RADIX 4, RTL of commit 772ece0
      - 2 to 6
      - all 40 pass
    * - ``random``, RADIX 4
