@@ -573,8 +573,25 @@ versions of the RTL, so it is not kept in this tree.
      - -543 ps
      - ``cfg_tile_col[1]`` through the column match (410 ps), the pool's head view (400 ps), the first check with the heads waiting for the pick's lane (580 ps), the queue arbiter (490 ps) and the picked fields into ``u_alloc/pick_tail_q[4]`` (320 ps)
    * - stored entries and the row flit checked in the allocator
-     - pending ``make synth-rvr_tile``
-     - pending ``make synth-rvr_tile``
+     - -301 ps
+     - ``u_alloc/g_pool[3].check_orow[2]`` through a chain of twelve buffers on its fan-out (670 ps), the lane and credit select of the second check (190 ps), the column arbiter (540 ps), the grant to the pop (190 ps) and the pop into the row pool's queue count ``g_pool[2].u_row_pool/queue_count_q[82]`` (900 ps), 2,589 ps against 2,288 ps
+
+The synthesis of this RTL (``make synth-rvr_tile``) misses setup by 301 ps,
+with 437,289 cells (14,538 more) and hold at -6 ps as before. The first check
+of the row bus flit is no longer among the ten worst endpoints, as the count
+expected. All ten are queue counts of the row pools on the second check
+(``doc/timing.rst``, Row allocator in two cycles): a registered pick's output
+row (``check_orow``) selects its lane and credit state, the pick asks its
+column arbiter, and the grant pops the pool, whose queue count takes the pop.
+About 670 ps of it is a chain of twelve buffers that synthesis built on the
+fan-out of ``check_orow``, which selects among 96 lanes in every check, and
+the two gates that drive the pop into the pool carry 430 ps of unbuffered
+load. Both are the kind of delay that placement repairs, but the path would
+still be near the period. Two attempts are spent, so the miss stays open. The
+next steps we see are a copy of the pick's output row per column arbiter, so
+that no register drives the whole lane select, and the pool's queue count
+updated from a registered pop one cycle later, with the count read as the
+registered count less the pop in flight.
 
 In the router the row bus starts at a register of the input port, and the
 top-level run with the boundary models will show how much of the
