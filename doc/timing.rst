@@ -580,7 +580,7 @@ The synthesis of this RTL (``make synth-rvr_tile``) misses setup by 301 ps,
 with 437,289 cells (14,538 more) and hold at -6 ps as before. The first check
 of the row bus flit is no longer among the ten worst endpoints, as the count
 expected. All ten are queue counts of the row pools on the second check
-(``doc/timing.rst``, Row allocator in two cycles): a registered pick's output
+(see Row allocator in two cycles): a registered pick's output
 row (``check_orow``) selects its lane and credit state, the pick asks its
 column arbiter, and the grant pops the pool, whose queue count takes the pop.
 About 670 ps of it is a chain of twelve buffers that synthesis built on the
