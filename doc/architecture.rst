@@ -831,33 +831,155 @@ counters and the link transmit register.
 VC allocation
 ^^^^^^^^^^^^^
 
-A header is granted its output VC in the cycle it first shows at the head of
-its column pool queue, which at zero load is the cycle it arrives on the
-column channel. The downstream credits for the whole packet are taken from
-the counters one cycle later. We keep the long steps apart: the two
-96-request arbiters start from registers only, a header that arrives on the
-column channel goes through a small arbiter of its own, and the counters
-are updated in the cycle after the grant and read by the grant as
-registered flags.
+A header is granted its output VC, with downstream credits for its whole
+length, in the cycle it first shows at the head of its column pool queue. At
+zero load that is the cycle it arrives on the column channel. The grant goes
+into a winner register, and everything that depends on which request won (the
+VC ownership, the decoded take and the credit counters) is written in the next
+cycle, the write cycle. In the write cycle the granted VC is pending. The next
+grant and the column arbiter see it through the winner register, so the cut
+costs no cycle at zero load or in a stream, and the timing that the interface
+states for the output holds as it is.
+
+This section describes that allocator. The RTL of this tree still writes the
+VC ownership and a take register in the grant cycle (see Why this structure),
+and the timing figures of ``doc/timing.rst`` are from that RTL.
 
 .. list-table:: Allocation pipeline
    :header-rows: 1
-   :widths: 18 42 40
+   :widths: 16 48 36
 
    * - cycle
      - work
      - registered at its end
    * - grant (t)
-     - arbitration among the waiting headers, the handoffs and the arriving
-       headers, column arbitration
-     - VC ownership (owner row and queue, pool bit, drop, fence mark), the
-       take register (``out_take_*_q``: VC, pool, length, and the take as a
-       one-hot shift per pool) and the registered head view
-   * - update (t + 1)
-     - the take register and the registered credit message update the
-       counters, with the excess clamp and the link-down clear, and the
-       counters' next values are compared with the thresholds
-     - counters and fit flags
+     - The requests are formed from the registered head view, the registered
+       map and hold, the VC ownership with the pending grant merged in and
+       the fit vectors picked for that grant. The three sources are
+       arbitrated, and the column arbiter picks a flit.
+     - queue ownership (``queue_active_q``), the winner register, the
+       arbiters' state and the registered head view
+   * - write (t + 1)
+     - The winner register is decoded into the granted VC, row, queue,
+       length, pool and fence mark. The credit unit subtracts the decoded
+       take from the held credits, and the granted VC's ownership is written.
+       This is also the grant cycle of the next grant, which sees this one as
+       pending.
+     - VC ownership, credit counters and their flags
+
+Winner register
+^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - register
+     - width
+     - loaded at the end of the grant cycle with
+   * - ``win_sel_q``
+     - TILE_DIM x 12 (96 at radix 64)
+     - the one-hot winner, zero when nothing is granted
+   * - ``win_ql_q``
+     - 12
+     - the winner's (class, level) as a one-hot, that is ``win_sel_q`` ORed
+       over the tile rows
+   * - ``win_rsv_ql_q``
+     - 12
+     - the same bit when the grant took reserved credits, zero for a shared
+       grant
+   * - ``win_shr_shift_q``
+     - 10
+     - the grant's take on the shared pool as a one-hot shift, bit 0 when it
+       takes nothing from the shared pool and bit j for a take of j flits
+   * - ``win_link_q``
+     - 1
+     - ``out_link_up_q`` of the grant cycle
+   * - ``win_mark_q``, ``win_mark_vc_q``
+     - 3, 3 x 4
+     - the class 0 fence marks of the grant cycle (``out_fence_mark``,
+       ``out_fence_mark_vc``)
+
+Most fields are the one-hot winner through at most an OR over the tile rows.
+``win_ql_q`` and ``win_rsv_ql_q`` duplicate what ``win_sel_q`` holds. We keep
+them because the pending VC and its pool are then 12-way selects, and the
+next grant needs them early in its cycle. The registered map ``map_q`` is
+kept one-hot per entry for the same reason. ``win_shr_shift_q`` is the
+deepest field, a 96-way AND-OR of the winner with each request's shared take,
+which is formed before the arbiters. It is the take-shift register that the
+earlier design kept for all 13 pools, reduced to the shared pool, which needs
+no VC decode.
+
+In the write cycle the winner register is decoded from registers only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - value
+     - decoded from
+   * - granted VC (``pending_vc``, one-hot)
+     - ``win_ql_q`` and ``map_q``
+   * - row and queue
+     - ``win_sel_q``
+   * - length
+     - ``hq_len_q`` of the winner queue
+   * - pool
+     - reserved when ``win_rsv_ql_q`` is not zero, else shared
+   * - take for the credit unit
+     - valid when ``win_ql_q`` is not zero and ``win_link_q`` is set, on the
+       reserved pool of ``pending_vc`` or on the shared pool, with the length
+       above
+   * - drop
+     - set when ``win_link_q`` is clear or ``out_link_up_q`` is low in the
+       write cycle
+   * - fence mark and fence VC
+     - ``win_mark_q`` and ``win_mark_vc_q`` at the winner's level, class 0
+       queues only
+
+Two facts make these decodes correct. First, ``map_q`` in the write cycle
+names the VC that the grant used. A waiting header or a handoff read
+``map_q`` in the grant cycle and is vetoed unless the live map equals it,
+and an arrival read the live map, which ``map_q`` holds one cycle later.
+Second, the winner queue's registered head in the write cycle is the
+granted header. Waiting headers, handoffs to another queue and arrivals
+belong to queues with no packet in progress, and such a queue is not popped.
+A follow-on pops the owner's tail in the grant cycle, and the registered head
+is loaded at that edge from the entry behind it, which is the granted header.
+The column arbiter may pop the pending header in the write cycle, but
+``hq_len_q`` is read before that edge.
+
+Pending grant
+^^^^^^^^^^^^^
+
+In the write cycle the VC ownership registers do not yet hold the grant in
+the winner register. The allocator therefore offers the ownership with that
+grant merged in: the pending VC reads busy, and its owner row and queue,
+pool, drop and fence fields come from the winner register. The column
+arbiter and its pick fields, the owner head of each VC (ready and last), the
+handoff and follow-on terms, the VC-free test of the requests and the
+tail-pick clear of queue ownership all read this merged view. The column
+arbiter needs no lookup for a pending VC, because its packet's header is the
+winner queue's registered head, so a pending VC is always ready.
+
+At the end of the write cycle the pending grant is written into the
+registers. Its VC is written busy unless the column arbiter picked its tail
+in that cycle. That happens only for a 1-flit packet, and the VC is then
+written free. A VC that is not pending keeps its rules: its tail pick clears
+busy, and a link that is down while it is busy sets its drop bit.
+
+A pending VC is never busy in its registers. A VC is granted only when it is
+free in the merged view or when its tail is picked in the grant cycle, and in
+neither case is it written busy at the end of the grant cycle. So the merge
+is a select rather than a priority, and the packets in progress are counted
+by ``out_vc_busy_q | pending_vc``. Reset clears the winner register (with
+bit 0 of ``win_shr_shift_q`` set), so nothing is pending in the first cycle
+after reset.
+
+Queue ownership (``queue_active_q``) is set at the end of the grant cycle,
+straight from the one-hot winner. The queue's requests therefore stop in the
+write cycle, and ``out_ql_busy_q`` for the remap quiesce follows one cycle
+later, with the same timing as before the cut.
 
 Registered head view
 ^^^^^^^^^^^^^^^^^^^^
@@ -878,47 +1000,80 @@ next flit leaves one cycle later than a bypass would allow, and the gap on
 the link is the same. The column pools are built without their bypass
 register (``BYPASS`` 0).
 
-Credit flags
-^^^^^^^^^^^^
+Credit counters and fit vectors
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each pool (one reserved pool per VC and the shared pool) keeps a count
 ``count_q``: the credits it held at the last update plus the message added
-then. The credits held in a cycle are the count less the take in the take
-register, clamped at the pool's limit (9 or 0 for a reserved pool, the
-shared size of ``PORT_DS_POOL`` for the shared one). These held credits
-(``out_rsv_crd``, ``out_shr_crd``) are exactly the values the counters of the
-earlier design held, so the occupancy levels, the remap fence and the
-formal credit ghost read them unchanged.
+then. The credits held in a cycle are the count less the take of the grant in
+the winner register, clamped at the pool's limit (9 or 0 for a reserved pool,
+the shared size of ``PORT_DS_POOL`` for the shared one). These held credits
+(``out_rsv_crd``, ``out_shr_crd``) include all grants up to the cycle before,
+which is the meaning that the occupancy levels, the remap fence and the
+formal credit ghost give them. The interface's statement that the counter
+shows a take two cycles before the header appears on the pins holds as it
+is.
 
 Beside each count the credit unit keeps one flag per threshold,
-``ge_q[k]`` set when the count is at least k, for k = 1 to 18, registered
-from the count's next value. In the grant cycle the flags are shifted past
-the take in the register and masked by the limit, which gives the fit
-vectors ``out_rsv_fit[v]`` and ``out_shr_fit``: bit k - 1 is set exactly when
-the held credits cover k flits. For example, with a shared count of 20 and a
-9-flit shared take in the register, ``out_shr_fit`` bit 8 is ``ge_q[18]``,
-which is set, and a 9-flit packet fits in the 11 credits left. Eighteen flags
-are enough, because the take and the packet asking are at most 9 flits each.
-The fit vectors come from registers only.
+``ge_q[k - 1]`` set when the count is at least k, for k = 1 to 18, registered
+from the count's next value. The flags describe the credits before the
+pending take. The unit offers them as fit vectors, each masked by the pool's
+limit, in which bit k - 1 is set when the held credits cover k flits.
 
-The shift does not decode the take register. The allocator registers the
-take a second time as ``out_take_shift_q``, one 10-bit one-hot per pool
-(bit 0 when the pool has no take, bit j for a take of j flits), decoded from
-the winner at the end of the grant cycle. Each fit bit is then an AND-OR of
-that one-hot with ten flags. This took the match of the take's VC and pool
-and its fan-out to all 13 pools off the front of the request forming.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
 
-A packet is covered when ``out_rsv_fit[vc]`` or ``out_shr_fit`` has the bit
-of its own length, or when the link is down. The reserved bit gives the
-packet's pool, so a packet uses its VC's reserved credits whenever they
-cover its length, as the specification requires.
+   * - fit vector
+     - bit k - 1
+     - read when
+   * - ``out_rsv_fit[v]``
+     - ``ge_q[k - 1]`` of VC v
+     - the pending grant took no reserved credits of VC v
+   * - ``out_rsv_fit_one[v]``
+     - ``ge_q[k]`` of VC v
+     - the pending grant took reserved credits of VC v
+   * - ``out_shr_fit``
+     - ``ge_q[k - 1 + j]`` of the shared pool, for the bit j set in
+       ``win_shr_shift_q``
+     - always
 
-The clamp is where an excess is seen. A message added in cycle t is
-compared in cycle t + 1, after the take of the grant made in cycle t, which
-is the order the specification gives for a message and a grant in one cycle:
-both apply and the comparison sees the count after both. The held credits
-then read the limit, and ``CRD_EXCESS`` is reported one cycle later than in
-the earlier design. For example, with 9 reserved credits on VC 3, a 5-flit
+The allocator picks one of the two reserved vectors per VC from the pending
+VC and pool, which it decodes from ``win_ql_q``, ``win_rsv_ql_q`` and
+``map_q`` in three gate levels. The reserved vectors are wires from the flag
+registers, so the AND-OR with a one-hot take and the decode of that take
+from the winner's VC are gone from the reserved pools. The shared pool keeps
+its AND-OR with ``win_shr_shift_q``, and it is exact.
+
+The one-flit vector of the pending VC is exact when the pending packet has 1
+flit, and short by the pending length less one flit for a longer one. No
+request can use it then. Waiting headers and arrivals for the pending VC are
+masked, and a handoff or follow-on needs the VC's tail at the owner's head,
+which for a pending packet is its header and is a tail only for 1 flit. A
+stream of 1-flit packets and a handoff after a 1-flit packet are the cases
+that read it, and for them it is exact. So the fit that a request reads
+equals the credits held in its cycle for every pool it can use.
+
+For example, with a shared count of 20 and a 9-flit shared take in the
+winner register, ``out_shr_fit`` bit 8 is ``ge_q[17]``, which is set, and a
+9-flit packet fits in the 11 credits left. Eighteen flags are enough,
+because the take and the packet asking are at most 9 flits each. A reserved
+count of 2 on VC 4 with a pending 1-flit reserved take on VC 4 leaves 1 held,
+and bit 0 of ``out_rsv_fit_one[4]`` is ``ge_q[1]``, which is set, so a 1-flit
+handoff takes the last credit.
+
+A packet is covered when the picked reserved vector of its VC or
+``out_shr_fit`` has the bit of its own length, or when the link is down. The
+reserved bit gives the packet's pool, so a packet uses its VC's reserved
+credits whenever they cover its length, as the specification requires.
+
+The clamp is where an excess is seen, and its timing does not change. A
+message added in cycle t is compared in cycle t + 1, after the take of the
+grant made in cycle t, which is the take in the winner register in t + 1.
+That is the order the specification gives for a message and a grant in one
+cycle: both apply and the comparison sees the count after both. The held
+credits then read the limit, and ``CRD_EXCESS`` is reported in the cycle
+after the comparison. For example, with 9 reserved credits on VC 3, a 5-flit
 reserved grant on VC 3 and a reserved message of 3 for VC 3 in the same cycle
 leave 7 credits and no excess.
 
@@ -931,95 +1086,510 @@ request.
 
 1. Waiting headers. A queue asks the arbiter of waiting headers when its
    registered head is a header of no granted packet, the VC that its
-   (class, level) maps to is free, the credits cover the header's length
-   and its hold is low. The map and the hold come from registered copies
-   of ``cfg_vc_map`` and the remap hold. The arbiter is ``rvr_arb`` over
-   TILE_DIM x 12 requests (96 at radix 64). Its grant stands in every cycle
-   that has a request, unless it is vetoed (below).
-2. Handoffs. VC v is ending when it is busy and its owner's registered head
-   is v's tail. A queue that waits for an ending VC asks the handoff arbiter
-   (a second ``rvr_arb`` of the same size) under the same conditions as
-   above, and so does v's owner queue for the packet behind its tail
-   (follow-on). A handoff stands only when the column arbiter picks v's tail
-   in the same cycle. For the owner it also needs the header behind the
-   tail, whose presence, length and credits are read from the pool's view of
-   the entry behind the head in that cycle. One queue streams back-to-back
+   (class, level) maps to is free and not pending, the fit it reads covers
+   the header's length and its hold is low. The map and the hold come from
+   registered copies of ``cfg_vc_map`` and the remap hold. The arbiter is
+   ``rvr_arb`` over TILE_DIM x 12 requests (96 at radix 64). Its grant
+   stands in every cycle that has a request.
+2. Handoffs. VC v is ending when it is busy or pending and its owner's
+   registered head is v's tail, both read from the merged view. A pending VC
+   is ending only when its packet has 1 flit. A queue that waits for an
+   ending VC asks the handoff arbiter (a second ``rvr_arb`` of the same
+   size) under the same conditions as above, and so does v's owner queue
+   for the packet behind its tail (follow-on). A handoff stands only when
+   the column arbiter picks v's tail in the same cycle. For the owner it
+   also needs the header behind the tail, whose presence, length and
+   credits are read from the pool's view of the entry behind the head in
+   that cycle, against the same fit. One queue streams back-to-back
    packets at one flit per cycle this way, and packets of two tile rows on
    one VC take turns without a gap.
 3. Arrivals. A header on the column channel of tile row r that reaches an
-   empty queue asks when its VC is free, the live hold of its queue is low
-   and the credits cover a packet of the maximum length, all by the live
-   map. In the cycle a remap hold falls, the stored headers of the released
-   queue ask here too, so the level can go again on its new VC in the first
-   cycle that the new map entry is in force. A round robin picks one, which
-   is the rule for new requests that meet, since their age classes are equal. A
-   header that is not granted here, for example one whose VC holds fewer than
-   9 credits, is a waiting header from the next cycle on and is then checked
-   against its own length.
+   empty queue asks when its VC is free and not pending, the live hold of
+   its queue is low and the fit covers a packet of the maximum
+   length, all by the live map. In the cycle a remap hold falls, the stored
+   headers of the released queue ask here too, so the level can go again on
+   its new VC in the first cycle that the new map entry is in force. A round
+   robin picks one, which is the rule for new requests that meet, since
+   their age classes are equal. A header that is not granted here, for
+   example one whose VC holds fewer than 9 credits, is a waiting header from
+   the next cycle on and is then checked against its own length.
 
-The remap hold and the map are also read live. A grant of source 1 or 2 is
-vetoed when the hold of its queue is up or its map entry differs from the
-registered copy, which happens only in the first cycle of a hold and in the
-cycle after a map write. So a hold stops every grant of its queue from the
-cycle it is seen, as the remap steps require, and the VC-free status,
-credits and grant VC of a grant always come from one map. A vetoed grant is
-not accepted by its arbiter. The class 0 fence mark is taken at grant for
-every source. The write enable of each VC's ownership state and the fence
-mark are selected straight from the one-hot winner rather than from its
-encoded VC and queue, to keep an encode and a compare off the end of the
-grant path.
-
-The zero-load pipeline is unchanged. A header that reaches an empty queue
-on ``til_col_*_s8`` is granted in that cycle as an arrival, picked by the
-column arbiter in the next and on the output pins at edge 12.
+The remap hold and the map are also read live. A request of source 1 or 2
+is removed before its arbiter when the live hold of its queue is up or its
+live map entry differs from the registered copy, which happens only in the
+first cycle of a hold and in the cycle after a map write. So a hold stops
+every grant of its queue from the cycle it is seen, as the remap steps
+require, and the VC-free status, credits and VC of a grant always come from
+one map. The live copies are complete well before the request terms, so the
+veto is one more AND in each request instead of a 96-way reduce behind the
+arbiter. A vetoed request is absent for that cycle. Its wait count holds,
+and another request or source can be granted in its place. The class 0 fence
+mark of the grant cycle is kept in the winner register for all three sources.
 
 Fairness follows from the order. The arbiter of waiting headers accepts a
-grant in every cycle with a request except a vetoed one, so its bound of
-AGE_T3 + N - 1 grants (111 at radix 64) is a bound in cycles plus one
-cycle per veto. The owner's follow-on and the headers of other queues that
-wait for the same VC meet in the handoff arbiter, so a stream of one queue
-cannot keep a VC from another queue for longer than that arbiter's bound in
-handoffs. A header that waits for a busy VC asks for a handoff and, once the
-VC is free, as a waiting header. An arrival that loses waits one cycle more
-than a stored header.
+grant in every cycle with a request, so a request that stays asserted is
+granted within AGE_T3 + N - 1 cycles (111 at radix 64). The owner's
+follow-on and the headers of other queues that wait for the same VC meet in
+the handoff arbiter, so a stream of one queue cannot keep a VC from another
+queue for longer than that arbiter's bound in handoffs. A header that waits
+for a busy VC asks for a handoff and, once the VC is free, as a waiting
+header. An arrival that loses waits one cycle more than a stored header.
+
+Stale state in the grant cycle
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The grant of cycle t + 1 reads some state that does not yet hold the grant
+of cycle t. The table gives each piece of state and how the allocator deals
+with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - state
+     - what it lacks in t + 1
+     - handled by
+   * - VC ownership registers
+     - the grant of t
+     - the merged view (Pending grant). The pending VC reads busy for
+       waiting headers and arrivals, and its owner is the winner queue for
+       the column arbiter, handoffs and the follow-on.
+   * - queue ownership
+     - nothing, it is written at the end of the grant cycle
+     - 
+   * - fit flags (``ge_q``)
+     - the take of the grant of t
+     - the one-flit vector on the pending reserved pool, and the shift by
+       ``win_shr_shift_q`` on the shared pool
+   * - held credits
+     - nothing, they subtract the take in the winner register
+     - 
+   * - returned credits
+     - a message in the input register in t + 1, which is added at the end
+       of t + 1 and read by grants from t + 2
+     - nothing, because a credit seen late only delays a grant
+   * - map and hold
+     - a change made in t + 1
+     - the veto from the live copies, and arrivals read the live copies
+   * - link state
+     - nothing, ``out_link_up_q`` is read in the cycle
+     - see Link state
+   * - class 0 fence mark
+     - a fence start in t + 1
+     - the mark of the grant cycle, kept in the winner register
+   * - registered head view
+     - a flit written in t + 1
+     - arrivals read the live head, as before the cut
+
+Exclusivity and credit safety
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+No VC is granted twice. A grant names one VC and one queue, and at most one
+grant is made per cycle. A waiting header or an arrival is granted only a VC
+that is neither busy in its registers nor pending. A handoff is granted only
+a VC whose tail is picked in the same cycle, and that pick ends the packet
+that held it. In the next cycle the merged view shows the new packet as the
+only one on the VC, because a pending VC is not busy in its registers.
+
+No credit is over-spent. A grant of k flits on a pool is made only when the
+fit it reads for that pool has bit k - 1 set. Only one take is outside the
+count in any cycle, the take in the winner register, because the count holds
+all grants up to the one before it. For a reserved pool that the pending
+grant did not touch, the fit is the flags of the count, which are the held
+credits. For the reserved pool it touched, the held credits are the count
+less the pending length, the one-flit vector needs a count of k + 1, and
+only a 1-flit pending packet lets a request read it. The shared fit is the
+flags shifted by the shared take in the winner register, which are the held
+credits. So the held credits after each grant are at least zero, which is
+what the credit ghost of ``make formal`` checks.
+
+Zero-load latency and streaming
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cut adds no edge to the zero-load header path. A header registered on
+``til_col_*_s8`` at edge 9 reaches an empty queue, is granted there as an
+arrival and loads the winner register at edge 10. In cycle 10 the column
+arbiter picks the pending VC from the merged view and pops the header, the
+pick register is loaded at edge 11 and the header is on the output pins at
+edge 12, as the Latency budget gives it. The VC ownership is written at edge
+11, beside the pick register. In cycle 10 the merged view stands in for it.
+
+One queue streams back-to-back packets at one flit per cycle through the
+follow-on. For packets of 2 flits or more the follow-on is granted in the
+cycle the owner's tail is picked, at least two cycles after the grant before
+it, so the VC is in its registers and nothing of the queue is pending. A
+1-flit packet is picked in its write cycle, and its follow-on is granted in
+that cycle against the merged view. The owner, its tail and the credits it
+took come from the winner register, and the one-flit vector and the shared
+shift give the credits left after it. The 1-flit packet is then written and freed at one edge, and
+the follow-on is the next pending grant. A handoff to another tile row after
+a 1-flit packet works the same way.
+
+Worked cases
+^^^^^^^^^^^^
+
+The cases use the identity map (entry i to VC i), a link that is up unless
+stated, and cycle numbers at which the named register holds its value.
+Credits are given as count and held credits of the pool concerned.
+
+A 3-flit packet (H, B1, T) of tile row 1, queue 3 (VC 3), reaches an empty
+column pool at zero load. VC 3 holds 9 reserved credits.
+
+.. list-table:: Header into an empty column pool
+   :header-rows: 1
+   :widths: 8 20 36 14 22
+
+   * - cycle
+     - column channel
+     - allocator
+     - VC 3 credits
+     - column arbiter and link
+   * - 9
+     - H, written to queue 3 and shown through the write bypass
+     - Arrival request: VC 3 free, hold low, bit 8 of ``out_rsv_fit[3]``
+       set. The round robin grants it, and edge 10 loads
+       ``queue_active_q``, ``win_sel_q``, ``win_ql_q`` bit 3,
+       ``win_rsv_ql_q`` bit 3 and ``win_link_q``.
+     - 9, 9
+     - idle
+   * - 10
+     - B1
+     - VC 3 is pending, so the other requests for it are masked. Its owner
+       in the merged view is row 1, queue 3, whose registered head is H.
+       Edge 11 writes VC 3 busy with that owner and the reserved pool.
+     - 9, 6 (take of 3 from the winner register)
+     - picks VC 3 from the merged view and pops H
+   * - 11
+     - T
+     - VC 3 busy in its registers, nothing pending
+     - 6, 6
+     - picks B1, and edge 12 loads H into the output register
+   * - 12
+     - 
+     - 
+     - 6, 6
+     - H on ``rvr_out_flit_*``, picks T
+
+Two 1-flit headers, A of tile row 0 and B of tile row 2, both in queue 4
+(VC 4), wait at their registered heads while VC 4 is free with 1 reserved
+credit. The shared pool is empty.
+
+.. list-table:: Two queues racing for the last reserved credit
+   :header-rows: 1
+   :widths: 8 28 32 16 16
+
+   * - cycle
+     - A (row 0)
+     - B (row 2)
+     - VC 4
+     - VC 4 credits
+   * - t
+     - waiting request, granted
+     - waiting request, loses in the same arbiter
+     - free
+     - 1, 1
+   * - t + 1
+     - header picked from the merged view as VC 4's tail
+     - The waiting request is masked, because VC 4 is pending. B could ask
+       for a handoff of VC 4, but the reserved fit it reads is
+       ``out_rsv_fit_one[4]``, whose bit 0 (count at least 2) is clear, and
+       ``out_shr_fit`` is clear, so B is not covered and does not ask.
+     - pending, ending, written free at edge t + 2
+     - 1, 0
+   * - t + 2
+     - header in the pick register
+     - waiting request not covered, count 0
+     - free
+     - 0, 0
+   * - m
+     - 
+     - 
+     - free
+     - 0, 0, with a reserved message of 1 for VC 4 in the input register
+   * - m + 1
+     - 
+     - waiting request covered, granted
+     - free
+     - 1, 1
+
+With 2 credits on VC 4 instead, bit 0 of ``out_rsv_fit_one[4]`` is set in
+t + 1 (count 2), B's handoff request is covered by the reserved pool and
+stands because A's tail is picked in the same cycle. B takes the last
+credit, the held credits fall from 2 to 1 in t + 1 and to 0 in t + 2, and
+B's header follows A's on the link without a gap. Without the one-flit
+vector,
+B would see a count of 1 in the first case and take the credit that A holds.
+
+Queue 6 of tile row 0 (VC 6) holds three 1-flit packets P1, P2 and P3, with
+P1 at its registered head. VC 6 is free with 9 reserved credits, and no
+credit comes back during the case.
+
+.. list-table:: Back-to-back packets of one queue on one VC
+   :header-rows: 1
+   :widths: 8 22 42 12 16
+
+   * - cycle
+     - queue 6 (head, behind)
+     - allocator
+     - VC 6 credits
+     - column arbiter
+   * - t
+     - P1, P2
+     - waiting request of P1, granted. Edge t + 1 loads the winner register
+       and sets ``queue_active_q``.
+     - 9, 9
+     - idle
+   * - t + 1
+     - P1, P2
+     - VC 6 is pending and owned by queue 6, whose head P1 is its tail.
+       Follow-on request: queue active, head is VC 6's tail, owner is the
+       queue itself. It stands, because the column arbiter picks P1 and the
+       entry behind is a 1-flit header covered by ``out_rsv_fit_one[6]``
+       (count at least 2). Edge t + 2 writes P1 and frees VC 6, and loads
+       the winner register with P2.
+     - 9, 8
+     - picks P1
+   * - t + 2
+     - P2, P3
+     - as in t + 1 with P2 pending and P3 behind it
+     - 8, 7
+     - picks P2
+   * - t + 3
+     - P3
+     - P3 pending. Its follow-on request cannot stand, because nothing is
+       behind P3.
+     - 7, 6
+     - picks P3
+
+The link carries P1, P2 and P3 in three consecutive cycles. The ``crdstep``
+case of ``make test-outport`` runs the same stream down to the last of 9
+reserved credits.
+
+The link of the port falls on the pins in cycle d (``rvr_link_up`` low from
+d on, ``out_link_up_q`` low from d + 1). A 4-flit packet Q of tile row 0,
+queue 9 (VC 9), reaches an empty queue in cycle d, a 2-flit packet R of tile
+row 1, queue 10 (VC 10), reaches an empty queue in d + 1, and a shared credit
+message of 5 is on the pins in d. Q takes reserved credits of VC 9, which
+holds 9.
+
+.. list-table:: A grant in the cycle the link goes down
+   :header-rows: 1
+   :widths: 8 44 24 24
+
+   * - cycle
+     - allocator
+     - column arbiter and link
+     - VC 9 credits
+   * - d
+     - ``out_link_up_q`` is still high. Q is granted as an arrival with its
+       credits, and ``win_link_q`` is loaded set.
+     - Nothing leaves from d on, because a flit needs ``rvr_link_up`` high.
+     - 9, 9
+   * - d + 1
+     - Q is pending, and its drop bit in the merged view is set because the
+       link is low. R needs no credits while the link is down and is
+       granted with ``win_link_q`` clear. Edge d + 2 writes Q with drop set.
+       The credit message is in the input register and is ignored.
+     - picks Q's header, dropped
+     - 9, 5, cleared at edge d + 2
+   * - d + 2
+     - R is pending with no take and drop set.
+     - picks and drops the rest of Q, then R
+     - 0, 0
+   * - later
+     - Q and R are counted once each as ``DROP_LINKDOWN`` when their tails
+       drain.
+     - 
+     - 0 until the advertisement
+
+If the link is up again in d + 1, so that ``out_link_up_q`` is low in d + 1
+only, the result is the same. Q's take goes with the cleared counters, so
+the advertisement after the rise is usable whole, and Q is dropped because
+the link was low in its write cycle.
 
 Link state
 ^^^^^^^^^^
 
 While ``out_link_up_q`` is low a request needs no credits, the grant marks
-the packet for dropping and the take register stays empty. The counters and
-their flags read zero from the cycle after the link falls, and a take that
-sits in the register when it falls is dropped with the counters. When the
-link comes back the flags are zero until the first credit message has been
-added. A credit message that arrives with a grant is added in the update
-cycle of that grant, and one that arrives as the link falls is ignored.
+the packet for dropping and ``win_link_q`` is loaded clear, so the grant
+takes nothing. The counters and their flags read zero from the cycle after
+the link falls. A grant made in the last cycle with ``out_link_up_q`` high
+has its take in the winner register when the counters clear, and the take
+goes with them. Its packet is written with drop set, because the link is
+low in the write cycle, and the column arbiter drops its flits from the
+first pick on. When the link comes back the flags are zero until the first
+credit message has been added. A credit message in the input register in the
+cycle of a grant is compared with that grant's take one cycle later, and one
+that arrives as the link falls is ignored.
 
-.. list-table:: Allocation checks
+Grant cycle depth
+^^^^^^^^^^^^^^^^^
+
+We counted the new paths in gate levels from the RTL at about 45 ps a level,
+which is what the measured worst path of the structure before the cut gives
+(2,738 ps over about 60 levels, ``make synth-rvr_outport``). Steps that the
+cut leaves as they are keep their measured delay. These are estimates from
+the RTL, not a timing run, and the slack of the design is known only once
+``make synth-rvr_outport`` has run on its RTL. The required time is the
+2,285 ps of that run.
+
+.. list-table:: Estimated paths at radix 64
    :header-rows: 1
-   :widths: 45 55
+   :widths: 20 56 12 12
+
+   * - path
+     - steps (levels, ps)
+     - total
+     - slack
+   * - handoff grant into the handoff arbiter's pointer
+     - clock to ``win_rsv_ql_q`` (50), pending reserved VC from the one-hot
+       map (3, 135), vector select and fan-out (2, 90), request forming as
+       measured (620), veto (1, 45), handoff arbiter as measured for the
+       waiting-header arbiter (760), AND-OR of the grant with the handoff
+       conditions (5, 225), commit (1, 45), fan-out and pointer select
+       (4, 180), setup (25)
+     - 2,175 ps
+     - +110 ps
+   * - handoff grant into ``win_shr_shift_q``
+     - the same to the arbiter's grant (1,700), AND with the handoff
+       conditions per request (1, 45), fan-out (2, 90), 96-way AND-OR with
+       the shared takes (5, 225), link (1, 45), setup (25)
+     - 2,130 ps
+     - +155 ps
+   * - waiting-header grant into ``win_shr_shift_q``
+     - the same without the handoff conditions
+     - 2,085 ps
+     - +200 ps
+   * - arrival grant into the live round robin's pointer
+     - column channel input delay (555), write bypass of the head view
+       (3, 135), live request (3, 135), live round robin (12, 540), pointer
+       prefix and select (8, 360), setup (25)
+     - 1,750 ps
+     - +535 ps
+   * - write cycle into the credit flags
+     - clock (50), take select and length from the winner register (5, 225),
+       subtract (8, 360), limit compare and clamp (8, 360), message add
+       (8, 360), threshold compares (4, 180), setup (25)
+     - 1,560 ps
+     - +725 ps
+
+The handoff arbiter's pointer is the closest endpoint by this count. The
+shared fit starts later than the reserved vectors, behind the AND-OR with
+``win_shr_shift_q`` (320 ps as measured), but it skips the map select of the
+request forming, so both reach the arbiters at about the same time. The
+column arbiter gets one more OR level in front of its requests and one more
+term in its pick-field selects from the merged view, on a path that was not
+among the worst of the earlier runs. The held credits gain the take select
+in front of the occupancy unit's pair sums, which are registered.
+
+The radix-16 layout part of the allocator (``make pnr-rvr_outport_vcalloc``)
+takes the fit vectors as ports with the quarter-period input delay, so its grant
+path starts about 500 ps later than in the port. By the same count its
+handoff path is about 50 ps short of the required time and its
+waiting-header path about 100 ps inside it, both before wire delay. The part
+can show the port's margin only with the credit unit placed inside it.
+
+Allocation checks
+^^^^^^^^^^^^^^^^^
+
+The checks marked new are to be written with the RTL, and those marked
+restated must be rewritten for the winner register, because they read
+signals of the grant cycle that move to the write cycle. None of them has
+run on this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 44 16
 
    * - check
      - where
-   * - every fit flag equals its threshold compare of the held credits
-     - assertions of ``rvr_outport_chk``, and ``make formal`` (``outport.sby``)
-   * - credit conservation per pool with takes at grant, VC exclusivity
-     - ``make formal`` (``outport.sby``, ``outport_link.sby``)
-   * - the registered head view equals the pool's head whenever the queue holds a flit
-     - assertion of ``rvr_outport_chk``
-   * - a grant every cycle to one VC while its credits fall through 9
-     - ``make test-outport``, case ``crdstep``
-   * - a credit message in the cycle of a grant, and in the cycle of a link fall
-     - ``make test-outport``, case ``crdmeet``
-   * - a message above the limit in the cycle of a grant, counted after the take
-     - assertions ``a_excess_reported`` and ``a_excess_only_then`` of ``rvr_outport_chk``, case ``crdmeet``
+     - state
+   * - a header into an empty pool leaves 3 edges after the column channel
+       register, through the merged view
+     - ``make test-outport``, case ``latency``, and the top-level ``basic``
+       test and ``make latency`` (12 cycles)
+     - exists
+   * - one queue streams packets of 1 to 9 flits at one flit per cycle, and
+       1-flit follow-ons take the reserved credits of a VC down to the last
+     - ``make test-outport``, cases ``stream`` and ``crdstep``, and the
+       top-level ``single_flow`` test
+     - exists
+   * - two tile rows take turns on one VC with 1-flit and 2-flit packets at
+       one flit per cycle (handoff of a pending VC)
+     - ``make test-outport``, case ``turns``
+     - new
+   * - two queues race for the last 1 and 2 reserved credits of one VC, with
+       the pool bits and send cycles of the worked case checked at the pins
+     - ``make test-outport``, case ``lastrace``
+     - new
+   * - grants of two VCs on the shared pool in consecutive cycles with
+       just the shared credits for both, and with one credit short
+     - ``make test-outport``, case ``sharedrace``
+     - new
+   * - a header reaching an empty pool 2 cycles before to 2 cycles after the
+       link fall, and a one-cycle flap. No flit after the fall, one drop per
+       packet, the advertisement usable whole after the rise
+     - ``make test-outport``, case ``grantfall``, beside the cases
+       ``linkdown``, ``flaps`` and ``crdfall`` and the top-level
+       ``linkdown_pick`` and ``crd_linkdown`` tests
+     - new
+   * - a credit message in the cycle of a grant, and in the cycle of a link
+       fall, compared after the take
+     - ``make test-outport``, case ``crdmeet``, assertions
+       ``a_excess_reported`` and ``a_excess_only_then`` of
+       ``rvr_outport_chk``
+     - exists
+   * - a VC never carries two packets
+     - assertions ``a_grant_free``, ``a_owners`` and ``a_pick_busy`` of
+       ``rvr_outport_chk`` on the merged view, ``a_fv_vc_exclusive``, and
+       ``make formal`` (``outport.sby``, ``outport_link.sby``) with the
+       grant taken from the winner register
+     - restated
+   * - a pending VC is not busy in its registers, the winner register is
+       one-hot or zero with ``win_ql_q`` its fold over the rows, and the
+       winner queue's registered head is a header of the granted length
+     - assertions ``a_pending_free``, ``a_winner_onehot`` and
+       ``a_pending_head`` of ``rvr_outport_chk``
+     - new
+   * - each take is covered. The fit that a request reads equals the
+       threshold compare of the held credits for the shared pool, for each
+       reserved pool that the pending grant did not touch, and for the
+       pending reserved pool of a 1-flit packet
+     - assertions ``a_take_rsv``, ``a_take_shr``, ``a_rsv_fit`` and
+       ``a_shr_fit`` of ``rvr_outport_chk``, the credit ghost of
+       ``make formal`` (``outport.sby``) with the take from the winner
+       register, and the top-level ``a_out_credit``
+     - restated
+   * - the registered head view equals the pool's head whenever the queue
+       holds a flit
+     - assertion ``a_view_head`` of ``rvr_outport_chk``
+     - exists
+   * - a remap hold that arrives in the grant cycle, and the first grant
+       after it falls
+     - assertion ``a_hold`` of ``rvr_outport_chk``, ``make test-outport``,
+       case ``holdrise``
+     - exists
    * - a stream of one queue and a header of another row for the same VC
      - ``make test-outport``, case ``followfair``
-   * - a follow-on grant on the last credits of a VC
+     - exists
+   * - a follow-on grant on the last credits of a VC, reserved and then
+       shared
      - ``make test-outport``, case ``followlast``
-   * - a remap hold that arrives in the grant cycle, and the first grant after it falls
-     - assertion ``a_hold`` of ``rvr_outport_chk``, ``make test-outport``, case ``holdrise``
-   * - one VC shared by two tile rows and streamed by one queue
-     - ``make test-outport``, case ``stream``
+     - exists
+   * - reserved credits used whenever they cover the packet
+     - ``make test-outport``, case ``shared``
+     - exists
+   * - whole packets per VC of the length taken at grant
+     - the per-VC counts of ``rvr_outport_chk`` (``a_len_fresh`` reads the
+       take in the write cycle)
+     - restated
+
+The case ``followlast`` grants its follow-on 4 cycles after the packet
+before it, when nothing is pending, so it does not reach the one-flit
+vector. ``crdstep`` and ``lastrace`` do. ``sharedrace`` must send both
+packets in consecutive cycles when the shared credits cover both, and must
+fail on any shared over-spend, which the link model reports as
+``a_out_credit`` at the top level and the unit checker as ``a_take_shr``.
 
 Why this structure
 ^^^^^^^^^^^^^^^^^^
@@ -1038,6 +1608,40 @@ credits would lose one or two cycles per packet. A request sent by the tile
 one cycle ahead of the header would take the request forming out of the
 grant cycle as well, but it changes the column channel and adds an output to
 the tile's pop cycle, which is the tile's own critical path.
+
+The allocator that followed, which is the RTL of this tree, wrote the VC
+ownership and a take register at the end of the grant cycle and corrected
+the fit flags with a registered one-hot of that take. Its worst path
+(2,738 ps against 2,285 ps) still held the fit AND-OR, request forming, a
+96-request arbiter and about 21 gate levels behind it: the veto and commit,
+the winner's VC, pool and length, and the decode of the take. Two cuts were
+left. One registers the per-queue fit and request terms a cycle ahead, so
+that the arbiters start from registers. The other, which we chose, registers
+the winner and writes the VC state and the take a cycle later. Registered
+requests keep the whole tail behind the arbiters, and that tail is shared by
+all three sources, including the arrival path, which starts at the column
+channel's input delay. They are also a grant, a pop and a tail pick behind.
+Correcting them for the grant of the cycle before needs the same credit
+correction as the winner register, and a follow-on would need the header
+behind the owner's tail one cycle earlier, when it is the third entry of the
+queue, which the pool does not show. The winner register removes the tail
+and the take decode of the reserved pools for all sources, keeps the timing
+that the interface states, and costs the merged view and the one-flit
+vectors, which are selects from registers at the front of the cycle.
+
+We also weighed a shared fit that assumes a pending take of 9 flits, which
+would drop ``win_shr_shift_q`` and its AND-OR. It is safe, but it refuses a
+long shared packet in every cycle that follows a shared grant while the
+shared credits are within 9 of its length, and a stream of short shared
+grants from other queues can then hold it back with no bound.
+
+Against the RTL of this tree the grants differ in one way. A vetoed request
+no longer keeps the other requests of its cycle from being granted, and its
+wait count no longer grows in that cycle. The interface leaves this free,
+since it gives the order of requests that meet on one VC as free and states
+no grant cycle beyond the zero-load latency and the counters' view of a
+take. Apart from vetoes and what follows from them, the allocator makes the
+grants of the RTL of this tree, cycle for cycle.
 
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
