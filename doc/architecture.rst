@@ -841,9 +841,8 @@ grant and the column arbiter see it through the winner register, so the cut
 costs no cycle at zero load or in a stream, and the timing that the interface
 states for the output holds as it is.
 
-This section describes that allocator. The RTL of this tree still writes the
-VC ownership and a take register in the grant cycle (see Why this structure),
-and the timing figures of ``doc/timing.rst`` are from that RTL.
+This is the allocator of this tree's RTL. Its timing after synthesis is not
+yet known (``doc/timing.rst``, Failing paths).
 
 .. list-table:: Allocation pipeline
    :header-rows: 1
@@ -888,7 +887,11 @@ Winner register
      - 12
      - the same bit when the grant took reserved credits, zero for a shared
        grant
-   * - ``win_shr_shift_q``
+   * - ``win_len_q``
+     - 4
+     - the granted length: that of the entry behind the tail for a follow-on,
+       of the live head for an arrival and of the registered head otherwise
+   * - ``win_shr_shift_q`` (port ``out_win_shr_shift_q``)
      - 10
      - the grant's take on the shared pool as a one-hot shift, bit 0 when it
        takes nothing from the shared pool and bit j for a take of j flits
@@ -903,12 +906,20 @@ Winner register
 Most fields are the one-hot winner through at most an OR over the tile rows.
 ``win_ql_q`` and ``win_rsv_ql_q`` duplicate what ``win_sel_q`` holds. We keep
 them because the pending VC and its pool are then 12-way selects, and the
-next grant needs them early in its cycle. The registered map ``map_q`` is
-kept one-hot per entry for the same reason. ``win_shr_shift_q`` is the
-deepest field, a 96-way AND-OR of the winner with each request's shared take,
-which is formed before the arbiters. It is the take-shift register that the
-earlier design kept for all 13 pools, reduced to the shared pool, which needs
-no VC decode.
+next grant needs them early in its cycle. The registered map is kept one-hot
+per entry (``map_hot_q``) for the same reason. ``win_shr_shift_q`` and
+``win_len_q`` are the deepest fields, 96-way AND-ORs of the winner with each
+request's shared take and length, which are formed before the arbiters.
+``win_shr_shift_q`` is the take-shift register that the earlier design kept
+for all 13 pools, reduced to the shared pool, which needs no VC decode.
+
+We register the length rather than decode it from the winner queue's
+registered head in the write cycle. The AND-OR runs beside that of
+``win_shr_shift_q`` and adds no depth, the take then reaches the credit unit
+straight from a register, and a pending VC ends by its own length
+(``win_len_q`` of 1) rather than by the tail bit of the queue head. The
+one-flit vector below is therefore read only for a 1-flit take whatever the
+pool holds, and the credit proof needs no assumption about the packet format.
 
 In the write cycle the winner register is decoded from registers only.
 
@@ -919,17 +930,18 @@ In the write cycle the winner register is decoded from registers only.
    * - value
      - decoded from
    * - granted VC (``pending_vc``, one-hot)
-     - ``win_ql_q`` and ``map_q``
+     - ``win_ql_q`` and ``map_hot_q``
    * - row and queue
      - ``win_sel_q``
-   * - length
-     - ``hq_len_q`` of the winner queue
+   * - length (``out_take_len``)
+     - ``win_len_q``
    * - pool
      - reserved when ``win_rsv_ql_q`` is not zero, else shared
    * - take for the credit unit
-     - valid when ``win_ql_q`` is not zero and ``win_link_q`` is set, on the
-       reserved pool of ``pending_vc`` or on the shared pool, with the length
-       above
+     - the reserved pool of the VC that ``win_rsv_ql_q`` maps to
+       (``out_take_rsv_vc``), or the shared pool when bit 0 of
+       ``win_shr_shift_q`` is clear (``out_take_shr``), with the length above.
+       Both are clear for a grant made while the link was down
    * - drop
      - set when ``win_link_q`` is clear or ``out_link_up_q`` is low in the
        write cycle
@@ -937,17 +949,32 @@ In the write cycle the winner register is decoded from registers only.
      - ``win_mark_q`` and ``win_mark_vc_q`` at the winner's level, class 0
        queues only
 
-Two facts make these decodes correct. First, ``map_q`` in the write cycle
-names the VC that the grant used. A waiting header or a handoff read
-``map_q`` in the grant cycle and is vetoed unless the live map equals it,
-and an arrival read the live map, which ``map_q`` holds one cycle later.
-Second, the winner queue's registered head in the write cycle is the
-granted header. Waiting headers, handoffs to another queue and arrivals
-belong to queues with no packet in progress, and such a queue is not popped.
-A follow-on pops the owner's tail in the grant cycle, and the registered head
-is loaded at that edge from the entry behind it, which is the granted header.
-The column arbiter may pop the pending header in the write cycle, but
-``hq_len_q`` is read before that edge.
+Two facts make these decodes correct. First, the registered map in the write
+cycle names the VC that the grant tested. A waiting header, a handoff or a
+follow-on read ``map_hot_q`` in the grant cycle and is vetoed unless the live
+map equals it, and an arrival read the live map, which ``map_hot_q`` holds one
+cycle later. This is why the follow-on is found through the map and not
+through ownership alone: a queue asks for a follow-on only when its entry of
+``map_hot_q`` names the ending VC that the queue owns. A queue can own VC a
+while its entry names VC b, because ``PORT_VC_MAP`` may be written while
+``link_en`` is clear, and two entries of one level may name one VC. For
+example, with the link down, queue 3 of tile row 0 (entry 3) owns VC 3 with
+packet X and has header Y behind it, and queue 6 of tile row 1 (entry 6) owns
+VC 6 with packet Z still arriving. Entry 3 is then written to VC 6. When X's
+tail is picked, Y does not follow on VC 3. It waits as a header for VC 6 and
+is granted there once Z has ended. A follow-on granted on VC 3 would have
+been written on VC 6 (the map's VC) over Z, whose queue would then never be
+picked again. The assertion ``a_pending_vc`` checks that ``pending_vc`` is the
+VC the grant tested (the VC whose tail was picked for a handoff), and
+``a_follow_vc`` that it is the VC the queue owned for a follow-on.
+
+Second, the winner queue's registered head in the write cycle is the granted
+header, which the column arbiter pops. Waiting headers, handoffs to another
+queue and arrivals belong to queues with no packet in progress, and such a
+queue is not popped. A follow-on pops the owner's tail in the grant cycle, and
+the registered head is loaded at that edge from the entry behind it, which is
+the granted header. ``a_pending_head`` checks this head against
+``win_len_q``.
 
 Pending grant
 ^^^^^^^^^^^^^
@@ -960,7 +987,8 @@ arbiter and its pick fields, the owner head of each VC (ready and last), the
 handoff and follow-on terms, the VC-free test of the requests and the
 tail-pick clear of queue ownership all read this merged view. The column
 arbiter needs no lookup for a pending VC, because its packet's header is the
-winner queue's registered head, so a pending VC is always ready.
+winner queue's registered head, so a pending VC is always ready. Its last bit
+is set when ``win_len_q`` is 1.
 
 At the end of the write cycle the pending grant is written into the
 registers. Its VC is written busy unless the column arbiter picked its tail
@@ -979,7 +1007,12 @@ after reset.
 Queue ownership (``queue_active_q``) is set at the end of the grant cycle,
 straight from the one-hot winner. The queue's requests therefore stop in the
 write cycle, and ``out_ql_busy_q`` for the remap quiesce follows one cycle
-later, with the same timing as before the cut.
+later, with the same timing as before the cut. A queue's ownership can be set
+and cleared at one edge. That happens in a stream of 1-flit packets: the tail
+pick of P1 in its write cycle clears the queue, and the follow-on for P2
+granted in the same cycle sets it. The set wins, so the queue owns P2. The
+assertion ``a_owners`` checks that as many queues are owned as VCs are busy or
+pending.
 
 Registered head view
 ^^^^^^^^^^^^^^^^^^^^
@@ -1048,11 +1081,11 @@ its AND-OR with ``win_shr_shift_q``, and it is exact.
 The one-flit vector of the pending VC is exact when the pending packet has 1
 flit, and short by the pending length less one flit for a longer one. No
 request can use it then. Waiting headers and arrivals for the pending VC are
-masked, and a handoff or follow-on needs the VC's tail at the owner's head,
-which for a pending packet is its header and is a tail only for 1 flit. A
-stream of 1-flit packets and a handoff after a 1-flit packet are the cases
-that read it, and for them it is exact. So the fit that a request reads
-equals the credits held in its cycle for every pool it can use.
+masked, and a handoff or follow-on needs the VC to be ending, which a pending
+VC is only when ``win_len_q`` is 1. A stream of 1-flit packets and a handoff
+after a 1-flit packet are the cases that read it, and for them it is exact.
+So the fit that a request reads equals the credits held in its cycle for
+every pool it can use.
 
 For example, with a shared count of 20 and a 9-flit shared take in the
 winner register, ``out_shr_fit`` bit 8 is ``ge_q[17]``, which is set, and a
@@ -1106,7 +1139,10 @@ request.
 3. Arrivals. A header on the column channel of tile row r that reaches an
    empty queue asks when its VC is free and not pending, the live hold of
    its queue is low and the fit covers a packet of the maximum
-   length, all by the live map. In the cycle a remap hold falls, the stored
+   length, all by the live map. Its pool is the reserved bit at its own
+   length, read from the live header. For example, with 5 reserved and 100
+   shared credits on its VC, a 3-flit arrival is covered at the maximum
+   length by the shared pool and takes 3 reserved credits. In the cycle a remap hold falls, the stored
    headers of the released queue ask here too, so the level can go again on
    its new VC in the first cycle that the new map entry is in force. A round
    robin picks one, which is the rule for new requests that meet, since
@@ -1127,13 +1163,19 @@ and another request or source can be granted in its place. The class 0 fence
 mark of the grant cycle is kept in the winner register for all three sources.
 
 Fairness follows from the order. The arbiter of waiting headers accepts a
-grant in every cycle with a request, so a request that stays asserted is
-granted within AGE_T3 + N - 1 cycles (111 at radix 64). The owner's
+grant in every cycle with a request, and a request that stays asserted sees
+at most AGE_T3 + N - 1 grants to others (see Starvation bound), so a waiting
+header whose request stays asserted waits at most 111 cycles at radix 64. The owner's
 follow-on and the headers of other queues that wait for the same VC meet in
 the handoff arbiter, so a stream of one queue cannot keep a VC from another
 queue for longer than that arbiter's bound in handoffs. A header that waits
 for a busy VC asks for a handoff and, once the VC is free, as a waiting
 header. An arrival that loses waits one cycle more than a stored header.
+
+These bounds are on the arbiters. A header also waits for its VC to be free
+and for credits, and no bound holds on the credit wait for a VC with no
+reserved space downstream. A packet that needs shared credits waits as long
+as grants to other VCs keep the shared pool below its length.
 
 Stale state in the grant cycle
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1314,11 +1356,15 @@ credit. The shared pool is empty.
 
 With 2 credits on VC 4 instead, bit 0 of ``out_rsv_fit_one[4]`` is set in
 t + 1 (count 2), B's handoff request is covered by the reserved pool and
-stands because A's tail is picked in the same cycle. B takes the last
-credit, the held credits fall from 2 to 1 in t + 1 and to 0 in t + 2, and
-B's header follows A's on the link without a gap. Without the one-flit
-vector,
-B would see a count of 1 in the first case and take the credit that A holds.
+stands because A's tail is picked in the same cycle. If B wins the handoff
+arbiter, B takes the last credit, the held credits fall from 2 to 1 in t + 1
+and to 0 in t + 2, and B's header follows A's on the link without a gap. A's
+queue also asks for a follow-on in t + 1, with nothing behind A's header,
+and if that request wins, nothing is granted in t + 1 and B is granted in
+t + 2 as a waiting header, one cycle later (the gap of V3 in the design
+review). The ``lastrace`` case of ``make test-outport`` sees the second
+header two cycles after the first. Without the one-flit vector, B would see a
+count of 1 in the first case and take the credit that A holds.
 
 Queue 6 of tile row 0 (VC 6) holds three 1-flit packets P1, P2 and P3, with
 P1 at its registered head. VC 6 is free with 9 reserved credits, and no
@@ -1402,10 +1448,14 @@ holds 9.
      - 
      - 0 until the advertisement
 
-If the link is up again in d + 1, so that ``out_link_up_q`` is low in d + 1
-only, the result is the same. Q's take goes with the cleared counters, so
-the advertisement after the rise is usable whole, and Q is dropped because
-the link was low in its write cycle.
+The interface keeps ``rvr_link_up`` low for at least four cycles. If it rises
+again at the earliest, in d + 4, ``out_link_up_q`` is low from d + 1 to d + 4
+and the result for Q and R is the same. Q's take goes with the cleared
+counters, so the advertisement after the rise is usable whole, and Q is
+dropped because the link was low in its write cycle. A header that reaches an
+empty queue in d + 4 is granted in the last cycle with ``out_link_up_q`` low,
+with the rise in its write cycle. It is granted with ``win_link_q`` clear, so
+it takes nothing and is written with drop set, and it is dropped whole like R.
 
 Link state
 ^^^^^^^^^^
@@ -1428,10 +1478,12 @@ Grant cycle depth
 We counted the new paths in gate levels from the RTL at about 45 ps a level,
 which is what the measured worst path of the structure before the cut gives
 (2,738 ps over about 60 levels, ``make synth-rvr_outport``). Steps that the
-cut leaves as they are keep their measured delay. These are estimates from
-the RTL, not a timing run, and the slack of the design is known only once
-``make synth-rvr_outport`` has run on its RTL. The required time is the
-2,285 ps of that run.
+cut leaves as they are keep the largest delay measured for them in the two
+runs on the earlier allocator: request forming 670 ps, the handoff arbiter
+800 ps and the waiting-header arbiter 760 ps. These are estimates from the
+RTL, not a timing run, and they leave out wire delay. The required time is
+the 2,285 ps of the last run. The slack of this RTL will be known once
+``make synth-rvr_outport`` has run on it.
 
 .. list-table:: Estimated paths at radix 64
    :header-rows: 1
@@ -1443,23 +1495,31 @@ the RTL, not a timing run, and the slack of the design is known only once
      - slack
    * - handoff grant into the handoff arbiter's pointer
      - clock to ``win_rsv_ql_q`` (50), pending reserved VC from the one-hot
-       map (3, 135), vector select and fan-out (2, 90), request forming as
-       measured (620), veto (1, 45), handoff arbiter as measured for the
-       waiting-header arbiter (760), AND-OR of the grant with the handoff
-       conditions (5, 225), commit (1, 45), fan-out and pointer select
-       (4, 180), setup (25)
+       map (3, 135), vector select and fan-out (2, 90), request forming
+       (670), veto (1, 45), handoff arbiter (800), AND-OR of the grant with
+       the handoff conditions (5, 225), commit (1, 45), fan-out and pointer
+       select (4, 180), setup (25)
+     - 2,265 ps
+     - +20 ps
+   * - handoff grant into ``win_shr_shift_q`` and ``win_len_q``
+     - the same to the arbiter's grant (1,790), AND with the handoff
+       conditions per request (1, 45), fan-out (2, 90), 96-way AND-OR with
+       the shared takes or lengths (5, 225), setup (25)
      - 2,175 ps
      - +110 ps
-   * - handoff grant into ``win_shr_shift_q``
-     - the same to the arbiter's grant (1,700), AND with the handoff
-       conditions per request (1, 45), fan-out (2, 90), 96-way AND-OR with
-       the shared takes (5, 225), link (1, 45), setup (25)
-     - 2,130 ps
-     - +155 ps
-   * - waiting-header grant into ``win_shr_shift_q``
-     - the same without the handoff conditions
-     - 2,085 ps
-     - +200 ps
+   * - waiting-header grant into ``win_shr_shift_q`` and ``win_len_q``
+     - the same with the waiting-header arbiter (760) and without the
+       handoff conditions
+     - 2,090 ps
+     - +195 ps
+   * - arrival grant into ``win_shr_shift_q``
+     - column channel input delay (555), write bypass of the head view
+       (3, 135), live request with the reserved bit at its own length and
+       the shared take (5, 225), live round robin (12, 540), commit (1, 45),
+       fan-out (2, 90), 96-way AND-OR with the shared takes (5, 225), setup
+       (25)
+     - 1,840 ps
+     - +445 ps
    * - arrival grant into the live round robin's pointer
      - column channel input delay (555), write bypass of the head view
        (3, 135), live request (3, 135), live round robin (12, 540), pointer
@@ -1467,129 +1527,125 @@ the RTL, not a timing run, and the slack of the design is known only once
      - 1,750 ps
      - +535 ps
    * - write cycle into the credit flags
-     - clock (50), take select and length from the winner register (5, 225),
-       subtract (8, 360), limit compare and clamp (8, 360), message add
-       (8, 360), threshold compares (4, 180), setup (25)
-     - 1,560 ps
-     - +725 ps
+     - clock (50), pending reserved VC and take select (3, 135), subtract
+       (8, 360), limit compare and clamp (8, 360), message add (8, 360),
+       threshold compares (4, 180), setup (25)
+     - 1,470 ps
+     - +815 ps
 
-The handoff arbiter's pointer is the closest endpoint by this count. The
-shared fit starts later than the reserved vectors, behind the AND-OR with
-``win_shr_shift_q`` (320 ps as measured), but it skips the map select of the
-request forming, so both reach the arbiters at about the same time. The
-column arbiter gets one more OR level in front of its requests and one more
-term in its pick-field selects from the merged view, on a path that was not
-among the worst of the earlier runs. The held credits gain the take select
-in front of the occupancy unit's pair sums, which are registered.
+The handoff arbiter's pointer is the closest endpoint by this count, with
+about 20 ps before wire delay, which is no margin. The shared fit starts
+later than the reserved vectors, behind the AND-OR with ``win_shr_shift_q``
+(320 ps as measured), but it skips the map select of the request forming, so
+both reach the arbiters at about the same time. The column arbiter gets one
+more OR level in front of its requests and one more term in its pick-field
+selects from the merged view, on a path that was not among the worst of the
+earlier runs. The held credits gain the take select in front of the
+occupancy unit's pair sums, which are registered.
 
 The radix-16 layout part of the allocator (``make pnr-rvr_outport_vcalloc``)
-takes the fit vectors as ports with the quarter-period input delay, so its grant
-path starts about 500 ps later than in the port. By the same count its
-handoff path is about 50 ps short of the required time and its
-waiting-header path about 100 ps inside it, both before wire delay. The part
-can show the port's margin only with the credit unit placed inside it.
+takes the fit vectors as ports with the quarter-period input delay, so its
+grant path starts about 500 ps later than in the port, where they come from
+the flag registers. By the same count its handoff path is more than 100 ps
+short of the required time before wire delay, so a layout of that part
+cannot show whether the port closes. We propose to lay the allocator out with
+``rvr_outport_credit`` inside it, so that the fit vectors start at their flag
+registers as in the port. That part has not been set up.
 
 Allocation checks
 ^^^^^^^^^^^^^^^^^
 
-The checks marked new are to be written with the RTL, and those marked
-restated must be rewritten for the winner register, because they read
-signals of the grant cycle that move to the write cycle. None of them has
-run on this design.
+Every check below runs in every ``make test-outport`` run at radix 4 and 16
+(the assertions are bound into the unit testbench) or in ``make formal``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 44 16
+   :widths: 44 56
 
    * - check
      - where
-     - state
    * - a header into an empty pool leaves 3 edges after the column channel
        register, through the merged view
      - ``make test-outport``, case ``latency``, and the top-level ``basic``
        test and ``make latency`` (12 cycles)
-     - exists
    * - one queue streams packets of 1 to 9 flits at one flit per cycle, and
        1-flit follow-ons take the reserved credits of a VC down to the last
      - ``make test-outport``, cases ``stream`` and ``crdstep``, and the
        top-level ``single_flow`` test
-     - exists
    * - two tile rows take turns on one VC with 1-flit and 2-flit packets at
        one flit per cycle (handoff of a pending VC)
      - ``make test-outport``, case ``turns``
-     - new
    * - two queues race for the last 1 and 2 reserved credits of one VC, with
-       the pool bits and send cycles of the worked case checked at the pins
+       the pool bits and send cycles checked at the pins
      - ``make test-outport``, case ``lastrace``
-     - new
    * - grants of two VCs on the shared pool in consecutive cycles with
        just the shared credits for both, and with one credit short
      - ``make test-outport``, case ``sharedrace``
-     - new
-   * - a header reaching an empty pool 2 cycles before to 2 cycles after the
-       link fall, and a one-cycle flap. No flit after the fall, one drop per
-       packet, the advertisement usable whole after the rise
+   * - a header reaching an empty pool from 3 edges before to 8 edges after
+       the link fall, with ``rvr_link_up`` low for 4 cycles, so that one is
+       granted in the last low cycle with the rise in its write cycle. No
+       flit after the fall, every header granted with the link low in its
+       grant or write cycle dropped whole, one drop per packet, the
+       advertisement usable whole after the rise
      - ``make test-outport``, case ``grantfall``, beside the cases
        ``linkdown``, ``flaps`` and ``crdfall`` and the top-level
        ``linkdown_pick`` and ``crd_linkdown`` tests
-     - new
+   * - a map entry moved to another VC while the link is down and its queue
+       owns the old VC with a header behind the packet (the case under
+       Winner register): no follow-on on the old VC, every queue idle at the
+       end
+     - ``make test-outport``, case ``mapmove``, and the assertions
+       ``a_pending_vc`` and ``a_follow_vc`` of ``rvr_outport_chk``
    * - a credit message in the cycle of a grant, and in the cycle of a link
        fall, compared after the take
      - ``make test-outport``, case ``crdmeet``, assertions
        ``a_excess_reported`` and ``a_excess_only_then`` of
        ``rvr_outport_chk``
-     - exists
    * - a VC never carries two packets
-     - assertions ``a_grant_free``, ``a_owners`` and ``a_pick_busy`` of
+     - assertions ``a_grant_free`` (the pending VC was free or had its tail
+       picked in the grant cycle), ``a_owners`` and ``a_pick_busy`` of
        ``rvr_outport_chk`` on the merged view, ``a_fv_vc_exclusive``, and
-       ``make formal`` (``outport.sby``, ``outport_link.sby``) with the
-       grant taken from the winner register
-     - restated
+       ``make formal`` (``outport.sby``, ``outport_link.sby``)
    * - a pending VC is not busy in its registers, the winner register is
-       one-hot or zero with ``win_ql_q`` its fold over the rows, and the
-       winner queue's registered head is a header of the granted length
-     - assertions ``a_pending_free``, ``a_winner_onehot`` and
-       ``a_pending_head`` of ``rvr_outport_chk``
-     - new
-   * - each take is covered. The fit that a request reads equals the
-       threshold compare of the held credits for the shared pool, for each
-       reserved pool that the pending grant did not touch, and for the
-       pending reserved pool of a 1-flit packet
-     - assertions ``a_take_rsv``, ``a_take_shr``, ``a_rsv_fit`` and
-       ``a_shr_fit`` of ``rvr_outport_chk``, the credit ghost of
-       ``make formal`` (``outport.sby``) with the take from the winner
-       register, and the top-level ``a_out_credit``
-     - restated
+       one-hot or zero with ``win_ql_q`` its fold over the rows, the
+       winner queue's registered head is a header of the granted length, and
+       a pending VC ends in its write cycle only with a 1-flit packet
+     - assertions ``a_pending_free``, ``a_winner_onehot``,
+       ``a_pending_head`` and ``a_pending_ending`` of ``rvr_outport_chk``
+   * - each take is covered by the credits held in its grant cycle. The fit
+       that a request reads equals the threshold compare of the held credits
+       for the shared pool, for each reserved pool that the pending grant did
+       not touch, and for the pending reserved pool of a 1-flit packet
+     - assertions ``a_take_rsv``, ``a_take_shr``, ``a_rsv_fit``,
+       ``a_rsv_fit_plain``, ``a_rsv_fit_one`` and ``a_shr_fit`` of
+       ``rvr_outport_chk``, the credit ghost of ``make formal``
+       (``outport.sby``) with the take in the write cycle, and the top-level
+       ``a_out_credit``
    * - the registered head view equals the pool's head whenever the queue
        holds a flit
      - assertion ``a_view_head`` of ``rvr_outport_chk``
-     - exists
    * - a remap hold that arrives in the grant cycle, and the first grant
        after it falls
      - assertion ``a_hold`` of ``rvr_outport_chk``, ``make test-outport``,
-       case ``holdrise``
-     - exists
+       case ``holdrise``, and ``make formal`` (``quiesce.sby``)
    * - a stream of one queue and a header of another row for the same VC
      - ``make test-outport``, case ``followfair``
-     - exists
    * - a follow-on grant on the last credits of a VC, reserved and then
        shared
      - ``make test-outport``, case ``followlast``
-     - exists
    * - reserved credits used whenever they cover the packet
      - ``make test-outport``, case ``shared``
-     - exists
    * - whole packets per VC of the length taken at grant
-     - the per-VC counts of ``rvr_outport_chk`` (``a_len_fresh`` reads the
-       take in the write cycle)
-     - restated
+     - the per-VC counts of ``rvr_outport_chk`` (``a_len_fresh`` in the
+       write cycle)
 
 The case ``followlast`` grants its follow-on 4 cycles after the packet
 before it, when nothing is pending, so it does not reach the one-flit
-vector. ``crdstep`` and ``lastrace`` do. ``sharedrace`` must send both
-packets in consecutive cycles when the shared credits cover both, and must
-fail on any shared over-spend, which the link model reports as
-``a_out_credit`` at the top level and the unit checker as ``a_take_shr``.
+vector. ``crdstep`` and ``lastrace`` do. ``sharedrace`` fails on any shared
+over-spend, which the link model reports at the pins and the unit checker as
+``a_take_shr``. ``sharedrace`` also sends the 3-flit arrival of the example
+under Three sources of grants to a VC with 5 reserved and 100 shared credits
+and checks that it leaves on reserved credits.
 
 Why this structure
 ^^^^^^^^^^^^^^^^^^
@@ -1609,7 +1665,7 @@ one cycle ahead of the header would take the request forming out of the
 grant cycle as well, but it changes the column channel and adds an output to
 the tile's pop cycle, which is the tile's own critical path.
 
-The allocator that followed, which is the RTL of this tree, wrote the VC
+The allocator that followed, the RTL before the winner register, wrote the VC
 ownership and a take register at the end of the grant cycle and corrected
 the fit flags with a registered one-hot of that take. Its worst path
 (2,738 ps against 2,285 ps) still held the fit AND-OR, request forming, a
@@ -1632,16 +1688,19 @@ vectors, which are selects from registers at the front of the cycle.
 We also weighed a shared fit that assumes a pending take of 9 flits, which
 would drop ``win_shr_shift_q`` and its AND-OR. It is safe, but it refuses a
 long shared packet in every cycle that follows a shared grant while the
-shared credits are within 9 of its length, and a stream of short shared
-grants from other queues can then hold it back with no bound.
+shared credits are within 9 of its length, where the exact shift would grant
+it. With shared grants to other VCs in back-to-back cycles that packet loses
+every such cycle, which costs throughput on the shared pool. Neither design
+bounds that wait (see Three sources of grants), so the reason is the lost
+grants and not a bound.
 
-Against the RTL of this tree the grants differ in one way. A vetoed request
+Against the earlier RTL the grants differ in one way. A vetoed request
 no longer keeps the other requests of its cycle from being granted, and its
 wait count no longer grows in that cycle. The interface leaves this free,
 since it gives the order of requests that meet on one VC as free and states
 no grant cycle beyond the zero-load latency and the counters' view of a
 take. Apart from vetoes and what follows from them, the allocator makes the
-grants of the RTL of this tree, cycle for cycle.
+grants of the earlier RTL, cycle for cycle.
 
 Control plane ``rvr_ctrl #(RADIX, BUF_FLITS)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -559,3 +559,58 @@ to the documents only. No test or run was made for them.
      - low
      - Role change under traffic states the reading: a port under a role change counts as disabled for the target for the whole change. The known issues list that the reconfiguration test counts role-change drops inside the disabled-port allowance and does not report them apart.
      - None, document only. ``make reconfig-r64`` and ``role_change_load`` count these drops together with those of disabled ports
+
+Review of the winner register
+-----------------------------
+
+The output VC allocator with a winner register ahead of the VC and credit
+writes (``doc/architecture.rst``, VC allocation) was reviewed against the
+requirements, the interface and the architecture before its RTL was written,
+with the cases worked by hand. Every fix went into the architecture first.
+The unit tests, assertions and proofs named below were run on the RTL built
+after the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - The follow-on was defined by ownership, while the write cycle decodes the VC from the winner's entry of the registered map. With the link down, queue 3 of row 0 (entry 3) owns VC 3 with packet X and has header Y behind it, and queue 6 of row 1 (entry 6) owns VC 6 with packet Z still arriving. A ``PORT_VC_MAP`` write, allowed while ``link_en`` is clear, moves entry 3 to VC 6. When X's tail is picked, Y is granted as a follow-on on VC 3, and its write cycle writes row 0, queue 3 as the owner of VC 6. Z's remaining flits are never picked, queue 6 of row 1 stays active, ``out_ql_busy_q`` for entry 6 stays high, and every later remap of entry 6 aborts.
+     - high
+     - A queue asks for a follow-on only when its entry of the registered map names the ending VC that it owns, and the live-map veto applies to it as to the other stored requests. Y then waits as a header for VC 6. Assertions ``a_pending_vc`` (the VC written is the VC the grant tested) and ``a_follow_vc`` (for a follow-on, the VC the queue owned). The allocator before the winner register found the follow-on through the registered map as well, so it did not have this fault.
+     - ``make test-outport`` (mapmove: the case above, with every queue idle at the end), ``a_pending_vc`` and ``a_follow_vc`` in every run. The same case was run on the earlier allocator RTL and passed
+   * - F2
+     - The depth table used 620 ps for request forming and 760 ps for the handoff arbiter, where the runs measured 670 and 800 ps, and it did not carry its own conclusion that the radix-16 layout part is about 50 ps short on its handoff path before wire delay. With the measured steps the radix-64 handoff path has about +20 ps before wire delay.
+     - medium
+     - The estimate uses the measured steps and says that it leaves no margin. The layout part cannot show whether the port closes, and we propose laying out the allocator with ``rvr_outport_credit`` inside it.
+     - Document only. ``make synth-rvr_outport`` on this RTL will give the figure and has not run
+   * - F3
+     - A 1-flit packet P1 is picked in its write cycle, which clears its queue's ownership, and the follow-on for P2 of the same queue is granted in that cycle, which sets it. Which of the two wins at that edge was not stated.
+     - low
+     - The set wins, and the architecture says so. ``a_owners`` checks that the owned queues equal in number the VCs that are busy or pending.
+     - ``make test-outport`` (crdstep, stream and turns), ``a_owners`` in every run
+   * - F4
+     - The pool of an arrival was not given. A VC holds 5 reserved and 100 shared credits, and a 3-flit header arrives. It is covered at the maximum length only by the shared pool, but it must take reserved credits, because they cover its own length. The path that forms this pool bit and feeds the shared take of an arrival into ``win_shr_shift_q`` was missing from the depth table.
+     - low
+     - An arrival's pool is the reserved bit at its own length from the live header. The path is in the depth table (1,840 ps, +445 ps by the estimate).
+     - ``make test-outport`` (sharedrace: the 3-flit arrival leaves on reserved credits). The depth is an estimate only
+   * - F5
+     - The waiting-header bound was given as a bound in cycles and elsewhere as a count of grants, with different wording. A request sees at most AGE_T3 + N - 1 = 111 grants to others.
+     - low
+     - The architecture gives once that a waiting header whose request stays asserted waits at most 111 cycles at radix 64.
+     - Document only. ``make formal`` (``arb-n4``, ``arb-n8``) proves the grant count at N = 4 and 8
+   * - F6
+     - The link-fall case with the link up again one cycle later, and the planned ``grantfall`` check, used a low period of one cycle, which the interface forbids (``rvr_link_up`` low for at least four cycles).
+     - low
+     - The case uses a low period of 4 cycles and adds a header granted in the last low cycle with the rise in its write cycle, which is granted with ``win_link_q`` clear and dropped whole.
+     - ``make test-outport`` (grantfall: headers from 3 edges before to 8 after the fall, the link low for 4 cycles). The ``flaps`` runs still hold the link low for 1 to 40 cycles, so some of their low periods are shorter than the interface allows
+   * - F7
+     - The shared fit that assumes a pending take of 9 flits was rejected because short shared grants could hold a long shared packet back with no bound. The chosen design has no bound there either, since a VC with no reserved space downstream has no allocation bound in either design.
+     - low
+     - The reason is now the grants it loses on the shared pool. The architecture states that no allocation bound holds for a VC with no reserved space downstream.
+     - Document only

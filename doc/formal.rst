@@ -51,9 +51,10 @@ and pool proofs were added. Those two were timed alone.
      - no output VC granted to a second packet before the tail of the first
        is picked, and per pool (12 reserved, 1 shared) the unit's credit
        counter equals the ghost count of credits received while the link is
-       up minus credits taken at grant, is never negative and is zero two
-       cycles after link_up falls, and credits are taken only while the link
-       is up
+       up minus credits taken in the write cycle of their grant, is never
+       negative and is zero two cycles after link_up falls, credits are taken
+       only for grants made while the link is up, and every fit vector that a
+       request can read is exact
      - unbounded, k-induction depth 3
      - smtbmc yices, 20 to 60 s
    * - ``formal-outport_link-prove``
@@ -130,7 +131,12 @@ We checked that the runs can fail by repeating them on copies of the RTL with
 one-line faults. Each fault below made its proof fail or stay undecided, so
 ``make formal`` would fail, and a bounded run of the same wrapper found the
 counterexample at the cycle given, except for the quiesce fault, whose real
-counterexample lies 257 cycles deep and was not searched for.
+counterexample lies 257 cycles deep and was not searched for. The faults in
+``rvr_outport_vcalloc`` were run on the allocator before the winner register
+and not repeated on this RTL. On this RTL one fault was run: the one-flit
+reserved vector of ``rvr_outport_credit`` made equal to the plain vector,
+which fails the induction of ``outport-alloc`` on the exactness of that
+vector. No bounded search was made for it.
 
 .. list-table::
    :header-rows: 1
@@ -202,11 +208,19 @@ Output credits
    The ghost follows the unit's one-cycle input register on the credit channel,
    so a credit message at the pins in cycle t counts in cycle t + 2, and a
    message in a cycle where link_up is low never counts. Credits are taken
-   from the grant the unit makes (``out_take_*``). The only input contract is
-   that the next router never holds more than 512 credits in one pool and
-   that every VC map entry names one of the 12 VCs. VC exclusivity is stated
-   with a ghost count per VC of packets granted and not yet finished, which
-   must stay at 0 or 1.
+   in the write cycle of each grant, from the take that the allocator decodes
+   from its winner register (``out_take_rsv_vc``, ``out_take_shr``,
+   ``out_take_len``). The ghost therefore keeps the credits of the cycle
+   before with that cycle's message, and the credits of a cycle are that less
+   the pending take. The only input contract is that the next router never
+   holds more than 512 credits in one pool and that every VC map entry names
+   one of the 12 VCs. VC exclusivity is stated with a ghost count per VC of
+   packets written to it and not yet finished, which with the pending grant
+   must stay at 0 or 1. The induction needs helper invariants of the winner
+   register (one-hot, its (class, level) and pool folded from it, a one-hot
+   shared shift, a take only when ``win_link_q`` is set), a pending VC that is
+   not busy in its registers, a one-hot registered map and, per pool, the
+   flags and the count against the ghost. The depth stayed at 3.
 
 Whole packets at the link
    The ghost is one open bit per VC, set by a flit that is not a tail, cleared
@@ -214,12 +228,17 @@ Whole packets at the link
    router then drops its partial packets. The column pools are replaced by
    their contract: a queue head stays until it is popped, the popped flit
    appears at the pool output the cycle after, and the flits popped from one
-   queue are whole packets with a header length from 1 to 9. The VC map is
-   free. The induction needs helper invariants that follow the link state back
-   through the output register and the pick register to the picks themselves:
-   queue ownership matches the busy VCs, an open queue is owned, and wherever
-   the state the link has seen differs from the state of the picks, the packet
-   in progress is already being dropped. A bounded search of the same property
+   queue are whole packets with a header length from 1 to 9, whose header is
+   also its tail exactly when its length is 1. The allocator ends a pending
+   packet by its granted length, so the last condition, which the tile keeps,
+   is part of the contract. The VC map is free. The induction needs helper
+   invariants that follow the link state back through the output register and
+   the pick register to the picks themselves: queue ownership matches the VCs
+   busy in the merged view, an open queue is owned, and wherever the state the
+   link has seen differs from the state of the picks, the packet in progress
+   is already being dropped. Further invariants state the winner register, a
+   pending VC that is not busy in its registers and a winner queue whose
+   registered head is a header of the granted length. The depth stayed at 2. A bounded search of the same property
    on the whole unit with its real pools reached only 6 to 9 cycles in three
    minutes, which is why the pools are replaced. The yices solver did not
    finish the induction step in 15 minutes, so this task uses bitwuzla, which
@@ -250,9 +269,10 @@ Quiesce with the output connected
    map is taken only while no walk runs, as the register refuses it
    otherwise. The column arbiter is replaced by its contract (at most one
    pick per cycle, of a VC whose owner has a flit at its head), and the column
-   pools by free head inputs. The ghosts are the held-cycle count, the grant
-   and the held queues of the previous cycle, and the entry and VC of the
-   last swap. The swap property reads the allocator's ``queue_active_q``,
+   pools by free head inputs. The ghosts are the held-cycle count, the held
+   queues of the previous cycle, and the entry and VC of the last swap. The
+   previous cycle's grant is the allocator's winner register
+   (``win_ql_q``). The swap property reads the allocator's ``queue_active_q``,
    which is set by a grant and cleared by the tail pick.
 
 Pool

@@ -6,8 +6,9 @@ line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 1,504 ps, the tile by 543 ps and the output port by 453 ps, and the top
-level has no figure on this RTL), and only the broadcast unit and the
+by 1,504 ps and the tile by 543 ps, the output port missed by 453 ps on its
+earlier allocator and has no figure on this RTL, and the top level has no
+figure on this RTL), and only the broadcast unit and the
 reconfiguration controller have a finished layout at radix 16.
 
 Unmet targets and checks
@@ -22,9 +23,9 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``.
    * - make synth
-     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). Closing it needs the appended packet's place worked out for both outcomes of the advance and a tail flag per list beside its read slot, which are not built. The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. The cut we see is to work out the first check of the row bus flit beside its pool from the row bus fields, with the pool's stored-head flags, so that the column match and the pool's head view leave the path. That changes the ports of ``rvr_tile_alloc`` and of its formal harnesses, and it is not built. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure, because its netlist keeps the parameters of the black-box instances, which OpenSTA rejects, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - At radix 64 the output port missed setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). That worst path ran from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). This tree has the third attempt, a winner register ahead of the VC and credit writes, whose synthesis has not run (pending ``make synth-rvr_outport``). Its gate-level estimate leaves about 20 ps on the handoff arbiter's pointer before wire delay, so it may still miss. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). Closing it needs the appended packet's place worked out for both outcomes of the advance and a tail flag per list beside its read slot, which are not built. The tile misses setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. No RTL attempt has been made on the tile yet. The cut we see is to work out the first check of the row bus flit beside its pool from the row bus fields, with the pool's stored-head flags, so that the column match and the pool's head view leave the path. That changes the ports of ``rvr_tile_alloc`` and of its formal harnesses, and it is not built. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure, because its netlist keeps the parameters of the black-box instances, which OpenSTA rejects, so the paths between units are not timed. ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
-     - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. The fix is in the allocator's RTL (fit and request terms registered one cycle ahead, or the winner registered before the VC state and the take are written), which is not made. The column pool (``make pnr-rvr_pool``) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. The top-level glue was not attempted.
+     - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. That run was on the earlier allocator. This tree registers the winner before the VC state and the take are written, but the part's fit vectors are still ports with the quarter-period delay, and by the estimate its handoff path stays more than 100 ps short before wire delay. A part with ``rvr_outport_credit`` inside the allocator is proposed and not set up, and no new layout has been run. The column pool (``make pnr-rvr_pool``) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. The top-level glue was not attempted.
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
@@ -102,7 +103,9 @@ Weaknesses
    * - column credit loop through the tile
      - Counted from the RTL, the column credit loop is six cycles for a body flit (``doc/architecture.rst``, Credit loops), against a column pool reserve (``POOL_RSV``) of four flits per queue, and six flits for each of 12 queues do not fit in a 64-flit pool. A (class, level) queue of one tile row that runs on its reserved column credits alone, because stalled queues hold the shared column space, is limited to four flits in six cycles. ``make test-switch`` case ``column_stream`` measures it with the output's credit return time and reports it as a known issue without failing the run. No fix is chosen.
    * - follow-on request with nothing behind the tail
-     - The output's follow-on request is raised whenever the owner's tail is at the head, with or without a packet behind it, and it ages in the handoff arbiter. When it later wins a handoff it cannot commit, another row's header for the same VC is granted one cycle late and the VC idles for that cycle (design review V3). Order and the stated bounds hold. Taking the pool's second entry into the request would lengthen the arbiter's request path, whose timing has not been measured.
+     - The output's follow-on request is raised whenever the owner's tail is at the head, with or without a packet behind it, and it ages in the handoff arbiter. When it later wins a handoff it cannot commit, another row's header for the same VC is granted one cycle late and the VC idles for that cycle (design review V3). Order and the stated bounds hold. Taking the pool's second entry into the request would lengthen the arbiter's request path, whose timing has not been measured. The ``lastrace`` case of ``make test-outport`` shows it: with two reserved credits the second header leaves two cycles after the first instead of one, and the case accepts both.
+   * - shared credit wait without a bound
+     - A VC with no reserved space downstream has no allocation bound. A packet that needs shared credits waits as long as grants to other VCs keep the shared pool below its length (``doc/architecture.rst``, Three sources of grants). The arbiters' bounds hold, but they do not bound that wait.
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - hint sample point
@@ -125,6 +128,8 @@ Model and testbench limits
      - The prefetch entry that a source decision uses cannot be seen at the pins, and it may hold the destination group, which offers no Valiant candidate. The scoreboard therefore accepts every minimal exit of a source decision that takes a least-cost minimal candidate, and checks the UGAL rule only on non-minimal exits. ``make adaptive`` prints how many minimal exits every other group would have sent non-minimal. The delivered-load target is the check on how often UGAL goes non-minimal.
    * - occupancy window
      - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival, with credits allowed to reach the router's counters up to 4 cycles late and packets to take their credits up to 12 cycles before their headers show, and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass. The interface does not bound how long before its header a packet may take its credits, so the 12 cycles (one whole packet ahead on the link plus the output pipeline) are the testbench's assumption, and the wide range lets many decisions count as "either".
+   * - link low periods of the output port's flaps runs
+     - The ``flaps`` runs of ``make test-outport`` hold the link low for 1 to 40 cycles, so some low periods are shorter than the four cycles that the interface requires of ``rvr_link_up``. The design handles them, but the runs test inputs outside the interface. The ``grantfall`` case uses low periods of exactly four cycles.
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - role-change drops in the reconfiguration check

@@ -268,13 +268,19 @@ one.
    * - take as a one-hot shift per pool, VC state written from the one-hot winner
      - -453 ps
      - ``u_credit/g_pool[0].ge_q[8]`` through the fit AND-OR (320 ps), request forming (620 ps), the waiting-header arbiter (760 ps) and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]``, 2,738 ps against 2,285 ps
+   * - winner register: the grant ends at the one-hot winner, its length and its shared take, and the VC ownership and the take are written from it in the next cycle, with the pending grant merged into the VC state that the next grant and the column arbiter read
+     - pending ``make synth-rvr_outport``
+     - not run on this RTL
 
-The grant cycle still holds request forming, a 96-request arbiter and the
-winner-dependent register writes. Closing it needs a cut that changes the
-cycle behaviour: the winner registered before the VC state and the take are
-updated, with the pending VC masked from the next grant, or the per-queue fit
-and request terms registered one cycle ahead. Neither is built, and the miss
-is listed in the known issues.
+The second attempt's grant cycle still held request forming, a 96-request
+arbiter and the winner-dependent register writes. This tree builds the cut
+that registers the winner before the VC state and the take are written (see
+VC allocation in the microarchitecture), which keeps the cycle behaviour at
+the pins. Its gate-level estimate there, with the step delays measured in the
+two attempts above, leaves about 20 ps on the handoff arbiter's pointer
+before wire delay, so it may still miss. The ``rvr_outport`` row of the
+results table is the second attempt, on the earlier RTL, and the miss stays
+in the known issues until the synthesis of this RTL has run.
 
 The route lookup with adaptive selection (``make synth-rvr_route``) keeps
 +247 ps with the split group table (it had +303 ps). Its worst path starts
@@ -849,11 +855,15 @@ grant cycle that misses at radix 64 (see Failing paths), shorter by one
 arbiter level. In the output port the fit flags come from the registers of
 the credit unit, so there the path starts about 500 ps earlier than in the
 part, which would leave it close to zero slack. The SDC's rule for ports
-holds for the part all the same, and no flow setting recovers 500 ps. The fix
-is in the RTL of the allocator, which this release does not change: register
-the per-queue fit and request terms one cycle ahead, so that the arbiter
-starts from registers, or register the winner before the VC state and the
-take are written.
+holds for the part all the same, and no flow setting recovers 500 ps. That
+run was on the earlier allocator RTL. This tree registers the winner before
+the VC state and the take are written (see Failing paths), but the part's
+fit vectors still arrive as ports, and by the estimate in the
+microarchitecture (VC allocation, Grant cycle depth) its handoff path stays
+more than 100 ps short before wire delay. We propose a layout part of the
+allocator with ``rvr_outport_credit`` inside it, so that the fit vectors start
+at their flag registers as in the port. Neither that part nor a new layout of
+the allocator has been run.
 
 The column pool misses on hold at its inputs. Its write data goes from the
 input pins straight into the register-file macros (``wdata_in``), whose hold

@@ -35,14 +35,14 @@ Built and tested in this release:
 - class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
 - input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools (five flits reserved per VC in a row pool, which covers the row credit loop), a separable row allocator split over two cycles for 450 MHz, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-switch`) and a departure network
-- output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, with the credit counters updated in the cycle after the grant, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
+- output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, with the grant ending at a winner register and the VC ownership and credit counters written from it in the next cycle, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
 - reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, role changes of usable ports as a hardware operation (the port leaves the candidate sets, its own packets drain on per-output route counts, then the new role is put in force, with status, time-out, abort and interrupt), sticky epoch-seen flags and epoch-present flags, and peer checks (a remap or `PORT_VC_MAP` write onto a VC the next router does not reserve is refused, and a peer that reserves nothing raises an interrupt)
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port misses by 1,504 ps, the tile by 543 ps and the output port by 453 ps, and the top-level glue has no figure on this RTL), and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the input port misses by 1,504 ps and the tile by 543 ps, the output port missed by 453 ps on its earlier allocator and has no figure on this RTL, and the top-level glue has no figure on this RTL), and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -64,7 +64,7 @@ mutant rows pass on it. The radix-16 and radix-64 runs were not repeated on it.
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,757 of 2,757), 98.7% of branches (3,965 of 4,019) over the 125 data files of the CI run of this tree; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed); tile −543 ps (missed, first run); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; broadcast +1,323 ps; route lookup +247 ps (RTL unchanged since its run); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed); tile −543 ps (missed, first run); output port −453 ps after two attempts on the earlier allocator (missed), with no figure yet for the winner-register allocator of this tree (pending `make synth-rvr_outport`); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; broadcast +1,323 ps; route lookup +247 ps (RTL unchanged since its run); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 40 killed by their tests, 7 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); output port parts missed: VC allocator −503 ps setup after placement (one attempt, stopped), column pool hold not repaired in two attempts; the other units have no layout (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes alone (commit 0f42be0), 13.5 minutes on this tree beside a synthesis; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time (commit 83bbbc3) | `.ci/run` |
