@@ -1073,7 +1073,7 @@ limit, in which bit k - 1 is set when the held credits cover k flits.
 
 The allocator picks one of the two reserved vectors per VC from the pending
 VC and pool, which it decodes from ``win_ql_q``, ``win_rsv_ql_q`` and
-``map_q`` in three gate levels. The reserved vectors are wires from the flag
+``map_hot_q`` in three gate levels. The reserved vectors are wires from the flag
 registers, so the AND-OR with a one-hot take and the decode of that take
 from the winner's VC are gone from the reserved pools. The shared pool keeps
 its AND-OR with ``win_shr_shift_q``, and it is exact.

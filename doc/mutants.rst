@@ -277,8 +277,8 @@ they took the processor time below, none more than two minutes.
    * - M020
      - ``M020.sby``
      - output VC allocator at radix 4, k-induction at depth 1 (bitwuzla)
-     - 50.6
-     - 155
+     - 42.6
+     - 141
    * - M021
      - ``M021.sby``
      - output transmitter at radix 64, k-induction at depth 2 (yices)
@@ -325,14 +325,18 @@ The argument of each proof is below.
      - The default of ``sel_head`` is never used because ``pick_row_s10``
        always matches one of the ``TILE_DIM`` rows.
    * - M020
-     - ``out_vc_ql_q`` of each VC is compared only while that VC is busy, and
-       the miter assumes that the column arbiter grants only VCs that are
-       ready, which ``rvr_outport_xmit`` guarantees because its arbiter's
-       requests are ``out_vc_ready``, and xmit reads the field only of the VC
-       it grants. Inside the allocator the field of a free VC reaches
-       ``qr_owner_self`` only together with the busy bit, and ``out_vc_last``
-       only through the column pick and the busy clear, which act on picked,
-       and so busy, VCs.
+     - ``out_vc_ql_q`` of each VC is compared only while that VC is busy in
+       its registers, and the merged field ``out_vc_ql`` that the allocator
+       offers only while the VC is ready. The miter assumes that the column
+       arbiter grants only VCs that are ready, which ``rvr_outport_xmit``
+       guarantees because its arbiter's requests are ``out_vc_ready``, and
+       xmit reads the field only of the VC it grants. Inside the allocator
+       the field of a free VC that is not pending reaches the owner of that
+       VC, whose ready and ending terms carry the busy bit, and
+       ``out_vc_last``, which acts only through the column pick. A pending VC
+       takes its fields from the winner register. The merged field and its
+       qualification were added with the winner register, and the proof was
+       run again on this RTL (``make mutant-M020``, proved at depth 1).
    * - M021
      - ``pick_row_s10`` is compared only while ``pick_valid_s10`` is set,
        because both are loaded by the same first pick after reset. The

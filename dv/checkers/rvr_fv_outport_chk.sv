@@ -19,11 +19,10 @@ module rvr_fv_outport_chk #(
     input wire [CRD_COUNT_BITS-1:0] ds_shared,
     input wire [VCS-1:0] ds_rsv,
 
-    // grants, takes and tail picks
-    input wire commit,
-    input wire take_valid,
-    input wire [VC_BITS-1:0] take_vc,
-    input wire take_pool,
+    // pending grant and its take, and tail picks
+    input wire [VCS-1:0] pending_vc,
+    input wire [VCS-1:0] take_rsv_vc,
+    input wire take_shr,
     input wire [LEN_BITS-1:0] take_len,
     input wire link_up_q,
     input wire [VCS-1:0] pick_gnt,
@@ -48,7 +47,8 @@ module rvr_fv_outport_chk #(
   localparam integer POOLS = VCS + 1;
   localparam integer SHARED_INDEX = VCS;
 
-  // VC exclusivity: packets granted a VC and not yet finished
+  // VC exclusivity: packets written to a VC in their write cycle and not yet finished,
+  // counted with the pending one
   int vc_pkts[VCS];
 
   always @(posedge clk or negedge rst_n) begin
@@ -56,8 +56,7 @@ module rvr_fv_outport_chk #(
       for (int v = 0; v < VCS; v++) vc_pkts[v] <= 0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
-        vc_pkts[v] <= vc_pkts[v] + ((commit && take_vc == v) ? 1 : 0)
-            - ((pick_gnt[v] && vc_last[v]) ? 1 : 0);
+        vc_pkts[v] <= vc_pkts[v] + (pending_vc[v] ? 1 : 0) - ((pick_gnt[v] && vc_last[v]) ? 1 : 0);
       end
     end
   end
@@ -66,25 +65,41 @@ module rvr_fv_outport_chk #(
   generate
     for (g = 0; g < VCS; g++) begin : g_vc
       a_fv_vc_exclusive :
-      assert property (@(posedge clk) disable iff (!rst_n) vc_pkts[g] <= 1);
+      assert property (@(posedge clk) disable iff (!rst_n) vc_pkts[g] + (pending_vc[g] ? 1 : 0) <= 1);
     end
   endgenerate
 
-  // Credit ghost: received while the link is up, minus taken at grant, cleared after
-  // a link fall, one cycle behind the pins like the unit's input register. A message
-  // that takes a pool above its limit after the take of the same cycle leaves the
-  // pool at the limit.
+  // Credit ghost: received while the link is up, minus taken, cleared after a link fall,
+  // one cycle behind the pins like the unit's input register. A take is known in the
+  // write cycle of its grant, so the ghost keeps the credits of the cycle before with
+  // the message of that cycle, and this cycle's value is that less the pending take. A
+  // message that takes a pool above its limit after the take of its own cycle leaves
+  // the pool at the limit.
   logic link_d1;
   logic link_d2;
   logic crd_d1_valid;
   logic [VC_BITS-1:0] crd_d1_vc;
   logic crd_d1_pool;
   logic [CRD_COUNT_BITS-1:0] crd_d1_count;
-  int ghost[POOLS];
 
   function automatic logic pool_hit(input int p, input logic pool, input logic [VC_BITS-1:0] vc);
     return (p == SHARED_INDEX) ? pool == 1'b1 : (pool == 1'b0 && vc == p);
   endfunction
+
+  int base[POOLS];
+  bit added[POOLS];
+  int ghost[POOLS];
+
+  always_comb begin
+    for (int p = 0; p < POOLS; p++) begin
+      int limit;
+      bit take;
+      limit = (p == SHARED_INDEX) ? int'(ds_shared) : (ds_rsv[p] ? 9 : 0);
+      take = (p == SHARED_INDEX) ? take_shr : take_rsv_vc[p];
+      ghost[p] = base[p] - (take ? int'(take_len) : 0);
+      if (added[p] && ghost[p] > limit) ghost[p] = limit;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,7 +109,10 @@ module rvr_fv_outport_chk #(
       crd_d1_vc <= '0;
       crd_d1_pool <= 1'b0;
       crd_d1_count <= '0;
-      for (int p = 0; p < POOLS; p++) ghost[p] <= 0;
+      for (int p = 0; p < POOLS; p++) begin
+        base[p]  <= 0;
+        added[p] <= 1'b0;
+      end
     end else begin
       link_d1 <= rvr_link_up;
       link_d2 <= link_d1;
@@ -103,16 +121,10 @@ module rvr_fv_outport_chk #(
       crd_d1_pool <= rvr_out_crd_pool;
       crd_d1_count <= rvr_out_crd_count;
       for (int p = 0; p < POOLS; p++) begin
-        int sum;
-        int limit;
         bit add;
         add = crd_d1_valid && pool_hit(p, crd_d1_pool, crd_d1_vc);
-        sum = ghost[p] + (add ? int'(crd_d1_count) : 0) -
-            ((take_valid && pool_hit(p, take_pool, take_vc)) ? int'(take_len) : 0);
-        limit = (p == SHARED_INDEX) ? int'(ds_shared) : (ds_rsv[p] ? 9 : 0);
-        if (!link_d1) ghost[p] <= 0;
-        else if (add && sum > limit) ghost[p] <= limit;
-        else ghost[p] <= sum;
+        base[p]  <= link_d1 ? ghost[p] + (add ? int'(crd_d1_count) : 0) : 0;
+        added[p] <= link_d1 && add;
       end
     end
   end
@@ -137,7 +149,7 @@ module rvr_fv_outport_chk #(
   endgenerate
 
   a_fv_take_link_up :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> link_up_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (|take_rsv_vc) || take_shr |-> link_d2);
 
   // pops only from queues that hold a flit
   generate
@@ -186,11 +198,10 @@ bind rvr_outport rvr_fv_outport_chk #(
     .rvr_out_crd_count(rvr_out_crd_count),
     .ds_shared(cfg_ds_shared),
     .ds_rsv(cfg_ds_rsv),
-    .commit(u_vcalloc.commit),
-    .take_valid(u_vcalloc.commit && out_link_up_q),
-    .take_vc(u_vcalloc.win_vc),
-    .take_pool(u_vcalloc.win_pool),
-    .take_len(u_vcalloc.win_len),
+    .pending_vc(u_vcalloc.pending_vc),
+    .take_rsv_vc(out_take_rsv_vc),
+    .take_shr(out_take_shr),
+    .take_len(out_take_len),
     .link_up_q(out_link_up_q),
     .pick_gnt(out_pick_gnt),
     .vc_last(u_vcalloc.out_vc_last),

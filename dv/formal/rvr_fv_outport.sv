@@ -34,6 +34,7 @@ module rvr_fv_outport #(
 
   localparam integer QL_BITS = 4;
   localparam integer QUEUES = CLASSES * LEVELS;
+  localparam integer REQS = TILE_DIM * QUEUES;
   localparam integer POOLS = VCS + 1;
   localparam integer SHARED_INDEX = VCS;
 
@@ -139,14 +140,13 @@ module rvr_fv_outport #(
     if (!started_q) assume (!rst_n);
   end
 
-  // grant, take and tail pick as the unit sees them
-  wire commit = dut.u_vcalloc.commit;
-  wire take_valid = commit && dut.out_link_up_q;
-  wire [VC_BITS-1:0] take_vc = dut.u_vcalloc.win_vc;
-  wire take_pool = dut.u_vcalloc.win_pool;
-  wire [LEN_BITS-1:0] take_len = dut.u_vcalloc.win_len;
+  // pending grant, its take and tail picks as the unit sees them
+  wire [VCS-1:0] pending_vc = dut.u_vcalloc.pending_vc;
+  wire [VCS-1:0] take_rsv_vc = dut.out_take_rsv_vc;
+  wire take_shr = dut.out_take_shr;
+  wire [LEN_BITS-1:0] take_len = dut.out_take_len;
   wire [VCS-1:0] tail_pick = dut.out_pick_gnt & dut.u_vcalloc.out_vc_last;
-  wire [VCS-1:0] vc_busy = dut.u_vcalloc.out_vc_busy_q;
+  wire [VCS-1:0] vc_busy_q = dut.u_vcalloc.out_vc_busy_q;
 
   // map entries name a VC
   integer s;
@@ -167,16 +167,20 @@ module rvr_fv_outport #(
     end
   end
 
-  // Credit ghost: credits received while the link is up, minus credits taken at
-  // grant, cleared after a link fall. It follows the unit's one-cycle input register.
+  // Credit ghost: credits received while the link is up, minus credits taken, cleared
+  // after a link fall. It follows the unit's one-cycle input register. A take is known
+  // in the write cycle of its grant, so the ghost keeps the credits of the cycle before
+  // with that cycle's message (base_q), and the credits of this cycle are that less the
+  // pending take.
   reg link_d1_q;
   reg link_d2_q;
   reg crd_d1_valid_q;
   reg [VC_BITS-1:0] crd_d1_vc_q;
   reg crd_d1_pool_q;
   reg [CRD_COUNT_BITS-1:0] crd_d1_count_q;
-  reg signed [GHOST_BITS-1:0] ghost_q[0:POOLS-1];
-  reg signed [GHOST_BITS-1:0] ghost_next[0:POOLS-1];
+  reg signed [GHOST_BITS-1:0] base_q[0:POOLS-1];
+  reg signed [GHOST_BITS-1:0] ghost[0:POOLS-1];
+  reg signed [GHOST_BITS-1:0] base_next[0:POOLS-1];
   reg [CRD_COUNT_BITS-1:0] unit_crd[0:POOLS-1];
   integer p;
 
@@ -184,14 +188,14 @@ module rvr_fv_outport #(
     for (p = 0; p < POOLS; p = p + 1) begin
       unit_crd[p] = (p == SHARED_INDEX) ? dut.out_shr_crd :
           dut.out_rsv_crd[p*CRD_COUNT_BITS+:CRD_COUNT_BITS];
-      ghost_next[p] = ghost_q[p];
+      ghost[p] = base_q[p];
+      if ((p == SHARED_INDEX) ? take_shr : take_rsv_vc[p]) begin
+        ghost[p] = ghost[p] - $signed({{(GHOST_BITS - LEN_BITS) {1'b0}}, take_len});
+      end
+      base_next[p] = ghost[p];
       if (crd_d1_valid_q && ((p == SHARED_INDEX) ? crd_d1_pool_q == POOL_SHARED :
           crd_d1_pool_q == POOL_RESERVED && crd_d1_vc_q == p)) begin
-        ghost_next[p] = ghost_next[p] + $signed({2'b00, crd_d1_count_q});
-      end
-      if (take_valid && ((p == SHARED_INDEX) ? take_pool == POOL_SHARED :
-          take_pool == POOL_RESERVED && take_vc == p)) begin
-        ghost_next[p] = ghost_next[p] - $signed({{(GHOST_BITS - LEN_BITS) {1'b0}}, take_len});
+        base_next[p] = base_next[p] + $signed({2'b00, crd_d1_count_q});
       end
     end
   end
@@ -213,9 +217,9 @@ module rvr_fv_outport #(
     if (ds_seen_q) assume (cfg_ds_shared == ds_shared_q && cfg_ds_rsv == ds_rsv_q);
     assume (cfg_ds_shared <= PEER_FLITS);
     for (p = 0; p < POOLS; p = p + 1) begin
-      if (rst_n && link_d1_q) begin
-        if (p == SHARED_INDEX) assume (ghost_next[p] <= $signed({2'b00, cfg_ds_shared}));
-        else assume (ghost_next[p] <= (cfg_ds_rsv[p] ? MAX_PKT : 0));
+      if (rst_n && link_d2_q) begin
+        if (p == SHARED_INDEX) assume (ghost[p] <= $signed({2'b00, cfg_ds_shared}));
+        else assume (ghost[p] <= (cfg_ds_rsv[p] ? MAX_PKT : 0));
       end
     end
   end
@@ -228,7 +232,7 @@ module rvr_fv_outport #(
       crd_d1_vc_q <= {VC_BITS{1'b0}};
       crd_d1_pool_q <= POOL_RESERVED;
       crd_d1_count_q <= {CRD_COUNT_BITS{1'b0}};
-      for (p = 0; p < POOLS; p = p + 1) ghost_q[p] <= {GHOST_BITS{1'b0}};
+      for (p = 0; p < POOLS; p = p + 1) base_q[p] <= {GHOST_BITS{1'b0}};
     end else begin
       link_d1_q <= rvr_link_up;
       link_d2_q <= link_d1_q;
@@ -237,12 +241,12 @@ module rvr_fv_outport #(
       crd_d1_pool_q <= rvr_out_crd_pool;
       crd_d1_count_q <= rvr_out_crd_count;
       for (p = 0; p < POOLS; p = p + 1) begin
-        ghost_q[p] <= link_d1_q ? ghost_next[p] : {GHOST_BITS{1'b0}};
+        base_q[p] <= link_d1_q ? base_next[p] : {GHOST_BITS{1'b0}};
       end
     end
   end
 
-  // packets granted each VC and not yet finished
+  // packets written to each VC and not yet finished, the pending one not counted
   reg [1:0] vc_pkts_q[0:VCS-1];
   integer v;
 
@@ -251,9 +255,9 @@ module rvr_fv_outport #(
       for (v = 0; v < VCS; v = v + 1) vc_pkts_q[v] <= 2'd0;
     end else begin
       for (v = 0; v < VCS; v = v + 1) begin
-        if ((commit && take_vc == v) && !tail_pick[v]) begin
+        if (pending_vc[v] && !tail_pick[v]) begin
           vc_pkts_q[v] <= (vc_pkts_q[v] == 2'd3) ? 2'd3 : vc_pkts_q[v] + 2'd1;
-        end else if (!(commit && take_vc == v) && tail_pick[v]) begin
+        end else if (!pending_vc[v] && tail_pick[v]) begin
           vc_pkts_q[v] <= vc_pkts_q[v] - 2'd1;
         end
       end
@@ -264,28 +268,41 @@ module rvr_fv_outport #(
   always @(*) begin
     if (rst_n) begin
       for (v = 0; v < VCS; v = v + 1) begin
-        assert (vc_pkts_q[v] <= 2'd1);
+        assert ({1'b0, vc_pkts_q[v]} + {2'b00, pending_vc[v]} <= 3'd1);
       end
       for (p = 0; p < POOLS; p = p + 1) begin
-        assert (ghost_q[p] >= 0);
-        assert (unit_crd[p] == ghost_q[p][CRD_COUNT_BITS-1:0]);
+        assert (ghost[p] >= 0);
+        assert (unit_crd[p] == ghost[p][CRD_COUNT_BITS-1:0]);
         assert (link_d2_q || unit_crd[p] == {CRD_COUNT_BITS{1'b0}});
       end
-      assert (!take_valid || dut.out_link_up_q);
+      assert (!((|take_rsv_vc) || take_shr) || link_d2_q);
     end
   end
 
-  // reachability: grants from both pools, and a grant to a VC in the cycle its tail
-  // is picked
+  // reachability: takes from both pools, and a handoff of a VC in the cycle its tail is
+  // picked, once after a pending 1-flit packet
   always @(*) begin
     if (rst_n) begin
-      cover (take_valid && take_pool == POOL_RESERVED && take_len == MAX_PKT);
-      cover (take_valid && take_pool == POOL_SHARED && ghost_q[SHARED_INDEX] > MAX_PKT);
-      cover (commit && vc_busy[take_vc] && tail_pick[take_vc]);
+      cover ((|take_rsv_vc) && take_len == MAX_PKT);
+      cover (take_shr && ghost[SHARED_INDEX] > MAX_PKT);
+      cover (dut.u_vcalloc.hand_commit);
+      cover (dut.u_vcalloc.hand_commit && |(pending_vc & tail_pick));
     end
   end
 
   // helper invariants for induction
+  wire [REQS-1:0] win_sel_q = dut.u_vcalloc.win_sel_q;
+  wire [QUEUES-1:0] win_ql_q = dut.u_vcalloc.win_ql_q;
+  wire [QUEUES-1:0] win_rsv_ql_q = dut.u_vcalloc.win_rsv_ql_q;
+  wire [MAX_PKT:0] win_shift = dut.out_win_shr_shift_q;
+  reg [QUEUES-1:0] win_fold;
+  integer i;
+
+  always @(*) begin
+    win_fold = {QUEUES{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) if (win_sel_q[i]) win_fold[i%QUEUES] = 1'b1;
+  end
+
   always @(*) begin
     if (rst_n) begin
       assert (dut.out_link_up_q == link_d1_q);
@@ -296,16 +313,35 @@ module rvr_fv_outport #(
         assert (dut.u_credit.out_crd_count_q == crd_d1_count_q);
       end
       for (v = 0; v < VCS; v = v + 1) begin
-        assert (vc_pkts_q[v] == {1'b0, vc_busy[v]});
+        assert (vc_pkts_q[v] == {1'b0, vc_busy_q[v]});
       end
+      assert ((pending_vc & vc_busy_q) == {VCS{1'b0}});
       if (dut.out_link_up_q) begin
         assert (dut.u_credit.ds_shared_q == cfg_ds_shared);
         assert (dut.u_credit.ds_rsv_q == cfg_ds_rsv);
       end
+
+      // winner register
+      assert ((win_sel_q & (win_sel_q - 1'b1)) == {REQS{1'b0}});
+      assert (win_ql_q == win_fold);
+      assert ((win_rsv_ql_q & ~win_ql_q) == {QUEUES{1'b0}});
+      assert ((win_shift & (win_shift - 1'b1)) == {(MAX_PKT + 1) {1'b0}} && win_shift != 0);
+      assert (!((|win_rsv_ql_q) && take_shr));
+      assert (!(take_shr && !(|win_ql_q)));
+      if (!dut.u_vcalloc.win_link_q) assert (win_rsv_ql_q == 0 && !take_shr);
+      assert (dut.u_vcalloc.win_link_q == link_d2_q);
+      if (take_shr) assert (win_shift[take_len] && take_len >= 1 && take_len <= MAX_PKT);
+      if (|take_rsv_vc) assert (take_len >= 1 && take_len <= MAX_PKT);
+      for (s = 0; s < QUEUES; s = s + 1) begin
+        assert (dut.u_vcalloc.map_hot_q[s*VCS+:VCS] != 0 && (dut.u_vcalloc.map_hot_q[s*VCS+:VCS] &
+            (dut.u_vcalloc.map_hot_q[s*VCS+:VCS] - 1'b1)) == 0);
+      end
     end
   end
 
-  // The fit vectors are exact: bit k-1 is set when the held credits cover k flits.
+  // The fit vectors that a request can read are exact: bit k-1 is set when the held
+  // credits cover k flits. A reserved pool that the pending grant took from is read
+  // through the one-flit vector, and only when the pending packet has one flit.
   integer f;
 
   always @(*) begin
@@ -313,15 +349,20 @@ module rvr_fv_outport #(
       for (f = 1; f <= MAX_PKT; f = f + 1) begin
         assert (dut.out_shr_fit[f-1] == (dut.out_shr_crd >= f));
         for (v = 0; v < VCS; v = v + 1) begin
-          assert (dut.out_rsv_fit[v*MAX_PKT+f-1] ==
-              (dut.out_rsv_crd[v*CRD_COUNT_BITS+:CRD_COUNT_BITS] >= f));
+          if (!take_rsv_vc[v]) begin
+            assert (dut.out_rsv_fit[v*MAX_PKT+f-1] ==
+                (dut.out_rsv_crd[v*CRD_COUNT_BITS+:CRD_COUNT_BITS] >= f));
+          end else if (take_len == 1) begin
+            assert (dut.out_rsv_fit_one[v*MAX_PKT+f-1] ==
+                (dut.out_rsv_crd[v*CRD_COUNT_BITS+:CRD_COUNT_BITS] >= f));
+          end
         end
       end
     end
   end
 
-  // helper invariants of the credit pools: flags follow the counts, and the take in
-  // the register is covered without a clamp
+  // helper invariants of the credit pools: flags follow the counts, the pending take is
+  // covered without a clamp, and the count is the ghost before the take
   genvar gp;
   generate
     for (gp = 0; gp <= VCS; gp = gp + 1) begin : g_pool_inv
@@ -329,11 +370,11 @@ module rvr_fv_outport #(
 
       always @(*) begin
         if (rst_n) begin
-          for (k = 1; k <= 2 * MAX_PKT; k = k + 1) begin
+          for (k = 1; k <= ((gp == VCS) ? 2 * MAX_PKT : MAX_PKT + 1); k = k + 1) begin
             assert (dut.u_credit.g_pool[gp].ge_q[k-1] == (dut.u_credit.g_pool[gp].count_q >= k));
           end
           assert (dut.u_credit.g_pool[gp].count_q >= dut.u_credit.g_pool[gp].take_len);
-          assert ({1'b0, dut.u_credit.g_pool[gp].held_raw} == ghost_q[gp]);
+          assert ({1'b0, dut.u_credit.g_pool[gp].count_q} == base_q[gp]);
           if (!link_d2_q) assert (dut.u_credit.g_pool[gp].count_q == 0);
         end
       end

@@ -61,19 +61,19 @@ module rvr_fv_outport_link #(
   // units of rvr_outport, connected as there
   wire out_link_up_q;
   wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  wire [VCS*MAX_PKT-1:0] out_rsv_fit_one;
   wire [MAX_PKT-1:0] out_shr_fit;
-  wire out_take_valid_q;
-  wire [VC_BITS-1:0] out_take_vc_q;
-  wire out_take_pool_q;
-  wire [LEN_BITS-1:0] out_take_len_q;
-  wire [(VCS+1)*(MAX_PKT+1)-1:0] out_take_shift_q;
+  wire [VCS-1:0] out_take_rsv_vc;
+  wire out_take_shr;
+  wire [LEN_BITS-1:0] out_take_len;
+  wire [MAX_PKT:0] out_win_shr_shift_q;
   wire [VCS-1:0] out_pick_gnt;
-  wire [VCS*TILE_BITS-1:0] out_vc_row_q;
-  wire [VCS*QL_BITS-1:0] out_vc_ql_q;
-  wire [VCS-1:0] out_vc_pool_q;
-  wire [VCS-1:0] out_vc_drop_q;
-  wire [VCS-1:0] out_vc_fence_q;
-  wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
+  wire [VCS*TILE_BITS-1:0] out_vc_row;
+  wire [VCS*QL_BITS-1:0] out_vc_ql;
+  wire [VCS-1:0] out_vc_pool;
+  wire [VCS-1:0] out_vc_drop;
+  wire [VCS-1:0] out_vc_fence;
+  wire [VCS*VC_BITS-1:0] out_vc_fence_vc;
   wire [VCS-1:0] out_vc_ready;
   wire [TILE_DIM-1:0] out_pop_valid;
   wire [TILE_DIM*QL_BITS-1:0] out_pop_ql;
@@ -91,11 +91,10 @@ module rvr_fv_outport_link #(
       .rvr_out_crd_pool(rvr_out_crd_pool),
       .rvr_out_crd_count(rvr_out_crd_count),
       .rvr_out_vc_empty({VCS{1'b0}}),
-      .out_take_valid_q(out_take_valid_q),
-      .out_take_vc_q(out_take_vc_q),
-      .out_take_pool_q(out_take_pool_q),
-      .out_take_len_q(out_take_len_q),
-      .out_take_shift_q(out_take_shift_q),
+      .out_take_rsv_vc(out_take_rsv_vc),
+      .out_take_shr(out_take_shr),
+      .out_take_len(out_take_len),
+      .out_win_shr_shift_q(out_win_shr_shift_q),
       .cfg_ds_shared(10'd20),
       .cfg_ds_rsv({VCS{1'b1}}),
       .out_crd_excess_q(),
@@ -103,6 +102,7 @@ module rvr_fv_outport_link #(
       .out_rsv_crd(),
       .out_shr_crd(),
       .out_rsv_fit(out_rsv_fit),
+      .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_vc_empty_q()
   );
@@ -128,19 +128,19 @@ module rvr_fv_outport_link #(
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
       .out_rsv_fit(out_rsv_fit),
+      .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
-      .out_take_valid_q(out_take_valid_q),
-      .out_take_vc_q(out_take_vc_q),
-      .out_take_pool_q(out_take_pool_q),
-      .out_take_len_q(out_take_len_q),
-      .out_take_shift_q(out_take_shift_q),
-      .out_vc_row_q(out_vc_row_q),
-      .out_vc_ql_q(out_vc_ql_q),
-      .out_vc_pool_q(out_vc_pool_q),
-      .out_vc_drop_q(out_vc_drop_q),
-      .out_vc_fence_q(out_vc_fence_q),
-      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_take_rsv_vc(out_take_rsv_vc),
+      .out_take_shr(out_take_shr),
+      .out_take_len(out_take_len),
+      .out_win_shr_shift_q(out_win_shr_shift_q),
+      .out_vc_row(out_vc_row),
+      .out_vc_ql(out_vc_ql),
+      .out_vc_pool(out_vc_pool),
+      .out_vc_drop(out_vc_drop),
+      .out_vc_fence(out_vc_fence),
+      .out_vc_fence_vc(out_vc_fence_vc),
       .out_ql_busy_q(),
       .out_vc_ready(out_vc_ready)
   );
@@ -176,12 +176,12 @@ module rvr_fv_outport_link #(
       .rvr_link_up(rvr_link_up),
       .out_link_up_q(out_link_up_q),
       .out_vc_ready(out_vc_ready),
-      .out_vc_row_q(out_vc_row_q),
-      .out_vc_ql_q(out_vc_ql_q),
-      .out_vc_pool_q(out_vc_pool_q),
-      .out_vc_drop_q(out_vc_drop_q),
-      .out_vc_fence_q(out_vc_fence_q),
-      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_vc_row(out_vc_row),
+      .out_vc_ql(out_vc_ql),
+      .out_vc_pool(out_vc_pool),
+      .out_vc_drop(out_vc_drop),
+      .out_vc_fence(out_vc_fence),
+      .out_vc_fence_vc(out_vc_fence_vc),
       .out_pick_gnt(out_pick_gnt),
       .out_pop_valid(out_pop_valid),
       .out_pop_ql(out_pop_ql),
@@ -236,7 +236,8 @@ module rvr_fv_outport_link #(
   end
 
   // Pool contract: a queue head stays until it is popped, and the flits popped from a
-  // queue are whole packets, a header first.
+  // queue are whole packets, a header first, whose header is also its tail exactly when
+  // its length is 1.
   reg [REQS-1:0] queue_open_q;
   reg [REQS-1:0] keep_q;
   reg [REQS-1:0] first_q;
@@ -302,6 +303,10 @@ module rvr_fv_outport_link #(
         if (out_head_valid[i] && out_head_first[i]) begin
           assume (out_head_len[i*LEN_BITS+:LEN_BITS] >= 1);
           assume (out_head_len[i*LEN_BITS+:LEN_BITS] <= MAX_PKT);
+          assume (out_head_last[i] == (out_head_len[i*LEN_BITS+:LEN_BITS] == 1));
+        end
+        if (out_second_valid[i] && out_second_first[i]) begin
+          assume (out_second_last[i] == (out_second_len[i*LEN_BITS+:LEN_BITS] == 1));
         end
       end
       for (i = 0; i < QUEUES; i = i + 1) begin
@@ -360,7 +365,21 @@ module rvr_fv_outport_link #(
   // Helper invariants for induction. The state the link has seen on a VC is followed
   // from the output register back to the pick, and wherever it differs from the
   // state of the picks the packet in progress is already being dropped.
-  wire [VCS-1:0] busy = u_vcalloc.out_vc_busy_q;
+  wire [VCS-1:0] busy = u_vcalloc.vc_busy;
+  wire [REQS-1:0] win_sel_q = u_vcalloc.win_sel_q;
+  reg [QUEUES-1:0] win_fold;
+  integer win_index_q;
+
+  always @(*) begin
+    win_fold = {QUEUES{1'b0}};
+    win_index_q = 0;
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (win_sel_q[i]) begin
+        win_fold[i%QUEUES] = 1'b1;
+        win_index_q = i;
+      end
+    end
+  end
   wire [REQS-1:0] active = u_vcalloc.queue_active_q;
   wire pick_valid_s10 = u_xmit.pick_valid_s10;
   wire pick_send_s10 = u_xmit.pick_send_s10;
@@ -393,17 +412,17 @@ module rvr_fv_outport_link #(
   always @(*) begin
     owned = {REQS{1'b0}};
     for (v = 0; v < VCS; v = v + 1) begin
-      picks_open[v] = busy[v] && queue_open_q[out_vc_row_q[v*TILE_BITS+:TILE_BITS]*QUEUES
-          +out_vc_ql_q[v*QL_BITS+:QL_BITS]];
+      picks_open[v] = busy[v] && queue_open_q[out_vc_row[v*TILE_BITS+:TILE_BITS]*QUEUES
+          +out_vc_ql[v*QL_BITS+:QL_BITS]];
       if (busy[v]) begin
-        owned[out_vc_row_q[v*TILE_BITS+:TILE_BITS]*QUEUES+out_vc_ql_q[v*QL_BITS+:QL_BITS]] = 1'b1;
+        owned[out_vc_row[v*TILE_BITS+:TILE_BITS]*QUEUES+out_vc_ql[v*QL_BITS+:QL_BITS]] = 1'b1;
       end
       if (pick_valid_s10 && pick_vc_s10 == v) begin
         open_before_s10[v] = !head_s10;
         dropping[v] = !pick_send_s10 || !out_link_up_q;
       end else begin
         open_before_s10[v] = picks_open[v];
-        dropping[v] = !out_link_up_q || (busy[v] && out_vc_drop_q[v]);
+        dropping[v] = !out_link_up_q || (busy[v] && out_vc_drop[v]);
       end
     end
   end
@@ -423,13 +442,28 @@ module rvr_fv_outport_link #(
       assert (!pick_valid_s10 || pick_vc_s10 < VCS);
       assert (!flit_valid || flit_vc < VCS);
       assert (active == owned);
+
+      // winner register and the pending grant
+      assert ((win_sel_q & (win_sel_q - 1'b1)) == {REQS{1'b0}});
+      assert (u_vcalloc.win_ql_q == win_fold);
+      assert ((u_vcalloc.pending_vc & u_vcalloc.out_vc_busy_q) == {VCS{1'b0}});
+      assert ((|u_vcalloc.pending_vc) == (|win_sel_q));
+      if (|win_sel_q) begin
+        assert (u_vcalloc.hq_valid_q[win_index_q] && u_vcalloc.hq_first_q[win_index_q]);
+        assert (u_vcalloc.hq_len_q[win_index_q*LEN_BITS+:LEN_BITS] == u_vcalloc.win_len_q);
+        assert (!queue_open_q[win_index_q]);
+      end
+      for (k = 0; k < QUEUES; k = k + 1) begin
+        assert (u_vcalloc.map_hot_q[k*VCS+:VCS] != 0 && (u_vcalloc.map_hot_q[k*VCS+:VCS] &
+            (u_vcalloc.map_hot_q[k*VCS+:VCS] - 1'b1)) == 0);
+      end
       assert ((queue_open_q & ~active) == 0);
       for (v = 0; v < VCS; v = v + 1) begin
-        if (busy[v]) assert (out_vc_ql_q[v*QL_BITS+:QL_BITS] < QUEUES);
+        if (busy[v]) assert (out_vc_ql[v*QL_BITS+:QL_BITS] < QUEUES);
         for (k = 0; k < VCS; k = k + 1) begin
           if (k != v && busy[v] && busy[k]) begin
-            assert (out_vc_row_q[v*TILE_BITS+:TILE_BITS] != out_vc_row_q[k*TILE_BITS+:TILE_BITS]
-                || out_vc_ql_q[v*QL_BITS+:QL_BITS] != out_vc_ql_q[k*QL_BITS+:QL_BITS]);
+            assert (out_vc_row[v*TILE_BITS+:TILE_BITS] != out_vc_row[k*TILE_BITS+:TILE_BITS]
+                || out_vc_ql[v*QL_BITS+:QL_BITS] != out_vc_ql[k*QL_BITS+:QL_BITS]);
           end
         end
         if (pick_valid_s10 && pick_vc_s10 == v) assert (picks_open[v] == !tail_s10);
@@ -440,7 +474,7 @@ module rvr_fv_outport_link #(
         end
         if (loaded_open_q[v]) assert (open_before_s10[v]);
         if (open_before_s10[v] && !loaded_open_q[v]) assert (dropping[v]);
-        if (dropping[v] || (busy[v] && out_vc_drop_q[v])) assert (!loaded_open_q[v]);
+        if (dropping[v] || (busy[v] && out_vc_drop[v])) assert (!loaded_open_q[v]);
       end
     end
   end

@@ -37,6 +37,7 @@ module rvr_fv_quiesce #(
     out_fence_mark_vc,
     out_link_up_q,
     out_rsv_fit,
+    out_rsv_fit_one,
     out_shr_fit,
     out_pick_gnt
 );
@@ -82,6 +83,7 @@ module rvr_fv_quiesce #(
   input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
   input wire out_link_up_q;
   input wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  input wire [VCS*MAX_PKT-1:0] out_rsv_fit_one;
   input wire [MAX_PKT-1:0] out_shr_fit;
   input wire [VCS-1:0] out_pick_gnt;
 
@@ -193,19 +195,19 @@ module rvr_fv_quiesce #(
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
       .out_rsv_fit(out_rsv_fit),
+      .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
-      .out_take_valid_q(),
-      .out_take_vc_q(),
-      .out_take_pool_q(),
-      .out_take_len_q(),
-      .out_take_shift_q(),
-      .out_vc_row_q(),
-      .out_vc_ql_q(),
-      .out_vc_pool_q(),
-      .out_vc_drop_q(),
-      .out_vc_fence_q(),
-      .out_vc_fence_vc_q(),
+      .out_take_rsv_vc(),
+      .out_take_shr(),
+      .out_take_len(),
+      .out_win_shr_shift_q(),
+      .out_vc_row(),
+      .out_vc_ql(),
+      .out_vc_pool(),
+      .out_vc_drop(),
+      .out_vc_fence(),
+      .out_vc_fence_vc(),
       .out_ql_busy_q(out_ql_busy_q),
       .out_vc_ready()
   );
@@ -229,10 +231,9 @@ module rvr_fv_quiesce #(
     end
   end
 
-  // ghosts: held cycles of the port, last cycle's grant and hold, the entry in force
+  // ghosts: held cycles of the port, last cycle's hold, the entry in force. Last cycle's
+  // grant is the allocator's winner register.
   reg [HELD_BITS-1:0] held_q;
-  reg granted_q;
-  reg [QL_BITS-1:0] granted_ql_q;
   reg [QUEUES-1:0] held_ql_q;
   reg swap_end_q;
   reg [VC_BITS-1:0] swap_vc_q;
@@ -257,16 +258,12 @@ module rvr_fv_quiesce #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {HELD_BITS{1'b0}};
-      granted_q <= 1'b0;
-      granted_ql_q <= {QL_BITS{1'b0}};
       held_ql_q <= {QUEUES{1'b0}};
       swap_end_q <= 1'b0;
       swap_vc_q <= {VC_BITS{1'b0}};
       swap_entry_q <= 4'd0;
     end else begin
       held_q <= hold_port ? held_q + 1'b1 : {HELD_BITS{1'b0}};
-      granted_q <= u_alloc.commit;
-      granted_ql_q <= u_alloc.win_ql;
       held_ql_q <= rcf_hold_ql;
       swap_end_q <= swap_here;
       if (swap_here) begin
@@ -285,7 +282,7 @@ module rvr_fv_quiesce #(
       assert ((rcf_hold_q & (rcf_hold_q - 1'b1)) == {RADIX{1'b0}});
 
       // no header of a held queue is granted
-      assert (!(granted_q && held_ql_q[granted_ql_q]));
+      assert ((u_alloc.win_ql_q & held_ql_q) == {QUEUES{1'b0}});
 
       // at the map write no packet of the entry is in progress on the old VC
       assert (!swap_here || !active_ql[rcf_entry_q]);

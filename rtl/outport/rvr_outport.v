@@ -240,12 +240,12 @@ module rvr_outport #(
   wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd;
   wire [CRD_COUNT_BITS-1:0] out_shr_crd;
   wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  wire [VCS*MAX_PKT-1:0] out_rsv_fit_one;
   wire [MAX_PKT-1:0] out_shr_fit;
-  wire out_take_valid_q;
-  wire [VC_BITS-1:0] out_take_vc_q;
-  wire out_take_pool_q;
-  wire [LEN_BITS-1:0] out_take_len_q;
-  wire [(VCS+1)*(MAX_PKT+1)-1:0] out_take_shift_q;
+  wire [VCS-1:0] out_take_rsv_vc;
+  wire out_take_shr;
+  wire [LEN_BITS-1:0] out_take_len;
+  wire [MAX_PKT:0] out_win_shr_shift_q;
 
   rvr_outport_credit u_credit (
       .clk(clk),
@@ -256,11 +256,10 @@ module rvr_outport #(
       .rvr_out_crd_pool(rvr_out_crd_pool),
       .rvr_out_crd_count(rvr_out_crd_count),
       .rvr_out_vc_empty(rvr_out_vc_empty),
-      .out_take_valid_q(out_take_valid_q),
-      .out_take_vc_q(out_take_vc_q),
-      .out_take_pool_q(out_take_pool_q),
-      .out_take_len_q(out_take_len_q),
-      .out_take_shift_q(out_take_shift_q),
+      .out_take_rsv_vc(out_take_rsv_vc),
+      .out_take_shr(out_take_shr),
+      .out_take_len(out_take_len),
+      .out_win_shr_shift_q(out_win_shr_shift_q),
       .cfg_ds_shared(cfg_ds_shared),
       .cfg_ds_rsv(cfg_ds_rsv),
       .out_crd_excess_q(out_crd_excess_q),
@@ -268,6 +267,7 @@ module rvr_outport #(
       .out_rsv_crd(out_rsv_crd),
       .out_shr_crd(out_shr_crd),
       .out_rsv_fit(out_rsv_fit),
+      .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_vc_empty_q(out_vc_empty_q)
   );
@@ -307,14 +307,14 @@ module rvr_outport #(
       .out_rsv_seen_q(out_rsv_seen_q)
   );
 
-  // VC allocation
+  // VC allocation, VC ownership with the pending grant merged in
   wire [VCS-1:0] out_pick_gnt;
-  wire [VCS*ROW_BITS-1:0] out_vc_row_q;
-  wire [VCS*QL_BITS-1:0] out_vc_ql_q;
-  wire [VCS-1:0] out_vc_pool_q;
-  wire [VCS-1:0] out_vc_drop_q;
-  wire [VCS-1:0] out_vc_fence_q;
-  wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
+  wire [VCS*ROW_BITS-1:0] out_vc_row;
+  wire [VCS*QL_BITS-1:0] out_vc_ql;
+  wire [VCS-1:0] out_vc_pool;
+  wire [VCS-1:0] out_vc_drop;
+  wire [VCS-1:0] out_vc_fence;
+  wire [VCS*VC_BITS-1:0] out_vc_fence_vc;
   wire [VCS-1:0] out_vc_ready;
 
   rvr_outport_vcalloc #(
@@ -338,19 +338,19 @@ module rvr_outport #(
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
       .out_rsv_fit(out_rsv_fit),
+      .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
-      .out_take_valid_q(out_take_valid_q),
-      .out_take_vc_q(out_take_vc_q),
-      .out_take_pool_q(out_take_pool_q),
-      .out_take_len_q(out_take_len_q),
-      .out_take_shift_q(out_take_shift_q),
-      .out_vc_row_q(out_vc_row_q),
-      .out_vc_ql_q(out_vc_ql_q),
-      .out_vc_pool_q(out_vc_pool_q),
-      .out_vc_drop_q(out_vc_drop_q),
-      .out_vc_fence_q(out_vc_fence_q),
-      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_take_rsv_vc(out_take_rsv_vc),
+      .out_take_shr(out_take_shr),
+      .out_take_len(out_take_len),
+      .out_win_shr_shift_q(out_win_shr_shift_q),
+      .out_vc_row(out_vc_row),
+      .out_vc_ql(out_vc_ql),
+      .out_vc_pool(out_vc_pool),
+      .out_vc_drop(out_vc_drop),
+      .out_vc_fence(out_vc_fence),
+      .out_vc_fence_vc(out_vc_fence_vc),
       .out_ql_busy_q(out_ql_busy_q),
       .out_vc_ready(out_vc_ready)
   );
@@ -391,12 +391,12 @@ module rvr_outport #(
       .rvr_link_up(rvr_link_up),
       .out_link_up_q(out_link_up_q),
       .out_vc_ready(out_vc_ready),
-      .out_vc_row_q(out_vc_row_q),
-      .out_vc_ql_q(out_vc_ql_q),
-      .out_vc_pool_q(out_vc_pool_q),
-      .out_vc_drop_q(out_vc_drop_q),
-      .out_vc_fence_q(out_vc_fence_q),
-      .out_vc_fence_vc_q(out_vc_fence_vc_q),
+      .out_vc_row(out_vc_row),
+      .out_vc_ql(out_vc_ql),
+      .out_vc_pool(out_vc_pool),
+      .out_vc_drop(out_vc_drop),
+      .out_vc_fence(out_vc_fence),
+      .out_vc_fence_vc(out_vc_fence_vc),
       .out_pick_gnt(out_pick_gnt),
       .out_pop_valid(out_pop_valid),
       .out_pop_ql(out_pop_ql),

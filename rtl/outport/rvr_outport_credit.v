@@ -1,11 +1,10 @@
 // Output port downstream credits.
 // We keep one reserved counter per VC and one shared counter for the next router's
-// input, fed by its credit messages and drained by the take register, which holds
-// the grant of the cycle before. The credits a grant may use are the counter less
-// that take, clamped at the limit, and they are offered to the allocator as fit
-// vectors built from flags registered one cycle ahead, so no grant waits on an
-// adder. A message that takes a pool above its limit is reported one cycle after
-// it is added, once the take of the grant in its cycle is known.
+// input, fed by its credit messages and drained by the take of the pending grant, which
+// the allocator decodes from its winner register. The credits held in a cycle are the
+// counter less that take, clamped at the limit, and the allocator reads them as fit
+// vectors built from flags registered one cycle ahead, so no grant waits on an adder. A
+// message that takes a pool above its limit is reported one cycle after it is added.
 module rvr_outport_credit (
     clk,
     rst_n,
@@ -15,11 +14,10 @@ module rvr_outport_credit (
     rvr_out_crd_pool,
     rvr_out_crd_count,
     rvr_out_vc_empty,
-    out_take_valid_q,
-    out_take_vc_q,
-    out_take_pool_q,
-    out_take_len_q,
-    out_take_shift_q,
+    out_take_rsv_vc,
+    out_take_shr,
+    out_take_len,
+    out_win_shr_shift_q,
     cfg_ds_shared,
     cfg_ds_rsv,
     out_crd_excess_q,
@@ -27,6 +25,7 @@ module rvr_outport_credit (
     out_rsv_crd,
     out_shr_crd,
     out_rsv_fit,
+    out_rsv_fit_one,
     out_shr_fit,
     out_vc_empty_q
 );
@@ -36,7 +35,6 @@ module rvr_outport_credit (
   localparam integer POOLS = VCS + 1;
   localparam integer SHARED = VCS;
   localparam integer NEXT_BITS = CRD_COUNT_BITS + 1;
-  localparam integer FLAGS = 2 * MAX_PKT;
 
   input wire clk;
   input wire rst_n;
@@ -49,12 +47,11 @@ module rvr_outport_credit (
   input wire [CRD_COUNT_BITS-1:0] rvr_out_crd_count;
   input wire [VCS-1:0] rvr_out_vc_empty;
 
-  // grant of the cycle before
-  input wire out_take_valid_q;
-  input wire [VC_BITS-1:0] out_take_vc_q;
-  input wire out_take_pool_q;
-  input wire [LEN_BITS-1:0] out_take_len_q;
-  input wire [POOLS*(MAX_PKT+1)-1:0] out_take_shift_q;
+  // take of the pending grant, and its shared take as a one-hot shift
+  input wire [VCS-1:0] out_take_rsv_vc;
+  input wire out_take_shr;
+  input wire [LEN_BITS-1:0] out_take_len;
+  input wire [MAX_PKT:0] out_win_shr_shift_q;
 
   // limits of the next router's input
   input wire [CRD_COUNT_BITS-1:0] cfg_ds_shared;
@@ -66,6 +63,7 @@ module rvr_outport_credit (
   output wire [VCS*CRD_COUNT_BITS-1:0] out_rsv_crd;
   output wire [CRD_COUNT_BITS-1:0] out_shr_crd;
   output wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  output wire [VCS*MAX_PKT-1:0] out_rsv_fit_one;
   output wire [MAX_PKT-1:0] out_shr_fit;
   output reg [VCS-1:0] out_vc_empty_q;
 
@@ -121,15 +119,16 @@ module rvr_outport_credit (
   end
 
   // Each pool keeps count_q = held credits at the last update plus the message added
-  // then. The held credits of this cycle are count_q less the take in the register,
-  // clamped at the limit, and the clamp is where an excess is seen.
+  // then. The held credits of this cycle are count_q less the pending take, clamped at
+  // the limit, and the clamp is where an excess is seen.
   genvar p;
   generate
     for (p = 0; p < POOLS; p = p + 1) begin : g_pool
-      localparam [VC_BITS-1:0] VC_ID = (p == SHARED) ? {VC_BITS{1'b0}} : p;
+      // The shared pool shifts its flags by up to 9 flits, a reserved pool by 1 at most.
+      localparam integer POOL_FLAGS = (p == SHARED) ? 2 * MAX_PKT : MAX_PKT + 1;
 
       reg [NEXT_BITS-1:0] count_q;
-      reg [FLAGS-1:0] ge_q;
+      reg [POOL_FLAGS-1:0] ge_q;
       reg added_q;
       wire [CRD_COUNT_BITS-1:0] limit;
       wire take_here;
@@ -142,18 +141,17 @@ module rvr_outport_credit (
 
       if (p == SHARED) begin : g_shared_match
         assign limit = ds_shared_q;
-        assign take_here = out_take_valid_q && (out_take_pool_q == POOL_SHARED);
+        assign take_here = out_take_shr;
         assign add_here = out_crd_valid_q && (out_crd_pool_q == POOL_SHARED);
       end else begin : g_rsv_match
         assign limit = ds_rsv_q[p] ? RSV_LIMIT : CRD_ZERO;
-        assign take_here = out_take_valid_q && (out_take_pool_q == POOL_RESERVED) &&
-            (out_take_vc_q == VC_ID);
+        assign take_here = out_take_rsv_vc[p];
         assign add_here = out_crd_valid_q && (out_crd_pool_q == POOL_RESERVED) &&
-            (out_crd_vc_q == VC_ID);
+            (out_crd_vc_q == p[VC_BITS-1:0]);
       end
 
       // held credits
-      assign take_len = take_here ? out_take_len_q : {LEN_BITS{1'b0}};
+      assign take_len = take_here ? out_take_len : {LEN_BITS{1'b0}};
       assign held_raw = count_q - {{(NEXT_BITS - LEN_BITS) {1'b0}}, take_len};
       assign over = (held_raw > {1'b0, limit});
       assign held = over ? limit : held_raw[CRD_COUNT_BITS-1:0];
@@ -181,38 +179,52 @@ module rvr_outport_credit (
         integer k;
 
         if (!rst_n) begin
-          ge_q <= {FLAGS{1'b0}};
+          ge_q <= {POOL_FLAGS{1'b0}};
         end else begin
-          for (k = 1; k <= FLAGS; k = k + 1) begin
+          for (k = 1; k <= POOL_FLAGS; k = k + 1) begin
             ge_q[k-1] <= out_link_up_q && (count_next >= k[NEXT_BITS-1:0]);
           end
         end
       end
 
-      // Fit vector: the flags shifted past the take, within the limit. The shift is
-      // an AND-OR over the registered one-hot of this pool, which is far shallower
-      // than matching the take register here.
-      wire [  MAX_PKT:0] shift_hot = out_take_shift_q[p*(MAX_PKT+1)+:MAX_PKT+1];
-      reg  [MAX_PKT-1:0] fit;
+      // Fit vectors within the limit. The shared pool shifts its flags past the pending
+      // shared take, an AND-OR over the registered one-hot. A reserved pool offers its
+      // flags as they are and shifted by one, for a pending 1-flit take.
+      if (p == SHARED) begin : g_shared_fit
+        reg [MAX_PKT-1:0] fit;
 
-      always @(*) begin : b_fit
-        integer k;
-        integer j;
-        reg shifted;
+        always @(*) begin : b_fit
+          integer k;
+          integer j;
+          reg shifted;
 
-        for (k = 1; k <= MAX_PKT; k = k + 1) begin
-          shifted = 1'b0;
-          for (j = 0; j <= MAX_PKT; j = j + 1) shifted = shifted | (shift_hot[j] & ge_q[k-1+j]);
-          fit[k-1] = shifted && (limit >= k[CRD_COUNT_BITS-1:0]);
+          for (k = 1; k <= MAX_PKT; k = k + 1) begin
+            shifted = 1'b0;
+            for (j = 0; j <= MAX_PKT; j = j + 1) begin
+              shifted = shifted | (out_win_shr_shift_q[j] & ge_q[k-1+j]);
+            end
+            fit[k-1] = shifted && (limit >= k[CRD_COUNT_BITS-1:0]);
+          end
         end
-      end
 
-      if (p == SHARED) begin : g_shared_out
         assign out_shr_crd = held;
         assign out_shr_fit = fit;
-      end else begin : g_rsv_out
+      end else begin : g_rsv_fit
+        reg [MAX_PKT-1:0] fit;
+        reg [MAX_PKT-1:0] fit_one;
+
+        always @(*) begin : b_fit
+          integer k;
+
+          for (k = 1; k <= MAX_PKT; k = k + 1) begin
+            fit[k-1] = ge_q[k-1] && (limit >= k[CRD_COUNT_BITS-1:0]);
+            fit_one[k-1] = ge_q[k] && (limit >= k[CRD_COUNT_BITS-1:0]);
+          end
+        end
+
         assign out_rsv_crd[p*CRD_COUNT_BITS+:CRD_COUNT_BITS] = held;
         assign out_rsv_fit[p*MAX_PKT+:MAX_PKT] = fit;
+        assign out_rsv_fit_one[p*MAX_PKT+:MAX_PKT] = fit_one;
       end
     end
   endgenerate

@@ -1,11 +1,10 @@
 // Output VC allocation and VC ownership.
-// One packet per cycle is granted a VC with downstream credits for its whole length,
-// from three sources in order: headers waiting at a queue head for a free VC, handoffs
-// of a VC whose tail is picked in this cycle (the owner's follow-on among them), and
-// headers that arrive on the column channel or are released by a remap hold. The two
-// age-class arbiters read only registers: a copy of every queue head, the map and hold
-// as seen one cycle before, and the credit fit vectors. Live hold and map changes veto
-// their grants, and the small third source reads the live view.
+// One packet per cycle is granted a VC with downstream credits for its whole length, from
+// headers waiting at a queue head, handoffs of a VC whose tail is picked in the same cycle
+// and headers that arrive on the column channel. The grant ends at a winner register. In
+// the next cycle the winner is decoded from registers, its take goes to the credit unit and
+// its VC ownership is written, and the next grant and the column arbiter see that pending
+// grant through a merged view of the VC state.
 module rvr_outport_vcalloc #(
     parameter integer TILE_DIM = 8
 ) (
@@ -27,19 +26,19 @@ module rvr_outport_vcalloc #(
     out_fence_mark_vc,
     out_link_up_q,
     out_rsv_fit,
+    out_rsv_fit_one,
     out_shr_fit,
     out_pick_gnt,
-    out_take_valid_q,
-    out_take_vc_q,
-    out_take_pool_q,
-    out_take_len_q,
-    out_take_shift_q,
-    out_vc_row_q,
-    out_vc_ql_q,
-    out_vc_pool_q,
-    out_vc_drop_q,
-    out_vc_fence_q,
-    out_vc_fence_vc_q,
+    out_take_rsv_vc,
+    out_take_shr,
+    out_take_len,
+    out_win_shr_shift_q,
+    out_vc_row,
+    out_vc_ql,
+    out_vc_pool,
+    out_vc_drop,
+    out_vc_fence,
+    out_vc_fence_vc,
     out_ql_busy_q,
     out_vc_ready
 );
@@ -75,30 +74,28 @@ module rvr_outport_vcalloc #(
   input wire [LEVELS-1:0] out_fence_mark;
   input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
 
-  // link state and the credits left after every earlier grant
+  // link state and fit vectors of the credit unit
   input wire out_link_up_q;
   input wire [VCS*MAX_PKT-1:0] out_rsv_fit;
+  input wire [VCS*MAX_PKT-1:0] out_rsv_fit_one;
   input wire [MAX_PKT-1:0] out_shr_fit;
 
   // column arbitration result this cycle
   input wire [VCS-1:0] out_pick_gnt;
 
-  // grant of the cycle before, for the credit counters
-  output reg out_take_valid_q;
-  output reg [VC_BITS-1:0] out_take_vc_q;
-  output reg out_take_pool_q;
-  output reg [LEN_BITS-1:0] out_take_len_q;
+  // take of the pending grant, and its shared take as a one-hot shift
+  output reg [VCS-1:0] out_take_rsv_vc;
+  output wire out_take_shr;
+  output wire [LEN_BITS-1:0] out_take_len;
+  output reg [MAX_PKT:0] out_win_shr_shift_q;
 
-  // the same take as a one-hot shift per credit pool, bit 0 for no take
-  output reg [(VCS+1)*(MAX_PKT+1)-1:0] out_take_shift_q;
-
-  // VC ownership
-  output reg [VCS*TILE_BITS-1:0] out_vc_row_q;
-  output reg [VCS*QL_BITS-1:0] out_vc_ql_q;
-  output reg [VCS-1:0] out_vc_pool_q;
-  output reg [VCS-1:0] out_vc_drop_q;
-  output reg [VCS-1:0] out_vc_fence_q;
-  output reg [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
+  // VC ownership with the pending grant merged in
+  output reg [VCS*TILE_BITS-1:0] out_vc_row;
+  output reg [VCS*QL_BITS-1:0] out_vc_ql;
+  output reg [VCS-1:0] out_vc_pool;
+  output reg [VCS-1:0] out_vc_drop;
+  output reg [VCS-1:0] out_vc_fence;
+  output reg [VCS*VC_BITS-1:0] out_vc_fence_vc;
   output reg [QUEUES-1:0] out_ql_busy_q;
   output reg [VCS-1:0] out_vc_ready;
 
@@ -123,9 +120,24 @@ module rvr_outport_vcalloc #(
     end
   endfunction
 
-  reg [ VCS-1:0] out_vc_busy_q;
-  reg [ VCS-1:0] out_vc_last;
+  // VC ownership registers
+  reg [VCS-1:0] out_vc_busy_q;
+  reg [VCS*TILE_BITS-1:0] out_vc_row_q;
+  reg [VCS*QL_BITS-1:0] out_vc_ql_q;
+  reg [VCS-1:0] out_vc_pool_q;
+  reg [VCS-1:0] out_vc_drop_q;
+  reg [VCS-1:0] out_vc_fence_q;
+  reg [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
   reg [REQS-1:0] queue_active_q;
+
+  // winner register
+  reg [REQS-1:0] win_sel_q;
+  reg [QUEUES-1:0] win_ql_q;
+  reg [QUEUES-1:0] win_rsv_ql_q;
+  reg [LEN_BITS-1:0] win_len_q;
+  reg win_link_q;
+  reg [LEVELS-1:0] win_mark_q;
+  reg [LEVELS*VC_BITS-1:0] win_mark_vc_q;
 
   // pops per queue
   reg [REQS-1:0] pop_hit;
@@ -172,23 +184,94 @@ module rvr_outport_vcalloc #(
     end
   end
 
-  // map and hold as seen one cycle before
-  reg [QUEUES*VC_BITS-1:0] map_q;
+  // live map as one-hot VCs per entry, and its copy of one cycle before
+  reg [QUEUES*VCS-1:0] map_hot;
+  reg [QUEUES*VCS-1:0] map_hot_q;
   reg [QUEUES-1:0] hold_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(*) begin : b_map_hot
+    integer q;
+    integer v;
+
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        map_hot[q*VCS+v] = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_map_q
+    integer q;
+
     if (!rst_n) begin
-      map_q  <= {(QUEUES * VC_BITS) {1'b0}};
+      for (q = 0; q < QUEUES; q = q + 1) map_hot_q[q*VCS+:VCS] <= {{(VCS - 1) {1'b0}}, 1'b1};
       hold_q <= {QUEUES{1'b0}};
     end else begin
-      map_q  <= cfg_vc_map;
+      map_hot_q <= map_hot;
       hold_q <= rcf_hold;
     end
   end
 
-  // Owner queue of each VC. The selects below are one-hot AND-OR trees, because a
-  // loop of ifs over the 96 queues maps to a chain of 96 multiplexers.
+  // pending grant, decoded from the winner register
+  reg [VCS-1:0] pending_vc;
+  reg [VCS-1:0] pending_rsv_vc;
+  reg [TILE_BITS-1:0] win_row;
+  reg [QL_BITS-1:0] win_ql;
+  reg win_fence;
+  reg [VC_BITS-1:0] win_fence_vc;
+  wire win_pool = (|win_rsv_ql_q) ? POOL_RESERVED : POOL_SHARED;
+  wire win_drop = !win_link_q || !out_link_up_q;
+
+  always @(*) begin : b_pending
+    integer r;
+    integer q;
+    integer v;
+    integer b;
+    integer l;
+    reg [REQS-1:0] row_bit;
+    reg [QUEUES-1:0] ql_bit;
+    reg [QUEUES-1:0] map_col;
+
+    for (v = 0; v < VCS; v = v + 1) begin
+      for (q = 0; q < QUEUES; q = q + 1) map_col[q] = map_hot_q[q*VCS+v];
+      pending_vc[v] = |(win_ql_q & map_col);
+      pending_rsv_vc[v] = |(win_rsv_ql_q & map_col);
+    end
+
+    for (b = 0; b < TILE_BITS; b = b + 1) begin
+      for (r = 0; r < TILE_DIM; r = r + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) row_bit[r*QUEUES+q] = r[b];
+      end
+      win_row[b] = |(win_sel_q & row_bit);
+    end
+    for (b = 0; b < QL_BITS; b = b + 1) begin
+      for (q = 0; q < QUEUES; q = q + 1) ql_bit[q] = q[b];
+      win_ql[b] = |(win_ql_q & ql_bit);
+    end
+    // fence mark at the winner's level, class 0 queues only
+    win_fence = |(win_ql_q[LEVELS-1:0] & win_mark_q);
+    for (b = 0; b < VC_BITS; b = b + 1) begin
+      win_fence_vc[b] = 1'b0;
+      for (l = 0; l < LEVELS; l = l + 1) begin
+        win_fence_vc[b] = win_fence_vc[b] | (win_ql_q[l] & win_mark_vc_q[l*VC_BITS+b]);
+      end
+    end
+
+    out_take_rsv_vc = pending_rsv_vc;
+  end
+
+  assign out_take_shr = !out_win_shr_shift_q[0];
+  assign out_take_len = win_len_q;
+
+  // The pending packet ends in its write cycle only when it has one flit.
+  wire win_one = (win_len_q == {{(LEN_BITS - 1) {1'b0}}, 1'b1});
+
+  // Merged view. A pending VC is never busy in its registers, so the merge is a select.
+  // The selects below are one-hot AND-OR trees, because a loop of ifs over the 96 queues
+  // maps to a chain of 96 multiplexers.
+  wire [VCS-1:0] vc_busy = out_vc_busy_q | pending_vc;
   reg [REQS-1:0] vc_owner[0:VCS-1];
+  reg [VCS-1:0] out_vc_last;
   wire [VCS-1:0] vc_ending;
   wire [VCS-1:0] vc_tail_pick;
 
@@ -200,27 +283,48 @@ module rvr_outport_vcalloc #(
     for (v = 0; v < VCS; v = v + 1) begin
       for (r = 0; r < TILE_DIM; r = r + 1) begin
         for (q = 0; q < QUEUES; q = q + 1) begin
-          vc_owner[v][r*QUEUES+q] = (out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0])
-              && (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
+          vc_owner[v][r*QUEUES+q] = pending_vc[v] ? win_sel_q[r*QUEUES+q] :
+              (out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0]) &&
+              (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
         end
       end
-      out_vc_ready[v] = out_vc_busy_q[v] && |(vc_owner[v] & hq_valid_q);
-      out_vc_last[v]  = |(vc_owner[v] & hq_last_q);
+      out_vc_ready[v] = vc_busy[v] && |(vc_owner[v] & hq_valid_q);
+      out_vc_last[v] = pending_vc[v] ? win_one : |(vc_owner[v] & hq_last_q);
+
+      out_vc_row[v*TILE_BITS+:TILE_BITS] = pending_vc[v] ? win_row :
+          out_vc_row_q[v*TILE_BITS+:TILE_BITS];
+      out_vc_ql[v*QL_BITS+:QL_BITS] = pending_vc[v] ? win_ql : out_vc_ql_q[v*QL_BITS+:QL_BITS];
+      out_vc_pool[v] = pending_vc[v] ? win_pool : out_vc_pool_q[v];
+      out_vc_drop[v] = pending_vc[v] ? win_drop : out_vc_drop_q[v];
+      out_vc_fence[v] = pending_vc[v] ? win_fence : out_vc_fence_q[v];
+      out_vc_fence_vc[v*VC_BITS+:VC_BITS] = pending_vc[v] ? win_fence_vc :
+          out_vc_fence_vc_q[v*VC_BITS+:VC_BITS];
     end
   end
 
   assign vc_ending = out_vc_ready & out_vc_last;
   assign vc_tail_pick = out_pick_gnt & out_vc_last;
 
+  // The reserved fit of the pending VC is the one-flit vector when the pending grant
+  // took its reserved credits. No request reads it unless that packet has one flit.
+  reg [VCS*MAX_PKT-1:0] rsv_fit;
+
+  always @(*) begin : b_rsv_fit
+    integer v;
+
+    for (v = 0; v < VCS; v = v + 1) begin
+      rsv_fit[v*MAX_PKT+:MAX_PKT] = pending_rsv_vc[v] ? out_rsv_fit_one[v*MAX_PKT+:MAX_PKT] :
+          out_rsv_fit[v*MAX_PKT+:MAX_PKT];
+    end
+  end
+
   // state of the VC each queue maps to, by the registered map
   reg [QUEUES-1:0] qr_free;
   reg [QUEUES-1:0] qr_ending;
   reg [QUEUES-1:0] qr_tail_pick;
-  reg [QUEUES-1:0] qr_owner_self;
-  reg [TILE_BITS-1:0] qr_owner_row[0:QUEUES-1];
   reg [MAX_PKT-1:0] qr_rsv_fit[0:QUEUES-1];
 
-  // and by the live map, for the third source and the vetoes
+  // and by the live map, for arrivals and the veto
   reg [QUEUES-1:0] ql_free;
   reg [QUEUES-1:0] ql_cover_max;
   reg [QUEUES-1:0] ql_map_same;
@@ -232,32 +336,22 @@ module rvr_outport_vcalloc #(
     integer b;
     reg [VCS-1:0] hit;
     reg [VCS-1:0] live_hit;
-    reg [VCS-1:0] self_hit;
-    reg [VCS-1:0] row_bit;
     reg [VCS-1:0] fit_bit;
 
     for (q = 0; q < QUEUES; q = q + 1) begin
-      for (v = 0; v < VCS; v = v + 1) begin
-        hit[v] = (map_q[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
-        live_hit[v] = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
-        self_hit[v] = (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
-      end
-      qr_free[q] = |(hit & ~out_vc_busy_q);
+      hit = map_hot_q[q*VCS+:VCS];
+      live_hit = map_hot[q*VCS+:VCS];
+      qr_free[q] = |(hit & ~vc_busy);
       qr_ending[q] = |(hit & vc_ending);
       qr_tail_pick[q] = |(hit & vc_tail_pick);
-      qr_owner_self[q] = |(hit & self_hit & out_vc_busy_q);
-      for (b = 0; b < TILE_BITS; b = b + 1) begin
-        for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row_q[v*TILE_BITS+b];
-        qr_owner_row[q][b] = |(hit & row_bit);
-      end
       for (b = 0; b < MAX_PKT; b = b + 1) begin
-        for (v = 0; v < VCS; v = v + 1) fit_bit[v] = out_rsv_fit[v*MAX_PKT+b];
+        for (v = 0; v < VCS; v = v + 1) fit_bit[v] = rsv_fit[v*MAX_PKT+b];
         qr_rsv_fit[q][b] = |(hit & fit_bit);
         ql_rsv_fit[q][b] = |(live_hit & fit_bit);
       end
-      ql_free[q] = |(live_hit & ~out_vc_busy_q);
+      ql_free[q] = |(live_hit & ~vc_busy);
       ql_cover_max[q] = !out_link_up_q || ql_rsv_fit[q][MAX_PKT-1] || out_shr_fit[MAX_PKT-1];
-      ql_map_same[q] = (cfg_vc_map[q*VC_BITS+:VC_BITS] == map_q[q*VC_BITS+:VC_BITS]);
+      ql_map_same[q] = (live_hit == hit);
     end
   end
 
@@ -269,18 +363,25 @@ module rvr_outport_vcalloc #(
   reg [REQS-1:0] live_req;
   reg [REQS-1:0] veto;
   reg [REQS-1:0] rsv_stored;
-  reg [REQS-1:0] rsv_follow;
   reg [REQS-1:0] rsv_live;
+  reg [MAX_PKT-1:0] shr_stored[0:REQS-1];
+  reg [MAX_PKT-1:0] shr_live[0:REQS-1];
+  reg [REQS*LEN_BITS-1:0] len_stored;
 
   always @(*) begin : b_requests
     integer r;
     integer q;
     integer i;
+    integer v;
     reg [MAX_PKT-1:0] head_hot;
     reg [MAX_PKT-1:0] second_hot;
     reg [MAX_PKT-1:0] live_hot;
+    reg [VCS-1:0] own_bit;
     reg covered;
     reg base;
+    reg owns_ending;
+    reg rsv_head;
+    reg rsv_second;
     reg follow_cover;
     reg arrival;
     reg released;
@@ -292,21 +393,37 @@ module rvr_outport_vcalloc #(
         second_hot = len_hot(out_second_len[i*LEN_BITS+:LEN_BITS]);
         live_hot = len_hot(out_head_len[i*LEN_BITS+:LEN_BITS]);
 
+        // A live hold or a map entry that changed in this cycle removes the request
+        // from its arbiter, so the VC a grant tested is the VC its write cycle decodes.
+        veto[i] = rcf_hold[q] || !ql_map_same[q];
+
         // waiting headers and handoffs, from registers
-        rsv_stored[i] = |(head_hot & qr_rsv_fit[q]);
-        covered = !out_link_up_q || rsv_stored[i] || |(head_hot & out_shr_fit);
-        base = hq_valid_q[i] && hq_first_q[i] && !queue_active_q[i] && !hold_q[q] && covered;
+        rsv_head = |(head_hot & qr_rsv_fit[q]);
+        covered = !out_link_up_q || rsv_head || |(head_hot & out_shr_fit);
+        base = hq_valid_q[i] && hq_first_q[i] && !queue_active_q[i] && !hold_q[q] && !veto[i]
+            && covered;
         wait_req[i] = base && qr_free[q];
-        follow[i] = queue_active_q[i] && hq_valid_q[i] && hq_last_q[i] && !hold_q[q]
-            && qr_ending[q] && qr_owner_self[q] && (qr_owner_row[q] == r[TILE_BITS-1:0]);
+
+        // The follow-on needs the VC of the registered map to be the ending VC that this
+        // queue owns. After a map write made with the link disabled, a queue can own a
+        // VC that its entry no longer names, and it must then wait as a header.
+        for (v = 0; v < VCS; v = v + 1) own_bit[v] = vc_owner[v][i];
+        owns_ending = |(map_hot_q[q*VCS+:VCS] & vc_ending & own_bit);
+        follow[i] = queue_active_q[i] && hq_valid_q[i] && hq_last_q[i] && !hold_q[q] && !veto[i]
+            && owns_ending;
         hand_req[i] = (base && qr_ending[q]) || follow[i];
 
         // The follow-on packet is the entry behind the owner's tail, so its presence
         // and length are read from the pool when the handoff is decided.
-        rsv_follow[i] = |(second_hot & qr_rsv_fit[q]);
-        follow_cover = !out_link_up_q || rsv_follow[i] || |(second_hot & out_shr_fit);
+        rsv_second = |(second_hot & qr_rsv_fit[q]);
+        follow_cover = !out_link_up_q || rsv_second || |(second_hot & out_shr_fit);
         hand_ok[i] = qr_tail_pick[q] && (!follow[i] ||
             (out_second_valid[i] && out_second_first[i] && follow_cover));
+        rsv_stored[i] = follow[i] ? rsv_second : rsv_head;
+        len_stored[i*LEN_BITS+:LEN_BITS] = follow[i] ? out_second_len[i*LEN_BITS+:LEN_BITS] :
+            hq_len_q[i*LEN_BITS+:LEN_BITS];
+        shr_stored[i] = (out_link_up_q && !rsv_stored[i]) ? (follow[i] ? second_hot : head_hot) :
+            {MAX_PKT{1'b0}};
 
         // arrivals and headers released by the hold, from the live view
         arrival = out_head_valid[i] && !hq_valid_q[i] && out_head_first[i];
@@ -314,8 +431,7 @@ module rvr_outport_vcalloc #(
         rsv_live[i] = |(live_hot & ql_rsv_fit[q]);
         live_req[i] = (arrival || released) && !queue_active_q[i] && !rcf_hold[q] && ql_free[q]
             && ql_cover_max[q] && |live_hot;
-
-        veto[i] = rcf_hold[q] || !ql_map_same[q];
+        shr_live[i] = (out_link_up_q && !rsv_live[i]) ? live_hot : {MAX_PKT{1'b0}};
       end
     end
   end
@@ -330,12 +446,10 @@ module rvr_outport_vcalloc #(
   wire wait_commit;
   wire hand_commit;
   wire live_commit;
-  wire commit;
 
-  assign wait_commit = wait_any && !(|(wait_gnt & veto));
-  assign hand_commit = !wait_any && hand_any && |(hand_gnt & hand_ok) && !(|(hand_gnt & veto));
+  assign wait_commit = wait_any;
+  assign hand_commit = !wait_any && hand_any && |(hand_gnt & hand_ok);
   assign live_commit = !wait_any && !hand_any && live_any;
-  assign commit = wait_commit || hand_commit || live_commit;
 
   rvr_arb #(
       .N(REQS)
@@ -376,141 +490,73 @@ module rvr_outport_vcalloc #(
     else if (live_commit) live_rr_q <= below_or(live_gnt);
   end
 
-  // winner fields
+  // winner of this cycle
   wire [REQS-1:0] stored_sel = (wait_gnt & {REQS{wait_commit}}) | (hand_gnt & {REQS{hand_commit}});
   wire [REQS-1:0] live_sel = live_gnt & {REQS{live_commit}};
   wire [REQS-1:0] win_sel = stored_sel | live_sel;
-  reg [TILE_BITS-1:0] win_row;
-  reg [QL_BITS-1:0] win_ql;
-  reg [VC_BITS-1:0] win_vc;
-  reg [LEN_BITS-1:0] win_len;
-  reg win_rsv;
+  reg [QUEUES-1:0] win_ql_next;
+  reg [QUEUES-1:0] win_rsv_next;
+  reg [MAX_PKT-1:0] win_shr_next;
+  reg [LEN_BITS-1:0] win_len_next;
 
   always @(*) begin : b_winner
     integer r;
     integer q;
     integer i;
-    integer b;
-    reg [REQS-1:0] row_bit;
-    reg [REQS-1:0] ql_bit;
-    reg [REQS-1:0] stored_vc_bit;
-    reg [REQS-1:0] live_vc_bit;
-    reg [REQS-1:0] len_bit;
-    reg [REQS-1:0] follow_sel;
+    integer j;
+    reg [REQS-1:0] stored_bit;
+    reg [REQS-1:0] live_bit;
+    reg [REQS-1:0] rsv_sel;
 
-    follow_sel = hand_gnt & follow & {REQS{hand_commit}};
-    for (b = 0; b < TILE_BITS; b = b + 1) begin
+    rsv_sel = (stored_sel & rsv_stored) | (live_sel & rsv_live);
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      win_ql_next[q]  = 1'b0;
+      win_rsv_next[q] = 1'b0;
       for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) row_bit[r*QUEUES+q] = r[b];
+        win_ql_next[q]  = win_ql_next[q] | win_sel[r*QUEUES+q];
+        win_rsv_next[q] = win_rsv_next[q] | rsv_sel[r*QUEUES+q];
       end
-      win_row[b] = |(win_sel & row_bit);
     end
-    for (b = 0; b < QL_BITS; b = b + 1) begin
-      for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) ql_bit[r*QUEUES+q] = q[b];
-      end
-      win_ql[b] = |(win_sel & ql_bit);
-    end
-    for (b = 0; b < VC_BITS; b = b + 1) begin
-      for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) begin
-          stored_vc_bit[r*QUEUES+q] = map_q[q*VC_BITS+b];
-          live_vc_bit[r*QUEUES+q]   = cfg_vc_map[q*VC_BITS+b];
-        end
-      end
-      win_vc[b] = |(stored_sel & stored_vc_bit) || |(live_sel & live_vc_bit);
-    end
-    for (b = 0; b < LEN_BITS; b = b + 1) begin
+    for (j = 0; j < MAX_PKT; j = j + 1) begin
       for (i = 0; i < REQS; i = i + 1) begin
-        len_bit[i] = follow_sel[i] ? out_second_len[i*LEN_BITS+b] :
-            live_sel[i] ? out_head_len[i*LEN_BITS+b] : hq_len_q[i*LEN_BITS+b];
+        stored_bit[i] = shr_stored[i][j];
+        live_bit[i]   = shr_live[i][j];
       end
-      win_len[b] = |(win_sel & len_bit);
+      win_shr_next[j] = |(stored_sel & stored_bit) || |(live_sel & live_bit);
     end
-    win_rsv = |(stored_sel & ~follow_sel & rsv_stored) || |(follow_sel & rsv_follow)
-        || |(live_sel & rsv_live);
-  end
-
-  // Fence mark of the winner, class 0 queues only. The mark and the granted VC are
-  // selected straight from the one-hot winner rather than from win_ql and win_vc, to
-  // keep an encode and a compare off the end of the grant path.
-  reg win_fence;
-  reg [VC_BITS-1:0] win_fence_vc;
-  reg [VCS-1:0] grant_vc;
-
-  always @(*) begin : b_win_fence
-    integer r;
-    integer l;
-    integer q;
-    integer v;
-    reg [LEVELS-1:0] level_sel;
-    reg [REQS-1:0] stored_hit;
-    reg [REQS-1:0] live_hit;
-
-    for (l = 0; l < LEVELS; l = l + 1) begin
-      level_sel[l] = 1'b0;
-      for (r = 0; r < TILE_DIM; r = r + 1) level_sel[l] = level_sel[l] | win_sel[r*QUEUES+l];
-    end
-    win_fence = |(level_sel & out_fence_mark);
-    for (v = 0; v < VC_BITS; v = v + 1) begin
-      win_fence_vc[v] = 1'b0;
-      for (l = 0; l < LEVELS; l = l + 1) begin
-        win_fence_vc[v] = win_fence_vc[v] | (level_sel[l] & out_fence_mark_vc[l*VC_BITS+v]);
+    for (j = 0; j < LEN_BITS; j = j + 1) begin
+      for (i = 0; i < REQS; i = i + 1) begin
+        stored_bit[i] = len_stored[i*LEN_BITS+j];
+        live_bit[i]   = out_head_len[i*LEN_BITS+j];
       end
-    end
-
-    for (v = 0; v < VCS; v = v + 1) begin
-      for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) begin
-          stored_hit[r*QUEUES+q] = (map_q[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
-          live_hit[r*QUEUES+q]   = (cfg_vc_map[q*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
-        end
-      end
-      grant_vc[v] = |(stored_sel & stored_hit) || |(live_sel & live_hit);
+      win_len_next[j] = |(stored_sel & stored_bit) || |(live_sel & live_bit);
     end
   end
 
-  wire win_pool = win_rsv ? POOL_RESERVED : POOL_SHARED;
-
-  // take register
+  // winner register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_take_valid_q <= 1'b0;
-      out_take_vc_q <= {VC_BITS{1'b0}};
-      out_take_pool_q <= POOL_RESERVED;
-      out_take_len_q <= {LEN_BITS{1'b0}};
+      win_sel_q <= {REQS{1'b0}};
+      win_ql_q <= {QUEUES{1'b0}};
+      win_rsv_ql_q <= {QUEUES{1'b0}};
+      win_len_q <= {LEN_BITS{1'b0}};
+      out_win_shr_shift_q <= {{MAX_PKT{1'b0}}, 1'b1};
+      win_link_q <= 1'b0;
+      win_mark_q <= {LEVELS{1'b0}};
+      win_mark_vc_q <= {(LEVELS * VC_BITS) {1'b0}};
     end else begin
-      out_take_valid_q <= commit && out_link_up_q;
-      out_take_vc_q <= win_vc;
-      out_take_pool_q <= win_pool;
-      out_take_len_q <= win_len;
+      win_sel_q <= win_sel;
+      win_ql_q <= win_ql_next;
+      win_rsv_ql_q <= win_rsv_next & {QUEUES{out_link_up_q}};
+      win_len_q <= win_len_next;
+      out_win_shr_shift_q <= {win_shr_next, !(|win_shr_next)};
+      win_link_q <= out_link_up_q;
+      win_mark_q <= out_fence_mark;
+      win_mark_vc_q <= out_fence_mark_vc;
     end
   end
 
-  // Per-pool take shift. The credit unit corrects its fit flags with this one-hot, so
-  // no decode of the take register sits in front of the requests.
-  always @(posedge clk or negedge rst_n) begin : b_take_shift
-    integer p;
-    integer j;
-    reg here;
-
-    if (!rst_n) begin
-      for (p = 0; p <= VCS; p = p + 1) begin
-        out_take_shift_q[p*(MAX_PKT+1)+:MAX_PKT+1] <= {{MAX_PKT{1'b0}}, 1'b1};
-      end
-    end else begin
-      for (p = 0; p <= VCS; p = p + 1) begin
-        if (p == VCS) here = commit && out_link_up_q && (win_pool == POOL_SHARED);
-        else here = commit && out_link_up_q && (win_pool == POOL_RESERVED) && grant_vc[p];
-        out_take_shift_q[p*(MAX_PKT+1)] <= !here || (win_len == {LEN_BITS{1'b0}});
-        for (j = 1; j <= MAX_PKT; j = j + 1) begin
-          out_take_shift_q[p*(MAX_PKT+1)+j] <= here && (win_len == j[LEN_BITS-1:0]);
-        end
-      end
-    end
-  end
-
-  // tail picked this cycle
+  // tail picked this cycle, from the merged view
   reg  [TILE_BITS-1:0] pick_row;
   reg  [  QL_BITS-1:0] pick_ql;
   wire                 tail_picked;
@@ -524,16 +570,17 @@ module rvr_outport_vcalloc #(
     reg [VCS-1:0] ql_bit;
 
     for (b = 0; b < TILE_BITS; b = b + 1) begin
-      for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row_q[v*TILE_BITS+b];
+      for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row[v*TILE_BITS+b];
       pick_row[b] = |(out_pick_gnt & row_bit);
     end
     for (b = 0; b < QL_BITS; b = b + 1) begin
-      for (v = 0; v < VCS; v = v + 1) ql_bit[v] = out_vc_ql_q[v*QL_BITS+b];
+      for (v = 0; v < VCS; v = v + 1) ql_bit[v] = out_vc_ql[v*QL_BITS+b];
       pick_ql[b] = |(out_pick_gnt & ql_bit);
     end
   end
 
-  // queue ownership
+  // Queue ownership. A 1-flit packet picked in its write cycle and the follow-on
+  // granted in that cycle set and clear the same queue at one edge, and the set wins.
   genvar gr;
   genvar gq;
   generate
@@ -572,7 +619,7 @@ module rvr_outport_vcalloc #(
     end
   end
 
-  // VC ownership
+  // VC ownership, written from the winner register in the write cycle
   genvar gv;
   generate
     for (gv = 0; gv < VCS; gv = gv + 1) begin : g_vc
@@ -585,14 +632,14 @@ module rvr_outport_vcalloc #(
           out_vc_drop_q[gv] <= 1'b0;
           out_vc_fence_q[gv] <= 1'b0;
           out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= {VC_BITS{1'b0}};
-        end else if (grant_vc[gv]) begin
+        end else if (pending_vc[gv]) begin
           out_vc_fence_q[gv] <= win_fence;
           out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= win_fence_vc;
-          out_vc_busy_q[gv] <= 1'b1;
+          out_vc_busy_q[gv] <= !vc_tail_pick[gv];
           out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= win_row;
           out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= win_ql;
           out_vc_pool_q[gv] <= win_pool;
-          out_vc_drop_q[gv] <= !out_link_up_q;
+          out_vc_drop_q[gv] <= win_drop;
         end else begin
           if (out_pick_gnt[gv] && out_vc_last[gv]) begin
             out_vc_busy_q[gv] <= 1'b0;

@@ -13,12 +13,12 @@ module rvr_outport_xmit #(
     rvr_link_up,
     out_link_up_q,
     out_vc_ready,
-    out_vc_row_q,
-    out_vc_ql_q,
-    out_vc_pool_q,
-    out_vc_drop_q,
-    out_vc_fence_q,
-    out_vc_fence_vc_q,
+    out_vc_row,
+    out_vc_ql,
+    out_vc_pool,
+    out_vc_drop,
+    out_vc_fence,
+    out_vc_fence_vc,
     out_pick_gnt,
     out_pop_valid,
     out_pop_ql,
@@ -66,14 +66,14 @@ module rvr_outport_xmit #(
   input wire rvr_link_up;
   input wire out_link_up_q;
 
-  // VC ownership
+  // VC ownership with the pending grant merged in
   input wire [VCS-1:0] out_vc_ready;
-  input wire [VCS*TILE_BITS-1:0] out_vc_row_q;
-  input wire [VCS*QL_BITS-1:0] out_vc_ql_q;
-  input wire [VCS-1:0] out_vc_pool_q;
-  input wire [VCS-1:0] out_vc_drop_q;
-  input wire [VCS-1:0] out_vc_fence_q;
-  input wire [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
+  input wire [VCS*TILE_BITS-1:0] out_vc_row;
+  input wire [VCS*QL_BITS-1:0] out_vc_ql;
+  input wire [VCS-1:0] out_vc_pool;
+  input wire [VCS-1:0] out_vc_drop;
+  input wire [VCS-1:0] out_vc_fence;
+  input wire [VCS*VC_BITS-1:0] out_vc_fence_vc;
 
   // congestion hint for headers
   input wire out_hint_insert;
@@ -155,12 +155,12 @@ module rvr_outport_xmit #(
     for (v = 0; v < VCS; v = v + 1) begin
       if (out_pick_gnt[v]) begin
         pick_vc = pick_vc | v[VC_BITS-1:0];
-        pick_row = pick_row | out_vc_row_q[v*TILE_BITS+:TILE_BITS];
-        pick_ql = pick_ql | out_vc_ql_q[v*QL_BITS+:QL_BITS];
-        pick_pool = pick_pool | out_vc_pool_q[v];
-        pick_drop = pick_drop | out_vc_drop_q[v];
-        pick_fence = pick_fence | out_vc_fence_q[v];
-        pick_fence_vc = pick_fence_vc | out_vc_fence_vc_q[v*VC_BITS+:VC_BITS];
+        pick_row = pick_row | out_vc_row[v*TILE_BITS+:TILE_BITS];
+        pick_ql = pick_ql | out_vc_ql[v*QL_BITS+:QL_BITS];
+        pick_pool = pick_pool | out_vc_pool[v];
+        pick_drop = pick_drop | out_vc_drop[v];
+        pick_fence = pick_fence | out_vc_fence[v];
+        pick_fence_vc = pick_fence_vc | out_vc_fence_vc[v*VC_BITS+:VC_BITS];
       end
     end
   end
