@@ -3,7 +3,7 @@ TEST_TARGETS += test-outport
 
 OUTPORT_DIR := dv/unit/outport
 OUTPORT_RADICES := 4 16
-OUTPORT_TESTS := latency crdfall shared tie linkdown stream contend reset crdstep crdmeet followlast holdrise followfair random:1 random:2 random:3 random:6 flaps:4 flaps:5 flaps:7
+OUTPORT_TESTS := latency crdfall shared tie linkdown stream contend reset crdstep crdmeet followlast holdrise followfair turns lastrace sharedrace grantfall mapmove random:1 random:2 random:3 random:6 flaps:4 flaps:5 flaps:7
 OUTPORT_RTL = $(RTL_DIR)/common/rvr_arb.v $(RTL_DIR)/common/rvr_pool.v $(RTL_DIR)/common/rvr_rf_1r1w.v \
   $(wildcard $(RTL_DIR)/outport/*.v)
 OUTPORT_TB = $(OUTPORT_DIR)/tb_outport.sv dv/checkers/rvr_outport_chk.sv \

@@ -1022,6 +1022,214 @@ module tb_outport;
     final_checks();
   endtask
 
+  // Two tile rows take turns on one VC with 1-flit and 2-flit packets, so each handoff
+  // is granted against a VC that is still pending.
+  task automatic test_turns();
+    real rate;
+    adv_shr   = 404;
+    crd_delay = 0;
+    link_set(1);
+    wait_cycles(20);
+    for (int len = 1; len <= 2; len++) begin
+      stream_rate(2, len, 200, rate);
+      wait_done();
+      $display("turns: %0d-flit packets from two rows: %0.3f flits per cycle", len, rate);
+      if (rate < 0.999) fail($sformatf("turns: %0d-flit packets at %0.3f flits per cycle", len, rate));
+    end
+    final_checks();
+  endtask
+
+  // Two queues of different tile rows race for the last reserved credits of one VC,
+  // with no shared credits and no credit returned. With one credit only the first
+  // header leaves, and the second leaves once a credit comes back. With two credits
+  // both leave on reserved credits, the second one or two cycles after the first. The
+  // second cycle is the first owner's follow-on request with nothing behind it, which
+  // can win the handoff arbiter once.
+  task automatic test_lastrace();
+    for (int credits = 1; credits <= 2; credits++) begin
+      int a, b, first, second;
+      adv_rsv = credits;
+      adv_shr = 0;
+      crd_delay = 30;
+      link_set(0);
+      wait_cycles(5);
+      link_set(1);
+      wait_cycles(20);
+      crd_hold = 1;
+      a = add_packet(0, 4, 1);
+      b = add_packet(TILE_DIM - 1, 4, 1);
+      wait_cycles(40);
+      if ((pkts[a].seen > 0) == (pkts[b].seen > 0) && credits == 1)
+        fail($sformatf("lastrace: %0d and %0d flits sent on one credit", pkts[a].seen, pkts[b].seen));
+      if (credits == 2) begin
+        if (pkts[a].seen == 0 || pkts[b].seen == 0) fail("lastrace: two credits, not both sent");
+        else if (pkts[a].last_seen == pkts[b].last_seen ||
+                 pkts[a].last_seen - pkts[b].last_seen > 2 ||
+                 pkts[b].last_seen - pkts[a].last_seen > 2)
+          fail($sformatf("lastrace: headers %0d cycles apart", pkts[b].last_seen - pkts[a].last_seen));
+      end
+      first  = (pkts[a].seen > 0) ? a : b;
+      second = (first == a) ? b : a;
+      if (pkts[first].seen > 0 && pkts[first].pool != POOL_RESERVED)
+        fail("lastrace: first packet not on reserved credits");
+      crd_hold = 0;
+      while (pkts[second].seen == 0) @(posedge clk);
+      if (pkts[second].pool != POOL_RESERVED) fail("lastrace: second packet not on reserved credits");
+      $display("lastrace: %0d reserved credits, second header %0d cycles after the first", credits,
+               pkts[second].last_seen - pkts[first].last_seen);
+      wait_done();
+    end
+    adv_rsv = MAX_PKT;
+    final_checks();
+  endtask
+
+  // Grants of two VCs on the shared pool in consecutive cycles, with no reserved
+  // credits. With exactly the shared credits for both packets both leave; with one
+  // credit short only one leaves until credits come back. Then one arrival on a VC
+  // with 5 reserved and 100 shared credits.
+  task automatic test_sharedrace();
+    for (int short_by = 0; short_by <= 1; short_by++) begin
+      int a, b;
+      adv_rsv = 0;
+      adv_shr = 9 - short_by;
+      crd_delay = 20;
+      link_set(0);
+      wait_cycles(5);
+      link_set(1);
+      wait_cycles(20);
+      crd_hold = 1;
+      a = add_packet(0, 1, 4);
+      b = add_packet(TILE_DIM - 1, 2, 5);
+      wait_cycles(40);
+      if (short_by == 0) begin
+        if (pkts[a].seen != 4 || pkts[b].seen != 5) fail("sharedrace: both fit, not both sent");
+        else if (pkts[a].pool != POOL_SHARED || pkts[b].pool != POOL_SHARED)
+          fail("sharedrace: a packet not on shared credits");
+      end else if ((pkts[a].seen > 0) == (pkts[b].seen > 0)) begin
+        fail($sformatf("sharedrace: one credit short, %0d and %0d flits sent", pkts[a].seen,
+                       pkts[b].seen));
+      end
+      $display("sharedrace: %0d shared credits, %0d and %0d flits sent", adv_shr, pkts[a].seen,
+               pkts[b].seen);
+      crd_hold = 0;
+      wait_done();
+    end
+    // An arrival covered at the maximum length by the shared pool still takes the
+    // reserved credits that cover its own length.
+    begin
+      int c;
+      adv_rsv = 5;
+      adv_shr = 100;
+      link_set(0);
+      wait_cycles(5);
+      link_set(1);
+      wait_cycles(20);
+      crd_hold = 1;
+      c = add_packet(0, 5, 3);
+      wait_cycles(20);
+      if (pkts[c].seen != 3 || pkts[c].pool != POOL_RESERVED)
+        fail("sharedrace: 3-flit arrival with 5 reserved credits not sent on reserved credits");
+      crd_hold = 0;
+      wait_done();
+    end
+    adv_rsv = MAX_PKT;
+    adv_shr = 20;
+    final_checks();
+  endtask
+
+  // Headers reach an empty pool from 3 cycles before the link fall to 8 cycles after it,
+  // through the low period and the rise. The link stays low for 4 cycles, the least the
+  // interface allows, so the header that arrives with the rise is granted in the last
+  // low cycle with the rise in its write cycle. Every header granted with the link low
+  // in its grant or write cycle is dropped whole, and after each rise the advertisement
+  // must be usable whole. Offsets count edges in the drivers' numbering, in which the
+  // link model changes rvr_link_up at edge fall_edge.
+  int fall_edge = -1;
+  int rise_edge = -1;
+
+  task automatic test_grantfall();
+    adv_rsv = MAX_PKT;
+    adv_shr = 20;
+    crd_delay = 8;
+    link_set(1);
+    wait_cycles(20);
+    for (int offset = -3; offset <= 8; offset++) begin
+      int q, id;
+      q  = 9 + (offset & 1);
+      id = -1;
+      if (offset <= 0) begin
+        id = add_packet(offset & 1, q, 4);
+        wait_cycles(-offset);
+      end
+      link_set(0);
+      fall_edge = cyc - 1;
+      for (int k = 1; k <= 8; k++) begin
+        if (k == offset) id = add_packet(offset & 1, q, 4);
+        if (k == 4) begin
+          link_set(1);
+          rise_edge = cyc - 1;
+        end else begin
+          wait_cycles(1);
+        end
+      end
+      while (pkts[id].head_edge < 0) @(posedge clk);
+      $display("grantfall: header %0d edges after the fall, rise %0d edges after it",
+               pkts[id].head_edge - fall_edge, rise_edge - fall_edge);
+      if (pkts[id].head_edge - fall_edge != offset || rise_edge - fall_edge != 4)
+        fail("grantfall: header or rise not at the planned edge");
+      wait_cycles(30);
+      if (offset >= -2 && offset <= 4 && pkts[id].seen != 0)
+        fail($sformatf("grantfall: header %0d edges after the fall sent %0d flits", offset,
+                       pkts[id].seen));
+      if (offset >= 5 && pkts[id].seen != 4)
+        fail($sformatf("grantfall: header %0d edges after the fall not sent whole", offset));
+      crd_hold = 0;
+      wait_done();
+      hold_and_count(q, 3, 12, expected_packets(3, adv_rsv, adv_shr));
+      crd_hold = 0;
+      wait_done();
+      link_set(0);
+      wait_cycles(5);
+      link_set(1);
+      wait_cycles(20);
+    end
+    final_checks();
+  endtask
+
+  // A map entry moves to another VC while the link is down and the entry's queue owns
+  // its old VC (allowed with the link disabled). Entry 3 of row 0 owns VC 3 with packet
+  // X and has header Y behind it. Entry 6 of row 1 owns VC 6 with packet Z still
+  // arriving. Entry 3 then moves to VC 6. When X's tail is picked, Y must wait for VC
+  // 6 rather than follow X on VC 3, and every queue must end up idle.
+  task automatic test_mapmove();
+    int x, y, z, start;
+    link_set(1);
+    wait_cycles(20);
+    link_set(0);
+    wait_cycles(5);
+    x = add_packet(0, 3, MAX_PKT, 0, 4);
+    y = add_packet(0, 3, 2);
+    z = add_packet(1 % TILE_DIM, 6, MAX_PKT, 0, 4);
+    start = cyc;
+    while (!(out_ql_busy_q[3] && out_ql_busy_q[6]) && cyc - start < 100) @(posedge clk);
+    if (!(out_ql_busy_q[3] && out_ql_busy_q[6])) fail("mapmove: X and Z not both in progress");
+    cfg_vc_map[3*VC_BITS+:VC_BITS] <= VC_BITS'(6);
+    wait_cycles(5);
+    released = x + 1;
+    wait_cycles(30);
+    released = z + 1;
+    start = cyc;
+    while (out_ql_busy_q != 0 && cyc - start < 200) @(posedge clk);
+    if (out_ql_busy_q != 0) fail($sformatf("mapmove: queues %h still busy", out_ql_busy_q));
+    wait_done();
+    if (drops_seen != 3) fail($sformatf("mapmove: %0d drops for 3 packets", drops_seen));
+    link_set(1);
+    wait_cycles(20);
+    for (int k = 0; k < 8; k++) void'(add_packet(k % TILE_DIM, (k % 2) ? 3 : 6, 1 + k));
+    final_checks();
+    if (out_ql_busy_q != 0) fail($sformatf("mapmove: queues %h busy at the end", out_ql_busy_q));
+  endtask
+
   // ---------------------------------------------------------------------------
 
   initial begin
@@ -1058,6 +1266,11 @@ module tb_outport;
       "followlast": test_followlast();
       "holdrise": test_holdrise();
       "followfair": test_followfair();
+      "turns": test_turns();
+      "lastrace": test_lastrace();
+      "sharedrace": test_sharedrace();
+      "grantfall": test_grantfall();
+      "mapmove": test_mapmove();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", name, errors);
