@@ -65,7 +65,7 @@ and pool proofs were added. Those two were timed alone.
        are whole packets, a header exactly when no packet is open, and the
        column arbiter pops only queues that hold a flit
      - unbounded, k-induction depth 2
-     - smtbmc bitwuzla, 40 to 70 s
+     - smtbmc bitwuzla, 40 to 90 s
    * - ``formal-inport_credit-prove``
      - ``rvr_inport_credit``, RADIX 4, BUF_FLITS 128
      - per pool, sender credits + allocated flits + pending returns + the
