@@ -25,7 +25,7 @@ Unmet targets and checks
    * - make synth
      - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). A third attempt is in the RTL of this tree and has not been synthesized (``make synth-rvr_inport`` pending): each list keeps the sideband of its read slot in flops and the buffer is looked up in the cycle after a list moves, the usable flag of each list is registered from ``lnk_live``, every field of the granted list is a one-hot AND-OR and the advance is selected last. Counted from the RTL, its longest path is the buffer's write side at about 2,160 ps against the 2,222 ps period (``doc/timing.rst``, Failing paths), so it may still miss by a small margin. The tile missed setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. The second RTL attempt is built with the same cycle behaviour: the allocator reads the pools' stored entries and checks the row bus flit itself, so the column match and the pool's head view leave that path (``doc/timing.rst``, Failing paths). It has not been synthesized yet, so the tile's figure is pending ``make synth-rvr_tile`` and the miss stays open until then. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure yet, so the paths between units are not timed. The flow now removes the parameters of the black-box instances, which OpenSTA rejected, and the per-output route counts (``rvr_reconf_count``), which made up nearly all of the glue and held its synthesis above 7 GB, are synthesized as a unit of their own. A check of the flow with stand-in models at radix 64 read and linked every instance, but the timing run took 44 minutes, because the time of OpenSTA's search grows much faster than the number of top-level inputs with an input delay (35,281 bits at radix 64). ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
-     - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. The fix is in the allocator's RTL (fit and request terms registered one cycle ahead, or the winner registered before the VC state and the take are written), which is not made. The column pool (``make pnr-rvr_pool`` on an earlier tree, with a bypass register that the output port's pools do not have, now ``make pnr-rvr_pool_column`` without it) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. Three parts are over 40,000 cells even alone and need their RTL split before a layout: the list manager ``rvr_inport_lists`` (149,434 cells), the row allocator ``rvr_tile_alloc`` (47,566) and the ordering unit ``rvr_inport_order`` (41,525), all from ``make pnr-synth-<part>`` (``doc/timing.rst``, Units at radix 16). The glue of each large unit (the unit with its parts as black boxes) has no layout, because that needs an abstract of every part from the flow's hierarchical mode, which is not set up, so ``make pnr-parts`` fails until it is. The top-level glue was not attempted.
+     - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. That run was on the earlier allocator. This tree registers the winner before the VC state and the take are written, but the part's fit vectors are still ports with the quarter-period delay, and by the estimate its handoff path stays more than 100 ps short before wire delay. A part with ``rvr_outport_credit`` inside the allocator is proposed and not set up, and no new layout has been run. The column pool (``make pnr-rvr_pool`` on an earlier tree, with a bypass register that the output port's pools do not have, now ``make pnr-rvr_pool_column`` without it) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. Three parts are over 40,000 cells even alone and need their RTL split before a layout: the list manager ``rvr_inport_lists`` (149,434 cells), the row allocator ``rvr_tile_alloc`` (47,566) and the ordering unit ``rvr_inport_order`` (41,525), all from ``make pnr-synth-<part>`` (``doc/timing.rst``, Units at radix 16). The glue of each large unit (the unit with its parts as black boxes) has no layout, because that needs an abstract of every part from the flow's hierarchical mode, which is not set up, so ``make pnr-parts`` fails until it is. The top-level glue was not attempted.
    * - gate-level check
      - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
    * - coverage
@@ -106,7 +106,9 @@ Weaknesses
    * - column credit loop through the tile
      - Counted from the RTL, the column credit loop is six cycles for a body flit (``doc/architecture.rst``, Credit loops), against a column pool reserve (``POOL_RSV``) of four flits per queue, and six flits for each of 12 queues do not fit in a 64-flit pool. A (class, level) queue of one tile row that runs on its reserved column credits alone, because stalled queues hold the shared column space, is limited to four flits in six cycles. ``make test-switch`` case ``column_stream`` measures it with the output's credit return time and reports it as a known issue without failing the run. No fix is chosen.
    * - follow-on request with nothing behind the tail
-     - The output's follow-on request is raised whenever the owner's tail is at the head, with or without a packet behind it, and it ages in the handoff arbiter. When it later wins a handoff it cannot commit, another row's header for the same VC is granted one cycle late and the VC idles for that cycle (design review V3). Order and the stated bounds hold. Taking the pool's second entry into the request would lengthen the arbiter's request path, whose timing has not been measured.
+     - The output's follow-on request is raised whenever the owner's tail is at the head, with or without a packet behind it, and it ages in the handoff arbiter. When it later wins a handoff it cannot commit, another row's header for the same VC is granted one cycle late and the VC idles for that cycle (design review V3). Order and the stated bounds hold. Taking the pool's second entry into the request would lengthen the arbiter's request path, whose timing has not been measured. The ``lastrace`` case of ``make test-outport`` shows it: with two reserved credits the second header leaves two cycles after the first instead of one, and the case accepts both.
+   * - shared credit wait without a bound
+     - A VC with no reserved space downstream has no allocation bound. A packet that needs shared credits waits as long as grants to other VCs keep the shared pool below its length (``doc/architecture.rst``, Three sources of grants). The arbiters' bounds hold, but they do not bound that wait.
    * - event queue depth
      - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
    * - hint sample point
@@ -131,6 +133,8 @@ Model and testbench limits
      - The prefetch entry that a source decision uses cannot be seen at the pins, and it may hold the destination group, which offers no Valiant candidate. The scoreboard therefore accepts every minimal exit of a source decision that takes a least-cost minimal candidate, and checks the UGAL rule only on non-minimal exits. ``make adaptive`` prints how many minimal exits every other group would have sent non-minimal. The delivered-load target is the check on how often UGAL goes non-minimal.
    * - occupancy window
      - The model costs an adaptive decision from the credits seen at the pins over cycles ``t-8`` to ``t+3`` of the header's arrival, with credits allowed to reach the router's counters up to 4 cycles late and packets to take their credits up to 12 cycles before their headers show, and accepts every choice that some cost in that range allows. A router that used levels a few cycles older or newer than the interface states would pass. The interface does not bound how long before its header a packet may take its credits, so the 12 cycles (one whole packet ahead on the link plus the output pipeline) are the testbench's assumption, and the wide range lets many decisions count as "either".
+   * - link low periods of the output port's flaps runs
+     - The ``flaps`` runs of ``make test-outport`` hold the link low for 1 to 40 cycles, so some low periods are shorter than the four cycles that the interface requires of ``rvr_link_up``. The design handles them, but the runs test inputs outside the interface. The ``grantfall`` case uses low periods of exactly four cycles.
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - occupancy during a VC remap

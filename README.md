@@ -35,7 +35,7 @@ Built and tested in this release:
 - class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
 - input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools (five flits reserved per VC in a row pool, which covers the row credit loop), a separable row allocator split over two cycles for 450 MHz, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-switch`) and a departure network
-- output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, with the credit counters updated in the cycle after the grant, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
+- output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, with the grant ending at a winner register and the VC ownership and credit counters written from it in the next cycle, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
 - reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, role changes of usable ports as a hardware operation (the port leaves the candidate sets, its own packets drain on per-output route counts, then the new role is put in force, with status, time-out, abort and interrupt), sticky epoch-seen flags and epoch-present flags, and peer checks (a remap or `PORT_VC_MAP` write onto a VC the next router does not reserve is refused, and a peer that reserves nothing raises an interrupt)
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
