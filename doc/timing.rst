@@ -314,18 +314,32 @@ one.
      - -453 ps
      - ``u_credit/g_pool[0].ge_q[8]`` through the fit AND-OR (320 ps), request forming (620 ps), the waiting-header arbiter (760 ps) and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]``, 2,738 ps against 2,285 ps
    * - winner register: the grant ends at the one-hot winner, its length and its shared take, and the VC ownership and the take are written from it in the next cycle, with the pending grant merged into the VC state that the next grant and the column arbiter read
-     - pending ``make synth-rvr_outport``
-     - not run on this RTL
+     - -423 ps
+     - ``cfg_vc_map[46]`` with the quarter-period input delay (556 ps) through the live-map veto and request forming (630 ps), the handoff arbiter (800 ps) and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q[0]`` (620 ps), 2,732 ps against 2,309 ps
 
 The second attempt's grant cycle still held request forming, a 96-request
 arbiter and the winner-dependent register writes. This tree builds the cut
 that registers the winner before the VC state and the take are written (see
 VC allocation in the microarchitecture), which keeps the cycle behaviour at
 the pins. Its gate-level estimate there, with the step delays measured in the
-two attempts above, leaves about 20 ps on the handoff arbiter's pointer
-before wire delay, so it may still miss. The ``rvr_outport`` row of the
-results table is the second attempt, on the earlier RTL, and the miss stays
-in the known issues until the synthesis of this RTL has run.
+two attempts above, left about 20 ps on the handoff arbiter's pointer
+before wire delay.
+
+The synthesis of this RTL (``make synth-rvr_outport``) misses setup by 423 ps
+with 277,900 cells (6,898 more), and hold at -6 ps as before. The winner's
+writes have left the grant cycle as intended, and the ten worst endpoints are
+now the winner's shared take (``out_win_shr_shift_q``). The worst path starts
+at the live VC map (``cfg_vc_map``), which the veto now reads in the
+requests, and its input delay of a quarter period is 556 ps of the 2,732 ps.
+In the router that input is a register of the control plane, about 100 ps
+from its clock, so the same path would have about 30 ps to spare there,
+which is for the top-level run to show. Within the unit, the handoff arbiter
+takes 800 ps and the shared take behind it 620 ps, most of it a chain of
+two-input gates that selects the winner's length and shifts the pool's fit
+flags by it. Working out the shift for every request before the arbiter,
+and selecting it with the one-hot grant, would take that chain off the
+path. It is not built. Three attempts are spent on this allocator, so the
+miss stays in the known issues.
 
 The route lookup with adaptive selection (``make synth-rvr_route``) keeps
 +247 ps with the split group table (it had +303 ps). Its worst path starts
