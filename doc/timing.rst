@@ -332,7 +332,7 @@ now the winner's shared take (``out_win_shr_shift_q``). The worst path starts
 at the live VC map (``cfg_vc_map``), which the veto now reads in the
 requests, and its input delay of a quarter period is 556 ps of the 2,732 ps.
 In the router that input is a register of the control plane, about 100 ps
-from its clock, so the same path would have about 30 ps to spare there,
+from its clock, so the same path would have about 40 ps to spare there,
 which is for the top-level run to show. Within the unit, the handoff arbiter
 takes 800 ps and the shared take behind it 620 ps, most of it a chain of
 two-input gates that selects the winner's length and shifts the pool's fit
