@@ -850,6 +850,8 @@ shows.
      - latency 12 cycles (252 packets, min, max and mean 12). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 0.497 flits per cycle, 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 0.250, 50.0%. ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` pass (359 to 507 s each). ``reconfig`` fails: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered and counted as ``DROP_NOROUTE`` after a re-route (see the known issues). Run times 525 s for the latency, 825 s for the throughput, 1,054 s for the adaptive and 586 s for the reconfiguration run, two at a time on a loaded machine
    * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled`` on commit 83bbbc3 (this RTL and testbench), five runs at a time on a loaded machine
      - every run passes. Latency 12 cycles (252 packets). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered, both counted as ``DROP_DISABLED``, and 2 re-routes. ``role_change_load``: 20,142 packets, 90 counted as ``DROP_DISABLED``, longest stall 20 cycles. ``drop_disabled``: 248, 124 and 248 packets in the three first-routing cases with the codes the model predicts, and 26,916 packets routed again and counted as ``DROP_DISABLED`` at the switch-off. The build took 50.4 minutes of processor time and the 15 runs 95 minutes
+   * - ``make -j2 test-top-r16`` and ``make latency`` on this tree (the input port's third timing attempt, the tile's second, the output port's winner register and the settled role status and peer grace)
+     - pass, 10 runs, 10.9 minutes of wall time for the build and the runs beside other jobs. ``latency`` 12 cycles (240 packets, min, max and mean 12). ``throughput`` 0.9638 of port bandwidth out (0.9643 in). ``adaptive``: UGAL 101.2% of 0.5 (50.9% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps done, none aborted, 13,480 packets, 3 not delivered and counted as ``DROP_DISABLED``. ``role_change_load``: 4,780 packets, 75 ``DROP_DISABLED``, longest stall 118 cycles. ``single_flow`` 1.000 for all 18 flows. ``valiant_off``, ``random``, ``backpressure``, ``contain`` and ``linkdrop`` pass
    * - ``make -j2 test-top-r16`` on commit 772ece0 (the input port's list advance split per list, before its third timing attempt), from an empty build
      - pass, 10 runs, 10.9 minutes of wall time for the build and the runs on a loaded machine. ``throughput`` 0.9638 of port bandwidth out (0.9643 in). ``adaptive``: UGAL 0.506 flits per cycle, 101.2% of 0.5 (50.9% of it non-minimal), minimal adaptive 0.250, 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps done, none aborted, 13,510 packets, one not delivered and counted as ``DROP_DISABLED``, highest planned offer 0.867 of line rate. ``role_change_load``: 4,780 packets, 75 ``DROP_DISABLED``, longest stall 118 cycles. ``single_flow`` 1.000 for all 18 flows. ``valiant_off``: 84 of 84 non-minimal, 84 minimal, 84 counted as ``DROP_DISABLED``. ``random`` (1,200 packets), ``backpressure`` (600), ``contain`` and ``linkdrop`` (750 injected, 664 delivered, the rest counted) pass. Every figure equals that of commit 83bbbc3
    * - ``make test-top-r16``, ``make test-switch-r16`` and ``make test-ctrl-r64`` on commit 83bbbc3
@@ -1282,7 +1284,7 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
-     - pass on commit 772ece0: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED`` (the figures of commit 83bbbc3)
+     - pass on this tree: 10 runs, throughput 96.38%, latency 12 cycles (``make latency``), reconfiguration stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``. Earlier on commit 772ece0: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED`` (the figures of commit 83bbbc3)
    * - ``make -j2 sweep-top``
      - seed sweep of the stressing top-level tests at RADIX 4 (Checker seed sweep)
      - about 6 s of processor time per run, 11 s for ``reconfig``
@@ -1566,6 +1568,9 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_SEEDS`` in
    * - tests
      - seeds
      - result
+   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, this tree
+     - 2 to 21
+     - all 120 pass, no assertion fires (``make -j2 sweep-top SWEEP_SEEDS="2 ... 21"``, 8.7 minutes of wall time beside other jobs)
    * - ``random``, ``backpressure``, ``linkdrop``, ``role_change_load``, ``drop_disabled``, RADIX 4, RTL of commit 772ece0
      - 2 to 60 (``random``, ``backpressure`` and ``linkdrop`` to 61)
      - all 298 pass, no assertion fires. ``role_change_load``: longest input stall 154 cycles over all seeds (limit 256). These runs were made on the testbench before the remap change described below, which none of these tests reaches

@@ -42,30 +42,27 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port missed by 1,504 ps on its second attempt and the tile by 543 ps on its first run, and the new RTL of both is not synthesized yet; the output port misses by 453 ps, and the top-level glue has no figure on this RTL), and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the input port misses by 542 ps, the output port by 423 ps and the tile by 301 ps after their attempts), `make gates` has no result, and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
-Figures of this tree unless the row says otherwise. The radix-64 runs were made
-on commit 83bbbc3. This tree differs from it in the input port's list manager
-and buffer, which were reworked twice since for timing
-(`rtl/inport/rvr_inport_lists.v`, `rtl/inport/rvr_inport_buf.v`), and
-`make test-inport`, every top-level test at radix 4 and the input port's
-mutant rows pass on it. It also states the end of a role change and the peer
-check grace exactly, and the reconfiguration controller follows them
-(`rtl/reconf/rvr_reconf.v`). `make test-reconf`, `make test-ctrl`, every
-top-level test at radix 4, `make lint-r4`, `make elab-r4` and the
-controller's mutant rows pass on that RTL. The radix-16 set (`make test-top-r16`) and the radix-4 seed sweep (`make sweep-top`)
-pass on commit 772ece0, before these changes. The radix-16 and radix-64 runs,
-and the controller's synthesis and layout, were not repeated on this RTL.
+Figures of this tree unless the row says otherwise. The radix-64 top-level
+runs were made on commit 83bbbc3. Since then the input port's list manager
+and buffer, the tile's row allocator and the output port's VC allocator were
+reworked for timing with the cycle behaviour at the pins unchanged, and the
+reconfiguration controller follows the settled rules for the end of a role
+change and the peer check grace. The radix-4 top level (CI), the radix-16
+top-level set (`make test-top-r16`), `make latency` and a radix-4 seed sweep
+(`make sweep-top`, seeds 2 to 21) pass on this tree. The radix-64 top-level
+runs were not repeated on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% | `make throughput` |
+| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets, commit 83bbbc3) | `make latency`, `make latency-r64` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% (commit 83bbbc3) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 96.38%; radix 4: 96.44% | `make throughput-r16`, `make test-top` (throughput, in CI) |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: UGAL 101.2% (50.9% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.0%, minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,663 packets, 2 not delivered, both counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,510 packets, one counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64 (commit 83bbbc3): UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: UGAL 101.2% (50.9% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.0%, minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64 (commit 83bbbc3): longest stall 1 cycle, 57,663 packets, 2 not delivered, both counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,480 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 (0.800 with four reserved flits) | `make test-switch` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
@@ -117,8 +114,8 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 29 minutes of one core | proved on this tree's allocator RTL in 21 minutes |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on commit 772ece0 (and 83bbbc3): 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as `DROP_DISABLED` |
-| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | pass on commit 772ece0, 577 runs; two `reconfig` seeds first failed on a fault of the reference model, which is fixed (`doc/verification.rst`, Checker seed sweep) |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | build about 14 minutes and runs about 15 minutes of processor time | pass on this tree: 10 runs and `make latency` (12 cycles), throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED` |
+| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | pass on this tree, seeds 2 to 21 (120 runs); on commit 772ece0, 577 runs; two `reconfig` seeds first failed on a fault of the reference model, which is fixed (`doc/verification.rst`, Checker seed sweep) |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 83bbbc3 (seed 1) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 83bbbc3 (seed 64, 45,011 checks) |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
