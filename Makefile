@@ -24,8 +24,10 @@ export TMPDIR ?= /tmp
 # The RADIX 4 and 16 top-level builds take one job (TOP_JOBS). In a hierarchical build
 # Verilator 5.052 lets the top-level model's make build a block library that the
 # hierarchy's own make is still archiving, and two ar runs on one file leave a
-# malformed archive and a failed link. One job keeps the two apart. The RADIX 64 build
-# has the same race, which a rerun after deleting the broken library clears.
+# malformed archive and a failed link. The makes that Verilator starts inherit the
+# job server of make -j, so these builds also run them without MAKEFLAGS
+# (TOP_SERIAL_<build> in dv/top/top.mk). The RADIX 64 build has the same race, which
+# a rerun after deleting the broken library clears.
 NPROC := $(shell nproc)
 MEM_AVAIL_GB := $(shell awk '/^MemAvailable:/ {print int($$2 / 1048576)}' /proc/meminfo)
 mem_jobs = $(shell n=$(1); m=$$(( $(or $(MEM_AVAIL_GB),0) / $(2) )); \

@@ -58,6 +58,13 @@ top_hier = --hierarchical --hierarchical-threads 1 --output-groups 40 dv/top/rvr
 TOP_EXTRA_r4 = $(call top_hier,r4)
 TOP_EXTRA_r16 = $(call top_hier,r16)
 
+# The makes that Verilator starts for a hierarchical build inherit the job server of
+# the make above, whatever --build-jobs says, so under make -j the block libraries
+# were still built twice at once (see TOP_JOBS in the Makefile). Every build but the
+# RADIX 64 one therefore runs them without MAKEFLAGS, one step at a time.
+top_serial = env -u MAKEFLAGS -u MFLAGS
+$(foreach b,r4 r16 r4b512 sweep,$(eval TOP_SERIAL_$(b) = $(top_serial)))
+
 # In these two builds the blocks hold the router and the top-level model holds the
 # testbench, whose C++ compiles three times faster at -O0. Its runs take about twice as
 # long there, which costs less than the compile saves.
@@ -126,7 +133,7 @@ $(TOP_BUILD)/%/Vrvr_tb_top: $(TOP_TB_DEP) dv/top/rvr_hier.vlt \
 	@: > $(TOP_BUILD)/$*/hier_params.v
 	awk -v root=$(TOP_RTL_ROOT) '/^-I/ {print "-I" root "/" substr($$0, 3); next} \
 	  NF {print root "/" $$0}' $(RTL_DIR)/rvr_router_$(or $(TOP_FLIST_$*),$*).f > $(TOP_BUILD)/$*/rtl.f
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_TB_OPT_$*) $(TOP_EXTRA_$*) $(TOP_COV_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
+	$(TOP_SERIAL_$*) $(VERILATOR) $(TOP_VFLAGS) $(TOP_TB_OPT_$*) $(TOP_EXTRA_$*) $(TOP_COV_$*) -Mdir $(TOP_BUILD)/$* --top-module rvr_tb_top \
 	  -GRADIX=$(TOP_RADIX_$*) -GBUF_FLITS=$(TOP_BUF_$*) $(RTL_DIR)/lint_waivers.vlt \
 	  -f $(TOP_BUILD)/$*/rtl.f $(TOP_TB_SRC) > $(TOP_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
