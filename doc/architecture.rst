@@ -2037,8 +2037,10 @@ see Synthesis and timing). Taking the tile and the input port as the same,
 which their cell and macro counts suggest, the router's cells and macros are
 about 10 mm\ :sup:`2`, so the die edge is about 4.5 mm at 50% utilisation,
 each net is about 40 mm and the broadcast about 100 m of wire. These counts
-come from the RTL and the unit runs. The top level with black boxes has not
-been synthesized yet, so its netlist was not used. With a repeater every 150 um that is some 700,000
+come from the RTL and the unit runs. The netlist of the top level with the
+units as black boxes (``make synth-rvr_router``) agrees with them: the 2,048
+hint and 512 occupancy nets of ``u_bcast`` each reach exactly the 64 input
+ports, with no gate of the glue on them. With a repeater every 150 um that is some 700,000
 buffers, the cell count of two or three tiles. The farthest input is about
 9 mm of Manhattan distance from a central register, which at roughly 60 ps per
 mm of repeated upper metal is about 550 ps.
