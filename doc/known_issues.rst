@@ -98,7 +98,7 @@ Weaknesses
    * - Valiant refill under one-half traffic
      - The prefetch reads the half of the group table that the lookup is not using. Under back-to-back headers whose targets are all in one half, Valiant intermediate groups come only from the other half.
    * - hint broadcast width
-     - Kept at full width (``doc/architecture.rst``, Broadcast width), from an estimate based on RTL counts and the output port's area, not a synthesized top. Per-row replication of the broadcast register is not built.
+     - Kept at full width (``doc/architecture.rst``, Broadcast width). The 2,560 nets and their 163,840 sink pins are counted in the top-level netlist (``make synth-rvr_router``), but the wire length and repeater count are estimated from the unit areas, with no layout of the top level. Per-row replication of the broadcast register is not built.
    * - credit excess on the shared pool
      - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
    * - per-port counter timing
