@@ -5,10 +5,10 @@ This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
-release: timing at 450 MHz is not closed at radix 64 (the input port missed
-by 1,504 ps on its second attempt and the tile by 543 ps on its first run,
-and the new RTL of both has no figure yet, the output port misses by 453 ps,
-and the top level has no figure on this RTL), and only the broadcast unit and the
+release: timing at 450 MHz is not closed at radix 64 (the input port misses
+by 542 ps, the output port by 423 ps and the tile by 301 ps after their
+attempts, and the top level by 2.5 ps between two units), ``make gates`` has
+no result, and only the broadcast unit and the
 reconfiguration controller have a finished layout at radix 16.
 
 Unmet targets and checks
@@ -23,7 +23,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``.
    * - make synth
-     - At radix 64 the output port misses setup by 453 ps (``make synth-rvr_outport``) after two attempts on the rebuilt allocator (first −736 ps; the old allocator missed by 1,147 ps after its own two attempts). The worst path runs from ``u_credit/g_pool[0].ge_q[8]`` through the fit flags, request forming, the 96-request waiting-header arbiter and the winner's take decode into ``u_vcalloc/out_take_shift_q[31]`` (``doc/timing.rst``, Failing paths). Closing it needs a pipeline cut that changes the cycle behaviour, which is not built. The input port misses setup by 1,504 ps (``make synth-rvr_inport``) after two attempts (first −2,335 ps, then one-hot selects of the granted list and a per-list advance in ``rvr_inport_lists``, same cycle behaviour). The worst path runs from the link state input ``lnk_live`` through the list eligibility, the 108-list scheduler arbiter, the select of the granted slot, its sideband lookup in the buffer and from the tail bit through the advance into the place of a packet appended in the same cycle, into ``u_lists/nx_link_q[103][7]`` (``doc/timing.rst``, Failing paths). A third attempt is in the RTL of this tree and has not been synthesized (``make synth-rvr_inport`` pending): each list keeps the sideband of its read slot in flops and the buffer is looked up in the cycle after a list moves, the usable flag of each list is registered from ``lnk_live``, every field of the granted list is a one-hot AND-OR and the advance is selected last. Counted from the RTL, its longest path is the buffer's write side at about 2,160 ps against the 2,222 ps period (``doc/timing.rst``, Failing paths), so it may still miss by a small margin. The tile missed setup by 543 ps on its first run (``make synth-rvr_tile``), on the first check of a row bus flit written into an empty row pool queue, from the row bus inputs through the pool's head view, the check and the queue arbiter into the pick registers. The second RTL attempt is built with the same cycle behaviour: the allocator reads the pools' stored entries and checks the row bus flit itself, so the column match and the pool's head view leave that path (``doc/timing.rst``, Failing paths). It has not been synthesized yet, so the tile's figure is pending ``make synth-rvr_tile`` and the miss stays open until then. ``rvr_depart`` meets timing with +134 ps and ``rvr_ctrl`` with +774 ps. ``rvr_tile_alloc`` meets timing with +287 ps on this RTL, ``rvr_route_bcast`` meets timing with +1,323 ps on this tree, and ``rvr_route`` (+247 ps) keeps the figure of the earlier tree, as its RTL has not changed since. ``rvr_router`` with the units as black boxes has no figure yet, so the paths between units are not timed. The flow now removes the parameters of the black-box instances, which OpenSTA rejected, and the per-output route counts (``rvr_reconf_count``), which made up nearly all of the glue and held its synthesis above 7 GB, are synthesized as a unit of their own. A check of the flow with stand-in models at radix 64 read and linked every instance, but the timing run took 44 minutes, because the time of OpenSTA's search grows much faster than the number of top-level inputs with an input delay (35,281 bits at radix 64). ``rvr_reconf`` meets timing with +684 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
      - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. That run was on the earlier allocator. This tree registers the winner before the VC state and the take are written, but the part's fit vectors are still ports with the quarter-period delay, and by the estimate its handoff path stays more than 100 ps short before wire delay. A part with ``rvr_outport_credit`` inside the allocator is proposed and not set up, and no new layout has been run. The column pool (``make pnr-rvr_pool`` on an earlier tree, with a bypass register that the output port's pools do not have, now ``make pnr-rvr_pool_column`` without it) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. No part of the input port, tile, departure network or control plane has been laid out. Three parts are over 40,000 cells even alone and need their RTL split before a layout: the list manager ``rvr_inport_lists`` (149,434 cells), the row allocator ``rvr_tile_alloc`` (47,566) and the ordering unit ``rvr_inport_order`` (41,525), all from ``make pnr-synth-<part>`` (``doc/timing.rst``, Units at radix 16). The glue of each large unit (the unit with its parts as black boxes) has no layout, because that needs an abstract of every part from the flow's hierarchical mode, which is not set up, so ``make pnr-parts`` fails until it is. The top-level glue was not attempted.
    * - gate-level check

@@ -138,12 +138,16 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The rows are the output of ``syn/report.sh`` on this tree, and the top level
-without a figure follows the table. The tile's row is from its first run and
-the ``rvr_inport`` row from the RTL of its second attempt, and the new RTL of
-both is pending (see Failing paths). The row allocator alone grew from 64,322
-cells on the earlier tree to 227,184 with the lane turns and still meets
-timing with 287 ps to spare.
+The rows are the output of ``syn/report.sh`` for the runs of this tree's RTL,
+each unit run alone, one at a time, from its own clone. The control plane's
+run read the RTL before a comment was added to ``rvr_ctrl_ports.v``, and the
+departure network and broadcast unit runs read the same RTL as this tree. The
+route lookup and the row allocator alone were not run again. The route
+lookup's RTL has not changed since its figure, and the row allocator's has,
+with the tile's second attempt, so its row is that of the earlier RTL (it grew
+from 64,322 cells to 227,184 with the lane turns there and met timing with
+287 ps to spare). The top level's row is its run with every unit as a black
+box (see Top level with black boxes).
 
 .. list-table::
    :header-rows: 1
@@ -157,14 +161,62 @@ timing with 287 ps to spare.
      - hierarchy
      - worst setup path
      - make target
+   * - ``rvr_inport``
+     - 504,662
+     - 52
+     - -542
+     - +7
+     - kept
+     - ``u_lists/g_list[101].list_col[0] to u_buf/g_bank[3].u_bank/g_macro.g_row[0].g_col[0].g_128x64.u_ram``
+     - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 271,002
+     - 277,900
      - 64
-     - -453
+     - -423
      - -6
      - kept
-     - ``u_credit/g_pool[0].ge_q[8] to u_vcalloc/out_take_shift_q[31]``
+     - ``cfg_vc_map[46] to u_vcalloc/out_win_shr_shift_q[0]``
      - ``make synth-rvr_outport``
+   * - ``rvr_tile``
+     - 437,289
+     - 64
+     - -301
+     - -6
+     - kept
+     - ``u_alloc/g_pool[3].check_orow[2] to g_pool[2].u_row_pool/queue_count_q[82]``
+     - ``make synth-rvr_tile``
+   * - ``rvr_depart``
+     - 628,568
+     - 0
+     - +134
+     - +62
+     - kept
+     - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
+     - ``make synth-rvr_depart``
+   * - ``rvr_ctrl``
+     - 240,456
+     - 16
+     - +774
+     - +1
+     - kept
+     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_rsv_vc_q[226]``
+     - ``make synth-rvr_ctrl``
+   * - ``rvr_reconf``
+     - 61,415
+     - 0
+     - +714
+     - +33
+     - flat
+     - ``cfg_bus_wr_data[16] to done_wide[61]``
+     - ``make synth-rvr_reconf``
+   * - ``rvr_reconf_count``
+     - 294,448
+     - 0
+     - +586
+     - +50
+     - flat
+     - ``inp_rn_dis_port_q[0] to g_out[28].sub1_q[3]``
+     - ``make synth-rvr_reconf_count``
    * - ``rvr_route_bcast``
      - 14,425
      - 0
@@ -180,23 +232,7 @@ timing with 287 ps to spare.
      - +26
      - flat
      - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
-     - ``make synth-rvr_route``
-   * - ``rvr_tile``
-     - 422,751
-     - 64
-     - -543
-     - -6
-     - kept
-     - ``cfg_tile_col[1] to u_alloc/pick_tail_q[4]``
-     - ``make synth-rvr_tile``
-   * - ``rvr_ctrl``
-     - 240,456
-     - 16
-     - +774
-     - +1
-     - kept
-     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_rsv_vc_q[226]``
-     - ``make synth-rvr_ctrl``
+     - ``make synth-rvr_route``, earlier tree, RTL unchanged since
    * - ``rvr_tile_alloc``
      - 227,184
      - 0
@@ -204,39 +240,15 @@ timing with 287 ps to spare.
      - +37
      - flat
      - ``til_head_ql[212] to g_pool[2].check_ql[2]``
-     - ``make synth-rvr_tile_alloc``
-   * - ``rvr_reconf``
-     - 60,421
-     - 0
-     - +684
-     - +33
-     - flat
-     - ``cfg_bus_wr_data[16] to done_wide[58]``
-     - ``make synth-rvr_reconf``
-   * - ``rvr_depart``
-     - 628,568
-     - 0
-     - +134
-     - +62
-     - kept
-     - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
-     - ``make synth-rvr_depart``
-   * - ``rvr_inport``
-     - 496,490
-     - 52
-     - -1504
-     - +7
-     - kept
-     - ``lnk_live[18] to u_lists/nx_link_q[103][7]``
-     - ``make synth-rvr_inport``
+     - ``make synth-rvr_tile_alloc``, on the RTL before the tile's second attempt
    * - ``rvr_router``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - no figure, see Failing paths
-     - 
+     - 197
+     - 0
+     - -3
+     - +31
+     - units as black boxes
+     - ``u_ctrl`` (``cfg_vc_map_q[0]``) to ``g_port[0].u_outport`` (``cfg_vc_map[0]``)
+     - ``make synth-rvr_router``
 
 Failing paths
 -------------
@@ -617,24 +629,32 @@ In the router the row bus starts at a register of the input port, and the
 top-level run with the boundary models will show how much of the
 quarter-period input delay the real wire leaves.
 
-The following units have no figure from this tree.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - unit
-     - state
-   * - ``rvr_router`` with black boxes
-     - No figure. Every unit run of this tree wrote its boundary model at both corners (the output port's run again gave -453 ps). The first ``make synth-rvr_router`` mapped the glue, but the netlist it wrote kept the parameter overrides of the black-box instances (``rvr_inport #(...)``), which OpenSTA's Verilog reader rejects, so the flow stopped before timing. The flow now removes them (see Top level with black boxes) and has not been run again with the unit models. A check of the flow alone, with stand-in models built from the ports of each unit and fixed delays, read the netlist, linked every instance and reported paths at radix 4 (128-flit buffers) and radix 16, which gives no figure. At radix 64 it showed two problems, listed in the known issues. The glue synthesis held 7.0 GB after five minutes of coarse optimization and was stopped, because nearly all of the glue is the per-output route counts (``rvr_reconf_count``, 113,528 of about 113,700 cells before mapping). With that module as a black box too, the glue mapped to 197 cells in under a minute (3.4 GB at most), and the timing run read the netlist, linked all 197 unit instances and reported paths, but it took 44 minutes with eight threads and 29 minutes with one, both beside other jobs, nearly all of it in the first timing update. The time of that update grows much faster than the number of top-level inputs that carry an input delay. At radix 16 (8,881 input bits) the search took 43 to 59 s with the SDC's port delays, 43 s with the input delays alone and 4 s with the clock alone, and radix 64 has 35,281 input bits. The paths between units are therefore not timed yet
+The top level with every unit as a black box (``make synth-rvr_router``)
+maps 197 cells of glue, the reset synchronizer and the tie-offs, around 197
+unit instances, and misses setup by 2.5 ps (-3 in the table) with hold at
++31 ps. Its run took 39 minutes, nearly all of it OpenSTA's first timing
+update, and 4.3 GB at most. The worst path runs between two units with no
+glue gate on it: a VC map register of the control plane
+(``u_ctrl/cfg_vc_map_q``, 135 ps from the clock in its boundary model) into
+the VC map input of an output port, whose model gives the 2,090 ps setup
+time that the output port's own worst path leaves (see the third attempt on
+the output port above). The ten worst endpoints are all bits of that input.
+So the output port's miss at that input, -423 ps with a quarter-period input
+delay, shrinks to -2.5 ps with the real launching register, which a stage of
+fan-out buffering in layout will change either way. Paths from the units'
+outputs to the router's pins have at least 1,396 ps to spare. The models keep
+the worst bit of each bus and no wire parasitics (see Top level with black
+boxes), so these are figures before layout. The misses inside the input
+port, the tile and the output port start and end at their own registers and
+do not show here.
 
 Area
 ----
 
 The table gives each unit's cells and macros from its own run, the number of
 instances in the router and the product. A figure from an earlier tree is
-marked as such, and a unit without one adds nothing to the total, which is
-therefore a lower bound.
+marked as such. The total is the router's standard cells and macros after
+synthesis at radix 64, before any buffering or hold repair of layout.
 
 .. list-table::
    :header-rows: 1
@@ -648,26 +668,26 @@ therefore a lower bound.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 496,490
+     - 504,662
      - 52
      - 64
-     - 31,775,360
+     - 32,298,368
      - 3,328
-     - ``make synth-rvr_inport``, second attempt
+     - ``make synth-rvr_inport``, third attempt
    * - ``rvr_outport``
-     - 271,002
+     - 277,900
      - 64
      - 64
-     - 17,344,128
+     - 17,785,600
      - 4,096
-     - ``make synth-rvr_outport``, second attempt on the rebuilt allocator
+     - ``make synth-rvr_outport``, third attempt on the rebuilt allocator
    * - ``rvr_tile``
-     - 422,751
+     - 437,289
      - 64
      - 64
-     - 27,056,064
+     - 27,986,496
      - 4,096
-     - ``make synth-rvr_tile``
+     - ``make synth-rvr_tile``, second attempt
    * - ``rvr_depart``
      - 628,568
      - 0
@@ -683,12 +703,19 @@ therefore a lower bound.
      - 16
      - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
-     - 60,421
+     - 61,415
      - 0
      - 1
-     - 60,421
+     - 61,415
      - 0
      - ``make synth-rvr_reconf``
+   * - ``rvr_reconf_count``
+     - 294,448
+     - 0
+     - 1
+     - 294,448
+     - 0
+     - ``make synth-rvr_reconf_count``
    * - ``rvr_route_bcast``
      - 14,425
      - 0
@@ -697,35 +724,38 @@ therefore a lower bound.
      - 0
      - ``make synth-rvr_route_bcast``
    * - top-level glue
-     - not run
+     - 197
      - 0
      - 1
-     - 
+     - 197
      - 0
-     - ``make synth-rvr_router`` needs the boundary model of every unit
-   * - total with figures
+     - ``make synth-rvr_router``
+   * - total
      - 
      - 
      - 
-     - 77,119,422
+     - 79,309,973
      - 11,536
-     - glue not counted
+     - 
 
 The output port is dominated by its eight pools. In the first output port run
 each ``rvr_pool`` was about 28,200 cells (86% of the unit), of which 3,200 are
 flops: the per-slot sideband, next pointers and next sidebands (64 x 28 bits),
 the free list, the list state of 12 queues and, where the pool has one, the
 512-bit bypass register. The rest is the 64-way write decode and read
-multiplexers of those arrays and the queue update. The tile is now dominated
-by its row allocator. Of its 422,751 cells the allocator is 195,479 (46%),
-the eight row pools 146,534 (35%, about 18,300 each without the bypass
-register), the tile's own logic 70,097 and the 16 arbiters 10,569. The
-allocator had 64,322 cells on the earlier tree, before the lane turns, and no
-breakdown of the growth inside it was taken. The input port is dominated by its
-list manager (``rvr_inport_lists``, 271,847 of 496,490 cells on the second
-attempt), which holds the head and second packet of 108 lists in registers. The buffer's free
-lists and slot sideband are 69,920, the ordering unit 45,550 and the route
-lookup about 63,700. The control plane is dominated by its per-port
+multiplexers of those arrays and the queue update. The tile is dominated
+by its row allocator. Of its 437,289 cells on the second attempt the
+allocator is 209,068 (48%), the eight row pools 147,632 (34%, about 18,450
+each without the bypass register), the tile's own logic 70,094 and the 16
+arbiters 10,418. The allocator had 64,322 cells on an earlier tree, before
+the lane turns, and 195,479 on the tile's first run. The input port is
+dominated by its list manager (``rvr_inport_lists``, 276,614 of 504,662 cells
+on the third attempt with its scheduler arbiter), which holds the head and
+second packet of 108 lists and the sideband of each list's read slot in
+registers. The buffer's free lists and slot sideband are 82,828, the ordering
+unit 40,816 and the route lookup 63,931. The per-output route counts
+(``rvr_reconf_count``, 294,448 cells at the top level) are 12,370 flops of
+counts per output and epoch and their adders. The control plane is dominated by its per-port
 counters. Of its 240,456 cells the 16 counter banks (``rvr_ctrl_cnt_bank``,
 four ports each) are 104,493 (43%), with the 1,216 pre-counters (64 ports by
 19 event codes) that take an increment every cycle and the split 64-bit add.

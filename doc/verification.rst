@@ -1149,12 +1149,17 @@ with the other targets. Each
 Verilator build compiles its C++ with ``VL_JOBS`` processes, 1 on a machine of
 one or two cores, where make already runs a job per core, and 2 above that.
 The RADIX 4 and 16 top-level builds take one job (``TOP_JOBS``). With more, a
-CI run on this tree failed to link the RADIX 4 model: Verilator 5.052 let the
-top-level model's make build the output port's block library while the
-hierarchy's own make was still archiving it, and the two ``ar`` runs left a
-malformed archive. The RADIX 64 build, outside CI, keeps ``TOP_JOBS_r64`` and
-has met the same fault once, which a rerun after deleting the broken library
-cleared. The longest RADIX 4 top-level runs come first in ``test-top``,
+CI run failed to link the RADIX 4 model: Verilator 5.052 let the top-level
+model's make build the output port's block library while the hierarchy's own
+make was still archiving it, and the two ``ar`` runs left a malformed archive.
+One job was not enough. The makes that Verilator starts inherit the job server
+of ``make -j``, and an eight-core run of ``.ci/run`` on commit c4b1c62 failed
+the same way on the departure network's library (its link missed the block's
+functions, and an ``ar`` temporary file was left beside the library). These
+builds now start Verilator without ``MAKEFLAGS`` (``TOP_SERIAL_<build>`` in
+``dv/top/top.mk``), so its makes run one step at a time. The RADIX 64 build,
+outside CI, keeps ``TOP_JOBS_r64`` and has met the same fault once, which a
+rerun after deleting the broken library cleared. The longest RADIX 4 top-level runs come first in ``test-top``,
 so that they start as soon as the build is done.
 
 The RADIX 4 and 16 top-level models are built hierarchically with the blocks
@@ -1292,11 +1297,11 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-switch-r16``
      - the tiles at RADIX 16, one seed. CI runs the parts and three seeds at RADIX 4
      - build about 14 minutes and run about 3 minutes of processor time
-     - pass on commit 83bbbc3 (seed 1)
+     - pass on this tree (seed 1, longest row-pool head wait 31 cycles against the bound of 576, and the known ``column_stream`` check reported as a known issue)
    * - ``make test-ctrl-r64``
      - the control plane at RADIX 64. CI runs it at RADIX 4 and lints and elaborates it at RADIX 64
      - about 5 minutes of processor time
-     - pass on commit 83bbbc3 (seed 64, 45,011 checks)
+     - pass on this tree (seed 64, 45,098 checks)
    * - ``make test-depart-r64``
      - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
      - build about 9 minutes
@@ -1492,21 +1497,20 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 39.2 minutes (2,351 s), met
-     - commit 83bbbc3, with every other process of the machine pinned to the six other cores. 70.1 minutes of user and 7.2 of system processor time (77.3 in all), largest process 6.7 GB. Every check passed: 8 test targets with 50 top-level runs, coverage (100.0% of lines, 98.6% of branches over 125 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (40 killed, 7 proved equivalent, 1 waived, 5 removed)
+     - 32.4 minutes (1,945 s), met
+     - commit 22d4f48, with every other process of the machine pinned to the six other cores, where a synthesis, the radix-16 runs and a seed sweep ran meanwhile. 58.4 minutes of user and 5.9 of system processor time (64.3 in all), largest process 8.0 GB. Every check passed: the test targets with 50 top-level runs at radix 4, coverage (100.0% of lines, 2,894 of 2,894, and 98.7% of branches, 4,136 of 4,189, over 135 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
    * - 8
      - under 25 minutes
-     - 11.3 minutes (680 s), met
-     - commit 0f42be0, with the layout, synthesis and radix-64 runs of the machine stopped for its duration. 77.6 minutes of user and 7.7 of system processor time (85.3 in all), largest process 6.7 GB. Every check passed, with the same counts and coverage as the two-core run
+     - 9.8 minutes (590 s), met
+     - commit 70bf11a, with the synthesis, radix-16 runs and other jobs of the machine stopped for its duration. 66.0 minutes of user and 6.8 of system processor time (72.8 in all), largest process 8.0 GB. Every check passed, with the same counts and coverage as the two-core run
 
-Commit 0f42be0 differs from 83bbbc3 in documents, the layout scripts and a
-comment of ``rvr_depart.v``, so the two runs check the same RTL and testbench.
-The tree then took the input port's per-list advance and one build job for the
-RADIX 4 and 16 testbenches. ``bash .ci/run`` on that tree (commit 8dcfad1) on
-eight cores, beside a synthesis of two cores, took 13.5 minutes (811 s) and
-83.6 minutes of processor time, largest process 6.9 GB, and every check passed
-with 100.0% of lines and 98.7% of branches. The two-core run used one top-level
-build job already, and it was not repeated on this tree.
+Commit 22d4f48 has the RTL and testbench of this tree, and the later commits
+change documents only.
+
+Earlier figures: commit 83bbbc3 took 39.2 minutes on two cores (77.3 minutes
+of processor time) and commit 0f42be0 11.3 minutes on eight, both on the same
+RTL and testbench, before the timing work on the input port, the tile and
+the output port and the settled role status and peer grace.
 
 .. list-table:: ``bash .ci/run`` on earlier trees
    :header-rows: 1

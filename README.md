@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port misses by 542 ps, the output port by 423 ps and the tile by 301 ps after their attempts), `make gates` has no result, and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (the input port misses by 542 ps, the output port by 423 ps and the tile by 301 ps after their attempts, and the top level by 2.5 ps between two units), `make gates` has no result, and only the broadcast unit and the reconfiguration controller have a finished layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -68,7 +68,7 @@ runs were not repeated on it.
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL | `make formal-long`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,757 of 2,757), 98.7% of branches (3,965 of 4,019) over the 125 data files of the CI run of this tree; every cover point hit but the tile column arbiter's oldest-wins point (known issue) | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −1,504 ps after two attempts (missed; the third attempt in this tree's RTL is pending `make synth-rvr_inport`); tile −543 ps (missed, first run; the second RTL attempt in this tree is pending `make synth-rvr_tile`); output port −453 ps after two attempts on the rebuilt allocator (missed); row allocator +287 ps; reconfiguration controller +684 ps; departure network +134 ps; control plane +774 ps; broadcast +1,323 ps; route lookup +247 ps (RTL unchanged since its run); top-level glue has no figure (see `doc/timing.rst`) | `make synth-<unit>` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −542 ps after three attempts (missed); output port −423 ps after three attempts on the rebuilt allocator (missed); tile −301 ps after two attempts (missed); top level with the units as black boxes −2.5 ps, between a control-plane register and an output port's VC map input (missed), hold +31 ps; departure network +134 ps; control plane +774 ps; reconfiguration controller +714 ps; per-output route counts +586 ps; broadcast +1,323 ps; route lookup +247 ps and row allocator alone +287 ps (earlier trees, see `doc/timing.rst`) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived. The whole table ran on commit 03871b2 (40 killed, 7 proved); on this tree the six rows of the reconfiguration controller ran again, M043 now proved equivalent | `make mutants-ci` (in CI), `make mutant-M043` |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean: broadcast unit (7,256 cells, 752 um², worst setup +1,223 ps, worst hold +29 ps) and reconfiguration controller (18,956 cells, 1,871 um², +64 ps, +28 ps); output port parts missed: VC allocator −503 ps setup after placement (one attempt, stopped), column pool hold not repaired in two attempts; the other units have no layout (see `doc/known_issues.rst`) | `make pnr-rvr_route_bcast`, `make pnr-rvr_reconf` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.3 minutes alone (commit 0f42be0), 13.5 minutes on this tree beside a synthesis; 2 cores (`taskset -c 0,1`): 39.2 minutes, 77.3 minutes of processor time (commit 83bbbc3) | `.ci/run` |
