@@ -1024,7 +1024,10 @@ their runs are named ``rvr_pool_row`` and ``rvr_pool_column``.
 
 The cells and macros are the output of ``syn/report.sh --cells`` after
 ``make pnr-synth-parts``, grouped by unit, with the unit and the instance
-count added. Cells are the standard cells of the flat Yosys netlist, without
+count added. They were taken on commit 772ece0, before the timing attempts
+of this tree on the input port's lists and buffer, the tile's row allocator
+and pools and the output port's VC allocator, so the counts of those parts
+and of their units' glue are those of the earlier RTL. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1212,9 +1215,11 @@ them.
    ``rvr_ctrl_ports``, ``rvr_pool_row``, ``rvr_inport_buf``,
    ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
    ``rvr_route``, about 188,000 cells together after synthesis, which at
-   30,000 cells an hour is at least six hours of layout. The VC allocator needs its RTL fix first
-   to close (see Layout results), and the column pool its hold at the macro
-   inputs.
+   30,000 cells an hour is at least six hours of layout. The first three are
+   laid out and clean (see Layout results). The VC allocator's part still
+   takes its credit fit flags as ports with the quarter-period delay, which
+   the winner register of this tree does not take off its grant path (see
+   Layout results), and the column pool needs its hold at the macro inputs.
 #. The three parts above, once they are split, in as many layouts as they
    have distinct modules.
 #. The glue of each unit. Its netlist keeps the parts as black boxes, so a
@@ -1280,8 +1285,54 @@ the count of signal nets with two or more pins and no wire.
      - 0
      - 0
      - ``make pnr-rvr_reconf``
+   * - ``rvr_depart_port``
+     - 4,107
+     - 0
+     - 491
+     - 46%
+     - +1,205
+     - +32
+     - +1,403
+     - +46
+     - 0
+     - 0
+     - ``make pnr-rvr_depart_port``
+   * - ``rvr_inport_credit``
+     - 5,295
+     - 0
+     - 580
+     - 43%
+     - +273
+     - +49
+     - +1,040
+     - +42
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_credit``
+   * - ``rvr_ctrl_cnt_bank``
+     - 8,501
+     - 1
+     - 1,284
+     - 44%
+     - +851
+     - +37
+     - +1,258
+     - +13
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_cnt_bank``
 
-Both units are clean. The broadcast unit has 3,640 cells after synthesis and
+The broadcast unit and the reconfiguration controller were laid out whole on
+earlier trees, the controller before its change of the peer grace and the
+role status. The three parts below them are from this tree's RTL, each from
+``make pnr-<part>`` alone in 6 to 9 minutes and at most 4.3 GB: the counters
+of one input of the departure network (``rvr_depart_port``, 16 per unit at
+radix 16), the input port's credit return (``rvr_inport_credit``) and one of
+the control plane's four counter banks (``rvr_ctrl_cnt_bank``, with its
+register-file macro). All three are clean at both corners. The input port's
+credit return has the least setup margin, +273 ps at the slow corner.
+
+The broadcast unit and the controller are clean. The broadcast unit has 3,640 cells after synthesis and
 took 17 minutes from RTL to the final report, with 3.8 GB at most in detailed
 routing. The reconfiguration controller has 16,863 cells after synthesis and
 took 56 minutes, of which 43 in detailed routing at 6.9 GB, where the
