@@ -959,6 +959,10 @@ other code.
      - lines
      - branches
      - state
+   * - every run of ``make coverage`` (135 data files of the CI runs on commits 22d4f48 and 70bf11a, the RTL and testbench of this tree)
+     - 2,894 of 2,894 (100.0%)
+     - 4,136 of 4,189 (98.7%)
+     - one line excluded, and the whole files named in the known issues. Every cover point is hit except the tile column arbiter's oldest-wins point (known issue). The rows below are from earlier trees
    * - every unit test run of ``make coverage`` (63 data files)
      - 2,238 of 2,260 (99.0%)
      - 3,631 of 3,727 (97.4%)
