@@ -1501,15 +1501,19 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 32.4 minutes (1,945 s), met
-     - commit 22d4f48, with every other process of the machine pinned to the six other cores, where a synthesis, the radix-16 runs and a seed sweep ran meanwhile. 58.4 minutes of user and 5.9 of system processor time (64.3 in all), largest process 8.0 GB. Every check passed: the test targets with 50 top-level runs at radix 4, coverage (100.0% of lines, 2,894 of 2,894, and 98.7% of branches, 4,136 of 4,189, over 135 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
+     - 27.4 minutes (1,645 s), met
+     - commit 70bf11a, with every other process of the machine pinned to the six other cores, where the top-level timing run and three layouts ran meanwhile. 49.0 minutes of user and 5.4 of system processor time (54.4 in all), largest process 8.0 GB. Every check passed: the test targets with 50 top-level runs at radix 4, coverage (100.0% of lines, 2,894 of 2,894, and 98.7% of branches, 4,136 of 4,189, over 135 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
    * - 8
      - under 25 minutes
      - 9.8 minutes (590 s), met
      - commit 70bf11a, with the synthesis, radix-16 runs and other jobs of the machine stopped for its duration. 66.0 minutes of user and 6.8 of system processor time (72.8 in all), largest process 8.0 GB. Every check passed, with the same counts and coverage as the two-core run
 
-Commit 22d4f48 has the RTL and testbench of this tree, and the later commits
-change documents only.
+Commit 70bf11a has the RTL, testbench and build rules of this tree, and the
+later commits change documents only. An earlier two-core run on commit
+22d4f48, before the testbench builds ran Verilator's makes without the job
+server, passed in 32.4 minutes (64.3 minutes of processor time). The later
+run needs less processor time, which suggests that the job server had also
+let some block builds run twice.
 
 Earlier figures: commit 83bbbc3 took 39.2 minutes on two cores (77.3 minutes
 of processor time) and commit 0f42be0 11.3 minutes on eight, both on the same
