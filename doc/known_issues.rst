@@ -21,13 +21,13 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``.
+     - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. They were not repeated on this tree, whose input port, tile, output port and reconfiguration controller have changed since (timing attempts with the cycle behaviour at the pins unchanged, and the settled role status and peer grace), so the radix-64 figures of the README are those of commit 83bbbc3. The same tests pass at radix 4 in CI and the radix-16 set passes outside CI on this tree.
    * - make synth
      - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
      - Only ``rvr_route_bcast`` and ``rvr_reconf`` have a finished layout at radix 16, and both are clean (``make pnr-rvr_route_bcast``, ``make pnr-rvr_reconf``, see ``doc/timing.rst``, Layout results). ``rvr_depart``, ``rvr_ctrl``, ``rvr_outport``, ``rvr_inport`` and ``rvr_tile`` are over 40,000 cells at radix 16 and can only be laid out in parts. Of the output port's parts, the VC allocator (``make pnr-rvr_outport_vcalloc``) missed setup by 503 ps after placement, on the grant path from the reserved-credit fit flags through the 48-request arbiter into the winner's VC state, and its one attempt was stopped in setup repair after clock tree synthesis at −268 ps. That run was on the earlier allocator. This tree registers the winner before the VC state and the take are written, but the part's fit vectors are still ports with the quarter-period delay, and by the estimate its handoff path stays more than 100 ps short before wire delay. A part with ``rvr_outport_credit`` inside the allocator is proposed and not set up, and no new layout has been run. The column pool (``make pnr-rvr_pool`` on an earlier tree, with a bypass register that the output port's pools do not have, now ``make pnr-rvr_pool_column`` without it) missed on hold at its inputs in both attempts: its write data goes straight into the register-file macros, whose clock arrives as late as that of its five-level register tree, and the 100 ps source latency of ``io_clock`` leaves 177 ps (first attempt) and 246 ps (second, on a larger die) to repair. The first attempt fixed hold with 4,999 buffers and then could not legalize 14 of them, and the second stopped at the resizer's buffer limit at −66 ps. Setup had +355 and +354 ps after placement. Of the other units' parts, three are laid out and clean on this tree's RTL: ``rvr_depart_port`` (4,107 cells, +1,205 ps setup, +32 ps hold at the slow corner), ``rvr_inport_credit`` (5,295 cells, +273 ps, +49 ps) and ``rvr_ctrl_cnt_bank`` (8,501 cells and one macro, +851 ps, +37 ps), each with no DRC and no unrouted net (``make pnr-<part>``). The other eight parts that fit have not been laid out, and ``rvr_reconf``'s clean layout is from the RTL before its change of the peer grace and role status. Three parts are over 40,000 cells even alone and need their RTL split before a layout: the list manager ``rvr_inport_lists`` (149,434 cells), the row allocator ``rvr_tile_alloc`` (47,566) and the ordering unit ``rvr_inport_order`` (41,525), all from ``make pnr-synth-<part>`` (``doc/timing.rst``, Units at radix 16). The glue of each large unit (the unit with its parts as black boxes) has no layout, because that needs an abstract of every part from the flow's hierarchical mode, which is not set up, so ``make pnr-parts`` fails until it is. The top-level glue was not attempted.
    * - gate-level check
-     - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run.
+     - ``make gates`` has no result. The radix-4 netlist synthesis did not finish on the shared machine (the flat run was stopped at 4.4 GB, the run with the hierarchy kept was paused for memory), so neither the basic test on the netlist nor the reset-from-X check has run. It was not tried again on this tree, because the one slot for a large job went to the radix-64 unit syntheses and a few small layouts.
    * - coverage
      - ``make coverage`` over the 135 data files of the CI run of this tree reaches 100.0% of lines (2,894 of 2,894) and 98.7% of branches (4,136 of 4,189). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
    * - mutant rows
