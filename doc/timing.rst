@@ -644,9 +644,8 @@ delay, shrinks to -2.5 ps with the real launching register, which a stage of
 fan-out buffering in layout will change either way. Paths from the units'
 outputs to the router's pins have at least 1,396 ps to spare. The models keep
 the worst bit of each bus and no wire parasitics (see Top level with black
-boxes), so these are figures before layout. The misses inside the input
-port, the tile and the output port start and end at their own registers and
-do not show here.
+boxes), so these are figures before layout. The misses of the input port and
+the tile start and end at their own registers and do not show here.
 
 Area
 ----
