@@ -62,7 +62,7 @@ runs were not repeated on it.
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 98.15% (commit 83bbbc3) | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 96.38%; radix 4: 96.44% | `make throughput-r16`, `make test-top` (throughput, in CI) |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64 (commit 83bbbc3): UGAL 99.4% (49.6% of it non-minimal), minimal adaptive 50.0%; radix 16: UGAL 101.2% (50.9% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.0%, minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64 (commit 83bbbc3): longest stall 1 cycle, 57,663 packets, 2 not delivered, both counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,480 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,517 packets, one `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64 (commit 83bbbc3): longest stall 1 cycle, 57,663 packets, 2 not delivered, both counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,480 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 (0.800 with four reserved flits) | `make test-switch` (stream) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
