@@ -1214,7 +1214,7 @@ them.
    ``rvr_ctrl_ports``, ``rvr_pool_row``, ``rvr_inport_buf``,
    ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
    ``rvr_route``, about 188,000 cells together after synthesis, which at
-   30,000 cells an hour is at least six hours of layout. The first four are
+   30,000 cells an hour is at least six hours of layout. The first five are
    laid out and clean (see Layout results). The VC allocator's part still
    takes its credit fit flags as ports with the quarter-period delay, which
    the winner register of this tree does not take off its grant path (see
@@ -1332,17 +1332,30 @@ the count of signal nets with two or more pins and no wire.
      - 0
      - 0
      - ``make pnr-rvr_inport_ingress``
+   * - ``rvr_ctrl_ports``
+     - 20,433
+     - 0
+     - 2,193
+     - 45%
+     - +47
+     - +64
+     - +569
+     - +47
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_ports``
 
 The broadcast unit and the reconfiguration controller were laid out whole on
 earlier trees, the controller before its change of the peer grace and the
-role status. The four parts below them are from this tree's RTL, each from
-``make pnr-<part>`` alone in 6 to 13 minutes and at most 6.8 GB: the counters
+role status. The five parts below them are from this tree's RTL, each from
+``make pnr-<part>`` alone in 6 to 20 minutes and at most 7.1 GB: the counters
 of one input of the departure network (``rvr_depart_port``, 16 per unit at
 radix 16), the input port's credit return (``rvr_inport_credit``), one of
 the control plane's four counter banks (``rvr_ctrl_cnt_bank``, with its
-register-file macro) and the input port's ingress with its CRC
-(``rvr_inport_ingress``). All four are clean at both corners. The ingress has
-the least setup margin, +189 ps at the slow corner.
+register-file macro), the input port's ingress with its CRC
+(``rvr_inport_ingress``) and the control plane's per-port configuration
+registers (``rvr_ctrl_ports``). All five are clean at both corners. The
+per-port registers have the least setup margin, +47 ps at the slow corner.
 
 The broadcast unit and the controller are clean. The broadcast unit has 3,640 cells after synthesis and
 took 17 minutes from RTL to the final report, with 3.8 GB at most in detailed
