@@ -89,7 +89,7 @@ flist = $(RTL_NAME)/$(TOP)_$(1).f
 vparams = -GRADIX=$(RADIX_$(1)) -GBUF_FLITS=$(BUF_FLITS_$(1))
 sparams = -G RADIX=$(RADIX_$(1)) -G BUF_FLITS=$(BUF_FLITS_$(1))
 
-.PHONY: ci lint lint-r64-full elab test coverage model mutants mutants-ci synth pnr clean help
+.PHONY: ci lint lint-format lint-r64-full elab test coverage model mutants mutants-ci synth pnr clean help
 
 help:
 	@echo "CI:      ci lint elab test coverage formal mutants-ci"
@@ -118,7 +118,19 @@ unit_sparams = $(foreach p,$(R64_PARAMS_$(1)),-G $(p))
 VERILATOR_LINT = $(VERILATOR) --lint-only --quiet -Wall $(RTL_NAME)/lint_waivers.vlt
 SLANG_LINT = $(SLANG) -q -Wextra -Werror
 
-lint: lint-r4 lint-r16 lint-r64
+lint: lint-r4 lint-r16 lint-r64 lint-format
+
+# Every RTL file must equal the output of verible-verilog-format with its default
+# style. The check prints the first differences of each file that does not.
+VERIBLE_FORMAT ?= verible-verilog-format
+lint-format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint-format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@bad=0; for f in $$(find $(RTL_DIR) -name '*.v' -o -name '*.vh' | sort); do \
+	  $(VERIBLE_FORMAT) $$f > $(TMPDIR)/rvr_format.$$$$ || { echo "lint-format: $$f does not parse"; bad=1; continue; }; \
+	  if ! diff -q $$f $(TMPDIR)/rvr_format.$$$$ >/dev/null; then \
+	    echo "lint-format: $$f differs from $(VERIBLE_FORMAT)"; diff $$f $(TMPDIR)/rvr_format.$$$$ | head -10; bad=1; fi; \
+	done; rm -f $(TMPDIR)/rvr_format.$$$$; \
+	[ $$bad -eq 0 ] && echo "lint-format: every RTL file is formatted"
 
 lint-r4 lint-r16: lint-%:
 	cd $(RTL_ROOT) && $(VERILATOR_LINT) --top-module $(TOP) $(call vparams,$*) \

@@ -188,7 +188,8 @@ module rvr_ctrl_regs #(
       end
       if (wr_hop_limit) cfg_hop_limit_q <= wr_merged[3:0];
       if (wr_quiesce) cfg_quiesce_bound_q <= wr_merged[QUIESCE_BITS-1:0];
-      if (wr_class_mode && !mode_refused) cfg_class_mode_q <= wr_merged[MODE_FIELD_BITS-1:MODE_BITS];
+      if (wr_class_mode && !mode_refused)
+        cfg_class_mode_q <= wr_merged[MODE_FIELD_BITS-1:MODE_BITS];
       if (wr_class_bias) cfg_class_bias_q <= wr_merged;
       if (wr_irq_enable) cfg_irq_enable_q <= wr_merged[IRQ_BITS-1:0];
       if (wr_hint_cfg) begin

@@ -306,34 +306,34 @@ module rvr_inport #(
       .RADIX    (RADIX),
       .BUF_FLITS(BUF_FLITS)
   ) u_buf (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ing_valid_s1   (ing_valid_s1),
-      .ing_wr_valid   (ing_wr_valid),
-      .ing_wr_data    (ing_wr_data),
-      .ing_wr_tail    (ing_wr_tail),
-      .ing_wr_stomp   (ing_wr_stomp),
-      .ing_wr_crcbad  (ing_wr_crcbad),
-      .ing_wr_cut     (ing_wr_cut),
-      .ing_wr_link_sb (ing_wr_link_sb),
-      .ing_wr_prev    (ing_wr_prev),
-      .buf_wr_slot    (buf_wr_slot),
-      .buf_force_valid(buf_force_valid),
-      .buf_force_bank (buf_force_bank),
-      .lst_rd_valid   (lst_rd_valid),
-      .lst_rd_slot    (lst_rd_slot),
-      .buf_rd_data    (buf_rd_data),
-      .lst_free_valid (lst_free_valid),
-      .lst_free_slot  (lst_free_slot),
-      .ing_cut_sb     (ing_cut_sb),
-      .ing_cut_slot   (ing_cut_slot),
-      .lst_lk_slot    (lst_lk_slot),
-      .buf_lk_next    (buf_lk_next),
-      .buf_lk_nextv   (buf_lk_nextv),
-      .buf_lk_tail    (buf_lk_tail),
-      .buf_lk_stomp   (buf_lk_stomp),
-      .buf_lk_crcbad  (buf_lk_crcbad),
-      .buf_lk_cut     (buf_lk_cut),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ing_valid_s1      (ing_valid_s1),
+      .ing_wr_valid      (ing_wr_valid),
+      .ing_wr_data       (ing_wr_data),
+      .ing_wr_tail       (ing_wr_tail),
+      .ing_wr_stomp      (ing_wr_stomp),
+      .ing_wr_crcbad     (ing_wr_crcbad),
+      .ing_wr_cut        (ing_wr_cut),
+      .ing_wr_link_sb    (ing_wr_link_sb),
+      .ing_wr_prev       (ing_wr_prev),
+      .buf_wr_slot       (buf_wr_slot),
+      .buf_force_valid   (buf_force_valid),
+      .buf_force_bank    (buf_force_bank),
+      .lst_rd_valid      (lst_rd_valid),
+      .lst_rd_slot       (lst_rd_slot),
+      .buf_rd_data       (buf_rd_data),
+      .lst_free_valid    (lst_free_valid),
+      .lst_free_slot     (lst_free_slot),
+      .ing_cut_sb        (ing_cut_sb),
+      .ing_cut_slot      (ing_cut_slot),
+      .lst_lk_slot       (lst_lk_slot),
+      .buf_lk_next       (buf_lk_next),
+      .buf_lk_nextv      (buf_lk_nextv),
+      .buf_lk_tail       (buf_lk_tail),
+      .buf_lk_stomp      (buf_lk_stomp),
+      .buf_lk_crcbad     (buf_lk_crcbad),
+      .buf_lk_cut        (buf_lk_cut),
       .lst_lk_head_slot  (lst_lk_head_slot),
       .buf_lk_head_next  (buf_lk_head_next),
       .buf_lk_head_nextv (buf_lk_head_nextv),
@@ -371,15 +371,15 @@ module rvr_inport #(
   end
 
   always @(posedge clk) begin
-    ev_link_vc_q   <= ing_wr_vc;
+    ev_link_vc_q <= ing_wr_vc;
     ev_link_prev_q <= ing_wr_prev;
-    ev_link_new_q  <= buf_wr_slot;
+    ev_link_new_q <= buf_wr_slot;
     ev_link_tail_q <= ing_wr_tail;
     ev_link_stomp_q <= ing_wr_stomp;
     ev_link_crcbad_q <= ing_wr_crcbad;
-    ev_link_cut_q  <= ing_wr_cut;
-    ev_cut_slot_q  <= ing_cut_slot;
-    ev_bad_slot_q  <= ing_bad_slot;
+    ev_link_cut_q <= ing_wr_cut;
+    ev_cut_slot_q <= ing_cut_slot;
+    ev_bad_slot_q <= ing_bad_slot;
     ev_bad_value_q <= ing_bad_value;
   end
 
@@ -418,10 +418,10 @@ module rvr_inport #(
   always @(posedge clk) begin
     if (ing_pin_hdr) inp_rte_hdr_s1 <= rvr_in_flit_data[HDR_BITS-1:0];
     else if (rr_issue) inp_rte_hdr_s1 <= rr_desc[DESC_HDR_LSB+:HDR_BITS];
-    rr_list_s1   <= rr_list;
-    rr_slot_s1   <= rr_slot;
-    rr_pool_s1   <= rr_desc[DESC_POOL_BIT];
-    rr_fence_s1  <= rr_desc[DESC_FENCE_BIT];
+    rr_list_s1 <= rr_list;
+    rr_slot_s1 <= rr_slot;
+    rr_pool_s1 <= rr_desc[DESC_POOL_BIT];
+    rr_fence_s1 <= rr_desc[DESC_FENCE_BIT];
     rr_target_s1 <= rr_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
     rr_session_s1 <= rr_desc[DESC_SESSION_BIT];
     rr_session_id_s1 <= rr_desc[DESC_SESSION_LSB+:SESSION_BITS];
@@ -439,8 +439,7 @@ module rvr_inport #(
   wire ing_c0_accept = ing_hdr_accept && ing_class0;
   wire ing_fence = ing_class0 && ing_rw_s1[RW_FENCE_BIT] && (ing_fence_vc != ing_wr_vc) &&
       (ing_fence_vc < VCS[VC_BITS-1:0]);
-  wire [FENCE_CNT_BITS-1:0] ing_target =
-      ord_arrived_q[ing_fence_vc*FENCE_CNT_BITS+:FENCE_CNT_BITS];
+  wire [FENCE_CNT_BITS-1:0] ing_target = ord_arrived_q[ing_fence_vc*FENCE_CNT_BITS+:FENCE_CNT_BITS];
 
   // class 0 session fence of this link
   wire lst_drop_valid_q;
@@ -688,24 +687,24 @@ module rvr_inport #(
   rvr_inport_order #(
       .RADIX(RADIX)
   ) u_order (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .lnk_version        (lnk_version),
-      .trk_c0_valid       (trk_done && trk_class0),
-      .trk_c0_vc          (trk_vc_s3),
-      .trk_c0_version     (rte_res_version_s3),
-      .ord_tag            (ord_tag),
-      .ord_segment_q      (ord_segment_q),
-      .ing_c0_valid       (ing_c0_accept),
-      .ing_c0_vc          (ing_wr_vc),
-      .ord_arrived_q      (ord_arrived_q),
-      .dep_c0             (dep_c0),
+      .clk(clk),
+      .rst_n(rst_n),
+      .lnk_version(lnk_version),
+      .trk_c0_valid(trk_done && trk_class0),
+      .trk_c0_vc(trk_vc_s3),
+      .trk_c0_version(rte_res_version_s3),
+      .ord_tag(ord_tag),
+      .ord_segment_q(ord_segment_q),
+      .ing_c0_valid(ing_c0_accept),
+      .ing_c0_vc(ing_wr_vc),
+      .ord_arrived_q(ord_arrived_q),
+      .dep_c0(dep_c0),
       .lst_c0_drop_valid_q(lst_drop_valid_q && lst_drop_c0_q),
-      .lst_c0_drop_vc_q   (lst_drop_vc_q),
+      .lst_c0_drop_vc_q(lst_drop_vc_q),
       .lst_c0_launch_s5   (lst_out_valid_s5 && lst_out_head_s5 && !lst_out_fill_s5 &&
                            lst_out_class_s5 == 2'd0),
-      .lst_launch_vc_s5   (lst_out_vc_s5),
-      .ord_gone_q         (ord_gone_q)
+      .lst_launch_vc_s5(lst_out_vc_s5),
+      .ord_gone_q(ord_gone_q)
   );
 
   // Descriptor store, indexed by the header slot. An update in place is written too,
@@ -756,93 +755,93 @@ module rvr_inport #(
       .RADIX    (RADIX),
       .BUF_FLITS(BUF_FLITS)
   ) u_lists (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .trk_ap_valid     (trk_done && !trk_in_place),
-      .trk_ap_list      (trk_list),
-      .trk_ap_slot      (trk_slot_s3),
-      .trk_ap_desc      (trk_desc),
-      .trk_up_valid     (trk_done && trk_in_place),
-      .trk_up_list      (trk_rr_list_s3),
-      .trk_up_desc      (trk_desc),
-      .lst_rf_re        (lst_rf_re),
-      .lst_rf_raddr     (lst_rf_raddr),
-      .rf_rdata         (rf_rdata),
-      .lst_rr_cand_valid(lst_rr_cand_valid),
-      .lst_rr_cand_list (lst_rr_cand_list),
-      .lst_rr_cand_slot (lst_rr_cand_slot),
-      .rr_mark_valid    (rr_mark_valid),
-      .rr_mark_list     (rr_mark_list),
-      .rr_rf_req        (rr_rf_req),
-      .rr_rf_slot       (rr_rf_slot),
-      .lst_rr_rf_ack    (lst_rr_rf_ack),
-      .rr_pop_valid     (rr_pop_valid),
-      .rr_pop_list      (rr_pop_list),
-      .lst_rr_pop_ack   (lst_rr_pop_ack),
-      .ev_link_valid    (ev_link_valid_q),
-      .ev_link_vc       (ev_link_vc_q),
-      .ev_link_prev     (ev_link_prev_q),
-      .ev_link_new      (ev_link_new_q),
-      .ev_link_tail     (ev_link_tail_q),
-      .ev_link_stomp    (ev_link_stomp_q),
-      .ev_link_crcbad   (ev_link_crcbad_q),
-      .ev_link_cut      (ev_link_cut_q),
-      .ev_cut_valid     (ev_cut_valid_q),
-      .ev_cut_slot      (ev_cut_slot_q),
-      .ev_bad_valid     (ev_bad_valid_q),
-      .ev_bad_slot      (ev_bad_slot_q),
-      .ev_bad_value     (ev_bad_value_q),
-      .buf_force_valid  (buf_force_valid),
-      .buf_force_bank   (buf_force_bank),
-      .lst_rd_valid     (lst_rd_valid),
-      .lst_rd_slot      (lst_rd_slot),
-      .lst_lk_slot      (lst_lk_slot),
-      .buf_lk_next      (buf_lk_next),
-      .buf_lk_nextv     (buf_lk_nextv),
-      .buf_lk_tail      (buf_lk_tail),
-      .buf_lk_stomp     (buf_lk_stomp),
-      .buf_lk_crcbad    (buf_lk_crcbad),
-      .buf_lk_cut       (buf_lk_cut),
-      .lst_lk_head_slot (lst_lk_head_slot),
-      .buf_lk_head_next (buf_lk_head_next),
-      .buf_lk_head_nextv(buf_lk_head_nextv),
-      .buf_lk_head_tail (buf_lk_head_tail),
-      .buf_lk_head_stomp(buf_lk_head_stomp),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trk_ap_valid      (trk_done && !trk_in_place),
+      .trk_ap_list       (trk_list),
+      .trk_ap_slot       (trk_slot_s3),
+      .trk_ap_desc       (trk_desc),
+      .trk_up_valid      (trk_done && trk_in_place),
+      .trk_up_list       (trk_rr_list_s3),
+      .trk_up_desc       (trk_desc),
+      .lst_rf_re         (lst_rf_re),
+      .lst_rf_raddr      (lst_rf_raddr),
+      .rf_rdata          (rf_rdata),
+      .lst_rr_cand_valid (lst_rr_cand_valid),
+      .lst_rr_cand_list  (lst_rr_cand_list),
+      .lst_rr_cand_slot  (lst_rr_cand_slot),
+      .rr_mark_valid     (rr_mark_valid),
+      .rr_mark_list      (rr_mark_list),
+      .rr_rf_req         (rr_rf_req),
+      .rr_rf_slot        (rr_rf_slot),
+      .lst_rr_rf_ack     (lst_rr_rf_ack),
+      .rr_pop_valid      (rr_pop_valid),
+      .rr_pop_list       (rr_pop_list),
+      .lst_rr_pop_ack    (lst_rr_pop_ack),
+      .ev_link_valid     (ev_link_valid_q),
+      .ev_link_vc        (ev_link_vc_q),
+      .ev_link_prev      (ev_link_prev_q),
+      .ev_link_new       (ev_link_new_q),
+      .ev_link_tail      (ev_link_tail_q),
+      .ev_link_stomp     (ev_link_stomp_q),
+      .ev_link_crcbad    (ev_link_crcbad_q),
+      .ev_link_cut       (ev_link_cut_q),
+      .ev_cut_valid      (ev_cut_valid_q),
+      .ev_cut_slot       (ev_cut_slot_q),
+      .ev_bad_valid      (ev_bad_valid_q),
+      .ev_bad_slot       (ev_bad_slot_q),
+      .ev_bad_value      (ev_bad_value_q),
+      .buf_force_valid   (buf_force_valid),
+      .buf_force_bank    (buf_force_bank),
+      .lst_rd_valid      (lst_rd_valid),
+      .lst_rd_slot       (lst_rd_slot),
+      .lst_lk_slot       (lst_lk_slot),
+      .buf_lk_next       (buf_lk_next),
+      .buf_lk_nextv      (buf_lk_nextv),
+      .buf_lk_tail       (buf_lk_tail),
+      .buf_lk_stomp      (buf_lk_stomp),
+      .buf_lk_crcbad     (buf_lk_crcbad),
+      .buf_lk_cut        (buf_lk_cut),
+      .lst_lk_head_slot  (lst_lk_head_slot),
+      .buf_lk_head_next  (buf_lk_head_next),
+      .buf_lk_head_nextv (buf_lk_head_nextv),
+      .buf_lk_head_tail  (buf_lk_head_tail),
+      .buf_lk_head_stomp (buf_lk_head_stomp),
       .buf_lk_head_crcbad(buf_lk_head_crcbad),
-      .buf_lk_head_cut  (buf_lk_head_cut),
-      .lst_free_valid   (lst_free_valid),
-      .lst_free_slot    (lst_free_slot),
-      .lnk_usable       (lnk_live),
-      .ord_segment_q    (ord_segment_q),
-      .ses_opened_q     (ses_opened_q),
-      .ses_pending_q    (ses_pending_q),
-      .ord_gone_q       (ord_gone_q),
-      .dep_c0           (dep_c0),
-      .til_rcrd_valid   (til_rcrd_valid),
-      .til_rcrd_vc      (til_rcrd_vc),
-      .til_rcrd_pool    (til_rcrd_pool),
-      .lst_out_valid_s5 (lst_out_valid_s5),
-      .lst_out_fill_s5  (lst_out_fill_s5),
-      .lst_out_head_s5  (lst_out_head_s5),
-      .lst_out_tail_s5  (lst_out_tail_s5),
-      .lst_out_stomp_s5 (lst_out_stomp_s5),
-      .lst_out_col_s5   (lst_out_col_s5),
-      .lst_out_orow_s5  (lst_out_orow_s5),
-      .lst_out_vc_s5    (lst_out_vc_s5),
-      .lst_out_level_s5 (lst_out_level_s5),
-      .lst_out_class_s5 (lst_out_class_s5),
-      .lst_out_pool_s5  (lst_out_pool_s5),
-      .lst_out_rw_s5    (lst_out_rw_s5),
-      .lst_ret_valid_q  (lst_ret_valid_q),
-      .lst_ret_pool_q   (lst_ret_pool_q),
-      .lst_ret_vc_q     (lst_ret_vc_q),
-      .lst_drop_valid_q (lst_drop_valid_q),
-      .lst_drop_vc_q    (lst_drop_vc_q),
-      .lst_drop_c0_q    (lst_drop_c0_q),
-      .lst_drop_fwd_q   (lst_drop_fwd_q),
-      .lst_drop_port_q  (lst_drop_port_q),
-      .lst_drop_epoch_q (lst_drop_epoch_q),
-      .lst_evt_inc_q    (lst_evt_inc_q)
+      .buf_lk_head_cut   (buf_lk_head_cut),
+      .lst_free_valid    (lst_free_valid),
+      .lst_free_slot     (lst_free_slot),
+      .lnk_usable        (lnk_live),
+      .ord_segment_q     (ord_segment_q),
+      .ses_opened_q      (ses_opened_q),
+      .ses_pending_q     (ses_pending_q),
+      .ord_gone_q        (ord_gone_q),
+      .dep_c0            (dep_c0),
+      .til_rcrd_valid    (til_rcrd_valid),
+      .til_rcrd_vc       (til_rcrd_vc),
+      .til_rcrd_pool     (til_rcrd_pool),
+      .lst_out_valid_s5  (lst_out_valid_s5),
+      .lst_out_fill_s5   (lst_out_fill_s5),
+      .lst_out_head_s5   (lst_out_head_s5),
+      .lst_out_tail_s5   (lst_out_tail_s5),
+      .lst_out_stomp_s5  (lst_out_stomp_s5),
+      .lst_out_col_s5    (lst_out_col_s5),
+      .lst_out_orow_s5   (lst_out_orow_s5),
+      .lst_out_vc_s5     (lst_out_vc_s5),
+      .lst_out_level_s5  (lst_out_level_s5),
+      .lst_out_class_s5  (lst_out_class_s5),
+      .lst_out_pool_s5   (lst_out_pool_s5),
+      .lst_out_rw_s5     (lst_out_rw_s5),
+      .lst_ret_valid_q   (lst_ret_valid_q),
+      .lst_ret_pool_q    (lst_ret_pool_q),
+      .lst_ret_vc_q      (lst_ret_vc_q),
+      .lst_drop_valid_q  (lst_drop_valid_q),
+      .lst_drop_vc_q     (lst_drop_vc_q),
+      .lst_drop_c0_q     (lst_drop_c0_q),
+      .lst_drop_fwd_q    (lst_drop_fwd_q),
+      .lst_drop_port_q   (lst_drop_port_q),
+      .lst_drop_epoch_q  (lst_drop_epoch_q),
+      .lst_evt_inc_q     (lst_evt_inc_q)
   );
 
   rvr_inport_reroute #(

@@ -202,7 +202,7 @@ module rvr_inport_buf #(
         fl_head_q[b_2]  <= {BANK_ADDR_BITS{1'b0}};
         fl_tail_q[b_2]  <= {BANK_ADDR_BITS{1'b0}};
         fl_count_q[b_2] <= BANK_FULL_FREE;
-        fl_open_q[b_2] <= 1'b1;
+        fl_open_q[b_2]  <= 1'b1;
         for (i = 0; i < BANK_DEPTH; i = i + 1) begin
           fl_ring_q[b_2][i] <= i[BANK_ADDR_BITS-1:0];
         end

@@ -100,12 +100,12 @@ module rvr_inport_reroute #(
           if (rr_class0 || lst_rr_pop_ack) rr_state_q <= ST_ISSUE;
           else rr_state_q <= ST_POP;
         end
-        ST_POP: if (lst_rr_pop_ack) rr_state_q <= ST_ISSUE;
+        ST_POP:   if (lst_rr_pop_ack) rr_state_q <= ST_ISSUE;
         ST_ISSUE: begin
           if (rr_mark_valid) rr_state_q <= lst_rr_rf_ack ? ST_HOLD : ST_FETCH;
           else if (!ing_pin_hdr) rr_state_q <= ST_IDLE;
         end
-        default: rr_state_q <= ST_IDLE;
+        default:  rr_state_q <= ST_IDLE;
       endcase
     end
   end

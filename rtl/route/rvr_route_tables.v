@@ -255,7 +255,8 @@ module rvr_route_tables (
   always @(*) begin
     rte_rd_data = {TBL_DATA_BITS{1'b0}};
     case (rte_rd_sel_q)
-      TBL_GROUP: rte_rd_data[GROUP_ENTRY_BITS-1:0] = rte_group_rdata[{rte_rd_bank_q, rte_rd_half_q}];
+      TBL_GROUP:
+      rte_rd_data[GROUP_ENTRY_BITS-1:0] = rte_group_rdata[{rte_rd_bank_q, rte_rd_half_q}];
       TBL_ROUTER:
       rte_rd_data[ROUTER_ENTRY_BITS-1:0] = rte_router_table[{rte_rd_bank_q, rte_rd_index_q}];
       TBL_TERMINAL:

@@ -100,8 +100,8 @@ module rvr_route_valiant #(
   wire rte_pf_move = rte_lkp_active_busy && (rte_lkp_half == rte_pf_base[0]);
 
   assign rte_pf_group = rte_pf_move ? rte_pf_other : rte_pf_base;
-  assign rte_pf_bank = rte_active;
-  assign rte_pf_read = rte_init_done_q && !(rte_pf_move ? rte_pf_other_own : rte_pf_base_own);
+  assign rte_pf_bank  = rte_active;
+  assign rte_pf_read  = rte_init_done_q && !(rte_pf_move ? rte_pf_other_own : rte_pf_base_own);
 
   // prefetch capture, cleared when the active bank changes
   reg rte_active_q;
