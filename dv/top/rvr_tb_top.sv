@@ -50,6 +50,11 @@ module rvr_tb_top;
   wire [1:0] axi_bresp, axi_rresp;
   wire irq_error, irq_link, irq_reconfig;
 
+  // A test can keep an up link up for a while after link enable falls, as a
+  // link layer may. The hold never raises a link.
+  logic [RADIX-1:0] link_en_hold = '0;
+  wire [RADIX-1:0] link_en_seen = link_en | (link_en_hold & link_up);
+
   rvr_router #(
       .RADIX(RADIX),
       .BUF_FLITS(BUF_FLITS)
@@ -139,7 +144,7 @@ module rvr_tb_top;
           .out_crd_pool(out_crd_pool[gp]),
           .out_crd_count(out_crd_count[CRD_COUNT_BITS*gp+:CRD_COUNT_BITS]),
           .out_vc_empty(out_vc_empty[VCS*gp+:VCS]),
-          .link_en(link_en[gp]),
+          .link_en(link_en_seen[gp]),
           .link_up(link_up[gp])
       );
     end
@@ -203,6 +208,7 @@ module rvr_tb_top;
   `include "rvr_tb_tests_route.svh"
   `include "rvr_tb_tests_ctrl.svh"
   `include "rvr_tb_tests_edge.svh"
+  `include "rvr_tb_tests_role.svh"
 
 endmodule
 

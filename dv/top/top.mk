@@ -13,7 +13,7 @@ TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm
   $(TOP_UNIT_CHK) \
   dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh \
-  dv/top/rvr_tb_tests_edge.svh
+  dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
   dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
@@ -87,8 +87,11 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
   role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute \
   role_change_load epoch_present c0_session peer_check fence_wrap session_flap role_commit \
   linkdown_pick peer_reset drop_disabled
+# tests of rvr_tb_tests_role.svh
+TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
-  order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
+  order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS) \
+  $(TOP_ROLE_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
