@@ -586,7 +586,7 @@ of a walk would need a refusal path in the middle of a walk.
      - A role change of port 5 is aborted in cycle E, and a role write to port 5 is taken in E + 1. Routing and Role change under traffic called a port usable when its link is up, ``enable`` is set and its role is not disabled, while ``PORT_STATUS`` bit 1 ("usable") reads 0 until E + 2 and ``ROUTE_VERSION`` said that a role change leaves the usable set. The write could be read as starting a change or as acting at once.
      - medium
      - Usable is defined once, in Routing. The candidate sets are the usable ports without a pending role change, and ``PORT_STATUS`` bit 1, ``ROUTE_VERSION`` and Class 0 order name them. The live set of Containment is the usable set. Requests that meet says that an accepted role write to the port of the change that has just ended starts a new change.
-     - Document only. No test writes the role of the same port in E + 1 or E + 2. ``role_commit`` (``make test-top``) writes the role of a second port
+     - ``role_again`` (``make test-top``): role writes to the port of the change swept over E, refused up to E + 1 and accepted from E + 2 after a change put in force, refused up to E and accepted from E + 1 after an abort, with ``ROUTE_VERSION`` checked after each. ``role_commit`` writes the role of a second port
    * - E2
      - A ``PORT_CFG`` write that sets the slot of the pending port and keeps its old role field is taken in E + 1 of a change put in force, on the edge on which the commit writes the new role. The interface did not say which role ``PORT_CFG`` reads afterwards.
      - medium
@@ -611,7 +611,7 @@ of a walk would need a refusal path in the middle of a walk.
      - "At least 14 cycles after the write", "no more than 8 cycles after the last header" and "headers whose first route cycle is after that" were not tied to E.
      - low
      - E is at least w + 13 and no later than the later of w + 13 and h + 7, h being the cycle of the last such header on ``rvr_out_flit_*``, and headers whose first route cycle is E + 3 or later see the new role. These are the earlier figures with the change put in force in E + 1.
-     - ``make test-reconf`` (an idle port is busy for exactly 13 cycles). The h + 7 bound and the route cycle E + 3 are document only
+     - ``make test-reconf`` (an idle port is busy for exactly 13 cycles). ``role_again`` and ``role_bound`` (``make test-top``): E of an idle port is w + 13, and with a held drain E lies between w + 13 and the later of w + 13 and h + 7 and after the drain's credits. Packets whose only candidate is the port are not routed to it with its old role from the write's response on, and are routed to it with its new role from a first route cycle of E + 3. The interface leaves E + 1 and E + 2 open, and the test accepts either there
    * - E7
      - Bits 28 and 29 in cycle f: the bullets said "while the link stays up" (0 in f), the fall paragraph said 0 from f + 1, and the architecture ANDs them with the registered link, which shows them in f.
      - low
@@ -631,12 +631,12 @@ of a walk would need a refusal path in the middle of a walk.
      - The grace relies on an advertisement of at most 13 messages in consecutive cycles, which was stated in Peer checks only. The Credit protocol said one message per cycle and not whether a freed credit can go between advertisement messages.
      - low
      - The Credit protocol states the advertisement as one round over the 13 pools in consecutive cycles, with no message between those of the round, and a freed credit merged into its pool's message or sent after the round, as ``rvr_inport_credit`` does.
-     - Document only. No test checks the round at ``rvr_in_crd_*``. ``peer_reset`` and ``peer_check`` (``make test-top``) see no bit 8 at a bring-up through the router's own inputs
+     - ``crd_round`` (``make test-top``): the round at ``rvr_in_crd_*`` of an idle input, of one with a full reserved pool, after credits freed while the link was down and with six reserved VCs, each pool once in consecutive cycles with its free space, and the release of held credits swept over the round. ``peer_reset`` and ``peer_check`` see no bit 8 at a bring-up through the router's own inputs
    * - E11
      - Two map changes raise bit 28 after the grace: a ``PORT_VC_MAP`` write with ``link_en`` clear onto a VC not advertised in this session, taken before ``rvr_link_up`` falls (the time from ``rvr_link_en`` low to ``rvr_link_up`` low is the link layer's), and a remap walk that reaches a port whose link has flapped since the command and whose new advertisement leaves out the new VC.
      - low
      - Declined as an RTL change. Peer checks states both as expected causes of bit 8, with the cycle from which bit 28 reads 1, and that software waits for ``PORT_STATUS`` bit 0 to read 0 before a map write. VC remap under traffic says that the checks are made once, when the command is written.
-     - Document only
+     - ``peer_walk`` and ``peer_map_up`` (``make test-top``): the swap at a listed port whose link flapped during the walk, with bit 28 read against the map and ``rvr_irq_link`` bracketed between reads, and the map write with link enable clear while the link is up, with ``rvr_irq_link`` in w + 3 exactly. Both remain expected causes of bit 8, as the fix states
    * - E12
      - This document was stale: P7 still said that bit 29 is decided 16 cycles after the first shared credit message, and P6 that a write in the commit cycle is not run, which ``role_commit`` now sweeps.
      - low

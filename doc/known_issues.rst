@@ -47,7 +47,7 @@ Unmet targets and checks
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
      - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. ``make test-top-r16`` also passes on this tree, with the same figures. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). No test writes the role of the port of a change that has just ended, in E + 1 after an abort or E + 2 after a commit, checks the bound of E against the last header of the drain or the first route cycle that sees the new role, or checks the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10).
+     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). ``role_again``, ``role_bound`` and ``crd_round`` now cover the role write to the port of a change that has just ended, the bound of E and the first route cycle that sees the new role, and the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10). They take E from ``rvr_irq_reconfig`` as well. The interface does not say whether a header whose first route cycle is E + 1 or E + 2 sees the port, so ``role_bound`` accepts either outcome there. ``crd_round`` cannot see which pool's turn a freed credit meets, so in its sweep it checks only that every pool with space at the fall sends once, with at least that space, before any pool repeats.
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -120,7 +120,7 @@ Weaknesses
    * - radix-64 link models
      - Each link model is a separate copy of its code in the radix-64 top-level model (22 MB of its 95 MB of C++).
    * - peer check of a remap at the command only
-     - A remap is checked for ``PEER`` when it is written, not when the walk reaches each port. A listed port whose link falls and rises during the walk can be swapped onto a VC that its new session does not reserve, and a ``PORT_VC_MAP`` write with link enable clear but the link still up is checked against ``PORT_DS_POOL`` only. ``PORT_RCF`` bit 28 and ``IRQ_STATUS`` bit 8 report both, the interface states them as expected (Peer checks), and traffic on the VC runs on shared credits. No test makes either case (design review E11).
+     - A remap is checked for ``PEER`` when it is written, not when the walk reaches each port. A listed port whose link falls and rises during the walk can be swapped onto a VC that its new session does not reserve, and a ``PORT_VC_MAP`` write with link enable clear but the link still up is checked against ``PORT_DS_POOL`` only. ``PORT_RCF`` bit 28 and ``IRQ_STATUS`` bit 8 report both, the interface states them as expected (Peer checks), and traffic on the VC runs on shared credits. ``peer_walk`` and ``peer_map_up`` (``make test-top``) make both cases and check the bit, the interrupt and the shared-credit traffic (design review E11). ``peer_walk`` cannot see the swap cycle, so it bounds bit 28 and the interrupt by reads of the map.
    * - disabled role counts for every packet
      - A port whose role is disabled counts as a switched-off candidate for any packet, whatever escalation allows (interface, Containment). A stale table entry that names a port disabled since reset, or a table or escalation fault that leaves a packet with such an entry, therefore gives ``DROP_DISABLED`` rather than ``DROP_NOROUTE``, and the loss falls within the disabled-port allowance of the reconfiguration target (design review K5). Judging a role-disabled port under the role it had before, 2 bits per port in the control plane's link state, would avoid this. It is not made.
 
@@ -143,5 +143,7 @@ Model and testbench limits
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - occupancy during a VC remap
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
+   * - role and peer tests
+     - A deliberate fault that computes ``PORT_RCF`` bit 28 from the remap command's map instead of the port's map passes ``peer_walk`` and ``peer_map_up`` (``doc/verification.rst``, Faults for the role tests), and the reason was not traced. ``role_again``, ``role_bound``, ``crd_round``, ``peer_walk`` and ``peer_map_up`` are not in ``TOP_R16_TESTS`` and have run at RADIX 4 only.
    * - role-change drops in the reconfiguration check
      - ``reconfig`` (and ``make reconfig-r64``, whose script changes the role of port 61 in steps 13 and 14) requires every undelivered packet to be counted as ``DROP_DISABLED`` and prints one figure for them. Drops during a role change are counted inside the disabled-port allowance with those of enable clears and disabled roles, and are not reported apart (design review K6). ``role_change_load`` does the same.

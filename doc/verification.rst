@@ -25,6 +25,8 @@ without reading the RTL.
      - register map walk, interrupt lines, statistics readback, credit protocol errors, VC remap and the corner-case tests
    * - ``dv/top/rvr_tb_tests_route.svh``
      - the routing, adaptive selection and rate tests, and the feed of pin occupancy into the model
+   * - ``dv/top/rvr_tb_tests_role.svh``
+     - role writes at the end of a role change, the bound of its end, the credit advertisement round and the peer checks of a remap walk
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -88,7 +90,10 @@ are errors. The same check runs in the link model self-test.
 The link follows ``rvr_link_en``. ``rvr_link_up`` stays low while link enable is
 low and rises ``up_delay`` cycles after it goes high. A test can drop the link
 for a number of cycles at once, in the middle of a packet the model is sending,
-or in the middle of one it is receiving.
+or in the middle of one it is receiving. The interface lets the link layer take
+the link down at its own pace after link enable falls, so a test can also keep
+an up link up after the router drops ``rvr_link_en``, through ``link_en_hold``
+in ``rvr_tb_top``. The hold never raises a link. Only ``peer_map_up`` uses it.
 
 .. list-table:: Faults a link model can inject
    :header-rows: 1
@@ -402,6 +407,18 @@ routed before the write. Three checks use it.
   cycles after the last such header left (one cycle is allowed for sampling
   the pins), or 14 cycles after the write when that is later.
 
+The end cycle E of a change cannot be seen at the pins. ``role_commit``,
+``role_again`` and ``role_bound`` therefore take it from ``rvr_irq_reconfig``
+with only ``IRQ_STATUS`` bit 6 (or bit 7 for an abort) enabled, which rises in
+E + 2 (interface, End of a role change). After an abort ``role_again`` also
+knows E from the write, because E is w + T, and checks that the two agree.
+The cycle w of a write is the cycle after the later of its address and data
+handshakes, and the first route cycle of a header is the cycle after it is on
+``rvr_in_flit_*`` (interface, Registers and Cost). ``peer_walk`` cannot see
+the cycle in which a remap swaps a port's map. It reads ``PORT_VC_MAP0`` and
+``PORT_RCF`` of the port in turn and holds bit 28 and ``rvr_irq_link`` to the
+last read of the old entry and the first read of the new one.
+
 A ``PORT_CFG`` write that changes a role at once, such as setting a usable
 port to disabled, is not a role change in this sense. Packets already in the
 switch toward the port still leave on it, with the routing word of the role
@@ -644,6 +661,22 @@ legal.
      - ``PORT_RCF`` bits 28 and 29 of every port read 0 140 cycles after the bring-up, and ``IRQ_STATUS`` bit 8 has stayed clear since reset, because every peer reserves every VC and sends its whole advertisement within the grace of the Peer checks section. The link model of a local port then leaves VC 7 out of its reserved set, bit 28 and bit 8 set, and the router is reset with the miss live. ``PORT_RCF`` of that port must read 0x8 in the first access after the reset, and bits 28 and 29 of every port and ``IRQ_STATUS`` bit 8 must read 0 before any link is up and, as above, after the next bring-up with every VC reserved at the peers
      - peer check state and interrupt from reset
 
+   * - ``role_again``
+     - design review E1. A local port with no traffic changes its role, and 6 to 18 cycles after that write a write of a third role to the same port follows, one trial per offset. Nothing drains, so E must be exactly w + 13. A write taken up to E + 1 must be refused with SLVERR and leave ``ROLE_STATUS`` at ``DONE`` of the first change and ``PORT_CFG`` at its new role, and a write taken from E + 2 must start a change from that role to the third one, which must end ``DONE``. Then a packet held toward the port makes every change of it abort, with ``ROLE_TIMEOUT`` at 40, and the same role is written again 34 to 44 cycles after the first write. ``rvr_irq_reconfig`` must rise in w + 42. A write taken up to E must be refused and leave ``ABORT``, and a write taken from E + 1 must start a new change, read at once as busy with ``ABORT`` and the port pending, which aborts 40 cycles after its own write. Both sweeps must hit the last refused and the first accepted cycle, and ``ROUTE_VERSION`` is checked against the model after each trial
+     - role write to the port of the change that has just ended
+   * - ``role_bound``
+     - design review E6. A global port X changes to local while packets routed to it from a terminal input wait for its credits, which come back 60 cycles after the write. From the cycle after the write's response a local input sends one one-flit packet per cycle whose only candidate is X, in turn an A packet (phase 1, local flag clear), which X can take only as a local port, and a B packet (phase 0, local flag set), which X can take only as a global port. E must be at least w + 13, no later than the later of w + 13 and h + 7 (h the cycle of the last header on X of a packet routed before the write), and after the first credit message on X's credit pins after the release. ``ROLE_STATUS`` must read busy in three reads after w + 17. No B packet may leave, no A packet with its first route cycle up to E may leave, and every A packet with its first route cycle at E + 3 or later must leave on X as a local hop. The input's ``DROP_DISABLED`` must grow by the B packets routed up to E plus at most those routed in E + 1 and E + 2, and ``DROP_DISABLED`` and ``DROP_NOROUTE`` together by every packet of the stream that was dropped. The stream must have packets of both kinds on both sides of E
+     - bound of E against the drain, first route cycle that sees the new role, no route to the old role during the change
+   * - ``crd_round``
+     - design review E10. The credit messages of a terminal input at ``rvr_in_crd_*`` are collected from the rise of its link to the first cycle without one. An idle input must send 13 messages in 13 consecutive cycles, one per pool, with 9 credits for each VC and 20 shared. Then the input holds packets toward a port whose credits are held, with the reserved pool of VC 4 full, and its link drops for 10 cycles. The round must hold exactly the pools that have free space, each once with the credits its sender held before the fall, so VC 4 sends nothing. Next the link stays down for 400 cycles while the held packets leave, and the round must give back the whole buffer once. With ``PORT_RSV_VC`` at 0x0F3 the round is 6 reserved messages and 74 shared credits, and with every VC reserved again it is 13 messages. No message may follow any of these rounds within 30 cycles. Last, the release of the held credits is swept over 16 cycles around the rise, so that credits free while the round runs. In every trial each pool that had space at the fall must send in the part of the run before any pool repeats, with at least that space, and at least one trial must have a freed credit inside the round
+     - advertisement round at a rise of the link, full reserved pool, credits freed while the link was down and during the round, smaller reserved set
+   * - ``peer_walk``
+     - design review E11, first case. Class 3 level 0 of global port P2 is moved to VC 6 with link enable clear, so that VC 9 is free there. A remap of class 1 level 0 to VC 9 over local port P1 and P2 is accepted and waits at P1, where a packet on the old VC stopped after three flits because its upstream stopped. Meanwhile the link of P2 falls and rises, and its new session reserves every VC but VC 9. Once the grace has passed, ``PORT_RCF`` of P2 must show that set with bits 28 and 29 clear, both maps must still hold the old entry, ``RCF_STATUS`` must read busy and ``IRQ_STATUS`` bit 8 clear. The upstream then resumes, and ``PORT_VC_MAP0`` and ``PORT_RCF`` of P2 are read in turn until both have changed. Bit 28 must read 0 in every read up to the last read of the old entry and 1 in every read after the first read of the new one, and ``rvr_irq_link``, with bit 8 alone enabled, must rise between 3 cycles after that last read and 2 cycles after that first read. The remap must end ``DONE`` with both ports in ``RCF_DONE0``, bit 28 and ``IRQ_STATUS`` bit 8 must be set, and class 1 packets to P2 must leave on VC 9 on shared credits
+     - swap at a port whose link flapped during the walk
+   * - ``peer_map_up``
+     - design review E11, second case. The map of local port X is moved off VC 9 with link enable clear, and the next session of X reserves every VC but VC 9. Link enable is then cleared while the link model keeps the link up. A ``PORT_VC_MAP1`` write that puts class 3 level 0 back on VC 9 must be accepted, ``PORT_RCF`` bit 28 must read 1 in the next read, and ``rvr_irq_link``, with bit 8 alone enabled, must rise exactly in w + 3. Once the link falls, bits 28 and 29 and bits 27:16 must read 0, and a new session with every VC reserved must leave bit 28 and ``IRQ_STATUS`` bit 8 clear
+     - map write with link enable clear while the link is up
+
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
 ``TOP_R16_TESTS`` in ``dv/top/top.mk`` and ``throughput`` on the RADIX 16
@@ -783,6 +816,54 @@ processor time, about half of the 135.8 minutes that the whole CI run used on
 six cores, and the two-core CI run is already expected to miss its 75
 minutes without it.
 
+Faults for the role tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``rvr_tb_tests_role.svh`` were each run on copies of ``rtl/``
+with one deliberate fault, planted after the tests were written. These are
+test bugs made on purpose to show that the checks can fail. They are not
+part of the design or of the mutant table (``doc/mutants.rst``). Each copy was
+built at RADIX 4 without coverage and all five tests ran on it, as
+``make BUILD=<copy>/build RTL_DIR=<copy>/rtl COVERAGE=0 MUTANT_COPY=1
+top-run-r4-<test>``.
+
+.. list-table:: Deliberate faults, each in a copy of the RTL
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - file
+     - line in the design
+     - line in the copy
+     - tests that fail
+   * - ``rvr_ctrl_ports.v``
+     - ``wire role_blocked = rcf_role_busy_q || rcf_role_wr_valid_q;``
+     - ``wire role_blocked = rcf_role_busy_q;``
+     - ``role_again`` (a role write in E + 1 accepted, ``ROUTE_VERSION`` off)
+   * - ``rvr_ctrl_link.v``
+     - ``off_next[p] = !cfg_port_enable_q[p] || rcf_role_pend_q[p] ||``
+     - ``off_next[p] = !cfg_port_enable_q[p] ||``
+     - ``role_bound`` (packets routed to the pending port under its old role, stopped by the scoreboard's role check before the test's own), ``role_again`` (``ROUTE_VERSION``)
+   * - ``rvr_reconf.v``
+     - ``wire role_drained = (role_state_q == R_DRAIN) && !(|(cnt_port_busy_q & rcf_role_pend_q));``
+     - ``wire role_drained = (role_state_q == R_DRAIN);``
+     - ``role_bound`` (``ROLE_STATUS`` not busy while the drain is held), ``role_again`` (the changes that should abort are put in force)
+   * - ``rvr_inport_credit.v``
+     - ``crd_ptr_q <= (crd_pick == SHARED_INDEX[POOL_BITS-1:0]) ? {POOL_BITS{1'b0}} : crd_pick + 1'b1;``
+     - ``crd_ptr_q <= {POOL_BITS{1'b0}};``
+     - ``crd_round``, in its sweep only (a pool with a freed credit sends twice in the round). Its four exact rounds pass, because an idle round keeps the order either way
+   * - ``rvr_reconf.v``
+     - ``rcf_irq_peer_q <= |((peer_miss_shown & ~peer_miss_q) | (peer_none_shown & ~peer_none_q));``
+     - ``rcf_irq_peer_q <= |((peer_miss_q & ~peer_miss_shown) | (peer_none_shown & ~peer_none_q));``
+     - ``peer_walk`` and ``peer_map_up`` (no ``rvr_irq_link`` for bit 28)
+   * - ``rvr_outport_fence.v``
+     - ``end else if (!out_link_up_q) begin``, which clears the advertised set while the link is down
+     - ``end else if (1'b0) begin``
+     - ``peer_walk`` and ``peer_map_up`` (``PORT_RCF`` bits 27:16 keep VC 9 from the earlier session, so bit 28 never reads 1)
+   * - ``rvr_reconf.v``
+     - ``peer_miss[p] = |(used_all & ~out_rsv_seen_q[p*VCS+:VCS]);``
+     - ``peer_miss[p] = |(used_after & ~out_rsv_seen_q[p*VCS+:VCS]);``
+     - none. The copy's RTL was opened only to plant the fault, so why ``peer_walk`` and ``peer_map_up`` pass on it was not traced
+
 Measured figures
 ----------------
 
@@ -844,6 +925,10 @@ shows.
 
    * - run
      - result
+   * - ``make -j2 VL_JOBS=1 test-top`` with the five tests of ``rvr_tb_tests_role.svh`` (RADIX 4 build already made), then each of those five on the same binary under ``/usr/bin/time``
+     - pass, 55 runs and the link model self-test, 7.5 minutes of wall time and 6.1 minutes of user processor time on a loaded machine. ``role_again`` 4.5 s of processor time: after a change put in force 7 writes refused (one in E + 1) and 6 accepted (one in E + 2), after an abort 5 refused (one in E) and 6 accepted (one in E + 1). ``role_bound`` 3.7 s: write taken in cycle 1625, held credits back in 1686, last drained header in 1709, E = 1711 (w + 86, h + 2), 42 A packets routed up to E and none out, 21 from E + 3 and all out on port 2, one in E + 1 or E + 2, B packets 41 up to E, 1 in E + 1 or E + 2 and 23 after, none out, input 1 counted 42 ``DROP_DISABLED`` and 66 ``DROP_NOROUTE`` for 108 packets dropped. ``crd_round`` 12.0 s: rounds of 13, 12 (VC 4 full), 13, 7 and 13 messages as expected, 13 of the 16 sweep rounds with a freed credit inside. ``peer_walk`` 3.5 s: map read old in 1432 and new in 1438, bit 28 read 0 in 1426 and 1 in 1435, ``rvr_irq_link`` rose in 1437. ``peer_map_up`` 3.3 s: map write taken in 1315, ``rvr_irq_link`` rose in 1318. ``make test-top-r16`` was not run
+   * - the five tests of ``rvr_tb_tests_role.svh`` on copies of the RTL with one deliberate fault each (see Faults for the role tests)
+     - each copy built in 197 to 294 s of user processor time and 0.76 GB without coverage. Six of the seven faults fail at least one of the tests, as the table gives. The fault in ``peer_miss`` passes all five
    * - every test of ``TOP_TESTS`` (``make COVERAGE=0 top-run-r16-<test>``, ``top-run-r4-<test>``), before the output allocator's one-hot take: RADIX 16 on commit 4fca6d6 (hierarchical build), RADIX 4 on commit 78a200f (flat build), both without coverage
      - 47 of 48 pass at RADIX 16 and 47 of 48 at RADIX 4. ``session_flap`` failed at both, at RADIX 16 because the test waited for a link that the router rightly held down with four sessions pending, and at RADIX 4 in an earlier form of the test. The test now lets x go after checking the hold, from the third cycle after the fall, when link enable has fallen. On commit d4e5769 (this RTL, with the one-hot take) ``session_flap``, ``random``, ``single_flow``, ``linkdrop``, ``backpressure`` and ``reconfig`` pass at RADIX 4, ``session_flap`` passes at RADIX 16, ``make latency`` gives 12 cycles (240 packets, min, max and mean 12), and the whole suite runs in CI
    * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` on commit 78a200f (RTL of this tree but the output allocator's one-hot take, which keeps the cycle behaviour)
