@@ -1,4 +1,4 @@
-// Role-change boundaries, the credit advertisement round and the peer checks of a remap walk, included in rvr_tb_top
+// Role-change boundaries, advertisement rounds and remap peer checks, included in rvr_tb_top
 
 // ---------------------------------------------------------------- pin history
 
