@@ -39,6 +39,10 @@ module rvr_link_bfm
     output logic link_up
 );
 
+  // A flit that the router sends in the first or second cycle after a link
+  // fall is on the wire, and the link layer loses it
+  localparam integer LOSS_CYCLES = 2;
+
   rvr_link_ctl ctl;
 
   // credit messages on a delay line
@@ -90,6 +94,10 @@ module rvr_link_bfm
   crd_msg_t adv_queue[$];
   int rx_rr;
 
+  // loss window after a fall
+  int loss_left;
+  bit rx_lost[VCS];
+
   function automatic int popcount(bit [VCS-1:0] m);
     int n = 0;
     for (int v = 0; v < VCS; v++) n += m[v];
@@ -128,10 +136,12 @@ module rvr_link_bfm
       pend_shr_vc[v] = 0;
       vc_out[v] = 0;
       rx_busy[v] = 0;
+      rx_lost[v] = 0;
     end
-    tx_shr   = 0;
-    held_shr = 0;
-    pend_shr = 0;
+    tx_shr    = 0;
+    held_shr  = 0;
+    pend_shr  = 0;
+    loss_left = 0;
   end
 
   // Link state: link_up follows link_en after up_delay cycles, and a drop
@@ -167,7 +177,9 @@ module rvr_link_bfm
     end
   endtask
 
-  // link falls: both directions lose their state
+  // Link falls: both directions lose their state. The next router finishes
+  // a packet it was receiving with fillers, so its whole space frees. What
+  // the router sends of it from now on is lost on the wire.
   task automatic link_fall();
     ctl.down_events++;
     link_gen++;
@@ -179,10 +191,9 @@ module rvr_link_bfm
         tx_pkt[v] = null;
       end
       if (rx_busy[v]) begin
-        sb.on_partial(PORT, rx_flit[v][0], rx_count[v] == rx_len[v] - 1);
         for (int i = rx_count[v]; i < rx_len[v]; i++)
         free_line.push_back('{cycle + ctl.crd_delay, v, rx_pool[v]});
-        rx_busy[v] = 0;
+        rx_lost[v] = 1;
       end
       vc_out[v] -= pend_rsv[v] + pend_shr_vc[v];
       pend_rsv[v] = 0;
@@ -193,11 +204,24 @@ module rvr_link_bfm
     adv_queue.delete();
     ctl.out_crd_shr = 0;
     for (int v = 0; v < VCS; v++) ctl.out_crd_rsv[v] = 0;
+    loss_left = LOSS_CYCLES;
+  endtask
+
+  // End of the loss window. A packet whose tail did not leave by now was cut
+  // by the router and must be counted as dropped.
+  task automatic loss_end();
+    loss_left = 0;
+    for (int v = 0; v < VCS; v++) begin
+      if (rx_busy[v]) sb.on_partial(PORT, rx_flit[v][0]);
+      rx_busy[v] = 0;
+      rx_lost[v] = 0;
+    end
   endtask
 
   // link rises: advertise the free space of the buffer model
   task automatic link_rise();
     int free;
+    if (loss_left > 0) loss_end();
     ctl.up_events++;
     link_gen++;
     for (int v = 0; v < VCS; v++) begin
@@ -384,16 +408,18 @@ module rvr_link_bfm
       tb_error($sformatf("port %0d VC %0d: fence bit on a port that had no remap", PORT, v));
   endtask
 
-  // one flit from the router output, checked against the downstream buffer
+  // One flit from the router output, checked against the downstream buffer.
+  // In the loss window the flit is checked the same way but never reaches
+  // the buffer.
   task automatic rx_step();
     int v;
     int len;
     bit [31:0] crc;
+    bit lost = !link_up;
     rvr_packet tmp;
     if (!out_flit_valid) return;
-    if (!link_up) return;
     v = int'(out_flit_vc);
-    ctl.rx_flits++;
+    if (!lost) ctl.rx_flits++;
     if (v >= VCS) begin
       tb_error($sformatf("port %0d: output flit on VC %0d", PORT, v));
       return;
@@ -406,35 +432,38 @@ module rvr_link_bfm
         return;
       end
       // whole-packet allocation in the pool the router chose
-      if (out_flit_pool == POOL_RESERVED) begin
-        if (held_rsv[v] + pend_rsv[v] + len > rx_rsv_cap(v))
-          tb_error($sformatf(
-                   "port %0d VC %0d: %0d-flit packet overflows the reserved pool (%0d held)",
-                   PORT,
-                   v,
-                   len,
-                   held_rsv[v] + pend_rsv[v]
-                   ));
-        held_rsv[v] += len;
-      end else begin
-        if (held_shr + pend_shr + len > ds_shared())
-          tb_error($sformatf(
-                   "port %0d VC %0d: %0d-flit packet overflows the shared pool (%0d held)",
-                   PORT,
-                   v,
-                   len,
-                   held_shr + pend_shr
-                   ));
-        held_shr += len;
+      if (!lost) begin
+        if (out_flit_pool == POOL_RESERVED) begin
+          if (held_rsv[v] + pend_rsv[v] + len > rx_rsv_cap(v))
+            tb_error($sformatf(
+                     "port %0d VC %0d: %0d-flit packet overflows the reserved pool (%0d held)",
+                     PORT,
+                     v,
+                     len,
+                     held_rsv[v] + pend_rsv[v]
+                     ));
+          held_rsv[v] += len;
+          ctl.out_crd_rsv[v] -= len;
+        end else begin
+          if (held_shr + pend_shr + len > ds_shared())
+            tb_error($sformatf(
+                     "port %0d VC %0d: %0d-flit packet overflows the shared pool (%0d held)",
+                     PORT,
+                     v,
+                     len,
+                     held_shr + pend_shr
+                     ));
+          held_shr += len;
+          ctl.out_crd_shr -= len;
+        end
+        vc_out[v] += len;
       end
       fence_check(v);
-      if (out_flit_pool == POOL_RESERVED) ctl.out_crd_rsv[v] -= len;
-      else ctl.out_crd_shr -= len;
-      vc_out[v] += len;
       rx_busy[v]  = 1;
       rx_len[v]   = len;
       rx_count[v] = 0;
       rx_pool[v]  = out_flit_pool;
+      rx_lost[v]  = lost;
       sb.on_head(PORT, out_flit_data, cycle);
     end else if (!rx_busy[v]) begin
       tb_error($sformatf("port %0d VC %0d: flit outside a packet", PORT, v));
@@ -448,7 +477,7 @@ module rvr_link_bfm
       rx_flit[v][0][HDR_RW_LSB+RW_FENCE_VC_LSB+:RW_FENCE_VC_BITS] = '0;
     end
     rx_count[v]++;
-    free_line.push_back('{cycle + ctl.crd_delay, v, rx_pool[v]});
+    if (!rx_lost[v]) free_line.push_back('{cycle + ctl.crd_delay, v, rx_pool[v]});
     if (rx_count[v] < rx_len[v] && out_flit_tail)
       tb_error($sformatf("port %0d VC %0d: tail at flit %0d of %0d", PORT, v, rx_count[v], rx_len[v]
                ));
@@ -462,9 +491,17 @@ module rvr_link_bfm
         if (tmp.crc() != out_flit_data[TAIL_CRC_LSB+:CRC_BITS])
           tb_error($sformatf("port %0d VC %0d: CRC fails on an unstomped packet", PORT, v));
       end
-      sb.on_exit(PORT, v, rx_flit[v], rx_len[v], out_flit_stomp);
+      if (rx_lost[v])
+        tb_note($sformatf(
+                "port %0d VC %0d: %0d-flit packet left whole after the link fell, lost",
+                PORT,
+                v,
+                rx_len[v]
+                ));
+      sb.on_exit(PORT, v, rx_flit[v], rx_len[v], out_flit_stomp, rx_lost[v]);
+      if (!rx_lost[v]) ctl.rx_packets++;
       rx_busy[v] = 0;
-      ctl.rx_packets++;
+      rx_lost[v] = 0;
     end
   endtask
 
@@ -632,7 +669,13 @@ module rvr_link_bfm
 
   always @(posedge clk) begin
     link_step();
-    if (link_up) rx_step();
+    if (link_up || loss_left > 0) rx_step();
+    else if (out_flit_valid && ctl.down_events > 0)
+      tb_error($sformatf("port %0d: flit after the second cycle of a link fall", PORT));
+    if (!link_up && loss_left > 0) begin
+      loss_left--;
+      if (loss_left == 0) loss_end();
+    end
     tx_credit_step();
     free_step();
     if (link_up && !up_next) link_fall();
@@ -640,7 +683,7 @@ module rvr_link_bfm
     tx_step();
     rx_credit_step();
     for (int v = 0; v < VCS; v++)
-    out_vc_empty[v] <= (vc_out[v] == 0) && !rx_busy[v] && !ctl.vc_hold[v];
+    out_vc_empty[v] <= (vc_out[v] == 0) && !(rx_busy[v] && !rx_lost[v]) && !ctl.vc_hold[v];
     link_up <= up_next;
 
     // observations for the tests

@@ -170,7 +170,8 @@ package rvr_tb_pkg;
     bit relaxed_route;
     bit head_seen;
     bit partial_seen;
-    bit tail_only_lost;
+    int partial_port;
+    bit wire_lost;
     bit delivered;
     bit stomp_out;
     longint unsigned head_out_cycle;
@@ -1086,6 +1087,7 @@ package rvr_tb_pkg;
     // tallies
     longint unsigned injected;
     longint unsigned delivered;
+    longint unsigned wire_lost;
     longint unsigned stomped;
     longint unsigned delivered_flits;
     longint unsigned lat_sum;
@@ -1432,21 +1434,28 @@ package rvr_tb_pkg;
       return 0;
     endfunction
 
-    // whole packet received on an output
-    function void on_exit(int port, int vc, flit_t f[MAX_PKT], int n, bit stomp);
+    // Whole packet out of an output. A packet that left in the loss window
+    // after a link fall (lost set) is checked like any other exit, then
+    // counted neither as delivered nor as dropped.
+    function void on_exit(int port, int vc, flit_t f[MAX_PKT], int n, bit stomp, bit lost = 0);
       rvr_packet p = lookup(port, f[0], "exit");
       string why;
       bit may_stomp;
       if (p == null) return;
-      if (p.delivered) begin
-        tb_error($sformatf("packet %0d delivered twice", p.id));
+      if (p.delivered || p.wire_lost) begin
+        tb_error($sformatf("packet %0d leaves twice", p.id));
         return;
       end
-      p.delivered = 1;
       p.stomp_out = stomp;
-      delivered++;
-      delivered_flits += n;
-      if (stomp) stomped++;
+      if (lost) begin
+        p.wire_lost = 1;
+        wire_lost++;
+      end else begin
+        p.delivered = 1;
+        delivered++;
+        delivered_flits += n;
+        if (stomp) stomped++;
+      end
 
       if (!check_route) begin
         if (hdr_rw(f[0]) != hdr_rw(p.flit[0]) || vc != p.vc)
@@ -1568,13 +1577,13 @@ package rvr_tb_pkg;
         counts[EVT_FRAMING]++;
     endfunction
 
-    // the output link fell while this packet was leaving
-    function void on_partial(int port, flit_t h, bit tail_only);
+    // The output link fell while this packet was leaving, and its tail had
+    // not left by the end of the loss window, so the router cut it
+    function void on_partial(int port, flit_t h);
       rvr_packet p = lookup(port, h, "partial packet");
       if (p == null) return;
-      p.partial_seen   = 1;
-      // a tail on the wire in the cycle of the fall counts as sent
-      p.tail_only_lost = tail_only;
+      p.partial_seen = 1;
+      p.partial_port = port;
     endfunction
 
     // Per-port expectations for the statistics counters, kept beside the
@@ -1619,27 +1628,28 @@ package rvr_tb_pkg;
     endfunction
 
     // Expected totals at quiescence: fixed counts per code, plus a flexible
-    // number that may land in DROP_NOROUTE or DROP_LINKDOWN.
-    function void tally(output int expect_fixed[EVT_CODES], output int flex, output int maybe,
-                        output int lost);
+    // number that may land in DROP_NOROUTE, DROP_LINKDOWN or DROP_DISABLED.
+    function void tally(output int expect_fixed[EVT_CODES], output int flex, output int lost);
       for (int e = 0; e < EVT_CODES; e++) expect_fixed[e] = exp_evt[e];
-      flex  = 0;
-      maybe = 0;
-      lost  = 0;
+      flex = 0;
+      lost = 0;
       foreach (live[id]) begin
         rvr_packet p = live[id];
         count_events(p, expect_fixed);
+
+        // A packet cut at an output had its header read toward the switch,
+        // so a bad CRC stomps its tail at the input instead of dropping it
+        if (p.partial_seen) begin
+          expect_fixed[EVT_DROP_LINKDOWN]++;
+          if (p.corrupt_crc && p.cut_at < 0) expect_fixed[EVT_STOMP_CRC]++;
+          continue;
+        end
         if (p.corrupt_crc && p.cut_at < 0) begin
           expect_fixed[EVT_DROP_CRC]++;
           continue;
         end
         if (p.force_pool >= 0) begin
           expect_fixed[EVT_DROP_OVERFLOW]++;
-          continue;
-        end
-        if (p.partial_seen) begin
-          flex++;
-          if (p.tail_only_lost) maybe++;
           continue;
         end
         case (p.kind)
@@ -1649,7 +1659,7 @@ package rvr_tb_pkg;
             else flex++;
           end
           default: begin
-            if (stable(p) && !p.partial_seen) begin
+            if (stable(p)) begin
               lost++;
               tb_error($sformatf(
                        "packet %0d from port %0d (dest %h) was lost", p.id, p.src_port, p.dest()));

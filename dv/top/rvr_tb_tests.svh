@@ -309,7 +309,6 @@ task automatic final_checks(bit exact_restamp, int skip_port);
   longint unsigned got[EVT_CODES];
   int expect_fixed[EVT_CODES];
   int flex;
-  int maybe;
   int lost;
   int codes[9] = '{
       EVT_DROP_CRC,
@@ -324,7 +323,7 @@ task automatic final_checks(bit exact_restamp, int skip_port);
   };
   drain();
   ut.read_all_evt(got);
-  sb.tally(expect_fixed, flex, maybe, lost);
+  sb.tally(expect_fixed, flex, lost);
   foreach (codes[i]) begin
     int e = codes[i];
     if (e == EVT_RESTAMP && !exact_restamp) continue;
@@ -336,18 +335,18 @@ task automatic final_checks(bit exact_restamp, int skip_port);
         got[EVT_DROP_DISABLED];
     longint unsigned most = expect_fixed[EVT_DROP_NOROUTE] + expect_fixed[EVT_DROP_LINKDOWN] +
         expect_fixed[EVT_DROP_DISABLED] + flex;
-    if (either > most || either + maybe < most ||
-        got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]) ||
+    if (either != most || got[EVT_DROP_NOROUTE] < longint'(expect_fixed[EVT_DROP_NOROUTE]) ||
+        got[EVT_DROP_LINKDOWN] < longint'(expect_fixed[EVT_DROP_LINKDOWN]) ||
         got[EVT_DROP_DISABLED] < longint'(expect_fixed[EVT_DROP_DISABLED]))
       tb_error($sformatf(
-               "DROP_NOROUTE %0d + DROP_LINKDOWN %0d + DROP_DISABLED %0d, model expects %0d no-route, %0d disabled, %0d any of them, %0d of them possibly uncounted",
+               "DROP_NOROUTE %0d + DROP_LINKDOWN %0d + DROP_DISABLED %0d, model expects %0d no-route, %0d cut at an output, %0d disabled, %0d in all",
                got[EVT_DROP_NOROUTE],
                got[EVT_DROP_LINKDOWN],
                got[EVT_DROP_DISABLED],
                expect_fixed[EVT_DROP_NOROUTE],
+               expect_fixed[EVT_DROP_LINKDOWN],
                expect_fixed[EVT_DROP_DISABLED],
-               flex,
-               maybe
+               most
                ));
   end
   $display(
@@ -1348,8 +1347,8 @@ initial begin
   if (test != "regs") final_checks(restamp_exact, overflow_port);
   port_counter_check(restamp_exact);
   $display(
-      "test %s: %0d packets injected, %0d delivered (%0d stomped), %0d AXI accesses, %0d cycles",
-      test, sb.injected, sb.delivered, sb.stomped, ut.accesses, cycle);
+      "test %s: %0d packets injected, %0d delivered (%0d stomped), %0d lost on the wire at a link fall, %0d AXI accesses, %0d cycles",
+      test, sb.injected, sb.delivered, sb.stomped, sb.wire_lost, ut.accesses, cycle);
   if (errors != 0) begin
     $display("FAIL: %s with %0d errors", test, errors);
     $fatal(1, "FAIL");

@@ -36,7 +36,6 @@ longint unsigned pin_pkt_in[RADIX];
 longint unsigned pin_flit_in[RADIX];
 longint unsigned pin_pkt_out[RADIX];
 longint unsigned pin_flit_out[RADIX];
-int pin_heads_down[RADIX];
 int link_falls[RADIX];
 int all_head_cycles;
 bit [RADIX-1:0] link_up_q;
@@ -62,7 +61,6 @@ task automatic clear_pin_tallies();
     pin_flit_in[p] = 0;
     pin_pkt_out[p] = 0;
     pin_flit_out[p] = 0;
-    pin_heads_down[p] = 0;
     link_falls[p] = 0;
   end
 endtask
@@ -84,10 +82,7 @@ always @(posedge clk) begin
       end
       if (out_flit_valid[p]) begin
         pin_flit_out[p]++;
-        if (out_flit_head[p]) begin
-          pin_pkt_out[p]++;
-          if (!link_up[p]) pin_heads_down[p]++;
-        end
+        if (out_flit_head[p]) pin_pkt_out[p]++;
       end
       if (link_up_q[p] && !link_up[p]) link_falls[p]++;
     end
@@ -172,11 +167,11 @@ endtask
 // ---------------------------------------------------------------- counter readback
 
 // Per-port expectations for the packets still in the scoreboard, on top of
-// what the delivered ones left in sb.port_evt.
+// what the delivered ones left in sb.port_evt. A packet cut at an output
+// counts DROP_LINKDOWN there.
 function automatic void expected_port_events(ref int fixed[RADIX][EVT_CODES], ref int flex_in[RADIX],
-                                             output int partial, output int tail_only);
-  partial   = 0;
-  tail_only = 0;
+                                             output int partial);
+  partial = 0;
   for (int p = 0; p < RADIX; p++) begin
     flex_in[p] = 0;
     for (int e = 0; e < EVT_CODES; e++) fixed[p][e] = sb.port_evt[p][e];
@@ -188,12 +183,13 @@ function automatic void expected_port_events(ref int fixed[RADIX][EVT_CODES], re
     for (int e = 0; e < EVT_CODES; e++) counts[e] = 0;
     sb.count_events(pk, counts);
     for (int e = 0; e < EVT_CODES; e++) fixed[s][e] += counts[e];
-    if (pk.corrupt_crc && pk.cut_at < 0) fixed[s][EVT_DROP_CRC]++;
-    else if (pk.force_pool >= 0) fixed[s][EVT_DROP_OVERFLOW]++;
-    else if (pk.partial_seen) begin
+    if (pk.partial_seen) begin
       partial++;
-      if (pk.tail_only_lost) tail_only++;
-    end else
+      fixed[pk.partial_port][EVT_DROP_LINKDOWN]++;
+      if (pk.corrupt_crc && pk.cut_at < 0) fixed[s][EVT_STOMP_CRC]++;
+    end else if (pk.corrupt_crc && pk.cut_at < 0) fixed[s][EVT_DROP_CRC]++;
+    else if (pk.force_pool >= 0) fixed[s][EVT_DROP_OVERFLOW]++;
+    else
       case (pk.kind)
         EVT_DROP_HOPLIMIT, EVT_DROP_MISROUTE: fixed[s][pk.kind]++;
         EVT_DROP_NOROUTE, EVT_DROP_DISABLED:
@@ -220,8 +216,6 @@ task automatic check_port_counters(bit exact_restamp);
   int fixed[RADIX][EVT_CODES];
   int flex_in[RADIX];
   int partial;
-  int tail_only;
-  int heads_down = 0;
   longint unsigned sum_in = 0;
   longint unsigned sum_out = 0;
   longint unsigned bad_headers = 0;
@@ -248,7 +242,7 @@ task automatic check_port_counters(bit exact_restamp);
       EVT_DROP_DISABLED
   };
 
-  expected_port_events(fixed, flex_in, partial, tail_only);
+  expected_port_events(fixed, flex_in, partial);
   for (int p = 0; p < RADIX; p++) begin
     ut.read_cnt(p, OFS_PKT_IN, v);
     if (v != pin_pkt_in[p])
@@ -268,7 +262,6 @@ task automatic check_port_counters(bit exact_restamp);
                "port %0d CNT_FLIT_OUT %0d, %0d flits out at the pins", p, v, pin_flit_out[p]));
     for (int e = 1; e < EVT_CODES; e++) ut.read_cnt(p, 8 * e, got[p][e]);
     bad_headers += sb.port_bad_headers[p];
-    heads_down += pin_heads_down[p];
   end
   ut.read_all_evt(tot);
 
@@ -319,23 +312,26 @@ task automatic check_port_counters(bit exact_restamp);
     if (link_falls[p] == 0 && got[p][EVT_DROP_LINKDOWN] != 0)
       tb_error($sformatf("port %0d counts %0d DROP_LINKDOWN, its link never fell", p,
                          got[p][EVT_DROP_LINKDOWN]));
+    if (got[p][EVT_DROP_LINKDOWN] < longint'(fixed[p][EVT_DROP_LINKDOWN]))
+      tb_error($sformatf("port %0d counts %0d DROP_LINKDOWN, %0d packets were cut there", p,
+                         got[p][EVT_DROP_LINKDOWN], fixed[p][EVT_DROP_LINKDOWN]));
   end
 
-  // every header in leaves or is dropped once; a packet cut at an output
-  // counts both as sent and as DROP_LINKDOWN
+  // Every header in leaves or is dropped once. A packet cut at an output
+  // counts both as sent and as DROP_LINKDOWN, and one that left whole in the
+  // loss window after a fall counts as sent only.
   foreach (drop_codes[i]) dropped += tot[drop_codes[i]];
   begin
     longint signed twice = longint'(sum_out + dropped) - longint'(sum_in - bad_headers);
-    if (twice < longint'(partial - tail_only - heads_down) || twice > longint'(partial + heads_down))
+    if (twice != longint'(partial))
       tb_error($sformatf(
-               "packets in %0d (less %0d bad headers), out %0d, dropped %0d: %0d counted twice, %0d to %0d expected",
+               "packets in %0d (less %0d bad headers), out %0d, dropped %0d: %0d counted twice, %0d packets cut at an output",
                sum_in,
                bad_headers,
                sum_out,
                dropped,
                twice,
-               partial - tail_only - heads_down,
-               partial + heads_down
+               partial
                ));
     $display(
         "counters: %0d packets in, %0d out, %0d dropped (crc %0d overflow %0d noroute %0d misroute %0d hoplimit %0d linkdown %0d disabled %0d), %0d bad headers, excess %0d, %s",
@@ -1028,7 +1024,6 @@ task automatic test_stats_atomic();
     pin_flit_in[p] = 0;
     pin_pkt_out[p] = 0;
     pin_flit_out[p] = 0;
-    pin_heads_down[p] = 0;
     sb.port_bad_headers[p] = 0;
     for (int e = 0; e < EVT_CODES; e++) sb.port_evt[p][e] = 0;
   end

@@ -377,15 +377,17 @@ localparam integer PICK_LAST = 28;
 
 // Two packets for x, then x's link falls d cycles after the first header is
 // on the input, for every d from before the first header reaches the output
-// to after the second tail has left. Each packet leaves whole or is counted
-// once, as DROP_LINKDOWN at x or, when its header is routed while the link is
-// down, as DROP_NOROUTE at src. x sends the next packet after the new
-// advertisement.
+// to after the second tail has left. Each packet leaves whole, is lost whole
+// on the wire in the two cycles after the fall and not counted, or is
+// counted once, as DROP_LINKDOWN at x or, when its header is routed while
+// the link is down, as DROP_NOROUTE at src. x sends the next packet after the
+// new advertisement.
 task automatic test_linkdown_pick();
   int src = term_ports[0];
   int x = local_ports[0];
   int whole = 0;
   int dropped = 0;
+  int wire_total = 0;
   calm_links();
   for (int d = PICK_FIRST; d <= PICK_LAST; d++) begin
     rvr_packet pkt[2];
@@ -394,7 +396,7 @@ task automatic test_linkdown_pick();
     longint unsigned noroute_before;
     longint unsigned noroute_after;
     int lost = 0;
-    int either = 0;
+    int on_wire = 0;
     wait_idle();
     ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, count_before);
     ut.read_cnt(src, 8 * EVT_DROP_NOROUTE, noroute_before);
@@ -413,15 +415,18 @@ task automatic test_linkdown_pick();
     count_after += noroute_after - noroute_before;
     foreach (pkt[k]) begin
       if (pkt[k].delivered) whole++;
+      else if (pkt[k].wire_lost) begin
+        on_wire++;
+        wire_total++;
+      end
       else begin
         dropped++;
-        if (pkt[k].partial_seen && pkt[k].tail_only_lost) either++;
-        else lost++;
+        lost++;
       end
     end
-    if (count_after - count_before < longint'(lost) || count_after - count_before > longint'(lost + either))
-      tb_error($sformatf("linkdown_pick: fall %0d cycles after the header, DROP_LINKDOWN of port %0d and DROP_NOROUTE of port %0d grew by %0d for %0d packets not delivered",
-                         d, x, src, count_after - count_before, lost + either));
+    if (count_after - count_before != longint'(lost))
+      tb_error($sformatf("linkdown_pick: fall %0d cycles after the header, DROP_LINKDOWN of port %0d and DROP_NOROUTE of port %0d grew by %0d for %0d packets dropped and %0d lost on the wire",
+                         d, x, src, count_after - count_before, lost, on_wire));
 
     // the next packet goes on the new advertisement
     pkt[0] = gen_packet(src, x, MAX_PKT, 1);
@@ -430,8 +435,8 @@ task automatic test_linkdown_pick();
     if (!pkt[0].delivered)
       tb_error($sformatf("linkdown_pick: packet %0d after the fall at %0d not delivered", pkt[0].id, d));
   end
-  $display("linkdown_pick: %0d falls, %0d packets left whole, %0d cut or dropped", PICK_LAST - PICK_FIRST + 1,
-           whole, dropped);
+  $display("linkdown_pick: %0d falls, %0d packets left whole, %0d lost whole on the wire, %0d cut or dropped",
+           PICK_LAST - PICK_FIRST + 1, whole, wire_total, dropped);
 endtask
 
 // ---------------------------------------------------------------- peer check after reset

@@ -251,19 +251,15 @@ $(SWEEP_OUT)/%.res: $(call top_bin,sweep)
 	echo "sweep $$test seed $$seed: $$verdict"
 
 # Seeds that once failed, kept as directed runs. Both reconfig seeds caught the
-# model costing decisions with the old VC map during a remap walk.
-SWEEP_KEEP_SEEDS := 38 50
+# model costing decisions with the old VC map during a remap walk. The linkdrop
+# seeds caught the link model expecting a counted drop for a one-flit packet that
+# the router sent whole in the cycle after its link fell.
+SWEEP_KEEP_RECONFIG := 38 50
+SWEEP_KEEP_LINKDROP := 82 99 131 141 174 183
 .PHONY: sweep-keep
 sweep-keep:
-	$(MAKE) sweep-top SWEEP_TESTS=reconfig SWEEP_SEEDS="$(SWEEP_KEEP_SEEDS)"
-
-# Linkdrop seeds that fail on the drop count at radix 4, one packet short, because
-# the link model drops a one-flit packet sent in the cycle after a link falls and
-# still expects it counted. Kept out of CI until the model is fixed.
-SWEEP_OPEN_SEEDS := 82 99 131 141 174 183
-.PHONY: sweep-open
-sweep-open:
-	$(MAKE) sweep-top SWEEP_TESTS=linkdrop SWEEP_SEEDS="$(SWEEP_OPEN_SEEDS)"
+	$(MAKE) sweep-top SWEEP_TESTS=reconfig SWEEP_SEEDS="$(SWEEP_KEEP_RECONFIG)"
+	$(MAKE) sweep-top SWEEP_TESTS=linkdrop SWEEP_SEEDS="$(SWEEP_KEEP_LINKDROP)"
 
 # Any failed run fails the sweep.
 sweep-top: $(SWEEP_RUNS:%=$(SWEEP_OUT)/%.res)
