@@ -22,6 +22,12 @@ package rvr_tb_pkg;
   localparam integer HINT_LOG = 32;
   localparam integer OCC_TRACE = 20;
 
+  // The interface does not say from which cycle's counters an output takes
+  // the hint it writes into a header. We accept the counters of any cycle
+  // from HINT_BEFORE cycles before the header shows on the output pins up to
+  // that cycle, each bounded from the pins as for a decision.
+  localparam integer HINT_BEFORE = 8;
+
   // A role change ends no later than this many cycles after the last header
   // routed to the port under the old role has left, and no earlier than
   // ROLE_MIN_CYCLES after its write. One cycle is added for the sampling of
@@ -257,6 +263,14 @@ package rvr_tb_pkg;
     longint unsigned t;
     int value;
   } hint_event_t;
+
+  // hint fields of a header sent by a local output in cycle t
+  typedef struct {
+    int port;
+    int slot;
+    int value;
+    longint unsigned t;
+  } hint_sent_t;
 
   // A role change of a usable port, as software saw it. The new role came
   // into force (or the change ended with ABORT) after end_lo and by end_hi.
@@ -566,23 +580,75 @@ package rvr_tb_pkg;
       end
     endfunction
 
-    // Occupancy level range of output p for class c over the decision window
-    // of t. The router's counter never exceeds what the pins show, and at
-    // cycle u it is at least the pins' count HDR_LEAD cycles later less every
-    // credit that arrived from CRD_LAG cycles before u up to then.
+    // Bounds of output p's counter for class c in cycle u. The router's
+    // counter never exceeds what the pins show, and it is at least the pins'
+    // count HDR_LEAD cycles later less every credit that arrived from CRD_LAG
+    // cycles before u up to then.
+    function void held_bounds(int p, int c, longint unsigned u, output int most, output int least);
+      longint unsigned v = u + HDR_LEAD < cycle ? u + HDR_LEAD : cycle - 1;
+      longint later = held_hist[p][c][v%OCC_HIST];
+      longint arrived = credit_hist[p][c][v%OCC_HIST] - credit_hist[p][c][(u-CRD_LAG)%OCC_HIST];
+      most  = held_hist[p][c][u%OCC_HIST];
+      least = later - arrived < 0 ? 0 : int'(later - arrived);
+    endfunction
+
+    // occupancy level range of output p for class c over the decision window of t
     function void level_range(int p, int c, longint unsigned t, output int lo, output int hi);
       int most = 0;
-      longint least = 1 << 30;
+      int least = 1 << 30;
       for (longint unsigned u = t - OCC_BEFORE; u <= t + OCC_AFTER; u++) begin
-        longint unsigned v = u + HDR_LEAD < cycle ? u + HDR_LEAD : cycle - 1;
-        int held = held_hist[p][c][u%OCC_HIST];
-        longint later = held_hist[p][c][v%OCC_HIST];
-        longint arrived = credit_hist[p][c][v%OCC_HIST] - credit_hist[p][c][(u-CRD_LAG)%OCC_HIST];
-        if (held > most) most = held;
-        if (later - arrived < least) least = later - arrived;
+        int held_most;
+        int held_least;
+        held_bounds(p, c, u, held_most, held_least);
+        if (held_most > most) most = held_most;
+        if (held_least < least) least = held_least;
       end
       lo = occ_level(most);
-      hi = occ_level(least < 0 ? 0 : int'(least));
+      hi = occ_level(least);
+    endfunction
+
+    // Range of the hint of global slot s over the counters of cycles a to b.
+    // In each cycle the hint is the highest level over the classes of the
+    // global ports with slot s, so the bounds are taken per cycle first.
+    function void slot_hint_range(int s, longint unsigned a, longint unsigned b, output int lo,
+                                  output int hi);
+      lo = 3;
+      hi = 0;
+      for (longint unsigned u = a; u <= b; u++) begin
+        int cycle_lo = 0;
+        int cycle_hi = 0;
+        for (int p = 0; p < radix; p++) begin
+          if (role[p] != ROLE_GLOBAL || slot[p] != s) continue;
+          for (int c = 0; c < CLASSES; c++) begin
+            int held_most;
+            int held_least;
+            held_bounds(p, c, u, held_most, held_least);
+            if (occ_level(held_most) > cycle_lo) cycle_lo = occ_level(held_most);
+            if (occ_level(held_least) > cycle_hi) cycle_hi = occ_level(held_least);
+          end
+        end
+        if (cycle_lo < lo) lo = cycle_lo;
+        if (cycle_hi > hi) hi = cycle_hi;
+      end
+    endfunction
+
+    // Last cycle in which anything that the hints depend on changed in the
+    // model: a port's role, slot or map, a pending role change, the
+    // thresholds or the send bit
+    longint hint_inputs_sum;
+    longint unsigned hint_inputs_cycle;
+
+    function void hint_watch();
+      longint sum = longint'(hint_send);
+      for (int k = 0; k < 3; k++) sum = sum * 1031 + occ_thresh[k];
+      for (int p = 0; p < radix; p++) begin
+        sum = sum * 31 + role[p] * 64 + slot[p] * 2 + role_pend[p];
+        for (int e = 0; e < CLASSES * LEVELS; e++) sum = sum * 13 + vc_map[p][e];
+      end
+      if (sum != hint_inputs_sum) begin
+        hint_inputs_sum   = sum;
+        hint_inputs_cycle = cycle;
+      end
     endfunction
 
     // credits held at the pins over the cycles before and in the window, for reports
@@ -1106,6 +1172,14 @@ package rvr_tb_pkg;
     longint unsigned source_min_unseen;
     longint unsigned hint_headers;
     longint unsigned nonmin_exits;
+
+    // hint values of local outputs: headers checked, those whose counters
+    // allowed one value only, and those left out next to a change
+    hint_sent_t hint_sent[$];
+    longint unsigned hint_checked;
+    longint unsigned hint_exact[4];
+    longint unsigned hint_global[4];
+    longint unsigned hint_skipped;
     int port_nonmin[MAX_PORTS];
 
     function new(int radix_in);
@@ -1167,11 +1241,53 @@ package rvr_tb_pkg;
       injected++;
     endfunction
 
-    // costs of adaptive decisions whose occupancy window has passed
+    // costs of adaptive decisions and hint values whose counter window has passed
     function void cost_pending();
       while (to_cost.size() > 0 && to_cost[0].inject_cycle + OCC_AFTER + HDR_LEAD < cycle) begin
         rvr_packet p = to_cost.pop_front();
         if (!p.pred.costed) model.cost(p.pred, p.flit[0], p.inject_cycle);
+      end
+      model.hint_watch();
+      while (hint_sent.size() > 0 && hint_sent[0].t + HDR_LEAD < cycle) begin
+        hint_check(hint_sent.pop_front());
+      end
+    endfunction
+
+    // A hint is left out while a role change is pending, and for a while
+    // after its inputs or a remap changed, because the router applies such a
+    // change at a cycle that the pins do not show.
+    function void hint_check(hint_sent_t h);
+      int lo;
+      int hi;
+      bit any_global = 0;
+      if (model.role_busy_port >= 0 ||
+          h.t <= model.hint_inputs_cycle + MASK_SETTLE + HINT_BEFORE ||
+          h.t <= model.table_change_cycle + MASK_SETTLE + HINT_BEFORE) begin
+        hint_skipped++;
+        return;
+      end
+      model.slot_hint_range(h.slot, h.t - HINT_BEFORE, h.t, lo, hi);
+      hint_checked++;
+      for (int p = 0; p < radix; p++)
+      if (model.role[p] == ROLE_GLOBAL && model.slot[p] == h.slot) any_global = 1;
+      if (any_global) hint_global[h.value]++;
+      if (any_global && lo == hi) hint_exact[h.value]++;
+      if (h.value < lo || h.value > hi) begin
+        string trace = "";
+        for (int p = 0; p < radix; p++)
+        if (model.role[p] == ROLE_GLOBAL && model.slot[p] == h.slot)
+          for (int c = 0; c < CLASSES; c++)
+          trace = {trace, $sformatf(" class %0d ", c), model.held_trace(p, c, h.t), ";"};
+        tb_error($sformatf(
+                 "port %0d: header out at %0d carries hint %0d for slot %0d, the occupancy of the slot's global ports allows %0d to %0d;%s",
+                 h.port,
+                 h.t,
+                 h.value,
+                 h.slot,
+                 lo,
+                 hi,
+                 trace
+                 ));
       end
     endfunction
 
@@ -1219,6 +1335,7 @@ package rvr_tb_pkg;
                    model.hint_next_slot[port]));
         model.hint_next_slot[port] = (s + 1) % GLOBAL_SLOTS;
         hint_headers++;
+        hint_sent.push_back('{port, s, int'(rw[RW_HINT_LSB+:RW_HINT_BITS]), when});
       end
       if (measure_latency) begin
         // the header is driven at inject_cycle and sampled one cycle after it leaves
@@ -1617,6 +1734,7 @@ package rvr_tb_pkg;
       port_reset();
       reset_losses += live.size();
       live.delete();
+      hint_sent.delete();
       last_seq.delete();
       for (int e = 0; e < EVT_CODES; e++) exp_evt[e] = 0;
       flex_drops = 0;

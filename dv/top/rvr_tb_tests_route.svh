@@ -32,7 +32,7 @@ endfunction
 
 // tests that want one candidate per table entry
 function automatic bit route_test_single_tables(string test);
-  return test inside {"single_flow", "single_vc", "adaptive", "valiant_off"};
+  return test inside {"single_flow", "single_vc", "adaptive", "valiant_off", "hint_values"};
 endfunction
 
 task automatic route_test_run(string test, output bit known);
@@ -42,6 +42,7 @@ task automatic route_test_run(string test, output bit known);
     "single_vc": test_single_vc();
     "adaptive": test_adaptive();
     "valiant_off": test_valiant_off();
+    "hint_values": test_hint_values();
     default: known = 0;
   endcase
 endtask
@@ -409,4 +410,89 @@ task automatic test_valiant_off();
   foreach (off[k]) ut.set_enable(off[k], 1);
   ut.set_class_mode(cls, MODE_DETERMINISTIC);
   repeat (200) @(posedge clk);
+endtask
+
+// ---------------------------------------------------------------- congestion hints
+
+localparam integer HINT_STEP_CYCLES = 300;
+localparam integer HINT_DOWN_CYCLES = 150;
+
+// One-flit packets from every terminal input to every local output, so that
+// each local output sends a header in nearly every cycle
+task automatic hint_stream();
+  while (traffic_on) begin
+    foreach (term_ports[k]) begin
+      rvr_link_ctl c = port_ctl(term_ports[k]);
+      if (c.queued() < 2) c.send(gen_packet(term_ports[k], pick(local_ports), 1, 1));
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Credits of the outputs in ports are held, and three whole packets of class
+// cls go to each of them, one per step. With the thresholds of
+// test_hint_values each packet takes the class one level higher.
+task automatic hint_walk(int ports[$], int cls);
+  foreach (ports[k]) hold_credits(ports[k], 1);
+  for (int step = 0; step < 3; step++) begin
+    foreach (ports[k]) begin
+      int src = term_ports[(k+step)%term_ports.size()];
+      if (src == ports[k]) src = term_ports[(k+step+1)%term_ports.size()];
+      port_ctl(src).send(gen_packet(src, ports[k], MAX_PKT, cls));
+    end
+    repeat (HINT_STEP_CYCLES) @(posedge clk);
+  end
+  foreach (ports[k]) hold_credits(ports[k], 0);
+  repeat (HINT_STEP_CYCLES) @(posedge clk);
+endtask
+
+// Every local output writes the hint of one global slot into each header
+// while HINT_CFG.send is set, and the scoreboard checks the value against
+// the occupancy of the slot's global ports. The thresholds are set so that
+// three 9-flit packets on held credits take a class from level 0 to 3. The
+// global outputs climb with class 0 and then with class 2, the terminal
+// outputs climb as well and must not show in any hint, and at last the link
+// of a global port falls, which must read as level 3.
+task automatic test_hint_values();
+  int held_idle = BUF_FLITS - VCS * MAX_PKT + LEVELS * MAX_PKT;
+  int shared_slot = model.slot[global_ports[0]];
+  int walk[$];
+  calm_links();
+
+  // with more than one global port, the last two share a slot
+  if (global_ports.size() > 1) begin
+    int g = global_ports[global_ports.size()-1];
+    shared_slot = model.slot[global_ports[global_ports.size()-2]];
+    ut.port_cfg(g, model.role[g], model.enable[g], model.link_en[g], shared_slot);
+  end
+  ut.set_occ_thresh(held_idle - 23, held_idle - 14, held_idle - 3);
+  ut.set_hint_cfg(model.hint_age, 1);
+  traffic_on = 1;
+  fork
+    hint_stream();
+  join_none
+  repeat (MASK_SETTLE + HINT_BEFORE + 20) @(posedge clk);
+
+  walk = global_ports;
+  foreach (term_ports[k]) walk.push_back(term_ports[k]);
+  hint_walk(walk, 0);
+  walk.delete();
+  walk.push_back(global_ports[global_ports.size()-1]);
+  hint_walk(walk, 2);
+
+  port_ctl(global_ports[0]).drop(HINT_DOWN_CYCLES, 0);
+  wait_link_state(global_ports[0], 0);
+  wait_link_state(global_ports[0], 1);
+  repeat (HINT_STEP_CYCLES) @(posedge clk);
+  traffic_on = 0;
+  drain();
+
+  $display("hint_values: %0d headers carried hints, %0d checked, %0d left out next to a change",
+           sb.hint_headers, sb.hint_checked, sb.hint_skipped);
+  $display("hint_values: on slots with a global port, hint 0 to 3 seen %0d %0d %0d %0d times, %0d %0d %0d %0d of them the only value the counters allowed",
+           sb.hint_global[0], sb.hint_global[1], sb.hint_global[2], sb.hint_global[3],
+           sb.hint_exact[0], sb.hint_exact[1], sb.hint_exact[2], sb.hint_exact[3]);
+  for (int v = 0; v < 4; v++)
+    if (sb.hint_exact[v] == 0)
+      tb_error($sformatf("hint_values: no header carried hint %0d where the counters allowed only that value", v));
 endtask

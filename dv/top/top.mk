@@ -88,7 +88,8 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
   role_change_load epoch_present c0_session peer_check fence_wrap session_flap role_commit \
   linkdown_pick peer_reset drop_disabled
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
-  order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS)
+  order_disable order_held single_flow single_vc adaptive valiant_off hint_values \
+  $(TOP_CTRL_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
