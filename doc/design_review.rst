@@ -697,3 +697,30 @@ after the fixes.
      - low
      - The reason is now the grants it loses on the shared pool. The architecture states that no allocation bound holds for a VC with no reserved space downstream.
      - Document only
+
+Link loss window and hint values in the testbench
+-------------------------------------------------
+
+Two points of the top-level testbench were closed against the interface. The
+first came from the radix-4 seed sweep, the second was a gap in the
+scoreboard. Neither changes the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - ``linkdrop`` seed 82: the link of port 1 falls at cycle 1803 and a one-flit packet leaves on it at 1804. The link model received only while its link was up and, at the fall, marked as cut only the packets it had started to receive, so the scoreboard expected this packet as a counted drop. The router sent it whole and counted nothing, as Link channels allows, and the run failed one drop short. Seeds 99, 131, 141, 174 and 183 failed the same way. The model also had no rule for a flit in the second cycle after a fall, and it accepted a longer packet that lost only its tail as either counted or not.
+     - medium
+     - The link model follows the output pins through the first and second cycle after a fall. A packet whose tail leaves there is checked like any exit and then expected neither delivered nor counted, a packet still without its tail at the end is expected as ``DROP_LINKDOWN`` at that output, and a flit in the third cycle is an error. The drop totals and the counter balance are now exact.
+     - ``make sweep-keep`` (the six seeds), ``make -j2 sweep-top`` over seeds 22 to 211, and ``linkdrop``, ``linkdrop_half`` and ``linkdown_pick`` in ``make test-top``
+   * - T2
+     - A local output could write any value into the hint field and pass, because the scoreboard checked only the slot numbers, and no top-level test set ``HINT_CFG.send``.
+     - medium
+     - The scoreboard checks each hint against the occupancy of the slot's global ports over the 8 cycles before the header, with the pin bounds of the occupancy window (``doc/verification.rst``, Hint values). The interface gives no cycle for the hint, and that window is the testbench's assumption.
+     - ``hint_values`` in ``make test-top``. Three deliberate test faults on a throwaway copy of the testbench (``doc/verification.rst``, Hint values) each made it fail

@@ -10,8 +10,7 @@ by 542 ps, the output port by 423 ps and the tile by 301 ps after their
 attempts, and the top level by 2.5 ps between two units), ``make gates`` has
 no simulation result, and at radix 16 only the departure network, the
 broadcast unit, the reconfiguration controller and some parts of the other
-units have a clean layout. Six of 190 seeds of the radix-4 ``linkdrop`` sweep
-fail on a fault of the testbench's link model, which is not yet fixed.
+units have a clean layout.
 
 Unmet targets and checks
 ------------------------
@@ -26,8 +25,6 @@ Unmet targets and checks
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. They were not repeated on this tree, whose input port, tile, output port and reconfiguration controller have changed since (timing attempts with the cycle behaviour at the pins unchanged, and the settled role status and peer grace), so the radix-64 figures of the README are those of commit 83bbbc3. The same tests pass at radix 4 in CI and the radix-16 set passes outside CI on this tree.
    * - make synth
      - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
-   * - linkdrop sweep seeds
-     - Six seeds of the radix-4 ``linkdrop`` test fail in the seed sweep (``make sweep-open``, seeds 82, 99, 131, 141, 174 and 183 of the 190 seeds 22 to 211), each with one packet fewer counted as ``DROP_NOROUTE``, ``DROP_LINKDOWN`` or ``DROP_DISABLED`` than the scoreboard expects (seed 82: 21 counted, 22 expected). Seeds 82 and 99 fail with the same counts on the RTL before the list manager's split. The runs were traced at every port: in each failing seed a one-flit packet leaves the falling port in the cycle right after its link falls (seed 82: link of port 1 down at cycle 1803, head-and-tail flit out at 1804). The link model receives only while its link is up, so it drops that flit, and at the fall it marks as cut only the packets it has started to receive, so the scoreboard expects this packet as a counted drop. The router sent the whole packet and counts nothing, which the interface allows (``doc/interface.rst``, Link channels: a flit on the wire when the link falls may be lost by the link layer and is not counted). This is a fault of the testbench, not of the router: the link model must give a one-flit packet in that cycle the same allowance it gives a longer packet that loses only its tail. The fix is not made. The interface also lets a flit leave in the second cycle after a fall, which the model does not allow for, and no trace showed one.
    * - make pnr
      - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The broadcast unit and the reconfiguration controller are clean whole, under the earlier port rule and, for the controller, on its RTL before the peer grace change. Clean parts on this tree: the two kinds of input list, the control plane's statistics (under this tree's port rule), the input port's credit return and ingress, the control plane's counter bank and per-port registers (under the earlier port rule, not run again). The row pool (``make pnr-rvr_pool_row``) missed in two attempts: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``, 39,677 cells), which misses setup by 41 ps after synthesis on the VC map input path of the radix-64 miss and has not been laid out. ``rvr_route`` and the glue of the control plane, output port, tile and input port have not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
@@ -47,13 +44,13 @@ Unmet targets and checks
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
      - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. ``make test-top-r16`` also passes on this tree, with the same figures. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
-     - Not tested at the top level: hint values written by local outputs (the scoreboard checks their slot numbers only). The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). No test writes the role of the port of a change that has just ended, in E + 1 after an abort or E + 2 after a commit, checks the bound of E against the last header of the drain or the first route cycle that sees the new role, or checks the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10).
+     - The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). No test writes the role of the port of a change that has just ended, in E + 1 after an abort or E + 2 after a commit, checks the bound of E against the last header of the drain or the first route cycle that sees the new role, or checks the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10).
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
      - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap``, ``crd_excess`` and ``remap_abort`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
-     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 577 radix-4 runs of ``make sweep-top`` on this tree (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
+     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 1,140 radix-4 runs of ``make sweep-top`` over seeds 22 to 211 on this tree (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Only the credit part of the input port is proved.
    * - ordering model size
@@ -71,7 +68,12 @@ because of their own expectations, which the interface did not support (a
 pending state read after the change had already ended, and credits held by
 the link model counted as lost), and both tests were corrected. ``fence_wrap``
 and ``session_flap`` were written for the remap fence wrap and the session
-queue limit and pass with their fixes. Outside CI, every radix-64 run
+queue limit and pass with their fixes. Six ``linkdrop`` seeds of the radix-4 sweep (82,
+99, 131, 141, 174 and 183) failed on the drop count because the link model
+expected a counted drop for a one-flit packet that the router sent whole in
+the cycle after its link fell. The model now allows for what leaves in the
+first two cycles after a fall (``doc/verification.rst``, Link model), and the
+six seeds pass and are kept in ``make sweep-keep``. Outside CI, every radix-64 run
 passes on commit 83bbbc3. The radix-16 set (``make test-top-r16``) and the
 seed sweep at radix 4 (``make sweep-top``, ``doc/verification.rst``, Checker
 seed sweep) pass on commit 772ece0, the sweep once a fault of the reference
@@ -141,6 +143,10 @@ Model and testbench limits
      - The ``flaps`` runs of ``make test-outport`` hold the link low for 1 to 40 cycles, so some low periods are shorter than the four cycles that the interface requires of ``rvr_link_up``. The design handles them, but the runs test inputs outside the interface. The ``grantfall`` case uses low periods of exactly four cycles.
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
+   * - hint check
+     - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. ``hint_values`` in ``make test-top`` runs at RADIX 4, where one global port carries its slot, so the highest level over several global ports of one slot is exercised only at RADIX 16 and up, which has not been run. The interface says that the slot number moves on after each header sent on the port, without saying whether that holds while ``send`` is clear or the role is not local. The scoreboard counts from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, where both readings agree.
+   * - link loss window
+     - We read the first and second cycles after a fall of ``rvr_link_up`` as the first two cycles in which the pin reads low. The link model takes what leaves in them as lost on the wire and flags a flit in the third. ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` allow one cycle more, so a credit returned in the third cycle after a fall is not caught. In the 1,140 runs of the seed sweep every packet lost on the wire had its tail in the first cycle after the fall, so the model's handling of a flit in the second cycle has not been exercised.
    * - occupancy during a VC remap
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role-change drops in the reconfiguration check

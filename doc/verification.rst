@@ -90,6 +90,27 @@ low and rises ``up_delay`` cycles after it goes high. A test can drop the link
 for a number of cycles at once, in the middle of a packet the model is sending,
 or in the middle of one it is receiving.
 
+The router may still send in the first and the second cycle after
+``rvr_link_up`` falls, and the link layer may lose those flits without the
+router counting them (interface, Link channels). We take the fall to be the
+clock edge at which the link model drives ``rvr_link_up`` low, so the first
+cycle after it is the first cycle in which the pin reads low. The link model
+follows the output pins through those two cycles and checks framing and CRC
+as usual, but nothing it sees there enters its buffer or returns a credit.
+
+* A packet whose tail leaves in the window was sent whole and is lost on the
+  wire. The scoreboard checks its exit like any other (port, VC, routing
+  word, contents, stomp bit, class 0 order) and then expects it neither
+  delivered nor counted as a drop. It counts once in ``CNT_PKT_OUT``.
+* A packet whose tail has not left by the end of the window was cut by the
+  router. The scoreboard expects it as ``DROP_LINKDOWN`` at that output, and
+  it counts both in ``CNT_PKT_OUT`` and as a drop.
+* A flit on the output in the third cycle after a fall or later is an error.
+
+For example, in ``linkdrop`` seed 82 the link of port 1 falls at cycle 1803
+and a one-flit packet leaves at 1804. It is lost on the wire and the router
+counts nothing for it, and that is what the scoreboard expects.
+
 .. list-table:: Faults a link model can inject
    :header-rows: 1
    :widths: 30 70
@@ -250,9 +271,10 @@ a packet whose header went in within 32 cycles of such a change, or that was in
 the router while one happened, is judged against the union of both banks with
 link state and enables relaxed. If such a packet does not leave, it counts
 toward ``DROP_NOROUTE``, ``DROP_DISABLED`` or ``DROP_LINKDOWN``, whichever the
-router chose, and the sum of the three is checked. A packet whose tail was on the wire in the very
-cycle its output link fell was sent whole by the router, so it may also go
-uncounted, as the Link down at an output section allows. A bad-CRC packet is accepted as either
+router chose, and the sum of the three must equal the packets that did not
+leave. A packet cut at an output by a link fall is counted there as
+``DROP_LINKDOWN``, and one lost whole on the wire after the fall is not
+counted at all (see Link model). A bad-CRC packet is accepted as either
 ``DROP_CRC`` or ``STOMP_CRC``, but the totals must match what was seen.
 ``RESTAMP`` is checked exactly except in the reconfiguration test, where a bank
 opens under traffic.
@@ -292,7 +314,8 @@ give a range, as for the totals. Each ``EVT_TOTAL`` must equal the sum of the
 ports. The counts must also balance: every header counted in is counted out
 or dropped once, except bad-length headers, which start no packet, and
 packets cut at an output by a link fall, which count both as sent and as
-``DROP_LINKDOWN``. ``CNT_EVT[NONMIN]`` must read zero on every port unless a
+``DROP_LINKDOWN``. The number counted twice must equal the packets cut, and
+each port's ``DROP_LINKDOWN`` must be at least the packets cut there. ``CNT_EVT[NONMIN]`` must read zero on every port unless a
 class was in UGAL or Valiant mode since the last reset. Any mismatch is an
 error and fails the test. In ``regs`` no packet is sent, so every counter
 must read zero there.
@@ -361,9 +384,8 @@ Class mode, bias, threshold and hint register writes count as changes for the
 has ended and the model has moved its maps, because the router swaps each
 port's map at a cycle the pins do not show and the occupancy of a class counts
 the VCs of the map in force. With ``HINT_CFG.send`` set, the hint fields that
-an output on a local port writes are left out of the routing word compare,
-and the scoreboard checks that the slot numbers on each such port count up
-by one per header from 0. The ``NONMIN`` total must lie between the
+an output on a local port writes are left out of the routing word compare
+and checked on their own (see Hint values). The ``NONMIN`` total must lie between the
 non-minimal exits less the ``REROUTE`` total (a re-route reports no
 ``NONMIN``) and the non-minimal exits plus the packets whose fate is open.
 
@@ -375,6 +397,53 @@ it, so they are not routed again. The model can still predict the code of such a
 re-route from the header as received and the state after the switch-off,
 without the hop-limit and misroute checks, and ``drop_disabled`` checks
 that prediction where the state stays put until every packet is gone.
+
+Hint values
+~~~~~~~~~~~
+
+With ``HINT_CFG.send`` set, an output on a local port writes a slot number and
+that slot's hint into every header. The slot numbers on each such port must
+count up by one per header from 0, headers lost on the wire after a link
+fall included. The hint of slot s is the highest occupancy level, over the
+four classes, of the global ports whose slot number is s, and 0 when there is
+no such port (interface, Congestion hints). A terminal or local port with slot
+s does not count, and an output whose link is down holds no credits and reads
+3.
+
+The interface does not say from which cycle's counters the output takes the
+hint. The scoreboard accepts the counters of any cycle from 8 cycles before
+the header shows on the output pins up to that cycle. Each counter is bounded
+from the pins as for a decision (a credit message up to 4 cycles late, a
+packet's length up to 12 cycles before its header), the hint's bounds are
+worked out cycle by cycle as the highest level over the slot's ports and
+classes, and the hint must lie between the lowest and the highest of them.
+The check is made 12 cycles after the header, once the later pins are known.
+It is left out while a role change is pending, and for 40 cycles after the
+model changes a role, slot, map, threshold or the send bit or a remap walks,
+because the router applies those at a cycle the pins do not show.
+
+For example, at RADIX 4 with thresholds 24, 33 and 44, global port 2 (slot 2)
+holding 20 credits for class 0 and 29 for the other classes is at level 3, so
+a header with slot 2 must carry 3 while that lasts. A header with slot 0 must
+carry 0 however full terminal port 0 is.
+
+The check was shown to fail on a wrong value with the deliberate test faults
+below, each applied to a throwaway copy of the testbench and run as
+``hint_values`` at RADIX 4 on seed 1. Each run stopped at the error limit.
+None of them is in the project.
+
+.. list-table:: Deliberate test faults against the hint check
+   :header-rows: 1
+   :widths: 40 60
+
+   * - fault in the copy
+     - first error
+   * - hint bit 1 of every output header forced to 0 between the router pins and the link models, standing for a router that writes a wrong value
+     - cycle 1613, port 1 wrote 0 for slot 2 where the counters allowed only 2
+   * - the model counts every port with the slot number, not only global ports
+     - cycle 1323, port 1 wrote 0 for slot 0 where the copy expected only 1 (terminal port 0 was at level 1)
+   * - the model takes the level of class 0 only
+     - cycle 2509, port 1 wrote 1 for slot 2 during the class 2 walk where the copy expected only 0
 
 Role changes
 ~~~~~~~~~~~~
@@ -465,9 +534,10 @@ as well. Each carries its own ``bind`` into its unit, so their assertions run
 in every top-level test, on every instance of the unit.
 
 Credit conservation is suspended on a port between a credit overflow and the
-next link-up, as the Credit protocol section allows. The 3-cycle grace after a
-link falls is the checker's own assumption, because the interface does not
-state how soon the router stops. A watchdog in the testbench fails a test after
+next link-up, as the Credit protocol section allows. ``a_out_link_down`` and
+``a_crd_link_down`` allow a flit or a credit up to the third cycle after a
+link falls, one cycle more than the interface. The link model checks the flit
+side exactly (see Link model). A credit in the third cycle is not caught. A watchdog in the testbench fails a test after
 6,000 cycles without a flit or an AXI response while packets are queued or
 still expected.
 
@@ -541,6 +611,9 @@ legal.
    * - ``valiant_off``
      - class 2 in Valiant mode to the group of one global port: first with every Valiant candidate usable (some packets must go non-minimal), then with every Valiant candidate port disabled (every packet leaves minimal through that port), then with that port disabled as well (every packet is contained and ``DROP_DISABLED`` grows by the number sent, because the only minimal candidate is on a switched-off port)
      - every Valiant candidate disabled, no legal candidate at a source decision
+   * - ``hint_values``
+     - ``HINT_CFG.send`` set and ``OCC_THRESH`` at 24, 33 and 44 below the idle count of a class (47 at 128 flits), so that three 9-flit packets on held credits take a class from level 0 to 3. One-flit packets from every terminal input keep every local output sending. The credits of every global and terminal output are held and three class 0 packets go to each, one per 300 cycles, then they are let go. The same follows with class 2 on the last global port, which shares its slot with another global port at RADIX 16 and up. Last, the link of a global port falls for 150 cycles. Every hint is checked (see Hint values), and the test fails unless each of the values 0 to 3 was seen on a slot with a global port where the counters allowed only that value
+     - hint of every level, the highest class, a link down, terminal ports left out of the hints
    * - ``regmap``
      - before bring-up: the reset value of every register of every port (``PORT_STATUS`` [27:16] compared with the ``rvr_out_vc_empty`` pins while each link model holds two VCs busy and again with none, ``PORT_RCF`` reading 0x8 because an output with no packet is idle), every per-port counter and total, byte addresses, DECERR on holes in every range, on per-port addresses of ports at or above RADIX and on writes of read-only registers, field widths, strobes, the ``CLASS_MODE``, ``STATS_CTRL``, map and ``RCF_CMD`` refusals with their status codes. After bring-up: for each ``IRQ_STATUS`` source (overflow, framing, link change, remap abort, done, credit excess) the event is caused, then the line is compared with the status and enable bits with its bit masked, enabled alone, with the others enabled, after a clear without its byte strobe and after the clear; ``LINK_EVENT``, ``CRD_EXCESS``, ``EPOCH_SEEN`` and ``ERR_CAPTURE``, the lowest port captured when errors meet in one cycle
      - every register, every interrupt source and line
@@ -844,6 +917,8 @@ shows.
 
    * - run
      - result
+   * - ``make -j2 test-top`` (RADIX 4) and ``make sweep-keep`` with the link model's loss window and the hint check, RTL of commit a1ebada
+     - pass. ``make test-top``: 51 runs and the link model self-test, 9.6 minutes of wall time with the build at two jobs beside other jobs. ``hint_values``: 3,032 headers with hints, 3,004 checked and 28 left out next to a change. On the slot of the global port the hints 0 to 3 were seen 66, 38, 38 and 46 times, and 63, 34, 36 and 46 of them were the only value that the counters allowed. ``linkdown_pick``: 27 falls, 18 packets left whole, 4 lost whole on the wire and 32 cut or dropped. ``make sweep-keep``: the 2 ``reconfig`` and 6 ``linkdrop`` seeds pass
    * - every test of ``TOP_TESTS`` (``make COVERAGE=0 top-run-r16-<test>``, ``top-run-r4-<test>``), before the output allocator's one-hot take: RADIX 16 on commit 4fca6d6 (hierarchical build), RADIX 4 on commit 78a200f (flat build), both without coverage
      - 47 of 48 pass at RADIX 16 and 47 of 48 at RADIX 4. ``session_flap`` failed at both, at RADIX 16 because the test waited for a link that the router rightly held down with four sessions pending, and at RADIX 4 in an earlier form of the test. The test now lets x go after checking the hold, from the third cycle after the fall, when link enable has fallen. On commit d4e5769 (this RTL, with the one-hot take) ``session_flap``, ``random``, ``single_flow``, ``linkdrop``, ``backpressure`` and ``reconfig`` pass at RADIX 4, ``session_flap`` passes at RADIX 16, ``make latency`` gives 12 cycles (240 packets, min, max and mean 12), and the whole suite runs in CI
    * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present`` and ``peer_check`` on commit 78a200f (RTL of this tree but the output allocator's one-hot take, which keeps the cycle behaviour)
@@ -1574,8 +1649,8 @@ random initial state. A run passes when it prints ``PASS``, exits with status
 0 and its log holds no assertion message or error. The sweep fails when any
 run fails and prints the first error line of each failed run. A run is made
 again only when the binary is newer than its verdict file. ``make
-sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_SEEDS`` in
-``dv/top/top.mk``).
+sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_RECONFIG`` and
+``SWEEP_KEEP_LINKDROP`` in ``dv/top/top.mk``).
 
 .. list-table:: Seed sweeps
    :header-rows: 1
@@ -1584,9 +1659,12 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_SEEDS`` in
    * - tests
      - seeds
      - result
-   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, this tree
+   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, RTL of commit a1ebada, testbench with the link model's loss window
      - 22 to 211
-     - 1,134 of 1,140 pass, and no checker assertion fires. ``linkdrop`` fails on seeds 82, 99, 131, 141, 174 and 183, each one packet short on the drop count because the link model does not allow for a one-flit packet sent in the cycle after a link falls (``make sweep-open``, known issue), and seeds 82 and 99 fail the same way on the RTL before the list manager's split. Seeds 22 to 41 took 5.5 minutes of wall time at two jobs beside other jobs. ``make sweep-keep`` passes too
+     - all 1,140 pass, and no checker assertion fires. In 28 ``linkdrop`` runs one packet of 1 to 3 flits left whole with its tail in the first cycle after a fall and was lost on the wire. No run sent a flit in the second cycle after a fall. ``make -j2 sweep-top SWEEP_SEEDS="$(seq 22 211)"`` took 66.7 minutes of wall time with the build, at two jobs beside other jobs, and 87.5 minutes of processor time. ``make sweep-keep`` passes too
+   * - the same tests, RADIX 4, RTL of commit a1ebada, testbench before the loss window
+     - 22 to 211
+     - 1,134 of 1,140 pass, and no checker assertion fires. ``linkdrop`` failed on seeds 82, 99, 131, 141, 174 and 183, each one packet short on the drop count, because the link model expected a counted drop for a one-flit packet that the router sent whole in the cycle after a fall (design review T1). Seeds 82 and 99 failed the same way on the RTL before the list manager's split
    * - the same tests, RADIX 4, RTL before the split of the list manager
      - 2 to 21
      - all 120 pass, no assertion fires (``make -j2 sweep-top SWEEP_SEEDS="2 ... 21"``, 8.7 minutes of wall time beside other jobs)
