@@ -90,8 +90,8 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
 # tests of rvr_tb_tests_role.svh
 TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
-  order_disable order_held single_flow single_vc adaptive valiant_off $(TOP_CTRL_TESTS) \
-  $(TOP_ROLE_TESTS)
+  order_disable order_held single_flow single_vc adaptive valiant_off hint_values \
+  $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
@@ -254,19 +254,15 @@ $(SWEEP_OUT)/%.res: $(call top_bin,sweep)
 	echo "sweep $$test seed $$seed: $$verdict"
 
 # Seeds that once failed, kept as directed runs. Both reconfig seeds caught the
-# model costing decisions with the old VC map during a remap walk.
-SWEEP_KEEP_SEEDS := 38 50
+# model costing decisions with the old VC map during a remap walk. The linkdrop
+# seeds caught the link model expecting a counted drop for a one-flit packet that
+# the router sent whole in the cycle after its link fell.
+SWEEP_KEEP_RECONFIG := 38 50
+SWEEP_KEEP_LINKDROP := 82 99 131 141 174 183
 .PHONY: sweep-keep
 sweep-keep:
-	$(MAKE) sweep-top SWEEP_TESTS=reconfig SWEEP_SEEDS="$(SWEEP_KEEP_SEEDS)"
-
-# Linkdrop seeds that fail on the drop count at radix 4, one packet short, because
-# the link model drops a one-flit packet sent in the cycle after a link falls and
-# still expects it counted. Kept out of CI until the model is fixed.
-SWEEP_OPEN_SEEDS := 82 99 131 141 174 183
-.PHONY: sweep-open
-sweep-open:
-	$(MAKE) sweep-top SWEEP_TESTS=linkdrop SWEEP_SEEDS="$(SWEEP_OPEN_SEEDS)"
+	$(MAKE) sweep-top SWEEP_TESTS=reconfig SWEEP_SEEDS="$(SWEEP_KEEP_RECONFIG)"
+	$(MAKE) sweep-top SWEEP_TESTS=linkdrop SWEEP_SEEDS="$(SWEEP_KEEP_LINKDROP)"
 
 # Any failed run fails the sweep.
 sweep-top: $(SWEEP_RUNS:%=$(SWEEP_OUT)/%.res)
