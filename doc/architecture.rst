@@ -894,7 +894,11 @@ counters and the link transmit register.
    * - ``cfg_vc_map``
      - in
      - 12 of 4
-     - (class, level) to VC map of this port
+     - (class, level) to VC map of this port, registered on entry
+   * - ``rcf_hold``, ``rcf_entry``
+     - in
+     - 1, 4
+     - remap hold of one queue, registered on entry
    * - ``out_dep_valid_q``, ``out_dep_inport_q``, ``out_dep_invc_q``, ``out_dep_class0_q``
      - out
      - 1, PORT_BITS, VC_BITS, 1
@@ -933,8 +937,9 @@ grant and the column arbiter see it through the winner register, so the cut
 costs no cycle at zero load or in a stream, and the timing that the interface
 states for the output holds as it is.
 
-This is the allocator of this tree's RTL. Its timing after synthesis is not
-yet known (``doc/timing.rst``, Failing paths).
+The VC map and the remap hold enter the allocator through a register before
+any use (see Map and hold registers), so no path starts at the map or hold
+inputs. The timing after synthesis is in ``doc/timing.rst`` (Failing paths).
 
 .. list-table:: Allocation pipeline
    :header-rows: 1
@@ -944,10 +949,10 @@ yet known (``doc/timing.rst``, Failing paths).
      - work
      - registered at its end
    * - grant (t)
-     - The requests are formed from the registered head view, the registered
-       map and hold, the VC ownership with the pending grant merged in and
-       the fit vectors picked for that grant. The three sources are
-       arbitrated, and the column arbiter picks a flit.
+     - The requests are formed from the registered head view, the two
+       registered copies of the map and hold, the VC ownership with the
+       pending grant merged in and the fit vectors picked for that grant. The
+       three sources are arbitrated, and the column arbiter picks a flit.
      - queue ownership (``queue_active_q``), the winner register, the
        arbiters' state and the registered head view
    * - write (t + 1)
@@ -1000,8 +1005,15 @@ Most fields are the one-hot winner through at most an OR over the tile rows.
 them because the pending VC and its pool are then 12-way selects, and the
 next grant needs them early in its cycle. The registered map is kept one-hot
 per entry (``map_hot_q``) for the same reason. ``win_shr_shift_q`` and
-``win_len_q`` are the deepest fields, 96-way AND-ORs of the winner with each
-request's shared take and length, which are formed before the arbiters.
+``win_len_q`` are the deepest fields. Each request's shift and length are
+formed before the arbiters, and for a handoff they already include the
+handoff's own condition (the tail pick, and for a follow-on the header behind
+it), with the shift of no take (bit 0) where that condition fails. Behind the
+arbiters each field is a 96-way AND-OR of one arbiter's one-hot grant with
+these terms, and a three-way select by the arbiters' any bits, which are
+ready before the grants. So only a one-hot select follows a grant, and no
+96-way reduce of the handoff condition sits between the grant and these
+registers. ``win_sel_q`` and queue ownership are loaded the same way.
 ``win_shr_shift_q`` is the take-shift register that the earlier design kept
 for all 13 pools, reduced to the shared pool, which needs no VC decode.
 
@@ -1043,9 +1055,9 @@ In the write cycle the winner register is decoded from registers only.
 
 Two facts make these decodes correct. First, the registered map in the write
 cycle names the VC that the grant tested. A waiting header, a handoff or a
-follow-on read ``map_hot_q`` in the grant cycle and is vetoed unless the live
-map equals it, and an arrival read the live map, which ``map_hot_q`` holds one
-cycle later. This is why the follow-on is found through the map and not
+follow-on read ``map_hot_q`` in the grant cycle and is vetoed unless the input
+copy ``map_in_q`` equals it, and an arrival read ``map_in_q``, which
+``map_hot_q`` holds one cycle later. This is why the follow-on is found through the map and not
 through ownership alone: a queue asks for a follow-on only when its entry of
 ``map_hot_q`` names the ending VC that the queue owns. A queue can own VC a
 while its entry names VC b, because ``PORT_VC_MAP`` may be written while
@@ -1212,8 +1224,9 @@ request.
 1. Waiting headers. A queue asks the arbiter of waiting headers when its
    registered head is a header of no granted packet, the VC that its
    (class, level) maps to is free and not pending, the fit it reads covers
-   the header's length and its hold is low. The map and the hold come from
-   registered copies of ``cfg_vc_map`` and the remap hold. The arbiter is
+   the header's length and its hold is low. The map and the hold are the second
+   registered copies (``map_hot_q``, ``hold_q``, see Map and hold
+   registers). The arbiter is
    ``rvr_arb`` over TILE_DIM x 12 requests (96 at radix 64). Its grant
    stands in every cycle that has a request.
 2. Handoffs. VC v is ending when it is busy or pending and its owner's
@@ -1229,30 +1242,76 @@ request.
    packets at one flit per cycle this way, and packets of two tile rows on
    one VC take turns without a gap.
 3. Arrivals. A header on the column channel of tile row r that reaches an
-   empty queue asks when its VC is free and not pending, the live hold of
-   its queue is low and the fit covers a packet of the maximum
-   length, all by the live map. Its pool is the reserved bit at its own
-   length, read from the live header. For example, with 5 reserved and 100
+   empty queue asks when its VC is free and not pending, the input copy of
+   its hold (``hold_in_q``) is low and the fit covers a packet of the
+   maximum length, all by the input copy of the map (``map_in_q``). Its pool
+   is the reserved bit at its own length, read from the live header. For example, with 5 reserved and 100
    shared credits on its VC, a 3-flit arrival is covered at the maximum
-   length by the shared pool and takes 3 reserved credits. In the cycle a remap hold falls, the stored
-   headers of the released queue ask here too, so the level can go again on
-   its new VC in the first cycle that the new map entry is in force. A round
+   length by the shared pool and takes 3 reserved credits. In the cycle ``hold_in_q`` of a queue falls,
+   the stored headers of the released queue ask here too, so the level can
+   go again on its new VC in the first cycle that the new map entry is in
+   ``map_in_q``. A round
    robin picks one, which is the rule for new requests that meet, since
    their age classes are equal. A header that is not granted here, for
    example one whose VC holds fewer than 9 credits, is a waiting header from
    the next cycle on and is then checked against its own length.
 
-The remap hold and the map are also read live. A request of source 1 or 2
-is removed before its arbiter when the live hold of its queue is up or its
-live map entry differs from the registered copy, which happens only in the
-first cycle of a hold and in the cycle after a map write. So a hold stops
-every grant of its queue from the cycle it is seen, as the remap steps
-require, and the VC-free status, credits and VC of a grant always come from
-one map. The live copies are complete well before the request terms, so the
-veto is one more AND in each request instead of a 96-way reduce behind the
-arbiter. A vetoed request is absent for that cycle. Its wait count holds,
-and another request or source can be granted in its place. The class 0 fence
-mark of the grant cycle is kept in the winner register for all three sources.
+A request of source 1 or 2 is also removed before its arbiter when
+``hold_in_q`` of its queue is up or its entry of ``map_in_q`` differs from
+``map_hot_q`` (the veto). That happens only in the first cycle in which the
+allocator sees a hold and in the cycle after a map change reaches
+``map_in_q``. So a hold stops every grant of its queue from the first cycle
+it is in ``hold_in_q``, and the VC-free status, credits and VC of a grant
+always come from one map. A vetoed request is absent for that cycle. Its wait
+count holds, and another request or source can be granted in its place. The
+class 0 fence mark of the grant cycle is kept in the winner register for all
+three sources.
+
+Map and hold registers
+^^^^^^^^^^^^^^^^^^^^^^
+
+The allocator registers ``cfg_vc_map`` and the decoded remap hold before any
+use. ``map_in_q`` holds the map one-hot per entry and ``hold_in_q`` one bit
+per queue, both loaded from the inputs at every edge. ``map_hot_q`` and
+``hold_q`` are loaded from them, one edge later. The occupancy unit reads the
+map from ``out_vc_map_q``, the same input register in its encoded form. In
+the router both inputs are registers of other units (``rvr_ctrl`` and
+``rvr_reconf``), so their paths end at these registers after the glue, and the
+veto compares two registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - register
+     - loaded from
+     - read by
+   * - ``map_in_q``, ``out_vc_map_q``
+     - ``cfg_vc_map``
+     - arrivals and released headers, the veto, ``map_hot_q``, the
+       occupancy levels
+   * - ``hold_in_q``
+     - ``rcf_hold`` decoded by ``rcf_entry`` in ``rvr_outport``
+     - arrivals and released headers, the veto, ``hold_q``
+   * - ``map_hot_q``, ``hold_q``
+     - ``map_in_q``, ``hold_in_q``
+     - waiting headers, handoffs and follow-ons, the pending grant decode
+
+Every map and hold change reaches the allocator one cycle later than it did
+when the inputs were read live, and the map and the hold go through the same
+register, so the allocator sees them in the same relation to each other as
+the controller drives them. A change that the controller makes on one edge is
+seen in ``map_in_q`` and ``hold_in_q`` from the next edge on, and in
+``map_hot_q`` and ``hold_q`` one edge after that. The remap walk waits for
+that cycle (see Quiesce bound and abort). A ``PORT_VC_MAP`` write, allowed
+only while ``link_en`` is clear, reaches the allocator two edges after the
+register write and the occupancy levels one edge later than before.
+
+Reset loads ``hold_in_q`` and ``hold_q`` with ones, because ``map_in_q``
+holds no map of the port in the first cycle after reset. The queues are
+therefore held in that cycle. A header that reaches an empty pool in it is
+granted one cycle later, in the cycle ``hold_in_q`` falls, as a released
+header. In the router no header can reach an output that early.
 
 Fairness follows from the order. The arbiter of waiting headers accepts a
 grant in every cycle with a request, and a request that stays asserted sees
@@ -1302,9 +1361,9 @@ with it.
      - a message in the input register in t + 1, which is added at the end
        of t + 1 and read by grants from t + 2
      - nothing, because a credit seen late only delays a grant
-   * - map and hold
-     - a change made in t + 1
-     - the veto from the live copies, and arrivals read the live copies
+   * - map and hold (``map_hot_q``, ``hold_q``)
+     - a change that reached ``map_in_q`` or ``hold_in_q`` in t + 1
+     - the veto between the two copies, and arrivals read the input copies
    * - link state
      - nothing, ``out_link_up_q`` is read in the cycle
      - see Link state
@@ -2146,19 +2205,22 @@ VC remap, one port
 A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
 ``p`` from its old VC a to a new VC b. The output side works as follows.
 
-1. Hold. The controller raises ``rcf_hold_q`` for (p, e). From the next
-   cycle on, the VC allocator of output p grants no header of queue e in any
+1. Hold. The controller raises ``rcf_hold_q`` for (p, e) at edge g. The
+   output registers it, so the VC allocator of output p can still grant a
+   header of queue e in cycle g and grants none from cycle g + 1 on, in any
    column pool. Other queues and VCs are granted as before.
 2. Quiesce. The controller waits until the output reports that no packet of
    queue e is in progress (``out_ql_busy`` low for e), which means the last
    tail on VC a for this level has been picked. It counts the cycles of the
-   wait in ``rcf_wait_q``.
+   wait in ``rcf_wait_q``. It reads ``out_ql_busy`` from cycle g + 2 on,
+   the first cycle in which a grant made in cycle g shows there.
 3. Swap. In one edge the controller writes entry e of the port's map to b.
    For class 0 it also sets the output's fence for level l with fence VC a.
    The hold stays up for one more cycle and drops on the next edge, because
-   ``PORT_VC_MAP`` is registered once more in ``rvr_ctrl`` and the output
-   would still grant on VC a in the cycle after the map write. The next
-   header of queue e is granted on VC b.
+   ``PORT_VC_MAP`` is registered once more in ``rvr_ctrl``. The output
+   registers the map and the hold alike, so the allocator sees the hold fall
+   in the same cycle as the new entry. The next header of queue e is granted
+   on VC b.
 4. Fence (class 0 only). Every class 0 header of level l that the output
    grants on VC b while the fence is set leaves with routing-word bit 25 set
    and bits 29:26 equal to a. The fence clears once VC a has drained: the
@@ -2202,8 +2264,8 @@ fence. A remap that leaves the entry on its VC swaps without a fence too.
 The hold costs the inputs almost nothing. Every queue e packet at output p
 maps to VC a, and VC a carries one packet at a time, so while the packet in
 progress has not sent its tail no other queue e header could be granted
-anyway. The hold only delays the next grant by the two or three cycles the
-controller needs to see the queue idle. An input that waits behind a slow
+anyway. The hold only delays the next grant by the few cycles the
+controller needs to see the queue idle and to put the new entry in force. An input that waits behind a slow
 packet on VC a waits just as long without a remap.
 
 Next router
@@ -2276,8 +2338,8 @@ Quiesce bound and abort
 ``rcf_wait_q`` holds the number of held cycles so far and counts every cycle
 of step 2. A swap is started only while the wait is below the bound, so the
 cycle after the swap still fits in it (the ``QUIESCE_BOUND`` register, taken
-as 256 when it holds more and as 3 when it holds less, because the
-controller needs two cycles to see the queue idle and one for the map
+as 256 when it holds more and as 4 when it holds less, because the
+controller needs three cycles to see the queue idle and one for the map
 write). When the wait reaches the bound without a swap, the controller drops
 the hold and leaves the map and the fence of that port as they were. A held
 port is therefore held for at most the bound, on a swap and on an abort. An abort
@@ -2289,6 +2351,70 @@ the list are not visited. There is no rollback, because a remap back is a
 remap of its own that could also reach the bound. ``RCF_DONE`` lists the
 ports that swapped and the status names the port that stopped the walk, so
 software can remap the earlier ports back with a second command.
+
+The table follows one port through a remap of entry e from VC a to VC b.
+Queue e of tile row 0 has a 1-flit packet P at its registered head, VC a is
+free with credits, and a second header Q waits behind P. The controller
+raises the hold at edge g. Cycles are those in which the named register holds
+its value.
+
+.. list-table:: Remap of one port with a grant in the first held cycle
+   :header-rows: 1
+   :widths: 7 27 22 44
+
+   * - cycle
+     - controller
+     - ``rcf_hold_q``, map register
+     - output
+   * - g
+     - ``HOLD``
+     - 1, a
+     - ``hold_in_q`` is still 0, so P is granted on VC a as a waiting
+       header. Edge g + 1 sets ``queue_active_q``.
+   * - g + 1
+     - ``QUIESCE``, wait 2, no check
+     - 1, a
+     - ``hold_in_q`` is 1, and from now on no header of queue e is granted.
+       P is pending and its tail is picked. ``out_ql_busy`` still shows
+       cycle g, so it reads 0 here, which is why this cycle is not checked.
+   * - g + 2
+     - wait 3, busy, count
+     - 1, a
+     - ``out_ql_busy`` shows P in progress
+   * - g + 3
+     - wait 4, idle, swap
+     - 1, a
+     - ``out_ql_busy`` reads 0
+   * - g + 4
+     - swapped, ``rcf_map_wr_valid_q`` and ``rcf_fence_set_q``
+     - 1, a
+     - ``hold_in_q`` is 1, ``map_in_q`` names a
+   * - g + 5
+     - ``GAP``
+     - 0, b
+     - ``hold_in_q`` is 1, ``map_in_q`` names a. The fence of a class 0
+       level is set.
+   * - g + 6
+     - ``GAP``
+     - 0, b
+     - ``hold_in_q`` is 0 and ``hold_q`` 1, so Q asks as a released header,
+       by ``map_in_q``, which names b. Q is granted on VC b. Its stored
+       request is vetoed, because ``map_hot_q`` still names a.
+   * - g + 7
+     - ``GAP``
+     - 0, b
+     - ``map_hot_q`` names b, no veto
+
+The controller holds the port for 5 cycles (g to g + 4), which is the wait
+of 4 at the swap plus one, and the allocator holds queue e for the same 5
+cycles one cycle later (g + 1 to g + 5). With queue e idle at g the swap
+comes in g + 2 and the port is held for 4 cycles, the floor of the bound. On
+the earlier RTL, which read the hold and the map live, the check in g + 1
+would have seen ``out_ql_busy`` low while P was pending and swapped under it.
+The hold release and the map change meet at the allocator in g + 6 as they
+met in the controller's cycle after the hold fell before, so the veto, the
+released request and the fence mark keep their outcome. An abort leaves the
+map at a, and Q is then granted on VC a in the cycle ``hold_in_q`` falls.
 
 Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
 hold, so that an input whose head waited for one held output can move before
@@ -2742,10 +2868,12 @@ Controller interfaces
 
 The hold, the fence start and the map write are registered. The swap
 drives the fence start and the map write from one state transition and
-drops the hold on the next edge. The output registers nothing on
-the hold path, so the hold acts in the cycle after the controller raises it,
-and the controller checks ``out_ql_busy`` from its second held cycle, after
-any grant made in the cycle before the hold has shown up as busy.
+drops the hold on the next edge. The output registers the hold once more
+(``hold_in_q``), so the hold acts in the second cycle after the controller
+raises it. A grant made in the first held cycle sets its queue's ownership at
+the next edge and ``out_ql_busy`` one edge later, so the controller checks
+``out_ql_busy`` from its third held cycle (``rcf_wait_q`` of 3). In the
+second held cycle, the first of ``QUIESCE``, it only counts.
 
 .. list-table:: Controller states
    :header-rows: 1
@@ -2760,7 +2888,8 @@ any grant made in the cycle before the hold has shown up as busy.
      - raise the hold for the current port, clear ``rcf_wait_q``
      - ``QUIESCE``
    * - ``QUIESCE``
-     - count; swap when the queue is idle, then hold one more cycle
+     - count; from a wait of 3, swap when the queue is idle, then hold one
+       more cycle
      - ``GAP`` after the swap, ``IDLE`` on abort or when the list is done
    * - ``GAP``
      - no hold for ``RCF_GAP`` cycles

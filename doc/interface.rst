@@ -877,7 +877,7 @@ changes nothing, and a refused read returns zero.
      - ``QUIESCE_BOUND``
      - RW
      - 256
-     - [8:0] remap quiesce bound in cycles; a value above 256 acts as 256
+     - [8:0] remap quiesce bound in cycles; a value above 256 acts as 256 and one below 4 as 4
    * - 0x0014
      - ``CLASS_MODE``
      - RW
@@ -1138,16 +1138,18 @@ remap command to ``RCF_CMD`` with the map entry ``e = class*3 + level`` and
 the new VC b. The router visits the ports of the list in ascending order. At
 each port it stops granting new packets of that (class, level), waits until
 the packet in progress on the old VC a has sent its tail, then writes entry
-e of ``PORT_VC_MAP`` to b and lets the level go again on b one cycle later,
-once the new entry is in force at the output. No header of the level is
+e of ``PORT_VC_MAP`` to b and lets the level go again on b from the cycle
+after the first one in which ``PORT_VC_MAP`` reads b, once the new entry is
+in force at the output. No header of the level is
 granted between the stop and that cycle, so no header of the level leaves on
 a after the swap. The held time is the quiesce, including that last cycle. It
 is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two ports the
 router leaves 16 cycles without a hold. When the list is done,
 ``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
-set. A bound below 3 acts as 3, because the router needs two cycles to see
+set. A bound below 4 acts as 4, because the router needs three cycles to see
 that the level has no packet in progress and one more to put the new entry
-in force.
+in force. A port whose level is idle when its hold starts is held for 4
+cycles.
 
 When the swap cannot be finished within the bound, the remap is aborted. This
 happens when the level still has a packet in progress in the last cycle in
