@@ -41,10 +41,10 @@ module rvr_outport_chk #(
     input wire [TILE_DIM*48-1:0] hq_len_q,
     input wire [TILE_DIM*12-1:0] head_last,
     input wire [TILE_DIM*48-1:0] head_len,
-    input wire [11:0] hold_ql,
+    input wire [11:0] hold_in_q,
     input wire [TILE_DIM*48-1:0] second_len_flat,
     input wire [12*12-1:0] map_hot_q,
-    input wire [12*12-1:0] map_hot,
+    input wire [12*12-1:0] map_in_q,
 
     // grant cycle
     input wire [TILE_DIM*12-1:0] win_sel,
@@ -148,9 +148,9 @@ module rvr_outport_chk #(
 
   wire take_valid = (|take_rsv_vc) || take_shr;
 
-  // no grant to a queue whose hold is up
+  // no grant to a queue whose hold is up in the allocator's input copy
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> (win_ql_next & hold_ql) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> (win_ql_next & hold_in_q) == '0);
 
   // Winner register: one-hot or zero, its (class, level) and pool folded from it, and
   // one VC decoded from it
@@ -200,7 +200,7 @@ module rvr_outport_chk #(
 
   // The VC written in the write cycle is the VC the grant tested: the VC whose tail was
   // picked for a handoff, the VC the queue owned for a follow-on, and the VC of the
-  // registered or the live map for a waiting header or an arrival.
+  // second or the input copy of the map for a waiting header or an arrival.
   logic [11:0] owned_vc;
   logic [11:0] tested_vc;
 
@@ -211,7 +211,7 @@ module rvr_outport_chk #(
           int'(vc_ql[v2*4+:4]) == win_index % 12;
     end
     tested_vc = hand_commit ? (pick_gnt & vc_last) :
-        wait_commit ? map_hot_q[(win_index%12)*12+:12] : map_hot[(win_index%12)*12+:12];
+        wait_commit ? map_hot_q[(win_index%12)*12+:12] : map_in_q[(win_index%12)*12+:12];
   end
 
   // values of the grant cycle for the write-cycle checks
@@ -431,10 +431,10 @@ bind rvr_outport rvr_outport_chk #(
     .hq_len_q(u_vcalloc.hq_len_q),
     .head_last(out_head_last),
     .head_len(out_head_len),
-    .hold_ql(rcf_hold_ql),
+    .hold_in_q(u_vcalloc.hold_in_q),
     .second_len_flat(out_second_len),
     .map_hot_q(u_vcalloc.map_hot_q),
-    .map_hot(u_vcalloc.map_hot),
+    .map_in_q(u_vcalloc.map_in_q),
     .win_sel(u_vcalloc.win_sel),
     .win_ql_next(u_vcalloc.win_ql_next),
     .wait_commit(u_vcalloc.wait_commit),

@@ -335,6 +335,8 @@ module rvr_fv_outport #(
       for (s = 0; s < QUEUES; s = s + 1) begin
         assert (dut.u_vcalloc.map_hot_q[s*VCS+:VCS] != 0 && (dut.u_vcalloc.map_hot_q[s*VCS+:VCS] &
             (dut.u_vcalloc.map_hot_q[s*VCS+:VCS] - 1'b1)) == 0);
+        assert (dut.u_vcalloc.map_in_q[s*VCS+:VCS] != 0 && (dut.u_vcalloc.map_in_q[s*VCS+:VCS] &
+            (dut.u_vcalloc.map_in_q[s*VCS+:VCS] - 1'b1)) == 0);
       end
     end
   end

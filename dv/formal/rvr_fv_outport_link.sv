@@ -456,6 +456,8 @@ module rvr_fv_outport_link #(
       for (k = 0; k < QUEUES; k = k + 1) begin
         assert (u_vcalloc.map_hot_q[k*VCS+:VCS] != 0 && (u_vcalloc.map_hot_q[k*VCS+:VCS] &
             (u_vcalloc.map_hot_q[k*VCS+:VCS] - 1'b1)) == 0);
+        assert (u_vcalloc.map_in_q[k*VCS+:VCS] != 0 && (u_vcalloc.map_in_q[k*VCS+:VCS] &
+            (u_vcalloc.map_in_q[k*VCS+:VCS] - 1'b1)) == 0);
       end
       assert ((queue_open_q & ~active) == 0);
       for (v = 0; v < VCS; v = v + 1) begin

@@ -231,11 +231,14 @@ module rvr_fv_quiesce #(
     end
   end
 
-  // ghosts: held cycles of the port, last cycle's hold, the entry in force. Last cycle's
-  // grant is the allocator's winner register.
+  // ghosts: held cycles of the port, the hold of the last two cycles, the map of the
+  // last cycle, the entry in force. Last cycle's grant is the allocator's winner register.
   reg [HELD_BITS-1:0] held_q;
   reg [QUEUES-1:0] held_ql_q;
+  reg [QUEUES-1:0] held_ql_2q;
+  reg [MAP_BITS-1:0] map_last_q;
   reg swap_end_q;
+  reg swap_seen_q;
   reg [VC_BITS-1:0] swap_vc_q;
   reg [3:0] swap_entry_q;
 
@@ -258,14 +261,20 @@ module rvr_fv_quiesce #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {HELD_BITS{1'b0}};
-      held_ql_q <= {QUEUES{1'b0}};
+      held_ql_q <= {QUEUES{1'b1}};
+      held_ql_2q <= {QUEUES{1'b1}};
+      map_last_q <= {MAP_BITS{1'b0}};
       swap_end_q <= 1'b0;
+      swap_seen_q <= 1'b0;
       swap_vc_q <= {VC_BITS{1'b0}};
       swap_entry_q <= 4'd0;
     end else begin
       held_q <= hold_port ? held_q + 1'b1 : {HELD_BITS{1'b0}};
       held_ql_q <= rcf_hold_ql;
+      held_ql_2q <= held_ql_q;
+      map_last_q <= cfg_vc_map_q[PORT*MAP_BITS+:MAP_BITS];
       swap_end_q <= swap_here;
+      swap_seen_q <= swap_end_q;
       if (swap_here) begin
         swap_vc_q <= rcf_map_wr_vc_q;
         swap_entry_q <= rcf_entry_q;
@@ -274,6 +283,22 @@ module rvr_fv_quiesce #(
   end
 
   wire [VC_BITS-1:0] entry_vc = cfg_vc_map_q[PORT*MAP_BITS+swap_entry_q*VC_BITS+:VC_BITS];
+  wire [VCS-1:0] swap_hot = {{(VCS - 1) {1'b0}}, 1'b1} << swap_vc_q;
+  wire [VCS-1:0] entry_in_hot = u_alloc.map_in_q[swap_entry_q*VCS+:VCS];
+
+  // the allocator's input copies of the map and the hold, one edge behind
+  reg [QUEUES*VCS-1:0] map_last_hot;
+
+  always @(*) begin : b_map_last
+    integer e;
+    integer v;
+
+    for (e = 0; e < QUEUES; e = e + 1) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        map_last_hot[e*VCS+v] = (map_last_q[e*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]);
+      end
+    end
+  end
 
   always @(*) begin
     if (rst_n) begin
@@ -281,15 +306,19 @@ module rvr_fv_quiesce #(
       assert (held_q <= QUIESCE_MAX);
       assert ((rcf_hold_q & (rcf_hold_q - 1'b1)) == {RADIX{1'b0}});
 
-      // no header of a held queue is granted
-      assert ((u_alloc.win_ql_q & held_ql_q) == {QUEUES{1'b0}});
+      // No header of a held queue is granted. The output registers the hold, so the
+      // grant in the winner register must not be of a queue held two cycles ago.
+      assert ((u_alloc.win_ql_q & held_ql_2q) == {QUEUES{1'b0}});
 
       // at the map write no packet of the entry is in progress on the old VC
       assert (!swap_here || !active_ql[rcf_entry_q]);
 
-      // the hold lasts until the new entry is in force
+      // The hold lasts until the new entry is in force, in the map register and in the
+      // allocator's input copies.
       assert (!swap_here || hold_port);
       assert (!swap_end_q || entry_vc == swap_vc_q);
+      assert (!swap_end_q || u_alloc.hold_in_q[swap_entry_q]);
+      assert (!swap_seen_q || entry_in_hot == swap_hot);
     end
   end
 
@@ -311,11 +340,15 @@ module rvr_fv_quiesce #(
       if (swapped) assert (rcf_map_wr_port_q == dut.rcf_port_q);
       if (swapped) assert (rcf_map_wr_vc_q == dut.rcf_vc_q);
       assert (rcf_entry_q < QUEUES);
+      assert (u_alloc.hold_in_q == held_ql_q);
+      assert (u_alloc.hold_q == held_ql_2q);
+      assert (u_alloc.map_in_q == map_last_hot);
       if (state == ST_QUIESCE) begin
         assert (wait_count >= 9'd2 && wait_count <= 9'd256);
         if (mine) assert (held_q == {1'b0, wait_count} - 1'b1 + {9'd0, swapped});
-        if (swapped) assert (wait_count < 9'd256);
-        if (mine && !swapped) assert (!active_ql[rcf_entry_q] || out_ql_busy_q[rcf_entry_q]);
+        if (swapped) assert (wait_count > 9'd2 && wait_count < 9'd256);
+        if (mine && !swapped && wait_count > 9'd2)
+          assert (!active_ql[rcf_entry_q] || out_ql_busy_q[rcf_entry_q]);
         if (mine && swapped) assert (!active_ql[rcf_entry_q]);
       end
     end

@@ -320,6 +320,7 @@ module rvr_outport #(
   wire [VCS-1:0] out_vc_fence;
   wire [VCS*VC_BITS-1:0] out_vc_fence_vc;
   wire [VCS-1:0] out_vc_ready;
+  wire [QUEUES*VC_BITS-1:0] out_vc_map_q;
 
   rvr_outport_vcalloc #(
       .TILE_DIM(TILE_DIM)
@@ -356,7 +357,8 @@ module rvr_outport #(
       .out_vc_fence(out_vc_fence),
       .out_vc_fence_vc(out_vc_fence_vc),
       .out_ql_busy_q(out_ql_busy_q),
-      .out_vc_ready(out_vc_ready)
+      .out_vc_ready(out_vc_ready),
+      .out_vc_map_q(out_vc_map_q)
   );
 
   // occupancy levels and hint insertion
@@ -369,7 +371,7 @@ module rvr_outport #(
       .rst_n(rst_n),
       .out_rsv_crd_q(out_rsv_crd),
       .out_shr_crd_q(out_shr_crd),
-      .cfg_vc_map(cfg_vc_map),
+      .cfg_vc_map(out_vc_map_q),
       .cfg_occ_thresh(cfg_occ_thresh),
       .out_occ_q(out_occ_q)
   );

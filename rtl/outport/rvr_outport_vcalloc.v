@@ -4,7 +4,8 @@
 // and headers that arrive on the column channel. The grant ends at a winner register. In
 // the next cycle the winner is decoded from registers, its take goes to the credit unit and
 // its VC ownership is written, and the next grant and the column arbiter see that pending
-// grant through a merged view of the VC state.
+// grant through a merged view of the VC state. The VC map and the remap hold are
+// registered on entry, so no path starts at those inputs.
 module rvr_outport_vcalloc #(
     parameter integer TILE_DIM = 8
 ) (
@@ -40,7 +41,8 @@ module rvr_outport_vcalloc #(
     out_vc_fence,
     out_vc_fence_vc,
     out_ql_busy_q,
-    out_vc_ready
+    out_vc_ready,
+    out_vc_map_q
 );
 
   `include "rvr_defs.vh"
@@ -98,6 +100,9 @@ module rvr_outport_vcalloc #(
   output reg [VCS*VC_BITS-1:0] out_vc_fence_vc;
   output reg [QUEUES-1:0] out_ql_busy_q;
   output reg [VCS-1:0] out_vc_ready;
+
+  // the map as registered on entry, for the occupancy levels
+  output reg [QUEUES*VC_BITS-1:0] out_vc_map_q;
 
   // one-hot of a packet length, bit k-1 for k flits
   function automatic [MAX_PKT-1:0] len_hot;
@@ -184,9 +189,12 @@ module rvr_outport_vcalloc #(
     end
   end
 
-  // live map as one-hot VCs per entry, and its copy of one cycle before
+  // Map and hold registers. The input copies are loaded from the ports at every edge,
+  // and the second copies one edge later.
   reg [QUEUES*VCS-1:0] map_hot;
+  reg [QUEUES*VCS-1:0] map_in_q;
   reg [QUEUES*VCS-1:0] map_hot_q;
+  reg [QUEUES-1:0] hold_in_q;
   reg [QUEUES-1:0] hold_q;
 
   always @(*) begin : b_map_hot
@@ -200,15 +208,25 @@ module rvr_outport_vcalloc #(
     end
   end
 
+  // The input copy of the map holds no map of the port in the first cycle after reset,
+  // so reset holds every queue for that cycle.
   always @(posedge clk or negedge rst_n) begin : b_map_q
     integer q;
 
     if (!rst_n) begin
-      for (q = 0; q < QUEUES; q = q + 1) map_hot_q[q*VCS+:VCS] <= {{(VCS - 1) {1'b0}}, 1'b1};
-      hold_q <= {QUEUES{1'b0}};
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        map_in_q[q*VCS+:VCS]  <= {{(VCS - 1) {1'b0}}, 1'b1};
+        map_hot_q[q*VCS+:VCS] <= {{(VCS - 1) {1'b0}}, 1'b1};
+      end
+      out_vc_map_q <= {(QUEUES * VC_BITS) {1'b0}};
+      hold_in_q <= {QUEUES{1'b1}};
+      hold_q <= {QUEUES{1'b1}};
     end else begin
-      map_hot_q <= map_hot;
-      hold_q <= rcf_hold;
+      map_in_q <= map_hot;
+      map_hot_q <= map_in_q;
+      out_vc_map_q <= cfg_vc_map;
+      hold_in_q <= rcf_hold;
+      hold_q <= hold_in_q;
     end
   end
 
@@ -324,7 +342,7 @@ module rvr_outport_vcalloc #(
   reg [QUEUES-1:0] qr_tail_pick;
   reg [MAX_PKT-1:0] qr_rsv_fit[0:QUEUES-1];
 
-  // and by the live map, for arrivals and the veto
+  // and by the input copy, for arrivals and the veto
   reg [QUEUES-1:0] ql_free;
   reg [QUEUES-1:0] ql_cover_max;
   reg [QUEUES-1:0] ql_map_same;
@@ -340,7 +358,7 @@ module rvr_outport_vcalloc #(
 
     for (q = 0; q < QUEUES; q = q + 1) begin
       hit = map_hot_q[q*VCS+:VCS];
-      live_hit = map_hot[q*VCS+:VCS];
+      live_hit = map_in_q[q*VCS+:VCS];
       qr_free[q] = |(hit & ~vc_busy);
       qr_ending[q] = |(hit & vc_ending);
       qr_tail_pick[q] = |(hit & vc_tail_pick);
@@ -367,6 +385,11 @@ module rvr_outport_vcalloc #(
   reg [MAX_PKT-1:0] shr_stored[0:REQS-1];
   reg [MAX_PKT-1:0] shr_live[0:REQS-1];
   reg [REQS*LEN_BITS-1:0] len_stored;
+  reg [MAX_PKT:0] shift_stored[0:REQS-1];
+  reg [MAX_PKT:0] shift_hand[0:REQS-1];
+  reg [MAX_PKT:0] shift_live[0:REQS-1];
+  reg [REQS*LEN_BITS-1:0] len_hand;
+  localparam [MAX_PKT:0] SHIFT_NONE = {{MAX_PKT{1'b0}}, 1'b1};
 
   always @(*) begin : b_requests
     integer r;
@@ -393,9 +416,10 @@ module rvr_outport_vcalloc #(
         second_hot = len_hot(out_second_len[i*LEN_BITS+:LEN_BITS]);
         live_hot = len_hot(out_head_len[i*LEN_BITS+:LEN_BITS]);
 
-        // A live hold or a map entry that changed in this cycle removes the request
-        // from its arbiter, so the VC a grant tested is the VC its write cycle decodes.
-        veto[i] = rcf_hold[q] || !ql_map_same[q];
+        // A hold in the input copy or a map entry that reached it in this cycle removes
+        // the request from its arbiter, so the VC a grant tested is the VC its write
+        // cycle decodes.
+        veto[i] = hold_in_q[q] || !ql_map_same[q];
 
         // waiting headers and handoffs, from registers
         rsv_head = |(head_hot & qr_rsv_fit[q]);
@@ -425,13 +449,20 @@ module rvr_outport_vcalloc #(
         shr_stored[i] = (out_link_up_q && !rsv_stored[i]) ? (follow[i] ? second_hot : head_hot) :
             {MAX_PKT{1'b0}};
 
-        // arrivals and headers released by the hold, from the live view
+        // arrivals and headers released by the hold, from the live head view
         arrival = out_head_valid[i] && !hq_valid_q[i] && out_head_first[i];
-        released = hold_q[q] && !rcf_hold[q] && hq_valid_q[i] && hq_first_q[i];
+        released = hold_q[q] && !hold_in_q[q] && hq_valid_q[i] && hq_first_q[i];
         rsv_live[i] = |(live_hot & ql_rsv_fit[q]);
-        live_req[i] = (arrival || released) && !queue_active_q[i] && !rcf_hold[q] && ql_free[q]
+        live_req[i] = (arrival || released) && !queue_active_q[i] && !hold_in_q[q] && ql_free[q]
             && ql_cover_max[q] && |live_hot;
         shr_live[i] = (out_link_up_q && !rsv_live[i]) ? live_hot : {MAX_PKT{1'b0}};
+
+        // Shift and length of each source's take, with the handoff condition folded in,
+        // so that only a one-hot select follows the grant.
+        shift_stored[i] = {shr_stored[i], !(|shr_stored[i])};
+        shift_hand[i] = hand_ok[i] ? shift_stored[i] : SHIFT_NONE;
+        shift_live[i] = {shr_live[i], !(|shr_live[i])};
+        len_hand[i*LEN_BITS+:LEN_BITS] = len_stored[i*LEN_BITS+:LEN_BITS] & {LEN_BITS{hand_ok[i]}};
       end
     end
   end
@@ -490,13 +521,16 @@ module rvr_outport_vcalloc #(
     else if (live_commit) live_rr_q <= below_or(live_gnt);
   end
 
-  // winner of this cycle
-  wire [REQS-1:0] stored_sel = (wait_gnt & {REQS{wait_commit}}) | (hand_gnt & {REQS{hand_commit}});
+  // Winner of this cycle. Each arbiter's grant is one-hot, and the any bits that choose
+  // between the sources come from the requests, ahead of the grants. A handoff grant
+  // counts only with its handoff condition, which is hand_commit for the one granted.
+  wire [REQS-1:0] hand_sel = hand_gnt & hand_ok;
+  wire [REQS-1:0] stored_sel = wait_any ? wait_gnt : (hand_any ? hand_sel : {REQS{1'b0}});
   wire [REQS-1:0] live_sel = live_gnt & {REQS{live_commit}};
   wire [REQS-1:0] win_sel = stored_sel | live_sel;
   reg [QUEUES-1:0] win_ql_next;
   reg [QUEUES-1:0] win_rsv_next;
-  reg [MAX_PKT-1:0] win_shr_next;
+  reg [MAX_PKT:0] win_shift_next;
   reg [LEN_BITS-1:0] win_len_next;
 
   always @(*) begin : b_winner
@@ -504,9 +538,16 @@ module rvr_outport_vcalloc #(
     integer q;
     integer i;
     integer j;
-    reg [REQS-1:0] stored_bit;
+    reg [REQS-1:0] wait_bit;
+    reg [REQS-1:0] hand_bit;
     reg [REQS-1:0] live_bit;
     reg [REQS-1:0] rsv_sel;
+    reg [MAX_PKT:0] wait_shift;
+    reg [MAX_PKT:0] hand_shift;
+    reg [MAX_PKT:0] live_shift;
+    reg [LEN_BITS-1:0] wait_len;
+    reg [LEN_BITS-1:0] hand_len;
+    reg [LEN_BITS-1:0] live_len;
 
     rsv_sel = (stored_sel & rsv_stored) | (live_sel & rsv_live);
     for (q = 0; q < QUEUES; q = q + 1) begin
@@ -517,20 +558,34 @@ module rvr_outport_vcalloc #(
         win_rsv_next[q] = win_rsv_next[q] | rsv_sel[r*QUEUES+q];
       end
     end
-    for (j = 0; j < MAX_PKT; j = j + 1) begin
+
+    // shared take as a one-hot shift, bit 0 when nothing is taken from the shared pool
+    for (j = 0; j <= MAX_PKT; j = j + 1) begin
       for (i = 0; i < REQS; i = i + 1) begin
-        stored_bit[i] = shr_stored[i][j];
-        live_bit[i]   = shr_live[i][j];
+        wait_bit[i] = shift_stored[i][j];
+        hand_bit[i] = shift_hand[i][j];
+        live_bit[i] = shift_live[i][j];
       end
-      win_shr_next[j] = |(stored_sel & stored_bit) || |(live_sel & live_bit);
+      wait_shift[j] = |(wait_gnt & wait_bit);
+      hand_shift[j] = |(hand_gnt & hand_bit);
+      live_shift[j] = |(live_gnt & live_bit);
     end
+    win_shift_next = wait_any ? wait_shift : hand_any ? hand_shift :
+        live_any ? live_shift : SHIFT_NONE;
+
+    // granted length, zero when nothing is granted
     for (j = 0; j < LEN_BITS; j = j + 1) begin
       for (i = 0; i < REQS; i = i + 1) begin
-        stored_bit[i] = len_stored[i*LEN_BITS+j];
-        live_bit[i]   = out_head_len[i*LEN_BITS+j];
+        wait_bit[i] = len_stored[i*LEN_BITS+j];
+        hand_bit[i] = len_hand[i*LEN_BITS+j];
+        live_bit[i] = out_head_len[i*LEN_BITS+j];
       end
-      win_len_next[j] = |(stored_sel & stored_bit) || |(live_sel & live_bit);
+      wait_len[j] = |(wait_gnt & wait_bit);
+      hand_len[j] = |(hand_gnt & hand_bit);
+      live_len[j] = |(live_gnt & live_bit);
     end
+    win_len_next = wait_any ? wait_len : hand_any ? hand_len :
+        live_any ? live_len : {LEN_BITS{1'b0}};
   end
 
   // winner register
@@ -549,7 +604,7 @@ module rvr_outport_vcalloc #(
       win_ql_q <= win_ql_next;
       win_rsv_ql_q <= win_rsv_next & {QUEUES{out_link_up_q}};
       win_len_q <= win_len_next;
-      out_win_shr_shift_q <= {win_shr_next, !(|win_shr_next)};
+      out_win_shr_shift_q <= win_shift_next;
       win_link_q <= out_link_up_q;
       win_mark_q <= out_fence_mark;
       win_mark_vc_q <= out_fence_mark_vc;

@@ -86,7 +86,7 @@ module rvr_reconf #(
   localparam integer GAP_BITS = 5;
   localparam [WAIT_BITS-1:0] WAIT_MAX = QUIESCE_MAX[WAIT_BITS-1:0];
   localparam [WAIT_BITS-1:0] WAIT_START = 9'd2;
-  localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd3;
+  localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd4;
   localparam [GAP_BITS-1:0] GAP_CYCLES = RCF_GAP[GAP_BITS-1:0];
   localparam [VC_BITS-1:0] VC_LIMIT = VCS[VC_BITS-1:0];
   localparam [VCS-1:0] VC_ONE = 1;
@@ -311,10 +311,13 @@ module rvr_reconf #(
   end
 
   wire queue_busy = |(port_queue_busy & port_onehot);
-  // The hold stays up for one cycle after the swap, until the new map has reached the
-  // output, because a grant in that cycle would still take the old VC. A swap is
-  // therefore only started while the hold can last one more cycle within the bound.
-  wire checking = (rcf_state_q == ST_QUIESCE) && !rcf_swapped_q;
+  // The output registers the hold, so it can still grant the held queue in the first
+  // held cycle, and that grant shows in its busy bit two edges later. The check
+  // therefore starts in the third held cycle. The hold stays up for one cycle after the
+  // swap, until the new map has reached the output, because a grant in that cycle would
+  // still take the old VC. A swap is therefore only started while the hold can last one
+  // more cycle within the bound.
+  wire checking = (rcf_state_q == ST_QUIESCE) && !rcf_swapped_q && (rcf_wait_q != WAIT_START);
   wire swap = checking && !queue_busy && (rcf_wait_q < bound);
   wire abort = checking && (rcf_wait_q >= bound);
   wire release_hold = abort || rcf_swapped_q;

@@ -957,8 +957,10 @@ module tb_outport;
   // A remap hold that rises at every offset against arriving and waiting headers of
   // its queue. Once the queue has no packet in progress, no header of it may leave
   // until the hold drops. The entry is moved to another VC while held, as the
-  // controller does, and released. That no grant is made in the cycle the hold is
-  // first seen is asserted in the bound checker.
+  // controller does, and released. The output registers the hold, so the queue can
+  // still be granted in the first held cycle and shows busy two edges later, which is
+  // when the controller first reads it. That no grant is made once the allocator's copy
+  // of the hold is up is asserted in the bound checker.
   bit hold_quiet = 0;
   int hold_entry = 0;
 
@@ -989,7 +991,7 @@ module tb_outport;
       hold_entry = entry;
       rcf_entry <= QL_BITS'(entry);
       rcf_hold <= 1'b1;
-      wait_cycles(2);
+      wait_cycles(3);
       while (out_ql_busy_q[entry]) @(posedge clk);
       wait_cycles(3);
       hold_quiet = 1;
@@ -1003,8 +1005,9 @@ module tb_outport;
         wait_cycles(1);
       end else begin
         // With the output otherwise idle, a header of the held queue that waits
-        // is granted in the first cycle that the new map entry is in force, which
-        // is also the first cycle without the hold.
+        // is granted in the first cycle that the new map entry is in the allocator's
+        // input copy, which is also the first cycle without the hold there, one
+        // edge after both change at the port.
         lone = add_packet(round % TILE_DIM, entry, 1);
         while (pkts[lone].head_edge < 0) @(posedge clk);
         wait_cycles(4);
@@ -1013,9 +1016,9 @@ module tb_outport;
         rcf_hold <= 1'b0;
         released_at = cyc;
         while (pkts[lone].seen == 0) @(posedge clk);
-        if (pkts[lone].last_seen != released_at + 1 + PIPE_EDGES)
+        if (pkts[lone].last_seen != released_at + 2 + PIPE_EDGES)
           fail($sformatf("holdrise: header left %0d edges after the release, expected %0d",
-                         pkts[lone].last_seen - released_at, 1 + PIPE_EDGES));
+                         pkts[lone].last_seen - released_at, 2 + PIPE_EDGES));
         wait_cycles(1);
       end
     end

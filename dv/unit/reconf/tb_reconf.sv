@@ -385,7 +385,7 @@ module tb_reconf;
       check(listed ? fence[p*3] && fence_vc[p*12+:4] == 4'd0 : !fence[p*3],
             $sformatf("fence of port %0d", p));
     end
-    check(hold_cycles[0] == 3 && hold_cycles[3] == 3, "idle ports held three cycles");
+    check(hold_cycles[0] == 4 && hold_cycles[3] == 4, "idle ports held four cycles");
     check(hold_cycles[2] >= 32 && hold_cycles[2] <= 34, $sformatf(
           "busy port held %0d cycles", hold_cycles[2]));
     check(hold_start[2] - hold_end[0] > 16 && hold_start[3] - hold_end[2] > 16,
@@ -448,6 +448,34 @@ module tb_reconf;
     rd_expect(RCF_DONE0, 32'h1, "done mask after abort");
     ql_busy = '0;
     quiesce = 9'd256;
+  endtask
+
+  // The output registers the hold, so a header of the held queue can still be granted
+  // in the first held cycle, and its queue shows busy two edges later. The swap must
+  // wait for that.
+  task automatic test_late_busy();
+    int swap_cycle;
+    int busy_end;
+    $display("test: grant in the first held cycle");
+    clear_trace();
+    wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
+    wr(RCF_CMD, remap(5, 5), 4'hF, OKAY, "class 1 level 2 at port 1");
+    while (!rcf_hold_q[1]) tick();
+    tick(2);
+    ql_busy[1*12+5] = 1'b1;
+    tick(3);
+    ql_busy[1*12+5] = 1'b0;
+    busy_end = cycle;
+    swap_cycle = -1;
+    while (rcf_busy_q) begin
+      if (rcf_map_wr_valid_q && swap_cycle < 0) swap_cycle = cycle;
+      tick();
+    end
+    tick(2);
+    check(swaps.size() == 1 && swap_cycle > busy_end, $sformatf(
+          "swap after the late busy: swap in cycle %0d, busy until %0d", swap_cycle, busy_end));
+    check(hold_cycles[1] == 7, $sformatf("held %0d cycles, expected 7", hold_cycles[1]));
+    check(dones == 1 && aborts == 0, "done after the late busy");
   endtask
 
   task automatic test_epoch_seen();
@@ -852,7 +880,8 @@ module tb_reconf;
     test_fence_rules();
     test_abort(40, 40);
     test_abort(300, 256);
-    test_abort(0, 3);
+    test_abort(0, 4);
+    test_late_busy();
     test_epoch_seen();
     test_port_status();
     test_peer_bits();
