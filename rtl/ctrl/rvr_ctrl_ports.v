@@ -4,8 +4,9 @@
 // names VC 12 to 15 or a VC outside the next router's reserved set. Reserved-set, map and downstream pool writes are refused while
 // link_en is set, and map and reserved-set writes also while a remap runs. A remap
 // swaps one map entry through its own write port. A class 0 map change through the
-// register is refused while the next router still holds packets of the old VC or a
-// remap fence of the port is set, because it has no fence of its own. A role write
+// register is refused while the link is up, while the next router still holds packets
+// of the old VC or while a remap fence of the port is set, because it has no fence of
+// its own. A role write
 // that changes a usable port from one used role to another is handed to the
 // reconfiguration controller, which writes the new role once the port has drained.
 module rvr_ctrl_ports #(
@@ -157,8 +158,11 @@ module rvr_ctrl_ports #(
   wire [MAP_BITS-1:0] map_next = wr_map0 ? {old_map[MAP_BITS-1:MAP0_BITS], wr_merged} :
       {wr_merged[MAP1_BITS-1:0], old_map[MAP0_BITS-1:0]};
 
-  // class 0 entries that a map write moves off a VC still busy at the next router
+  // Class 0 entries that a map write moves while the link is up or off a VC still busy
+  // at the next router. With the link up, a packet sent on the old VC since the last
+  // VC-empty vector is not in it, and nothing would order the new VC behind it.
   wire [VCS-1:0] old_empty = out_vc_empty_q[wr_index*VCS+:VCS];
+  wire old_link_up = lnk_link_up_q[wr_index];
   reg class0_unsafe;
 
   always @(*) begin : b_class0_unsafe
@@ -167,6 +171,8 @@ module rvr_ctrl_ports #(
 
     class0_unsafe = |out_fence_q[wr_index*LEVELS+:LEVELS];
     for (l = 0; l < LEVELS; l = l + 1) begin
+      if ((map_next[l*VC_BITS+:VC_BITS] != old_map[l*VC_BITS+:VC_BITS]) && old_link_up)
+        class0_unsafe = 1'b1;
       for (v = 0; v < VCS; v = v + 1) begin
         if ((map_next[l*VC_BITS+:VC_BITS] != old_map[l*VC_BITS+:VC_BITS]) &&
             (old_map[l*VC_BITS+:VC_BITS] == v[VC_BITS-1:0]) && !old_empty[v])

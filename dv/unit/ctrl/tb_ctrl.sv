@@ -982,6 +982,20 @@ module tb_ctrl #(
     wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back");
     vc_empty = '1;
     wait_cycles(1);
+    // The link layer takes the link down at its own pace after link_en falls. While it
+    // is up, a class 0 entry stays, even with every VC empty at the next router.
+    link_up[1%RADIX] <= 1'b1;
+    wait_cycles(2);
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_3213, 4'hF, SLVERR,
+       "class 0 level 0 moves with the link up");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, 4'hF, OKAY,
+       "class 1 level 0 may move with the link up");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back, link up");
+    link_up[1%RADIX] <= 1'b0;
+    wait_cycles(2);
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_3213, 4'hF, OKAY,
+       "class 0 level 0 moves with the link down");
+    wr(port_addr(1 % RADIX, PORT_VC_MAP0), MAP0_RESET, 4'hF, OKAY, "map0 back, link down");
     // all classes of one level on one VC is legal
     wr(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, 4'hF, OKAY, "classes 0 and 1 share VC 0");
     rd_expect(port_addr(1 % RADIX, PORT_VC_MAP0), 32'h7654_0210, OKAY, "shared level 0 stored");
