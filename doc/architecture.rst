@@ -1685,7 +1685,14 @@ the 2,285 ps of the last run. The slack of this RTL will be known once
      - +815 ps
 
 The handoff arbiter's pointer is the closest endpoint by this count, with
-about 20 ps before wire delay, which is no margin. The shared fit starts
+about 20 ps before wire delay, which is no margin. Since the map and hold
+registers went in, the veto in the rows above starts at two registers, and
+the path measured worst on the RTL before them (from ``cfg_vc_map`` through
+the veto and the handoff arbiter into ``win_shr_shift_q``, 2,732 ps with the
+556 ps input delay) starts about 500 ps later, about 2,230 ps by the same
+count. The per-request shift takes the 96-way reduce of the handoff
+condition off that path as well. The handoff arbiter's pointer keeps that
+reduce on its accept and is not changed. The shared fit starts
 later than the reserved vectors, behind the AND-OR with ``win_shr_shift_q``
 (320 ps as measured), but it skips the map select of the request forming, so
 both reach the arbiters at about the same time. The column arbiter gets one
@@ -1775,8 +1782,10 @@ Every check below runs in every ``make test-outport`` run at radix 4 and 16
    * - the registered head view equals the pool's head whenever the queue
        holds a flit
      - assertion ``a_view_head`` of ``rvr_outport_chk``
-   * - a remap hold that arrives in the grant cycle, and the first grant
-       after it falls
+   * - no grant of a queue whose hold is in ``hold_in_q``, a hold raised at
+       every offset against arriving and waiting headers (the queue can be
+       granted in the cycle the hold is raised), and the first grant after
+       it falls, one edge after the port's hold and map change
      - assertion ``a_hold`` of ``rvr_outport_chk``, ``make test-outport``,
        case ``holdrise``, and ``make formal`` (``quiesce.sby``)
    * - a stream of one queue and a header of another row for the same VC
@@ -2074,7 +2083,8 @@ Occupancy and hint broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each output works out its occupancy levels in ``rvr_outport_occ``. The first
-stage picks the reserved counters of the class's three mapped VCs and adds
+stage picks the reserved counters of the class's three mapped VCs, by the
+allocator's registered copy of the map (``out_vc_map_q``), and adds
 them in pairs with the shared counter, and the second adds the pairs and
 compares with the three thresholds, so ``out_occ_q`` (2 bits per class) is
 two cycles behind the credit counters. ``rvr_route_bcast``, one instance at
@@ -2340,8 +2350,9 @@ of step 2. A swap is started only while the wait is below the bound, so the
 cycle after the swap still fits in it (the ``QUIESCE_BOUND`` register, taken
 as 256 when it holds more and as 4 when it holds less, because the
 controller needs three cycles to see the queue idle and one for the map
-write). When the wait reaches the bound without a swap, the controller drops
-the hold and leaves the map and the fence of that port as they were. A held
+write). When the wait is at or above the bound without a swap, the
+controller drops the hold (a bound written lower during a wait therefore
+aborts at once) and leaves the map and the fence of that port as they were. A held
 port is therefore held for at most the bound, on a swap and on an abort. An abort
 can only happen before the swap. Nothing else was changed
 before the swap, so this restores the port exactly. It then sets status code
@@ -2414,7 +2425,11 @@ would have seen ``out_ql_busy`` low while P was pending and swapped under it.
 The hold release and the map change meet at the allocator in g + 6 as they
 met in the controller's cycle after the hold fell before, so the veto, the
 released request and the fence mark keep their outcome. An abort leaves the
-map at a, and Q is then granted on VC a in the cycle ``hold_in_q`` falls.
+map at a. In the cycle ``hold_in_q`` falls, a header at the head of an idle
+queue e asks on VC a as a released header. At an abort the packet that
+kept the level busy usually still owns a, and its queue then asks for
+nothing in that cycle, because its follow-on waits for ``hold_q`` to fall
+too. From the next cycle on it goes on as without a hold.
 
 Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
 hold, so that an input whose head waited for one held output can move before
@@ -2445,8 +2460,15 @@ and by the end of the advertisement grace described below.
 
 ``PORT_VC_MAP`` writes, allowed only with link enable clear, have no fence
 of their own. A write that moves a class 0 entry is therefore refused while
-the VC-empty vector last received from the next router shows a packet on
-the old VC, or while any fence of the port is set. A write is also refused
+the port's link is up, while the VC-empty vector last received from the next
+router shows a packet on the old VC, or while any fence of the port is set.
+The link term is needed because the link layer may keep the link up for any
+time after link enable falls, and while it is up the VC-empty vector lags the
+packets sent by a cable round trip. A class 0 packet sent on the old VC just
+before the write would then be ahead of the next one on the new VC with
+nothing to order them at the next router. Once the link is down, every
+packet still on the old VC is dropped at this output, and the next session
+is ordered by the session rule (see Class 0 across link sessions). A write is also refused
 when the resulting map uses a VC outside the reserved set of
 ``PORT_DS_POOL``, because traffic on such a VC would run on shared credits
 alone. After a reset of this router the map and the fences are back at their

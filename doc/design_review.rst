@@ -206,7 +206,7 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
    * - C12
      - Stopping grants for up to 256 cycles breaks the 256-cycle input stall limit by itself.
      - medium
-     - No change. The hold refuses only grants that the old VC, owned by the level's packet in progress, refuses anyway, plus two or three cycles. The reasoning is in the microarchitecture.
+     - No change. The hold refuses only grants that the old VC, owned by the level's packet in progress, refuses anyway, plus three or four cycles. The reasoning is in the microarchitecture.
      - ``make formal`` (hold at most 256 cycles, radix 4); ``make test-top`` (reconfig) stall figure
    * - C13
      - 100 re-routes at 0.8 load with one-flit packets need more lookup slots and SRAM reads than are free.
@@ -226,7 +226,7 @@ covered only where a test is named. C3, C5 and C13 belong to the input port.
    * - C16
      - ``QUIESCE_BOUND`` holds 257 to 511.
      - low
-     - Kept as a 9-bit field for software. Values above 256 act as 256, and values below 3 as 3 (the hold stays up for the cycle after the swap).
+     - Kept as a 9-bit field for software. Values above 256 act as 256, and values below 4 as 4 (the output registers the hold, so the queue is seen idle in the third held cycle at the earliest, and the hold stays up for the cycle after the swap).
      - ``make test-reconf`` (bounds 300 and 0)
 
 Tile allocator review
@@ -406,8 +406,8 @@ hold. O4 was found while the unit tests were written.
    * - O2
      - A queue asked only when its map entry was unchanged from the cycle before, so the level stayed blocked in the first cycle after the controller's hold dropped, one cycle beyond ``QUIESCE_BOUND``.
      - low
-     - No map-change condition on requests. The registered arbiters veto a grant whose map entry differs from their registered copy, and in the cycle a hold falls the released queue's stored headers ask through the live arrival path with the live map.
-     - ``make test-outport`` (holdrise: the waiting header leaves four edges after the release, as a zero-load grant in that cycle would)
+     - No map-change condition on requests. The registered arbiters veto a grant whose map entry differs from their registered copy, and in the cycle a hold falls the released queue's stored headers ask through the arrival path. Both read the allocator's input copies of the map and the hold, which are registered on entry.
+     - ``make test-outport`` (holdrise: the waiting header leaves five edges after the hold and map change at the port's inputs, as a zero-load grant in the cycle the input copies change would)
    * - O3
      - A message and a grant in one cycle: the update added the message before the take of that cycle's grant, so 9 held, 5 granted and 3 returned gave an excess and 4 credits against the 7 and no excess that the specification states.
      - low
@@ -697,3 +697,66 @@ after the fixes.
      - low
      - The reason is now the grants it loses on the shared pool. The architecture states that no allocation bound holds for a VC with no reserved space downstream.
      - Document only
+
+Output port timing cut
+----------------------
+
+The output port missed 450 MHz at radix 64 on a path from the VC map input
+through the veto, and the remap walk had to change with it (the map and the
+hold registered on entry to the VC allocator, the shared take selected from
+per-request terms, the remap check from the third held cycle). The design
+was reviewed before its RTL was written, against the requirements, the
+interface and the architecture, with the cases worked by hand. H1 is a fault
+of the control plane's map write that the change widened by one cycle. The
+tests and proofs named below were run on the RTL built after the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - Software clears ``link_en`` of port 5, and the link layer keeps the link up. Class 0 packet X (9 flits) of input 2 is granted VC 0 at output 5, and a ``PORT_VC_MAP0`` write three cycles later moves entry 0 to VC 3. The VC-empty vector still shows VC 0 empty, because the next router cannot report X within a cable round trip, so the write is accepted. Y, the next class 0 packet of the same flow, leaves on VC 3 with no fence and can overtake X at the next router. With the map registered at the output, a header granted in the first cycle the register reads VC 3 still goes on VC 0.
+     - high
+     - A ``PORT_VC_MAP`` write that moves a class 0 entry is refused while the port's link is up. Once the link is down every packet on the old VC is dropped at the output, and the next session is held by the session rule.
+     - ``make test-ctrl`` (a class 0 move refused with the link up and every VC empty, a class 1 move taken, the class 0 move taken once the link is down), ``make test-top`` (regs, and the map write of case C8)
+   * - H2
+     - The interface was to say that every swap and abort comes one cycle later and that a swap at the bound now aborts. With ``QUIESCE_BOUND`` 10 and the level busy to g + 6, both designs swap at wait 9 and hold 10 cycles. Only the first check and the floor move, and a header granted in the first held cycle now leaves on the old VC and must drain first.
+     - low
+     - The interface (VC remap under traffic) gives the floor of 4, the grant in the first held cycle and its cost, and the release one cycle after ``PORT_VC_MAP`` reads the new VC.
+     - ``make test-reconf`` (walk: a busy port held 32 to 34 cycles as before, idle ports held 4; a grant two edges late delays the swap past it)
+   * - H3
+     - Statements made false by the change were not listed: the hold from the next cycle on, two or three cycles of delay, the floor of 3, the check from the second held cycle, the live veto, the ``a_hold`` row, C12, C16, O2 and the quiesce proof row.
+     - low
+     - Each is rewritten in the architecture, this table and the formal plan.
+     - Document only
+   * - H4
+     - If the abort were an equality test, a bound lowered from 100 to 10 at wait 50 would never abort and the wait would wrap past 256.
+     - low
+     - The abort is at a wait at or above the bound, as the RTL compares, and the architecture says so.
+     - ``make formal`` (``reconf-prove``, bound writes free)
+   * - H5
+     - The proposal gave no timing estimate. The former worst path starts about 500 ps later (about 2,230 ps by the earlier count), and the handoff arbiter's pointer path (about 2,265 ps estimated) is not changed by the cut.
+     - low
+     - The estimate is in the architecture (Grant cycle depth).
+     - ``make synth-rvr_outport`` (see Synthesis and timing). ``make synth-rvr_router`` is not run here
+   * - H6
+     - At an abort the text had the waiting header Q granted on VC a in the cycle the input copy of the hold falls, but the packet that kept the level busy usually still owns a, and its follow-on waits one cycle more for ``hold_q``.
+     - low
+     - The architecture states the cycle after an abort as it is.
+     - Document only
+   * - H7
+     - The map cycle that the occupancy levels use was not given, and the change moves it by one cycle.
+     - low
+     - The interface gives it: the map that ``PORT_VC_MAP`` held four cycles before the decision's first route cycle.
+     - Document only. No test checks that cycle
+   * - H8
+     - The case the walk change exists for, a header granted in the controller's first held cycle, runs against the real allocator only in the quiesce proof. The controller's unit test drives a busy model, and no top-level remap test places a header at an empty pool in that cycle.
+     - low
+     - Not built. The top-level case is listed in the known issues.
+     - ``make formal`` (``quiesce-prove``: no grant while the allocator's hold copy is up, no packet of the level in progress at the map write, the hold until the new entry is in ``map_in_q``), ``make test-reconf`` (late busy)
+

@@ -83,11 +83,12 @@ and pool proofs were added. Those two were timed alone.
      - smtbmc yices, under 5 s (``make formal-reconf-prove``)
    * - ``formal-quiesce-prove``
      - ``rvr_reconf``, RADIX 4, with the VC allocator (``rvr_outport_vcalloc``, TILE_DIM 2) of output 1 on its hold and busy signals
-     - no output is held for more than 256 consecutive cycles and at most one is held at a time, no header of a held queue is
-       granted, at the map write no packet of the held (class, level) is in progress at the output, and the hold lasts until
-       the new map entry is in force
+     - no output is held for more than 256 consecutive cycles and at most one is held at a time, no header of a queue is
+       granted while the allocator's registered copy of its hold is up (the controller's hold of the cycle before), at the
+       map write no packet of the held (class, level) is in progress at the output, and the hold lasts until the new map
+       entry is in the map register and then in the allocator's registered copy
      - unbounded, k-induction depth 3
-     - smtbmc yices, 13 to 35 s
+     - smtbmc yices, 6 s on the RTL with the map and hold registered in the allocator
    * - ``formal-pool-prove``
      - ``rvr_pool``, DEPTH 4, QUEUES 2, 1-bit data and sideband
      - the flit written with the mark leaves exactly once, one cycle after its pop, and only after every flit written before
@@ -270,10 +271,16 @@ Quiesce with the output connected
    otherwise. The column arbiter is replaced by its contract (at most one
    pick per cycle, of a VC whose owner has a flit at its head), and the column
    pools by free head inputs. The ghosts are the held-cycle count, the held
-   queues of the previous cycle, and the entry and VC of the last swap. The
-   previous cycle's grant is the allocator's winner register
-   (``win_ql_q``). The swap property reads the allocator's ``queue_active_q``,
-   which is set by a grant and cleared by the tail pick.
+   queues of the two previous cycles, the map of the previous cycle, and the
+   entry and VC of the last swap. The previous cycle's grant is the
+   allocator's winner register (``win_ql_q``), which must not name a queue held
+   by the controller two cycles before, because the allocator registers the
+   hold on entry. The swap property reads the allocator's ``queue_active_q``,
+   which is set by a grant and cleared by the tail pick. Helper invariants tie
+   the allocator's input and second copies of the hold and its input copy of
+   the map to the ghosts, and state the busy rule only from a wait of 3, the
+   first cycle the controller checks. A controller that checks from a wait of
+   2, as before the map and hold registers, leaves the proof undecided.
 
 Pool
    One write, chosen by the solver, carries the mark (all ones in data and

@@ -536,7 +536,8 @@ level is the number of the thresholds ``T1``, ``T2`` and ``T3`` of register
 ``OCC_THRESH`` that ``held`` is below, so 0 means room and 3 means nearly
 full. An output whose link is down holds no credits and reads 3, and it is
 unusable anyway. The level that a decision uses was computed from the credit
-counters three cycles before the decision's first route cycle.
+counters three cycles before the decision's first route cycle, and from the
+map that ``PORT_VC_MAP`` held four cycles before it.
 
 The counters do not follow the pins exactly. An output takes a packet's
 whole length from its counter when it grants the packet a VC, and the
@@ -740,7 +741,9 @@ does not enter the switch, and is not dropped at the input either, before
 that session is no longer pending. Sessions stop pending in the order they
 were opened. Once a held packet has been let go it stays free. This holds
 whatever VC map the router at the other end came back with, so it covers a
-reset of that router and a map written there with link enable clear. For
+reset of that router and a map written there with link enable clear. Such a
+write can move a class 0 entry only while the link is down (see the per-port
+registers), so the packets of the old map are all of an earlier session. For
 example, if input 4 has accepted 120 class 0 headers, 115 of them are gone
 and its link goes down and up, the class 0 packets of the new session on
 every VC wait until 120 are gone. A rise with every earlier class 0 packet
@@ -1060,7 +1063,11 @@ also refused with SLVERR when the resulting map gives one VC to two
 different levels, or maps any entry to VC 12 to 15, or uses a VC that is not
 in the reserved set of the port's ``PORT_DS_POOL`` (bits 27:16), or moves a class 0 entry
 off a VC for which the last VC-empty vector received from the next router
-shows a packet, or while a remap fence of the port is set. A map change under
+shows a packet, or moves a class 0 entry while the port's link is up
+(``PORT_STATUS`` bit 0), or while a remap fence of the port is set. With the
+link up, the VC-empty vector does not yet show a packet sent in the last
+cable round trip, and nothing would order the new VC behind it at the next
+router. A map change under
 traffic goes through ``RCF_CMD``. A reset of the router brings the maps back
 to their reset values without a fence, and the next router keeps class 0
 order through the session rule of Class 0 order. ``PORT_CFG`` can be written at any
@@ -1149,7 +1156,12 @@ router leaves 16 cycles without a hold. When the list is done,
 set. A bound below 4 acts as 4, because the router needs three cycles to see
 that the level has no packet in progress and one more to put the new entry
 in force. A port whose level is idle when its hold starts is held for 4
-cycles.
+cycles. The output takes the hold one cycle after the router raises it, so a
+header of the level can still be granted in the first held cycle, for example
+one that reaches an empty column pool then. It leaves on a, and the quiesce
+waits for its tail. With a bound of 4 such a grant always aborts the remap at
+that port. When the level is busy anyway, the swap comes in the same cycle as
+it would without that grant.
 
 When the swap cannot be finished within the bound, the remap is aborted. This
 happens when the level still has a packet in progress in the last cycle in
@@ -1850,7 +1862,7 @@ Requests that meet
      - refused with SLVERR, status ``BUSY``; the running remap goes on
    * - ``PORT_RSV_VC`` or ``PORT_VC_MAP`` write while a remap runs
      - refused with SLVERR, whatever the port
-   * - ``PORT_VC_MAP`` write that moves a class 0 entry off VC a while the last VC-empty vector from the next router has bit a clear, or while a fence of the port is set
+   * - ``PORT_VC_MAP`` write that moves a class 0 entry off VC a while the last VC-empty vector from the next router has bit a clear, or while the port's link is up, or while a fence of the port is set
      - refused with SLVERR
    * - link of the held port falls during a quiesce
      - the packet in progress is dropped as usual, which ends it, and the swap goes ahead
