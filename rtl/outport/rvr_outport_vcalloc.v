@@ -293,6 +293,14 @@ module rvr_outport_vcalloc #(
   wire [VCS-1:0] vc_ending;
   wire [VCS-1:0] vc_tail_pick;
 
+  // The owner head bits are reduced from the registered owner and from the winner
+  // apart, and the pending VC selects between them last, so the decode of the pending
+  // VC is not in front of a 96-way reduce.
+  wire win_head_valid = |(win_sel_q & hq_valid_q);
+  reg [REQS-1:0] reg_owner;
+  reg [VCS-1:0] reg_owner_valid;
+  reg [VCS-1:0] reg_owner_last;
+
   always @(*) begin : b_owner_head
     integer r;
     integer q;
@@ -301,13 +309,15 @@ module rvr_outport_vcalloc #(
     for (v = 0; v < VCS; v = v + 1) begin
       for (r = 0; r < TILE_DIM; r = r + 1) begin
         for (q = 0; q < QUEUES; q = q + 1) begin
-          vc_owner[v][r*QUEUES+q] = pending_vc[v] ? win_sel_q[r*QUEUES+q] :
-              (out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0]) &&
+          reg_owner[r*QUEUES+q] = (out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0]) &&
               (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
         end
       end
-      out_vc_ready[v] = vc_busy[v] && |(vc_owner[v] & hq_valid_q);
-      out_vc_last[v] = pending_vc[v] ? win_one : |(vc_owner[v] & hq_last_q);
+      vc_owner[v] = pending_vc[v] ? win_sel_q : reg_owner;
+      reg_owner_valid[v] = |(reg_owner & hq_valid_q);
+      reg_owner_last[v] = |(reg_owner & hq_last_q);
+      out_vc_ready[v] = vc_busy[v] && (pending_vc[v] ? win_head_valid : reg_owner_valid[v]);
+      out_vc_last[v] = pending_vc[v] ? win_one : reg_owner_last[v];
 
       out_vc_row[v*TILE_BITS+:TILE_BITS] = pending_vc[v] ? win_row :
           out_vc_row_q[v*TILE_BITS+:TILE_BITS];
