@@ -129,6 +129,7 @@ module rvr_outport_vcalloc #(
   reg [VCS-1:0] out_vc_busy_q;
   reg [VCS*TILE_BITS-1:0] out_vc_row_q;
   reg [VCS*QL_BITS-1:0] out_vc_ql_q;
+  reg [VCS*REQS-1:0] vc_owner_q;
   reg [VCS-1:0] out_vc_pool_q;
   reg [VCS-1:0] out_vc_drop_q;
   reg [VCS-1:0] out_vc_fence_q;
@@ -293,29 +294,20 @@ module rvr_outport_vcalloc #(
   wire [VCS-1:0] vc_ending;
   wire [VCS-1:0] vc_tail_pick;
 
-  // The owner head bits are reduced from the registered owner and from the winner
-  // apart, and the pending VC selects between them last, so the decode of the pending
-  // VC is not in front of a 96-way reduce.
+  // The owner head bits are reduced from the registered one-hot owner and from the
+  // winner apart, and the pending VC selects between them last, so the decode of the
+  // pending VC is not in front of a 96-way reduce.
   wire win_head_valid = |(win_sel_q & hq_valid_q);
-  reg [REQS-1:0] reg_owner;
   reg [VCS-1:0] reg_owner_valid;
   reg [VCS-1:0] reg_owner_last;
 
   always @(*) begin : b_owner_head
-    integer r;
-    integer q;
     integer v;
 
     for (v = 0; v < VCS; v = v + 1) begin
-      for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) begin
-          reg_owner[r*QUEUES+q] = (out_vc_row_q[v*TILE_BITS+:TILE_BITS] == r[TILE_BITS-1:0]) &&
-              (out_vc_ql_q[v*QL_BITS+:QL_BITS] == q[QL_BITS-1:0]);
-        end
-      end
-      vc_owner[v] = pending_vc[v] ? win_sel_q : reg_owner;
-      reg_owner_valid[v] = |(reg_owner & hq_valid_q);
-      reg_owner_last[v] = |(reg_owner & hq_last_q);
+      vc_owner[v] = pending_vc[v] ? win_sel_q : vc_owner_q[v*REQS+:REQS];
+      reg_owner_valid[v] = |(vc_owner_q[v*REQS+:REQS] & hq_valid_q);
+      reg_owner_last[v] = |(vc_owner_q[v*REQS+:REQS] & hq_last_q);
       out_vc_ready[v] = vc_busy[v] && (pending_vc[v] ? win_head_valid : reg_owner_valid[v]);
       out_vc_last[v] = pending_vc[v] ? win_one : reg_owner_last[v];
 
@@ -693,6 +685,7 @@ module rvr_outport_vcalloc #(
           out_vc_busy_q[gv] <= 1'b0;
           out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= {TILE_BITS{1'b0}};
           out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= {QL_BITS{1'b0}};
+          vc_owner_q[gv*REQS+:REQS] <= {{(REQS - 1) {1'b0}}, 1'b1};
           out_vc_pool_q[gv] <= POOL_RESERVED;
           out_vc_drop_q[gv] <= 1'b0;
           out_vc_fence_q[gv] <= 1'b0;
@@ -703,6 +696,7 @@ module rvr_outport_vcalloc #(
           out_vc_busy_q[gv] <= !vc_tail_pick[gv];
           out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= win_row;
           out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= win_ql;
+          vc_owner_q[gv*REQS+:REQS] <= win_sel_q;
           out_vc_pool_q[gv] <= win_pool;
           out_vc_drop_q[gv] <= win_drop;
         end else begin
