@@ -383,4 +383,20 @@ module rvr_fv_outport #(
     end
   endgenerate
 
+  // helper: each VC's one-hot owner register names its registered row and queue
+  always @(*) begin : b_owner_hot
+    integer v;
+    integer i;
+
+    if (rst_n) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        for (i = 0; i < REQS; i = i + 1) begin
+          assert (dut.u_vcalloc.vc_owner_q[v*REQS+i] ==
+              ((dut.u_vcalloc.out_vc_row_q[v*TILE_BITS+:TILE_BITS] == i / QUEUES) &&
+              (dut.u_vcalloc.out_vc_ql_q[v*4+:4] == i % QUEUES)));
+        end
+      end
+    end
+  end
+
 endmodule
