@@ -1094,6 +1094,14 @@ arbiter needs no lookup for a pending VC, because its packet's header is the
 winner queue's registered head, so a pending VC is always ready. Its last bit
 is set when ``win_len_q`` is 1.
 
+Each VC keeps its owner as a one-hot register over the queues
+(``vc_owner_q``) beside the encoded row and queue, written from ``win_sel_q``
+in the write cycle. The owner head bits (ready and last) are reduced from
+that register and, once, from the winner register, and the pending VC selects
+between the two results last. The decode of the pending VC, which reads
+``map_hot_q``, therefore does not sit in front of a 96-way reduce on the way
+to the handoff requests.
+
 At the end of the write cycle the pending grant is written into the
 registers. Its VC is written busy unless the column arbiter picked its tail
 in that cycle. That happens only for a 1-flit packet, and the VC is then
