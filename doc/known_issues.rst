@@ -29,7 +29,7 @@ Unmet targets and checks
    * - linkdrop sweep seeds
      - Six seeds of the radix-4 ``linkdrop`` test fail in the seed sweep (``make sweep-open``, seeds 82, 99, 131, 141, 174 and 183 of the 190 seeds 22 to 211), each with one packet fewer counted as ``DROP_NOROUTE``, ``DROP_LINKDOWN`` or ``DROP_DISABLED`` than the scoreboard expects (seed 82: 21 counted, 22 expected). Seeds 82 and 99 fail with the same counts on the RTL before the list manager's split. The runs were traced at every port: in each failing seed a one-flit packet leaves the falling port in the cycle right after its link falls (seed 82: link of port 1 down at cycle 1803, head-and-tail flit out at 1804). The link model receives only while its link is up, so it drops that flit, and at the fall it marks as cut only the packets it has started to receive, so the scoreboard expects this packet as a counted drop. The router sent the whole packet and counts nothing, which the interface allows (``doc/interface.rst``, Link channels: a flit on the wire when the link falls may be lost by the link layer and is not counted). This is a fault of the testbench, not of the router: the link model must give a one-flit packet in that cycle the same allowance it gives a longer packet that loses only its tail. The fix is not made. The interface also lets a flit leave in the second cycle after a fall, which the model does not allow for, and no trace showed one.
    * - make pnr
-     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The broadcast unit and the reconfiguration controller are clean whole, under the earlier port rule and, for the controller, on its RTL before the peer grace change. Clean parts on this tree: the two kinds of input list, the control plane's statistics (under this tree's port rule), the input port's credit return and ingress, the control plane's counter bank and per-port registers (under the earlier port rule, not run again). The row pool (``make pnr-rvr_pool_row``) missed in two attempts: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 291 ps after synthesis with the map and hold registered in the allocator (it missed by 41 ps on the VC map input before), has grown from 39,677 to 42,985 cells, over the 40,000 of one layout, and has not been laid out. ``rvr_route`` and the glue of the control plane, output port, tile and input port have not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
+     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The broadcast unit and the reconfiguration controller are clean whole, under the earlier port rule and, for the controller, on its RTL before the peer grace change. Clean parts on this tree: the two kinds of input list, the control plane's statistics (under this tree's port rule), the input port's credit return and ingress, the control plane's counter bank and per-port registers (under the earlier port rule, not run again). The row pool (``make pnr-rvr_pool_row``) missed in two attempts: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. ``rvr_route`` and the glue of the control plane, output port, tile and input port have not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
      - ``make gates`` has no simulation result. The radix-4 netlist is synthesized (``make gates-synth``, 37 minutes, 4.7 GB) and has 1.46 million cells, and every one of its 259 cell types has a model. It does not fit in the machine's 24 GB in either simulator: Icarus held 16.7 GB while still compiling and needs about 22 GB by the per-cell figure of a pool netlist, and Verilator held 13.6 GB after 20 minutes with no C++ written. Both were stopped, so neither the basic test on the netlist (``make gates-top``) nor the reset-from-X check (``make gates-reset``) has run. The first synthesis of this tree kept every unit as a black box, because the router's black-box list of ``make synth`` reached the gate-level run, and failed in seconds. A per-unit Verilator build (``hier_block``) or a host with at least 32 GB is the next step (``doc/timing.rst``, Gate level).
    * - coverage

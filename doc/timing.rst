@@ -1100,7 +1100,7 @@ hierarchy.
    * - ``rvr_outport_vcalloc_credit``
      - ``rvr_outport``
      - 1
-     - 42,985
+     - 43,669
      - 0
      - ``make pnr-synth-rvr_outport_vcalloc_credit``
    * - ``rvr_outport_glue``
@@ -1591,7 +1591,7 @@ the requirement of a clean layout is not met for them.
      - ``make pnr-rvr_inport_buf``
    * - ``rvr_outport_vcalloc_credit``
      - synthesis
-     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``). Its worst path now runs from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). The part is now over 40,000 cells. Not laid out.
+     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``), with the worst path from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). With the owner head bits selected after their reduce and the one-hot owner register, 43,669 cells, setup +420 ps and hold +26 ps by the same run, worst path from ``u_vcalloc.win_rsv_ql_q[9]`` to ``u_vcalloc.u_hand_arb.rr_mask_q[43]``. The part is now over 40,000 cells. Not laid out.
      - ``make pnr-rvr_outport_vcalloc_credit``
    * - ``rvr_outport_vcalloc`` (alone, earlier allocator)
      - clock tree, in setup repair
