@@ -183,12 +183,12 @@ box (see Top level with black boxes).
      - ``u_lists/g_list[101].list_col[0] to u_buf/g_bank[3].u_bank/g_macro.g_row[0].g_col[0].g_128x64.u_ram``
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 277,900
+     - 286,504
      - 64
-     - -423
+     - -219
      - -6
      - kept
-     - ``cfg_vc_map[46] to u_vcalloc/out_win_shr_shift_q[0]``
+     - ``u_credit/out_link_up_q to u_vcalloc/u_hand_arb/rr_mask_q[31]``
      - ``make synth-rvr_outport``
    * - ``rvr_tile``
      - 437,289
@@ -341,6 +341,12 @@ one.
    * - winner register: the grant ends at the one-hot winner, its length and its shared take, and the VC ownership and the take are written from it in the next cycle, with the pending grant merged into the VC state that the next grant and the column arbiter read
      - -423 ps
      - ``cfg_vc_map[46]`` with the quarter-period input delay (556 ps) through the live-map veto and request forming (630 ps), the handoff arbiter (800 ps) and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q[0]`` (620 ps), 2,732 ps against 2,309 ps
+   * - map and hold registered on entry to the allocator, the shared take and length selected from per-request terms, the remap check from the third held cycle (284,610 cells)
+     - -218 ps
+     - ``u_vcalloc/map_hot_q[101]`` through request forming (930 ps), the handoff arbiter (835 ps), the reduce of the handoff condition over the grant (280 ps) and the arbiter's accept into its pointer ``u_vcalloc/u_hand_arb/rr_mask_q[31]`` (250 ps), 2,405 ps against 2,187 ps. The wait counters and age classes of the same arbiter follow at -200 ps on the same accept
+   * - the owner head bits of the merged view reduced from a one-hot owner register and from the winner apart, and selected by the pending VC last (286,504 cells)
+     - -219 ps
+     - ``u_credit/out_link_up_q`` through its fan-out to every request (250 ps), request forming (680 ps), the handoff arbiter (815 ps), the reduce of the handoff condition (320 ps) and the accept into ``u_vcalloc/u_hand_arb/rr_mask_q[31]`` (260 ps), 2,406 ps against 2,187 ps. Total negative slack fell from -128,080 to -117,869 ps
 
 The second attempt's grant cycle still held request forming, a 96-request
 arbiter and the winner-dependent register writes. This tree builds the cut
@@ -350,7 +356,7 @@ the pins. Its gate-level estimate there, with the step delays measured in the
 two attempts above, left about 20 ps on the handoff arbiter's pointer
 before wire delay.
 
-The synthesis of this RTL (``make synth-rvr_outport``) misses setup by 423 ps
+The synthesis of the winner-register RTL (``make synth-rvr_outport``) missed setup by 423 ps
 with 277,900 cells (6,898 more), and hold at -6 ps as before. The winner's
 writes have left the grant cycle as intended, and the ten worst endpoints are
 now the winner's shared take (``out_win_shr_shift_q``). The worst path starts
@@ -361,10 +367,37 @@ from its clock, so the same path would have about 40 ps to spare there,
 which is for the top-level run to show. Within the unit, the handoff arbiter
 takes 800 ps and the shared take behind it 620 ps, most of it a chain of
 two-input gates that selects the winner's length and shifts the pool's fit
-flags by it. Working out the shift for every request before the arbiter,
-and selecting it with the one-hot grant, would take that chain off the
-path. It is not built. Three attempts are spent on this allocator, so the
-miss stays in the known issues.
+flags by it.
+
+Two more attempts followed on a changed microarchitecture (see Map and hold
+registers in the microarchitecture). The first registers the VC map and the
+remap hold on entry to the allocator, so that the veto compares two
+registers, and forms each request's shared take and length before the
+arbiters, with the handoff condition folded in, so that only a one-hot select
+follows a grant. The remap walk checks the held queue one cycle later to
+match. The input path and the shared take are gone from the worst paths, and
+the output port misses by 218 ps. The second keeps each VC's owner as a
+one-hot register and selects the owner head bits by the pending VC after
+their reduce, which took the pending VC's decode off the front of a 96-way
+reduce. It left the worst slack at -219 ps, with the total negative slack
+11% lower. Its worst path starts at the link state register
+(``u_credit/out_link_up_q``), whose buffer tree to every request takes
+250 ps, and the path from ``map_hot_q`` is within a picosecond of it.
+
+Every worst endpoint now belongs to the handoff arbiter: its pointer and
+its wait counters and age classes, all enabled by its accept. The accept is
+the reduce of the handoff condition over the one-hot grant, about 300 ps
+after the grant, and its fan-out to the arbiter's 96 entries another 250 ps.
+Working out the handoff condition of the granted request inside the arbiter,
+by a tree beside the one that finds the grant, would take most of the reduce
+off the path, and a copy of ``out_link_up_q`` for the requests would take off
+its buffer tree. Neither is built, because it changes ``rvr_arb``, which
+every unit uses. Folding the handoff condition into the request instead would
+change which requests are granted in some cycles. The two attempts are spent,
+so the miss stays in the known issues with -218 ps as its best figure. Hold
+is -6 ps as before. The top level (``make synth-rvr_router``) was not run
+on this RTL. Its earlier miss ended at the output port's ``cfg_vc_map``
+input, which now goes straight into ``map_in_q`` and ``out_vc_map_q``.
 
 The route lookup with adaptive selection (``make synth-rvr_route``) keeps
 +247 ps with the split group table (it had +303 ps). Its worst path starts
