@@ -1700,7 +1700,10 @@ the veto and the handoff arbiter into ``win_shr_shift_q``, 2,732 ps with the
 556 ps input delay) starts about 500 ps later, about 2,230 ps by the same
 count. The per-request shift takes the 96-way reduce of the handoff
 condition off that path as well. The handoff arbiter's pointer keeps that
-reduce on its accept and is not changed. The shared fit starts
+reduce on its accept and is not changed. ``make synth-rvr_outport`` measured that
+pointer path as the worst, at 2,405 ps against 2,187 ps (-218 ps), with the
+reduce and the accept's fan-out taking about 550 ps behind the arbiter (see
+``doc/timing.rst``, Failing paths). The shared fit starts
 later than the reserved vectors, behind the AND-OR with ``win_shr_shift_q``
 (320 ps as measured), but it skips the map select of the request forming, so
 both reach the arbiters at about the same time. The column arbiter gets one

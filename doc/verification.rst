@@ -914,6 +914,8 @@ shows.
      - pass. ``drop_disabled`` at RADIX 4 counted 12, 4 and 12 packets with the expected code in its three first-routing cases, and of 384 packets for port 1, 292 waited when it was switched off and 29 of them were routed again and counted as ``DROP_DISABLED`` (``REROUTE`` 29). At RADIX 16 the figures are 56, 28 and 56, then 1,700 of 1,792 waiting and 612 routed again and counted. ``reconfig`` at RADIX 16: longest stall 1 cycle, 13,510 packets, one ``DROP_DISABLED``, and at RADIX 4 the figures of the CI run. ``role_change_load`` at RADIX 16: 4,780 packets, 75 ``DROP_DISABLED``, longest stall 118 cycles, and at RADIX 4 1,227 packets, 69 and 13 cycles. ``contain`` at RADIX 16 counted no ``DROP_DISABLED`` with the default seed, so it was also run with ``+verilator+seed+N`` for N from 2 to 7: seeds 6 and 7 counted 2 and 1 ``DROP_DISABLED`` as the model predicted, the others none, and all passed. The other tests of ``TOP_TESTS`` were not run on this change
    * - ``make reconfig-r64`` (``reconfig`` is in ``TOP_XFAIL``, so make reports a known failure)
      - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). The two exits were later traced to the model (see Role changes). The stall and the drops have not been traced
+   * - ``make test-outport`` (RADIX 4 and 16), ``make test-reconf``, ``make test-ctrl``, ``make test-top`` (RADIX 4, ``-j2``), ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove`` and ``-reconf-cover``, ``make lint-r4``, ``make lint-r16``, ``make lint-format``, ``make elab-r4`` and ``make mutant-M<nnn>`` for the rows of ``rtl/outport``, ``rvr_reconf.v`` and ``rvr_ctrl_ports.v``, on the RTL with the map and hold registered in the output VC allocator, the remap check from the third held cycle and the class 0 map write refused with the link up
+     - pass. ``test-outport`` 25 runs at each radix. ``test-top`` 50 runs and the link model self-test, latency 12 cycles (16 packets), throughput 0.9644 of port bandwidth, ``single_flow`` 1.000 for all 18 flows, ``reconfig`` longest input stall 1 cycle with 3 remaps done, ``remap_abort``, ``peer_check`` and ``map_write_link_down`` pass. The proofs pass unbounded and the covers are reached. ``elab-r4`` 218,893 cells. M022, M023, M024, M025, M026, M031, M032, M044 and M049 killed, M019, M020, M021, M027, M034 and M043 proved equivalent. ``tb_reconf`` (late busy and idle ports held 4 cycles) fails on a copy of the RTL that checks from the second held cycle, where ``formal-quiesce-prove`` is left undecided, and ``tb_ctrl`` fails on a copy without the link term of the class 0 map check. ``make latency`` (RADIX 16) and the RADIX 16 and 64 top-level tests were not run
 
 Coverage
 --------
