@@ -6,8 +6,9 @@ line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 542 ps, the output port by 423 ps and the tile by 301 ps after their
-attempts, and the top level by 2.5 ps between two units), ``make gates`` has
+by 542 ps, the output port by 218 ps and the tile by 301 ps after their
+attempts, and the top level by 2.5 ps between two units on an earlier output
+port), ``make gates`` has
 no simulation result, and at radix 16 only the departure network, the
 broadcast unit, the reconfiguration controller and some parts of the other
 units have a clean layout.
@@ -24,9 +25,9 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. They were not repeated on this tree, whose input port, tile, output port and reconfiguration controller have changed since (timing attempts with the cycle behaviour at the pins unchanged, and the settled role status and peer grace), so the radix-64 figures of the README are those of commit 83bbbc3. The same tests pass at radix 4 in CI and the radix-16 set passes outside CI on this tree.
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 219 ps (``make synth-rvr_outport``), with -218 ps as its best figure, after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). Those register the VC map and the remap hold on entry to the allocator, select the winner's shared take and length from per-request terms, and keep a one-hot owner register per VC. Its worst path starts at the link state register (``u_credit/out_link_up_q``) or the registered map (``u_vcalloc/map_hot_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer and wait counters (``u_vcalloc/u_hand_arb/rr_mask_q[31]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) missed setup by 2.5 ps between two units on the output port before its map and hold registers: a VC map register of the control plane into the VC map input of an output port. That input now ends at a register of the output port, and the top level has not been run on this RTL. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - make pnr
-     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The broadcast unit and the reconfiguration controller are clean whole, under the earlier port rule and, for the controller, on its RTL before the peer grace change. Clean parts on this tree: the two kinds of input list, the control plane's statistics (under this tree's port rule), the input port's credit return and ingress, the control plane's counter bank and per-port registers (under the earlier port rule, not run again). The row pool (``make pnr-rvr_pool_row``) missed in two attempts: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``, 39,677 cells), which misses setup by 41 ps after synthesis on the VC map input path of the radix-64 miss and has not been laid out. ``rvr_route`` and the glue of the control plane, output port, tile and input port have not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
+     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The broadcast unit and the reconfiguration controller are clean whole, under the earlier port rule and, for the controller, on its RTL before the peer grace change. Clean parts on this tree: the two kinds of input list, the control plane's statistics (under this tree's port rule), the input port's credit return and ingress, the control plane's counter bank and per-port registers (under the earlier port rule, not run again). The row pool (``make pnr-rvr_pool_row``) missed in two attempts: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. ``rvr_route`` and the glue of the control plane, output port, tile and input port have not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
      - ``make gates`` has no simulation result. The radix-4 netlist is synthesized (``make gates-synth``, 37 minutes, 4.7 GB) and has 1.46 million cells, and every one of its 259 cell types has a model. It does not fit in the machine's 24 GB in either simulator: Icarus held 16.7 GB while still compiling and needs about 22 GB by the per-cell figure of a pool netlist, and Verilator held 13.6 GB after 20 minutes with no C++ written. Both were stopped, so neither the basic test on the netlist (``make gates-top``) nor the reset-from-X check (``make gates-reset``) has run. The first synthesis of this tree kept every unit as a black box, because the router's black-box list of ``make synth`` reached the gate-level run, and failed in seconds. A per-unit Verilator build (``hier_block``) or a host with at least 32 GB is the next step (``doc/timing.rst``, Gate level).
    * - coverage
@@ -151,5 +152,7 @@ Model and testbench limits
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role and peer tests
      - A deliberate fault that computes ``PORT_RCF`` bit 28 from the remap command's map instead of the port's map passes ``peer_walk`` and ``peer_map_up`` (``doc/verification.rst``, Faults for the role tests), and the reason was not traced. ``role_again``, ``role_bound``, ``crd_round``, ``peer_walk`` and ``peer_map_up`` are not in ``TOP_R16_TESTS`` and have run at RADIX 4 only.
+   * - remap grant in the first held cycle at the top level
+     - The output takes a remap hold one cycle after the controller raises it, so a header of the held level can be granted in the controller's first held cycle, and the controller checks the level from its third. No top-level remap test places a header at an empty output pool in that cycle (design review H8). The case runs against the real allocator and controller only in ``make formal`` (``quiesce-prove``), and against a busy model in ``make test-reconf``.
    * - role-change drops in the reconfiguration check
      - ``reconfig`` (and ``make reconfig-r64``, whose script changes the role of port 61 in steps 13 and 14) requires every undelivered packet to be counted as ``DROP_DISABLED`` and prints one figure for them. Drops during a role change are counted inside the disabled-port allowance with those of enable clears and disabled roles, and are not reported apart (design review K6). ``role_change_load`` does the same.

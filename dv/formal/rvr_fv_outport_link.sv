@@ -456,6 +456,8 @@ module rvr_fv_outport_link #(
       for (k = 0; k < QUEUES; k = k + 1) begin
         assert (u_vcalloc.map_hot_q[k*VCS+:VCS] != 0 && (u_vcalloc.map_hot_q[k*VCS+:VCS] &
             (u_vcalloc.map_hot_q[k*VCS+:VCS] - 1'b1)) == 0);
+        assert (u_vcalloc.map_in_q[k*VCS+:VCS] != 0 && (u_vcalloc.map_in_q[k*VCS+:VCS] &
+            (u_vcalloc.map_in_q[k*VCS+:VCS] - 1'b1)) == 0);
       end
       assert ((queue_open_q & ~active) == 0);
       for (v = 0; v < VCS; v = v + 1) begin
@@ -475,6 +477,22 @@ module rvr_fv_outport_link #(
         if (loaded_open_q[v]) assert (open_before_s10[v]);
         if (open_before_s10[v] && !loaded_open_q[v]) assert (dropping[v]);
         if (dropping[v] || (busy[v] && out_vc_drop[v])) assert (!loaded_open_q[v]);
+      end
+    end
+  end
+
+  // helper: each VC's one-hot owner register names its registered row and queue
+  always @(*) begin : b_owner_hot
+    integer v;
+    integer i;
+
+    if (rst_n) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        for (i = 0; i < REQS; i = i + 1) begin
+          assert (u_vcalloc.vc_owner_q[v*REQS+i] ==
+              ((u_vcalloc.out_vc_row_q[v*TILE_BITS+:TILE_BITS] == i / QUEUES) &&
+              (u_vcalloc.out_vc_ql_q[v*4+:4] == i % QUEUES)));
+        end
       end
     end
   end
