@@ -136,10 +136,10 @@ second cycle, so from ``til_col_*_s8`` on a suffix is one less than its edge.
      - list append
    * - 5
      - input port
-     - read scheduling, SRAM read or bypass
+     - read scheduling, read register (``lst_out_*_s5``)
    * - 6
      - input port
-     - header rewrite, row bus register (``inp_row_*_s6``)
+     - header copy, header rewrite, row bus register (``inp_row_*_s6``)
    * - 7
      - tile
      - row pool write, queue pick (``pick_*_q``)
@@ -168,6 +168,9 @@ Each unit keeps its share: the input port 6 edges from its pins to
 ``inp_row_*_s6``, the tile 3 edges from ``inp_row_*_s6`` to
 ``til_col_*_s8``, and the output 3 edges from ``til_col_*_s8`` to the pins.
 Empty lists and column pools are bypassed so the budget holds at zero load.
+At the input a header at an idle input is sent from a copy of the header
+instead of the SRAM (see Read pipeline), and a flit read from the SRAM
+reaches the row bus register one edge later.
 
 Unit interfaces
 ---------------
@@ -367,16 +370,15 @@ the same cycle with the lookup's tail bit, and the list's next packet, if
 any, is looked up on the read port in cycle 5. The copy, the two lookup
 flags and the usable flag are 17 flops per list, 1,836 per input at radix 64.
 
-The pick of a list is the long path of the input port, because the grant
-decides the list advance and the bank of the buffer's read, which the write
-must avoid. The eligibility of every list is worked out from flops (its
-usable flag, credits, fences, the read state and the forced bank), the
-108-list arbiter picks, and every field of the granted list, its tail flag
-among them, is an AND-OR of the one-hot grant. Each list takes the advance
-from its own grant bit and tail flag, and the decisions that depend on the
-advance (the appended packet's place, the second packet's descriptor load,
-the packet count) are worked out for both outcomes and selected last. The
-path counts are in the timing notes (Failing paths).
+The pick of a list is the long path of the input port. The eligibility of
+every list is worked out from flops (its usable flag, credits, fences and the
+read state), the 108-list arbiter picks, and every field of the granted list,
+its tail flag among them, is an AND-OR of the one-hot grant. Each list takes
+the advance from its own grant bit and tail flag, and the decisions that
+depend on the advance (the appended packet's place, the second packet's
+descriptor load, the packet count) are worked out for both outcomes and
+selected last. The grant ends in the read register, and the SRAM read
+follows in the next cycle (see Read pipeline below).
 
 Each list is a module of its own, ``rvr_inport_list``, which the list
 manager ``rvr_inport_lists`` instances once per list (60 lists at radix 16,
@@ -435,6 +437,106 @@ place and is marked until its result arrives.
    * - 48 one-flit packets of every VC and class held toward one port, which becomes unusable
      - all 48 routed again, the last result 99 cycles after the mask change (the test allows 104)
      - ``make test-inport`` (``reroute_rate``)
+
+Read pipeline
+^^^^^^^^^^^^^
+
+A flit takes three cycles from its pick to the row bus. In the pick cycle
+the arbiter grants a list, the list advances, the row credit is spent, and
+the granted list's fields and read slot are loaded into the read register
+(``lst_out_*_s5`` and ``lst_out_slot_s5``). In the next cycle the read
+register drives the SRAM address of its bank, frees the slot to the bank's
+free list and returns the input credit. In the third cycle the flit comes
+out of the SRAM, the header's routing word is rewritten and the row bus
+register (``inp_row_*_s6``) is loaded. No macro address, bank choice or free
+list waits for the grant, and the list side is what it was with the read in
+the pick cycle, so one list can still be picked in every cycle and a single
+flow streams at one flit per cycle.
+
+On this path a header that arrives at an idle input would leave one cycle
+late. The buffer therefore keeps a copy of one header flit with its slot
+(``hdr_copy_*_q`` in ``rvr_inport_buf``). The copy is loaded when a header
+is written while the copy is empty, and it is emptied when its slot is
+freed, so while it is full its slot holds exactly that header. When the read
+register holds the copied slot and the SRAM output stage holds no flit, the
+flit goes from the copy straight into the row bus register, one cycle ahead
+of the SRAM. A filler takes the same early path, because its data is zero.
+At an idle input nothing else is buffered, so the copy holds the arriving
+header and the output stage is empty. The early path is taken only when the
+output stage is empty, so two flits never meet at the row bus register and
+the row bus carries the flits in the order of their picks.
+
+.. list-table:: Read pipeline of the input port, with cycle g the pick
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - cycle
+     - flit from the SRAM
+     - flit from the header copy, or a filler
+   * - g
+     - arbiter, list advance and row credit, read register loaded
+     - as for the SRAM
+   * - g + 1
+     - SRAM read from the read register, slot freed, input credit returned
+     - the same, and the row bus register loaded from the copy (or with zeros)
+   * - g + 2
+     - SRAM data, header rewrite, row bus register loaded
+     - on ``inp_row_*_s6``
+   * - g + 3
+     - on ``inp_row_*_s6``
+     -
+
+For example, a 3-flit packet (H, B, T) that reaches an idle input has H on
+the pins in cycle 0. H is in the ingress register at edge 1, written and
+copied at edge 2, routed at edge 3 and appended at edge 4, picked in cycle 4
+and in the read register at edge 5, and it is sent from the copy onto
+``inp_row_*_s6`` at edge 6. B is on the pins in cycle 1, written at edge 3
+and picked in cycle 5, and it is read from the SRAM and on the row bus at
+edge 8, T at edge 9. The header keeps the 6 edges of the budget, and the
+flits behind it leave one cycle later than a header would.
+
+A discarded flit also passes through the read register, which frees its slot
+and returns its credit in the cycle after the pick, with no SRAM read. The
+class 0 launch that the ordering unit counts and the CRC stomp event are
+taken from the read register as well. Fences, the re-route pop, the
+descriptor load and the packet counts stay in the pick cycle.
+
+A write goes to the emptiest bank that the read register does not read in
+that cycle, and into the bank it reads only when the other three are full.
+The bank of the read is now a flop, so the write's choice no longer waits
+for the arbiter. When the other three banks are full and a flit is in the
+ingress register (``buf_force_valid``), the write must take the last open
+bank (``buf_force_bank``). If the read register reads that bank in that
+cycle, it holds its flit instead (``lst_rd_hold``): it issues no read, frees
+no slot, returns no credit and sends nothing, and no list is granted in that
+cycle, because the read register is full. The hold is worked out from flops
+(the ingress valid flag, the banks' open flags and the read slot), and it
+gates every list's request at the last gate of its eligibility, where the
+lists used to compare their own read slot with the forced bank. Writes are
+bounded by the buffer's credits, so the read goes ahead once the writes stop
+or a bank opens, and the flit's slot stays allocated until then, so the
+write can never take it. A read held by the forced bank keeps its flit's
+credit until the read is done, which keeps credits, buffered flits and
+flits in flight equal to the buffer depth.
+
+The address of each bank's macros is a two-way select between the read
+register's index and the bank's next free index, which is read from the
+free list's flops. The select is the bank's read flag, worked out from the
+read register and the hold in a few gates. The arbiter, the grant's selects
+and the ingress checks no longer reach a macro address.
+
+We chose this cut over two others. Granting a header that reaches an empty
+list on a short path of its own, in its append cycle, would also keep the
+6 edges and move the whole packet a cycle earlier, but it needs a second grant
+into every list's append logic, with the head's sideband, credits, class 0
+fences and session state worked out a cycle early for the appended
+descriptor. A pre-selection per group registered a cycle ahead leaves the
+final pick and its select in front of the macros. The copy costs 523 flops
+and one 512-bit select in front of the row bus register. The pick cycle
+then ends at the read register, about 1,930 ps from the list's column flop
+with the figures of the third synthesis run (eligibility 590 ps, arbiter
+830 ps, one-hot select 460 ps), against the 2,814 ps that ran on into the
+macros.
 
 Route lookup ``rvr_route #(RADIX)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -633,7 +735,7 @@ blocked VCs hold it, sends ``reserve / loop`` flits per cycle.
 
 The row loop runs from the input's list grant that spends a credit to the
 first grant that can spend it again. Counted from the RTL, with cycle 0 the
-grant:
+grant of a flit that is read from the SRAM:
 
 .. list-table:: Row credit loop
    :header-rows: 1
@@ -644,47 +746,54 @@ grant:
      - step, registered at the end of the cycle
    * - 0
      - input port
-     - list grant checks ``row_rsv_q`` and spends the credit, ``lst_out_*_s5``
+     - list grant checks ``row_rsv_q`` and spends the credit, read register ``lst_out_*_s5``
    * - 1
      - input port
-     - buffer data and header rewrite, row bus register ``inp_row_*_s6``
+     - SRAM read from the read register
    * - 2
-     - tile
-     - row pool write, and the queue pick checks the flit from the row bus fields (``pick_*_q``)
+     - input port
+     - buffer data and header rewrite, row bus register ``inp_row_*_s6``
    * - 3
      - tile
-     - second check, column grant and pop, row credit register ``til_rcrd_*_q``
+     - row pool write, and the queue pick checks the flit from the row bus fields (``pick_*_q``)
    * - 4
+     - tile
+     - second check, column grant and pop, row credit register ``til_rcrd_*_q``
+   * - 5
      - input port
      - credit on the row wires, ``row_rsv_q`` counts it
-   * - 5
+   * - 6
      - input port
      - the credit can be granted again
 
-The row loop is therefore five cycles, and the row pools reserve
-``ROW_POOL_RSV`` = 5 flits per VC. With 12 VCs in a 64-flit pool this leaves
-4 shared flits, down from 16 with a reserve of four. For example, VC 3 of
-input 5 streams to one tile column while the other VCs of that input have
-filled the pool's shared space with packets whose outputs are stalled. VC 3
-spends its five reserved credits in cycles 0 to 4 and gets the first one back
-for cycle 5, so it never waits. With four it would wait in every fifth cycle.
+The row loop is therefore six cycles, and five for a flit sent from the
+header copy, which skips cycle 2. The row pools reserve ``ROW_POOL_RSV`` = 5
+flits per VC, one less than the loop. A reserve of six would need 72 flits
+for the 12 VCs of a 64-flit pool. So a VC whose pool has no shared space
+left, because blocked VCs hold it, sends five flits in six cycles. For
+example, VC 3 of input 5 streams to one tile column while the other VCs of
+that input have filled the pool's shared space with packets whose outputs
+are stalled. VC 3 spends its five reserved credits in cycles 0 to 4 and gets
+the first one back for cycle 6, so it waits in cycle 5. A single flow is not
+limited this way, because the 4 shared flits of its pool cover the sixth
+cycle. The loop grew by the SRAM read cycle of the input's read pipeline (see
+Read pipeline in the input port), and it is listed in the known issues.
 
-We sized the reserve rather than shorten the loop, because each cycle of the
-loop is a register that a long path needs. Cycle 3 cannot go without sending
+We kept the reserve rather than shorten the loop, because each cycle of the
+loop is a register that a long path needs. Cycle 4 cannot go without sending
 the credit straight from the column grant, the end of the tile's longest
-path, across the row to the input. Cycle 4 could go if an arriving credit
+path, across the row to the input. Cycle 5 could go if an arriving credit
 counted in the same cycle at the input, but that puts the row wires into the
 list requests in front of the input's 108-way arbiter, which is the input's
-long path. The larger reserve costs no logic. The pool size is unchanged, the
-input's 3-bit reserved counters already hold 5, and the tile keeps no row
-credit state. What it costs is shared row space. One VC can keep at most 9
-flits of a pool instead of 20, which matters only while its column is slow,
-and then the input's scheduler sends other lists instead. Because the row
-credits are counted per flit, a packet does not need to fit in the pool.
-The tile checker (``a_row_credits_kept`` in ``rvr_tile_chk``) counts the
-flits of every row pool by the credit they used and fails when a VC holds
-more than ``ROW_POOL_RSV`` reserved flits or the pool more than its shared
-space.
+long path. Cycle 1 is the cut that the input port needs to meet 450 MHz.
+The input's 3-bit reserved counters hold 5, and the tile keeps no row credit
+state. One VC can keep at most 9 flits of a pool, which matters only while
+its column is slow, and then the input's scheduler sends other lists instead.
+Because the row credits are counted per flit, a packet does not need to fit
+in the pool. The tile checker (``a_row_credits_kept`` in ``rvr_tile_chk``)
+counts the flits of every row pool by the credit they used and fails when a
+VC holds more than ``ROW_POOL_RSV`` reserved flits or the pool more than its
+shared space.
 
 The column loop runs from the tile's second check to the next second check
 that spends the same credit. For a body flit of a packet that holds its
