@@ -23,6 +23,11 @@ module rvr_inport_chk #(
     input logic inp_row_stomp_s6,
     input logic lst_out_valid_s5,
     input logic lst_out_fill_s5,
+    input logic lst_rd_early,
+    input logic lst_rd_hold,
+    input logic buf_force_valid,
+    input logic rdo_valid_q,
+    input logic rdo_fill_q,
     input logic rr_issue,
     input logic ing_pin_hdr
 );
@@ -59,7 +64,22 @@ module rvr_inport_chk #(
   a_stomp_on_tail :
   assert property (inp_row_valid_s6 && inp_row_stomp_s6 |-> inp_row_tail_s6);
   a_fill_not_head :
-  assert property (lst_out_valid_s5 && lst_out_fill_s5 |-> ##1 !inp_row_head_s6);
+  assert property ((rdo_valid_q && rdo_fill_q) || (lst_rd_early && lst_out_fill_s5) |=> !inp_row_head_s6);
+
+  // read pipeline: one flit into the row bus register per cycle, holds only on a write
+  // forced into the read's bank
+  a_row_one_source :
+  assert property (!(rdo_valid_q && lst_rd_early));
+  a_hold_forced :
+  assert property (lst_rd_hold |-> buf_force_valid && ing_wr_valid && !lst_rd_early);
+  c_rd_hold :
+  cover property (lst_rd_hold);
+  c_rd_early_copy :
+  cover property (lst_rd_early && !lst_out_fill_s5);
+  c_rd_early_fill :
+  cover property (lst_rd_early && lst_out_fill_s5);
+  c_rd_late_fill :
+  cover property (rdo_valid_q && rdo_fill_q);
 
 endmodule
 
@@ -78,7 +98,10 @@ module rvr_inport_buf_chk #(
     input logic [$clog2(BUF_FLITS)-1:0] lst_free_slot,
     input logic [$clog2(BUF_FLITS)-1:0] buf_wr_slot,
     input logic [$clog2(BUF_FLITS/4):0] fl_count_q[4],
-    input logic [3:0] fl_open_q
+    input logic [3:0] fl_open_q,
+    input logic hdr_copy_valid_q,
+    input logic [$clog2(BUF_FLITS)-1:0] hdr_copy_slot_q,
+    input logic [3:0] buf_keep_off
 );
 
   localparam int ADDR_BITS = $clog2(BUF_FLITS);
@@ -119,6 +142,13 @@ module rvr_inport_buf_chk #(
     end
   end
 
+  c_keep_off :
+  cover property (buf_keep_off != '0 && lst_rd_valid);
+
+  // the header copy names a slot in use
+  a_copy_in_use :
+  assert property (hdr_copy_valid_q |-> used[hdr_copy_slot_q]);
+
   // free-space accounting: slots in use plus free slots fill the buffer
   int in_use;
   always_comb begin
@@ -145,7 +175,8 @@ module rvr_inport_lists_chk #(
     input logic [NLISTS-1:0] hd_ready_q,
     input logic [NLISTS-1:0] hd_rr_q,
     input logic gnt_launch_c0,
-    input logic gnt_fill,
+    input logic rd_fill,
+    input logic lst_rd_hold,
     input logic gnt_any,
     input logic lst_rd_valid,
     input logic trk_ap_valid,
@@ -184,7 +215,9 @@ module rvr_inport_lists_chk #(
   a_ready_valid :
   assert property ((hd_ready_q & ~lst_valid_q) == '0);
   a_fill_no_read :
-  assert property (gnt_any && gnt_fill |-> !lst_rd_valid);
+  assert property (rd_fill |-> !lst_rd_valid);
+  a_no_grant_in_hold :
+  assert property (lst_rd_hold |-> !gnt_any);
   a_append_or_update :
   assert property (!(trk_ap_valid && trk_up_valid));
   a_pop_not_with_tail :
@@ -367,6 +400,11 @@ bind rvr_inport rvr_inport_chk #(
     .inp_row_stomp_s6(inp_row_stomp_s6),
     .lst_out_valid_s5(lst_out_valid_s5),
     .lst_out_fill_s5 (lst_out_fill_s5),
+    .lst_rd_early    (lst_rd_early),
+    .lst_rd_hold     (lst_rd_hold),
+    .buf_force_valid (buf_force_valid),
+    .rdo_valid_q     (rdo_valid_q),
+    .rdo_fill_q      (rdo_fill_q),
     .rr_issue        (rr_issue),
     .ing_pin_hdr     (ing_pin_hdr)
 );
@@ -404,11 +442,14 @@ bind rvr_inport_buf rvr_inport_buf_chk #(
     .buf_force_bank (buf_force_bank),
     .lst_rd_valid   (lst_rd_valid),
     .lst_rd_slot    (lst_rd_slot),
-    .lst_free_valid (lst_free_valid),
+    .lst_free_valid (buf_free),
     .lst_free_slot  (lst_free_slot),
     .buf_wr_slot    (buf_wr_slot),
     .fl_count_q     (fl_count_q),
-    .fl_open_q      (fl_open_q)
+    .fl_open_q      (fl_open_q),
+    .hdr_copy_valid_q(hdr_copy_valid_q),
+    .hdr_copy_slot_q(hdr_copy_slot_q),
+    .buf_keep_off   (buf_keep_off)
 );
 
 bind rvr_inport_lists rvr_inport_lists_chk #(
@@ -425,7 +466,8 @@ bind rvr_inport_lists rvr_inport_lists_chk #(
     .hd_ready_q      (hd_ready_q),
     .hd_rr_q         (hd_rr_q),
     .gnt_launch_c0   (|c0_launch),
-    .gnt_fill        (gnt_fill),
+    .rd_fill         (lst_out_valid_s5 && lst_out_fill_s5),
+    .lst_rd_hold     (lst_rd_hold),
     .gnt_any         (gnt_any),
     .lst_rd_valid    (lst_rd_valid),
     .trk_ap_valid    (trk_ap_valid),

@@ -284,9 +284,15 @@ module rvr_inport #(
 
   wire buf_force_valid;
   wire [1:0] buf_force_bank;
+  wire [BUF_BANKS-1:0] buf_keep_off;
   wire lst_rd_valid;
   wire [BUF_ADDR_BITS-1:0] lst_rd_slot;
+  wire lst_rd_hold;
+  wire lst_rd_early;
   wire [FLIT_BITS-1:0] buf_rd_data;
+  wire buf_copy_hit;
+  wire [FLIT_BITS-1:0] buf_copy_data;
+  reg rdo_valid_q;
   wire [BUF_ADDR_BITS-1:0] lst_lk_slot;
   wire [BUF_ADDR_BITS-1:0] buf_lk_next;
   wire buf_lk_nextv;
@@ -315,14 +321,19 @@ module rvr_inport #(
       .ing_wr_stomp      (ing_wr_stomp),
       .ing_wr_crcbad     (ing_wr_crcbad),
       .ing_wr_cut        (ing_wr_cut),
+      .ing_wr_link       (ing_wr_link),
       .ing_wr_link_sb    (ing_wr_link_sb),
       .ing_wr_prev       (ing_wr_prev),
       .buf_wr_slot       (buf_wr_slot),
       .buf_force_valid   (buf_force_valid),
       .buf_force_bank    (buf_force_bank),
+      .buf_keep_off      (buf_keep_off),
       .lst_rd_valid      (lst_rd_valid),
       .lst_rd_slot       (lst_rd_slot),
+      .lst_rd_hold       (lst_rd_hold),
       .buf_rd_data       (buf_rd_data),
+      .buf_copy_hit      (buf_copy_hit),
+      .buf_copy_data     (buf_copy_data),
       .lst_free_valid    (lst_free_valid),
       .lst_free_slot     (lst_free_slot),
       .ing_cut_sb        (ing_cut_sb),
@@ -701,8 +712,8 @@ module rvr_inport #(
       .dep_c0(dep_c0),
       .lst_c0_drop_valid_q(lst_drop_valid_q && lst_drop_c0_q),
       .lst_c0_drop_vc_q(lst_drop_vc_q),
-      .lst_c0_launch_s5   (lst_out_valid_s5 && lst_out_head_s5 && !lst_out_fill_s5 &&
-                           lst_out_class_s5 == 2'd0),
+      .lst_c0_launch_s5   (lst_out_valid_s5 && !lst_rd_hold && lst_out_head_s5 &&
+                           !lst_out_fill_s5 && lst_out_class_s5 == 2'd0),
       .lst_launch_vc_s5(lst_out_vc_s5),
       .ord_gone_q(ord_gone_q)
   );
@@ -793,8 +804,14 @@ module rvr_inport #(
       .ev_bad_value      (ev_bad_value_q),
       .buf_force_valid   (buf_force_valid),
       .buf_force_bank    (buf_force_bank),
+      .buf_keep_off      (buf_keep_off),
+      .ing_wr_valid      (ing_wr_valid),
+      .rdo_valid_q       (rdo_valid_q),
+      .buf_copy_hit      (buf_copy_hit),
       .lst_rd_valid      (lst_rd_valid),
       .lst_rd_slot       (lst_rd_slot),
+      .lst_rd_hold       (lst_rd_hold),
+      .lst_rd_early      (lst_rd_early),
       .lst_lk_slot       (lst_lk_slot),
       .buf_lk_next       (buf_lk_next),
       .buf_lk_nextv      (buf_lk_nextv),
@@ -869,35 +886,82 @@ module rvr_inport #(
       .rr_slot          (rr_slot)
   );
 
-  // header rewrite and row bus register
+  // output stage, for a flit read from the SRAM
+  wire rd_go = lst_out_valid_s5 && !lst_rd_hold;
+  wire rd_late = rd_go && !lst_rd_early;
+  reg rdo_fill_q;
+  reg rdo_head_q;
+  reg rdo_tail_q;
+  reg rdo_stomp_q;
+  reg [TILE_BITS-1:0] rdo_col_q;
+  reg [TILE_BITS-1:0] rdo_orow_q;
+  reg [VC_BITS-1:0] rdo_vc_q;
+  reg [RW_PHASE_BITS-1:0] rdo_level_q;
+  reg [HDR_CLASS_BITS-1:0] rdo_class_q;
+  reg rdo_pool_q;
+  reg [HDR_RW_BITS-1:0] rdo_rw_q;
 
-  wire [FLIT_BITS-1:0] rdo_data = lst_out_fill_s5 ? {FLIT_BITS{1'b0}} : buf_rd_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdo_valid_q <= 1'b0;
+    end else begin
+      rdo_valid_q <= rd_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_late) begin
+      rdo_fill_q  <= lst_out_fill_s5;
+      rdo_head_q  <= lst_out_head_s5;
+      rdo_tail_q  <= lst_out_tail_s5;
+      rdo_stomp_q <= lst_out_stomp_s5;
+      rdo_col_q   <= lst_out_col_s5;
+      rdo_orow_q  <= lst_out_orow_s5;
+      rdo_vc_q    <= lst_out_vc_s5;
+      rdo_level_q <= lst_out_level_s5;
+      rdo_class_q <= lst_out_class_s5;
+      rdo_pool_q  <= lst_out_pool_s5;
+      rdo_rw_q    <= lst_out_rw_s5;
+    end
+  end
+
+  // header rewrite and row bus register
+  // The row bus takes the output stage's flit, or else an early flit of the read
+  // register. The early path is used only with the output stage empty.
+  wire row_fill = rdo_valid_q ? rdo_fill_q : lst_out_fill_s5;
+  wire row_head = rdo_valid_q ? rdo_head_q : lst_out_head_s5;
+  wire [FLIT_BITS-1:0] row_raw = rdo_valid_q ? buf_rd_data : buf_copy_data;
+  wire [FLIT_BITS-1:0] rdo_data = row_fill ? {FLIT_BITS{1'b0}} : row_raw;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inp_row_valid_s6 <= 1'b0;
     end else begin
-      inp_row_valid_s6 <= lst_out_valid_s5;
+      inp_row_valid_s6 <= rdo_valid_q || lst_rd_early;
     end
   end
 
   always @(posedge clk) begin
-    if (lst_out_valid_s5) begin
+    if (rdo_valid_q || lst_rd_early) begin
       inp_row_data_s6 <= rdo_data;
-      if (lst_out_head_s5) inp_row_data_s6[HDR_RW_LSB+:HDR_RW_BITS] <= lst_out_rw_s5;
-      inp_row_col_s6   <= lst_out_col_s5;
-      inp_row_orow_s6  <= lst_out_orow_s5;
-      inp_row_vc_s6    <= lst_out_vc_s5;
-      inp_row_level_s6 <= lst_out_level_s5;
-      inp_row_class_s6 <= lst_out_class_s5;
-      inp_row_head_s6  <= lst_out_head_s5;
-      inp_row_tail_s6  <= lst_out_tail_s5;
-      inp_row_stomp_s6 <= lst_out_stomp_s5;
-      inp_row_pool_s6  <= lst_out_pool_s5;
+      if (row_head) begin
+        inp_row_data_s6[HDR_RW_LSB+:HDR_RW_BITS] <= rdo_valid_q ? rdo_rw_q : lst_out_rw_s5;
+      end
+      inp_row_col_s6   <= rdo_valid_q ? rdo_col_q : lst_out_col_s5;
+      inp_row_orow_s6  <= rdo_valid_q ? rdo_orow_q : lst_out_orow_s5;
+      inp_row_vc_s6    <= rdo_valid_q ? rdo_vc_q : lst_out_vc_s5;
+      inp_row_level_s6 <= rdo_valid_q ? rdo_level_q : lst_out_level_s5;
+      inp_row_class_s6 <= rdo_valid_q ? rdo_class_q : lst_out_class_s5;
+      inp_row_head_s6  <= row_head;
+      inp_row_tail_s6  <= rdo_valid_q ? rdo_tail_q : lst_out_tail_s5;
+      inp_row_stomp_s6 <= rdo_valid_q ? rdo_stomp_q : lst_out_stomp_s5;
+      inp_row_pool_s6  <= rdo_valid_q ? rdo_pool_q : lst_out_pool_s5;
     end
   end
 
   // credits and packet counts
+  // A held read keeps its slot, so its credit waits as well.
+  wire lst_ret_now = lst_ret_valid_q && !lst_rd_hold;
 
   rvr_inport_credit #(
       .RADIX    (RADIX),
@@ -912,7 +976,7 @@ module rvr_inport #(
       .ing_alloc_pool  (ing_alloc_pool),
       .ing_alloc_vc    (ing_alloc_vc),
       .ing_alloc_len   (ing_alloc_len),
-      .lst_ret_valid_q (lst_ret_valid_q),
+      .lst_ret_valid_q (lst_ret_now),
       .lst_ret_pool_q  (lst_ret_pool_q),
       .lst_ret_vc_q    (lst_ret_vc_q),
       .ing_stray_valid (ing_stray_valid),

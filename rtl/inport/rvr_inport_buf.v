@@ -1,9 +1,10 @@
 // Input buffer: four single-port SRAM banks with a free list each, and the per-slot
 // sideband that chains the flits of a packet. A write goes to the emptiest bank that
-// the read side is not using this cycle. Only when three banks are full must the
-// write take the last one, and the read side is then told to keep off that bank.
-// The sideband has two lookup ports, one for the list that was granted and one for a
-// list that has just taken a new head.
+// the read register is not reading this cycle. Only when three banks are full must
+// the write take the last one, and the read side then keeps off that bank or holds
+// its read. The buffer also keeps a copy of one header flit, which lets a header at
+// an idle input skip the SRAM read. The sideband has two lookup ports, one for the
+// list that was granted and one for a list that has just taken a new head.
 module rvr_inport_buf #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -17,14 +18,19 @@ module rvr_inport_buf #(
     ing_wr_stomp,
     ing_wr_crcbad,
     ing_wr_cut,
+    ing_wr_link,
     ing_wr_link_sb,
     ing_wr_prev,
     buf_wr_slot,
     buf_force_valid,
     buf_force_bank,
+    buf_keep_off,
     lst_rd_valid,
     lst_rd_slot,
+    lst_rd_hold,
     buf_rd_data,
+    buf_copy_hit,
+    buf_copy_data,
     lst_free_valid,
     lst_free_slot,
     ing_cut_sb,
@@ -64,16 +70,21 @@ module rvr_inport_buf #(
   input wire ing_wr_stomp;
   input wire ing_wr_crcbad;
   input wire ing_wr_cut;
+  input wire ing_wr_link;
   input wire ing_wr_link_sb;
   input wire [BUF_ADDR_BITS-1:0] ing_wr_prev;
   output wire [BUF_ADDR_BITS-1:0] buf_wr_slot;
   output wire buf_force_valid;
   output wire [BANK_BITS-1:0] buf_force_bank;
+  output wire [BUF_BANKS-1:0] buf_keep_off;
 
   // read side
   input wire lst_rd_valid;
   input wire [BUF_ADDR_BITS-1:0] lst_rd_slot;
+  input wire lst_rd_hold;
   output wire [FLIT_BITS-1:0] buf_rd_data;
+  output wire buf_copy_hit;
+  output wire [FLIT_BITS-1:0] buf_copy_data;
   input wire lst_free_valid;
   input wire [BUF_ADDR_BITS-1:0] lst_free_slot;
 
@@ -104,6 +115,8 @@ module rvr_inport_buf #(
   reg [BANK_ADDR_BITS-1:0] fl_tail_q[0:BUF_BANKS-1];
   reg [BANK_CNT_BITS-1:0] fl_count_q[0:BUF_BANKS-1];
   reg [BUF_BANKS-1:0] fl_open_q;
+  reg [BUF_BANKS-1:0] fl_low_q;
+  reg wr_seen_q;
 
   // bank choice
   reg [BUF_BANKS-1:0] buf_nonfull;
@@ -169,7 +182,8 @@ module rvr_inport_buf #(
   assign buf_force_bank = buf_last_nonfull;
   assign buf_wr_slot = {buf_wr_bank, buf_wr_index};
 
-  // free list update
+  // free list update, not while the read register holds its flit
+  wire buf_free = lst_free_valid && !lst_rd_hold;
   wire [BANK_BITS-1:0] buf_free_bank = lst_free_slot[BUF_ADDR_BITS-1-:BANK_BITS];
   wire [BANK_ADDR_BITS-1:0] buf_free_index = lst_free_slot[BANK_ADDR_BITS-1:0];
   integer i;
@@ -180,18 +194,46 @@ module rvr_inport_buf #(
   reg [BUF_BANKS-1:0] fl_open_next;
   reg [BUF_BANKS-1:0] fl_take;
   reg [BUF_BANKS-1:0] fl_give;
+  reg [BANK_CNT_BITS-1:0] fl_count_next[0:BUF_BANKS-1];
   integer o;
 
   always @(*) begin
     for (o = 0; o < BUF_BANKS; o = o + 1) begin
       fl_take[o] = ing_wr_valid && buf_wr_bank == o[BANK_BITS-1:0];
-      fl_give[o] = lst_free_valid && buf_free_bank == o[BANK_BITS-1:0];
+      fl_give[o] = buf_free && buf_free_bank == o[BANK_BITS-1:0];
+      fl_count_next[o] = fl_count_q[o] + {{BANK_ADDR_BITS{1'b0}}, fl_give[o]} -
+          {{BANK_ADDR_BITS{1'b0}}, fl_take[o]};
       if (fl_count_q[o] == {BANK_CNT_BITS{1'b0}}) begin
         fl_open_next[o] = fl_give[o];
       end else if (fl_count_q[o] == {{(BANK_CNT_BITS - 1) {1'b0}}, 1'b1}) begin
         fl_open_next[o] = !fl_take[o] || fl_give[o];
       end else begin
         fl_open_next[o] = 1'b1;
+      end
+    end
+  end
+
+  // Keep-off of a bank for the lists, from flops. A write landed last cycle and the
+  // other three banks have at most one free slot each, so the bank may be the only
+  // open one when the read of a flit picked now is issued. With any other bank at two
+  // free slots or more that cannot happen, because one write takes one slot a cycle.
+  integer o_1;
+  genvar k;
+  generate
+    for (k = 0; k < BUF_BANKS; k = k + 1) begin : g_keep
+      localparam [BUF_BANKS-1:0] SELF = 1 << k;
+      assign buf_keep_off[k] = wr_seen_q && &(fl_low_q | SELF);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_low_q  <= {BUF_BANKS{1'b0}};
+      wr_seen_q <= 1'b0;
+    end else begin
+      wr_seen_q <= ing_wr_valid;
+      for (o_1 = 0; o_1 < BUF_BANKS; o_1 = o_1 + 1) begin
+        fl_low_q[o_1] <= (fl_count_next[o_1] <= {{(BANK_CNT_BITS - 1) {1'b0}}, 1'b1});
       end
     end
   end
@@ -213,17 +255,19 @@ module rvr_inport_buf #(
         if (ing_wr_valid && buf_wr_bank == b_2[BANK_BITS-1:0]) begin
           fl_head_q[b_2] <= fl_head_q[b_2] + 1'b1;
         end
-        if (lst_free_valid && buf_free_bank == b_2[BANK_BITS-1:0]) begin
+        if (fl_give[b_2]) begin
           fl_tail_q[b_2] <= fl_tail_q[b_2] + 1'b1;
           fl_ring_q[b_2][fl_tail_q[b_2]] <= buf_free_index;
         end
-        fl_count_q[b_2] <= fl_count_q[b_2] + {{BANK_ADDR_BITS{1'b0}}, lst_free_valid && buf_free_bank == b_2[BANK_BITS-1:0]} -
-            {{BANK_ADDR_BITS{1'b0}}, ing_wr_valid && buf_wr_bank == b_2[BANK_BITS-1:0]};
+        fl_count_q[b_2] <= fl_count_next[b_2];
       end
     end
   end
 
   // SRAM banks
+  // The address selects with the bank's read flag, which comes from the read register
+  // and the hold, so neither the arbiter nor the write's bank choice reaches it. A bank
+  // that is read is never written in the same cycle.
 
   wire [FLIT_BITS-1:0] buf_bank_rdata[0:BUF_BANKS-1];
   reg  [BANK_BITS-1:0] buf_rd_bank_q;
@@ -241,7 +285,7 @@ module rvr_inport_buf #(
           .clk  (clk),
           .ce   (bank_write || bank_read),
           .we   (bank_write),
-          .addr (bank_write ? buf_wr_index : lst_rd_slot[BANK_ADDR_BITS-1:0]),
+          .addr (bank_read ? lst_rd_slot[BANK_ADDR_BITS-1:0] : fl_next_index[g]),
           .wdata(ing_wr_data),
           .rdata(buf_bank_rdata[g])
       );
@@ -257,6 +301,36 @@ module rvr_inport_buf #(
   end
 
   assign buf_rd_data = buf_bank_rdata[buf_rd_bank_q];
+
+  // header copy
+  // The copy is taken only while it is empty and dropped when its slot is freed, so
+  // while it is valid its slot holds exactly this header.
+  reg hdr_copy_valid_q;
+  reg [BUF_ADDR_BITS-1:0] hdr_copy_slot_q;
+  reg [FLIT_BITS-1:0] hdr_copy_data_q;
+
+  wire copy_free = buf_free && lst_free_slot == hdr_copy_slot_q;
+  wire copy_load = ing_wr_valid && !ing_wr_link && (!hdr_copy_valid_q || copy_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_copy_valid_q <= 1'b0;
+    end else if (copy_load) begin
+      hdr_copy_valid_q <= 1'b1;
+    end else if (copy_free) begin
+      hdr_copy_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (copy_load) begin
+      hdr_copy_slot_q <= buf_wr_slot;
+      hdr_copy_data_q <= ing_wr_data;
+    end
+  end
+
+  assign buf_copy_hit  = hdr_copy_valid_q && hdr_copy_slot_q == lst_rd_slot;
+  assign buf_copy_data = hdr_copy_data_q;
 
   // Slot sideband is written when the slot is written and read only for written
   // slots, so it has no reset. The next pointers are one flat vector so that

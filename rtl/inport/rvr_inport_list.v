@@ -42,8 +42,8 @@ module rvr_inport_list #(
     ev_bad_valid,
     ev_bad_slot,
     ev_bad_value,
-    buf_force_valid,
-    buf_force_bank,
+    buf_keep_off,
+    lst_rd_block,
     buf_lk_next,
     buf_lk_nextv,
     buf_lk_tail,
@@ -156,8 +156,8 @@ module rvr_inport_list #(
   input wire ev_bad_value;
 
   // buffer
-  input wire buf_force_valid;
-  input wire [BANK_BITS-1:0] buf_force_bank;
+  input wire [BUF_BANKS-1:0] buf_keep_off;
+  input wire lst_rd_block;
   input wire [BUF_ADDR_BITS-1:0] buf_lk_next;
   input wire buf_lk_nextv;
   input wire buf_lk_tail;
@@ -285,8 +285,8 @@ module rvr_inport_list #(
   assign lst_disc = rd_discard_q || (!rd_started_q && (hd_drop_q || hd_bad_q));
   assign lst_cand = list_active && session_open &&
       (lst_disc || ((lst_rsv_ok || sh_ok) && (!list_hdr || (hd_usable_q && fence_open))));
-  assign lst_req = lst_cand && !(list_sram && buf_force_valid &&
-      rd_slot_q[BUF_ADDR_BITS-1-:BANK_BITS] == buf_force_bank);
+  assign lst_req = lst_cand && !lst_rd_block &&
+      !(list_sram && buf_keep_off[rd_slot_q[BUF_ADDR_BITS-1-:BANK_BITS]]);
   assign lst_need_rr = lst_valid && hd_ready_q && !hd_rr_q && list_hdr && !lst_disc && !hd_usable_q;
 
   // sideband of the read slot

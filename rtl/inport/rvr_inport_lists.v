@@ -47,8 +47,14 @@ module rvr_inport_lists #(
     ev_bad_value,
     buf_force_valid,
     buf_force_bank,
+    buf_keep_off,
+    ing_wr_valid,
+    rdo_valid_q,
+    buf_copy_hit,
     lst_rd_valid,
     lst_rd_slot,
+    lst_rd_hold,
+    lst_rd_early,
     lst_lk_slot,
     buf_lk_next,
     buf_lk_nextv,
@@ -168,8 +174,14 @@ module rvr_inport_lists #(
   // buffer
   input wire buf_force_valid;
   input wire [BANK_BITS-1:0] buf_force_bank;
+  input wire [BUF_BANKS-1:0] buf_keep_off;
+  input wire ing_wr_valid;
+  input wire rdo_valid_q;
+  input wire buf_copy_hit;
   output wire lst_rd_valid;
   output wire [BUF_ADDR_BITS-1:0] lst_rd_slot;
+  output wire lst_rd_hold;
+  output wire lst_rd_early;
   output reg [BUF_ADDR_BITS-1:0] lst_lk_slot;
   input wire [BUF_ADDR_BITS-1:0] buf_lk_next;
   input wire buf_lk_nextv;
@@ -198,7 +210,7 @@ module rvr_inport_lists #(
   input wire [TILE_DIM*VC_BITS-1:0] til_rcrd_vc;
   input wire [TILE_DIM-1:0] til_rcrd_pool;
 
-  // flit toward the row bus, one cycle after the pick
+  // read register, loaded at the pick
   output reg lst_out_valid_s5;
   output reg lst_out_fill_s5;
   output reg lst_out_head_s5;
@@ -439,8 +451,20 @@ module rvr_inport_lists #(
     end
   endfunction
 
-  assign lst_rd_valid = gnt_lane && !gnt_fill;
-  assign lst_rd_slot  = gnt_slot;
+  // Read register. A flit goes early, from the header copy or as a filler, when the
+  // output stage holds no flit. An SRAM read into the one open bank that a write must
+  // take holds the register, and while the read may hold no list is granted. The
+  // block works from the ingress valid flag because the write enable comes too late
+  // for the requests, so it can cost a pick that the hold then does not need. The
+  // free slot register is the read slot as well.
+  wire rd_sram = lst_out_valid_s5 && !lst_out_fill_s5;
+  wire rd_forced = rd_sram && buf_force_valid &&
+      lst_free_slot[BUF_ADDR_BITS-1-:BANK_BITS] == buf_force_bank;
+
+  assign lst_rd_early = lst_out_valid_s5 && !rdo_valid_q && (lst_out_fill_s5 || buf_copy_hit);
+  assign lst_rd_hold  = rd_forced && !lst_rd_early && ing_wr_valid;
+  assign lst_rd_valid = rd_sram && !lst_rd_early && !lst_rd_hold;
+  assign lst_rd_slot  = lst_free_slot;
 
   // Head advance: the granted list sends its tail, or the re-route engine takes out a
   // class 1-3 head. The second packet moves up in the same edge, from its registers or
@@ -596,8 +620,8 @@ module rvr_inport_lists #(
           .ev_bad_valid      (ev_bad_valid),
           .ev_bad_slot       (ev_bad_slot),
           .ev_bad_value      (ev_bad_value),
-          .buf_force_valid   (buf_force_valid),
-          .buf_force_bank    (buf_force_bank),
+          .buf_keep_off      (buf_keep_off),
+          .lst_rd_block      (rd_forced),
           .buf_lk_next       (buf_lk_next),
           .buf_lk_nextv      (buf_lk_nextv),
           .buf_lk_tail       (buf_lk_tail),
@@ -919,9 +943,11 @@ module rvr_inport_lists #(
       lst_drop_valid_q <= 1'b0;
       lst_evt_inc_q <= {(EVT_CODES * EVT_INC_BITS) {1'b0}};
     end else begin
-      lst_out_valid_s5 <= gnt_lane;
-      lst_free_valid <= gnt_any && !gnt_fill;
-      lst_ret_valid_q <= gnt_any;
+      if (!lst_rd_hold) begin
+        lst_out_valid_s5 <= gnt_lane;
+        lst_free_valid   <= gnt_any && !gnt_fill;
+        lst_ret_valid_q  <= gnt_any;
+      end
       lst_drop_valid_q <= gnt_any && gnt_disc && gnt_last;
       lst_evt_inc_q <= {(EVT_CODES * EVT_INC_BITS) {1'b0}};
       if (gnt_any && gnt_last && gnt_disc) begin
@@ -934,20 +960,22 @@ module rvr_inport_lists #(
 
 
   always @(posedge clk) begin
-    lst_out_fill_s5 <= gnt_fill;
-    lst_out_head_s5 <= gnt_hdr;
-    lst_out_tail_s5 <= gnt_last;
-    lst_out_stomp_s5 <= gnt_last && gnt_stomp;
-    lst_out_col_s5 <= gnt_col;
-    lst_out_orow_s5 <= gnt_port[PORT_BITS-1:TILE_BITS];
-    lst_out_vc_s5 <= gnt_vc;
-    lst_out_level_s5 <= gnt_fields[GF_LEVEL+:RW_PHASE_BITS];
-    lst_out_class_s5 <= gnt_fields[GF_CLASS+:HDR_CLASS_BITS];
-    lst_out_pool_s5 <= gnt_rsv_ok ? POOL_RESERVED : POOL_SHARED;
-    lst_out_rw_s5 <= gnt_fields[GF_RW+:HDR_RW_BITS];
-    lst_free_slot <= gnt_slot;
-    lst_ret_pool_q <= gnt_fields[GF_POOL];
-    lst_ret_vc_q <= gnt_vc;
+    if (!lst_rd_hold) begin
+      lst_out_fill_s5 <= gnt_fill;
+      lst_out_head_s5 <= gnt_hdr;
+      lst_out_tail_s5 <= gnt_last;
+      lst_out_stomp_s5 <= gnt_last && gnt_stomp;
+      lst_out_col_s5 <= gnt_col;
+      lst_out_orow_s5 <= gnt_port[PORT_BITS-1:TILE_BITS];
+      lst_out_vc_s5 <= gnt_vc;
+      lst_out_level_s5 <= gnt_fields[GF_LEVEL+:RW_PHASE_BITS];
+      lst_out_class_s5 <= gnt_fields[GF_CLASS+:HDR_CLASS_BITS];
+      lst_out_pool_s5 <= gnt_rsv_ok ? POOL_RESERVED : POOL_SHARED;
+      lst_out_rw_s5 <= gnt_fields[GF_RW+:HDR_RW_BITS];
+      lst_free_slot <= gnt_slot;
+      lst_ret_pool_q <= gnt_fields[GF_POOL];
+      lst_ret_vc_q <= gnt_vc;
+    end
     lst_drop_vc_q <= gnt_vc;
     lst_drop_c0_q <= (gnt_fields[GF_CLASS+:HDR_CLASS_BITS] == 2'd0);
     lst_drop_fwd_q <= !gnt_drop;

@@ -17,7 +17,7 @@ INPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(V
   -I$(RTL_DIR)/include -I$(RTL_DIR)/inport -I$(INPORT_DIR)
 
 # test name and seed
-INPORT_RUNS := smoke:1 random:1 random:2 random:3 bank:1 early_hdr:1 crc:1 crc:2 overflow:1 \
+INPORT_RUNS := smoke:1 random:1 random:2 random:3 bank:1 forced:1 early_hdr:1 crc:1 crc:2 overflow:1 \
   fill:1 link_flap:1 advert:1 localhop:1 reroute:1 reroute:2 reset:1 rate:1 version_wrap:1 remap_fence:1 reroute_rate:1 session:1 \
   session_full:1 fence_wrap:1
 
@@ -36,5 +36,5 @@ test-inport: test-inport-build
 	    $(call cov_file,$(INPORT_BUILD)/$$name.$$seed.dat) \
 	    >$(INPORT_BUILD)/$$name.$$seed.log 2>&1 || { tail -30 $(INPORT_BUILD)/$$name.$$seed.log; \
 	    echo "test-inport: $$name seed $$seed failed"; exit 1; }; \
-	  grep -h "^PASS\|bank conflict\|zero-load\|CRC outcome\|single flow\|version wrap\|remap fence\|session fence\|session queue full\|re-route rate" $(INPORT_BUILD)/$$name.$$seed.log; \
+	  grep -h "^PASS\|bank conflict\|forced bank\|zero-load\|CRC outcome\|single flow\|version wrap\|remap fence\|session fence\|session queue full\|re-route rate" $(INPORT_BUILD)/$$name.$$seed.log; \
 	done

@@ -134,6 +134,60 @@ task automatic test_crc();
   if (drops == 0 || stomps == 0) $fatal(1, "CRC test did not reach both outcomes");
 endtask
 
+// Forced bank. The buffer is filled to within two slots with the row lane stopped,
+// then read at a random rate while the sender refills freed slots with gaps, so three
+// banks stay full for long stretches and bursts of writes start right after picks. A
+// second fill is then read while only stray flits arrive, which return their credits
+// and are never written, so they must not hold the read.
+localparam int FORCED_PACKETS = 600;
+localparam int FORCED_STRAYS = 40;
+
+task automatic forced_fill(int count);
+  tile_hold = '1;
+  for (int i = 0; i < count; i++) begin
+    int id = random_packet(i % VCS, 1 + i % 3);
+    pkts[id].len = 1;
+    pkts[id].sent_len = 1;
+    pkts[id].hdr[25:22] = 4'd1;
+    pkts[id].crc = packet_crc(id, 1, pkts[id].hdr);
+  end
+  while (free_slots() > 1 && !all_sent()) wait_cycles(1);
+endtask
+
+task automatic forced_read(int release_pct);
+  while (!all_sent()) begin
+    tile_hold = ($urandom_range(0, 99) < release_pct) ? '0 : '1;
+    wait_cycles(1);
+  end
+  tile_hold = '0;
+endtask
+
+task automatic test_forced();
+  int holds;
+  // no reserved VCs, so strays and packets draw on the same shared credits
+  start(12'h000);
+  forced_fill(FORCED_PACKETS);
+  send_idle_pct = 50;
+  forced_read(20);
+  send_idle_pct = 0;
+  drain("forced");
+  holds = hold_cycles;
+  forced_fill(FORCED_PACKETS);
+  send_en = 0;
+  fork
+    forced_read(20);
+    begin
+      for (int i = 0; i < FORCED_STRAYS; i++) send_stray(4, 1'b0, 0);
+      send_en = 1;
+    end
+  join
+  $display(
+      "forced bank: %0d cycles held (longest %0d), %0d picks blocked, %0d cycles kept off, %0d stray cycles with three banks full, %0d held then",
+      hold_cycles, hold_longest, block_cycles, keep_off_cycles, stray_forced, hold_cycles - holds);
+  expect_modes();
+  finish_test("forced");
+endtask
+
 // headers that do not fit their pool, with the row lane stopped so no space frees
 task automatic test_overflow();
   int id;

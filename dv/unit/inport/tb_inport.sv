@@ -779,6 +779,25 @@ module tb_inport;
     end
   end
 
+  // forced bank: holds of the read register, blocked picks and kept-off picks
+  int hold_cycles = 0;
+  int hold_run = 0;
+  int hold_longest = 0;
+  int block_cycles = 0;
+  int keep_off_cycles = 0;
+  int stray_forced = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hold_run = dut.lst_rd_hold ? hold_run + 1 : 0;
+      if (hold_run > hold_longest) hold_longest = hold_run;
+      if (dut.lst_rd_hold) hold_cycles++;
+      if (dut.u_lists.rd_forced && !dut.lst_rd_hold) block_cycles++;
+      if (|(dut.u_lists.lst_cand & ~dut.u_lists.lst_req) && |dut.buf_keep_off) keep_off_cycles++;
+      if (dut.buf_force_valid && !dut.ing_wr_valid) stray_forced++;
+    end
+  end
+
   function automatic int free_slots();
     return dut.u_buf.fl_count_q[0] + dut.u_buf.fl_count_q[1] + dut.u_buf.fl_count_q[2] +
         dut.u_buf.fl_count_q[3];
@@ -1019,6 +1038,7 @@ module tb_inport;
       "smoke": test_smoke();
       "random": test_random(1500);
       "bank": test_bank();
+      "forced": test_forced();
       "early_hdr": test_early_hdr();
       "crc": test_crc();
       "overflow": test_overflow();
