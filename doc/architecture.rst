@@ -371,8 +371,8 @@ any, is looked up on the read port in cycle 5. The copy, the two lookup
 flags and the usable flag are 17 flops per list, 1,836 per input at radix 64.
 
 The pick of a list is the long path of the input port. The eligibility of
-every list is worked out from flops (its usable flag, credits, fences and the
-read state), the 108-list arbiter picks, and every field of the granted list,
+every list is worked out from flops (its usable flag, credits, fences, the
+read state and the kept-off banks), the 108-list arbiter picks, and every field of the granted list,
 its tail flag among them, is an AND-OR of the one-hot grant. Each list takes
 the advance from its own grant bit and tail flag, and the decisions that
 depend on the advance (the appended packet's place, the second packet's
@@ -443,28 +443,31 @@ Read pipeline
 
 A flit takes three cycles from its pick to the row bus. In the pick cycle
 the arbiter grants a list, the list advances, the row credit is spent, and
-the granted list's fields and read slot are loaded into the read register
-(``lst_out_*_s5`` and ``lst_out_slot_s5``). In the next cycle the read
-register drives the SRAM address of its bank, frees the slot to the bank's
-free list and returns the input credit. In the third cycle the flit comes
-out of the SRAM, the header's routing word is rewritten and the row bus
-register (``inp_row_*_s6``) is loaded. No macro address, bank choice or free
-list waits for the grant, and the list side is what it was with the read in
-the pick cycle, so one list can still be picked in every cycle and a single
-flow streams at one flit per cycle.
+the granted list's fields and slot are loaded into the read register
+(``lst_out_*_s5``, with the slot in ``lst_free_slot``). In the next cycle
+the read register drives the SRAM address of its bank, frees the slot to
+the bank's free list and returns the input credit (``lst_free_valid``,
+``lst_ret_*_q``). In the third cycle the flit comes out of the SRAM into
+the output stage of ``rvr_inport`` (``rdo_*_q``), the header's routing word
+is rewritten and the row bus register (``inp_row_*_s6``) is loaded. No
+macro address, bank choice or free list waits for the grant. The list side
+is what it was with the read in the pick cycle, so one list can still be
+picked in every cycle and a single flow streams at one flit per cycle.
 
 On this path a header that arrives at an idle input would leave one cycle
 late. The buffer therefore keeps a copy of one header flit with its slot
-(``hdr_copy_*_q`` in ``rvr_inport_buf``). The copy is loaded when a header
-is written while the copy is empty, and it is emptied when its slot is
-freed, so while it is full its slot holds exactly that header. When the read
-register holds the copied slot and the SRAM output stage holds no flit, the
-flit goes from the copy straight into the row bus register, one cycle ahead
-of the SRAM. A filler takes the same early path, because its data is zero.
-At an idle input nothing else is buffered, so the copy holds the arriving
-header and the output stage is empty. The early path is taken only when the
-output stage is empty, so two flits never meet at the row bus register and
-the row bus carries the flits in the order of their picks.
+(``hdr_copy_*_q`` in ``rvr_inport_buf``). The copy is loaded on the buffer
+write of a header (after the ingress checks) while the copy is empty, and
+it is emptied when its slot is freed, so while it is full its slot holds
+exactly that header. When the read register holds the copied slot and the
+output stage holds no flit, the flit goes from the copy straight into the
+row bus register, one cycle ahead of the SRAM, and the SRAM is not read. A
+filler takes the same early path, because its data is zero. At an idle
+input nothing else is buffered, so the copy holds the arriving header and
+the output stage is empty. The early path is taken only when the output
+stage is empty, so two flits never meet at the row bus register and the row
+bus carries the flits in the order of their picks. The valid flags of the
+read register, the output stage and the copy are reset.
 
 .. list-table:: Read pipeline of the input port, with cycle g the pick
    :header-rows: 1
@@ -478,7 +481,7 @@ the row bus carries the flits in the order of their picks.
      - as for the SRAM
    * - g + 1
      - SRAM read from the read register, slot freed, input credit returned
-     - the same, and the row bus register loaded from the copy (or with zeros)
+     - row bus register loaded from the copy (or with zeros), slot freed, input credit returned
    * - g + 2
      - SRAM data, header rewrite, row bus register loaded
      - on ``inp_row_*_s6``
@@ -496,34 +499,63 @@ edge 8, T at edge 9. The header keeps the 6 edges of the budget, and the
 flits behind it leave one cycle later than a header would.
 
 A discarded flit also passes through the read register, which frees its slot
-and returns its credit in the cycle after the pick, with no SRAM read. The
-class 0 launch that the ordering unit counts and the CRC stomp event are
-taken from the read register as well. Fences, the re-route pop, the
-descriptor load and the packet counts stay in the pick cycle.
+and returns its credit in the cycle after the pick, with no SRAM read. A
+filler returns its credit there too, and frees no slot. The ordering unit
+counts a class 0 launch (``lst_c0_launch_s5``) in the cycle in which the
+read register sends the header, which is the cycle after the pick unless
+the register holds. Drop and CRC stomp events are registered from the pick
+as before. A launch therefore always reaches the ordering unit before the
+drop of a discard picked after it, because no list is picked while the
+read register holds. Fences, the re-route pop, the descriptor load and the
+packet counts stay in the pick cycle.
+
+Forced bank
+^^^^^^^^^^^
 
 A write goes to the emptiest bank that the read register does not read in
 that cycle, and into the bank it reads only when the other three are full.
-The bank of the read is now a flop, so the write's choice no longer waits
-for the arbiter. When the other three banks are full and a flit is in the
+The bank of the read is a flop, so the write's choice no longer waits for
+the arbiter. When the other three banks are full and a flit is in the
 ingress register (``buf_force_valid``), the write must take the last open
-bank (``buf_force_bank``). If the read register reads that bank in that
-cycle, it holds its flit instead (``lst_rd_hold``): it issues no read, frees
-no slot, returns no credit and sends nothing, and no list is granted in that
-cycle, because the read register is full. The hold is worked out from flops
-(the ingress valid flag, the banks' open flags and the read slot), and it
-gates every list's request at the last gate of its eligibility, where the
-lists used to compare their own read slot with the forced bank. Writes are
-bounded by the buffer's credits, so the read goes ahead once the writes stop
-or a bank opens, and the flit's slot stays allocated until then, so the
-write can never take it. A read held by the forced bank keeps its flit's
-credit until the read is done, which keeps credits, buffered flits and
-flits in flight equal to the buffer depth.
+bank (``buf_force_bank``).
+
+The lists keep off that bank a cycle ahead. The buffer registers a flag per
+bank for one free slot or none, and a bank is kept off (``buf_keep_off``)
+while a write was done in the cycle before and the other three banks all
+have that flag. A list whose read slot is in a kept-off bank does not
+request. If any other bank has two free slots or more, it is still open in
+the next cycle, because one write takes one slot a cycle, so the list's
+bank cannot be the only open one when its read is issued. Lists of the
+other banks go on, so the forced condition ends as soon as one of them is
+read. The write of the cycle before stands for the write of the next one,
+which only the pins know. The keep-off does not wait for a write that may
+never come, so it cannot keep every list off for good.
+
+A burst of writes that starts right after a list of the last open bank was
+picked still meets its read. The read register then holds its flit for
+that cycle (``lst_rd_hold``): it issues no read, frees no slot, returns no
+credit and sends nothing. The hold is taken from the buffer's write enable,
+so a stray flit or a flit of a packet dropped for overflow, which is never
+written, does not hold the read. While the read register may hold, no list
+is granted (``rd_forced`` in ``rvr_inport_lists`` gates every request at the
+last gate of its eligibility). That gate is worked out from the ingress
+valid flag, because the write enable comes too late for the requests, so
+it can cost a pick in a cycle in which the read then goes ahead. The held
+slot stays allocated, so the write never takes it, and its credit waits
+with it, which keeps credits, buffered flits and flits in flight equal to
+the buffer depth. The hold lasts while the writes go on, at most until the
+last open bank fills or the sender runs out of credits, and reads of the
+other banks wait for it.
 
 The address of each bank's macros is a two-way select between the read
 register's index and the bank's next free index, which is read from the
 free list's flops. The select is the bank's read flag, worked out from the
-read register and the hold in a few gates. The arbiter, the grant's selects
-and the ingress checks no longer reach a macro address.
+read register, the output stage flag, the copy compare and the hold. The
+arbiter and the grant's selects no longer reach a macro address, and the
+ingress checks reach it only through the hold, in one gate.
+
+Why this cut
+^^^^^^^^^^^^
 
 We chose this cut over two others. Granting a header that reaches an empty
 list on a short path of its own, in its append cycle, would also keep the
@@ -532,11 +564,20 @@ into every list's append logic, with the head's sideband, credits, class 0
 fences and session state worked out a cycle early for the appended
 descriptor. A pre-selection per group registered a cycle ahead leaves the
 final pick and its select in front of the macros. The copy costs 523 flops
-and one 512-bit select in front of the row bus register. The pick cycle
-then ends at the read register, about 1,930 ps from the list's column flop
-with the figures of the third synthesis run (eligibility 590 ps, arbiter
-830 ps, one-hot select 460 ps), against the 2,814 ps that ran on into the
-macros.
+and one 512-bit select in front of the row bus register.
+
+With the step figures of the third synthesis run (eligibility 590 ps,
+arbiter 830 ps, one-hot select 460 ps, about 50 ps a gate level elsewhere),
+the pick cycle ends at the read register at about 1,930 ps from a list's
+column flop, against the 2,814 ps that ran on into the macros. Its longest
+path is now the list advance. From the tail flag's one-hot select the
+advance, the place of the packet appended in that cycle and the list's
+write enable take about 200 ps, and the keep-off adds about one gate to the
+eligibility, which gives about 2,180 ps against 2,272 ps. The re-route pop
+into the list counts is about as long. The write's bank choice, which the
+third attempt's count put at 2,160 ps behind the grant, now starts from the
+read register. These are counts from the RTL, and the figures measured
+since are in the timing notes (Failing paths).
 
 Route lookup ``rvr_route #(RADIX)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -697,3 +697,52 @@ after the fixes.
      - low
      - The reason is now the grants it loses on the shared pool. The architecture states that no allocation bound holds for a VC with no reserved space downstream.
      - Document only
+
+Review of the input read pipeline
+---------------------------------
+
+The input port's read register, header copy and held read (``doc/architecture.rst``,
+Read pipeline and Forced bank) were reviewed against the requirements, the
+interface and the architecture before their RTL was written, with the cases
+worked by hand and nothing run. Every fix went into the architecture first.
+The cases worked with no fault were back-to-back one-flit packets on one
+list, two lists alternating on one column, the early path against every mix
+of SRAM flit, copied header, filler and discard, the forced bank in the
+cycle of a registered read, a link fall on the picked packet, a re-route pop
+meeting an append, a stomped packet discarded while its successor is picked,
+credit conservation and reset in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - N1
+     - Banks A, B and C are full and bank F has 8 free slots. List L1's read slot is in F and list L2's is in A. L1 is picked, and one flit arrives in each of the next 8 cycles. The proposal held the read register for all 8 cycles and granted no list, although L2 could read A and end the forced condition. The input sent nothing for up to a quarter of the buffer's cycles.
+     - high
+     - The lists keep off a bank a cycle ahead while a write was done in the cycle before and the other three banks each have one free slot or none (``buf_keep_off``, from flops). Lists of other banks go on. The hold stays for a burst that starts right after a pick of the last open bank, and it lasts while that burst goes on.
+     - ``make test-inport`` (forced: the buffer kept within a slot of full and read at a low rate, which prints the cycles kept off and held and the longest hold), ``a_hold_forced``, ``a_forced_bank_not_read`` and ``a_bank_one_access`` in every run
+   * - N2
+     - The hold was worked out from the ingress valid flag. Stray flits are never written and return their credits, so a stream of them while three banks are full held the read register with no end.
+     - high
+     - The hold is taken from the buffer's write enable. Only the request gate, which must be early, uses the ingress valid flag, and it costs at most a pick per held read.
+     - ``a_hold_forced`` (a hold only with a write) in every ``make test-inport`` run. The stray part of the forced test did not reach three full banks while its strays arrived (it prints 0 such cycles), so no run shows the case itself
+   * - N3
+     - With the SRAM cycle the row credit loop is six cycles and ``ROW_POOL_RSV`` stays 5. VC 3 of input 5 streams to one column while other VCs of the input hold the pool's shared row space. It sends 5 flits in 6 cycles, where it sent one per cycle before (A9 and the example of Credit loops).
+     - medium
+     - None in this change. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit row pool, and the pool belongs to the tile. Credit loops states 5 in 6, and the known issues list it. A single flow alone still sends one flit per cycle, because the shared space covers the sixth cycle.
+     - ``make test-inport`` (rate) and ``make test-top`` (single_flow) for the single flow. No test measures the case with the shared space held at the input. ``make test-switch`` (stream, A9) models the input's row credit timing before this change and was not changed
+   * - N4
+     - The pick-cycle estimate named only the path into the read register (1,930 ps). The list advance and the re-route pop into the list counts stay in the pick cycle and come to about 2,130 ps with the measured steps, about 2,180 ps with the new gate, against 2,272 ps.
+     - low
+     - The estimate names the advance as the longest path with these figures (Why this cut).
+     - ``make synth-rvr_inport`` (see the timing notes)
+   * - N5
+     - Points left open: the cycle of the class 0 launch against a later discard's drop, the reset of the new valid flags, whether the copy loads on ingress valid or on the write, what a filler returns, and a copied header that was held only for an SRAM read that the checker needed.
+     - low
+     - The launch is counted when the read register sends, and no list is picked while it holds, so a launch is counted before a later drop. The valid flags are reset. The copy loads on the buffer's header write. A filler returns its credit in the cycle after the pick and frees no slot. A copied header is not read from the SRAM, so it never holds.
+     - ``make test-inport`` (all 24 runs, with ``a_copy_in_use``, ``a_row_one_source`` and ``a_fill_not_head``)

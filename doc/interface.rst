@@ -1841,7 +1841,7 @@ Requests that meet
    * - two outputs returning departures for one input in one cycle
      - both are counted; nothing is lost
    * - buffer write and read on one SRAM bank
-     - the write goes to another bank unless the other three are full; then the write is done, and the read, with its slot's credit, waits for a cycle without such a write while the input sends no other flit
+     - the write goes to another bank unless the other three are full; then the write is done and the read waits, with its slot's credit, for a cycle without such a write, and the input sends no other flit meanwhile
    * - VC map write against a packet holding the VC
      - a ``PORT_VC_MAP`` write is refused while the link is enabled; a remap holds the level and swaps only once its packet in progress has finished
    * - ``RCF_CMD`` write while a remap runs
