@@ -435,7 +435,7 @@ place and is marked until its result arrives.
      - 1.000 flits per cycle at every length and in both classes
      - ``make test-inport`` (``rate``)
    * - 48 one-flit packets of every VC and class held toward one port, which becomes unusable
-     - all 48 routed again, the last result 99 cycles after the mask change (the test allows 104)
+     - all 48 routed again, the last result 100 cycles after the mask change (the test allows 104)
      - ``make test-inport`` (``reroute_rate``)
 
 Read pipeline
