@@ -725,12 +725,12 @@ credit conservation and reset in mid-traffic.
      - Banks A, B and C are full and bank F has 8 free slots. List L1's read slot is in F and list L2's is in A. L1 is picked, and one flit arrives in each of the next 8 cycles. The proposal held the read register for all 8 cycles and granted no list, although L2 could read A and end the forced condition. The input sent nothing for up to a quarter of the buffer's cycles.
      - high
      - The lists keep off a bank a cycle ahead while a write was done in the cycle before and the other three banks each have one free slot or none (``buf_keep_off``, from flops). Lists of other banks go on. The hold stays for a burst that starts right after a pick of the last open bank, and it lasts while that burst goes on.
-     - ``make test-inport`` (forced: the buffer kept within a slot of full and read at a low rate, which prints the cycles kept off and held and the longest hold), ``a_hold_forced``, ``a_forced_bank_not_read`` and ``a_bank_one_access`` in every run
+     - ``make test-inport`` (forced, seeds 1 and 2: the buffer kept within a slot of full and read at a low rate, which prints the cycles kept off and held and the longest hold), ``a_hold_forced``, ``a_forced_bank_not_read`` and ``a_bank_one_access`` in every run
    * - N2
      - The hold was worked out from the ingress valid flag. Stray flits are never written and return their credits, so a stream of them while three banks are full held the read register with no end.
      - high
      - The hold is taken from the buffer's write enable. Only the request gate, which must be early, uses the ingress valid flag, and it costs at most a pick per held read.
-     - ``a_hold_forced`` (a hold only with a write) in every ``make test-inport`` run. The stray part of the forced test did not reach three full banks while its strays arrived (it prints 0 such cycles), so no run shows the case itself
+     - ``make test-inport`` (forced, seed 2: a read of the last open bank passes a stray in the ingress register with no hold, and the strays leave no hold at all), ``a_hold_forced`` (a hold only with a write) in every run. The check ``a_forced_bank_not_read`` fired on that case until it was limited to a written flit
    * - N3
      - With the SRAM cycle the row credit loop is six cycles and ``ROW_POOL_RSV`` stays 5. VC 3 of input 5 streams to one column while other VCs of the input hold the pool's shared row space. It sends 5 flits in 6 cycles, where it sent one per cycle before (A9 and the example of Credit loops).
      - medium
@@ -745,4 +745,4 @@ credit conservation and reset in mid-traffic.
      - Points left open: the cycle of the class 0 launch against a later discard's drop, the reset of the new valid flags, whether the copy loads on ingress valid or on the write, what a filler returns, and a copied header that was held only for an SRAM read that the checker needed.
      - low
      - The launch is counted when the read register sends, and no list is picked while it holds, so a launch is counted before a later drop. The valid flags are reset. The copy loads on the buffer's header write. A filler returns its credit in the cycle after the pick and frees no slot. A copied header is not read from the SRAM, so it never holds.
-     - ``make test-inport`` (all 24 runs, with ``a_copy_in_use``, ``a_row_one_source`` and ``a_fill_not_head``)
+     - ``make test-inport`` (all 25 runs, with ``a_copy_in_use``, ``a_row_one_source`` and ``a_fill_not_head``)

@@ -29,7 +29,7 @@ Unmet targets and checks
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). No test measures the held case at the input (design review N3).
    * - forced-bank hold of the input's read register
-     - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 cycles held, the longest 1). The forced test's stray part does not reach three full banks while its strays arrive, so the stray case of design review N2 is shown only by ``a_hold_forced``.
+     - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - linkdrop sweep seeds
      - Six seeds of the radix-4 ``linkdrop`` test fail in the seed sweep (``make sweep-open``, seeds 82, 99, 131, 141, 174 and 183 of the 190 seeds 22 to 211), each with one packet fewer counted as ``DROP_NOROUTE``, ``DROP_LINKDOWN`` or ``DROP_DISABLED`` than the scoreboard expects (seed 82: 21 counted, 22 expected). Seeds 82 and 99 fail with the same counts on the RTL before the list manager's split. The runs were traced at every port: in each failing seed a one-flit packet leaves the falling port in the cycle right after its link falls (seed 82: link of port 1 down at cycle 1803, head-and-tail flit out at 1804). The link model receives only while its link is up, so it drops that flit, and at the fall it marks as cut only the packets it has started to receive, so the scoreboard expects this packet as a counted drop. The router sent the whole packet and counts nothing, which the interface allows (``doc/interface.rst``, Link channels: a flit on the wire when the link falls may be lost by the link layer and is not counted). This is a fault of the testbench, not of the router: the link model must give a one-flit packet in that cycle the same allowance it gives a longer packet that loses only its tail. The fix is not made. The interface also lets a flit leave in the second cycle after a fall, which the model does not allow for, and no trace showed one.
    * - make pnr

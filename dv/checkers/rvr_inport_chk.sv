@@ -110,8 +110,9 @@ module rvr_inport_buf_chk #(
   endclocking
   default disable iff (!rst_n); a_write_has_slot :
   assert property (ing_wr_valid |-> fl_count_q[buf_wr_slot[ADDR_BITS-1-:2]] != 0);
+  // a flit that is not written (a stray) leaves the forced bank free for the read
   a_forced_bank_not_read :
-  assert property (buf_force_valid && lst_rd_valid |-> lst_rd_slot[ADDR_BITS-1-:2] != buf_force_bank);
+  assert property (buf_force_valid && ing_wr_valid && lst_rd_valid |-> lst_rd_slot[ADDR_BITS-1-:2] != buf_force_bank);
   a_free_not_full :
   assert property (lst_free_valid |-> fl_count_q[lst_free_slot[ADDR_BITS-1-:2]] < BUF_FLITS / 4);
 

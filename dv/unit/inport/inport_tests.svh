@@ -137,8 +137,9 @@ endtask
 // Forced bank. The buffer is filled to within two slots with the row lane stopped,
 // then read at a random rate while the sender refills freed slots with gaps, so three
 // banks stay full for long stretches and bursts of writes start right after picks. A
-// second fill is then read while only stray flits arrive, which return their credits
-// and are never written, so they must not hold the read.
+// second fill is then read one row credit at a time while only stray flits arrive.
+// They return their credits and are never written, so a read of the last open bank
+// must pass them without a hold.
 localparam int FORCED_PACKETS = 600;
 localparam int FORCED_STRAYS = 40;
 
@@ -163,7 +164,7 @@ task automatic forced_read(int release_pct);
 endtask
 
 task automatic test_forced();
-  int holds;
+  int holds, blocks;
   // no reserved VCs, so strays and packets draw on the same shared credits
   start(12'h000);
   forced_fill(FORCED_PACKETS);
@@ -171,19 +172,29 @@ task automatic test_forced();
   forced_read(20);
   send_idle_pct = 0;
   drain("forced");
-  holds = hold_cycles;
+  holds  = hold_cycles;
+  blocks = block_cycles;
   forced_fill(FORCED_PACKETS);
   send_en = 0;
   fork
-    forced_read(20);
     begin
-      for (int i = 0; i < FORCED_STRAYS; i++) send_stray(4, 1'b0, 0);
-      send_en = 1;
+      // one row credit of one column now and then, so one slot frees at a time
+      for (int i = 0; i < FORCED_STRAYS * 2; i++) begin
+        tile_hold = TILE_DIM'(~(1 << (i % TILE_DIM)));
+        wait_cycles(1);
+        tile_hold = '1;
+        wait_cycles(20);
+      end
     end
+    for (int i = 0; i < FORCED_STRAYS; i++) send_stray(4, 1'b0, 0);
   join
+  holds  = hold_cycles - holds;
+  blocks = block_cycles - blocks;
+  send_en = 1;
+  forced_read(20);
   $display(
-      "forced bank: %0d cycles held (longest %0d), %0d picks blocked, %0d cycles kept off, %0d stray cycles with three banks full, %0d held then",
-      hold_cycles, hold_longest, block_cycles, keep_off_cycles, stray_forced, hold_cycles - holds);
+      "forced bank: %0d cycles held (longest %0d), %0d picks blocked, %0d cycles kept off; with strays %0d cycles three banks full, %0d reads of the last open bank passed, %0d held",
+      hold_cycles, hold_longest, block_cycles, keep_off_cycles, stray_forced, blocks, holds);
   expect_modes();
   finish_test("forced");
 endtask
