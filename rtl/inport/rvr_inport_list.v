@@ -13,13 +13,9 @@ module rvr_inport_list #(
     lst_append,
     lst_update,
     lst_mark,
-    lst_load,
+    lst_load_due,
     lst_grant,
     lst_pop,
-    fin_valid,
-    ap_empty,
-    ap_second,
-    ap_third,
     ap_bad,
     trk_ap_slot,
     trk_ap_desc,
@@ -43,7 +39,6 @@ module rvr_inport_list #(
     ev_bad_slot,
     ev_bad_value,
     buf_keep_off,
-    lst_rd_block,
     buf_lk_next,
     buf_lk_nextv,
     buf_lk_tail,
@@ -115,6 +110,7 @@ module rvr_inport_list #(
   localparam integer BANK_BITS = 2;
   localparam [BUF_CNT_BITS-1:0] ONE_PACKET = 1;
   localparam [BUF_CNT_BITS-1:0] TWO_PACKETS = 2;
+  localparam [BUF_CNT_BITS-1:0] THREE_PACKETS = 3;
 
   input wire clk;
   input wire rst_n;
@@ -123,13 +119,9 @@ module rvr_inport_list #(
   input wire lst_append;
   input wire lst_update;
   input wire lst_mark;
-  input wire lst_load;
+  input wire lst_load_due;
   input wire lst_grant;
   input wire lst_pop;
-  input wire fin_valid;
-  input wire ap_empty;
-  input wire ap_second;
-  input wire ap_third;
   input wire ap_bad;
   input wire [BUF_ADDR_BITS-1:0] trk_ap_slot;
   input wire [DESC_BITS-1:0] trk_ap_desc;
@@ -157,7 +149,6 @@ module rvr_inport_list #(
 
   // buffer
   input wire [BUF_BANKS-1:0] buf_keep_off;
-  input wire lst_rd_block;
   input wire [BUF_ADDR_BITS-1:0] buf_lk_next;
   input wire buf_lk_nextv;
   input wire buf_lk_tail;
@@ -285,8 +276,7 @@ module rvr_inport_list #(
   assign lst_disc = rd_discard_q || (!rd_started_q && (hd_drop_q || hd_bad_q));
   assign lst_cand = list_active && session_open &&
       (lst_disc || ((lst_rsv_ok || sh_ok) && (!list_hdr || (hd_usable_q && fence_open))));
-  assign lst_req = lst_cand && !lst_rd_block &&
-      !(list_sram && buf_keep_off[rd_slot_q[BUF_ADDR_BITS-1-:BANK_BITS]]);
+  assign lst_req = lst_cand && !(list_sram && buf_keep_off[rd_slot_q[BUF_ADDR_BITS-1-:BANK_BITS]]);
   assign lst_need_rr = lst_valid && hd_ready_q && !hd_rr_q && list_hdr && !lst_disc && !hd_usable_q;
 
   // sideband of the read slot
@@ -339,7 +329,15 @@ module rvr_inport_list #(
   // advance, on the tail's grant or on a re-route pop
   wire nx_bad_now = nx_bad_q || (ev_bad_valid && ev_bad_value && ev_bad_slot == nx_slot_q);
 
-  assign adv_hit = (lst_grant && lst_last) || (lst_pop && !fin_valid);
+  assign adv_hit = (lst_grant && lst_last) || lst_pop;
+
+  // The list works out the place of an appended packet and whether the descriptor
+  // read for it is still wanted from its own advance, so that no decision of the
+  // grant has to reach every list.
+  wire ap_empty = adv_hit ? (lst_count_q == ONE_PACKET) : (lst_count_q == {BUF_CNT_BITS{1'b0}});
+  wire ap_second = adv_hit ? (lst_count_q == TWO_PACKETS) : (lst_count_q == ONE_PACKET);
+  wire ap_third = adv_hit ? (lst_count_q == THREE_PACKETS) : (lst_count_q == TWO_PACKETS);
+  wire lst_load = lst_load_due && !adv_hit;
 
   // packets in the list, for both outcomes of the advance
   wire [BUF_CNT_BITS-1:0] count_keep = lst_count_q + {{(BUF_CNT_BITS - 1) {1'b0}}, lst_append};
@@ -404,7 +402,7 @@ module rvr_inport_list #(
 
       // slot looked up in the next cycle
       rd_fresh_q <= lst_grant && (lst_last ? lst_many_q : lst_step);
-      hd_fresh_q <= lst_pop && !fin_valid && lst_many_q;
+      hd_fresh_q <= lst_pop && lst_many_q;
 
       // advance
       if (adv_hit) begin

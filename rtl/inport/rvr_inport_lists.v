@@ -122,7 +122,6 @@ module rvr_inport_lists #(
   localparam [EVT_INC_BITS-1:0] EVT_ONE = 1;
   localparam [BUF_CNT_BITS-1:0] ONE_PACKET = 1;
   localparam [BUF_CNT_BITS-1:0] TWO_PACKETS = 2;
-  localparam [BUF_CNT_BITS-1:0] THREE_PACKETS = 3;
   localparam [SEG_BITS-1:0] SEG_HALF = 1 << (SEG_BITS - 1);
   localparam integer DESC_FENCE_VC_LSB = DESC_HDR_LSB + HDR_RW_LSB + RW_FENCE_VC_LSB;
 
@@ -332,7 +331,10 @@ module rvr_inport_lists #(
   end
 
   // pick
+  // While the read register may hold, no list is granted. The gate sits at the
+  // arbiter, inside this module, where its fanout can be buffered.
 
+  wire [NLISTS-1:0] arb_req;
   wire [NLISTS-1:0] gnt_onehot;
   wire gnt_any;
 
@@ -341,7 +343,7 @@ module rvr_inport_lists #(
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (lst_req),
+      .req    (arb_req),
       .accept (1'b1),
       .gnt    (gnt_onehot),
       .gnt_any(gnt_any)
@@ -465,6 +467,7 @@ module rvr_inport_lists #(
   assign lst_rd_hold  = rd_forced && !lst_rd_early && ing_wr_valid;
   assign lst_rd_valid = rd_sram && !lst_rd_early && !lst_rd_hold;
   assign lst_rd_slot  = lst_free_slot;
+  assign arb_req      = lst_req & {NLISTS{!rd_forced}};
 
   // Head advance: the granted list sends its tail, or the re-route engine takes out a
   // class 1-3 head. The second packet moves up in the same edge, from its registers or
@@ -511,11 +514,10 @@ module rvr_inport_lists #(
   assign lst_rf_re = adv_read || rr_rf_req;
   assign lst_rf_raddr = adv_read ? adv_third : rr_rf_slot;
 
-  // place of an appended packet in its list: 0 head, 1 second, 2 third
+  // place of an appended packet, for the links and class 0 fences kept here
   wire ap_adv = fin_valid ? gnt_fields[GF_AP] : (pop_go && rr_pop_list == trk_ap_list);
   wire ap_empty = ap_adv ? (ap_count == ONE_PACKET) : (ap_count == {BUF_CNT_BITS{1'b0}});
   wire ap_second = ap_adv ? (ap_count == TWO_PACKETS) : (ap_count == ONE_PACKET);
-  wire ap_third = ap_adv ? (ap_count == THREE_PACKETS) : (ap_count == TWO_PACKETS);
 
   // CRC flag of a header slot, forwarding the write in flight
   wire ap_bad = (ev_bad_valid && ev_bad_slot == trk_ap_slot) ? ev_bad_value : slot_bad_q[trk_ap_slot];
@@ -591,13 +593,9 @@ module rvr_inport_lists #(
           .lst_append        (trk_ap_valid && ap_hit[l]),
           .lst_update        (up_hit[l]),
           .lst_mark          (mark_hit[l]),
-          .lst_load          (ld_to_next && ld_hit[l]),
+          .lst_load_due      (ld_valid_q && ld_hit[l]),
           .lst_grant         (gnt_onehot[l]),
-          .lst_pop           (rr_pop_hit[l]),
-          .fin_valid         (fin_valid),
-          .ap_empty          (ap_empty),
-          .ap_second         (ap_second),
-          .ap_third          (ap_third),
+          .lst_pop           (rr_pop_hit[l] && !fin_valid),
           .ap_bad            (ap_bad),
           .trk_ap_slot       (trk_ap_slot),
           .trk_ap_desc       (trk_ap_desc),
@@ -621,7 +619,6 @@ module rvr_inport_lists #(
           .ev_bad_slot       (ev_bad_slot),
           .ev_bad_value      (ev_bad_value),
           .buf_keep_off      (buf_keep_off),
-          .lst_rd_block      (rd_forced),
           .buf_lk_next       (buf_lk_next),
           .buf_lk_nextv      (buf_lk_nextv),
           .buf_lk_tail       (buf_lk_tail),
@@ -984,3 +981,4 @@ module rvr_inport_lists #(
   end
 
 endmodule
+
