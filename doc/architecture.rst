@@ -376,9 +376,11 @@ read state and the kept-off banks), the 108-list arbiter picks, and every field 
 its tail flag among them, is an AND-OR of the one-hot grant. Each list takes
 the advance from its own grant bit and tail flag, and the decisions that
 depend on the advance (the appended packet's place, the second packet's
-descriptor load, the packet count) are worked out for both outcomes and
-selected last. The grant ends in the read register, and the SRAM read
-follows in the next cycle (see Read pipeline below).
+descriptor load, the packet count) are worked out in the list for both
+outcomes and selected last, so no decision of the grant fans out to every
+list. A re-route pop reaches its list already refused when a tail is
+granted in the same cycle. The grant ends in the read register, and the
+SRAM read follows in the next cycle (see Read pipeline below).
 
 Each list is a module of its own, ``rvr_inport_list``, which the list
 manager ``rvr_inport_lists`` instances once per list (60 lists at radix 16,
@@ -537,8 +539,8 @@ that cycle (``lst_rd_hold``): it issues no read, frees no slot, returns no
 credit and sends nothing. The hold is taken from the buffer's write enable,
 so a stray flit or a flit of a packet dropped for overflow, which is never
 written, does not hold the read. While the read register may hold, no list
-is granted (``rd_forced`` in ``rvr_inport_lists`` gates every request at the
-last gate of its eligibility). That gate is worked out from the ingress
+is granted (``rd_forced`` in ``rvr_inport_lists`` gates the arbiter's
+requests). That gate is worked out from the ingress
 valid flag, because the write enable comes too late for the requests, so
 it can cost a pick in a cycle in which the read then goes ahead. The held
 slot stays allocated, so the write never takes it, and its credit waits

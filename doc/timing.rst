@@ -505,7 +505,7 @@ alone. The pick and the SRAM read of the picked flit still share one cycle.
 Closing the path needs them apart: the read address registered from the
 grant, with the read one cycle later and the empty-list bypass keeping the 6
 edges at zero load, or the lists' eligibility and arbiter request registered
-a cycle ahead. Neither is built.
+a cycle ahead. The first is now built (see Read pipeline below).
 
 .. list-table::
    :header-rows: 1
@@ -517,6 +517,47 @@ a cycle ahead. Neither is built.
    * - sideband copies per list, registered usable flags, one-hot fields, advance selected last
      - -542 ps
      - ``u_lists/g_list[101].list_col[0]`` through the eligibility (590 ps), the arbiter (830 ps), the one-hot select of the granted read slot (460 ps), the read bank and address choice (330 ps) and the unbuffered fanout to the macros (500 ps) into ``u_buf/g_bank[3]`` SRAM ``addr_in``, 2,814 ps against 2,272 ps
+
+Read pipeline
+~~~~~~~~~~~~~
+
+The input port now picks in one cycle and reads the SRAM in the next, from
+the read register, with a header copy that keeps the 6 edges at zero load
+(see Read pipeline and Forced bank in the microarchitecture). These are the
+two attempts on that pipeline.
+
+The first run of it (``make synth-rvr_inport``, 511,790 cells, 16.6 minutes
+and 2.8 GB) misses setup by 2,519 ps, and hold is met (+7 ps). The SRAM
+address is off the worst paths, but the list manager's split into one
+module per list, which this was the first radix-64 run of, shows two nets
+that the kept hierarchy leaves without buffers. The read register's gate
+(``rd_forced``) went to a port of each of the 108 lists, 667 ps on one
+AND5. After the arbiter, the place of an appended packet (``ap_empty``,
+``ap_second``, ``ap_third``), worked out once from the grant, went to every
+list, where it selects the head and second packet registers, and its last
+inverter took 1,448 ps and the first gate inside the list 675 ps. The path
+starts at a bank's open flag (``u_buf/buf_nonfull[3]``) and ends at
+``u_lists/g_list[10].u_list/nx_link_q[8]``, 4,732 ps against 2,212 ps, and
+the ten worst endpoints are that register in ten lists.
+
+For the second attempt each list works out the place of an appended packet
+and whether its descriptor load still stands from its own advance, a
+re-route pop reaches its list already refused when a tail is granted, and
+the read register's gate moves to the arbiter's requests inside the list
+manager. No grant decision fans out to every list. The cycle behaviour is
+unchanged, and ``make test-inport`` prints the same figures and cycle counts
+in all 25 runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - attempt
+     - setup, WC
+     - worst path
+   * - read register and header copy
+     - -2,519 ps
+     - ``u_buf/buf_nonfull[3]`` through the read register's gate to every list (667 ps), the eligibility, the arbiter (790 ps), the selects of the appended packet's place and their fanout to every list (1,448 ps and 675 ps) into ``u_lists/g_list[10].u_list/nx_link_q[8]``, 4,732 ps against 2,212 ps
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
