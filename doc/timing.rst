@@ -534,8 +534,9 @@ that the kept hierarchy leaves without buffers. The read register's gate
 (``rd_forced``) went to a port of each of the 108 lists, 667 ps on one
 AND5. After the arbiter, the place of an appended packet (``ap_empty``,
 ``ap_second``, ``ap_third``), worked out once from the grant, went to every
-list, where it selects the head and second packet registers, and its last
-inverter took 1,448 ps and the first gate inside the list 675 ps. The path
+list, where it selects the head and second packet registers. The inverter
+that drives ``ap_empty`` took 1,448 ps and the first gate inside the list
+675 ps. The path
 starts at a bank's open flag (``u_buf/buf_nonfull[3]``) and ends at
 ``u_lists/g_list[10].u_list/nx_link_q[8]``, 4,732 ps against 2,212 ps, and
 the ten worst endpoints are that register in ten lists.
@@ -557,7 +558,7 @@ in all 25 runs.
      - worst path
    * - read register and header copy
      - -2,519 ps
-     - ``u_buf/buf_nonfull[3]`` through the read register's gate to every list (667 ps), the eligibility, the arbiter (790 ps), the selects of the appended packet's place and their fanout to every list (1,448 ps and 675 ps) into ``u_lists/g_list[10].u_list/nx_link_q[8]``, 4,732 ps against 2,212 ps
+     - ``u_buf/buf_nonfull[3]`` through the read register's gate to every list (667 ps), the eligibility, the arbiter (790 ps), the appended packet's place and the fanout of ``ap_empty`` to every list (1,448 ps and 675 ps) into ``u_lists/g_list[10].u_list/nx_link_q[8]``, 4,732 ps against 2,212 ps
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
