@@ -6,7 +6,7 @@ line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 542 ps, the output port by 423 ps and the tile by 301 ps after their
+by 899 ps, the output port by 423 ps and the tile by 301 ps after their
 attempts, and the top level by 2.5 ps between two units), ``make gates`` has
 no simulation result, and at radix 16 only the departure network, the
 broadcast unit, the reconfiguration controller and some parts of the other
@@ -25,7 +25,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. They were not repeated on this tree, whose input port, tile, output port and reconfiguration controller have changed since (timing attempts with the cycle behaviour at the pins unchanged, and the settled role status and peer grace), so the radix-64 figures of the README are those of commit 83bbbc3. The same tests pass at radix 4 in CI and the radix-16 set passes outside CI on this tree.
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 899 ps (``make synth-rvr_inport``) after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, after three attempts on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. Both nets cross the boundary of the per-list modules, which the kept hierarchy leaves without buffers. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). No test measures the held case at the input (design review N3).
    * - forced-bank hold of the input's read register

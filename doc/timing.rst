@@ -149,10 +149,8 @@ input port (port 63) includes its route lookup with adaptive selection.
 
 The rows are the output of ``syn/report.sh`` for the runs of this tree's RTL,
 each unit run alone, one at a time, from its own clone. The input port's run
-read the RTL before its list manager was split into one module per list. The
-split was proved cycle-equivalent to the single module (see Units at radix
-16) and has not been synthesized at radix 64, where the flow may keep each
-list as a module of its own and stop optimizing across that boundary. The control plane's
+read the RTL with the read register and header copy and with each list as a
+module of its own (see Read pipeline under Failing paths). The control plane's
 run read the RTL before a comment was added to ``rvr_ctrl_ports.v``, and the
 departure network and broadcast unit runs read the same RTL as this tree. The
 route lookup and the row allocator alone were not run again. The route
@@ -175,12 +173,12 @@ box (see Top level with black boxes).
      - worst setup path
      - make target
    * - ``rvr_inport``
-     - 504,662
+     - 535,523
      - 52
-     - -542
+     - -899
      - +7
      - kept
-     - ``u_lists/g_list[101].list_col[0] to u_buf/g_bank[3].u_bank/g_macro.g_row[0].g_col[0].g_128x64.u_ram``
+     - ``trk_slot_s3[1] to u_lists/g_list[100].u_list/hd_bad_q``
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
      - 277,900
@@ -489,7 +487,7 @@ The longest of these is the write side of the buffer at about 2,160 ps,
 against the 2,222 ps period less the flop setup. These were estimates made
 before the run below.
 
-The synthesis of this RTL (``make synth-rvr_inport``) misses setup by 542 ps,
+The synthesis of the third attempt (``make synth-rvr_inport``) missed setup by 542 ps,
 against 1,504 ps on the second attempt, with 504,662 cells (8,172 more) and
 hold met (+7 ps). The sideband lookup and the link state input are gone from
 the worst path, as intended, but the path that remains is the read side, not
@@ -559,6 +557,26 @@ in all 25 runs.
    * - read register and header copy
      - -2,519 ps
      - ``u_buf/buf_nonfull[3]`` through the read register's gate to every list (667 ps), the eligibility, the arbiter (790 ps), the appended packet's place and the fanout of ``ap_empty`` to every list (1,448 ps and 675 ps) into ``u_lists/g_list[10].u_list/nx_link_q[8]``, 4,732 ps against 2,212 ps
+   * - each list works out its own append place and descriptor load, read register's gate at the arbiter
+     - -899 ps
+     - ``trk_slot_s3[1]``, whose flop drives its whole fanout (815 ps), through the CRC flag lookup of the appended header slot (``ap_bad``, about 700 ps) and the fanout of ``ap_bad`` to every list (1,160 ps and 344 ps) into ``u_lists/g_list[100].u_list/hd_bad_q``, 3,073 ps against 2,175 ps
+
+The second run (``make synth-rvr_inport``, 535,523 cells, 13.9 minutes and
+2.9 GB) misses setup by 899 ps, and hold is met (+7 ps). The grant paths are
+gone from the worst endpoints. The worst path is now the append of a routed
+packet, which the read pipeline did not change. The tracker's slot register
+``trk_slot_s3`` goes to every list's slot registers, to the descriptor store
+and to the lookup of the header slot's CRC flag, and its flop drives all of
+them alone (815 ps). The flag (``ap_bad``) is then sent to all 108 lists,
+where it loads the head's and second packet's bad flags, and the one gate
+that drives it takes 1,160 ps. The ten worst endpoints are ``hd_bad_q`` of
+ten lists. Both nets cross the boundary of the per-list modules, which the
+kept hierarchy leaves without buffers. Before the split the same logic sat
+in one module and did not show. Two attempts are spent on this pipeline, so
+the miss stays in the known issues. A copy of the slot register for the
+lists and a bad flag worked out in each list from the CRC events are the
+next steps, and neither is built. Layout's buffering would shorten both nets
+as well, which this figure leaves out.
 
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
@@ -722,12 +740,12 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 504,662
+     - 535,523
      - 52
      - 64
-     - 32,298,368
+     - 34,273,472
      - 3,328
-     - ``make synth-rvr_inport``, third attempt
+     - ``make synth-rvr_inport``, second attempt on the read pipeline
    * - ``rvr_outport``
      - 277,900
      - 64
@@ -788,7 +806,7 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 
      - 
      - 
-     - 79,309,973
+     - 81,285,077
      - 11,536
      - 
 
@@ -804,7 +822,8 @@ each without the bypass register), the tile's own logic 70,094 and the 16
 arbiters 10,418. The allocator had 64,322 cells on an earlier tree, before
 the lane turns, and 195,479 on the tile's first run. The input port is
 dominated by its list manager (``rvr_inport_lists``, 276,614 of 504,662 cells
-on the third attempt with its scheduler arbiter), which holds the head and
+on the third attempt with its scheduler arbiter, before the read pipeline,
+whose second run has 535,523 cells in all and was not broken down by module), which holds the head and
 second packet of 108 lists and the sideband of each list's read slot in
 registers. The buffer's free lists and slot sideband are 82,828, the ordering
 unit 40,816 and the route lookup 63,931. The per-output route counts
