@@ -851,7 +851,7 @@ shows.
    * - ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled`` on commit 83bbbc3 (this RTL and testbench), five runs at a time on a loaded machine
      - every run passes. Latency 12 cycles (252 packets). Throughput 0.9815 of port bandwidth out, 0.9985 in. Adaptive: UGAL 99.4% of 0.5 (49.6% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps, no abort, 57,663 packets, 2 not delivered, both counted as ``DROP_DISABLED``, and 2 re-routes. ``role_change_load``: 20,142 packets, 90 counted as ``DROP_DISABLED``, longest stall 20 cycles. ``drop_disabled``: 248, 124 and 248 packets in the three first-routing cases with the codes the model predicts, and 26,916 packets routed again and counted as ``DROP_DISABLED`` at the switch-off. The build took 50.4 minutes of processor time and the 15 runs 95 minutes
    * - ``make test-inport``, ``make -j2 test-top``, ``make latency``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_inport``, ``make lint-format``, ``make elab-r4`` and ``make mutant-M<nnn>`` for the rows on ``rtl/inport``, on the RTL with the input port's read register and header copy
-     - pass. ``test-inport``: 25 runs, 6 edges from the pins to the row bus at zero load, ``rate`` 1.000 flits per cycle at every length in classes 0 and 1, ``reroute_rate`` 48 re-routes in 100 cycles, ``bank`` 2 of 190 read cycles lost above 80% fill (0 of 188 before), and the new ``forced`` case 2 and 4 cycles held on seeds 1 and 2 (the longest 1), 141 and 129 cycles with a pick kept off, and on seed 2 one read of the last open bank passing a stray. All of these were run again on the RTL in which each list works out its own append place, which changed no cycle: ``test-inport`` printed the same figures and cycle counts in all 25 runs, ``test-top`` passed its 50 runs, ``latency`` gave 12 cycles, and lint, ``lint-format`` and ``elab-r4`` were clean. Outside CI, seeds 4 to 8 of ``random``, 3 to 6 of ``forced`` and a second or third seed of ``bank``, ``link_flap``, ``crc``, ``fill``, ``early_hdr``, ``reroute``, ``overflow``, ``reset`` and ``rate`` also pass. ``test-top`` at RADIX 4: 50 runs pass, ``single_flow`` 1.000 for all 18 flows, latency 12 cycles, throughput 0.9477. ``make latency`` at RADIX 16: 12 cycles (240 packets, min, max and mean 12). M002, M004 to M008, M045, M046 and M050 are killed, and M001 survives as before (its waiver). M003 is a removed row and was not run
+     - pass. ``test-inport``: 25 runs, 6 edges from the pins to the row bus at zero load, ``rate`` 1.000 flits per cycle at every length in classes 0 and 1, ``reroute_rate`` 48 re-routes in 100 cycles, ``bank`` 2 of 190 read cycles lost above 80% fill (0 of 188 before), and the new ``forced`` case 2 and 4 cycles held on seeds 1 and 2 (the longest 1), 141 and 129 cycles with a pick kept off, and on seed 2 one read of the last open bank passing a stray. All of these were run again on the RTL in which each list works out its own append place, which changed no cycle: ``test-inport`` printed the same figures and cycle counts in all 25 runs, ``test-top`` passed its 50 runs, ``latency`` gave 12 cycles, lint, ``lint-format`` and ``elab-r4`` were clean, and the mutant rows gave the same results. Outside CI, on the RTL before that change, seeds 4 to 8 of ``random``, 3 to 6 of ``forced`` and a second or third seed of ``bank``, ``link_flap``, ``crc``, ``fill``, ``early_hdr``, ``reroute``, ``overflow``, ``reset`` and ``rate`` also pass. ``test-top`` at RADIX 4: 50 runs pass, ``single_flow`` 1.000 for all 18 flows, latency 12 cycles, throughput 0.9477. ``make latency`` at RADIX 16: 12 cycles (240 packets, min, max and mean 12). M002, M004 to M008, M045, M046 and M050 are killed, and M001 survives as before (its waiver). M003 is a removed row and was not run
    * - ``make -j2 test-top-r16`` and ``make latency`` on this tree (the input port's third timing attempt, the tile's second, the output port's winner register and the settled role status and peer grace)
      - pass, 10 runs, 10.9 minutes of wall time for the build and the runs beside other jobs. ``latency`` 12 cycles (240 packets, min, max and mean 12). ``throughput`` 0.9638 of port bandwidth out (0.9643 in). ``adaptive``: UGAL 101.2% of 0.5 (50.9% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps done, none aborted, 13,480 packets, 3 not delivered and counted as ``DROP_DISABLED``. ``role_change_load``: 4,780 packets, 75 ``DROP_DISABLED``, longest stall 118 cycles. ``single_flow`` 1.000 for all 18 flows. ``valiant_off``, ``random``, ``backpressure``, ``contain`` and ``linkdrop`` pass
    * - ``make -j2 test-top-r16`` on commit 772ece0 (the input port's list advance split per list, before its third timing attempt), from an empty build
