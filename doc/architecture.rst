@@ -565,7 +565,7 @@ list on a short path of its own, in its append cycle, would also keep the
 into every list's append logic, with the head's sideband, credits, class 0
 fences and session state worked out a cycle early for the appended
 descriptor. A pre-selection per group registered a cycle ahead leaves the
-final pick and its select in front of the macros. The copy costs 523 flops
+final pick and its select in front of the macros. The copy costs 522 flops
 and one 512-bit select in front of the row bus register.
 
 With the step figures of the third synthesis run (eligibility 590 ps,
