@@ -45,10 +45,10 @@ The radix must be the square of a power of two. Port ``p`` sits in tile row
      - 5
      - 5
    * - reserved flits per queue in a column pool (``POOL_RSV``)
-     - 4
-     - 4
-     - 4
-     - 4
+     - 5
+     - 5
+     - 5
+     - 5
 
 Conventions
 -----------
@@ -623,6 +623,46 @@ pools use them.
      - TILE_BITS
      - the tile's column, for the column match of the row bus flit
 
+Each pick is registered more than once. The pool's own copy (``pick_*_q``)
+feeds its first check and the lane-turn update. Every column arbiter also
+keeps a copy of each pool's pick, a bit that says the pick is for that column
+channel (``pick_at_q``) and the pick's lane (``pick_lane_q``). A column
+arbiter checks each pool's pick against its own 12 lanes and its own credit
+counters, selected by its copy of the lane, so no register drives the lane
+select of every column channel. The copies are loaded with the pick and
+cleared when it pops or is dropped, so a copy that says a pick is for column
+j exists exactly when the pool holds a pick for output row j
+(``a_pick_copies`` in ``rvr_tile_alloc_chk``).
+
+The column grant pops the pool in the same cycle. The queue's head and second
+entries move up, the register file is read at the popped slot, and the row
+credit and launch registers are loaded. The pool's queue counts and its free
+slot list take the pop one cycle later, from a registered pop (``rvr_pool``
+with ``POP_STAGE`` 1). In that cycle the pool reads the count of the popped
+queue as the registered count less one, so the stored entries that the
+allocator sees are the same as before in every cycle. A popped slot returns
+to the free list one cycle later than the pop, which no write can notice,
+because the flit that the slot's row credit allows reaches the pool four
+cycles after the pop at the earliest. The output port's column pools keep
+``POP_STAGE`` 0.
+
+.. list-table:: Tile cycles of one flit at zero load
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - edge
+     - step
+     - registered at the end of the cycle
+   * - 7
+     - row pool write, first check of the entry each queue offers, queue pick
+     - ``pick_*_q``, the column copies ``pick_at_q`` and ``pick_lane_q``
+   * - 8
+     - second check of each pick by each column arbiter from its own copy, column grant, pop (head and second entries move up, register file read)
+     - lane, turn and credit state, ``til_rcrd_*_q``, ``launch_*_s7``, the pool's registered pop
+   * - 9
+     - the pool's queue count and free list take the registered pop, the flit and its sideband are selected by ``launch_pool_s7``
+     - ``til_col_*_s8``, the pool's queue counts and free list
+
 Credit loops
 ^^^^^^^^^^^^
 
@@ -661,7 +701,9 @@ grant:
      - input port
      - the credit can be granted again
 
-The row loop is therefore five cycles, and the row pools reserve
+The row credit is registered from the column grant, not from the pool's
+registered pop (see Tile), so the pop stage does not move it. The row loop is
+therefore five cycles, and the row pools reserve
 ``ROW_POOL_RSV`` = 5 flits per VC. With 12 VCs in a 64-flit pool this leaves
 4 shared flits, down from 16 with a reserve of four. For example, VC 3 of
 input 5 streams to one tile column while the other VCs of that input have
@@ -686,18 +728,84 @@ flits of every row pool by the credit they used and fails when a VC holds
 more than ``ROW_POOL_RSV`` reserved flits or the pool more than its shared
 space.
 
-The column loop runs from the tile's second check to the next second check
-that spends the same credit. For a body flit of a packet that holds its
-output VC, it is six cycles. The tile spends the credit in cycle 0, the flit
-is registered on ``til_col_*_s8`` at the end of cycle 1, the output writes and
-pops it in cycle 2 through the pool bypass, ``out_ccrd_*_q`` is loaded at the
-end of cycle 3, the tile counts the credit at the end of cycle 4, the first
-check picks the next flit in cycle 5 and the second check spends the credit
-in cycle 6. This is more than ``POOL_RSV`` = 4, and six reserved flits for
-each of 12 queues do not fit in a 64-flit pool. A queue that runs on its
-reserved column credits alone is therefore limited to four flits in six
-cycles (``make test-switch``, case ``column_stream``). This is a known issue
-with no fix chosen yet.
+The column loop runs from the tile's second check that spends a reserved
+column credit to the first second check that can spend it again. The output
+port picks a flit one cycle after it arrives (see Registered head view), and
+it returns the credit on ``out_ccrd_*_q`` two cycles after that pick. Counted
+from the RTL for a body flit of a packet that holds its output VC, with cycle
+0 the second check:
+
+.. list-table:: Column credit loop
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - cycle
+     - unit
+     - step, registered at the end of the cycle
+   * - 0
+     - tile
+     - second check takes the credit, column grant and pop
+   * - 1
+     - tile
+     - column channel register ``til_col_*_s8``
+   * - 2
+     - output port
+     - column pool write
+   * - 3
+     - output port
+     - column arbiter picks and pops the flit, the pool's output register
+   * - 4
+     - output port
+     - credit register ``out_ccrd_*_q``
+   * - 5
+     - tile
+     - both checks count the credit on ``out_ccrd_*_q`` as held, the second check can spend it, and ``rsv_credit_q`` counts it unless it is spent
+
+A lane's reserved credit is held in a cycle when its counter is above zero or
+a reserved credit for that lane arrives on ``out_ccrd_*_q`` in that cycle. The
+counter takes the arrival and the take of the cycle together, so it never
+wraps. Counting the arrival takes one cycle off the loop, which is five cycles,
+like the row loop, and the column pools reserve ``POOL_RSV`` = 5 flits per
+(class, level) queue. This leaves 4 shared flits of a 64-flit pool, down from
+16.
+
+The first check does not wait for its own credit either. It reads the held
+credits as they stand before the second check of the same cycle takes its
+credit, because it assumes the waiting pick wins. In a stream the counter of
+the lane stays at zero from cycle 5 on, and in every cycle the credit of the
+flit spent five cycles earlier arrives. The first check picks the next flit on
+that arrival, and the second check of the next cycle spends the next arrival.
+For example, queue 0 of tile row 0 streams body flits to output 0 while stalled
+queues of the same row hold the 4 shared flits. It spends its five reserved
+credits in cycles 0 to 4 and the returning credits from cycle 5 on, so it never
+waits. Without the arrival term a reserve of 6 would be needed, and with the
+reserve of 4 that the pools had, a queue got four flits in seven cycles (the
+second check of cycle 4 finds no credit and drops its pick, and the next pick
+waits for the counter).
+
+We counted the arrival rather than size the reserve to a six-cycle loop. Six
+reserved flits for each of 12 queues need a 128-flit column pool
+(``rvr_pool`` takes power-of-two depths), with 56 shared flits.
+``rvr_rf_1r1w`` maps 128 words to 8 ``fakeregfile_128x64`` (8.36 by 33.6 um,
+2,247 um\ :sup:`2` per pool) instead of 8 ``fakeregfile_64x64`` (8.36 by
+28.0 um, 1,873 um\ :sup:`2`), so the macro count stays and the macro area
+grows by 374 um\ :sup:`2` per pool, about 0.19 mm\ :sup:`2` over the 512
+column pools at radix 64. The pool's slot sideband, links and free list double
+as well, about 2,900 flops per pool. The arrival term costs a lane decode of
+``out_ccrd_ql_q`` per column channel, and it puts the output port's credit
+register, at the far end of the column wires, into both checks. In the second
+check it joins the pick's credit after the lane select, beside the copy's
+select, and in the first check it joins the lane's credit bit, which the row
+bus flit's own check reaches later. The pool size, the macros and the 3-bit
+reserved counters do not change, and the tile's shared counters shrink from 5
+bits to 3. What the reserve of 5 costs is shared column space. One (class,
+level) queue of a tile row can keep at most 9 flits of a column pool instead
+of 20, which matters only while its output is slow. The allocator checker
+keeps each counter between zero and its full value and lets a reserved take
+at zero only with a reserved arrival for its lane (``a_rsv_in_range``,
+``a_rsv_not_negative`` and ``a_shared_in_range`` in ``rvr_tile_alloc_chk``),
+and the switch test counts the flits of every column pool by the credit they
+used, with the credits returned at the output port's timing.
 
 Lane turns
 ^^^^^^^^^^

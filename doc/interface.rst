@@ -1956,7 +1956,7 @@ level, so after at most TILE_DIM * 12 - 1 packets.
 
 A flit's wait inside the switch is bounded as well. Counted are the cycles in
 which the output has space reserved in the switch for the flit's class and
-level (4 flits for each switch row) and, for a header, no other packet holds
+level (5 flits for each switch row) and, for a header, no other packet holds
 the class and level toward that output and no other input VC's turn has come.
 A header counts its cycles while it could still lose the free class and level
 to another header, as well as those after its turn has come. A flit has been

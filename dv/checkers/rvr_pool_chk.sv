@@ -4,7 +4,8 @@ module rvr_pool_chk #(
     parameter integer QUEUES = 12,
     parameter integer DATA_BITS = 512,
     parameter integer SIDE_BITS = 8,
-    parameter integer BYPASS = 1
+    parameter integer BYPASS = 1,
+    parameter integer POP_STAGE = 0
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -33,6 +34,7 @@ module rvr_pool_chk #(
   reg [SIGN_BITS+SIDE_BITS-1:0] model[QUEUES][$];
   reg [SIGN_BITS+SIDE_BITS-1:0] expect_q;
   reg expect_valid_q;
+  reg held_q;
   integer stored;
 
   function automatic [SIGN_BITS-1:0] fold(input [DATA_BITS-1:0] data);
@@ -48,8 +50,10 @@ module rvr_pool_chk #(
       for (int q = 0; q < QUEUES; q++) model[q].delete();
       stored <= 0;
       expect_valid_q <= 1'b0;
+      held_q <= 1'b0;
     end else begin
       expect_valid_q <= pop_valid;
+      held_q <= (POP_STAGE != 0) && pop_valid && !bypass;
       if (bypass) begin
         expect_q <= {fold(wr_data), wr_side};
       end else begin
@@ -60,9 +64,11 @@ module rvr_pool_chk #(
     end
   end
 
-  // the sender's credits keep the pool from overflowing
+  // The sender's credits keep the pool from overflowing. With POP_STAGE a slot is free
+  // again only in the second cycle after its pop.
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && !bypass) |-> (stored < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_valid && !bypass) |-> (stored + int'(held_q) < DEPTH));
 
   // pops only from a queue with a head
   a_pop_has_head :
@@ -127,7 +133,8 @@ bind rvr_pool rvr_pool_chk #(
     .QUEUES(QUEUES),
     .DATA_BITS(DATA_BITS),
     .SIDE_BITS(SIDE_BITS),
-    .BYPASS(BYPASS)
+    .BYPASS(BYPASS),
+    .POP_STAGE(POP_STAGE)
 ) u_rvr_pool_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -162,7 +162,15 @@ module rvr_tile_alloc_chk #(
     input wire [  TILE_DIM*$clog2(TILE_DIM)-1:0] til_launch_pool,
     input wire [                   TILE_DIM-1:0] til_launch_cpool,
     input wire [   TILE_DIM*QUEUES*RSV_BITS-1:0] rsv_credit_q,
-    input wire [       TILE_DIM*SHARED_BITS-1:0] shared_credit_q
+    input wire [       TILE_DIM*SHARED_BITS-1:0] shared_credit_q,
+    input wire [                   TILE_DIM-1:0] out_ccrd_valid_q,
+    input wire [           TILE_DIM*QL_BITS-1:0] out_ccrd_ql_q,
+    input wire [                   TILE_DIM-1:0] out_ccrd_pool_q,
+    input wire [                   TILE_DIM-1:0] pick_valid_q,
+    input wire [  TILE_DIM*$clog2(TILE_DIM)-1:0] pick_orow_q,
+    input wire [           TILE_DIM*QL_BITS-1:0] pick_ql_q,
+    input wire [          TILE_DIM*TILE_DIM-1:0] pick_at_q,
+    input wire [  TILE_DIM*TILE_DIM*QL_BITS-1:0] pick_lane_q
 );
 
   localparam integer TILE_BITS = $clog2(TILE_DIM);
@@ -339,6 +347,20 @@ module rvr_tile_alloc_chk #(
     end
   end
 
+  // every column arbiter's copy of a pick names the pick's column and lane
+  generate
+    genvar cj, cp;
+    for (cj = 0; cj < TILE_DIM; cj++) begin : g_copy_column
+      for (cp = 0; cp < TILE_DIM; cp++) begin : g_copy_pool
+        localparam integer COPY = cj * TILE_DIM + cp;
+        a_pick_copies :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            pick_at_q[COPY] == (pick_valid_q[cp] && pick_orow_q[cp*TILE_BITS+:TILE_BITS] == cj)
+            && pick_lane_q[COPY*QL_BITS+:QL_BITS] == pick_ql_q[cp*QL_BITS+:QL_BITS]);
+      end
+    end
+  endgenerate
+
   // column pool credits stay between zero and full, so an underflow shows as out of range
   generate
     genvar j, q;
@@ -350,10 +372,13 @@ module rvr_tile_alloc_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (til_launch_valid[j] && til_launch_cpool[j]) |->
           (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != 0));
+      // a reserved take at zero uses the credit that arrives for its lane
       a_rsv_not_negative :
       assert property (@(posedge clk) disable iff (!rst_n)
           (til_launch_valid[j] && !til_launch_cpool[j]) |->
-          (rsv_credit_q[(j*QUEUES+column_ql[j])*RSV_BITS+:RSV_BITS] != 0));
+          (rsv_credit_q[(j*QUEUES+column_ql[j])*RSV_BITS+:RSV_BITS] != 0
+           || (out_ccrd_valid_q[j] && !out_ccrd_pool_q[j]
+               && out_ccrd_ql_q[j*QL_BITS+:QL_BITS] == column_ql[j])));
       for (q = 0; q < QUEUES; q++) begin : g_queue
         a_rsv_in_range :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -433,5 +458,13 @@ bind rvr_tile_alloc rvr_tile_alloc_chk #(
     .til_launch_pool(til_launch_pool),
     .til_launch_cpool(til_launch_cpool),
     .rsv_credit_q(rsv_credit_q),
-    .shared_credit_q(shared_credit_q)
+    .shared_credit_q(shared_credit_q),
+    .out_ccrd_valid_q(out_ccrd_valid_q),
+    .out_ccrd_ql_q(out_ccrd_ql_q),
+    .out_ccrd_pool_q(out_ccrd_pool_q),
+    .pick_valid_q(pick_valid_q),
+    .pick_orow_q(pick_orow_q),
+    .pick_ql_q(pick_ql_q),
+    .pick_at_q(pick_at_q),
+    .pick_lane_q(pick_lane_q)
 );

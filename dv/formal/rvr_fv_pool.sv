@@ -3,7 +3,9 @@ module rvr_fv_pool #(
     parameter integer DEPTH = 4,
     parameter integer QUEUES = 2,
     parameter integer DATA_BITS = 2,
-    parameter integer SIDE_BITS = 2
+    parameter integer SIDE_BITS = 2,
+    parameter integer BYPASS = 1,
+    parameter integer POP_STAGE = 0
 ) (
     input wire                      clk,
     input wire                      wr_valid,
@@ -32,7 +34,9 @@ module rvr_fv_pool #(
       .DEPTH(DEPTH),
       .QUEUES(QUEUES),
       .DATA_BITS(DATA_BITS),
-      .SIDE_BITS(SIDE_BITS)
+      .SIDE_BITS(SIDE_BITS),
+      .BYPASS(BYPASS),
+      .POP_STAGE(POP_STAGE)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -71,11 +75,17 @@ module rvr_fv_pool #(
   wire                      mark_write;
   wire                      wr_mark = (wr_data == DATA_MARK) && (wr_side == SIDE_MARK);
   wire                      wr_empty = (count_q[wr_queue] == 0);
-  wire                      bypass = wr_valid && pop_valid && (wr_queue == pop_queue) && wr_empty;
+  wire                      bypass = (BYPASS != 0) && wr_valid && pop_valid && (wr_queue == pop_queue) && wr_empty;
   wire                      push = wr_valid && !bypass;
   wire                      pull = pop_valid && !bypass;
   wire                      mark_pull = mark_stored_q && pull && (pop_queue == mark_queue_q);
   wire                      mark_leaves = mark_pull && (ahead_q == 0);
+
+  // With POP_STAGE the pool frees the slot of a pop one cycle later, so the slot still
+  // counts against the depth for the user in the cycle after the pop.
+  reg                       held_q;
+  reg  [$clog2(QUEUES)-1:0] held_queue_q;
+  wire [    COUNT_BITS-1:0] held = {{(COUNT_BITS - 1) {1'b0}}, held_q};
 
   assign mark_write = wr_valid && wr_mark;
 
@@ -89,7 +99,11 @@ module rvr_fv_pool #(
       mark_stored_q <= 1'b0;
       mark_queue_q <= 0;
       ahead_q <= 0;
+      held_q <= 1'b0;
+      held_queue_q <= 0;
     end else begin
+      held_q <= (POP_STAGE != 0) && pull;
+      held_queue_q <= pop_queue;
       expect_valid_q <= pop_valid;
       expect_mark_q <= (bypass && mark_write) || mark_leaves;
 
@@ -114,7 +128,8 @@ module rvr_fv_pool #(
   // the user's side of the interface: credits bound the pool, pops name a head
   always @* begin
     if (rst_n) begin
-      assume (!push || stored_q < DEPTH);
+      assume (!push || stored_q + held < DEPTH);
+      if (BYPASS == 0) assume (!pop_valid || count_q[pop_queue] != 0);
       assume (!pop_valid || head_valid[pop_queue]);
       assume (!wr_valid || wr_mark || (wr_data == 0 && wr_side == 0));
       assume (!(mark_sent_q && mark_write));
@@ -155,6 +170,13 @@ module rvr_fv_pool #(
   reg [ADDR_BITS-1:0] list_slot[QUEUES][DEPTH];
   reg [COUNT_BITS:0] owners[DEPTH];
   reg [ADDR_BITS-1:0] free_slot;
+  wire [ADDR_BITS-1:0] held_slot;
+
+  if (POP_STAGE != 0) begin : g_held
+    assign held_slot = dut.g_pop_stage.pop_slot_q;
+  end else begin : g_none_held
+    assign held_slot = {ADDR_BITS{1'b0}};
+  end
   reg [COUNT_BITS+1:0] count_total;
 
   always @* begin
@@ -169,8 +191,9 @@ module rvr_fv_pool #(
       owners[s] = 0;
       for (int i = 0; i < DEPTH; i++) begin
         free_slot = dut.free_rd_q + i[ADDR_BITS-1:0];
-        if (i < DEPTH - stored_q && dut.free_mem[free_slot] == s) owners[s] = owners[s] + 1'b1;
+        if (i < DEPTH - stored_q - held && dut.free_mem[free_slot] == s) owners[s] = owners[s] + 1'b1;
       end
+      if (held_q && held_slot == s) owners[s] = owners[s] + 1'b1;
       for (int q = 0; q < QUEUES; q++) begin
         for (int k = 0; k < DEPTH; k++) begin
           if (k < count_q[q] && list_slot[q][k] == s) owners[s] = owners[s] + 1'b1;
@@ -185,13 +208,13 @@ module rvr_fv_pool #(
 
   always @* begin
     if (rst_n) begin
-      assert (dut.used_q == stored_q);
-      assert (stored_q <= DEPTH);
+      assert (dut.used_q == stored_q + held);
+      assert (stored_q + held <= DEPTH);
       assert (count_total == stored_q);
-      assert (dut.free_wr_q - dut.free_rd_q == ADDR_BITS'(DEPTH - stored_q));
+      assert (dut.free_wr_q - dut.free_rd_q == ADDR_BITS'(DEPTH - stored_q - held));
       for (int s = 0; s < DEPTH; s++) assert (owners[s] == 1);
       for (int q = 0; q < QUEUES; q++) begin
-        assert (dut.queue_count_q[q] == count_q[q]);
+        assert (dut.queue_count_q[q] == count_q[q] + (held_q && held_queue_q == q));
         if (count_q[q] != 0) begin
           assert (dut.tail_addr_q[q] == list_slot[q][count_q[q]-1]);
           assert (dut.head_side_q[q] == (marked(q, 0) ? SIDE_MARK : 0));
@@ -209,7 +232,12 @@ module rvr_fv_pool #(
       end
       if (mark_stored_q) assert (mark_sent_q && ahead_q < count_q[mark_queue_q]);
       if (expect_mark_q) assert (!mark_stored_q && mark_sent_q);
-      assert (!dut.g_bypass_data.bypass_q || expect_valid_q);
+    end
+  end
+
+  if (BYPASS != 0) begin : g_bypass_state
+    always @* begin
+      if (rst_n) assert (!dut.g_bypass_data.bypass_q || expect_valid_q);
     end
   end
 
@@ -218,7 +246,8 @@ module rvr_fv_pool #(
     if (rst_n) begin
       cover (stored_q == DEPTH);
       cover (count_q[0] == DEPTH);
-      cover (bypass);
+      if (BYPASS != 0) cover (bypass);
+      if (POP_STAGE != 0) cover (held_q && push && stored_q + held == DEPTH - 1);
       cover (out_valid && push && pull);
       cover (out_valid && expect_mark_q && mark_sent_q && stored_q == DEPTH - 1);
     end

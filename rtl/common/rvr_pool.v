@@ -9,13 +9,15 @@
 // while the current one sends its tail. The stored head and second entries are also
 // shown without the write of the cycle, for a user that checks the written flit on a
 // path of its own. DEPTH must be a power of two, because the free-slot pointers wrap
-// by overflow.
+// by overflow. With POP_STAGE set, the queue counts and the free list take a registered
+// copy of the pop one cycle later, which keeps the pop off their adders and enables.
 module rvr_pool #(
     parameter integer DEPTH = 64,
     parameter integer QUEUES = 12,
     parameter integer DATA_BITS = 512,
     parameter integer SIDE_BITS = 8,
-    parameter integer BYPASS = 1
+    parameter integer BYPASS = 1,
+    parameter integer POP_STAGE = 0
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -43,6 +45,7 @@ module rvr_pool #(
   localparam integer COUNT_BITS = $clog2(DEPTH + 1);
   localparam [COUNT_BITS-1:0] COUNT_ONE = 1;
   localparam [COUNT_BITS-1:0] COUNT_TWO = 2;
+  localparam [COUNT_BITS-1:0] COUNT_THREE = 3;
 
   // per-queue list state
   reg     [COUNT_BITS-1:0] queue_count_q [0:QUEUES-1];
@@ -68,8 +71,17 @@ module rvr_pool #(
   integer                  q;
   integer                  s;
 
+  // registered pop, with POP_STAGE set
+  wire                     free_valid;
+  wire    [ ADDR_BITS-1:0] free_addr;
+  wire    [    QUEUES-1:0] count_pop;
+  wire    [    QUEUES-1:0] held_pop;
+
   // head view with write bypass
   wire    [    QUEUES-1:0] queue_empty;
+  wire    [    QUEUES-1:0] count_one;
+  wire    [    QUEUES-1:0] count_two;
+  wire    [    QUEUES-1:0] count_more;
   wire    [    QUEUES-1:0] write_hit;
   wire    [    QUEUES-1:0] pop_hit;
   wire    [ SIDE_BITS-1:0] head_side_view[0:QUEUES-1];
@@ -79,21 +91,23 @@ module rvr_pool #(
     for (g = 0; g < QUEUES; g = g + 1) begin : g_head
       localparam [QUEUE_BITS-1:0] QUEUE_ID = g;
 
-      assign queue_empty[g] = (queue_count_q[g] == {COUNT_BITS{1'b0}});
+      // A count still holds the pop of the cycle before when held_pop is set.
+      assign queue_empty[g] = held_pop[g] ? (queue_count_q[g] == COUNT_ONE)
+          : (queue_count_q[g] == {COUNT_BITS{1'b0}});
+      assign count_one[g] = held_pop[g] ? (queue_count_q[g] == COUNT_TWO)
+          : (queue_count_q[g] == COUNT_ONE);
+      assign count_two[g] = held_pop[g] ? (queue_count_q[g] == COUNT_THREE)
+          : (queue_count_q[g] == COUNT_TWO);
+      assign count_more[g] = held_pop[g] ? (queue_count_q[g] > COUNT_TWO)
+          : (queue_count_q[g] > COUNT_ONE);
       assign write_hit[g] = wr_valid && (wr_queue == QUEUE_ID);
       assign pop_hit[g] = pop_valid && (pop_queue == QUEUE_ID);
       assign head_valid[g] = !queue_empty[g] || write_hit[g];
       assign head_side_view[g] = queue_empty[g] ? wr_side : head_side_q[g];
       assign head_side[g*SIDE_BITS+:SIDE_BITS] = head_side_view[g];
-      assign second_valid[g] = (queue_count_q[g] > COUNT_ONE) ||
-          ((queue_count_q[g] == COUNT_ONE) && write_hit[g]);
-      assign second_side[g*SIDE_BITS+:SIDE_BITS] =
-          (queue_count_q[g] == COUNT_ONE) ? wr_side : second_side_q[g];
-
-      // stored entries only
-      assign stored_head_valid[g] = !queue_empty[g];
+      assign second_valid[g] = count_more[g] || (count_one[g] && write_hit[g]);
+      assign second_side[g*SIDE_BITS+:SIDE_BITS] = count_one[g] ? wr_side : second_side_q[g];
       assign stored_head_side[g*SIDE_BITS+:SIDE_BITS] = head_side_q[g];
-      assign stored_second_valid[g] = (queue_count_q[g] > COUNT_ONE);
       assign stored_second_side[g*SIDE_BITS+:SIDE_BITS] = second_side_q[g];
     end
   endgenerate
@@ -127,6 +141,67 @@ module rvr_pool #(
   assign refill_next = next_mem[pop_second];
   assign refill_next_side = next_side_mem[pop_second];
 
+  // The stored flags come from the same count as the head view. With POP_STAGE they
+  // are registers of their own, so the allocator reading them does not wait for the
+  // compare against the pop held back.
+  generate
+    if (POP_STAGE != 0) begin : g_pop_stage
+      reg                  pop_valid_q;
+      reg [QUEUE_BITS-1:0] pop_queue_q;
+      reg [ ADDR_BITS-1:0] pop_slot_q;
+      reg [    QUEUES-1:0] head_flag_q;
+      reg [    QUEUES-1:0] second_flag_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pop_valid_q <= 1'b0;
+          pop_queue_q <= {QUEUE_BITS{1'b0}};
+          pop_slot_q  <= {ADDR_BITS{1'b0}};
+        end else begin
+          pop_valid_q <= release_slot;
+          pop_queue_q <= pop_queue;
+          pop_slot_q  <= release_addr;
+        end
+      end
+
+      for (g = 0; g < QUEUES; g = g + 1) begin : g_flag
+        localparam [QUEUE_BITS-1:0] QUEUE_ID = g;
+        wire grow;
+        wire shrink;
+
+        assign held_pop[g] = pop_valid_q && (pop_queue_q == QUEUE_ID);
+        assign count_pop[g] = held_pop[g];
+        assign grow = write_hit[g] && !bypass;
+        assign shrink = pop_hit[g] && !bypass;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            head_flag_q[g]   <= 1'b0;
+            second_flag_q[g] <= 1'b0;
+          end else if (grow && !shrink) begin
+            head_flag_q[g]   <= 1'b1;
+            second_flag_q[g] <= !queue_empty[g];
+          end else if (shrink && !grow) begin
+            head_flag_q[g]   <= count_more[g];
+            second_flag_q[g] <= count_more[g] && !count_two[g];
+          end
+        end
+      end
+
+      assign free_valid = pop_valid_q;
+      assign free_addr = pop_slot_q;
+      assign stored_head_valid = head_flag_q;
+      assign stored_second_valid = second_flag_q;
+    end else begin : g_pop_now
+      assign held_pop = {QUEUES{1'b0}};
+      assign count_pop = pop_hit & {QUEUES{!bypass}};
+      assign free_valid = release_slot;
+      assign free_addr = release_addr;
+      assign stored_head_valid = ~queue_empty;
+      assign stored_second_valid = count_more;
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_rd_q <= {ADDR_BITS{1'b0}};
@@ -139,11 +214,11 @@ module rvr_pool #(
       if (alloc) begin
         free_rd_q <= free_rd_q + 1'b1;
       end
-      if (release_slot) begin
-        free_mem[free_wr_q] <= release_addr;
+      if (free_valid) begin
+        free_mem[free_wr_q] <= free_addr;
         free_wr_q <= free_wr_q + 1'b1;
       end
-      used_q <= used_q + {{(COUNT_BITS - 1) {1'b0}}, alloc} - {{(COUNT_BITS - 1) {1'b0}}, release_slot};
+      used_q <= used_q + {{(COUNT_BITS - 1) {1'b0}}, alloc} - {{(COUNT_BITS - 1) {1'b0}}, free_valid};
     end
   end
 
@@ -171,23 +246,23 @@ module rvr_pool #(
       end
     end else begin
       for (q = 0; q < QUEUES; q = q + 1) begin
-        if (!bypass || !write_hit[q]) begin
-          queue_count_q[q] <= queue_count_q[q]
-              + {{(COUNT_BITS - 1) {1'b0}}, write_hit[q]}
-              - {{(COUNT_BITS - 1) {1'b0}}, pop_hit[q]};
+        queue_count_q[q] <= queue_count_q[q]
+            + {{(COUNT_BITS - 1) {1'b0}}, (write_hit[q] && !bypass)}
+            - {{(COUNT_BITS - 1) {1'b0}}, count_pop[q]};
 
+        if (!bypass || !write_hit[q]) begin
           if (write_hit[q]) begin
             tail_addr_q[q] <= alloc_addr;
           end
 
           if (pop_hit[q]) begin
-            if (queue_count_q[q] == COUNT_ONE) begin
+            if (count_one[q]) begin
               head_addr_q[q] <= alloc_addr;
               head_side_q[q] <= wr_side;
             end else begin
               head_addr_q[q] <= second_addr_q[q];
               head_side_q[q] <= refill_side;
-              if (queue_count_q[q] == COUNT_TWO) begin
+              if (count_two[q]) begin
                 second_addr_q[q] <= alloc_addr;
                 second_side_q[q] <= wr_side;
               end else begin
@@ -199,7 +274,7 @@ module rvr_pool #(
             if (queue_empty[q]) begin
               head_addr_q[q] <= alloc_addr;
               head_side_q[q] <= wr_side;
-            end else if (queue_count_q[q] == COUNT_ONE) begin
+            end else if (count_one[q]) begin
               second_addr_q[q] <= alloc_addr;
               second_side_q[q] <= wr_side;
             end

@@ -135,10 +135,11 @@ localparam [3:0] EVT_NONMIN = 4'd15;
 localparam integer EVT_CODES = 16;
 
 // switch pools, reserved flits per column pool queue and per row pool VC
-// The row pools reserve five flits per VC, because their credit loop through the
-// input's scheduler and the two-cycle row allocator is five cycles.
+// Both credit loops are five cycles: the row loop through the input's scheduler and
+// the two-cycle row allocator, and the column loop through the output port, whose
+// returning credit the tile counts in the cycle it arrives.
 localparam integer POOL_FLITS = 64;
-localparam integer POOL_RSV = 4;
+localparam integer POOL_RSV = 5;
 localparam integer ROW_POOL_RSV = 5;
 localparam integer POOL_ADDR_BITS = 6;
 localparam integer POOL_CNT_BITS = 7;

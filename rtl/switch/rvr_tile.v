@@ -143,13 +143,16 @@ module rvr_tile #(
       };
 
       // A row pool flit is picked one cycle after its write at the earliest, so the
-      // pool has no bypass.
+      // pool has no bypass. Its counts and free list take the pop one cycle late,
+      // which the row credit loop covers, because a freed slot is written again four
+      // cycles after its pop at the earliest.
       rvr_pool #(
           .DEPTH(POOL_FLITS),
           .QUEUES(QUEUES),
           .DATA_BITS(FLIT_BITS),
           .SIDE_BITS(SIDE_BITS),
-          .BYPASS(0)
+          .BYPASS(0),
+          .POP_STAGE(1)
       ) u_row_pool (
           .clk(clk),
           .rst_n(rst_n),

@@ -9,6 +9,8 @@
 // circular order, so no queue can keep a lane from the others. The pools show only
 // their stored entries, and the flit that the row bus writes in the pick cycle is
 // checked once per pool from the row bus fields, beside the checks of the stored ones.
+// Every column arbiter keeps its own copy of each pick's column and lane, so that the
+// second check of a column reads only that column's lanes.
 module rvr_tile_alloc #(
     parameter integer TILE_DIM = 4,
     parameter integer TILE_BITS = 2,
@@ -80,6 +82,7 @@ module rvr_tile_alloc #(
   reg  [TILE_DIM*QUEUES*RSV_BITS-1:0] rsv_credit_q;
   reg  [    TILE_DIM*SHARED_BITS-1:0] shared_credit_q;
   wire [                  QUEUES-1:0] rsv_ready       [0:TILE_DIM-1];
+  wire [                  QUEUES-1:0] rsv_arrive      [0:TILE_DIM-1];
   wire [                TILE_DIM-1:0] shared_ready;
 
   // lane turns: holder pool and queue per (column channel, class-level)
@@ -116,8 +119,11 @@ module rvr_tile_alloc #(
   reg  [                  TILE_DIM-1:0] pick_head_q;
   reg  [                  TILE_DIM-1:0] pick_tail_q;
   wire [                  TILE_DIM-1:0] pick_ready;
-  wire [                  TILE_DIM-1:0] pick_cpool;
   wire [                  TILE_DIM-1:0] pool_win;
+
+  // column arbiter copies of the picks, index column*TILE_DIM + pool
+  reg  [         TILE_DIM*TILE_DIM-1:0] pick_at_q;
+  reg  [ TILE_DIM*TILE_DIM*QL_BITS-1:0] pick_lane_q;
 
   // column choice
   wire [                  TILE_DIM-1:0] column_req        [0:TILE_DIM-1];
@@ -182,10 +188,6 @@ module rvr_tile_alloc #(
       wire                     row_credit;
       wire                     row_go;
       wire                     row_hold;
-      wire    [ TILE_BITS-1:0] check_orow;
-      wire    [   QL_BITS-1:0] check_ql;
-      wire                     check_rsv;
-      wire                     check_turn;
       reg     [QUEUE_BITS-1:0] pick_queue;
       reg     [ TILE_BITS-1:0] pick_orow;
       reg     [   QL_BITS-1:0] pick_ql;
@@ -332,17 +334,25 @@ module rvr_tile_alloc #(
         end
       end
 
-      // second check of the waiting pick
-      assign check_orow = wait_orow;
-      assign check_ql = wait_ql;
-      assign check_rsv = rsv_ready[check_orow][check_ql];
-      assign check_turn = !turn_valid[check_orow][check_ql]
-          || ((turn_pool[check_orow][check_ql*TILE_BITS+:TILE_BITS] == POOL_ID)
-              && (turn_queue[check_orow][check_ql*QUEUE_BITS+:QUEUE_BITS]
-                  == pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS]));
-      assign pick_ready[p] = pick_valid_q[p] && (check_rsv || shared_ready[check_orow])
-          && (!pick_head_q[p] || (!lane_busy[check_orow][check_ql] && check_turn));
-      assign pick_cpool[p] = check_rsv ? CPOOL_RESERVED : CPOOL_SHARED;
+      // Each column arbiter has its own copy of the pick's column and lane. The load
+      // wins over the drop, so a pick loaded in the cycle its predecessor pops keeps
+      // its copies.
+      for (j = 0; j < TILE_DIM; j = j + 1) begin : g_copy
+        localparam integer COPY = j * TILE_DIM + p;
+        localparam [TILE_BITS-1:0] COLUMN_ID = j;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            pick_at_q[COPY] <= 1'b0;
+            pick_lane_q[COPY*QL_BITS+:QL_BITS] <= {QL_BITS{1'b0}};
+          end else if (pool_load[p]) begin
+            pick_at_q[COPY] <= pool_pick_any[p] && (pick_orow == COLUMN_ID);
+            pick_lane_q[COPY*QL_BITS+:QL_BITS] <= pick_ql;
+          end else if (!pick_ready[p]) begin
+            pick_at_q[COPY] <= 1'b0;
+          end
+        end
+      end
     end
 
     // Heads waiting for the lane of each pool's pick. They are worked out from the
@@ -477,7 +487,6 @@ module rvr_tile_alloc #(
 
     // column pick
     for (j = 0; j < TILE_DIM; j = j + 1) begin : g_column
-      localparam [TILE_BITS-1:0] COLUMN_ID = j;
       reg     [ TILE_BITS-1:0] pool_index;
       reg     [   QL_BITS-1:0] ql;
       reg                      head;
@@ -488,8 +497,24 @@ module rvr_tile_alloc #(
       reg     [QUEUE_BITS-1:0] next_holder_queue;
       integer                  k;
 
+      wire    [  TILE_DIM-1:0] pick_cpool;
+
+      // second check of each pool's pick, from this column's copy
       for (p = 0; p < TILE_DIM; p = p + 1) begin : g_req
-        assign column_req[j][p] = pick_ready[p] && (pick_orow_q[p*TILE_BITS+:TILE_BITS] == COLUMN_ID);
+        localparam [TILE_BITS-1:0] POOL_ID = p;
+        localparam integer COPY = j * TILE_DIM + p;
+        wire [QL_BITS-1:0] lane;
+        wire               rsv;
+        wire               turn_own;
+
+        assign lane = pick_lane_q[COPY*QL_BITS+:QL_BITS];
+        assign rsv = rsv_ready[j][lane];
+        assign turn_own = !turn_valid[j][lane]
+            || ((turn_pool[j][lane*TILE_BITS+:TILE_BITS] == POOL_ID)
+                && (turn_queue[j][lane*QUEUE_BITS+:QUEUE_BITS] == pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS]));
+        assign column_req[j][p] = pick_at_q[COPY] && (rsv || shared_ready[j])
+            && (!pick_head_q[p] || (!lane_busy[j][lane] && turn_own));
+        assign pick_cpool[p] = rsv ? CPOOL_RESERVED : CPOOL_SHARED;
       end
 
       // Every grant is taken, so the arbiter's pointer moves on each grant.
@@ -520,7 +545,7 @@ module rvr_tile_alloc #(
               | ({TILE_BITS{column_gnt[j][k]}} & next_pool[k*TILE_BITS+:TILE_BITS]);
           next_holder_queue = next_holder_queue
               | ({QUEUE_BITS{column_gnt[j][k]}} & next_queue[k*QUEUE_BITS+:QUEUE_BITS]);
-          ql = ql | ({QL_BITS{column_gnt[j][k]}} & pick_ql_q[k*QL_BITS+:QL_BITS]);
+          ql = ql | ({QL_BITS{column_gnt[j][k]}} & pick_lane_q[(j*TILE_DIM+k)*QL_BITS+:QL_BITS]);
           head = head | (column_gnt[j][k] & pick_head_q[k]);
           tail = tail | (column_gnt[j][k] & pick_tail_q[k]);
           cpool = cpool | (column_gnt[j][k] & pick_cpool[k]);
@@ -541,16 +566,20 @@ module rvr_tile_alloc #(
     // pops
     for (p = 0; p < TILE_DIM; p = p + 1) begin : g_pop
       reg     [TILE_DIM-1:0] won;
+      reg     [TILE_DIM-1:0] asked;
       integer                k;
 
       always @(*) begin
-        won = {TILE_DIM{1'b0}};
+        won   = {TILE_DIM{1'b0}};
+        asked = {TILE_DIM{1'b0}};
         for (k = 0; k < TILE_DIM; k = k + 1) begin
-          won[k] = column_gnt[k][p];
+          won[k]   = column_gnt[k][p];
+          asked[k] = column_req[k][p];
         end
       end
 
       assign pool_win[p] = |won;
+      assign pick_ready[p] = |asked;
       assign til_pop_valid[p] = pool_win[p];
       assign til_pop_queue[p*QUEUE_BITS+:QUEUE_BITS] = pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS];
     end
@@ -571,8 +600,12 @@ module rvr_tile_alloc #(
       assign take_rsv = column_any[j] && (til_launch_cpool[j] == CPOOL_RESERVED);
       assign take_shared = column_any[j] && (til_launch_cpool[j] == CPOOL_SHARED);
 
+      // A reserved credit that arrives in this cycle is held already, which takes one
+      // cycle off the column credit loop.
       for (q = 0; q < QUEUES; q = q + 1) begin : g_ready
-        assign rsv_ready[j][q] = (rsv_credit_q[(j*QUEUES+q)*RSV_BITS+:RSV_BITS] != {RSV_BITS{1'b0}});
+        assign rsv_arrive[j][q] = return_rsv && (return_ql == q[QL_BITS-1:0]);
+        assign rsv_ready[j][q] = (rsv_credit_q[(j*QUEUES+q)*RSV_BITS+:RSV_BITS] != {RSV_BITS{1'b0}})
+            || rsv_arrive[j][q];
       end
       assign shared_ready[j] = (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != {SHARED_BITS{1'b0}});
 

@@ -15,6 +15,8 @@ module tb_switch;
   localparam integer QL_BITS = 4;
   localparam integer SHARED = POOL_FLITS - VCS * POOL_RSV;
   localparam integer ROW_SHARED = POOL_FLITS - VCS * ROW_POOL_RSV;
+  localparam integer RSV_BITS = $clog2(POOL_RSV + 1);
+  localparam integer SHARED_BITS = $clog2(SHARED + 1);
   localparam integer WATCHDOG = 3000;
   localparam integer ARB_T3 = 16;
 
@@ -23,16 +25,15 @@ module tb_switch;
   // drivers hold every credit back that long, so the row credit loop is the input's.
   localparam integer INPUT_CREDIT_LAG = 3;
 
-  // The output pops a flit of a packet that holds its VC in the cycle the flit
-  // arrives at the earliest, and the credit reaches the tile two cycles later.
-  localparam integer OUTPUT_CREDIT_LAG = 2;
+  // The output writes a flit in the cycle it is on the column channel, pops it one
+  // cycle later at the earliest, and its credit reaches the tile two cycles after that.
+  localparam integer OUTPUT_CREDIT_LAG = 3;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #1 clk = ~clk;
 
   integer                       errors = 0;
-  integer                       known_issues = 0;
   integer                       cycle = 0;
   integer                       seed;
 
@@ -263,12 +264,6 @@ module tb_switch;
     errors++;
   endtask
 
-  // a check that fails on a known issue of the design, reported without failing the run
-  task automatic known_issue(string what);
-    $display("KNOWN ISSUE cycle %0d: %s", cycle, what);
-    known_issues++;
-  endtask
-
   // ------------------------------------------------------------------
   // per-cycle engine, at the falling edge so the tiles see stable inputs
 
@@ -481,8 +476,8 @@ module tb_switch;
     for (t = 0; t < TILES; t = t + 1) begin : g_probe
       always @(*) begin
         tile_full_bits[t] = (g_tile[t].u_tile.u_alloc.rsv_credit_q ==
-                             {(TILE_DIM * VCS) {3'(POOL_RSV)}})
-            && (g_tile[t].u_tile.u_alloc.shared_credit_q == {TILE_DIM{5'(SHARED)}});
+                             {(TILE_DIM * VCS) {RSV_BITS'(POOL_RSV)}})
+            && (g_tile[t].u_tile.u_alloc.shared_credit_q == {TILE_DIM{SHARED_BITS'(SHARED)}});
       end
     end
   endgenerate
@@ -657,7 +652,7 @@ module tb_switch;
              rate, sink_shared_used[0][0]);
     if (sink_shared_used[0][0] != SHARED)
       fail("column_stream: column pool shared space was not held by stalled queues");
-    if (rate < 0.99) known_issue("column_stream: VC 0 did not stream at full rate on reserved column credits");
+    if (rate < 0.99) fail("column_stream: VC 0 did not stream at full rate on reserved column credits");
     drop_stream_rest();
     drain("column_stream");
   endtask
@@ -788,7 +783,6 @@ module tb_switch;
     case_column_fill();
     case_reset_mid_traffic();
 
-    if (known_issues != 0) $display("tb_switch: %0d known issue checks failed", known_issues);
     if (errors == 0) $display("PASS tb_switch RADIX=%0d seed=%0d", RADIX, seed);
     else $display("FAIL tb_switch RADIX=%0d seed=%0d: %0d errors", RADIX, seed, errors);
     $finish;
