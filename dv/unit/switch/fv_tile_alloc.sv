@@ -151,6 +151,11 @@ module fv_tile_alloc (
         // a header takes a free lane only
         assert (!(launch_valid[j] && dut.column_head[j]
                   && dut.lane_busy_q[j*QUEUES+dut.column_ql[j]]));
+        // each column arbiter's copy of a pick names the pick's column and lane
+        for (q = 0; q < TILE_DIM; q = q + 1) begin
+          assert (dut.pick_at_q[j*TILE_DIM+q] == (dut.pick_valid_q[q] && dut.pick_orow_q[q] == j));
+          assert (dut.pick_lane_q[(j*TILE_DIM+q)*QL_BITS+:QL_BITS] == dut.pick_ql_q[q*QL_BITS+:QL_BITS]);
+        end
         // column credits held plus credits out equal the pool
         assert (dut.shared_credit_q[j*2+:2] + out_shared_q[j] == SHARED);
         for (q = 0; q < QUEUES; q = q + 1) begin

@@ -334,6 +334,10 @@ module fv_tile_alloc_bound (
                   || (open_q[3] && open_orow_q[3] * QUEUES + open_ql_q[3] == j));
       end
       for (j = 0; j < TILE_DIM; j = j + 1) begin
+        for (h = 0; h < TILE_DIM; h = h + 1) begin
+          assert (dut.pick_at_q[j*TILE_DIM+h] == (dut.pick_valid_q[h] && dut.pick_orow_q[h] == j));
+          assert (dut.pick_lane_q[j*TILE_DIM+h] == dut.pick_ql_q[h]);
+        end
         assert (dut.shared_credit_q[j*2+:2] + out_shared_q[j] == SHARED);
         for (q = 0; q < QUEUES; q = q + 1) assert (dut.rsv_credit_q[j*QUEUES+q] + out_rsv_q[j][q] == POOL_RSV);
       end
