@@ -374,6 +374,63 @@ the turns fix.
      - ``make test-switch`` (lane_share), ``make formal-switch`` (row-pool head bound proved at TILE_DIM 2)
 
 
+Review of the tile cut and the column credit loop
+-------------------------------------------------
+
+The column copies of each pick, the row pools' registered pop and a column
+reserve of five flits (``doc/architecture.rst``, Tile and Credit loops) were
+reviewed against the requirements and the project's documents before their
+RTL was written, with the cases worked by hand. The reviewer showed the two
+faults below and asked for five points to be stated. The fix of T1 is not the
+one that was reviewed, because both ways out that the review named lie outside
+the tile (the output port's credit register) or cost a 128-flit column pool.
+The tests and proofs named below were run on the RTL built after the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - The column loop was counted with the output popping a flit in the cycle it arrives, through a bypass that its column pools do not have. The output pops one cycle after the write and returns the credit two cycles after the pop, so the loop is six cycles, and with a reserve of five a queue on reserved column credits sends 5 flits in 7 cycles. The switch test returned column credits one cycle early and could not show it.
+     - medium
+     - Both checks count a reserved column credit in the cycle it arrives on ``out_ccrd_*_q``, which makes the loop five cycles, and the column pools reserve five flits per queue. The switch test returns column credits at the output's timing (three cycles after the flit is on the column channel).
+     - ``make test-switch`` and ``make test-switch-r16``, case ``column_stream`` (0.572 flits per cycle on the RTL before the change with the corrected credit timing, 1.000 after), ``a_rsv_not_negative``, ``make formal-tile``
+   * - T2
+     - The interface (Switch starvation bound) counts cycles with 4 reserved flits per switch row, as do the parameter table and a known issue. A model written from the interface disagrees with the design on every cycle in which a lane holds exactly its fifth reserved credit.
+     - low
+     - The interface and the parameter table say 5 flits, and the known issue is closed.
+     - Document only
+   * - T3
+     - The copies are loaded with the pick and cleared when it pops or is dropped. If the clear wins when a pick pops and the next one loads in the same cycle, every stream runs at half rate.
+     - none shown
+     - The load wins, as for the pick itself, and the architecture says so. ``a_pick_copies`` checks that every copy names its pick's column and lane.
+     - ``make test-switch`` (``stream`` and ``column_stream`` at 1.000), ``a_pick_copies``, the same invariant in ``make formal-tile``
+   * - T4
+     - A copy or a registered pop left set at reset would spend a column credit or pop an empty queue in the first cycle.
+     - none shown
+     - Every new register has the active-low reset.
+     - ``make test-switch`` (``reset_mid_traffic``, a flit in the first cycle after reset)
+   * - T5
+     - The count update of a queue when a registered pop and a write meet, and which count the empty, one and two entry tests read, were not stated.
+     - none shown
+     - The count takes its write and the pop of the cycle before, and the tests read the count less that pop. The stored head and second flags are registers of their own, updated from the pop and write of the cycle.
+     - ``make formal-pool-prove_pop`` and ``formal-pool-cover_pop``, ``rvr_pool_chk`` in every switch test
+   * - T6
+     - The remaining second-check path had no estimate against the period.
+     - none shown
+     - Counted in ``doc/timing.rst`` (Failing paths) and measured.
+     - ``make synth-rvr_tile``, ``make synth-rvr_tile_alloc``
+   * - T7
+     - The column pools' shared space drops from 16 to 4 flits, and the throughput target was not run again for it.
+     - none shown
+     - Measured at radix 4 and 16. The radix-64 figure needs the radix-64 top level, which was not built.
+     - ``make test-top`` (``r4-throughput``), ``make throughput-r16``
+
 Output VC allocation review
 ---------------------------
 

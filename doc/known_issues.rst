@@ -107,8 +107,6 @@ Weaknesses
      - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
    * - per-port counter timing
      - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz. ``make synth-rvr_ctrl`` meets timing after synthesis only, without placement.
-   * - column credit loop through the tile
-     - Counted from the RTL, the column credit loop is six cycles for a body flit (``doc/architecture.rst``, Credit loops), against a column pool reserve (``POOL_RSV``) of four flits per queue, and six flits for each of 12 queues do not fit in a 64-flit pool. A (class, level) queue of one tile row that runs on its reserved column credits alone, because stalled queues hold the shared column space, is limited to four flits in six cycles. ``make test-switch`` case ``column_stream`` measures it with the output's credit return time and reports it as a known issue without failing the run. No fix is chosen.
    * - follow-on request with nothing behind the tail
      - The output's follow-on request is raised whenever the owner's tail is at the head, with or without a packet behind it, and it ages in the handoff arbiter. When it later wins a handoff it cannot commit, another row's header for the same VC is granted one cycle late and the VC idles for that cycle (design review V3). Order and the stated bounds hold. Taking the pool's second entry into the request would lengthen the arbiter's request path, whose timing has not been measured. The ``lastrace`` case of ``make test-outport`` shows it: with two reserved credits the second header leaves two cycles after the first instead of one, and the case accepts both.
    * - shared credit wait without a bound

@@ -83,6 +83,8 @@ module rvr_tile_alloc #(
   reg  [    TILE_DIM*SHARED_BITS-1:0] shared_credit_q;
   wire [                  QUEUES-1:0] rsv_ready       [0:TILE_DIM-1];
   wire [                  QUEUES-1:0] rsv_arrive      [0:TILE_DIM-1];
+  wire [                  QUEUES-1:0] rsv_held        [0:TILE_DIM-1];
+  wire [                TILE_DIM-1:0] rsv_return;
   wire [                TILE_DIM-1:0] shared_ready;
 
   // lane turns: holder pool and queue per (column channel, class-level)
@@ -507,8 +509,11 @@ module rvr_tile_alloc #(
         wire               rsv;
         wire               turn_own;
 
+        // The credit arriving from the output joins after the lane select, because it
+        // comes across the column wires.
         assign lane = pick_lane_q[COPY*QL_BITS+:QL_BITS];
-        assign rsv = rsv_ready[j][lane];
+        assign rsv = rsv_held[j][lane]
+            || (rsv_return[j] && (out_ccrd_ql_q[j*QL_BITS+:QL_BITS] == lane));
         assign turn_own = !turn_valid[j][lane]
             || ((turn_pool[j][lane*TILE_BITS+:TILE_BITS] == POOL_ID)
                 && (turn_queue[j][lane*QUEUE_BITS+:QUEUE_BITS] == pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS]));
@@ -596,6 +601,7 @@ module rvr_tile_alloc #(
 
       assign return_ql = out_ccrd_ql_q[j*QL_BITS+:QL_BITS];
       assign return_rsv = out_ccrd_valid_q[j] && (out_ccrd_pool_q[j] == CPOOL_RESERVED);
+      assign rsv_return[j] = return_rsv;
       assign return_shared = out_ccrd_valid_q[j] && (out_ccrd_pool_q[j] == CPOOL_SHARED);
       assign take_rsv = column_any[j] && (til_launch_cpool[j] == CPOOL_RESERVED);
       assign take_shared = column_any[j] && (til_launch_cpool[j] == CPOOL_SHARED);
@@ -604,8 +610,8 @@ module rvr_tile_alloc #(
       // cycle off the column credit loop.
       for (q = 0; q < QUEUES; q = q + 1) begin : g_ready
         assign rsv_arrive[j][q] = return_rsv && (return_ql == q[QL_BITS-1:0]);
-        assign rsv_ready[j][q] = (rsv_credit_q[(j*QUEUES+q)*RSV_BITS+:RSV_BITS] != {RSV_BITS{1'b0}})
-            || rsv_arrive[j][q];
+        assign rsv_held[j][q] = (rsv_credit_q[(j*QUEUES+q)*RSV_BITS+:RSV_BITS] != {RSV_BITS{1'b0}});
+        assign rsv_ready[j][q] = rsv_held[j][q] || rsv_arrive[j][q];
       end
       assign shared_ready[j] = (shared_credit_q[j*SHARED_BITS+:SHARED_BITS] != {SHARED_BITS{1'b0}});
 
