@@ -63,10 +63,10 @@ PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_depart_port rvr_inport_
   rvr_tile_alloc rvr_inport_lists
 PNR_DESIGN_rvr_pool_row = rvr_pool
 PNR_DESIGN_rvr_pool_column = rvr_pool
-PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0
+PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0 POP_STAGE 1
 PNR_PARAMS_rvr_pool_column = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16 BYPASS 0
 PNR_PARAMS_rvr_tile_alloc = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4 \
-  POOL_FLITS 64 POOL_RSV 4
+  POOL_FLITS 64 POOL_RSV 5
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 PNR_PARAMS_rvr_ctrl_cnt_bank = BANK_PORTS 4 SLOTS 19 SLOT_BITS 5 PRE_BITS 9 INC_BITS 3
 $(foreach p,rvr_depart_port rvr_ctrl_counters rvr_ctrl_stats rvr_ctrl_ports rvr_inport_order \

@@ -21,7 +21,7 @@ module rvr_tile_alloc #(
     parameter integer LEVEL_BITS = 2,
     parameter integer LEVELS = 3,
     parameter integer POOL_FLITS = 64,
-    parameter integer POOL_RSV = 4
+    parameter integer POOL_RSV = 5
 ) (
     input wire clk,
     input wire rst_n,
