@@ -158,6 +158,8 @@ module rvr_fv_pool #(
         assert (head_valid[g] == (count != 0 || write_hit));
         assert (count == 0 || head_view == ((mark_here && ahead_q == 0) ? SIDE_MARK : 0));
         assert (second_valid[g] == (count > 1 || (count == 1 && write_hit)));
+        assert (dut.stored_head_valid[g] == (count != 0));
+        assert (dut.stored_second_valid[g] == (count > 1));
         assert (count < 2 || second_view == ((mark_here && ahead_q == 1) ? SIDE_MARK : 0));
       end
     end
