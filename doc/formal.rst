@@ -92,14 +92,20 @@ and pool proofs were added. Those two were timed alone.
      - ``rvr_pool``, DEPTH 4, QUEUES 2, 1-bit data and sideband
      - the flit written with the mark leaves exactly once, one cycle after its pop, and only after every flit written before
        it to its queue, head and second valid bits equal the stored count of each queue (with the write bypass of an empty
-       queue), and the head and second sideband name the stored entries
+       queue), the stored head and second flags equal the count, and the head and second sideband name the stored entries
      - unbounded, k-induction depth 2
      - smtbmc yices, 19 to 26 s
+   * - ``formal-pool-prove_pop``
+     - ``rvr_pool`` as the row pools use it: DEPTH 4, QUEUES 2, no bypass, queue counts and free list on the registered pop (``POP_STAGE`` 1)
+     - as ``formal-pool-prove``, with the count of a queue one high in the cycle after its pop, the popped slot held out of the free list for that cycle, and the stored head and second flags equal to the count less that pop
+     - unbounded, k-induction depth 2
+     - smtbmc yices, 11 s
    * - ``formal-switch``
      - ``rvr_tile_alloc``, radix 4 (two pools, two column channels), the two-cycle pick and recheck
      - a pool feeds one column channel per cycle and every pop is a launch, a header takes only a
-       free lane, and per column channel the shared and reserved credits held plus those out equal
-       the pool
+       free lane, per column channel the shared and reserved credits held plus those out equal
+       the pool (a credit may come back in the cycle it is taken again), and every column arbiter's
+       copy of a pick names the pick's column and lane
      - unbounded, k-induction depth 6
      - smtbmc yices, about 10 s
    * - ``formal-switch`` (``fv_tile_alloc_bound``, tasks ``turns`` and ``cover``)
@@ -119,7 +125,7 @@ and pool proofs were added. Those two were timed alone.
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
 ``formal-inport_credit-cover``, ``formal-reconf-cover``,
-``formal-quiesce-cover``, ``formal-pool-cover``) that must reach a
+``formal-quiesce-cover``, ``formal-pool-cover``, ``formal-pool-cover_pop``) that must reach a
 few states deep enough to show that the assumptions leave the interesting behaviour possible, for
 example a grant to a VC in the cycle its tail is picked, a grant from the
 shared pool, two packets in a row on one link VC, a rising link_up while
@@ -172,6 +178,12 @@ vector. No bounded search was made for it.
    * - ``rvr_pool``: a released slot is not returned to the free list
      - ``pool-prove``
      - cycle 7, the marked flit read back as unmarked (bounded run without the helper invariants)
+   * - ``rvr_pool`` with ``POP_STAGE`` 1: the one-entry test ignores the pop held back
+     - ``pool-prove_pop``
+     - cycle 3, a second valid bit that disagrees with the count
+   * - ``rvr_pool`` with ``POP_STAGE`` 1: the stored second flag set after a pop from a queue of two
+     - ``pool-prove_pop``
+     - cycle 4, a stored second entry that the queue does not hold
    * - ``rvr_reconf``: abort only when the wait is above the bound, not at it
      - ``reconf-prove``
      - no base-case trace within its depth of 3; the induction step fails on
