@@ -233,6 +233,50 @@ module rvr_pool #(
     end
   end
 
+  // Next head and second entries of each queue, worked out with and without a pop.
+  // The pop only selects between them, because it comes late from the user's grant.
+  wire [ADDR_BITS-1:0] next_head_addr  [0:QUEUES-1];
+  wire [SIDE_BITS-1:0] next_head_side  [0:QUEUES-1];
+  wire [ADDR_BITS-1:0] next_second_addr[0:QUEUES-1];
+  wire [SIDE_BITS-1:0] next_second_side[0:QUEUES-1];
+  wire [   QUEUES-1:0] take_write;
+
+  generate
+    for (g = 0; g < QUEUES; g = g + 1) begin : g_next
+      wire                 take_pop;
+      wire [ADDR_BITS-1:0] popped_head_addr;
+      wire [SIDE_BITS-1:0] popped_head_side;
+      wire [ADDR_BITS-1:0] popped_second_addr;
+      wire [SIDE_BITS-1:0] popped_second_side;
+      wire [ADDR_BITS-1:0] kept_head_addr;
+      wire [SIDE_BITS-1:0] kept_head_side;
+      wire [ADDR_BITS-1:0] kept_second_addr;
+      wire [SIDE_BITS-1:0] kept_second_side;
+
+      assign take_pop = pop_hit[g] && !bypass;
+      assign take_write[g] = write_hit[g] && !bypass;
+
+      // after a pop
+      assign popped_head_addr = count_one[g] ? alloc_addr : second_addr_q[g];
+      assign popped_head_side = count_one[g] ? wr_side : refill_side;
+      assign popped_second_addr = count_one[g] ? second_addr_q[g]
+          : count_two[g] ? alloc_addr : refill_next;
+      assign popped_second_side = count_one[g] ? second_side_q[g]
+          : count_two[g] ? wr_side : refill_next_side;
+
+      // without a pop
+      assign kept_head_addr = (take_write[g] && queue_empty[g]) ? alloc_addr : head_addr_q[g];
+      assign kept_head_side = (take_write[g] && queue_empty[g]) ? wr_side : head_side_q[g];
+      assign kept_second_addr = (take_write[g] && count_one[g]) ? alloc_addr : second_addr_q[g];
+      assign kept_second_side = (take_write[g] && count_one[g]) ? wr_side : second_side_q[g];
+
+      assign next_head_addr[g] = take_pop ? popped_head_addr : kept_head_addr;
+      assign next_head_side[g] = take_pop ? popped_head_side : kept_head_side;
+      assign next_second_addr[g] = take_pop ? popped_second_addr : kept_second_addr;
+      assign next_second_side[g] = take_pop ? popped_second_side : kept_second_side;
+    end
+  endgenerate
+
   // list update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,39 +291,15 @@ module rvr_pool #(
     end else begin
       for (q = 0; q < QUEUES; q = q + 1) begin
         queue_count_q[q] <= queue_count_q[q]
-            + {{(COUNT_BITS - 1) {1'b0}}, (write_hit[q] && !bypass)}
+            + {{(COUNT_BITS - 1) {1'b0}}, take_write[q]}
             - {{(COUNT_BITS - 1) {1'b0}}, count_pop[q]};
-
-        if (!bypass || !write_hit[q]) begin
-          if (write_hit[q]) begin
-            tail_addr_q[q] <= alloc_addr;
-          end
-
-          if (pop_hit[q]) begin
-            if (count_one[q]) begin
-              head_addr_q[q] <= alloc_addr;
-              head_side_q[q] <= wr_side;
-            end else begin
-              head_addr_q[q] <= second_addr_q[q];
-              head_side_q[q] <= refill_side;
-              if (count_two[q]) begin
-                second_addr_q[q] <= alloc_addr;
-                second_side_q[q] <= wr_side;
-              end else begin
-                second_addr_q[q] <= refill_next;
-                second_side_q[q] <= refill_next_side;
-              end
-            end
-          end else if (write_hit[q]) begin
-            if (queue_empty[q]) begin
-              head_addr_q[q] <= alloc_addr;
-              head_side_q[q] <= wr_side;
-            end else if (count_one[q]) begin
-              second_addr_q[q] <= alloc_addr;
-              second_side_q[q] <= wr_side;
-            end
-          end
+        if (take_write[q]) begin
+          tail_addr_q[q] <= alloc_addr;
         end
+        head_addr_q[q]   <= next_head_addr[q];
+        head_side_q[q]   <= next_head_side[q];
+        second_addr_q[q] <= next_second_addr[q];
+        second_side_q[q] <= next_second_side[q];
       end
     end
   end

@@ -506,20 +506,22 @@ module rvr_tile_alloc #(
         localparam [TILE_BITS-1:0] POOL_ID = p;
         localparam integer COPY = j * TILE_DIM + p;
         wire [QL_BITS-1:0] lane;
-        wire               rsv;
+        wire               lane_ok;
         wire               turn_own;
+        wire               arrives;
 
-        // The credit arriving from the output joins after the lane select, because it
-        // comes across the column wires.
         assign lane = pick_lane_q[COPY*QL_BITS+:QL_BITS];
-        assign rsv = rsv_held[j][lane]
-            || (rsv_return[j] && (out_ccrd_ql_q[j*QL_BITS+:QL_BITS] == lane));
         assign turn_own = !turn_valid[j][lane]
             || ((turn_pool[j][lane*TILE_BITS+:TILE_BITS] == POOL_ID)
                 && (turn_queue[j][lane*QUEUE_BITS+:QUEUE_BITS] == pick_queue_q[p*QUEUE_BITS+:QUEUE_BITS]));
-        assign column_req[j][p] = pick_at_q[COPY] && (rsv || shared_ready[j])
-            && (!pick_head_q[p] || (!lane_busy[j][lane] && turn_own));
-        assign pick_cpool[p] = rsv ? CPOOL_RESERVED : CPOOL_SHARED;
+        assign lane_ok = pick_at_q[COPY] && (!pick_head_q[p] || (!lane_busy[j][lane] && turn_own));
+
+        // The credit arriving from the output comes across the column wires, so it is
+        // compared with the copy's lane on its own and joins the request last.
+        assign arrives = rsv_return[j] && (out_ccrd_ql_q[j*QL_BITS+:QL_BITS] == lane);
+        assign column_req[j][p] = (lane_ok && (rsv_held[j][lane] || shared_ready[j]))
+            || (lane_ok && arrives);
+        assign pick_cpool[p] = (rsv_held[j][lane] || arrives) ? CPOOL_RESERVED : CPOOL_SHARED;
       end
 
       // Every grant is taken, so the arbiter's pointer moves on each grant.
