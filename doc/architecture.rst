@@ -638,9 +638,12 @@ The column grant pops the pool in the same cycle. The queue's head and second
 entries move up, the register file is read at the popped slot, and the row
 credit and launch registers are loaded. The pool's queue counts and its free
 slot list take the pop one cycle later, from a registered pop (``rvr_pool``
-with ``POP_STAGE`` 1). In that cycle the pool reads the count of the popped
-queue as the registered count less one, so the stored entries that the
-allocator sees are the same as before in every cycle. A popped slot returns
+with ``POP_STAGE`` 1). A count takes the write of its cycle and the pop held
+from the cycle before, and in that cycle the pool reads the count of the
+popped queue as the registered count less one for its empty, one-entry and
+two-entry tests. The stored head and second flags that the allocator reads are
+registers of their own, set from the pop and write of their cycle, so the
+stored entries that the allocator sees are the same as before in every cycle. A popped slot returns
 to the free list one cycle later than the pop, which no write can notice,
 because the flit that the slot's row credit allows reaches the pool four
 cycles after the pop at the earliest. The output port's column pools keep
@@ -657,7 +660,7 @@ cycles after the pop at the earliest. The output port's column pools keep
      - row pool write, first check of the entry each queue offers, queue pick
      - ``pick_*_q``, the column copies ``pick_at_q`` and ``pick_lane_q``
    * - 8
-     - second check of each pick by each column arbiter from its own copy, column grant, pop (head and second entries move up, register file read)
+     - second check of each pick by each column arbiter from its own copy and the arriving column credits, column grant, pop (head and second entries move up, register file read)
      - lane, turn and credit state, ``til_rcrd_*_q``, ``launch_*_s7``, the pool's registered pop
    * - 9
      - the pool's queue count and free list take the registered pop, the flit and its sideband are selected by ``launch_pool_s7``

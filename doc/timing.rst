@@ -632,11 +632,66 @@ About 670 ps of it is a chain of twelve buffers that synthesis built on the
 fan-out of ``check_orow``, which selects among 96 lanes in every check, and
 the two gates that drive the pop into the pool carry 430 ps of unbuffered
 load. Both are the kind of delay that placement repairs, but the path would
-still be near the period. Two attempts are spent, so the miss stays open. The
-next steps we see are a copy of the pick's output row per column arbiter, so
-that no register drives the whole lane select, and the pool's queue count
-updated from a registered pop one cycle later, with the count read as the
-registered count less the pop in flight.
+still be near the period. The next steps we saw were a copy of the pick's
+output row per column arbiter, so that no register drives the whole lane
+select, and the pool's queue count updated from a registered pop one cycle
+later, with the count read as the registered count less the pop in flight.
+Both are built in the third attempt below.
+
+For the third attempt the microarchitecture changed (``doc/architecture.rst``,
+Tile and Credit loops). Every column arbiter keeps its own copy of each pool's
+pick (``pick_at_q``, ``pick_lane_q``), so its second check selects the lane's
+credit, busy and turn bits among its own 12 lanes. The row pools take the pop
+into their queue counts, free list and used count one cycle late
+(``POP_STAGE`` 1 of ``rvr_pool``), with the stored head and second flags kept
+in registers. The column credit fix of the same change adds a term to the
+second check, because a reserved credit that arrives on ``out_ccrd_*_q`` is
+held in the cycle it arrives. Counted from the RTL, the second check now
+runs as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - segment
+     - second attempt
+     - third attempt
+   * - start
+     - ``pick_orow_q`` of one pool, which selects in every pool's check and the first check (670 ps of buffers)
+     - a copy register with one column arbiter's check as its only load, or ``out_ccrd_*_q`` with the quarter-period input delay
+   * - lane select
+     - 96-way select by output row and lane (190 ps)
+     - 12-way select by the copy's lane (about 4 levels), and for the arriving credit a 4-bit compare with the copy's lane ORed after the select (about 3 levels)
+   * - request, column arbiter, grant to the pop
+     - turn compare and request (about 5 levels), arbiter (540 ps), grant to the pop (190 ps)
+     - unchanged
+   * - after the pop
+     - the pool's queue count adders, free list enables and used count (900 ps to ``queue_count_q``)
+     - the head and second entries' enables and the stored flags (about 3 levels and a fan-out of about 40 flops per queue)
+
+We expected the path from the copies to gain the buffer chain and most of the
+count update, and the arriving credit, which starts 555 ps late in a run of
+the tile alone, to be the path to watch.
+
+The third attempt (``make synth-rvr_tile``) misses setup by 146 ps, with
+447,616 cells (10,327 more than the second) and hold at -6 ps as before. All
+ten worst endpoints are now the sideband of a row pool's second entry, and the
+path starts at the arriving credit: ``out_ccrd_ql_q[20]`` with the 555 ps
+input delay, the lane compare and credit select of the second check (330 ps),
+the column arbiter (425 ps), the grant to the pop (200 ps), an unbuffered net
+of the pop (281 ps), the buffers that follow (350 ps) and the gates of the
+pool's update of the second entry (190 ps), into
+``g_pool[3].u_row_pool/second_side_q``, 2,332 ps against 2,185 ps. No path from the copies or to a queue count is among the
+ten.
+
+For the fourth attempt we changed ``rvr_pool`` and ``rvr_tile_alloc`` without
+changing the cycle behaviour. The pool works out each queue's next head and
+second entries with and without a pop from its registers and the write, and
+the pop only selects between the two, so it no longer passes through the
+enable conditions of the update. The second check compares the arriving credit
+with the copy's lane on its own and ORs the result into the request last
+(``rvr_tile_alloc.v``, ``arrives``). ``make test-switch`` gives the same
+output on every run as on the third attempt's RTL.
 
 In the router the row bus starts at a register of the input port, and the
 top-level run with the boundary models will show how much of the
@@ -804,7 +859,8 @@ against that cycle's lanes and credits, and the check chooses the column pool
 arbiter, and the winners pop. The second check keeps lanes and credits exact,
 because two pools can pick the same lane or the last credit in one cycle. The
 pool reads its register file at the pop, as before, so nothing is read for a
-pick that does not leave.
+pick that does not leave. Each column arbiter now checks the picks from copies
+of their column and lane of its own (see Failing paths, third attempt).
 
 A pool keeps one flit per cycle on one queue by looking past its own waiting
 pick. While a pick of queue q waits, queue q offers the entry behind its head
@@ -862,10 +918,10 @@ The turns add logic to both allocator cycles and one set of registers.
      - added logic
      - path it joins
    * - second check
-     - ``check_turn``: the lane's turn valid bit, pool and queue, selected out of 96 by the registered pick's ``pick_orow_q`` and ``pick_ql_q``, then a 7-bit compare with the pool number and ``pick_queue_q``
-     - ``pick_ready``, then the column arbiter, the pop and the pool's list update, the worst path of the earlier tile (+70 ps) and of the allocator alone (+414 ps)
+     - ``turn_own`` of each column arbiter's check: the lane's turn valid bit, pool and queue, selected out of that column's 12 lanes by the arbiter's copy of the pick's lane (``pick_lane_q``), then a 7-bit compare with the pool number and ``pick_queue_q``
+     - the column request, then the column arbiter, the pop and the pool's list update, the worst path of the earlier tile (+70 ps) and of the allocator alone (+414 ps)
    * - first check, every queue
-     - ``turn_own``: the same select and compare, indexed by the offered entry's row and lane
+     - ``turn_own``: the lane's turn state selected out of 96 by the offered entry's row and lane, and the same compare
      - ``eligible``, then the pool arbiter and ``pick_*_q``
    * - first check, entries on the waiting pick's lane
      - ``others_wait``: 96 compares of a head's row and lane with the waiting pick, and their OR
