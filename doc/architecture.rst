@@ -630,9 +630,10 @@ channel (``pick_at_q``) and the pick's lane (``pick_lane_q``). A column
 arbiter checks each pool's pick against its own 12 lanes and its own credit
 counters, selected by its copy of the lane, so no register drives the lane
 select of every column channel. The copies are loaded with the pick and
-cleared when it pops or is dropped, so a copy that says a pick is for column
-j exists exactly when the pool holds a pick for output row j
-(``a_pick_copies`` in ``rvr_tile_alloc_chk``).
+cleared when it is dropped. When a pick pops and the next one is loaded in the
+same cycle, the load wins, as it does for the pick itself. A copy that says a
+pick is for column j therefore exists exactly when the pool holds a pick for
+output row j (``a_pick_copies`` in ``rvr_tile_alloc_chk``).
 
 The column grant pops the pool in the same cycle. The queue's head and second
 entries move up, the register file is read at the popped slot, and the row
@@ -643,10 +644,10 @@ from the cycle before, and in that cycle the pool reads the count of the
 popped queue as the registered count less one for its empty, one-entry and
 two-entry tests. The stored head and second flags that the allocator reads are
 registers of their own, set from the pop and write of their cycle, so the
-stored entries that the allocator sees are the same as before in every cycle. A popped slot returns
-to the free list one cycle later than the pop, which no write can notice,
-because the flit that the slot's row credit allows reaches the pool four
-cycles after the pop at the earliest. The output port's column pools keep
+stored entries that the allocator sees are the same as before in every cycle.
+A popped slot returns to the free list one cycle later than the pop, which no
+write can notice, because the flit that the slot's row credit allows reaches
+the pool four cycles after the pop at the earliest. The output port's column pools keep
 ``POP_STAGE`` 0.
 
 .. list-table:: Tile cycles of one flit at zero load
