@@ -155,11 +155,12 @@ split was proved cycle-equivalent to the single module (see Units at radix
 list as a module of its own and stop optimizing across that boundary. The control plane's
 run read the RTL before a comment was added to ``rvr_ctrl_ports.v``, and the
 departure network and broadcast unit runs read the same RTL as this tree. The
-route lookup and the row allocator alone were not run again. The route
-lookup's RTL has not changed since its figure, and the row allocator's has,
-with the tile's second attempt, so its row is that of the earlier RTL (it grew
-from 64,322 cells to 227,184 with the lane turns there and met timing with
-287 ps to spare). The top level's row is its run with every unit as a black
+route lookup alone was not run again, and its RTL has not changed since its
+figure. The tile's row is its fourth attempt, on this tree's RTL. The row
+allocator alone has not been run on this tree's RTL, which changed with the
+tile's second, third and fourth attempts, so its row is that of the earlier
+RTL (it grew from 64,322 cells to 227,184 with the lane turns there and met
+timing with 287 ps to spare). The top level's row is its run with every unit as a black
 box (see Top level with black boxes).
 
 .. list-table::
@@ -191,12 +192,12 @@ box (see Top level with black boxes).
      - ``cfg_vc_map[46] to u_vcalloc/out_win_shr_shift_q[0]``
      - ``make synth-rvr_outport``
    * - ``rvr_tile``
-     - 437,289
+     - 441,102
      - 64
-     - -301
+     - -112
      - -6
      - kept
-     - ``u_alloc/g_pool[3].check_orow[2] to g_pool[2].u_row_pool/queue_count_q[82]``
+     - ``out_ccrd_ql_q[8] to g_pool[4].u_row_pool/second_addr_q[10]``
      - ``make synth-rvr_tile``
    * - ``rvr_depart``
      - 628,568
@@ -620,6 +621,12 @@ versions of the RTL, so it is not kept in this tree.
    * - stored entries and the row flit checked in the allocator
      - -301 ps
      - ``u_alloc/g_pool[3].check_orow[2]`` through a chain of twelve buffers on its fan-out (670 ps), the lane and credit select of the second check (190 ps), the column arbiter (540 ps), the grant to the pop (190 ps) and the pop into the row pool's queue count ``g_pool[2].u_row_pool/queue_count_q[82]`` (900 ps), 2,589 ps against 2,288 ps
+   * - column copies of the picks, registered pop for the row pools' counts, arriving column credit held in both checks
+     - -146 ps
+     - ``out_ccrd_ql_q[20]`` (555 ps input delay) through the lane compare and request (330 ps), the column arbiter (425 ps), the grant to the pop (200 ps), the unbuffered pop net (281 ps) and its buffers (350 ps) and the second entry update (190 ps) into ``g_pool[3].u_row_pool/second_side_q``, 2,332 ps against 2,185 ps
+   * - pool update selected by the pop last, arriving credit joined to the request last
+     - -112 ps
+     - ``out_ccrd_ql_q[8]`` (555 ps input delay) through the lane compare and request (340 ps), the column arbiter (430 ps), the grant to the pop (190 ps), the unbuffered pop net and its first buffer (410 ps) and the second entry update (380 ps) into ``g_pool[4].u_row_pool/second_addr_q``, 2,297 ps against 2,185 ps
 
 The synthesis of this RTL (``make synth-rvr_tile``) misses setup by 301 ps,
 with 437,289 cells (14,538 more) and hold at -6 ps as before. The first check
@@ -693,6 +700,24 @@ with the copy's lane on its own and ORs the result into the request last
 (``rvr_tile_alloc.v``, ``arrives``). ``make test-switch`` gives the same
 output on every run as on the third attempt's RTL.
 
+The fourth attempt (``make synth-rvr_tile``) misses setup by 112 ps, with
+441,102 cells and hold at -6 ps. The worst path is the same in kind: from
+``out_ccrd_ql_q[8]`` with the 555 ps input delay, the lane compare and the
+request (340 ps), the column arbiter (430 ps), the grant to the pop (190 ps),
+the unbuffered pop net and its first buffer (410 ps) and the pool's update
+into ``g_pool[4].u_row_pool/second_addr_q`` (380 ps), 2,297 ps against
+2,185 ps. The total negative slack fell from -96,052 ps to -42,421 ps. Two
+attempts on this microarchitecture are spent, so the miss stays open at
+-112 ps. About 400 ps of the path is the pop's net, which drives the update of
+every queue of a pool and has no buffer tree after synthesis, and 555 ps is
+the input delay that a run of the tile alone puts on the output port's credit
+register. The next steps we see are the pop decoded per queue from a one-hot
+copy of the pick's queue, so that no net of the grant drives more than one
+queue's update, and a top-level run that times ``out_ccrd_*_q`` from its real
+register. A column pool of 128 flits with a reserve of six would take the
+arriving credit off the path altogether (``doc/architecture.rst``, Credit
+loops), at the area given there.
+
 In the router the row bus starts at a register of the input port, and the
 top-level run with the boundary models will show how much of the
 quarter-period input delay the real wire leaves.
@@ -749,12 +774,12 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 4,096
      - ``make synth-rvr_outport``, third attempt on the rebuilt allocator
    * - ``rvr_tile``
-     - 437,289
+     - 441,102
      - 64
      - 64
-     - 27,986,496
+     - 28,230,528
      - 4,096
-     - ``make synth-rvr_tile``, second attempt
+     - ``make synth-rvr_tile``, fourth attempt
    * - ``rvr_depart``
      - 628,568
      - 0
@@ -801,7 +826,7 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 
      - 
      - 
-     - 79,309,973
+     - 79,554,005
      - 11,536
      - 
 
