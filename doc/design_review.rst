@@ -399,7 +399,7 @@ The tests and proofs named below were run on the RTL built after the fixes.
      - The column loop was counted with the output popping a flit in the cycle it arrives, through a bypass that its column pools do not have. The output pops one cycle after the write and returns the credit two cycles after the pop, so the loop is six cycles, and with a reserve of five a queue on reserved column credits sends 5 flits in 7 cycles. The switch test returned column credits one cycle early and could not show it.
      - medium
      - Both checks count a reserved column credit in the cycle it arrives on ``out_ccrd_*_q``, which makes the loop five cycles, and the column pools reserve five flits per queue. The switch test returns column credits at the output's timing (three cycles after the flit is on the column channel).
-     - ``make test-switch`` and ``make test-switch-r16``, case ``column_stream`` (0.572 flits per cycle on the RTL before the change with the corrected credit timing, 1.000 after), ``a_rsv_not_negative``, ``make formal-tile``
+     - ``make test-switch`` and ``make test-switch-r16``, case ``column_stream`` (0.572 flits per cycle at radix 4 on the RTL before the change with the corrected credit timing, 1.000 after at radix 4 and 16), ``a_rsv_not_negative``, ``make formal-tile``
    * - T2
      - The interface (Switch starvation bound) counts cycles with 4 reserved flits per switch row, as do the parameter table and a known issue. A model written from the interface disagrees with the design on every cycle in which a lane holds exactly its fifth reserved credit.
      - low
@@ -423,12 +423,12 @@ The tests and proofs named below were run on the RTL built after the fixes.
    * - T6
      - The remaining second-check path had no estimate against the period.
      - none shown
-     - Counted in ``doc/timing.rst`` (Failing paths) and measured.
+     - Counted in ``doc/timing.rst`` (Failing paths) and measured: -146 ps, then -112 ps after a second attempt, both on a path from the arriving credit, so the tile still misses.
      - ``make synth-rvr_tile``, ``make synth-rvr_tile_alloc``
    * - T7
      - The column pools' shared space drops from 16 to 4 flits, and the throughput target was not run again for it.
      - none shown
-     - Measured at radix 4 and 16. The radix-64 figure needs the radix-64 top level, which was not built.
+     - Measured: 95.51% at radix 4 and 96.27% at radix 16 (96.38% before). The radix-64 figure needs the radix-64 top level, which was not built. A stalled class 0 flow now fills the router with one packet fewer, and ``version_wrap`` fails on that (known issues).
      - ``make test-top`` (``r4-throughput``), ``make throughput-r16``
 
 Output VC allocation review
