@@ -916,7 +916,9 @@ they see. ``make formal-switch`` proves it, unbounded, at TILE_DIM 2 with two
 queues (HEAD_BOUND 144 at that size), together with the turn facts that the
 derivation rests on: only the holder's header takes a lane that has a turn, the
 holder is a header for that lane at the head of its queue, and a head that is
-ready in its own stretch stays ready until it pops (step 1).
+ready in its own stretch stays ready until it pops (step 1). The column
+copies of the picks and the arriving column credit leave the bound as it was,
+and ``make formal-long`` proves it on that RTL.
 
 Departure network ``rvr_depart #(RADIX)``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

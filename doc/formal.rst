@@ -120,7 +120,7 @@ and pool proofs were added. Those two were timed alone.
      - every row-pool head has been ready to go for at most HEAD_BOUND cycles (144 at this size),
        with the turn properties and helper invariants above
      - unbounded
-     - abc pdr, 29 minutes (21 minutes of processor time) beside other jobs
+     - abc pdr, 38 minutes on the RTL with the column copies and the arriving column credit, beside other jobs
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
