@@ -73,9 +73,12 @@ then has no credits for the whole of c, sends nothing, and no flit crosses a
 pin for 2,048 cycles while the test still holds the credits, which the checker
 reads as credits lost. No flit or credit is lost (the other 50 runs of
 ``make test-top`` pass, and the switch and output port tests count every
-credit). We traced this from the test and the credit counts and have not yet
-confirmed it with a run at the old reserve. The test is not in ``TOP_XFAIL``,
-so ``make test-top`` fails. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
+credit). A copy of this tree with ``POOL_RSV`` set back to 4, and nothing
+else changed, passes ``version_wrap``, while its ``column_stream`` would run
+at 0.572. The test or its checker can mask the check while it holds credits,
+or a column pool of 128 flits (``doc/architecture.rst``, Credit loops) keeps
+more than the old 20 flits per queue. Neither is done. The test is not in
+``TOP_XFAIL``, so ``make test-top`` fails. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
 cdbe59a, in which the interface first stated the end of a role change and the
 peer grace, and pass now that ``rvr_reconf`` follows those rules.
 ``role_change_load`` and ``c0_session`` failed on the earlier tree
