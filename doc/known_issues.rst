@@ -74,8 +74,9 @@ pin for 2,048 cycles while the test still holds the credits, which the checker
 reads as credits lost. No flit or credit is lost (the other 50 runs of
 ``make test-top`` pass, and the switch and output port tests count every
 credit). A copy of this tree with ``POOL_RSV`` set back to 4, and nothing
-else changed, passes ``version_wrap``, while its ``column_stream`` would run
-at 0.572. The test or its checker can mask the check while it holds credits,
+else changed, passes ``version_wrap``. With that reserve the column loop of
+five cycles is not covered, so ``column_stream`` would fail, and its rate there
+was not measured. The test or its checker can mask the check while it holds credits,
 or a column pool of 128 flits (``doc/architecture.rst``, Credit loops) keeps
 more than the old 20 flits per queue. Neither is done. The test is not in
 ``TOP_XFAIL``, so ``make test-top`` fails. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
