@@ -881,7 +881,7 @@ shows.
    * - ``top-run-r4-mode_reroute``, ``top-run-r4-reroute_rate`` and ``top-run-r4-reconfig`` on the lane-turn RTL, with the testbench before the class 0 plan of the reconfiguration traffic
      - ``mode_reroute`` pass (``NONMIN`` 45, 37 packets left non-minimal, 8 re-routes); ``reroute_rate`` pass, longest stall 34 cycles (502 waiting, 276 routed again); ``reconfig`` fail on its own offer check (1.067 of line rate at port 0 while a switched-off port's input still offered load, which the final test stops), longest stall 1 cycle, 1,676 packets, none lost. The RADIX 16 runs and the rest of ``TOP_TESTS`` were not run on the lane-turn RTL
    * - On the tile's fourth timing attempt (column copies, registered row pool pop, arriving column credit, ``POOL_RSV`` = 5): ``make test-switch``, ``make test-switch-r16``, ``make test-outport``, ``make -j2 test-top``, ``make latency``, ``make throughput-r16``, ``make formal-tile``, the four ``formal-pool-*`` tasks, ``make formal-long``, ``make lint-r4``, ``lint-r16``, ``lint-format``, ``elab-r4``, ``elab-r16``, ``lint-r64-rvr_tile``, ``elab-r64-rvr_tile``
-     - pass, except ``top-run-r4-version_wrap`` (see ``doc/known_issues.rst``). ``column_stream`` 1.000 at RADIX 4 (seeds 1 to 3) and 16, ``stream`` 1.000, zero-load 3 edges, longest row-pool head wait 34 cycles at RADIX 4 and 32 at RADIX 16. 50 top-level runs pass, ``basic`` 12 cycles, ``single_flow`` 18 of 18 flows at one flit per cycle, throughput 95.51% at RADIX 4 and 96.27% at RADIX 16, ``make latency`` 12 cycles. ``elab-r4`` 218,448 cells, ``elab-r16`` 1,480,109 cells (7.5 GB of memory). All 50 output port runs pass
+     - pass, except ``top-run-r4-version_wrap`` (see ``doc/known_issues.rst``). ``column_stream`` 1.000 at RADIX 4 (seeds 1 to 3) and 16, ``stream`` 1.000, zero-load 3 edges, longest row-pool head wait 34 cycles at RADIX 4 and 32 at RADIX 16. 50 top-level runs pass, ``basic`` 12 cycles, ``single_flow`` 18 of 18 flows at one flit per cycle, throughput 95.51% at RADIX 4 and 96.27% at RADIX 16, ``make latency`` 12 cycles. ``elab-r4`` 218,448 cells, ``elab-r16`` 1,480,109 cells (7.5 GB of memory). All 50 output port runs pass. ``make mutant-M014`` proved equivalent, and M015, M017, M018, M047, M048, M052 and M053 killed by ``mt-switch-r4.1``
    * - ``make test-switch``, ``make test-inport``, ``make lint-r4``, ``formal-pool-prove``, ``formal-pool-cover``, and the allocator proof and the ``turns`` and ``cover`` tasks of ``make formal-switch``, on the RTL with ``ROW_POOL_RSV`` = 5
      - pass. ``stream`` 1.000 at RADIX 4 (seeds 1 to 3) and 16, against 0.800 at both with the old reserve. ``column_stream`` 0.666 at every run, reported as a known issue. Longest row-pool head wait 31, 22 and 30 cycles at RADIX 4 (bound 524) and 31 at RADIX 16 (bound 576). All 21 input port runs pass, after the advertisement test was changed to go on once its sender stops (with the old test, seeds 1 and 3 of ``advert`` reached the cycle limit). The row-pool head bound task of ``make formal-switch`` was not run again, because neither ``rvr_tile_alloc.v`` nor its harness changed. The top-level runs (RADIX 4 and 16) and ``make latency`` and ``make throughput-r16`` were not run on this RTL
    * - ``make test-switch`` on the lane-turn RTL
