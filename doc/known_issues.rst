@@ -64,8 +64,24 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
-passes. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
+``version_wrap`` (``top-run-r4-version_wrap``) fails on this tree, with
+``a_out_credits_back`` of ``rvr_router_chk`` at cycle 6,311: port 1 holds 101
+of its 128 credits at quiescence. The test holds port 1's downstream credits on
+purpose while a class 0 packet is stuck toward it, sends four more packets of
+the flow behind it and then packet c. With the column reserve of five flits the
+column pool keeps 9 flits of one (class, level) queue of a tile row instead of
+20, so the router takes in one packet fewer of the stalled flow. The link model
+then has no credits for the whole of c, sends nothing, and no flit crosses a
+pin for 2,048 cycles while the test still holds the credits, which the checker
+reads as credits lost. No flit or credit is lost (the other 50 runs of
+``make test-top`` pass, and the switch and output port tests count every
+credit). A copy of this tree with ``POOL_RSV`` set back to 4, and nothing
+else changed, passes ``version_wrap``. With that reserve the column loop of
+five cycles is not covered, so ``column_stream`` would fail, and its rate there
+was not measured. The test or its checker can mask the check while it holds credits,
+or a column pool of 128 flits (``doc/architecture.rst``, Credit loops) keeps
+more than the old 20 flits per queue. Neither is done. The test is not in
+``TOP_XFAIL``, so ``make test-top`` fails. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
 cdbe59a, in which the interface first stated the end of a role change and the
 peer grace, and pass now that ``rvr_reconf`` follows those rules.
 ``role_change_load`` and ``c0_session`` failed on the earlier tree
@@ -114,8 +130,6 @@ Weaknesses
      - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
    * - per-port counter timing
      - The counter banks split the 64-bit add into two registered 32-bit halves for 450 MHz. ``make synth-rvr_ctrl`` meets timing after synthesis only, without placement.
-   * - column credit loop through the tile
-     - Counted from the RTL, the column credit loop is six cycles for a body flit (``doc/architecture.rst``, Credit loops), against a column pool reserve (``POOL_RSV``) of four flits per queue, and six flits for each of 12 queues do not fit in a 64-flit pool. A (class, level) queue of one tile row that runs on its reserved column credits alone, because stalled queues hold the shared column space, is limited to four flits in six cycles. ``make test-switch`` case ``column_stream`` measures it with the output's credit return time and reports it as a known issue without failing the run. No fix is chosen.
    * - follow-on request with nothing behind the tail
      - The output's follow-on request is raised whenever the owner's tail is at the head, with or without a packet behind it, and it ages in the handoff arbiter. When it later wins a handoff it cannot commit, another row's header for the same VC is granted one cycle late and the VC idles for that cycle (design review V3). Order and the stated bounds hold. Taking the pool's second entry into the request would lengthen the arbiter's request path, whose timing has not been measured. The ``lastrace`` case of ``make test-outport`` shows it: with two reserved credits the second header leaves two cycles after the first instead of one, and the case accepts both.
    * - shared credit wait without a bound
