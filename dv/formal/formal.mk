@@ -13,8 +13,8 @@ FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_lin
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
-formal: formal-proofs formal-sva formal-tile
-	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs and the tile allocator proofs passed, bound checkers passed in simulation; the row-pool head bound is not run here (make formal-long)"
+formal: formal-proofs formal-sva formal-tile formal-column-age
+	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs, the tile allocator proofs and the column arbiter age classes passed, bound checkers passed in simulation; the row-pool head bound is not run here (make formal-long)"
 
 formal-proofs: $(FORMAL_PROOFS:%=formal-%)
 

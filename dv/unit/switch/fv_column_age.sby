@@ -1,18 +1,59 @@
-# Bounded cover of the column arbiter's oldest age class at radix 4, outside CI.
-# The pool arbiter's cover is reached. Both column covers are not within the depth.
+# Age classes of the tile column arbiters: the service-order bound, proved by
+# k-induction on rvr_arb alone at N = 2, 4 and 8 and on the row allocator at TILE_DIM 2,
+# and covers of the longest wait it allows
+[tasks]
+arb2
+arb4
+arb8
+tile2
+arbcover4
+cover2
+cover4
+
 [options]
-mode cover
-depth 64
+arb2: mode prove
+arb4: mode prove
+arb8: mode prove
+tile2: mode prove
+arb2: depth 2
+arb4: depth 2
+arb8: depth 2
+tile2: depth 2
+arbcover4: mode cover
+arbcover4: depth 30
+cover2: mode cover
+cover2: depth 12
+cover4: mode cover
+cover4: depth 48
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top fv_column_age rvr_arb.v rvr_tile_alloc.v fv_tile_alloc.sv fv_column_age.sv
-prep -top fv_column_age
+arb2: read_slang -G N=2 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
+arb4: read_slang -G N=4 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
+arb8: read_slang -G N=8 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
+arbcover4: read_slang -G N=4 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
+tile2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
+cover2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
+cover4: read_slang -G TILE_DIM=4 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
+arb2: prep -top fv_column_age_arb
+arb4: prep -top fv_column_age_arb
+arb8: prep -top fv_column_age_arb
+arbcover4: prep -top fv_column_age_arb
+tile2: prep -top fv_column_age
+cover2: prep -top fv_column_age
+cover4: prep -top fv_column_age
+tile2: memory_map
+cover2: memory_map
+cover4: memory_map
+opt_clean
 
 [files]
+rtl/common/rvr_rf_1r1w.v
+rtl/common/rvr_pool.v
 rtl/common/rvr_arb.v
 rtl/switch/rvr_tile_alloc.v
-dv/unit/switch/fv_tile_alloc.sv
+dv/unit/switch/fv_column_age_rank.sv
+dv/unit/switch/fv_column_age_arb.sv
 dv/unit/switch/fv_column_age.sv

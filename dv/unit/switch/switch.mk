@@ -15,8 +15,8 @@ SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(V
 SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
 	$(RTL_DIR)/common/rvr_pool.v $(RTL_DIR)/switch/rvr_tile_alloc.v \
 	$(RTL_DIR)/switch/rvr_tile.v
-SWITCH_CHK := dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_pool_chk.sv \
-	dv/checkers/rvr_tile_chk.sv
+SWITCH_CHK := dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_arb_age_chk.sv \
+	dv/checkers/rvr_pool_chk.sv dv/checkers/rvr_tile_chk.sv
 SWITCH_RUN := +verilator+rand+reset+2
 SWITCH_BINS = $(SWITCH_BUILD)/parts/Vtb_parts $(SWITCH_BUILD)/r4/Vtb_switch \
 	$(SWITCH_BUILD)/dep16/Vtb_depart
@@ -121,3 +121,23 @@ formal-long:
 	  { cat $(SWITCH_BUILD)/fv_tile_alloc_bound_bound/status; exit 1; }
 	@echo "formal-long: row-pool head bound proved, $$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: //p' \
 	  $(SWITCH_BUILD)/fv_tile_alloc_bound_bound.log | tail -1)"
+
+# Age classes of the column arbiters (fv_column_age.sby): the service-order bound,
+# proved by k-induction on rvr_arb alone at N = 2, 4 and 8 and on the row allocator at
+# TILE_DIM 2, and covers of the longest wait it allows on the arbiter at N = 4 and on
+# the allocator at TILE_DIM 2. It runs in make formal.
+FV_COLUMN_AGE_PROOFS := arb2 arb4 arb8 tile2
+FV_COLUMN_AGE_COVERS := arbcover4 cover2
+
+.PHONY: formal-column-age
+formal-column-age:
+	@mkdir -p $(SWITCH_BUILD)
+	@for t in $(FV_COLUMN_AGE_PROOFS) $(FV_COLUMN_AGE_COVERS); do \
+	  log=$(SWITCH_BUILD)/fv_column_age_$$t.log; \
+	  TMPDIR=/tmp $(SBY) -f -d $(SWITCH_BUILD)/fv_column_age_$$t $(SWITCH_DIR)/fv_column_age.sby $$t \
+	    >$$log 2>&1 || { tail -20 $$log; echo "formal-column-age: $$t FAIL or undecided"; exit 1; }; \
+	  grep -q '^PASS' $(SWITCH_BUILD)/fv_column_age_$$t/status || { cat $(SWITCH_BUILD)/fv_column_age_$$t/status; exit 1; }; \
+	  case " $(FV_COLUMN_AGE_PROOFS) " in *" $$t "*) \
+	    grep -q 'successful proof by k-induction' $$log || { echo "formal-column-age: $$t not proved"; exit 1; };; esac; \
+	  echo "formal-column-age $$t: pass, $$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: //p' $$log | tail -1)"; \
+	done
