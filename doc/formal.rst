@@ -115,6 +115,21 @@ and pool proofs were added. Those two were timed alone.
        with the turn properties and helper invariants above
      - unbounded
      - abc pdr, 29 minutes (21 minutes of processor time) beside other jobs
+   * - ``formal-column-age`` (``fv_column_age.sby``, tasks ``arb2``, ``arb4`` and ``arb8``)
+     - ``rvr_arb`` on its own at N = 2, 4 and 8, with ``accept`` tied high and every request free
+     - the service-order bound on the wait counters of a column arbiter (see Column arbiter age
+       classes), and from it the highest class that a request reaches (class 0 at N = 2, class 2
+       at N = 4) and at most N - 2, N - 3 and N - 4 requests in class 1 or above, class 2 or
+       above and class 3
+     - unbounded, k-induction depth 2
+     - smtbmc yices, under 10 s each
+   * - ``formal-column-age`` (task ``tile2``)
+     - ``rvr_tile_alloc`` at TILE_DIM 2 with six VCs per pool and four-flit ``rvr_pool`` row
+       pools, every column arbiter
+     - the same properties on both column arbiters of the tile, so a column request stays in
+       class 0 at radix 4
+     - unbounded, k-induction depth 2
+     - smtbmc yices, 4 s
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
@@ -126,6 +141,14 @@ shared pool, two packets in a row on one link VC, a rising link_up while
 flits are still allocated, a hold of 20 cycles, an abort and a finished
 remap walk, a swap while another queue of the output holds a VC, and a full
 pool whose marked flit leaves last.
+``formal-column-age`` has three covers. Two reach the longest wait that its
+bound allows, a request that waits 8 cycles on ``rvr_arb`` alone at N = 4
+(task ``arbcover4``, step 23, 37 s) and a column request of the tile that
+waits 1 cycle at TILE_DIM 2 (task ``cover2``, step 3). The third reaches a
+column request of the tile in class 1 at TILE_DIM 4, and one that wins while
+a younger request waits (task ``cover4``, step 8, 13 s). A column request of
+the tile in class 2 at TILE_DIM 4 is allowed by the bound and has not been
+reached (see Not covered).
 
 We checked that the runs can fail by repeating them on copies of the RTL with
 one-line faults. Each fault below made its proof fail or stay undecided, so
@@ -177,6 +200,14 @@ vector. No bounded search was made for it.
      - no base-case trace within its depth of 3; the induction step fails on
        the helper invariant that keeps the wait counter at or below 256, so
        the proof is undecided and the run fails
+   * - ``rvr_arb``: a lone grant leaves the round-robin pointer at its reset place
+     - ``column-age`` tasks ``arb2`` and ``tile2``
+     - cycle 3, the pointer helper. Without the helper invariants, cycle 12, a column request
+       of the tile in class 1 at TILE_DIM 2
+   * - ``rvr_arb``: the round-robin pointer does not move on a grant
+     - ``column-age`` tasks ``arb2`` and ``tile2``
+     - cycle 3, the pointer helper. Without the helper invariants, cycle 6, a column request
+       of the tile in class 1 at TILE_DIM 2
 
 Ghosts and input contracts
 --------------------------
@@ -192,6 +223,73 @@ Starvation bound
    The bound is not tight. A bounded run at N = 4 found no request passed
    over more than 6 times within 30 cycles, and we have not proved a smaller
    figure.
+
+Column arbiter age classes
+   A column arbiter is an ``rvr_arb`` with N = TILE_DIM and ``accept`` tied
+   high, so in every cycle with a request exactly one request is served and its
+   wait counter clears. The wrapper ranks the requests by service. Rank 0 is
+   the request served last, rank 1 the one served before it among the others,
+   and so on. At reset request N - 1 counts as served last, because that is
+   where the reset round-robin pointer stands. The invariant is that a request
+   of rank r has waited at most W(r) cycles, with W = 0, 1, 4, 8 and 16 for
+   r = 0, 1, 2, 3 and 4 or more, and that the pointer stands just past the
+   request of rank 0.
+
+   It holds for the following reason. A wait count grows only in a cycle in
+   which its request is up and another request is served. The served request
+   takes rank 0, and every request that was served more recently than it moves
+   up one rank. Such a request gains at most one cycle, and W(r + 1) is at
+   least W(r) + 1 up to rank 4, beyond which the count stops at AGE_T3 = W(4),
+   so it stays within its new limit. A request of higher rank
+   than the served one keeps its rank, so its count must stay within W(r). The
+   served request had the oldest class present, which is at least the class of
+   the loser, and its own count was at most W(r - 1). For r of 2 or more, W(r)
+   is the first age step above the class of W(r - 1), so the loser was below
+   W(r) before the cycle. For r = 1 the served request is the one of rank 0,
+   whose count is 0, and because the pointer stands just past it, every other
+   request of class 0 comes before it in round robin. A request of rank 1
+   therefore never loses to it.
+
+   With TILE_DIM requests the ranks run from 0 to TILE_DIM - 1, so no wait
+   count passes W(TILE_DIM - 1). That is 1 cycle at radix 4 (TILE_DIM 2),
+   where a column request stays in class 0, and 8 cycles at radix 16 (TILE_DIM
+   4), where it reaches class 2 at most and never the oldest class. At radix
+   64 (TILE_DIM 8) the same argument gives 16 cycles, which allows the oldest
+   class for the requests of rank 4 to 7 only. At most four of the eight
+   requests can then be in the oldest class at once, and the argument does not
+   rule out ``c_arb_oldest_wins`` at that size. For any N it also gives at most
+   N - 2 requests in class 1 or above, N - 3 in class 2 or above and N - 4 in
+   class 3.
+
+   The argument uses only these facts about ``rvr_arb``: one grant in every
+   cycle with a request, to a request of the oldest class present, round robin
+   from the pointer within that class, and a wait counter that clears when its
+   request is served, grows by one in a lost cycle, holds while the request is
+   low and stops at AGE_T3. The tasks ``arb2``, ``arb4`` and ``arb8`` prove it
+   by k-induction on ``rvr_arb`` alone with every request free, so the TILE_DIM
+   8 bound rests on its own proof at N = 8 and not on a lemma proved at
+   TILE_DIM 2. What is taken from the tile is that it ties ``accept`` high and
+   gives each column arbiter one request per pool. Both are written in
+   ``rvr_tile_alloc`` independently of TILE_DIM, and ``tile2`` checks them in
+   the tile at TILE_DIM 2 only.
+
+   Note that a request loses at most TILE_DIM - 1 times in a row only while it
+   stays up. A pick that fails its second check is dropped, its pool's wait
+   count at the column arbiter holds, and the pool's next pick to the same
+   column channel starts from that count. This is how a column request at
+   TILE_DIM 4 can wait more than 3 cycles.
+
+Column age wrapper
+   ``fv_column_age`` connects ``rvr_tile_alloc`` to four-flit ``rvr_pool`` row
+   pools as ``rvr_tile`` does, so the row pools are the RTL and not a contract.
+   Each pool has six VCs, and VC v is of class v / 3 as in the router, so a
+   column channel has six lanes. The row bus is free under the input port's
+   contract: every VC sends whole packets of 1 to 9 flits on one output row and
+   lane, and a pool is written only while it has a free slot. The column pools
+   hold one reserved flit per lane and two shared flits, and the output returns
+   only credits that the tile has taken. The small column pools only shorten
+   the covers, because their states are those that the radix-16 pools reach
+   while the output holds the other credits.
 
 Row pools of the tile allocator
    The lane-turn wrapper replaces the row pools by their contract: a head stays
@@ -311,6 +409,13 @@ and tile testbenches (``make formal-sva-pool`` runs ``test-outport`` and
 bound checker yet, and only the bound itself (``a_quiesce_bound`` in
 ``rvr_reconf_chk``) runs in simulation.
 
+``rvr_arb_age_chk`` states the column arbiter properties of
+``formal-column-age`` (ranks, pointer, wait limit per rank, classes and their
+counts) as concurrent SVA. It binds to every ``rvr_arb`` of the tile
+testbenches (``make test-switch``) and checks an arbiter until it first leaves
+a grant untaken. A column arbiter never does, so the column arbiters are
+checked throughout, and a pool arbiter only until its first held pick.
+
 Not covered
 -----------
 
@@ -327,3 +432,13 @@ Not covered
 * The input credit proof runs with BUF_FLITS 128, the smallest power of two
   that holds the default reserved set of 12 VCs of 9 flits.
 * Class 0 ordering and the route-version fence are not proved here.
+* A column request of the tile in class 2 at radix 16 (TILE_DIM 4) is allowed
+  by the service-order bound, and the arbiter alone reaches it at N = 4, but no
+  run has reached it in the tile. The highest class reached there is class 1
+  (``cover4``). An unguided cover of a wait of 8 at TILE_DIM 4, on an earlier
+  form of ``fv_column_age`` with two VCs per pool, had no answer at step 33
+  after 50 minutes and was stopped. Whether class 1 or class 2 is the highest
+  class at radix 16 is therefore not settled.
+* Whether a column request of the tile reaches the oldest age class at radix
+  64 is not shown. The service-order argument allows it there, for up to four
+  of the eight requests, and no run was made at that size.

@@ -33,7 +33,7 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates`` has no simulation result. The radix-4 netlist is synthesized (``make gates-synth``, 37 minutes, 4.7 GB) and has 1.46 million cells, and every one of its 259 cell types has a model. It does not fit in the machine's 24 GB in either simulator: Icarus held 16.7 GB while still compiling and needs about 22 GB by the per-cell figure of a pool netlist, and Verilator held 13.6 GB after 20 minutes with no C++ written. Both were stopped, so neither the basic test on the netlist (``make gates-top``) nor the reset-from-X check (``make gates-reset``) has run. The first synthesis of this tree kept every unit as a black box, because the router's black-box list of ``make synth`` reached the gate-level run, and failed in seconds. A per-unit Verilator build (``hier_block``) or a host with at least 32 GB is the next step (``doc/timing.rst``, Gate level).
    * - coverage
-     - ``make coverage`` over the 135 data files of the CI run of this tree reaches 100.0% of lines (2,886 of 2,886) and 98.7% of branches (4,456 of 4,516). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is listed in ``dv/coverage/known_missed.tsv`` and is reported without failing ``make coverage``. No directed test reaches it: by the Starvation bound section of the architecture a column arbiter has TILE_DIM requesters in round robin, so a request loses at most TILE_DIM - 1 times between two of its own grants and its wait count stays below the first age step of 4. A bounded cover at TILE_DIM 2 (``dv/unit/switch/fv_column_age.sby``, outside CI) reached no column request in the oldest class, within 64 steps for a harness equivalent to the committed one and up to step 43 for the committed file, whose run was stopped there. That is a bounded result, not a proof, and the point is neither proved unreachable nor removed.
+     - ``make coverage`` over the 135 data files of the CI run of this tree reaches 100.0% of lines (2,886 of 2,886) and 98.7% of branches (4,456 of 4,516). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - mutant rows
      - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits

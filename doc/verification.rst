@@ -950,6 +950,11 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv``, one line or branch
 per row with the text that must still be on that line and the reason. A row
 whose text has moved fails the target, so an exclusion never silently covers
 other code.
+A row of kind ``cover`` excludes a cover point that is proved unreachable in
+every build that coverage reads. It names the point, and the instance after
+the point's ``@`` must still be on the given line. The report shows the point
+as excluded, and fails if a run hits it or if it is not in the list of cover
+points.
 
 .. list-table:: Coverage on this tree
    :header-rows: 1
@@ -1128,11 +1133,22 @@ is missing from the data, or was never hit, fails ``make coverage``.
      - A request of the oldest age class is granted while a younger one waits
      - ``rvr_cover_arb``
    * - ``c_arb_oldest_wins@u_column_arb``
-     - A request of the oldest age class is granted while a younger one waits
+     - A request of the oldest age class is granted while a younger one waits. Unreachable at radix 4 and 16 and excluded (see below)
      - ``rvr_cover_arb``
    * - ``c_role_op_done``
      - A role change run by the reconfiguration controller ends with DONE
      - ``rvr_cover_role``
+
+No run of a build that coverage reads can hit
+``c_arb_oldest_wins@u_column_arb``. ``make formal-column-age`` proves that a
+column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16,
+below the oldest class (``doc/formal.rst``, Column arbiter age classes). The
+point stays in the list, and ``dv/coverage/exclusions.tsv`` excludes it with
+that proof as its reason. The highest class that a column request reaches at
+radix 16 is covered in the formal harness and not in simulation: task
+``cover4`` of ``dv/unit/switch/fv_column_age.sby`` reaches class 1 at TILE_DIM
+4 with six VCs per pool and four-flit row pools. Class 2 is allowed by the
+bound and no run has reached it (``doc/known_issues.rst``, coverage).
 
 ``c_role_change_link_up`` and the two disabled-role points cover role changes
 written to ``PORT_CFG``. The role change that the reconfiguration controller
@@ -1250,6 +1266,9 @@ run of processor time). The control plane runs at RADIX 4 in CI and at RADIX
 64 with ``make test-ctrl-r64`` (about 5 minutes). CI still lints and
 elaborates both units at RADIX 64, and the route lookup and adaptive
 selection keep their RADIX 64 unit tests in CI.
+
+``make formal`` runs ``formal-column-age``, the proofs and covers of the
+column arbiter age classes, in 62 s of one core on this tree.
 
 The input port testbench is compiled at ``-O0``. Its test process becomes one
 coroutine of about 300,000 lines of C++, which g++ compiled in 761 s of

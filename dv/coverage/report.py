@@ -32,24 +32,34 @@ def read_flists(flists):
 
 
 def read_exclusions(path, files, root):
-    """Rows of file, line, kind, text and reason. The text must still be on the line."""
+    """Rows of file, line, kind, text and reason. The text must still be on the line.
+
+    A cover row names an unreachable cover point in the text field, and the instance
+    after its '@' must still be on the line.
+    """
     exclusions = {}
+    covers = {}
     for number, line in enumerate(open(path, encoding="utf-8"), 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.rstrip("\n").split("\t")
-        if len(fields) != 5 or not fields[1].isdigit() or fields[2] not in ("line", "branch", "file"):
+        if len(fields) != 5 or not fields[1].isdigit() or \
+                fields[2] not in ("line", "branch", "file", "cover"):
             fail(f"{path}:{number}: cannot parse the exclusion")
         name, line_no, kind, text, reason = fields
         if name not in files:
             fail(f"{path}:{number}: {name} is not in the shipped file lists")
         if not reason.strip():
             fail(f"{path}:{number}: exclusion without a reason")
+        anchor = text.rpartition("@")[2] if kind == "cover" else text
         source = open(os.path.join(root, name), encoding="utf-8").read().split("\n")
-        if int(line_no) > len(source) or text not in source[int(line_no) - 1]:
-            fail(f"{path}:{number}: '{text}' is no longer on {name} line {line_no}")
-        exclusions.setdefault((name, int(line_no)), set()).add(kind)
-    return exclusions
+        if int(line_no) > len(source) or not anchor or anchor not in source[int(line_no) - 1]:
+            fail(f"{path}:{number}: '{anchor}' is no longer on {name} line {line_no}")
+        if kind == "cover":
+            covers[text] = reason
+        else:
+            exclusions.setdefault((name, int(line_no)), set()).add(kind)
+    return exclusions, covers
 
 
 def read_info(path, files):
@@ -149,7 +159,7 @@ def main():
             fail(f"{command[0]} {command[1]} failed")
 
     files = read_flists(args.flist)
-    exclusions = read_exclusions(args.exclude, files, args.root)
+    exclusions, excluded_points = read_exclusions(args.exclude, files, args.root)
     lines, branches = read_info(info, files)
     points = read_points(merged)
 
@@ -212,6 +222,7 @@ def main():
     # cover points of the test plan
     errors = 0
     known_missed = 0
+    listed = set()
     report.append("")
     for number, line in enumerate(open(args.points, encoding="utf-8"), 1):
         if not line.strip() or line.startswith("#"):
@@ -220,10 +231,16 @@ def main():
         if len(fields) not in (2, 3):
             fail(f"{args.points}:{number}: cannot parse the cover point")
         name, what = fields[:2]
+        listed.add(name)
         count = points.get(name)
         # a third field names the RTL file of the unit; without it the point is not built
         if len(fields) == 3 and fields[2] not in files:
             state = f"not built ({fields[2]} is not in the file lists)"
+        elif name in excluded_points and count:
+            state = f"hit {count}, but excluded as unreachable"
+            errors += 1
+        elif name in excluded_points:
+            state = "excluded, unreachable"
         elif (count is None or count == 0) and name in known:
             state = "MISSED, known issue"
             known_missed += 1
@@ -236,6 +253,9 @@ def main():
         else:
             state = f"hit {count}"
         report.append(f"cover {name:44} {state:24} {what}")
+
+    for name in sorted(set(excluded_points) - listed):
+        fail(f"{args.exclude}: {name} is not a cover point of {args.points}")
 
     with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")

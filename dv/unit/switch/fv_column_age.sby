@@ -1,6 +1,7 @@
 # Age classes of the tile column arbiters: the service-order bound, proved by
 # k-induction on rvr_arb alone at N = 2, 4 and 8 and on the row allocator at TILE_DIM 2,
-# and covers of the longest wait it allows
+# covers of the longest wait it allows at N = 4 and TILE_DIM 2, and a class 1 column
+# request at TILE_DIM 4
 [tasks]
 arb2
 arb4
@@ -24,7 +25,7 @@ arbcover4: depth 30
 cover2: mode cover
 cover2: depth 12
 cover4: mode cover
-cover4: depth 48
+cover4: depth 16
 
 [engines]
 smtbmc yices
@@ -36,7 +37,7 @@ arb8: read_slang -G N=8 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv 
 arbcover4: read_slang -G N=4 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
 tile2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
 cover2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
-cover4: read_slang -G TILE_DIM=4 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
+cover4: read_slang -G TILE_DIM=4 -G COVER_WAIT=4 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
 arb2: prep -top fv_column_age_arb
 arb4: prep -top fv_column_age_arb
 arb8: prep -top fv_column_age_arb

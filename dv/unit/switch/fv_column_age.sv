@@ -2,7 +2,8 @@
 module fv_column_age #(
     parameter integer TILE_DIM = 2,
     parameter integer POOL_RSV = 1,
-    parameter integer SHARED   = 2
+    parameter integer SHARED = 2,
+    parameter integer COVER_WAIT = 0
 ) (
     input wire                                 clk,
     input wire                                 rst_n,
@@ -284,11 +285,13 @@ module fv_column_age #(
     end
   endgenerate
 
-  // The longest wait that the service order allows is reached at column channel 0,
-  // and where a younger class exists, a request of the highest class wins there while
-  // a younger one waits.
+  // Covers at column channel 0: a request that has waited COVER_WAIT cycles, by default
+  // the longest wait that the service order allows, and where that wait is in a class
+  // above 0, a request of that class granted while a younger one waits.
   localparam integer TOP_WAIT = (TILE_DIM >= 5) ? 16 : (TILE_DIM == 4) ? 8 : (TILE_DIM == 3) ? 4 : 1;
-  localparam [1:0] TOP_CLASS = (TILE_DIM >= 5) ? 2'd3 : TILE_DIM - 2;
+  localparam integer REACH_WAIT = (COVER_WAIT != 0) ? COVER_WAIT : TOP_WAIT;
+  localparam [1:0] REACH_CLASS = (REACH_WAIT >= 16) ? 2'd3 : (REACH_WAIT >= 8) ? 2'd2
+      : (REACH_WAIT >= 4) ? 2'd1 : 2'd0;
 
   wire    [TILE_DIM-1:0] column_req = dut.g_column[0].u_column_arb.req;
   wire    [TILE_DIM-1:0] column_gnt = dut.g_column[0].u_column_arb.gnt;
@@ -298,8 +301,8 @@ module fv_column_age #(
 
   always @(*) begin
     for (r = 0; r < TILE_DIM; r = r + 1) begin
-      longest[r] = column_req[r] && (dut.g_column[0].u_column_arb.wait_q[r] == TOP_WAIT);
-      top[r] = column_req[r] && (dut.g_column[0].u_column_arb.age_q[r] == TOP_CLASS);
+      longest[r] = column_req[r] && (dut.g_column[0].u_column_arb.wait_q[r] == REACH_WAIT);
+      top[r] = column_req[r] && (dut.g_column[0].u_column_arb.age_q[r] == REACH_CLASS);
     end
   end
 
@@ -308,7 +311,7 @@ module fv_column_age #(
   end
 
   generate
-    if (TOP_CLASS != 0) begin : g_top_wins
+    if (REACH_CLASS != 0) begin : g_class_wins
       always @(*) begin
         if (rst_n) cover (|(column_gnt & top) && |(column_req & ~top));
       end

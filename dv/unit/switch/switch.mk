@@ -124,10 +124,11 @@ formal-long:
 
 # Age classes of the column arbiters (fv_column_age.sby): the service-order bound,
 # proved by k-induction on rvr_arb alone at N = 2, 4 and 8 and on the row allocator at
-# TILE_DIM 2, and covers of the longest wait it allows on the arbiter at N = 4 and on
-# the allocator at TILE_DIM 2. It runs in make formal.
+# TILE_DIM 2, covers of the longest wait it allows on the arbiter at N = 4 and on the
+# allocator at TILE_DIM 2, and a class 1 column request on the allocator at TILE_DIM 4.
+# It runs in make formal.
 FV_COLUMN_AGE_PROOFS := arb2 arb4 arb8 tile2
-FV_COLUMN_AGE_COVERS := arbcover4 cover2
+FV_COLUMN_AGE_COVERS := arbcover4 cover2 cover4
 
 .PHONY: formal-column-age
 formal-column-age:
