@@ -414,7 +414,11 @@ bound checker yet, and only the bound itself (``a_quiesce_bound`` in
 counts) as concurrent SVA. It binds to every ``rvr_arb`` of the tile
 testbenches (``make test-switch``) and checks an arbiter until it first leaves
 a grant untaken. A column arbiter never does, so the column arbiters are
-checked throughout, and a pool arbiter only until its first held pick.
+checked throughout, and a pool arbiter only until its first held pick. On a
+copy of the RTL in which a lone grant leaves the round-robin pointer at its
+reset place, ``make test-switch-quick`` stops on ``a_pointer`` of this checker
+in the first RADIX 4 run, at a pool arbiter that had taken every grant so
+far, while ``tb_parts`` passes.
 
 Not covered
 -----------

@@ -276,7 +276,6 @@ module fv_column_age #(
       ) u_rank (
           .clk(clk),
           .rst_n(rst_n),
-          .req(dut.g_column[c].u_column_arb.req),
           .gnt(dut.g_column[c].u_column_arb.gnt),
           .wait_count(wait_count),
           .age(age),

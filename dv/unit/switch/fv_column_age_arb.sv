@@ -48,7 +48,6 @@ module fv_column_age_arb #(
   ) u_rank (
       .clk(clk),
       .rst_n(rst_n),
-      .req(req),
       .gnt(gnt),
       .wait_count(wait_count),
       .age(age),

@@ -4,7 +4,6 @@ module fv_column_age_rank #(
 ) (
     input wire           clk,
     input wire           rst_n,
-    input wire [  N-1:0] req,
     input wire [  N-1:0] gnt,
     input wire [N*5-1:0] wait_count,
     input wire [N*2-1:0] age,
@@ -22,7 +21,7 @@ module fv_column_age_rank #(
   localparam integer RANK_BITS = (N > 1) ? $clog2(N) : 1;
   localparam [N-1:0] ALL = {N{1'b1}};
 
-  // Longest wait of the request served r grants ago, counted in distinct requests.
+  // longest wait of the request of each rank
   function automatic integer wait_limit(input integer rank);
     if (rank == 0) wait_limit = 0;
     else if (rank == 1) wait_limit = 1;
