@@ -118,7 +118,7 @@ and pool proofs were added. Those two were timed alone.
    * - ``formal-column-age`` (``fv_column_age.sby``, tasks ``arb2``, ``arb4`` and ``arb8``)
      - ``rvr_arb`` on its own at N = 2, 4 and 8, with ``accept`` tied high and every request free
      - the service-order bound on the wait counters of a column arbiter (see Column arbiter age
-       classes), and from it the highest class that a request reaches (class 0 at N = 2, class 2
+       classes), and from it the highest class that a request can reach (class 0 at N = 2, class 2
        at N = 4) and at most N - 2, N - 3 and N - 4 requests in class 1 or above, class 2 or
        above and class 3
      - unbounded, k-induction depth 2
@@ -440,8 +440,8 @@ Not covered
   by the service-order bound, and the arbiter alone reaches it at N = 4, but no
   run has reached it in the tile. The highest class reached there is class 1
   (``cover4``). An unguided cover of a wait of 8 at TILE_DIM 4, on an earlier
-  form of ``fv_column_age`` with two VCs per pool, had no answer at step 33
-  after 50 minutes and was stopped. Whether class 1 or class 2 is the highest
+  form of ``fv_column_age`` with two VCs per pool, was stopped after 38
+  minutes while it checked step 33. Whether class 1 or class 2 is the highest
   class at radix 16 is therefore not settled.
 * Whether a column request of the tile reaches the oldest age class at radix
   64 is not shown. The service-order argument allows it there, for up to four
