@@ -25,7 +25,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. They were not repeated on this tree, whose input port, tile, output port and reconfiguration controller have changed since (timing attempts with the cycle behaviour at the pins unchanged, and the settled role status and peer grace), so the radix-64 figures of the README are those of commit 83bbbc3. The same tests pass at radix 4 in CI and the radix-16 set passes outside CI on this tree.
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 112 ps (``make synth-rvr_tile``) after four attempts (−543, −301, −146 and −112 ps), the last two on the microarchitecture with a column copy of every pick, a registered pop for the row pools' counts and the arriving column credit held in both checks. Its worst path runs from the output port's credit register (``out_ccrd_ql_q``, with the quarter-period input delay of a run of the tile alone) through the second check's lane compare, the column arbiter and the grant to the pop, whose net drives the update of every queue of the pool without a buffer tree, into a row pool's second entry. A pop decoded per queue from a one-hot copy of the pick's queue is the next step we see, and it is not built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second to fourth attempts), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 542 ps (``make synth-rvr_inport``) after three attempts (−2,335, −1,504 and −542 ps). The third keeps the sideband of each list's read slot in flops, registers each list's usable flag from ``lnk_live``, selects every field of the granted list with the one-hot grant and selects the advance last. Its worst path runs from a list's column register through the eligibility, the 108-list arbiter and the one-hot select of the granted read slot to the buffer's read bank and address, and fans out unbuffered to the bank's SRAM macros (``addr_in``). Closing it needs the pick and the SRAM read in separate cycles, which changes the cycle behaviour and is not built. The tile misses by 112 ps (``make synth-rvr_tile``) after four attempts (−543, −301, −146 and −112 ps), the last two on the microarchitecture with a column copy of every pick, a registered pop for the row pools' counts and the arriving column credit held in both checks. Its worst path runs from the output port's credit register (``out_ccrd_ql_q``, with the quarter-period input delay of a run of the tile alone) through the second check's lane compare, the column arbiter and the grant to the pop, whose net drives the update of every queue of the pool without a buffer tree, into a row pool's second entry. A pop decoded per queue from a one-hot copy of the pick's queue is the next step we see, and it is not built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_tile_alloc`` meets setup alone with +54 ps on this RTL. ``rvr_route`` (+247 ps) keeps the figure of an earlier tree, and its RTL has not changed since. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - linkdrop sweep seeds
      - Six seeds of the radix-4 ``linkdrop`` test fail in the seed sweep (``make sweep-open``, seeds 82, 99, 131, 141, 174 and 183 of the 190 seeds 22 to 211), each with one packet fewer counted as ``DROP_NOROUTE``, ``DROP_LINKDOWN`` or ``DROP_DISABLED`` than the scoreboard expects (seed 82: 21 counted, 22 expected). Seeds 82 and 99 fail with the same counts on the RTL before the list manager's split. The runs were traced at every port: in each failing seed a one-flit packet leaves the falling port in the cycle right after its link falls (seed 82: link of port 1 down at cycle 1803, head-and-tail flit out at 1804). The link model receives only while its link is up, so it drops that flit, and at the fall it marks as cut only the packets it has started to receive, so the scoreboard expects this packet as a counted drop. The router sent the whole packet and counts nothing, which the interface allows (``doc/interface.rst``, Link channels: a flit on the wire when the link falls may be lost by the link layer and is not counted). This is a fault of the testbench, not of the router: the link model must give a one-flit packet in that cycle the same allowance it gives a longer packet that loses only its tail. The fix is not made. The interface also lets a flit leave in the second cycle after a fall, which the model does not allow for, and no trace showed one.
    * - make pnr

@@ -156,11 +156,11 @@ list as a module of its own and stop optimizing across that boundary. The contro
 run read the RTL before a comment was added to ``rvr_ctrl_ports.v``, and the
 departure network and broadcast unit runs read the same RTL as this tree. The
 route lookup alone was not run again, and its RTL has not changed since its
-figure. The tile's row is its fourth attempt, on this tree's RTL. The row
-allocator alone has not been run on this tree's RTL, which changed with the
-tile's second, third and fourth attempts, so its row is that of the earlier
-RTL (it grew from 64,322 cells to 227,184 with the lane turns there and met
-timing with 287 ps to spare). The top level's row is its run with every unit as a black
+figure. The tile's row is its fourth attempt, and the row allocator's row is
+its run alone on the same RTL. The allocator met timing with 287 ps to spare
+and 227,184 cells on the RTL before the tile's second attempt. On this RTL it
+has 262,316 cells and 54 ps to spare, on a path from the arriving column
+credit to the pop, with the quarter-period delay at both ends. The top level's row is its run with every unit as a black
 box (see Top level with black boxes).
 
 .. list-table::
@@ -248,13 +248,13 @@ box (see Top level with black boxes).
      - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
      - ``make synth-rvr_route``, earlier tree, RTL unchanged since
    * - ``rvr_tile_alloc``
-     - 227,184
+     - 262,316
      - 0
-     - +287
+     - +54
      - +37
      - flat
-     - ``til_head_ql[212] to g_pool[2].check_ql[2]``
-     - ``make synth-rvr_tile_alloc``, on the RTL before the tile's second attempt
+     - ``out_ccrd_ql_q[25] to til_pop_valid[3]``
+     - ``make synth-rvr_tile_alloc``
    * - ``rvr_router``
      - 197
      - 0
