@@ -2112,7 +2112,8 @@ endfunction
 
 // C5: an older class 0 packet is held toward x while the route version
 // moves through exactly 256 steps, so a newer packet of the flow carries
-// the same 8-bit version. In round 1 more packets wait behind the held one.
+// the same 8-bit version. In round 1 three more packets wait behind the held
+// one, as many as leave the source credits for c with 64-flit column pools.
 task automatic test_version_wrap();
   int x;
   int y;
@@ -2128,7 +2129,7 @@ task automatic test_version_wrap();
     behind.delete();
     flow_stall(x, y, a);
     if (round == 1) begin
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 3; i++) begin
         behind.push_back(flow_packet(MAX_PKT));
         port_ctl(flow_src).send(behind[i]);
       end
