@@ -6,10 +6,9 @@ line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built and no top-level test of CI is known to fail, but this tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 899 ps, the output port by 218 ps and the tile by 301 ps after their
-attempts, and the top level by 2.5 ps between two units on an earlier output
-port), ``make gates`` has
-no simulation result, and at radix 16 only the departure network, the
+by 899 ps, the output port by 219 ps and the tile by 112 ps after the
+attempts on their new microarchitecture, and the top level has not been run
+again since its 2.5 ps miss), ``make gates`` has no simulation result, and at radix 16 only the departure network, the
 broadcast unit, the reconfiguration controller and some parts of the other
 units have a clean layout.
 
@@ -23,19 +22,19 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its build takes 50.4 minutes of processor time (33 minutes at three compile jobs on a loaded machine, 2.1 GB in its largest process). On commit 83bbbc3 every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 98.15%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.0%, ``make reconfig-r64`` with a longest stall of 1 cycle and 2 of 57,663 packets not delivered, both counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. They were not repeated on this tree, whose input port, tile, output port and reconfiguration controller have changed since (timing attempts with the cycle behaviour at the pins unchanged, and the settled role status and peer grace), so the radix-64 figures of the README are those of commit 83bbbc3. The same tests pass at radix 4 in CI and the radix-16 set passes outside CI on this tree.
+     - The radix-64 top level runs only outside CI, because its 16 runs take 117 minutes of processor time (its build took 8.8 minutes of wall time at four jobs, 34 minutes of processor time, 2.4 GB). On commit 142ae5d, whose RTL is that of this tree, every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64 or 16.
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 899 ps (``make synth-rvr_inport``) after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, after three attempts on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. Both nets cross the boundary of the per-list modules, which the kept hierarchy leaves without buffers. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 301 ps (``make synth-rvr_tile``) after two attempts (−543 and −301 ps). The second has the allocator read the pools' stored entries and check the row bus flit itself, which took the first check off the worst paths. Its worst path is now the second check: a registered pick's output row drives the lane select of every check through a chain of twelve buffers, then the column arbiter and the pop into a row pool's queue count. A copy of the output row per column arbiter and a registered pop for the queue count are the next steps, and neither is built. The output port misses by 423 ps (``make synth-rvr_outport``) after three attempts on the rebuilt allocator (−736, −453 and −423 ps). The third registers the winner ahead of the VC and credit writes. Its worst path starts at the live VC map input (``cfg_vc_map``, a quarter-period input delay, a control-plane register in the router) and runs through the map veto and request forming, the handoff arbiter and the winner's shared take into ``u_vcalloc/out_win_shr_shift_q``. The shift worked out per request ahead of the arbiter would shorten it, and it is not built. The other units meet setup: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps, ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_route`` (+247 ps) and ``rvr_tile_alloc`` (+287 ps) keep figures of earlier trees. The route lookup's RTL has not changed since, and the row allocator's has (the tile's second attempt), so its figure alone is not that of this RTL. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) misses setup by 2.5 ps between two units: a VC map register of the control plane into the VC map input of an output port, the output port's worst path above seen from its real launching register. Hold at the top level is +31 ps. The top-level figures use boundary models with the worst bit of each bus and no wire parasitics, and the run took 39 minutes, nearly all of it OpenSTA's first timing update. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 899 ps (``make synth-rvr_inport``) after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, after three attempts on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. Both nets cross the boundary of the per-list modules, which the kept hierarchy leaves without buffers. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 112 ps (``make synth-rvr_tile``) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps). Each column arbiter now keeps its own copy of every pool's pick column and lane, and the row pools take the pop into their queue counts and free list one cycle late (``POP_STAGE``). Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay), because a reserved column credit now counts in the cycle it arrives, and runs through the credit compare and request, the column arbiter and the grant to the pop, whose net is not buffered across the pool boundary, into the row pool's update (``g_pool[4].u_row_pool/second_addr_q``). A pop decoded per queue from a one-hot copy of the pick is the next step, and it is not built. The row allocator alone (``make synth-rvr_tile_alloc``, 262,316 cells) meets setup with +54 ps on this RTL. The output port misses by 219 ps (``make synth-rvr_outport``), with −218 ps as its best figure, after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). Those register the VC map and the remap hold on entry to the allocator, select the winner's shared take and length from per-request terms, and keep a one-hot owner register per VC. Its worst path starts at the link state register (``u_credit/out_link_up_q``) or the registered map (``u_vcalloc/map_hot_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer and wait counters (``u_vcalloc/u_hand_arb/rr_mask_q[31]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_route`` +277 ps on this tree, ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_ctrl`` and ``rvr_reconf`` were not run again after the one-condition change of the class 0 map write in ``rvr_ctrl_ports.v`` and the later remap check in ``rvr_reconf.v``. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) missed setup by 2.5 ps between two units on the output port before its map and hold registers: a VC map register of the control plane into the VC map input of an output port. That input now ends at a register of the output port, and the top level has not been run on this RTL, because its run needs a fresh model of every unit. Hold at the top level was +31 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). No test measures the held case at the input (design review N3).
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The broadcast unit and the reconfiguration controller are clean whole, under the earlier port rule and, for the controller, on its RTL before the peer grace change. Clean parts on this tree: the two kinds of input list, the control plane's statistics (under this tree's port rule), the input port's credit return and ingress, the control plane's counter bank and per-port registers (under the earlier port rule, not run again). The row pool (``make pnr-rvr_pool_row``) missed in two attempts: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. ``rvr_route`` and the glue of the control plane, output port, tile and input port have not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
+     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list and the input port's credit return and ingress are clean under the earlier port rule, the lists on their RTL before the read pipeline. The row pool (``make pnr-rvr_pool_row``, now with its registered pop) missed in two attempts on its RTL before that change: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
      - ``make gates`` has no simulation result. The radix-4 netlist is synthesized (``make gates-synth``, 37 minutes, 4.7 GB) and has 1.46 million cells, and every one of its 259 cell types has a model. It does not fit in the machine's 24 GB in either simulator: Icarus held 16.7 GB while still compiling and needs about 22 GB by the per-cell figure of a pool netlist, and Verilator held 13.6 GB after 20 minutes with no C++ written. Both were stopped, so neither the basic test on the netlist (``make gates-top``) nor the reset-from-X check (``make gates-reset``) has run. The first synthesis of this tree kept every unit as a black box, because the router's black-box list of ``make synth`` reached the gate-level run, and failed in seconds. A per-unit Verilator build (``hier_block``) or a host with at least 32 GB is the next step (``doc/timing.rst``, Gate level).
    * - coverage
-     - ``make coverage`` over the 135 data files of the CI run of this tree reaches 100.0% of lines (2,886 of 2,886) and 98.7% of branches (4,456 of 4,516). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
+     - ``make coverage`` over the 143 data files of the two-core CI run of this tree (commit 37e1048) reaches 100.0% of lines (3,001 of 3,001) and 98.6% of branches (4,785 of 4,855). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - mutant rows
      - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
@@ -64,24 +63,21 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``version_wrap`` (``top-run-r4-version_wrap``) fails on this tree, with
-``a_out_credits_back`` of ``rvr_router_chk`` at cycle 6,311: port 1 holds 101
-of its 128 credits at quiescence. The test holds port 1's downstream credits on
-purpose while a class 0 packet is stuck toward it, sends four more packets of
-the flow behind it and then packet c. With the column reserve of five flits the
-column pool keeps 9 flits of one (class, level) queue of a tile row instead of
-20, so the router takes in one packet fewer of the stalled flow. The link model
-then has no credits for the whole of c, sends nothing, and no flit crosses a
-pin for 2,048 cycles while the test still holds the credits, which the checker
-reads as credits lost. No flit or credit is lost (the other 50 runs of
-``make test-top`` pass, and the switch and output port tests count every
-credit). A copy of this tree with ``POOL_RSV`` set back to 4, and nothing
-else changed, passes ``version_wrap``. With that reserve the column loop of
-five cycles is not covered, so ``column_stream`` would fail, and its rate there
-was not measured. The test or its checker can mask the check while it holds credits,
-or a column pool of 128 flits (``doc/architecture.rst``, Credit loops) keeps
-more than the old 20 flits per queue. Neither is done. The test is not in
-``TOP_XFAIL``, so ``make test-top`` fails. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
+``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
+passes. ``version_wrap`` failed once the tile's column reserve went from four
+to five flits, on ``a_out_credits_back`` of ``rvr_router_chk`` (port 1 held
+101 of its 128 credits at quiescence). The test holds the downstream credits
+of port 1 on purpose while a class 0 packet is stuck toward it, and it queued
+four more packets of the flow behind that one and then packet c. With four
+shared flits in a column pool instead of 16 the router takes in one packet
+fewer of the stalled flow, so the source had no credits for the whole of c,
+sent nothing, and no flit crossed a pin for 2,048 cycles while the test still
+held the credits, which the checker reads as credits lost. How many packets
+of a stalled flow the router takes in is not stated by the interface, so the
+test now queues three packets behind the held one, which keeps its case (a
+newer packet of the flow with the same 8-bit version behind a queue of older
+ones) and passes. The checker still cannot tell a credit hold of the test
+from a loss, which is listed under Weaknesses. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
 cdbe59a, in which the interface first stated the end of a role change and the
 peer grace, and pass now that ``rvr_reconf`` follows those rules.
 ``role_change_load`` and ``c0_session`` failed on the earlier tree
@@ -112,6 +108,22 @@ Weaknesses
 
    * - weakness
      - state
+   * - credit hold in a test
+     - ``a_out_credits_back`` of ``rvr_router_chk`` reads any quiet spell of 2,048 cycles with credits missing as a loss, including one in which a test holds downstream credits on purpose. A test whose held credits stop every pin for that long fails without a fault of the router, as ``version_wrap`` did with four packets behind the held one (Known failing tests). The checker has no input by which a test can say that it holds credits.
+   * - header copy and the body behind it
+     - A header sent from the input's header copy at an idle input leaves on the row bus a cycle ahead of the SRAM path, and the body flits behind it follow from the SRAM, so at zero load a packet's first body flit trails its header by one idle cycle. The 12-cycle latency is that of the header and holds (``make latency``). The radix-4 throughput of ``make test-top`` went from 96.44% to 95.51% on this tree, which also carries the tile's smaller shared column space.
+   * - input request gate
+     - The lists' request gate of the forced bank uses the ingress valid flag, because it must be early, so a stray flit in the ingress register while three banks are full can cost a pick (seen once in ``make test-inport`` forced, seed 2). The SRAM address of a bank is a two-way select of the read register and the write, whose select includes the hold, not a bare register output. The margins of the pick and advance paths are not reported, only the worst path. The new cover properties of the read pipeline (``c_rd_hold`` and others) are not yet in ``dv/coverage/cover_points.tsv``.
+   * - remap hold floor
+     - A ``QUIESCE_BOUND`` below 4 now acts as 4 (it was 3), and an idle port is held 4 cycles. A header granted in the controller's first held cycle leaves on the old VC, so the swap waits for its tail, and with a bound of 4 the remap aborts there. The occupancy levels follow a map change one cycle later than before. The interface states both, and no test checks the occupancy cycle. The new ``make test-ctrl`` case of the class 0 map write raises ``link_up`` while ``link_en`` is clear without first taking ``link_en`` low.
+   * - shared column space
+     - With ``POOL_RSV`` = 5 a 64-flit column pool keeps 4 shared flits (16 before), so one (class, level) queue of a tile row can hold at most 9 flits of a column pool (20 before). A stalled output therefore absorbs less of a flow before its sources stop. The reserved credit that arrives is counted in the same cycle by both checks, which puts the output's credit register, across the column wires, on the tile's worst path (``make synth-rvr_tile``). A 128-flit column pool with a reserve of 6 is the alternative (``doc/architecture.rst``, Credit loops) and is not built.
+   * - peer check fault not caught
+     - A deliberate fault that computes ``PORT_RCF`` bit 28 from the remap command's map instead of the port's map passes ``peer_walk`` and ``peer_map_up``, and why was not traced (``doc/verification.rst``, Faults for the role tests).
+   * - link-down credits
+     - ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` allow a flit or credit one cycle later after a link fall than the interface does. The link model now catches a flit in the third cycle after a fall, but a credit there is not caught. No run sent a flit in the second cycle after a fall, so that branch of the link model has not run.
+   * - hint check at radix 4
+     - At radix 4 only one global port carries a hint slot, so the hint check's highest level over several global ports of one slot runs only in a radix-16 build, and ``hint_values`` is not in ``TOP_R16_TESTS``. A packet cut at an output with a bad CRC is now expected as ``STOMP_CRC`` plus ``DROP_LINKDOWN``, and no test makes that case.
    * - remap fence width
      - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it and the timing of the fence compare were not separated.
    * - drops at the input and the remap fence

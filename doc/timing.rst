@@ -153,13 +153,17 @@ read the RTL with the read register and header copy and with each list as a
 module of its own (see Read pipeline under Failing paths). The control plane's
 run read the RTL before a comment was added to ``rvr_ctrl_ports.v``, and the
 departure network and broadcast unit runs read the same RTL as this tree. The
-route lookup alone was not run again, and its RTL has not changed since its
-figure. The tile's row is its fourth attempt, and the row allocator's row is
+route lookup ran on this tree (1 minute, 0.9 GB). The tile's row is its fourth attempt, and the row allocator's row is
 its run alone on the same RTL. The allocator met timing with 287 ps to spare
 and 227,184 cells on the RTL before the tile's second attempt. On this RTL it
 has 262,316 cells and 54 ps to spare, on a path from the arriving column
 credit to the pop, with the quarter-period delay at both ends. The top level's row is its run with every unit as a black
-box (see Top level with black boxes).
+box (see Top level with black boxes), on the RTL before the output port
+registered its VC map and hold. Its worst path ended at that input, which now
+ends at a register, and the top level has not been run again, because its run
+needs a fresh model of every unit. The control plane and the reconfiguration
+controller were not run again after their one-condition changes (the class 0
+map write rule and the later remap check).
 
 .. list-table::
    :header-rows: 1
@@ -238,13 +242,13 @@ box (see Top level with black boxes).
      - ``cfg_port_role[116] to rte_slot_hint_q[10]``
      - ``make synth-rvr_route_bcast``
    * - ``rvr_route``
-     - 64,012
+     - 64,913
      - 8
-     - +247
+     - +277
      - +26
      - flat
-     - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
-     - ``make synth-rvr_route``, earlier tree, RTL unchanged since
+     - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[3]``
+     - ``make synth-rvr_route``
    * - ``rvr_tile_alloc``
      - 262,316
      - 0
@@ -1588,6 +1592,78 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_ctrl_stats``
+   * - ``rvr_route``
+     - 36,136
+     - 8
+     - 9,485
+     - 41%
+     - +84
+     - +26
+     - +903
+     - +35
+     - 0
+     - 0
+     - ``make pnr-rvr_route``
+   * - ``rvr_route_bcast``
+     - 6,115
+     - 0
+     - 670
+     - 52%
+     - +1,110
+     - +26
+     - +1,401
+     - +33
+     - 0
+     - 0
+     - ``make pnr-rvr_route_bcast``
+   * - ``rvr_ctrl_cnt_bank``
+     - 8,416
+     - 1
+     - 1,276
+     - 44%
+     - +812
+     - +40
+     - +1,300
+     - +6
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_cnt_bank``
+   * - ``rvr_ctrl_ports``
+     - 20,445
+     - 0
+     - 2,195
+     - 45%
+     - +48
+     - +41
+     - +573
+     - +45
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_ports``
+   * - ``rvr_depart_port``
+     - 4,111
+     - 0
+     - 491
+     - 46%
+     - +1,159
+     - +44
+     - +1,430
+     - +42
+     - 0
+     - 0
+     - ``make pnr-rvr_depart_port``
+
+The last five rows ran on the RTL of commit a1ebada, each alone from its
+make target while other builds shared the machine. The route lookup is laid
+out whole for the first time (52 minutes, 14.1 GB at its peak in detailed
+routing), and the four others are runs again under this tree's port rule of
+blocks clean under the earlier one: the broadcast unit (13 minutes, 3.7 GB),
+the counter bank (32 minutes, 5.4 GB), the per-port registers (38 minutes,
+7.6 GB) and one input's counters of the departure network (6.5 minutes,
+3.3 GB). Since then ``rvr_ctrl_ports.v`` refuses a map write that moves a
+class 0 entry while the link is up, a one-condition change whose layout has
+not been run again. The route lookup has the least setup margin of these,
++84 ps at the slow corner.
 
 Each ran alone from ``make pnr-<part>``. The lists of classes 1 to 3 took 5
 minutes and the control plane's statistics 19 minutes at 8.5 GB. The
@@ -1615,18 +1691,6 @@ have not been run again under this tree's SDC.
      - DRC
      - unrouted
      - make target
-   * - ``rvr_route_bcast``
-     - 7,256
-     - 0
-     - 752
-     - 59%
-     - +1,223
-     - +29
-     - +1,396
-     - +64
-     - 0
-     - 0
-     - ``make pnr-rvr_route_bcast``
    * - ``rvr_reconf``
      - 18,956
      - 0
@@ -1639,18 +1703,6 @@ have not been run again under this tree's SDC.
      - 0
      - 0
      - ``make pnr-rvr_reconf``
-   * - ``rvr_depart_port``
-     - 4,107
-     - 0
-     - 491
-     - 46%
-     - +1,205
-     - +32
-     - +1,403
-     - +46
-     - 0
-     - 0
-     - ``make pnr-rvr_depart_port``
    * - ``rvr_inport_credit``
      - 5,295
      - 0
@@ -1663,18 +1715,6 @@ have not been run again under this tree's SDC.
      - 0
      - 0
      - ``make pnr-rvr_inport_credit``
-   * - ``rvr_ctrl_cnt_bank``
-     - 8,501
-     - 1
-     - 1,284
-     - 44%
-     - +851
-     - +37
-     - +1,258
-     - +13
-     - 0
-     - 0
-     - ``make pnr-rvr_ctrl_cnt_bank``
    * - ``rvr_inport_ingress``
      - 18,374
      - 0
@@ -1687,18 +1727,6 @@ have not been run again under this tree's SDC.
      - 0
      - 0
      - ``make pnr-rvr_inport_ingress``
-   * - ``rvr_ctrl_ports``
-     - 20,433
-     - 0
-     - 2,193
-     - 45%
-     - +47
-     - +64
-     - +569
-     - +47
-     - 0
-     - 0
-     - ``make pnr-rvr_ctrl_ports``
 
 The broadcast unit and the reconfiguration controller were laid out whole on
 earlier trees, the controller before its change of the peer grace and the

@@ -1080,6 +1080,12 @@ shows.
      - fail with 6 errors. Longest input stall 744 cycles at port 34 (limit 256). 61,774 packets, 88 not delivered and every one counted: 35 ``DROP_DISABLED`` and 53 ``DROP_NOROUTE``, which the test counts as loss because the requirement allows only packets whose only route was a switched-off port. Two remaps done, none aborted, one refused. Two class 3 packets from port 4 left on port 54 with routing word 0x0000c339 (phase 1, hops 1) where the model expected a minimal exit on port 18 or a Valiant exit with 0x00004338, at cycles 7,240 and 7,242, about when the script sets port 54 to the disabled role (step 16, timed from the remaps that finish at cycles 6,084 and 7,737 in a second run with ``+VERBOSE +TRACE_PORT=54``). The two exits were later traced to the model (see Role changes). The stall and the drops have not been traced
    * - ``make test-outport`` (RADIX 4 and 16), ``make test-reconf``, ``make test-ctrl``, ``make test-top`` (RADIX 4, ``-j2``), ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove`` and ``-reconf-cover``, ``make lint-r4``, ``make lint-r16``, ``make lint-format``, ``make elab-r4`` and ``make mutant-M<nnn>`` for the rows of ``rtl/outport``, ``rvr_reconf.v`` and ``rvr_ctrl_ports.v``, on the RTL with the map and hold registered in the output VC allocator, the remap check from the third held cycle and the class 0 map write refused with the link up
      - pass. ``test-outport`` 25 runs at each radix. ``test-top`` 50 runs and the link model self-test, latency 12 cycles (16 packets), throughput 0.9644 of port bandwidth, ``single_flow`` 1.000 for all 18 flows, ``reconfig`` longest input stall 1 cycle with 3 remaps done, ``remap_abort``, ``peer_check`` and ``map_write_link_down`` pass. The proofs pass unbounded and the covers are reached. ``elab-r4`` 218,893 cells. M022, M023, M024, M025, M026, M031, M032, M044 and M049 killed, M019, M020, M021, M027, M034 and M043 proved equivalent. ``tb_reconf`` (late busy and idle ports held 4 cycles) fails on a copy of the RTL that checks from the second held cycle, where ``formal-quiesce-prove`` is left undecided, and ``tb_ctrl`` fails on a copy without the link term of the class 0 map check. ``make latency`` (RADIX 16) and the RADIX 16 and 64 top-level tests were not run
+   * - the RADIX 64 set on commit 142ae5d, whose RTL is that of this tree with the input port's read pipeline, the tile's column copies and registered pop and the output port's registered map and hold together: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, six at a time beside other jobs
+     - every run passes. Latency 12 cycles (252 packets, min, max and mean 12). Throughput 0.9784 of port bandwidth out, 0.9974 in. Adaptive: UGAL 99.4% of 0.5 (49.5% of it non-minimal), minimal adaptive 50.1%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps done, none aborted, 57,172 packets, 3 not delivered, all counted as ``DROP_DISABLED``, one re-route. ``role_change_load``: 20,537 packets, 91 counted as ``DROP_DISABLED``, longest stall 20 cycles. ``drop_disabled``: 31,744 packets for port 1 and 26,948 routed again and counted as ``DROP_DISABLED`` at the switch-off. The build took 8.8 minutes of wall time at four jobs (34 minutes of processor time, 2.4 GB), the runs 25 minutes of wall time and 117 minutes of processor time
+   * - ``make test-top-r16`` and ``make latency`` on commit 142ae5d, without coverage, at two jobs
+     - pass, 10 runs, 18 minutes of wall time for the build and the runs. ``latency`` 12 cycles (240 packets). ``throughput`` 0.9425 of port bandwidth out (0.9426 in), against 0.9638 before the read pipeline and the column reserve of five. ``adaptive``: UGAL 100.9% of 0.5 (51.2% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 5 cycles at port 14 (limit 256), 3 remaps, none aborted, 13,483 packets, 3 counted as ``DROP_DISABLED``. ``role_change_load``: 4,687 packets, 81 ``DROP_DISABLED``, longest stall 61 cycles. ``single_flow`` 1.000 for all 18 flows. ``random``, ``backpressure``, ``contain``, ``linkdrop`` and ``valiant_off`` pass. The role tests and ``hint_values`` are not in ``TOP_R16_TESTS`` and have run at RADIX 4 only
+   * - ``make -j3 sweep-keep sweep-top SWEEP_SEEDS="$(seq 2 51)"`` on commit 37e1048 (this tree's RTL and testbench), RADIX 4 without coverage, beside the radix-64 runs
+     - 300 of 300 runs pass (50 seeds of each test of ``SWEEP_TESTS``), no assertion message. ``sweep-keep``, started in the same make, failed to build, because it and ``sweep-top`` built the sweep binary at the same time and the precompiled header of one build was read by the other. ``make sweep-keep`` alone then passed its 8 seeds (``reconfig`` 38 and 50, ``linkdrop`` 82, 99, 131, 141, 174 and 183). Seeds 22 to 211 (1,140 runs) passed on commit a1ebada with the link model's loss window, before the timing changes of this tree
 
 Coverage
 --------
@@ -1130,7 +1136,11 @@ points.
      - lines
      - branches
      - state
-   * - every run of ``make coverage`` (135 data files of the CI runs on commit 59e1f49, the RTL and testbench of this tree)
+   * - every run of ``make coverage`` (143 data files of the two-core CI run on commit 37e1048, the RTL and testbench of this tree)
+     - 3,001 of 3,001 (100.0%)
+     - 4,785 of 4,855 (98.6%)
+     - one line excluded, and the whole files named in the known issues. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded as a ``cover`` row because ``make formal-column-age`` proves it unreachable at radix 4 and 16
+   * - every run of ``make coverage`` (135 data files of the CI runs on commit 59e1f49, before the read pipeline, the tile cut and the output port's registered map)
      - 2,886 of 2,886 (100.0%)
      - 4,456 of 4,516 (98.7%)
      - one line excluded, and the whole files named in the known issues. Every cover point is hit except the tile column arbiter's oldest-wins point (known issue). The branch count grew by 327 with the split of the input port's list manager into one module per list. The rows below are from earlier trees
@@ -1690,15 +1700,21 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 27.3 minutes (1,638 s), met
-     - commit 59e1f49, with every other process of the machine pinned to the six other cores, where layouts ran meanwhile. 48.7 minutes of user and 5.4 of system processor time (54.1 in all), largest process 7.9 GB. Every check passed: the test targets with 50 top-level runs at radix 4, coverage (100.0% of lines, 2,886 of 2,886, and 98.7% of branches, 4,456 of 4,516, over 135 data files, every cover point hit but the known one), 15 sby runs and the tile allocator proofs, lint, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
+     - 34.4 minutes (2,064 s), met
+     - commit 37e1048, with the radix-64 runs, the radix-16 set and a seed sweep pinned to the six other cores meanwhile. 63.5 minutes of user and 4.6 of system processor time (68.0 in all), largest process 7.5 GB. Every check passed: 56 top-level runs at radix 4 and the link model self-test, coverage (100.0% of lines, 3,001 of 3,001, and 98.6% of branches, 4,785 of 4,855, over 143 data files), the sby runs with ``formal-column-age`` and the tile allocator proofs, lint with the format check, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
    * - 8
      - under 25 minutes
-     - 16.4 minutes (985 s), met
-     - commit 59e1f49, with a layout stopped for its duration and a radix-4 seed sweep at two jobs beside it for its first 7 minutes. The stopped layout still held 10.5 GB, and the kernel killed it for lack of memory during the run, so the run itself was under memory pressure. 64.7 minutes of user and 24.3 of system processor time (89.0 in all), largest process 7.9 GB. Every check passed, with the same counts and coverage as the two-core run. The earlier run on commit 70bf11a, with nothing else on the machine, took 9.8 minutes and 72.8 minutes of processor time
+     - 11.4 minutes (685 s), met
+     - commit 37e1048, with nothing else running. 76.8 minutes of user and 5.7 of system processor time (82.5 in all), largest process 7.5 GB, the same checks and counts as the two-core run
 
-Commit 59e1f49 has the RTL, testbench and build rules of this tree, and the
-later commits change documents and layout settings only. The 70bf11a runs
+The two-core run grew from 27.3 minutes on commit 59e1f49 to 34.4 minutes,
+with six more top-level tests (the five role tests and ``hint_values``),
+``formal-column-age`` (about a minute), the pool proofs of the registered pop
+and the format check. Earlier figures: commit 59e1f49 took 27.3 minutes on two
+cores (54.1 minutes of processor time, other processes pinned elsewhere) and
+16.4 on eight under memory pressure from a stopped layout.
+
+The 70bf11a runs
 took 27.4 minutes on two cores (54.4 minutes of processor time) and 9.8 on
 eight, and a two-core run on commit 22d4f48, before the testbench builds ran
 Verilator's makes without the job server, 32.4 minutes (64.3 minutes of
