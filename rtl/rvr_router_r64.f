@@ -24,6 +24,7 @@ rtl/inport/rvr_inport_hint.v
 rtl/inport/rvr_inport_ingress.v
 rtl/inport/rvr_inport_list.v
 rtl/inport/rvr_inport_lists.v
+rtl/inport/rvr_inport_order_vc.v
 rtl/inport/rvr_inport_order.v
 rtl/inport/rvr_inport_reroute.v
 rtl/inport/rvr_inport_session.v

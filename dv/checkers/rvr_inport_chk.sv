@@ -516,53 +516,40 @@ bind rvr_inport_evtq rvr_inport_evtq_chk u_evtq_chk (
     .evq_overflow(evq_overflow)
 );
 
-// class 0 order counts: nothing goes before it arrived, and the number in the switch
-// never runs below zero, so a drop at the input is never counted early
+// class 0 order counts of one VC: nothing goes before it arrived, and the number in
+// the switch never runs below zero, so a drop at the input is never counted early
 module rvr_inport_order_chk #(
-    parameter int VCS = 12,
     parameter int CNT_BITS = 64,
     parameter int FLIGHT_BITS = 12,
     parameter int WAIT_BITS = 12
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CNT_BITS-1:0] arrived_q[VCS],
-    input logic [CNT_BITS-1:0] gone_q[VCS],
-    input logic [FLIGHT_BITS-1:0] flight_q[VCS],
-    input logic [WAIT_BITS-1:0] drop_wait_q[VCS]
+    input logic [CNT_BITS-1:0] arrived_q,
+    input logic [CNT_BITS-1:0] gone_q,
+    input logic [FLIGHT_BITS-1:0] flight_q,
+    input logic [WAIT_BITS-1:0] drop_wait_q
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  genvar v;
-  generate
-    for (v = 0; v < VCS; v++) begin : g_vc
-      a_gone_le_arrived :
-      assert property (gone_q[v] <= arrived_q[v]);
+  a_gone_le_arrived :
+  assert property (gone_q <= arrived_q);
 
-      a_flight_bound :
-      assert property (flight_q[v] < FLIGHT_BITS'(2048));
+  a_flight_bound :
+  assert property (flight_q < FLIGHT_BITS'(2048));
 
-      a_wait_needs_flight :
-      assert property (drop_wait_q[v] != '0 |-> flight_q[v] != '0);
-    end
-  endgenerate
-
-  logic drop_waits;
-  always_comb begin
-    drop_waits = 1'b0;
-    for (int i = 0; i < VCS; i++) drop_waits |= (drop_wait_q[i] != '0);
-  end
+  a_wait_needs_flight :
+  assert property (drop_wait_q != '0 |-> flight_q != '0);
 
   c_drop_waits :
-  cover property (drop_waits);
+  cover property (drop_wait_q != '0);
 
 endmodule
 
-bind rvr_inport_order rvr_inport_order_chk #(
-    .VCS        (VCS),
+bind rvr_inport_order_vc rvr_inport_order_chk #(
     .CNT_BITS   (FENCE_CNT_BITS),
     .FLIGHT_BITS(FLIGHT_BITS),
     .WAIT_BITS  (WAIT_BITS)
