@@ -2452,6 +2452,14 @@ moved 128 or more since then, so equal tags mean an equal route state even
 after the 8-bit version has gone round. A head that is routed again takes
 the segment that a new decision would take in the same cycle.
 
+The ordering unit ``rvr_inport_order`` holds this state in one
+``rvr_inport_order_vc`` per input VC: the segment, the version of the last
+decision and the guard bit that marks half a turn of the version, and the
+three counts of the remap fence described under Next router. Each VC module
+steps its own segment from its own registers. The unit itself only decodes
+the VC of every event and selects the tag of the decision in hand from the
+registers of that VC, so the VC modules can be laid out as one repeated part.
+
 Each input VC keeps the tag of the last class 0 packet it sent into the
 switch and the number of those packets whose departure has not yet been
 reported. The head of the ordered list is sent only when that number is zero
@@ -3005,7 +3013,7 @@ hold on VC a. The remap fence does not help here, because the other end has
 no fence state after a reset. We therefore fence at the input, against every
 VC at once.
 
-``rvr_inport_order`` keeps two counts per input over all VCs, modulo 2^14:
+``rvr_inport_session`` keeps two counts per input over all VCs, modulo 2^14:
 the class 0 headers accepted, and the class 0 packets gone (departure notices
 and discards at the input). At every rising ``rvr_link_up`` at which the
 gone count is behind the accepted count, the input opens a session: it

@@ -1194,7 +1194,7 @@ it.
    * - ``rvr_inport`` (kept)
      - 203,406
      - 59
-     - in parts, three of which must be split first
+     - in parts, two of which must be split first
    * - ``rvr_tile`` (kept)
      - 113,696
      - 32
@@ -1219,7 +1219,8 @@ count added. They were taken on commit 772ece0, before the timing attempts
 of this tree on the input port's lists and buffer, the tile's row allocator
 and pools and the output port's VC allocator, so the counts of those parts
 and of their units' glue are those of the earlier RTL. The output port's
-allocator part and glue are the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
+allocator part and glue are the exception, counted on this tree, and so are
+the ordering unit's VC part and the input port's glue. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1330,12 +1331,12 @@ hierarchy.
      - 31,971
      - 8
      - ``make pnr-synth-rvr_route``
-   * - ``rvr_inport_order``
+   * - ``rvr_inport_order_vc``
      - ``rvr_inport``
-     - 1
-     - 41,525
+     - 12
+     - 3,437
      - 0
-     - ``make pnr-synth-rvr_inport_order``
+     - ``make pnr-synth-rvr_inport_order_vc``
    * - ``rvr_inport_list_c0``
      - ``rvr_inport``
      - 12
@@ -1357,7 +1358,7 @@ hierarchy.
    * - ``rvr_inport_glue``
      - ``rvr_inport``
      - 1
-     - 9,649
+     - 11,954
      - 3
      - ``make pnr-synth-rvr_inport_glue``
 
@@ -1378,7 +1379,7 @@ The glue of each unit holds these modules besides the unit's own logic.
    * - ``rvr_tile_glue``
      - none, only the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
    * - ``rvr_inport_glue``
-     - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq`` and the descriptor store (``rvr_rf_1r1w``, 3 macros)
+     - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq``, ``rvr_inport_order`` without its 12 VC modules and the descriptor store (``rvr_rf_1r1w``, 3 macros)
 
 The counters of the control plane (``rvr_ctrl_counters``) have 38,363 cells
 and 4 macros as one block (``make pnr-synth-rvr_ctrl_counters``), which is
@@ -1408,10 +1409,32 @@ counts and the 64-bit subtracts). That mapping reads 7% low on the manager in
 one piece, so the rest is still over 40,000 cells and needs the fence split
 off before a layout.
 
-Two parts are over 40,000 cells even alone, and neither has a module
-boundary inside that would split it into parts of a size that can be laid
-out. They, and the rest of the list manager, need an RTL change before a
-layout, and ``make pnr-<part>`` refuses them (``PNR_SPLIT``).
+The ordering unit of the input port (``rvr_inport_order``, 41,525 cells in
+one piece) is split by VC. The segment, route version and guard bit of an
+input VC and its three 64-bit counts (arrived, gone and the drops that wait),
+with their adders, are one module, ``rvr_inport_order_vc``, instanced 12
+times. Each VC module steps its own segment from its own registers, so every
+output of the part comes from a flop and no path runs from one of its inputs
+to one of its outputs. ``rvr_inport_order`` keeps only the decode of the VC
+of each event and the select of the tag for the decision in hand, and it is
+now part of the input port's glue, which grew from 11,633 to 11,954 cells
+(``make pnr-synth-rvr_inport_glue`` before and after the split). The single
+module used the selected tag for its next segment, where each VC module
+compares the version itself, so the 12 modules and the glue's share come to
+41,565 cells, 40 more than the unit in one piece. The split was proved
+cycle-equivalent to the single module at radix 4 and again at radix 16, with
+a harness that is not kept, because it reads both RTL versions: a Yosys miter
+of the two, every output compared, with the asynchronous reset modelled as a
+free input and both copies starting from zero, closed by ABC ``dprove``,
+whose latch correspondence paired each of the 2,646 flops of one copy with
+its partner in the other. The same harness with the arrival increment of the
+VC module doubled fails in the second cycle. ``make test-inport`` prints the
+same figures and cycle counts on both versions.
+
+One part is over 40,000 cells even alone, and it has no module boundary
+inside that would split it into parts of a size that can be laid out. It and
+the rest of the list manager need an RTL change before a layout, and ``make
+pnr-<part>`` refuses them (``PNR_SPLIT``).
 
 .. list-table::
    :header-rows: 1
@@ -1423,21 +1446,18 @@ layout, and ``make pnr-<part>`` refuses them (``PNR_SPLIT``).
    * - ``rvr_tile_alloc``
      - 47,566
      - The row allocator's only sub-blocks are its arbiters. The per-pool first check and pick (with the lane waiters of every head) and the per-column lane turns would each become a module instanced per pool and per column. The lane and credit state that the allocator's formal harnesses read (``lane_busy_q``, ``turn_valid_q``, ``rsv_credit_q``) would move into those modules, so the harnesses change with it, and ``make test-switch`` and ``make formal-switch`` must pass again.
-   * - ``rvr_inport_order``
-     - 41,525
-     - The ordering unit keeps three 64-bit counts per input VC (arrived, gone and the drops that wait), with their adders (about 3,500 cells a VC). The state of one VC would become a module instanced 12 times, with the cycle behaviour unchanged, after which ``make test-inport`` must pass again.
 
 A repeated part is laid out once. The layouts run one at a time and
 smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
 them.
 
 #. The parts that can be laid out now: the two kinds of list of the list
-   manager, ``rvr_depart_port``, ``rvr_inport_credit``,
+   manager, ``rvr_depart_port``, ``rvr_inport_order_vc``, ``rvr_inport_credit``,
    ``rvr_ctrl_cnt_bank``, ``rvr_inport_ingress``, ``rvr_ctrl_ports``,
    ``rvr_pool_row``, ``rvr_inport_buf``, ``rvr_ctrl_stats``,
    ``rvr_pool_column``, ``rvr_outport_vcalloc_credit`` and ``rvr_route``.
    Layout results gives the state of each.
-#. The two parts above and the rest of the list manager, once they are
+#. The row allocator and the rest of the list manager, once they are
    split, in as many layouts as they have distinct modules.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
    parts as macros). Only the departure network's glue is set up, and ``make
