@@ -23,6 +23,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rvr_router.v" -match "*rte_tbl_rd_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile.v" -match "*second_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/outport/rvr_outport.v" -match "*second_side*"
 
+// The row allocator gathers the picks, the lane, turn and credit registers, the
+// eligible queues and the launch lanes of its modules for its bound checker, its proofs
+// and the switch testbench, and its own wiring reads only part of each.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'eligible'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'column_head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'column_ql'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'turn_pool_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'rsv_credit_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'shared_credit_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'pick_valid_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'pick_orow_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/rvr_tile_alloc.v" -match "*'pick_ql_q'*"
+
 // The row allocator checks the row bus flit itself and reads only the stored entries
 // of its pools, while the output's VC allocation reads the pool's head view.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/switch/rvr_tile.v" -match "*'head_*"

@@ -46,4 +46,6 @@ rtl/switch/rvr_depart.v
 rtl/switch/rvr_depart_port.v
 rtl/switch/rvr_tile.v
 rtl/switch/rvr_tile_alloc.v
+rtl/switch/rvr_tile_alloc_columns.v
+rtl/switch/rvr_tile_alloc_pool.v
 rtl/top/rvr_router.v

@@ -60,13 +60,15 @@ $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
 PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_depart_port rvr_inport_credit \
   rvr_ctrl_cnt_bank rvr_inport_ingress rvr_ctrl_ports rvr_pool_row rvr_inport_buf \
   rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc_credit rvr_route rvr_inport_order \
-  rvr_tile_alloc rvr_inport_lists
+  rvr_inport_lists
 PNR_DESIGN_rvr_pool_row = rvr_pool
 PNR_DESIGN_rvr_pool_column = rvr_pool
 PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0 POP_STAGE 1
 PNR_PARAMS_rvr_pool_column = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16 BYPASS 0
 PNR_PARAMS_rvr_tile_alloc = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4 \
   POOL_FLITS 64 POOL_RSV 5
+PNR_PARAMS_rvr_tile_alloc_columns = $(PNR_PARAMS_rvr_tile_alloc)
+PNR_PARAMS_rvr_tile_alloc_pool = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 PNR_PARAMS_rvr_ctrl_cnt_bank = BANK_PORTS 4 SLOTS 19 SLOT_BITS 5 PRE_BITS 9 INC_BITS 3
 $(foreach p,rvr_depart_port rvr_ctrl_counters rvr_ctrl_stats rvr_ctrl_ports rvr_inport_order \
@@ -92,7 +94,7 @@ PNR_FLOW_rvr_outport_vcalloc_credit = SYNTH_HIERARCHICAL=0 RVR_PART_CELLS="u_vca
 
 # Parts that are over 40,000 cells even alone. Their RTL must be split before they
 # can be laid out, so make pnr-<part> refuses them and make pnr-parts fails on them.
-PNR_SPLIT ?= rvr_tile_alloc rvr_inport_order rvr_inport_lists
+PNR_SPLIT ?= rvr_inport_order rvr_inport_lists
 
 # The glue of a unit is the unit with its parts as black boxes, so that the parts and
 # the glue together are the unit. It is synthesized flat, because the flow cannot weigh
@@ -102,7 +104,7 @@ PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inp
 PNR_BOXES_rvr_depart = rvr_depart_port
 PNR_BOXES_rvr_ctrl = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
 PNR_BOXES_rvr_outport = rvr_pool rvr_outport_vcalloc rvr_outport_credit
-PNR_BOXES_rvr_tile = rvr_pool rvr_tile_alloc
+PNR_BOXES_rvr_tile = rvr_pool rvr_tile_alloc_pool rvr_tile_alloc_columns
 PNR_BOXES_rvr_inport = rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_order \
   rvr_route rvr_inport_lists
 $(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport,\

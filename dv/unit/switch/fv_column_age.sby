@@ -35,9 +35,9 @@ arb2: read_slang -G N=2 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv 
 arb4: read_slang -G N=4 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
 arb8: read_slang -G N=8 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
 arbcover4: read_slang -G N=4 --top fv_column_age_arb rvr_arb.v fv_column_age_rank.sv fv_column_age_arb.sv
-tile2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
-cover2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
-cover4: read_slang -G TILE_DIM=4 -G COVER_WAIT=4 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v fv_column_age_rank.sv fv_column_age.sv
+tile2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v rvr_tile_alloc_pool.v rvr_tile_alloc_columns.v fv_column_age_rank.sv fv_column_age.sv
+cover2: read_slang -G TILE_DIM=2 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v rvr_tile_alloc_pool.v rvr_tile_alloc_columns.v fv_column_age_rank.sv fv_column_age.sv
+cover4: read_slang -G TILE_DIM=4 -G COVER_WAIT=4 --top fv_column_age rvr_rf_1r1w.v rvr_pool.v rvr_arb.v rvr_tile_alloc.v rvr_tile_alloc_pool.v rvr_tile_alloc_columns.v fv_column_age_rank.sv fv_column_age.sv
 arb2: prep -top fv_column_age_arb
 arb4: prep -top fv_column_age_arb
 arb8: prep -top fv_column_age_arb
@@ -55,6 +55,8 @@ rtl/common/rvr_rf_1r1w.v
 rtl/common/rvr_pool.v
 rtl/common/rvr_arb.v
 rtl/switch/rvr_tile_alloc.v
+rtl/switch/rvr_tile_alloc_pool.v
+rtl/switch/rvr_tile_alloc_columns.v
 dv/unit/switch/fv_column_age_rank.sv
 dv/unit/switch/fv_column_age_arb.sv
 dv/unit/switch/fv_column_age.sv

@@ -267,8 +267,8 @@ module fv_column_age #(
       wire [TILE_DIM*2-1:0] age;
 
       for (g = 0; g < TILE_DIM; g = g + 1) begin : g_field
-        assign wait_count[g*5+:5] = dut.g_column[c].u_column_arb.wait_q[g];
-        assign age[g*2+:2] = dut.g_column[c].u_column_arb.age_q[g];
+        assign wait_count[g*5+:5] = dut.u_columns.g_column[c].u_column_arb.wait_q[g];
+        assign age[g*2+:2] = dut.u_columns.g_column[c].u_column_arb.age_q[g];
       end
 
       fv_column_age_rank #(
@@ -276,10 +276,10 @@ module fv_column_age #(
       ) u_rank (
           .clk(clk),
           .rst_n(rst_n),
-          .gnt(dut.g_column[c].u_column_arb.gnt),
+          .gnt(dut.u_columns.g_column[c].u_column_arb.gnt),
           .wait_count(wait_count),
           .age(age),
-          .rr_mask(dut.g_column[c].u_column_arb.rr_mask_q)
+          .rr_mask(dut.u_columns.g_column[c].u_column_arb.rr_mask_q)
       );
     end
   endgenerate
@@ -292,16 +292,16 @@ module fv_column_age #(
   localparam [1:0] REACH_CLASS = (REACH_WAIT >= 16) ? 2'd3 : (REACH_WAIT >= 8) ? 2'd2
       : (REACH_WAIT >= 4) ? 2'd1 : 2'd0;
 
-  wire    [TILE_DIM-1:0] column_req = dut.g_column[0].u_column_arb.req;
-  wire    [TILE_DIM-1:0] column_gnt = dut.g_column[0].u_column_arb.gnt;
+  wire    [TILE_DIM-1:0] column_req = dut.u_columns.g_column[0].u_column_arb.req;
+  wire    [TILE_DIM-1:0] column_gnt = dut.u_columns.g_column[0].u_column_arb.gnt;
   reg     [TILE_DIM-1:0] longest;
   reg     [TILE_DIM-1:0] top;
   integer                r;
 
   always @(*) begin
     for (r = 0; r < TILE_DIM; r = r + 1) begin
-      longest[r] = column_req[r] && (dut.g_column[0].u_column_arb.wait_q[r] == REACH_WAIT);
-      top[r] = column_req[r] && (dut.g_column[0].u_column_arb.age_q[r] == REACH_CLASS);
+      longest[r] = column_req[r] && (dut.u_columns.g_column[0].u_column_arb.wait_q[r] == REACH_WAIT);
+      top[r] = column_req[r] && (dut.u_columns.g_column[0].u_column_arb.age_q[r] == REACH_CLASS);
     end
   end
 

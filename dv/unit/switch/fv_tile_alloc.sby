@@ -7,10 +7,12 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang --top fv_tile_alloc rvr_arb.v rvr_tile_alloc.v fv_tile_alloc.sv
+read_slang --top fv_tile_alloc rvr_arb.v rvr_tile_alloc.v rvr_tile_alloc_pool.v rvr_tile_alloc_columns.v fv_tile_alloc.sv
 prep -top fv_tile_alloc
 
 [files]
 rtl/common/rvr_arb.v
 rtl/switch/rvr_tile_alloc.v
+rtl/switch/rvr_tile_alloc_pool.v
+rtl/switch/rvr_tile_alloc_columns.v
 dv/unit/switch/fv_tile_alloc.sv

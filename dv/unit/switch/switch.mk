@@ -14,6 +14,7 @@ SWITCH_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(V
 	--output-split 20000 -fno-inline --unroll-count 4 -I$(RTL_DIR)/include
 SWITCH_RTL = $(RTL_DIR)/common/rvr_rf_1r1w.v $(RTL_DIR)/common/rvr_arb.v \
 	$(RTL_DIR)/common/rvr_pool.v $(RTL_DIR)/switch/rvr_tile_alloc.v \
+	$(RTL_DIR)/switch/rvr_tile_alloc_pool.v $(RTL_DIR)/switch/rvr_tile_alloc_columns.v \
 	$(RTL_DIR)/switch/rvr_tile.v
 SWITCH_CHK := dv/checkers/rvr_arb_chk.sv dv/checkers/rvr_arb_age_chk.sv \
 	dv/checkers/rvr_pool_chk.sv dv/checkers/rvr_tile_chk.sv
