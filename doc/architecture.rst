@@ -780,6 +780,20 @@ same cycle, the load wins, as it does for the pick itself. A copy that says a
 pick is for column j therefore exists exactly when the pool holds a pick for
 output row j (``a_pick_copies`` in ``rvr_tile_alloc_chk``).
 
+The allocator is built from two kinds of module, split where the pick is
+registered. Each row pool has an ``rvr_tile_alloc_pool`` with the first check,
+the queue arbiter, the registered pick and its column copies, and the heads
+that wait for the pick's lane. One ``rvr_tile_alloc_columns`` holds the second
+check, the column arbiters, the pops and the lane, turn and credit registers
+of every column channel, and ``rvr_tile_alloc`` only wires them. A pool module
+sees the heads and row bus lanes of all pools in circular order from its own,
+so its own pool is pool 0 inside it and the four instances are the same
+module. For example, pool 2 of a radix-16 tile sees pools 2, 3, 0 and 1. It
+gives the next holder of its pick's lane as a one-hot vector in that order,
+which the wiring maps back to pool numbers. The column module decodes the
+holder pool of every lane turn for the first checks (``turn_mine``), and each
+pool module decodes the arriving reserved credits itself.
+
 The column grant pops the pool in the same cycle. The queue's head and second
 entries move up, the register file is read at the popped slot, and the row
 credit and launch registers are loaded. The pool's queue counts and its free

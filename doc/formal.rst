@@ -157,6 +157,15 @@ a younger request waits (task ``cover4``, step 8, 13 s). A column request of
 the tile in class 2 at TILE_DIM 4 is allowed by the bound and has not been
 reached (see Not covered).
 
+The allocator's harnesses read its lane, turn, credit and pick registers
+through the wires of ``rvr_tile_alloc``, which gathers them from its pool and
+column modules, and ``fv_column_age`` reaches the column arbiters inside
+``u_columns``. After the split, ``make formal-tile`` and ``make
+formal-column-age`` passed again. The unbounded ``bound`` task of
+``formal-long`` was not run again; a copy of its sby file with a two-step
+bounded check in its place (smtbmc yices) passed, which shows only that the
+wrapper elaborates with its assertions on the split RTL.
+
 We checked that the runs can fail by repeating them on copies of the RTL with
 one-line faults. Each fault below made its proof fail or stay undecided, so
 ``make formal`` would fail, and a bounded run of the same wrapper found the

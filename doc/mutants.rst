@@ -458,13 +458,13 @@ Every new row was run with ``make mutant-ID`` and is in CI.
        differ from the model)
    * - M052
      - M013
-     - ``rvr_tile_alloc.v:526``
+     - ``rvr_tile_alloc_columns.v:156``
      - credit pool of the granted pick at a column, ``&`` to ``|``. The pool
        now comes from the registered pick's second check (``pick_cpool``)
      - ``mt-switch-r4.1``, killed (``a_shared_not_negative``)
    * - M053
      - M016
-     - ``rvr_tile_alloc.v:298``
+     - ``rvr_tile_alloc_pool.v:285``
      - default of the popped queue index, zero-to-one. The index is now
        worked out with the pick and registered (``pick_queue_q``), which
        ``til_pop_queue`` sends
@@ -526,10 +526,56 @@ run again with ``make mutant-ID`` and had its earlier outcome.
      - ``mt-inport-fill.1``
      - killed
 
+Rows moved to the allocator's modules
+-------------------------------------
+
+The row allocator was split into a pool module per row pool
+(``rvr_tile_alloc_pool``) and one column module (``rvr_tile_alloc_columns``),
+and its seven rows in CI moved with the statements they change. Each keeps
+its id, old and new text, operator, class, test and status, and only its file
+and line changed. M013 and M016 stay removed. Each row was run again with
+``make mutant-ID``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - place
+     - run
+     - result
+   * - M015
+     - ``rvr_tile_alloc_pool.v:288``
+     - ``mt-switch-r4.1``
+     - killed (``a_head_bound``)
+   * - M017
+     - ``rvr_tile_alloc_columns.v:257``
+     - ``mt-switch-r4.1``
+     - killed (cycle watchdog, no flit delivered)
+   * - M018
+     - ``rvr_tile_alloc_columns.v:217``
+     - ``mt-switch-r4.1``
+     - killed (``column_stream`` and ``column_fill`` errors)
+   * - M047
+     - ``rvr_tile_alloc_columns.v:238``
+     - ``mt-switch-r4.1``
+     - killed (``a_turn_holder_waits``)
+   * - M048
+     - ``rvr_tile_alloc_columns.v:223``
+     - ``mt-switch-r4.1``
+     - killed (``a_own_stretch_ready``)
+   * - M052
+     - ``rvr_tile_alloc_columns.v:156``
+     - ``mt-switch-r4.1``
+     - killed (``a_shared_not_negative``)
+   * - M053
+     - ``rvr_tile_alloc_pool.v:285``
+     - ``mt-switch-r4.1``
+     - killed (``a_pop_has_head``)
+
 Rows
 ----
 
-The line numbers are those of the draw, except for the five moved rows. The runner takes the copy of the old
+The line numbers are those of the draw, except for the moved rows. The runner takes the copy of the old
 text nearest to that line, which ``make mutant-ID`` prints.
 
 .. list-table:: Rows of the mutant table
@@ -628,7 +674,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, proved equivalent
    * - M015
      - switch
-     - ``rvr_tile_alloc.v:301``
+     - ``rvr_tile_alloc_pool.v:288``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -640,13 +686,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - removed, line gone, fault carried by M053
    * - M017
      - switch
-     - ``rvr_tile_alloc.v:610``
+     - ``rvr_tile_alloc_columns.v:257``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M018
      - switch
-     - ``rvr_tile_alloc.v:577``
+     - ``rvr_tile_alloc_columns.v:217``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -820,13 +866,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M047
      - switch
-     - ``rvr_tile_alloc.v:598``
+     - ``rvr_tile_alloc_columns.v:238``
      - control
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M048
      - switch
-     - ``rvr_tile_alloc.v:583``
+     - ``rvr_tile_alloc_columns.v:223``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
@@ -850,13 +896,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M052
      - switch
-     - ``rvr_tile_alloc.v:526``
+     - ``rvr_tile_alloc_columns.v:156``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
    * - M053
      - switch
-     - ``rvr_tile_alloc.v:298``
+     - ``rvr_tile_alloc_pool.v:285``
      - data
      - ``mt-switch-r4.1``
      - in CI, killed

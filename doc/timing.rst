@@ -1198,7 +1198,7 @@ it.
    * - ``rvr_tile`` (kept)
      - 113,696
      - 32
-     - in parts, one of which must be split first
+     - in parts
 
 A layout needs about 18 GB at 60,000 cells, and about 30,000 cells route in
 an hour, so a part is kept well below the limit, and below 30,000 cells
@@ -1219,7 +1219,8 @@ count added. They were taken on commit 772ece0, before the timing attempts
 of this tree on the input port's lists and buffer, the tile's row allocator
 and pools and the output port's VC allocator, so the counts of those parts
 and of their units' glue are those of the earlier RTL. The output port's
-allocator part and glue are the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
+allocator part and glue and the tile's allocator parts and glue are the
+exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1294,10 +1295,22 @@ hierarchy.
      - 17,214
      - 8
      - ``make pnr-synth-rvr_pool_row``
-   * - ``rvr_tile_alloc``
+   * - ``rvr_tile_alloc_columns``
      - ``rvr_tile``
      - 1
-     - 47,566
+     - 8,331
+     - 0
+     - ``make pnr-synth-rvr_tile_alloc_columns``
+   * - ``rvr_tile_alloc_pool``
+     - ``rvr_tile``
+     - 4
+     - 12,610
+     - 0
+     - ``make pnr-synth-rvr_tile_alloc_pool``
+   * - ``rvr_tile_alloc`` (in one piece, before the split)
+     - ``rvr_tile``
+     - 1
+     - 57,783
      - 0
      - ``make pnr-synth-rvr_tile_alloc``
    * - ``rvr_tile_glue``
@@ -1376,7 +1389,7 @@ The glue of each unit holds these modules besides the unit's own logic.
    * - ``rvr_outport_glue``
      - ``rvr_outport_fence``, ``rvr_outport_occ``, ``rvr_outport_hint`` and ``rvr_outport_xmit`` with its arbiter
    * - ``rvr_tile_glue``
-     - none, only the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
+     - ``rvr_tile_alloc``, which only wires its parts, and the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
    * - ``rvr_inport_glue``
      - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq`` and the descriptor store (``rvr_rf_1r1w``, 3 macros)
 
@@ -1408,10 +1421,49 @@ counts and the 64-bit subtracts). That mapping reads 7% low on the manager in
 one piece, so the rest is still over 40,000 cells and needs the fence split
 off before a layout.
 
-Two parts are over 40,000 cells even alone, and neither has a module
-boundary inside that would split it into parts of a size that can be laid
-out. They, and the rest of the list manager, need an RTL change before a
-layout, and ``make pnr-<part>`` refuses them (``PNR_SPLIT``).
+The tile's row allocator (``rvr_tile_alloc``) had 57,783 cells in one piece
+on this tree, and it is split where the pick is registered. Each row pool has
+an ``rvr_tile_alloc_pool`` with the first check, the queue arbiter, the
+registered pick with its column copies and the heads that wait for the
+pick's lane. One ``rvr_tile_alloc_columns`` holds the second check, the
+column arbiters, the pops and the lane, turn and credit registers of all four
+column channels, and ``rvr_tile_alloc`` only wires them (see the row
+allocator in the architecture). A pool module sees the pools in circular
+order from its own, so the four instances have one set of parameters, which
+the glue's black boxes need, and one layout serves all four. Together the
+parts have 58,771 cells, 1.7% more than the allocator in one piece, because
+every pool module decodes the row bus of all pools and the arriving reserved
+credits itself, and the column module decodes the holder pool of every turn.
+
+Most signals between the parts leave a register. The picks and their copies
+go to the column module, and the lane, turn and credit registers go to the
+pool modules. Two groups are combinational, and neither passes through a
+third part. The grant and request of each pick go back from the column
+module to its pool module, where they load or drop the pick. This is the
+end of the second check's critical path (``out_ccrd_*_q`` through the lane
+compare, the request and the column arbiter to the pop), which stays whole
+in the column module up to the grant. The heads that wait for a pick's lane
+and the next holder go from the pool module to the column module's turn
+update. In the part layouts each side of these paths is timed against the
+quarter-period port delay, so their sum is checked only in a layout of the
+tile's glue with the parts as macros, or in ``make synth-rvr_tile``.
+
+The split was proved cycle-equivalent to the allocator in one piece, once
+and with a harness that is not kept, because it reads both RTL versions: a
+Yosys miter of the two, every output compared, closed by ABC ``dprove``
+(latch correspondence) with both copies starting from zero and reset a free
+input. It ran at TILE_DIM 4 twice, with 2 queues and 4 lanes (680 flops in
+the miter) and at the radix-16 sizes (12 queues, QL_BITS 4, POOL_FLITS 64,
+POOL_RSV 5, 2,368 flops, 10 minutes). The undefined value of an out-of-range lane
+select was set to zero in both copies before the miter, as synthesis does. A
+copy with the pool order of the wiring reversed failed in the third cycle,
+so the harness can fail. The switch tests (``make test-switch``) print the
+same figures and finish times before and after the split.
+
+One part is over 40,000 cells even alone and has no module boundary inside
+that would split it into parts of a size that can be laid out. It, and the
+rest of the list manager, need an RTL change before a layout, and ``make
+pnr-<part>`` refuses them (``PNR_SPLIT``).
 
 .. list-table::
    :header-rows: 1
@@ -1420,9 +1472,6 @@ layout, and ``make pnr-<part>`` refuses them (``PNR_SPLIT``).
    * - part
      - cells
      - what splitting it takes
-   * - ``rvr_tile_alloc``
-     - 47,566
-     - The row allocator's only sub-blocks are its arbiters. The per-pool first check and pick (with the lane waiters of every head) and the per-column lane turns would each become a module instanced per pool and per column. The lane and credit state that the allocator's formal harnesses read (``lane_busy_q``, ``turn_valid_q``, ``rsv_credit_q``) would move into those modules, so the harnesses change with it, and ``make test-switch`` and ``make formal-switch`` must pass again.
    * - ``rvr_inport_order``
      - 41,525
      - The ordering unit keeps three 64-bit counts per input VC (arrived, gone and the drops that wait), with their adders (about 3,500 cells a VC). The state of one VC would become a module instanced 12 times, with the cycle behaviour unchanged, after which ``make test-inport`` must pass again.
@@ -1433,12 +1482,13 @@ them.
 
 #. The parts that can be laid out now: the two kinds of list of the list
    manager, ``rvr_depart_port``, ``rvr_inport_credit``,
-   ``rvr_ctrl_cnt_bank``, ``rvr_inport_ingress``, ``rvr_ctrl_ports``,
+   ``rvr_ctrl_cnt_bank``, the row allocator's ``rvr_tile_alloc_columns`` and
+   ``rvr_tile_alloc_pool``, ``rvr_inport_ingress``, ``rvr_ctrl_ports``,
    ``rvr_pool_row``, ``rvr_inport_buf``, ``rvr_ctrl_stats``,
    ``rvr_pool_column``, ``rvr_outport_vcalloc_credit`` and ``rvr_route``.
    Layout results gives the state of each.
-#. The two parts above and the rest of the list manager, once they are
-   split, in as many layouts as they have distinct modules.
+#. The part above and the rest of the list manager, once they are split, in
+   as many layouts as they have distinct modules.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
    parts as macros). Only the departure network's glue is set up, and ``make
    pnr-<unit>_glue`` refuses the others.

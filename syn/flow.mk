@@ -58,7 +58,8 @@ $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
 # gives the module. The tile's row pools and the output port's column pools are both
 # rvr_pool, with the sideband of each unit and no bypass in either.
 PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_depart_port rvr_inport_credit \
-  rvr_ctrl_cnt_bank rvr_inport_ingress rvr_ctrl_ports rvr_pool_row rvr_inport_buf \
+  rvr_ctrl_cnt_bank rvr_tile_alloc_columns rvr_tile_alloc_pool rvr_inport_ingress \
+  rvr_ctrl_ports rvr_pool_row rvr_inport_buf \
   rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc_credit rvr_route rvr_inport_order \
   rvr_inport_lists
 PNR_DESIGN_rvr_pool_row = rvr_pool
@@ -67,6 +68,8 @@ PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0
 PNR_PARAMS_rvr_pool_column = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16 BYPASS 0
 PNR_PARAMS_rvr_tile_alloc = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4 \
   POOL_FLITS 64 POOL_RSV 5
+# The row allocator is laid out as its column module and one pool module, which is
+# the same module in every pool of the tile.
 PNR_PARAMS_rvr_tile_alloc_columns = $(PNR_PARAMS_rvr_tile_alloc)
 PNR_PARAMS_rvr_tile_alloc_pool = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
