@@ -1457,8 +1457,10 @@ the miter) and at the radix-16 sizes (12 queues, QL_BITS 4, POOL_FLITS 64,
 POOL_RSV 5, 2,368 flops, 10 minutes). The undefined value of an out-of-range lane
 select was set to zero in both copies before the miter, as synthesis does. A
 copy with the pool order of the wiring reversed failed in the third cycle,
-so the harness can fail. The switch tests (``make test-switch``) print the
-same figures and finish times before and after the split.
+so the harness can fail. The switch tests (``make test-switch``) and the
+radix-16 tiles, where every pool sees the others in a different order
+(``make test-switch-r16``), print the same figures and finish times before
+and after the split.
 
 One part is over 40,000 cells even alone and has no module boundary inside
 that would split it into parts of a size that can be laid out. It, and the
