@@ -106,7 +106,7 @@ TOP_XFAIL :=
 # testbench takes far longer to compile, so its smoke test and the throughput figure
 # run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
-  linkdrop role_change_load
+  linkdrop role_change_load hint_values $(TOP_ROLE_TESTS)
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
