@@ -404,11 +404,18 @@ module rvr_upper_tester
           return RCF_LEVEL;
         end
     end
-    for (int p = 0; p < RADIX; p++)
-      if (ports[p] && (!model.link_up[p] || !port_ctl(p).ds_rsv_set[vc])) begin
+    for (int p = 0; p < RADIX; p++) begin
+      if (!ports[p]) continue;
+      if (!model.link_up[p]) begin
         port = p;
         return RCF_PEER;
       end
+      for (int e = 0; e < VCS; e++)
+        if (!port_ctl(p).ds_rsv_set[e == entry ? vc : model.vc_map[p][e]]) begin
+          port = p;
+          return RCF_PEER;
+        end
+    end
     return 0;
   endfunction
 

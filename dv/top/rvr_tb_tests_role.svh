@@ -1044,10 +1044,177 @@ task automatic test_peer_map_up();
   inject_random(5);
 endtask
 
+// ---------------------------------------------------------------- peer miss and the remap command's map
+
+localparam integer CMD_READS = 12;
+
+bit peer_watch_stop;
+
+// reads of PORT_RCF of x while a remap command is handled, each with bit 28 at want
+task automatic peer_miss_watch(int x, bit want, string what);
+  logic [31:0] data;
+  longint unsigned at;
+  int reads = 0;
+  while (!peer_watch_stop || reads < CMD_READS) begin
+    read_at(ut.port_reg(x, PREG_RCF), data, at);
+    reads++;
+    if (data[RCF_PEER_MISS_BIT] != want || data[RCF_PEER_NONE_BIT])
+      tb_error($sformatf("peer_cmd_map: PORT_RCF %h of port %0d in %0d %s, bit 28 at %0d expected", data,
+                         x, at, what, want));
+  end
+endtask
+
+task automatic peer_irq_clear_expect(string what);
+  logic [31:0] data;
+  ut.rd(REG_IRQ_STATUS, data);
+  if (data[IRQ_PEER_MISS_BIT] || irq_link)
+    tb_error($sformatf("peer_cmd_map: IRQ_STATUS %h, rvr_irq_link %b %s", data, irq_link, what));
+endtask
+
+// PORT_RCF bit 28 follows the map that the port uses, whatever map a remap
+// command names. The next router of x leaves VC 9 out of its reserved set.
+// A command that would put x on VC 9 is refused, and bit 28 stays 0. With x
+// back on VC 9, a command that moves entry 9 off it over p1 and x aborts at
+// p1, so x keeps VC 9 and bit 28 stays 1. A walk over p1 alone leaves it at
+// 1 as well, and only the walk that swaps x clears it. Bit 28 never rises
+// in all this, so IRQ_STATUS bit 8 stays clear.
+task automatic test_peer_cmd_map();
+  int p1 = local_ports[0];
+  int x = global_ports[0];
+  int src = term_ports[0];
+  int entry = 3 * LEVELS;
+  int off_vc = 2 * LEVELS;
+  rvr_link_ctl c = port_ctl(x);
+  longint unsigned sent;
+  longint unsigned rise_before;
+  rvr_packet stuck;
+  int status;
+  int at;
+  logic [31:0] data;
+  calm_links();
+  wait_idle();
+  if (p1 >= x) tb_error($sformatf("peer_cmd_map: port %0d must come before port %0d in the walk", p1, x));
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+  set_irq_enable(32'h1 << IRQ_PEER_MISS_BIT);
+
+  // a session without VC 9 at the peer, with x off VC 9
+  ut.set_link_en(x, 0);
+  wait_link_state(x, 0);
+  map_entry_write(x, entry, off_vc);
+  c.ds_rsv_set = 12'hFFF & ~(12'h1 << PEER_VC);
+  c.ds_buf_flits = BUF_FLITS - MAX_PKT;
+  ut.set_link_en(x, 1);
+  wait_link_state(x, 1);
+  repeat (40) @(posedge clk);
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT] || data[16+:VCS] != c.ds_rsv_set)
+    tb_error($sformatf("peer_cmd_map: PORT_RCF %h of port %0d with the map off VC %0d", data, x, PEER_VC));
+  peer_irq_clear_expect("with the map off the missing VC");
+
+  // class 1 level 0 onto VC 9 is refused with PEER
+  rise_before = irq_link_rise;
+  peer_watch_stop = 0;
+  fork
+    begin
+      ut.remap(port_bit(x), LEVELS, PEER_VC, status, at);
+      peer_watch_stop = 1;
+    end
+    peer_miss_watch(x, 0, "around a refused command onto the missing VC");
+  join
+  repeat (4) @(posedge clk);
+  peer_irq_clear_expect("after a refused command");
+  if (irq_link_rise != rise_before) tb_error("peer_cmd_map: rvr_irq_link rose for a refused command");
+
+  // x back on VC 9: bit 28 reads 1 and sets bit 8, which is then cleared
+  ut.set_link_en(x, 0);
+  wait_link_state(x, 0);
+  map_entry_write(x, entry, PEER_VC);
+  ut.set_link_en(x, 1);
+  wait_link_state(x, 1);
+  repeat (40) @(posedge clk);
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (!data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT])
+    tb_error($sformatf("peer_cmd_map: PORT_RCF %h of port %0d with the map on VC %0d", data, x, PEER_VC));
+  ut.rd(REG_IRQ_STATUS, data);
+  if (!data[IRQ_PEER_MISS_BIT]) tb_error($sformatf("peer_cmd_map: IRQ_STATUS %h after bit 28 rose", data));
+  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_PEER_MISS_BIT);
+  repeat (2) @(posedge clk);
+  peer_irq_clear_expect("after the clear");
+
+  // a command onto an advertised VC, refused while the map keeps VC 9
+  ut.remap(port_bit(x), LEVELS, 0, status, at);
+  if (status != RCF_ST_PEER || at != x)
+    tb_error($sformatf("peer_cmd_map: remap of entry %0d to VC 0 with VC %0d still mapped ended %0d at port %0d",
+                       LEVELS, PEER_VC, status, at));
+
+  // a walk over p1 and x that times out at p1 behind a stopped upstream
+  ut.wr(REG_QUIESCE_BOUND, 40);
+  sent  = port_ctl(src).tx_flits;
+  stuck = gen_packet(src, p1, MAX_PKT, 3);
+  port_ctl(src).send(stuck);
+  while (port_ctl(src).tx_flits < sent + 3) @(posedge clk);
+  port_ctl(src).tx_enable = 0;
+  repeat (30) @(posedge clk);
+  rise_before = irq_link_rise;
+  peer_watch_stop = 0;
+  fork
+    begin
+      ut.remap(port_bit(p1) | port_bit(x), entry, off_vc, status, at);
+      peer_watch_stop = 1;
+    end
+    peer_miss_watch(x, 1, "while a walk that names it is held at an earlier port");
+  join
+  if (status != RCF_ST_ABORT || at != p1)
+    tb_error($sformatf("peer_cmd_map: remap status %0d at port %0d, ABORT at %0d expected", status, at, p1));
+  ut.rd_expect(ADDR_RCF_DONE0, 32'h0, '1, "peer_cmd_map: RCF_DONE0 after the abort");
+  ut.rd(ut.port_reg(x, PREG_VC_MAP1), data);
+  if (data[4*(entry-8)+:4] != 4'(PEER_VC))
+    tb_error($sformatf("peer_cmd_map: PORT_VC_MAP1 %h of port %0d after the abort", data, x));
+  repeat (4) @(posedge clk);
+  peer_irq_clear_expect("after the abort");
+  if (irq_link_rise != rise_before) tb_error("peer_cmd_map: rvr_irq_link rose during the aborted walk");
+  port_ctl(src).tx_enable = 1;
+  wait_delivered(stuck, 2000);
+  if (!stuck.delivered) tb_error($sformatf("peer_cmd_map: packet %0d on port %0d not delivered", stuck.id, p1));
+  ut.wr(REG_IRQ_STATUS, 32'h1 << IRQ_RECONFIG_ABORT);
+
+  // a walk over p1 alone
+  ut.wr(REG_QUIESCE_BOUND, QUIESCE_MAX);
+  peer_watch_stop = 0;
+  fork
+    begin
+      ut.remap(port_bit(p1), entry, off_vc, status, at);
+      peer_watch_stop = 1;
+    end
+    peer_miss_watch(x, 1, "during a walk that does not name it");
+  join
+  if (status != RCF_ST_DONE) tb_error($sformatf("peer_cmd_map: remap of port %0d status %0d", p1, status));
+  repeat (4) @(posedge clk);
+  peer_irq_clear_expect("after a walk of another port");
+
+  // the walk that swaps x
+  ut.remap(port_bit(x), entry, off_vc, status, at);
+  if (status != RCF_ST_DONE) tb_error($sformatf("peer_cmd_map: remap of port %0d status %0d", x, status));
+  ut.rd(ut.port_reg(x, PREG_RCF), data);
+  if (data[RCF_PEER_MISS_BIT] || data[RCF_PEER_NONE_BIT])
+    tb_error($sformatf("peer_cmd_map: PORT_RCF %h of port %0d once its map is off VC %0d", data, x, PEER_VC));
+  peer_irq_clear_expect("after the swap");
+  for (int i = 0; i < 8; i++) port_ctl(src).send(gen_packet(src, x, 0, 3));
+  wait_idle();
+
+  c.ds_rsv_set = 12'hFFF;
+  c.ds_buf_flits = BUF_FLITS;
+  relink(x);
+  set_irq_enable(0);
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+  inject_random(5);
+endtask
+
 // ---------------------------------------------------------------- dispatch
 
 function automatic bit role_test_known(string test);
-  return test inside {"role_again", "role_bound", "crd_round", "peer_walk", "peer_map_up"};
+  return test inside {"role_again", "role_bound", "crd_round", "peer_walk", "peer_map_up",
+                      "peer_cmd_map"};
 endfunction
 
 function automatic int role_test_id(string test);
@@ -1057,6 +1224,7 @@ function automatic int role_test_id(string test);
     "crd_round": return 37;
     "peer_walk": return 38;
     "peer_map_up": return 39;
+    "peer_cmd_map": return 40;
     default: return 0;
   endcase
 endfunction
@@ -1088,5 +1256,11 @@ end
 initial begin
   wait (ctrl_request == 39);
   test_peer_map_up();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 40);
+  test_peer_cmd_map();
   ctrl_finished++;
 end
