@@ -2997,7 +2997,8 @@ function automatic bit ctrl_test_known(string test);
                       "role_disabled_input", "version_wrap", "epoch_late", "peer_rsv",
                       "reroute_rate", "mode_reroute", "role_change_load", "epoch_present",
                       "c0_session", "peer_check", "fence_wrap", "session_flap", "role_commit",
-                      "linkdown_pick", "peer_reset", "drop_disabled"} || role_test_known(test);
+                      "linkdown_pick", "peer_reset", "drop_disabled", "crc_cut", "remap_first_hold"} ||
+      role_test_known(test);
 endfunction
 
 // tests that bring the router up themselves
@@ -3044,6 +3045,8 @@ function automatic int ctrl_test_id(string test);
     "linkdown_pick": return 32;
     "peer_reset": return 33;
     "drop_disabled": return 34;
+    "crc_cut": return 41;
+    "remap_first_hold": return 42;
     default: return role_test_id(test);
   endcase
 endfunction

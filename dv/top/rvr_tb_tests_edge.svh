@@ -507,6 +507,341 @@ task automatic test_peer_reset();
   inject_random(5);
 endtask
 
+// ---------------------------------------------------------------- bad CRC on a packet cut at an output
+
+localparam integer CUT_DOWN = 40;
+localparam integer CUT_PAUSE_FLITS = 3;
+
+// One 9-flit packet from src to x with one bit of its tail CRC flipped, and
+// x's link falls once flits_out of its flits have left x. With pause set, the
+// source stops after three flits and sends the rest once x is down, or with
+// resume_up set once x is up again, so the input finds the bad CRC after the
+// cut. The header has been read toward the switch in every case, so the
+// input counts STOMP_CRC and not DROP_CRC, and x counts DROP_LINKDOWN once
+// unless the whole packet left before the fall or in the two cycles after it.
+task automatic crc_cut_trial(int src, int x, int flits_out, bit pause, bit resume_up, ref int cut,
+                             ref int on_wire, ref int whole);
+  rvr_packet p;
+  int bad_bit;
+  longint unsigned sent;
+  longint unsigned stomp_before;
+  longint unsigned stomp_after;
+  longint unsigned crc_before;
+  longint unsigned crc_after;
+  longint unsigned down_before;
+  longint unsigned down_after;
+  string what;
+  what = $sformatf("crc_cut: fall after %0d flits%s", flits_out,
+                   pause ? (resume_up ? ", source resumed after the rise" : ", source resumed while down") : "");
+  wait_idle();
+  ut.read_cnt(src, 8 * EVT_STOMP_CRC, stomp_before);
+  ut.read_cnt(src, 8 * EVT_DROP_CRC, crc_before);
+  ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, down_before);
+  p = gen_packet(src, x, MAX_PKT, 1);
+  bad_bit = TAIL_CRC_LSB + $urandom_range(CRC_BITS - 1);
+  p.flit[MAX_PKT-1][bad_bit] = ~p.flit[MAX_PKT-1][bad_bit];
+  p.corrupt_crc = 1;
+  port_ctl(x).drop_after_flits = flits_out;
+  port_ctl(x).drop(CUT_DOWN, 3);
+  sent = port_ctl(src).tx_flits;
+  port_ctl(src).send(p);
+  if (pause) begin
+    while (port_ctl(src).tx_flits < sent + CUT_PAUSE_FLITS) @(posedge clk);
+    port_ctl(src).tx_enable = 0;
+  end
+  wait_link_state(x, 0);
+  if (pause && !resume_up) begin
+    repeat (8) @(posedge clk);
+    port_ctl(src).tx_enable = 1;
+  end
+  wait_link_state(x, 1);
+  if (pause && resume_up) begin
+    repeat (8) @(posedge clk);
+    port_ctl(src).tx_enable = 1;
+  end
+  wait_idle();
+  port_ctl(x).drop_after_flits = -1;
+
+  ut.read_cnt(src, 8 * EVT_STOMP_CRC, stomp_after);
+  ut.read_cnt(src, 8 * EVT_DROP_CRC, crc_after);
+  ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, down_after);
+  if (!p.delivered && !p.partial_seen && !p.wire_lost)
+    tb_error($sformatf("%s: packet %0d neither left, cut nor lost on the wire", what, p.id));
+  if (p.delivered) whole++;
+  if (p.partial_seen) cut++;
+  if (p.wire_lost) on_wire++;
+  if (stomp_after - stomp_before != 1 || crc_after != crc_before)
+    tb_error($sformatf("%s: STOMP_CRC of port %0d grew by %0d and DROP_CRC by %0d, 1 and 0 expected", what,
+                       src, stomp_after - stomp_before, crc_after - crc_before));
+  if (down_after - down_before != longint'(p.partial_seen))
+    tb_error($sformatf("%s: DROP_LINKDOWN of port %0d grew by %0d, %0d expected", what, x,
+                       down_after - down_before, p.partial_seen));
+  if (pause && !p.partial_seen) tb_error($sformatf("%s: the packet was not cut", what));
+
+  // the next packet goes on the new advertisement
+  p = gen_packet(src, x, MAX_PKT, 1);
+  port_ctl(src).send(p);
+  wait_delivered(p, 400);
+  if (!p.delivered) tb_error($sformatf("%s: packet %0d after the fall not delivered", what, p.id));
+endtask
+
+task automatic test_crc_cut();
+  int src = term_ports[0];
+  int x = local_ports[0];
+  int cut = 0;
+  int on_wire = 0;
+  int whole = 0;
+  int trials = 0;
+  calm_links();
+  for (int flits_out = 1; flits_out < MAX_PKT; flits_out++) begin
+    crc_cut_trial(src, x, flits_out, 0, 0, cut, on_wire, whole);
+    trials++;
+  end
+  for (int flits_out = 1; flits_out < CUT_PAUSE_FLITS; flits_out++)
+    for (int up = 0; up < 2; up++) begin
+      crc_cut_trial(src, x, flits_out, 1, up, cut, on_wire, whole);
+      trials++;
+    end
+  $display("crc_cut: %0d packets with a bad CRC, %0d cut at port %0d, %0d left whole and stomped, %0d lost whole on the wire",
+           trials, cut, x, whole, on_wire);
+  if (cut == 0) tb_error("crc_cut: no packet was cut at the output");
+endtask
+
+// ---------------------------------------------------------------- remap hold against a header at an idle output
+
+localparam integer HOLD_LEAD_FIRST = -16;
+localparam integer HOLD_LEAD_LAST = 24;
+localparam integer HOLD_BOUND = 4;
+localparam integer HOLD_LATENCY = 13;
+
+// header and tail cycles on the pins of one output, by packet id
+int hold_port = -1;
+int hold_open[VCS];
+int hold_vc[int unsigned];
+longint unsigned hold_head_at[int unsigned];
+longint unsigned hold_tail_at[int unsigned];
+
+always @(posedge clk) begin
+  if (hold_port >= 0 && out_flit_valid[hold_port] && link_up[hold_port]) begin
+    int v;
+    int unsigned id;
+    v = int'(out_flit_vc[hold_port*VC_BITS+:VC_BITS]);
+    if (out_flit_head[hold_port] && v < VCS) begin
+      id = out_flit_data[hold_port*FLIT_BITS+64+:32];
+      hold_open[v] = int'(id);
+      hold_vc[id] = v;
+      hold_head_at[id] = cycle;
+    end
+    if (out_flit_tail[hold_port] && v < VCS) hold_tail_at[hold_open[v]] = cycle;
+  end
+end
+
+typedef struct {
+  int offset;
+  int len;
+  bit on_new;
+  int delay;
+  int status;
+  int head_rel;
+  int tail_rel;
+} hold_trial_t;
+
+hold_trial_t hold_trials[$];
+longint unsigned hold_map_reads[$];
+logic [3:0] hold_map_seen[$];
+
+// One packet of class 1 level 0 from src to x, sent lead cycles before a
+// remap of entry 3 at x with a bound of 4 (after it when lead is negative).
+// Offsets and exits count from w, the cycle in which the command is taken.
+task automatic hold_trial(int src, int x, int lead, int len);
+  int entry = LEVELS;
+  int a = model.vc_map[x][entry];
+  int b = a == LEVELS ? 2 * LEVELS : LEVELS;
+  int status;
+  int at;
+  longint unsigned w;
+  hold_trial_t t;
+  rvr_packet p;
+  logic [31:0] data;
+  wait_idle();
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+  p = gen_packet(src, x, len, 1);
+  fork
+    begin
+      if (lead < 0) repeat (-lead) @(posedge clk);
+      ut.remap(port_bit(x), entry, b, status, at);
+    end
+    begin
+      if (lead > 0) repeat (lead) @(posedge clk);
+      port_ctl(src).send(p);
+    end
+  join
+  w = write_taken();
+  wait_delivered(p, 2000);
+  wait_idle();
+  t.len = len;
+  t.status = status;
+  if (!p.delivered || !hold_vc.exists(p.id) || !hold_tail_at.exists(p.id)) begin
+    tb_error($sformatf("remap_first_hold: packet %0d sent %0d cycles before the command not seen whole", p.id, lead));
+    return;
+  end
+  t.offset = int'(longint'(p.inject_cycle) - longint'(w));
+  t.on_new = hold_vc[p.id] == b;
+  t.head_rel = int'(longint'(hold_head_at[p.id]) - longint'(w));
+  t.tail_rel = int'(longint'(hold_tail_at[p.id]) - longint'(w));
+  t.delay = int'(longint'(hold_head_at[p.id]) - longint'(p.inject_cycle)) - HOLD_LATENCY;
+  if (hold_vc[p.id] != a && hold_vc[p.id] != b)
+    tb_error($sformatf("remap_first_hold: packet %0d left on VC %0d, remap from %0d to %0d", p.id, hold_vc[p.id], a, b));
+  ut.rd(ut.port_reg(x, PREG_VC_MAP0), data);
+  if (data[4*entry+:4] != 4'(status == RCF_ST_DONE ? b : a))
+    tb_error($sformatf("remap_first_hold: PORT_VC_MAP0 %h after a remap that ended %0d", data, status));
+  if (status == RCF_ST_ABORT) begin
+    ut.rd_expect(ADDR_RCF_DONE0, 32'h0, '1, "remap_first_hold: RCF_DONE0 after an abort");
+    if (t.on_new)
+      tb_error($sformatf("remap_first_hold: packet %0d left on the new VC %0d of a remap that aborted", p.id, b));
+  end
+  if (t.on_new && (t.delay < 0 || t.delay >= HOLD_BOUND))
+    tb_error($sformatf("remap_first_hold: packet %0d on the new VC held %0d cycles beyond the zero-load latency",
+                       p.id, t.delay));
+  if (!t.on_new && t.delay != 0)
+    tb_error($sformatf("remap_first_hold: packet %0d on the old VC held %0d cycles beyond the zero-load latency",
+                       p.id, t.delay));
+  hold_trials.push_back(t);
+endtask
+
+// A remap at x with no packet, and PORT_VC_MAP0 read back to back meanwhile.
+// Gives the last read of the old entry and the first of the new one, counted
+// from the cycle in which the command is taken.
+task automatic hold_map_poll(int x, output int old_last, output int new_first);
+  int entry = LEVELS;
+  int a = model.vc_map[x][entry];
+  int b = a == LEVELS ? 2 * LEVELS : LEVELS;
+  int status;
+  int at;
+  longint unsigned w;
+  wait_idle();
+  hold_map_reads.delete();
+  hold_map_seen.delete();
+  fork
+    ut.remap(port_bit(x), entry, b, status, at);
+    begin
+      logic [31:0] data;
+      longint unsigned taken;
+      @(posedge clk);
+      while (!(axi_awvalid && axi_awready && axi_awaddr == ADDR_RCF_CMD)) @(posedge clk);
+      for (int i = 0; i < 12; i++) begin
+        read_at(ut.port_reg(x, PREG_VC_MAP0), data, taken);
+        hold_map_reads.push_back(taken);
+        hold_map_seen.push_back(data[4*entry+:4]);
+      end
+    end
+  join
+  w = write_taken();
+  old_last = -1000;
+  new_first = 1000;
+  foreach (hold_map_reads[i]) begin
+    int rel = int'(longint'(hold_map_reads[i]) - longint'(w));
+    if (hold_map_seen[i] == 4'(a) && rel > old_last) old_last = rel;
+    if (hold_map_seen[i] == 4'(b) && rel < new_first) new_first = rel;
+  end
+  if (status != RCF_ST_DONE || new_first == 1000)
+    tb_error($sformatf("remap_first_hold: remap of an idle level ended %0d, new entry read in %0d", status, new_first));
+endtask
+
+// The first held cycle H of the controller cannot be seen at the pins, so a
+// one-flit and a nine-flit packet are swept over the remap command, one trial
+// per cycle, with a bound of 4 on an idle port. A header whose grant would
+// fall in H + 1 to H + 3 waits for the new VC, so every such trial leaves on
+// it in one cycle P relative to the command, 1 to 3 cycles late. The grant
+// of a header that would leave in P - 4 falls in H, so that header leaves on
+// the old VC in time and the remap aborts. Every trial that leaves on the old
+// VC is on time, and a swap needs every such tail to have left before those
+// of the aborted trials.
+task automatic test_remap_first_hold();
+  int src = term_ports[0];
+  int x = local_ports[0];
+  int lens[2] = '{1, MAX_PKT};
+  int plateau = 0;
+  bit plateau_seen = 0;
+  int done_tail_last = -1000;
+  int abort_tail_first = 1000;
+  int counts[4];
+  int map_old_last;
+  int map_new_first;
+  calm_links();
+  hold_port = x;
+  hold_trials.delete();
+  ut.wr(REG_QUIESCE_BOUND, HOLD_BOUND);
+  hold_map_poll(x, map_old_last, map_new_first);
+  foreach (lens[i])
+    for (int lead = HOLD_LEAD_FIRST; lead <= HOLD_LEAD_LAST; lead++) hold_trial(src, x, lead, lens[i]);
+
+  // the cycle in which the held headers leave
+  foreach (hold_trials[i]) begin
+    hold_trial_t t = hold_trials[i];
+    if (!t.on_new || t.delay == 0) continue;
+    if (!plateau_seen) plateau = t.head_rel;
+    else if (t.head_rel != plateau)
+      tb_error($sformatf("remap_first_hold: held headers leave %0d and %0d cycles after the command", plateau,
+                         t.head_rel));
+    plateau_seen = 1;
+  end
+  if (!plateau_seen) tb_error("remap_first_hold: no header was held by the remap");
+
+  // the header granted in the first held cycle, and the one after it
+  foreach (lens[i]) begin
+    bit first_seen = 0;
+    bit next_seen = 0;
+    foreach (hold_trials[k]) begin
+      hold_trial_t t = hold_trials[k];
+      if (t.len != lens[i]) continue;
+      if (t.offset + HOLD_LATENCY == plateau - HOLD_BOUND) begin
+        first_seen = 1;
+        if (t.on_new || t.status != RCF_ST_ABORT)
+          tb_error($sformatf("remap_first_hold: %0d-flit header granted in the first held cycle left on the %s VC, remap status %0d",
+                             t.len, t.on_new ? "new" : "old", t.status));
+      end
+      if (t.offset + HOLD_LATENCY == plateau - HOLD_BOUND + 1) begin
+        next_seen = 1;
+        if (!t.on_new || t.delay != HOLD_BOUND - 1)
+          tb_error($sformatf("remap_first_hold: %0d-flit header due in the second held cycle left on the %s VC %0d cycles late",
+                             t.len, t.on_new ? "new" : "old", t.delay));
+      end
+    end
+    if (!first_seen || !next_seen)
+      tb_error($sformatf("remap_first_hold: the %0d-flit sweep did not reach the first two held cycles", lens[i]));
+  end
+
+  // swaps on the old VC need the tail out before that of any aborted trial
+  counts = '{0, 0, 0, 0};
+  foreach (hold_trials[i]) begin
+    hold_trial_t t = hold_trials[i];
+    if (t.on_new) counts[2]++;
+    else if (t.status == RCF_ST_ABORT) begin
+      counts[1]++;
+      if (t.tail_rel < abort_tail_first) abort_tail_first = t.tail_rel;
+    end else begin
+      counts[0]++;
+      if (t.tail_rel > done_tail_last) done_tail_last = t.tail_rel;
+    end
+  end
+  if (counts[0] > 0 && counts[1] > 0 && done_tail_last >= abort_tail_first)
+    tb_error($sformatf("remap_first_hold: a remap swapped with a tail on the old VC %0d cycles after the command, and one aborted with its tail at %0d",
+                       done_tail_last, abort_tail_first));
+  $display("remap_first_hold: %0d trials, %0d swapped with the packet on the old VC, %0d aborted, %0d on the new VC; held headers left %0d cycles after the command, last swapped tail %0d, first aborted tail %0d",
+           hold_trials.size(), counts[0], counts[1], counts[2], plateau, done_tail_last, abort_tail_first);
+  $display("remap_first_hold: with no packet, PORT_VC_MAP0 read the old entry %0d and the new one %0d cycles after the command",
+           map_old_last, map_new_first);
+  foreach (hold_trials[i])
+    tb_note($sformatf("remap_first_hold: %0d flits, in at %0d, out at %0d to %0d, %s VC, %0d late, status %0d",
+                      hold_trials[i].len, hold_trials[i].offset, hold_trials[i].head_rel, hold_trials[i].tail_rel,
+                      hold_trials[i].on_new ? "new" : "old", hold_trials[i].delay, hold_trials[i].status));
+  hold_port = -1;
+  ut.wr(REG_QUIESCE_BOUND, QUIESCE_RESET);
+  ut.wr(REG_IRQ_STATUS, 32'h1FF);
+  inject_random(5);
+endtask
+
 // ---------------------------------------------------------------- dispatch
 
 initial begin
@@ -536,5 +871,17 @@ end
 initial begin
   wait (ctrl_request == 33);
   test_peer_reset();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 41);
+  test_crc_cut();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 42);
+  test_remap_first_hold();
   ctrl_finished++;
 end

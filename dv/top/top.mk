@@ -86,9 +86,9 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
   map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
   role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute \
   role_change_load epoch_present c0_session peer_check fence_wrap session_flap role_commit \
-  linkdown_pick peer_reset drop_disabled
+  linkdown_pick peer_reset drop_disabled crc_cut remap_first_hold
 # tests of rvr_tb_tests_role.svh
-TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up
+TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up peer_cmd_map
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc adaptive valiant_off hint_values \
   $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS)
@@ -96,7 +96,7 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL :=
+TOP_XFAIL := remap_first_hold
 # CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds, and the
 # throughput figure over the same 20,000-cycle window. The RADIX 16 build takes about
 # 14 minutes of processor time and its runs 15 more, which a two-core CI cannot give,
@@ -106,7 +106,7 @@ TOP_XFAIL :=
 # testbench takes far longer to compile, so its smoke test and the throughput figure
 # run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
-  linkdrop role_change_load hint_values $(TOP_ROLE_TESTS)
+  linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
