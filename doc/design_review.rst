@@ -841,8 +841,8 @@ tests and proofs named below were run on the RTL built after the fixes.
    * - H8
      - The case the walk change exists for, a header granted in the controller's first held cycle, runs against the real allocator only in the quiesce proof. The controller's unit test drives a busy model, and no top-level remap test places a header at an empty pool in that cycle.
      - low
-     - Not built. The top-level case is listed in the known issues.
-     - ``make formal`` (``quiesce-prove``: no grant while the allocator's hold copy is up, no packet of the level in progress at the map write, the hold until the new entry is in ``map_in_q``), ``make test-reconf`` (late busy)
+     - Not built. The top-level case now has a test, which fails, and is listed in the known issues.
+     - ``make formal`` (``quiesce-prove``: no grant while the allocator's hold copy is up, no packet of the level in progress at the map write, the hold until the new entry is in ``map_in_q``), ``make test-reconf`` (late busy), ``make test-top`` (``remap_first_hold``, a known failure: an idle level is held one cycle longer than the interface states)
 
 Review of the input read pipeline
 ---------------------------------

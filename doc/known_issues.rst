@@ -22,7 +22,7 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its 16 runs take 117 minutes of processor time (its build took 8.8 minutes of wall time at four jobs, 34 minutes of processor time, 2.4 GB). On commit 142ae5d, whose RTL is that of this tree, every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64 or 16.
+     - The radix-64 top level runs only outside CI, because its 16 runs take 117 minutes of processor time (its build took 8.8 minutes of wall time at four jobs, 34 minutes of processor time, 2.4 GB). On commit 142ae5d, whose RTL is that of this tree, every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, in ``make test-top-r16``.
    * - make synth
      - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 899 ps (``make synth-rvr_inport``) after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, after three attempts on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. Both nets cross the boundary of the per-list modules, which the kept hierarchy leaves without buffers. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 112 ps (``make synth-rvr_tile``) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps). Each column arbiter now keeps its own copy of every pool's pick column and lane, and the row pools take the pop into their queue counts and free list one cycle late (``POP_STAGE``). Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay), because a reserved column credit now counts in the cycle it arrives, and runs through the credit compare and request, the column arbiter and the grant to the pop, whose net is not buffered across the pool boundary, into the row pool's update (``g_pool[4].u_row_pool/second_addr_q``). A pop decoded per queue from a one-hot copy of the pick is the next step, and it is not built. The row allocator alone (``make synth-rvr_tile_alloc``, 262,316 cells) meets setup with +54 ps on this RTL. The output port misses by 219 ps (``make synth-rvr_outport``), with −218 ps as its best figure, after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). Those register the VC map and the remap hold on entry to the allocator, select the winner's shared take and length from per-request terms, and keep a one-hot owner register per VC. Its worst path starts at the link state register (``u_credit/out_link_up_q``) or the registered map (``u_vcalloc/map_hot_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer and wait counters (``u_vcalloc/u_hand_arb/rr_mask_q[31]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_route`` +277 ps on this tree, ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_ctrl`` and ``rvr_reconf`` were not run again after the one-condition change of the class 0 map write in ``rvr_ctrl_ports.v`` and the later remap check in ``rvr_reconf.v``. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) missed setup by 2.5 ps between two units on the output port before its map and hold registers: a VC map register of the control plane into the VC map input of an output port. That input now ends at a register of the output port, and the top level has not been run on this RTL, because its run needs a fresh model of every unit. Hold at the top level was +31 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
@@ -63,8 +63,23 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` is empty: every top-level test of CI
-passes. ``version_wrap`` failed once the tile's column reserve went from four
+``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``remap_first_hold``, and every
+other top-level test of CI passes. ``remap_first_hold`` (design review H8)
+fails on seeds 1 to 3 with the same four errors. On an idle router with
+``QUIESCE_BOUND`` at 4, a remap of class 1 level 0 at local port 1 is taken
+in cycle w, and one class 1 packet from terminal port 0 goes to port 1 in
+each trial. Headers that arrive in w - 7 to w - 4 all leave in w + 10 on the
+new VC, 4, 3, 2 and 1 cycles later than the 12 cycles of zero load, and the
+header that arrives in w - 8 leaves on time on the old VC and the remap
+aborts. That is the same for 1-flit and 9-flit packets. The interface (VC
+remap under traffic) holds an idle level for 4 cycles and lets the output
+grant in the first of them, so a header of the level waits at most 3 cycles,
+and the header due in the first held cycle leaves on the old VC. Four cycles
+of headers wait instead. ``PORT_VC_MAP0`` reads the old entry in w + 3 and
+the new one in w + 6, which cannot tell whether the output takes the hold in
+the controller's first held cycle or lets the level go a cycle late. Every
+packet left once, and each remap ended ``DONE`` or ``ABORT`` as its packet on
+the old VC allowed. ``version_wrap`` failed once the tile's column reserve went from four
 to five flits, on ``a_out_credits_back`` of ``rvr_router_chk`` (port 1 held
 101 of its 128 credits at quiescence). The test holds the downstream credits
 of port 1 on purpose while a class 0 packet is stuck toward it, and it queued
@@ -118,12 +133,10 @@ Weaknesses
      - A ``QUIESCE_BOUND`` below 4 now acts as 4 (it was 3), and an idle port is held 4 cycles. A header granted in the controller's first held cycle leaves on the old VC, so the swap waits for its tail, and with a bound of 4 the remap aborts there. The occupancy levels follow a map change one cycle later than before. The interface states both, and no test checks the occupancy cycle. The new ``make test-ctrl`` case of the class 0 map write raises ``link_up`` while ``link_en`` is clear without first taking ``link_en`` low.
    * - shared column space
      - With ``POOL_RSV`` = 5 a 64-flit column pool keeps 4 shared flits (16 before), so one (class, level) queue of a tile row can hold at most 9 flits of a column pool (20 before). A stalled output therefore absorbs less of a flow before its sources stop. The reserved credit that arrives is counted in the same cycle by both checks, which puts the output's credit register, across the column wires, on the tile's worst path (``make synth-rvr_tile``). A 128-flit column pool with a reserve of 6 is the alternative (``doc/architecture.rst``, Credit loops) and is not built.
-   * - peer check fault not caught
-     - A deliberate fault that computes ``PORT_RCF`` bit 28 from the remap command's map instead of the port's map passes ``peer_walk`` and ``peer_map_up``, and why was not traced (``doc/verification.rst``, Faults for the role tests).
    * - link-down credits
      - ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` allow a flit or credit one cycle later after a link fall than the interface does. The link model now catches a flit in the third cycle after a fall, but a credit there is not caught. No run sent a flit in the second cycle after a fall, so that branch of the link model has not run.
-   * - hint check at radix 4
-     - At radix 4 only one global port carries a hint slot, so the hint check's highest level over several global ports of one slot runs only in a radix-16 build, and ``hint_values`` is not in ``TOP_R16_TESTS``. A packet cut at an output with a bad CRC is now expected as ``STOMP_CRC`` plus ``DROP_LINKDOWN``, and no test makes that case.
+   * - remap hold at an idle port
+     - A remap holds an idle level at its output for one cycle more than the interface states, so a header that reaches the output then waits up to 4 cycles (see Known failing tests). Whether the hold starts a cycle early at the output or ends a cycle late is not known from the pins.
    * - remap fence width
      - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it and the timing of the fence compare were not separated.
    * - drops at the input and the remap fence
@@ -175,14 +188,14 @@ Model and testbench limits
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - hint check
-     - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. ``hint_values`` in ``make test-top`` runs at RADIX 4, where one global port carries its slot, so the highest level over several global ports of one slot is exercised only at RADIX 16 and up, which has not been run. The interface says that the slot number moves on after each header sent on the port, without saying whether that holds while ``send`` is clear or the role is not local. The scoreboard counts from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, where both readings agree.
+     - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. At RADIX 4 one global port carries its slot, so the highest level over several global ports of one slot is exercised only by ``hint_values`` at RADIX 16, which runs outside CI (``make test-top-r16``). The interface says that the slot number moves on after each header sent on the port, without saying whether that holds while ``send`` is clear or the role is not local. The scoreboard counts from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, where both readings agree.
    * - link loss window
      - We read the first and second cycles after a fall of ``rvr_link_up`` as the first two cycles in which the pin reads low. The link model takes what leaves in them as lost on the wire and flags a flit in the third. ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` allow one cycle more, so a credit returned in the third cycle after a fall is not caught. In the 1,140 runs of the seed sweep every packet lost on the wire had its tail in the first cycle after the fall, so the model's handling of a flit in the second cycle has not been exercised.
    * - occupancy during a VC remap
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role and peer tests
-     - A deliberate fault that computes ``PORT_RCF`` bit 28 from the remap command's map instead of the port's map passes ``peer_walk`` and ``peer_map_up`` (``doc/verification.rst``, Faults for the role tests), and the reason was not traced. ``role_again``, ``role_bound``, ``crd_round``, ``peer_walk`` and ``peer_map_up`` are not in ``TOP_R16_TESTS`` and have run at RADIX 4 only.
+     - ``role_again``, ``role_bound``, ``crd_round``, ``peer_walk`` and ``peer_map_up`` run at RADIX 16 only outside CI, and ``peer_cmd_map`` runs at RADIX 4 only. The fault that takes ``PORT_RCF`` bit 28 from the remap command's map is caught by ``peer_cmd_map`` through ``IRQ_STATUS`` bit 8 alone, because no read of ``PORT_RCF`` saw the bit wrong (``doc/verification.rst``, Faults for the role tests).
    * - remap grant in the first held cycle at the top level
-     - The output takes a remap hold one cycle after the controller raises it, so a header of the held level can be granted in the controller's first held cycle, and the controller checks the level from its third. No top-level remap test places a header at an empty output pool in that cycle (design review H8). The case runs against the real allocator and controller only in ``make formal`` (``quiesce-prove``), and against a busy model in ``make test-reconf``.
+     - The controller's first held cycle cannot be seen at the pins. ``remap_first_hold`` finds it from the cycle in which the held headers leave, which is the same in every trial of an idle router, and it relies on the 12-cycle zero-load latency to tell a held header from one on time. With traffic on other ports the case is not made, and the test would not find the cycle if the hold started at a different point after the command in different trials.
    * - role-change drops in the reconfiguration check
      - ``reconfig`` (and ``make reconfig-r64``, whose script changes the role of port 61 in steps 13 and 14) requires every undelivered packet to be counted as ``DROP_DISABLED`` and prints one figure for them. Drops during a role change are counted inside the disabled-port allowance with those of enable clears and disabled roles, and are not reported apart (design review K6). ``role_change_load`` does the same.

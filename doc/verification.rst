@@ -221,7 +221,9 @@ adds a second remote group so that a source decision has an intermediate
 group. ``vc_remap P E VC`` writes ``RCF_PORTS`` and ``RCF_CMD``,
 expects the refusal the model predicts (``BAD_ARG``, ``LEVEL`` or ``PEER``),
 polls ``RCF_STATUS`` until busy clears and moves the model's map entry on
-``DONE``.
+``DONE``. The model predicts ``PEER`` at a listed port whose link is down or
+whose link model leaves out of its reserved set any VC of the map after the
+remap, the new VC or another one.
 
 ``role P ROLE`` writes ``PORT_CFG`` of port P with the new role and the
 other fields unchanged. The port must be usable and the role new, so the
@@ -749,6 +751,15 @@ legal.
    * - ``peer_map_up``
      - design review E11, second case. The map of local port X is moved off VC 9 with link enable clear, and the next session of X reserves every VC but VC 9. Link enable is then cleared while the link model keeps the link up. A ``PORT_VC_MAP1`` write that puts class 3 level 0 back on VC 9 must be accepted, ``PORT_RCF`` bit 28 must read 1 in the next read, and ``rvr_irq_link``, with bit 8 alone enabled, must rise exactly in w + 3. Once the link falls, bits 28 and 29 and bits 27:16 must read 0, and a new session with every VC reserved must leave bit 28 and ``IRQ_STATUS`` bit 8 clear
      - map write with link enable clear while the link is up
+   * - ``peer_cmd_map``
+     - design review E11, bit 28 against the remap command. The next session of global port X reserves every VC but VC 9, with class 3 level 0 of X first moved to VC 6 with link enable clear. A remap of class 1 level 0 to VC 9 on X must be refused with ``PEER`` and X, and bit 28 of X must read 0 in every read from before the command to 12 reads after its status. X is then put back on VC 9 with link enable clear, so bit 28 reads 1 and ``IRQ_STATUS`` bit 8 is set and cleared. A remap of class 1 level 0 to VC 0, which is advertised, must still be refused with ``PEER``, because the map after it keeps VC 9. A remap that moves class 3 level 0 of local port P1 and X to VC 6, with ``QUIESCE_BOUND`` 40, must end ``ABORT`` at P1, which holds a packet whose upstream stopped, with ``RCF_DONE0`` clear and X still on VC 9. The same remap of P1 alone must end ``DONE``. Bit 28 of X must read 1 in every read during both walks. The remap of X alone must end ``DONE`` and leave bit 28 at 0. ``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` (bit 8 alone enabled) must stay low from the clear to the end, because bit 28 only falls
+     - ``PORT_RCF`` bit 28 against a refused command, a walk held at an earlier port, an abort before the port, a walk of another port
+   * - ``crc_cut``
+     - a 9-flit class 1 packet from a terminal input to a local port X with one bit of its tail CRC flipped, and X's link falls for 40 cycles once 1 to 8 flits of it have left X, one trial each. Then the source stops after three flits, X's link falls once 1 or 2 of them have left, and the source goes on while X is down or once it is up again. The header has been read toward the switch in every trial, so the input's ``STOMP_CRC`` must grow by one and its ``DROP_CRC`` not at all (interface, Input framing and errors), and X's ``DROP_LINKDOWN`` must grow by one when the link model saw the packet cut and stay when the whole packet left, stomped, before the fall or in the two cycles after it (interface, Link down at an output). A packet sent after each trial must leave within 400 cycles
+     - a packet cut at an output with a bad tail CRC, the CRC found before and after the cut
+   * - ``remap_first_hold``
+     - design review H8. A one-flit and then a nine-flit class 1 packet from a terminal input to an idle local port X, with a remap of class 1 level 0 at X between VCs 3 and 6 and ``QUIESCE_BOUND`` 4, one trial per cycle, with the header arriving from 24 cycles before to 16 cycles after the cycle w in which the command is taken. A remap with no packet, with ``PORT_VC_MAP0`` read back to back, gives the cycles in which the map reads the old and the new entry. A packet on the new VC needs ``DONE`` and may leave 0 to 3 cycles later than the 12 of zero load, a packet on the old VC must leave on time, and an ``ABORT`` leaves the map and ``RCF_DONE0`` alone and its packet on the old VC. Every held header must leave in the same cycle P after w. The header due at P - 4 was granted in the controller's first held cycle, and it must leave on the old VC with the remap aborted. The header due at P - 3 must leave on the new VC 3 cycles late. Every swap with its packet on the old VC must have the tail out before the tail of any aborted trial
+     - header at an empty output pool in the controller's first held cycle, quiesce bound 4, swap and abort against the tail on the old VC
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -900,6 +911,18 @@ built at RADIX 4 without coverage and all five tests ran on it, as
 ``make BUILD=<copy>/build RTL_DIR=<copy>/rtl COVERAGE=0 MUTANT_COPY=1
 top-run-r4-<test>``.
 
+The last fault passed all five, and ``peer_cmd_map`` was written for it from
+the interface alone. The fault makes bit 28 follow the map that a remap command
+would give rather than the port's own map. The two differ for a port whose map
+uses a VC that the next router has not advertised, or whose command names such
+a VC. In ``peer_walk`` every VC of the command's map is advertised when it is
+written, and ``peer_map_up`` writes no command, so neither meets the case.
+``peer_cmd_map`` makes both kinds at a port with VC 9 missing at its peer. On
+the copy it fails in the first of them, a command refused with ``PEER``: bit 28
+read 0 in every ``PORT_RCF`` read, but ``IRQ_STATUS`` bit 8 and ``rvr_irq_link``
+rose, so the bit read 1 for a time too short for the reads. Its later errors
+follow from bit 8 staying set. The copy's RTL was opened only to plant the fault.
+
 .. list-table:: Deliberate faults, each in a copy of the RTL
    :header-rows: 1
    :widths: 16 30 30 24
@@ -935,7 +958,7 @@ top-run-r4-<test>``.
    * - ``rvr_reconf.v``
      - ``peer_miss[p] = |(used_all & ~out_rsv_seen_q[p*VCS+:VCS]);``
      - ``peer_miss[p] = |(used_after & ~out_rsv_seen_q[p*VCS+:VCS]);``
-     - none. The copy's RTL was opened only to plant the fault, so why ``peer_walk`` and ``peer_map_up`` pass on it was not traced
+     - ``peer_cmd_map`` (``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` set by a command refused with ``PEER``). ``peer_walk`` and ``peer_map_up`` pass on it
 
 Measured figures
 ----------------
@@ -1001,7 +1024,11 @@ shows.
    * - ``make -j2 VL_JOBS=1 test-top`` with the five tests of ``rvr_tb_tests_role.svh`` (RADIX 4 build already made), then each of those five on the same binary under ``/usr/bin/time``
      - pass, 55 runs and the link model self-test, 7.5 minutes of wall time and 6.1 minutes of user processor time on a loaded machine. ``role_again`` 4.5 s of processor time: after a change put in force 7 writes refused (one in E + 1) and 6 accepted (one in E + 2), after an abort 5 refused (one in E) and 6 accepted (one in E + 1). ``role_bound`` 3.7 s: write taken in cycle 1625, held credits back in 1686, last drained header in 1709, E = 1711 (w + 86, h + 2), 42 A packets routed up to E and none out, 21 from E + 3 and all out on port 2, one in E + 1 or E + 2, B packets 41 up to E, 1 in E + 1 or E + 2 and 23 after, none out, input 1 counted 42 ``DROP_DISABLED`` and 66 ``DROP_NOROUTE`` for 108 packets dropped. ``crd_round`` 12.0 s: rounds of 13, 12 (VC 4 full), 13, 7 and 13 messages as expected, 13 of the 16 sweep rounds with a freed credit inside. ``peer_walk`` 3.5 s: map read old in 1432 and new in 1438, bit 28 read 0 in 1426 and 1 in 1435, ``rvr_irq_link`` rose in 1437. ``peer_map_up`` 3.3 s: map write taken in 1315, ``rvr_irq_link`` rose in 1318. ``make test-top-r16`` was not run
    * - the five tests of ``rvr_tb_tests_role.svh`` on copies of the RTL with one deliberate fault each (see Faults for the role tests)
-     - each copy built in 197 to 294 s of user processor time and 0.76 GB without coverage. Six of the seven faults fail at least one of the tests, as the table gives. The fault in ``peer_miss`` passes all five
+     - each copy built in 197 to 294 s of user processor time and 0.76 GB without coverage. Six of the seven faults fail at least one of the tests, as the table gives. The fault in ``peer_miss`` passes all five. On this tree's RTL its copy (built in 313 s of user processor time beside other jobs) fails ``peer_cmd_map`` with 6 errors and passes ``peer_walk`` (10.8 s) and ``peer_map_up`` (8.8 s)
+   * - the six tests added to ``TOP_R16_TESTS`` (``top-run-r16-<test>`` on one RADIX 16 build without coverage, this tree's RTL and the testbench before ``peer_cmd_map``, ``crc_cut`` and ``remap_first_hold``), two runs at a time on a loaded machine
+     - pass. The build took 11.1 minutes of wall time, 548 s of user and 57 s of system processor time at one job, and its largest process held 1.8 GB. ``hint_values`` 37.7 s of processor time: 11,727 headers with hints, 11,621 checked and 106 left out next to a change, hints 0 to 3 seen 1,264, 292, 299 and 322 times on slots with a global port (1,239, 269, 280 and 311 of them the only value allowed), with the last two global ports on one slot. ``role_again`` 28.6 s (7 refused with one in E + 1 and 6 accepted, then 5 refused with one in E and 6 accepted). ``role_bound`` 26.8 s (E = w + 86 = h + 2). ``crd_round`` 57.4 s (rounds of 13, 11, 13, 7 and 13 messages, 14 of the 16 sweep rounds with a freed credit inside). ``peer_walk`` 26.4 s and ``peer_map_up`` 25.2 s
+   * - ``peer_cmd_map``, ``crc_cut`` and ``remap_first_hold`` on seeds 1 to 3 (``make TOP_SEED=<n> top-run-sweep-<test>``, RADIX 4 without coverage), with ``peer_walk``, ``peer_map_up``, ``peer_rsv``, ``peer_check`` and ``remap_abort`` on seed 1 after the model's ``PEER`` rule took in the whole map
+     - ``peer_cmd_map`` passes (about 6 s of processor time). ``crc_cut`` passes (about 6 s): of 12 packets with a bad CRC, 10 were cut at the output, one left whole and stomped (fall after 8 flits) and one was lost whole on the wire, and the totals read 12 ``STOMP_CRC``, 10 ``DROP_LINKDOWN`` and no ``DROP_CRC`` on every seed. ``remap_first_hold`` fails on every seed with the same four errors (13 s): of 82 trials 23 swapped with the packet on the old VC, 11 aborted and 48 left on the new VC, held headers left in w + 10, and the map read old in w + 3 and new in w + 6 (see ``doc/known_issues.rst``). The five earlier tests pass
    * - ``make -j2 test-top`` (RADIX 4) and ``make sweep-keep`` with the link model's loss window and the hint check, RTL of commit a1ebada
      - pass. ``make test-top``: 51 runs and the link model self-test, 9.6 minutes of wall time with the build at two jobs beside other jobs. ``hint_values``: 3,032 headers with hints, 3,004 checked and 28 left out next to a change. On the slot of the global port the hints 0 to 3 were seen 66, 38, 38 and 46 times, and 63, 34, 36 and 46 of them were the only value that the counters allowed. ``linkdown_pick``: 27 falls, 18 packets left whole, 4 lost whole on the wire and 32 cut or dropped. ``make sweep-keep``: the 2 ``reconfig`` and 6 ``linkdrop`` seeds pass
    * - every test of ``TOP_TESTS`` (``make COVERAGE=0 top-run-r16-<test>``, ``top-run-r4-<test>``), before the output allocator's one-hot take: RADIX 16 on commit 4fca6d6 (hierarchical build), RADIX 4 on commit 78a200f (flat build), both without coverage
