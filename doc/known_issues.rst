@@ -4,7 +4,9 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built and no top-level test of CI is known to fail, but this tree is not a
+built. One top-level test of CI, ``remap_first_hold``, is a known failure,
+because a remap holds an idle level one cycle longer than the interface
+states, which delays a header and loses no packet. This tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
 by 899 ps, the output port by 219 ps and the tile by 112 ps after the
 attempts on their new microarchitecture, and the top level has not been run

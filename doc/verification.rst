@@ -1028,7 +1028,7 @@ shows.
    * - the six tests added to ``TOP_R16_TESTS`` (``top-run-r16-<test>`` on one RADIX 16 build without coverage, this tree's RTL and the testbench before ``peer_cmd_map``, ``crc_cut`` and ``remap_first_hold``), two runs at a time on a loaded machine
      - pass. The build took 11.1 minutes of wall time, 548 s of user and 57 s of system processor time at one job, and its largest process held 1.8 GB. ``hint_values`` 37.7 s of processor time: 11,727 headers with hints, 11,621 checked and 106 left out next to a change, hints 0 to 3 seen 1,264, 292, 299 and 322 times on slots with a global port (1,239, 269, 280 and 311 of them the only value allowed), with the last two global ports on one slot. ``role_again`` 28.6 s (7 refused with one in E + 1 and 6 accepted, then 5 refused with one in E and 6 accepted). ``role_bound`` 26.8 s (E = w + 86 = h + 2). ``crd_round`` 57.4 s (rounds of 13, 11, 13, 7 and 13 messages, 14 of the 16 sweep rounds with a freed credit inside). ``peer_walk`` 26.4 s and ``peer_map_up`` 25.2 s
    * - ``peer_cmd_map``, ``crc_cut`` and ``remap_first_hold`` on seeds 1 to 3 (``make TOP_SEED=<n> top-run-sweep-<test>``, RADIX 4 without coverage), with ``peer_walk``, ``peer_map_up``, ``peer_rsv``, ``peer_check`` and ``remap_abort`` on seed 1 after the model's ``PEER`` rule took in the whole map
-     - ``peer_cmd_map`` passes (about 6 s of processor time). ``crc_cut`` passes (about 6 s): of 12 packets with a bad CRC, 10 were cut at the output, one left whole and stomped (fall after 8 flits) and one was lost whole on the wire, and the totals read 12 ``STOMP_CRC``, 10 ``DROP_LINKDOWN`` and no ``DROP_CRC`` on every seed. ``remap_first_hold`` fails on every seed with the same four errors (13 s): of 82 trials 23 swapped with the packet on the old VC, 11 aborted and 48 left on the new VC, held headers left in w + 10, and the map read old in w + 3 and new in w + 6 (see ``doc/known_issues.rst``). The five earlier tests pass
+     - ``peer_cmd_map`` passes (about 6 s of processor time). ``crc_cut`` passes (about 6 s): of 12 packets with a bad CRC, 10 were cut at the output, one left whole and stomped (fall after 8 flits) and one was lost whole on the wire, and the totals read 12 ``STOMP_CRC``, 10 ``DROP_LINKDOWN`` and no ``DROP_CRC`` on every seed. ``remap_first_hold`` fails on every seed with the same four errors (13 s): of 82 trials 23 swapped with the packet on the old VC, 11 aborted and 48 left on the new VC, held headers left in w + 10, and the map read old in w + 3 and new in w + 6 (see ``doc/known_issues.rst``). The five earlier tests pass. On the instrumented RADIX 4 build of CI (``top-run-r4-<test>``, seed 1) ``peer_cmd_map`` and ``crc_cut`` pass and ``remap_first_hold`` reports as a known failure of ``TOP_XFAIL``. ``make sweep-keep`` on the final testbench: the 2 ``reconfig`` and 6 ``linkdrop`` seeds pass. The CI run time was not measured again with the three new runs
    * - ``make -j2 test-top`` (RADIX 4) and ``make sweep-keep`` with the link model's loss window and the hint check, RTL of commit a1ebada
      - pass. ``make test-top``: 51 runs and the link model self-test, 9.6 minutes of wall time with the build at two jobs beside other jobs. ``hint_values``: 3,032 headers with hints, 3,004 checked and 28 left out next to a change. On the slot of the global port the hints 0 to 3 were seen 66, 38, 38 and 46 times, and 63, 34, 36 and 46 of them were the only value that the counters allowed. ``linkdown_pick``: 27 falls, 18 packets left whole, 4 lost whole on the wire and 32 cut or dropped. ``make sweep-keep``: the 2 ``reconfig`` and 6 ``linkdrop`` seeds pass
    * - every test of ``TOP_TESTS`` (``make COVERAGE=0 top-run-r16-<test>``, ``top-run-r4-<test>``), before the output allocator's one-hot take: RADIX 16 on commit 4fca6d6 (hierarchical build), RADIX 4 on commit 78a200f (flat build), both without coverage
