@@ -20,6 +20,7 @@ rtl/inport/rvr_inport_buf.v
 rtl/inport/rvr_inport_crc.v
 rtl/inport/rvr_inport_credit.v
 rtl/inport/rvr_inport_evtq.v
+rtl/inport/rvr_inport_fence.v
 rtl/inport/rvr_inport_hint.v
 rtl/inport/rvr_inport_ingress.v
 rtl/inport/rvr_inport_list.v

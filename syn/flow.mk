@@ -57,10 +57,10 @@ $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
 # first. A part is a module of the unit, named by its module unless PNR_DESIGN_<part>
 # gives the module. The tile's row pools and the output port's column pools are both
 # rvr_pool, with the sideband of each unit and no bypass in either.
-PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_depart_port rvr_inport_credit \
-  rvr_ctrl_cnt_bank rvr_inport_ingress rvr_ctrl_ports rvr_pool_row rvr_inport_buf \
-  rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc_credit rvr_route rvr_inport_order \
-  rvr_tile_alloc rvr_inport_lists
+PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_inport_fence rvr_depart_port \
+  rvr_inport_credit rvr_ctrl_cnt_bank rvr_inport_ingress rvr_ctrl_ports rvr_pool_row \
+  rvr_inport_buf rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc_credit rvr_route \
+  rvr_inport_order rvr_tile_alloc
 PNR_DESIGN_rvr_pool_row = rvr_pool
 PNR_DESIGN_rvr_pool_column = rvr_pool
 PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0 POP_STAGE 1
@@ -71,12 +71,12 @@ PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
 PNR_PARAMS_rvr_ctrl_cnt_bank = BANK_PORTS 4 SLOTS 19 SLOT_BITS 5 PRE_BITS 9 INC_BITS 3
 $(foreach p,rvr_depart_port rvr_ctrl_counters rvr_ctrl_stats rvr_ctrl_ports rvr_inport_order \
   rvr_route,$(eval PNR_PARAMS_$(p) = RADIX 16))
-$(foreach p,rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_lists,\
-  $(eval PNR_PARAMS_$(p) = RADIX 16 BUF_FLITS 128))
+$(foreach p,rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_lists \
+  rvr_inport_fence,$(eval PNR_PARAMS_$(p) = RADIX 16 BUF_FLITS 128))
 
 # The list manager's lists are parts of their own, one run for the 12 ordered lists of
-# class 0 and one for the 48 lists of classes 1 to 3. The manager's own run still
-# takes them in, because syn/blackbox.tcl stops on black boxes of two parameter sets.
+# class 0 and one for the 48 lists of classes 1 to 3, and so are its 12 remap fences.
+# The rest of the manager is a glue of its own (rvr_inport_lists_glue).
 PNR_DESIGN_rvr_inport_list_c0 = rvr_inport_list
 PNR_DESIGN_rvr_inport_list_c123 = rvr_inport_list
 PNR_PARAMS_rvr_inport_list_c0 = RADIX 16 BUF_FLITS 128 ORDERED 1
@@ -92,23 +92,29 @@ PNR_FLOW_rvr_outport_vcalloc_credit = SYNTH_HIERARCHICAL=0 RVR_PART_CELLS="u_vca
 
 # Parts that are over 40,000 cells even alone. Their RTL must be split before they
 # can be laid out, so make pnr-<part> refuses them and make pnr-parts fails on them.
-PNR_SPLIT ?= rvr_tile_alloc rvr_inport_order rvr_inport_lists
+PNR_SPLIT ?= rvr_tile_alloc rvr_inport_order
 
 # The glue of a unit is the unit with its parts as black boxes, so that the parts and
 # the glue together are the unit. It is synthesized flat, because the flow cannot weigh
 # a black box when it decides which hierarchy to keep. A layout of it needs an abstract
 # of every part, so only a glue that names its part runs in PNR_MACROS_<glue> has one.
-PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inport_glue
+PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inport_glue \
+  rvr_inport_lists_glue
 PNR_BOXES_rvr_depart = rvr_depart_port
 PNR_BOXES_rvr_ctrl = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
 PNR_BOXES_rvr_outport = rvr_pool rvr_outport_vcalloc rvr_outport_credit
 PNR_BOXES_rvr_tile = rvr_pool rvr_tile_alloc
 PNR_BOXES_rvr_inport = rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_order \
   rvr_route rvr_inport_lists
-$(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport,\
+PNR_BOXES_rvr_inport_lists = rvr_inport_list rvr_inport_fence
+$(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport rvr_inport_lists,\
   $(eval PNR_DESIGN_$(u)_glue = $(u))\
   $(eval PNR_PARAMS_$(u)_glue = $(PNR_PARAMS_$(u)))\
   $(eval PNR_FLOW_$(u)_glue = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(PNR_BOXES_$(u))"))
+# The two kinds of list are one module, so the manager's glue lets its boxes differ
+# (syn/blackbox.tcl). Its cell count holds, but a layout would need one abstract per
+# kind under names of their own.
+PNR_FLOW_rvr_inport_lists_glue += RVR_BOX_KINDS=rvr_inport_list
 pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 
 # Hierarchical layout. Each part of such a glue is laid out again as a macro

@@ -301,13 +301,8 @@ module rvr_inport_lists #(
   reg [INFLIGHT_BITS-1:0] fence_inflight_q[0:VCS-1];
   reg [VCS-1:0] fence_stale_q;
 
-  // remap fence of the head and second packet of each class 0 list
-  reg [VCS-1:0] hd_remap_q;
-  reg [VC_BITS-1:0] hd_remap_vc_q[0:VCS-1];
-  reg [FENCE_CNT_BITS-1:0] hd_remap_target_q[0:VCS-1];
-  reg [VCS-1:0] nx_remap_q;
-  reg [VC_BITS-1:0] nx_remap_vc_q[0:VCS-1];
-  reg [FENCE_CNT_BITS-1:0] nx_remap_target_q[0:VCS-1];
+  // remap fence of each class 0 list, held in rvr_inport_fence
+  wire [VCS-1:0] hd_remap_q;
 
   // session fence of the head and second packet of each class 0 list
   reg [VCS-1:0] hd_ses_q;
@@ -770,22 +765,6 @@ module rvr_inport_lists #(
     end
   end
 
-  // remap fence
-  // A class 0 head that carries the remap fence waits until every class 0 packet of
-  // the fence VC that had arrived before it has gone. Once open it stays open, so a
-  // long wait afterwards cannot wrap the modular compare.
-  integer f;
-  reg [VCS-1:0] remap_open;
-  reg [FENCE_CNT_BITS-1:0] remap_margin[0:VCS-1];
-
-  always @(*) begin
-    for (f = 0; f < VCS; f = f + 1) begin
-      remap_margin[f] = ord_gone_q[hd_remap_vc_q[f]*FENCE_CNT_BITS+:FENCE_CNT_BITS] -
-          hd_remap_target_q[f];
-      remap_open[f] = !remap_margin[f][FENCE_CNT_BITS-1];
-    end
-  end
-
   wire [VC_BITS-1:0] ap_c0 = list_vc_of(trk_ap_list);
   wire [VC_BITS-1:0] ld_c0 = list_vc_of(ld_list_q);
   wire ap_is_c0 = (trk_ap_list >= C0_BASE[LIST_BITS-1:0]);
@@ -794,48 +773,37 @@ module rvr_inport_lists #(
   // class 0 heads that move up, per input VC
   wire [VCS-1:0] c0_move = adv_hit[C0_BASE+:VCS] & lst_many_q[C0_BASE+:VCS];
   wire [VCS-1:0] c0_pending = ~nx_valid_q[C0_BASE+:VCS];
-  integer m_1;
-  integer m_2;
   integer m_3;
   integer m_4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hd_remap_q <= {VCS{1'b0}};
-      nx_remap_q <= {VCS{1'b0}};
-    end else begin
-      hd_remap_q <= hd_remap_q & ~remap_open;
-      if (ld_to_next && ld_is_c0) nx_remap_q[ld_c0] <= rf_rdata[DESC_FENCE_BIT];
-      for (m_1 = 0; m_1 < VCS; m_1 = m_1 + 1) begin
-        if (c0_move[m_1])
-          hd_remap_q[m_1] <= c0_pending[m_1] ? rf_rdata[DESC_FENCE_BIT] : nx_remap_q[m_1];
-      end
-      if (trk_ap_valid && ap_is_c0 && ap_empty) hd_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
-      if (trk_ap_valid && ap_is_c0 && ap_second) nx_remap_q[ap_c0] <= trk_ap_desc[DESC_FENCE_BIT];
-    end
-  end
+  // remap fence per class 0 list
+  genvar fv;
+  generate
+    for (fv = 0; fv < VCS; fv = fv + 1) begin : g_fence
+      localparam [VC_BITS-1:0] FENCE_VC = fv;
 
-  always @(posedge clk) begin
-    if (ld_to_next && ld_is_c0) begin
-      nx_remap_vc_q[ld_c0] <= rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS];
-      nx_remap_target_q[ld_c0] <= rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS];
+      rvr_inport_fence #(
+          .RADIX    (RADIX),
+          .BUF_FLITS(BUF_FLITS)
+      ) u_fence (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .fnc_ap_head(trk_ap_valid && ap_is_c0 && ap_empty && ap_c0 == FENCE_VC),
+          .fnc_ap_next(trk_ap_valid && ap_is_c0 && ap_second && ap_c0 == FENCE_VC),
+          .fnc_ld_next(ld_to_next && ld_is_c0 && ld_c0 == FENCE_VC),
+          .fnc_move   (c0_move[fv]),
+          .fnc_move_rf(c0_pending[fv]),
+          .ap_fence   (trk_ap_desc[DESC_FENCE_BIT]),
+          .ap_fence_vc(trk_ap_desc[DESC_FENCE_VC_LSB+:VC_BITS]),
+          .ap_target  (trk_ap_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS]),
+          .rf_fence   (rf_rdata[DESC_FENCE_BIT]),
+          .rf_fence_vc(rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS]),
+          .rf_target  (rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS]),
+          .ord_gone_q (ord_gone_q),
+          .hd_remap_q (hd_remap_q[fv])
+      );
     end
-    for (m_2 = 0; m_2 < VCS; m_2 = m_2 + 1) begin
-      if (c0_move[m_2]) begin
-        hd_remap_vc_q[m_2] <= c0_pending[m_2] ? rf_rdata[DESC_FENCE_VC_LSB+:VC_BITS] : nx_remap_vc_q[m_2];
-        hd_remap_target_q[m_2] <= c0_pending[m_2] ? rf_rdata[DESC_TARGET_LSB+:FENCE_CNT_BITS] :
-            nx_remap_target_q[m_2];
-      end
-    end
-    if (trk_ap_valid && ap_is_c0 && ap_empty) begin
-      hd_remap_vc_q[ap_c0] <= trk_ap_desc[DESC_FENCE_VC_LSB+:VC_BITS];
-      hd_remap_target_q[ap_c0] <= trk_ap_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
-    end
-    if (trk_ap_valid && ap_is_c0 && ap_second) begin
-      nx_remap_vc_q[ap_c0] <= trk_ap_desc[DESC_FENCE_VC_LSB+:VC_BITS];
-      nx_remap_target_q[ap_c0] <= trk_ap_desc[DESC_TARGET_LSB+:FENCE_CNT_BITS];
-    end
-  end
+  endgenerate
 
   // Session fence. A marked head is held, discard included, while its session number
   // is among the pending ones, and clears its mark once free.

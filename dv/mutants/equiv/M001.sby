@@ -4,7 +4,7 @@
 # change through it, may differ only while the list is empty, and the lookup address
 # matters only in a cycle with a grant, because the buffer answers it from flops. The
 # output fields are compared while their valid is set.
-# files: rtl/common/rvr_arb.v rtl/inport/rvr_inport_list.v rtl/inport/rvr_inport_lists.v
+# files: rtl/common/rvr_arb.v rtl/inport/rvr_inport_list.v rtl/inport/rvr_inport_fence.v rtl/inport/rvr_inport_lists.v
 # top: rvr_inport_lists
 # params: RADIX=4,BUF_FLITS=128
 # expose: state
