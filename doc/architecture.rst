@@ -390,9 +390,12 @@ ready, re-route, started, discard and bad flags, and it works out its own
 eligibility, tail flag and advance from them. The list manager keeps what
 the lists share: the arbiter, the AND-OR selects of the granted list, the
 packet links and CRC flags per slot, the descriptor read of the third
-packet, the class 0 fence, remap and session state per VC, and the row
-credits. It decodes the list number of every append, update, mark, pop and
-descriptor load into one enable per list. A class 1-3 list sends to one tile
+packet, the class 0 fence and session state per VC, and the row credits.
+It decodes the list number of every append, update, mark, pop and
+descriptor load into one enable per list. The remap fence of each class 0
+list is a module of its own too, ``rvr_inport_fence``, instanced once per
+VC. It holds the fence flag, fence VC and target of the head and second
+packet and compares the head's target with the gone count. A class 1-3 list sends to one tile
 column, so it gets only that column's credit flags and link states. A class 0
 list gets those of every column, because its column is that of its head.
 
@@ -2616,7 +2619,8 @@ another 1,536 (1,272 more), and the route pipeline copies 159 more, about
 138 to 191 bits, which still fits the three 64-bit columns of register-file
 macros that 138 bits already take. The compare is a 64-bit signed difference
 behind the 12-to-1 select of the fence VC, into the register that holds the
-fence closed, and it is not in the request path.
+fence closed (in the list's ``rvr_inport_fence``), and it is not in the
+request path.
 
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -526,6 +526,13 @@ run again with ``make mutant-ID`` and had its earlier outcome.
      - ``mt-inport-fill.1``
      - killed
 
+The remap fence later moved from ``rvr_inport_lists`` into
+``rvr_inport_fence``, one instance per class 0 list. No row sits on its
+lines, so no row moved with it, and M007 keeps its drawn line. The files
+line of ``dv/mutants/equiv/M001.sby`` names the new file, because that miter
+reads the list manager. ``make mutant-M007``, which runs M002 first, killed
+both again on the split RTL.
+
 Rows
 ----
 

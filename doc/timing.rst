@@ -1194,7 +1194,7 @@ it.
    * - ``rvr_inport`` (kept)
      - 203,406
      - 59
-     - in parts, three of which must be split first
+     - in parts, one of which must be split first
    * - ``rvr_tile`` (kept)
      - 113,696
      - 32
@@ -1219,7 +1219,8 @@ count added. They were taken on commit 772ece0, before the timing attempts
 of this tree on the input port's lists and buffer, the tile's row allocator
 and pools and the output port's VC allocator, so the counts of those parts
 and of their units' glue are those of the earlier RTL. The output port's
-allocator part and glue are the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
+allocator part and glue are an exception, counted on this tree, and so are
+the input port's remap fence, list manager glue and glue. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1348,16 +1349,22 @@ hierarchy.
      - 1,482
      - 0
      - ``make pnr-synth-rvr_inport_list_c123``
-   * - ``rvr_inport_lists`` (in one piece, before the split)
+   * - ``rvr_inport_fence``
+     - ``rvr_inport``
+     - 12
+     - 2,700
+     - 0
+     - ``make pnr-synth-rvr_inport_fence``
+   * - ``rvr_inport_lists_glue``
      - ``rvr_inport``
      - 1
-     - 149,434
+     - 26,158
      - 0
-     - ``make pnr-synth-rvr_inport_lists``
+     - ``make pnr-synth-rvr_inport_lists_glue``
    * - ``rvr_inport_glue``
      - ``rvr_inport``
      - 1
-     - 9,649
+     - 11,633
      - 3
      - ``make pnr-synth-rvr_inport_glue``
 
@@ -1379,6 +1386,8 @@ The glue of each unit holds these modules besides the unit's own logic.
      - none, only the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
    * - ``rvr_inport_glue``
      - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq`` and the descriptor store (``rvr_rf_1r1w``, 3 macros)
+   * - ``rvr_inport_lists_glue``
+     - the arbiter (``rvr_arb``), besides the list manager's own selects, links, descriptor read, class 0 and session fences and row credits
 
 The counters of the control plane (``rvr_ctrl_counters``) have 38,363 cells
 and 4 macros as one block (``make pnr-synth-rvr_ctrl_counters``), which is
@@ -1389,29 +1398,51 @@ adaptive selection are modules of their own and could be parts, but they
 have not been synthesized alone at radix 16.
 
 The list manager of the input port (``rvr_inport_lists``, 149,434 cells in
-one piece) is split. Each list is an instance of ``rvr_inport_list``, and the
-manager keeps the arbiter, the one-hot selects of the granted list, the packet
-links, the descriptor read, the per-VC fence, remap and session state and the
-row credits. The split was proved cycle-equivalent to the single module at
-radix 4, once and with a harness that is not kept, because it reads both RTL
-versions: a Yosys miter of the two, every output compared, closed by ABC
-``dprove`` with one-step induction over 20,444 flops, with both copies
-starting from zero and reset a free input. A list of class 0 synthesizes to
-1,768 cells and a list of classes 1 to 3 to 1,482 (``make
-pnr-synth-rvr_inport_list_c0`` and ``make pnr-synth-rvr_inport_list_c123``,
-run with the same parameters on the command line before the parts were named
-in ``syn/flow.mk``), so the 60 lists come to 92,352 cells. The rest of the
-manager has not been synthesized with the flow. A plain Yosys mapping with
-the lists as black boxes gives 53,812 cells, of which about 30,000 are the
-remap fence (the 64-bit targets per VC, their 12-way selects of the gone
-counts and the 64-bit subtracts). That mapping reads 7% low on the manager in
-one piece, so the rest is still over 40,000 cells and needs the fence split
-off before a layout.
+one piece) is split twice. Each list is an instance of ``rvr_inport_list``,
+and the remap fence of each class 0 list (the fence flag, fence VC and 64-bit
+target of its head and second packet, and the compare with the gone count) is
+an instance of ``rvr_inport_fence``. The manager keeps the arbiter, the
+one-hot selects of the granted list, the packet links, the descriptor read,
+the class 0 and session fences and the row credits. Because it contains its
+lists and fences, it is a glue of its own (``rvr_inport_lists_glue``, with
+both modules as black boxes), and the input port's glue keeps
+``rvr_inport_lists`` as one black box. The lists, the fences, the manager's
+glue and the input port's glue together are therefore the whole input port.
+
+The two kinds of list are one module with two parameter sets, which
+``syn/blackbox.tcl`` refuses for a black box, because one model or abstract
+would stand for both. The manager's glue run names ``rvr_inport_list`` in
+``RVR_BOX_KINDS``, which lets its boxes differ. Its cell count holds, but a
+layout of it needs the two kinds under names of their own first.
+
+A fence has no path from an input to an output. Its inputs end at its own
+registers and its one output is the registered hold flag, so no path
+crosses both of its boundaries. Alone, it sees the gone counts of
+the ordering unit with the quarter-period input delay, ahead of the 12-to-1
+select and the 64-bit compare. Its load enables come from the manager's
+decode of the grant and of the lists' advance flags, late in the cycle, but
+they only select what its registers load.
+
+Both splits were proved cycle-equivalent to the module before them at radix 4
+with 128-flit buffers, each once and with a harness that is not kept, because
+it reads both RTL versions: a Yosys miter of the two, every output compared,
+closed by ABC ``dprove`` with both copies starting from zero and reset a free
+input. The lists split took one-step induction over 20,444 flops. For the
+fence split both sides were mapped to gates before any optimization, and
+the undefined values of out-of-range selects were tied to zero, because an
+optimizer may resolve them differently in the two copies. ABC's latch
+correspondence then matched all 19,616 flops of the miter in seven rounds.
+A list of class 0 synthesizes to 1,768 cells and a list of classes 1 to 3 to
+1,482 (``make pnr-synth-rvr_inport_list_c0`` and ``make
+pnr-synth-rvr_inport_list_c123``, run with the same parameters on the
+command line before the parts were named in ``syn/flow.mk``), so the 60 lists
+come to 92,352 cells. The 12 fences come to 32,400 cells and the manager's
+glue to 26,158.
 
 Two parts are over 40,000 cells even alone, and neither has a module
 boundary inside that would split it into parts of a size that can be laid
-out. They, and the rest of the list manager, need an RTL change before a
-layout, and ``make pnr-<part>`` refuses them (``PNR_SPLIT``).
+out. They need an RTL change before a layout, and ``make pnr-<part>``
+refuses them (``PNR_SPLIT``).
 
 .. list-table::
    :header-rows: 1
@@ -1432,15 +1463,15 @@ smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
 them.
 
 #. The parts that can be laid out now: the two kinds of list of the list
-   manager, ``rvr_depart_port``, ``rvr_inport_credit``,
+   manager, its remap fence ``rvr_inport_fence``, ``rvr_depart_port``, ``rvr_inport_credit``,
    ``rvr_ctrl_cnt_bank``, ``rvr_inport_ingress``, ``rvr_ctrl_ports``,
    ``rvr_pool_row``, ``rvr_inport_buf``, ``rvr_ctrl_stats``,
    ``rvr_pool_column``, ``rvr_outport_vcalloc_credit`` and ``rvr_route``.
    Layout results gives the state of each.
-#. The two parts above and the rest of the list manager, once they are
-   split, in as many layouts as they have distinct modules.
+#. The two parts above, once they are split, in as many layouts as they
+   have distinct modules.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
-   parts as macros). Only the departure network's glue is set up, and ``make
+   parts as macros), the list manager's glue before the input port's. Only the departure network's glue is set up, and ``make
    pnr-<unit>_glue`` refuses the others.
 
 The output port's VC allocator is laid out together with the output port's
