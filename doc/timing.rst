@@ -1432,6 +1432,8 @@ fence split both sides were mapped to gates before any optimization, and
 the undefined values of out-of-range selects were tied to zero, because an
 optimizer may resolve them differently in the two copies. ABC's latch
 correspondence then matched all 19,616 flops of the miter in seven rounds.
+The same harness with the fence's release inverted in the new copy failed in
+its third cycle (ABC ``bmc3``), so the miter does see the fence.
 A list of class 0 synthesizes to 1,768 cells and a list of classes 1 to 3 to
 1,482 (``make pnr-synth-rvr_inport_list_c0`` and ``make
 pnr-synth-rvr_inport_list_c123``, run with the same parameters on the
