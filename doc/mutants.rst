@@ -530,7 +530,9 @@ The remap fence later moved from ``rvr_inport_lists`` into
 ``rvr_inport_fence``, one instance per class 0 list. No row sits on its
 lines, so no row moved with it, and M007 keeps its drawn line. The files
 line of ``dv/mutants/equiv/M001.sby`` names the new file, because that miter
-reads the list manager. ``make mutant-M007``, which runs M002 first, killed
+reads the list manager. Run on the split RTL (``dv/mutants/equiv/miter.sh
+M001``, 462 s of processor time), it failed its base case as before, on
+``rd_nextv_q`` of the three lists of VC 11. ``make mutant-M007``, which runs M002 first, killed
 both again on the split RTL.
 
 Rows
