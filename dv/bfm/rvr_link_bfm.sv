@@ -420,6 +420,12 @@ module rvr_link_bfm
     if (!out_flit_valid) return;
     v = int'(out_flit_vc);
     if (!lost) ctl.rx_flits++;
+    else begin
+      ctl.loss_flits[LOSS_CYCLES-loss_left]++;
+      tb_note($sformatf("port %0d VC %0d: flit %0s in cycle %0d after the link fell, lost", PORT, v,
+                        out_flit_head ? "head" : (out_flit_tail ? "tail" : "body"),
+                        LOSS_CYCLES - loss_left + 1));
+    end
     if (v >= VCS) begin
       tb_error($sformatf("port %0d: output flit on VC %0d", PORT, v));
       return;

@@ -37,12 +37,16 @@ module rvr_router_chk #(
     input wire                 rvr_axi_wready,
     input wire                 rvr_axi_arready,
     input wire                 rvr_axi_bvalid,
-    input wire                 rvr_axi_rvalid
+    input wire                 rvr_axi_rvalid,
+
+    // downstream credits that the test holds on purpose, per port
+    input wire [RADIX-1:0] tb_credit_hold
 );
 
   `include "rvr_defs.vh"
 
   localparam integer CNT_BITS = 16;
+  localparam integer LOSS_CYCLES = 2;
 
   // reset: two cycles of quiet after release
   logic [1:0] since_reset;
@@ -83,6 +87,7 @@ module rvr_router_chk #(
     else if (idle_count != {CNT_BITS{1'b1}}) idle_count <= idle_count + 1'b1;
   end
   wire quiescent = idle_count == CNT_BITS'(IDLE_CYCLES);
+  wire any_hold = tb_credit_hold != '0;
 
   genvar p, v;
   generate
@@ -99,8 +104,9 @@ module rvr_router_chk #(
         else if (down_cycles != {CNT_BITS{1'b1}}) down_cycles <= down_cycles + 1'b1;
       end
 
-      // the router may take a few cycles to see the link fall
-      wire settled_down = !up && down_cycles >= CNT_BITS'(3);
+      // The router may still send in the first two cycles in which the pin
+      // reads low, and never from the third on.
+      wire settled_down = !up && down_cycles >= CNT_BITS'(LOSS_CYCLES);
 
       wire [3:0] in_vc = rvr_in_flit_vc[4*p+:4];
       wire [3:0] in_len = rvr_in_flit_data[512*p+HDR_LEN_LSB+:LEN_BITS];
@@ -166,10 +172,14 @@ module rvr_router_chk #(
       else
         $error("port %0d: %0d credits held by the sender, buffer is %0d", p, held_total, BUF_FLITS);
 
-      // at quiescence every credit is back
+      // At quiescence every credit is back. While a test holds credits
+      // downstream, packets for that port may wait at any input, so an input
+      // that shows a packet of its own still inside is excused then.
+      wire in_waiting = any_hold && rvr_in_vc_empty[VCS*p+:VCS] != {VCS{1'b1}};
+
       a_credits_back :
       assert property (@(posedge clk) disable iff (!rst_n)
-          quiescent && up_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !overflow |->
+          quiescent && up_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !overflow && !in_waiting |->
           held_total == BUF_FLITS)
       else
         $error("port %0d: %0d credits back at quiescence, buffer is %0d", p, held_total, BUF_FLITS);
@@ -258,7 +268,8 @@ module rvr_router_chk #(
 
       a_out_credits_back :
       assert property (@(posedge clk) disable iff (!rst_n)
-          quiescent && up_q && up_cycles > CNT_BITS'(IDLE_CYCLES) |-> out_total >= out_peak)
+          quiescent && up_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !tb_credit_hold[p] |->
+          out_total >= out_peak)
       else
         $error(
             "port %0d: output holds %0d credits at quiescence, %0d before", p, out_total, out_peak

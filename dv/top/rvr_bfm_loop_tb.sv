@@ -181,6 +181,37 @@ module rvr_bfm_loop_tb;
     end
   endtask
 
+  // Link a falls while b sends it a packet, and b's link falls two edges
+  // later, so b's flits reach a in the first and second cycle of its loss
+  // window. A 9-flit packet must end cut and a 2-flit packet whose tail is
+  // in the second cycle lost whole on the wire, with every credit home after.
+  // Both links come back in one cycle, as a link layer brings up both ends.
+  // Requests are made at the falling edge, so each takes effect at the next
+  // rising one: the header is on the wire lead + 1 cycles before a's fall.
+  task automatic window_case(int len, int lead);
+    rvr_packet p = sb.make(1, 5, 1, len, 20'h0, 32'h0);
+    int first = a.loss_flits[0];
+    int second = a.loss_flits[1];
+    @(negedge clk);
+    b.send(p);
+    repeat (lead) @(negedge clk);
+    a.drop(30, 0);
+    repeat (2) @(negedge clk);
+    b.drop(28, 0);
+    drain(2000);
+    for (int i = 0; i < 200 && !(a.up && b.up); i++) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (a.loss_flits[0] != first + 1 || a.loss_flits[1] != second + 1)
+      tb_error($sformatf("%0d-flit packet: %0d and %0d flits in the first and second cycle after the fall, 1 and 1 expected",
+                         len, a.loss_flits[0] - first, a.loss_flits[1] - second));
+    if (len == 2 && !p.wire_lost) tb_error("2-flit packet with its tail in the window not lost whole");
+    if (len > 2 && (!p.partial_seen || p.partial_port != 0))
+      tb_error($sformatf("%0d-flit packet not taken as cut at side 0", len));
+    sb.live.delete(p.id);
+    $display("loopback: %0d-flit packet across a fall, one flit in each cycle of the loss window, %0s",
+             len, p.wire_lost ? "lost whole on the wire" : "cut");
+  endtask
+
   initial begin
     int seen;
     if (!crc_self_test()) tb_error("CRC-32 check value");
@@ -217,6 +248,12 @@ module rvr_bfm_loop_tb;
     traffic(300, 0, 1, 513);
     drain(40000);
     check_credits("interleaved, delay 513");
+
+    b.crd_delay = 0;
+    window_case(MAX_PKT, 3);
+    check_credits("after a fall with a cut packet");
+    window_case(2, 0);
+    check_credits("after a fall with a packet lost on the wire");
 
     if (sb.live.size() != 0) tb_error($sformatf("%0d packets not delivered", sb.live.size()));
     $display("loopback: %0d packets, %0d delivered, %0d stomped, %0d errors", sb.injected,

@@ -1070,6 +1070,8 @@ package rvr_tb_pkg;
     longint unsigned rx_packets;
     int up_events;
     int down_events;
+    // output flits seen in the first and the second cycle after a link fall
+    int loss_flits[2];
     int stall;
     int max_stall;
     bit [VCS-1:0] router_vc_empty;
@@ -1127,6 +1129,10 @@ package rvr_tb_pkg;
   endclass
 
   rvr_link_ctl link_ctl[MAX_PORTS];
+
+  // Ports whose downstream credits a test holds on purpose. While a bit is set,
+  // rvr_router_chk does not count the port's missing output credits as lost.
+  bit [MAX_PORTS-1:0] credit_hold_declared;
 
   function automatic rvr_link_ctl port_ctl(int p);
     if (link_ctl[p] == null) link_ctl[p] = new(p);

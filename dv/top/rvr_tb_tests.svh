@@ -1081,9 +1081,10 @@ function automatic rvr_packet flow_packet(int len);
   return sb.make(flow_src, 0, 0, len, flow_dest, 32'h0);
 endfunction
 
-function automatic void hold_credits(int port, bit hold);
+function automatic void hold_credits(int port, bit hold, bit declared = 0);
   rvr_link_ctl c = port_ctl(port);
   c.crd_hold = hold;
+  credit_hold_declared[port] = hold && declared;
 endfunction
 
 task automatic wait_delivered(rvr_packet p, int limit);
@@ -1092,7 +1093,7 @@ endtask
 
 // Finds the port X that the flow takes, holds X's downstream credits and sends
 // full-length packets of the flow until one stops in the router.
-task automatic flow_stall(output int x, output int y, output rvr_packet stuck);
+task automatic flow_stall(output int x, output int y, output rvr_packet stuck, input bit declared = 0);
   rvr_packet probe;
   calm_links();
   probe = flow_packet(2);
@@ -1109,7 +1110,7 @@ task automatic flow_stall(output int x, output int y, output rvr_packet stuck);
              "class 0 flow left on port %0d, neither %0d nor %0d", x, flow_cand[0], flow_cand[1]));
   tb_note($sformatf("class 0 flow takes port %0d, other candidate %0d", x, y));
 
-  hold_credits(x, 1);
+  hold_credits(x, 1, declared);
   stuck = null;
   for (int i = 0; i < 4 * BUF_FLITS / MAX_PKT && stuck == null; i++) begin
     rvr_packet p = flow_packet(MAX_PKT);
@@ -1346,6 +1347,17 @@ initial begin
   end
   if (test != "regs") final_checks(restamp_exact, overflow_port);
   port_counter_check(restamp_exact);
+  begin
+    int falls = 0;
+    int window[2] = '{0, 0};
+    for (int p = 0; p < RADIX; p++) begin
+      falls += port_ctl(p).down_events;
+      for (int w = 0; w < 2; w++) window[w] += port_ctl(p).loss_flits[w];
+    end
+    if (falls > 0)
+      $display("loss window: %0d link falls, %0d flits in the first cycle after a fall, %0d in the second",
+               falls, window[0], window[1]);
+  end
   $display(
       "test %s: %0d packets injected, %0d delivered (%0d stomped), %0d lost on the wire at a link fall, %0d AXI accesses, %0d cycles",
       test, sb.injected, sb.delivered, sb.stomped, sb.wire_lost, ut.accesses, cycle);

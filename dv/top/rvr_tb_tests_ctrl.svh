@@ -2112,9 +2112,11 @@ endfunction
 
 // C5: an older class 0 packet is held toward x while the route version
 // moves through exactly 256 steps, so a newer packet of the flow carries
-// the same 8-bit version. In round 1 three more packets wait behind the held
-// one, as many as leave the source credits for c with 64-flit column pools.
-task automatic test_version_wrap();
+// the same 8-bit version. In round 1 more packets wait behind the held one.
+// With 64-flit column pools three leave the source credits for c. With four,
+// c waits for credits until the hold ends and no flit moves for longer than
+// the checker's quiet spell, so that run declares its hold.
+task automatic test_version_wrap(int queued, bit declared);
   int x;
   int y;
   int spare;
@@ -2123,13 +2125,14 @@ task automatic test_version_wrap();
   rvr_packet behind[$];
   logic [31:0] version_start;
   logic [31:0] version_end;
+  bit c_late;
   own_flow();
   spare = spare_port();
   for (int round = 0; round < 2; round++) begin
     behind.delete();
-    flow_stall(x, y, a);
+    flow_stall(x, y, a, declared);
     if (round == 1) begin
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < queued; i++) begin
         behind.push_back(flow_packet(MAX_PKT));
         port_ctl(flow_src).send(behind[i]);
       end
@@ -2151,6 +2154,9 @@ task automatic test_version_wrap();
     if (c.delivered && !a.delivered)
       tb_error($sformatf("version_wrap %0d: packet %0d left before the held packet %0d", round,
                          c.id, a.id));
+    $display("version_wrap: round %0d, %0d queued behind packet %0d, packet %0d %0s at the hold's end",
+             round, behind.size(), a.id, c.id, c.injected ? "in" : "still at the source");
+    c_late = !c.injected;
     hold_credits(x, 0);
     if (behind.size() == 0) check_flow_pair(a, c, x, y, "version_wrap");
     else begin
@@ -2159,6 +2165,13 @@ task automatic test_version_wrap();
         check_flow_pair(behind[i-1], behind[i], x, y, "version_wrap behind");
       check_flow_pair(behind[$], c, x, y, "version_wrap behind");
     end
+
+    // c that went in only after the hold must still meet an older packet of
+    // its version in the router, or the case is lost
+    if (c_late && behind.size() > 0 && exit_cycle.exists(behind[$].id) &&
+        c.inject_cycle >= exit_cycle[behind[$].id])
+      tb_error($sformatf("version_wrap %0d: packet %0d went in at %0d, after packet %0d had left at %0d",
+                         round, c.id, c.inject_cycle, behind[$].id, exit_cycle[behind[$].id]));
     wait_idle();
     ut.set_enable(spare, 1);
     ut.set_enable(x, 1);
@@ -2997,7 +3010,8 @@ function automatic bit ctrl_test_known(string test);
                       "role_disabled_input", "version_wrap", "epoch_late", "peer_rsv",
                       "reroute_rate", "mode_reroute", "role_change_load", "epoch_present",
                       "c0_session", "peer_check", "fence_wrap", "session_flap", "role_commit",
-                      "linkdown_pick", "peer_reset", "drop_disabled"} || role_test_known(test);
+                      "linkdown_pick", "peer_reset", "drop_disabled", "version_wrap4",
+                      "linkdrop_window"} || role_test_known(test);
 endfunction
 
 // tests that bring the router up themselves
@@ -3044,6 +3058,8 @@ function automatic int ctrl_test_id(string test);
     "linkdown_pick": return 32;
     "peer_reset": return 33;
     "drop_disabled": return 34;
+    "version_wrap4": return 40;
+    "linkdrop_window": return 41;
     default: return role_test_id(test);
   endcase
 endfunction
@@ -3181,7 +3197,13 @@ end
 
 initial begin
   wait (ctrl_request == 20);
-  test_version_wrap();
+  test_version_wrap(3, 0);
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 40);
+  test_version_wrap(4, 1);
   ctrl_finished++;
 end
 

@@ -439,6 +439,90 @@ task automatic test_linkdown_pick();
            PICK_LAST - PICK_FIRST + 1, whole, wire_total, dropped);
 endtask
 
+// ---------------------------------------------------------------- flits in the loss window
+
+localparam integer WINDOW_LAST = 24;
+
+task automatic noroute_sum(int src, int other, output longint unsigned sum);
+  longint unsigned v;
+  ut.read_cnt(src, 8 * EVT_DROP_NOROUTE, sum);
+  if (other >= 0) begin
+    ut.read_cnt(other, 8 * EVT_DROP_NOROUTE, v);
+    sum += v;
+  end
+endtask
+
+// One fall of x's link while packets leave toward it: mode 3 once k flits of
+// a packet have left, mode 0 k cycles after the first header is on the input.
+// Every packet must leave whole, be lost whole on the wire or be counted once,
+// as DROP_LINKDOWN at x or, when its header is routed while the link is down,
+// as DROP_NOROUTE at its input, and the flits that x's link model saw in the two cycles
+// after the fall are added to the totals.
+task automatic window_trial(int src, int other, int x, int mode, int k, ref int seen[2],
+                            ref int falls);
+  rvr_link_ctl c = port_ctl(x);
+  rvr_packet pkt[$];
+  int earlier[2] = c.loss_flits;
+  longint unsigned count_before;
+  longint unsigned count_after;
+  longint unsigned noroute;
+  int cut = 0;
+  wait_idle();
+  ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, count_before);
+  noroute_sum(src, other, noroute);
+  count_before += noroute;
+  pkt.push_back(gen_packet(src, x, MAX_PKT, 1));
+  if (other >= 0) pkt.push_back(gen_packet(other, x, MAX_PKT, 2));
+  if (mode == 3) begin
+    c.drop_after_flits = k;
+    c.drop(30, 3);
+  end
+  foreach (pkt[i]) port_ctl(pkt[i].src_port).send(pkt[i]);
+  if (mode == 0) begin
+    for (int i = 0; i < 2000 && !pkt[0].injected; i++) @(posedge clk);
+    while (cycle < pkt[0].inject_cycle + k) @(posedge clk);
+    c.drop(30, 0);
+  end
+  wait_link_state(x, 0);
+  wait_link_state(x, 1);
+  wait_idle();
+  c.drop_after_flits = -1;
+  falls++;
+
+  ut.read_cnt(x, 8 * EVT_DROP_LINKDOWN, count_after);
+  noroute_sum(src, other, noroute);
+  count_after += noroute;
+  foreach (pkt[i]) if (!pkt[i].delivered && !pkt[i].wire_lost) cut++;
+  if (count_after - count_before != longint'(cut))
+    tb_error($sformatf("linkdrop_window: mode %0d at %0d, DROP_LINKDOWN of port %0d and DROP_NOROUTE of the inputs grew by %0d for %0d packets dropped",
+                       mode, k, x, count_after - count_before, cut));
+  for (int w = 0; w < 2; w++) seen[w] += c.loss_flits[w] - earlier[w];
+  if (c.loss_flits[0] != earlier[0] || c.loss_flits[1] != earlier[1])
+    $display("linkdrop_window: mode %0d at %0d, %0d flits in the first cycle after the fall and %0d in the second",
+             mode, k, c.loss_flits[0] - earlier[0], c.loss_flits[1] - earlier[1]);
+endtask
+
+// The output link of x falls while the body of a 9-flit packet is leaving,
+// after each of its flits, alone and beside a second packet on another VC,
+// then at every cycle from the header's arrival on. The router may send in
+// the first and second cycle after a fall, so the test prints what it saw
+// there and needs a flit in the first cycle at least once.
+task automatic test_linkdrop_window();
+  int src = term_ports[0];
+  int other = term_ports.size() > 1 ? term_ports[1] : global_ports[0];
+  int x = local_ports[0];
+  int seen[2] = '{0, 0};
+  int falls = 0;
+  calm_links();
+  for (int k = 1; k < MAX_PKT; k++) window_trial(src, -1, x, 3, k, seen, falls);
+  for (int k = 1; k < MAX_PKT; k++) window_trial(src, other, x, 3, k, seen, falls);
+  for (int k = 0; k <= WINDOW_LAST; k++) window_trial(src, -1, x, 0, k, seen, falls);
+  for (int k = 0; k <= WINDOW_LAST; k++) window_trial(src, other, x, 0, k, seen, falls);
+  $display("linkdrop_window: %0d falls, %0d flits in the first cycle after a fall, %0d in the second",
+           falls, seen[0], seen[1]);
+  if (seen[0] == 0) tb_error("linkdrop_window: no flit left in the first cycle after a fall");
+endtask
+
 // ---------------------------------------------------------------- peer check after reset
 
 // PORT_RCF bits 28 and 29 of every port, and IRQ_STATUS bit 8
@@ -536,5 +620,11 @@ end
 initial begin
   wait (ctrl_request == 33);
   test_peer_reset();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 41);
+  test_linkdrop_window();
   ctrl_finished++;
 end

@@ -248,5 +248,6 @@ bind rvr_router rvr_router_chk #(
     .rvr_axi_wready(rvr_axi_wready),
     .rvr_axi_arready(rvr_axi_arready),
     .rvr_axi_bvalid(rvr_axi_bvalid),
-    .rvr_axi_rvalid(rvr_axi_rvalid)
+    .rvr_axi_rvalid(rvr_axi_rvalid),
+    .tb_credit_hold(rvr_tb_pkg::credit_hold_declared[RADIX-1:0])
 );

@@ -86,7 +86,7 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
   map_write_link_down role_change_c0 disable_only_route epoch_seen fence_input \
   role_disabled_input version_wrap epoch_late peer_rsv reroute_rate mode_reroute \
   role_change_load epoch_present c0_session peer_check fence_wrap session_flap role_commit \
-  linkdown_pick peer_reset drop_disabled
+  linkdown_pick peer_reset drop_disabled version_wrap4 linkdrop_window
 # tests of rvr_tb_tests_role.svh
 TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
