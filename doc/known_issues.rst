@@ -76,8 +76,9 @@ held the credits, which the checker reads as credits lost. How many packets
 of a stalled flow the router takes in is not stated by the interface, so the
 test now queues three packets behind the held one, which keeps its case (a
 newer packet of the flow with the same 8-bit version behind a queue of older
-ones) and passes. The checker still cannot tell a credit hold of the test
-from a loss, which is listed under Weaknesses. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
+ones) and passes. The four-packet case runs again as ``version_wrap4``,
+which declares its hold to ``rvr_router_chk`` (``doc/verification.rst``,
+Bound checker) and passes. The earlier history follows. ``role_commit``, ``peer_reset`` and ``peer_check`` failed on commit
 cdbe59a, in which the interface first stated the end of a role change and the
 peer grace, and pass now that ``rvr_reconf`` follows those rules.
 ``role_change_load`` and ``c0_session`` failed on the earlier tree
@@ -109,7 +110,7 @@ Weaknesses
    * - weakness
      - state
    * - credit hold in a test
-     - ``a_out_credits_back`` of ``rvr_router_chk`` reads any quiet spell of 2,048 cycles with credits missing as a loss, including one in which a test holds downstream credits on purpose. A test whose held credits stop every pin for that long fails without a fault of the router, as ``version_wrap`` did with four packets behind the held one (Known failing tests). The checker has no input by which a test can say that it holds credits.
+     - A test declares a credit hold with ``hold_credits(port, 1, 1)``. ``rvr_router_chk`` then leaves the held port out of ``a_out_credits_back`` and, while any hold is declared, leaves out of ``a_credits_back`` every input whose VC-empty vector shows a packet of its own inside, because the pins do not show which inputs hold packets for the held port. A credit lost at such an input or at the held port during the hold is caught only at the first quiet spell of 2,048 cycles after the hold ends. Only ``version_wrap4`` declares its hold, and a test that holds credits without declaring it still fails the checker when no flit moves for 2,048 cycles.
    * - header copy and the body behind it
      - A header sent from the input's header copy at an idle input leaves on the row bus a cycle ahead of the SRAM path, and the body flits behind it follow from the SRAM, so at zero load a packet's first body flit trails its header by one idle cycle. The 12-cycle latency is that of the header and holds (``make latency``). The radix-4 throughput of ``make test-top`` went from 96.44% to 95.51% on this tree, which also carries the tile's smaller shared column space.
    * - input request gate
@@ -120,8 +121,6 @@ Weaknesses
      - With ``POOL_RSV`` = 5 a 64-flit column pool keeps 4 shared flits (16 before), so one (class, level) queue of a tile row can hold at most 9 flits of a column pool (20 before). A stalled output therefore absorbs less of a flow before its sources stop. The reserved credit that arrives is counted in the same cycle by both checks, which puts the output's credit register, across the column wires, on the tile's worst path (``make synth-rvr_tile``). A 128-flit column pool with a reserve of 6 is the alternative (``doc/architecture.rst``, Credit loops) and is not built.
    * - peer check fault not caught
      - A deliberate fault that computes ``PORT_RCF`` bit 28 from the remap command's map instead of the port's map passes ``peer_walk`` and ``peer_map_up``, and why was not traced (``doc/verification.rst``, Faults for the role tests).
-   * - link-down credits
-     - ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` allow a flit or credit one cycle later after a link fall than the interface does. The link model now catches a flit in the third cycle after a fall, but a credit there is not caught. No run sent a flit in the second cycle after a fall, so that branch of the link model has not run.
    * - hint check at radix 4
      - At radix 4 only one global port carries a hint slot, so the hint check's highest level over several global ports of one slot runs only in a radix-16 build, and ``hint_values`` is not in ``TOP_R16_TESTS``. A packet cut at an output with a bad CRC is now expected as ``STOMP_CRC`` plus ``DROP_LINKDOWN``, and no test makes that case.
    * - remap fence width
@@ -177,7 +176,7 @@ Model and testbench limits
    * - hint check
      - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. ``hint_values`` in ``make test-top`` runs at RADIX 4, where one global port carries its slot, so the highest level over several global ports of one slot is exercised only at RADIX 16 and up, which has not been run. The interface says that the slot number moves on after each header sent on the port, without saying whether that holds while ``send`` is clear or the role is not local. The scoreboard counts from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, where both readings agree.
    * - link loss window
-     - We read the first and second cycles after a fall of ``rvr_link_up`` as the first two cycles in which the pin reads low. The link model takes what leaves in them as lost on the wire and flags a flit in the third. ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` allow one cycle more, so a credit returned in the third cycle after a fall is not caught. In the 1,140 runs of the seed sweep every packet lost on the wire had its tail in the first cycle after the fall, so the model's handling of a flit in the second cycle has not been exercised.
+     - We read the first and second cycles after a fall of ``rvr_link_up`` as the first two cycles in which the pin reads low. The link model takes what leaves in them as lost on the wire and flags a flit in the third, and ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` flag a flit or a credit message there. Link down at an output says that no flit leaves after the cycle in which ``rvr_link_up`` is first seen low, which allows only the first cycle if "seen" means the pin, and the testbench follows the two cycles of Link channels. The router sends at most one flit after a fall, in the first cycle (``linkdrop_window``, 66 falls, and 325 falls of ``linkdrop``, ``linkdown_pick``, ``linkdrop_half`` and ``crd_linkdown`` in the seed sweep), so the link model's handling of a flit in the second cycle runs only in the link model self-test (``make test-top-loop``), with a second link model as the sender.
    * - occupancy during a VC remap
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role and peer tests

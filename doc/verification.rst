@@ -116,6 +116,16 @@ For example, in ``linkdrop`` seed 82 the link of port 1 falls at cycle 1803
 and a one-flit packet leaves at 1804. It is lost on the wire and the router
 counts nothing for it, and that is what the scoreboard expects.
 
+The model counts the flits it sees in each of the two cycles
+(``loss_flits`` of the port's controls). On this RTL the router sends at most
+one flit after a fall, in the first cycle, and none in the second
+(``linkdrop_window``), so the second-cycle handling is run by the link model
+self-test instead. There the sending side is a second link model whose link
+falls two cycles after the receiver's. A 9-flit packet with one body flit in
+each cycle of the window must end cut, and a 2-flit packet with its header in
+the first cycle and its tail in the second must be lost whole on the wire.
+Both ends must hold every credit again once the links are back.
+
 .. list-table:: Faults a link model can inject
    :header-rows: 1
    :widths: 30 70
@@ -518,15 +528,15 @@ taking its whole length.
    * - ``a_total_bound``
      - the sender never holds more credits than ``BUF_FLITS``
    * - ``a_credits_back``
-     - after 2,048 cycles without a flit on any port, every input has returned all ``BUF_FLITS`` credits
+     - after 2,048 cycles without a flit on any port, every input has returned all ``BUF_FLITS`` credits, except, while a test declares a credit hold, an input whose ``rvr_in_vc_empty`` shows a packet of its own still in the router
    * - ``a_crd_count``
      - a credit message has a count of 1 or more and a VC below 12 when reserved
    * - ``a_crd_link_down``
-     - no credit message once the link has been down for 3 cycles
+     - no credit message from the third cycle in which ``rvr_link_up`` reads low
    * - ``a_out_credit``
      - an output never sends a header that its credits for the pool do not cover; a reserved count stops at 9, as the router discards an excess
    * - ``a_out_credits_back``
-     - at quiescence an output holds at least as many credits as it held at any time since the link came up
+     - at quiescence an output holds at least as many credits as it held at any time since the link came up, unless the test declares that it holds that port's downstream credits
    * - ``a_out_no_interleave``
      - no header inside an unfinished packet of the same output VC, no body flit outside one
    * - ``a_out_header_length``, ``a_out_tail_at_length``
@@ -534,7 +544,7 @@ taking its whole length.
    * - ``a_out_vc_range``
      - output VC below 12
    * - ``a_out_link_down``
-     - no output flit once the link has been down for 3 cycles
+     - no output flit from the third cycle in which ``rvr_link_up`` reads low
    * - ``a_link_up_needs_en``
      - a link model never raises the link while link enable is low
    * - ``a_link_en_reset``, ``a_axi_ready_reset``, ``a_no_credit_reset``
@@ -552,11 +562,26 @@ in every top-level test, on every instance of the unit.
 
 Credit conservation is suspended on a port between a credit overflow and the
 next link-up, as the Credit protocol section allows. ``a_out_link_down`` and
-``a_crd_link_down`` allow a flit or a credit up to the third cycle after a
-link falls, one cycle more than the interface. The link model checks the flit
-side exactly (see Link model). A credit in the third cycle is not caught. A watchdog in the testbench fails a test after
-6,000 cycles without a flit or an AXI response while packets are queued or
-still expected.
+``a_crd_link_down`` follow Link channels of the interface: a flit or a credit
+message may cross the pins in the first and second cycle in which
+``rvr_link_up`` reads low, and none may from the third. The link model checks
+the flit side the same way (see Link model). A watchdog in the testbench fails
+a test after 6,000 cycles without a flit or an AXI response while packets are
+queued or still expected.
+
+A test that holds an output's downstream credits on purpose says so with
+``hold_credits(port, 1, 1)``, which also sets the port's bit of
+``credit_hold_declared`` in ``rvr_tb_pkg``. The checker reads that vector on
+its ``tb_credit_hold`` input, which is a testbench signal and not a router
+pin. While the bit is set, ``a_out_credits_back`` leaves that port out, because
+a hold and a lost credit look the same at the pins. Packets for the held port
+may wait at any input, and the pins do not show which, so while any hold is
+declared ``a_credits_back`` also leaves out an input whose VC-empty vector
+shows a packet of its own still inside. ``hold_credits(port, 0)`` ends both
+the hold and the declaration, and the next quiet spell of 2,048 cycles checks
+the port again. Only ``version_wrap4`` declares its hold. Note that the check
+runs once per quiet spell, in the cycle in which the spell reaches 2,048
+cycles, so a loss on a held port is caught only at a later quiet spell.
 
 Tests
 -----
@@ -649,6 +674,9 @@ legal.
    * - ``epoch_mid``
      - 9-flit class 0 packets back to back from one input while six commits swap the flow between two ports; at least one commit must land between a header and its tail on the input pins; every packet whole, once, on a port of one bank, in order
      - corner case: epoch commit between a packet's header and tail
+   * - ``linkdrop_window``
+     - a 9-flit packet from a terminal input to local port X on an idle router, alone and beside a 9-flit packet of another class from a second input. X's link falls for 30 cycles once 1 to 8 flits of a packet have left, then 0 to 24 cycles after the first header is on the input, one trial each (66 falls). Each packet must leave whole, be lost whole on the wire or be counted once, as ``DROP_LINKDOWN`` at X or ``DROP_NOROUTE`` at its input. The flits that X's link model saw in the first and second cycle after each fall are printed, and at least one fall must catch a flit in the first
+     - link down while the body of a packet is leaving, the loss window
    * - ``linkdrop_half``
      - the output link falls once 4 flits of a 9-flit packet have left, then with six more packets for that output queued; exactly one ``DROP_LINKDOWN`` for the single packet, the next packet leaves after the advertisement
      - corner case: link drop while the output holds half a packet
@@ -692,8 +720,11 @@ legal.
      - a local port's role is set to disabled with its link up: ``ROUTE_VERSION`` grows by one, ``PORT_STATUS`` shows link up and not usable, four packets from it to every other output are delivered, one packet toward it from every other input is counted as ``DROP_DISABLED``, and the link stays up
      - an input whose role is disabled
    * - ``version_wrap``
-     - review case C5: the class 0 flow of ``order_disable`` with packet A held toward X, then X disabled and a spare port toggled 255 times, so ``ROUTE_VERSION`` is back at its value when A was routed; the next packet C, routed with the same 8-bit version, must leave after A. A second round keeps four more packets waiting behind A during the 256 steps
+     - review case C5: the class 0 flow of ``order_disable`` with packet A held toward X, then X disabled and a spare port toggled 255 times, so ``ROUTE_VERSION`` is back at its value when A was routed; the next packet C, routed with the same 8-bit version, must leave after A. A second round keeps three more packets waiting behind A during the 256 steps
      - route-version wrap with a class 0 packet held
+   * - ``version_wrap4``
+     - ``version_wrap`` with four packets behind A in the second round, the case as first written. The source then has no credits for C until the hold ends, no flit moves for over 2,048 cycles, and the test declares its hold on X to ``rvr_router_chk`` (see Bound checker). C must go in before the last of the four has left, so that it still meets an older packet of its version in the router, and must leave after it
+     - route-version wrap behind a queue of four, declared credit hold
    * - ``epoch_late``
      - review case C9: a header stamped before a commit is kept in the link model for 2,000 cycles after ``EPOCH_SEEN`` was cleared, so its bit stays clear. Sent while its bank is open, it is re-stamped (one ``RESTAMP``) and sets only the active bit; a second one sent after the bank is closed with a new terminal entry follows the new entry and sets its own bit. The test shows the limit that the known issues list, it does not fix it
      - late header of an old epoch
@@ -937,6 +968,39 @@ top-run-r4-<test>``.
      - ``peer_miss[p] = |(used_after & ~out_rsv_seen_q[p*VCS+:VCS]);``
      - none. The copy's RTL was opened only to plant the fault, so why ``peer_walk`` and ``peer_map_up`` pass on it was not traced
 
+Faults for the link-down and credit-hold checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link-down window and the declared credit hold of ``rvr_router_chk`` were
+tried on throwaway copies of the tree with one deliberate fault each. These
+are test bugs made on purpose, not part of the design or of the mutant table.
+Each copy was built at RADIX 4 without coverage (``make VL_JOBS=1
+build/top/sweep/Vrvr_tb_top`` in the copy) and its binary was run on seed 1
+with the plusargs given below.
+
+.. list-table:: Deliberate faults, each in a copy
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - fault
+     - run
+     - outcome
+   * - RTL copy: ``rvr_router`` renamed and wrapped by a module that adds a shared message of one credit on ``rvr_in_crd_*`` in cycle N after every fall of ``rvr_link_up`` (1 is the first cycle in which the pin reads low)
+     - ``linkdrop_half`` and ``crd_linkdown`` with ``+FAULT_OFFSET=3``, 2 and 1
+     - N = 3: both stop on ``a_crd_link_down`` at the first fall. N = 2 and 1: both pass, as the interface allows
+   * - the same RTL copy with the checker's earlier bound (``LOSS_CYCLES`` = 3)
+     - the same runs with ``+FAULT_OFFSET=3``
+     - both pass, so the earlier checker missed a credit in the third cycle
+   * - link model copy: the first credit message of port P at or after cycle C carries one credit fewer than the model frees
+     - ``version_wrap4`` with ``+FAULT_PORT=2 +FAULT_CYCLE=3800``, so that port 2, the flow's other candidate, loses one credit at cycle 3829 after the first round
+     - ``a_out_credits_back`` stops the run on port 2 (127 credits at quiescence, 128 before) at cycle 6320, while the hold on port 1 is declared (it ends at cycle 6715)
+   * - the same copy
+     - ``version_wrap4`` with ``+FAULT_PORT=1 +FAULT_CYCLE=6715``, the held port's first message after its hold ends
+     - ``a_out_credits_back`` stops the run on port 1 (127 of 128) at cycle 8846, in the quiet spell at the end of the test
+   * - the same copy without the fault, with ``hold_credits`` made to drop the declaration (``+NO_DECLARE``)
+     - ``version_wrap4``
+     - ``a_out_credits_back`` on port 1 (101 of 128) and ``a_credits_back`` on port 0, the flow's source (101 of 128), both at cycle 6320, as the four-packet case failed before. The same copy with the declaration and without a fault passes
+
 Measured figures
 ----------------
 
@@ -1086,6 +1150,12 @@ shows.
      - pass, 10 runs, 18 minutes of wall time for the build and the runs. ``latency`` 12 cycles (240 packets). ``throughput`` 0.9425 of port bandwidth out (0.9426 in), against 0.9638 before the read pipeline and the column reserve of five. ``adaptive``: UGAL 100.9% of 0.5 (51.2% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 5 cycles at port 14 (limit 256), 3 remaps, none aborted, 13,483 packets, 3 counted as ``DROP_DISABLED``. ``role_change_load``: 4,687 packets, 81 ``DROP_DISABLED``, longest stall 61 cycles. ``single_flow`` 1.000 for all 18 flows. ``random``, ``backpressure``, ``contain``, ``linkdrop`` and ``valiant_off`` pass. The role tests and ``hint_values`` are not in ``TOP_R16_TESTS`` and have run at RADIX 4 only
    * - ``make -j3 sweep-keep sweep-top SWEEP_SEEDS="$(seq 2 51)"`` on commit 37e1048 (this tree's RTL and testbench), RADIX 4 without coverage, beside the radix-64 runs
      - 300 of 300 runs pass (50 seeds of each test of ``SWEEP_TESTS``), no assertion message. ``sweep-keep``, started in the same make, failed to build, because it and ``sweep-top`` built the sweep binary at the same time and the precompiled header of one build was read by the other. ``make sweep-keep`` alone then passed its 8 seeds (``reconfig`` 38 and 50, ``linkdrop`` 82, 99, 131, 141, 174 and 183). Seeds 22 to 211 (1,140 runs) passed on commit a1ebada with the link model's loss window, before the timing changes of this tree
+   * - ``make -j2 sweep-top SWEEP_TESTS="version_wrap version_wrap4 linkdrop_window" SWEEP_SEEDS="1 2 3"`` and ``top-run-r4-<test>`` for the same three tests on seeds 1 to 3 (``TOP_SEED``), on this tree's RTL with the link-down checks at the interface's bound and the declared credit hold
+     - all pass. Processor time per run on the instrumented RADIX 4 build: ``version_wrap4`` 8.0 to 9.9 s, ``linkdrop_window`` 11.3 to 13.0 s, ``version_wrap`` 9.2 s (7.4 to 13.0 s without coverage). ``version_wrap4``: in the second round packet C is still at the source when the hold ends, and it goes in before the fourth queued packet has left. ``linkdrop_window``: 66 falls, 37 flits in the first cycle after a fall and none in the second, 99 packets of which 4 left whole, 3 were lost whole on the wire and the rest were counted as drops. ``top-run-r4-linkdrop``, ``-linkdrop_half`` and ``-crd_linkdown`` pass on seed 1
+   * - ``make test-top-loop`` with the loss-window cases
+     - pass. The 9-flit packet has one body flit in each cycle of the window and ends cut, the 2-flit packet has its header in the first cycle and its tail in the second and is lost whole on the wire, and both ends hold every credit afterwards
+   * - ``make lint-format`` and ``make lint-r4``
+     - pass (no RTL file was changed)
 
 Coverage
 --------
@@ -1785,6 +1855,12 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_RECONFIG`` and
    * - tests
      - seeds
      - result
+   * - ``linkdrop``, RADIX 4, RTL of commit d87da08, ``a_out_link_down`` and ``a_crd_link_down`` at the interface's bound and the declared credit hold
+     - 2 to 41
+     - all 40 pass, no assertion fires (``make -j2 sweep-top SWEEP_TESTS=linkdrop``, 4.0 minutes of wall time). Over the 160 link falls, 62 flits left in the first cycle after a fall and none in the second. ``make sweep-keep`` passes its 8 seeds on the same build
+   * - ``linkdrop_half``, ``crd_linkdown``, ``linkdown_pick``, ``linkdrop_window``, ``session_flap``, ``c0_session``, ``epoch_present``, ``crd_round``, ``remap_buffered``, ``peer_walk``, ``peer_check``, ``peer_reset``, ``map_write_link_down``, ``hint_values``, ``version_wrap``, ``version_wrap4``, the same build
+     - 2 to 6
+     - all 80 pass, no assertion fires (10.1 minutes of wall time at two jobs). These are the directed tests that drop a link or hold credits. On the final build ``linkdown_pick``, ``linkdrop_half`` and ``crd_linkdown`` were run again on these seeds: 165 falls, 75 flits in the first cycle after a fall and none in the second
    * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, RTL of commit a1ebada, testbench with the link model's loss window
      - 22 to 211
      - all 1,140 pass, and no checker assertion fires. In 28 ``linkdrop`` runs one packet of 1 to 3 flits left whole with its tail in the first cycle after a fall and was lost on the wire. No run sent a flit in the second cycle after a fall. ``make -j2 sweep-top SWEEP_SEEDS="$(seq 22 211)"`` took 66.7 minutes of wall time with the build, at two jobs beside other jobs, and 87.5 minutes of processor time. ``make sweep-keep`` passes too

@@ -1348,8 +1348,10 @@ initial begin
   if (test != "regs") final_checks(restamp_exact, overflow_port);
   port_counter_check(restamp_exact);
   begin
-    int falls = 0;
-    int window[2] = '{0, 0};
+    int falls;
+    int window[2];
+    falls = 0;
+    window = '{0, 0};
     for (int p = 0; p < RADIX; p++) begin
       falls += port_ctl(p).down_events;
       for (int w = 0; w < 2; w++) window[w] += port_ctl(p).loss_flits[w];
