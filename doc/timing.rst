@@ -1152,6 +1152,11 @@ The settings that matter only for layout are these.
      - room for the 512-bit buses and the hold buffers
    * - ``MACRO_PLACE_HALO = 2 2``
      - the halo of the platform's own macro power grid
+   * - ``PNR_THREADS = 4`` (the flow's ``NUM_CORES``)
+     - the detailed router holds a worker per thread, and with one thread per
+       core it reached 14.1 GB on the route lookup and 21.6 GB on the
+       departure network's glue, while the shared machine gave it about three
+       cores
 
 Units at radix 16
 ~~~~~~~~~~~~~~~~~
@@ -1440,8 +1445,8 @@ them.
 #. The two parts above and the rest of the list manager, once they are
    split, in as many layouts as they have distinct modules.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
-   parts as macros). Only the departure network's glue is set up, and ``make
-   pnr-<unit>_glue`` refuses the others.
+   parts as macros). The glue of the departure network and of the control
+   plane are set up, and ``make pnr-<unit>_glue`` refuses the others.
 
 The output port's VC allocator is laid out together with the output port's
 credit unit (``rvr_outport_vcalloc_credit``). The allocator takes its credit
@@ -1465,11 +1470,21 @@ Glue with its parts as macros
 
 ``make pnr-rvr_depart_glue`` lays out the departure network as its glue,
 with its 16 port counters as macros. It first runs ``make
-pnr-rvr_depart_port_macro``, which lays out ``rvr_depart_port`` again with
-block settings, after which the flow writes its abstract: a LEF and one timing
-model per corner. The glue run reads these, places the 16 instances as macros
-and goes on to the final report. ``PNR_MACROS_<glue>`` in ``syn/flow.mk``
-names the part runs that a glue reads. The flow's own hierarchical mode
+pnr-rvr_depart_port``, which lays out the part with the block settings below,
+after which the flow writes its abstract: a LEF and one timing model per
+corner. The glue run reads these, places the 16 instances as macros and goes
+on to the final report. ``PNR_MACROS_<glue>`` in ``syn/flow.mk`` names the
+parts that a glue reads, and a part named there is laid out only with the
+block settings.
+
+That one run is both the part's clean layout and its macro. Earlier trees
+laid such a part out twice, once with the settings of every other part and
+once more as ``<part>_macro`` for its abstract, and the two runs of
+``rvr_depart_port`` came out alike (4,111 and 4,108 cells, +1,159 and
++1,097 ps of setup at the slow corner, both clean). The block settings only
+take M6 and M7 away from the part and give it the block power grid, so a
+part that is clean with them meets the same requirement, and the second
+layout only cost machine time. The flow's own hierarchical mode
 (``BLOCKS``) is not used, because it wants a config file per block, names one
 typical Liberty where ``CORNERS`` gives one per corner, and passes the glue's
 command-line settings (``SYNTH_BLACKBOXES`` among them) on to the block's run.
@@ -1532,7 +1547,7 @@ on, which changes nothing for a run whose global routing ends without any.
      - DRC
      - unrouted
      - make target
-   * - ``rvr_depart_port_macro``
+   * - ``rvr_depart_port``
      - 4,108
      - 0
      - 491
@@ -1543,7 +1558,7 @@ on, which changes nothing for a run whose global routing ends without any.
      - +38
      - 0
      - 0
-     - ``make pnr-rvr_depart_port_macro``
+     - ``make pnr-rvr_depart_port``
    * - ``rvr_depart_glue``
      - 12,830
      - 16
@@ -1556,18 +1571,6 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_depart_glue``
-   * - ``rvr_inport_list_c123``
-     - 1,989
-     - 0
-     - 219
-     - 48%
-     - +728
-     - +55
-     - +940
-     - +41
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_list_c123``
    * - ``rvr_inport_list_c0``
      - 2,349
      - 0
@@ -1640,36 +1643,37 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_ctrl_ports``
-   * - ``rvr_depart_port``
-     - 4,111
+   * - ``rvr_inport_list_c123``
+     - 2,190
      - 0
-     - 491
+     - 246
      - 46%
-     - +1,159
+     - +723
+     - +54
+     - +939
      - +44
-     - +1,430
-     - +42
      - 0
      - 0
-     - ``make pnr-rvr_depart_port``
+     - ``make pnr-rvr_inport_list_c123``
 
-The last five rows ran on the RTL of commit a1ebada, each alone from its
-make target while other builds shared the machine. The route lookup is laid
-out whole for the first time (52 minutes, 14.1 GB at its peak in detailed
-routing), and the four others are runs again under this tree's port rule of
-blocks clean under the earlier one: the broadcast unit (13 minutes, 3.7 GB),
-the counter bank (32 minutes, 5.4 GB), the per-port registers (38 minutes,
-7.6 GB) and one input's counters of the departure network (6.5 minutes,
-3.3 GB). Since then ``rvr_ctrl_ports.v`` refuses a map write that moves a
-class 0 entry while the link is up, a one-condition change whose layout has
-not been run again. The route lookup has the least setup margin of these,
-+84 ps at the slow corner.
+The route lookup, the broadcast unit, the counter bank and the per-port
+registers ran on the RTL of commit a1ebada with one thread per core, each
+alone from its make target while other builds shared the machine. The route
+lookup took 52 minutes with 14.1 GB at its peak in detailed routing, the
+broadcast unit 13 minutes (3.7 GB), the counter bank 32 minutes (5.4 GB) and
+the per-port registers 38 minutes (7.6 GB). The statistics took 19 minutes
+at 8.5 GB. The route lookup has the least setup margin of these, +84 ps at
+the slow corner.
+The row of the departure network's port counters is their run with the block
+settings, which the earlier flow made as ``rvr_depart_port_macro`` and ``make
+pnr-rvr_depart_port`` now runs, and its glue with the 16 macros (see Glue with
+its parts as macros) has +576 ps of setup and +12 ps of hold at the fast
+corner. Since then ``rvr_ctrl_ports.v`` refuses a map write that moves a
+class 0 entry while the link is up, a one-condition change.
 
-Each ran alone from ``make pnr-<part>``. The lists of classes 1 to 3 took 5
-minutes and the control plane's statistics 19 minutes at 8.5 GB. The
-departure network's port counters, laid out as a macro, are clean with
-+1,097 ps of setup, and its glue with the 16 macros (see Glue with its parts
-as macros) has +576 ps of setup and +12 ps of hold at the fast corner.
+The lists of classes 1 to 3 ran again on this tree beside the row pool's
+layout, with one thread per core, in 5.7 minutes and 2.7 GB at the
+peak.
 
 These layouts ran under the earlier port rule, with the port delays against
 the virtual clock ``io_clock`` and its fixed 100 ps of source latency. They

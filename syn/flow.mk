@@ -111,25 +111,23 @@ $(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport,\
   $(eval PNR_FLOW_$(u)_glue = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(PNR_BOXES_$(u))"))
 pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 
-# Hierarchical layout. Each part of such a glue is laid out again as a macro
-# (<part>_macro), with the block settings of RVR_LAYOUT=macro in syn/config.mk, and the
-# flow writes its abstract, a LEF and a timing model per corner. The glue run reads
-# the abstracts and places the part instances as macros. The flow's BLOCKS mode is
-# not used, because it wants a config file per block, expects one typical Liberty
-# where CORNERS gives one per corner, and would pass the glue's command-line settings
-# (SYNTH_BLACKBOXES among them) on to the block's run.
+# Hierarchical layout. A part that a glue names in PNR_MACROS_<glue> is laid out once,
+# with the block settings of RVR_LAYOUT=macro in syn/config.mk, and that run is both its
+# clean layout and its macro: the flow then writes its abstract, a LEF and a timing
+# model per corner. The glue run reads the abstracts and places the part instances as
+# macros. The flow's BLOCKS mode is not used, because it wants a config file per block,
+# expects one typical Liberty where CORNERS gives one per corner, and would pass the
+# glue's command-line settings (SYNTH_BLACKBOXES among them) on to the block's run.
 PNR_MACROS_rvr_depart_glue = rvr_depart_port
+PNR_MACROS_rvr_ctrl_glue = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
 PNR_HIER := $(foreach g,$(PNR_GLUE),$(if $(PNR_MACROS_$(g)),$(g)))
-PNR_MACRO_RUNS := $(sort $(foreach g,$(PNR_HIER),$(PNR_MACROS_$(g):%=%_macro)))
-$(foreach m,$(PNR_MACRO_RUNS),\
-  $(eval PNR_DESIGN_$(m) = $(call pnr_design,$(m:%_macro=%)))\
-  $(eval PNR_PARAMS_$(m) = $(PNR_PARAMS_$(m:%_macro=%)))\
-  $(eval PNR_FLOW_$(m) = RVR_LAYOUT=macro))
+PNR_MACRO_RUNS := $(sort $(foreach g,$(PNR_HIER),$(PNR_MACROS_$(g))))
+$(foreach m,$(PNR_MACRO_RUNS),$(eval PNR_FLOW_$(m) += RVR_LAYOUT=macro))
 pnr_results = $(SYN_WORK)/results/asap7/$(1)/r16
 pnr_abstract = $(call pnr_results,$(1))/$(call pnr_design,$(1))
 $(foreach g,$(PNR_HIER),\
-  $(eval PNR_FLOW_$(g) += RVR_ABSTRACTS="$(foreach p,$(PNR_MACROS_$(g)),$(call pnr_abstract,$(p)_macro))")\
-  $(eval pnr-$(g): $(PNR_MACROS_$(g):%=pnr-%_macro)))
+  $(eval PNR_FLOW_$(g) += RVR_ABSTRACTS="$(foreach p,$(PNR_MACROS_$(g)),$(call pnr_abstract,$(p)))")\
+  $(eval pnr-$(g): $(PNR_MACROS_$(g):%=pnr-%)))
 
 # The flow rewrites an abstract whenever it is asked for one, and the glue's stages
 # depend on the LEF, so the abstract is written only when the macro's layout is newer.
@@ -141,6 +139,12 @@ pnr_abstract_run = test $(call pnr_abstract,$(1)).lef -nt $(call pnr_results,$(1
 # next step links the netlist in OpenROAD, which wants a LEF master for every black box.
 pnr_synth_goal = $(if $(filter $(1),$(PNR_GLUE)),$(SYN_WORK)/results/asap7/$(1)/r16/1_2_yosys.v,synth)
 
+
+# Layouts run with PNR_THREADS threads. The detailed router holds a worker per thread,
+# and at the flow's default of one per core it reached 14.1 GB on the route lookup and
+# 21.6 GB on the departure network's glue, while the shared machine gave it about
+# three cores.
+PNR_THREADS ?= 4
 
 # $(call orfs,variant,design,parameters)
 orfs = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
@@ -209,7 +213,7 @@ define pnr_recipe
 @test "$@" != "pnr-$*" -o -z "$(filter $*,$(PNR_SPLIT))" || \
 	  { echo "pnr: $* is over 40,000 cells alone and must be split before layout"; exit 1; }
 $(call orfs,r16,$(call pnr_design,$*),$(PNR_PARAMS_$*)) DESIGN_NICKNAME=$* $(PNR_FLOW_$*) \
-	  $(if $(findstring pnr-synth-,$@),$(call pnr_synth_goal,$*),finish)
+	  NUM_CORES=$(PNR_THREADS) $(if $(findstring pnr-synth-,$@),$(call pnr_synth_goal,$*),finish)
 $(if $(findstring pnr-synth-,$@),,syn/report.sh --pnr $(SYN_WORK) r16 $*)
 $(if $(findstring pnr-synth-,$@),,$(if $(filter $*,$(PNR_MACRO_RUNS)),$(call pnr_abstract_run,$*)))
 endef
