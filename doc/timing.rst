@@ -1571,18 +1571,6 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_depart_glue``
-   * - ``rvr_inport_list_c0``
-     - 2,349
-     - 0
-     - 255
-     - 48%
-     - +697
-     - +50
-     - +927
-     - +41
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_list_c0``
    * - ``rvr_ctrl_stats``
      - 24,503
      - 0
@@ -1655,6 +1643,18 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_inport_list_c123``
+   * - ``rvr_inport_list_c0``
+     - 2,282
+     - 0
+     - 249
+     - 48%
+     - +744
+     - +49
+     - +946
+     - +38
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_list_c0``
 
 The route lookup, the broadcast unit, the counter bank and the per-port
 registers ran on the RTL of commit a1ebada with one thread per core, each
@@ -1671,9 +1671,10 @@ its parts as macros) has +576 ps of setup and +12 ps of hold at the fast
 corner. Since then ``rvr_ctrl_ports.v`` refuses a map write that moves a
 class 0 entry while the link is up, a one-condition change.
 
-The lists of classes 1 to 3 ran again on this tree beside the row pool's
-layout, with one thread per core, in 5.7 minutes and 2.7 GB at the
-peak.
+The two kinds of list ran again on this tree beside the row pool's layout,
+with one thread per core. The lists of classes 1 to 3 took 5.7 minutes and
+the lists of class 0 20.7 minutes, while other builds also shared
+the machine, and each held 2.7 GB at its peak.
 
 These layouts ran under the earlier port rule, with the port delays against
 the virtual clock ``io_clock`` and its fixed 100 ps of source latency. They
