@@ -1675,6 +1675,30 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_inport_list_c0``
+   * - ``rvr_inport_order_vc``
+     - 4,127
+     - 0
+     - 445
+     - 44%
+     - +436
+     - +35
+     - +1,091
+     - +40
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_order_vc``
+   * - ``rvr_inport_credit``
+     - 5,294
+     - 0
+     - 580
+     - 43%
+     - +269
+     - +23
+     - +1,067
+     - +34
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_credit``
 
 The route lookup, the broadcast unit, the counter bank and the per-port
 registers ran on the RTL of commit a1ebada with one thread per core, each
@@ -1695,6 +1719,11 @@ The two kinds of list ran again on this tree beside the row pool's layout,
 with one thread per core. The lists of classes 1 to 3 took 5.7 minutes and
 the lists of class 0 20.7 minutes, while other builds also shared
 the machine, and each held 2.7 GB at its peak.
+
+The ordering unit's VC part (``rvr_inport_order_vc``, 12 per input port) and
+the input port's credit return ran on this tree with four threads, the VC
+part in 7.7 minutes at 2.4 GB and the credit return in 36 minutes at 2.8 GB,
+while the machine ran about three times as many threads as it has cores.
 
 These layouts ran under the earlier port rule, with the port delays against
 the virtual clock ``io_clock`` and its fixed 100 ps of source latency. They
@@ -1728,18 +1757,6 @@ have not been run again under this tree's SDC.
      - 0
      - 0
      - ``make pnr-rvr_reconf``
-   * - ``rvr_inport_credit``
-     - 5,295
-     - 0
-     - 580
-     - 43%
-     - +273
-     - +49
-     - +1,040
-     - +42
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_credit``
    * - ``rvr_inport_ingress``
      - 18,374
      - 0
