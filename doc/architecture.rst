@@ -390,9 +390,12 @@ ready, re-route, started, discard and bad flags, and it works out its own
 eligibility, tail flag and advance from them. The list manager keeps what
 the lists share: the arbiter, the AND-OR selects of the granted list, the
 packet links and CRC flags per slot, the descriptor read of the third
-packet, the class 0 fence, remap and session state per VC, and the row
-credits. It decodes the list number of every append, update, mark, pop and
-descriptor load into one enable per list. A class 1-3 list sends to one tile
+packet, the class 0 fence and session state per VC, and the row credits.
+It decodes the list number of every append, update, mark, pop and
+descriptor load into one enable per list. The remap fence of each class 0
+list is a module of its own too, ``rvr_inport_fence``, instanced once per
+VC. It holds the fence flag, fence VC and target of the head and second
+packet and compares the head's target with the gone count. A class 1-3 list sends to one tile
 column, so it gets only that column's credit flags and link states. A class 0
 list gets those of every column, because its column is that of its head.
 
@@ -779,6 +782,20 @@ cleared when it is dropped. When a pick pops and the next one is loaded in the
 same cycle, the load wins, as it does for the pick itself. A copy that says a
 pick is for column j therefore exists exactly when the pool holds a pick for
 output row j (``a_pick_copies`` in ``rvr_tile_alloc_chk``).
+
+The allocator is built from two kinds of module, split where the pick is
+registered. Each row pool has an ``rvr_tile_alloc_pool`` with the first check,
+the queue arbiter, the registered pick and its column copies, and the heads
+that wait for the pick's lane. One ``rvr_tile_alloc_columns`` holds the second
+check, the column arbiters, the pops and the lane, turn and credit registers
+of every column channel, and ``rvr_tile_alloc`` only wires them. A pool module
+sees the heads and row bus lanes of all pools in circular order from its own,
+so its own pool is pool 0 inside it and the four instances are the same
+module. For example, pool 2 of a radix-16 tile sees pools 2, 3, 0 and 1. It
+gives the next holder of its pick's lane as a one-hot vector in that order,
+which the wiring maps back to pool numbers. The column module decodes the
+holder pool of every lane turn for the first checks (``turn_mine``), and each
+pool module decodes the arriving reserved credits itself.
 
 The column grant pops the pool in the same cycle. The queue's head and second
 entries move up, the register file is read at the popped slot, and the row
@@ -2624,7 +2641,8 @@ another 1,536 (1,272 more), and the route pipeline copies 159 more, about
 138 to 191 bits, which still fits the three 64-bit columns of register-file
 macros that 138 bits already take. The compare is a 64-bit signed difference
 behind the 12-to-1 select of the fence VC, into the register that holds the
-fence closed, and it is not in the request path.
+fence closed (in the list's ``rvr_inport_fence``), and it is not in the
+request path.
 
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~

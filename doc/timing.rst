@@ -1199,11 +1199,11 @@ it.
    * - ``rvr_inport`` (kept)
      - 203,406
      - 59
-     - in parts, two of which must be split first
+     - in parts
    * - ``rvr_tile`` (kept)
      - 113,696
      - 32
-     - in parts, one of which must be split first
+     - in parts
 
 A layout needs about 18 GB at 60,000 cells, and about 30,000 cells route in
 an hour, so a part is kept well below the limit, and below 30,000 cells
@@ -1224,8 +1224,9 @@ count added. They were taken on commit 772ece0, before the timing attempts
 of this tree on the input port's lists and buffer, the tile's row allocator
 and pools and the output port's VC allocator, so the counts of those parts
 and of their units' glue are those of the earlier RTL. The output port's
-allocator part and glue are the exception, counted on this tree, and so are
-the ordering unit's VC part and the input port's glue. Cells are the standard cells of the flat Yosys netlist, without
+allocator part and glue, the tile's allocator parts and glue, the ordering
+unit's VC part, the input port's remap fence, list manager glue and glue are
+the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1300,10 +1301,22 @@ hierarchy.
      - 17,214
      - 8
      - ``make pnr-synth-rvr_pool_row``
-   * - ``rvr_tile_alloc``
+   * - ``rvr_tile_alloc_columns``
      - ``rvr_tile``
      - 1
-     - 47,566
+     - 8,331
+     - 0
+     - ``make pnr-synth-rvr_tile_alloc_columns``
+   * - ``rvr_tile_alloc_pool``
+     - ``rvr_tile``
+     - 4
+     - 12,610
+     - 0
+     - ``make pnr-synth-rvr_tile_alloc_pool``
+   * - ``rvr_tile_alloc`` (in one piece, before the split)
+     - ``rvr_tile``
+     - 1
+     - 57,783
      - 0
      - ``make pnr-synth-rvr_tile_alloc``
    * - ``rvr_tile_glue``
@@ -1354,12 +1367,18 @@ hierarchy.
      - 1,482
      - 0
      - ``make pnr-synth-rvr_inport_list_c123``
-   * - ``rvr_inport_lists`` (in one piece, before the split)
+   * - ``rvr_inport_fence``
+     - ``rvr_inport``
+     - 12
+     - 2,700
+     - 0
+     - ``make pnr-synth-rvr_inport_fence``
+   * - ``rvr_inport_lists_glue``
      - ``rvr_inport``
      - 1
-     - 149,434
+     - 26,158
      - 0
-     - ``make pnr-synth-rvr_inport_lists``
+     - ``make pnr-synth-rvr_inport_lists_glue``
    * - ``rvr_inport_glue``
      - ``rvr_inport``
      - 1
@@ -1382,9 +1401,11 @@ The glue of each unit holds these modules besides the unit's own logic.
    * - ``rvr_outport_glue``
      - ``rvr_outport_fence``, ``rvr_outport_occ``, ``rvr_outport_hint`` and ``rvr_outport_xmit`` with its arbiter
    * - ``rvr_tile_glue``
-     - none, only the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
+     - ``rvr_tile_alloc``, which only wires its parts, and the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
    * - ``rvr_inport_glue``
      - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq``, ``rvr_inport_order`` without its 12 VC modules and the descriptor store (``rvr_rf_1r1w``, 3 macros)
+   * - ``rvr_inport_lists_glue``
+     - the arbiter (``rvr_arb``), besides the list manager's own selects, links, descriptor read, class 0 and session fences and row credits
 
 The counters of the control plane (``rvr_ctrl_counters``) have 38,363 cells
 and 4 macros as one block (``make pnr-synth-rvr_ctrl_counters``), which is
@@ -1395,24 +1416,48 @@ adaptive selection are modules of their own and could be parts, but they
 have not been synthesized alone at radix 16.
 
 The list manager of the input port (``rvr_inport_lists``, 149,434 cells in
-one piece) is split. Each list is an instance of ``rvr_inport_list``, and the
-manager keeps the arbiter, the one-hot selects of the granted list, the packet
-links, the descriptor read, the per-VC fence, remap and session state and the
-row credits. The split was proved cycle-equivalent to the single module at
-radix 4, once and with a harness that is not kept, because it reads both RTL
-versions: a Yosys miter of the two, every output compared, closed by ABC
-``dprove`` with one-step induction over 20,444 flops, with both copies
-starting from zero and reset a free input. A list of class 0 synthesizes to
-1,768 cells and a list of classes 1 to 3 to 1,482 (``make
-pnr-synth-rvr_inport_list_c0`` and ``make pnr-synth-rvr_inport_list_c123``,
-run with the same parameters on the command line before the parts were named
-in ``syn/flow.mk``), so the 60 lists come to 92,352 cells. The rest of the
-manager has not been synthesized with the flow. A plain Yosys mapping with
-the lists as black boxes gives 53,812 cells, of which about 30,000 are the
-remap fence (the 64-bit targets per VC, their 12-way selects of the gone
-counts and the 64-bit subtracts). That mapping reads 7% low on the manager in
-one piece, so the rest is still over 40,000 cells and needs the fence split
-off before a layout.
+one piece) is split twice. Each list is an instance of ``rvr_inport_list``,
+and the remap fence of each class 0 list (the fence flag, fence VC and 64-bit
+target of its head and second packet, and the compare with the gone count) is
+an instance of ``rvr_inport_fence``. The manager keeps the arbiter, the
+one-hot selects of the granted list, the packet links, the descriptor read,
+the class 0 and session fences and the row credits. Because it contains its
+lists and fences, it is a glue of its own (``rvr_inport_lists_glue``, with
+both modules as black boxes), and the input port's glue keeps
+``rvr_inport_lists`` as one black box. The lists, the fences, the manager's
+glue and the input port's glue together are therefore the whole input port.
+
+The two kinds of list are one module with two parameter sets, which
+``syn/blackbox.tcl`` refuses for a black box, because one model or abstract
+would stand for both. The manager's glue run names ``rvr_inport_list`` in
+``RVR_BOX_KINDS``, which lets its boxes differ. Its cell count holds, but a
+layout of it needs the two kinds under names of their own first.
+
+A fence has no path from an input to an output. Its inputs end at its own
+registers and its one output is the registered hold flag, so no path
+crosses both of its boundaries. Alone, it sees the gone counts of
+the ordering unit with the quarter-period input delay, ahead of the 12-to-1
+select and the 64-bit compare. Its load enables come from the manager's
+decode of the grant and of the lists' advance flags, late in the cycle, but
+they only select what its registers load.
+
+Both splits were proved cycle-equivalent to the module before them at radix 4
+with 128-flit buffers, each once and with a harness that is not kept, because
+it reads both RTL versions: a Yosys miter of the two, every output compared,
+closed by ABC ``dprove`` with both copies starting from zero and reset a free
+input. The lists split took one-step induction over 20,444 flops. For the
+fence split both sides were mapped to gates before any optimization, and
+the undefined values of out-of-range selects were tied to zero, because an
+optimizer may resolve them differently in the two copies. ABC's latch
+correspondence then matched all 19,616 flops of the miter in seven rounds.
+The same harness with the fence's release inverted in the new copy failed in
+its third cycle (ABC ``bmc3``), so the miter does see the fence.
+A list of class 0 synthesizes to 1,768 cells and a list of classes 1 to 3 to
+1,482 (``make pnr-synth-rvr_inport_list_c0`` and ``make
+pnr-synth-rvr_inport_list_c123``, run with the same parameters on the
+command line before the parts were named in ``syn/flow.mk``), so the 60 lists
+come to 92,352 cells. The 12 fences come to 32,400 cells and the manager's
+glue to 26,158.
 
 The ordering unit of the input port (``rvr_inport_order``, 41,525 cells in
 one piece) is split by VC. The segment, route version and guard bit of an
@@ -1436,37 +1481,67 @@ its partner in the other. The same harness with the arrival increment of the
 VC module doubled fails in the second cycle. ``make test-inport`` prints the
 same figures and cycle counts on both versions.
 
-One part is over 40,000 cells even alone, and it has no module boundary
-inside that would split it into parts of a size that can be laid out. It and
-the rest of the list manager need an RTL change before a layout, and ``make
-pnr-<part>`` refuses them (``PNR_SPLIT``).
+The tile's row allocator (``rvr_tile_alloc``) had 57,783 cells in one piece
+on this tree, and it is split where the pick is registered. Each row pool has
+an ``rvr_tile_alloc_pool`` with the first check, the queue arbiter, the
+registered pick with its column copies and the heads that wait for the
+pick's lane. One ``rvr_tile_alloc_columns`` holds the second check, the
+column arbiters, the pops and the lane, turn and credit registers of all four
+column channels, and ``rvr_tile_alloc`` only wires them (see the row
+allocator in the architecture). A pool module sees the pools in circular
+order from its own, so the four instances have one set of parameters, which
+the glue's black boxes need, and one layout serves all four. Together the
+parts have 58,771 cells, 1.7% more than the allocator in one piece, because
+every pool module decodes the row bus of all pools and the arriving reserved
+credits itself, and the column module decodes the holder pool of every turn.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 10 70
+Most signals between the parts leave a register. The picks and their copies
+go to the column module, and the lane, turn and credit registers go to the
+pool modules. Two groups are combinational, and neither passes through a
+third part. The grant and request of each pick go back from the column
+module to its pool module, where they load or drop the pick. This is the
+end of the second check's critical path (``out_ccrd_*_q`` through the lane
+compare, the request and the column arbiter to the pop), which stays whole
+in the column module up to the grant. The heads that wait for a pick's lane
+and the next holder go from the pool module to the column module's turn
+update. In the part layouts each side of these paths is timed against the
+quarter-period port delay, so their sum is checked only in a layout of the
+tile's glue with the parts as macros, or in ``make synth-rvr_tile``.
 
-   * - part
-     - cells
-     - what splitting it takes
-   * - ``rvr_tile_alloc``
-     - 47,566
-     - The row allocator's only sub-blocks are its arbiters. The per-pool first check and pick (with the lane waiters of every head) and the per-column lane turns would each become a module instanced per pool and per column. The lane and credit state that the allocator's formal harnesses read (``lane_busy_q``, ``turn_valid_q``, ``rsv_credit_q``) would move into those modules, so the harnesses change with it, and ``make test-switch`` and ``make formal-switch`` must pass again.
+The split was proved cycle-equivalent to the allocator in one piece, once
+and with a harness that is not kept, because it reads both RTL versions: a
+Yosys miter of the two, every output compared, closed by ABC ``dprove``
+(latch correspondence) with both copies starting from zero and reset a free
+input. It ran at TILE_DIM 4 twice, with 2 queues and 4 lanes (680 flops in
+the miter) and at the radix-16 sizes (12 queues, QL_BITS 4, POOL_FLITS 64,
+POOL_RSV 5, 2,368 flops, 10 minutes). The undefined value of an out-of-range lane
+select was set to zero in both copies before the miter, as synthesis does. A
+copy with the pool order of the wiring reversed failed in the third cycle,
+so the harness can fail. The switch tests (``make test-switch``) and the
+radix-16 tiles, where every pool sees the others in a different order
+(``make test-switch-r16``), print the same figures and finish times before
+and after the split.
+
+The three blocks that were over 40,000 cells alone are split, so
+``PNR_SPLIT``, with which ``make pnr-<part>`` refuses a part that must be
+split first, is empty.
 
 A repeated part is laid out once. The layouts run one at a time and
 smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
 them.
 
 #. The parts that can be laid out now: the two kinds of list of the list
-   manager, ``rvr_depart_port``, ``rvr_inport_order_vc``, ``rvr_inport_credit``,
-   ``rvr_ctrl_cnt_bank``, ``rvr_inport_ingress``, ``rvr_ctrl_ports``,
-   ``rvr_pool_row``, ``rvr_inport_buf``, ``rvr_ctrl_stats``,
-   ``rvr_pool_column``, ``rvr_outport_vcalloc_credit`` and ``rvr_route``.
-   Layout results gives the state of each.
-#. The row allocator and the rest of the list manager, once they are
-   split, in as many layouts as they have distinct modules.
+   manager, its remap fence ``rvr_inport_fence``, ``rvr_depart_port``,
+   ``rvr_inport_order_vc``, ``rvr_inport_credit``, ``rvr_ctrl_cnt_bank``, the
+   row allocator's ``rvr_tile_alloc_columns`` and ``rvr_tile_alloc_pool``,
+   ``rvr_inport_ingress``, ``rvr_ctrl_ports``, ``rvr_pool_row``,
+   ``rvr_inport_buf``, ``rvr_ctrl_stats``, ``rvr_pool_column``,
+   ``rvr_outport_vcalloc_credit`` and ``rvr_route``. Layout results gives the
+   state of each.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
-   parts as macros). The glue of the departure network and of the control
-   plane are set up, and ``make pnr-<unit>_glue`` refuses the others.
+   parts as macros), the list manager's glue before the input port's. The
+   glue of the departure network and of the control plane are set up, and
+   ``make pnr-<unit>_glue`` refuses the others.
 
 The output port's VC allocator is laid out together with the output port's
 credit unit (``rvr_outport_vcalloc_credit``). The allocator takes its credit

@@ -20,6 +20,7 @@ rtl/inport/rvr_inport_buf.v
 rtl/inport/rvr_inport_crc.v
 rtl/inport/rvr_inport_credit.v
 rtl/inport/rvr_inport_evtq.v
+rtl/inport/rvr_inport_fence.v
 rtl/inport/rvr_inport_hint.v
 rtl/inport/rvr_inport_ingress.v
 rtl/inport/rvr_inport_list.v
@@ -47,4 +48,6 @@ rtl/switch/rvr_depart.v
 rtl/switch/rvr_depart_port.v
 rtl/switch/rvr_tile.v
 rtl/switch/rvr_tile_alloc.v
+rtl/switch/rvr_tile_alloc_columns.v
+rtl/switch/rvr_tile_alloc_pool.v
 rtl/top/rvr_router.v
