@@ -1774,6 +1774,18 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_inport_credit``
+   * - ``rvr_inport_ingress``
+     - 17,331
+     - 0
+     - 2,450
+     - 41%
+     - +229
+     - +43
+     - +708
+     - +37
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_ingress``
 
 The route lookup, the broadcast unit, the counter bank and the per-port
 registers ran on the RTL of commit a1ebada with one thread per core, each
@@ -1799,6 +1811,8 @@ The ordering unit's VC part (``rvr_inport_order_vc``, 12 per input port) and
 the input port's credit return ran on this tree with four threads, the VC
 part in 7.7 minutes at 2.4 GB and the credit return in 36 minutes at 2.8 GB,
 while the machine ran about three times as many threads as it has cores.
+The input port's ingress ran on this tree with four threads in 28 minutes,
+with 6.2 GB at its peak in detailed routing.
 
 These layouts ran under the earlier port rule, with the port delays against
 the virtual clock ``io_clock`` and its fixed 100 ps of source latency. They
@@ -1832,18 +1846,6 @@ have not been run again under this tree's SDC.
      - 0
      - 0
      - ``make pnr-rvr_reconf``
-   * - ``rvr_inport_ingress``
-     - 18,374
-     - 0
-     - 2,526
-     - 43%
-     - +189
-     - +62
-     - +705
-     - +44
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_ingress``
 
 The broadcast unit and the reconfiguration controller were laid out whole on
 earlier trees, the controller before its change of the peer grace and the
@@ -1902,8 +1904,8 @@ the requirement of a clean layout is not met for them.
      - figures and state
      - make target
    * - ``rvr_pool_row``
-     - global routing, two attempts
-     - 17,214 cells and 8 register-file macros after synthesis in a 105.3 um square die (41%). First attempt, under the earlier port rule: hold repair after clock tree synthesis found 840 endpoints failing by up to 164 ps, all at the write data of the macros (``wdata_in``), and stopped at the resizer's buffer limit with 4,193 buffers and -12 ps left. Second attempt, under this tree's port rule: hold repair fixed 516 endpoints with 1,825 buffers, and global routing then stopped with 251 overflows in 1.44 million tracks (23% used), at the output pins on the die edge beside the macros. No run has followed the change to global routing below.
+     - detailed routing, three attempts
+     - 17,214 cells and 8 register-file macros after synthesis in a 105.3 um square die (41%). First attempt, under the earlier port rule: hold repair after clock tree synthesis found 840 endpoints failing by up to 164 ps, all at the write data of the macros (``wdata_in``), and stopped at the resizer's buffer limit with 4,193 buffers and -12 ps left. Second attempt, under this tree's port rule: hold repair fixed 516 endpoints with 1,825 buffers, and global routing then stopped with 251 overflows in 1.44 million tracks (23% used), at the output pins on the die edge beside the macros. Third attempt, on this tree with the registered pop and one thread per core: hold repair fixed 518 endpoints with 1,596 buffers after clock tree synthesis, and global routing cleared every overflow in its extra iterations (18% of the tracks used, no setup violation, 218 hold endpoints repaired). The first pass of detailed routing ended with 4,970 violations, and the kernel killed the router for lack of memory early in the second pass, at 9.1 GB, while other builds filled the machine (65 minutes from RTL). Its results up to global routing are kept, and a resumed detailed routing with four threads could not start in time, because the machine's large-job lock was held until 09:16 UTC. No result.
      - ``make pnr-rvr_pool_row``
    * - ``rvr_inport_buf``
      - detailed routing, stopped
