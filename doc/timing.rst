@@ -1905,7 +1905,7 @@ the requirement of a clean layout is not met for them.
      - make target
    * - ``rvr_pool_row``
      - detailed routing, three attempts
-     - 17,214 cells and 8 register-file macros after synthesis in a 105.3 um square die (41%). First attempt, under the earlier port rule: hold repair after clock tree synthesis found 840 endpoints failing by up to 164 ps, all at the write data of the macros (``wdata_in``), and stopped at the resizer's buffer limit with 4,193 buffers and -12 ps left. Second attempt, under this tree's port rule: hold repair fixed 516 endpoints with 1,825 buffers, and global routing then stopped with 251 overflows in 1.44 million tracks (23% used), at the output pins on the die edge beside the macros. Third attempt, on this tree with the registered pop and one thread per core: hold repair fixed 518 endpoints with 1,596 buffers after clock tree synthesis, and global routing cleared every overflow in its extra iterations (18% of the tracks used, no setup violation, 218 hold endpoints repaired). The first pass of detailed routing ended with 4,970 violations, and the kernel killed the router for lack of memory early in the second pass, at 9.1 GB, while other builds filled the machine (65 minutes from RTL). Its results up to global routing are kept, and a resumed detailed routing with four threads could not start in time, because the machine's large-job lock was held until 09:16 UTC. No result.
+     - 17,214 cells and 8 register-file macros after synthesis in a 105.3 um square die (41%). First attempt, under the earlier port rule: hold repair after clock tree synthesis found 840 endpoints failing by up to 164 ps, all at the write data of the macros (``wdata_in``), and stopped at the resizer's buffer limit with 4,193 buffers and -12 ps left. Second attempt, under this tree's port rule: hold repair fixed 516 endpoints with 1,825 buffers, and global routing then stopped with 251 overflows in 1.44 million tracks (23% used), at the output pins on the die edge beside the macros. Third attempt, on this tree with the registered pop and one thread per core: hold repair fixed 518 endpoints with 1,596 buffers after clock tree synthesis, and global routing cleared every overflow in its extra iterations (18% of the tracks used, no setup violation, 218 hold endpoints repaired). The first pass of detailed routing ended with 4,970 violations, and the kernel killed the router for lack of memory early in the second pass, at 9.1 GB, while other builds filled the machine (65 minutes from RTL). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run, because other large jobs held the machine. No result.
      - ``make pnr-rvr_pool_row``
    * - ``rvr_inport_buf``
      - detailed routing, stopped
