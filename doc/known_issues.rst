@@ -65,6 +65,31 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
+``remap_first_hold`` fails (in ``TOP_XFAIL``): a remap holds an idle level
+at its output one cycle longer than the interface states. Worked from the
+RTL, the output's registered hold and map change together, so the output
+does release in the cycle after ``PORT_VC_MAP`` reads the new VC, but that
+register takes the new VC one cycle late: the controller first reads the
+output's busy flag (``out_ql_busy_q``, two edges behind a grant) in its third
+held cycle, so an idle level swaps one cycle later than the four-cycle hold
+allows. Driving the busy flag to the controller from ``queue_active_q``
+without the register, with the swap and abort limits moved by one cycle, is
+the fix we see. It is not built, and the formal quiesce harness, the
+controller's checker and ``make test-reconf`` would change with it.
+
+The radix-64 synthesis of this tree's split RTL gives the tile -43 ps
+(``make synth-rvr_tile``, 428,186 cells) and the input port -978 ps (``make
+synth-rvr_inport``, 534,139 cells, worst path ``trk_slot_s3`` to ``hd_bad_q``
+as before), the control plane +661 ps and the reconfiguration controller
++291 ps. The output port and the top level were not synthesized on this
+tree. The output port's allocator part (``rvr_outport_vcalloc_credit``,
+45,355 cells at radix 16) is still over 40,000 cells and not split in this
+tree. The new layouts of this tree, all clean at both corners, are the two
+kinds of input list, the credit return, the ingress and the ordering unit's
+VC part (``doc/timing.rst``, Layout results). The row pool's third layout
+was killed by the kernel for memory in detailed routing at 9.1 GB, and
+``make gates`` still has no simulation result.
+
 ``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``remap_first_hold``, and every
 other top-level test of CI passes. ``remap_first_hold`` (design review H8)
 fails on seeds 1 to 3 with the same four errors. On an idle router with

@@ -55,6 +55,16 @@ window, before the input port's read pipeline, the tile's cut and the output
 port's registered map. This tree's sweep is given in the table of checks
 outside CI below.
 
+Since then the row allocator, the ordering unit and the list manager's remap
+fence were split into modules for layout, each proved cycle-equivalent to the
+module before it (`doc/timing.rst`, Units at radix 16), and the radix-64
+top-level runs and CI timings below were not repeated on the split tree. On
+the split RTL, `make synth-rvr_tile` gives -43 ps (428,186 cells) and
+`make synth-rvr_inport` -978 ps (534,139 cells), `make synth-rvr_ctrl` +661 ps
+and `make synth-rvr_reconf` +291 ps. The output port and the top level
+(`make synth-rvr_router`) were not run on this tree. The top-level test
+`remap_first_hold` fails and is listed in `TOP_XFAIL` (`doc/known_issues.rst`).
+
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
