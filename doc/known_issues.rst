@@ -7,12 +7,12 @@ and no known data corruption or hang. Every feature of the requirements is
 built. One top-level test of CI, ``remap_first_hold``, is a known failure,
 because a remap holds an idle level one cycle longer than the interface
 states, which delays a header and loses no packet. This tree is not a
-release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 899 ps, the output port by 219 ps and the tile by 112 ps after the
-attempts on their new microarchitecture, and the top level has not been run
-again since its 2.5 ps miss), ``make gates`` has no simulation result, and at radix 16 only the departure network, the
-broadcast unit, the reconfiguration controller and some parts of the other
-units have a clean layout.
+release: timing at 450 MHz is not closed at radix 64 (after the attempts
+on their new microarchitecture the input port misses by 899 ps, the output
+port by 89 ps and the tile by 43 ps, each as its best figure, while the top
+level now meets setup), ``make gates`` has no simulation result, and at
+radix 16 only the departure network, the broadcast unit, the route lookup
+and some parts of the other units have a clean layout.
 
 Unmet targets and checks
 ------------------------
@@ -24,9 +24,9 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its 16 runs take 117 minutes of processor time (its build took 8.8 minutes of wall time at four jobs, 34 minutes of processor time, 2.4 GB). On commit 142ae5d, whose RTL is that of this tree, every radix-64 run passes: ``make latency-r64`` 12 cycles, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, in ``make test-top-r16``.
+     - The radix-64 top level runs only outside CI, because its 15 runs take 117 minutes of processor time. On this tree's RTL (commit 9621a42) the build took 8.1 minutes of wall time at four jobs and 2.8 GB, and the runs 19.4 minutes at six jobs, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, and ``make test-top-r16`` passes all 16 of its runs on the same commit (13 minutes at six jobs, build included).
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The input port misses by 899 ps (``make synth-rvr_inport``) after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, after three attempts on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. Both nets cross the boundary of the per-list modules, which the kept hierarchy leaves without buffers. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 112 ps (``make synth-rvr_tile``) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps). Each column arbiter now keeps its own copy of every pool's pick column and lane, and the row pools take the pop into their queue counts and free list one cycle late (``POP_STAGE``). Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay), because a reserved column credit now counts in the cycle it arrives, and runs through the credit compare and request, the column arbiter and the grant to the pop, whose net is not buffered across the pool boundary, into the row pool's update (``g_pool[4].u_row_pool/second_addr_q``). A pop decoded per queue from a one-hot copy of the pick is the next step, and it is not built. The row allocator alone (``make synth-rvr_tile_alloc``, 262,316 cells) meets setup with +54 ps on this RTL. The output port misses by 219 ps (``make synth-rvr_outport``), with −218 ps as its best figure, after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). Those register the VC map and the remap hold on entry to the allocator, select the winner's shared take and length from per-request terms, and keep a one-hot owner register per VC. Its worst path starts at the link state register (``u_credit/out_link_up_q``) or the registered map (``u_vcalloc/map_hot_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer and wait counters (``u_vcalloc/u_hand_arb/rr_mask_q[31]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_route`` +277 ps on this tree, ``rvr_depart`` +134 ps, ``rvr_ctrl`` +774 ps, ``rvr_reconf`` +714 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` (a unit of its own for this run) +586 ps. ``rvr_ctrl`` and ``rvr_reconf`` were not run again after the one-condition change of the class 0 map write in ``rvr_ctrl_ports.v`` and the later remap check in ``rvr_reconf.v``. ``rvr_router`` with every unit as a black box (``make synth-rvr_router``) missed setup by 2.5 ps between two units on the output port before its map and hold registers: a VC map register of the control plane into the VC map input of an output port. That input now ends at a register of the output port, and the top level has not been run on this RTL, because its run needs a fresh model of every unit. Hold at the top level was +31 ps. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 89 ps (``make synth-rvr_outport``, 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The run on this tree is the same RTL as the −219 ps run, so we count the difference as the spread of the mapping. Its worst path starts at the link state register (``u_credit/out_link_up_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` +586 ps, and ``rvr_route`` +277 ps on its unchanged RTL. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). No test measures the held case at the input (design review N3).
    * - forced-bank hold of the input's read register
@@ -77,18 +77,18 @@ without the register, with the swap and abort limits moved by one cycle, is
 the fix we see. It is not built, and the formal quiesce harness, the
 controller's checker and ``make test-reconf`` would change with it.
 
-The radix-64 synthesis of this tree's split RTL gives the tile -43 ps
-(``make synth-rvr_tile``, 428,186 cells) and the input port -978 ps (``make
-synth-rvr_inport``, 534,139 cells, worst path ``trk_slot_s3`` to ``hd_bad_q``
-as before), the control plane +661 ps and the reconfiguration controller
-+291 ps. The output port and the top level were not synthesized on this
-tree. The output port's allocator part (``rvr_outport_vcalloc_credit``,
-45,355 cells at radix 16) is still over 40,000 cells and not split in this
-tree. The new layouts of this tree, all clean at both corners, are the two
-kinds of input list, the credit return, the ingress and the ordering unit's
-VC part (``doc/timing.rst``, Layout results). The row pool's third layout
-was killed by the kernel for memory in detailed routing at 9.1 GB, and
-``make gates`` still has no simulation result.
+The radix-64 synthesis of this tree gives the tile -43 ps (``make
+synth-rvr_tile``, 428,186 cells), the input port -978 ps (``make
+synth-rvr_inport``, 534,139 cells, worst path ``trk_slot_s3`` to
+``hd_bad_q`` as before), the output port -89 ps (``make synth-rvr_outport``)
+and the top level +362 ps (``make synth-rvr_router``). The output port's
+allocator (``rvr_outport_vcalloc_credit``, 45,355 cells at radix 16) is
+still over 40,000 cells and not split in this tree. The new layouts of this
+tree, all clean at both corners, are the two kinds of input list, the credit
+return, the ingress and the ordering unit's VC part (``doc/timing.rst``,
+Layout results). The row pool's third layout was killed by the kernel for
+memory in detailed routing at 9.1 GB, and ``make gates`` still has no
+simulation result.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``remap_first_hold``, and every
 other top-level test of CI passes. ``remap_first_hold`` (design review H8)

@@ -148,22 +148,18 @@ is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
 The rows are the output of ``syn/report.sh`` for the runs of this tree's RTL,
-each unit run alone, one at a time, from its own clone. The input port's run
-read the RTL with the read register and header copy and with each list as a
-module of its own (see Read pipeline under Failing paths). The control plane's
-run read the RTL before a comment was added to ``rvr_ctrl_ports.v``, and the
-departure network and broadcast unit runs read the same RTL as this tree. The
-route lookup ran on this tree (1 minute, 0.9 GB). The tile's row is its fourth attempt, and the row allocator's row is
-its run alone on the same RTL. The allocator met timing with 287 ps to spare
-and 227,184 cells on the RTL before the tile's second attempt. On this RTL it
-has 262,316 cells and 54 ps to spare, on a path from the arriving column
-credit to the pop, with the quarter-period delay at both ends. The top level's row is its run with every unit as a black
-box (see Top level with black boxes), on the RTL before the output port
-registered its VC map and hold. Its worst path ended at that input, which now
-ends at a register, and the top level has not been run again, because its run
-needs a fresh model of every unit. The control plane and the reconfiguration
-controller were not run again after their one-condition changes (the class 0
-map write rule and the later remap check).
+each unit run alone, one at a time, from a clone with this tree's RTL. The
+output port and the top level ran last, in one build tree that held the
+models of the other unit runs (see Top level with black boxes). The input port
+reads the RTL with the read register and header copy, each list as a module
+of its own and the list manager's remap fences split out. The tile reads the
+row allocator split into its pool and column modules. The route lookup and
+the row allocator alone were not run on this tree, and their rows are from
+the RTL before those splits (the route lookup's RTL is unchanged). The
+allocator met timing with 287 ps to spare and 227,184 cells on the RTL
+before the tile's second attempt, and with 54 ps and 262,316 cells on the
+RTL before its split, on a path from the arriving column credit to the pop,
+with the quarter-period delay at both ends.
 
 .. list-table::
    :header-rows: 1
@@ -178,28 +174,28 @@ map write rule and the later remap check).
      - worst setup path
      - make target
    * - ``rvr_inport``
-     - 535,523
+     - 534,139
      - 52
-     - -899
+     - -978
      - +7
      - kept
-     - ``trk_slot_s3[1] to u_lists/g_list[100].u_list/hd_bad_q``
+     - ``trk_slot_s3[0] to u_lists/g_list[100].u_list/hd_bad_q``
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 286,504
+     - 276,585
      - 64
-     - -219
+     - -89
      - -6
      - kept
-     - ``u_credit/out_link_up_q to u_vcalloc/u_hand_arb/rr_mask_q[31]``
+     - ``u_credit/out_link_up_q to u_vcalloc/u_hand_arb/rr_mask_q[62]``
      - ``make synth-rvr_outport``
    * - ``rvr_tile``
-     - 441,102
+     - 428,186
      - 64
-     - -112
+     - -43
      - -6
      - kept
-     - ``out_ccrd_ql_q[8] to g_pool[4].u_row_pool/second_addr_q[10]``
+     - ``out_ccrd_ql_q[18] to g_pool[5].u_row_pool/stored_second_side[84]``
      - ``make synth-rvr_tile``
    * - ``rvr_depart``
      - 628,568
@@ -210,20 +206,20 @@ map write rule and the later remap check).
      - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
      - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
-     - 240,456
+     - 239,395
      - 16
-     - +774
+     - +661
      - +1
      - kept
-     - ``u_axil.u_aw.read_ptr_q to u_ports/cfg_rsv_vc_q[226]``
+     - ``u_axil.u_aw.read_ptr_q to cfg_role_start``
      - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
-     - 61,415
+     - 62,792
      - 0
-     - +714
+     - +291
      - +33
      - flat
-     - ``cfg_bus_wr_data[16] to done_wide[61]``
+     - ``cfg_bus_wr_data[16] to rcf_wr_resp[1]``
      - ``make synth-rvr_reconf``
    * - ``rvr_reconf_count``
      - 294,448
@@ -260,10 +256,10 @@ map write rule and the later remap check).
    * - ``rvr_router``
      - 197
      - 0
-     - -3
+     - +362
      - +31
      - units as black boxes
-     - ``u_ctrl`` (``cfg_vc_map_q[0]``) to ``g_port[0].u_outport`` (``cfg_vc_map[0]``)
+     - ``g_port[0].u_outport to g_tile[0].u_tile``
      - ``make synth-rvr_router``
 
 Failing paths
@@ -397,10 +393,23 @@ off the path, and a copy of ``out_link_up_q`` for the requests would take off
 its buffer tree. Neither is built, because it changes ``rvr_arb``, which
 every unit uses. Folding the handoff condition into the request instead would
 change which requests are granted in some cycles. The two attempts are spent,
-so the miss stays in the known issues with -218 ps as its best figure. Hold
-is -6 ps as before. The top level (``make synth-rvr_router``) was not run
-on this RTL. Its earlier miss ended at the output port's ``cfg_vc_map``
-input, which now goes straight into ``map_in_q`` and ``out_vc_map_q``.
+so the miss stays in the known issues. Hold is -6 ps as before.
+
+The same RTL run again on this tree (``make synth-rvr_outport``, 9 minutes,
+1.8 GB) misses by 89 ps with 276,585 cells, which is now its best figure. The
+RTL of the output port did not change between the two runs, and the flow
+settings of the other units did, so we take the 130 ps between them as the
+spread of the mapping rather than a gain of the design. The worst path is the
+same: ``u_credit/out_link_up_q`` through its buffer tree (240 ps), request
+forming, the handoff arbiter and the reduce of the handoff condition into
+``u_vcalloc/u_hand_arb/rr_mask_q[62]``, 2,271 ps against 2,183 ps, with a
+total negative slack of -26,086 ps. Hold misses by 6 ps, as before.
+
+The top level (``make synth-rvr_router``, 21 minutes, 8.0 GB) now meets
+setup with 362 ps to spare and hold with 31 ps. Its earlier miss ended at the
+output port's ``cfg_vc_map`` input, which now goes straight into
+``map_in_q`` and ``out_vc_map_q``, and its worst path is now between an
+output port and a tile (``g_port[0].u_outport`` to ``g_tile[0].u_tile``).
 
 The route lookup with adaptive selection (``make synth-rvr_route``) keeps
 +247 ps with the split group table (it had +303 ps). Its worst path starts
@@ -616,6 +625,12 @@ lists and a bad flag worked out in each list from the CRC events are the
 next steps, and neither is built. Layout's buffering would shorten both nets
 as well, which this figure leaves out.
 
+The same pipeline run again on this tree, with the list manager's remap
+fences and the ordering unit's VC parts split out as modules
+(``make synth-rvr_inport``, 534,139 cells), misses by 978 ps on the same
+path, from ``trk_slot_s3[0]`` into ``hd_bad_q`` of list 100. The split
+changed no logic on that path, so -899 ps stays the best figure.
+
 The tile (``make synth-rvr_tile``, row 7, column 7) misses setup by 543 ps
 on its first run. Its worst path is the first check of a flit that the row
 bus writes into an empty queue of a row pool, which is the head of that queue
@@ -815,9 +830,17 @@ register. A column pool of 128 flits with a reserve of six would take the
 arriving credit off the path altogether (``doc/architecture.rst``, Credit
 loops), at the area given there.
 
-In the router the row bus starts at a register of the input port, and the
-top-level run with the boundary models will show how much of the
-quarter-period input delay the real wire leaves.
+The same RTL run again on this tree, with the row allocator split into its
+pool and column modules (``make synth-rvr_tile``, 428,186 cells), misses by
+43 ps, its best figure. The worst path is of the same kind, from
+``out_ccrd_ql_q[18]`` with the 555 ps input delay through the column arbiter
+and the pop into the stored second entry of row pool 5. In the router the
+credit register is a register of the output port. The top-level run below
+times every path from an output port into a tile from its real launching
+register, through the tile's boundary model, and its worst such path has
+362 ps to spare, so the tile's miss is left by the quarter-period input delay
+of a run alone. The tile's own register-to-register paths do not show there,
+and layout must still close the path with wire.
 
 The top level with every unit as a black box (``make synth-rvr_router``)
 maps 197 cells of glue, the reset synchronizer and the tie-offs, around 197
@@ -836,6 +859,11 @@ outputs to the router's pins have at least 1,396 ps to spare. The models keep
 the worst bit of each bus and no wire parasitics (see Top level with black
 boxes), so these are figures before layout. The misses of the input port and
 the tile start and end at their own registers and do not show here.
+
+The run on this tree, with the models of this tree's unit runs, meets setup
+with 362 ps to spare and hold with 31 ps (21 minutes, 8.0 GB). The VC map
+path is gone from its worst paths, and the worst now runs from an output port
+into a tile (``g_port[0].u_outport`` to ``g_tile[0].u_tile``).
 
 Area
 ----
@@ -857,26 +885,26 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 535,523
+     - 534,139
      - 52
      - 64
-     - 34,273,472
+     - 34,184,896
      - 3,328
-     - ``make synth-rvr_inport``, second attempt on the read pipeline
+     - ``make synth-rvr_inport``, second attempt on the read pipeline, run again on this tree
    * - ``rvr_outport``
-     - 277,900
+     - 276,585
      - 64
      - 64
-     - 17,785,600
+     - 17,701,440
      - 4,096
-     - ``make synth-rvr_outport``, third attempt on the rebuilt allocator
+     - ``make synth-rvr_outport``, second attempt on the registered map and hold, run again on this tree
    * - ``rvr_tile``
-     - 441,102
+     - 428,186
      - 64
      - 64
-     - 28,230,528
+     - 27,403,904
      - 4,096
-     - ``make synth-rvr_tile``, fourth attempt
+     - ``make synth-rvr_tile``, fourth attempt, run again on this tree
    * - ``rvr_depart``
      - 628,568
      - 0
@@ -885,17 +913,17 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 0
      - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
-     - 240,456
+     - 239,395
      - 16
      - 1
-     - 240,456
+     - 239,395
      - 16
      - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
-     - 61,415
+     - 62,792
      - 0
      - 1
-     - 61,415
+     - 62,792
      - 0
      - ``make synth-rvr_reconf``
    * - ``rvr_reconf_count``
@@ -923,7 +951,7 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 
      - 
      - 
-     - 81,529,109
+     - 80,530,065
      - 11,536
      - 
 
