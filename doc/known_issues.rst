@@ -8,7 +8,7 @@ built and no top-level test of CI is known to fail, but this tree is not a
 release: timing at 450 MHz is not closed at radix 64 (the input port misses
 by 899 ps, the output port by 219 ps and the tile by 112 ps after the
 attempts on their new microarchitecture, and the top level has not been run
-again since its 2.5 ps miss), ``make gates`` has no simulation result, and at radix 16 only the departure network, the
+again since its 2.5 ps miss), ``make gates-reset`` has no result, and at radix 16 only the departure network, the
 broadcast unit, the reconfiguration controller and some parts of the other
 units have a clean layout.
 
@@ -32,7 +32,7 @@ Unmet targets and checks
    * - make pnr
      - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list and the input port's credit return and ingress are clean under the earlier port rule, the lists on their RTL before the read pipeline. The row pool (``make pnr-rvr_pool_row``, now with its registered pop) missed in two attempts on its RTL before that change: hold at its macros' write data under the earlier port rule (-12 ps left at the resizer's buffer limit), then 251 global-route overflows at its output pins, after which global routing now passes small overflow to the detailed router; no run has followed that change. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's glue is set up. Three blocks are over 40,000 cells and need an RTL split before a layout: the row allocator ``rvr_tile_alloc`` (47,566 cells), the ordering unit ``rvr_inport_order`` (41,525) and what is left of the list manager ``rvr_inport_lists`` after its lists became parts (about 54,000 by a plain Yosys estimate, 30,000 of it the remap fence). Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
-     - ``make gates`` has no simulation result. The radix-4 netlist is synthesized (``make gates-synth``, 37 minutes, 4.7 GB) and has 1.46 million cells, and every one of its 259 cell types has a model. It does not fit in the machine's 24 GB in either simulator: Icarus held 16.7 GB while still compiling and needs about 22 GB by the per-cell figure of a pool netlist, and Verilator held 13.6 GB after 20 minutes with no C++ written. Both were stopped, so neither the basic test on the netlist (``make gates-top``) nor the reset-from-X check (``make gates-reset``) has run. The first synthesis of this tree kept every unit as a black box, because the router's black-box list of ``make synth`` reached the gate-level run, and failed in seconds. A per-unit Verilator build (``hier_block``) or a host with at least 32 GB is the next step (``doc/timing.rst``, Gate level).
+     - ``make gates-reset`` has no result. The basic test passes on the radix-4 netlist of d87da08 (``make gates-top``, each unit verilated into a library of its own). The reset check runs unit by unit in Icarus until the unit traces settle, because the whole netlist does not fit in the machine's 24 GB. Its builds are done but its rounds were not run (``doc/timing.rst``, Gate level).
    * - coverage
      - ``make coverage`` over the 143 data files of the two-core CI run of this tree (commit 37e1048) reaches 100.0% of lines (3,001 of 3,001) and 98.6% of branches (4,785 of 4,855). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - mutant rows

@@ -1855,24 +1855,53 @@ equal data. An X output is therefore traced to the X flops of its cone, which
 are set to 0 and then to 1. If the output does not change, the X came from the
 models, and otherwise a flop without reset drives a control output.
 
-``make gates-synth`` writes the netlist in 37 minutes at 4.7 GB. It has 1.46
-million cells, 62,502 flops with reset and 88,316 without, 365 macros and no
-latch or clock gate. Every instance of a unit and of its sub-blocks is a
-module of its own (187 modules). Every one of its 259 cell types has a model.
-Neither simulation has a result, because the netlist does not fit in the
-machine's 24 GB. Icarus (``ivl``) held 16.7 GB and was still compiling when
-it was stopped, and at about 15 KB per cell, as measured on a pool netlist,
-it needs about 22 GB. Verilator held 13.6 GB and had spent 20 minutes in one
-pass with no C++ written when it was stopped. Cutting the netlist to the cone
-of the checked outputs keeps 91% of the cells, so it does not help. The flow
-of both checks was run instead on the netlist of the radix-16 row pool
-(17,412 cells and 8 macros, from ``make pnr-rvr_pool_row``) against its
-RTL, with a testbench that was not kept: from X in Icarus every control
-output was known in reset, and there was no mismatch over 20,000 random
-cycles in Icarus or on three seeds in Verilator. That says nothing about the
-router's netlist. A Verilator build that compiles each unit's module on its
-own (``hier_block``) or a host with at least 32 GB is the next step, and
-neither has been tried.
+The netlist does not fit in either simulator whole. Flat, Verilator held
+13.6 GB after 20 minutes with no C++ written, a ``--hierarchical`` build was
+killed at 9.3 GB in its first run (which still reads every unit), and Icarus
+held 16.7 GB while still compiling. Both checks therefore split the netlist at
+its units, the netlist modules that the top module instantiates
+(``dv/gates/split_units.awk``), so a change of hierarchy needs no list to be
+updated. On this tree there are 20 of them: four input ports (about 239,000
+cells each), four output ports (75,000), four tiles (48,000), the control
+plane (29,000), the reconfiguration controller, its counter, the broadcast
+unit and the four ports of the departure network. The top module keeps 149
+cells of glue.
+
+For ``make gates-top`` each unit is verilated alone into a library of its own
+(``--lib-create``, the libraries that a hierarchical build makes for its
+blocks), and the top-level build reads only their wrappers. The testbench, its
+link models and ``rvr_router_chk`` are unchanged.
+
+For ``make gates-reset`` we run the top module in Icarus with every unit on a
+stub that replays the unit's recorded outputs, and each unit alone on the
+inputs that the top level recorded. Every flop and macro word of a unit starts
+at X in its own run. A cycle is recorded as two samples, one before the
+testbench moves its inputs (0.5 ns after the edge) and one after. Round 0 runs
+the top level with every unit output at X. Each later round runs the top level
+on the unit outputs of the round before, and the rounds stop when the top level
+records the same unit inputs twice (``dv/gates/reset_units.sh``). The traces
+are then a consistent simulation of the whole netlist at cycle granularity, so
+an input of a unit is known exactly where its driver, through the glue, is
+known, and the checks of the whole-netlist testbench apply unchanged at the top
+level. Rounds that do not settle within ``GATES_ROUNDS`` (12) fail. We ran this
+scheme on a small netlist of three units with glue, against the same netlist
+simulated whole, and both gave the same verdict with and without an unreset
+flop on a checked output. The unit pins that stay X after reset are written to
+``x_pins.txt``.
+
+The netlist of this tree (d87da08) came from ``make gates-synth`` in 46.5
+minutes at 5.0 GB (GNU time, with other jobs on the machine). It has 1.49
+million cell instances of 399 types, every one with a model (``models.ok``),
+in 331 modules. The basic test passed on it (``make gates-top``): 96 packets
+in and 96 out in 5,015 cycles, with a zero-load latency of 12 cycles. The unit
+libraries took 105 minutes one after another, with the largest process at
+5.5 GB. The top-level build took 2 minutes at 2.1 GB and the run 36 seconds.
+The build's processes together peaked at 7.8 GB, sampled every 5 seconds.
+``make gates-reset`` has no result. Its Icarus builds are done (the largest,
+an input port, 5 minutes at 3.2 GB), but the rounds were not run. The block
+splits that land on main change the hierarchy, so the units and these figures
+change with them, and ``make gates`` on a new tree synthesizes and splits the
+netlist again with no manual step.
 
 .. list-table::
    :header-rows: 1
@@ -1882,11 +1911,11 @@ neither has been tried.
      - result
      - make target
    * - cell models of the radix-4 netlist
-     - every one of 259 cell types has a model with a body
+     - every one of 399 cell types has a model with a body (d87da08)
      - ``make gates`` (``models.ok``)
-   * - basic traffic with the scoreboard, radix-4 netlist, Verilator
-     - no result: stopped at 13.6 GB after 20 minutes with no C++ written
+   * - basic traffic with the scoreboard, radix-4 netlist, Verilator, unit libraries
+     - PASS, 96 of 96 packets in 5,015 cycles (d87da08)
      - ``make gates-top``
-   * - reset from X, radix-4 netlist, Icarus
-     - no result: stopped at 16.7 GB while compiling
+   * - reset from X, radix-4 netlist, Icarus, unit by unit
+     - no result: built, rounds not run
      - ``make gates-reset``

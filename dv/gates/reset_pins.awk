@@ -1,6 +1,11 @@
 # Adds to every cell model with an asynchronous set or reset pin a check, for the
 # reset testbench in Icarus, that the pin is never X at a clock edge. The Liberty
-# models treat an X on those pins as inactive and load D, which would hide it.
+# models treat an X on those pins as inactive and load D, which would hide it. The
+# count goes to the testbench named by -v top (rvr_gates_reset_tb by default).
+
+BEGIN {
+  if (top == "") top = "rvr_gates_reset_tb"
+}
 
 /^module/ {
   pins = ""
@@ -16,9 +21,9 @@
   print "`ifdef RVR_GATES_RESET_PINS"
   print "  always @(posedge CLK)"
   print "    if (^{" pins "} === 1'bx) begin"
-  print "      if (rvr_gates_reset_tb.reset_pin_errors < 8)"
+  print "      if (" top ".reset_pin_errors < 8)"
   print "        $display(\"ERROR: X on a reset pin of %m\");"
-  print "      rvr_gates_reset_tb.reset_pin_errors = rvr_gates_reset_tb.reset_pin_errors + 1;"
+  print "      " top ".reset_pin_errors = " top ".reset_pin_errors + 1;"
   print "    end"
   print "`endif"
   checked++

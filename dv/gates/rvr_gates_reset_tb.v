@@ -152,6 +152,10 @@ module rvr_gates_reset_tb;
       @(posedge clk);
       #0.5 check("after reset");
     end
+
+    // Two more cycles, so that a run on unit stubs records the inputs of the last
+    // checked cycle.
+    repeat (2) @(posedge clk);
     if (errors == 0 && reset_pin_errors == 0)
       $display("PASS: every control output known in reset and %0d cycles after", CHECK_CYCLES);
     else
