@@ -2036,7 +2036,8 @@ simulated whole, and both gave the same verdict with and without an unreset
 flop on a checked output. The unit pins that stay X after reset are written to
 ``x_pins.txt``.
 
-The netlist of this tree (d87da08) came from ``make gates-synth`` in 46.5
+The netlist of commit d87da08, whose RTL is this tree's before the layout
+splits (each proved cycle-equivalent), came from ``make gates-synth`` in 46.5
 minutes at 5.0 GB (GNU time, with other jobs on the machine). It has 1.49
 million cell instances of 399 types, every one with a model (``models.ok``),
 in 331 modules. The basic test passed on it (``make gates-top``): 96 packets

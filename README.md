@@ -42,28 +42,19 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (the input port misses by 899 ps, the output port by 219 ps and the tile by 112 ps after the attempts on their new read pipeline, cuts and registered inputs, and the top level has not been run again since its 2.5 ps miss), `make gates` has no simulation result (the radix-4 netlist does not fit in the machine's memory in either simulator), and at radix 16 only the departure network, the route lookup, the broadcast unit, the reconfiguration controller and some parts of the other units have a clean layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 89 ps and the tile by 43 ps, while the top level meets setup with 362 ps), `make gates-reset` has no result (the basic test passes on the radix-4 netlist, `make gates-top`), and at radix 16 only the departure network, the route lookup, the broadcast unit and some parts of the other units have a clean layout. The top-level test `remap_first_hold` fails and is listed in `TOP_XFAIL`. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
 Figures of this tree unless the row says otherwise. The radix-64 top-level
-runs, the radix-16 set (`make test-top-r16`, 10 runs) and `make latency` were
-made on commit 142ae5d, whose RTL is that of this tree (the later commits
-change one top-level test, a proof harness and documents). The radix-4 seed
+runs, the radix-16 set (`make test-top-r16`, 16 runs) and `make latency` were
+made on commit 9621a42, whose RTL is that of this tree. The radix-4 seed
 sweep over seeds 22 to 211 ran on commit a1ebada with the link model's loss
 window, before the input port's read pipeline, the tile's cut and the output
 port's registered map. This tree's sweep is given in the table of checks
-outside CI below.
-
-Since then the row allocator, the ordering unit and the list manager's remap
-fence were split into modules for layout, each proved cycle-equivalent to the
-module before it (`doc/timing.rst`, Units at radix 16), and the radix-64
-top-level runs and CI timings below were not repeated on the split tree. On
-the split RTL, `make synth-rvr_tile` gives -43 ps (428,186 cells) and
-`make synth-rvr_inport` -978 ps (534,139 cells), `make synth-rvr_ctrl` +661 ps
-and `make synth-rvr_reconf` +291 ps. The output port and the top level
-(`make synth-rvr_router`) were not run on this tree. The top-level test
-`remap_first_hold` fails and is listed in `TOP_XFAIL` (`doc/known_issues.rst`).
+outside CI below. The radix-64 synthesis figures are in `doc/timing.rst`
+(Results at radix 64): the input port -978 ps on this tree (-899 ps at
+best), the output port -89 ps, the tile -43 ps and the top level +362 ps.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -124,12 +115,12 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree's allocator RTL in 38 minutes beside other jobs |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic and the port-count tests | 18 minutes of wall time for the build and the runs at two jobs | pass on this tree's RTL (commit 142ae5d): 10 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED`, `single_flow` 1.000 for all 18 flows |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests and the role tests | 13 minutes of wall time for the build and the runs at six jobs | pass on commit 9621a42 (this tree's RTL): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED` |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | on this tree (commit 37e1048), seeds 2 to 51: 300 of 300 runs pass, and `make sweep-keep` (the 8 seeds that once failed) passes; on commit a1ebada with the link model's loss window, seeds 22 to 211: 1,140 of 1,140 pass. `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on this tree's tile RTL, `column_stream` 1.000, head wait 32 cycles (bound 576) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on the control plane before its class 0 map write rule (seed 64, 45,098 checks), not run again |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 8.8 minutes of wall time and 34 minutes of processor time at four jobs (2.4 GB), 16 runs 25 minutes of wall time at six jobs and 117 minutes of processor time | pass on commit 142ae5d (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 8.1 minutes of wall time at four jobs (2.8 GB), 15 runs 19.4 minutes of wall time at six jobs | pass on commit 9621a42 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | not run on this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
@@ -140,11 +131,13 @@ at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` the parts of the larger ones (`doc/timing.rst`, Units at
 radix 16), all from `syn/config.mk` and `syn/constraint.sdc`. A unit's glue is
 laid out with its parts as macros (`make pnr-rvr_depart_glue`), so far for the
-departure network only. `make gates` synthesizes the radix-4 netlist (1.46
-million cells), which does not fit in 24 GB in Verilator or Icarus, so its
-basic test and its start from X have no result. The radix-4, 16 and 64 testbenches are built hierarchically
+departure network only. `make gates` synthesizes the radix-4 netlist (1.49
+million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
+it is split at its units. Its basic test passes (`make gates-top`, on the
+netlist of commit d87da08, before the layout splits), and its start from X
+(`make gates-reset`) has not run. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
-radix-64 build took 8.8 minutes at four compile jobs on six cores of a
-shared machine (34 minutes of processor time, 2.4 GB in its largest process),
-and its 16 runs take 117 minutes of processor time, which does not fit in CI. The test plan and results are in
+radix-64 build took 8.1 minutes at four compile jobs on a shared machine
+(2.8 GB in its largest process), and its 15 runs take about 117 minutes of
+processor time, which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
