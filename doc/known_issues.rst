@@ -164,6 +164,8 @@ Weaknesses
      - With ``POOL_RSV`` = 5 a 64-flit column pool keeps 4 shared flits (16 before), so one (class, level) queue of a tile row can hold at most 9 flits of a column pool (20 before). A stalled output therefore absorbs less of a flow before its sources stop. The reserved credit that arrives is counted in the same cycle by both checks, which puts the output's credit register, across the column wires, on the tile's worst path (``make synth-rvr_tile``). A 128-flit column pool with a reserve of 6 is the alternative (``doc/architecture.rst``, Credit loops) and is not built.
    * - remap hold at an idle port
      - A remap holds an idle level at its output for one cycle more than the interface states, so a header that reaches the output then waits up to 4 cycles (see Known failing tests). Whether the hold starts a cycle early at the output or ends a cycle late is not known from the pins.
+   * - remap held time against the bound
+     - Worked from the architecture's walk table, a remap holds its level at the output one cycle past ``QUIESCE_BOUND``: with a bound of 5 and a 1-flit packet granted in the first held cycle the output holds for 6 cycles (the swap in the controller's fourth held cycle, ``PORT_VC_MAP`` reading the new VC two cycles later and the output's registered hold falling one cycle after that), and an abort at a bound B holds for B + 1 cycles, where the interface states at most the bound. No test or proof checks the held time at the output against the bound in force: the quiesce proofs count the controller's hold against 256. This was found by a design review of the fix for ``remap_first_hold``, not by a run. That fix (the controller reading the output's queue activity one cycle earlier, swapping while the wait plus 2 is within the bound and aborting at the bound minus 1) corrects both and is not built. Its review also asks for a held-time property counted at the output and tests at bounds 5 and 6.
    * - remap fence width
      - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it and the timing of the fence compare were not separated.
    * - drops at the input and the remap fence
