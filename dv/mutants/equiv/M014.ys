@@ -1,5 +1,5 @@
 # M014 against the RTL: one switch tile at radix 4, structural equivalence
-# files: rtl/common/rvr_pool.v rtl/switch/rvr_tile.v (and the row allocator parts read as black boxes)
+# files: rtl/common/rvr_pool.v rtl/switch/rvr_tile.v
 # launch_valid_s7 differs only in its reset value and is left unpaired. The row
 # allocator and the pool storage, which the fault does not touch, are black boxes
 # that both copies share once their inputs are paired, so the proof holds for any
