@@ -1239,7 +1239,11 @@ points.
      - lines
      - branches
      - state
-   * - every run of ``make coverage`` (143 data files of the two-core CI run on commit 37e1048, the RTL and testbench of this tree)
+   * - every run of ``make coverage`` (148 data files of the eight-core CI run on commit de5ad48, the RTL and testbench of this tree)
+     - 2,990 of 2,990 (100.0%)
+     - 4,781 of 4,850 (98.6%)
+     - one line excluded, and the whole files named in the known issues. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded as before
+   * - every run of ``make coverage`` (143 data files of the two-core CI run on commit 37e1048, before the layout splits)
      - 3,001 of 3,001 (100.0%)
      - 4,785 of 4,855 (98.6%)
      - one line excluded, and the whole files named in the known issues. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded as a ``cover`` row because ``make formal-column-age`` proves it unreachable at radix 4 and 16
