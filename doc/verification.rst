@@ -1175,8 +1175,8 @@ shows.
      - every run passes. Latency 12 cycles (252 packets, min, max and mean 12). Throughput 0.9784 of port bandwidth out, 0.9974 in. Adaptive: UGAL 99.4% of 0.5 (49.5% of it non-minimal), minimal adaptive 50.1%. ``reconfig``: longest input stall 1 cycle at port 0 (limit 256), 3 remaps done, none aborted, 57,172 packets, 3 not delivered, all counted as ``DROP_DISABLED``, one re-route. ``role_change_load``: 20,537 packets, 91 counted as ``DROP_DISABLED``, longest stall 20 cycles. ``drop_disabled``: 31,744 packets for port 1 and 26,948 routed again and counted as ``DROP_DISABLED`` at the switch-off. The build took 8.8 minutes of wall time at four jobs (34 minutes of processor time, 2.4 GB), the runs 25 minutes of wall time and 117 minutes of processor time
    * - ``make test-top-r16`` and ``make latency`` on commit 142ae5d, without coverage, at two jobs
      - pass, 10 runs, 18 minutes of wall time for the build and the runs. ``latency`` 12 cycles (240 packets). ``throughput`` 0.9425 of port bandwidth out (0.9426 in), against 0.9638 before the read pipeline and the column reserve of five. ``adaptive``: UGAL 100.9% of 0.5 (51.2% of it non-minimal), minimal adaptive 50.0%. ``reconfig``: longest input stall 5 cycles at port 14 (limit 256), 3 remaps, none aborted, 13,483 packets, 3 counted as ``DROP_DISABLED``. ``role_change_load``: 4,687 packets, 81 ``DROP_DISABLED``, longest stall 61 cycles. ``single_flow`` 1.000 for all 18 flows. ``random``, ``backpressure``, ``contain``, ``linkdrop`` and ``valiant_off`` pass. The role tests and ``hint_values`` are not in ``TOP_R16_TESTS`` and have run at RADIX 4 only
-   * - ``make -j3 sweep-keep sweep-top SWEEP_SEEDS="$(seq 2 51)"`` on commit 37e1048 (this tree's RTL and testbench), RADIX 4 without coverage, beside the radix-64 runs
-     - 300 of 300 runs pass (50 seeds of each test of ``SWEEP_TESTS``), no assertion message. ``sweep-keep``, started in the same make, failed to build, because it and ``sweep-top`` built the sweep binary at the same time and the precompiled header of one build was read by the other. ``make sweep-keep`` alone then passed its 8 seeds (``reconfig`` 38 and 50, ``linkdrop`` 82, 99, 131, 141, 174 and 183). Seeds 22 to 211 (1,140 runs) passed on commit a1ebada with the link model's loss window, before the timing changes of this tree
+   * - ``make COVERAGE=0 -j4 sweep-top SWEEP_SEEDS="$(seq 2 51)"`` and then ``make sweep-keep`` on commit de5ad48 (this tree's RTL and testbench), RADIX 4
+     - 300 of 300 runs pass (50 seeds of each test of ``SWEEP_TESTS``), no assertion message, and ``sweep-keep`` passes its 8 seeds (``reconfig`` 38 and 50, ``linkdrop`` 82, 99, 131, 141, 174 and 183). The same sweep passed on commit 37e1048, where ``sweep-keep`` started in the same make failed to build, because both targets built the sweep binary at once and one read the other's precompiled header, so the two run one after the other. Seeds 22 to 211 (1,140 runs) passed on commit a1ebada with the link model's loss window, before the timing changes of this tree
    * - ``make test-inport``, ``mt-inport-smoke.1``, ``lint-r4``, ``lint-r16``, ``lint-r64-rvr_inport``, ``lint-format``, ``elab-r4``, ``elab-r16`` and ``elab-r64-rvr_inport`` after the ordering unit was split into ``rvr_inport_order_vc``
      - pass. All 25 ``test-inport`` runs print the same lines as on the single module, with the same figures and cycle counts, and their logs differ only in the simulator's run-time lines. Every line and branch of ``rvr_inport_order.v`` and ``rvr_inport_order_vc.v`` is hit by these runs alone. ``elab-r4`` 218,041 cells, ``elab-r16`` 1,462,698 (7.4 GB) and ``elab-r64-rvr_inport`` 79,834 (79,526 before). The top-level tests were not run on this change.
    * - ``make -j2 sweep-top SWEEP_TESTS="version_wrap version_wrap4 linkdrop_window" SWEEP_SEEDS="1 2 3"`` and ``top-run-r4-<test>`` for the same three tests on seeds 1 to 3 (``TOP_SEED``), on this tree's RTL with the link-down checks at the interface's bound and the declared credit hold
