@@ -1594,8 +1594,8 @@ testbench's error limit, the others by an assertion of the unit checker).
      - last result
    * - ``make formal-long``
      - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
-     - 21 to 29 minutes of one core
-     - proved by abc pdr in 38 minutes of wall clock (2,298 s) on this tree's allocator RTL with the column copies and the arriving column credit, beside other jobs (41 minutes on the tile's third attempt)
+     - 21 to 38 minutes of one core
+     - proved by abc pdr in 29 minutes of wall clock (1,745 s) on this tree (commit e375294, the row allocator in its layout parts), beside other jobs. It took 38 minutes on the RTL before the split and 41 on the tile's third attempt
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time

@@ -114,7 +114,7 @@ last result.
 
 | target | what | time | last result |
 |---|---|---|---|
-| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree's allocator RTL in 38 minutes beside other jobs |
+| `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree (commit e375294) in 29 minutes beside other jobs |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests and the role tests | 13 minutes of wall time for the build and the runs at six jobs | pass on commit 9621a42 (this tree's RTL): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED` |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | on this tree (commit de5ad48), seeds 2 to 51: 300 of 300 runs pass, and `make sweep-keep` (the 8 seeds that once failed) passes; on commit a1ebada with the link model's loss window, seeds 22 to 211: 1,140 of 1,140 pass. `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on this tree's tile RTL, `column_stream` 1.000, head wait 32 cycles (bound 576) |
