@@ -121,54 +121,54 @@ of memory, with the same verifier.
      - 150
      - 1350
    * - ``model-remap-first``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 21,726
+     - 1
+     - 70
+     - 1
+     - 72
    * - ``model-remap-first-snapshot``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 19,450
+     - 2
+     - 79
+     - 1
+     - 79
    * - ``model-remap-first-snapshot-flap``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 389,899
+     - 31
+     - 102
+     - 1
+     - 103
    * - ``model-remap-until``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 22,102
+     - 1
+     - 84
+     - 1
+     - 86
    * - ``model-remap-until-snapshot``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 19,826
+     - 1
+     - 75
+     - 1
+     - 76
    * - ``model-remap-until-snapshot-flap``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 563,144
+     - 46
+     - 115
+     - 1
+     - 116
    * - ``model-order-remap``
-     - not measured
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 836,084
+     - 73
+     - 151
+     - 1
+     - 153
 
 The translation and compile of the ordering model take about 100 s of
 user time, and of the credit model about 10 s. ``model-order-columns-hang``
@@ -178,10 +178,19 @@ took 310 s of user time whole, over the limit, with 202 s in its verifier
 and a commit (see Findings). Cut down, it still reports the hang, after
 1,016,046 states, in 185 s of user time whole (84 s in its verifier). That
 run was made outside the machine's job slots, at low priority, because no
-slot was free. The configurations marked "not measured" did not get a run
-slot on the shared machine in the time available. Their verifiers took at
-most 43 s in the earlier run with two threads, so they are expected to take
-well under five minutes whole, but that has not been shown.
+slot was free.
+
+The last seven configurations of the table were measured later in the same
+way, one at a time. Rumur has no option that caps the memory of a run, so each
+run's address space was limited to 1.5 GiB (``ulimit -v``). Every one gave
+its expected result well inside both limits. The longest is
+``model-order-remap``, with 151 s of user time whole and 73 s in its verifier
+(836,084 states), so none of them is cut down. The largest process of every
+run was the C compiler, at 335 MB. A configuration that ends in a
+counterexample stops at the first error it finds, so its state count depends
+on the search order and differs from the run with two threads. For example,
+``model-remap-first-snapshot-flap`` found its reorder after 389,899 states
+here and after 226,709 there.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
