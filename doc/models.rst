@@ -186,7 +186,10 @@ run's address space was limited to 1.5 GiB (``ulimit -v``). Every one gave
 its expected result well inside both limits. The longest is
 ``model-order-remap``, with 151 s of user time whole and 73 s in its verifier
 (836,084 states), so none of them is cut down. The largest process of every
-run was the C compiler, at 335 MB. A configuration that ends in a
+run was the C compiler, at 335 MB. The verifier of ``model-order-remap``,
+run again alone, held at most 77 MB, and it took 92 s of user time that time,
+so its processor time moves by about a quarter with the load of the machine.
+A configuration that ends in a
 counterexample stops at the first error it finds, so its state count depends
 on the search order and differs from the run with two threads. For example,
 ``model-remap-first-snapshot-flap`` found its reorder after 389,899 states
