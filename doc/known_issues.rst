@@ -43,7 +43,7 @@ Unmet targets and checks
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
    * - Murphi model times
-     - Every configuration has been measured whole with one verifier thread (``make model-...``, ``doc/models.rst``, Results): credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 99 s, remap-drain 103 s, remap-drain-flap 151 s, remap-first 70 s, remap-first-snapshot 79 s, remap-first-snapshot-flap 102 s, remap-until 84 s, remap-until-snapshot 75 s, remap-until-snapshot-flap 115 s and order-remap 151 s of processor time. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s), so link changes in that rejected design are not explored.
+     - Every configuration has been measured whole with one verifier thread (``make model-...``, ``doc/models.rst``, Results): credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 100 s, remap-drain 103 s, remap-drain-flap 151 s, remap-first 70 s, remap-first-snapshot 79 s, remap-first-snapshot-flap 102 s, remap-until 84 s, remap-until-snapshot 75 s, remap-until-snapshot-flap 115 s and order-remap 151 s of processor time. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s), so link changes in that rejected design are not explored.
    * - Verilator lint of the whole radix-64 build
      - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - RADIX 64 departure network simulation
