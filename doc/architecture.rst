@@ -1223,6 +1223,18 @@ The VC map and the remap hold enter the allocator through a register before
 any use (see Map and hold registers), so no path starts at the map or hold
 inputs. The timing after synthesis is in ``doc/timing.rst`` (Failing paths).
 
+The work is shared by two modules. ``rvr_outport_vcalloc`` holds the
+registered head view, the map and hold registers, the requests, the three
+arbiters, the winner register and the queue ownership. ``rvr_outport_vcstate``
+holds the VC ownership registers. It decodes the pending grant from the winner
+register, passes its reserved take to ``rvr_outport_credit``, merges it into
+the view of every VC and returns to the allocator, per (class, level), whether
+the mapped VC is free, ending or picked at its tail and which lengths its
+reserved credits fit, by the registered map and by the input copy. It also
+returns, per queue, whether the queue owns the ending VC of its map entry,
+and the row and queue of the tail that the column arbiter picked. The
+allocator's requests read only these and their own registers.
+
 .. list-table:: Allocation pipeline
    :header-rows: 1
    :widths: 16 48 36
@@ -1994,14 +2006,13 @@ selects from the merged view, on a path that was not among the worst of the
 earlier runs. The held credits gain the take select in front of the
 occupancy unit's pair sums, which are registered.
 
-The radix-16 layout part of the allocator (``make pnr-rvr_outport_vcalloc``)
-takes the fit vectors as ports with the quarter-period input delay, so its
-grant path starts about 500 ps later than in the port, where they come from
-the flag registers. By the same count its handoff path is more than 100 ps
-short of the required time before wire delay, so a layout of that part
-cannot show whether the port closes. We propose to lay the allocator out with
-``rvr_outport_credit`` inside it, so that the fit vectors start at their flag
-registers as in the port. That part has not been set up.
+At radix 16 the allocator is laid out as a part of its own
+(``rvr_outport_vcalloc``), and the VC state with the credit unit as another
+(``rvr_outport_vcstate_credit``). Every port between them is a register
+output or the per-queue view, which the VC state works out from registers in
+a few gate levels, so no part port sits in the middle of the grant cycle's
+arbitration. The timing of both parts is in ``doc/timing.rst`` (Units at
+radix 16).
 
 Allocation checks
 ^^^^^^^^^^^^^^^^^

@@ -58,9 +58,9 @@ and pool proofs were added. Those two were timed alone.
      - unbounded, k-induction depth 3
      - smtbmc yices, 20 to 60 s
    * - ``formal-outport_link-prove``
-     - ``rvr_outport_vcalloc``, ``rvr_outport_xmit`` and
-       ``rvr_outport_credit`` at TILE_DIM 2, column pools replaced by their
-       contract
+     - ``rvr_outport_vcalloc``, ``rvr_outport_vcstate``, ``rvr_outport_xmit``
+       and ``rvr_outport_credit`` at TILE_DIM 2, column pools replaced by
+       their contract
      - on every link VC the flits the next router sees while the link is up
        are whole packets, a header exactly when no packet is open, and the
        column arbiter pops only queues that hold a flit
@@ -82,7 +82,7 @@ and pool proofs were added. Those two were timed alone.
      - unbounded, k-induction depth 3
      - smtbmc yices, under 5 s (``make formal-reconf-prove``)
    * - ``formal-quiesce-prove``
-     - ``rvr_reconf``, RADIX 4, with the VC allocator (``rvr_outport_vcalloc``, TILE_DIM 2) of output 1 on its hold and busy signals
+     - ``rvr_reconf``, RADIX 4, with the VC allocator (``rvr_outport_vcalloc`` and ``rvr_outport_vcstate``, TILE_DIM 2) of output 1 on its hold and busy signals
      - no output is held for more than 256 consecutive cycles and at most one is held at a time, no header of a queue is
        granted while the allocator's registered copy of its hold is up (the controller's hold of the cycle before), at the
        map write no packet of the held (class, level) is in progress at the output, and the hold lasts until the new map

@@ -256,7 +256,8 @@ Each proof is a make job of ``make mutants-ci``. In a ``make -j2 mutants-ci``
 run of commit 03871b2, on a shared machine at a load of about 23 on eight
 cores, the first seven took the processor time below, none more than two
 minutes. M043 was proved later by ``dv/mutants/equiv/miter.sh M043`` alone,
-at a load of about 17, in 2.0 minutes of wall-clock time.
+at a load of about 17, in 2.0 minutes of wall-clock time. M020's figures are
+from ``make mutant-M020`` alone, after its line moved to the VC state.
 
 .. list-table:: Equivalence proofs
    :header-rows: 1
@@ -279,9 +280,9 @@ at a load of about 17, in 2.0 minutes of wall-clock time.
      - 79
    * - M020
      - ``M020.sby``
-     - output VC allocator at radix 4, k-induction at depth 1 (bitwuzla)
-     - 42.6
-     - 141
+     - output VC state at radix 4, k-induction at depth 1 (bitwuzla)
+     - 9.9
+     - 64
    * - M021
      - ``M021.sby``
      - output transmitter at radix 64, k-induction at depth 2 (yices)
@@ -334,17 +335,20 @@ The argument of each proof is below.
        always matches one of the ``TILE_DIM`` rows.
    * - M020
      - ``out_vc_ql_q`` of each VC is compared only while that VC is busy in
-       its registers, and the merged field ``out_vc_ql`` that the allocator
+       its registers, and the merged field ``out_vc_ql`` that the VC state
        offers only while the VC is ready. The miter assumes that the column
        arbiter grants only VCs that are ready, which ``rvr_outport_xmit``
        guarantees because its arbiter's requests are ``out_vc_ready``, and
-       xmit reads the field only of the VC it grants. Inside the allocator
+       xmit reads the field only of the VC it grants. Inside the VC state
        the field of a free VC that is not pending reaches the owner of that
        VC, whose ready and ending terms carry the busy bit, and
        ``out_vc_last``, which acts only through the column pick. A pending VC
        takes its fields from the winner register. The merged field and its
-       qualification were added with the winner register, and the proof was
-       run again on this RTL (``make mutant-M020``, proved at depth 1).
+       qualification were added with the winner register. The line moved
+       with the VC ownership registers into ``rvr_outport_vcstate.v``, whose
+       proof takes the allocator's winner register and map copies as free
+       inputs, and it was run again there (``make mutant-M020``, proved at
+       depth 1).
    * - M021
      - ``pick_row_s10`` is compared only while ``pick_valid_s10`` is set,
        because both are loaded by the same first pick after reset. The
@@ -716,7 +720,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, proved equivalent
    * - M020
      - outport
-     - ``rvr_outport_vcalloc.v:583``
+     - ``rvr_outport_vcstate.v:294``
      - data
      - ``M020.sby``
      - in CI, proved equivalent

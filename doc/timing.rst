@@ -1252,7 +1252,7 @@ count added. They were taken on commit 772ece0, before the timing attempts
 of this tree on the input port's lists and buffer, the tile's row allocator
 and pools and the output port's VC allocator, so the counts of those parts
 and of their units' glue are those of the earlier RTL. The output port's
-allocator part and glue, the tile's allocator parts and glue, the ordering
+allocator, VC state and glue, the tile's allocator parts and glue, the ordering
 unit's VC part, the input port's remap fence, list manager glue and glue are
 the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
@@ -1311,16 +1311,22 @@ hierarchy.
      - 23,050
      - 8
      - ``make pnr-synth-rvr_pool_column``
-   * - ``rvr_outport_vcalloc_credit``
+   * - ``rvr_outport_vcstate_credit``
      - ``rvr_outport``
      - 1
-     - 43,669
+     - 11,523
      - 0
-     - ``make pnr-synth-rvr_outport_vcalloc_credit``
+     - ``make pnr-synth-rvr_outport_vcstate_credit``
+   * - ``rvr_outport_vcalloc``
+     - ``rvr_outport``
+     - 1
+     - 29,053
+     - 0
+     - ``make pnr-synth-rvr_outport_vcalloc``
    * - ``rvr_outport_glue``
      - ``rvr_outport``
      - 1
-     - 8,293
+     - 8,267
      - 0
      - ``make pnr-synth-rvr_outport_glue``
    * - ``rvr_pool_row``
@@ -1563,22 +1569,76 @@ them.
    ``rvr_inport_order_vc``, ``rvr_inport_credit``, ``rvr_ctrl_cnt_bank``, the
    row allocator's ``rvr_tile_alloc_columns`` and ``rvr_tile_alloc_pool``,
    ``rvr_inport_ingress``, ``rvr_ctrl_ports``, ``rvr_pool_row``,
-   ``rvr_inport_buf``, ``rvr_ctrl_stats``, ``rvr_pool_column``,
-   ``rvr_outport_vcalloc_credit`` and ``rvr_route``. Layout results gives the
-   state of each.
+   ``rvr_inport_buf``, ``rvr_ctrl_stats``, ``rvr_outport_vcstate_credit``,
+   ``rvr_pool_column``, ``rvr_outport_vcalloc`` and ``rvr_route``. Layout
+   results gives the state of each.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
    parts as macros), the list manager's glue before the input port's. The
    glue of the departure network and of the control plane are set up, and
    ``make pnr-<unit>_glue`` refuses the others.
 
-The output port's VC allocator is laid out together with the output port's
-credit unit (``rvr_outport_vcalloc_credit``). The allocator takes its credit
-fit flags from the credit unit's registers and its take goes back into
-them, so as a part of its own it saw the fit flags as ports with the
-quarter-period delay. ``syn/part.tcl`` cuts the two instances out of
-``rvr_outport`` after elaboration, with the port's own wiring between them,
-so no wrapper repeats that wiring. The output port's glue keeps both as
+The output port's VC allocation is laid out in two parts. The allocator
+(``rvr_outport_vcalloc``) holds the requests, the arbiters, the winner
+register, the head view and the map copies. The VC state
+(``rvr_outport_vcstate``) holds the VC ownership registers and works out the
+pending grant and the per-queue view that the requests read. It forms one
+part with the credit unit (``rvr_outport_vcstate_credit``), which
+``syn/part.tcl`` cuts out of ``rvr_outport`` after elaboration with the
+port's own wiring between them. Before the split the allocator and the credit
+unit were one part (``rvr_outport_vcalloc_credit``, 45,355 cells on this tree
+by ``make pnr-synth-rvr_outport_vcalloc_credit``), because alone the
+allocator saw the fit flags as ports with the quarter-period delay. The
+output port's glue keeps the allocator, the VC state and the credit unit as
 black boxes.
+
+The allocator sends the VC state only registers (winner, head view, map
+copies). The per-queue view comes back a few gate levels after registers of
+both parts and the credit unit's fit flags. Before placement, with the
+quarter-period delays on every port, both parts meet timing at both corners
+(the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make
+pnr-synth-<part>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 9 9 9 49
+
+   * - part
+     - cells
+     - setup, WC
+     - hold, BC
+     - worst setup path
+   * - ``rvr_outport_vcalloc_credit`` (before the split)
+     - 45,355
+     - +438 ps
+     - +34 ps
+     - ``u_vcalloc.win_rsv_ql_q[8]`` through the pending decode, request forming and the handoff arbiter into ``u_vcalloc.u_hand_arb.rr_mask_q[19]``
+   * - ``rvr_outport_vcalloc``
+     - 29,053
+     - +309 ps
+     - +34 ps
+     - ``out_shr_fit[2]`` (556 ps input delay) through request forming and the handoff arbiter into ``u_hand_arb.rr_mask_q[32]``
+   * - ``rvr_outport_vcstate_credit``
+     - 11,523
+     - +489 ps
+     - +34 ps
+     - ``out_win_rsv_ql_q[9]`` (556 ps input delay) through the pending decode and the fit select to ``out_ql_cover_max[0]`` (556 ps output delay)
+
+A path from a register of one part to a register of the other is timed in
+each part with a quarter period for the other side, which covers it. Two
+kinds of path cross both boundaries of a part and are covered by neither run
+alone. The shared fit starts at the allocator's shift register
+(``out_win_shr_shift_q``), is shifted in the credit unit and returns to the
+requests. The column grant of ``rvr_outport_xmit``, in the glue, goes through
+the pick select and the tail terms of the VC state into the allocator's queue
+ownership and handoff condition. Both are the same logic as in the port, and
+the column grant already came from the glue into the part before the split.
+
+The split is cycle-equivalent to the allocator in one module. A Yosys proof
+compared the allocator before the split with the new allocator and VC state
+wired as in ``rvr_outport``, at TILE_DIM 2 and 4, with reset a free input:
+``equiv_make`` with the registers matched by name, then ``equiv_simple`` and
+``equiv_induct`` proved every output and register equal. The harness reads
+both versions of the RTL, so it is not kept in this tree.
 
 A unit's layout requirement is met when every one of its parts and its glue
 is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
@@ -1939,11 +1999,11 @@ the requirement of a clean layout is not met for them.
      - detailed routing, stopped
      - 20,125 cells and 48 SRAM macros after synthesis in a 121.9 um square die (40%). Hold repair after clock tree synthesis fixed 993 endpoints with 1,833 buffers, and global routing ended with no overflow. Detailed routing, at 10.5 GB and 3,807 violations after 80% of its first pass, was stopped while the CI run was measured and killed there by the kernel for lack of memory. One attempt, no result.
      - ``make pnr-rvr_inport_buf``
-   * - ``rvr_outport_vcalloc_credit``
+   * - ``rvr_outport_vcalloc_credit`` (before the split)
      - synthesis
-     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``), with the worst path from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). With the owner head bits selected after their reduce and the one-hot owner register, 43,669 cells, setup +420 ps and hold +26 ps by the same run, worst path from ``u_vcalloc.win_rsv_ql_q[9]`` to ``u_vcalloc.u_hand_arb.rr_mask_q[43]``. The part is now over 40,000 cells. Not laid out.
+     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``), with the worst path from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). With the owner head bits selected after their reduce and the one-hot owner register, 43,669 cells, setup +420 ps and hold +26 ps by the same run, worst path from ``u_vcalloc.win_rsv_ql_q[9]`` to ``u_vcalloc.u_hand_arb.rr_mask_q[43]``. The part then grew past 40,000 cells and was split into ``rvr_outport_vcalloc`` and ``rvr_outport_vcstate_credit`` (see Units at radix 16), neither of which has been laid out.
      - ``make pnr-rvr_outport_vcalloc_credit``
-   * - ``rvr_outport_vcalloc`` (alone, earlier allocator)
+   * - ``rvr_outport_vcalloc`` (alone, earlier allocator with its VC state inside)
      - clock tree, in setup repair
      - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement. In the setup repair after clock tree synthesis the resizer reported -364 ps at the start and -268 ps after 60 iterations, on 549 endpoints. The run was stopped there. One attempt, replaced by the part with the credit unit.
      - ``make pnr-rvr_outport_vcalloc``

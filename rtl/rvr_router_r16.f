@@ -35,6 +35,7 @@ rtl/outport/rvr_outport_fence.v
 rtl/outport/rvr_outport_hint.v
 rtl/outport/rvr_outport_occ.v
 rtl/outport/rvr_outport_vcalloc.v
+rtl/outport/rvr_outport_vcstate.v
 rtl/outport/rvr_outport_xmit.v
 rtl/reconf/rvr_reconf.v
 rtl/reconf/rvr_reconf_count.v

@@ -60,7 +60,8 @@ $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
 PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_inport_fence rvr_depart_port \
   rvr_inport_order_vc rvr_inport_credit rvr_ctrl_cnt_bank rvr_tile_alloc_columns \
   rvr_tile_alloc_pool rvr_inport_ingress rvr_ctrl_ports rvr_pool_row rvr_inport_buf \
-  rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc_credit rvr_route
+  rvr_ctrl_stats rvr_outport_vcstate_credit rvr_pool_column \
+  rvr_outport_vcalloc rvr_route
 PNR_DESIGN_rvr_pool_row = rvr_pool
 PNR_DESIGN_rvr_pool_column = rvr_pool
 PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0 POP_STAGE 1
@@ -92,13 +93,13 @@ PNR_DESIGN_rvr_inport_list_c123 = rvr_inport_list
 PNR_PARAMS_rvr_inport_list_c0 = RADIX 16 BUF_FLITS 128 ORDERED 1
 PNR_PARAMS_rvr_inport_list_c123 = RADIX 16 BUF_FLITS 128 ORDERED 0
 
-# The VC allocator takes its credit fit flags from registers of the credit unit, and
-# its take goes back into them, so the two form one part, cut out of rvr_outport with
-# the port's own wiring (syn/part.tcl). Alone, the allocator saw the fit flags as ports
-# with the quarter-period delay.
-PNR_DESIGN_rvr_outport_vcalloc_credit = rvr_outport
-PNR_PARAMS_rvr_outport_vcalloc_credit = RADIX 16
-PNR_FLOW_rvr_outport_vcalloc_credit = SYNTH_HIERARCHICAL=0 RVR_PART_CELLS="u_vcalloc u_credit"
+# The output port's VC state and credit unit form one part, cut out of rvr_outport with
+# the port's own wiring (syn/part.tcl), and the VC allocator is a part of its own. The
+# allocator's ports to them are its own registers, or the per-queue view that the VC
+# state works out from registers, which arrives about when it did inside one part.
+PNR_DESIGN_rvr_outport_vcstate_credit = rvr_outport
+PNR_PARAMS_rvr_outport_vcstate_credit = RADIX 16
+PNR_FLOW_rvr_outport_vcstate_credit = SYNTH_HIERARCHICAL=0 RVR_PART_CELLS="u_vcstate u_credit"
 
 # Parts that are over 40,000 cells even alone. Their RTL must be split before they
 # can be laid out, so make pnr-<part> refuses them and make pnr-parts fails on them.
@@ -112,7 +113,7 @@ PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inp
   rvr_inport_lists_glue
 PNR_BOXES_rvr_depart = rvr_depart_port
 PNR_BOXES_rvr_ctrl = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
-PNR_BOXES_rvr_outport = rvr_pool rvr_outport_vcalloc rvr_outport_credit
+PNR_BOXES_rvr_outport = rvr_pool rvr_outport_vcalloc rvr_outport_vcstate rvr_outport_credit
 PNR_BOXES_rvr_tile = rvr_pool rvr_tile_alloc_pool rvr_tile_alloc_columns
 PNR_BOXES_rvr_inport = rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_order_vc \
   rvr_route rvr_inport_lists

@@ -13,7 +13,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang --top rvr_fv_outport -G RADIX=4 rvr_arb.v rvr_pool.v rvr_rf_1r1w.v rvr_outport.v rvr_outport_credit.v rvr_outport_fence.v rvr_outport_hint.v rvr_outport_occ.v rvr_outport_vcalloc.v rvr_outport_xmit.v rvr_fv_outport.sv
+read_slang --top rvr_fv_outport -G RADIX=4 rvr_arb.v rvr_pool.v rvr_rf_1r1w.v rvr_outport.v rvr_outport_credit.v rvr_outport_fence.v rvr_outport_hint.v rvr_outport_occ.v rvr_outport_vcalloc.v rvr_outport_vcstate.v rvr_outport_xmit.v rvr_fv_outport.sv
 prep -top rvr_fv_outport
 
 [files]
@@ -28,5 +28,6 @@ rtl/outport/rvr_outport_fence.v
 rtl/outport/rvr_outport_hint.v
 rtl/outport/rvr_outport_occ.v
 rtl/outport/rvr_outport_vcalloc.v
+rtl/outport/rvr_outport_vcstate.v
 rtl/outport/rvr_outport_xmit.v
 dv/formal/rvr_fv_outport.sv

@@ -141,12 +141,12 @@ module rvr_fv_outport #(
   end
 
   // pending grant, its take and tail picks as the unit sees them
-  wire [VCS-1:0] pending_vc = dut.u_vcalloc.pending_vc;
+  wire [VCS-1:0] pending_vc = dut.u_vcstate.pending_vc;
   wire [VCS-1:0] take_rsv_vc = dut.out_take_rsv_vc;
   wire take_shr = dut.out_take_shr;
   wire [LEN_BITS-1:0] take_len = dut.out_take_len;
-  wire [VCS-1:0] tail_pick = dut.out_pick_gnt & dut.u_vcalloc.out_vc_last;
-  wire [VCS-1:0] vc_busy_q = dut.u_vcalloc.out_vc_busy_q;
+  wire [VCS-1:0] tail_pick = dut.out_pick_gnt & dut.u_vcstate.out_vc_last;
+  wire [VCS-1:0] vc_busy_q = dut.u_vcstate.out_vc_busy_q;
 
   // map entries name a VC
   integer s;
@@ -391,9 +391,9 @@ module rvr_fv_outport #(
     if (rst_n) begin
       for (v = 0; v < VCS; v = v + 1) begin
         for (i = 0; i < REQS; i = i + 1) begin
-          assert (dut.u_vcalloc.vc_owner_q[v*REQS+i] ==
-              ((dut.u_vcalloc.out_vc_row_q[v*TILE_BITS+:TILE_BITS] == i / QUEUES) &&
-              (dut.u_vcalloc.out_vc_ql_q[v*4+:4] == i % QUEUES)));
+          assert (dut.u_vcstate.vc_owner_q[v*REQS+i] ==
+              ((dut.u_vcstate.out_vc_row_q[v*TILE_BITS+:TILE_BITS] == i / QUEUES) &&
+              (dut.u_vcstate.out_vc_ql_q[v*4+:4] == i % QUEUES)));
         end
       end
     end

@@ -107,6 +107,29 @@ module rvr_fv_outport_link #(
       .out_vc_empty_q()
   );
 
+  // allocator and VC state, connected as in rvr_outport
+  wire [QUEUES-1:0] out_qr_free;
+  wire [QUEUES-1:0] out_qr_ending;
+  wire [QUEUES-1:0] out_qr_tail_pick;
+  wire [QUEUES*MAX_PKT-1:0] out_qr_rsv_fit;
+  wire [QUEUES-1:0] out_ql_free;
+  wire [QUEUES-1:0] out_ql_cover_max;
+  wire [QUEUES*MAX_PKT-1:0] out_ql_rsv_fit;
+  wire [REQS-1:0] out_owns_ending;
+  wire out_tail_picked;
+  wire [TILE_BITS-1:0] out_pick_row;
+  wire [QL_BITS-1:0] out_pick_ql;
+  wire [REQS-1:0] out_win_sel_q;
+  wire [QUEUES-1:0] out_win_ql_q;
+  wire [QUEUES-1:0] out_win_rsv_ql_q;
+  wire out_win_link_q;
+  wire [LEVELS-1:0] out_win_mark_q;
+  wire [LEVELS*VC_BITS-1:0] out_win_mark_vc_q;
+  wire [QUEUES*VCS-1:0] out_map_hot_q;
+  wire [QUEUES*VCS-1:0] out_map_in_q;
+  wire [REQS-1:0] out_hq_valid_q;
+  wire [REQS-1:0] out_hq_last_q;
+
   rvr_outport_vcalloc #(
       .TILE_DIM(TILE_DIM)
   ) u_vcalloc (
@@ -127,22 +150,75 @@ module rvr_fv_outport_link #(
       .out_fence_mark(out_fence_mark),
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
+      .out_shr_fit(out_shr_fit),
+      .out_qr_free(out_qr_free),
+      .out_qr_ending(out_qr_ending),
+      .out_qr_tail_pick(out_qr_tail_pick),
+      .out_qr_rsv_fit(out_qr_rsv_fit),
+      .out_ql_free(out_ql_free),
+      .out_ql_cover_max(out_ql_cover_max),
+      .out_ql_rsv_fit(out_ql_rsv_fit),
+      .out_owns_ending(out_owns_ending),
+      .out_tail_picked(out_tail_picked),
+      .out_pick_row(out_pick_row),
+      .out_pick_ql(out_pick_ql),
+      .out_take_shr(out_take_shr),
+      .out_take_len(out_take_len),
+      .out_win_shr_shift_q(out_win_shr_shift_q),
+      .out_win_sel_q(out_win_sel_q),
+      .out_win_ql_q(out_win_ql_q),
+      .out_win_rsv_ql_q(out_win_rsv_ql_q),
+      .out_win_link_q(out_win_link_q),
+      .out_win_mark_q(out_win_mark_q),
+      .out_win_mark_vc_q(out_win_mark_vc_q),
+      .out_map_hot_q(out_map_hot_q),
+      .out_map_in_q(out_map_in_q),
+      .out_hq_valid_q(out_hq_valid_q),
+      .out_hq_last_q(out_hq_last_q),
+      .out_ql_busy_q(),
+      .out_vc_map_q()
+  );
+
+  rvr_outport_vcstate #(
+      .TILE_DIM(TILE_DIM)
+  ) u_vcstate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_win_sel_q(out_win_sel_q),
+      .out_win_ql_q(out_win_ql_q),
+      .out_win_rsv_ql_q(out_win_rsv_ql_q),
+      .out_take_len(out_take_len),
+      .out_win_link_q(out_win_link_q),
+      .out_win_mark_q(out_win_mark_q),
+      .out_win_mark_vc_q(out_win_mark_vc_q),
+      .out_map_hot_q(out_map_hot_q),
+      .out_map_in_q(out_map_in_q),
+      .out_hq_valid_q(out_hq_valid_q),
+      .out_hq_last_q(out_hq_last_q),
+      .out_link_up_q(out_link_up_q),
       .out_rsv_fit(out_rsv_fit),
       .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
       .out_take_rsv_vc(out_take_rsv_vc),
-      .out_take_shr(out_take_shr),
-      .out_take_len(out_take_len),
-      .out_win_shr_shift_q(out_win_shr_shift_q),
       .out_vc_row(out_vc_row),
       .out_vc_ql(out_vc_ql),
       .out_vc_pool(out_vc_pool),
       .out_vc_drop(out_vc_drop),
       .out_vc_fence(out_vc_fence),
       .out_vc_fence_vc(out_vc_fence_vc),
-      .out_ql_busy_q(),
-      .out_vc_ready(out_vc_ready)
+      .out_vc_ready(out_vc_ready),
+      .out_qr_free(out_qr_free),
+      .out_qr_ending(out_qr_ending),
+      .out_qr_tail_pick(out_qr_tail_pick),
+      .out_qr_rsv_fit(out_qr_rsv_fit),
+      .out_ql_free(out_ql_free),
+      .out_ql_cover_max(out_ql_cover_max),
+      .out_ql_rsv_fit(out_ql_rsv_fit),
+      .out_owns_ending(out_owns_ending),
+      .out_tail_picked(out_tail_picked),
+      .out_pick_row(out_pick_row),
+      .out_pick_ql(out_pick_ql)
   );
 
   // Pool output register: the popped head flit, the cycle after the pop.
@@ -365,7 +441,7 @@ module rvr_fv_outport_link #(
   // Helper invariants for induction. The state the link has seen on a VC is followed
   // from the output register back to the pick, and wherever it differs from the
   // state of the picks the packet in progress is already being dropped.
-  wire [VCS-1:0] busy = u_vcalloc.vc_busy;
+  wire [VCS-1:0] busy = u_vcstate.vc_busy;
   wire [REQS-1:0] win_sel_q = u_vcalloc.win_sel_q;
   reg [QUEUES-1:0] win_fold;
   integer win_index_q;
@@ -446,8 +522,8 @@ module rvr_fv_outport_link #(
       // winner register and the pending grant
       assert ((win_sel_q & (win_sel_q - 1'b1)) == {REQS{1'b0}});
       assert (u_vcalloc.win_ql_q == win_fold);
-      assert ((u_vcalloc.pending_vc & u_vcalloc.out_vc_busy_q) == {VCS{1'b0}});
-      assert ((|u_vcalloc.pending_vc) == (|win_sel_q));
+      assert ((u_vcstate.pending_vc & u_vcstate.out_vc_busy_q) == {VCS{1'b0}});
+      assert ((|u_vcstate.pending_vc) == (|win_sel_q));
       if (|win_sel_q) begin
         assert (u_vcalloc.hq_valid_q[win_index_q] && u_vcalloc.hq_first_q[win_index_q]);
         assert (u_vcalloc.hq_len_q[win_index_q*LEN_BITS+:LEN_BITS] == u_vcalloc.win_len_q);
@@ -489,9 +565,9 @@ module rvr_fv_outport_link #(
     if (rst_n) begin
       for (v = 0; v < VCS; v = v + 1) begin
         for (i = 0; i < REQS; i = i + 1) begin
-          assert (u_vcalloc.vc_owner_q[v*REQS+i] ==
-              ((u_vcalloc.out_vc_row_q[v*TILE_BITS+:TILE_BITS] == i / QUEUES) &&
-              (u_vcalloc.out_vc_ql_q[v*4+:4] == i % QUEUES)));
+          assert (u_vcstate.vc_owner_q[v*REQS+i] ==
+              ((u_vcstate.out_vc_row_q[v*TILE_BITS+:TILE_BITS] == i / QUEUES) &&
+              (u_vcstate.out_vc_ql_q[v*4+:4] == i % QUEUES)));
         end
       end
     end

@@ -321,6 +321,27 @@ module rvr_outport #(
   wire [VCS*VC_BITS-1:0] out_vc_fence_vc;
   wire [VCS-1:0] out_vc_ready;
   wire [QUEUES*VC_BITS-1:0] out_vc_map_q;
+  wire [QUEUES-1:0] out_qr_free;
+  wire [QUEUES-1:0] out_qr_ending;
+  wire [QUEUES-1:0] out_qr_tail_pick;
+  wire [QUEUES*MAX_PKT-1:0] out_qr_rsv_fit;
+  wire [QUEUES-1:0] out_ql_free;
+  wire [QUEUES-1:0] out_ql_cover_max;
+  wire [QUEUES*MAX_PKT-1:0] out_ql_rsv_fit;
+  wire [REQS-1:0] out_owns_ending;
+  wire out_tail_picked;
+  wire [ROW_BITS-1:0] out_pick_row;
+  wire [QL_BITS-1:0] out_pick_ql;
+  wire [REQS-1:0] out_win_sel_q;
+  wire [QUEUES-1:0] out_win_ql_q;
+  wire [QUEUES-1:0] out_win_rsv_ql_q;
+  wire out_win_link_q;
+  wire [LEVELS-1:0] out_win_mark_q;
+  wire [LEVELS*VC_BITS-1:0] out_win_mark_vc_q;
+  wire [QUEUES*VCS-1:0] out_map_hot_q;
+  wire [QUEUES*VCS-1:0] out_map_in_q;
+  wire [REQS-1:0] out_hq_valid_q;
+  wire [REQS-1:0] out_hq_last_q;
 
   rvr_outport_vcalloc #(
       .TILE_DIM(TILE_DIM)
@@ -342,23 +363,75 @@ module rvr_outport #(
       .out_fence_mark(out_fence_mark),
       .out_fence_mark_vc(out_fence_mark_vc),
       .out_link_up_q(out_link_up_q),
+      .out_shr_fit(out_shr_fit),
+      .out_qr_free(out_qr_free),
+      .out_qr_ending(out_qr_ending),
+      .out_qr_tail_pick(out_qr_tail_pick),
+      .out_qr_rsv_fit(out_qr_rsv_fit),
+      .out_ql_free(out_ql_free),
+      .out_ql_cover_max(out_ql_cover_max),
+      .out_ql_rsv_fit(out_ql_rsv_fit),
+      .out_owns_ending(out_owns_ending),
+      .out_tail_picked(out_tail_picked),
+      .out_pick_row(out_pick_row),
+      .out_pick_ql(out_pick_ql),
+      .out_take_shr(out_take_shr),
+      .out_take_len(out_take_len),
+      .out_win_shr_shift_q(out_win_shr_shift_q),
+      .out_win_sel_q(out_win_sel_q),
+      .out_win_ql_q(out_win_ql_q),
+      .out_win_rsv_ql_q(out_win_rsv_ql_q),
+      .out_win_link_q(out_win_link_q),
+      .out_win_mark_q(out_win_mark_q),
+      .out_win_mark_vc_q(out_win_mark_vc_q),
+      .out_map_hot_q(out_map_hot_q),
+      .out_map_in_q(out_map_in_q),
+      .out_hq_valid_q(out_hq_valid_q),
+      .out_hq_last_q(out_hq_last_q),
+      .out_ql_busy_q(out_ql_busy_q),
+      .out_vc_map_q(out_vc_map_q)
+  );
+
+  rvr_outport_vcstate #(
+      .TILE_DIM(TILE_DIM)
+  ) u_vcstate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_win_sel_q(out_win_sel_q),
+      .out_win_ql_q(out_win_ql_q),
+      .out_win_rsv_ql_q(out_win_rsv_ql_q),
+      .out_take_len(out_take_len),
+      .out_win_link_q(out_win_link_q),
+      .out_win_mark_q(out_win_mark_q),
+      .out_win_mark_vc_q(out_win_mark_vc_q),
+      .out_map_hot_q(out_map_hot_q),
+      .out_map_in_q(out_map_in_q),
+      .out_hq_valid_q(out_hq_valid_q),
+      .out_hq_last_q(out_hq_last_q),
+      .out_link_up_q(out_link_up_q),
       .out_rsv_fit(out_rsv_fit),
       .out_rsv_fit_one(out_rsv_fit_one),
       .out_shr_fit(out_shr_fit),
       .out_pick_gnt(out_pick_gnt),
       .out_take_rsv_vc(out_take_rsv_vc),
-      .out_take_shr(out_take_shr),
-      .out_take_len(out_take_len),
-      .out_win_shr_shift_q(out_win_shr_shift_q),
       .out_vc_row(out_vc_row),
       .out_vc_ql(out_vc_ql),
       .out_vc_pool(out_vc_pool),
       .out_vc_drop(out_vc_drop),
       .out_vc_fence(out_vc_fence),
       .out_vc_fence_vc(out_vc_fence_vc),
-      .out_ql_busy_q(out_ql_busy_q),
       .out_vc_ready(out_vc_ready),
-      .out_vc_map_q(out_vc_map_q)
+      .out_qr_free(out_qr_free),
+      .out_qr_ending(out_qr_ending),
+      .out_qr_tail_pick(out_qr_tail_pick),
+      .out_qr_rsv_fit(out_qr_rsv_fit),
+      .out_ql_free(out_ql_free),
+      .out_ql_cover_max(out_ql_cover_max),
+      .out_ql_rsv_fit(out_ql_rsv_fit),
+      .out_owns_ending(out_owns_ending),
+      .out_tail_picked(out_tail_picked),
+      .out_pick_row(out_pick_row),
+      .out_pick_ql(out_pick_ql)
   );
 
   // occupancy levels and hint insertion

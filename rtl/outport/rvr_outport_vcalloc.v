@@ -2,9 +2,9 @@
 // One packet per cycle is granted a VC with downstream credits for its whole length, from
 // headers waiting at a queue head, handoffs of a VC whose tail is picked in the same cycle
 // and headers that arrive on the column channel. The grant ends at a winner register. In
-// the next cycle the winner is decoded from registers, its take goes to the credit unit and
-// its VC ownership is written, and the next grant and the column arbiter see that pending
-// grant through a merged view of the VC state. The VC map and the remap hold are
+// the next cycle the VC state (rvr_outport_vcstate) decodes the winner, passes its take
+// to the credit unit and writes its VC ownership, and the requests read that pending
+// grant through the per-queue view it returns. The VC map and the remap hold are
 // registered on entry, so no path starts at those inputs.
 module rvr_outport_vcalloc #(
     parameter integer TILE_DIM = 8
@@ -26,22 +26,32 @@ module rvr_outport_vcalloc #(
     out_fence_mark,
     out_fence_mark_vc,
     out_link_up_q,
-    out_rsv_fit,
-    out_rsv_fit_one,
     out_shr_fit,
-    out_pick_gnt,
-    out_take_rsv_vc,
+    out_qr_free,
+    out_qr_ending,
+    out_qr_tail_pick,
+    out_qr_rsv_fit,
+    out_ql_free,
+    out_ql_cover_max,
+    out_ql_rsv_fit,
+    out_owns_ending,
+    out_tail_picked,
+    out_pick_row,
+    out_pick_ql,
     out_take_shr,
     out_take_len,
     out_win_shr_shift_q,
-    out_vc_row,
-    out_vc_ql,
-    out_vc_pool,
-    out_vc_drop,
-    out_vc_fence,
-    out_vc_fence_vc,
+    out_win_sel_q,
+    out_win_ql_q,
+    out_win_rsv_ql_q,
+    out_win_link_q,
+    out_win_mark_q,
+    out_win_mark_vc_q,
+    out_map_hot_q,
+    out_map_in_q,
+    out_hq_valid_q,
+    out_hq_last_q,
     out_ql_busy_q,
-    out_vc_ready,
     out_vc_map_q
 );
 
@@ -76,30 +86,43 @@ module rvr_outport_vcalloc #(
   input wire [LEVELS-1:0] out_fence_mark;
   input wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
 
-  // link state and fit vectors of the credit unit
+  // link state and shared fit vector of the credit unit
   input wire out_link_up_q;
-  input wire [VCS*MAX_PKT-1:0] out_rsv_fit;
-  input wire [VCS*MAX_PKT-1:0] out_rsv_fit_one;
   input wire [MAX_PKT-1:0] out_shr_fit;
 
-  // column arbitration result this cycle
-  input wire [VCS-1:0] out_pick_gnt;
+  // state of the VC each queue maps to, by the registered map and by the input copy
+  input wire [QUEUES-1:0] out_qr_free;
+  input wire [QUEUES-1:0] out_qr_ending;
+  input wire [QUEUES-1:0] out_qr_tail_pick;
+  input wire [QUEUES*MAX_PKT-1:0] out_qr_rsv_fit;
+  input wire [QUEUES-1:0] out_ql_free;
+  input wire [QUEUES-1:0] out_ql_cover_max;
+  input wire [QUEUES*MAX_PKT-1:0] out_ql_rsv_fit;
+
+  // queues that own an ending VC, and the tail picked this cycle
+  input wire [REQS-1:0] out_owns_ending;
+  input wire out_tail_picked;
+  input wire [TILE_BITS-1:0] out_pick_row;
+  input wire [QL_BITS-1:0] out_pick_ql;
 
   // take of the pending grant, and its shared take as a one-hot shift
-  output reg [VCS-1:0] out_take_rsv_vc;
   output wire out_take_shr;
   output wire [LEN_BITS-1:0] out_take_len;
   output reg [MAX_PKT:0] out_win_shr_shift_q;
 
-  // VC ownership with the pending grant merged in
-  output reg [VCS*TILE_BITS-1:0] out_vc_row;
-  output reg [VCS*QL_BITS-1:0] out_vc_ql;
-  output reg [VCS-1:0] out_vc_pool;
-  output reg [VCS-1:0] out_vc_drop;
-  output reg [VCS-1:0] out_vc_fence;
-  output reg [VCS*VC_BITS-1:0] out_vc_fence_vc;
+  // winner register, map copies and head view for the VC state
+  output wire [REQS-1:0] out_win_sel_q;
+  output wire [QUEUES-1:0] out_win_ql_q;
+  output wire [QUEUES-1:0] out_win_rsv_ql_q;
+  output wire out_win_link_q;
+  output wire [LEVELS-1:0] out_win_mark_q;
+  output wire [LEVELS*VC_BITS-1:0] out_win_mark_vc_q;
+  output wire [QUEUES*VCS-1:0] out_map_hot_q;
+  output wire [QUEUES*VCS-1:0] out_map_in_q;
+  output wire [REQS-1:0] out_hq_valid_q;
+  output wire [REQS-1:0] out_hq_last_q;
+
   output reg [QUEUES-1:0] out_ql_busy_q;
-  output reg [VCS-1:0] out_vc_ready;
 
   // the map as registered on entry, for the occupancy levels
   output reg [QUEUES*VC_BITS-1:0] out_vc_map_q;
@@ -125,15 +148,6 @@ module rvr_outport_vcalloc #(
     end
   endfunction
 
-  // VC ownership registers
-  reg [VCS-1:0] out_vc_busy_q;
-  reg [VCS*TILE_BITS-1:0] out_vc_row_q;
-  reg [VCS*QL_BITS-1:0] out_vc_ql_q;
-  reg [VCS*REQS-1:0] vc_owner_q;
-  reg [VCS-1:0] out_vc_pool_q;
-  reg [VCS-1:0] out_vc_drop_q;
-  reg [VCS-1:0] out_vc_fence_q;
-  reg [VCS*VC_BITS-1:0] out_vc_fence_vc_q;
   reg [REQS-1:0] queue_active_q;
 
   // winner register
@@ -231,148 +245,27 @@ module rvr_outport_vcalloc #(
     end
   end
 
-  // pending grant, decoded from the winner register
-  reg [VCS-1:0] pending_vc;
-  reg [VCS-1:0] pending_rsv_vc;
-  reg [TILE_BITS-1:0] win_row;
-  reg [QL_BITS-1:0] win_ql;
-  reg win_fence;
-  reg [VC_BITS-1:0] win_fence_vc;
-  wire win_pool = (|win_rsv_ql_q) ? POOL_RESERVED : POOL_SHARED;
-  wire win_drop = !win_link_q || !out_link_up_q;
-
-  always @(*) begin : b_pending
-    integer r;
-    integer q;
-    integer v;
-    integer b;
-    integer l;
-    reg [REQS-1:0] row_bit;
-    reg [QUEUES-1:0] ql_bit;
-    reg [QUEUES-1:0] map_col;
-
-    for (v = 0; v < VCS; v = v + 1) begin
-      for (q = 0; q < QUEUES; q = q + 1) map_col[q] = map_hot_q[q*VCS+v];
-      pending_vc[v] = |(win_ql_q & map_col);
-      pending_rsv_vc[v] = |(win_rsv_ql_q & map_col);
-    end
-
-    for (b = 0; b < TILE_BITS; b = b + 1) begin
-      for (r = 0; r < TILE_DIM; r = r + 1) begin
-        for (q = 0; q < QUEUES; q = q + 1) row_bit[r*QUEUES+q] = r[b];
-      end
-      win_row[b] = |(win_sel_q & row_bit);
-    end
-    for (b = 0; b < QL_BITS; b = b + 1) begin
-      for (q = 0; q < QUEUES; q = q + 1) ql_bit[q] = q[b];
-      win_ql[b] = |(win_ql_q & ql_bit);
-    end
-    // fence mark at the winner's level, class 0 queues only
-    win_fence = |(win_ql_q[LEVELS-1:0] & win_mark_q);
-    for (b = 0; b < VC_BITS; b = b + 1) begin
-      win_fence_vc[b] = 1'b0;
-      for (l = 0; l < LEVELS; l = l + 1) begin
-        win_fence_vc[b] = win_fence_vc[b] | (win_ql_q[l] & win_mark_vc_q[l*VC_BITS+b]);
-      end
-    end
-
-    out_take_rsv_vc = pending_rsv_vc;
-  end
-
   assign out_take_shr = !out_win_shr_shift_q[0];
   assign out_take_len = win_len_q;
+  assign out_win_sel_q = win_sel_q;
+  assign out_win_ql_q = win_ql_q;
+  assign out_win_rsv_ql_q = win_rsv_ql_q;
+  assign out_win_link_q = win_link_q;
+  assign out_win_mark_q = win_mark_q;
+  assign out_win_mark_vc_q = win_mark_vc_q;
+  assign out_map_hot_q = map_hot_q;
+  assign out_map_in_q = map_in_q;
+  assign out_hq_valid_q = hq_valid_q;
+  assign out_hq_last_q = hq_last_q;
 
-  // The pending packet ends in its write cycle only when it has one flit.
-  wire win_one = (win_len_q == {{(LEN_BITS - 1) {1'b0}}, 1'b1});
-
-  // Merged view. A pending VC is never busy in its registers, so the merge is a select.
-  // The selects below are one-hot AND-OR trees, because a loop of ifs over the 96 queues
-  // maps to a chain of 96 multiplexers.
-  wire [VCS-1:0] vc_busy = out_vc_busy_q | pending_vc;
-  reg [REQS-1:0] vc_owner[0:VCS-1];
-  reg [VCS-1:0] out_vc_last;
-  wire [VCS-1:0] vc_ending;
-  wire [VCS-1:0] vc_tail_pick;
-
-  // The owner head bits are reduced from the registered one-hot owner and from the
-  // winner apart, and the pending VC selects between them last, so the decode of the
-  // pending VC is not in front of a 96-way reduce.
-  wire win_head_valid = |(win_sel_q & hq_valid_q);
-  reg [VCS-1:0] reg_owner_valid;
-  reg [VCS-1:0] reg_owner_last;
-
-  always @(*) begin : b_owner_head
-    integer v;
-
-    for (v = 0; v < VCS; v = v + 1) begin
-      vc_owner[v] = pending_vc[v] ? win_sel_q : vc_owner_q[v*REQS+:REQS];
-      reg_owner_valid[v] = |(vc_owner_q[v*REQS+:REQS] & hq_valid_q);
-      reg_owner_last[v] = |(vc_owner_q[v*REQS+:REQS] & hq_last_q);
-      out_vc_ready[v] = vc_busy[v] && (pending_vc[v] ? win_head_valid : reg_owner_valid[v]);
-      out_vc_last[v] = pending_vc[v] ? win_one : reg_owner_last[v];
-
-      out_vc_row[v*TILE_BITS+:TILE_BITS] = pending_vc[v] ? win_row :
-          out_vc_row_q[v*TILE_BITS+:TILE_BITS];
-      out_vc_ql[v*QL_BITS+:QL_BITS] = pending_vc[v] ? win_ql : out_vc_ql_q[v*QL_BITS+:QL_BITS];
-      out_vc_pool[v] = pending_vc[v] ? win_pool : out_vc_pool_q[v];
-      out_vc_drop[v] = pending_vc[v] ? win_drop : out_vc_drop_q[v];
-      out_vc_fence[v] = pending_vc[v] ? win_fence : out_vc_fence_q[v];
-      out_vc_fence_vc[v*VC_BITS+:VC_BITS] = pending_vc[v] ? win_fence_vc :
-          out_vc_fence_vc_q[v*VC_BITS+:VC_BITS];
-    end
-  end
-
-  assign vc_ending = out_vc_ready & out_vc_last;
-  assign vc_tail_pick = out_pick_gnt & out_vc_last;
-
-  // The reserved fit of the pending VC is the one-flit vector when the pending grant
-  // took its reserved credits. No request reads it unless that packet has one flit.
-  reg [VCS*MAX_PKT-1:0] rsv_fit;
-
-  always @(*) begin : b_rsv_fit
-    integer v;
-
-    for (v = 0; v < VCS; v = v + 1) begin
-      rsv_fit[v*MAX_PKT+:MAX_PKT] = pending_rsv_vc[v] ? out_rsv_fit_one[v*MAX_PKT+:MAX_PKT] :
-          out_rsv_fit[v*MAX_PKT+:MAX_PKT];
-    end
-  end
-
-  // state of the VC each queue maps to, by the registered map
-  reg [QUEUES-1:0] qr_free;
-  reg [QUEUES-1:0] qr_ending;
-  reg [QUEUES-1:0] qr_tail_pick;
-  reg [MAX_PKT-1:0] qr_rsv_fit[0:QUEUES-1];
-
-  // and by the input copy, for arrivals and the veto
-  reg [QUEUES-1:0] ql_free;
-  reg [QUEUES-1:0] ql_cover_max;
+  // a map entry that reached the input copy in this cycle
   reg [QUEUES-1:0] ql_map_same;
-  reg [MAX_PKT-1:0] ql_rsv_fit[0:QUEUES-1];
 
-  always @(*) begin : b_queue_state
+  always @(*) begin : b_map_same
     integer q;
-    integer v;
-    integer b;
-    reg [VCS-1:0] hit;
-    reg [VCS-1:0] live_hit;
-    reg [VCS-1:0] fit_bit;
 
-    for (q = 0; q < QUEUES; q = q + 1) begin
-      hit = map_hot_q[q*VCS+:VCS];
-      live_hit = map_in_q[q*VCS+:VCS];
-      qr_free[q] = |(hit & ~vc_busy);
-      qr_ending[q] = |(hit & vc_ending);
-      qr_tail_pick[q] = |(hit & vc_tail_pick);
-      for (b = 0; b < MAX_PKT; b = b + 1) begin
-        for (v = 0; v < VCS; v = v + 1) fit_bit[v] = rsv_fit[v*MAX_PKT+b];
-        qr_rsv_fit[q][b] = |(hit & fit_bit);
-        ql_rsv_fit[q][b] = |(live_hit & fit_bit);
-      end
-      ql_free[q] = |(live_hit & ~vc_busy);
-      ql_cover_max[q] = !out_link_up_q || ql_rsv_fit[q][MAX_PKT-1] || out_shr_fit[MAX_PKT-1];
-      ql_map_same[q] = (live_hit == hit);
-    end
+    for (q = 0; q < QUEUES; q = q + 1)
+    ql_map_same[q] = (map_in_q[q*VCS+:VCS] == map_hot_q[q*VCS+:VCS]);
   end
 
   // requests
@@ -397,14 +290,11 @@ module rvr_outport_vcalloc #(
     integer r;
     integer q;
     integer i;
-    integer v;
     reg [MAX_PKT-1:0] head_hot;
     reg [MAX_PKT-1:0] second_hot;
     reg [MAX_PKT-1:0] live_hot;
-    reg [VCS-1:0] own_bit;
     reg covered;
     reg base;
-    reg owns_ending;
     reg rsv_head;
     reg rsv_second;
     reg follow_cover;
@@ -424,26 +314,22 @@ module rvr_outport_vcalloc #(
         veto[i] = hold_in_q[q] || !ql_map_same[q];
 
         // waiting headers and handoffs, from registers
-        rsv_head = |(head_hot & qr_rsv_fit[q]);
+        rsv_head = |(head_hot & out_qr_rsv_fit[q*MAX_PKT+:MAX_PKT]);
         covered = !out_link_up_q || rsv_head || |(head_hot & out_shr_fit);
         base = hq_valid_q[i] && hq_first_q[i] && !queue_active_q[i] && !hold_q[q] && !veto[i]
             && covered;
-        wait_req[i] = base && qr_free[q];
+        wait_req[i] = base && out_qr_free[q];
 
-        // The follow-on needs the VC of the registered map to be the ending VC that this
-        // queue owns. After a map write made with the link disabled, a queue can own a
-        // VC that its entry no longer names, and it must then wait as a header.
-        for (v = 0; v < VCS; v = v + 1) own_bit[v] = vc_owner[v][i];
-        owns_ending = |(map_hot_q[q*VCS+:VCS] & vc_ending & own_bit);
+        // The follow-on needs the queue to own the ending VC of its registered map entry.
         follow[i] = queue_active_q[i] && hq_valid_q[i] && hq_last_q[i] && !hold_q[q] && !veto[i]
-            && owns_ending;
-        hand_req[i] = (base && qr_ending[q]) || follow[i];
+            && out_owns_ending[i];
+        hand_req[i] = (base && out_qr_ending[q]) || follow[i];
 
         // The follow-on packet is the entry behind the owner's tail, so its presence
         // and length are read from the pool when the handoff is decided.
-        rsv_second = |(second_hot & qr_rsv_fit[q]);
+        rsv_second = |(second_hot & out_qr_rsv_fit[q*MAX_PKT+:MAX_PKT]);
         follow_cover = !out_link_up_q || rsv_second || |(second_hot & out_shr_fit);
-        hand_ok[i] = qr_tail_pick[q] && (!follow[i] ||
+        hand_ok[i] = out_qr_tail_pick[q] && (!follow[i] ||
             (out_second_valid[i] && out_second_first[i] && follow_cover));
         rsv_stored[i] = follow[i] ? rsv_second : rsv_head;
         len_stored[i*LEN_BITS+:LEN_BITS] = follow[i] ? out_second_len[i*LEN_BITS+:LEN_BITS] :
@@ -454,9 +340,9 @@ module rvr_outport_vcalloc #(
         // arrivals and headers released by the hold, from the live head view
         arrival = out_head_valid[i] && !hq_valid_q[i] && out_head_first[i];
         released = hold_q[q] && !hold_in_q[q] && hq_valid_q[i] && hq_first_q[i];
-        rsv_live[i] = |(live_hot & ql_rsv_fit[q]);
-        live_req[i] = (arrival || released) && !queue_active_q[i] && !hold_in_q[q] && ql_free[q]
-            && ql_cover_max[q] && |live_hot;
+        rsv_live[i] = |(live_hot & out_ql_rsv_fit[q*MAX_PKT+:MAX_PKT]);
+        live_req[i] = (arrival || released) && !queue_active_q[i] && !hold_in_q[q] && out_ql_free[q]
+            && out_ql_cover_max[q] && |live_hot;
         shr_live[i] = (out_link_up_q && !rsv_live[i]) ? live_hot : {MAX_PKT{1'b0}};
 
         // Shift and length of each source's take, with the handoff condition folded in,
@@ -613,29 +499,6 @@ module rvr_outport_vcalloc #(
     end
   end
 
-  // tail picked this cycle, from the merged view
-  reg  [TILE_BITS-1:0] pick_row;
-  reg  [  QL_BITS-1:0] pick_ql;
-  wire                 tail_picked;
-
-  assign tail_picked = |vc_tail_pick;
-
-  always @(*) begin : b_pick
-    integer v;
-    integer b;
-    reg [VCS-1:0] row_bit;
-    reg [VCS-1:0] ql_bit;
-
-    for (b = 0; b < TILE_BITS; b = b + 1) begin
-      for (v = 0; v < VCS; v = v + 1) row_bit[v] = out_vc_row[v*TILE_BITS+b];
-      pick_row[b] = |(out_pick_gnt & row_bit);
-    end
-    for (b = 0; b < QL_BITS; b = b + 1) begin
-      for (v = 0; v < VCS; v = v + 1) ql_bit[v] = out_vc_ql[v*QL_BITS+b];
-      pick_ql[b] = |(out_pick_gnt & ql_bit);
-    end
-  end
-
   // Queue ownership. A 1-flit packet picked in its write cycle and the follow-on
   // granted in that cycle set and clear the same queue at one edge, and the set wins.
   genvar gr;
@@ -651,7 +514,7 @@ module rvr_outport_vcalloc #(
             queue_active_q[gr*QUEUES+gq] <= 1'b0;
           end else if (win_sel[gr*QUEUES+gq]) begin
             queue_active_q[gr*QUEUES+gq] <= 1'b1;
-          end else if (tail_picked && (pick_row == ROW_ID) && (pick_ql == QL_ID)) begin
+          end else if (out_tail_picked && (out_pick_row == ROW_ID) && (out_pick_ql == QL_ID)) begin
             queue_active_q[gr*QUEUES+gq] <= 1'b0;
           end
         end
@@ -675,40 +538,5 @@ module rvr_outport_vcalloc #(
       end
     end
   end
-
-  // VC ownership, written from the winner register in the write cycle
-  genvar gv;
-  generate
-    for (gv = 0; gv < VCS; gv = gv + 1) begin : g_vc
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          out_vc_busy_q[gv] <= 1'b0;
-          out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= {TILE_BITS{1'b0}};
-          out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= {QL_BITS{1'b0}};
-          vc_owner_q[gv*REQS+:REQS] <= {{(REQS - 1) {1'b0}}, 1'b1};
-          out_vc_pool_q[gv] <= POOL_RESERVED;
-          out_vc_drop_q[gv] <= 1'b0;
-          out_vc_fence_q[gv] <= 1'b0;
-          out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= {VC_BITS{1'b0}};
-        end else if (pending_vc[gv]) begin
-          out_vc_fence_q[gv] <= win_fence;
-          out_vc_fence_vc_q[gv*VC_BITS+:VC_BITS] <= win_fence_vc;
-          out_vc_busy_q[gv] <= !vc_tail_pick[gv];
-          out_vc_row_q[gv*TILE_BITS+:TILE_BITS] <= win_row;
-          out_vc_ql_q[gv*QL_BITS+:QL_BITS] <= win_ql;
-          vc_owner_q[gv*REQS+:REQS] <= win_sel_q;
-          out_vc_pool_q[gv] <= win_pool;
-          out_vc_drop_q[gv] <= win_drop;
-        end else begin
-          if (out_pick_gnt[gv] && out_vc_last[gv]) begin
-            out_vc_busy_q[gv] <= 1'b0;
-          end
-          if (!out_link_up_q && out_vc_busy_q[gv]) begin
-            out_vc_drop_q[gv] <= 1'b1;
-          end
-        end
-      end
-    end
-  endgenerate
 
 endmodule
