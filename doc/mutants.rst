@@ -281,7 +281,7 @@ from ``make mutant-M020`` alone, after its line moved to the VC state.
    * - M020
      - ``M020.sby``
      - output VC state at radix 4, k-induction at depth 1 (bitwuzla)
-     - 9.9
+     - 9.2
      - 64
    * - M021
      - ``M021.sby``

@@ -1582,9 +1582,9 @@ The output port's VC allocation is laid out in two parts. The allocator
 register, the head view and the map copies. The VC state
 (``rvr_outport_vcstate``) holds the VC ownership registers and works out the
 pending grant and the per-queue view that the requests read. It forms one
-part with the credit unit (``rvr_outport_vcstate_credit``), which
-``syn/part.tcl`` cuts out of ``rvr_outport`` after elaboration with the
-port's own wiring between them. Before the split the allocator and the credit
+part with the credit unit (``rvr_outport_vcstate_credit``). ``syn/part.tcl``
+cuts the two out of ``rvr_outport`` after elaboration, with the port's own
+wiring between them. Before the split the allocator and the credit
 unit were one part (``rvr_outport_vcalloc_credit``, 45,355 cells on this tree
 by ``make pnr-synth-rvr_outport_vcalloc_credit``), because alone the
 allocator saw the fit flags as ports with the quarter-period delay. The
@@ -1632,6 +1632,20 @@ requests. The column grant of ``rvr_outport_xmit``, in the glue, goes through
 the pick select and the tail terms of the VC state into the allocator's queue
 ownership and handoff condition. Both are the same logic as in the port, and
 the column grant already came from the glue into the part before the split.
+To time them whole, the three units were cut out together once more and
+synthesized as one part at radix 16, with the flow called as
+``syn/flow.mk`` calls it and ``RVR_PART_CELLS="u_vcalloc u_vcstate
+u_credit"``, a run that is not kept as a target. It has 44,754
+cells and meets setup with +468 ps. The worst path from the column grant
+input, with its quarter-period delay, has +984 ps (+1,016 ps before the
+split), and the worst from the shift register +506 ps (+517 ps before).
+
+At radix 64 the kept hierarchy maps the allocator and the VC state apart.
+The path from the registered map (``map_hot_q``) through the per-queue view
+into the requests and the handoff arbiter, which was within a picosecond of
+the output port's worst path, now leaves the allocator and comes back, and
+synthesis does not optimize across either boundary. ``make synth-rvr_outport``
+has not been run on this RTL.
 
 The split is cycle-equivalent to the allocator in one module. A Yosys proof
 compared the allocator before the split with the new allocator and VC state

@@ -95,8 +95,8 @@ PNR_PARAMS_rvr_inport_list_c123 = RADIX 16 BUF_FLITS 128 ORDERED 0
 
 # The output port's VC state and credit unit form one part, cut out of rvr_outport with
 # the port's own wiring (syn/part.tcl), and the VC allocator is a part of its own. The
-# allocator's ports to them are its own registers, or the per-queue view that the VC
-# state works out from registers, which arrives about when it did inside one part.
+# allocator sends them registers only, and takes back the per-queue view, a few gate
+# levels after registers.
 PNR_DESIGN_rvr_outport_vcstate_credit = rvr_outport
 PNR_PARAMS_rvr_outport_vcstate_credit = RADIX 16
 PNR_FLOW_rvr_outport_vcstate_credit = SYNTH_HIERARCHICAL=0 RVR_PART_CELLS="u_vcstate u_credit"

@@ -1,4 +1,4 @@
-// Output VC allocation and VC ownership.
+// Output VC allocation.
 // One packet per cycle is granted a VC with downstream credits for its whole length, from
 // headers waiting at a queue head, handoffs of a VC whose tail is picked in the same cycle
 // and headers that arrive on the column channel. The grant ends at a winner register. In
@@ -258,14 +258,15 @@ module rvr_outport_vcalloc #(
   assign out_hq_valid_q = hq_valid_q;
   assign out_hq_last_q = hq_last_q;
 
-  // a map entry that reached the input copy in this cycle
+  // map copies equal, per queue
   reg [QUEUES-1:0] ql_map_same;
 
   always @(*) begin : b_map_same
     integer q;
 
-    for (q = 0; q < QUEUES; q = q + 1)
-    ql_map_same[q] = (map_in_q[q*VCS+:VCS] == map_hot_q[q*VCS+:VCS]);
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      ql_map_same[q] = (map_in_q[q*VCS+:VCS] == map_hot_q[q*VCS+:VCS]);
+    end
   end
 
   // requests
