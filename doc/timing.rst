@@ -1567,11 +1567,11 @@ them.
 #. The parts that can be laid out now: the two kinds of list of the list
    manager, its remap fence ``rvr_inport_fence``, ``rvr_depart_port``,
    ``rvr_inport_order_vc``, ``rvr_inport_credit``, ``rvr_ctrl_cnt_bank``, the
-   row allocator's ``rvr_tile_alloc_columns`` and ``rvr_tile_alloc_pool``,
-   ``rvr_inport_ingress``, ``rvr_ctrl_ports``, ``rvr_pool_row``,
-   ``rvr_inport_buf``, ``rvr_ctrl_stats``, ``rvr_outport_vcstate_credit``,
-   ``rvr_pool_column``, ``rvr_outport_vcalloc`` and ``rvr_route``. Layout
-   results gives the state of each.
+   row allocator's ``rvr_tile_alloc_columns``, ``rvr_outport_vcstate_credit``,
+   the row allocator's ``rvr_tile_alloc_pool``, ``rvr_inport_ingress``,
+   ``rvr_ctrl_ports``, ``rvr_pool_row``, ``rvr_inport_buf``,
+   ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
+   ``rvr_route``. Layout results gives the state of each.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
    parts as macros), the list manager's glue before the input port's. The
    glue of the departure network and of the control plane are set up, and

@@ -59,9 +59,8 @@ $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
 # rvr_pool, with the sideband of each unit and no bypass in either.
 PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_inport_fence rvr_depart_port \
   rvr_inport_order_vc rvr_inport_credit rvr_ctrl_cnt_bank rvr_tile_alloc_columns \
-  rvr_tile_alloc_pool rvr_inport_ingress rvr_ctrl_ports rvr_pool_row rvr_inport_buf \
-  rvr_ctrl_stats rvr_outport_vcstate_credit rvr_pool_column \
-  rvr_outport_vcalloc rvr_route
+  rvr_outport_vcstate_credit rvr_tile_alloc_pool rvr_inport_ingress rvr_ctrl_ports \
+  rvr_pool_row rvr_inport_buf rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc rvr_route
 PNR_DESIGN_rvr_pool_row = rvr_pool
 PNR_DESIGN_rvr_pool_column = rvr_pool
 PNR_PARAMS_rvr_pool_row = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 10 BYPASS 0 POP_STAGE 1
