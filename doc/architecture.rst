@@ -1150,6 +1150,41 @@ One per port. It holds TILE_DIM column pools (one per tile row) queued by
 (class, level), the VC allocator, the column arbiter, the downstream credit
 counters and the link transmit register.
 
+The port is built from the modules below. Every one of them is instanced
+once, except the column pool.
+
+.. list-table:: Output port modules
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - module
+     - instance
+     - holds
+   * - ``rvr_pool``
+     - ``u_pool``
+     - one column pool per tile row (TILE_DIM instances), queued by (class, level)
+   * - ``rvr_outport_vcalloc``
+     - ``u_vcalloc``
+     - head view, map and hold registers, requests, arbiters, winner register and queue ownership
+   * - ``rvr_outport_vcstate``
+     - ``u_vcstate``
+     - VC ownership registers, pending grant decode and the per-queue view that the requests read
+   * - ``rvr_outport_credit``
+     - ``u_credit``
+     - downstream credit counters and fit vectors
+   * - ``rvr_outport_fence``
+     - ``u_fence``
+     - class 0 remap fence and the reserved VCs the next router advertises
+   * - ``rvr_outport_occ``
+     - ``u_occ``
+     - occupancy levels per class
+   * - ``rvr_outport_hint``
+     - ``u_hint``
+     - hint insertion on a local output
+   * - ``rvr_outport_xmit``
+     - ``u_xmit``
+     - column arbiter, pops, column credit return and the link transmit register
+
 .. list-table::
    :header-rows: 1
 

@@ -1556,9 +1556,10 @@ radix-16 tiles, where every pool sees the others in a different order
 (``make test-switch-r16``), print the same figures and finish times before
 and after the split.
 
-The three blocks that were over 40,000 cells alone are split, so
-``PNR_SPLIT``, with which ``make pnr-<part>`` refuses a part that must be
-split first, is empty.
+The blocks that were over 40,000 cells alone are split: the row allocator,
+the ordering unit, the list manager and the output port's allocator with its
+credit unit. ``PNR_SPLIT``, with which ``make pnr-<part>`` refuses a part
+that must be split first, is therefore empty.
 
 A repeated part is laid out once. The layouts run one at a time and
 smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
