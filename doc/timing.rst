@@ -1655,6 +1655,19 @@ wired as in ``rvr_outport``, at TILE_DIM 2 and 4, with reset a free input:
 ``equiv_induct`` proved every output and register equal. The harness reads
 both versions of the RTL, so it is not kept in this tree.
 
+The proof was run again on this tree, with the allocator of commit e375294 on
+one side and the split modules on the other, wired by the port's own
+instances. The instance names of the split side were stripped from its
+registers and nets before ``equiv_make``, and reset was a free input after
+``async2sync``. ``equiv_simple -seq 5`` proved every equivalence cell
+(6,655 at TILE_DIM 2 in 2.7 minutes, 11,096 at TILE_DIM 4 in 4.6 minutes,
+0.4 GB at most), which left nothing for ``equiv_induct``. Every output of
+the old allocator is among those cells, and the rest of ``rvr_outport`` only
+renames the nets between the modules, so the port is cycle-equivalent at its
+pins. The same run on a copy of the VC state that writes a zero queue
+field on every grant left the 48 bits of ``out_vc_ql_q`` unproven at
+TILE_DIM 2, so the harness does fail on a changed register.
+
 A unit's layout requirement is met when every one of its parts and its glue
 is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
 until each of them has a finished layout. The departure network is the first
