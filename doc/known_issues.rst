@@ -27,13 +27,13 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its 15 runs take 117 minutes of processor time. On this tree's RTL (commit 9621a42) the build took 8.1 minutes of wall time at four jobs and 2.8 GB, and the runs 19.4 minutes at six jobs, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, and ``make test-top-r16`` passes all 16 of its runs on the same commit (13 minutes at six jobs, build included).
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 89 ps (``make synth-rvr_outport``, 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The run on this tree is the same RTL as the −219 ps run, so we count the difference as the spread of the mapping. Its worst path starts at the link state register (``u_credit/out_link_up_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` +586 ps, and ``rvr_route`` +277 ps on its unchanged RTL. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 123 ps on this tree and 89 ps at best (``make synth-rvr_outport``, 273,353 and 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The −89 ps run was on the same RTL as the −219 ps run, so we count that difference as the spread of the mapping. Its worst path started at the link state register (``u_credit/out_link_up_q``) and ran through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). On this tree, with the VC state split out for layout, it starts at the registered map (``u_vcalloc/out_map_hot_q[48]``), goes through the VC state's per-queue view and back into request forming and the handoff arbiter, and ends at the arbiter's age register (``u_vcalloc/u_hand_arb/age_q[73]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` +586 ps, and ``rvr_route`` +277 ps on its unchanged RTL. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). No test measures the held case at the input (design review N3).
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list, the input port's credit return and ingress and the ordering unit's VC part (``rvr_inport_order_vc``) are clean on this tree's RTL and port rule. The row pool (``make pnr-rvr_pool_row``) has no result after three attempts: hold at its macros' write data under the earlier port rule, then 251 global-route overflows at its output pins, then, on this tree, a global route with no overflow and a detailed routing killed by the kernel for lack of memory at 9.1 GB after its first pass (4,970 violations). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run. The reconfiguration controller, the per-port registers on their new RTL, the statistics, the column pool (now with 6 um macro channels at 35% utilization, not yet run), the input buffer, the remap fence, the row allocator's two parts and the control plane's glue (set up, its parts now laid out once with the block settings) were not run in this tree, because the machine's large-job lock and memory were taken by other work. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator and credit unit, one part of 45,355 cells on this tree, are split into the allocator (``make pnr-synth-rvr_outport_vcalloc``, 29,053 cells, setup +309 ps and hold +34 ps after synthesis) and the VC state with the credit unit (``make pnr-synth-rvr_outport_vcstate_credit``, 11,523 cells, +489 ps and +34 ps). Both are under the 40,000 cells of one layout, and neither has been laid out. Two paths cross both boundaries of a part (the shared fit and the column grant, see ``doc/timing.rst``, Units at radix 16) and are timed by neither part run alone, though a run of the three units as one part meets setup on both. At radix 64 the path from the allocator's registered map through the per-queue view, within a picosecond of the output port's worst path, now leaves the allocator's module and comes back, and ``make synth-rvr_outport`` has not been run on this RTL. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's and the control plane's glue are set up. The list manager ``rvr_inport_lists`` is now its 60 lists, its 12 remap fences (``make pnr-synth-rvr_inport_fence``, 2,700 cells each) and its own glue (``make pnr-synth-rvr_inport_lists_glue``, 26,158 cells with the lists and fences as black boxes), none of them laid out. A layout of that glue needs the two kinds of list under names of their own, because they are one module with two parameter sets and one abstract cannot stand for both. The row allocator is split into its column module (``make pnr-synth-rvr_tile_alloc_columns``, 8,331 cells) and a pool module per row pool (``make pnr-synth-rvr_tile_alloc_pool``, 12,610), and neither has been laid out. The ordering unit is split into 12 VC parts of 3,437 cells (``make pnr-synth-rvr_inport_order_vc``), which have not been laid out. Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
+     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list, the input port's credit return and ingress and the ordering unit's VC part (``rvr_inport_order_vc``) are clean on this tree's RTL and port rule. The row pool (``make pnr-rvr_pool_row``) has no result after three attempts: hold at its macros' write data under the earlier port rule, then 251 global-route overflows at its output pins, then, on this tree, a global route with no overflow and a detailed routing killed by the kernel for lack of memory at 9.1 GB after its first pass (4,970 violations). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run. The reconfiguration controller, the per-port registers on their new RTL, the statistics, the column pool (now with 6 um macro channels at 35% utilization, not yet run), the input buffer, the remap fence, the row allocator's two parts and the control plane's glue (set up, its parts now laid out once with the block settings) were not run in this tree, because the machine's large-job lock and memory were taken by other work. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator and credit unit, one part of 45,355 cells on this tree, are split into the allocator (``make pnr-synth-rvr_outport_vcalloc``, 29,053 cells, setup +309 ps and hold +34 ps after synthesis) and the VC state with the credit unit (``make pnr-synth-rvr_outport_vcstate_credit``, 11,523 cells, +489 ps and +34 ps). Both are under the 40,000 cells of one layout, and neither has been laid out. Two paths cross both boundaries of a part (the shared fit and the column grant, see ``doc/timing.rst``, Units at radix 16) and are timed by neither part run alone, though a run of the three units as one part meets setup on both. At radix 64 the path from the allocator's registered map through the per-queue view, within a picosecond of the output port's worst path, now leaves the allocator's module and comes back, and on this RTL it is the worst path of ``make synth-rvr_outport`` at -123 ps. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's and the control plane's glue are set up. The list manager ``rvr_inport_lists`` is now its 60 lists, its 12 remap fences (``make pnr-synth-rvr_inport_fence``, 2,700 cells each) and its own glue (``make pnr-synth-rvr_inport_lists_glue``, 26,158 cells with the lists and fences as black boxes), none of them laid out. A layout of that glue needs the two kinds of list under names of their own, because they are one module with two parameter sets and one abstract cannot stand for both. The row allocator is split into its column module (``make pnr-synth-rvr_tile_alloc_columns``, 8,331 cells) and a pool module per row pool (``make pnr-synth-rvr_tile_alloc_pool``, 12,610), and neither has been laid out. The ordering unit is split into 12 VC parts of 3,437 cells (``make pnr-synth-rvr_inport_order_vc``), which have not been laid out. Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
      - ``make gates-reset`` has no result. The basic test passes on the radix-4 netlist of commit d87da08 (``make gates-top``, each unit verilated into a library of its own). That commit's RTL is this tree's before the layout splits of the row allocator, the ordering unit and the remap fence, each proved cycle-equivalent to the module it replaced, and the netlist was not synthesized again after them. The reset check runs unit by unit in Icarus until the unit traces settle, because the whole netlist does not fit in the machine's 24 GB. Its builds are done but its rounds were not run (``doc/timing.rst``, Gate level).
    * - coverage
@@ -81,7 +81,7 @@ controller's checker and ``make test-reconf`` would change with it.
 The radix-64 synthesis of this tree gives the tile -43 ps (``make
 synth-rvr_tile``, 428,186 cells), the input port -978 ps (``make
 synth-rvr_inport``, 534,139 cells, worst path ``trk_slot_s3`` to
-``hd_bad_q`` as before), the output port -89 ps (``make synth-rvr_outport``)
+``hd_bad_q`` as before), the output port -123 ps on the split VC state and -89 ps before it (``make synth-rvr_outport``)
 and the top level +362 ps (``make synth-rvr_router``). The output port's
 allocator with its credit unit (45,355 cells at radix 16) is split into two
 parts of 29,053 and 11,523 cells, so no part of the output port is over

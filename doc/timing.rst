@@ -182,12 +182,12 @@ with the quarter-period delay at both ends.
      - ``trk_slot_s3[0] to u_lists/g_list[100].u_list/hd_bad_q``
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 276,585
+     - 273,353
      - 64
-     - -89
+     - -123
      - -6
      - kept
-     - ``u_credit/out_link_up_q to u_vcalloc/u_hand_arb/rr_mask_q[62]``
+     - ``u_vcalloc/out_map_hot_q[48] to u_vcalloc/u_hand_arb/age_q[73]``
      - ``make synth-rvr_outport``
    * - ``rvr_tile``
      - 428,186
@@ -404,6 +404,21 @@ same: ``u_credit/out_link_up_q`` through its buffer tree (240 ps), request
 forming, the handoff arbiter and the reduce of the handoff condition into
 ``u_vcalloc/u_hand_arb/rr_mask_q[62]``, 2,271 ps against 2,183 ps, with a
 total negative slack of -26,086 ps. Hold misses by 6 ps, as before.
+
+With the VC state split out of the allocator (``make synth-rvr_outport``,
+20 minutes with its timing run and models, 1.8 GB) the output port misses by
+123 ps with 273,353 cells, and the total negative slack is -62,744 ps. Hold
+misses by 6 ps at the same pool macro input as before. The worst path is the
+one the split moved across a module boundary. It starts at the registered
+map (``u_vcalloc/out_map_hot_q[48]``), leaves the allocator for the VC
+state's per-queue view (about 520 ps there), comes back into request forming
+and the handoff arbiter, and ends at the arbiter's age register
+(``u_vcalloc/u_hand_arb/age_q[73]``), 2,306 ps against 2,182 ps. The kept
+hierarchy maps the two modules apart, so no logic is shared across that
+boundary. The 34 ps against the run before the split are within the 130 ps
+spread of the mapping, so -89 ps stays the output port's best figure, and
+this run is the figure of this tree. The top level was not run again, so its
+figures below are on the output port's model from before the split.
 
 The top level (``make synth-rvr_router``, 21 minutes, 8.0 GB) now meets
 setup with 362 ps to spare and hold with 31 ps. Its earlier miss ended at the
@@ -892,12 +907,12 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 3,328
      - ``make synth-rvr_inport``, second attempt on the read pipeline, run again on this tree
    * - ``rvr_outport``
-     - 276,585
+     - 273,353
      - 64
      - 64
-     - 17,701,440
+     - 17,494,592
      - 4,096
-     - ``make synth-rvr_outport``, second attempt on the registered map and hold, run again on this tree
+     - ``make synth-rvr_outport``, on the split VC state
    * - ``rvr_tile``
      - 428,186
      - 64
@@ -951,7 +966,7 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 
      - 
      - 
-     - 80,530,065
+     - 80,323,217
      - 11,536
      - 
 
@@ -1646,7 +1661,7 @@ The path from the registered map (``map_hot_q``) through the per-queue view
 into the requests and the handoff arbiter, which was within a picosecond of
 the output port's worst path, now leaves the allocator and comes back, and
 synthesis does not optimize across either boundary. ``make synth-rvr_outport``
-has not been run on this RTL.
+on this RTL has it as its worst path, at -123 ps (see Failing paths).
 
 The split is cycle-equivalent to the allocator in one module. A Yosys proof
 compared the allocator before the split with the new allocator and VC state

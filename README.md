@@ -54,7 +54,7 @@ window, before the input port's read pipeline, the tile's cut and the output
 port's registered map. This tree's sweep is given in the table of checks
 outside CI below. The radix-64 synthesis figures are in `doc/timing.rst`
 (Results at radix 64): the input port -978 ps on this tree (-899 ps at
-best), the output port -89 ps, the tile -43 ps and the top level +362 ps.
+best), the output port -123 ps on this tree (-89 ps at best), the tile -43 ps and the top level +362 ps.
 
 | figure | target | measured | make target |
 |---|---|---|---|
