@@ -1086,7 +1086,7 @@ shows.
    * - run
      - result
    * - On the VC state split out of the output VC allocator: ``make test-outport``, ``make -j4 test-top`` (RADIX 4, with ``TOP_XFAIL`` as shipped), ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_outport``, ``make elab-r4``, ``make elab-r64-rvr_outport``, ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove`` and ``-quiesce-cover``, and ``make mutant-M<nnn>`` for M019 to M024
-     - pass. ``test-outport``: 50 runs, 2.6 minutes. ``test-top``: 61 runs and the link model self-test pass in 19.2 minutes beside other jobs, and ``remap_first_hold`` fails with its four known errors. ``elab-r4`` 222,149 cells and ``elab-r64-rvr_outport`` 30,656 cells, with nothing flagged. ``outport-alloc``, ``outport_link-prove`` and ``quiesce-prove`` prove by induction (140, 162 and 15 s), and every cover is reached (``quiesce-cover`` within 24 cycles, the others within 16). M019, M020 (on ``rvr_outport_vcstate.v``) and M021 are proved equivalent, and M022 to M024 are killed by ``mt-outport4-latency.1``. The other rows of the table were not run, as their lines are in files that the split does not change. ``make elab-r16`` has no result on the split: it was stopped at 2.6 GB beside the other jobs and again at 4.1 GB after 3 minutes inside a 4 GB reservation, and a larger reservation was not free before the work had to close.
+     - pass. ``test-outport``: 50 runs, 2.6 minutes. ``test-top``: 61 runs and the link model self-test pass in 19.2 minutes beside other jobs, and ``remap_first_hold`` fails with its four known errors. ``elab-r4`` 222,149 cells and ``elab-r64-rvr_outport`` 30,656 cells, with nothing flagged. ``outport-alloc``, ``outport_link-prove`` and ``quiesce-prove`` prove by induction (140, 162 and 15 s), and every cover is reached (``quiesce-cover`` within 24 cycles, the others within 16). M019, M020 (on ``rvr_outport_vcstate.v``) and M021 are proved equivalent, and M022 to M024 are killed by ``mt-outport4-latency.1``. The other rows of the table were not run, as their lines are in files that the split does not change. ``make pnr-synth-rvr_outport_vcalloc``, ``pnr-synth-rvr_outport_vcstate_credit`` and ``pnr-synth-rvr_outport_glue`` give 29,053, 11,523 and 8,267 cells, and the two parts meet setup by 309 and 489 ps at the slow corner and hold by 34 ps at the fast corner before placement (the flow's ``run`` target with ``syn/timing.tcl``), as in ``doc/timing.rst``. ``make elab-r16`` has no result on the split: it was stopped at 2.6 GB beside the other jobs and again at 4.1 GB after 3 minutes inside a 4 GB reservation, and a larger reservation was not free before the work had to close.
  of ``rvr_tb_tests_role.svh`` (RADIX 4 build already made), then each of those five on the same binary under ``/usr/bin/time``
      - pass, 55 runs and the link model self-test, 7.5 minutes of wall time and 6.1 minutes of user processor time on a loaded machine. ``role_again`` 4.5 s of processor time: after a change put in force 7 writes refused (one in E + 1) and 6 accepted (one in E + 2), after an abort 5 refused (one in E) and 6 accepted (one in E + 1). ``role_bound`` 3.7 s: write taken in cycle 1625, held credits back in 1686, last drained header in 1709, E = 1711 (w + 86, h + 2), 42 A packets routed up to E and none out, 21 from E + 3 and all out on port 2, one in E + 1 or E + 2, B packets 41 up to E, 1 in E + 1 or E + 2 and 23 after, none out, input 1 counted 42 ``DROP_DISABLED`` and 66 ``DROP_NOROUTE`` for 108 packets dropped. ``crd_round`` 12.0 s: rounds of 13, 12 (VC 4 full), 13, 7 and 13 messages as expected, 13 of the 16 sweep rounds with a freed credit inside. ``peer_walk`` 3.5 s: map read old in 1432 and new in 1438, bit 28 read 0 in 1426 and 1 in 1435, ``rvr_irq_link`` rose in 1437. ``peer_map_up`` 3.3 s: map write taken in 1315, ``rvr_irq_link`` rose in 1318. ``make test-top-r16`` was not run
    * - the five tests of ``rvr_tb_tests_role.svh`` on copies of the RTL with one deliberate fault each (see Faults for the role tests)
