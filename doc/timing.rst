@@ -182,12 +182,12 @@ with the quarter-period delay at both ends.
      - ``trk_slot_s3[0] to u_lists/g_list[100].u_list/hd_bad_q``
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 276,585
+     - 273,353
      - 64
-     - -89
+     - -123
      - -6
      - kept
-     - ``u_credit/out_link_up_q to u_vcalloc/u_hand_arb/rr_mask_q[62]``
+     - ``u_vcalloc/out_map_hot_q[48] to u_vcalloc/u_hand_arb/age_q[73]``
      - ``make synth-rvr_outport``
    * - ``rvr_tile``
      - 428,186
@@ -404,6 +404,21 @@ same: ``u_credit/out_link_up_q`` through its buffer tree (240 ps), request
 forming, the handoff arbiter and the reduce of the handoff condition into
 ``u_vcalloc/u_hand_arb/rr_mask_q[62]``, 2,271 ps against 2,183 ps, with a
 total negative slack of -26,086 ps. Hold misses by 6 ps, as before.
+
+With the VC state split out of the allocator (``make synth-rvr_outport``,
+20 minutes with its timing run and models, 1.8 GB) the output port misses by
+123 ps with 273,353 cells, and the total negative slack is -62,744 ps. Hold
+misses by 6 ps at the same pool macro input as before. The worst path is the
+one the split moved across a module boundary. It starts at the registered
+map (``u_vcalloc/out_map_hot_q[48]``), leaves the allocator for the VC
+state's per-queue view (about 520 ps there), comes back into request forming
+and the handoff arbiter, and ends at the arbiter's age register
+(``u_vcalloc/u_hand_arb/age_q[73]``), 2,306 ps against 2,182 ps. The kept
+hierarchy maps the two modules apart, so no logic is shared across that
+boundary. The 34 ps against the run before the split are within the 130 ps
+spread of the mapping, so -89 ps stays the output port's best figure, and
+this run is the figure of this tree. The top level was not run again, so its
+figures below are on the output port's model from before the split.
 
 The top level (``make synth-rvr_router``, 21 minutes, 8.0 GB) now meets
 setup with 362 ps to spare and hold with 31 ps. Its earlier miss ended at the
@@ -892,12 +907,12 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 3,328
      - ``make synth-rvr_inport``, second attempt on the read pipeline, run again on this tree
    * - ``rvr_outport``
-     - 276,585
+     - 273,353
      - 64
      - 64
-     - 17,701,440
+     - 17,494,592
      - 4,096
-     - ``make synth-rvr_outport``, second attempt on the registered map and hold, run again on this tree
+     - ``make synth-rvr_outport``, on the split VC state
    * - ``rvr_tile``
      - 428,186
      - 64
@@ -951,7 +966,7 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 
      - 
      - 
-     - 80,530,065
+     - 80,323,217
      - 11,536
      - 
 
@@ -1252,7 +1267,7 @@ count added. They were taken on commit 772ece0, before the timing attempts
 of this tree on the input port's lists and buffer, the tile's row allocator
 and pools and the output port's VC allocator, so the counts of those parts
 and of their units' glue are those of the earlier RTL. The output port's
-allocator part and glue, the tile's allocator parts and glue, the ordering
+allocator, VC state and glue, the tile's allocator parts and glue, the ordering
 unit's VC part, the input port's remap fence, list manager glue and glue are
 the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
@@ -1311,16 +1326,22 @@ hierarchy.
      - 23,050
      - 8
      - ``make pnr-synth-rvr_pool_column``
-   * - ``rvr_outport_vcalloc_credit``
+   * - ``rvr_outport_vcstate_credit``
      - ``rvr_outport``
      - 1
-     - 43,669
+     - 11,523
      - 0
-     - ``make pnr-synth-rvr_outport_vcalloc_credit``
+     - ``make pnr-synth-rvr_outport_vcstate_credit``
+   * - ``rvr_outport_vcalloc``
+     - ``rvr_outport``
+     - 1
+     - 29,053
+     - 0
+     - ``make pnr-synth-rvr_outport_vcalloc``
    * - ``rvr_outport_glue``
      - ``rvr_outport``
      - 1
-     - 8,293
+     - 8,267
      - 0
      - ``make pnr-synth-rvr_outport_glue``
    * - ``rvr_pool_row``
@@ -1550,9 +1571,10 @@ radix-16 tiles, where every pool sees the others in a different order
 (``make test-switch-r16``), print the same figures and finish times before
 and after the split.
 
-The three blocks that were over 40,000 cells alone are split, so
-``PNR_SPLIT``, with which ``make pnr-<part>`` refuses a part that must be
-split first, is empty.
+The blocks that were over 40,000 cells alone are split: the row allocator,
+the ordering unit, the list manager and the output port's allocator with its
+credit unit. ``PNR_SPLIT``, with which ``make pnr-<part>`` refuses a part
+that must be split first, is therefore empty.
 
 A repeated part is laid out once. The layouts run one at a time and
 smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
@@ -1561,24 +1583,105 @@ them.
 #. The parts that can be laid out now: the two kinds of list of the list
    manager, its remap fence ``rvr_inport_fence``, ``rvr_depart_port``,
    ``rvr_inport_order_vc``, ``rvr_inport_credit``, ``rvr_ctrl_cnt_bank``, the
-   row allocator's ``rvr_tile_alloc_columns`` and ``rvr_tile_alloc_pool``,
-   ``rvr_inport_ingress``, ``rvr_ctrl_ports``, ``rvr_pool_row``,
-   ``rvr_inport_buf``, ``rvr_ctrl_stats``, ``rvr_pool_column``,
-   ``rvr_outport_vcalloc_credit`` and ``rvr_route``. Layout results gives the
-   state of each.
+   row allocator's ``rvr_tile_alloc_columns``, ``rvr_outport_vcstate_credit``,
+   the row allocator's ``rvr_tile_alloc_pool``, ``rvr_inport_ingress``,
+   ``rvr_ctrl_ports``, ``rvr_pool_row``, ``rvr_inport_buf``,
+   ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
+   ``rvr_route``. Layout results gives the state of each.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
    parts as macros), the list manager's glue before the input port's. The
    glue of the departure network and of the control plane are set up, and
    ``make pnr-<unit>_glue`` refuses the others.
 
-The output port's VC allocator is laid out together with the output port's
-credit unit (``rvr_outport_vcalloc_credit``). The allocator takes its credit
-fit flags from the credit unit's registers and its take goes back into
-them, so as a part of its own it saw the fit flags as ports with the
-quarter-period delay. ``syn/part.tcl`` cuts the two instances out of
-``rvr_outport`` after elaboration, with the port's own wiring between them,
-so no wrapper repeats that wiring. The output port's glue keeps both as
+The output port's VC allocation is laid out in two parts. The allocator
+(``rvr_outport_vcalloc``) holds the requests, the arbiters, the winner
+register, the head view and the map copies. The VC state
+(``rvr_outport_vcstate``) holds the VC ownership registers and works out the
+pending grant and the per-queue view that the requests read. It forms one
+part with the credit unit (``rvr_outport_vcstate_credit``). ``syn/part.tcl``
+cuts the two out of ``rvr_outport`` after elaboration, with the port's own
+wiring between them. Before the split the allocator and the credit
+unit were one part (``rvr_outport_vcalloc_credit``, 45,355 cells on this tree
+by ``make pnr-synth-rvr_outport_vcalloc_credit``), because alone the
+allocator saw the fit flags as ports with the quarter-period delay. The
+output port's glue keeps the allocator, the VC state and the credit unit as
 black boxes.
+
+The allocator sends the VC state only registers (winner, head view, map
+copies). The per-queue view comes back a few gate levels after registers of
+both parts and the credit unit's fit flags. Before placement, with the
+quarter-period delays on every port, both parts meet timing at both corners
+(the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make
+pnr-synth-<part>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 9 9 9 49
+
+   * - part
+     - cells
+     - setup, WC
+     - hold, BC
+     - worst setup path
+   * - ``rvr_outport_vcalloc_credit`` (before the split)
+     - 45,355
+     - +438 ps
+     - +34 ps
+     - ``u_vcalloc.win_rsv_ql_q[8]`` through the pending decode, request forming and the handoff arbiter into ``u_vcalloc.u_hand_arb.rr_mask_q[19]``
+   * - ``rvr_outport_vcalloc``
+     - 29,053
+     - +309 ps
+     - +34 ps
+     - ``out_shr_fit[2]`` (556 ps input delay) through request forming and the handoff arbiter into ``u_hand_arb.rr_mask_q[32]``
+   * - ``rvr_outport_vcstate_credit``
+     - 11,523
+     - +489 ps
+     - +34 ps
+     - ``out_win_rsv_ql_q[9]`` (556 ps input delay) through the pending decode and the fit select to ``out_ql_cover_max[0]`` (556 ps output delay)
+
+A path from a register of one part to a register of the other is timed in
+each part with a quarter period for the other side, which covers it. Two
+kinds of path cross both boundaries of a part and are covered by neither run
+alone. The shared fit starts at the allocator's shift register
+(``out_win_shr_shift_q``), is shifted in the credit unit and returns to the
+requests. The column grant of ``rvr_outport_xmit``, in the glue, goes through
+the pick select and the tail terms of the VC state into the allocator's queue
+ownership and handoff condition. Both are the same logic as in the port, and
+the column grant already came from the glue into the part before the split.
+To time them whole, the three units were cut out together once more and
+synthesized as one part at radix 16, with the flow called as
+``syn/flow.mk`` calls it and ``RVR_PART_CELLS="u_vcalloc u_vcstate
+u_credit"``, a run that is not kept as a target. It has 44,754
+cells and meets setup with +468 ps. The worst path from the column grant
+input, with its quarter-period delay, has +984 ps (+1,016 ps before the
+split), and the worst from the shift register +506 ps (+517 ps before).
+
+At radix 64 the kept hierarchy maps the allocator and the VC state apart.
+The path from the registered map (``map_hot_q``) through the per-queue view
+into the requests and the handoff arbiter, which was within a picosecond of
+the output port's worst path, now leaves the allocator and comes back, and
+synthesis does not optimize across either boundary. ``make synth-rvr_outport``
+on this RTL has it as its worst path, at -123 ps (see Failing paths).
+
+The split is cycle-equivalent to the allocator in one module. A Yosys proof
+compared the allocator before the split with the new allocator and VC state
+wired as in ``rvr_outport``, at TILE_DIM 2 and 4, with reset a free input:
+``equiv_make`` with the registers matched by name, then ``equiv_simple`` and
+``equiv_induct`` proved every output and register equal. The harness reads
+both versions of the RTL, so it is not kept in this tree.
+
+The proof was run again on this tree, with the allocator of commit e375294 on
+one side and the split modules on the other, wired by the port's own
+instances. The instance names of the split side were stripped from its
+registers and nets before ``equiv_make``, and reset was a free input after
+``async2sync``. ``equiv_simple -seq 5`` proved every equivalence cell
+(6,655 at TILE_DIM 2 in 2.7 minutes, 11,096 at TILE_DIM 4 in 4.6 minutes,
+0.4 GB at most), which left nothing for ``equiv_induct``. Every output of
+the old allocator is among those cells, and the rest of ``rvr_outport`` only
+renames the nets between the modules, so the port is cycle-equivalent at its
+pins. The same run on a copy of the VC state that writes a zero queue
+field on every grant left the 48 bits of ``out_vc_ql_q`` unproven at
+TILE_DIM 2, so the harness does fail on a changed register.
 
 A unit's layout requirement is met when every one of its parts and its glue
 is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
@@ -1939,11 +2042,11 @@ the requirement of a clean layout is not met for them.
      - detailed routing, stopped
      - 20,125 cells and 48 SRAM macros after synthesis in a 121.9 um square die (40%). Hold repair after clock tree synthesis fixed 993 endpoints with 1,833 buffers, and global routing ended with no overflow. Detailed routing, at 10.5 GB and 3,807 violations after 80% of its first pass, was stopped while the CI run was measured and killed there by the kernel for lack of memory. One attempt, no result.
      - ``make pnr-rvr_inport_buf``
-   * - ``rvr_outport_vcalloc_credit``
+   * - ``rvr_outport_vcalloc_credit`` (before the split)
      - synthesis
-     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``), with the worst path from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). With the owner head bits selected after their reduce and the one-hot owner register, 43,669 cells, setup +420 ps and hold +26 ps by the same run, worst path from ``u_vcalloc.win_rsv_ql_q[9]`` to ``u_vcalloc.u_hand_arb.rr_mask_q[43]``. The part is now over 40,000 cells. Not laid out.
+     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``), with the worst path from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). With the owner head bits selected after their reduce and the one-hot owner register, 43,669 cells, setup +420 ps and hold +26 ps by the same run, worst path from ``u_vcalloc.win_rsv_ql_q[9]`` to ``u_vcalloc.u_hand_arb.rr_mask_q[43]``. The part then grew past 40,000 cells and was split into ``rvr_outport_vcalloc`` and ``rvr_outport_vcstate_credit`` (see Units at radix 16), neither of which has been laid out.
      - ``make pnr-rvr_outport_vcalloc_credit``
-   * - ``rvr_outport_vcalloc`` (alone, earlier allocator)
+   * - ``rvr_outport_vcalloc`` (alone, earlier allocator with its VC state inside)
      - clock tree, in setup repair
      - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement. In the setup repair after clock tree synthesis the resizer reported -364 ps at the start and -268 ps after 60 iterations, on 549 endpoints. The run was stopped there. One attempt, replaced by the part with the credit unit.
      - ``make pnr-rvr_outport_vcalloc``
