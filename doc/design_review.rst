@@ -44,7 +44,7 @@ First review
      - With 108 flits reserved, one VC can keep 413 flits in flight, 0.92 us against a 1.14 us round trip on 100 m.
      - medium
      - None within a 512-flit buffer and one packet reserved per VC. The reserved set is programmable per port and the specification states the single-VC reach.
-     - stated in the specification; ``make single-vc`` (RADIX 4 with 512-flit buffers) and ``single_vc`` in ``make test-top`` measure it
+     - stated in the specification; ``make single-vc`` (RADIX 4 with 512-flit buffers) and ``single_vc`` in ``make test-top`` measure it, and ``make single-vc-rsv1`` measures it with only the streaming VC reserved at the next router
    * - R6
      - After a short router reset the upstream keeps its old credits while the input advertises a full buffer, and the outputs restart at zero credits that are never re-advertised.
      - high
@@ -881,7 +881,7 @@ credit conservation and reset in mid-traffic.
      - With the SRAM cycle the row credit loop is six cycles and ``ROW_POOL_RSV`` stays 5. VC 3 of input 5 streams to one column while other VCs of the input hold the pool's shared row space. It sends 5 flits in 6 cycles, where it sent one per cycle before (A9 and the example of Credit loops).
      - medium
      - None in this change. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit row pool, and the pool belongs to the tile. Credit loops states 5 in 6, and the known issues list it. A single flow alone still sends one flit per cycle, because the shared space covers the sixth cycle.
-     - ``make test-inport`` (rate) and ``make test-top`` (single_flow) for the single flow. No test measures the case with the shared space held at the input. ``make test-switch`` (stream, A9) models the input's row credit timing before this change and was not changed
+     - ``make test-inport`` (rate) and ``make test-top`` (single_flow) for the single flow. ``make test-top`` (row_shared_held) for the case with the shared space held: two VCs of the input fill its row pool toward an output with held credits, and a third VC streams to an output of the same tile column at 0.8333 flits per cycle at radix 4, the stated 5 in 6. ``make test-switch`` (stream, A9) models the input's row credit timing before this change and was not changed
    * - N4
      - The pick-cycle estimate named only the path into the read register (1,930 ps). The list advance and the re-route pop into the list counts stay in the pick cycle and come to about 2,130 ps with the measured steps, about 2,180 ps with the new gate, against 2,272 ps.
      - low

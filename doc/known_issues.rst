@@ -29,7 +29,7 @@ Unmet targets and checks
    * - make synth
      - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 89 ps (``make synth-rvr_outport``, 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The run on this tree is the same RTL as the −219 ps run, so we count the difference as the spread of the mapping. Its worst path starts at the link state register (``u_credit/out_link_up_q``) and runs through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` +586 ps, and ``rvr_route`` +277 ps on its unchanged RTL. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
-     - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). No test measures the held case at the input (design review N3).
+     - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). ``row_shared_held`` in ``make test-top`` makes the held case at radix 4 (design review N3). Two VCs of input 0 back up toward port 1, whose credits are held, until they fill the row pool of that input in port 1's tile column, and VC 3 of the same input then streams 9-flit packets to port 3 in the same column. It measures 0.8333 flits per cycle over 3,000 cycles at port 3, which is the stated 5 in 6.
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
@@ -41,7 +41,7 @@ Unmet targets and checks
    * - mutant rows
      - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
-     - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.785 of line rate for one VC, against 0.789 for the 45 whole 9-flit packets that its 413 flits of space hold and the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. A port with fewer reserved VCs gives one VC more space, which has not been measured.
+     - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.789 of line rate for one VC on this tree (0.785 on an earlier testbench), which is the figure for the 45 whole 9-flit packets that its 413 flits of space hold, against the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. ``make single-vc-rsv1`` runs the same stream with only the measured VC reserved at the next router and 503 shared flits, so the VC has 512 flits of space. The Credit protocol rule (space over the 513-cycle loop) gives 0.998, and 0.982 for the 56 whole 9-flit packets that the space holds. The run measures 0.955, which passes the test's rule of 97% of the whole-packet figure by a small margin. It is 2.7% below that figure, where the run with every VC reserved and the run of the same test at 128 flits (0.246 for 14 packets) meet theirs exactly. We have not found where the difference comes from. The test now prints the credits that the output holds and the flits that the input holds in the window, which tell the credit loop from the router, and that version has run only at 128 flits.
    * - Murphi model times
      - Measured whole with one verifier thread: credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 99 s, remap-drain 103 s, remap-drain-flap 151 s of processor time. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s). Seven configurations have not been measured whole.
    * - Verilator lint of the whole radix-64 build

@@ -581,7 +581,7 @@ may wait at any input, and the pins do not show which, so while any hold is
 declared ``a_credits_back`` also leaves out an input whose VC-empty vector
 shows a packet of its own still inside. ``hold_credits(port, 0)`` ends both
 the hold and the declaration, and the next quiet spell of 2,048 cycles checks
-the port again. Only ``version_wrap4`` declares its hold. Note that the check
+the port again. Only ``version_wrap4`` and ``row_shared_held`` declare their holds. Note that the check
 runs once per quiet spell, in the cycle in which the spell reaches 2,048
 cycles, so a loss on a held port is caught only at a later quiet spell.
 
@@ -647,8 +647,14 @@ legal.
      - one flow of back-to-back packets from one terminal input VC to one terminal output in another tile row and column, for every length from 1 to 9, first in class 1 and then in class 0; the output rate from the header of the packet a quarter of the way in to the header of the last one is printed for each length and must be one flit per cycle
      - single-flow rate, the one-list and same-queue gaps
    * - ``single_vc``
-     - one VC streams 9-flit packets to an output whose link model returns every credit 513 cycles after the flit (1.14 us, the 100 m round trip of the interface); after two round trips the rate over four is printed beside the reach that the credit protocol gives (9 reserved plus the shared pool over 513 cycles) and must be at least 97% of the rate that whole 9-flit packets in that space allow
+     - one VC streams 9-flit packets to an output whose link model returns every credit 513 cycles after the flit (1.14 us, the 100 m round trip of the interface); after two round trips the rate over four is printed beside the reach that the credit protocol gives (9 reserved plus the shared pool over 513 cycles) and must be at least 97% of the rate that whole 9-flit packets in that space allow. The average credits that the output holds and flits that the input holds in the window are printed too
      - single-VC reach, the shared pool held by one VC
+   * - ``single_vc_rsv1``
+     - as ``single_vc``, with the output's link model reserving only the VC that the stream takes there and its ``PORT_DS_POOL`` written to match (that VC, shared size ``BUF_FLITS`` - 9) over a link-enable cycle, so the VC has the whole downstream buffer. The map keeps the other levels on VCs that the next router does not reserve, and no packet uses them. It runs outside CI (``make single-vc-rsv1``)
+     - single-VC reach with one reserved VC
+   * - ``row_shared_held``
+     - design review N3. At RADIX 4, two VCs (6 and 7) of terminal input 0 send one-flit packets toward port 1, whose credits are held and declared with ``hold_credits``, one at a time until each keeps two packets in the input for 200 cycles, so they hold their reserved row space and the shared row space of the input's row pool in port 1's tile column. VC 3 of the same input then streams 9-flit packets to port 3 in the same column with its credits returned at once. After 300 cycles the rate at port 3's pins over 3,000 cycles must be the 5 flits in 6 cycles of Credit loops, within 2 flits over the window for its two ends. The stalled VCs must still hold the input at the end of the window and no packet may have left port 1 in it. The hold then ends and every packet must leave
+     - the row credit loop with no shared row space, a declared hold
    * - ``adaptive``
      - the adaptive target. One global port, the only minimal candidate toward its group, returns credits at a quarter of the link rate. 40 more groups are reached through the other global and local ports, so a source decision always has a Valiant group. Every terminal input offers its share of 0.5 flits per cycle to the slow group in class 1, first in minimal adaptive mode and then in UGAL. Both delivered rates are printed, UGAL must deliver at least 75% of the offered 0.5, and every exit is checked against the model's choice
      - UGAL non-minimal and minimal outcomes, least-cost choice with changing occupancy, minimal adaptive mode
@@ -1069,8 +1075,16 @@ Measured figures
      - ``make test-switch``, case ``column_stream``: 2,000-cycle window, column credits returned three cycles after the flit is on the column channel, as at the output port, and a rate below 0.99 fails the run
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
-     - 0.785 of line rate at 512 flits, against 0.789 for the 45 whole 9-flit packets that 413 flits hold; 0.053 at 128 flits, the expected figure for three whole packets in flight (RADIX 4 and 16)
+     - 0.789 of line rate at 512 flits, the figure for the 45 whole 9-flit packets that 413 flits hold; 0.053 at 128 flits, the expected figure for three whole packets in flight (RADIX 4 and 16)
      - ``make single-vc`` (RADIX 4 with 512-flit buffers, outside CI) and ``top-run-r16-single_vc`` (128 flits, where the same rule gives 5.6%), credit delay 513 on the output
+   * - single-VC rate at the 100 m round trip with only that VC reserved at the next router
+     - the reach of the Credit protocol section, 512 flits of space over 513 cycles (0.998), or 0.982 for the 56 whole 9-flit packets that the space holds
+     - 0.955 at 512 flits, within the test's 97% of 0.982 (see ``doc/known_issues.rst``)
+     - ``make single-vc-rsv1`` (RADIX 4 with 512-flit buffers, outside CI), credit delay 513 on the output
+   * - one input VC on its reserved row credits, the shared row space of its pool held by other VCs of the input
+     - 5 flits in 6 cycles (Credit loops, design review N3)
+     - 0.8333 flits per cycle at RADIX 4
+     - ``make test-top`` (row_shared_held): 3,000-cycle window after 300 cycles, credit delay 0 on the streaming output
 
 Results
 -------
@@ -1085,6 +1099,12 @@ shows.
 
    * - run
      - result
+   * - ``make -j4 test-top`` with ``row_shared_held`` added and ``single_vc`` printing the credits and flits held in its window (RADIX 4 build made before, 13.1 minutes of wall time at one job and 0.9 GB)
+     - pass, 62 runs and the link model self-test, with ``remap_first_hold`` failing as its known issue. 8.6 minutes of wall time and 21 minutes of user processor time on a loaded machine. ``row_shared_held`` 0.8333 flits per cycle over 3,000 cycles (stated 0.8333, tolerance 0.0007), 56 one-flit packets sent toward the held port before both stalled VCs backed up, 21 s of processor time. ``single_vc`` 0.053 (3 whole packets), with the output holding 2.5 credits and the input 26.8 flits on average. The other figures are those of this tree before the change: latency 12 cycles (16 packets), throughput 0.9632 out, ``adaptive`` UGAL 94.4% and minimal adaptive 50.0%, ``reconfig`` longest stall 1 cycle with 3,423 packets and 2 counted as ``DROP_DISABLED``, ``single_flow`` 18 of 18 flows at one flit per cycle
+   * - ``make single-vc`` and ``make single-vc-rsv1`` (RADIX 4 with 512-flit buffers, build 15.9 minutes of wall time and 3.0 GB), on the test before it printed the credits and flits held
+     - both pass. ``single_vc`` 0.789 of line rate, the figure for 45 whole packets. ``single_vc_rsv1`` 0.955 on seeds 1, 2 and 3, against 0.982 for 56 whole packets and a reach of 0.998, above the test's bound of 0.953. Each run takes about 6 s. The build with the print was not made, because no memory reservation was free before the deadline
+   * - ``+TEST=single_vc_rsv1`` on the RADIX 4 build (128 flits)
+     - pass, 0.246 of line rate, the figure for 14 whole packets, with the output holding 4.5 credits and the input 26.1 flits on average
    * - ``make -j2 VL_JOBS=1 test-top`` with the five tests of ``rvr_tb_tests_role.svh`` (RADIX 4 build already made), then each of those five on the same binary under ``/usr/bin/time``
      - pass, 55 runs and the link model self-test, 7.5 minutes of wall time and 6.1 minutes of user processor time on a loaded machine. ``role_again`` 4.5 s of processor time: after a change put in force 7 writes refused (one in E + 1) and 6 accepted (one in E + 2), after an abort 5 refused (one in E) and 6 accepted (one in E + 1). ``role_bound`` 3.7 s: write taken in cycle 1625, held credits back in 1686, last drained header in 1709, E = 1711 (w + 86, h + 2), 42 A packets routed up to E and none out, 21 from E + 3 and all out on port 2, one in E + 1 or E + 2, B packets 41 up to E, 1 in E + 1 or E + 2 and 23 after, none out, input 1 counted 42 ``DROP_DISABLED`` and 66 ``DROP_NOROUTE`` for 108 packets dropped. ``crd_round`` 12.0 s: rounds of 13, 12 (VC 4 full), 13, 7 and 13 messages as expected, 13 of the 16 sweep rounds with a freed credit inside. ``peer_walk`` 3.5 s: map read old in 1432 and new in 1438, bit 28 read 0 in 1426 and 1 in 1435, ``rvr_irq_link`` rose in 1437. ``peer_map_up`` 3.3 s: map write taken in 1315, ``rvr_irq_link`` rose in 1318. ``make test-top-r16`` was not run
    * - the five tests of ``rvr_tb_tests_role.svh`` on copies of the RTL with one deliberate fault each (see Faults for the role tests)
@@ -1146,7 +1166,7 @@ shows.
    * - ``make latency``
      - pass, 12 cycles (``top-run-r16-basic`` and ``top-run-r4-basic``)
    * - ``make single-vc``
-     - pass, 0.785 of line rate (RADIX 4, 512-flit buffers), on the testbench before the route tests wrote ``PORT_DS_POOL``; not repeated on this tree
+     - pass, 0.789 of line rate (RADIX 4, 512-flit buffers), the whole-packet figure, on this tree (0.785 on the testbench before the route tests wrote ``PORT_DS_POOL``)
    * - ``top-run-r4-regmap`` and ``top-run-r16-regmap`` after the test waits for the framing status bit before it reads ``ERR_CAPTURE``
      - pass. The test used to read ``ERR_CAPTURE`` one cycle before the framing events of its stray flits reached the control plane (a probe in a copy of the RTL showed the capture load in the cycle after the read), so the earlier failure was the test's
    * - every RADIX 4 test of ``TOP_TESTS`` on the tree with the hardware role change, epoch presence, session fence and peer checks, with ``rvr_ctrl_chk``, ``rvr_ctrl_cnt_chk``, ``rvr_route_adapt_chk``, ``rvr_route_valiant_chk`` and ``rvr_link_order_chk`` bound

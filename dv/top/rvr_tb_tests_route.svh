@@ -32,14 +32,17 @@ endfunction
 
 // tests that want one candidate per table entry
 function automatic bit route_test_single_tables(string test);
-  return test inside {"single_flow", "single_vc", "adaptive", "valiant_off", "hint_values"};
+  return test inside {"single_flow", "single_vc", "single_vc_rsv1", "row_shared_held", "adaptive",
+                      "valiant_off", "hint_values"};
 endfunction
 
 task automatic route_test_run(string test, output bit known);
   known = 1;
   case (test)
     "single_flow": test_single_flow();
-    "single_vc": test_single_vc();
+    "single_vc": test_single_vc(0);
+    "single_vc_rsv1": test_single_vc(1);
+    "row_shared_held": test_row_shared_held();
     "adaptive": test_adaptive();
     "valiant_off": test_valiant_off();
     "hint_values": test_hint_values();
@@ -115,28 +118,47 @@ endtask
 // ---------------------------------------------------------------- single VC, 100 m
 
 // One VC streams full-length packets through an output whose link model
-// returns every credit ROUND_TRIP_100M cycles after the flit arrived.
-task automatic test_single_vc();
+// returns every credit ROUND_TRIP_100M cycles after the flit arrived. With
+// lone_rsv set, the next router reserves only the VC that the stream takes
+// there and the rest of its buffer is shared.
+task automatic test_single_vc(bit lone_rsv);
   int src;
   int dst;
   int vc = LEVELS;
-  int shared = BUF_FLITS - MAX_PKT * VCS;
+  int out_vc;
+  int reserved_vcs = VCS;
+  int shared;
   int packets;
   real reach;
   real expect_rate;
   real rate;
   longint unsigned start_flits;
   longint unsigned start_cycle;
+  longint unsigned output_credits = 0;
+  longint unsigned input_flits = 0;
+  int output_ready = 0;
   rvr_link_ctl out;
+
+  src = term_ports[0];
+  dst = term_ports[term_ports.size() > 2 ? 2 : 1];
+  out = port_ctl(dst);
+  out_vc = model.vc_map[dst][vc];
+  calm_links();
+
+  // The map still gives the other levels VCs that the next router does not
+  // reserve, which PORT_RCF bit 28 reports. No packet takes them here.
+  if (lone_rsv) begin
+    reserved_vcs = 1;
+    out.ds_rsv_set = 12'h1 << out_vc;
+    relink(dst, ut.port_reg(dst, PREG_DS_POOL),
+           {4'h0, out.ds_rsv_set, 16'h0} | 32'(out.ds_buf_flits - MAX_PKT));
+  end
+  shared = out.ds_buf_flits - MAX_PKT * reserved_vcs;
 
   // one packet in the reserved pool, the rest in the shared pool
   packets = 1 + shared / MAX_PKT;
   reach = real'(MAX_PKT + shared) / real'(ROUND_TRIP_100M);
   expect_rate = real'(packets * MAX_PKT) / real'(ROUND_TRIP_100M);
-  src = term_ports[0];
-  dst = term_ports[term_ports.size() > 2 ? 2 : 1];
-  out = port_ctl(dst);
-  calm_links();
   out.crd_delay = ROUND_TRIP_100M;
   if (reach > 1.0) reach = 1.0;
   if (expect_rate > 1.0) expect_rate = 1.0;
@@ -155,12 +177,26 @@ task automatic test_single_vc();
   repeat (2 * ROUND_TRIP_100M) @(posedge clk);
   start_flits = out.rx_flits;
   start_cycle = cycle;
-  repeat (4 * ROUND_TRIP_100M) @(posedge clk);
+
+  // The credits that the output holds and the flits that the input holds
+  // tell whether the credit loop or the router limits the rate.
+  for (int i = 0; i < 4 * ROUND_TRIP_100M; i++) begin
+    rvr_link_ctl feed = port_ctl(src);
+    int held = feed.tx_shr;
+    for (int v = 0; v < VCS; v++) held += feed.tx_rsv[v];
+    output_credits += out.out_crd_shr + out.out_crd_rsv[out_vc];
+    input_flits += BUF_FLITS - held;
+    if (out.out_crd_shr + out.out_crd_rsv[out_vc] >= MAX_PKT) output_ready++;
+    @(posedge clk);
+  end
   rate = real'(out.rx_flits - start_flits) / real'(cycle - start_cycle);
   traffic_on = 0;
 
-  $display("single_vc: BUF_FLITS %0d, credit delay %0d cycles, one VC with %0d reserved and %0d shared flits",
-           BUF_FLITS, ROUND_TRIP_100M, MAX_PKT, shared);
+  $display("single_vc: BUF_FLITS %0d, credit delay %0d cycles, %0d of %0d VCs reserved at the next router, one VC with %0d reserved and %0d shared flits",
+           out.ds_buf_flits, ROUND_TRIP_100M, reserved_vcs, VCS, MAX_PKT, shared);
+  $display("single_vc: in the window the output held %0.1f credits and the input %0.1f flits on average, and the output held a whole packet's credits in %0d of %0d cycles",
+           real'(output_credits) / real'(4 * ROUND_TRIP_100M), real'(input_flits) / real'(4 * ROUND_TRIP_100M),
+           output_ready, 4 * ROUND_TRIP_100M);
   $display("single_vc: measured %0.3f of line rate, %0.3f expected for %0d whole 9-flit packets in flight, reach stated as %0.3f",
            rate, expect_rate, packets, reach);
 
@@ -169,6 +205,119 @@ task automatic test_single_vc();
     tb_error($sformatf("single VC at the 100 m round trip: %0.3f of line rate, at least %0.3f expected",
                        rate, 0.97 * expect_rate));
   out.crd_delay = 0;
+endtask
+
+// ---------------------------------------------------------------- row pool held by stalled VCs
+
+localparam integer ROW_HELD_FILL_LIMIT = 4000;
+localparam integer ROW_HELD_SETTLE = 200;
+localparam integer ROW_HELD_WARMUP = 300;
+localparam integer ROW_HELD_WINDOW = 3000;
+
+// Two VCs of one input send one-flit packets toward output x, whose next
+// router holds its credits, until each keeps two packets in the input buffer.
+// Their flits then fill their reserved row space and the whole shared row
+// space of the input's row pool in the tile of x's column. A third VC of the
+// input streams 9-flit packets to output y in the same tile column, whose
+// credits come back at once, and its rate at y's pins is measured.
+task automatic test_row_shared_held();
+  int src;
+  int x = -1;
+  int y;
+  int tile_dim = 1;
+  int vc = LEVELS;
+  int stalled_vc[2] = '{2 * LEVELS, 2 * LEVELS + 1};
+  int quiet_for = 0;
+  int stalled_out;
+  int stated_flits = ROW_POOL_RSV;
+  int stated_cycles = ROW_POOL_RSV + 1;
+  real stated;
+  real tolerance;
+  real rate;
+  longint unsigned start_flits;
+  longint unsigned start_cycle;
+  rvr_packet stalled[$];
+  rvr_link_ctl feed;
+  rvr_link_ctl out;
+
+  // x shares y's tile column, so both use one row pool of the input
+  while (tile_dim * tile_dim < RADIX) tile_dim *= 2;
+  src = term_ports[0];
+  y = term_ports[1];
+  foreach (active_ports[k]) begin
+    int p = active_ports[k];
+    if (x < 0 && p != src && p != y && p % tile_dim == y % tile_dim) x = p;
+  end
+  if (x < 0) begin
+    tb_error($sformatf("row_shared_held: no output beside port %0d in its tile column", y));
+    return;
+  end
+  feed = port_ctl(src);
+  out = port_ctl(y);
+  calm_links();
+
+  // stall two VCs toward x until each keeps two packets at the input
+  hold_credits(x, 1, 1);
+  for (int i = 0; i < ROW_HELD_FILL_LIMIT && quiet_for < ROW_HELD_SETTLE; i++) begin
+    bit backed_up = 1;
+    foreach (stalled_vc[k]) begin
+      int v = stalled_vc[k];
+      if (feed.txq[v].size() == 0 && feed.tx_rsv[v] >= MAX_PKT - 1) begin
+        stalled.push_back(sb.make(src, v, 2, 1, direct_dest[x], 32'h0));
+        feed.send(stalled[$]);
+      end
+      if (feed.tx_rsv[v] > MAX_PKT - 2 || feed.txq[v].size() != 0) backed_up = 0;
+    end
+    quiet_for = backed_up ? quiet_for + 1 : 0;
+    @(posedge clk);
+  end
+  if (quiet_for < ROW_HELD_SETTLE) begin
+    tb_error($sformatf("row_shared_held: VCs %0d and %0d toward port %0d did not back up into input %0d",
+                       stalled_vc[0], stalled_vc[1], x, src));
+    hold_credits(x, 0);
+    return;
+  end
+  stalled_out = 0;
+  foreach (stalled[k]) stalled_out += stalled[k].delivered;
+  tb_note($sformatf("row_shared_held: %0d packets sent toward port %0d, %0d left before its credits ran out",
+                    stalled.size(), x, stalled_out));
+
+  // stream one VC to y
+  traffic_on = 1;
+  fork
+    while (traffic_on) begin
+      if (feed.txq[vc].size() < 4) feed.send(sb.make(src, vc, 1, MAX_PKT, direct_dest[y], 32'h0));
+      @(posedge clk);
+    end
+  join_none
+  while (out.rx_flits == 0) @(posedge clk);
+  repeat (ROW_HELD_WARMUP) @(posedge clk);
+  start_flits = out.rx_flits;
+  start_cycle = cycle;
+  repeat (ROW_HELD_WINDOW) @(posedge clk);
+  rate = real'(out.rx_flits - start_flits) / real'(cycle - start_cycle);
+  traffic_on = 0;
+
+  // The window can cut the repeating pattern at both ends, which moves the
+  // count by at most one flit at each.
+  stated = real'(stated_flits) / real'(stated_cycles);
+  tolerance = 2.0 / real'(ROW_HELD_WINDOW);
+  $display("row_shared_held: port %0d VC %0d to port %0d, VCs %0d and %0d of the input held toward port %0d, %0d flits reserved per VC in a row pool",
+           src, vc, y, stalled_vc[0], stalled_vc[1], x, ROW_POOL_RSV);
+  $display("row_shared_held: measured %0.4f flits per cycle over %0d cycles, stated %0d in %0d (%0.4f), tolerance %0.4f",
+           rate, ROW_HELD_WINDOW, stated_flits, stated_cycles, stated, tolerance);
+
+  // the stalled VCs must still hold the row space at the end of the window
+  foreach (stalled_vc[k])
+    if (feed.tx_rsv[stalled_vc[k]] > MAX_PKT - 2)
+      tb_error($sformatf("row_shared_held: VC %0d no longer backs up into input %0d", stalled_vc[k], src));
+  foreach (stalled[k]) stalled_out -= stalled[k].delivered;
+  if (stalled_out != 0)
+    tb_error($sformatf("row_shared_held: %0d packets left port %0d while its credits were held", -stalled_out, x));
+  if (rate < stated - tolerance || rate > stated + tolerance)
+    tb_error($sformatf("row_shared_held: %0.4f flits per cycle, %0d in %0d stated", rate, stated_flits,
+                       stated_cycles));
+  hold_credits(x, 0);
 endtask
 
 // ---------------------------------------------------------------- adaptive selection

@@ -91,7 +91,7 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
 # tests of rvr_tb_tests_role.svh
 TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up peer_cmd_map
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
-  order_disable order_held single_flow single_vc adaptive valiant_off hint_values \
+  order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
   $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
@@ -213,9 +213,11 @@ throughput-r16: $(call top_bin,r16)
 	@grep -E '^throughput:' $(TOP_BUILD)/throughput-r16.log || { echo "throughput: no figure"; exit 1; }
 	@grep -q '^PASS' $(TOP_BUILD)/throughput-r16.log || { grep -m 5 ERROR $(TOP_BUILD)/throughput-r16.log; exit 1; }
 
-# single-VC rate at the 100 m credit round trip with the product's 512-flit buffer
-.PHONY: single-vc
+# single-VC rate at the 100 m credit round trip with the product's 512-flit buffer,
+# with every VC reserved at the next router and with only the measured one
+.PHONY: single-vc single-vc-rsv1
 single-vc: top-run-r4b512-single_vc
+single-vc-rsv1: top-run-r4b512-single_vc_rsv1
 
 # adaptive-routing figure: RADIX 16 (also part of test-top) and RADIX 64 outside CI
 .PHONY: adaptive adaptive-r64

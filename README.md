@@ -64,9 +64,10 @@ best), the output port -89 ps, the tile -43 ps and the top level +362 ps.
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16: UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
 | reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
-| one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, so 5 flits in 6 cycles by count, not measured (known issue) | `make test-switch` (stream) |
+| one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, and the top level measures 0.8333 at radix 4, the stated 5 flits in 6 cycles (known issue) | `make test-switch` (stream), `make test-top` (row_shared_held) |
 | one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | 1.000 at radix 4 and 16 (0.572 with four reserved flits and the output's credit timing) | `make test-switch`, `make test-switch-r16` (column_stream) |
-| single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.785 of line rate at 512 flits on an earlier tree (0.789 for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
+| single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
+| single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,990 of 2,990), 98.6% of branches (4,781 of 4,850) over the 148 data files of the eight-core CI run of this tree (commit de5ad48); every cover point hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16 | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −899 ps after two attempts on its read pipeline (missed; −542 ps was the best before it, on the RTL before the list split); output port −219 ps, best −218 ps, after two attempts on the registered map and hold (missed); tile −112 ps after two attempts on the column copies and registered pop (missed); row allocator alone +54 ps; route lookup +277 ps; top level with the units as black boxes −2.5 ps on the output port before its map register (not run again); departure network +134 ps; control plane +774 ps; reconfiguration controller +714 ps; per-output route counts +586 ps; broadcast +1,323 ps (see `doc/timing.rst`) | `make synth-<unit>`, `make synth-rvr_router` |
@@ -124,7 +125,7 @@ last result.
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | not run on this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
-package rumur), `make latency`, `make single-vc`, `make synth`, `make pnr`
+package rumur), `make latency`, `make single-vc`, `make single-vc-rsv1`, `make synth`, `make pnr`
 and `make gates`. `make synth` takes each radix-64 unit alone with the OpenROAD
 flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out each radix-16 unit of
 at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
