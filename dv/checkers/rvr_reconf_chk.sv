@@ -1,10 +1,11 @@
-// Bound checker of the reconfiguration controller: quiesce bound, one held output,
-// swap inside a hold, and a gap between the holds of one walk
+// Bound checker of the reconfiguration controller: quiesce bound, held time at the
+// output, one held output, swap inside a hold, and a gap between the holds of one walk
 module rvr_reconf_chk #(
     parameter int RADIX = 64
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [8:0] cfg_quiesce_q,
     input logic rcf_busy_q,
     input logic [RADIX-1:0] rcf_hold_q,
     input logic [RADIX-1:0] rcf_fence_set_q,
@@ -46,6 +47,31 @@ module rvr_reconf_chk #(
   // the hold of one output never lasts more than the largest bound
   a_quiesce_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held_count <= QUIESCE_MAX);
+
+  // The output registers the hold once, so it holds the level for one cycle more than
+  // the controller does. That time must fit in the largest clamped bound in force
+  // during the hold, because a bound written lower ends the hold at once.
+  localparam int QUIESCE_MIN = 4;
+  int unsigned bound_now;
+  int unsigned bound_seen;
+
+  always_comb begin
+    bound_now = (cfg_quiesce_q > QUIESCE_MAX) ? QUIESCE_MAX :
+        (cfg_quiesce_q < QUIESCE_MIN) ? QUIESCE_MIN : int'(cfg_quiesce_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bound_seen <= 0;
+    else if (!holding) bound_seen <= 0;
+    else if (bound_now > bound_seen) bound_seen <= bound_now;
+  end
+
+  wire [31:0] bound_held = (bound_now > bound_seen) ? bound_now : bound_seen;
+
+  a_output_held_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holding |-> held_count + 2 <= bound_held)
+  else $error("output held for %0d cycles so far against a bound of %0d", held_count + 2, bound_held);
 
   a_hold_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rcf_hold_q));
@@ -119,6 +145,7 @@ bind rvr_reconf rvr_reconf_chk #(
 ) u_rvr_reconf_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_quiesce_q(cfg_quiesce_q),
     .rcf_busy_q(rcf_busy_q),
     .rcf_hold_q(rcf_hold_q),
     .rcf_fence_set_q(rcf_fence_set_q),

@@ -110,7 +110,7 @@ module rvr_fv_outport #(
       .rcf_entry(rcf_entry),
       .rcf_fence_set(rcf_fence_set),
       .rcf_fence_vc(rcf_fence_vc),
-      .out_ql_busy_q(),
+      .out_ql_active(),
       .out_rsv_seen_q(),
       .out_fence_q(),
       .out_fence_vc_q(),

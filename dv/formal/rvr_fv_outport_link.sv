@@ -175,6 +175,7 @@ module rvr_fv_outport_link #(
       .out_map_in_q(out_map_in_q),
       .out_hq_valid_q(out_hq_valid_q),
       .out_hq_last_q(out_hq_last_q),
+      .out_ql_active(),
       .out_ql_busy_q(),
       .out_vc_map_q()
   );

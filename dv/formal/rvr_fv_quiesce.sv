@@ -1,5 +1,5 @@
 // Quiesce proof harness: rvr_reconf with the VC allocator of one output port on its
-// hold and busy signals, and the port VC map register of rvr_ctrl_ports as a model
+// hold and activity signals, and the port VC map register of rvr_ctrl_ports as a model
 module rvr_fv_quiesce #(
     parameter integer RADIX = 4,
     parameter integer TILE_DIM = 2,
@@ -15,7 +15,7 @@ module rvr_fv_quiesce #(
     cfg_quiesce_q,
     sw_map_write,
     sw_map,
-    other_ql_busy_q,
+    other_ql_active,
     out_rsv_seen_q,
     out_fence_q,
     out_fence_vc_q,
@@ -61,7 +61,7 @@ module rvr_fv_quiesce #(
   input wire [8:0] cfg_quiesce_q;
   input wire sw_map_write;
   input wire [RADIX*MAP_BITS-1:0] sw_map;
-  input wire [RADIX*QUEUES-1:0] other_ql_busy_q;
+  input wire [RADIX*QUEUES-1:0] other_ql_active;
   input wire [RADIX*12-1:0] out_rsv_seen_q;
   input wire [RADIX*3-1:0] out_fence_q;
   input wire [RADIX*12-1:0] out_fence_vc_q;
@@ -93,18 +93,18 @@ module rvr_fv_quiesce #(
   wire rcf_map_wr_valid_q;
   wire [$clog2(RADIX)-1:0] rcf_map_wr_port_q;
   wire [VC_BITS-1:0] rcf_map_wr_vc_q;
-  wire [QUEUES-1:0] out_ql_busy_q;
+  wire [QUEUES-1:0] out_ql_active;
   reg [RADIX*MAP_BITS-1:0] cfg_vc_map_q;
 
-  // busy of the connected port from its allocator, the others free
-  wire [RADIX*QUEUES-1:0] ql_busy;
+  // activity of the connected port from its allocator, the others free
+  wire [RADIX*QUEUES-1:0] ql_active;
 
   genvar gp;
   for (gp = 0; gp < RADIX; gp = gp + 1) begin : g_busy
     if (gp == PORT) begin : g_connected
-      assign ql_busy[gp*QUEUES+:QUEUES] = out_ql_busy_q;
+      assign ql_active[gp*QUEUES+:QUEUES] = out_ql_active;
     end else begin : g_free
-      assign ql_busy[gp*QUEUES+:QUEUES] = other_ql_busy_q[gp*QUEUES+:QUEUES];
+      assign ql_active[gp*QUEUES+:QUEUES] = other_ql_active[gp*QUEUES+:QUEUES];
     end
   end
 
@@ -124,7 +124,7 @@ module rvr_fv_quiesce #(
       .rcf_rd_data(),
       .cfg_quiesce_q(cfg_quiesce_q),
       .cfg_vc_map_q(cfg_vc_map_q),
-      .out_ql_busy_q(ql_busy),
+      .out_ql_active(ql_active),
       .out_rsv_seen_q(out_rsv_seen_q),
       .out_fence_q(out_fence_q),
       .out_fence_vc_q(out_fence_vc_q),
@@ -243,7 +243,8 @@ module rvr_fv_quiesce #(
       .out_map_in_q(out_map_in_q),
       .out_hq_valid_q(out_hq_valid_q),
       .out_hq_last_q(out_hq_last_q),
-      .out_ql_busy_q(out_ql_busy_q),
+      .out_ql_active(out_ql_active),
+      .out_ql_busy_q(),
       .out_vc_map_q()
   );
 
@@ -399,6 +400,38 @@ module rvr_fv_quiesce #(
     end
   end
 
+  // Held time counted at the output: the cycles in which the allocator's input copy of
+  // the hold is up, and before them the controller's first held cycle, in which the
+  // output can still grant. That copy resets to ones, so the first cycle after reset is
+  // left out. The bound is the largest clamped value in force while the controller
+  // held the port.
+  localparam [8:0] BOUND_MIN = 9'd4;
+  localparam [8:0] BOUND_MAX = 9'd256;
+  wire [8:0] bound_now = (cfg_quiesce_q > BOUND_MAX) ? BOUND_MAX :
+      (cfg_quiesce_q < BOUND_MIN) ? BOUND_MIN : cfg_quiesce_q;
+  reg after_reset_q;
+  reg [HELD_BITS-1:0] out_held_q;
+  reg [8:0] out_bound_q;
+  wire out_holding = after_reset_q && (|u_alloc.hold_in_q);
+  wire [8:0] bound_held = (bound_now > out_bound_q) ? bound_now : out_bound_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_reset_q <= 1'b0;
+      out_held_q <= {HELD_BITS{1'b0}};
+      out_bound_q <= 9'd0;
+    end else begin
+      after_reset_q <= 1'b1;
+      out_held_q <= out_holding ? out_held_q + 1'b1 : {HELD_BITS{1'b0}};
+      if (hold_port) out_bound_q <= bound_held;
+      else if (!out_holding) out_bound_q <= 9'd0;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && out_holding) assert (out_held_q + 10'd2 <= {1'b0, out_bound_q});
+  end
+
   // helper invariants for the induction
   localparam [1:0] ST_HOLD = 2'd1;
   localparam [1:0] ST_QUIESCE = 2'd2;
@@ -421,13 +454,18 @@ module rvr_fv_quiesce #(
       assert (u_alloc.hold_q == held_ql_2q);
       assert (u_alloc.map_in_q == map_last_hot);
       if (state == ST_QUIESCE) begin
-        assert (wait_count >= 9'd2 && wait_count <= 9'd256);
+        assert (wait_count >= 9'd2 && wait_count <= 9'd255);
         if (mine) assert (held_q == {1'b0, wait_count} - 1'b1 + {9'd0, swapped});
-        if (swapped) assert (wait_count > 9'd2 && wait_count < 9'd256);
-        if (mine && !swapped && wait_count > 9'd2)
-          assert (!active_ql[rcf_entry_q] || out_ql_busy_q[rcf_entry_q]);
+        if (swapped) assert (wait_count + 9'd2 <= 9'd256);
         if (mine && swapped) assert (!active_ql[rcf_entry_q]);
+        if (mine && !swapped) assert (wait_count < out_bound_q);
+        if (mine && swapped) assert (wait_count + 9'd2 <= out_bound_q);
       end
+      if (hold_port) begin
+        assert (out_holding == (held_q != {HELD_BITS{1'b0}}));
+        assert (out_held_q == ((held_q == {HELD_BITS{1'b0}}) ? held_q : held_q - 1'b1));
+      end
+      if (!hold_port && out_holding) assert (held_ql_q != {QUEUES{1'b0}});
     end
   end
 

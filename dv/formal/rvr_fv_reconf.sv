@@ -1,5 +1,6 @@
-// Property wrapper for rvr_reconf: the hold of an output never lasts more than the
-// largest quiesce bound, whatever the register writes and the output's busy state
+// Property wrapper for rvr_reconf: the hold of an output, with the cycle the output
+// adds, never lasts more than the quiesce bound, whatever the register writes and the
+// output's queue activity
 module rvr_fv_reconf #(
     parameter integer RADIX = 4
 ) (
@@ -12,7 +13,7 @@ module rvr_fv_reconf #(
     cfg_bus_rd_addr,
     cfg_quiesce_q,
     cfg_vc_map_q,
-    out_ql_busy_q,
+    out_ql_active,
     out_rsv_seen_q,
     out_fence_q,
     out_fence_vc_q,
@@ -35,7 +36,7 @@ module rvr_fv_reconf #(
   input wire [15:2] cfg_bus_rd_addr;
   input wire [8:0] cfg_quiesce_q;
   input wire [RADIX*48-1:0] cfg_vc_map_q;
-  input wire [RADIX*12-1:0] out_ql_busy_q;
+  input wire [RADIX*12-1:0] out_ql_active;
   input wire [RADIX*12-1:0] out_rsv_seen_q;
   input wire [RADIX*3-1:0] out_fence_q;
   input wire [RADIX*12-1:0] out_fence_vc_q;
@@ -62,7 +63,7 @@ module rvr_fv_reconf #(
       .rcf_rd_data(),
       .cfg_quiesce_q(cfg_quiesce_q),
       .cfg_vc_map_q(cfg_vc_map_q),
-      .out_ql_busy_q(out_ql_busy_q),
+      .out_ql_active(out_ql_active),
       .out_rsv_seen_q(out_rsv_seen_q),
       .out_fence_q(out_fence_q),
       .out_fence_vc_q(out_fence_vc_q),
@@ -93,19 +94,35 @@ module rvr_fv_reconf #(
     if (!started_q) assume (!rst_n);
   end
 
-  // consecutive held cycles before this one
+  // Consecutive held cycles before this one, and the largest clamped bound in force in
+  // them. The output registers the hold once, so its held time is one cycle longer than
+  // the controller's.
+  localparam [8:0] BOUND_MIN = 9'd4;
+  localparam [8:0] BOUND_MAX = 9'd256;
+  wire [8:0] bound_now = (cfg_quiesce_q > BOUND_MAX) ? BOUND_MAX :
+      (cfg_quiesce_q < BOUND_MIN) ? BOUND_MIN : cfg_quiesce_q;
   reg [HELD_BITS-1:0] held_q;
+  reg [8:0] bound_seen_q;
+  wire [8:0] bound_held = (bound_now > bound_seen_q) ? bound_now : bound_seen_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) held_q <= {HELD_BITS{1'b0}};
-    else if (|rcf_hold_q) held_q <= held_q + 1'b1;
-    else held_q <= {HELD_BITS{1'b0}};
+    if (!rst_n) begin
+      held_q <= {HELD_BITS{1'b0}};
+      bound_seen_q <= 9'd0;
+    end else if (|rcf_hold_q) begin
+      held_q <= held_q + 1'b1;
+      bound_seen_q <= bound_held;
+    end else begin
+      held_q <= {HELD_BITS{1'b0}};
+      bound_seen_q <= 9'd0;
+    end
   end
 
   always @(*) begin
     if (rst_n) begin
       assert (held_q <= QUIESCE_MAX);
       assert ((rcf_hold_q & (rcf_hold_q - 1'b1)) == {RADIX{1'b0}});
+      if (|rcf_hold_q) assert (held_q + 10'd2 <= {1'b0, bound_held});
     end
   end
 
@@ -119,11 +136,13 @@ module rvr_fv_reconf #(
     if (rst_n) begin
       assert ((|rcf_hold_q) == ((state == ST_HOLD) || (state == ST_QUIESCE)));
       if (state == ST_HOLD) assert (held_q == {HELD_BITS{1'b0}});
+      if (state == ST_HOLD) assert (bound_seen_q == 9'd0);
       if (dut.rcf_swapped_q) assert (state == ST_QUIESCE);
       if (state == ST_QUIESCE) begin
-        assert (wait_count >= 9'd2 && wait_count <= 9'd256);
+        assert (wait_count >= 9'd2 && wait_count <= 9'd255);
         assert (held_q == {1'b0, wait_count} - 1'b1 + {9'd0, dut.rcf_swapped_q});
-        if (dut.rcf_swapped_q) assert (wait_count < 9'd256);
+        if (!dut.rcf_swapped_q) assert (wait_count < bound_seen_q);
+        if (dut.rcf_swapped_q) assert (wait_count + 9'd2 <= bound_seen_q);
       end
     end
   end

@@ -7,7 +7,8 @@ TOP_SEED ?= 1
 # assertions also run under router traffic
 TOP_UNIT_CHK := dv/checkers/rvr_ctrl_chk.sv dv/checkers/rvr_ctrl_cnt_chk.sv \
   dv/checkers/rvr_route_adapt_chk.sv dv/checkers/rvr_route_valiant_chk.sv \
-  dv/checkers/rvr_reconf_count_chk.sv dv/checkers/rvr_inport_session_chk.sv
+  dv/checkers/rvr_reconf_chk.sv dv/checkers/rvr_reconf_count_chk.sv \
+  dv/checkers/rvr_inport_session_chk.sv
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
   dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/checkers/rvr_tile_chk.sv \
   $(TOP_UNIT_CHK) \
@@ -97,7 +98,7 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := remap_first_hold
+TOP_XFAIL :=
 # CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds, and the
 # throughput figure over the same 20,000-cycle window. The RADIX 16 build takes about
 # 14 minutes of processor time and its runs 15 more, which a two-core CI cannot give,

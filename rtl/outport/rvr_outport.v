@@ -42,7 +42,7 @@ module rvr_outport #(
     rcf_entry,
     rcf_fence_set,
     rcf_fence_vc,
-    out_ql_busy_q,
+    out_ql_active,
     out_rsv_seen_q,
     out_fence_q,
     out_fence_vc_q,
@@ -122,7 +122,7 @@ module rvr_outport #(
   input wire [QL_BITS-1:0] rcf_entry;
   input wire rcf_fence_set;
   input wire [VC_BITS-1:0] rcf_fence_vc;
-  output wire [QUEUES-1:0] out_ql_busy_q;
+  output wire [QUEUES-1:0] out_ql_active;
   output wire [VCS-1:0] out_rsv_seen_q;
   output wire [LEVELS-1:0] out_fence_q;
   output wire [LEVELS*VC_BITS-1:0] out_fence_vc_q;
@@ -277,6 +277,7 @@ module rvr_outport #(
   );
 
   // remap fence
+  wire [QUEUES-1:0] out_ql_busy_q;
   wire [LEVELS-1:0] out_fence_mark;
   wire [LEVELS*VC_BITS-1:0] out_fence_mark_vc;
   reg [QUEUES-1:0] rcf_hold_ql;
@@ -388,6 +389,7 @@ module rvr_outport #(
       .out_map_in_q(out_map_in_q),
       .out_hq_valid_q(out_hq_valid_q),
       .out_hq_last_q(out_hq_last_q),
+      .out_ql_active(out_ql_active),
       .out_ql_busy_q(out_ql_busy_q),
       .out_vc_map_q(out_vc_map_q)
   );

@@ -51,6 +51,7 @@ module rvr_outport_vcalloc #(
     out_map_in_q,
     out_hq_valid_q,
     out_hq_last_q,
+    out_ql_active,
     out_ql_busy_q,
     out_vc_map_q
 );
@@ -122,6 +123,9 @@ module rvr_outport_vcalloc #(
   output wire [REQS-1:0] out_hq_valid_q;
   output wire [REQS-1:0] out_hq_last_q;
 
+  // queues with a packet in progress, live for the remap walk and registered for the
+  // fence and idle status
+  output reg [QUEUES-1:0] out_ql_active;
   output reg [QUEUES-1:0] out_ql_busy_q;
 
   // the map as registered on entry, for the occupancy levels
@@ -523,21 +527,22 @@ module rvr_outport_vcalloc #(
     end
   endgenerate
 
-  // queues with a packet in progress, for the remap quiesce
-  always @(posedge clk or negedge rst_n) begin : b_ql_busy
+  // queues with a packet in progress
+  always @(*) begin : b_ql_active
     integer r;
     integer q;
 
-    if (!rst_n) begin
-      out_ql_busy_q <= {QUEUES{1'b0}};
-    end else begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        out_ql_busy_q[q] <= 1'b0;
-        for (r = 0; r < TILE_DIM; r = r + 1) begin
-          if (queue_active_q[r*QUEUES+q]) out_ql_busy_q[q] <= 1'b1;
-        end
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      out_ql_active[q] = 1'b0;
+      for (r = 0; r < TILE_DIM; r = r + 1) begin
+        out_ql_active[q] = out_ql_active[q] | queue_active_q[r*QUEUES+q];
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_ql_busy_q <= {QUEUES{1'b0}};
+    else out_ql_busy_q <= out_ql_active;
   end
 
 endmodule

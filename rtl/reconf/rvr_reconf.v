@@ -1,8 +1,9 @@
 // Reconfiguration controller: VC remaps under traffic, walked one port at a time, role
 // changes, and the epoch flags. An accepted remap holds one (class, level) queue at the
 // current output until that queue has no packet in progress, then swaps the map entry,
-// starts the class 0 fence and moves on after a short gap. A wait that reaches the
-// quiesce bound drops the hold with the port unchanged and aborts the walk. A role
+// starts the class 0 fence and moves on after a short gap. A wait that would keep the
+// output held past the quiesce bound drops the hold with the port unchanged and aborts
+// the walk. A role
 // change keeps the port out of the candidate sets until its route count has drained.
 module rvr_reconf #(
     parameter integer RADIX = 64
@@ -26,7 +27,7 @@ module rvr_reconf #(
     input wire [RADIX*48-1:0] cfg_vc_map_q,
 
     // output port state
-    input wire [RADIX*12-1:0] out_ql_busy_q,
+    input wire [RADIX*12-1:0] out_ql_active,
     input wire [RADIX*12-1:0] out_rsv_seen_q,
     input wire [RADIX*3-1:0] out_fence_q,
     input wire [RADIX*12-1:0] out_fence_vc_q,
@@ -87,6 +88,8 @@ module rvr_reconf #(
   localparam [WAIT_BITS-1:0] WAIT_MAX = QUIESCE_MAX[WAIT_BITS-1:0];
   localparam [WAIT_BITS-1:0] WAIT_START = 9'd2;
   localparam [WAIT_BITS-1:0] WAIT_MIN = 9'd4;
+  localparam [WAIT_BITS-1:0] WAIT_SWAP_LEAD = 9'd2;
+  localparam [WAIT_BITS-1:0] WAIT_ABORT_LEAD = 9'd1;
   localparam [GAP_BITS-1:0] GAP_CYCLES = RCF_GAP[GAP_BITS-1:0];
   localparam [VC_BITS-1:0] VC_LIMIT = VCS[VC_BITS-1:0];
   localparam [VCS-1:0] VC_ONE = 1;
@@ -306,20 +309,19 @@ module rvr_reconf #(
     integer p;
 
     for (p = 0; p < RADIX; p = p + 1) begin
-      port_queue_busy[p] = |(out_ql_busy_q[p*MAP_ENTRIES+:MAP_ENTRIES] & entry_onehot);
+      port_queue_busy[p] = |(out_ql_active[p*MAP_ENTRIES+:MAP_ENTRIES] & entry_onehot);
     end
   end
 
   wire queue_busy = |(port_queue_busy & port_onehot);
+
   // The output registers the hold, so it can still grant the held queue in the first
-  // held cycle, and that grant shows in its busy bit two edges later. The check
-  // therefore starts in the third held cycle. The hold stays up for one cycle after the
-  // swap, until the new map has reached the output, because a grant in that cycle would
-  // still take the old VC. A swap is therefore only started while the hold can last one
-  // more cycle within the bound.
-  wire checking = (rcf_state_q == ST_QUIESCE) && !rcf_swapped_q && (rcf_wait_q != WAIT_START);
-  wire swap = checking && !queue_busy && (rcf_wait_q < bound);
-  wire abort = checking && (rcf_wait_q >= bound);
+  // held cycle, and that grant shows in its live active flag from the second held
+  // cycle, the first one checked. The output keeps the level held for two cycles after
+  // a swap and for one after an abort, and both limits keep that within the bound.
+  wire checking = (rcf_state_q == ST_QUIESCE) && !rcf_swapped_q;
+  wire swap = checking && !queue_busy && (rcf_wait_q + WAIT_SWAP_LEAD <= bound);
+  wire abort = checking && (rcf_wait_q + WAIT_ABORT_LEAD >= bound);
   wire release_hold = abort || rcf_swapped_q;
   wire [RADIX-1:0] port_bit = {{(RADIX - 1) {1'b0}}, 1'b1} << rcf_port_q;
   wire [RADIX-1:0] todo_left = rcf_todo_q & ~port_bit;

@@ -276,7 +276,7 @@ module rvr_router #(
   wire [RADIX-1:0] out_hdr_epoch_q;
   wire [RADIX-1:0] cnt_port_busy_q;
   wire [1:0] cnt_epoch_busy_q;
-  wire [RADIX*QL_BITS*LEVELS-1:0] out_ql_busy_q;
+  wire [RADIX*QL_BITS*LEVELS-1:0] out_ql_active;
   wire [RADIX*VCS-1:0] out_rsv_seen_q;
   wire [RADIX*LEVELS-1:0] out_fence_q;
   wire [RADIX*LEVELS*VC_BITS-1:0] out_fence_vc_q;
@@ -576,7 +576,7 @@ module rvr_router #(
           .rcf_entry(rcf_entry_q),
           .rcf_fence_set(rcf_fence_set_q[p]),
           .rcf_fence_vc(rcf_fence_vc_q),
-          .out_ql_busy_q(out_ql_busy_q[p*QL_BITS*LEVELS+:QL_BITS*LEVELS]),
+          .out_ql_active(out_ql_active[p*QL_BITS*LEVELS+:QL_BITS*LEVELS]),
           .out_rsv_seen_q(out_rsv_seen_q[p*VCS+:VCS]),
           .out_fence_q(out_fence_q[p*LEVELS+:LEVELS]),
           .out_fence_vc_q(out_fence_vc_q[p*LEVELS*VC_BITS+:LEVELS*VC_BITS]),
@@ -675,7 +675,7 @@ module rvr_router #(
       .rcf_rd_data(rcf_rd_data),
       .cfg_quiesce_q(cfg_quiesce_q),
       .cfg_vc_map_q(cfg_vc_map_q),
-      .out_ql_busy_q(out_ql_busy_q),
+      .out_ql_active(out_ql_active),
       .out_rsv_seen_q(out_rsv_seen_q),
       .out_fence_q(out_fence_q),
       .out_fence_vc_q(out_fence_vc_q),

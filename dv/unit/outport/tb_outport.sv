@@ -52,7 +52,7 @@ module tb_outport;
   logic [QUEUES*VC_BITS-1:0] cfg_vc_map;
   logic rcf_hold = 1'b0;
   logic [QL_BITS-1:0] rcf_entry = '0;
-  wire [QUEUES-1:0] out_ql_busy_q;
+  wire [QUEUES-1:0] out_ql_active;
   wire out_crd_excess_q;
   wire out_dep_valid_q;
   wire [PORT_BITS-1:0] out_dep_inport_q;
@@ -100,7 +100,7 @@ module tb_outport;
       .rcf_entry(rcf_entry),
       .rcf_fence_set(1'b0),
       .rcf_fence_vc(4'd0),
-      .out_ql_busy_q(out_ql_busy_q),
+      .out_ql_active(out_ql_active),
       .out_rsv_seen_q(),
       .out_fence_q(),
       .out_fence_vc_q(),
@@ -992,7 +992,7 @@ module tb_outport;
       rcf_entry <= QL_BITS'(entry);
       rcf_hold <= 1'b1;
       wait_cycles(3);
-      while (out_ql_busy_q[entry]) @(posedge clk);
+      while (out_ql_active[entry]) @(posedge clk);
       wait_cycles(3);
       hold_quiet = 1;
       wait_cycles(4);
@@ -1214,23 +1214,23 @@ module tb_outport;
     y = add_packet(0, 3, 2);
     z = add_packet(1 % TILE_DIM, 6, MAX_PKT, 0, 4);
     start = cyc;
-    while (!(out_ql_busy_q[3] && out_ql_busy_q[6]) && cyc - start < 100) @(posedge clk);
-    if (!(out_ql_busy_q[3] && out_ql_busy_q[6])) fail("mapmove: X and Z not both in progress");
+    while (!(out_ql_active[3] && out_ql_active[6]) && cyc - start < 100) @(posedge clk);
+    if (!(out_ql_active[3] && out_ql_active[6])) fail("mapmove: X and Z not both in progress");
     cfg_vc_map[3*VC_BITS+:VC_BITS] <= VC_BITS'(6);
     wait_cycles(5);
     released = x + 1;
     wait_cycles(30);
     released = z + 1;
     start = cyc;
-    while (out_ql_busy_q != 0 && cyc - start < 200) @(posedge clk);
-    if (out_ql_busy_q != 0) fail($sformatf("mapmove: queues %h still busy", out_ql_busy_q));
+    while (out_ql_active != 0 && cyc - start < 200) @(posedge clk);
+    if (out_ql_active != 0) fail($sformatf("mapmove: queues %h still busy", out_ql_active));
     wait_done();
     if (drops_seen != 3) fail($sformatf("mapmove: %0d drops for 3 packets", drops_seen));
     link_set(1);
     wait_cycles(20);
     for (int k = 0; k < 8; k++) void'(add_packet(k % TILE_DIM, (k % 2) ? 3 : 6, 1 + k));
     final_checks();
-    if (out_ql_busy_q != 0) fail($sformatf("mapmove: queues %h busy at the end", out_ql_busy_q));
+    if (out_ql_active != 0) fail($sformatf("mapmove: queues %h busy at the end", out_ql_active));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -44,7 +44,7 @@ module tb_reconf;
 
   logic [8:0] quiesce = 9'd256;
   logic [RADIX*48-1:0] vc_map;
-  logic [RADIX*12-1:0] ql_busy = '0;
+  logic [RADIX*12-1:0] ql_active = '0;
   logic [RADIX*12-1:0] rsv_seen = '1;
   logic [RADIX*3-1:0] fence = '0;
   logic [RADIX*12-1:0] fence_vc = '0;
@@ -101,7 +101,7 @@ module tb_reconf;
       .rcf_rd_data(rcf_rd_data),
       .cfg_quiesce_q(quiesce),
       .cfg_vc_map_q(vc_map),
-      .out_ql_busy_q(ql_busy),
+      .out_ql_active(ql_active),
       .out_rsv_seen_q(rsv_seen),
       .out_fence_q(fence),
       .out_fence_vc_q(fence_vc),
@@ -186,6 +186,12 @@ module tb_reconf;
     end
   end
 
+  // The output registers the hold, so it holds a level one cycle longer than the
+  // controller raises it.
+  function automatic int held_time(int p);
+    return hold_cycles[p] + 1;
+  endfunction
+
   function automatic void check(bit ok, string what);
     if (!ok) begin
       errors++;
@@ -269,7 +275,7 @@ module tb_reconf;
     for (int p = 0; p < RADIX; p++) vc_map[p*48+:48] = 48'hBA98_7654_3210;
     fence = '0;
     fence_vc = '0;
-    ql_busy = '0;
+    ql_active = '0;
     rsv_seen = '1;
     quiesce = 9'd256;
     link_up = '0;
@@ -365,7 +371,7 @@ module tb_reconf;
     $display("test: walk over three ports");
     clear_trace();
     wr(RCF_PORTS0, 32'hD, 4'hF, OKAY, "ports 0, 2 and 3");
-    ql_busy[2*12+0] = 1'b1;
+    ql_active[2*12+0] = 1'b1;
     wr(RCF_CMD, remap(0, 3), 4'hF, OKAY, "remap class 0 level 0 to VC 3");
     rd_expect(RCF_STATUS, status(1, DONE, 1), "busy, old code kept");
     wr(RCF_CMD, remap(1, 4), 4'hF, SLVERR, "second command while busy");
@@ -373,7 +379,7 @@ module tb_reconf;
     // port 2 has a packet in progress for 30 cycles after its hold starts
     while (!rcf_hold_q[2]) tick();
     tick(30);
-    ql_busy[2*12+0] = 1'b0;
+    ql_active[2*12+0] = 1'b0;
     wait_idle();
     tick(2);
     check(swaps.size() == 3 && swaps[0] == 0 && swaps[1] == 2 && swaps[2] == 3,
@@ -385,9 +391,9 @@ module tb_reconf;
       check(listed ? fence[p*3] && fence_vc[p*12+:4] == 4'd0 : !fence[p*3],
             $sformatf("fence of port %0d", p));
     end
-    check(hold_cycles[0] == 4 && hold_cycles[3] == 4, "idle ports held four cycles");
-    check(hold_cycles[2] >= 32 && hold_cycles[2] <= 34, $sformatf(
-          "busy port held %0d cycles", hold_cycles[2]));
+    check(held_time(0) == 4 && held_time(3) == 4, $sformatf(
+          "idle ports held %0d and %0d cycles, four expected", held_time(0), held_time(3)));
+    check(held_time(2) == 33, $sformatf("busy port held %0d cycles, 33 expected", held_time(2)));
     check(hold_start[2] - hold_end[0] > 16 && hold_start[3] - hold_end[2] > 16,
           "gap between the holds");
     check(hold_cycles[1] == 0, "unlisted port never held");
@@ -435,24 +441,24 @@ module tb_reconf;
     clear_trace();
     quiesce = 9'(bound);
     wr(RCF_PORTS0, 32'hF, 4'hF, OKAY, "every port");
-    ql_busy[1*12+5] = 1'b1;
+    ql_active[1*12+5] = 1'b1;
     wr(RCF_CMD, remap(5, 5), 4'hF, OKAY, "class 1 level 2 on every port");
     wait_idle();
     tick(2);
-    check(hold_cycles[1] == expect_cycles, $sformatf(
-          "held %0d cycles, expected %0d", hold_cycles[1], expect_cycles));
+    check(held_time(1) == expect_cycles, $sformatf(
+          "held %0d cycles, expected %0d", held_time(1), expect_cycles));
     check(swaps.size() == 1 && swaps[0] == 0, "only port 0 swapped");
     check(hold_cycles[2] == 0 && hold_cycles[3] == 0, "later ports not visited");
     check(aborts == 1 && dones == 0, "one abort event");
     rd_expect(RCF_STATUS, status(0, ABORT, 1), "ABORT names port 1");
     rd_expect(RCF_DONE0, 32'h1, "done mask after abort");
-    ql_busy = '0;
+    ql_active = '0;
     quiesce = 9'd256;
   endtask
 
   // The output registers the hold, so a header of the held queue can still be granted
-  // in the first held cycle, and its queue shows busy two edges later. The swap must
-  // wait for that.
+  // in the first held cycle, and its queue shows active from the second. The swap must
+  // wait for it.
   task automatic test_late_busy();
     int swap_cycle;
     int busy_end;
@@ -461,10 +467,10 @@ module tb_reconf;
     wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
     wr(RCF_CMD, remap(5, 5), 4'hF, OKAY, "class 1 level 2 at port 1");
     while (!rcf_hold_q[1]) tick();
-    tick(2);
-    ql_busy[1*12+5] = 1'b1;
+    tick();
+    ql_active[1*12+5] = 1'b1;
     tick(3);
-    ql_busy[1*12+5] = 1'b0;
+    ql_active[1*12+5] = 1'b0;
     busy_end = cycle;
     swap_cycle = -1;
     while (rcf_busy_q) begin
@@ -474,8 +480,53 @@ module tb_reconf;
     tick(2);
     check(swaps.size() == 1 && swap_cycle > busy_end, $sformatf(
           "swap after the late busy: swap in cycle %0d, busy until %0d", swap_cycle, busy_end));
-    check(hold_cycles[1] == 7, $sformatf("held %0d cycles, expected 7", hold_cycles[1]));
+    check(held_time(1) == 7, $sformatf("held %0d cycles, expected 7", held_time(1)));
     check(dones == 1 && aborts == 0, "done after the late busy");
+  endtask
+
+  // A packet granted in the first held cycle stays active for active_cycles from the
+  // second. The swap needs the wait plus two within the bound, and an abort comes at
+  // the bound less one, so the output's held time never passes the bound.
+  task automatic test_bound_edge(int bound, int active_cycles, bit expect_done, int expect_held);
+    $display("test: bound %0d, level active for %0d cycles from the second held cycle", bound,
+             active_cycles);
+    clear_trace();
+    quiesce = 9'(bound);
+    wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
+    wr(RCF_CMD, remap(5, 5), 4'hF, OKAY, "class 1 level 2 at port 1");
+    while (!rcf_hold_q[1]) tick();
+    tick();
+    ql_active[1*12+5] = 1'b1;
+    tick(active_cycles);
+    ql_active[1*12+5] = 1'b0;
+    wait_idle();
+    tick(2);
+    check(held_time(1) == expect_held, $sformatf(
+          "bound %0d: held %0d cycles, expected %0d", bound, held_time(1), expect_held));
+    check(expect_done ? (dones == 1 && aborts == 0 && swaps.size() == 1) :
+              (dones == 0 && aborts == 1 && swaps.size() == 0), $sformatf(
+          "bound %0d: %0d done, %0d aborted, %0d swaps", bound, dones, aborts, swaps.size()));
+    quiesce = 9'd256;
+  endtask
+
+  // A bound written below the wait so far ends the hold in the first cycle in which the
+  // new bound is seen, so the port is held for that wait plus one.
+  task automatic test_bound_lowered();
+    $display("test: bound lowered below the wait");
+    clear_trace();
+    wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
+    ql_active[1*12+5] = 1'b1;
+    wr(RCF_CMD, remap(5, 5), 4'hF, OKAY, "class 1 level 2 at port 1");
+    while (!rcf_hold_q[1]) tick();
+    tick(19);
+    quiesce = 9'd10;
+    wait_idle();
+    tick(2);
+    check(held_time(1) == 21, $sformatf("held %0d cycles, expected 21", held_time(1)));
+    check(aborts == 1 && dones == 0 && swaps.size() == 0, "aborted when the bound fell");
+    rd_expect(RCF_STATUS, status(0, ABORT, 1), "ABORT names port 1");
+    ql_active = '0;
+    quiesce = 9'd256;
   endtask
 
   task automatic test_epoch_seen();
@@ -825,7 +876,7 @@ module tb_reconf;
   task automatic test_reset_in_walk();
     $display("test: reset during a hold");
     wr(RCF_PORTS0, 32'h2, 4'hF, OKAY, "port 1");
-    ql_busy[1*12+2] = 1'b1;
+    ql_active[1*12+2] = 1'b1;
     wr(RCF_CMD, remap(2, 2), 4'hF, OKAY, "class 0 level 2 on port 1");
     while (!rcf_hold_q[1]) tick();
     tick(5);
@@ -834,7 +885,7 @@ module tb_reconf;
     check(rcf_hold_q == 0 && !rcf_busy_q, "reset drops the hold at once");
     tick(2);
     rst_n = 1'b1;
-    ql_busy = '0;
+    ql_active = '0;
     tick();
     rd_expect(RCF_STATUS, 0, "status after reset");
     rd_expect(RCF_PORTS0, 0, "ports after reset");
@@ -882,6 +933,12 @@ module tb_reconf;
     test_abort(300, 256);
     test_abort(0, 4);
     test_late_busy();
+    test_bound_edge(5, 1, 1, 5);
+    test_bound_edge(6, 1, 1, 5);
+    test_bound_edge(5, 2, 0, 5);
+    test_bound_edge(6, 2, 1, 6);
+    test_bound_edge(4, 1, 0, 4);
+    test_bound_lowered();
     test_epoch_seen();
     test_port_status();
     test_peer_bits();
