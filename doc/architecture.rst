@@ -1447,8 +1447,10 @@ after reset.
 
 Queue ownership (``queue_active_q``) is set at the end of the grant cycle,
 straight from the one-hot winner. The queue's requests therefore stop in the
-write cycle, and ``out_ql_busy_q`` for the remap quiesce follows one cycle
-later, with the same timing as before the cut. A queue's ownership can be set
+write cycle. The OR of a queue's ownership over the tile rows goes to the
+reconfiguration controller unregistered (``out_ql_active``), so a grant shows
+there in the cycle after it is made. The registered copy ``out_ql_busy_q``,
+one cycle later, serves only the fence's idle status. A queue's ownership can be set
 and cleared at one edge. That happens in a stream of 1-flit packets: the tail
 pick of P1 in its write cycle clears the queue, and the follow-on for P2
 granted in the same cycle sets it. The set wins, so the queue owns P2. The
@@ -2567,9 +2569,9 @@ A remap moves map entry ``e`` (class c, level l, ``e = 3c + l``) of output
    header of queue e in cycle g and grants none from cycle g + 1 on, in any
    column pool. Other queues and VCs are granted as before.
 2. Quiesce. The controller waits until the output reports that no packet of
-   queue e is in progress (``out_ql_busy`` low for e), which means the last
+   queue e is in progress (``out_ql_active`` low for e), which means the last
    tail on VC a for this level has been picked. It counts the cycles of the
-   wait in ``rcf_wait_q``. It reads ``out_ql_busy`` from cycle g + 2 on,
+   wait in ``rcf_wait_q``. It reads ``out_ql_active`` from cycle g + 1 on,
    the first cycle in which a grant made in cycle g shows there.
 3. Swap. In one edge the controller writes entry e of the port's map to b.
    For class 0 it also sets the output's fence for level l with fence VC a.
@@ -2693,15 +2695,20 @@ request path.
 Quiesce bound and abort
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``rcf_wait_q`` holds the number of held cycles so far and counts every cycle
-of step 2. A swap is started only while the wait is below the bound, so the
-cycle after the swap still fits in it (the ``QUIESCE_BOUND`` register, taken
-as 256 when it holds more and as 4 when it holds less, because the
-controller needs three cycles to see the queue idle and one for the map
-write). When the wait is at or above the bound without a swap, the
-controller drops the hold (a bound written lower during a wait therefore
-aborts at once) and leaves the map and the fence of that port as they were. A held
-port is therefore held for at most the bound, on a swap and on an abort. An abort
+``rcf_wait_q`` holds the number of held cycles so far, the current one
+included, and counts every cycle of step 2 from 2 in cycle g + 1. The
+output keeps the level held for two cycles after the swap cycle (the hold's
+last cycle, then the first cycle in which ``PORT_VC_MAP`` reads b) and for one
+cycle after an abort (its registered hold). A swap is therefore started only
+while the wait plus 2 is within the bound, and the controller aborts when the
+wait plus 1 reaches it. The bound is the ``QUIESCE_BOUND`` register, taken as
+256 when it holds more and as 4 when it holds less, because an idle level
+needs the first held cycle, the check in g + 1 and the two cycles after the
+swap. On an abort the controller drops the hold and leaves the map and the
+fence of that port as they were. A bound written lower than the wait plus 1
+aborts in the first cycle in which the controller sees it. The output
+therefore holds a port for at most the bound, on a swap and on an abort, or
+for at most the old bound when the bound is lowered during the wait. An abort
 can only happen before the swap. Nothing else was changed
 before the swap, so this restores the port exactly. It then sets status code
 ``ABORT`` with the port number, sets ``IRQ_STATUS`` bit 3 and ends the
@@ -2713,8 +2720,8 @@ software can remap the earlier ports back with a second command.
 
 The table follows one port through a remap of entry e from VC a to VC b.
 Queue e of tile row 0 has a 1-flit packet P at its registered head, VC a is
-free with credits, and a second header Q waits behind P. The controller
-raises the hold at edge g. Cycles are those in which the named register holds
+free with credits, and a second header Q waits behind P. The bound is 5 or
+more. The controller raises the hold at edge g. Cycles are those in which the named register holds
 its value.
 
 .. list-table:: Remap of one port with a grant in the first held cycle
@@ -2731,53 +2738,54 @@ its value.
      - ``hold_in_q`` is still 0, so P is granted on VC a as a waiting
        header. Edge g + 1 sets ``queue_active_q``.
    * - g + 1
-     - ``QUIESCE``, wait 2, no check
+     - ``QUIESCE``, wait 2, busy, count
      - 1, a
      - ``hold_in_q`` is 1, and from now on no header of queue e is granted.
-       P is pending and its tail is picked. ``out_ql_busy`` still shows
-       cycle g, so it reads 0 here, which is why this cycle is not checked.
+       P is pending and its tail is picked. ``out_ql_active`` shows P.
    * - g + 2
-     - wait 3, busy, count
+     - wait 3, idle, swap
      - 1, a
-     - ``out_ql_busy`` shows P in progress
+     - ``out_ql_active`` reads 0
    * - g + 3
-     - wait 4, idle, swap
-     - 1, a
-     - ``out_ql_busy`` reads 0
-   * - g + 4
      - swapped, ``rcf_map_wr_valid_q`` and ``rcf_fence_set_q``
      - 1, a
      - ``hold_in_q`` is 1, ``map_in_q`` names a
-   * - g + 5
+   * - g + 4
      - ``GAP``
      - 0, b
      - ``hold_in_q`` is 1, ``map_in_q`` names a. The fence of a class 0
        level is set.
-   * - g + 6
+   * - g + 5
      - ``GAP``
      - 0, b
      - ``hold_in_q`` is 0 and ``hold_q`` 1, so Q asks as a released header,
        by ``map_in_q``, which names b. Q is granted on VC b. Its stored
        request is vetoed, because ``map_hot_q`` still names a.
-   * - g + 7
+   * - g + 6
      - ``GAP``
      - 0, b
      - ``map_hot_q`` names b, no veto
 
-The controller holds the port for 5 cycles (g to g + 4), which is the wait
-of 4 at the swap plus one, and the allocator holds queue e for the same 5
-cycles one cycle later (g + 1 to g + 5). With queue e idle at g the swap
-comes in g + 2 and the port is held for 4 cycles, the floor of the bound. On
-the earlier RTL, which read the hold and the map live, the check in g + 1
-would have seen ``out_ql_busy`` low while P was pending and swapped under it.
-The hold release and the map change meet at the allocator in g + 6 as they
-met in the controller's cycle after the hold fell before, so the veto, the
-released request and the fence mark keep their outcome. An abort leaves the
-map at a. In the cycle ``hold_in_q`` falls, a header at the head of an idle
-queue e asks on VC a as a released header. At an abort the packet that
-kept the level busy usually still owns a, and its queue then asks for
-nothing in that cycle, because its follow-on waits for ``hold_q`` to fall
-too. From the next cycle on it goes on as without a hold.
+The controller holds the port for 4 cycles (g to g + 3), the wait of 3 at
+the swap plus one, and the allocator holds queue e for the same 4 cycles one
+cycle later (g + 1 to g + 4). The held time of the interface runs from g to
+g + 4, the first cycle in which ``PORT_VC_MAP`` reads b, so it is 5 cycles,
+the wait at the swap plus 2. A bound of 5 is the lowest at which this swap
+is made. With a bound of 4 the controller aborts in g + 2 (wait 3), the
+allocator releases queue e in g + 4, and the port is held for 4 cycles. With
+queue e idle at g the swap comes in g + 1 and the port is held for 4 cycles,
+the floor of the bound. The check in g + 1 is safe because the hold reaches
+the allocator in that cycle, so ``queue_active_q`` then shows every grant of
+queue e there will be. A registered flag, as on the earlier RTL, showed a
+grant of g only in g + 2, so the check had to wait a cycle and an idle level
+was held for 5 cycles. The hold release and the map change meet at the
+allocator in g + 5 as they met in the controller's cycle after the hold fell
+before, so the veto, the released request and the fence mark keep their
+outcome. An abort leaves the map at a. In the cycle ``hold_in_q`` falls, a
+header at the head of an idle queue e asks on VC a as a released header. At
+an abort the packet that kept the level busy usually still owns a, and its
+queue then asks for nothing in that cycle, because its follow-on waits for
+``hold_q`` to fall too. From the next cycle on it goes on as without a hold.
 
 Between two ports the controller leaves ``RCF_GAP`` (16) cycles with no
 hold, so that an input whose head waited for one held output can move before
@@ -3175,10 +3183,10 @@ Controller interfaces
      - in
      - [RADIX] of 48
      - current maps (legality)
-   * - ``out_ql_busy``
+   * - ``out_ql_active``
      - in
      - [RADIX] of 12
-     - a packet of queue e is in progress at the output
+     - a packet of queue e is in progress at the output, unregistered (the OR of ``queue_active_q`` over the tile rows)
    * - ``out_rsv_seen_q``
      - in
      - [RADIX] of 12
@@ -3241,9 +3249,9 @@ drives the fence start and the map write from one state transition and
 drops the hold on the next edge. The output registers the hold once more
 (``hold_in_q``), so the hold acts in the second cycle after the controller
 raises it. A grant made in the first held cycle sets its queue's ownership at
-the next edge and ``out_ql_busy`` one edge later, so the controller checks
-``out_ql_busy`` from its third held cycle (``rcf_wait_q`` of 3). In the
-second held cycle, the first of ``QUIESCE``, it only counts.
+the next edge, and ``out_ql_active`` shows it in the same cycle, so the
+controller checks ``out_ql_active`` from its second held cycle, the first of
+``QUIESCE`` (``rcf_wait_q`` of 2).
 
 .. list-table:: Controller states
    :header-rows: 1
@@ -3258,8 +3266,9 @@ second held cycle, the first of ``QUIESCE``, it only counts.
      - raise the hold for the current port, clear ``rcf_wait_q``
      - ``QUIESCE``
    * - ``QUIESCE``
-     - count; from a wait of 3, swap when the queue is idle, then hold one
-       more cycle
+     - count; swap when the queue is idle and the wait plus 2 is within the
+       bound, then hold one more cycle; abort when the wait plus 1 reaches the
+       bound
      - ``GAP`` after the swap, ``IDLE`` on abort or when the list is done
    * - ``GAP``
      - no hold for ``RCF_GAP`` cycles

@@ -841,8 +841,8 @@ tests and proofs named below were run on the RTL built after the fixes.
    * - H8
      - The case the walk change exists for, a header granted in the controller's first held cycle, runs against the real allocator only in the quiesce proof. The controller's unit test drives a busy model, and no top-level remap test places a header at an empty pool in that cycle.
      - low
-     - Not built. The top-level case now has a test, which fails, and is listed in the known issues.
-     - ``make formal`` (``quiesce-prove``: no grant while the allocator's hold copy is up, no packet of the level in progress at the map write, the hold until the new entry is in ``map_in_q``), ``make test-reconf`` (late busy), ``make test-top`` (``remap_first_hold``, a known failure: an idle level is held one cycle longer than the interface states)
+     - The top-level case has a test, ``remap_first_hold``. It failed until the controller read the output's live activity flag (see Review of the remap hold at an idle output).
+     - ``make formal`` (``quiesce-prove``: no grant while the allocator's hold copy is up, no packet of the level in progress at the map write, the hold until the new entry is in ``map_in_q``), ``make test-reconf`` (late busy), ``make test-top`` (``remap_first_hold``, which passes since the live activity flag, and before it failed because an idle level is held one cycle longer than the interface states)
 
 Review of the input read pipeline
 ---------------------------------
@@ -892,3 +892,62 @@ credit conservation and reset in mid-traffic.
      - low
      - The launch is counted when the read register sends, and no list is picked while it holds, so a launch is counted before a later drop. The valid flags are reset. The copy loads on the buffer's header write. A filler returns its credit in the cycle after the pick and frees no slot. A copied header is not read from the SRAM, so it never holds.
      - ``make test-inport`` (all 25 runs, with ``a_copy_in_use``, ``a_row_one_source`` and ``a_fill_not_head``)
+
+Review of the remap hold at an idle output
+------------------------------------------
+
+An idle level was held one cycle longer than the interface states, because
+the controller read the output's registered busy flag, two edges behind a
+grant, and so first checked in its third held cycle. The fix gives the
+controller the output's unregistered activity flag (``out_ql_active``, the OR
+of ``queue_active_q`` over the tile rows), checks it from the second held
+cycle, swaps while the wait plus 2 is within the bound and aborts when the
+wait plus 1 reaches it. The review worked the walk table, the abort, a
+lowered bound and the timing of the new flag by hand and found no functional
+fault in the fix. Its findings are below, and the tests were run on the RTL
+built after them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - QH-1
+     - The change moves rules that several documents state: the interface's reason for the floor of ``QUIESCE_BOUND``, the queue ownership text, the walk table and the controller's port table of the architecture, the formal harness, the known issues, the controller's unit testbench and the controller's path notes.
+     - low
+     - Each document is brought to the new rule.
+     - Document only
+   * - QH-2
+     - The failing-case arithmetic of the known issues (headers arriving in w - 7 to w - 4 against the 12-cycle pin latency) does not add up unless "arrive" means one cycle before the pins.
+     - low
+     - Redone from the test's log after the fix. The testbench notes an injection one cycle before the header is on the pins, and the known issues now say so and give 13 cycles from that note.
+     - ``make test-top`` (``remap_first_hold``, seed 1, run again with its notes printed)
+   * - QH-3
+     - The earlier RTL held a level one cycle past ``QUIESCE_BOUND`` (6 cycles at a bound of 5 with a grant in the first held cycle, B + 1 on an abort), and nothing checked the held time at the output.
+     - medium
+     - The new swap and abort limits keep the held time within the bound. ``a_output_held_time`` of ``rvr_reconf_chk``, now bound at the top level too, and both quiesce proofs check it against the largest clamped bound of the hold.
+     - ``make test-reconf`` (bounds 4, 5 and 6, swap and abort, exact held times), ``make formal`` (``quiesce-prove``, ``reconf-prove``), ``make test-top`` (every test with the checker bound)
+   * - V1
+     - The new flag crosses the top level unregistered, from the output's allocator to the controller's swap registers, and its timing at radix 64 was not stated.
+     - medium
+     - Estimated from the RTL in ``doc/timing.rst`` (about 100 to 150 ps in the output, about 400 ps left for the wire within the quarter period of the unit constraint).
+     - No run. ``make synth-rvr_reconf`` was not repeated on this RTL, and the path is listed in the known issues
+   * - V2
+     - The swap and abort compares must use the clamped bound, or a bound below 4 would abort an idle level.
+     - low
+     - Both compares read the clamped bound.
+     - ``make test-reconf`` (bound 0 acts as 4), ``make formal`` (``reconf-prove``, bound free)
+   * - V3
+     - The interface did not state what a bound written below the present wait does during a walk.
+     - low
+     - The interface states it (Requests that meet): the remap aborts at that port in the first cycle of the new bound, and the port is held for one cycle more, at most the old bound.
+     - ``make test-reconf`` (bound lowered to 10 in the twentieth held cycle, held 21 cycles, ``ABORT``)
+   * - V4
+     - Mutant rows on changed lines must follow the change.
+     - low
+     - Rows on changed lines keep their fault and take the new line. A row whose line is gone leaves the table by its rule, with the reason given.
+     - ``make mutants-ci`` on the rows of the changed files

@@ -76,19 +76,21 @@ and pool proofs were added. Those two were timed alone.
      - smtbmc yices, 30 to 90 s
    * - ``formal-reconf-prove``
      - ``rvr_reconf``, RADIX 4, every input free (register writes, bound, maps, busy queues, fences)
-     - no output is held for more than 256 consecutive cycles, which is the quiesce bound, and at most
-       one output is held at a time; helper invariants tie the ghost count of held cycles to the
-       controller's wait counter
+     - no output is held for more than 256 consecutive cycles, which is the quiesce bound, at most
+       one output is held at a time, and the controller's held cycles plus the one the output adds fit in
+       the largest clamped bound in force during the hold; helper invariants tie the ghost count of held
+       cycles to the controller's wait counter and the bound
      - unbounded, k-induction depth 3
      - smtbmc yices, under 5 s (``make formal-reconf-prove``)
    * - ``formal-quiesce-prove``
-     - ``rvr_reconf``, RADIX 4, with the VC allocator (``rvr_outport_vcalloc`` and ``rvr_outport_vcstate``, TILE_DIM 2) of output 1 on its hold and busy signals
-     - no output is held for more than 256 consecutive cycles and at most one is held at a time, no header of a queue is
+     - ``rvr_reconf``, RADIX 4, with the VC allocator (``rvr_outport_vcalloc`` and ``rvr_outport_vcstate``, TILE_DIM 2) of output 1 on its hold and activity signals
+     - no output is held for more than 256 consecutive cycles and at most one is held at a time, the held time counted at
+       the output fits in the largest clamped bound in force during the hold, no header of a queue is
        granted while the allocator's registered copy of its hold is up (the controller's hold of the cycle before), at the
        map write no packet of the held (class, level) is in progress at the output, and the hold lasts until the new map
        entry is in the map register and then in the allocator's registered copy
      - unbounded, k-induction depth 3
-     - smtbmc yices, 6 s on the RTL with the map and hold registered in the allocator
+     - smtbmc yices, 8 s on the RTL with the live activity flag
    * - ``formal-pool-prove``
      - ``rvr_pool``, DEPTH 4, QUEUES 2, 1-bit data and sideband
      - the flit written with the mark leaves exactly once, one cycle after its pop, and only after every flit written before
@@ -221,7 +223,12 @@ vector. No bounded search was made for it.
      - ``reconf-prove``
      - no base-case trace within its depth of 3; the induction step fails on
        the helper invariant that keeps the wait counter at or below 256, so
-       the proof is undecided and the run fails
+       the proof is undecided and the run fails (run on the RTL before the
+       live activity flag, not run again)
+   * - ``rvr_reconf``: the swap and abort limits of the earlier RTL (wait below the bound, wait at the bound)
+     - ``quiesce-prove``, ``reconf-prove``
+     - both undecided on a helper invariant of the bound; ``quiesce-prove`` as a bounded run to depth 16
+       without the bound helpers fails the held time at the output in step 8
    * - ``rvr_arb``: a lone grant leaves the round-robin pointer at its reset place
      - ``column-age`` tasks ``arb2`` and ``tile2``
      - cycle 3, the pointer helper. Without the helper invariants, cycle 12, a column request
@@ -380,9 +387,9 @@ Input credits
 
 Quiesce with the output connected
    The controller and the VC allocator of output 1 run together, with the
-   allocator's ``out_ql_busy_q`` on the controller's busy input for that port
+   allocator's ``out_ql_active`` on the controller's activity input for that port
    and the controller's hold decoded per queue as ``rvr_outport`` does. The
-   busy inputs of the other three outputs stay free, which the controller
+   activity inputs of the other three outputs stay free, which the controller
    treats exactly as it treats output 1. The port VC map register of
    ``rvr_ctrl_ports`` is modelled in the wrapper: the controller's entry write
    lands on the edge after ``rcf_map_wr_valid_q``, and a software write of any
@@ -397,9 +404,18 @@ Quiesce with the output connected
    hold on entry. The swap property reads the allocator's ``queue_active_q``,
    which is set by a grant and cleared by the tail pick. Helper invariants tie
    the allocator's input and second copies of the hold and its input copy of
-   the map to the ghosts, and state the busy rule only from a wait of 3, the
-   first cycle the controller checks. A controller that checks from a wait of
-   2, as before the map and hold registers, leaves the proof undecided.
+   the map to the ghosts. The held time is also counted at the output: the
+   cycles in which the allocator's input copy of the hold is up, plus the
+   controller's first held cycle, must fit in the largest clamped
+   ``QUIESCE_BOUND`` in force while the controller held the port. The bound
+   is a free input, so a bound written lower or higher during a hold is
+   covered. The first cycle after reset, in which that copy resets to ones,
+   is left out. The same count against the bound runs in simulation as
+   ``a_output_held_time`` of ``rvr_reconf_chk``, from the controller's hold
+   plus the cycle the output adds, in ``make test-reconf`` and every
+   top-level test. With the swap and abort limits of the earlier RTL (the
+   wait below the bound, the wait at the bound) a bounded run of this
+   harness to depth 16 fails the held-time assertion in step 8.
 
 Pool
    One write, chosen by the solver, carries the mark (all ones in data and

@@ -1153,10 +1153,11 @@ a after the swap. The held time is the quiesce, including that last cycle. It
 is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two ports the
 router leaves 16 cycles without a hold. When the list is done,
 ``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
-set. A bound below 4 acts as 4, because the router needs three cycles to see
-that the level has no packet in progress and one more to put the new entry
-in force. A port whose level is idle when its hold starts is held for 4
-cycles. The output takes the hold one cycle after the router raises it, so a
+set. A bound below 4 acts as 4, because the router needs two cycles to see
+that the level has no packet in progress (the first held cycle, in which the
+output can still grant, and one to see that grant) and two more to put the
+new entry in force. A port whose level is idle when its hold starts is held
+for 4 cycles. The output takes the hold one cycle after the router raises it, so a
 header of the level can still be granted in the first held cycle, for example
 one that reaches an empty column pool then. It leaves on a, and the quiesce
 waits for its tail. With a bound of 4 such a grant always aborts the remap at
@@ -1871,7 +1872,7 @@ Requests that meet
    * - fence start and fence end for one level in one cycle
      - the fence stays set with the new fence VC
    * - ``QUIESCE_BOUND`` write during a quiesce
-     - the new bound applies from the next cycle
+     - the new bound applies from the next cycle. When the port has been held, that cycle included, for at least the new bound less one cycle, the remap is aborted at that port in that cycle and the port is held for one cycle more, which is at most the old bound. Otherwise the quiesce goes on against the new bound
    * - header of an epoch and an ``EPOCH_SEEN`` clear in one cycle
      - the flag stays set
    * - ``CLASS_MODE`` write against headers being routed

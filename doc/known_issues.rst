@@ -4,9 +4,7 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built. One top-level test of CI, ``remap_first_hold``, is a known failure,
-because a remap holds an idle level one cycle longer than the interface
-states, which delays a header and loses no packet. This tree is not a
+built. No top-level test of CI is a known failure. This tree is not a
 release: timing at 450 MHz is not closed at radix 64 (after the attempts
 on their new microarchitecture the input port misses by 899 ps, the output
 port by 89 ps and the tile by 43 ps, each as its best figure, while the top
@@ -66,17 +64,11 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``remap_first_hold`` fails (in ``TOP_XFAIL``): a remap holds an idle level
-at its output one cycle longer than the interface states. Worked from the
-RTL, the output's registered hold and map change together, so the output
-does release in the cycle after ``PORT_VC_MAP`` reads the new VC, but that
-register takes the new VC one cycle late: the controller first reads the
-output's busy flag (``out_ql_busy_q``, two edges behind a grant) in its third
-held cycle, so an idle level swaps one cycle later than the four-cycle hold
-allows. Driving the busy flag to the controller from ``queue_active_q``
-without the register, with the swap and abort limits moved by one cycle, is
-the fix we see. It is not built, and the formal quiesce harness, the
-controller's checker and ``make test-reconf`` would change with it.
+No test is a known failure. ``remap_first_hold`` failed until the
+controller read the output's queue activity live (``out_ql_active``) from its
+second held cycle. The registered flag that it read before showed a grant two
+edges late, so an idle level swapped a cycle late and was held for 5 cycles
+instead of 4.
 
 The radix-64 synthesis of this tree gives the tile -43 ps (``make
 synth-rvr_tile``, 428,186 cells), the input port -978 ps (``make
@@ -92,23 +84,21 @@ Layout results). The row pool's third layout was killed by the kernel for
 memory in detailed routing at 9.1 GB. ``make gates-top`` passes on the
 radix-4 netlist of commit d87da08, and ``make gates-reset`` has not run.
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``remap_first_hold``, and every
-other top-level test of CI passes. ``remap_first_hold`` (design review H8)
-fails on seeds 1 to 3 with the same four errors. On an idle router with
-``QUIESCE_BOUND`` at 4, a remap of class 1 level 0 at local port 1 is taken
-in cycle w, and one class 1 packet from terminal port 0 goes to port 1 in
-each trial. Headers that arrive in w - 7 to w - 4 all leave in w + 10 on the
-new VC, 4, 3, 2 and 1 cycles later than the 12 cycles of zero load, and the
-header that arrives in w - 8 leaves on time on the old VC and the remap
-aborts. That is the same for 1-flit and 9-flit packets. The interface (VC
-remap under traffic) holds an idle level for 4 cycles and lets the output
-grant in the first of them, so a header of the level waits at most 3 cycles,
-and the header due in the first held cycle leaves on the old VC. Four cycles
-of headers wait instead. ``PORT_VC_MAP0`` reads the old entry in w + 3 and
-the new one in w + 6, which cannot tell whether the output takes the hold in
-the controller's first held cycle or lets the level go a cycle late. Every
-packet left once, and each remap ended ``DONE`` or ``ABORT`` as its packet on
-the old VC allowed. ``version_wrap`` failed once the tile's column reserve went from four
+``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
+passes (``make -j4 test-top``, 61 runs and the link model self-test). On an
+idle router with ``QUIESCE_BOUND`` at 4, ``remap_first_hold`` remaps class 1
+level 0 at local port 1 in cycle w, the command's cycle, with one class 1
+packet from terminal port 0 in each trial. The testbench notes a packet's
+injection one cycle before its header is on ``rvr_in_flit_*``, so a header
+leaves 13 cycles after its injection at zero load. On seed 1, headers
+injected in w - 7 to w - 4 all leave in w + 9 on the new VC, 3, 2, 1 and 0
+cycles late, and the header injected in w - 8 leaves on time in w + 5 on the
+old VC and the remap aborts. That is the same for 1-flit and 9-flit packets.
+Before the fix the same headers left in w + 10, 4 to 1 cycles late, because
+the swap came a cycle later. ``PORT_VC_MAP0`` still reads the old entry in
+w + 3 and the new one in w + 6 when read back to back, which the read latency
+of the register bus does not resolve to the cycle.
+``version_wrap`` failed once the tile's column reserve went from four
 to five flits, on ``a_out_credits_back`` of ``rvr_router_chk`` (port 1 held
 101 of its 128 credits at quiescence). The test holds the downstream credits
 of port 1 on purpose while a class 0 packet is stuck toward it, and it queued
@@ -163,10 +153,10 @@ Weaknesses
      - A ``QUIESCE_BOUND`` below 4 now acts as 4 (it was 3), and an idle port is held 4 cycles. A header granted in the controller's first held cycle leaves on the old VC, so the swap waits for its tail, and with a bound of 4 the remap aborts there. The occupancy levels follow a map change one cycle later than before. The interface states both, and no test checks the occupancy cycle. The new ``make test-ctrl`` case of the class 0 map write raises ``link_up`` while ``link_en`` is clear without first taking ``link_en`` low.
    * - shared column space
      - With ``POOL_RSV`` = 5 a 64-flit column pool keeps 4 shared flits (16 before), so one (class, level) queue of a tile row can hold at most 9 flits of a column pool (20 before). A stalled output therefore absorbs less of a flow before its sources stop. The reserved credit that arrives is counted in the same cycle by both checks, which puts the output's credit register, across the column wires, on the tile's worst path (``make synth-rvr_tile``). A 128-flit column pool with a reserve of 6 is the alternative (``doc/architecture.rst``, Credit loops) and is not built.
-   * - remap hold at an idle port
-     - A remap holds an idle level at its output for one cycle more than the interface states, so a header that reaches the output then waits up to 4 cycles (see Known failing tests). Whether the hold starts a cycle early at the output or ends a cycle late is not known from the pins.
-   * - remap held time against the bound
-     - Worked from the architecture's walk table, a remap holds its level at the output one cycle past ``QUIESCE_BOUND``: with a bound of 5 and a 1-flit packet granted in the first held cycle the output holds for 6 cycles (the swap in the controller's fourth held cycle, ``PORT_VC_MAP`` reading the new VC two cycles later and the output's registered hold falling one cycle after that), and an abort at a bound B holds for B + 1 cycles, where the interface states at most the bound. No test or proof checks the held time at the output against the bound in force: the quiesce proofs count the controller's hold against 256. This was found by a design review of the fix for ``remap_first_hold``, not by a run. That fix (the controller reading the output's queue activity one cycle earlier, swapping while the wait plus 2 is within the bound and aborting at the bound minus 1) corrects both and is not built. Its review also asks for a held-time property counted at the output and tests at bounds 5 and 6.
+   * - remap held time at a lowered bound
+     - A ``QUIESCE_BOUND`` written below the wait so far aborts the remap in the first cycle in which the controller sees it, so the port is held for the wait so far plus one, up to the old bound (interface, Requests that meet). ``a_output_held_time`` and the quiesce proofs therefore check the held time against the largest bound in force during the hold, not against the last one. ``make test-reconf`` runs one such case (bound 256 lowered to 10 in the twentieth held cycle, held 21 cycles).
+   * - activity flag across the top level
+     - ``out_ql_active`` leaves each output port unregistered and ends at the controller's swap registers, so the path crosses the top level from a flop of the output's allocator through an OR over 8 tile rows and the controller's select of one port and entry (``doc/timing.rst``, Reconfiguration controller). Its figure is estimated and has not been measured in a top-level run.
    * - remap fence width
      - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it and the timing of the fence compare were not separated.
    * - drops at the input and the remap fence

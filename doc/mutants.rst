@@ -786,13 +786,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M031
      - reconf
-     - ``rvr_reconf.v:167``
+     - ``rvr_reconf.v:229``
      - control
      - ``test-reconf``
      - in CI, killed
    * - M032
      - reconf
-     - ``rvr_reconf.v:181``
+     - ``rvr_reconf.v:244``
      - control
      - ``test-reconf``
      - in CI, killed
@@ -804,7 +804,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - removed, line gone, fault carried by M049
    * - M034
      - reconf
-     - ``rvr_reconf.v:287``
+     - ``rvr_reconf.v:336``
      - data
      - ``M034.sby``
      - in CI, proved equivalent
@@ -858,13 +858,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M043
      - reconf
-     - ``rvr_reconf.v:597``
+     - ``rvr_reconf.v:610``
      - data
      - ``M043.sby``
      - in CI, proved equivalent
    * - M044
      - reconf
-     - ``rvr_reconf.v:400``
+     - ``rvr_reconf.v:404``
      - control
      - ``test-reconf``
      - in CI, killed
@@ -894,7 +894,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M049
      - reconf
-     - ``rvr_reconf.v:222``
+     - ``rvr_reconf.v:224``
      - data
      - ``test-reconf``
      - in CI, killed

@@ -2022,6 +2022,24 @@ in which the last match wins, which synthesis kept as a chain of RADIX x 12
 two-way selects. The held queue's busy bit is now an AND-OR over one-hot port
 and entry selects (``b_queue_busy``), and the path no longer shows.
 
+The controller now reads the output's queue activity unregistered
+(``out_ql_active``), so the busy path starts at a flop of the output's
+allocator instead of a flop at the output's edge. We estimate it at radix 64
+from the RTL as follows, and no synthesis or top-level run has measured it. In
+the output, ``queue_active_q`` goes through an OR over the 8 tile rows, two
+gate levels after the flop, about 100 to 150 ps at the slow corner with the
+flop's clock to output. The unit constraint gives that side a quarter period
+(555 ps), which leaves about 400 ps for the wire across the top level. In the
+controller the path is the one of the earlier busy input: the AND-OR over the
+12 entries, the one-hot select of 64 ports (about seven gate levels in all)
+and the swap term into ``rcf_swapped_q``, ``rcf_map_wr_valid_q``, the 64 fence
+start bits and the enables of the swap's data and of the wait counter. The
+new compares of the wait against the bound read only registers, so they sit
+beside this path and not on it. The last run of ``make synth-rvr_reconf``
+(+291 ps, worst path on the register bus) left at least 543 ps on every path
+into a register, the busy path included, but that run was on the RTL before
+this change and was not repeated.
+
 
 The units below have not reached the end of the flow in this release, and
 the requirement of a clean layout is not met for them.

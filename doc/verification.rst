@@ -556,11 +556,22 @@ taking its whole length.
 
 The unit checkers of the control plane (``rvr_ctrl_chk``,
 ``rvr_ctrl_cnt_chk``), of adaptive selection (``rvr_route_adapt_chk``,
-``rvr_route_valiant_chk``), of the controller's route counts
+``rvr_route_valiant_chk``), of the reconfiguration controller
+(``rvr_reconf_chk``) and its route counts
 (``rvr_reconf_count_chk``) and of the input's session fence
 (``rvr_inport_session_chk``) are compiled into every top-level testbench build
 as well. Each carries its own ``bind`` into its unit, so their assertions run
 in every top-level test, on every instance of the unit.
+
+``a_output_held_time`` of ``rvr_reconf_chk`` measures a remap's held time at
+the output. The output registers the controller's hold once, so the output
+holds a level for the controller's held cycles plus one, and that must fit in
+the largest clamped ``QUIESCE_BOUND`` seen during the hold. The controller's
+unit testbench (``make test-reconf``) drives the output's activity flag
+``out_ql_active`` as the output does: a packet granted in the first held cycle
+shows from the second. Its cases at bounds 4, 5 and 6 and with a bound
+lowered below the wait check the exact held time (controller cycles plus one)
+of a swap and of an abort.
 
 Credit conservation is suspended on a port between a credit overflow and the
 next link-up, as the Credit protocol section allows. ``a_out_link_down`` and
