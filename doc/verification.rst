@@ -1096,6 +1096,8 @@ shows.
 
    * - run
      - result
+   * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
+     - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
    * - On the VC state split out of the output VC allocator: ``make test-outport``, ``make -j4 test-top`` (RADIX 4, with ``TOP_XFAIL`` as shipped), ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_outport``, ``make elab-r4``, ``make elab-r64-rvr_outport``, ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove`` and ``-quiesce-cover``, and ``make mutant-M<nnn>`` for M019 to M024
      - pass. ``test-outport``: 50 runs, 2.6 minutes. ``test-top``: 61 runs and the link model self-test pass in 19.2 minutes beside other jobs, and ``remap_first_hold`` fails with its four known errors. ``elab-r4`` 222,149 cells and ``elab-r64-rvr_outport`` 30,656 cells, with nothing flagged. ``outport-alloc``, ``outport_link-prove`` and ``quiesce-prove`` prove by induction (140, 162 and 15 s), and every cover is reached (``quiesce-cover`` within 24 cycles, the others within 16). M019, M020 (on ``rvr_outport_vcstate.v``) and M021 are proved equivalent, and M022 to M024 are killed by ``mt-outport4-latency.1``. The other rows of the table were not run, as their lines are in files that the split does not change. ``make pnr-synth-rvr_outport_vcalloc``, ``pnr-synth-rvr_outport_vcstate_credit`` and ``pnr-synth-rvr_outport_glue`` give 29,053, 11,523 and 8,267 cells, and the two parts meet setup by 309 and 489 ps at the slow corner and hold by 34 ps at the fast corner before placement (the flow's ``run`` target with ``syn/timing.tcl``), as in ``doc/timing.rst``. ``make elab-r16`` has no result on the split: it was stopped at 2.6 GB beside the other jobs and again at 4.1 GB after 3 minutes inside a 4 GB reservation, and a larger reservation was not free before the work had to close.
  of ``rvr_tb_tests_role.svh`` (RADIX 4 build already made), then each of those five on the same binary under ``/usr/bin/time``
