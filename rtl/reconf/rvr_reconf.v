@@ -3,8 +3,8 @@
 // current output until that queue has no packet in progress, then swaps the map entry,
 // starts the class 0 fence and moves on after a short gap. A wait that would keep the
 // output held past the quiesce bound drops the hold with the port unchanged and aborts
-// the walk. A role
-// change keeps the port out of the candidate sets until its route count has drained.
+// the walk. A role change keeps the port out of the candidate sets until its route
+// count has drained.
 module rvr_reconf #(
     parameter integer RADIX = 64
 ) (
