@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 89 ps and the tile by 43 ps, while the top level meets setup with 362 ps), `make gates-reset` has no result (the basic test passes on the radix-4 netlist, `make gates-top`), and at radix 16 only the departure network, the route lookup, the broadcast unit and some parts of the other units have a clean layout. The top-level test `remap_first_hold` fails and is listed in `TOP_XFAIL`. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 123 ps on this tree and 89 ps at best, and the tile by 43 ps, while the top level meets setup with 362 ps), `make gates-reset` has no result (the basic test passes on the radix-4 netlist, `make gates-top`), and at radix 16 only the departure network, the route lookup, the broadcast unit and some parts of the other units have a clean layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -70,7 +70,7 @@ best), the output port -123 ps on this tree (-89 ps at best), the tile -43 ps an
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,990 of 2,990), 98.6% of branches (4,781 of 4,850) over the 148 data files of the eight-core CI run of this tree (commit de5ad48); every cover point hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16 | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | setup / hold in ps on this tree: input port −978 / +7, −899 at best after two attempts on its read pipeline (missed); output port −89 / −6 after two attempts on the registered map and hold (missed); tile −43 / −6 after two attempts on the column copies and registered pop (missed); row allocator alone +54 / +37; route lookup +277 / +26; departure network +134 / +62; control plane +661 / +1; reconfiguration controller +291 / +33; per-output route counts +586 / +50; broadcast +1,323 / +34; top level with the units as black boxes +362 / +31 (see `doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | setup / hold in ps on this tree: input port −978 / +7, −899 at best after two attempts on its read pipeline (missed); output port −123 / −6 with the VC state split out for layout, before the remap's live activity flag (−89 / −6 before the split, its best, after two attempts on the registered map and hold; missed); tile −43 / −6 after two attempts on the column copies and registered pop (missed); row allocator alone +54 / +37; route lookup +277 / +26; departure network +134 / +62; control plane +661 / +1; reconfiguration controller +291 / +33; per-output route counts +586 / +50; broadcast +1,323 / +34; top level with the units as black boxes +362 / +31, on the unit models before the split and the activity flag (see `doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean under this tree's port rule: the departure network whole in parts, with its glue and 16 port counters as macros (glue 12,830 cells, 16 macros, setup +576 / hold +12 ps), the route lookup whole (36,136 cells, 8 macros, +84 / +26 ps), the broadcast unit whole (6,115 cells, +1,110 / +26 ps) and the parts `rvr_depart_port`, `rvr_ctrl_cnt_bank`, `rvr_ctrl_ports` (RTL before the class 0 map write rule), `rvr_ctrl_stats` and the two input lists (RTL before the read pipeline); clean under the earlier port rule: reconfiguration controller (18,956 cells, +64 / +28 ps, earlier RTL), `rvr_inport_credit` and `rvr_inport_ingress`; missed or not run: row and column pools, input buffer, output port allocator part (43,669 cells, over one layout), the glue of four units, and three parts to split first (see `doc/known_issues.rst`) | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `make pnr-rvr_route` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.4 minutes, 82.5 minutes of processor time (commit 37e1048, nothing else running); 2 cores (`taskset -c 0,1`): 34.4 minutes, 68.0 minutes of processor time (commit 37e1048, with the radix-64 and radix-16 runs pinned to the other six cores) | `.ci/run` |
