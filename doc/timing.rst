@@ -1180,6 +1180,9 @@ The settings that matter only for layout are these.
      - room for the 512-bit buses and the hold buffers
    * - ``MACRO_PLACE_HALO = 2 2``
      - the halo of the platform's own macro power grid
+   * - pools: ``MACRO_PLACE_HALO = 6 6``, ``CORE_UTILIZATION = 35``
+     - with 2 um the macros sat next to the die edge, and global routing
+       overflowed at the output pins beside them (see Layout results)
    * - ``PNR_THREADS = 4`` (the flow's ``NUM_CORES``)
      - the detailed router holds a worker per thread, and with one thread per
        core it reached 14.1 GB on the route lookup and 21.6 GB on the
@@ -1814,6 +1817,18 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_inport_ingress``
+   * - ``rvr_pool_row``
+     - 23,876
+     - 8
+     - 4,752
+     - 38%
+     - +172
+     - +38
+     - +823
+     - +15
+     - 0
+     - 0
+     - ``make pnr-rvr_pool_row``
 
 The route lookup, the broadcast unit, the counter bank and the per-port
 registers ran on the RTL of commit a1ebada with one thread per core, each
@@ -1841,6 +1856,19 @@ part in 7.7 minutes at 2.4 GB and the credit return in 36 minutes at 2.8 GB,
 while the machine ran about three times as many threads as it has cores.
 The input port's ingress ran on this tree with four threads in 28 minutes,
 with 6.2 GB at its peak in detailed routing.
+
+The row pool is clean on its fourth attempt, the first with 6 um channels
+around its macros at 35% utilization (``PNR_FLOW_rvr_pool_row`` in
+``syn/flow.mk``). It has 17,671 cells and 8 register-file macros after
+synthesis in a 114.1 um square die. Hold repair fixed 399 endpoints with 439
+buffers after clock tree synthesis and 144 with 191 after global routing,
+against 518 endpoints and 1,596 buffers in the third attempt, and global
+routing ended with no overflow and no congestion iteration (11% of the
+tracks used). Detailed routing went from 3,134 violations after its first pass to none
+after its seventh. The run took 56 minutes from RTL with four threads, 40 of
+them in detailed routing, which held 8.5 GB at its peak (8.7 GB maximum
+resident size for the whole make), while other layouts and a gate-level
+check shared the machine.
 
 These layouts ran under the earlier port rule, with the port delays against
 the virtual clock ``io_clock`` and its fixed 100 ps of source latency. They
@@ -1931,13 +1959,9 @@ the requirement of a clean layout is not met for them.
      - stage reached
      - figures and state
      - make target
-   * - ``rvr_pool_row``
-     - detailed routing, three attempts
-     - 17,214 cells and 8 register-file macros after synthesis in a 105.3 um square die (41%). First attempt, under the earlier port rule: hold repair after clock tree synthesis found 840 endpoints failing by up to 164 ps, all at the write data of the macros (``wdata_in``), and stopped at the resizer's buffer limit with 4,193 buffers and -12 ps left. Second attempt, under this tree's port rule: hold repair fixed 516 endpoints with 1,825 buffers, and global routing then stopped with 251 overflows in 1.44 million tracks (23% used), at the output pins on the die edge beside the macros. Third attempt, on this tree with the registered pop and one thread per core: hold repair fixed 518 endpoints with 1,596 buffers after clock tree synthesis, and global routing cleared every overflow in its extra iterations (18% of the tracks used, no setup violation, 218 hold endpoints repaired). The first pass of detailed routing ended with 4,970 violations, and the kernel killed the router for lack of memory early in the second pass, at 9.1 GB, while other builds filled the machine (65 minutes from RTL). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run, because other large jobs held the machine. No result.
-     - ``make pnr-rvr_pool_row``
    * - ``rvr_inport_buf``
      - detailed routing, stopped
-     - 20,125 cells and 48 SRAM macros after synthesis in a 121.9 um square die (40%). Hold repair after clock tree synthesis fixed 993 endpoints with 1,833 buffers, and global routing ended with no overflow. Detailed routing, at 10.5 GB and 3,807 violations after 80% of its first pass, was stopped while the CI run was measured and killed there by the kernel for lack of memory. One attempt, no result.
+     - 20,125 cells and 48 SRAM macros after synthesis in a 121.9 um square die (40%). Hold repair after clock tree synthesis fixed 993 endpoints with 1,833 buffers, and global routing ended with no overflow. Detailed routing, at 10.5 GB and 3,807 violations after 80% of its first pass, was stopped while the CI run was measured and killed there by the kernel for lack of memory. One attempt, no result. It has not been run again on this tree.
      - ``make pnr-rvr_inport_buf``
    * - ``rvr_outport_vcalloc_credit``
      - synthesis
@@ -1949,7 +1973,7 @@ the requirement of a clean layout is not met for them.
      - ``make pnr-rvr_outport_vcalloc``
    * - ``rvr_pool_column``
      - global routing, three attempts
-     - The first two attempts ran on an earlier tree under the earlier port rule, with the pool's default bypass (``BYPASS`` 1), which the output port's pools do not have. 26,467 cells and 8 register-file macros after synthesis, setup +355 and +354 ps after placement. First attempt (118.4 um square die, 41%): hold repair after clock tree synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers, after which detailed placement could not legalize 14 of those buffers. Second attempt, at 30% utilization and a placement density of 0.45 (136.5 um square die): hold failed by up to 246 ps on 2,092 endpoints, and repair stopped at the resizer's buffer limit with 6,075 buffers and -66 ps left. Third attempt, on this tree as ``rvr_pool_column`` without the bypass and under this tree's port rule: 23,180 cells after synthesis in a 114.2 um square die (41%). Hold repair after clock tree synthesis fixed 525 endpoints with 1,114 buffers, and global routing ended with 82 overflows, which it passed on to the detailed router. The incremental global routing after the repair of the design then ran for over 30 minutes with no output and was stopped to close this release, so there is no result.
+     - The first two attempts ran on an earlier tree under the earlier port rule, with the pool's default bypass (``BYPASS`` 1), which the output port's pools do not have. 26,467 cells and 8 register-file macros after synthesis, setup +355 and +354 ps after placement. First attempt (118.4 um square die, 41%): hold repair after clock tree synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers, after which detailed placement could not legalize 14 of those buffers. Second attempt, at 30% utilization and a placement density of 0.45 (136.5 um square die): hold failed by up to 246 ps on 2,092 endpoints, and repair stopped at the resizer's buffer limit with 6,075 buffers and -66 ps left. Third attempt, on this tree as ``rvr_pool_column`` without the bypass and under this tree's port rule: 23,180 cells after synthesis in a 114.2 um square die (41%). Hold repair after clock tree synthesis fixed 525 endpoints with 1,114 buffers, and global routing ended with 82 overflows, which it passed on to the detailed router. The incremental global routing after the repair of the design then ran for over 30 minutes with no output and was stopped to close this release, so there is no result. A fourth attempt, with 6 um macro channels at 35% utilization as on the clean row pool, is set up and has not been run. Synthesis alone gives 21,523 cells on this tree (``make pnr-synth-rvr_pool_column``).
      - ``make pnr-rvr_pool_column``
 
 The pools' hold misses came from the earlier port rule. Their write data goes
@@ -1964,6 +1988,18 @@ finished. The second attempt of the row pool then stopped in global routing
 on a few overflowing gcells at the output pins. Global routing now hands such
 overflow on to the detailed router (``-allow_congestion`` in ``syn/config.mk``),
 and a layout still fails on any DRC violation or unrouted net.
+
+The row pool's earlier attempts, all with the macros 2 um from the die edge,
+went as follows. The first, under the earlier port rule, stopped in hold
+repair after clock tree synthesis at the resizer's buffer limit, with 840
+endpoints at the macros' write data (``wdata_in``) failing by up to 164 ps
+and -12 ps left after 4,193 buffers. The second, under this tree's port
+rule, repaired hold and stopped in global routing with 251 overflows at the
+output pins. The third, with the registered pop and one thread per core,
+cleared global routing in its extra iterations and left 4,970 violations
+after the first pass of detailed routing, after which the kernel killed the
+router at 9.1 GB while other builds filled the machine. The fourth, with
+6 um channels and four threads, is clean (Layout results).
 
 Gate level
 ----------

@@ -68,9 +68,12 @@ PNR_PARAMS_rvr_pool_column = DEPTH 64 QUEUES 12 DATA_BITS 512 SIDE_BITS 16 BYPAS
 # The pools' macros sat 2 um from the die edge, where the row pool's second attempt
 # stopped with 251 global-route overflows at its output pins, and the column pool's
 # third attempt passed 82 on to the detailed router, after which the incremental
-# global routing of the repair ran for over 30 minutes. The column pool keeps 6 um
-# channels around its macros, as a glue does, on a die with room for them.
+# global routing of the repair ran for over 30 minutes. Both pools keep 6 um channels
+# around their macros, as a glue does, on a die with room for them. The row pool's
+# third attempt, still with the 2 um gap, left 4,970 violations after the first pass
+# of detailed routing.
 PNR_FLOW_rvr_pool_column = MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=35
+PNR_FLOW_rvr_pool_row = $(PNR_FLOW_rvr_pool_column)
 PNR_PARAMS_rvr_tile_alloc = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4 \
   POOL_FLITS 64 POOL_RSV 5
 # The row allocator is laid out as its column module and one pool module, which is

@@ -71,7 +71,7 @@ best), the output port -89 ps, the tile -43 ps and the top level +362 ps.
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,990 of 2,990), 98.6% of branches (4,781 of 4,850) over the 148 data files of the eight-core CI run of this tree (commit de5ad48); every cover point hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16 | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | input port −899 ps after two attempts on its read pipeline (missed; −542 ps was the best before it, on the RTL before the list split); output port −219 ps, best −218 ps, after two attempts on the registered map and hold (missed); tile −112 ps after two attempts on the column copies and registered pop (missed); row allocator alone +54 ps; route lookup +277 ps; top level with the units as black boxes −2.5 ps on the output port before its map register (not run again); departure network +134 ps; control plane +774 ps; reconfiguration controller +714 ps; per-output route counts +586 ps; broadcast +1,323 ps (see `doc/timing.rst`) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
-| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean under this tree's port rule: the departure network whole in parts, with its glue and 16 port counters as macros (glue 12,830 cells, 16 macros, setup +576 / hold +12 ps), the route lookup whole (36,136 cells, 8 macros, +84 / +26 ps), the broadcast unit whole (6,115 cells, +1,110 / +26 ps) and the parts `rvr_depart_port`, `rvr_ctrl_cnt_bank`, `rvr_ctrl_ports` (RTL before the class 0 map write rule), `rvr_ctrl_stats` and the two input lists (RTL before the read pipeline); clean under the earlier port rule: reconfiguration controller (18,956 cells, +64 / +28 ps, earlier RTL), `rvr_inport_credit` and `rvr_inport_ingress`; missed or not run: row and column pools, input buffer, output port allocator part (43,669 cells, over one layout), the glue of four units, and three parts to split first (see `doc/known_issues.rst`) | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `make pnr-rvr_route` |
+| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | clean under this tree's port rule: the departure network whole in parts, with its glue and 16 port counters as macros (glue 12,830 cells, 16 macros, setup +576 / hold +12 ps), the route lookup whole (36,136 cells, 8 macros, +84 / +26 ps), the broadcast unit whole (6,115 cells, +1,110 / +26 ps) and the parts `rvr_depart_port`, `rvr_ctrl_cnt_bank`, `rvr_ctrl_ports` (RTL before the class 0 map write rule), `rvr_ctrl_stats`, the two input lists (RTL before the read pipeline) and the row pool `rvr_pool_row` (23,876 cells, 8 macros, +172 / +15 ps); clean under the earlier port rule: reconfiguration controller (18,956 cells, +64 / +28 ps, earlier RTL), `rvr_inport_credit` and `rvr_inport_ingress`; missed or not run: column pool, input buffer, output port allocator part (43,669 cells, over one layout), the glue of four units, and three parts to split first (see `doc/known_issues.rst`) | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `make pnr-rvr_route` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.4 minutes, 82.5 minutes of processor time (commit 37e1048, nothing else running); 2 cores (`taskset -c 0,1`): 34.4 minutes, 68.0 minutes of processor time (commit 37e1048, with the radix-64 and radix-16 runs pinned to the other six cores) | `.ci/run` |
 
 ## Contents
