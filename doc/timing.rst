@@ -1814,12 +1814,48 @@ on, which changes nothing for a run whose global routing ends without any.
      - 0
      - 0
      - ``make pnr-rvr_inport_ingress``
+   * - ``rvr_inport_fence``
+     - 3,649
+     - 0
+     - 363
+     - 47%
+     - +952
+     - +23
+     - +1,435
+     - +32
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_fence``
+   * - ``rvr_tile_alloc_columns``
+     - 10,152
+     - 0
+     - 1,076
+     - 45%
+     - +71
+     - +39
+     - +635
+     - +39
+     - 0
+     - 0
+     - ``make pnr-rvr_tile_alloc_columns``
+   * - ``rvr_tile_alloc_pool``
+     - 13,880
+     - 0
+     - 1,321
+     - 42%
+     - +92
+     - +58
+     - +654
+     - +38
+     - 0
+     - 0
+     - ``make pnr-rvr_tile_alloc_pool``
 
-The route lookup, the broadcast unit, the counter bank and the per-port
-registers ran on the RTL of commit a1ebada with one thread per core, each
-alone from its make target while other builds shared the machine. The route
-lookup took 52 minutes with 14.1 GB at its peak in detailed routing, the
-broadcast unit 13 minutes (3.7 GB), the counter bank 32 minutes (5.4 GB) and
+The route lookup, the counter bank and the per-port registers ran on the
+RTL of commit a1ebada with one thread per core, each alone from its make
+target while other builds shared the machine. The route lookup took 52
+minutes with 14.1 GB at its peak in detailed routing, the counter bank 32
+minutes (5.4 GB) and
 the per-port registers 38 minutes (7.6 GB). The statistics took 19 minutes
 at 8.5 GB. The route lookup has the least setup margin of these, +84 ps at
 the slow corner.
@@ -1829,6 +1865,18 @@ pnr-rvr_depart_port`` now runs, and its glue with the 16 macros (see Glue with
 its parts as macros) has +576 ps of setup and +12 ps of hold at the fast
 corner. Since then ``rvr_ctrl_ports.v`` refuses a map write that moves a
 class 0 entry while the link is up, a one-condition change.
+
+The broadcast unit, the remap fence and the row allocator's two parts ran
+on this tree (commit e375294) from their make targets with four threads,
+two layouts at a time, and each was clean at its first attempt. The
+broadcast unit took 12.5 minutes with 2.9 GB at its peak and gave the same
+figures as its run on commit a1ebada (13 minutes and 3.7 GB with one thread
+per core). The fence took 12.9 minutes (3.7 GB), the column module 24.6
+minutes (3.7 GB) and the pool module 36.4 minutes (5.4 GB). Of these the
+column module has the least setup margin, +71 ps at the slow corner. Its
+ports and those of the pool module carry the quarter-period delays, so the
+combinational grant and head paths between the two (see Units at radix 16)
+are not timed whole by these runs.
 
 The two kinds of list ran again on this tree beside the row pool's layout,
 with one thread per core. The lists of classes 1 to 3 took 5.7 minutes and
