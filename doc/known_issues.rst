@@ -33,7 +33,7 @@ Unmet targets and checks
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time and the broadcast unit again on this tree's RTL, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list, the input port's credit return and ingress and the ordering unit's VC part (``rvr_inport_order_vc``) are clean on this tree's RTL and port rule. The row pool (``make pnr-rvr_pool_row``) has no result after three attempts: hold at its macros' write data under the earlier port rule, then 251 global-route overflows at its output pins, then, on this tree, a global route with no overflow and a detailed routing killed by the kernel for lack of memory at 9.1 GB after its first pass (4,970 violations). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run. The reconfiguration controller, the per-port registers on their new RTL, the statistics, the column pool (now with 6 um macro channels at 35% utilization, not yet run), the input buffer and the control plane's glue (set up, its parts now laid out once with the block settings) were not run in this tree, because the machine's large-job lock and memory were taken by other work. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's and the control plane's glue are set up. The list manager ``rvr_inport_lists`` is now its 60 lists, its 12 remap fences (``make pnr-synth-rvr_inport_fence``, 2,700 cells each) and its own glue (``make pnr-synth-rvr_inport_lists_glue``, 26,158 cells with the lists and fences as black boxes). The fence is clean on this tree's RTL and port rule (``make pnr-rvr_inport_fence``), and the manager's glue has not been laid out. A layout of that glue needs the two kinds of list under names of their own, because they are one module with two parameter sets and one abstract cannot stand for both. The row allocator is split into its column module (``make pnr-synth-rvr_tile_alloc_columns``, 8,331 cells) and a pool module per row pool (``make pnr-synth-rvr_tile_alloc_pool``, 12,610), and both are clean on this tree's RTL and port rule (``make pnr-rvr_tile_alloc_columns`` with +71 ps of setup at the slow corner, ``make pnr-rvr_tile_alloc_pool`` with +92 ps). The ordering unit is split into 12 VC parts of 3,437 cells (``make pnr-synth-rvr_inport_order_vc``), which have not been laid out. Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
+     - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time and the broadcast unit again on this tree's RTL, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list, the input port's credit return and ingress and the ordering unit's VC part (``rvr_inport_order_vc``) are clean on this tree's RTL and port rule. The row pool (``make pnr-rvr_pool_row``) has no result after three attempts: hold at its macros' write data under the earlier port rule, then 251 global-route overflows at its output pins, then, on this tree, a global route with no overflow and a detailed routing killed by the kernel for lack of memory at 9.1 GB after its first pass (4,970 violations). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run. The reconfiguration controller, the per-port registers on their new RTL, the column pool (now with 6 um macro channels at 35% utilization, not yet run) and the input buffer were not run in this tree, because the machine's large-job lock and memory were taken by other work. The control plane's glue is set up with its parts laid out once with the block settings, and has no result. Its counter bank (``make pnr-rvr_ctrl_cnt_bank``) routed with no violation on this tree but failed the power check of the final report (``PSM-0069``), because the block grid does not connect the power pins of its register-file macro, so a part with a macro cannot yet be a macro of a glue. The statistics were stopped at the start of detailed routing for lack of time, and the per-port registers and the glue were not started. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's and the control plane's glue are set up. The list manager ``rvr_inport_lists`` is now its 60 lists, its 12 remap fences (``make pnr-synth-rvr_inport_fence``, 2,700 cells each) and its own glue (``make pnr-synth-rvr_inport_lists_glue``, 26,158 cells with the lists and fences as black boxes). The fence is clean on this tree's RTL and port rule (``make pnr-rvr_inport_fence``), and the manager's glue has not been laid out. A layout of that glue needs the two kinds of list under names of their own, because they are one module with two parameter sets and one abstract cannot stand for both. The row allocator is split into its column module (``make pnr-synth-rvr_tile_alloc_columns``, 8,331 cells) and a pool module per row pool (``make pnr-synth-rvr_tile_alloc_pool``, 12,610), and both are clean on this tree's RTL and port rule (``make pnr-rvr_tile_alloc_columns`` with +71 ps of setup at the slow corner, ``make pnr-rvr_tile_alloc_pool`` with +92 ps). The ordering unit is split into 12 VC parts of 3,437 cells (``make pnr-synth-rvr_inport_order_vc``), which have not been laid out. Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
      - ``make gates-reset`` has no result. The basic test passes on the radix-4 netlist of commit d87da08 (``make gates-top``, each unit verilated into a library of its own). That commit's RTL is this tree's before the layout splits of the row allocator, the ordering unit and the remap fence, each proved cycle-equivalent to the module it replaced, and the netlist was not synthesized again after them. The reset check runs unit by unit in Icarus until the unit traces settle, because the whole netlist does not fit in the machine's 24 GB. Its builds are done but its rounds were not run (``doc/timing.rst``, Gate level).
    * - coverage

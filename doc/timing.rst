@@ -1878,6 +1878,22 @@ ports and those of the pool module carry the quarter-period delays, so the
 combinational grant and head paths between the two (see Units at radix 16)
 are not timed whole by these runs.
 
+The control plane's counter bank ran on this tree as a macro for the glue
+(``make pnr-rvr_ctrl_cnt_bank``, with the block settings) and stopped in the
+final report. Detailed routing ended with no violation after seven passes,
+but the power check failed (``PSM-0069``), because the block grid does not
+reach the power pins of the bank's register-file macro. It took 37 minutes
+with 7.0 GB at its peak, four threads, one attempt. The departure network's
+port counters hold no macro, which is why their macro run did not show this.
+A part with a macro needs a block grid that also connects its macros before
+it can be a macro of a glue. The statistics ran as a macro too and were
+stopped at the start of detailed routing, 29 minutes in, because they could
+not finish before the end of the session. The per-port registers, and so
+the control plane's glue, were not started. Nor was the reconfiguration
+controller, because the machine's shared memory budget was taken by other
+layouts until too late for its 56 minutes, so it is still clean only under
+the earlier port rule (below).
+
 The two kinds of list ran again on this tree beside the row pool's layout,
 with one thread per core. The lists of classes 1 to 3 took 5.7 minutes and
 the lists of class 0 20.7 minutes, while other builds also shared
