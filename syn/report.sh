@@ -57,14 +57,20 @@ try:
     s = [f"{float(v):+.0f}" for v in row[4:8]]
 except ValueError as error:
     sys.exit(f"unparsed value: {error}")
-print(f"{c} {m} {a:.0f} {100 * u:.0f}% {' '.join(s)} {d} {n}")
+clean = d == 0 and n == 0 and all(float(v) >= 0 for v in row[4:8])
+print(f"{c} {m} {a:.0f} {100 * u:.0f}% {' '.join(s)} {d} {n} {'clean' if clean else 'dirty'}")
 PY
     ); then
       echo "report: $unit: layout reports incomplete under $logs" >&2
       status=1
       continue
     fi
-    read -r cells macros area util swc hwc sbc hbc drc unrouted <<<"$line"
+    read -r cells macros area util swc hwc sbc hbc drc unrouted verdict <<<"$line"
+    # A layout counts only with every net routed, no DRC violation and no negative slack.
+    if [[ $verdict != clean ]]; then
+      echo "report: $unit: not clean (negative slack, DRC violations or unrouted nets)" >&2
+      status=1
+    fi
     if [[ $rst -eq 1 ]]; then
       printf '   * - ``%s``\n' "$unit"
       for value in "$cells" "$macros" "$area" "$util" "$swc" "$hwc" "$sbc" "$hbc" "$drc" \
