@@ -1176,6 +1176,8 @@ the worst setup and hold slack at each corner with the extracted
 parasitics, and the count of signal nets with two or more pins and no wire.
 It fails when any of them is missing or when the final report is older
 than the unit's synthesis log, which marks a report left from an earlier run.
+It also fails on a layout that is not clean, with negative slack at either
+corner, a DRC violation or an unrouted net, and still prints its row.
 With ``--rst`` it prints the rows of the results table below. After layout the resets are buffered,
 so recovery and removal are timed along with the data pins, and both checks
 are read at both corners.
