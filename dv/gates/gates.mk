@@ -119,6 +119,9 @@ gates-top: $(GATES_OUT)/top/Vrvr_tb_top
 # each unit runs alone on the inputs that the top level recorded, until the traces stop
 # changing (dv/gates/reset_units.sh). The reset pins of the flops are checked as well.
 GATES_ROUNDS ?= 12
+# The unit runs of a round go GATES_JOBS at a time. An input port takes the most
+# memory (doc/timing.rst, Gate level), so set it from free memory.
+GATES_JOBS ?= 1
 GATES_IVFLAGS = -g2012 -DRVR_GATES_RESET_PINS -I$(RTL_DIR)/include
 
 $(GATES_OUT)/cells_unit.v: dv/gates/reset_pins.awk $(GATES_OUT)/cells.v
@@ -131,18 +134,21 @@ $(GATES_UNITS)/top.vvp: dv/gates/rvr_gates_reset_tb.v dv/gates/rvr_router.v dv/g
 	  $(GATES_OUT)/cells.v $(GATES_MACROS) > $(GATES_UNITS)/top-build.log 2>&1 || \
 	  { tail -20 $(GATES_UNITS)/top-build.log; exit 1; }
 
-# one build per distinct unit, each of its instances then runs on its own trace
-$(GATES_UNITS)/units.ok: dv/gates/rvr_gates_unit_tb.v dv/gates/rvr_gates_trace.v \
-  $(GATES_UNITS)/units.txt $(GATES_OUT)/cells_unit.v $(GATES_MACROS)
-	for list in $(GATES_UNITS)/unit*.f; do \
-	  unit=$$(basename $$list .f); \
-	  $(call gates_time,$(GATES_UNITS)/$$unit.time) $(IVERILOG) $(GATES_IVFLAGS) \
-	    -s rvr_gates_unit_tb -o $(GATES_UNITS)/$$unit.vvp dv/gates/rvr_gates_unit_tb.v \
-	    $(GATES_UNITS)/$$unit.v $$(cat $$list) dv/gates/rvr_gates_trace.v \
-	    $(GATES_OUT)/cells_unit.v $(GATES_MACROS) > $(GATES_UNITS)/$$unit-build.log 2>&1 || \
-	    { tail -20 $(GATES_UNITS)/$$unit-build.log; exit 1; }; \
-	done
+# One build per distinct unit, each of its instances then runs on its own trace. The
+# units are known only after the split, so a make of its own builds them, and make -j
+# builds that many at once.
+$(GATES_UNITS)/unit%.vvp: $(GATES_UNITS)/unit%.f dv/gates/rvr_gates_unit_tb.v \
+  dv/gates/rvr_gates_trace.v $(GATES_OUT)/cells_unit.v $(GATES_MACROS)
+	$(call gates_time,$(GATES_UNITS)/unit$*.time) $(IVERILOG) $(GATES_IVFLAGS) \
+	  -s rvr_gates_unit_tb -o $@ dv/gates/rvr_gates_unit_tb.v $(GATES_UNITS)/unit$*.v \
+	  $$(cat $<) dv/gates/rvr_gates_trace.v $(GATES_OUT)/cells_unit.v $(GATES_MACROS) \
+	  > $(GATES_UNITS)/unit$*-build.log 2>&1 || { tail -20 $(GATES_UNITS)/unit$*-build.log; exit 1; }
+
+$(GATES_UNITS)/units.ok: $(GATES_UNITS)/units.txt dv/gates/rvr_gates_unit_tb.v dv/gates/rvr_gates_trace.v \
+  $(GATES_OUT)/cells_unit.v $(GATES_MACROS)
+	$(MAKE) --no-print-directory $$(awk '{print "$(GATES_UNITS)/unit" $$2 ".vvp"}' $< | sort -u)
 	@touch $@
 
 gates-reset: $(GATES_UNITS)/top.vvp $(GATES_UNITS)/units.ok
-	VVP=$(VVP) dv/gates/reset_units.sh $(GATES_UNITS) $(GATES_ROUNDS) | tee $(GATES_UNITS)/reset.log
+	VVP=$(VVP) dv/gates/reset_units.sh $(GATES_UNITS) $(GATES_ROUNDS) $(GATES_JOBS) | \
+	  tee $(GATES_UNITS)/reset.log

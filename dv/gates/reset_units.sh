@@ -1,9 +1,10 @@
 #!/bin/sh
 # Reset from X on the router netlist run unit by unit, until the unit traces settle
-# Usage: reset_units.sh <dir> <rounds>, with top.vvp, unit<j>.vvp and units.txt in <dir>
+# Usage: reset_units.sh <dir> <rounds> [jobs], with top.vvp, unit<j>.vvp and units.txt in <dir>
 set -u
 dir=$1
 rounds=$2
+jobs=${3:-1}
 vvp=${VVP:-vvp}
 here=$(cd "$(dirname "$0")" && pwd)
 
@@ -21,6 +22,7 @@ fail() {
 round=0
 while [ "$round" -lt "$rounds" ]; do
   now=$dir/round$round
+  start=$(date +%s)
   rm -rf "$now"
   mkdir -p "$now"
   replay=
@@ -58,14 +60,28 @@ while [ "$round" -lt "$rounds" ]; do
     fi
   fi
 
+  # The units of a round are independent, so they run up to jobs at a time. Only the
+  # index and the build number go through xargs, because a module name can hold
+  # backslashes.
   while read -r unit distinct module instance; do
     [ -f "$dir/unit$distinct.vvp" ] || fail "no build of unit $distinct"
-    (cd "$dir" && $vvp -n "unit$distinct.vvp" +unit="$unit" +replay_dir="$now" +record_dir="$now") \
-      > "$now/u$unit.log" 2>&1 || fail "round $round: unit $unit ($instance) exited with an error"
+  done < "$dir/units.txt"
+  cut -d ' ' -f 1,2 "$dir/units.txt" | xargs -P "$jobs" -L 1 sh -c '
+    timer=
+    [ -x /usr/bin/time ] && timer="/usr/bin/time -v -o $2/u$3.time"
+    (cd "$0" && $timer "$1" -n "unit$4.vvp" +unit="$3" +replay_dir="$2" +record_dir="$2") \
+      > "$2/u$3.log" 2>&1
+    echo $? > "$2/u$3.status"' "$dir" "$vvp" "$now"
+  while read -r unit distinct module instance; do
+    [ "$(cat "$now/u$unit.status" 2>/dev/null)" = 0 ] ||
+      fail "round $round: unit $unit ($instance) exited with an error"
     grep -q -E '^(PASS|FAIL)' "$now/u$unit.log" || fail "round $round: no verdict for unit $unit"
     [ -s "$now/u$unit.out" ] || fail "round $round: unit $unit wrote no trace"
   done < "$dir/units.txt"
-  echo "gates-reset: round $round done, $(grep -c '^ERROR' "$now/top.log") cycles with an unknown control output"
+  largest=$(cat "$now"/u*.time 2>/dev/null |
+    awk '/Maximum resident/ {if ($6 > most) most = $6} END {printf "%.1f", most / 1048576}')
+  echo "gates-reset: round $round done in $(($(date +%s) - start)) s (largest unit run $largest GB)," \
+    "$(grep -c '^ERROR' "$now/top.log") cycles with an unknown control output"
   round=$((round + 1))
 done
 fail "the unit traces had not settled after $rounds rounds"
