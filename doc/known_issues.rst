@@ -10,8 +10,8 @@ states, which delays a header and loses no packet. This tree is not a
 release: timing at 450 MHz is not closed at radix 64 (after the attempts
 on their new microarchitecture the input port misses by 899 ps, the output
 port by 89 ps and the tile by 43 ps, each as its best figure, while the top
-level now meets setup), ``make gates-reset`` has no result (the basic test
-passes on the radix-4 netlist, ``make gates-top``), and at
+level now meets setup), the basic gate-level test (``make gates-top``) has
+not been run on this tree's netlist, and at
 radix 16 only the departure network, the broadcast unit, the route lookup
 and some parts of the other units have a clean layout.
 
@@ -35,7 +35,7 @@ Unmet targets and checks
    * - make pnr
      - At radix 16 the departure network is the only large unit with a clean layout as a whole: its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``) and the counters themselves are clean at both corners on this tree's RTL and port rule, and the glue took two attempts (288 global-route overflows between macros 4 um apart, then clean with 12 um channels). Its detailed routing held 21.6 GB, nearly the whole machine, so the glue of a larger unit may not fit. The route lookup (``make pnr-rvr_route``, 36,136 cells, 8 macros) and the broadcast unit are clean whole under this tree's port rule, the route lookup for the first time, and the reconfiguration controller is clean whole only under the earlier port rule and on its RTL before the peer grace change and the later remap check. Clean parts under this tree's port rule: the control plane's statistics, counter bank and per-port registers (the last on its RTL before the class 0 map write rule, a one-condition change, not run again), and one input's counters of the departure network. The two kinds of input list, the input port's credit return and ingress and the ordering unit's VC part (``rvr_inport_order_vc``) are clean on this tree's RTL and port rule. The row pool (``make pnr-rvr_pool_row``) has no result after three attempts: hold at its macros' write data under the earlier port rule, then 251 global-route overflows at its output pins, then, on this tree, a global route with no overflow and a detailed routing killed by the kernel for lack of memory at 9.1 GB after its first pass (4,970 violations). Its results up to global routing are kept, and a resumed detailed routing with four threads has not been run. The reconfiguration controller, the per-port registers on their new RTL, the statistics, the column pool (now with 6 um macro channels at 35% utilization, not yet run), the input buffer, the remap fence, the row allocator's two parts and the control plane's glue (set up, its parts now laid out once with the block settings) were not run in this tree, because the machine's large-job lock and memory were taken by other work. The column pool (``make pnr-rvr_pool_column``) missed hold in two attempts on an earlier tree, with a bypass register the output port's pools do not have, and its third run, on this tree without the bypass and under this tree's port rule, had its hold repaired after clock tree synthesis and 82 global-route overflows passed on, and was stopped after over 30 minutes in the incremental global routing that follows repair, with no result. The input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros, changed since by the read pipeline) passed clock tree synthesis with its hold repaired and global routing with no overflow, and its detailed routing was killed by the kernel for lack of memory while the CI run was measured beside it, so it has no result. The output port's allocator is now laid out with its credit unit (``rvr_outport_vcalloc_credit``), which meets setup by 420 ps after synthesis on this tree's RTL (it missed by 41 ps on the VC map input before the map and hold were registered in the allocator), has grown from 39,677 to 43,669 cells, over the 40,000 of one layout, and has not been laid out. The glue of the control plane, output port, tile and input port has not been laid out, and only the departure network's and the control plane's glue are set up. The list manager ``rvr_inport_lists`` is now its 60 lists, its 12 remap fences (``make pnr-synth-rvr_inport_fence``, 2,700 cells each) and its own glue (``make pnr-synth-rvr_inport_lists_glue``, 26,158 cells with the lists and fences as black boxes), none of them laid out. A layout of that glue needs the two kinds of list under names of their own, because they are one module with two parameter sets and one abstract cannot stand for both. The row allocator is split into its column module (``make pnr-synth-rvr_tile_alloc_columns``, 8,331 cells) and a pool module per row pool (``make pnr-synth-rvr_tile_alloc_pool``, 12,610), and neither has been laid out. The ordering unit is split into 12 VC parts of 3,437 cells (``make pnr-synth-rvr_inport_order_vc``), which have not been laid out. Every layout on the earlier port rule would need a new run to count under this tree's SDC. The top-level glue was not attempted (``doc/timing.rst``, Layout at radix 16).
    * - gate-level check
-     - ``make gates-reset`` has no result. The basic test passes on the radix-4 netlist of commit d87da08 (``make gates-top``, each unit verilated into a library of its own). That commit's RTL is this tree's before the layout splits of the row allocator, the ordering unit and the remap fence, each proved cycle-equivalent to the module it replaced, and the netlist was not synthesized again after them. The reset check runs unit by unit in Icarus until the unit traces settle, because the whole netlist does not fit in the machine's 24 GB. Its builds are done but its rounds were not run (``doc/timing.rst``, Gate level).
+     - ``make gates-reset`` passes on the radix-4 netlist of this tree (commit 96d0f8d, synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
    * - coverage
      - ``make coverage`` over the 148 data files of the eight-core CI run of this tree (commit de5ad48) reaches 100.0% of lines (2,990 of 2,990) and 98.6% of branches (4,781 of 4,850). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - mutant rows
@@ -88,8 +88,9 @@ still over 40,000 cells and not split in this tree. The new layouts of this
 tree, all clean at both corners, are the two kinds of input list, the credit
 return, the ingress and the ordering unit's VC part (``doc/timing.rst``,
 Layout results). The row pool's third layout was killed by the kernel for
-memory in detailed routing at 9.1 GB. ``make gates-top`` passes on the
-radix-4 netlist of commit d87da08, and ``make gates-reset`` has not run.
+memory in detailed routing at 9.1 GB. ``make gates-reset`` passes on this
+tree's radix-4 netlist, and ``make gates-top`` passed on the netlist of commit
+d87da08 and has not been run on this tree's.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``remap_first_hold``, and every
 other top-level test of CI passes. ``remap_first_hold`` (design review H8)

@@ -2008,11 +2008,11 @@ killed at 9.3 GB in its first run (which still reads every unit), and Icarus
 held 16.7 GB while still compiling. Both checks therefore split the netlist at
 its units, the netlist modules that the top module instantiates
 (``dv/gates/split_units.awk``), so a change of hierarchy needs no list to be
-updated. On this tree there are 20 of them: four input ports (about 239,000
-cells each), four output ports (75,000), four tiles (48,000), the control
-plane (29,000), the reconfiguration controller, its counter, the broadcast
-unit and the four ports of the departure network. The top module keeps 149
-cells of glue.
+updated. On this tree there are 20 of them: four input ports (about 240,000
+cells each), four output ports (76,000), four tiles (50,000), the control
+plane (28,600), the reconfiguration controller (4,800), its counter (2,500),
+the broadcast unit (930) and the four ports of the departure network (620
+each). The top module keeps 149 cells of glue.
 
 For ``make gates-top`` each unit is verilated alone into a library of its own
 (``--lib-create``, the libraries that a hierarchical build makes for its
@@ -2030,26 +2030,45 @@ records the same unit inputs twice (``dv/gates/reset_units.sh``). The traces
 are then a consistent simulation of the whole netlist at cycle granularity, so
 an input of a unit is known exactly where its driver, through the glue, is
 known, and the checks of the whole-netlist testbench apply unchanged at the top
-level. Rounds that do not settle within ``GATES_ROUNDS`` (12) fail. We ran this
+level. Rounds that do not settle within ``GATES_ROUNDS`` (12) fail. Each
+distinct unit is built by a rule of its own, so ``make -j`` builds several at
+once and a build that is up to date is kept. The unit runs of a round are
+independent and go ``GATES_JOBS`` at a time (1 by default). An input port
+takes the most memory in both, 3.2 GB to build and 1.3 GB to run, so we set
+both from free memory. We ran this
 scheme on a small netlist of three units with glue, against the same netlist
 simulated whole, and both gave the same verdict with and without an unreset
 flop on a checked output. The unit pins that stay X after reset are written to
 ``x_pins.txt``.
 
-The netlist of commit d87da08, whose RTL is this tree's before the layout
-splits (each proved cycle-equivalent), came from ``make gates-synth`` in 46.5
-minutes at 5.0 GB (GNU time, with other jobs on the machine). It has 1.49
-million cell instances of 399 types, every one with a model (``models.ok``),
-in 331 modules. The basic test passed on it (``make gates-top``): 96 packets
-in and 96 out in 5,015 cycles, with a zero-load latency of 12 cycles. The unit
-libraries took 105 minutes one after another, with the largest process at
-5.5 GB. The top-level build took 2 minutes at 2.1 GB and the run 36 seconds.
-The build's processes together peaked at 7.8 GB, sampled every 5 seconds.
-``make gates-reset`` has no result. Its Icarus builds are done (the largest,
-an input port, 5 minutes at 3.2 GB), but the rounds were not run. The block
-splits that land on main change the hierarchy, so the units and these figures
-change with them, and ``make gates`` on a new tree synthesizes and splits the
-netlist again with no manual step.
+The netlist of this tree (commit 96d0f8d) came from ``make gates-synth`` in
+54.8 minutes with a largest process of 5.1 GB (GNU time, Yosys alone 4.3 GB,
+with other jobs on the machine). It has 1.50 million cell instances of 506
+types, every one with a model (``models.ok``), in 435 modules.
+
+``make gates-reset`` passes on it: the unit traces settled after 6 rounds,
+every control output was known in the last cycle of reset and in each of the
+64 cycles after it, and no flop had an X reset or set pin at a clock edge in
+any run. At the top level the AXI4-Lite outputs, the interrupts and
+``rvr_link_en`` were known from round 1, the credit valids from round 2, the
+flit valids from round 3 and ``rvr_in_vc_empty`` from round 5. The unit pins
+that stay X (182 ports in ``x_pins.txt``) are data, address and select
+buses and the fields of flits and table requests, such as the table write
+port of the control plane and the row bus flits of the input ports. They
+were not each checked against their valids. The run took 58 minutes with
+``GATES_JOBS`` at 1 and a largest process of 3.2 GB (GNU time, with other
+jobs on the machine), not counting the smaller units and the top level,
+which were built before it by the same rules in 8 minutes. The builds took 7 minutes at 3.2 GB for each input
+port, 70 seconds at 1.0 GB for each output port, 40 seconds at 0.7 GB for
+each tile and 16 seconds at 0.4 GB for the control plane. A round took 260 to
+330 seconds, in which each input port ran for about 50 seconds at 1.3 GB.
+
+The basic test passed on the netlist of commit d87da08, whose RTL is this
+tree's before the layout splits (each proved cycle-equivalent): 96 packets in
+and 96 out in 5,015 cycles, with a zero-load latency of 12 cycles (``make
+gates-top``). Its unit libraries took 105 minutes one after another, with the
+largest process at 5.5 GB. The top-level build took 2 minutes at 2.1 GB and
+the run 36 seconds. ``make gates-top`` was not run on this tree's netlist.
 
 .. list-table::
    :header-rows: 1
@@ -2059,11 +2078,11 @@ netlist again with no manual step.
      - result
      - make target
    * - cell models of the radix-4 netlist
-     - every one of 399 cell types has a model with a body (d87da08)
+     - every one of 506 cell types has a model with a body (96d0f8d)
      - ``make gates`` (``models.ok``)
    * - basic traffic with the scoreboard, radix-4 netlist, Verilator, unit libraries
-     - PASS, 96 of 96 packets in 5,015 cycles (d87da08)
+     - PASS, 96 of 96 packets in 5,015 cycles (d87da08), not run on 96d0f8d
      - ``make gates-top``
    * - reset from X, radix-4 netlist, Icarus, unit by unit
-     - no result: built, rounds not run
+     - PASS, settled after 6 rounds, every control output known (96d0f8d)
      - ``make gates-reset``

@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 89 ps and the tile by 43 ps, while the top level meets setup with 362 ps), `make gates-reset` has no result (the basic test passes on the radix-4 netlist, `make gates-top`), and at radix 16 only the departure network, the route lookup, the broadcast unit and some parts of the other units have a clean layout. The top-level test `remap_first_hold` fails and is listed in `TOP_XFAIL`. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 89 ps and the tile by 43 ps, while the top level meets setup with 362 ps), the basic gate-level test (`make gates-top`) has not been run on this tree's netlist, and at radix 16 only the departure network, the route lookup, the broadcast unit and some parts of the other units have a clean layout. The top-level test `remap_first_hold` fails and is listed in `TOP_XFAIL`. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -131,11 +131,11 @@ at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` the parts of the larger ones (`doc/timing.rst`, Units at
 radix 16), all from `syn/config.mk` and `syn/constraint.sdc`. A unit's glue is
 laid out with its parts as macros (`make pnr-rvr_depart_glue`), so far for the
-departure network only. `make gates` synthesizes the radix-4 netlist (1.49
+departure network only. `make gates` synthesizes the radix-4 netlist (1.50
 million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
-it is split at its units. Its basic test passes (`make gates-top`, on the
-netlist of commit d87da08, before the layout splits), and its start from X
-(`make gates-reset`) has not run. The radix-4, 16 and 64 testbenches are built hierarchically
+it is split at its units. Its basic test passed (`make gates-top`, on the
+netlist of commit d87da08, before the layout splits). Its start from X
+(`make gates-reset`) passes on this tree's netlist. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
 radix-64 build took 8.1 minutes at four compile jobs on a shared machine
 (2.8 GB in its largest process), and its 15 runs take about 117 minutes of
