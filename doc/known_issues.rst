@@ -33,7 +33,7 @@ Unmet targets and checks
    * - make pnr
      - Not met. At radix 16 these layouts are clean at both corners on this tree's RTL and port rule, each listed in ``doc/timing.rst`` (Layout results): the departure network as a whole, its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``, two attempts, 21.6 GB in detailed routing); the route lookup and the broadcast unit whole; the control plane's statistics, counter bank and per-port registers as parts (the registers on their RTL before the class 0 map write rule, a one-condition change, not run again); the two kinds of input list, the remap fence, the input's credit return and ingress and the ordering unit's VC part; and the row pool (``make pnr-rvr_pool_row``, fourth attempt, the first with 6 um macro channels at 35% utilization, +172 ps setup at the slow corner and +15 ps hold at the fast corner) with the row allocator's column and pool parts (+71 and +92 ps). These have no clean layout on this tree: the reconfiguration controller, clean whole only under the earlier port rule and on RTL before the peer grace change and the live remap check, not run again for lack of machine time; the column pool (``make pnr-rvr_pool_column``), whose third attempt was stopped in the incremental global routing after repair and whose fourth, set up with the row pool's channels, did not get the memory to run; the input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros), whose one attempt was killed by the kernel for memory in detailed routing at 10.5 GB; the output port's allocator (``make pnr-synth-rvr_outport_vcalloc``, 29,053 cells) and its VC state with the credit unit (``make pnr-synth-rvr_outport_vcstate_credit``, 11,523 cells), now each under the 40,000 cells of one layout and not laid out; and the glue of the control plane, output port, tile, input port and list manager. The control plane's glue is set up, but its counter bank, run as a macro with the block settings, routed with no violation and failed the power check of the final report (``PSM-0069``), because the block grid does not connect the power pins of its register-file macro, so a part that holds a macro cannot yet be a macro of a glue. Its statistics run was stopped at the start of detailed routing for lack of time, and its per-port registers and the glue were not started. The list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own glue with every unit as an abstract was not attempted, because no unit except the departure network has an abstract. ``syn/report.sh --pnr`` fails on a missing, stale or incomplete report and on a layout with negative slack, a DRC violation or an unrouted net.
    * - gate-level check
-     - ``make gates-reset`` passes on the radix-4 netlist of this tree (commit 96d0f8d, synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
+     - ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d (synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence, and before the output VC state split and the live remap check of this tree): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
    * - coverage
      - ``make coverage`` over the 148 data files of the eight-core CI run of this tree (commit de5ad48) reaches 100.0% of lines (2,990 of 2,990) and 98.6% of branches (4,781 of 4,850). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - mutant rows
@@ -81,8 +81,8 @@ parts of 29,053 and 11,523 cells, so no part of the output port is over
 tree, all clean at both corners, are the two kinds of input list, the credit
 return, the ingress and the ordering unit's VC part (``doc/timing.rst``,
 Layout results). The row pool's third layout was killed by the kernel for
-memory in detailed routing at 9.1 GB. ``make gates-reset`` passes on this
-tree's radix-4 netlist, and ``make gates-top`` passed on the netlist of commit
+memory in detailed routing at 9.1 GB. ``make gates-reset`` passes on the
+radix-4 netlist of commit 96d0f8d, and ``make gates-top`` passed on the netlist of commit
 d87da08 and has not been run on this tree's.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI

@@ -2264,7 +2264,8 @@ simulated whole, and both gave the same verdict with and without an unreset
 flop on a checked output. The unit pins that stay X after reset are written to
 ``x_pins.txt``.
 
-The netlist of this tree (commit 96d0f8d) came from ``make gates-synth`` in
+The netlist of commit 96d0f8d, whose RTL is this tree's before the output VC
+state split and the live remap check, came from ``make gates-synth`` in
 54.8 minutes with a largest process of 5.1 GB (GNU time, Yosys alone 4.3 GB,
 with other jobs on the machine). It has 1.50 million cell instances of 506
 types, every one with a model (``models.ok``), in 435 modules.

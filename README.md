@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 123 ps on this tree and 89 ps at best, and the tile by 43 ps, while the top level meets setup with 362 ps), the basic gate-level test (`make gates-top`) passed on an earlier netlist and has not been run on this tree's, where `make gates-reset` passes, and at radix 16 the output port, the column pool, the input buffer, the reconfiguration controller and the glue of four units have no clean layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 123 ps on this tree and 89 ps at best, and the tile by 43 ps, while the top level meets setup with 362 ps), the basic gate-level test (`make gates-top`) passed on an earlier netlist and has not been run on the netlist of commit 96d0f8d, on which `make gates-reset` passes, and at radix 16 the output port, the column pool, the input buffer, the reconfiguration controller and the glue of four units have no clean layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
