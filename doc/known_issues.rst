@@ -73,17 +73,15 @@ instead of 4.
 The radix-64 synthesis of this tree gives the tile -43 ps (``make
 synth-rvr_tile``, 428,186 cells), the input port -978 ps (``make
 synth-rvr_inport``, 534,139 cells, worst path ``trk_slot_s3`` to
-``hd_bad_q`` as before), the output port -123 ps on the split VC state and -89 ps before it (``make synth-rvr_outport``)
-and the top level +362 ps (``make synth-rvr_router``). The output port's
-allocator with its credit unit (45,355 cells at radix 16) is split into two
-parts of 29,053 and 11,523 cells, so no part of the output port is over
-40,000 cells. The new layouts of this
-tree, all clean at both corners, are the two kinds of input list, the credit
-return, the ingress and the ordering unit's VC part (``doc/timing.rst``,
-Layout results). The row pool's third layout was killed by the kernel for
-memory in detailed routing at 9.1 GB. ``make gates-reset`` passes on the
-radix-4 netlist of commit 96d0f8d, and ``make gates-top`` passed on the netlist of commit
-d87da08 and has not been run on this tree's.
+``hd_bad_q`` as before), the output port -123 ps on the split VC state and
+-89 ps before it (``make synth-rvr_outport``) and the top level +362 ps
+(``make synth-rvr_router``). The output port's allocator with its credit unit
+(45,355 cells at radix 16) is split into two parts of 29,053 and 11,523
+cells, so no part of the output port is over 40,000 cells. The layouts that
+are clean at both corners are listed under Unmet targets and checks (make
+pnr). ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d,
+and ``make gates-top`` passed on the netlist of commit d87da08 and has not
+been run on a later one.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
 passes (``make -j4 test-top``, 61 runs and the link model self-test). On an

@@ -136,7 +136,7 @@ departure network only. `make gates` synthesizes the radix-4 netlist (1.50
 million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. Its basic test passed (`make gates-top`, on the
 netlist of commit d87da08, before the layout splits). Its start from X
-(`make gates-reset`) passes on this tree's netlist. The radix-4, 16 and 64 testbenches are built hierarchically
+(`make gates-reset`) passes on the netlist of commit 96d0f8d, whose RTL is this tree's before the output VC state split and the live remap check. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
 radix-64 build took 8.1 minutes at four compile jobs on a shared machine
 (2.8 GB in its largest process), and its 15 runs take about 117 minutes of
