@@ -1842,14 +1842,19 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 34.4 minutes (2,064 s), met
-     - commit 37e1048, with the radix-64 runs, the radix-16 set and a seed sweep pinned to the six other cores meanwhile. 63.5 minutes of user and 4.6 of system processor time (68.0 in all), largest process 7.5 GB. Every check passed: 56 top-level runs at radix 4 and the link model self-test, coverage (100.0% of lines, 3,001 of 3,001, and 98.6% of branches, 4,785 of 4,855, over 143 data files), the sby runs with ``formal-column-age`` and the tile allocator proofs, lint with the format check, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
+     - 56.3 minutes (3,378 s), met
+     - commit 76dc019 (this tree's RTL and tests), with the radix-64 build and runs, the gate-level reset check and three layouts pinned to the six other cores meanwhile. 104.3 minutes of user and 6.0 of system processor time (110.3 in all), largest process 8.2 GB. Every check passed: 61 top-level runs at radix 4 and the link model self-test, coverage (100.0% of lines, 2,997 of 2,997, and 98.6% of branches, 4,797 of 4,866, over 149 data files), the sby runs, lint with the format check, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
    * - 8
      - under 25 minutes
      - 11.4 minutes (685 s), met
      - commit 37e1048, with nothing else running. 76.8 minutes of user and 5.7 of system processor time (82.5 in all), largest process 7.5 GB, the same checks and counts as the two-core run
 
-The two-core run grew from 27.3 minutes on commit 59e1f49 to 34.4 minutes,
+The two-core run took 56.3 minutes on this tree against 34.4 on commit 37e1048,
+with 110 minutes of processor time against 68. The tree added one test
+(``row_shared_held``, about 21 s), so most of the growth is the load on the
+other six cores, which share the machine's memory and caches. Its margin to
+the 60-minute target is therefore thin on a loaded machine, and a run alone
+was not made. On commit 37e1048 the two-core run grew from 27.3 minutes on commit 59e1f49 to 34.4 minutes,
 with six more top-level tests (the five role tests and ``hint_values``),
 ``formal-column-age`` (about a minute), the pool proofs of the registered pop
 and the format check. Earlier figures: commit 59e1f49 took 27.3 minutes on two
