@@ -1220,6 +1220,8 @@ shows.
      - pass. The 9-flit packet has one body flit in each cycle of the window and ends cut, the 2-flit packet has its header in the first cycle and its tail in the second and is lost whole on the wire, and both ends hold every credit afterwards
    * - ``make lint-format`` and ``make lint-r4``
      - pass (no RTL file was changed)
+   * - the RADIX 64 set on commit 76dc019 (this tree's RTL, with the output VC state split and the live remap check): ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside the two-core CI run
+     - every run passes with the same figures as on commit 9621a42: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The build took 27.8 minutes of wall time at four jobs (2.8 GB) and the runs 38.6 minutes at five jobs (168 minutes of processor time)
    * - the RADIX 64 set on commit 9621a42 (this tree's RTL, with the layout splits of the row allocator, ordering unit and remap fence): ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, six at a time
      - every run passes, with the figures of commit 142ae5d: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle with 57,172 packets and 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The build took 8.1 minutes of wall time at four jobs (2.8 GB), the runs 19.4 minutes
    * - ``make -j6 test-top-r16 latency`` on commit 9621a42, without coverage

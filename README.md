@@ -47,8 +47,9 @@ This tree is not a release: timing is not closed at radix 64 (after the attempts
 ## Measured results
 
 Figures of this tree unless the row says otherwise. The radix-64 top-level
-runs, the radix-16 set (`make test-top-r16`, 16 runs) and `make latency` were
-made on commit 9621a42, whose RTL is that of this tree. The radix-4 seed
+runs were made on commit 76dc019, whose RTL is that of this tree. The
+radix-16 set (`make test-top-r16`, 16 runs) and `make latency` were made on
+commit 9621a42, before the output VC state split and the live remap check. The radix-4 seed
 sweep over seeds 22 to 211 ran on commit a1ebada with the link model's loss
 window, before the input port's read pipeline, the tile's cut and the output
 port's registered map. This tree's sweep is given in the table of checks
@@ -116,12 +117,12 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree (commit e375294) in 29 minutes beside other jobs |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests and the role tests | 13 minutes of wall time for the build and the runs at six jobs | pass on commit 9621a42 (this tree's RTL): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED` |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests and the role tests | 13 minutes of wall time for the build and the runs at six jobs | pass on commit 9621a42 (before the output VC state split and the live remap check): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED` |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | on this tree (commit de5ad48), seeds 2 to 51: 300 of 300 runs pass, and `make sweep-keep` (the 8 seeds that once failed) passes; on commit a1ebada with the link model's loss window, seeds 22 to 211: 1,140 of 1,140 pass. `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on this tree's tile RTL, `column_stream` 1.000, head wait 32 cycles (bound 576) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on the control plane before its class 0 map write rule (seed 64, 45,098 checks), not run again |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 8.1 minutes of wall time at four jobs (2.8 GB), 15 runs 19.4 minutes of wall time at six jobs | pass on commit 9621a42 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 27.8 minutes of wall time at four jobs (2.8 GB, 54 minutes of processor time) and 15 runs 38.6 minutes at five jobs (168 minutes of processor time), beside CI and layouts | pass on commit 76dc019 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | not run on this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
