@@ -1848,8 +1848,8 @@ CI drops them as What CI runs describes.
      - commit 76dc019 (this tree's RTL and tests), with the radix-64 build and runs, the gate-level reset check and three layouts pinned to the six other cores meanwhile. 104.3 minutes of user and 6.0 of system processor time (110.3 in all), largest process 8.2 GB. Every check passed: 61 top-level runs at radix 4 and the link model self-test, coverage (100.0% of lines, 2,997 of 2,997, and 98.6% of branches, 4,797 of 4,866, over 149 data files), the sby runs, lint with the format check, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
    * - 8
      - under 25 minutes
-     - 11.4 minutes (685 s), met
-     - commit 37e1048, with nothing else running. 76.8 minutes of user and 5.7 of system processor time (82.5 in all), largest process 7.5 GB, the same checks and counts as the two-core run
+     - 15.3 minutes (917 s), met
+     - commit 2831d85 (this tree's RTL and tests), with the last radix-64 run (``drop_disabled``, one core) beside it for its first minutes. 103.9 minutes of user and 6.2 of system processor time (110.1 in all), largest process 8.2 GB, the same checks and counts as the two-core run. On commit 37e1048 the eight-core run took 11.4 minutes with nothing else running
 
 The two-core run took 56.3 minutes on this tree against 34.4 on commit 37e1048,
 with 110 minutes of processor time against 68. The tree added one test

@@ -74,7 +74,7 @@ best), the output port -123 ps on this tree (-89 ps at best), the tile -43 ps an
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | setup / hold in ps on this tree: input port −978 / +7, −899 at best after two attempts on its read pipeline (missed); output port −123 / −6 with the VC state split out for layout, before the remap's live activity flag (−89 / −6 before the split, its best, after two attempts on the registered map and hold; missed); tile −43 / −6 after two attempts on the column copies and registered pop (missed); row allocator alone +54 / +37; route lookup +277 / +26; departure network +134 / +62; control plane +661 / +1; reconfiguration controller +291 / +33; per-output route counts +586 / +50; broadcast +1,323 / +34; top level with the units as black boxes +362 / +31, on the unit models before the split and the activity flag (see `doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners on this tree's RTL and port rule: the departure network as a whole, its glue with the 16 port counters as macros (glue 12,830 cells, 16 macros, setup +576 / hold +12 ps); the route lookup whole (36,136 cells, 8 macros, +84 / +26 ps) and the broadcast unit whole (6,115 cells, +1,110 / +26 ps); the parts `rvr_ctrl_cnt_bank`, `rvr_ctrl_ports` (RTL before the class 0 map write rule) and `rvr_ctrl_stats`; `rvr_inport_list_c0`, `rvr_inport_list_c123`, `rvr_inport_fence`, `rvr_inport_credit`, `rvr_inport_ingress` and `rvr_inport_order_vc`; the row pool `rvr_pool_row` (23,876 cells, 8 macros, +172 / +15 ps) and the row allocator's parts `rvr_tile_alloc_columns` and `rvr_tile_alloc_pool` (+71 and +92 ps of setup). No clean layout on this tree: the reconfiguration controller (clean only on earlier RTL under the earlier port rule), the column pool, the input buffer, the output port's two allocator parts and the glue of the control plane, output port, tile, input port and list manager (see `doc/known_issues.rst`) | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `syn/report.sh --pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 11.4 minutes, 82.5 minutes of processor time (commit 37e1048, nothing else running); 2 cores (`taskset -c 0,1`): 34.4 minutes, 68.0 minutes of processor time (commit 37e1048, with the radix-64 and radix-16 runs pinned to the other six cores) | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 15.3 minutes, 110 minutes of processor time (commit 2831d85); 2 cores (`taskset -c 0,1`): 56.3 minutes, 110 minutes of processor time (commit 76dc019, with the radix-64 runs, the gate-level check and layouts pinned to the other six cores) | `.ci/run` |
 
 ## Contents
 
