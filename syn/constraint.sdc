@@ -20,6 +20,9 @@ if {$reference eq ""} {
 }
 
 # A neighbouring block keeps a quarter of the cycle for its own logic on each side.
+# For hold the two sides meet at io_min after the edge: an input may change no earlier
+# than that, and an output must not change before it, hence the negative minimum on
+# outputs. A positive minimum there would credit the same margin on both sides.
 set io_max [expr {0.25 * $clk_period}]
 set io_min [expr {0.02 * $clk_period}]
 
@@ -27,7 +30,18 @@ set inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock core_clock -reference_pin $reference $inputs
 set_input_delay -min $io_min -clock core_clock -reference_pin $reference $inputs
 set_output_delay -max $io_max -clock core_clock -reference_pin $reference [all_outputs]
-set_output_delay -min $io_min -clock core_clock -reference_pin $reference [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock core_clock -reference_pin $reference [all_outputs]
+
+# Port drive and load
+# An input is driven by a small buffer of the neighbour, and an output sees a few gate
+# inputs and the wire to them. Fix the cell names here if the flow changes its VT.
+set drive_cell BUFx2_ASAP7_75t_R
+set port_load 5
+if {[llength [get_lib_cells -quiet */$drive_cell]] == 0} {
+  error "constraint.sdc: no library cell $drive_cell for the port drive"
+}
+set_driving_cell -lib_cell $drive_cell -pin Y $inputs
+set_load $port_load [all_outputs]
 
 # At the top level rst_n only reaches rvr_reset_sync, which asserts asynchronously and
 # releases on the clock, so the pin has no timing relation with the clock.
