@@ -82,7 +82,7 @@ Per-port signals are packed vectors. Port ``p`` owns bits
    * - ``rvr_in_vc_empty``
      - out
      - 12
-     - bit v set when no packet received on VC v remains in the router; valid every cycle
+     - bit v set when no packet received on VC v remains in the router; valid every cycle. Bit v reads 0 no later than the third cycle after an accepted header of VC v is on ``rvr_in_flit_*``, and may read 1 again from the cycle in which that packet's tail is on ``rvr_out_flit_*``
    * - ``rvr_out_flit_valid`` ... ``rvr_out_flit_stomp``
      - out
      - as the receive channel
@@ -143,24 +143,26 @@ bit and a count of 1 to 1,023 flits. Reserved credits belong to one VC.
 Shared credits belong to the port, so the VC field of a shared message carries
 no meaning. ``rvr_in_vc_empty`` is driven every cycle. The link layer delays the
 credit channel and the VC-empty vector by the same number of cycles, so the
-vector stays in order with the credits.
+vector stays in order with the credits. While the link is down, the link layer
+keeps driving the last vector it received.
 
 ``rvr_link_en`` is low during reset, whenever the port's ``link_en``
 register bit is clear, and while the port's input has four class 0 sessions
-pending with its link down (see Class 0 order). The link layer keeps
-``rvr_link_up`` low while ``rvr_link_en`` is low, keeps it low for at least
-four cycles after it falls, and may raise it at any time after that while
-``rvr_link_en`` is high. A link joins two ends, and it trains only while
+pending with its link down (see Class 0 order). After ``rvr_link_en`` falls,
+the link layer takes ``rvr_link_up`` low at its own pace, and it does not
+raise it while ``rvr_link_en`` is low. It keeps ``rvr_link_up`` low for at
+least four cycles after it falls, and may raise it at any time after that
+while ``rvr_link_en`` is high. A link joins two ends, and it trains only while
 ``rvr_link_en`` is high at both of them, so neither end sees ``rvr_link_up``
 rise while the other end holds its link enable low. ``rvr_link_up`` can fall at any time, including in the middle of a
 packet in either direction. The link layer must show every drop to both
 ends, retrain only after both ends have seen the link down, and deliver no
 flit or credit of a new link session to an end before that end's
 ``rvr_link_up`` has risen. Otherwise an advertisement can be lost and the
-sender stays at zero credits. From the third cycle after ``rvr_link_up``
-falls, the router sends no flit and no credit on that port. A flit that is on
-the wire when the link falls may be lost by the link layer, and the router
-does not count it.
+sender stays at zero credits. With f the first cycle in which
+``rvr_link_up`` reads low, no flit leaves the port after cycle f, and no
+credit message after cycle f + 1. A packet whose tail left by cycle f is not
+counted as ``DROP_LINKDOWN``, and the link layer may lose it.
 
 An input whose role is disabled still receives and routes what arrives
 while its link is up. The role only takes the port out of the usable set as
@@ -292,8 +294,10 @@ shared message for the free shared flits. Credits that freed while the link
 was down are part of the advertisement and are never sent twice.
 
 The input sends the advertisement as one round over its 13 pools (12 reserved
-and one shared). From its first message after the rise it sends a message on
-``rvr_in_crd_*`` in every cycle, one pool after another, until every pool
+and one shared). When some pool has space to advertise, the first message is
+on ``rvr_in_crd_*`` in the third cycle after the first cycle in which
+``rvr_link_up`` reads high (cycle r + 3 for a rise in cycle r). From then on
+the input sends a message in every cycle, one pool after another, until every pool
 that has credits to return has sent once, so the round is at most 13
 messages in consecutive cycles. A credit freed during the round is added to
 its pool. It goes out in that pool's message of the round when the pool has
@@ -342,7 +346,7 @@ event totals (see Statistics).
      - accepted, whole length allocated
      - none
    * - header whose length does not fit its pool
-     - the whole packet (header and the flits that follow on that VC up to the tail or the length) is dropped without storing it; no credit is returned for it; error interrupt
+     - the whole packet (header and the flits that follow on that VC up to the tail or the length) is dropped without storing it; no credit is returned for it; error interrupt. The packet counts ``DROP_OVERFLOW`` alone, whatever framing faults its flits carry. A header that arrives on the VC before the dropped packet's tail or length ends the drop, counts ``FRAMING`` and is then handled as a header
      - ``DROP_OVERFLOW``
    * - header with length 0 or above 9
      - the flit and the flits that follow on that VC until the next header are stray
@@ -563,7 +567,8 @@ the four classes, of its global ports whose ``PORT_CFG`` slot number is ``s``,
 and 0 when it has no such port. When ``HINT_CFG.send`` is set, an output whose
 role is local writes the hint of one slot and that slot's number into the
 hint fields of every header it sends. The slot number starts at 0 after reset
-and moves on by one, modulo 16, after each header sent on that port. Outputs
+and moves on by one, modulo 16, after each header sent on that port, whatever
+the port's role and the send bit. Outputs
 of other roles, and every output while ``send`` is clear, send the hint fields
 as the input wrote them (zero).
 
@@ -717,7 +722,9 @@ Class 0 order
 
 Class 0 packets that enter on one input port and VC and go to one destination
 leave the router in the order they arrived, through every change of the
-candidate sets and every commit. The route version is an 8-bit count of
+candidate sets and every commit. An endpoint must send its class 0 packets for
+one destination on one VC, so the order holds from end to end for each source
+and destination. The route version is an 8-bit count of
 candidate-set changes and commits (register ``ROUTE_VERSION``). Each input VC tags every
 class 0 route decision with a segment number that moves on whenever the
 route version has stepped since the VC's previous decision, however many
