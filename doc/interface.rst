@@ -1018,6 +1018,9 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
    * - terminal
      - [5:0] port, [6] valid
 
+A read command sets every bit of ``TBL_DATA0`` and ``TBL_DATA1`` outside the
+table's layout to zero.
+
 .. list-table:: Per-port registers, at 0x1000 + 0x20*p for port p below RADIX
    :header-rows: 1
    :widths: 10 18 8 14 50
@@ -1036,7 +1039,7 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
      - ``PORT_RSV_VC``
      - RW
      - 0xFFF
-     - [11:0] reserved VC set of this input; takes effect at the next rising ``rvr_link_up`` at which the input holds no packet (until then the previous set stays in force)
+     - [11:0] reserved VC set of this input; takes effect at the next rising ``rvr_link_up`` at which no flit is allocated in the input's buffer (until then the previous set stays in force)
    * - +0x08
      - ``PORT_VC_MAP0``
      - RW
@@ -1051,7 +1054,7 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
      - ``PORT_STATUS``
      - RO
      - 0, [27:16] live
-     - [0] link up, [1] in the candidate sets (usable and no role change pending, see Routing), [2] link enable, [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
+     - [0] link up, [1] in the candidate sets (usable and no role change pending, see Routing), [2] link enable (the ``PORT_CFG`` bit once ``init_done`` is set; the hold of the session rule shows only as a link that stays down), [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
    * - +0x14
      - ``PORT_RCF``
      - RO
@@ -1066,12 +1069,14 @@ Offsets 0x0100 to 0x0107 and 0x0180 to 0x01FF hold no register.
 A write of ``PORT_RSV_VC``, ``PORT_VC_MAP0``, ``PORT_VC_MAP1`` or
 ``PORT_DS_POOL`` is refused with SLVERR while the port's ``link_en`` bit is
 set, and a write of the first three also while a remap runs. A map write is
-also refused with SLVERR when the resulting map gives one VC to two
-different levels, or maps any entry to VC 12 to 15, or uses a VC that is not
-in the reserved set of the port's ``PORT_DS_POOL`` (bits 27:16), or moves a class 0 entry
-off a VC for which the last VC-empty vector received from the next router
-shows a packet, or moves a class 0 entry while the port's link is up
-(``PORT_STATUS`` bit 0), or while a remap fence of the port is set. With the
+also refused with SLVERR while a remap fence of the port is set, whatever
+entries it moves. It is refused as well when the resulting map gives one VC
+to two different levels, or maps any entry to VC 12 to 15, or uses a VC that
+is not in the reserved set of the port's ``PORT_DS_POOL`` (bits 27:16), or
+moves a class 0 entry off a VC a while the vector on ``rvr_out_vc_empty`` in
+the cycle before the write's cycle has bit a clear (the vector that
+``PORT_STATUS`` bits 27:16 read in the write's cycle), or moves a class 0
+entry while the port's link is up (``PORT_STATUS`` bit 0). With the
 link up, the VC-empty vector does not yet show a packet sent in the last
 cable round trip, and nothing would order the new VC behind it at the next
 router. A map change under
@@ -1158,7 +1163,8 @@ in force at the output. No header of the level is
 granted between the stop and that cycle, so no header of the level leaves on
 a after the swap. The held time is the quiesce, including that last cycle. It
 is bounded by ``QUIESCE_BOUND`` (at most 256 cycles). Between two ports the
-router leaves 16 cycles without a hold. When the list is done,
+router leaves 15 cycles without a hold, so on an idle router the walk takes 19
+cycles a port. When the list is done,
 ``RCF_STATUS`` reads ``DONE`` with the last port and ``IRQ_STATUS`` bit 4 is
 set. A bound below 4 acts as 4, because the router needs two cycles to see
 that the level has no packet in progress (the first held cycle, in which the
@@ -1184,8 +1190,9 @@ and 9 on their old VC, and ``RCF_DONE0`` reads 0x4. A remap is never undone
 after its swap.
 
 A command is checked for every port of its list when it is written and is
-refused as a whole with SLVERR when any check fails. The status then names
-the lowest failing port. The checks, in order:
+refused as a whole with SLVERR when any check fails. The status then gives
+the first check of the table that fails at any listed port, with the lowest
+port at which that check fails. The checks, in order:
 
 .. list-table:: Remap command checks
    :header-rows: 1
@@ -1330,7 +1337,11 @@ the fence bit (routing word bit 25) and fence VC a (bits 29:26), until VC a
 has drained: the output holds all 9 reserved credits of a (when a is in the
 reserved set of ``PORT_DS_POOL``), its shared credits equal the shared pool
 size in ``PORT_DS_POOL``, and a VC-empty vector with bit a set has been
-received with them. Classes 1 to 3 are never fenced. The fence state is kept
+received with them. Seen at the pins, a class 0 header of the level carries
+the fence up to and including the cycle in which the pins have shown VC a
+drained (all of its credits back and a VC-empty vector with bit a set), and
+may leave on b without it from the next cycle. Classes 1 to 3 are never
+fenced. The fence state is kept
 through a link drop, so packets sent after the link comes back are still
 marked. The fence bits of a received header are not forwarded.
 
@@ -1659,6 +1670,18 @@ bytes whose strobe is set. ``IRQ_STATUS`` bit 2 and the per-port
 likewise bit 5 and ``CRD_EXCESS``. Software normally reads the per-port
 register, clears the bits it has handled, and then clears the summary bit.
 
+An event's ``IRQ_STATUS`` bit, and its ``LINK_EVENT`` or ``CRD_EXCESS`` bit,
+reads 1 no later than 4 cycles after the first cycle in which
+``rvr_link_up`` shows a change, and no later than 5 cycles after the credit
+message of an excess is on ``rvr_out_crd_*``. Bit 0 reads 1 no later than 5
+cycles after a header that does not fit its pool is on ``rvr_in_flit_*``.
+An input passes its ``DROP_OVERFLOW``, ``STOMP_ARRIVED``, ``STOMP_FILL`` and
+``FRAMING`` events on one per cycle, lowest code first, so bit 1 reads 1 no
+later than 5 cycles after the flit of a framing fault plus one cycle for each
+event of a lower code of the same input that goes first. That includes
+events of later flits, so under a steady stream of them the router does not
+bound the delay of bit 1.
+
 .. list-table:: Interrupt status events
    :header-rows: 1
    :widths: 10 30 60
@@ -1716,10 +1739,13 @@ one flit and one header sent, one event from each of its ingress, read side,
 route lookup and output, and one credit excess. An event is counted against
 the port that reported it. ``DROP_LINKDOWN`` and ``CRD_EXCESS`` are reported
 by the output port, and every other code by the input port at which the
-packet arrived. Every drop counts one packet. ``FRAMING`` counts stray flits
-and framing faults, ``STOMP_FILL`` counts packets finished with fillers,
-``RESTAMP`` counts re-stamped headers, including a header that is then
-contained, and ``REROUTE`` counts waiting packets routed again.
+packet arrived. A port reports a flit or a header in the cycle in which it is
+on ``rvr_in_flit_*`` or ``rvr_out_flit_*``. Every drop counts one packet.
+``FRAMING`` counts stray flits and framing faults, ``STOMP_FILL`` counts
+packets finished with fillers, including one that is then contained at its
+input, ``RESTAMP`` counts re-stamped headers, including a header that is then
+contained, and ``REROUTE`` counts waiting packets routed again. A contained
+packet whose CRC fails counts its containment code and no ``DROP_CRC``.
 
 .. list-table:: Event codes
    :header-rows: 1
@@ -1829,13 +1855,13 @@ Link down at an output
 ----------------------
 
 When ``rvr_link_up`` of a port falls, the output zeroes its credits and drops
-the rest of every packet it has started on that link. No flit leaves after
-the cycle in which ``rvr_link_up`` is first seen low. While the link is down,
-every packet that reaches the output is dropped whole. Each dropped packet is
-counted once as ``DROP_LINKDOWN``, when its last flit has drained through the
-output, which can be well after the fall. A packet whose tail left before the
-fall is not counted, and the link layer may lose it. When the link comes up
-again, the output waits for the credit advertisement.
+the rest of every packet it has started on that link. With f the first cycle
+in which ``rvr_link_up`` reads low, no flit leaves after cycle f. While the
+link is down, every packet that reaches the output is dropped whole. Each
+dropped packet is counted once as ``DROP_LINKDOWN``, when its last flit has
+drained through the output, which can be well after the fall. A packet whose
+tail left by cycle f is not counted, and the link layer may lose it. When the
+link comes up again, the output waits for the credit advertisement.
 
 Requests that meet
 ------------------
@@ -1870,7 +1896,7 @@ Requests that meet
      - refused with SLVERR, status ``BUSY``; the running remap goes on
    * - ``PORT_RSV_VC`` or ``PORT_VC_MAP`` write while a remap runs
      - refused with SLVERR, whatever the port
-   * - ``PORT_VC_MAP`` write that moves a class 0 entry off VC a while the last VC-empty vector from the next router has bit a clear, or while the port's link is up, or while a fence of the port is set
+   * - ``PORT_VC_MAP`` write while a remap fence of the port is set, whatever entries it moves, or one that moves a class 0 entry off VC a while the vector on ``rvr_out_vc_empty`` in the cycle before the write's cycle has bit a clear, or while the port's link is up
      - refused with SLVERR
    * - link of the held port falls during a quiesce
      - the packet in progress is dropped as usual, which ends it, and the swap goes ahead
@@ -1891,7 +1917,7 @@ Requests that meet
    * - role change of an output while a packet routed to it waits at an input
      - the change routes the packet nowhere else and counts no ``REROUTE``. It leaves on the port with the routing word of the old role, unless the port leaves the live set meanwhile (``enable`` cleared or link down), when the next rows apply
    * - output leaves the live set while a packet routed to it waits at an input
-     - the packet is routed again. A packet whose header had entered the switch before the change is not, and leaves on the old output or is dropped there as ``DROP_LINKDOWN``
+     - the packet is routed again. A packet whose header had entered the switch before the change is not, and leaves on the old output or is dropped there as ``DROP_LINKDOWN``. A packet routed again can still wait behind packets of its input VC that are in the switch toward the old output in the same switch column, so a next router that stops returning credits with its link up holds them until the link goes down
    * - re-route against the change that started it and any later change of ports, roles, enables or tables
      - the order is free. The re-route waits for a cycle in which its input receives no header, so the pins bound neither its cycle nor the state it sees. Its outcome is the one that the rules of Routing and Containment give for the tables, roles, enables and links as they stood in some cycle between the change that started it and its result. The result comes before the packet's header leaves or its drop is counted
    * - outcomes of a re-route that a verifier must accept
