@@ -47,7 +47,7 @@ Unmet targets and checks
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
-     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. ``make test-top-r16`` also passes on this tree, with the same figures. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
+     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
      - The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). ``role_again``, ``role_bound`` and ``crd_round`` now cover the role write to the port of a change that has just ended, the bound of E and the first route cycle that sees the new role, and the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10). They take E from ``rvr_irq_reconfig`` as well. The interface does not say whether a header whose first route cycle is E + 1 or E + 2 sees the port, so ``role_bound`` accepts either outcome there. ``crd_round`` cannot see which pool's turn a freed credit meets, so in its sweep it checks only that every pool with space at the fall sends once, with at least that space, before any pool repeats.
    * - 64-bit counter reads
@@ -179,7 +179,7 @@ Weaknesses
    * - shared credit wait without a bound
      - A VC with no reserved space downstream has no allocation bound. A packet that needs shared credits waits as long as grants to other VCs keep the shared pool below its length (``doc/architecture.rst``, Three sources of grants). The arbiters' bounds hold, but they do not bound that wait.
    * - event queue depth
-     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it.
+     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it. The ingress queue passes its events on lowest code first, so a ``FRAMING`` event, and with it ``IRQ_STATUS`` bit 1, waits as long as the input keeps reporting ``DROP_OVERFLOW``, ``STOMP_ARRIVED`` or ``STOMP_FILL`` events, for example under a stream of stomped one-flit packets at line rate (interface, Interrupts). No test makes that case.
    * - hint sample point
      - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - radix-64 link models
@@ -207,9 +207,9 @@ Model and testbench limits
    * - Valiant tie order
      - The interface gives the tie rule for minimal candidates only. The scoreboard accepts any least-cost Valiant candidate.
    * - hint check
-     - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. At RADIX 4 one global port carries its slot, so the highest level over several global ports of one slot is exercised only by ``hint_values`` at RADIX 16, which runs outside CI (``make test-top-r16``). The interface says that the slot number moves on after each header sent on the port, without saying whether that holds while ``send`` is clear or the role is not local. The scoreboard counts from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, where both readings agree.
+     - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. At RADIX 4 one global port carries its slot, so the highest level over several global ports of one slot is exercised only by ``hint_values`` at RADIX 16, which runs outside CI (``make test-top-r16``). The scoreboard counts the slot number from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, so no test checks that the number also moves on while ``send`` is clear or the role is not local, as the interface states.
    * - link loss window
-     - We read the first and second cycles after a fall of ``rvr_link_up`` as the first two cycles in which the pin reads low. The link model takes what leaves in them as lost on the wire and flags a flit in the third, and ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` flag a flit or a credit message there. Link down at an output says that no flit leaves after the cycle in which ``rvr_link_up`` is first seen low, which allows only the first cycle if "seen" means the pin, and the testbench follows the two cycles of Link channels. The router sends at most one flit after a fall, in the first cycle (``linkdrop_window``, 66 falls, and 325 falls of ``linkdrop``, ``linkdown_pick``, ``linkdrop_half`` and ``crd_linkdown`` in the seed sweep), so the link model's handling of a flit in the second cycle runs only in the link model self-test (``make test-top-loop``), with a second link model as the sender.
+     - With f the first cycle in which ``rvr_link_up`` reads low, the interface allows no flit after cycle f and no credit message after f + 1 (Link channels). The link model takes what leaves in f and f + 1 as lost on the wire and flags a flit from f + 2, and ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` flag a flit or a credit message from f + 2, so the testbench would pass a router that sends a flit in f + 1. The router sends at most one flit after a fall, in f (``linkdrop_window``, 66 falls, and 325 falls of ``linkdrop``, ``linkdown_pick``, ``linkdrop_half`` and ``crd_linkdown`` in the seed sweep), so the link model's handling of a flit in the second cycle runs only in the link model self-test (``make test-top-loop``), with a second link model as the sender.
    * - occupancy during a VC remap
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role and peer tests
