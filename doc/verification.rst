@@ -639,9 +639,15 @@ legal.
    * - ``reset``
      - reset in the middle of traffic with the links otherwise up, an AXI read in the first cycle after release, full bring-up and traffic again
      - reset under traffic, links and credits coming back
+   * - ``reset_link_up``
+     - eight rounds, each on an idle router whose senders hold every credit (9 reserved per VC and the shared pool). The link models keep every link up through the reset and take it low 1, 12 or 40 cycles after ``rvr_link_en`` falls, with a reset of one cycle or of 8 cycles, so that the link falls inside the reset or after it. In the last two rounds (40 cycles, both reset lengths) terminal input 0 has sent 3 flits of a 9-flit packet with another behind it on the same VC when the reset starts, so that the rest of the old session reaches the router after the release. No input may send a credit message from the release until its link is first seen low. After the bring-up every input must send exactly one message per pool (9 credits for each VC and ``BUF_FLITS`` - 108 shared) in consecutive cycles, and random traffic then runs with ``rvr_router_chk`` watching the credits. For the old session the flits taken after the release, ``CNT_FLIT_IN``, ``CNT_PKT_IN``, ``FRAMING`` and ``PORT_STATUS`` of the input are printed, not checked, and the counters and scoreboard are cleared before the bring-up. ``+RESET_ROUND=n`` runs one round
+     - reset with a link that stays up, link falling inside and after the reset, old-session flits after the release
    * - ``contain``
      - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set (at RADIX 16 a router entry with disabled port 15 beside local ports gives ``DROP_DISABLED``, as the disabled port counts and the local ones do not), then headers naming an open bank
      - every containment reason, re-stamp, escalation filter
+   * - ``misroute_dest``
+     - its own bring-up: ``OWN_ID`` group 40, router 6, port 3 global, port 0 terminal, terminal entry 3 of both banks on port 0. Four 2-flit class 1 packets arrive on VC 3 of port 3 with phase 1, local flag clear, epoch 0 and one hop, one at a time. Three are for group 40, router 6, terminal 3: non-minimal with Valiant group 300, minimal, and non-minimal with Valiant group 40. Each must leave on port 0 with no growth of ``DROP_MISROUTE`` of port 3. The fourth, non-minimal for group 41 with Valiant group 300, must not leave and must add exactly one to that counter
+     - misroute check at a global input: destination group, Valiant group, neither
    * - ``reconfig``
      - the script ``dv/tests/cases/reconfig_rN.txt`` under 80% offered load: 20 operations (four table commits, four port disables and enables, two role changes and back, a role change to disabled and back, three class-mode changes (one class to UGAL, one to Valiant and one back to deterministic), three VC remaps including a class 0 level and its remap back). Every input whose link is up offers exactly 0.8 of its line rate in packets of 1 to 9 flits of random class and level, and each packet goes to an output drawn uniformly from those that the routes of the moment reach from its input, with a destination that the model routes there. The plan is worked out again whenever the tables or the usable ports change, and the test fails if it would offer some output more than its line rate. Drawing destinations uniformly instead would overload ports after some steps (the first commit sends terminals 1 and 2 both to port 3 at RADIX 16, which would offer it 1.6 of its line rate), and no router can serve that without stalling its inputs. The link models add no gaps of their own. Fails when an input waits more than 256 cycles with packets queued, when a packet is dropped for any reason other than ``DROP_DISABLED``, when the undelivered packets and ``DROP_DISABLED`` differ, or when a remap aborts or is refused. Prints the longest stall, the discards per reason and the highest offer to one output. With ``+NO_SCRIPT`` the same traffic runs for the script's wait cycles without the script
      - commits, mask and role changes, class modes and remaps under traffic

@@ -1321,7 +1321,7 @@ initial begin
   rounds = test == "reset" ? 2 : 1;
   write_peer_pools = ctrl_test_known(test) || test == "reconfig" || route_test_single_tables(test);
   for (int round = 0; round < rounds; round++) begin
-    if (test != "regs" && !ctrl_no_setup(test))
+    if (test != "regs" && !ctrl_no_setup(test) && !route_test_own_setup(test))
       setup(!(test == "basic" || test == "throughput" || test == "errors" || order_flow ||
               route_test_single_tables(test) ||
               ctrl_test_known(test)));

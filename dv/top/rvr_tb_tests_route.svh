@@ -46,9 +46,15 @@ task automatic route_test_run(string test, output bit known);
     "adaptive": test_adaptive();
     "valiant_off": test_valiant_off();
     "hint_values": test_hint_values();
+    "misroute_dest": test_misroute_dest();
     default: known = 0;
   endcase
 endtask
+
+// tests that bring the router up themselves
+function automatic bit route_test_own_setup(string test);
+  return test == "misroute_dest";
+endfunction
 
 // ---------------------------------------------------------------- single flow
 
@@ -644,4 +650,99 @@ task automatic test_hint_values();
   for (int v = 0; v < 4; v++)
     if (sb.hint_exact[v] == 0)
       tb_error($sformatf("hint_values: no header carried hint %0d where the counters allowed only that value", v));
+endtask
+
+// ---------------------------------------------------------------- misroute check at a global input
+
+localparam integer MISROUTE_GROUP = 40;
+localparam integer MISROUTE_ROUTER = 6;
+localparam integer MISROUTE_TERMINAL = 3;
+localparam integer MISROUTE_IN = 3;
+localparam integer MISROUTE_OUT = 0;
+localparam integer MISROUTE_VALIANT = 300;
+localparam integer MISROUTE_WAIT = 600;
+
+// Router of group 40 whose port 3 is global and port 0 terminal, with
+// terminal 3 on port 0 in both banks. The other ports keep their usual roles.
+task automatic misroute_bringup();
+  int ports[$];
+  plan_roles();
+  role_of[MISROUTE_IN] = ROLE_GLOBAL;
+  role_of[MISROUTE_OUT] = ROLE_TERMINAL;
+  term_ports.delete();
+  local_ports.delete();
+  global_ports.delete();
+  foreach (role_of[p])
+    case (role_of[p])
+      ROLE_TERMINAL: term_ports.push_back(p);
+      ROLE_LOCAL: local_ports.push_back(p);
+      ROLE_GLOBAL: global_ports.push_back(p);
+      default: ;
+    endcase
+
+  ut.wait_init_done();
+  ut.check_bank_status();
+  ut.set_own(MISROUTE_GROUP, MISROUTE_ROUTER);
+  for (int p = 0; p < RADIX; p++) ut.port_cfg(p, role_of[p], 1, 0, p % GLOBAL_SLOTS);
+  ports.push_back(MISROUTE_OUT);
+  for (int round = 0; round < 2; round++) begin
+    int bank = 1 - round;
+    ut.bank_cmd(BANK_CMD_OPEN, bank);
+    ut.tbl_write(TBL_TERMINAL, bank, MISROUTE_TERMINAL, router_entry(ports));
+    ut.bank_cmd(BANK_CMD_CLOSE, bank);
+    if (round == 0) ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  end
+  ut.check_bank_status();
+  foreach (active_ports[k]) ut.set_link_en(active_ports[k], 1);
+  wait_links();
+endtask
+
+// One 2-flit class 1 packet on VC 3 of the global input, epoch 0 and one hop
+// taken, and the growth of that input's DROP_MISROUTE counter.
+task automatic misroute_case(string what, int group, bit nonmin, int valiant, bit dropped);
+  rvr_packet p;
+  longint unsigned misroutes_before;
+  longint unsigned misroutes_after;
+  bit [19:0] dest = make_dest(group, MISROUTE_ROUTER, MISROUTE_TERMINAL);
+  bit [31:0] rw = make_rw(PHASE_ONE_GLOBAL, 0, nonmin, valiant, 0, 1);
+
+  ut.read_cnt(MISROUTE_IN, 8 * EVT_DROP_MISROUTE, misroutes_before);
+  p = sb.make(MISROUTE_IN, LEVELS, 1, 2, dest, rw);
+  port_ctl(MISROUTE_IN).send(p);
+  wait_delivered(p, MISROUTE_WAIT);
+  repeat (20) @(posedge clk);
+  ut.read_cnt(MISROUTE_IN, 8 * EVT_DROP_MISROUTE, misroutes_after);
+
+  $display("misroute_dest: %s: group %0d, nonmin %0d, Valiant group %0d: %s, DROP_MISROUTE of port %0d grew by %0d",
+           what, group, nonmin, valiant,
+           p.delivered ? $sformatf("left on port %0d", exit_port[p.id]) : "did not leave",
+           MISROUTE_IN, misroutes_after - misroutes_before);
+  if (dropped) begin
+    if (p.delivered) tb_error($sformatf("misroute_dest: %s: packet %0d left on port %0d", what, p.id,
+                                        exit_port[p.id]));
+    if (misroutes_after - misroutes_before != 1)
+      tb_error($sformatf("misroute_dest: %s: DROP_MISROUTE grew by %0d, 1 expected", what, misroutes_after - misroutes_before));
+  end else begin
+    if (!p.delivered)
+      tb_error($sformatf("misroute_dest: %s: packet %0d did not leave within %0d cycles", what, p.id,
+                         MISROUTE_WAIT));
+    else if (exit_port[p.id] != MISROUTE_OUT)
+      tb_error($sformatf("misroute_dest: %s: packet %0d left on port %0d, port %0d expected", what, p.id,
+                         exit_port[p.id], MISROUTE_OUT));
+    if (misroutes_after != misroutes_before)
+      tb_error($sformatf("misroute_dest: %s: DROP_MISROUTE grew by %0d", what, misroutes_after - misroutes_before));
+  end
+endtask
+
+// A packet in phase 1 that arrives over a global port in its destination
+// group is never a misroute, whatever its Valiant group. Only a packet that is
+// in neither its Valiant group nor its destination group is dropped.
+task automatic test_misroute_dest();
+  int other = (MISROUTE_GROUP + 1) % GROUPS;
+  misroute_bringup();
+  calm_links();
+  misroute_case("non-minimal in its destination group", MISROUTE_GROUP, 1, MISROUTE_VALIANT, 0);
+  misroute_case("minimal in its destination group", MISROUTE_GROUP, 0, 0, 0);
+  misroute_case("non-minimal in its Valiant group", MISROUTE_GROUP, 1, MISROUTE_GROUP, 0);
+  misroute_case("non-minimal in neither group", other, 1, MISROUTE_VALIANT, 1);
 endtask
