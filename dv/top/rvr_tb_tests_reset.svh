@@ -29,6 +29,8 @@ int advert_count[RADIX][VCS+1];
 longint unsigned advert_first[RADIX];
 longint unsigned advert_last[RADIX];
 int old_flits_after[RADIX];
+logic [31:0] status_after[RADIX];
+bit status_link_pin[RADIX];
 
 always @(posedge clk) begin
   if (up_watch_on)
@@ -109,6 +111,10 @@ task automatic reset_links_up(int reset_cycles, int fall_after);
   up_watch_arm();
   tb_note($sformatf("reset asserted in cycle %0d, released in cycle %0d", assert_cycle, release_cycle));
   ut.rd_expect(REG_ID, ID_VALUE, '1, "first access after reset");
+  for (int p = 0; p < RADIX; p++) begin
+    ut.rd(ut.port_reg(p, PREG_STATUS), status_after[p]);
+    status_link_pin[p] = link_up[p];
+  end
 endtask
 
 // Two class 1 packets on one VC of input src to a group with no table entry,
@@ -167,7 +173,7 @@ task automatic reset_round(reset_round_t r);
   longint unsigned flit_in;
   longint unsigned pkt_in;
   longint unsigned framing;
-  logic [31:0] data;
+  longint unsigned noroute;
   calm_links();
   wait_idle();
   wait_links();
@@ -182,9 +188,9 @@ task automatic reset_round(reset_round_t r);
   early_check(what);
   // the watch samples the pins ahead of the edge that changes them
   for (int p = 0; p < RADIX; p++)
-    $display("reset_link_up %s: port %0d link low from %0d cycles after reset assertion, %0d after release, %0d credit messages and %0d flits in before",
+    $display("reset_link_up %s: port %0d link low from %0d cycles after reset assertion, %0d after release, %0d credit messages and %0d flits arriving before, PORT_STATUS %h after the first access with rvr_link_up %0d",
              what, p, low_cycle[p] - assert_cycle - 1, low_cycle[p] - release_cycle - 1,
-             early_msgs[p], old_flits_after[p]);
+             early_msgs[p], old_flits_after[p], status_after[p], status_link_pin[p]);
 
   // What the input makes of flits that arrive after the release on a link
   // that stayed up is only reported here. The counters and the scoreboard
@@ -193,9 +199,9 @@ task automatic reset_round(reset_round_t r);
     ut.read_cnt(src, OFS_FLIT_IN, flit_in);
     ut.read_cnt(src, OFS_PKT_IN, pkt_in);
     ut.read_cnt(src, 8 * EVT_FRAMING, framing);
-    ut.rd(ut.port_reg(src, PREG_STATUS), data);
-    $display("reset_link_up %s: input %0d took %0d flits after the release, counted FLIT_IN %0d, PKT_IN %0d, FRAMING %0d, PORT_STATUS %h",
-             what, src, old_flits_after[src], flit_in, pkt_in, framing, data);
+    ut.read_cnt(src, 8 * EVT_DROP_NOROUTE, noroute);
+    $display("reset_link_up %s: %0d flits arrived at input %0d after the release, which counted FLIT_IN %0d, PKT_IN %0d, FRAMING %0d, DROP_NOROUTE %0d",
+             what, old_flits_after[src], src, flit_in, pkt_in, framing, noroute);
     ut.wr(REG_STATS_CTRL, 32'h3);
     clear_pin_tallies();
     sb.on_reset();
