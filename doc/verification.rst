@@ -640,8 +640,8 @@ legal.
      - reset in the middle of traffic with the links otherwise up, an AXI read in the first cycle after release, full bring-up and traffic again
      - reset under traffic, links and credits coming back
    * - ``reset_link_up``
-     - eight rounds, each on an idle router whose senders hold every credit (9 reserved per VC and the shared pool). The link models keep every link up through the reset and take it low 1, 12 or 40 cycles after ``rvr_link_en`` falls, with a reset of one cycle or of 8 cycles, so that the link falls inside the reset or after it. In the last two rounds (40 cycles, both reset lengths) terminal input 0 has sent 3 flits of a 9-flit packet with another behind it on the same VC when the reset starts, so that the rest of the old session reaches the router after the release. No input may send a credit message from the release until its link is first seen low. After the bring-up every input must send exactly one message per pool (9 credits for each VC and ``BUF_FLITS`` - 108 shared) in consecutive cycles, and random traffic then runs with ``rvr_router_chk`` watching the credits. The interface does not say what a port does with flits of the old session that arrive after the release while its link is still up, nor what ``PORT_STATUS`` bit 0 reads then. So the number of such flits and the input's ``CNT_FLIT_IN``, ``CNT_PKT_IN``, ``FRAMING`` and ``DROP_NOROUTE``, and ``PORT_STATUS`` of every port in the first access after the release, are printed and not checked, and the counters and scoreboard are cleared before the bring-up. ``+RESET_ROUND=n`` runs one round
-     - reset with a link that stays up, link falling inside and after the reset, old-session flits after the release
+     - nine rounds, each on an idle router whose senders hold every credit (9 reserved per VC and the shared pool). The link models keep every link up through the reset and take it low 1, 12 or 40 cycles after ``rvr_link_en`` falls, with a reset of one cycle or of 8 cycles, so that the link falls inside the reset or after it. In two rounds (40 cycles, both reset lengths) terminal input 0 has sent 3 flits of a 9-flit packet with another behind it on the same VC when the reset starts, so that the rest of the old session reaches the router after the release. In the rounds of 40 cycles the link model of port 1 also sends a reserved message of 9 credits for VC 0 after the release. In the last round the links stay up for 1,500 cycles, so software has set link enable again before they fall. The rules of the Reset section are checked for every port up to the first cycle in which its link is seen low: no credit message and no flit out, ``rvr_link_en`` low up to the cycle after, ``PORT_STATUS`` bits 2:0 and ``PORT_RCF`` bits 29:16 zero in reads after the release, no count of the old session's flits in the input's counters, and once the links are down no ``LINK_EVENT`` bit, no ``CRD_EXCESS`` and none of ``IRQ_STATUS`` bits 2, 5 and 8. After the bring-up every input must send exactly one message per pool (9 credits for each VC and ``BUF_FLITS`` - 108 shared) in consecutive cycles, and random traffic then runs with ``rvr_router_chk`` watching the credits. ``+RESET_ROUND=n`` runs one round
+     - reset with a link that stays up, link falling inside and after the reset, old-session flits and credits after the release, link enable set before the link falls
    * - ``contain``
      - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set (at RADIX 16 a router entry with disabled port 15 beside local ports gives ``DROP_DISABLED``, as the disabled port counts and the local ones do not), then headers naming an open bank
      - every containment reason, re-stamp, escalation filter

@@ -4,11 +4,14 @@ localparam integer LONG_RESET = 8;
 localparam integer OLD_SESSION_LEAD = 3;
 localparam integer ADVERT_SETTLE = 40;
 localparam integer RESET_TRAFFIC = 20;
+localparam integer LATE_FALL = 1500;
+localparam integer PEER_PORT = 1;
 
 typedef struct {
   int reset_cycles;
   int fall_after;
   bit old_session;
+  bit early_enable;
 } reset_round_t;
 
 // Pin watch, armed at the release of reset. Credit messages of each input
@@ -29,7 +32,10 @@ int advert_count[RADIX][VCS+1];
 longint unsigned advert_first[RADIX];
 longint unsigned advert_last[RADIX];
 int old_flits_after[RADIX];
+int early_out_flits[RADIX];
+int early_enable_cycles[RADIX];
 logic [31:0] status_after[RADIX];
+logic [31:0] rcf_after[RADIX];
 bit status_link_pin[RADIX];
 
 always @(posedge clk) begin
@@ -45,11 +51,13 @@ always @(posedge clk) begin
             early_msgs[p]++;
           end
           if (in_flit_valid[p]) old_flits_after[p]++;
+          if (out_flit_valid[p]) early_out_flits[p]++;
         end
       end else if (!up_seen_rise[p] && link_up[p]) begin
         up_seen_rise[p] = 1;
         rise_cycle[p] = cycle;
       end
+      if (link_en[p] && (!up_seen_low[p] || cycle <= low_cycle[p] + 1)) early_enable_cycles[p]++;
       if (up_seen_rise[p] && link_up[p] && in_crd_valid[p]) begin
         automatic int j = in_crd_pool[p] ? VCS : int'(in_crd_vc[VC_BITS*p+:VC_BITS]);
         if (j > VCS) j = VCS;
@@ -72,6 +80,8 @@ task automatic up_watch_arm();
     advert_first[p] = 0;
     advert_last[p] = 0;
     old_flits_after[p] = 0;
+    early_out_flits[p] = 0;
+    early_enable_cycles[p] = 0;
     for (int j = 0; j <= VCS; j++) begin
       advert_sends[p][j] = 0;
       advert_count[p][j] = 0;
@@ -111,9 +121,14 @@ task automatic reset_links_up(int reset_cycles, int fall_after);
   up_watch_arm();
   tb_note($sformatf("reset asserted in cycle %0d, released in cycle %0d", assert_cycle, release_cycle));
   ut.rd_expect(REG_ID, ID_VALUE, '1, "first access after reset");
+endtask
+
+// PORT_STATUS and PORT_RCF of every port, with the link pin of the read
+task automatic status_after_release();
   for (int p = 0; p < RADIX; p++) begin
     ut.rd(ut.port_reg(p, PREG_STATUS), status_after[p]);
     status_link_pin[p] = link_up[p];
+    ut.rd(ut.port_reg(p, PREG_RCF), rcf_after[p]);
   end
 endtask
 
@@ -145,7 +160,39 @@ task automatic early_check(string what);
       tb_error($sformatf("reset_link_up %s: input %0d sent %0d credit messages from cycle %0d after the release, its link still up until cycle %0d",
                          what, p, early_msgs[p], early_first[p] - release_cycle - 1,
                          low_cycle[p] - release_cycle - 1));
+    if (early_out_flits[p] != 0)
+      tb_error($sformatf("reset_link_up %s: output %0d sent %0d flits before its link was seen low",
+                         what, p, early_out_flits[p]));
+    if (early_enable_cycles[p] != 0)
+      tb_error($sformatf("reset_link_up %s: rvr_link_en of port %0d high in %0d cycles before the second cycle after its link was seen low",
+                         what, p, early_enable_cycles[p]));
+    if (status_after[p][2:0] != 3'b000 || rcf_after[p][29:16] != '0)
+      tb_error($sformatf("reset_link_up %s: port %0d reads PORT_STATUS %h and PORT_RCF %h after the release, rvr_link_up %0d",
+                         what, p, status_after[p], rcf_after[p], status_link_pin[p]));
   end
+endtask
+
+// No link event, link or peer interrupt and no credit excess from a link that
+// stayed up through the reset, and the credit message sent to port
+// PEER_PORT in that time was ignored
+task automatic quiet_check(string what, bit peer_message);
+  logic [31:0] data;
+  longint unsigned excess;
+  rvr_link_ctl peer = port_ctl(PEER_PORT);
+  ut.rd(REG_LINK_EVENT0, data);
+  if (data != '0) tb_error($sformatf("reset_link_up %s: LINK_EVENT0 reads %h", what, data));
+  ut.rd(REG_IRQ_STATUS, data);
+  if (data[IRQ_LINK_CHANGE] || data[IRQ_PEER_MISS] || data[IRQ_CRD_EXCESS])
+    tb_error($sformatf("reset_link_up %s: IRQ_STATUS reads %h", what, data));
+  ut.rd(REG_CRD_EXCESS0, data);
+  ut.read_cnt(PEER_PORT, 8 * EVT_CRD_EXCESS, excess);
+  if (data != '0 || excess != 0)
+    tb_error($sformatf("reset_link_up %s: CRD_EXCESS0 reads %h and CRD_EXCESS of port %0d %0d", what,
+                       data, PEER_PORT, excess));
+  if (peer_message && peer.excess_sent != 1)
+    tb_error($sformatf("reset_link_up %s: the link model of port %0d sent %0d credit messages after the release, one wanted",
+                       what, PEER_PORT, peer.excess_sent));
+  peer.excess_sent = 0;
 endtask
 
 // Exactly one advertisement round of the whole buffer after the rise
@@ -170,10 +217,11 @@ task automatic reset_round(reset_round_t r);
   string what = $sformatf("(%0d-cycle reset, link low %0d cycles after link enable)", r.reset_cycles,
                           r.fall_after);
   int src = term_ports[0];
+  bit peer_message = r.fall_after >= 40 && !r.early_enable;
+  rvr_link_ctl peer = port_ctl(PEER_PORT);
+  longint unsigned got[EVT_CODES];
   longint unsigned flit_in;
   longint unsigned pkt_in;
-  longint unsigned framing;
-  longint unsigned noroute;
   calm_links();
   wait_idle();
   wait_links();
@@ -182,33 +230,64 @@ task automatic reset_round(reset_round_t r);
     what = {what, " with old session flits"};
     old_session_start(src);
   end
+  if (r.early_enable) what = {what, " and link enable set while it is up"};
   reset_links_up(r.reset_cycles, r.fall_after);
-  for (int p = 0; p < RADIX; p++) wait_link_state(p, 0);
-  repeat (8) @(posedge clk);
-  early_check(what);
+
+  // a reserved credit message for VC 0 while the link is still up
+  if (peer_message) begin
+    peer.excess_vc = 0;
+    peer.excess_pool = POOL_RESERVED;
+    peer.excess_count = MAX_PKT;
+    peer.excess_req = 1;
+    repeat (2) @(posedge clk);
+  end
+  status_after_release();
+
+  // Software brings the router up while the links are still up, so link
+  // enable is set long before they fall.
+  if (r.early_enable) begin
+    setup(0);
+    if (link_up != '1) tb_error($sformatf("reset_link_up %s: links %b fell before link enable was set", what, link_up));
+    for (int p = 0; p < RADIX; p++) wait_link_state(p, 0);
+    wait_links();
+    early_check(what);
+  end else begin
+    for (int p = 0; p < RADIX; p++) wait_link_state(p, 0);
+    repeat (8) @(posedge clk);
+    early_check(what);
+    quiet_check(what, peer_message);
+  end
+
   // the watch samples the pins ahead of the edge that changes them
   for (int p = 0; p < RADIX; p++)
-    $display("reset_link_up %s: port %0d link low from %0d cycles after reset assertion, %0d after release, %0d credit messages and %0d flits arriving before, PORT_STATUS %h after the first access with rvr_link_up %0d",
+    $display("reset_link_up %s: port %0d link low from %0d cycles after reset assertion, %0d after release, %0d credit messages and %0d flits arriving before, PORT_STATUS %h after the release with rvr_link_up %0d",
              what, p, low_cycle[p] - assert_cycle - 1, low_cycle[p] - release_cycle - 1,
              early_msgs[p], old_flits_after[p], status_after[p], status_link_pin[p]);
 
-  // What the input makes of flits that arrive after the release on a link
-  // that stayed up is only reported here. The counters and the scoreboard
-  // then start again, so the later rounds are checked exactly.
+  // Flits of the old session that arrive before the link is seen low count
+  // in no counter. The scoreboard forgets them with the reset.
   if (r.old_session) begin
     ut.read_cnt(src, OFS_FLIT_IN, flit_in);
     ut.read_cnt(src, OFS_PKT_IN, pkt_in);
-    ut.read_cnt(src, 8 * EVT_FRAMING, framing);
-    ut.read_cnt(src, 8 * EVT_DROP_NOROUTE, noroute);
+    for (int e = 1; e < EVT_CODES; e++) ut.read_cnt(src, 8 * e, got[e]);
     $display("reset_link_up %s: %0d flits arrived at input %0d after the release, which counted FLIT_IN %0d, PKT_IN %0d, FRAMING %0d, DROP_NOROUTE %0d",
-             what, old_flits_after[src], src, flit_in, pkt_in, framing, noroute);
-    ut.wr(REG_STATS_CTRL, 32'h3);
-    clear_pin_tallies();
+             what, old_flits_after[src], src, flit_in, pkt_in, got[EVT_FRAMING], got[EVT_DROP_NOROUTE]);
+    if (old_flits_after[src] == 0)
+      tb_error($sformatf("reset_link_up %s: no flit of the old session arrived after the release", what));
+    if (flit_in != 0 || pkt_in != 0)
+      tb_error($sformatf("reset_link_up %s: input %0d counted FLIT_IN %0d and PKT_IN %0d", what, src,
+                         flit_in, pkt_in));
+    for (int e = 1; e < EVT_CODES; e++)
+      if (got[e] != 0)
+        tb_error($sformatf("reset_link_up %s: input %0d counted event %0d %0d times", what, src, e,
+                           got[e]));
+    for (int p = 0; p < RADIX; p++) pin_flit_in[p] = 0;
+    for (int p = 0; p < RADIX; p++) pin_pkt_in[p] = 0;
     sb.on_reset();
   end
 
   // bring-up: the new session advertises once
-  setup(0);
+  if (!r.early_enable) setup(0);
   repeat (ADVERT_SETTLE) @(posedge clk);
   up_watch_on = 0;
   advert_check(what);
@@ -219,20 +298,22 @@ endtask
 
 // Resets of one and of several cycles, with every link up and idle, whose
 // link layer takes each link low 1, 12 or 40 cycles after rvr_link_en falls.
-// The last two rounds reset while a packet of the old session is in flight.
+// Two rounds reset while a packet of the old session is in flight, and in the
+// last one the links stay up until software has set link enable again.
 // +RESET_ROUND=n runs round n alone.
 task automatic test_reset_link_up();
   reset_round_t rounds[$];
   int only = -1;
   void'($value$plusargs("RESET_ROUND=%d", only));
-  rounds.push_back('{1, 12, 0});
-  rounds.push_back('{1, 1, 0});
-  rounds.push_back('{1, 40, 0});
-  rounds.push_back('{LONG_RESET, 1, 0});
-  rounds.push_back('{LONG_RESET, 12, 0});
-  rounds.push_back('{LONG_RESET, 40, 0});
-  rounds.push_back('{1, 40, 1});
-  rounds.push_back('{LONG_RESET, 40, 1});
+  rounds.push_back('{1, 12, 0, 0});
+  rounds.push_back('{1, 1, 0, 0});
+  rounds.push_back('{1, 40, 0, 0});
+  rounds.push_back('{LONG_RESET, 1, 0, 0});
+  rounds.push_back('{LONG_RESET, 12, 0, 0});
+  rounds.push_back('{LONG_RESET, 40, 0, 0});
+  rounds.push_back('{1, 40, 1, 0});
+  rounds.push_back('{LONG_RESET, 40, 1, 0});
+  rounds.push_back('{1, LATE_FALL, 0, 1});
   foreach (rounds[i]) if (only < 0 || only == i) reset_round(rounds[i]);
 endtask
 
