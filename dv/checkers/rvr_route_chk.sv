@@ -142,11 +142,10 @@ module rvr_route_chk #(
   wire req_epoch_open = ((req_epoch ? req_state1 : req_state0) == BANK_OPEN);
   wire req_bank = (req_own_role == ROLE_TERMINAL || req_epoch_open) ? req_active : req_epoch;
   wire req_restamp = valid_h[1] && !reroute_h[1] && req_own_role != ROLE_TERMINAL && req_epoch_open;
-  wire [GROUP_IDX_BITS-1:0] req_expect_group =
-      (req_nonmin && req_phase == PHASE_ONE_GLOBAL) ? req_vgroup : req_dest_group;
+  wire req_in_valiant = req_nonmin && (req_phase == PHASE_ONE_GLOBAL) && (req_vgroup == group_h[1]);
   wire req_hop_fail = !reroute_h[1] && (req_hops > limit_h[1]);
   wire req_misroute = !reroute_h[1] && (req_own_role == ROLE_GLOBAL) &&
-      (req_expect_group != group_h[1]);
+      (req_dest_group != group_h[1]) && !req_in_valiant;
 
   // a source decision may set nonmin and the Valiant group, nothing else may
   wire [HDR_CLASS_BITS-1:0] req_class = hdr_h[1][HDR_CLASS_LSB+:HDR_CLASS_BITS];

@@ -149,11 +149,11 @@ module rvr_route #(
   wire rte_lkp_group_valid = inp_rte_valid_s1 && rte_init_done_q && (rte_table == TBL_GROUP);
 
   // containment checks that need only the header
-  wire [GROUP_IDX_BITS-1:0] rte_expect_group =
-      (rte_nonmin && rte_phase == PHASE_ONE_GLOBAL) ? rte_vgroup : rte_dest_group;
+  wire rte_valiant_own =
+      rte_nonmin && (rte_phase == PHASE_ONE_GLOBAL) && (rte_vgroup == cfg_own_group);
   wire rte_hop_fail = !inp_rte_reroute_s1 && (rte_hops > cfg_hop_limit);
   wire rte_misroute = !inp_rte_reroute_s1 && (rte_own_role == ROLE_GLOBAL) &&
-      (rte_expect_group != cfg_own_group);
+      (rte_dest_group != cfg_own_group) && !rte_valiant_own;
 
   // destination hash, XOR fold to a candidate index
   reg [CAND_IDX_BITS-1:0] rte_hash;

@@ -270,7 +270,7 @@ module tb_adapt #(
     bit go_valiant;
     bit found;
     bit [1:0] chosen_role;
-    bit [9:0] expect_group;
+    bit in_valiant;
     bit any_off = 0;
     bit any_open = 0;
 
@@ -351,11 +351,11 @@ module tb_adapt #(
     end
 
     // containment
-    expect_group = (nonmin && phase == 1) ? vgroup : dest_group;
+    in_valiant = nonmin && phase == 1 && vgroup == OWN_GROUP;
     if (!reroute && hops > 5) begin
       r.drop   = 1;
       r.reason = HOPLIMIT;
-    end else if (!reroute && own_role == GLOBAL && expect_group != OWN_GROUP) begin
+    end else if (!reroute && own_role == GLOBAL && dest_group != OWN_GROUP && !in_valiant) begin
       r.drop   = 1;
       r.reason = MISROUTE;
     end else if (!found && !go_valiant) begin

@@ -225,7 +225,7 @@ module tb_route #(
     int cand_port[4];
     bit cand_valid[4];
     bit dest_here;
-    bit [9:0] expect_group;
+    bit in_valiant;
     bit found = 0;
     bit [1:0] start;
     int chosen = 0;
@@ -299,11 +299,11 @@ module tb_route #(
     end
 
     // containment
-    expect_group = (nonmin && phase == 1) ? vgroup : dest_group;
+    in_valiant = nonmin && phase == 1 && vgroup == cfg_own_group;
     if (!reroute && hops > cfg_hop_limit) begin
       r.drop   = 1;
       r.reason = HOPLIMIT;
-    end else if (!reroute && own_role == GLOBAL && expect_group != cfg_own_group) begin
+    end else if (!reroute && own_role == GLOBAL && dest_group != cfg_own_group && !in_valiant) begin
       r.drop   = 1;
       r.reason = MISROUTE;
     end else if (!found) begin
