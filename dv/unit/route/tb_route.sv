@@ -917,6 +917,7 @@ module tb_route #(
       m_usable[p] = 1;
       m_off[p]    = 0;
     end
+    m_role[1] = TERMINAL;
     m_role[3] = GLOBAL;
     cfg_hop_limit = 5;
     bank_open(!active_bank());
@@ -927,6 +928,8 @@ module tb_route #(
     write_entry(SEL_GROUP, !active_bank(), groups[4], '0);
     tick();
     write_entry(SEL_ROUTER, !active_bank(), routers[2], {16'd0, {4{rcand(4, 1)}}});
+    tick();
+    write_entry(SEL_TERMINAL, !active_bank(), 3, {37'd0, rcand(1, 1)});
     tick();
     bank_close(!active_bank());
     tick();
@@ -954,6 +957,14 @@ module tb_route #(
     tick();
     issue(make_hdr(groups[3], 0, 0, 1, 0, 1, groups[4], active_bank(), 2));
     expect_last("non-minimal in phase 1 in a third group", 1, MISROUTE);
+    tick();
+
+    // a Valiant packet whose first global hop lands in its destination group
+    issue(make_hdr(own_group, own_router, 3, 1, 0, 1, groups[3], active_bank(), 1));
+    expect_last("non-minimal in phase 1 at its destination router", 0, NONE, 1);
+    tick();
+    issue(make_hdr(own_group, routers[2], 0, 1, 0, 1, groups[4], active_bank(), 1));
+    expect_last("non-minimal in phase 1 in its destination group", 0, NONE, 4);
     tick();
     m_role[PORT_ID] = LOCAL;
     issue(make_hdr(groups[3], 0, 0, 0, 1, 0, 0, active_bank(), 1));
