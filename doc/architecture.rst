@@ -835,7 +835,8 @@ Credit loops
 A reserved credit lets a VC send one flit per cycle alone only if the reserve
 covers the whole loop, from the cycle a credit is spent to the first cycle it
 can be spent again. Otherwise a VC whose pool has no shared space left, because
-blocked VCs hold it, sends ``reserve / loop`` flits per cycle.
+blocked VCs hold it, sends ``reserve / loop`` flits per cycle at best. The
+column loop loses one cycle more, as shown below.
 
 The row loop runs from the input's list grant that spends a credit to the
 first grant that can spend it again. Counted from the RTL, with cycle 0 the
@@ -901,11 +902,13 @@ VC holds more than ``ROW_POOL_RSV`` reserved flits or the pool more than its
 shared space.
 
 The column loop runs from the tile's second check that spends a reserved
-column credit to the first second check that can spend it again. The output
-port picks a flit one cycle after it arrives (see Registered head view), and
-it returns the credit on ``out_ccrd_*_q`` two cycles after that pick. Counted
-from the RTL for a body flit of a packet that holds its output VC, with cycle
-0 the second check:
+column credit to the first second check that can spend it again. Its length
+depends on the flit. The output port grants an arriving header its output VC
+in its write cycle only when the VC is free and holds credits for a packet of
+the maximum length (see Three sources of grants in the output port). Any other
+header is granted a cycle later from the registered head view, and its column
+arbiter can pick it only after that grant. Counted from the RTL, with cycle 0
+the second check:
 
 .. list-table:: Column credit loop
    :header-rows: 1
@@ -916,68 +919,101 @@ from the RTL for a body flit of a packet that holds its output VC, with cycle
      - step, registered at the end of the cycle
    * - 0
      - tile
-     - second check takes the credit, column grant and pop
+     - second check takes the credit, column grant and pop, launch register ``launch_*_s7``
    * - 1
      - tile
      - column channel register ``til_col_*_s8``
    * - 2
      - output port
-     - column pool write
+     - column pool write, registered head view ``hq_*_q``
    * - 3
      - output port
-     - column arbiter picks and pops the flit, the pool's output register
+     - a header that was not granted on its arrival is granted its output VC from the head view, winner register. A body flit, or a header granted on its arrival, is picked and popped here instead, and every later step comes one cycle earlier.
    * - 4
      - output port
-     - credit register ``out_ccrd_*_q``
+     - column arbiter picks the header through the pending grant and pops it, pool output register
    * - 5
+     - output port
+     - credit register ``out_ccrd_*_q``, loaded from the pool output register
+   * - 6
      - tile
      - both checks count the credit on ``out_ccrd_*_q`` as held, the second check can spend it, and ``rsv_credit_q`` counts it unless it is spent
 
-A lane's reserved credit is held in a cycle when its counter is above zero or
-a reserved credit for that lane arrives on ``out_ccrd_*_q`` in that cycle. The
-counter takes the arrival and the take of the cycle together, so it never
-wraps. Counting the arrival takes one cycle off the loop, which is five cycles,
-like the row loop, and the column pools reserve ``POOL_RSV`` = 5 flits per
-(class, level) queue. This leaves 4 shared flits of a 64-flit pool, down from
-16.
+The loop is therefore five cycles for a body flit and six for a header that
+waits for its grant. A lane's reserved credit is held in a cycle when its
+counter is above zero or a reserved credit for that lane arrives on
+``out_ccrd_*_q`` in that cycle. The counter takes the arrival and the take of
+the cycle together, so it never wraps. Counting the arrival takes one cycle
+off the loop. The column pools reserve ``POOL_RSV`` = 5 flits per (class,
+level) queue, which leaves 4 shared flits of a 64-flit pool.
 
 The first check does not wait for its own credit either. It reads the held
 credits as they stand before the second check of the same cycle takes its
-credit, because it assumes the waiting pick wins. In a stream the counter of
-the lane stays at zero from cycle 5 on, and in every cycle the credit of the
-flit spent five cycles earlier arrives. The first check picks the next flit on
-that arrival, and the second check of the next cycle spends the next arrival.
-For example, queue 0 of tile row 0 streams body flits to output 0 while stalled
-queues of the same row hold the 4 shared flits. It spends its five reserved
-credits in cycles 0 to 4 and the returning credits from cycle 5 on, so it never
-waits. Without the arrival term a reserve of 6 would be needed, and with the
-reserve of 4 that the pools had, a queue got four flits in seven cycles (the
-second check of cycle 4 finds no credit and drops its pick, and the next pick
-waits for the counter).
+credit, because it assumes the waiting pick wins. In a stream of body flits
+the counter of the lane stays at zero from cycle 5 on, and in every cycle the
+credit of the flit spent five cycles earlier arrives. The first check picks
+the next flit on that arrival, and the second check of the next cycle spends
+the next arrival. For example, queue 0 of tile row 0 streams body flits to
+output 0 while stalled queues of the same row hold the 4 shared flits. It
+spends its five reserved credits in cycles 0 to 4 and the returning credits
+from cycle 5 on, so it never waits.
 
-We counted the arrival rather than size the reserve to a six-cycle loop. Six
-reserved flits for each of 12 queues need a 128-flit column pool
-(``rvr_pool`` takes power-of-two depths), with 56 shared flits.
-``rvr_rf_1r1w`` maps 128 words to 8 ``fakeregfile_128x64`` (8.36 by 33.6 um,
-2,247 um\ :sup:`2` per pool) instead of 8 ``fakeregfile_64x64`` (8.36 by
-28.0 um, 1,873 um\ :sup:`2`), so the macro count stays and the macro area
-grows by 374 um\ :sup:`2` per pool, about 0.19 mm\ :sup:`2` over the 512
-column pools at radix 64. The pool's slot sideband, links and free list double
-as well, about 2,900 flops per pool. The arrival term costs a lane decode of
-``out_ccrd_ql_q`` per column channel, and it puts the output port's credit
-register, at the far end of the column wires, into both checks. In the second
-check it joins the pick's credit after the lane select, beside the copy's
-select, and in the first check it joins the lane's credit bit, which the row
-bus flit's own check reaches later. The pool size, the macros and the 3-bit
-reserved counters do not change, and the tile's shared counters shrink from 5
-bits to 3. What the reserve of 5 costs is shared column space. One (class,
-level) queue of a tile row can keep at most 9 flits of a column pool instead
-of 20, which matters only while its output is slow. The allocator checker
-keeps each counter between zero and its full value and lets a reserved take
-at zero only with a reserved arrival for its lane (``a_rsv_in_range``,
-``a_rsv_not_negative`` and ``a_shared_in_range`` in ``rvr_tile_alloc_chk``),
-and the switch test counts the flits of every column pool by the credit they
-used, with the credits returned at the output port's timing.
+The reserve does not cover the six-cycle loop, and such a header costs two
+cycles, not one. Take a queue that sends one-flit packets, every flit a
+header, on its reserved column credits alone, to a VC that never holds credits
+for a 9-flit packet when its header arrives. It spends its five credits in
+cycles 0 to 4. The first check of cycle 4 picks on the last of them, the
+second check of cycle 5 finds no credit and drops the pick, and the first
+check picks again on the arrival of cycle 6, so the credit of cycle 0 is spent
+in cycle 7. Such a queue sends 5 flits in 7 cycles (0.714 flits per cycle), at
+every radix. For example, input 1 keeps 9-flit packets of classes 2 and 3 in
+the column pool of tile row 0 at output 1, because the next router keeps their
+flits, and input 0, in the same tile row, streams one-flit class 1 packets to
+output 1. The kept flits also fill the next router's shared space, so VC 3 of
+output 1 has only its 9 reserved credits, some of them always in flight, and
+no header is granted on its arrival. Output 1 sends runs of 5 flits with 2
+idle cycles between them. A queue that still has shared column space, or whose
+stalled neighbours sit in another tile row, is not limited this way.
+
+A packet of several flits loses a cycle in the same way when its queue
+restarts after a wait. In the example above with 9-flit packets on VC 3, the
+next router leaves VC 3 only its 9 reserved credits, because the kept VCs hold
+its shared space, so each header waits at the output for the credit of the
+previous tail. Meanwhile the column pool fills with the header and 4 body
+flits. The output pops those 5 flits in 5 cycles, and the first flit let in by
+their credits arrives a cycle later, because the tile's pick was dropped
+during the wait. The packets leave at 9 flits in 15 cycles (0.600), one cycle
+more than the 14 that the next router's credits allow.
+
+The switch test (``make test-switch``, case ``column_stream``) returns every
+column credit at the timing of a body flit and has no downstream credits, so
+its 1.000 flits per cycle is the tile's figure, not the router's.
+
+The header loop is listed in the known issues. Both ways to cover it are
+costly, and neither is built. A reserve of 6 would need a 128-flit column pool
+(``rvr_pool`` takes power-of-two depths) for the 72 reserved flits of 12
+queues. ``rvr_rf_1r1w`` maps 128 words to 8 ``fakeregfile_128x64`` (8.36 by
+33.6 um, 2,247 um\ :sup:`2` per pool) instead of 8 ``fakeregfile_64x64`` (8.36
+by 28.0 um, 1,873 um\ :sup:`2`), which is 374 um\ :sup:`2` more per pool and
+about 0.19 mm\ :sup:`2` over the 512 column pools at radix 64. The pool's slot
+sideband, links and free list double as well, about 2,900 flops per pool, or
+about 1.5 million flops (0.43 mm\ :sup:`2` of ``DFFHQNx1`` alone) at radix 64.
+A loop one cycle shorter could load ``out_ccrd_*_q`` from the output's pop
+instead of from the pool output register. The register stays where the tile
+reads it, so the tile's worst path, which starts at ``out_ccrd_ql_q``, does
+not change. But the popped flit's column pool bit must then be selected from
+the heads of all TILE_DIM x 12 queues (96 at radix 64) behind the output's
+column arbiter, in a unit that misses 450 MHz by 89 to 123 ps, and that path
+has not been timed. Dropping ``out_ccrd_*_q`` itself would put the output's
+column arbiter in front of the tile's worst path, which already runs from that
+register through the credit compare, the column arbiter and the pop.
+
+The allocator checker keeps each counter between zero and its full value and
+lets a reserved take at zero only with a reserved arrival for its lane
+(``a_rsv_in_range``, ``a_rsv_not_negative`` and ``a_shared_in_range`` in
+``rvr_tile_alloc_chk``), and the switch test counts the flits of every column
+pool by the credit they used. One (class, level) queue of a tile row can keep
+at most 9 flits of a column pool, which matters only while its output is slow.
 
 Lane turns
 ^^^^^^^^^^

@@ -398,7 +398,7 @@ The tests and proofs named below were run on the RTL built after the fixes.
    * - T1
      - The column loop was counted with the output popping a flit in the cycle it arrives, through a bypass that its column pools do not have. The output pops one cycle after the write and returns the credit two cycles after the pop, so the loop is six cycles, and with a reserve of five a queue on reserved column credits sends 5 flits in 7 cycles. The switch test returned column credits one cycle early and could not show it.
      - medium
-     - Both checks count a reserved column credit in the cycle it arrives on ``out_ccrd_*_q``, which makes the loop five cycles, and the column pools reserve five flits per queue. The switch test returns column credits at the output's timing (three cycles after the flit is on the column channel).
+     - Both checks count a reserved column credit in the cycle it arrives on ``out_ccrd_*_q``, which makes the loop five cycles, and the column pools reserve five flits per queue. The switch test returns column credits at the output's timing for a body flit (three cycles after the flit is on the column channel). The fix does not cover a header that the output does not grant on its arrival, whose loop is six cycles (``doc/known_issues.rst``, column credit loop of a header).
      - ``make test-switch`` and ``make test-switch-r16``, case ``column_stream`` (0.572 flits per cycle at radix 4 on the RTL before the change with the corrected credit timing, 1.000 after at radix 4 and 16), ``a_rsv_not_negative``, ``make formal-tile``
    * - T2
      - The interface (Switch starvation bound) counts cycles with 4 reserved flits per switch row, as do the parameter table and a known issue. A model written from the interface disagrees with the design on every cycle in which a lane holds exactly its fifth reserved credit.

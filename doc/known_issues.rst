@@ -28,6 +28,8 @@ Unmet targets and checks
      - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 123 ps on this tree and 89 ps at best (``make synth-rvr_outport``, 273,353 and 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The −89 ps run was on the same RTL as the −219 ps run, so we count that difference as the spread of the mapping. Its worst path started at the link state register (``u_credit/out_link_up_q``) and ran through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). On this tree, with the VC state split out for layout, it starts at the registered map (``u_vcalloc/out_map_hot_q[48]``), goes through the VC state's per-queue view and back into request forming and the handoff arbiter, and ends at the arbiter's age register (``u_vcalloc/u_hand_arb/age_q[73]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,323 ps and ``rvr_reconf_count`` +586 ps, and ``rvr_route`` +277 ps on its unchanged RTL. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). ``row_shared_held`` in ``make test-top`` makes the held case at radix 4 (design review N3). Two VCs of input 0 back up toward port 1, whose credits are held, until they fill the row pool of that input in port 1's tile column, and VC 3 of the same input then streams 9-flit packets to port 3 in the same column. It measures 0.8333 flits per cycle over 3,000 cycles at port 3, which is the stated 5 in 6.
+   * - column credit loop of a header
+     - The column loop is five cycles for a body flit and six for a header that the output port does not grant on its arrival, against a reserve of ``POOL_RSV`` = 5 flits per (class, level) queue (``doc/architecture.rst``, Credit loops). An arriving header is granted only while its VC is free and holds credits for a 9-flit packet. A tile row queue on its reserved column credits alone, while other queues of its tile row hold the shared column space, therefore sends one-flit packets at 5 flits in 7 cycles (0.714) to a VC that has fewer credits than that, because the pick made on the fifth credit is dropped and made again on the returning credit. In the case of the architecture (the next router keeps the flits of the other queues, which also hold its shared space, so the streaming VC has only its 9 reserved credits), 9-flit packets leave at 9 flits in 15 cycles (0.600), one cycle per packet more than the next router's credits allow. A radix-4 run of that case with a testbench change that is not in the tree measured 0.7143 and 0.6000 over 3,000 cycles, and 1.0000 and 0.6427 with the stalled traffic sent from the other tile row. The loop does not depend on the radix, and no radix-16 run was made. The tile's own test (``make test-switch``, ``column_stream``) measures 1.000, because it returns every column credit at a body flit's timing and models no downstream credits. A reserve of 6 needs a 128-flit column pool (about 0.19 mm\ :sup:`2` of register-file macros and 1.5 million flops more at radix 64), and a loop one cycle shorter needs the output's column credit register loaded from its pop, which adds a select behind the output's column arbiter in a unit that misses timing, so neither is built.
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr

@@ -1082,8 +1082,8 @@ Measured figures
      - ``make test-switch``, case ``stream``: 2,000-cycle window, row credits reach the lane drivers three cycles after the tile returns them, as at the input port
    * - one (class, level) queue on its reserved column credits, the shared column space held by stalled queues
      - one flit per cycle (design review R4)
-     - 1.000 at RADIX 4 (seeds 1 to 3) and 16 (0.572 at RADIX 4, seed 1, with four reserved flits and the credit counted a cycle after it arrives)
-     - ``make test-switch``, case ``column_stream``: 2,000-cycle window, column credits returned three cycles after the flit is on the column channel, as at the output port, and a rate below 0.99 fails the run
+     - 1.000 in the tile alone at RADIX 4 (seeds 1 to 3) and 16 (0.572 at RADIX 4, seed 1, with four reserved flits and the credit counted a cycle after it arrives). Not met in the router, which gives 5 flits in 7 cycles for one-flit packets whose output VC holds fewer credits than a 9-flit packet (``doc/known_issues.rst``)
+     - ``make test-switch``, case ``column_stream``: 2,000-cycle window, column credits returned three cycles after the flit is on the column channel, as the output port returns them for a body flit or a header granted on its arrival, and a rate below 0.99 fails the run. A header that waits for its output VC returns its credit a cycle later in the router, which the test does not model
    * - single-VC rate at the 100 m round trip
      - the reach of the Credit protocol section (about 81% of line rate at 512 flits)
      - 0.789 of line rate at 512 flits, the figure for the 45 whole 9-flit packets that 413 flits hold; 0.053 at 128 flits, the expected figure for three whole packets in flight (RADIX 4 and 16)

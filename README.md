@@ -34,7 +34,7 @@ Built and tested in this release:
 - adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank and is refilled every cycle from the half of the group table that the lookup is not reading, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
 - class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
 - input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
-- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools (five flits reserved per VC in a row pool and per queue in a column pool; the column reserve covers the column credit loop, and the row loop is six cycles, see `doc/known_issues.rst`), a separable row allocator split over two cycles for 450 MHz with a copy of every pool's pick per column arbiter and a registered pop in the row pools, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-long`) and a departure network
+- hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools (five flits reserved per VC in a row pool and per queue in a column pool, against a row credit loop of six cycles and a column loop of five cycles for a body flit and six for a header that waits for its output VC, see `doc/known_issues.rst`), a separable row allocator split over two cycles for 450 MHz with a copy of every pool's pick per column arbiter and a registered pop in the row pools, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-long`) and a departure network
 - output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, the VC map and remap hold registered on entry, with the grant ending at a winner register and the VC ownership and credit counters written from it in the next cycle, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
 - reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4, floor of 4 cycles), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, role changes of usable ports as a hardware operation (the port leaves the candidate sets, its own packets drain on per-output route counts, then the new role is put in force, with status, time-out, abort and interrupt), sticky epoch-seen flags and epoch-present flags, and peer checks (a remap or `PORT_VC_MAP` write onto a VC the next router does not reserve is refused, and a peer that reserves nothing raises an interrupt), and a `PORT_VC_MAP` write that moves a class 0 entry is refused while the link is up
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
@@ -66,7 +66,7 @@ best), the output port -123 ps on this tree (-89 ps at best), the tile -43 ps an
 | reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, and the top level measures 0.8333 at radix 4, the stated 5 flits in 6 cycles (known issue) | `make test-switch` (stream), `make test-top` (row_shared_held) |
-| one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | 1.000 at radix 4 and 16 (0.572 with four reserved flits and the output's credit timing) | `make test-switch`, `make test-switch-r16` (column_stream) |
+| one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | not met in the router (known issue): 5 flits in 7 cycles (0.714) for one-flit packets to a VC that holds fewer credits than a 9-flit packet, and 9 flits in 15 cycles (0.600) for 9-flit packets whose VC has only its 9 reserved credits at the next router, counted from the RTL and measured 0.7143 and 0.6000 at radix 4 in a run outside the tree. The tile alone gives 1.000 at radix 4 and 16, because its testbench returns every column credit at a body flit's timing | `make test-switch`, `make test-switch-r16` (column_stream, the tile alone) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
@@ -119,7 +119,7 @@ last result.
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree (commit e375294) in 29 minutes beside other jobs |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests and the role tests | 13 minutes of wall time for the build and the runs at six jobs | pass on commit 9621a42 (before the output VC state split and the live remap check): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED` |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | on this tree (commit de5ad48), seeds 2 to 51: 300 of 300 runs pass, and `make sweep-keep` (the 8 seeds that once failed) passes; on commit a1ebada with the link model's loss window, seeds 22 to 211: 1,140 of 1,140 pass. `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
-| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on this tree's tile RTL, `column_stream` 1.000, head wait 32 cycles (bound 576) |
+| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on this tree's tile RTL, `column_stream` 1.000 (the tile alone), head wait 32 cycles (bound 576) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on the control plane before its class 0 map write rule (seed 64, 45,098 checks), not run again |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
 | `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 27.8 minutes of wall time at four jobs (2.8 GB, 54 minutes of processor time) and 15 runs 38.6 minutes at five jobs (168 minutes of processor time), beside CI and layouts | pass on commit 76dc019 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
