@@ -55,6 +55,7 @@ module rvr_inport_list #(
     row_rsv_ok,
     row_sh_ok,
     fence_open,
+    lane_free,
     session_open,
     lst_count_q,
     lst_many_q,
@@ -167,6 +168,7 @@ module rvr_inport_list #(
   input wire [CREDIT_COLS-1:0] row_rsv_ok;
   input wire [CREDIT_COLS-1:0] row_sh_ok;
   input wire fence_open;
+  input wire lane_free;
   input wire session_open;
 
   // packets in the list
@@ -275,7 +277,8 @@ module rvr_inport_list #(
   assign lst_valid = (lst_count_q != {BUF_CNT_BITS{1'b0}});
   assign lst_disc = rd_discard_q || (!rd_started_q && (hd_drop_q || hd_bad_q));
   assign lst_cand = list_active && session_open &&
-      (lst_disc || ((lst_rsv_ok || sh_ok) && (!list_hdr || (hd_usable_q && fence_open))));
+      (lst_disc ||
+       ((lst_rsv_ok || sh_ok) && (!list_hdr || (hd_usable_q && fence_open && lane_free))));
   assign lst_req = lst_cand && !(list_sram && buf_keep_off[rd_slot_q[BUF_ADDR_BITS-1-:BANK_BITS]]);
   assign lst_need_rr = lst_valid && hd_ready_q && !hd_rr_q && list_hdr && !lst_disc && !hd_usable_q;
 

@@ -1,10 +1,11 @@
 // Packet lists and read scheduler of the input port. Packets with a known route wait
 // in lists per (input VC, target column) for classes 1 to 3 and in one ordered list
 // per input VC for class 0, and the scheduler picks one head per cycle by age class
-// and round robin, interleaving lists flit by flit. Each list keeps its head, second
-// packet and read state in an rvr_inport_list of its own, while this module decodes
-// the list events, selects the granted list's fields and holds the packet links, the
-// class 0 fences and the row credits.
+// and round robin, interleaving lists flit by flit but never two open packets of one
+// VC toward one column. Each list keeps its head, second packet and read state in an
+// rvr_inport_list of its own, while this module decodes the list events, selects the
+// granted list's fields and holds the packet links, the class 0 fences and the row
+// credits.
 module rvr_inport_lists #(
     parameter integer RADIX = 64,
     parameter integer BUF_FLITS = 512
@@ -534,6 +535,14 @@ module rvr_inport_lists #(
     end
   end
 
+  // open packets on the row bus
+  // A tile's row pool queues an input's flits by VC alone, while a column lane carries
+  // one packet from header to tail. Two open packets of one VC toward one column would
+  // share that queue, and each could block the other's lane, so a list starts a header
+  // only while the other kind of list of its VC has no packet open toward the column.
+  // A discard never reaches the row bus, so it neither holds nor waits for the lane.
+  wire [NLISTS-1:0] lst_open = rd_started_q & ~lst_disc;
+
   // lists
 
   // A class 1-3 list takes the credit flags and link states of its own column. A
@@ -552,6 +561,7 @@ module rvr_inport_lists #(
       wire [CREDIT_COLS-1:0] list_rsv_ok;
       wire [CREDIT_COLS-1:0] list_sh_ok;
       wire list_fence;
+      wire list_lane;
       wire list_session;
 
       if (l < C0_BASE) begin : g_c123
@@ -562,6 +572,8 @@ module rvr_inport_lists #(
         assign list_sh_ok = row_sh_ok[LIST_COL];
         assign list_fence = 1'b1;
         assign list_session = 1'b1;
+        assign list_lane = !(lst_open[C0_BASE+LIST_VC] &&
+                             lst_col[(C0_BASE+LIST_VC)*TILE_BITS+:TILE_BITS] == COL_CONST);
         assign lst_col[l*TILE_BITS+:TILE_BITS] = COL_CONST;
       end else begin : g_c0
         for (r = 0; r < TILE_DIM; r = r + 1) begin : g_col
@@ -573,6 +585,8 @@ module rvr_inport_lists #(
         assign list_fence = !hd_remap_q[LIST_VC] &&
             ((fence_inflight_q[LIST_VC] == {INFLIGHT_BITS{1'b0}}) ||
              (!fence_stale_q[LIST_VC] && fence_tag_q[LIST_VC] == hd_tag_q[l]));
+        wire [TILE_DIM-1:0] vc_open = lst_open[LIST_VC*TILE_DIM+:TILE_DIM];
+        assign list_lane = !vc_open[hd_port_q[l][TILE_BITS-1:0]];
         assign lst_col[l*TILE_BITS+:TILE_BITS] = hd_port_q[l][TILE_BITS-1:0];
       end
 
@@ -630,6 +644,7 @@ module rvr_inport_lists #(
           .row_rsv_ok        (list_rsv_ok),
           .row_sh_ok         (list_sh_ok),
           .fence_open        (list_fence),
+          .lane_free         (list_lane),
           .session_open      (list_session),
           .lst_count_q       (lst_count_q[l]),
           .lst_many_q        (lst_many_q[l]),
