@@ -399,6 +399,38 @@ packet and compares the head's target with the gone count. A class 1-3 list send
 column, so it gets only that column's credit flags and link states. A class 0
 list gets those of every column, because its column is that of its head.
 
+The scheduler interleaves lists flit by flit, with one exception. A tile's
+row pool queues an input's flits by VC alone, and a column lane carries one
+packet from header to tail, so two packets of one input VC that are open
+toward one column at the same time would share one queue, and each could
+wait behind the other's flits for a lane the other holds. Only the class 0
+list of a VC and the class 1-3 list of that VC and column can meet this way,
+because two class 1-3 lists of one VC go to different columns. A list is
+therefore granted for a header only while the other kind of list of its VC
+has no packet open toward its column. Open means started (``rd_started_q``,
+set at the edge after the header's grant and cleared at the edge after the
+tail's) and not a discard, because a discarded packet never reaches the row
+bus. A discard start is never held back. The header copy and the fillers
+send granted flits in grant order, and the re-route engine moves only heads
+that have not started, so every writer of the row bus keeps the rule. A row
+pool queue then holds whole packets with at most one open packet behind
+them, and a packet that holds a lane has the rest of its flits either at the
+head of its queue or still in its own open list, which the queue's reserved
+row credits let it send. For a class 1-3 list the gate is a column compare
+with the class 0 head's column, and for a class 0 list a select of its VC's
+open flags by its head's column. Both come from flops and sit beside the
+head-column credit select ahead of the arbiter.
+
+The gate has a cost. The class 0 list is ordered across columns, so while a
+class 1 packet of VC v is open toward column c, every class 0 packet of v
+waits behind a class 0 head for column c, including those for idle columns.
+A held list requests in the cycle after each tail of the list that holds it,
+when that list's wait count starts again at zero, so after AGE_T3 +
+NLISTS - 1 such packets at most (51, 75 and 123 at radix 4, 16 and 64) it is
+the oldest request and wins. The case of two inputs of one switch row
+sending classes 0 and 1 on one VC to one global port is ``two_class_vc`` in
+``make test-top``.
+
 The usable flag of each list is registered from the live mask. It is worked
 out from next cycle's head (the head, the second packet, a descriptor read or
 an append) and ``lnk_live``, so the lists see the live mask one edge later

@@ -951,3 +951,39 @@ built after them.
      - low
      - Rows on changed lines keep their fault and take the new line. A row whose line is gone leaves the table by its rule, with the reason given.
      - ``make mutants-ci`` on the rows of the changed files
+
+Review of the row lane gate
+---------------------------
+
+Two inputs of one switch row that sent classes 0 and 1 on one input VC to
+one global port deadlocked, because the input interleaved the class 0 list
+and the class 1-3 list of that VC and column on the row bus. The gate of one
+open packet per input VC and column (``doc/architecture.rst``, Input port)
+was reviewed before its RTL against the requirements and the
+microarchitecture, with the cases worked by hand against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - The proposed checker asserted that a body flit of a (VC, column) belongs to the open packet, but the row bus carries no packet identity. A body flit of a class 0 packet with a class 1 packet of the same VC and column open would pass it.
+     - low
+     - ``rvr_inport_lane_chk`` keeps the open packet's output row, class and level per VC and column, and checks every body flit against them, besides no header while a packet is open and no body flit while none is. The inport's formal run does not carry these properties.
+     - ``make test-top`` (every test with the checker bound), ``make test-inport``
+   * - L2
+     - The progress argument said that the flits of a lane's holder are at the head of its queue. While the holder's sender pauses mid-packet they are still in its input or on its link, and the queue is empty.
+     - low
+     - The argument now adds that those flits are in the holder's own open list, which nothing of its VC and column can pass, and that the empty queue's reserved row credits let the input send them.
+     - ``two_class_vc`` in ``make test-top`` (the issue case and its variants)
+   * - L3
+     - A slow class 1 packet of VC v toward column c holds every class 0 packet of v behind a class 0 head for column c, including those for other columns, and the held list's starvation bound was not stated.
+     - low
+     - Stated as a cost, with the bound of AGE_T3 + NLISTS - 1 packets of the holding list.
+     - No run. The bound follows from the age-class arbiter and is not measured
+
