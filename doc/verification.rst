@@ -27,6 +27,8 @@ without reading the RTL.
      - the routing, adaptive selection and rate tests, and the feed of pin occupancy into the model
    * - ``dv/top/rvr_tb_tests_role.svh``
      - role writes at the end of a role change, the bound of its end, the credit advertisement round and the peer checks of a remap walk
+   * - ``dv/top/rvr_tb_tests_switch.svh``
+     - classes that share an input VC in one switch row, and the column credit loop with the shared column space held
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -72,7 +74,9 @@ derived from the same counts, so it travels in order with the credits.
 A throttle (``crd_period``) lets the model free at most one flit slot every
 ``crd_period`` cycles, so the peer drains at that fraction of the link rate
 and the router's output sees its credits come back at the same rate. The
-adaptive test uses 4, a quarter of the link rate.
+adaptive test uses 4, a quarter of the link rate. A test can also keep every
+flit of some VCs (``crd_hold_vc``), while the frees of the other VCs pass
+them and return at once.
 
 Toward the model, the link model also keeps the credits that the router output
 holds as the pins show them: every credit message it sends adds, every header
@@ -592,7 +596,7 @@ may wait at any input, and the pins do not show which, so while any hold is
 declared ``a_credits_back`` also leaves out an input whose VC-empty vector
 shows a packet of its own still inside. ``hold_credits(port, 0)`` ends both
 the hold and the declaration, and the next quiet spell of 2,048 cycles checks
-the port again. Only ``version_wrap4`` and ``row_shared_held`` declare their holds. Note that the check
+the port again. Only ``version_wrap4``, ``row_shared_held`` and ``column_held`` declare their holds. Note that the check
 runs once per quiet spell, in the cycle in which the spell reaches 2,048
 cycles, so a loss on a held port is caught only at a later quiet spell.
 
@@ -666,6 +670,12 @@ legal.
    * - ``row_shared_held``
      - design review N3. At RADIX 4, two VCs (6 and 7) of terminal input 0 send one-flit packets toward port 1, whose credits are held and declared with ``hold_credits``, one at a time until each keeps two packets in the input for 200 cycles, so they hold their reserved row space and the shared row space of the input's row pool in port 1's tile column. VC 3 of the same input then streams 9-flit packets to port 3 in the same column with its credits returned at once. After 300 cycles the rate at port 3's pins over 3,000 cycles must be the 5 flits in 6 cycles of Credit loops, within 2 flits over the window for its two ends. The stalled VCs must still hold the input at the end of the window and no packet may have left port 1 in it. The hold then ends and every packet must leave
      - the row credit loop with no shared row space, a declared hold
+   * - ``vc_class_mix``
+     - basic topology at every RADIX (terminal, terminal, local, global in each group of four ports), the group table entry of one group holding the first global port alone in both banks, credits returned at once. Ten cases, each started from an idle router. In each, the inputs send 12 packets apiece to that group, all queued in one cycle, with classes alternating between two values. Packets from local and global inputs carry the Valiant routing word. The cases are inputs 0 and 1 on VC 0 with classes 0 and 1, 0 and 2, and 0 and 3 (9 flits), inputs ``TILE_DIM`` and ``TILE_DIM`` + 1 (the next switch row) with classes 0 and 1, inputs 0 and 1 with 5-flit packets, then inputs 0 and 1 with class 0 on VC 0 and class 1 on VC 3, classes 1 and 2, and classes 2 and 3 on VC 0, inputs 0 and ``TILE_DIM`` (two rows), and input 0 alone. Every packet must leave within twice the output's time for all the flits at one flit per cycle plus the 12-cycle zero-load latency (456 cycles for 24 packets of 9 flits), exactly once, with class 0 of each input in order. A case that has not finished is watched for 1,000 cycles, the packets out, the output VCs with a packet half sent, the downstream credits the output holds and ``PORT_RCF`` are printed, and the router is reset and brought up again for the next case
+     - class 0 and another class on one input VC in one switch row
+   * - ``column_held``
+     - every port terminal, and every next router reserving VCs 3, 6 and 9 (``PORT_DS_POOL`` written to match over a link-enable cycle). Port 1's link model keeps every flit of VCs 6 and 9, declared as a hold, and returns the others at once. Input 1 sends seven 9-flit packets on each of VCs 6 (class 2) and 9 (class 3) to port 1. Once they settle, the packets that found no credits stay in the router and hold the shared space of the column pool. Input 0 then streams one-flit and then 9-flit class 1 packets on VC 3 to port 1, and the rate at port 1's pins is taken over 3,000 cycles after 200. The same follows with the held packets sent from input ``TILE_DIM`` (the next switch row). The one-flit stream beside its own row's held packets must give the rate of Credit loops in the architecture (``COLUMN_HELD_FLITS`` in ``COLUMN_HELD_CYCLES``, 5 in 5), within 2 flits over the window. The 9-flit packets wait at port 1 for all 9 reserved credits of VC 3, since the held packets have taken the shared space, so the 9-flit stream beside the other row's held packets gives the link credit limit, and the stream beside its own row must reach the lower of that and the stated rate. The one-flit stream beside the other row must reach one flit per cycle. Some held packets must stay inside, none may leave while held, and all must leave once the hold ends. Prints the line ``column_held:`` with the four figures
+     - the column credit loop with no shared column space, a per-VC hold
    * - ``adaptive``
      - the adaptive target. One global port, the only minimal candidate toward its group, returns credits at a quarter of the link rate. 40 more groups are reached through the other global and local ports, so a source decision always has a Valiant group. Every terminal input offers its share of 0.5 flits per cycle to the slow group in class 1, first in minimal adaptive mode and then in UGAL. Both delivered rates are printed, UGAL must deliver at least 75% of the offered 0.5, and every exit is checked against the model's choice
      - UGAL non-minimal and minimal outcomes, least-cost choice with changing occupancy, minimal adaptive mode
@@ -1096,6 +1106,10 @@ Measured figures
      - 5 flits in 6 cycles (Credit loops, design review N3)
      - 0.8333 flits per cycle at RADIX 4
      - ``make test-top`` (row_shared_held): 3,000-cycle window after 300 cycles, credit delay 0 on the streaming output
+   * - one tile row queue on its reserved column credits at the top level, the shared column space held by packets of its row
+     - 5 flits in 5 cycles (Credit loops)
+     - 0.714 flits per cycle at RADIX 4 with one-flit packets, 0.600 with 9-flit packets against 0.643 beside held packets of the other row (known issue); one-flit packets beside the other row's held packets 1.000
+     - ``make test-top`` (column_held): 3,000-cycle window after 200 cycles, credit delay 0 on the streaming output
 
 Results
 -------

@@ -513,10 +513,17 @@ module rvr_link_bfm
 
   // Frees of the buffer model. They run before the link events of the same
   // edge, so a free either joins the pending credits or the next advertisement.
+  // Frees of a VC in crd_hold_vc stay in the line, and the others pass them.
   task automatic free_step();
-    while (!ctl.crd_hold && free_line.size() > 0 && free_line[0].due <= cycle &&
+    int k = 0;
+    while (!ctl.crd_hold && k < free_line.size() && free_line[k].due <= cycle &&
            cycle >= next_free) begin
-      free_t f = free_line.pop_front();
+      free_t f = free_line[k];
+      if (ctl.crd_hold_vc[f.vc]) begin
+        k++;
+        continue;
+      end
+      free_line.delete(k);
       if (ctl.crd_period > 1) next_free = cycle + longint'(ctl.crd_period);
       if (trace_port == PORT)
         $display(

@@ -1026,6 +1026,7 @@ package rvr_tb_pkg;
     int in_crd_delay;
     int up_delay;
     bit crd_hold;
+    bit [VCS-1:0] crd_hold_vc;
     bit [VCS-1:0] vc_hold;
     int ds_buf_flits;
     bit [VCS-1:0] ds_rsv_set;

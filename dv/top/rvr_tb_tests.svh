@@ -19,6 +19,7 @@ int overflow_port = -1;
 int flit_idle;
 bit order_flow;
 bit write_peer_pools;
+int role_plan[$];
 
 always @(posedge clk) begin
   if (in_flit_valid != '0 || out_flit_valid != '0) flit_idle <= 0;
@@ -46,6 +47,7 @@ function automatic void plan_roles();
   for (int p = 0; p < RADIX; p++) begin
     role_of[p] = pattern[p%4];
     if (RADIX >= 16 && p == RADIX - 1 && !all_active) role_of[p] = ROLE_DISABLED;
+    if (role_plan.size() == RADIX) role_of[p] = role_plan[p];
     case (role_of[p])
       ROLE_TERMINAL: term_ports.push_back(p);
       ROLE_LOCAL: local_ports.push_back(p);
@@ -1318,6 +1320,7 @@ initial begin
   $display("test %s, RADIX %0d, BUF_FLITS %0d", test, RADIX, BUF_FLITS);
   all_active = test == "throughput";
   order_flow = test inside {"order_disable", "order_held", "role_change_c0"};
+  if (switch_test_known(test)) switch_role_plan(test);
   rounds = test == "reset" ? 2 : 1;
   write_peer_pools = ctrl_test_known(test) || test == "reconfig" || route_test_single_tables(test);
   for (int round = 0; round < rounds; round++) begin

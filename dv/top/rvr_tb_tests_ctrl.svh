@@ -3011,7 +3011,8 @@ function automatic bit ctrl_test_known(string test);
                       "reroute_rate", "mode_reroute", "role_change_load", "epoch_present",
                       "c0_session", "peer_check", "fence_wrap", "session_flap", "role_commit",
                       "linkdown_pick", "peer_reset", "drop_disabled", "crc_cut", "remap_first_hold",
-                      "version_wrap4", "linkdrop_window"} || role_test_known(test);
+                      "version_wrap4", "linkdrop_window"} || role_test_known(test) ||
+      switch_test_known(test);
 endfunction
 
 // tests that bring the router up themselves
@@ -3062,7 +3063,7 @@ function automatic int ctrl_test_id(string test);
     "remap_first_hold": return 42;
     "version_wrap4": return 43;
     "linkdrop_window": return 44;
-    default: return role_test_id(test);
+    default: return role_test_known(test) ? role_test_id(test) : switch_test_id(test);
   endcase
 endfunction
 

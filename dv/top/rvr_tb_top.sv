@@ -209,6 +209,7 @@ module rvr_tb_top;
   `include "rvr_tb_tests_ctrl.svh"
   `include "rvr_tb_tests_edge.svh"
   `include "rvr_tb_tests_role.svh"
+  `include "rvr_tb_tests_switch.svh"
 
 endmodule
 
