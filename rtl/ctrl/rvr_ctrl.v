@@ -173,6 +173,7 @@ module rvr_ctrl #(
   wire [RADIX*2-1:0] cfg_port_role_q;
   wire [RADIX-1:0] cfg_port_enable_q;
   wire [RADIX-1:0] cfg_port_link_en_q;
+  wire [RADIX-1:0] lnk_link_up;
   wire [RADIX-1:0] lnk_link_up_q;
   wire cfg_bank_commit;
   wire lnk_change;
@@ -356,6 +357,7 @@ module rvr_ctrl #(
       .cfg_bank_commit(cfg_bank_commit),
       .rcf_role_pend_q(rcf_role_pend_q),
       .cfg_link_en_q(cfg_link_en_q),
+      .lnk_link_up(lnk_link_up),
       .lnk_link_up_q(lnk_link_up_q),
       .lnk_usable_q(lnk_usable_q),
       .lnk_live_q(lnk_live_q),
@@ -419,7 +421,7 @@ module rvr_ctrl #(
       .out_evt_valid_q(out_evt_valid_q),
       .out_evt_code_q(out_evt_code_q),
       .out_crd_excess_q(out_crd_excess_q),
-      .rvr_link_up(rvr_link_up),
+      .lnk_link_up(lnk_link_up),
       .rvr_in_flit_valid(rvr_in_flit_valid),
       .rvr_in_flit_head(rvr_in_flit_head),
       .rvr_out_flit_valid(rvr_out_flit_valid),

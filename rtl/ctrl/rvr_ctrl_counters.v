@@ -32,7 +32,7 @@ module rvr_ctrl_counters #(
     input wire [  RADIX-1:0] out_evt_valid_q,
     input wire [RADIX*4-1:0] out_evt_code_q,
     input wire [  RADIX-1:0] out_crd_excess_q,
-    input wire [  RADIX-1:0] rvr_link_up,
+    input wire [  RADIX-1:0] lnk_link_up,
     input wire [  RADIX-1:0] rvr_in_flit_valid,
     input wire [  RADIX-1:0] rvr_in_flit_head,
     input wire [  RADIX-1:0] rvr_out_flit_valid,
@@ -103,8 +103,8 @@ module rvr_ctrl_counters #(
       };
       cnt_evt_code_q <= {out_evt_code_q, rte_evt_code_q, inp_rd_evt_code_q, inp_ing_evt_code_q};
       cnt_excess_q <= out_crd_excess_q;
-      cnt_flit_in_q <= rvr_in_flit_valid & rvr_link_up;
-      cnt_head_in_q <= rvr_in_flit_valid & rvr_in_flit_head & rvr_link_up;
+      cnt_flit_in_q <= rvr_in_flit_valid & lnk_link_up;
+      cnt_head_in_q <= rvr_in_flit_valid & rvr_in_flit_head & lnk_link_up;
       cnt_flit_out_q <= rvr_out_flit_valid;
       cnt_head_out_q <= rvr_out_flit_valid & rvr_out_flit_head;
       cnt_clear_q <= clear_now;

@@ -14,6 +14,7 @@ module rvr_ctrl_link #(
     input wire cfg_bank_commit,
     input wire [RADIX-1:0] rcf_role_pend_q,
     output reg [RADIX-1:0] cfg_link_en_q,
+    output wire [RADIX-1:0] lnk_link_up,
     output reg [RADIX-1:0] lnk_link_up_q,
     output reg [RADIX-1:0] lnk_usable_q,
     output reg [RADIX-1:0] lnk_live_q,
@@ -26,6 +27,13 @@ module rvr_ctrl_link #(
 
   `include "rvr_defs.vh"
 
+  // A port counts its link as down until the pin has been low once after reset, as the
+  // input and output ports do. The link enable waits for it too, so that the link layer
+  // ends a session left over from before reset before the port asks for a new one.
+  reg [RADIX-1:0] lnk_down_seen_q;
+
+  assign lnk_link_up = rvr_link_up & lnk_down_seen_q;
+
   reg [RADIX-1:0] usable_next;
   reg [RADIX-1:0] live_next;
   reg [RADIX-1:0] off_next;
@@ -34,11 +42,11 @@ module rvr_ctrl_link #(
 
   always @(*) begin
     for (p = 0; p < RADIX; p = p + 1) begin
-      live_next[p] = rvr_link_up[p] && cfg_port_enable_q[p] &&
+      live_next[p] = lnk_link_up[p] && cfg_port_enable_q[p] &&
           (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] != ROLE_DISABLED);
       off_next[p] = !cfg_port_enable_q[p] || rcf_role_pend_q[p] ||
           (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] == ROLE_DISABLED);
-      usable_next[p] = rvr_link_up[p] && !off_next[p];
+      usable_next[p] = lnk_link_up[p] && !off_next[p];
       role_moved[p] = usable_next[p] && lnk_usable_q[p] &&
           (cfg_port_role_q[p*ROLE_BITS+:ROLE_BITS] != lnk_role_q[p*ROLE_BITS+:ROLE_BITS]);
     end
@@ -50,25 +58,27 @@ module rvr_ctrl_link #(
   // role with the old version.
   wire version_step = cfg_bank_commit || (usable_next != lnk_usable_q) || (|role_moved);
 
-  assign lnk_change_ports = rvr_link_up ^ lnk_link_up_q;
+  assign lnk_change_ports = lnk_link_up ^ lnk_link_up_q;
   assign lnk_change = |lnk_change_ports;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_link_en_q <= {RADIX{1'b0}};
-      lnk_link_up_q <= {RADIX{1'b0}};
-      lnk_usable_q  <= {RADIX{1'b0}};
-      lnk_live_q    <= {RADIX{1'b0}};
-      lnk_off_q     <= {RADIX{1'b1}};
-      lnk_role_q    <= {RADIX{ROLE_DISABLED}};
-      lnk_version_q <= {VERSION_BITS{1'b0}};
+      cfg_link_en_q   <= {RADIX{1'b0}};
+      lnk_down_seen_q <= {RADIX{1'b0}};
+      lnk_link_up_q   <= {RADIX{1'b0}};
+      lnk_usable_q    <= {RADIX{1'b0}};
+      lnk_live_q      <= {RADIX{1'b0}};
+      lnk_off_q       <= {RADIX{1'b1}};
+      lnk_role_q      <= {RADIX{ROLE_DISABLED}};
+      lnk_version_q   <= {VERSION_BITS{1'b0}};
     end else begin
-      cfg_link_en_q <= cfg_port_link_en_q & {RADIX{rte_init_done_q}};
-      lnk_link_up_q <= rvr_link_up;
-      lnk_usable_q  <= usable_next;
-      lnk_live_q    <= live_next;
-      lnk_off_q     <= off_next;
-      lnk_role_q    <= cfg_port_role_q;
+      cfg_link_en_q   <= cfg_port_link_en_q & {RADIX{rte_init_done_q}} & lnk_down_seen_q;
+      lnk_down_seen_q <= lnk_down_seen_q | ~rvr_link_up;
+      lnk_link_up_q   <= lnk_link_up;
+      lnk_usable_q    <= usable_next;
+      lnk_live_q      <= live_next;
+      lnk_off_q       <= off_next;
+      lnk_role_q      <= cfg_port_role_q;
       if (version_step) lnk_version_q <= lnk_version_q + 8'd1;
     end
   end

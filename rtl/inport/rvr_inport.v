@@ -195,6 +195,7 @@ module rvr_inport #(
 
   // ingress
 
+  wire ing_link_up;
   wire ing_link_s1;
   wire ing_link_rise;
   wire ing_valid_s1;
@@ -244,6 +245,7 @@ module rvr_inport #(
       .rvr_in_flit_tail (rvr_in_flit_tail),
       .rvr_in_flit_pool (rvr_in_flit_pool),
       .rvr_in_flit_stomp(rvr_in_flit_stomp),
+      .ing_link_up      (ing_link_up),
       .ing_link_s1      (ing_link_s1),
       .ing_link_rise    (ing_link_rise),
       .ing_valid_s1     (ing_valid_s1),
@@ -396,7 +398,7 @@ module rvr_inport #(
 
   // route request: a new header always, a re-route in a cycle without one
 
-  wire ing_pin_hdr = rvr_in_flit_valid && rvr_link_up && rvr_in_flit_head;
+  wire ing_pin_hdr = rvr_in_flit_valid && ing_link_up && rvr_in_flit_head;
   wire rr_issue;
   wire [DESC_BITS-1:0] rr_desc;
   wire [LIST_BITS-1:0] rr_list;

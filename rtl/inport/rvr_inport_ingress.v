@@ -17,6 +17,7 @@ module rvr_inport_ingress #(
     rvr_in_flit_tail,
     rvr_in_flit_pool,
     rvr_in_flit_stomp,
+    ing_link_up,
     ing_link_s1,
     ing_link_rise,
     ing_valid_s1,
@@ -76,6 +77,7 @@ module rvr_inport_ingress #(
   input wire rvr_in_flit_stomp;
 
   // link state
+  output wire ing_link_up;
   output reg ing_link_s1;
   output wire ing_link_rise;
   output reg ing_valid_s1;
@@ -127,6 +129,19 @@ module rvr_inport_ingress #(
   // events, count per code this cycle
   output reg [EVT_CODES*INC_BITS-1:0] ing_evt_inc;
 
+  // link as the port sees it
+  // We count the link as down until the pin has been low once after reset, because a
+  // link still up when reset ends carries a session whose state reset has cleared.
+  // Every unit that reads the pin keeps the same flag.
+  reg ing_down_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ing_down_seen_q <= 1'b0;
+    else ing_down_seen_q <= ing_down_seen_q || !rvr_link_up;
+  end
+
+  assign ing_link_up = rvr_link_up && ing_down_seen_q;
+
   // ingress register
 
   reg ing_link_q;
@@ -143,14 +158,14 @@ module rvr_inport_ingress #(
       ing_link_s1  <= 1'b0;
       ing_link_q   <= 1'b0;
     end else begin
-      ing_valid_s1 <= rvr_in_flit_valid && rvr_link_up;
-      ing_link_s1  <= rvr_link_up;
+      ing_valid_s1 <= rvr_in_flit_valid && ing_link_up;
+      ing_link_s1  <= ing_link_up;
       ing_link_q   <= ing_link_s1;
     end
   end
 
   always @(posedge clk) begin
-    if (rvr_in_flit_valid && rvr_link_up) begin
+    if (rvr_in_flit_valid && ing_link_up) begin
       ing_data_s1  <= rvr_in_flit_data;
       ing_vc_s1    <= rvr_in_flit_vc;
       ing_head_s1  <= rvr_in_flit_head;

@@ -71,6 +71,15 @@ module rvr_outport_credit (
   localparam [NEXT_BITS-1:0] NEXT_ZERO = {NEXT_BITS{1'b0}};
   localparam [CRD_COUNT_BITS-1:0] RSV_LIMIT = MAX_PKT[CRD_COUNT_BITS-1:0];
 
+  // The link counts as down until the pin has been low once after reset, as at the
+  // input, so that nothing is sent or counted on a link still up from before reset.
+  reg out_down_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_down_seen_q <= 1'b0;
+    else out_down_seen_q <= out_down_seen_q || !rvr_link_up;
+  end
+
   // input register
   reg                      out_crd_valid_q;
   reg [       VC_BITS-1:0] out_crd_vc_q;
@@ -86,7 +95,7 @@ module rvr_outport_credit (
       out_crd_count_q <= CRD_ZERO;
       out_vc_empty_q  <= {VCS{1'b0}};
     end else begin
-      out_link_up_q   <= rvr_link_up;
+      out_link_up_q   <= rvr_link_up && out_down_seen_q;
       out_crd_valid_q <= rvr_out_crd_valid;
       out_crd_vc_q    <= rvr_out_crd_vc;
       out_crd_pool_q  <= rvr_out_crd_pool;

@@ -240,9 +240,10 @@ module rvr_outport_xmit #(
 
   // A flit enters the output register only if the link has stayed up since it was
   // picked. Otherwise a flit picked before a short down and up of the link could
-  // reach the next router after the link came back, ahead of the new credits.
+  // reach the next router after the link came back, ahead of the new credits. The
+  // pin needs no reset flag here, because out_link_up_q is high only once the link
+  // has been seen down after reset.
   wire flit_send;
-
   assign flit_send = pick_valid_s10 && pick_send_s10 && out_link_up_q && rvr_link_up;
 
   // output register

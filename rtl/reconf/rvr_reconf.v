@@ -571,10 +571,12 @@ module rvr_reconf #(
   // shown until 16 cycles after the first credit message of the session, of either
   // pool, so that the whole advertisement is in out_rsv_seen_q first. A message in the
   // cycle of a link fall is ignored, as at the output, because the flag takes the link
-  // registered in the same cycle as the message.
+  // registered in the same cycle as the message. Like every unit that reads the pin, we
+  // count the link as down until it has been low once after reset.
   localparam integer WAIT_AGE_BITS = 5;
   localparam [WAIT_AGE_BITS-1:0] WAIT_AGE_ONE = 1;
   localparam [WAIT_AGE_BITS-1:0] WAIT_AGE_LIMIT = 5'd16;
+  reg [RADIX-1:0] peer_down_seen_q;
   reg [RADIX-1:0] peer_link_q;
   reg [RADIX-1:0] peer_crd_q;
   reg [RADIX-1:0] peer_crd_seen_q;
@@ -603,6 +605,7 @@ module rvr_reconf #(
     integer p;
 
     if (!rst_n) begin
+      peer_down_seen_q <= {RADIX{1'b0}};
       peer_link_q <= {RADIX{1'b0}};
       peer_crd_q <= {RADIX{1'b0}};
       peer_crd_seen_q <= {RADIX{1'b0}};
@@ -611,7 +614,8 @@ module rvr_reconf #(
       peer_none_q <= {RADIX{1'b0}};
       rcf_irq_peer_q <= 1'b0;
     end else begin
-      peer_link_q <= rvr_link_up;
+      peer_down_seen_q <= peer_down_seen_q | ~rvr_link_up;
+      peer_link_q <= rvr_link_up & peer_down_seen_q;
       peer_crd_q <= rvr_out_crd_valid;
       peer_crd_seen_q <= (peer_crd_seen_q | peer_crd_q) & peer_link_q;
       for (p = 0; p < RADIX; p = p + 1) begin
