@@ -74,7 +74,9 @@ module rvr_fv_outport_chk #(
   // write cycle of its grant, so the ghost keeps the credits of the cycle before with
   // the message of that cycle, and this cycle's value is that less the pending take. A
   // message that takes a pool above its limit after the take of its own cycle leaves
-  // the pool at the limit.
+  // the pool at the limit. A link that is up as reset ends counts as down until the
+  // pin has been low once.
+  logic down_seen;
   logic link_d1;
   logic link_d2;
   logic crd_d1_valid;
@@ -103,6 +105,7 @@ module rvr_fv_outport_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      down_seen <= 1'b0;
       link_d1 <= 1'b0;
       link_d2 <= 1'b0;
       crd_d1_valid <= 1'b0;
@@ -114,9 +117,10 @@ module rvr_fv_outport_chk #(
         added[p] <= 1'b0;
       end
     end else begin
-      link_d1 <= rvr_link_up;
+      down_seen <= down_seen || !rvr_link_up;
+      link_d1 <= rvr_link_up && down_seen;
       link_d2 <= link_d1;
-      crd_d1_valid <= rvr_out_crd_valid && rvr_link_up;
+      crd_d1_valid <= rvr_out_crd_valid && rvr_link_up && down_seen;
       crd_d1_vc <= rvr_out_crd_vc;
       crd_d1_pool <= rvr_out_crd_pool;
       crd_d1_count <= rvr_out_crd_count;

@@ -7,7 +7,9 @@ module rvr_inport_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rvr_link_up,
     input logic ing_link_s1,
+    input logic ing_valid_s1,
     input logic ing_wr_valid,
     input logic [$clog2(BUF_FLITS)-1:0] buf_wr_slot,
     input logic lst_rd_valid,
@@ -59,6 +61,19 @@ module rvr_inport_chk #(
   assert property (inp_crd_valid_q |-> inp_crd_count_q != 0);
   a_credit_link_up :
   assert property (inp_crd_valid_q |-> $past(ing_link_s1));
+
+  // A link that is up as reset ends gets no credit and gives no flit until the pin
+  // has been low once.
+  logic down_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) down_seen <= 1'b0;
+    else if (!rvr_link_up) down_seen <= 1'b1;
+  end
+
+  a_credit_after_down :
+  assert property (!down_seen |-> !inp_crd_valid_q);
+  a_flit_after_down :
+  assert property (!down_seen |-> !ing_valid_s1);
 
   // row lane framing
   a_stomp_on_tail :
@@ -385,7 +400,9 @@ bind rvr_inport rvr_inport_chk #(
 ) u_inport_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rvr_link_up     (rvr_link_up),
     .ing_link_s1     (ing_link_s1),
+    .ing_valid_s1    (ing_valid_s1),
     .ing_wr_valid    (ing_wr_valid),
     .buf_wr_slot     (buf_wr_slot),
     .lst_rd_valid    (lst_rd_valid),

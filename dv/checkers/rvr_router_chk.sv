@@ -96,9 +96,22 @@ module rvr_router_chk #(
       logic up_q;
       logic [CNT_BITS-1:0] up_cycles;
       logic [CNT_BITS-1:0] down_cycles;
+
+      // A link that is up when reset ends belongs to a session from before the reset.
+      // The port opens no session on it, so the credit and flit counts below start
+      // at the first rise after the pin has been low.
+      logic down_seen;
+      logic session_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) down_seen <= 1'b0;
+        else if (!up) down_seen <= 1'b1;
+      end
+      wire session = up && down_seen;
+
       always @(posedge clk) begin
         up_q <= up;
-        if (!up) up_cycles <= '0;
+        session_q <= session;
+        if (!session) up_cycles <= '0;
         else if (up_cycles != {CNT_BITS{1'b1}}) up_cycles <= up_cycles + 1'b1;
         if (up) down_cycles <= '0;
         else if (down_cycles != {CNT_BITS{1'b1}}) down_cycles <= down_cycles + 1'b1;
@@ -126,7 +139,7 @@ module rvr_router_chk #(
       logic overflow;
       integer held_total;
       always @(posedge clk) begin
-        if (!up) begin
+        if (!session) begin
           for (int i = 0; i < VCS; i++) begin
             rsv_held[i] = 0;
             in_left[i]  = '0;
@@ -159,7 +172,7 @@ module rvr_router_chk #(
       // never more credits than the buffer
       a_rsv_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          up_q && !overflow |-> rsv_held[0] <= MAX_PKT && rsv_held[1] <= MAX_PKT &&
+          session_q && !overflow |-> rsv_held[0] <= MAX_PKT && rsv_held[1] <= MAX_PKT &&
           rsv_held[2] <= MAX_PKT && rsv_held[3] <= MAX_PKT && rsv_held[4] <= MAX_PKT &&
           rsv_held[5] <= MAX_PKT && rsv_held[6] <= MAX_PKT && rsv_held[7] <= MAX_PKT &&
           rsv_held[8] <= MAX_PKT && rsv_held[9] <= MAX_PKT && rsv_held[10] <= MAX_PKT &&
@@ -168,7 +181,7 @@ module rvr_router_chk #(
 
       a_total_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          up_q && !overflow |-> held_total <= BUF_FLITS)
+          session_q && !overflow |-> held_total <= BUF_FLITS)
       else
         $error("port %0d: %0d credits held by the sender, buffer is %0d", p, held_total, BUF_FLITS);
 
@@ -179,7 +192,7 @@ module rvr_router_chk #(
 
       a_credits_back :
       assert property (@(posedge clk) disable iff (!rst_n)
-          quiescent && up_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !overflow && !in_waiting |->
+          quiescent && session_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !overflow && !in_waiting |->
           held_total == BUF_FLITS)
       else
         $error("port %0d: %0d credits back at quiescence, buffer is %0d", p, held_total, BUF_FLITS);
@@ -204,7 +217,7 @@ module rvr_router_chk #(
       logic out_err;
       always @(posedge clk) begin
         out_err = 0;
-        if (!up) begin
+        if (!session) begin
           for (int i = 0; i < VCS; i++) begin
             out_rsv[i]  = 0;
             out_busy[i] = 0;
@@ -254,13 +267,13 @@ module rvr_router_chk #(
 
       a_out_tail_at_length :
       assert property (@(posedge clk) disable iff (!rst_n)
-          up_q && rvr_out_flit_valid[p] && !rvr_out_flit_head[p] && out_vc < VCS |->
+          session_q && rvr_out_flit_valid[p] && !rvr_out_flit_head[p] && out_vc < VCS |->
           rvr_out_flit_tail[p] == (out_left[out_vc] == 4'd1))
       else $error("port %0d: output tail not at the packet length", p);
 
       a_out_credit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          up_q |-> out_shr >= 0 && out_rsv[0] >= 0 && out_rsv[1] >= 0 && out_rsv[2] >= 0 &&
+          session_q |-> out_shr >= 0 && out_rsv[0] >= 0 && out_rsv[1] >= 0 && out_rsv[2] >= 0 &&
           out_rsv[3] >= 0 && out_rsv[4] >= 0 && out_rsv[5] >= 0 && out_rsv[6] >= 0 &&
           out_rsv[7] >= 0 && out_rsv[8] >= 0 && out_rsv[9] >= 0 && out_rsv[10] >= 0 &&
           out_rsv[11] >= 0)
@@ -268,7 +281,7 @@ module rvr_router_chk #(
 
       a_out_credits_back :
       assert property (@(posedge clk) disable iff (!rst_n)
-          quiescent && up_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !tb_credit_hold[p] |->
+          quiescent && session_q && up_cycles > CNT_BITS'(IDLE_CYCLES) && !tb_credit_hold[p] |->
           out_total >= out_peak)
       else
         $error(
@@ -278,6 +291,17 @@ module rvr_router_chk #(
       a_out_link_down :
       assert property (@(posedge clk) disable iff (!rst_n) settled_down |-> !rvr_out_flit_valid[p])
       else $error("port %0d: flit sent while the link is down", p);
+
+      // no credit and no flit on a link left over from before reset
+      a_no_credit_before_down :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reset_seen && !down_seen |-> !rvr_in_crd_valid[p])
+      else $error("port %0d: credit message before the link was seen down after reset", p);
+
+      a_no_flit_before_down :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reset_seen && !down_seen |-> !rvr_out_flit_valid[p])
+      else $error("port %0d: flit sent before the link was seen down after reset", p);
 
       a_link_up_needs_en :
       assert property (@(posedge clk) disable iff (!rst_n) !rvr_link_en[p] && !up_q |-> !up)

@@ -171,7 +171,9 @@ module rvr_fv_outport #(
   // after a link fall. It follows the unit's one-cycle input register. A take is known
   // in the write cycle of its grant, so the ghost keeps the credits of the cycle before
   // with that cycle's message (base_q), and the credits of this cycle are that less the
-  // pending take.
+  // pending take. A link that is up as reset ends counts as down until the pin has been
+  // low once.
+  reg down_seen_q;
   reg link_d1_q;
   reg link_d2_q;
   reg crd_d1_valid_q;
@@ -226,6 +228,7 @@ module rvr_fv_outport #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      down_seen_q <= 1'b0;
       link_d1_q <= 1'b0;
       link_d2_q <= 1'b0;
       crd_d1_valid_q <= 1'b0;
@@ -234,9 +237,10 @@ module rvr_fv_outport #(
       crd_d1_count_q <= {CRD_COUNT_BITS{1'b0}};
       for (p = 0; p < POOLS; p = p + 1) base_q[p] <= {GHOST_BITS{1'b0}};
     end else begin
-      link_d1_q <= rvr_link_up;
+      down_seen_q <= down_seen_q || !rvr_link_up;
+      link_d1_q <= rvr_link_up && down_seen_q;
       link_d2_q <= link_d1_q;
-      crd_d1_valid_q <= rvr_out_crd_valid && rvr_link_up;
+      crd_d1_valid_q <= rvr_out_crd_valid && rvr_link_up && down_seen_q;
       crd_d1_vc_q <= rvr_out_crd_vc;
       crd_d1_pool_q <= rvr_out_crd_pool;
       crd_d1_count_q <= rvr_out_crd_count;
@@ -305,6 +309,7 @@ module rvr_fv_outport #(
 
   always @(*) begin
     if (rst_n) begin
+      assert (dut.u_credit.out_down_seen_q == down_seen_q);
       assert (dut.out_link_up_q == link_d1_q);
       if (link_d1_q) begin
         assert (dut.u_credit.out_crd_valid_q == crd_d1_valid_q);

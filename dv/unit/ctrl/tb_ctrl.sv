@@ -1745,6 +1745,7 @@ module tb_ctrl #(
     test_link_events();
     test_crd_excess_irq();
     test_counter_reset_first_access();
+    test_link_reset_up();
 
     errors += bfm.error_count;
     if (errors != 0) $fatal(1, "tb_ctrl: FAIL, %0d of %0d checks failed", errors, checks);

@@ -101,12 +101,22 @@
   end
 
   // Flits in count only while the link is up, so they are tallied from the pins as
-  // the design samples them, with the link state of the same cycle.
+  // the design samples them, with the link state of the same cycle. A link that is up
+  // as reset ends counts as down until it has been low once.
+  bit [RADIX-1:0] link_down_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) link_down_seen <= '0;
+    else link_down_seen <= link_down_seen | ~link_up;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < RADIX; p++) begin
-        if (in_flit_valid[p] && link_up[p]) count_port_event(p, OFF_FLIT_IN, cycle);
-        if (in_flit_valid[p] && in_flit_head[p] && link_up[p]) count_port_event(p, OFF_PKT_IN, cycle);
+        if (in_flit_valid[p] && link_up[p] && link_down_seen[p])
+          count_port_event(p, OFF_FLIT_IN, cycle);
+        if (in_flit_valid[p] && in_flit_head[p] && link_up[p] && link_down_seen[p])
+          count_port_event(p, OFF_PKT_IN, cycle);
       end
     end
   end
@@ -571,4 +581,62 @@
     rd_expect(cnt_addr(RADIX - 1, OFF_FLIT_OUT, 1'b0), 0, OKAY, "counter read right after reset");
     check_all_counters("after reset");
     wait (rte_init_done_q);
+  endtask
+
+  // A link that stays up through a reset belongs to a session from before it. Until the
+  // link has been low, the port shows no link, raises no event, counts no flit in and
+  // keeps its link enable low. The fall then raises nothing, and the next rise is an
+  // ordinary link event.
+  task automatic test_link_reset_up();
+    bit [63:0] all_ports;
+    $display("test: reset with every link up");
+    all_ports = '0;
+    for (int p = 0; p < RADIX; p++) all_ports[p] = 1'b1;
+    link_up <= '1;
+    wait_cycles(4);
+    clear_event_bits();
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    model_clear_ports();
+    for (int c = 0; c <= CODES; c++) expected_total[c] = 0;
+    driven_edges.delete();
+    traffic_port <= 0;
+    traffic_mode <= TRAFFIC_ONE_PORT;
+    wait (rte_init_done_q);
+    for (int p = 0; p < RADIX; p++)
+      wr(port_addr(p, PORT_CFG), CFG_ENABLE | ROLE_LOCAL | CFG_LINK_EN, 4'hF, OKAY, "port on");
+    wait_cycles(3);
+    check(cfg_link_en_q == '0, "link enables wait for the links to go down");
+    check(lnk_usable_q == '0, "no port usable on a link left up through reset");
+    rd_expect(LINK_EVENT0, 0, OKAY, "no link event at release");
+    rd_expect(LINK_EVENT1, 0, OKAY, "no link event at release");
+    rd_expect(IRQ_STATUS, 0, OKAY, "no link interrupt at release");
+    for (int p = 0; p < RADIX; p++)
+      rd_expect(port_addr(p, PORT_STATUS), {4'd0, vc_empty[p*12+:12], 16'd0}, OKAY,
+                "PORT_STATUS with the link left up through reset");
+    traffic_mode <= TRAFFIC_IDLE;
+    wait_cycles(4);
+    check_all_counters("flits of the old session");
+
+    link_up <= '0;
+    wait_cycles(4);
+    rd_expect(LINK_EVENT0, 0, OKAY, "no link event at the fall");
+    rd_expect(LINK_EVENT1, 0, OKAY, "no link event at the fall");
+    rd_expect(IRQ_STATUS, 0, OKAY, "no link interrupt at the fall");
+    check(cfg_link_en_q == all_ports[RADIX-1:0], "link enables once the links are down");
+
+    link_up <= '1;
+    wait_cycles(4);
+    rd_expect(LINK_EVENT0, all_ports[31:0], OKAY, "link event at the rise");
+    rd_expect(LINK_EVENT1, all_ports[63:32], OKAY, "link event at the rise");
+    rd_expect(IRQ_STATUS, 1 << IRQ_LINK, OKAY, "link interrupt at the rise");
+    for (int p = 0; p < RADIX; p++)
+      rd_expect(port_addr(p, PORT_STATUS), {4'd0, vc_empty[p*12+:12], 13'd0, 3'b111}, OKAY,
+                "PORT_STATUS after the rise");
+
+    link_up <= '0;
+    for (int p = 0; p < RADIX; p++) wr(port_addr(p, PORT_CFG), 0, 4'hF, OKAY, "port off");
+    wait_cycles(4);
+    clear_event_bits();
   endtask

@@ -18,7 +18,7 @@ INPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(V
 
 # test name and seed
 INPORT_RUNS := smoke:1 random:1 random:2 random:3 bank:1 forced:1 forced:2 early_hdr:1 crc:1 crc:2 overflow:1 \
-  fill:1 link_flap:1 advert:1 localhop:1 reroute:1 reroute:2 reset:1 rate:1 version_wrap:1 remap_fence:1 reroute_rate:1 session:1 \
+  fill:1 link_flap:1 advert:1 localhop:1 reroute:1 reroute:2 reset:1 reset_up:1 rate:1 version_wrap:1 remap_fence:1 reroute_rate:1 session:1 \
   session_full:1 fence_wrap:1
 
 .PHONY: test-inport test-inport-build

@@ -431,6 +431,80 @@ task automatic test_reset();
   finish_test("reset");
 endtask
 
+// Reset while the link stays up: the link belongs to a session from before the reset,
+// so the input takes in none of its flits and returns no credit until the link has
+// been low. The next rise advertises the whole buffer once.
+task automatic force_flit(int vc, bit head, int len);
+  bit [511:0] f = raw_flit(9999, 1, 64'd0);
+  if (head) f[25:22] = 4'(len);
+  force_data = f;
+  force_vc = 4'(vc);
+  force_head = head;
+  force_tail = 1'b0;
+  force_pool = 1'b1;
+  force_stomp = 1'b0;
+  force_valid = 1;
+  while (force_valid) wait_cycles(1);
+endtask
+
+bit old_watch = 0;
+int old_lookups;
+always @(posedge clk) if (old_watch && dut.inp_rte_valid_s1) old_lookups++;
+
+task automatic test_reset_up();
+  int first;
+  start();
+  for (int i = 0; i < 100; i++) void'(random_packet(i % VCS, i % 4));
+  wait_cycles(150);
+  rst_n = 1'b0;
+  foreach (pkts[i]) pkts[i].inject_cycle = -1;
+  reset_models();
+  wait_cycles(3);
+  foreach (evt_ing[e]) begin
+    evt_ing[e] = 0;
+    evt_rd[e]  = 0;
+  end
+  adv_msgs = 0;
+  adv_sh   = 0;
+  foreach (adv_rsv[v]) adv_rsv[v] = 0;
+  adv_watch = 1;
+  old_lookups = 0;
+  old_watch = 1;
+  rst_n = 1'b1;
+
+  // the rest of an old packet and a new header, as the far end still sends them
+  force_flit(2, 1'b0, 0);
+  force_flit(2, 1'b0, 0);
+  force_flit(5, 1'b1, 3);
+  force_flit(5, 1'b0, 0);
+  wait_cycles(40);
+  old_watch = 0;
+  if (adv_msgs != 0) fail($sformatf("%0d credit messages on the link left up through reset", adv_msgs));
+  if (dut.u_credit.crd_alloc_total != 0)
+    fail($sformatf("%0d flits allocated from the old session", dut.u_credit.crd_alloc_total));
+  for (int e = 1; e < EVT_CODES; e++)
+    if (evt_total(e) != 0) fail($sformatf("event %0d counted %0d times from the old session", e, evt_total(e)));
+  if (old_lookups != 0) fail($sformatf("%0d route lookups from the old session", old_lookups));
+
+  // the link falls and comes back: one whole advertisement
+  link_up = 1'b0;
+  wait_cycles(5);
+  link_up = 1'b1;
+  wait_cycles(30);
+  adv_watch = 0;
+  if (adv_msgs != VCS + 1) fail($sformatf("advertisement took %0d messages", adv_msgs));
+  foreach (adv_rsv[v])
+    if (adv_rsv[v] != MAX_PKT) fail($sformatf("VC %0d advertised %0d", v, adv_rsv[v]));
+  if (adv_sh != BUF_FLITS - VCS * MAX_PKT) fail($sformatf("shared advertised %0d", adv_sh));
+
+  while (!init_done) wait_cycles(1);
+  load_tables();
+  first = pkts.size();
+  for (int i = 0; i < 100; i++) void'(random_packet(i % VCS, i % 4));
+  expect_modes_from(first);
+  finish_test("reset_up");
+endtask
+
 function automatic void expect_modes_from(int first);
   foreach (pkts[i]) begin
     int reason;

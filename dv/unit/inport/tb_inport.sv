@@ -1055,6 +1055,7 @@ module tb_inport;
       "fence_wrap": test_fence_wrap();
       "reroute_rate": test_reroute_rate();
       "reset": test_reset();
+      "reset_up": test_reset_up();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $finish;

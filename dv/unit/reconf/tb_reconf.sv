@@ -893,11 +893,12 @@ module tb_reconf;
     rd_expect(RCF_PORTS0, 32'h2, "written");
   endtask
 
-  // A miss that is live as reset ends raises nothing until the grace after the first
-  // credit message of the session has passed.
+  // A link that is still up as reset ends belongs to a session from before the reset.
+  // Its credit messages start no grace and raise nothing. Once the link has fallen and
+  // risen, the first message of the new session starts the grace as usual.
   task automatic test_peer_at_reset();
     bit [1:0] bits;
-    $display("test: peer reserved miss present as reset ends");
+    $display("test: peer reserved miss and a link that stays up through reset");
     rst_n = 1'b0;
     rsv_seen = '1;
     rsv_seen[1*12+:12] = 12'h001;
@@ -906,14 +907,25 @@ module tb_reconf;
     tick(3);
     clear_trace();
     rst_n = 1'b1;
-    for (int k = 0; k < 30; k++) begin
+    for (int k = 0; k < 10; k++) begin
       peer_read(1, bits);
       check(bits == 2'b00, $sformatf("after reset, no message: bits read %b", bits));
       tick();
     end
-    check(peer_irqs == 0, $sformatf("no interrupt before a message, saw %0d", peer_irqs));
     credit(1);
-    peer_grace(1, 2'b01, "first message after reset");
+    for (int k = 0; k < 30; k++) begin
+      peer_read(1, bits);
+      check(bits == 2'b00, $sformatf("old session message: bits read %b", bits));
+      tick();
+    end
+    check(peer_irqs == 0, $sformatf("no interrupt on the old session, saw %0d", peer_irqs));
+
+    link_up[1] = 1'b0;
+    tick(4);
+    link_up[1] = 1'b1;
+    tick(2);
+    credit(1);
+    peer_grace(1, 2'b01, "first message after the link came back");
     tick(2);
     check(peer_irqs == 1, $sformatf("one interrupt after the grace, saw %0d", peer_irqs));
     link_up = '0;
