@@ -150,9 +150,11 @@ keeps driving the last vector it received.
 register bit is clear, and while the port's input has four class 0 sessions
 pending with its link down (see Class 0 order). After ``rvr_link_en`` falls,
 the link layer takes ``rvr_link_up`` low at its own pace, and it does not
-raise it while ``rvr_link_en`` is low. It keeps ``rvr_link_up`` low for at
-least four cycles after it falls, and may raise it at any time after that
-while ``rvr_link_en`` is high. A link joins two ends, and it trains only while
+raise it while ``rvr_link_en`` is low. Its pace must be finite whatever the
+far end does, because after a reset a port waits for that fall (see Reset).
+The link layer keeps ``rvr_link_up`` low for at least four cycles after it
+falls, and may raise it at any time after that while ``rvr_link_en`` is high.
+A link joins two ends, and it trains only while
 ``rvr_link_en`` is high at both of them, so neither end sees ``rvr_link_up``
 rise while the other end holds its link enable low. ``rvr_link_up`` can fall at any time, including in the middle of a
 packet in either direction. The link layer must show every drop to both
@@ -777,14 +779,53 @@ Reset
 While it is asserted and for two cycles after it is released, every
 ``rvr_link_en`` is low, no credit is sent, every AXI ready and response valid
 signal (including ``bvalid`` and ``rvalid``) is low and arriving flits are
-ignored. After release every register holds its reset
-value, the link-enable outputs follow the ``link_en`` register bits (all clear
-after reset), and the first AXI access after release completes normally.
-After reset the router clears its group tables, which takes 1,024 cycles.
-Until ``BANK_STATUS.init_done`` is set, ``rvr_link_en`` stays low and table
-commands return SLVERR. Register accesses work at once. A reset in the middle
-of traffic loses every packet inside the router. Because the links go down,
-the neighbours drop their credits and wait for a new advertisement.
+ignored. After release every register holds its reset value, and the first AXI
+access after release completes normally. After reset the router clears its
+group tables, which takes 1,024 cycles. Until ``BANK_STATUS.init_done`` is set,
+``rvr_link_en`` stays low and table commands return SLVERR. Register accesses
+work at once. From then on each link-enable output follows its ``link_en``
+register bit (all clear after reset), except while the port waits for its link
+to go down as described below.
+
+A reset in the middle of traffic loses every packet inside the router. The
+link enables fall with ``rst_n``, so the link layer takes every link down. The
+neighbours drop their credits, and each link comes back as a new session that
+opens with a full advertisement.
+
+The link layer takes a link down at its own pace, so a link can still be up
+when reset ends. Its flits and credits belong to a session whose state the
+reset has cleared, so the port counts such a link as down until it has seen
+``rvr_link_up`` low. Let d be the first cycle, from the third cycle after
+release on, in which ``rvr_link_up`` of the port reads low. Up to and including
+cycle d the port:
+
+* ignores every arriving flit, returns no credit for it and counts it in no
+  counter,
+* sends no credit message and no flit, and ignores every credit message,
+* is in no live or candidate set, and reads 0 in ``PORT_STATUS`` bits 0 to 2
+  and in ``PORT_RCF`` bits 16 to 29,
+* sets no ``LINK_EVENT`` bit and neither ``IRQ_STATUS`` bit 2 nor bit 8, at
+  release or when the link falls,
+* keeps ``rvr_link_en`` low.
+
+``rvr_link_en`` can rise from cycle d + 2, when ``init_done`` and the
+``link_en`` bit allow it. The next rise of ``rvr_link_up`` is an ordinary rise.
+It sets the port's ``LINK_EVENT`` bit, starts a new link session and is
+answered with a full advertisement, and credit conservation holds again from
+that rise. A link
+that is down when reset ends reads low in the third cycle after release, so for
+it nothing changes. Everywhere else in this document the link state of a port,
+and each rise or fall of ``rvr_link_up``, means the link as the port counts it.
+
+For example, ``rst_n`` is low for one cycle, and the link layer takes
+``rvr_link_up`` low 12 cycles after ``rvr_link_en`` falls. The link is then
+still up for about ten cycles after release. The port sends nothing in that time and
+ignores what arrives, while the far end, which will see the link fall, keeps
+the credits of the old session until then and zeroes them at the fall. Once
+software sets ``link_en`` after ``init_done``, the link trains again and the
+port advertises its whole buffer to a neighbour that holds no credit for it.
+A link layer that never takes the link down keeps the port out of service,
+and ``PORT_STATUS`` reads as for a link that is down.
 
 Registers
 ---------
@@ -1054,7 +1095,7 @@ table's layout to zero.
      - ``PORT_STATUS``
      - RO
      - 0, [27:16] live
-     - [0] link up, [1] in the candidate sets (usable and no role change pending, see Routing), [2] link enable (the ``PORT_CFG`` bit once ``init_done`` is set; the hold of the session rule shows only as a link that stays down), [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
+     - [0] link up, [1] in the candidate sets (usable and no role change pending, see Routing), [2] link enable (the ``PORT_CFG`` bit once ``init_done`` is set and, after a reset, once the link has been seen down, see Reset; the hold of the session rule shows only as a link that stays down), [3] role change pending, [27:16] VC-empty vector received from the next router (live, so it reads the neighbour's value rather than zero after reset)
    * - +0x14
      - ``PORT_RCF``
      - RO
