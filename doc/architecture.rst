@@ -2381,6 +2381,66 @@ so it cannot wrap before the comparison. Above the limit the counter loads
 the limit, and ``out_crd_excess_q`` pulses one cycle later. A message in the
 cycle of a link fall is ignored as before and never counts as an excess.
 
+Links left up through a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link that is still up when reset ends carries a session whose state the
+reset has cleared. The neighbour still holds credits for our buffer, and the
+flits and credits that arrive belong to packets we no longer know. The link
+layer ends such a link once it sees ``rvr_link_en`` low, and we count the link
+as down until then. Every unit that reads ``rvr_link_up`` keeps one flag per
+port, cleared by reset and set once the pin has been sampled low, and uses the
+pin ANDed with its flag wherever it used the pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - unit
+     - flag
+     - what takes the gated pin
+   * - ``rvr_inport_ingress``
+     - ``ing_down_seen_q``
+     - ``ing_link_s1``, ``ing_valid_s1`` and the ingress data enable, and through ``ing_link_up`` the route lookahead (``ing_pin_hdr``)
+   * - ``rvr_outport_credit``
+     - ``out_down_seen_q``
+     - ``out_link_up_q``, and with it the counters, the reserved-seen bits, the allocator and the transmit
+   * - ``rvr_ctrl_link``
+     - ``lnk_down_seen_q``
+     - ``lnk_link_up`` (flits and headers in), ``lnk_link_up_q``, the live and usable masks, ``LINK_EVENT`` and ``cfg_link_en_q``
+   * - ``rvr_reconf``
+     - ``peer_down_seen_q``
+     - ``peer_link_q``, and with it the peer grace
+
+``rvr_outport_xmit`` ANDs the raw pin with ``out_link_up_q``, which is high
+only when the output's flag is set, so it needs no flag of its own.
+
+The copies agree whenever it matters. Each is set by the first low sample
+after its unit leaves reset. Once the pin is low it stays low until a rise,
+and a rise needs ``rvr_link_en`` high, which comes at least 1,024 cycles after
+the control plane leaves reset and only once the control plane's own flag is
+set. So even units that left reset a few cycles apart have all seen the same
+low before the next rise. A link that is down when reset ends is sampled low
+in the first cycle out of reset, and every later rise finds the flags set, so
+the gate adds no cycle to a rise or a fall.
+
+The link enable waits for the flag too. Without it, software could set
+``link_en`` again after ``init_done`` while a slow link layer still held the
+old session, and such a link layer may then never take the link down, which
+would leave the port out of service for good. With it, the enable stays low
+for as long as the link layer needs to end the session.
+
+For example, with a one-cycle reset and a link layer that takes the link down
+12 cycles after the enable falls, the flags stay clear for about nine cycles
+after the units leave reset. The input sends no credit and drops the flits
+that arrive, the output adds none of the credit messages, no grace starts and
+no link event is raised. The fall sets the flags, and the next rise is an
+ordinary one with a full advertisement.
+
+The cost is 4 x RADIX flops and one gate per use. We keep a copy in each unit
+rather than one flag at the top level, so that no new net crosses the top
+level and each unit's own testbench sees the rule.
+
 Adaptive selection
 ------------------
 

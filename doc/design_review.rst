@@ -951,3 +951,47 @@ built after them.
      - low
      - Rows on changed lines keep their fault and take the new line. A row whose line is gone leaves the table by its rule, with the reason given.
      - ``make mutants-ci`` on the rows of the changed files
+
+Review of a link that stays up through a reset
+----------------------------------------------
+
+The rule that a port counts a link still up as reset ends as down until it
+has seen ``rvr_link_up`` low (interface, Reset, and the microarchitecture's
+Links left up through a reset) was reviewed before its RTL was written. The
+cases worked were a one-cycle reset with the link falling 12 cycles after the
+enable, a long reset with the link falling inside it, a link that falls in the
+first cycle after reset, credit messages and flits of the old session after
+reset, the link enable and the session rule, and the control plane's events
+and interrupts. The review found no fault in the rule or in where it is
+enforced. Its findings are below, and the tests named were run on the RTL
+built after them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-1
+     - The reconfiguration unit test of a peer miss live as reset ends keeps the link up through the reset and expects the first credit message after the release to start the grace, then bit 28 and one interrupt. Under the new rule that message belongs to no session, so the test fails.
+     - medium
+     - The test follows the rule. A message on the link left up through reset gives no bit and no interrupt, and once the link has fallen and risen the first message starts the grace, which ends in bit 28 and one interrupt.
+     - ``make test-reconf`` (``test_peer_at_reset``)
+   * - LR-2
+     - A link layer that does not take the link down after the enable falls, for example one that reads the enable only as leave to train, keeps a port that was reset with its link up out of service for good. ``PORT_STATUS`` then reads exactly as for a link that is down and training, so software cannot tell a stuck link layer from a slow one.
+     - low
+     - No new register bit. The interface (Link channels) makes it the link layer's duty to take the link down within a finite time after the enable falls, and the Reset section states the outcome. The reading that cannot be told apart is listed in the known issues.
+     - Document only
+   * - LR-3
+     - The interface did not say that link events, ``PORT_STATUS``, ``PORT_RCF`` and the flits-in counters follow the port's view of the link, when the link enable may rise after the first low sample, or from when credit conservation holds again.
+     - low
+     - The Reset section states them. The flits-in and headers-in counters take the gated pin itself, not its registered copy, so a flit in the cycle of a rise is counted. The router checker starts its credit counts at the first rise after the link has been low.
+     - ``make test-ctrl`` (``test_link_reset_up``), ``make test-top`` (``reset_link_up``)
+   * - LR-4
+     - The credit model has no reset of a receiver, so this case is not model-checked.
+     - low
+     - Not added. The models document lists it among what the models leave out.
+     - Document only

@@ -194,6 +194,8 @@ Weaknesses
      - The prefetch reads the half of the group table that the lookup is not using. Under back-to-back headers whose targets are all in one half, Valiant intermediate groups come only from the other half.
    * - hint broadcast width
      - Kept at full width (``doc/architecture.rst``, Broadcast width). The 2,560 nets and their 163,840 sink pins are counted in the top-level netlist (``make synth-rvr_router``), but the wire length and repeater count are estimated from the unit areas, with no layout of the top level. Per-row replication of the broadcast register is not built.
+   * - link left up through a reset
+     - After a reset a port counts a link that is still up as down until ``rvr_link_up`` has been low, and keeps ``rvr_link_en`` low until then (interface, Reset). A link layer that never takes the link down keeps the port out of service, and ``PORT_STATUS`` reads exactly as for a link that is down and training, so software cannot tell a stuck link layer from a slow one (design review LR-2). No register shows the pin itself. The interface makes the fall within a finite time a duty of the link layer.
    * - credit excess on the shared pool
      - An output detects excess shared credits against ``PORT_DS_POOL``, whose reset value describes a peer of the product build with every VC reserved (404 flits). A peer with a smaller shared pool can over-return by up to the difference unnoticed until software writes the peer's size. Reserved credits are checked exactly.
    * - per-port counter timing

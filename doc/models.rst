@@ -540,6 +540,9 @@ What the models leave out
 * Neither model covers CRC, stomping (the stomp of a cut packet's last
   filler is not modelled), reset, classes 1 to 3, multi-flit packets in the
   ordering model, route changes in the next router or a second class 0 level.
+  A receiver that is reset while its link stays up, and waits for the link to
+  go down before it advertises again, is therefore not checked by the credit
+  model.
 * The ordering model allows two version steps, so the 8-bit wrap of the route
   version is not modelled. A class 0 packet that stays in the switch while the
   version moves on by exactly 256 would compare equal to a newer tag, and the

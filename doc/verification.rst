@@ -549,6 +549,8 @@ taking its whole length.
      - no output flit from the third cycle in which ``rvr_link_up`` reads low
    * - ``a_link_up_needs_en``
      - a link model never raises the link while link enable is low
+   * - ``a_no_credit_before_down``, ``a_no_flit_before_down``
+     - after reset no credit message and no output flit on a port until its ``rvr_link_up`` has been low, so a link left up through the reset opens no session
    * - ``a_link_en_reset``, ``a_axi_ready_reset``, ``a_no_credit_reset``
      - link enable, AXI ready and credits stay low in reset and for two cycles after it
    * - ``a_axi_resp_reset``
@@ -574,7 +576,10 @@ lowered below the wait check the exact held time (controller cycles plus one)
 of a swap and of an abort.
 
 Credit conservation is suspended on a port between a credit overflow and the
-next link-up, as the Credit protocol section allows. ``a_out_link_down`` and
+next link-up, as the Credit protocol section allows. After reset the checker's
+credit counts of a port start at the first rise of ``rvr_link_up`` after it has
+been low, because a link left up through the reset carries credits of a
+session that the reset has ended (interface, Reset). ``a_out_link_down`` and
 ``a_crd_link_down`` follow Link channels of the interface: a flit or a credit
 message may cross the pins in the first and second cycle in which
 ``rvr_link_up`` reads low, and none may from the third. The link model checks

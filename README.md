@@ -39,7 +39,7 @@ Built and tested in this release:
 - reconfiguration controller: VC remaps under traffic walked port by port with a quiesce bound of at most 256 cycles (proved at radix 4, floor of 4 cycles), abort before the swap with a status code and interrupt, the class 0 header fence at the output, class-mode writes that refuse class 0, role changes of usable ports as a hardware operation (the port leaves the candidate sets, its own packets drain on per-output route counts, then the new role is put in force, with status, time-out, abort and interrupt), sticky epoch-seen flags and epoch-present flags, and peer checks (a remap or `PORT_VC_MAP` write onto a VC the next router does not reserve is refused, and a peer that reserves nothing raises an interrupt), and a `PORT_VC_MAP` write that moves a class 0 entry is refused while the link is up
 - AXI4-Lite control plane with the register map of `doc/interface.rst`, bank commands, indirect table access and three interrupt lines with status, enable, write-one-to-clear and per-port link and credit-excess events
 - statistics: 64-bit counters per port of packets and flits in and out and of every event code (each drop reason among them), taking every event of every port in every cycle, plus 64-bit event totals over all ports
-- link-enable outputs held low in reset and until the group tables are cleared
+- link-enable outputs held low in reset and until the group tables are cleared, and a link that stays up through a reset counted as down, with its link enable low, until it has gone down, so that it opens no session
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
 This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 123 ps on this tree and 89 ps at best, and the tile by 43 ps, while the top level meets setup with 362 ps), the basic gate-level test (`make gates-top`) passed on an earlier netlist and has not been run on the netlist of commit 96d0f8d, on which `make gates-reset` passes, and at radix 16 the output port, the column pool, the input buffer, the reconfiguration controller and the glue of four units have no clean layout. `doc/known_issues.rst` lists every open point.
