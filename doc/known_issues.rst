@@ -4,8 +4,8 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built. Two top-level tests of CI are known failures (see Known failing
-tests). This tree is not a
+built. One top-level test of CI is listed as a known failure (see Known
+failing tests). This tree is not a
 release: timing at 450 MHz is not closed at radix 64 (after the attempts
 on their new microarchitecture the input port misses by 899 ps, the output
 port by 89 ps and the tile by 43 ps, each as its best figure, while the top
@@ -67,18 +67,8 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-Two tests fail and are listed in ``TOP_XFAIL``.
+One test is listed in ``TOP_XFAIL``.
 
-* ``reset_link_up``: after a reset that ends while a link is still up, the
-  input advertises its whole buffer although its ``rvr_link_up`` never fell.
-  With the link taken low 12 cycles after ``rvr_link_en`` falls and a
-  one-cycle reset, every input sends reserved messages of 9 credits for VC 0,
-  1, 2 and on in consecutive cycles, which the link models see from the sixth
-  cycle after the release. They then hold 18 reserved credits on a VC, and
-  ``a_rsv_bound`` of ``rvr_router_chk`` fires. The same
-  happens with the link taken low 40 cycles after the fall and with an 8-cycle
-  reset and a fall 40 cycles after link enable. The rounds whose link falls
-  inside the reset, or 4 cycles after an 8-cycle reset, pass.
 * ``misroute_dest``: a non-minimal packet in phase 1 that arrives over a
   global port in its destination group, with another Valiant group, is
   dropped and counted as ``DROP_MISROUTE``. The Containment section counts a
@@ -106,9 +96,9 @@ pnr). ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d,
 and ``make gates-top`` passed on the netlist of commit d87da08 and has not
 been run on a later one.
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` holds the two tests above. Every other
-top-level test of CI passed in ``make -j4 test-top`` on the tree before they
-were added (61 runs and the link model self-test). On an
+``TOP_XFAIL`` in ``dv/top/top.mk`` holds the test above. Every other
+top-level test of CI passed in ``make -j4 test-top`` on the tree before it
+was added (61 runs and the link model self-test). On an
 idle router with ``QUIESCE_BOUND`` at 4, ``remap_first_hold`` remaps class 1
 level 0 at local port 1 in cycle w, the command's cycle, with one class 1
 packet from terminal port 0 in each trial. The testbench notes a packet's
