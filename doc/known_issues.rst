@@ -4,8 +4,7 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built. One top-level test of CI is listed as a known failure (see Known
-failing tests). This tree is not a
+built. No top-level test of CI is a known failure. This tree is not a
 release: timing at 450 MHz is not closed at radix 64 (after the attempts
 on their new microarchitecture the input port misses by 899 ps, the output
 port by 89 ps and the tile by 43 ps, each as its best figure, while the top
@@ -67,15 +66,17 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-One test is listed in ``TOP_XFAIL``.
+No test is a known failure. ``reset_link_up`` failed until a port counted a
+link that is still up as reset ends as down until it had been low (interface,
+Reset). Before that, with the link taken low 12 cycles after ``rvr_link_en``
+falls and a one-cycle reset, every input advertised its whole buffer from the
+sixth cycle after the release although its ``rvr_link_up`` never fell, so the
+link models held 18 reserved credits on a VC and ``a_rsv_bound`` of
+``rvr_router_chk`` fired.
 
-* ``misroute_dest``: a non-minimal packet in phase 1 that arrives over a
-  global port in its destination group, with another Valiant group, is
-  dropped and counted as ``DROP_MISROUTE``. The Containment section counts a
-  misroute only in a group that is neither its Valiant group nor its
-  destination group. The minimal packet and the one whose Valiant group is
-  our own leave on port 0, and a packet in neither group is dropped and
-  counted, as they should be.
+``misroute_dest`` failed until a non-minimal packet in phase 1 was accepted
+in its destination group. Before that it was dropped and counted as
+``DROP_MISROUTE`` there whenever its Valiant group was another group.
 
 ``remap_first_hold`` failed until the
 controller read the output's queue activity live (``out_ql_active``) from its
@@ -96,9 +97,9 @@ pnr). ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d,
 and ``make gates-top`` passed on the netlist of commit d87da08 and has not
 been run on a later one.
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` holds the test above. Every other
-top-level test of CI passed in ``make -j4 test-top`` on the tree before it
-was added (61 runs and the link model self-test). On an
+``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
+passes at RADIX 4 on this tree (``make -j2 test-top``, 64 runs and the link
+model self-test). On an
 idle router with ``QUIESCE_BOUND`` at 4, ``remap_first_hold`` remaps class 1
 level 0 at local port 1 in cycle w, the command's cycle, with one class 1
 packet from terminal port 0 in each trial. The testbench notes a packet's

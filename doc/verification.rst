@@ -645,8 +645,8 @@ legal.
      - reset in the middle of traffic with the links otherwise up, an AXI read in the first cycle after release, full bring-up and traffic again
      - reset under traffic, links and credits coming back
    * - ``reset_link_up``
-     - eight rounds, each on an idle router whose senders hold every credit (9 reserved per VC and the shared pool). The link models keep every link up through the reset and take it low 1, 12 or 40 cycles after ``rvr_link_en`` falls, with a reset of one cycle or of 8 cycles, so that the link falls inside the reset or after it. In the last two rounds (40 cycles, both reset lengths) terminal input 0 has sent 3 flits of a 9-flit packet with another behind it on the same VC when the reset starts, so that the rest of the old session reaches the router after the release. No input may send a credit message from the release until its link is first seen low. After the bring-up every input must send exactly one message per pool (9 credits for each VC and ``BUF_FLITS`` - 108 shared) in consecutive cycles, and random traffic then runs with ``rvr_router_chk`` watching the credits. For the old session the flits taken after the release, ``CNT_FLIT_IN``, ``CNT_PKT_IN``, ``FRAMING`` and ``PORT_STATUS`` of the input are printed, not checked, and the counters and scoreboard are cleared before the bring-up. ``+RESET_ROUND=n`` runs one round
-     - reset with a link that stays up, link falling inside and after the reset, old-session flits after the release
+     - nine rounds, each on an idle router whose senders hold every credit (9 reserved per VC and the shared pool). The link models keep every link up through the reset and take it low 1, 12 or 40 cycles after ``rvr_link_en`` falls, with a reset of one cycle or of 8 cycles, so that the link falls inside the reset or after it. In two rounds (40 cycles, both reset lengths) terminal input 0 has sent 3 flits of a 9-flit packet with another behind it on the same VC when the reset starts, so that the rest of the old session reaches the router after the release. In the rounds of 40 cycles the link model of port 1 also sends a reserved message of 9 credits for VC 0 after the release. In the last round the links stay up for 1,500 cycles, so software has set link enable again before they fall. The rules of the Reset section are checked for every port up to the first cycle in which its link is seen low: no credit message and no flit out, ``rvr_link_en`` low up to the cycle after, ``PORT_STATUS`` bits 2:0 and ``PORT_RCF`` bits 29:16 zero in reads after the release, no count of the old session's flits in the input's counters, and once the links are down no ``LINK_EVENT`` bit, no ``CRD_EXCESS`` and none of ``IRQ_STATUS`` bits 2, 5 and 8. After the bring-up every input must send exactly one message per pool (9 credits for each VC and ``BUF_FLITS`` - 108 shared) in consecutive cycles, and random traffic then runs with ``rvr_router_chk`` watching the credits. ``+RESET_ROUND=n`` runs one round
+     - reset with a link that stays up, link falling inside and after the reset, old-session flits and credits after the release, link enable set before the link falls
    * - ``contain``
      - unprogrammed group and terminal entries, hop count above and at the limit, minimal packet in phase 1 in a foreign group, Valiant packet in its intermediate group, local flag set (at RADIX 16 a router entry with disabled port 15 beside local ports gives ``DROP_DISABLED``, as the disabled port counts and the local ones do not), then headers naming an open bank
      - every containment reason, re-stamp, escalation filter
@@ -1237,6 +1237,8 @@ shows.
      - every run passes, with the figures of commit 142ae5d: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle with 57,172 packets and 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The build took 8.1 minutes of wall time at four jobs (2.8 GB), the runs 19.4 minutes
    * - ``make -j6 test-top-r16 latency`` on commit 9621a42, without coverage
      - pass, 16 runs (the ten of before, ``hint_values`` and the five role tests), 13 minutes of wall time for the build and the runs. ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``
+   * - a link that stays up through a reset counted as down until it has been low: ``make test-inport``, ``test-ctrl-r4``, ``test-reconf``, ``test-outport``, ``lint-format``, ``lint-r4``, ``lint-r16``, the sby runs of ``outport``, ``outport_link``, ``inport_credit``, ``reconf`` and ``quiesce`` (prove and cover), the mutant rows on the changed files, and ``make -j2 test-top`` with ``reset_link_up`` and ``misroute_dest``
+     - pass. ``test-inport`` 26 runs with the new ``reset_up``, ``test-ctrl-r4`` 9,345 checks with ``test_link_reset_up``, ``test-reconf`` with ``test_peer_at_reset`` changed to the new rule, ``test-outport`` 50 runs. The three new unit cases fail on the RTL before the change (``a_flit_after_down`` of ``rvr_inport_chk`` in ``reset_up``, link status, events and enables in ``test_link_reset_up``, bit 28 on the old session in ``test_peer_at_reset``). Every proof proved and every cover reached. M005, M006, M022 to M024, M031, M032, M042, M044 and M049 killed, M019, M021, M034 and M043 proved equivalent. ``test-top`` 64 runs and the link model self-test, throughput 0.9632, latency 12 cycles. ``lint-r64`` and the RADIX 16 and 64 top-level sets were not run
 
 Coverage
 --------
