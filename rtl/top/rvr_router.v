@@ -135,12 +135,26 @@ module rvr_router #(
   localparam integer MAP_BITS = CLASSES * LEVELS * VC_BITS;
 
   // reset
-  wire rst_n_sync;
+  // Every unit instance takes its reset from a release flop of its own, which can be
+  // placed beside it, so that the top level times recovery and removal at each unit.
+  localparam integer RST_CTRL = 0;
+  localparam integer RST_RECONF = 1;
+  localparam integer RST_COUNT = 2;
+  localparam integer RST_BCAST = 3;
+  localparam integer RST_DEPART = 4;
+  localparam integer RST_INPORT = 5;
+  localparam integer RST_OUTPORT = RST_INPORT + RADIX;
+  localparam integer RST_TILE = RST_OUTPORT + RADIX;
+  localparam integer RST_COPIES = RST_TILE + TILES;
 
-  rvr_reset_sync u_reset_sync (
+  wire [RST_COPIES-1:0] rst_n_unit;
+
+  rvr_reset_sync #(
+      .COPIES(RST_COPIES)
+  ) u_reset_sync (
       .clk(clk),
       .rst_n_in(rst_n),
-      .rst_n_out(rst_n_sync)
+      .rst_n_out(rst_n_unit)
   );
 
   // configuration broadcast
@@ -306,7 +320,7 @@ module rvr_router #(
       .BUF_FLITS(BUF_FLITS)
   ) u_ctrl (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_unit[RST_CTRL]),
       .rvr_axi_awvalid(rvr_axi_awvalid),
       .rvr_axi_awready(rvr_axi_awready),
       .rvr_axi_awaddr(rvr_axi_awaddr),
@@ -461,7 +475,7 @@ module rvr_router #(
           .BUF_FLITS(BUF_FLITS)
       ) u_inport (
           .clk(clk),
-          .rst_n(rst_n_sync),
+          .rst_n(rst_n_unit[RST_INPORT+p]),
           .cfg_port_id(PORT_ID),
           .rvr_link_up(rvr_link_up[p]),
           .rvr_in_flit_valid(rvr_in_flit_valid[p]),
@@ -542,7 +556,7 @@ module rvr_router #(
           .RADIX(RADIX)
       ) u_outport (
           .clk(clk),
-          .rst_n(rst_n_sync),
+          .rst_n(rst_n_unit[RST_OUTPORT+p]),
           .til_col_valid_s8(col_valid),
           .til_col_data_s8(col_data),
           .til_col_head_s8(col_head),
@@ -625,7 +639,7 @@ module rvr_router #(
           .RADIX(RADIX)
       ) u_tile (
           .clk(clk),
-          .rst_n(rst_n_sync),
+          .rst_n(rst_n_unit[RST_TILE+t]),
           .cfg_tile_row(TILE_ROW),
           .cfg_tile_col(TILE_COL),
           .inp_row_valid_s6(inp_row_valid_s6[FIRST+:TILE_DIM]),
@@ -663,7 +677,7 @@ module rvr_router #(
       .RADIX(RADIX)
   ) u_reconf (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_unit[RST_RECONF]),
       .cfg_bus_wr_valid(cfg_bus_wr_valid),
       .cfg_bus_wr_addr(cfg_bus_wr_addr),
       .cfg_bus_wr_data(cfg_bus_wr_data),
@@ -716,7 +730,7 @@ module rvr_router #(
       .RADIX(RADIX)
   ) u_count (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_unit[RST_COUNT]),
       .inp_rn_add_valid_q(inp_rn_add_valid_q),
       .inp_rn_add_port_q(inp_rn_add_port_q),
       .inp_rn_add_epoch_q(inp_rn_add_epoch_q),
@@ -737,7 +751,7 @@ module rvr_router #(
       .RADIX(RADIX)
   ) u_bcast (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_unit[RST_BCAST]),
       .out_occ_q(out_occ_q),
       .inp_hint(inp_hint),
       .cfg_port_role(lnk_role_q),
@@ -752,7 +766,7 @@ module rvr_router #(
       .RADIX(RADIX)
   ) u_depart (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_unit[RST_DEPART]),
       .out_dep_valid_q(out_dep_valid_q),
       .out_dep_inport_q(out_dep_inport_q),
       .out_dep_invc_q(out_dep_invc_q),
