@@ -16,11 +16,58 @@ Constraints
 -----------
 
 There is one clock, ``core_clock`` on ``clk``. Every other input and output
-has a maximum delay of a quarter of the period (556 ps) and a minimum delay of
-2% (44 ps), which stand for the neighbouring unit's own logic and wiring. The
-top-level ``rst_n`` is the only false path, because it reaches only
-``rvr_reset_sync``, which asserts asynchronously and releases on the clock.
-There is no multicycle path.
+has a maximum delay of a quarter of the period (556 ps), which stands for the
+neighbouring unit's own logic and wiring. The top-level ``rst_n`` is the only
+false path, because it reaches only ``rvr_reset_sync``, which asserts
+asynchronously and releases on the clock. There is no multicycle path.
+
+Hold is shared at 2% of the period (44 ps) after the edge. Inputs have a
+minimum delay of +44 ps and outputs a minimum delay of -44 ps, so a unit
+assumes that its inputs change no earlier than 44 ps after the edge, and its
+own outputs must not change before then. A unit output into a unit input
+therefore meets hold whenever both units meet their own, and the margin is
+not counted twice.
+
+Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every output carries
+5 fF, which stand for a small buffer of the neighbour and for a few gate
+inputs with the wire to them. The outputs below fan out across the router,
+so each carries 5 fF per unit pin that it reaches in ``rvr_router`` at the
+radix of the run (``broadcast_receivers`` in ``syn/constraint.sdc``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 30 14 14
+
+   * - outputs
+     - receiving pins
+     - radix 16
+     - radix 64
+   * - ``lnk_role_q``
+     - every input port, the output port of that port and ``rvr_route_bcast``
+     - 90 fF
+     - 330 fF
+   * - ``rcf_entry_q``
+     - every output port and the control plane
+     - 85 fF
+     - 325 fF
+   * - ``rcf_fence_vc_q``, ``rte_slot_hint_q``, ``cfg_hint_send_q``, ``cfg_occ_thresh_q``
+     - every output port
+     - 80 fF
+     - 320 fF
+   * - ``rte_occ_bc_q``, ``rte_hint_bc_q``, ``cfg_own_group_q``, ``cfg_own_router_q``, ``cfg_hop_limit_q``, ``cfg_class_mode_q``, ``cfg_class_bias_q``, ``cfg_hint_age_q``, ``cfg_bank_state_q``, ``lnk_usable_q``, ``lnk_live_q``, ``lnk_off_q``, ``lnk_version_q``, ``cfg_tbl_wr_*``, ``cfg_tbl_rd_*``
+     - every input port
+     - 80 fF
+     - 320 fF
+   * - ``inp_row_*_s6``
+     - the tiles of the input's row and the reconfiguration controller
+     - 25 fF
+     - 45 fF
+
+The row bus counts the reconfiguration controller on every bit, although it
+reads only the valid, head and epoch bits. A lumped load at one output is
+pessimistic for a net that the top-level layout will split with repeaters,
+but the unit cannot see that tree, and the load makes the unit size its
+output driver for the fanout.
 
 The port delays count from the clock pin of one of the unit's own
 registers, the first by name (``-reference_pin`` in ``syn/constraint.sdc``),
@@ -45,10 +92,39 @@ Layout results. Before clock tree synthesis both rules time the ports from
 the edge of the ideal clock, so the figures of ``make synth`` hold under
 either. ``make synth`` has not been run again under this rule.
 
-Resets are not buffered before placement, so the timing after synthesis
-(``syn/timing.tcl``) checks data pins only and leaves recovery and removal to
+The timing after synthesis (``syn/timing.tcl``) first does what the layout
+does before placement: it puts a buffer on every port and repairs slew and
+capacitance (``buffer_ports`` and ``repair_design``). Without the buffer a
+broadcast load would land on the register and on the logic inside the unit
+that share the output's net. The cell counts are those of synthesis, before
+these buffers. The reset tree is still one buffer at this point, so this
+timing checks data pins only and leaves recovery and removal inside a unit to
 ``make pnr``. Setup is read at the slow corner (``WC``) and hold at the fast
 corner (``BC``). The macro libraries have one corner, which both corners use.
+
+Reset release
+-------------
+
+``rvr_reset_sync`` has one first stage and a release stage of one flop per
+unit instance (``COPIES``), every copy fed from the first stage, so all units
+leave reset on the same edge and the reset latency at the ports is the same
+as with a single release flop. Each copy drives the ``rst_n`` pin of one unit
+and can be placed beside it. At radix 64 there are 197 copies (64 input
+ports, 64 output ports, 64 tiles and five single units), and the netlist of
+the glue holds 198 reset flops. Every copy carries a ``keep`` attribute,
+because Yosys merges flops with the same inputs and would otherwise leave a
+single one.
+
+A unit's own layout times its ``rst_n`` like any other input, with the
+quarter-period maximum and the 44 ps minimum delay, and meets recovery and
+removal inside the unit against that budget. The unit's model carries the
+same budget as recovery (1,666 ps before the next edge) and removal (44 ps
+after the edge) arcs on ``rst_n``, and the top-level run checks every copy
+against them. The first stage drives all copies as data. That path is timed
+as setup like any other, and its slack is the time the first stage has to
+settle after a metastable capture. At 450 MHz even half the cycle is far more
+than the settling time of an ASAP7 flop, so the wire of that net across the
+die does not matter for the failure rate.
 
 Flow settings
 -------------
@@ -107,25 +183,45 @@ master for every instance, and the units have none. For the same reason
 ``syn/top_timing.tcl`` runs in OpenSTA alone (the flow's ``OPENSTA_EXE``).
 
 Each unit run writes its boundary model at the end of ``syn/timing.tcl``, as
-one Liberty cell per corner. The cell is named after the unit, as the netlist
-cells are, and its buses have the widths of the unit's ports at the sizes of
-the unit run, which are the sizes the top level gives its units at radix 64.
-For every port bus the model holds the worst setup time into the unit and the
-worst clock-to-output delay, both taken from the unit's own slack against the
-SDC. A path that runs straight through a unit, input to output without a
-register, is therefore counted with the quarter-period port delay of the other
-side, as in the unit run. The model keeps the worst bit of each bus, which is
-pessimistic for wide buses, and has no hold arcs, so hold is checked only on
-the top level's own registers. OpenSTA alone estimates no wire parasitics, so
-wire delay between units is not in these figures and is left to layout.
-OpenSTA's own ``write_timing_model`` was tried and took more than ten minutes
-on a 15,000-cell part, so it is not used.
+two Liberty files per corner: ``<unit>_<corner>.lib`` with the latest
+clock-to-output delays and ``<unit>_<corner>_min.lib`` with the earliest.
+The top-level run reads the first as the maximum and the second as the
+minimum library of its corner (``read_liberty -max`` and ``-min``), so setup
+at ``WC`` uses the latest delays and hold at ``BC`` the earliest. The cell is
+named after the unit, as the netlist cells are, and its buses have the widths
+of the unit's ports at the sizes of the unit run, which are the sizes the top
+level gives its units at radix 64. For every port bus the model holds the
+following, taken from the unit's own slack against the SDC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - pin
+     - model
+   * - input
+     - setup and hold time from the worst setup and hold path, counted from the arrival at the pin, and the pin capacitance of the port buffer it drives
+   * - output
+     - clock-to-output delay and transition as tables of the net load, timed at 1, 5, 40 and 320 fF, the latest in one file and the earliest in the other
+   * - ``rst_n``
+     - recovery and removal on the rising edge, from the SDC budget (see Reset release)
+
+The top level therefore sees the load of every net, the sum of the pin
+capacitances of the units it reaches, and each unit output slows with it. A
+path that runs straight through a unit, input to output without a register,
+is counted with the quarter-period port delay of the other side, as in the
+unit run. The model keeps the worst bit of each bus, which is pessimistic
+for wide buses. An output with no constrained path has no arc. OpenSTA alone
+estimates no wire parasitics, so wire delay between units is not in these
+figures and is left to layout. OpenSTA's own ``write_timing_model`` was tried
+and took more than ten minutes on a 15,000-cell part, so it is not used.
 
 ``syn/top_timing.tcl`` stops with an error in these cases:
 
-- a unit has no model at a corner, or its model holds another cell than the unit
+- a unit lacks either model at a corner, or a model holds another cell than the unit
 - the netlist has no instance of a unit
 - reading or linking the netlist gives any warning
+- a unit has no ``rst_n`` pin, or a recovery check is missing at one
 
 The link runs with ``-no_black_boxes``, under which an instance without a
 Liberty cell is reported as a module not found, and a bus whose width differs
@@ -133,10 +229,18 @@ from the model's is reported as a port size that does not match the net. Both
 are only warnings in OpenSTA and would leave pins untimed, which is why any
 warning fails the run.
 
-The reset pins (``rst_n``) of the units are not timed in this run. They hang
-on one net from the reset synchronizer, which is not buffered before
-placement, and like the recovery and removal checks inside the units they are
-left to layout.
+Besides the worst slack of each corner the run prints the worst setup and
+hold slack between units and the worst recovery and removal slack at their
+reset pins (``unit setup``, ``unit hold``, ``unit recovery`` and ``unit
+removal``), and ``syn/report.sh --top`` fails when one of them is missing.
+We ran it on a stand-in of three radix-4 ``rvr_route_bcast`` units in a
+chain, each with its own release copy, with the flow's synthesis and
+``syn/top_timing.tcl`` called by hand (the stand-in is not in the tree and
+has no make target). The run gave +2,009 ps setup
+and +55 ps hold between units, +451 ps recovery and +1 ps removal. The
+removal margin is small because a release flop's clock-to-output at ``BC``
+(44.2 ps into the stand-in's pin) is close to the 44 ps budget. The
+router's own layout must keep it at least there.
 
 Results at radix 64
 -------------------
@@ -146,6 +250,14 @@ parasitics of the platform's RC settings. "kept" marks a run with the
 hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
+
+The rows of ``rvr_route_bcast`` and ``rvr_reconf_count`` come from the
+present scripts, with port buffers, broadcast loads and the models described
+above. Every other row, the top level's included, was measured before those
+changes, without port buffers or broadcast loads and with models that had no
+hold or reset arcs, so its slack is optimistic at the broadcast outputs and
+its hold between units was not checked. ``make synth`` has not been run on
+the whole tree since.
 
 The rows are the output of ``syn/report.sh`` for the runs of this tree's RTL,
 each unit run alone, one at a time, from a clone with this tree's RTL. The
@@ -224,18 +336,18 @@ with the quarter-period delay at both ends.
    * - ``rvr_reconf_count``
      - 294,448
      - 0
-     - +586
-     - +50
+     - +554
+     - +14
      - flat
-     - ``inp_rn_dis_port_q[0] to g_out[28].sub1_q[3]``
+     - ``inp_rn_dis_port_q[340] to g_out[36].sub0_q[37]``
      - ``make synth-rvr_reconf_count``
    * - ``rvr_route_bcast``
      - 14,425
      - 0
-     - +1323
-     - +34
+     - +1235
+     - +48
      - flat
-     - ``cfg_port_role[116] to rte_slot_hint_q[10]``
+     - ``rte_occ_bc_q[161] to rte_occ_bc_q[161]``
      - ``make synth-rvr_route_bcast``
    * - ``rvr_route``
      - 64,913

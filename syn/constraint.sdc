@@ -43,6 +43,60 @@ if {[llength [get_lib_cells -quiet */$drive_cell]] == 0} {
 set_driving_cell -lib_cell $drive_cell -pin Y $inputs
 set_load $port_load [all_outputs]
 
+# Broadcast loads
+# These unit outputs fan out across the router, so each carries one port load per
+# unit pin that it reaches in rvr_router at the RADIX of the run: every input port,
+# every output port, or the tiles of an input's row. The row bus counts one more for
+# the reconfiguration controller, which reads its valid, head and epoch bits.
+set broadcast_receivers {
+  lnk_role_q {$radix + 2}
+  rcf_entry_q {$radix + 1}
+  rcf_fence_vc_q {$radix}
+  rte_slot_hint_q {$radix}
+  cfg_hint_send_q {$radix}
+  cfg_occ_thresh_q {$radix}
+  rte_occ_bc_q {$radix}
+  rte_hint_bc_q {$radix}
+  cfg_own_group_q {$radix}
+  cfg_own_router_q {$radix}
+  cfg_hop_limit_q {$radix}
+  cfg_class_mode_q {$radix}
+  cfg_class_bias_q {$radix}
+  cfg_hint_age_q {$radix}
+  cfg_bank_state_q {$radix}
+  lnk_usable_q {$radix}
+  lnk_live_q {$radix}
+  lnk_off_q {$radix}
+  lnk_version_q {$radix}
+  cfg_tbl_wr_* {$radix}
+  cfg_tbl_rd_* {$radix}
+  inp_row_*_s6 {$tile_dim + 1}
+}
+set radix ""
+if {[info exists ::env(VERILOG_TOP_PARAMS)]} {
+  foreach {name value} $::env(VERILOG_TOP_PARAMS) {
+    if {$name eq "RADIX"} {
+      set radix $value
+    }
+  }
+}
+foreach port [all_outputs] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] "" base
+  foreach {pattern receivers} $broadcast_receivers {
+    if {![string match $pattern $base]} continue
+    if {$radix eq ""} {
+      error "constraint.sdc: broadcast output $base in a run without RADIX"
+    }
+    set port_bits 0
+    while {(1 << $port_bits) < $radix} {
+      incr port_bits
+    }
+    set tile_dim [expr {1 << ($port_bits / 2)}]
+    set_load [expr "$port_load * ($receivers)"] $port
+    break
+  }
+}
+
 # At the top level rst_n only reaches rvr_reset_sync, which asserts asynchronously and
 # releases on the clock, so the pin has no timing relation with the clock.
 if {[info exists ::env(RVR_ASYNC_RESET)] && $::env(RVR_ASYNC_RESET)} {

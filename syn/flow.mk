@@ -178,7 +178,7 @@ flow-home:
 
 synth: $(SYNTH_UNITS:%=synth-%)
 	$(MAKE) --no-print-directory synth-$(SYNTH_TOP)
-	syn/report.sh $(SYN_WORK) r64 $(SYNTH_UNITS) $(SYNTH_TOP)
+	syn/report.sh --top $(SYNTH_TOP) $(SYN_WORK) r64 $(SYNTH_UNITS) $(SYNTH_TOP)
 
 synth-parts: $(SYNTH_PARTS:%=synth-%)
 	syn/report.sh $(SYN_WORK) r64 $(SYNTH_PARTS)
@@ -194,13 +194,15 @@ $(SYNTH_ALL:%=timing-%): timing-%: flow-home
 	$(call orfs,r64,$*,$(subst =, ,$(SYN_PARAMS_$*))) run \
 	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 
-# The top level needs the model of every unit, from make synth-<unit> or timing-<unit>.
+# The top level needs the models of every unit, from make synth-<unit> or
+# timing-<unit>. The top-level run finds each unit's earliest-delay model beside the
+# one it is given (<unit>_<corner>_min.lib).
 # The flow's synth target stops at the netlist here, because its next step loads the
 # netlist into OpenROAD, whose link wants a LEF master for every black box. For the
 # same reason the timing script runs in OpenSTA alone (OPENSTA_EXE of the flow).
 SYN_TOP_NETLIST = $(SYN_WORK)/results/asap7/$(SYNTH_TOP)/r64/1_2_yosys.v
 synth-$(SYNTH_TOP): flow-home
-	@for m in $(call SYN_MODELS,WC) $(call SYN_MODELS,BC); do \
+	@for m in $(foreach c,WC WC_min BC BC_min,$(call SYN_MODELS,$(c))); do \
 	  test -f $$m || { echo "synth: no unit model $$m"; exit 1; }; done
 	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) $(SYN_TOP_NETLIST)
 	$(call orfs,r64,$(SYNTH_TOP),$(subst =, ,$(SYN_PARAMS_$(SYNTH_TOP)))) run \

@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # Cells, macros, slack and worst path of OpenROAD flow runs, one row per design
 #
-# usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN...
+# usage: syn/report.sh [--rst] [--top DESIGN] WORK_HOME VARIANT DESIGN...
 #        syn/report.sh [--rst] --pnr WORK_HOME VARIANT UNIT...
 #        syn/report.sh [--rst] --cells WORK_HOME VARIANT BLOCK...
 #
 # A missing log, section or value fails the script, so a run that stopped early never
 # shows as a result. With --rst the rows are printed as the body of the results table
-# of doc/timing.rst.
+# of doc/timing.rst. The --top design is the top level with its units as black boxes,
+# whose log must also give the slack between units and at their reset pins.
 set -euo pipefail
 
 # Layouts of make pnr: one line per unit from the final report, the route metrics and
@@ -164,8 +165,13 @@ if [[ ${1:-} == --cells ]]; then
   cells_report "$rst" "$@"
   exit
 fi
+top=""
+if [[ ${1:-} == --top ]]; then
+  top=${2:-}
+  shift 2 || true
+fi
 if [[ $# -lt 3 ]]; then
-  echo "usage: syn/report.sh [--rst] WORK_HOME VARIANT DESIGN..." >&2
+  echo "usage: syn/report.sh [--rst] [--top DESIGN] WORK_HOME VARIANT DESIGN..." >&2
   exit 2
 fi
 work=$1 variant=$2
@@ -182,6 +188,12 @@ fail() {
 slack_of() {
   awk -v corner="$2" -v delay="$3" \
     '$1 == "corner" && $2 == corner && $3 == delay && $4 == "slack" {print $5; exit}' "$1"
+}
+
+# "unit CHECK CORNER slack VALUE", printed by syn/top_timing.tcl
+unit_slack_of() {
+  awk -v check="$2" -v corner="$3" \
+    '$1 == "unit" && $2 == check && $3 == corner && $4 == "slack" {print $5; exit}' "$1"
 }
 
 # count in the Total line of report_cell_usage, and its Macro line if there is one
@@ -249,6 +261,24 @@ for design in "$@"; do
   hier=flat
   grep -q 'Executing KEEP_HIERARCHY pass' "$synth_log" && hier=kept
 
+  # The top level also gives the worst slack between units and at their reset pins.
+  units=""
+  if [[ $design == "$top" ]]; then
+    hier="units as black boxes"
+    for check in "setup WC" "hold BC" "recovery WC" "removal BC"; do
+      value=$(unit_slack_of "$timing" $check)
+      if ! [[ $value =~ $number ]]; then
+        units=""
+        break
+      fi
+      units+="${units:+, }$check $(round "$value")"
+    done
+    if [[ -z $units ]]; then
+      fail "$design: no slack between units or at their reset pins in $timing"
+      continue
+    fi
+  fi
+
   # slack after layout, where make pnr has run
   if [[ -f $logs/6_report.json ]]; then
     read -r setup hold < <(python3 - "$logs" <<'PY'
@@ -275,5 +305,15 @@ PY
     printf '%-20s %9s %6s %10s %10s %-5s %-22s %s\n' "$design" "$cells" "$macros" "$setup" "$hold" \
       "$hier" "$target" "$path"
   fi
+  if [[ -n $units ]]; then
+    if [[ $rst -eq 1 ]]; then
+      echo "$design between units: $units" >&2
+    else
+      printf '%-20s between units: %s\n' "" "$units"
+    fi
+  fi
 done
+if [[ -n $top && " $* " != *" $top "* ]]; then
+  fail "the top level $top is not among the designs"
+fi
 exit $status
