@@ -553,6 +553,8 @@ taking its whole length.
      - no output flit from the third cycle in which ``rvr_link_up`` reads low
    * - ``a_link_up_needs_en``
      - a link model never raises the link while link enable is low
+   * - ``a_no_credit_before_down``, ``a_no_flit_before_down``
+     - after reset no credit message and no output flit on a port until its ``rvr_link_up`` has been low, so a link left up through the reset opens no session
    * - ``a_link_en_reset``, ``a_axi_ready_reset``, ``a_no_credit_reset``
      - link enable, AXI ready and credits stay low in reset and for two cycles after it
    * - ``a_axi_resp_reset``
@@ -578,7 +580,10 @@ lowered below the wait check the exact held time (controller cycles plus one)
 of a swap and of an abort.
 
 Credit conservation is suspended on a port between a credit overflow and the
-next link-up, as the Credit protocol section allows. ``a_out_link_down`` and
+next link-up, as the Credit protocol section allows. After reset the checker's
+credit counts of a port start at the first rise of ``rvr_link_up`` after it has
+been low, because a link left up through the reset carries credits of a
+session that the reset has ended (interface, Reset). ``a_out_link_down`` and
 ``a_crd_link_down`` follow Link channels of the interface: a flit or a credit
 message may cross the pins in the first and second cycle in which
 ``rvr_link_up`` reads low, and none may from the third. The link model checks
@@ -1246,6 +1251,8 @@ shows.
      - every run passes, with the figures of commit 142ae5d: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle with 57,172 packets and 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The build took 8.1 minutes of wall time at four jobs (2.8 GB), the runs 19.4 minutes
    * - ``make -j6 test-top-r16 latency`` on commit 9621a42, without coverage
      - pass, 16 runs (the ten of before, ``hint_values`` and the five role tests), 13 minutes of wall time for the build and the runs. ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``
+   * - a link that stays up through a reset counted as down until it has been low: ``make test-inport``, ``test-ctrl-r4``, ``test-reconf``, ``test-outport``, ``lint-format``, ``lint-r4``, ``lint-r16``, the sby runs of ``outport``, ``outport_link``, ``inport_credit``, ``reconf`` and ``quiesce`` (prove and cover), the mutant rows on the changed files, and ``make -j2 test-top`` with ``reset_link_up`` and ``misroute_dest``
+     - pass. ``test-inport`` 26 runs with the new ``reset_up``, ``test-ctrl-r4`` 9,345 checks with ``test_link_reset_up``, ``test-reconf`` with ``test_peer_at_reset`` changed to the new rule, ``test-outport`` 50 runs. The three new unit cases fail on the RTL before the change (``a_flit_after_down`` of ``rvr_inport_chk`` in ``reset_up``, link status, events and enables in ``test_link_reset_up``, bit 28 on the old session in ``test_peer_at_reset``). Every proof proved and every cover reached. M005, M006, M022 to M024, M031, M032, M042, M044 and M049 killed, M019, M021, M034 and M043 proved equivalent. ``test-top`` 64 runs and the link model self-test, throughput 0.9632, latency 12 cycles. ``lint-r64`` and the RADIX 16 and 64 top-level sets were not run
 
 Coverage
 --------
