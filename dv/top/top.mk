@@ -14,11 +14,8 @@ TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm
   $(TOP_UNIT_CHK) \
   dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh \
-<<<<<<< HEAD
-  dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh dv/top/rvr_tb_tests_reset.svh
-=======
-  dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh dv/top/rvr_tb_tests_switch.svh
->>>>>>> 0530fd4
+  dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh dv/top/rvr_tb_tests_reset.svh \
+  dv/top/rvr_tb_tests_switch.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
   dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
