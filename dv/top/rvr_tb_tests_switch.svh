@@ -194,11 +194,15 @@ endtask
 // ---------------------------------------------------------------- column credit loop
 
 // The column reserve against the column credit loop, as doc/architecture.rst
-// (Credit loops) states them: five reserved flits per column queue and a loop
-// of five cycles, so a queue whose pool has no shared space left sends five
-// flits in every five cycles.
+// (Credit loops) states them: five reserved flits per column queue against a
+// loop of seven cycles for a header that waits for its output VC, so a queue
+// whose pool has no shared space left sends five flits in every seven cycles,
+// and 9-flit packets on the 9 reserved credits of the next router go at nine
+// flits in fifteen cycles.
 localparam integer COLUMN_HELD_FLITS = 5;
-localparam integer COLUMN_HELD_CYCLES = 5;
+localparam integer COLUMN_HELD_CYCLES = 7;
+localparam integer COLUMN_NINE_FLITS = 9;
+localparam integer COLUMN_NINE_CYCLES = 15;
 
 localparam integer COLUMN_HELD_PACKETS = 7;
 localparam integer COLUMN_HELD_SETTLE = 100;
@@ -320,7 +324,7 @@ task automatic test_column_held();
   // of another row, whose column pool keeps its shared space, gives that limit.
   stated = real'(COLUMN_HELD_FLITS) / real'(COLUMN_HELD_CYCLES);
   if (stated > 1.0) stated = 1.0;
-  nine_least = other_nine < stated ? other_nine : stated;
+  nine_least = real'(COLUMN_NINE_FLITS) / real'(COLUMN_NINE_CYCLES);
   tolerance = 2.0 / real'(COLUMN_HELD_WINDOW);
   $display("column_held: RADIX %0d, input 0 VC 3 class 1 to port %0d over %0d cycles, %0d and %0d held packets stayed inside",
            RADIX, dst, COLUMN_HELD_WINDOW, stayed_same, stayed_other);
@@ -354,13 +358,13 @@ function automatic int switch_test_id(string test);
 endfunction
 
 initial begin
-  wait (ctrl_request == 45);
+  wait (ctrl_request == 46);
   test_vc_class_mix();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == 46);
+  wait (ctrl_request == 47);
   test_column_held();
   ctrl_finished++;
 end
