@@ -31,11 +31,11 @@ Unmet targets and checks
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). ``row_shared_held`` in ``make test-top`` makes the held case at radix 4 (design review N3). Two VCs of input 0 back up toward port 1, whose credits are held, until they fill the row pool of that input in port 1's tile column, and VC 3 of the same input then streams 9-flit packets to port 3 in the same column. It measures 0.8333 flits per cycle over 3,000 cycles at port 3, which is the stated 5 in 6.
    * - column credit loop of a header
-     - The column loop is five cycles for a body flit and six for a header that the output port does not grant on its arrival, against a reserve of ``POOL_RSV`` = 5 flits per (class, level) queue (``doc/architecture.rst``, Credit loops). An arriving header is granted only while its VC is free and holds credits for a 9-flit packet. A tile row queue on its reserved column credits alone, while other queues of its tile row hold the shared column space, therefore sends one-flit packets at 5 flits in 7 cycles (0.714) to a VC that has fewer credits than that, because the pick made on the fifth credit is dropped and made again on the returning credit. In the case of the architecture (the next router keeps the flits of the other queues, which also hold its shared space, so the streaming VC has only its 9 reserved credits), 9-flit packets leave at 9 flits in 15 cycles (0.600), one cycle per packet more than the next router's credits allow. A radix-4 run of that case with a testbench change that is not in the tree measured 0.7143 and 0.6000 over 3,000 cycles, and 1.0000 and 0.6427 with the stalled traffic sent from the other tile row. The loop does not depend on the radix, and no radix-16 run was made. The tile's own test (``make test-switch``, ``column_stream``) measures 1.000, because it returns every column credit at a body flit's timing and models no downstream credits. A reserve of 6 needs a 128-flit column pool (about 0.19 mm\ :sup:`2` of register-file macros and 1.5 million flops more at radix 64), and a loop one cycle shorter needs the output's column credit register loaded from its pop, which adds a select behind the output's column arbiter in a unit that misses timing, so neither is built.
+     - The column loop is five cycles for a body flit and six for a header that the output port does not grant on its arrival, against a reserve of ``POOL_RSV`` = 5 flits per (class, level) queue (``doc/architecture.rst``, Credit loops). An arriving header is granted only while its VC is free and holds credits for a 9-flit packet. A tile row queue on its reserved column credits alone, while other queues of its tile row hold the shared column space, therefore sends one-flit packets at 5 flits in 7 cycles (0.714) to a VC that has fewer credits than that, because the pick made on the fifth credit is dropped and made again on the returning credit. In the case of the architecture (the next router keeps the flits of the other queues, which also hold its shared space, so the streaming VC has only its 9 reserved credits), 9-flit packets leave at 9 flits in 15 cycles (0.600), one cycle per packet more than the next router's credits allow. ``column_held`` in ``make test-top`` makes this case at radix 4 and measures 0.714 and 0.600 over 3,000 cycles, and 1.000 and 0.643 with the stalled traffic sent from the other tile row. It checks the stated 5 in 7 and 9 in 15, so it passes while the one flit per cycle that the README targets is missed. The loop does not depend on the radix, and no radix-16 run was made. The tile's own test (``make test-switch``, ``column_stream``) measures 1.000, because it returns every column credit at a body flit's timing and models no downstream credits. A reserve of 6 needs a 128-flit column pool (about 0.19 mm\ :sup:`2` of register-file macros and 1.5 million flops more at radix 64), and a loop one cycle shorter needs the output's column credit register loaded from its pop, which adds a select behind the output's column arbiter in a unit that misses timing, so neither is built.
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - Not met. At radix 16 these layouts are clean at both corners on this tree's RTL and port rule, each listed in ``doc/timing.rst`` (Layout results): the departure network as a whole, its glue with the 16 port counters as macros (``make pnr-rvr_depart_glue``, two attempts, 21.6 GB in detailed routing); the route lookup and the broadcast unit whole; the control plane's statistics, counter bank and per-port registers as parts (the registers on their RTL before the class 0 map write rule, a one-condition change, not run again); the two kinds of input list, the remap fence, the input's credit return and ingress and the ordering unit's VC part; and the row pool (``make pnr-rvr_pool_row``, fourth attempt, the first with 6 um macro channels at 35% utilization, +172 ps setup at the slow corner and +15 ps hold at the fast corner) with the row allocator's column and pool parts (+71 and +92 ps). These have no clean layout on this tree: the reconfiguration controller, clean whole only under the earlier port rule and on RTL before the peer grace change and the live remap check, not run again for lack of machine time; the column pool (``make pnr-rvr_pool_column``), whose third attempt was stopped in the incremental global routing after repair and whose fourth, set up with the row pool's channels, did not get the memory to run; the input buffer (``make pnr-rvr_inport_buf``, 48 SRAM macros), whose one attempt was killed by the kernel for memory in detailed routing at 10.5 GB; the output port's allocator (``make pnr-synth-rvr_outport_vcalloc``, 29,053 cells) and its VC state with the credit unit (``make pnr-synth-rvr_outport_vcstate_credit``, 11,523 cells), now each under the 40,000 cells of one layout and not laid out; and the glue of the control plane, output port, tile, input port and list manager. The control plane's glue is set up, but its counter bank, run as a macro with the block settings, routed with no violation and failed the power check of the final report (``PSM-0069``), because the block grid does not connect the power pins of its register-file macro, so a part that holds a macro cannot yet be a macro of a glue. Its statistics run was stopped at the start of detailed routing for lack of time, and its per-port registers and the glue were not started. The list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own glue with every unit as an abstract was not attempted, because no unit except the departure network has an abstract. ``syn/report.sh --pnr`` fails on a missing, stale or incomplete report and on a layout with negative slack, a DRC violation or an unrouted net.
+     - Not met. The port constraints changed on this tree (hold budgets that meet at 44 ps after the edge on both sides of a port, a drive and a 5 fF load on every port, heavier loads on the broadcast ports, ``doc/timing.rst``, Constraints), so only layouts made under them count as this tree's. Three are clean at both corners, each made once under the drive, load and hold rule of commit b7300f8 (the broadcast loads came later and touch none of their ports) on this tree's RTL of the part: the column pool (``make pnr-rvr_pool_column``, fourth attempt, the first with 6 um macro channels at 35% utilization, 27,605 cells, 8 macros, setup +379 ps at the slow corner, hold +20 ps at the fast corner, 38 minutes, 9.7 GB), the output port's allocator (``make pnr-rvr_outport_vcalloc``, 34,817 cells, +8 / +17 ps, 44 minutes) and the input buffer (``make pnr-rvr_inport_buf``, second attempt, 26,954 cells, 48 SRAM macros, +184 / +14 ps, 45 minutes, 9.8 GB). The layouts listed in ``doc/timing.rst`` (Layout results) as clean under the earlier port rule were not run again: the departure network whole and its glue, the route lookup, the broadcast unit, the control plane's three parts, the two kinds of input list, the remap fence, the input's credit return and ingress, the ordering unit's VC part, the row pool and the row allocator's two parts. The credit return, the ingress, the control plane's parts and the reconfiguration controller also changed their RTL for the link that stays up through a reset, and the list manager for the row lane gate. No layout has been made on this tree of the reconfiguration controller, the output port's VC state with the credit unit (``make pnr-rvr_outport_vcstate_credit``, 11,523 cells) or the glue of the control plane, output port, tile, input port and list manager. The control plane's glue is set up, but its counter bank, run as a macro with the block settings, routed with no violation and failed the power check of the final report (``PSM-0069``), because the block grid does not connect the power pins of its register-file macro, so a part that holds a macro cannot yet be a macro of a glue. The list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own glue with every unit as an abstract was not attempted, because no unit except the departure network has an abstract. ``syn/report.sh --pnr`` fails on a missing, stale or incomplete report and on a layout with negative slack, a DRC violation or an unrouted net.
    * - gate-level check
      - ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d (synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence, and before the output VC state split and the live remap check of this tree): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
    * - coverage
@@ -159,6 +159,8 @@ Weaknesses
 
    * - weakness
      - state
+   * - row lane gate
+     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list comes from the arbiter's age classes and no run measures it. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, and the input port's formal run does not carry it. The effect on the input port's radix-64 timing is given in ``doc/timing.rst`` only where ``make synth-rvr_inport`` was run on this tree.
    * - credit hold in a test
      - A test declares a credit hold with ``hold_credits(port, 1, 1)``. ``rvr_router_chk`` then leaves the held port out of ``a_out_credits_back`` and, while any hold is declared, leaves out of ``a_credits_back`` every input whose VC-empty vector shows a packet of its own inside, because the pins do not show which inputs hold packets for the held port. A credit lost at such an input or at the held port during the hold is caught only at the first quiet spell of 2,048 cycles after the hold ends. Only ``version_wrap4`` declares its hold, and a test that holds credits without declaring it still fails the checker when no flit moves for 2,048 cycles.
    * - header copy and the body behind it

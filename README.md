@@ -29,7 +29,7 @@ tiles. The control port is AXI4-Lite.
 Built and tested in this release:
 
 - 512 bits per port per cycle, 12 VCs per port, four traffic classes of three levels; radix 4, 16 and 64 from one RTL (the whole radix-64 router is simulated outside CI)
-- input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets, and a read pipeline in which the list pick ends at a read register that addresses the SRAM in the next cycle, with a header copy that sends the header of an idle input on the short path
+- input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets, and a read pipeline in which the list pick ends at a read register that addresses the SRAM in the next cycle, with a header copy that sends the header of an idle input on the short path, and a row lane gate that keeps one open packet per input VC and tile column on the row bus
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
 - adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank and is refilled every cycle from the half of the group table that the lookup is not reading, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
 - class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
@@ -42,38 +42,36 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared, and a link that stays up through a reset counted as down, with its link enable low, until it has gone down, so that it opens no session
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (after the attempts on their new read pipeline, cuts and registered inputs, the input port misses by 899 ps at best, the output port by 123 ps on this tree and 89 ps at best, and the tile by 43 ps, while the top level meets setup with 362 ps), the basic gate-level test (`make gates-top`) passed on an earlier netlist and has not been run on the netlist of commit 96d0f8d, on which `make gates-reset` passes, and at radix 16 the output port, the column pool, the input buffer, the reconfiguration controller and the glue of four units have no clean layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release: timing is not closed at radix 64 (on the RTL of commit 76dc019, after the attempts on their new read pipeline, cuts and registered inputs, the input port missed by 899 ps at best, the output port by 89 ps at best and the tile by 43 ps, and those units have not been synthesized again under this tree's port constraints), the gate-level checks have not been run on a netlist of this tree, and at radix 16 only the column pool, the output port's allocator and the input buffer have a clean layout under this tree's port constraints. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
-Figures of this tree unless the row says otherwise. The radix-64 top-level
-runs were made on commit 76dc019, whose RTL is that of this tree. The
-radix-16 set (`make test-top-r16`, 16 runs) and `make latency` were made on
-commit 9621a42, before the output VC state split and the live remap check. The radix-4 seed
-sweep over seeds 22 to 211 ran on commit a1ebada with the link model's loss
-window, before the input port's read pipeline, the tile's cut and the output
-port's registered map. This tree's sweep is given in the table of checks
-outside CI below. The radix-64 synthesis figures are in `doc/timing.rst`
-(Results at radix 64): the input port -978 ps on this tree (-899 ps at
-best), the output port -123 ps on this tree (-89 ps at best), the tile -43 ps and the top level +362 ps.
+Figures of this tree unless the row says otherwise. This tree adds to
+commit 76dc019 the row lane gate of the input port, the rule for a link that
+stays up through a reset, the misroute check in the destination group, a
+release flop of the reset per unit instance and new port constraints
+(`doc/timing.rst`, Constraints). A row marked 76dc019 was measured on the RTL
+of that commit. The radix-64 top-level runs, the radix-64 synthesis and the
+seed sweep were not made again on this tree, and `make test-top-r16` and
+`make latency` last ran on commit 9621a42.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 97.84% | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 94.25%; radix 4: 96.32% | `make throughput-r16`, `make test-top` (throughput, in CI) |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16: UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
+| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 4 (`make test-top`, basic), radix 16 (240 packets, 9621a42) and radix 64 (252 packets, 76dc019) | `make latency`, `make latency-r64` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 97.84% (76dc019) | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 94.25% (9621a42); radix 4: 96.32% | `make throughput-r16`, `make test-top` (throughput, in CI) |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64 (76dc019): UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16 (9621a42): UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64 (76dc019): longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16 (9621a42): 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, and the top level measures 0.8333 at radix 4, the stated 5 flits in 6 cycles (known issue) | `make test-switch` (stream), `make test-top` (row_shared_held) |
-| one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | not met in the router (known issue): 5 flits in 7 cycles (0.714) for one-flit packets to a VC that holds fewer credits than a 9-flit packet, and 9 flits in 15 cycles (0.600) for 9-flit packets whose VC has only its 9 reserved credits at the next router, counted from the RTL and measured 0.7143 and 0.6000 at radix 4 in a run outside the tree. The tile alone gives 1.000 at radix 4 and 16, because its testbench returns every column credit at a body flit's timing | `make test-switch`, `make test-switch-r16` (column_stream, the tile alone) |
+| one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | not met in the router (known issue): 5 flits in 7 cycles (0.714) for one-flit packets to a VC that holds fewer credits than a 9-flit packet, and 9 flits in 15 cycles (0.600) for 9-flit packets whose VC has only its 9 reserved credits at the next router, measured 0.714 and 0.600 at radix 4. The tile alone gives 1.000 at radix 4 and 16, because its testbench returns every column credit at a body flit's timing | `make test-top` (column_held), `make test-switch`, `make test-switch-r16` (column_stream, the tile alone) |
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,990 of 2,990), 98.6% of branches (4,781 of 4,850) over the 148 data files of the eight-core CI run of this tree (commit de5ad48); every cover point hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16 | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | setup / hold in ps on this tree: input port −978 / +7, −899 at best after two attempts on its read pipeline (missed); output port −123 / −6 with the VC state split out for layout, before the remap's live activity flag (−89 / −6 before the split, its best, after two attempts on the registered map and hold; missed); tile −43 / −6 after two attempts on the column copies and registered pop (missed); row allocator alone +54 / +37; route lookup +277 / +26; departure network +134 / +62; control plane +661 / +1; reconfiguration controller +291 / +33; per-output route counts +586 / +50; broadcast +1,323 / +34; top level with the units as black boxes +362 / +31, on the unit models before the split and the activity flag (see `doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on the RTL of commit 76dc019 under the earlier port constraints: input port −978 / +7, −899 at best after two attempts on its read pipeline; output port −123 / −6, −89 / −6 at best after two attempts on the registered map and hold; tile −43 / −6 after two attempts on the column copies and registered pop; the other units and the top level met setup (`doc/timing.rst`, Results at radix 64). On this tree's RTL and constraints: the per-output route counts +554 / +14 and the broadcast unit +1,235 / +48; the other units and the top level were not run again | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
-| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners on this tree's RTL and port rule: the departure network as a whole, its glue with the 16 port counters as macros (glue 12,830 cells, 16 macros, setup +576 / hold +12 ps); the route lookup whole (36,136 cells, 8 macros, +84 / +26 ps) and the broadcast unit whole (6,115 cells, +1,110 / +26 ps); the parts `rvr_ctrl_cnt_bank`, `rvr_ctrl_ports` (RTL before the class 0 map write rule) and `rvr_ctrl_stats`; `rvr_inport_list_c0`, `rvr_inport_list_c123`, `rvr_inport_fence`, `rvr_inport_credit`, `rvr_inport_ingress` and `rvr_inport_order_vc`; the row pool `rvr_pool_row` (23,876 cells, 8 macros, +172 / +15 ps) and the row allocator's parts `rvr_tile_alloc_columns` and `rvr_tile_alloc_pool` (+71 and +92 ps of setup). No clean layout on this tree: the reconfiguration controller (clean only on earlier RTL under the earlier port rule), the column pool, the input buffer, the output port's two allocator parts and the glue of the control plane, output port, tile, input port and list manager (see `doc/known_issues.rst`) | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `syn/report.sh --pnr` |
+| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners under this tree's port constraints: the column pool (27,605 cells, 8 macros, setup +379 / hold +20 ps), the output port's allocator (34,817 cells, +8 / +17 ps) and the input buffer (26,954 cells, 48 SRAM macros, +184 / +14 ps). The layouts that were clean under the earlier constraints (the departure network and its glue, the route lookup, the broadcast unit and the parts listed in `doc/timing.rst`, Layout results) were not run again, and the reconfiguration controller, the output port's VC state and the glue of five units have none (see `doc/known_issues.rst`) | `make pnr-<part>`, `syn/report.sh --pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 15.3 minutes, 110 minutes of processor time (commit 2831d85); 2 cores (`taskset -c 0,1`): 56.3 minutes, 110 minutes of processor time (commit 76dc019, with the radix-64 runs, the gate-level check and layouts pinned to the other six cores) | `.ci/run` |
 
 ## Contents
