@@ -1869,8 +1869,75 @@ and without fill. Slack is in picoseconds with the extracted parasitics,
 setup and hold at each corner. DRC is the detailed router's violation count,
 and unrouted is the count of signal nets with two or more pins and no wire.
 
-These layouts ran on this tree's RTL, config and SDC, with the port delays
-counted from a register of the block (see Constraints). The statistics and
+Three layouts ran under this tree's port constraints, with the drive, the
+5 fF load and the hold budgets that meet at 44 ps after the edge (see
+Constraints), on the SDC of commit b7300f8. The broadcast loads came after
+them and name none of their ports, and the RTL of the three parts is this
+tree's. The column pool is its fourth attempt and the first with 6 um
+channels around its macros at 35% utilization, and it routed in 38 minutes
+at 9.7 GB. The input buffer is its second attempt and took 45 minutes at
+9.8 GB in detailed routing, where the first was stopped by the kernel for
+memory at 10.5 GB beside other jobs. The output port's allocator took 44
+minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 7 6 7 6 7 7 7 7 5 7 18
+
+   * - unit
+     - cells
+     - macros
+     - area, um\ :sup:`2`
+     - util.
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - make target
+
+   * - ``rvr_pool_column``
+     - 27,605
+     - 8
+     - 5,274
+     - 38%
+     - +379
+     - +49
+     - +844
+     - +20
+     - 0
+     - 0
+     - ``make pnr-rvr_pool_column``
+   * - ``rvr_outport_vcalloc``
+     - 34,817
+     - 0
+     - 3,562
+     - 45%
+     - +8
+     - +37
+     - +818
+     - +17
+     - 0
+     - 0
+     - ``make pnr-rvr_outport_vcalloc``
+   * - ``rvr_inport_buf``
+     - 26,954
+     - 48
+     - 6,437
+     - 43%
+     - +184
+     - +60
+     - +633
+     - +14
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_buf``
+
+The layouts below ran under the earlier port constraints, which credited a
+44 ps hold margin on both sides of a port and gave the ports no drive or
+load, and on RTL before this tree's changes where the text says so. They
+were not run again. The statistics and
 the two kinds of list ran before global routing was allowed to pass overflow
 on, which changes nothing for a run whose global routing ends without any.
 
