@@ -25,7 +25,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its 15 runs take 117 minutes of processor time. On this tree's RTL (commit 76dc019) the build took 27.8 minutes of wall time at four jobs and 2.8 GB, and the runs 38.6 minutes at five jobs, beside the two-core CI run and layouts, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, and ``make test-top-r16`` passes all 16 of its runs on commit 9621a42, before the output VC state split and the live remap check, and was not run again (13 minutes at six jobs, build included).
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 123 ps on this tree and 89 ps at best (``make synth-rvr_outport``, 273,353 and 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The −89 ps run was on the same RTL as the −219 ps run, so we count that difference as the spread of the mapping. Its worst path started at the link state register (``u_credit/out_link_up_q``) and ran through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). On this tree, with the VC state split out for layout, it starts at the registered map (``u_vcalloc/out_map_hot_q[48]``), goes through the VC state's per-queue view and back into request forming and the handoff arbiter, and ends at the arbiter's age register (``u_vcalloc/u_hand_arb/age_q[73]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,235 ps and ``rvr_reconf_count`` +554 ps, and ``rvr_route`` +277 ps on its unchanged RTL. Only those two were run under the present scripts, with port buffers, broadcast loads and models with hold and reset arcs. Every other figure here is from the scripts before, so it is optimistic at the broadcast outputs, and the top level's hold between units and its reset release have not been timed on the radix-64 units. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout.
+     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 123 ps on this tree and 89 ps at best (``make synth-rvr_outport``, 273,353 and 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The −89 ps run was on the same RTL as the −219 ps run, so we count that difference as the spread of the mapping. Its worst path started at the link state register (``u_credit/out_link_up_q``) and ran through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). On this tree, with the VC state split out for layout, it starts at the registered map (``u_vcalloc/out_map_hot_q[48]``), goes through the VC state's per-queue view and back into request forming and the handoff arbiter, and ends at the arbiter's age register (``u_vcalloc/u_hand_arb/age_q[73]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,235 ps and ``rvr_reconf_count`` +554 ps, and ``rvr_route`` +277 ps on its unchanged RTL. Only those two were run under the present scripts, with port buffers, broadcast loads and models with hold and reset arcs. Every other figure here is from the scripts before, so it is optimistic at the broadcast outputs, and the top level's hold between units and its reset release have not been timed on the radix-64 units. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout. On this tree's RTL and constraints the input port misses by 323 ps and meets hold with 7 ps (``make synth-rvr_inport``, ``doc/timing.rst``, Results at radix 64), with its worst path from the buffer's keep-off flag through the list arbiter into the remap fence registers. The tile, the output port, the other units and the top level were not synthesized again on this tree.
    * - removal margin at the unit reset pins
      - A release flop of ``rvr_reset_sync`` has a clock-to-output at the fast corner close to the 44 ps after the edge that a unit assumes for its ``rst_n`` (removal), and the top-level run has no wire delay. On the radix-4 stand-in of ``doc/timing.rst`` (Top level with black boxes) removal met by 1 ps. At radix 64 it has not been timed, and a pre-layout figure a few picoseconds below zero is possible until the router's own layout adds its wire or hold repair.
    * - row credit loop of the input's read pipeline

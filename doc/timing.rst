@@ -251,6 +251,22 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
+The input port on this tree's RTL, with the row lane gate and the link
+reset rule, misses setup by 323 ps and meets hold with 7 ps (``make
+synth-rvr_inport``, 538,875 cells, 15 minutes, 2.7 GB in Yosys). Its worst
+path now starts at the buffer's free-count register ``u_buf/fl_low_q``,
+whose bank keep-off flag drives every list's request through one gate
+(356 ps), and runs through the 108-list arbiter, the AND-OR of the granted
+list and the class 0 launch into the remap fence registers
+(``u_lists/g_fence[2].u_fence/hd_remap_vc_q``). The lane gate is off that
+path. The earlier worst path, from the tracker's slot register into the
+lists' bad flags, is no longer among the ten worst, because the unit timing
+now buffers the ports and repairs the design's fanout before it reports, as
+the layout does. The figure is therefore not comparable with the -978 ps and
+-899 ps of the earlier runs, and it stays a miss after the attempts listed
+below. A copy of the keep-off flag per group of lists would take the first
+356 ps off the path, and it is not built.
+
 The rows of ``rvr_route_bcast`` and ``rvr_reconf_count`` come from the
 present scripts, with port buffers, broadcast loads and the models described
 above. Every other row, the top level's included, was measured before those
