@@ -39,7 +39,7 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d (synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence, and before the output VC state split and the live remap check of this tree): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
    * - coverage
-     - ``make coverage`` over the 148 data files of the eight-core CI run of this tree (commit de5ad48) reaches 100.0% of lines (2,990 of 2,990) and 98.6% of branches (4,781 of 4,850). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
+     - ``make coverage`` over the 154 data files of the eight-core CI run of this tree (commit 8e2925b) reaches 100.0% of lines (3,009 of 3,009) and 98.6% of branches (4,798 of 4,865). ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - mutant rows
      - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits

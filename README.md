@@ -68,7 +68,7 @@ seed sweep were not made again on this tree, and `make test-top-r16` and
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
-| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (2,990 of 2,990), 98.6% of branches (4,781 of 4,850) over the 148 data files of the eight-core CI run of this tree (commit de5ad48); every cover point hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16 | `make coverage` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,009 of 3,009), 98.6% of branches (4,798 of 4,865) over the 154 data files of the eight-core CI run of this tree (commit 8e2925b); every cover point hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16 | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on the RTL of commit 76dc019 under the earlier port constraints: input port −978 / +7, −899 at best after two attempts on its read pipeline; output port −123 / −6, −89 / −6 at best after two attempts on the registered map and hold; tile −43 / −6 after two attempts on the column copies and registered pop; the other units and the top level met setup (`doc/timing.rst`, Results at radix 64). On this tree's RTL and constraints: input port −323 / +7 (missed; the unit timing now buffers the ports and repairs fanout before it reports, so the figure is not comparable with the earlier ones), per-output route counts +554 / +14 and broadcast unit +1,235 / +48; the other units and the top level were not run again | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners under this tree's port constraints: the column pool (27,605 cells, 8 macros, setup +379 / hold +20 ps), the output port's allocator (34,817 cells, +8 / +17 ps) and the input buffer (26,954 cells, 48 SRAM macros, +184 / +14 ps). The layouts that were clean under the earlier constraints (the departure network and its glue, the route lookup, the broadcast unit and the parts listed in `doc/timing.rst`, Layout results) were not run again, and the reconfiguration controller, the output port's VC state and the glue of five units have none (see `doc/known_issues.rst`) | `make pnr-<part>`, `syn/report.sh --pnr` |
@@ -116,11 +116,11 @@ last result.
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree (commit e375294) in 29 minutes beside other jobs |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests and the role tests | 13 minutes of wall time for the build and the runs at six jobs | pass on commit 9621a42 (before the output VC state split and the live remap check): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED` |
-| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | on this tree (commit de5ad48), seeds 2 to 51: 300 of 300 runs pass, and `make sweep-keep` (the 8 seeds that once failed) passes; on commit a1ebada with the link model's loss window, seeds 22 to 211: 1,140 of 1,140 pass. `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
+| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run | on commit de5ad48, before this tree's RTL changes, seeds 2 to 51: 300 of 300 runs pass, and `make sweep-keep` (the 8 seeds that once failed) passes; on commit a1ebada with the link model's loss window, seeds 22 to 211: 1,140 of 1,140 pass. `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on this tree's tile RTL, `column_stream` 1.000 (the tile alone), head wait 32 cycles (bound 576) |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on the control plane before its class 0 map write rule (seed 64, 45,098 checks), not run again |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on this tree's departure network |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 27.8 minutes of wall time at four jobs (2.8 GB, 54 minutes of processor time) and 15 runs 38.6 minutes at five jobs (168 minutes of processor time), beside CI and layouts | pass on commit 76dc019 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 27.8 minutes of wall time at four jobs (2.8 GB, 54 minutes of processor time) and 15 runs 38.6 minutes at five jobs (168 minutes of processor time), beside CI and layouts | pass on commit 76dc019 (before this tree's RTL changes): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | not run on this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
@@ -135,7 +135,7 @@ departure network only. `make gates` synthesizes the radix-4 netlist (1.50
 million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. Its basic test passed (`make gates-top`, on the
 netlist of commit d87da08, before the layout splits). Its start from X
-(`make gates-reset`) passes on the netlist of commit 96d0f8d, whose RTL is this tree's before the output VC state split and the live remap check. The radix-4, 16 and 64 testbenches are built hierarchically
+(`make gates-reset`) passes on the netlist of commit 96d0f8d, whose RTL is that of commit 76dc019 before the output VC state split and the live remap check. The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
 radix-64 build took 8.1 minutes at four compile jobs on a shared machine
 (2.8 GB in its largest process), and its 15 runs take about 117 minutes of
