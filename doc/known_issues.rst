@@ -5,13 +5,12 @@ This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built. No top-level test of CI is a known failure. This tree is not a
-release: timing at 450 MHz is not closed at radix 64 (after the attempts
-on their new microarchitecture the input port misses by 899 ps, the output
-port by 89 ps and the tile by 43 ps, each as its best figure, while the top
-level now meets setup), the basic gate-level test (``make gates-top``) has
-not been run on this tree's netlist, and at
-radix 16 only the departure network, the broadcast unit, the route lookup
-and some parts of the other units have a clean layout.
+release: timing at 450 MHz is not closed at radix 64 (the input port misses
+by 323 ps on this tree, and the output port by 89 ps and the tile by 43 ps
+at best on the RTL of commit 76dc019 under the earlier port constraints),
+no gate-level check has been run on a netlist of this tree, and at radix 16
+only the column pool, the output port's allocator and the input buffer have
+a clean layout under this tree's port constraints.
 
 Unmet targets and checks
 ------------------------
