@@ -85,12 +85,12 @@ second held cycle. The registered flag that it read before showed a grant two
 edges late, so an idle level swapped a cycle late and was held for 5 cycles
 instead of 4.
 
-The radix-64 synthesis of this tree gives the tile -43 ps (``make
-synth-rvr_tile``, 428,186 cells), the input port -978 ps (``make
-synth-rvr_inport``, 534,139 cells, worst path ``trk_slot_s3`` to
-``hd_bad_q`` as before), the output port -123 ps on the split VC state and
--89 ps before it (``make synth-rvr_outport``) and the top level +362 ps
-(``make synth-rvr_router``). The output port's allocator with its credit unit
+The radix-64 synthesis of commit 76dc019 under the earlier port constraints
+gave the tile -43 ps (``make synth-rvr_tile``, 428,186 cells), the output
+port -123 ps on the split VC state and -89 ps before it (``make
+synth-rvr_outport``) and the top level +362 ps (``make synth-rvr_router``).
+On this tree the input port gives -323 ps (``make synth-rvr_inport``,
+538,875 cells). The output port's allocator with its credit unit
 (45,355 cells at radix 16) is split into two parts of 29,053 and 11,523
 cells, so no part of the output port is over 40,000 cells. The layouts that
 are clean at both corners are listed under Unmet targets and checks (make
@@ -99,8 +99,11 @@ and ``make gates-top`` passed on the netlist of commit d87da08 and has not
 been run on a later one.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
-passes at RADIX 4 on this tree (``make -j2 test-top``, 64 runs and the link
-model self-test). On an
+passes at RADIX 4 on this tree (``make test-top`` in the eight-core CI run of
+commit 8e2925b, 66 runs and the link model self-test). ``vc_class_mix``,
+``reset_link_up`` and ``misroute_dest`` failed on the tree before their
+mends and pass, and ``column_held`` checks the column loop figures that the
+microarchitecture states. On an
 idle router with ``QUIESCE_BOUND`` at 4, ``remap_first_hold`` remaps class 1
 level 0 at local port 1 in cycle w, the command's cycle, with one class 1
 packet from terminal port 0 in each trial. The testbench notes a packet's
