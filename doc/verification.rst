@@ -1871,19 +1871,19 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 56.3 minutes (3,378 s), met
-     - commit 76dc019 (this tree's RTL and tests), with the radix-64 build and runs, the gate-level reset check and three layouts pinned to the six other cores meanwhile. 104.3 minutes of user and 6.0 of system processor time (110.3 in all), largest process 8.2 GB. Every check passed: 61 top-level runs at radix 4 and the link model self-test, coverage (100.0% of lines, 2,997 of 2,997, and 98.6% of branches, 4,797 of 4,866, over 149 data files), the sby runs, lint with the format check, elaboration and all 53 mutant rows (39 killed, 8 proved equivalent, 1 waived, 5 removed)
+     - 29.3 minutes (1,756 s), met
+     - commit 3352b99 (this tree's RTL and tests), alone on the machine
    * - 8
      - under 25 minutes
-     - 15.3 minutes (917 s), met
-     - commit 2831d85 (this tree's RTL and tests), with the last radix-64 run (``drop_disabled``, one core) beside it for its first minutes. 103.9 minutes of user and 6.2 of system processor time (110.1 in all), largest process 8.2 GB, the same checks and counts as the two-core run. On commit 37e1048 the eight-core run took 11.4 minutes with nothing else running
+     - 14.1 minutes (848 s), met
+     - commit 8e2925b (this tree's RTL and tests), with ``make synth-rvr_inport`` on four other cores for its first minutes
 
-The two-core run took 56.3 minutes on this tree against 34.4 on commit 37e1048,
-with 110 minutes of processor time against 68. The tree added one test
-(``row_shared_held``, about 21 s), so most of the growth is the load on the
-other six cores, which share the machine's memory and caches. Its margin to
-the 60-minute target is therefore thin on a loaded machine, and a run alone
-was not made. On commit 37e1048 the two-core run grew from 27.3 minutes on commit 59e1f49 to 34.4 minutes,
+The two-core run alone took 29.3 minutes. The run of commit 76dc019 took
+56.3 minutes with the radix-64 build and runs, the gate-level reset check
+and three layouts pinned to the six other cores, and 110 minutes of
+processor time, so most of that figure was the load on the shared memory
+and caches. The margin to 60 minutes is therefore wide on a quiet machine
+and thin on a loaded one. On commit 37e1048 the two-core run grew from 27.3 minutes on commit 59e1f49 to 34.4 minutes,
 with six more top-level tests (the five role tests and ``hint_values``),
 ``formal-column-age`` (about a minute), the pool proofs of the registered pop
 and the format check. Earlier figures: commit 59e1f49 took 27.3 minutes on two

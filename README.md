@@ -72,7 +72,7 @@ seed sweep were not made again on this tree, and `make test-top-r16` and
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on the RTL of commit 76dc019 under the earlier port constraints: input port −978 / +7, −899 at best after two attempts on its read pipeline; output port −123 / −6, −89 / −6 at best after two attempts on the registered map and hold; tile −43 / −6 after two attempts on the column copies and registered pop; the other units and the top level met setup (`doc/timing.rst`, Results at radix 64). On this tree's RTL and constraints: input port −323 / +7 (missed; the unit timing now buffers the ports and repairs fanout before it reports, so the figure is not comparable with the earlier ones), per-output route counts +554 / +14 and broadcast unit +1,235 / +48; the other units and the top level were not run again | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners under this tree's port constraints: the column pool (27,605 cells, 8 macros, setup +379 / hold +20 ps), the output port's allocator (34,817 cells, +8 / +17 ps) and the input buffer (26,954 cells, 48 SRAM macros, +184 / +14 ps). The layouts that were clean under the earlier constraints (the departure network and its glue, the route lookup, the broadcast unit and the parts listed in `doc/timing.rst`, Layout results) were not run again, and the reconfiguration controller, the output port's VC state and the glue of five units have none (see `doc/known_issues.rst`) | `make pnr-<part>`, `syn/report.sh --pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 15.3 minutes, 110 minutes of processor time (commit 2831d85); 2 cores (`taskset -c 0,1`): 56.3 minutes, 110 minutes of processor time (commit 76dc019, with the radix-64 runs, the gate-level check and layouts pinned to the other six cores) | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 14.1 minutes (commit 8e2925b); 2 cores (`taskset -c 0,1`): 29.3 minutes alone on the machine (commit 3352b99), and 56.3 minutes on commit 76dc019 with six other cores loaded | `.ci/run` |
 
 ## Contents
 
