@@ -1858,6 +1858,8 @@ command-line settings (``SYNTH_BLACKBOXES`` among them) on to the block's run.
      - the glue crosses the macros on M6 and M7
    * - macro run: the platform's ``BLOCK_grid_strategy.tcl``
      - its M5 straps become the abstract's power pins
+   * - macro run: a via rule from the M4 power pins of the part's own macros to the M5 straps (``syn/macro_pdn.tcl``)
+     - the block grid alone leaves those pins unconnected, and the power check fails (``PSM-0069``)
    * - glue run: ``BLOCKS_grid_strategy.tcl``, ``CORE_MARGIN = 2``
      - the grid joins its M6 straps to the macros' M5 pins, and its ring reaches 1.7 um past the core
    * - glue run: ``MACRO_PLACE_HALO = 6 6``
