@@ -904,3 +904,143 @@ task automatic test_fence_wrap();
   expect_modes();
   finish_test("fence_wrap");
 endtask
+
+// Classes 0 and 1-3 on one input VC toward one tile column at line rate, 9-flit and
+// 5-flit packets in turn. The stand-in tile holds that VC's row queue in the column
+// now and then, so one list of the VC stops inside a packet while the other has a
+// header ready, and the row lane gate must hold it. The last phase adds traffic of
+// the other VCs toward the other column, so that more lists meet at the arbiter.
+localparam int MIX_VC = 4;
+localparam int MIX_COL = 1;
+localparam int MIX_PACKETS = 160;
+
+// list numbers of rvr_inport_lists
+localparam int MIX_C0_BASE = VCS * TILE_DIM;
+localparam int MIX_LISTS = VCS * (TILE_DIM + 1);
+// AGE_T3 of the list arbiter is 16
+localparam int MIX_BOUND = 16 + MIX_LISTS - 1;
+
+// Lane gate waits, per VC, column and kind of the waiting list (0 the class 0 list).
+// A wait starts when a header is at the head of one list while the other list of its
+// VC has a packet open toward the header's column, and ends when the header is
+// granted. It counts the tails of the holding list granted meanwhile, the packet open
+// at the start included.
+bit gate_watch = 0;
+bit gate_on[VCS][TILE_DIM][2];
+int gate_start[VCS][TILE_DIM][2];
+int gate_tails[VCS][TILE_DIM][2];
+int gate_holds = 0;
+int gate_tails_max = 0;
+int gate_cycles_max = 0;
+
+function automatic int list_col(int list);
+  return int'(dut.u_lists.hd_port_q[list]) % TILE_DIM;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || !gate_watch) begin
+    foreach (gate_on[v, c, k]) gate_on[v][c][k] = 0;
+  end else begin
+    for (int v = 0; v < VCS; v++) begin
+      for (int c = 0; c < TILE_DIM; c++) begin
+        for (int k = 0; k < 2; k++) begin
+          automatic int held = (k == 0) ? MIX_C0_BASE + v : v * TILE_DIM + c;
+          automatic int holder = (k == 0) ? v * TILE_DIM + c : MIX_C0_BASE + v;
+          automatic bit header = dut.u_lists.lst_valid[held] && dut.u_lists.hd_ready_q[held] &&
+              !dut.u_lists.rd_started_q[held] && !dut.u_lists.lst_disc[held] &&
+              (k == 1 || list_col(held) == c);
+          automatic bit holder_open = dut.u_lists.rd_started_q[holder] &&
+              !dut.u_lists.lst_disc[holder] && (k == 0 || list_col(holder) == c);
+          automatic bit granted = dut.u_lists.gnt_onehot[held] && header;
+
+          if (!gate_on[v][c][k] && header && holder_open) begin
+            gate_on[v][c][k] = 1;
+            gate_start[v][c][k] = cyc;
+            gate_tails[v][c][k] = 0;
+            gate_holds++;
+          end
+          if (gate_on[v][c][k]) begin
+            if (dut.u_lists.gnt_onehot[holder] && dut.u_lists.gnt_last && !dut.u_lists.gnt_disc &&
+                (k == 0 || list_col(holder) == c))
+              gate_tails[v][c][k]++;
+            if (granted || !header) begin
+              gate_on[v][c][k] = 0;
+              if (gate_tails[v][c][k] > gate_tails_max) gate_tails_max = gate_tails[v][c][k];
+              if (cyc - gate_start[v][c][k] > gate_cycles_max)
+                gate_cycles_max = cyc - gate_start[v][c][k];
+            end
+          end
+        end
+      end
+    end
+  end
+end
+
+task automatic test_vc_mix();
+  // routers 7 and 9 leave on port 3, router 4 on port 1 or 3, all in column 1
+  int routers[3] = '{7, 9, 4};
+  int holds, holds_all, tails_all, cycles_all;
+  start();
+  gate_watch = 1;
+  holds_all  = 0;
+  tails_all  = 0;
+  cycles_all = 0;
+  for (int phase = 0; phase < 4; phase++) begin
+    int cls = (phase == 3) ? 1 : phase + 1;
+    int first = pkts.size();
+    string beside = (phase == 3) ? " beside the other VCs" : "";
+    holds = gate_holds;
+    gate_tails_max = 0;
+    gate_cycles_max = 0;
+    fork
+      begin
+        while (1) begin
+          wait_cycles($urandom_range(10, 40));
+          row_hold[MIX_COL][MIX_VC] = 1;
+          wait_cycles($urandom_range(5, 30));
+          row_hold[MIX_COL][MIX_VC] = 0;
+        end
+      end
+    join_none
+
+    // class 0 of 9 and class c of 5 flits, then class 0 of 5 and class c of 9
+    for (int i = 0; i < MIX_PACKETS; i++) begin
+      int len = (i % 4 == 0 || i % 4 == 3) ? 9 : 5;
+      void'(new_packet(MIX_VC, len, OWN_GROUP, routers[(i / 2) % 3], 1, (i % 2) ? cls : 0,
+                       32'd0, MODE_NORMAL));
+    end
+    if (phase == 3) begin
+      for (int i = 0; i < MIX_PACKETS; i++) begin
+        int vc = i % (VCS - 1);
+        if (vc >= MIX_VC) vc++;
+        void'(new_packet(vc, $urandom_range(1, MAX_PKT), OWN_GROUP, OWN_ROUTER, i % 32,
+                         $urandom_range(0, 3), 32'd0, MODE_NORMAL));
+      end
+    end
+    while (!all_sent()) wait_cycles(5);
+    disable fork;
+    row_hold[MIX_COL][MIX_VC] = 0;
+    drain("vc mix");
+
+    for (int i = first; i < pkts.size(); i++)
+      if (!pkts[i].delivered) fail($sformatf("packet %0d did not leave", i));
+    holds = gate_holds - holds;
+    $display(
+        "lane gate, classes 0 and %0d%s: %0d headers held, holding list packets per wait at most %0d, longest wait %0d cycles",
+        cls, beside, holds, gate_tails_max, gate_cycles_max);
+    if (holds == 0) fail($sformatf("the gate held no header with classes 0 and %0d", cls));
+    holds_all += holds;
+    if (gate_tails_max > tails_all) tails_all = gate_tails_max;
+    if (gate_cycles_max > cycles_all) cycles_all = gate_cycles_max;
+  end
+
+  if (tails_all > MIX_BOUND)
+    fail($sformatf("a header waited for %0d packets of the holding list, bound %0d", tails_all,
+                   MIX_BOUND));
+  if (queue_mixed != 0) fail($sformatf("%0d flits mixed in a row queue", queue_mixed));
+  $display(
+      "lane gate: %0d headers held, holding list packets per wait at most %0d against a bound of %0d, longest wait %0d cycles",
+      holds_all, tails_all, MIX_BOUND, cycles_all);
+  expect_modes();
+  finish_test("vc_mix");
+endtask

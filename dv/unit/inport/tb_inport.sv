@@ -1,5 +1,6 @@
 // Unit testbench of the input port: a link sender, a stand-in tile that checks the
-// row lane and returns row pool credits, and an expected-value model per packet.
+// row lane and returns row pool credits per VC and column, and an expected-value
+// model per packet.
 
 
 module tb_inport;
@@ -524,16 +525,26 @@ module tb_inport;
 
   int row_delay = 3;
   bit [TILE_DIM-1:0] tile_hold = '0;
+  bit row_hold[TILE_DIM][VCS];
   int row_rsv_used[TILE_DIM][VCS];
   int row_sh_used[TILE_DIM];
   int dep_delay = 5;
 
+  // Row pool queues per column and VC, as in a tile. Each column grants the oldest
+  // flit at the heads of the queues that are not held, so with no queue held the
+  // flits leave a column in the order they came.
   typedef struct {
     int due;
     int vc;
     bit pool;
+    int seq;
   } row_crd_t;
-  row_crd_t row_q[TILE_DIM][$];
+  row_crd_t row_q[TILE_DIM][VCS][$];
+  int row_seq = 0;
+
+  // packet open in each row pool queue, keyed col * VCS + vc
+  int queue_open[int];
+  int queue_mixed = 0;
 
   typedef struct {
     int due;
@@ -562,16 +573,21 @@ module tb_inport;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < TILE_DIM; c++) begin
-        row_q[c].delete();
         row_sh_used[c] = 0;
-        for (int v = 0; v < VCS; v++) row_rsv_used[c][v] = 0;
+        for (int v = 0; v < VCS; v++) begin
+          row_q[c][v].delete();
+          row_rsv_used[c][v] = 0;
+        end
       end
       dep_q.delete();
       open_id.delete();
+      queue_open.delete();
     end else if (row_valid) begin
       automatic int key = row_vc * 8 + (row_class == 0 ? 7 : row_col);
+      automatic int queue_key = row_col * VCS + row_vc;
       automatic int port = {row_orow, row_col};
       automatic row_crd_t rc;
+      int flit_id;
       last_progress = cyc;
       row_flits++;
 
@@ -586,7 +602,26 @@ module tb_inport;
       rc.due  = cyc + row_delay;
       rc.vc   = row_vc;
       rc.pool = row_pool;
-      row_q[row_col].push_back(rc);
+      rc.seq  = row_seq++;
+      row_q[row_col][row_vc].push_back(rc);
+
+      // whole packets in each queue, at most one open behind them
+      flit_id = row_head ? int'(row_data[95:64]) : open_id.exists(key) ? open_id[key] : -1;
+      if (row_head ? queue_open.exists(queue_key) :
+          !queue_open.exists(queue_key) || queue_open[queue_key] != flit_id) begin
+        queue_mixed++;
+        fail($sformatf(
+             "row queue of VC %0d column %0d: flit %0d of packet %0d, open packet %0d",
+             row_vc,
+             row_col,
+             row_head ? 0 : open_id.exists(key) ? open_idx[key] + 1 : -1,
+             flit_id,
+             queue_open.exists(queue_key) ? queue_open[queue_key] : -1
+             ));
+      end
+      if (row_head && !queue_open.exists(queue_key)) queue_open[queue_key] = flit_id;
+      if (row_tail && queue_open.exists(queue_key) && queue_open[queue_key] == flit_id)
+        queue_open.delete(queue_key);
 
       if (row_head) begin
         automatic int id = row_data[95:64];
@@ -669,8 +704,14 @@ module tb_inport;
     dep_c0 <= '0;
     if (rst_n) begin
       for (int c = 0; c < TILE_DIM; c++) begin
-        if (!tile_hold[c] && row_q[c].size() > 0 && row_q[c][0].due <= cyc) begin
-          automatic row_crd_t rc = row_q[c].pop_front();
+        automatic int pick = -1;
+        for (int v = 0; v < VCS; v++) begin
+          if (!row_hold[c][v] && row_q[c][v].size() > 0 &&
+              (pick < 0 || row_q[c][v][0].seq < row_q[c][pick][0].seq))
+            pick = v;
+        end
+        if (!tile_hold[c] && pick >= 0 && row_q[c][pick][0].due <= cyc) begin
+          automatic row_crd_t rc = row_q[c][pick].pop_front();
           rcrd_valid[c] <= 1'b1;
           rcrd_vc[c*4+:4] <= 4'(rc.vc);
           rcrd_pool[c] <= rc.pool;
@@ -846,7 +887,8 @@ module tb_inport;
   function automatic bit quiet();
     if (force_valid) return 0;
     for (int v = 0; v < VCS; v++) if (cur_act[v] || vcq[v].size() > 0) return 0;
-    for (int c = 0; c < TILE_DIM; c++) if (row_q[c].size() > 0) return 0;
+    for (int c = 0; c < TILE_DIM; c++)
+      for (int v = 0; v < VCS; v++) if (row_q[c][v].size() > 0) return 0;
     if (dep_q.size() > 0 || crd_q.size() > 0) return 0;
     return dut.u_credit.crd_alloc_total == 0;
   endfunction
@@ -1056,6 +1098,7 @@ module tb_inport;
       "reroute_rate": test_reroute_rate();
       "reset": test_reset();
       "reset_up": test_reset_up();
+      "vc_mix": test_vc_mix();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $finish;
