@@ -429,7 +429,9 @@ when that list's wait count starts again at zero, so after AGE_T3 +
 NLISTS - 1 such packets at most (51, 75 and 123 at radix 4, 16 and 64) it is
 the oldest request and wins. The case of two inputs of one switch row
 sending classes 0 and 1 on one VC to one global port is ``vc_class_mix`` in
-``make test-top``.
+``make test-top``, and one input sending both kinds on one VC toward one
+column, with the wait on the gate measured, is ``vc_mix`` in ``make
+test-inport``.
 
 The usable flag of each list is registered from the live mask. It is worked
 out from next cycle's head (the head, the second packet, a descriptor read or

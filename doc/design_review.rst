@@ -1029,5 +1029,5 @@ microarchitecture, with the cases worked by hand against the RTL.
      - A slow class 1 packet of VC v toward column c holds every class 0 packet of v behind a class 0 head for column c, including those for other columns, and the held list's starvation bound was not stated.
      - low
      - Stated as a cost, with the bound of AGE_T3 + NLISTS - 1 packets of the holding list.
-     - No run. The bound follows from the age-class arbiter and is not measured
+     - ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait against 51 at radix 4. No run comes near the bound
 

@@ -162,7 +162,7 @@ Weaknesses
    * - weakness
      - state
    * - row lane gate
-     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list comes from the arbiter's age classes and no run measures it. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, and the input port's formal run does not carry it. The effect on the input port's radix-64 timing is given in ``doc/timing.rst`` only where ``make synth-rvr_inport`` was run on this tree.
+     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list (51 at radix 4) comes from the arbiter's age classes. ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait over 617 headers held at radix 4, so in that case every held header was granted before the holding list started another packet. The case does not make the held list lose at the arbiter, so no run comes near the bound or shows that it holds in the worst case. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, the input port testbench's stand-in tile checks it from the row bus as well, and the input port's formal run does not carry it. The effect on the input port's radix-64 timing is given in ``doc/timing.rst`` only where ``make synth-rvr_inport`` was run on this tree.
    * - credit hold in a test
      - A test declares a credit hold with ``hold_credits(port, 1, 1)``. ``rvr_router_chk`` then leaves the held port out of ``a_out_credits_back`` and, while any hold is declared, leaves out of ``a_credits_back`` every input whose VC-empty vector shows a packet of its own inside, because the pins do not show which inputs hold packets for the held port. A credit lost at such an input or at the held port during the hold is caught only at the first quiet spell of 2,048 cycles after the hold ends. Only ``version_wrap4`` declares its hold, and a test that holds credits without declaring it still fails the checker when no flit moves for 2,048 cycles.
    * - header copy and the body behind it

@@ -969,6 +969,95 @@ processor time, about half of the 135.8 minutes that the whole CI run used on
 six cores, and the two-core CI run is already expected to miss its 75
 minutes without it.
 
+Input port cases
+~~~~~~~~~~~~~~~~
+
+The input port has a testbench of its own (``dv/unit/inport``), which ``make
+test-inport`` runs at RADIX 4 with 128-flit buffers. A link sender drives the
+input pins from one queue per VC and keeps the credits it is given. A stand-in
+tile takes the row bus, checks every flit against the packet it belongs to and
+returns the row pool credits. Like a tile, it queues the flits per column and
+input VC, and each column grants the oldest flit at the heads of its queues. A
+case can hold a whole column (``tile_hold``), one queue (``row_hold``) or the
+departure notices. The tile also checks that every queue holds whole packets
+with at most one open packet behind them, which is what the row lane gate
+gives (``doc/architecture.rst``, Input port), so a case fails on a mixed
+queue even without ``rvr_inport_lane_chk``.
+
+.. list-table:: Input port cases (``+TEST=``)
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - case
+     - seeds
+     - stimulus and checks
+   * - ``smoke``
+     - 1
+     - one header at an idle input, which must reach the row bus 6 edges after the pins, then every class at every length
+   * - ``random``
+     - 1, 2, 3
+     - 1,500 packets on random VCs and classes, 4% with a bad CRC and 3% stomped, under random column holds, row credit delays of 0 to 12 cycles, link credit delays of 0 to 8 cycles and sender gaps
+   * - ``bank``
+     - 1
+     - the row bus stopped until the buffer is 80% full, then read at a random rate. Prints the read cycles lost to bank conflicts above 80% fill
+   * - ``forced``
+     - 1, 2
+     - the buffer filled to within two slots and read at a random rate while the sender refills freed slots, then a second fill read one row credit at a time while stray flits arrive. Prints the holds of the read register
+   * - ``early_hdr``
+     - 1
+     - a header arrives on a VC whose cut packet has already started toward the switch
+   * - ``crc``
+     - 1, 2
+     - bad tail CRCs at every distance between the header's start and the tail, with and without column holds. Both the drop and the stomp must be seen
+   * - ``overflow``
+     - 1
+     - headers that fit neither their reserved nor the shared pool while the row bus is stopped, each counted as ``DROP_OVERFLOW``
+   * - ``fill``
+     - 1
+     - an early tail, missing tails, stray flits and bad lengths, each finished with fillers and counted as a framing event
+   * - ``link_flap``
+     - 1
+     - the link drops with a partial packet on every VC and comes back, three times
+   * - ``advert``
+     - 1
+     - the credit advertisement at a rising link, with packets held in the buffer, and a new reserved set
+   * - ``localhop``
+     - 1
+     - packets that came over a local hop, which may leave only on the global port of their entry
+   * - ``reroute``
+     - 1, 2
+     - class 0 order through a re-route, when the head's output becomes unusable while it waits
+   * - ``reset``
+     - 1
+     - a reset in mid-traffic, no route lookup out of reset in either bank state, then traffic again
+   * - ``reset_up``
+     - 1
+     - a reset while the link stays up. No flit of the old session is taken and no credit is returned until the link has been low, and the next rise advertises the whole buffer once
+   * - ``rate``
+     - 1
+     - one flow from one VC to one output at every length, classes 1 and 0, at one flit per cycle on the row bus from the fifth header to the last tail
+   * - ``version_wrap``
+     - 1
+     - class 0 tags through a wrap of the 8-bit route version, before and after the older packet has entered the switch
+   * - ``remap_fence``
+     - 1
+     - design review D5, C3 and O2. A fenced class 0 packet waits for the older packets of its fence VC and not for a later one, a dropped packet counts as gone and a later drop does not
+   * - ``reroute_rate``
+     - 1
+     - 48 one-flit packets wait toward a port whose row credits are used up, the port becomes unusable, and every one must be routed again within 104 cycles
+   * - ``session``
+     - 1
+     - class 0 packets of a new link session wait until those of the old session have gone, class 1 does not wait, and a second session waits for the first
+   * - ``session_full``
+     - 1
+     - six link drops within one drain, the fifth and sixth with four sessions pending, so ``rvr_link_en`` must stay low until the oldest session opens
+   * - ``fence_wrap``
+     - 1
+     - a fenced packet behind a head without row credits while 1,100 class 0 packets of its fence VC pass, which would wrap 11-bit counts
+   * - ``vc_mix``
+     - 1
+     - classes 0 and 1 in turn on VC 4 toward tile column 1 at line rate, class 0 of 9 and class 1 of 5 flits and then 5 and 9, 160 packets, while the queue of VC 4 in column 1 is held for 5 to 30 cycles after every 10 to 40. The same follows with classes 0 and 2, with 0 and 3, and with 0 and 1 beside 160 packets of the other VCs toward column 0. Every packet must leave whole, class 0 in order per destination, and no queue may take a flit of a second open packet. In every phase the gate must hold at least one header, and no header may wait on the gate while more than AGE_T3 + NLISTS - 1 (51) packets of the other list finish. Prints the headers held, the most packets of the holding list in one wait (the one open when the wait starts included) and the longest wait
+
 Faults for the role tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1062,6 +1151,30 @@ with the plusargs given below.
      - ``version_wrap4``
      - ``a_out_credits_back`` on port 1 (101 of 128) and ``a_credits_back`` on port 0, the flow's source (101 of 128), both at cycle 6320, as the four-packet case failed before. The same copy with the declaration and without a fault passes
 
+Fault for the row lane gate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row lane gate was taken out of a throwaway copy of ``rtl/`` to show that
+``vc_mix`` fails without it. This is a test bug made on purpose, not part of
+the design or of the mutant table. The copy was built without coverage
+(``make BUILD=<copy>/build RTL_DIR=<copy>/rtl COVERAGE=0 test-inport-build``)
+and every input port run of ``make test-inport`` was made on its binary, once
+as usual and once with ``+verilator+error+limit+100000``, so that an
+assertion does not stop the run before the testbench's own checks.
+
+.. list-table:: Deliberate fault, in a copy of the RTL
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - file
+     - lines in the design
+     - lines in the copy
+     - runs that fail
+   * - ``rvr_inport_lists.v``
+     - ``assign list_lane = !(lst_open[C0_BASE+LIST_VC] && lst_col[(C0_BASE+LIST_VC)*TILE_BITS+:TILE_BITS] == COL_CONST);`` for a class 1-3 list and ``assign list_lane = !vc_open[hd_port_q[l][TILE_BITS-1:0]];`` for a class 0 list
+     - ``assign list_lane = 1'b1;`` in both
+     - ``vc_mix`` stops on ``a_lane_header_alone`` of ``rvr_inport_lane_chk`` at cycle 1322 of its first phase, where the header of class 0 packet 2 follows class 1 packet 1 of VC 4 into column 1 while packet 1 is open. With the stop lifted the stand-in tile reports the same header in the queue of VC 4 and column 1, and the run ends at the testbench's error limit. ``random`` (seeds 1 to 3) and ``overflow`` fail the same way, by chance of their traffic, and the other 22 runs pass
+
 Measured figures
 ----------------
 
@@ -1135,6 +1248,8 @@ shows.
 
    * - run
      - result
+   * - ``make test-inport`` before and after ``vc_mix`` and the stand-in tile's queues per column and VC, then ``vc_mix`` on seeds 2 to 8 and every input port run on the copy without the row lane gate (Fault for the row lane gate), ``VL_JOBS=1``
+     - pass, 27 runs. The 26 earlier runs print the same lines with the same figures and cycle counts as before, and their logs differ only in the simulator's run-time lines and the line of ``$finish``. ``vc_mix``: 617 headers held on the gate (158, 156, 156 and 147 in its four phases), at most 1 packet of the holding list per wait against the bound of 51, longest wait 38 cycles, 800 packets in 9,601 cycles. Seeds 2 to 8 give 612 to 617 headers held, 1 packet and 38 cycles. Build and runs took 1.9 minutes of wall time before (104 s of user processor time) and 2.0 minutes after (110 s) on a loaded machine, with a peak of 2.5 GB in the C++ compile, and the 27 runs 22 s of simulation (20 s for the 26 before). On the copy without the gate ``vc_mix``, ``random`` (three seeds) and ``overflow`` fail
    * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
      - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
    * - On the VC state split out of the output VC allocator: ``make test-outport``, ``make -j4 test-top`` (RADIX 4, with ``TOP_XFAIL`` as shipped), ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_outport``, ``make elab-r4``, ``make elab-r64-rvr_outport``, ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove`` and ``-quiesce-cover``, and ``make mutant-M<nnn>`` for M019 to M024
