@@ -15,7 +15,7 @@ TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm
   dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh \
   dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh dv/top/rvr_tb_tests_reset.svh \
-  dv/top/rvr_tb_tests_switch.svh
+  dv/top/rvr_tb_tests_switch.svh dv/top/rvr_tb_tests_iface.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
   dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
@@ -94,9 +94,12 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
 TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up peer_cmd_map
 # tests of rvr_tb_tests_switch.svh
 TOP_SWITCH_TESTS := vc_class_mix column_held
+# tests of rvr_tb_tests_iface.svh
+TOP_IFACE_TESTS := link_fall_credit link_fall_flit excess_irq excess_exact remap_walk
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
-  misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS)
+  misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS) \
+  $(TOP_IFACE_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
@@ -111,7 +114,8 @@ TOP_XFAIL :=
 # testbench takes far longer to compile, so its smoke test and the throughput figure
 # run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
-  linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up
+  linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up \
+  remap_walk
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
