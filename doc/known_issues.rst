@@ -100,7 +100,10 @@ been run on a later one.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
 passes at RADIX 4 on this tree (``make test-top`` in the eight-core CI run of
-commit 8e2925b, 66 runs and the link model self-test). ``vc_class_mix``,
+commit 8e2925b, 66 runs and the link model self-test). The five tests of
+``dv/top/rvr_tb_tests_iface.svh`` came after that run and pass on their own
+runs (``top-run-r4-<test>``), and ``make test-top`` as a whole has not been run
+with them. ``vc_class_mix``,
 ``reset_link_up`` and ``misroute_dest`` failed on the tree before their
 mends and pass, and ``column_held`` checks the column loop figures that the
 microarchitecture states. On an
@@ -232,7 +235,11 @@ Model and testbench limits
    * - hint check
      - The interface does not say from which cycle's counters a local output takes the hint it writes, so the scoreboard accepts the level of any cycle from 8 cycles before the header shows up to that cycle, with the pin bounds of the occupancy window. A router that used counters a few cycles older than that would fail, and one that used any cycle inside it passes. Hints are not checked while a role change is pending or for 40 cycles after a role, slot, map, threshold, send bit or remap change. At RADIX 4 one global port carries its slot, so the highest level over several global ports of one slot is exercised only by ``hint_values`` at RADIX 16, which runs outside CI (``make test-top-r16``). The scoreboard counts the slot number from 0 from the first header with ``send`` set, and ``hint_values`` sets it before any header has left, so no test checks that the number also moves on while ``send`` is clear or the role is not local, as the interface states.
    * - link loss window
-     - With f the first cycle in which ``rvr_link_up`` reads low, the interface allows no flit after cycle f and no credit message after f + 1 (Link channels). The link model takes what leaves in f and f + 1 as lost on the wire and flags a flit from f + 2, and ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` flag a flit or a credit message from f + 2, so the testbench would pass a router that sends a flit in f + 1. The router sends at most one flit after a fall, in f (``linkdrop_window``, 66 falls, and 325 falls of ``linkdrop``, ``linkdown_pick``, ``linkdrop_half`` and ``crd_linkdown`` in the seed sweep), so the link model's handling of a flit in the second cycle runs only in the link model self-test (``make test-top-loop``), with a second link model as the sender.
+     - With f the first cycle in which ``rvr_link_up`` reads low, the interface allows no flit after cycle f and no credit message after f + 1 (Link channels). The link model takes what leaves in f and f + 1 as lost on the wire and flags a flit from f + 2, and ``a_out_link_down`` and ``a_crd_link_down`` of ``rvr_router_chk`` flag a flit or a credit message from f + 2, so the other tests would pass a router that sends a flit in f + 1. ``link_fall_flit`` holds the flit rule exactly at 27 falls of one local port whose output is sending, and ``link_fall_credit`` the credit rule at 18 falls of a terminal input that is receiving, and both read the pins of that port alone. The router sends at most one flit after a fall, in f (``linkdrop_window``, 66 falls, and 325 falls of ``linkdrop``, ``linkdown_pick``, ``linkdrop_half`` and ``crd_linkdown`` in the seed sweep), so the link model's handling of a flit in the second cycle runs only in the link model self-test (``make test-top-loop``), with a second link model as the sender.
+   * - credits due after a fall
+     - Whether the input has a credit to return in f + 2 cannot be seen at the pins. ``link_fall_credit`` makes it likely rather than certain: the input holds at least 18 flits at f, has received a flit in the four cycles before, and its output sends at least 8 flits in f - 4 to f + 11, so slots free around the fall. At one of the 18 falls the input sent no message in f or f + 1 although it held 47 flits, which the interface allows, since it bounds only the last message.
+   * - remap walk time
+     - The interface gives a walk on an idle router 19 cycles a port, but not the time from the command to the end of a one-port walk. ``remap_walk`` checks the 19 cycles for each further port exactly and prints the one-port time, which it does not check (6 cycles from the cycle in which ``RCF_CMD`` is taken to the rise of ``rvr_irq_reconfig``). A router whose every walk started or ended the same number of cycles late would pass. The walk over all 16 ports runs only at RADIX 16, outside CI (``make test-top-r16``), where it took 291 cycles.
    * - occupancy during a VC remap
      - The router swaps a port's map at a cycle that the pins do not show, so the scoreboard does not cost adaptive decisions strictly from a remap command until 32 cycles after its walk has ended, and accepts every legal exit in that time. A router that used the wrong map for its occupancy during a walk would pass.
    * - role and peer tests

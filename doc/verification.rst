@@ -29,6 +29,8 @@ without reading the RTL.
      - role writes at the end of a role change, the bound of its end, the credit advertisement round and the peer checks of a remap walk
    * - ``dv/top/rvr_tb_tests_switch.svh``
      - classes that share an input VC in one switch row, and the column credit loop with the shared column space held
+   * - ``dv/top/rvr_tb_tests_iface.svh``
+     - cycle figures of the interface at the pins: what a port sends after its link falls, the delay of a credit excess to its interrupt, exact credit returns and the time of a remap walk
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -829,6 +831,21 @@ legal.
    * - ``remap_first_hold``
      - design review H8. A one-flit and then a nine-flit class 1 packet from a terminal input to an idle local port X, with a remap of class 1 level 0 at X between VCs 3 and 6 and ``QUIESCE_BOUND`` 4, one trial per cycle, with the header arriving from 24 cycles before to 16 cycles after the cycle w in which the command is taken. A remap with no packet, with ``PORT_VC_MAP0`` read back to back, gives the cycles in which the map reads the old and the new entry. A packet on the new VC needs ``DONE`` and may leave 0 to 3 cycles later than the 12 of zero load, a packet on the old VC must leave on time, and an ``ABORT`` leaves the map and ``RCF_DONE0`` alone and its packet on the old VC. Every held header must leave in the same cycle P after w. The header due at P - 4 was granted in the controller's first held cycle, and it must leave on the old VC with the remap aborted. The header due at P - 3 must leave on the new VC 3 cycles late. Every swap with its packet on the old VC must have the tail out before the tail of any aborted trial
      - header at an empty output pool in the controller's first held cycle, quiesce bound 4, swap and abort against the tail on the old VC
+   * - ``link_fall_credit``
+     - Link channels, credit side. Terminal input 0 streams class 1 packets toward local port 1 while port 1's credits are held, until the input holds six whole packets. The credits then come back, and 20 cycles later the link of port 0 falls for 30 cycles k cycles after a header is on ``rvr_in_flit_*``, for k = 0 to 8, with 9-flit and then one-flit packets (18 falls). With f the first cycle in which ``rvr_link_up`` reads low, no credit message may be on ``rvr_in_crd_*`` from f + 2 up to r + 2, r being the first cycle of the link high again. The input must have received a flit in f - 4 to f - 1, hold at least 18 flits at f (flits in less flits out of port 1 since the trial began) and port 1 must send at least 8 flits in f - 4 to f + 11, so that credits free in f, f + 1 and f + 2. The sender must hold the whole buffer again once the input is idle. The cycle of the last message is printed
+     - credits due in the cycles after a fall, the last message of a session
+   * - ``link_fall_flit``
+     - Link channels, flit side. Local port 1 sends 9-flit packets from terminal input 0, then from inputs 0 and 3 on two classes that interleave on the link, then the same while input 1 receives a stream of its own, and its link falls for 30 cycles k cycles after a header is on ``rvr_out_flit_*``, for k = 0 to 8 (27 falls). No flit may be on ``rvr_out_flit_*`` from f + 1 while the link is low, and the output must have sent a flit in f - 1 or f. The rule for credit messages is checked at the same falls
+     - the last flit of a session, a fall with both directions busy
+   * - ``excess_irq``
+     - Credit excess and Interrupts. With only ``IRQ_STATUS`` bit 5 enabled and every credit of the pool home, each port in turn gets one reserved message of 1 credit (VC 3) and of 9 credits (VCs 7 to 10), and one shared message of 1 credit and of the whole shared pool, each started 0 to 3 cycles after the first of 12 reads of ``CRD_EXCESS0`` and ``IRQ_STATUS`` (64 messages). With c the cycle of the message on ``rvr_out_crd_*``, ``rvr_irq_error`` must rise in c + 1 to c + 5, every read taken up to c must read 0, every read taken from c + 5 must read the port's bit in ``CRD_EXCESS0`` and bit 5 alone in ``IRQ_STATUS`` (the link change bit is left out), and ``CNT_EVT[CRD_EXCESS]`` must grow by one. The spread of the rise and of the reads is printed
+     - the stated bound of a credit excess at the pins and in both registers
+   * - ``excess_exact``
+     - Credit excess, the exact case. The test keeps local port 1's credits as the pins show them (messages less the length of each header sent) and notes every message that brings a counter exactly to its limit (9 on a reserved VC, the shared size of ``PORT_DS_POOL`` on the shared pool). The advertisement after a link-enable cycle must bring all 13 counters to their limit, and then 2, 9 and 14 one-flit packets and three 9-flit packets go out while the credits are held, so that the returned credits come back merged and bring the reserved and then the shared counter back to the limit. No message may go above the limit at the pins, and ``CRD_EXCESS0``, ``IRQ_STATUS`` bit 5, ``rvr_irq_error`` and ``CNT_EVT[CRD_EXCESS]`` must stay clear
+     - credit returns that fill a counter exactly, the advertisement
+   * - ``remap_walk``
+     - VC remap under traffic, the walk time on an idle router. Every port of the build takes part (the disabled last port at RADIX 16 has its link enabled for the test). Class 1 level 0 moves from VC 3 to VC 6 and back over every single port, the first n ports for every n from 2 up, the last two, all but port 0, and the even and the odd ports, and then onto the VC it already uses over every port. The time of a walk runs from the cycle in which ``RCF_CMD`` is taken to the rise of ``rvr_irq_reconfig`` with ``IRQ_STATUS`` bit 4 alone enabled. Every walk must end ``DONE`` with its last port, ``RCF_DONE0`` must list the ports and their maps must read the new VC. Every one-port walk must take the same time T1, and a walk over n ports must take T1 + 19 (n - 1) cycles exactly. The interface does not give T1, so it is printed and not checked. Runs at RADIX 4 in CI and at RADIX 16 outside it, where the last walks cover all 16 ports
+     - walk time over every port count, a walk that leaves the entry in place
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -1062,6 +1079,42 @@ with the plusargs given below.
      - ``version_wrap4``
      - ``a_out_credits_back`` on port 1 (101 of 128) and ``a_credits_back`` on port 0, the flow's source (101 of 128), both at cycle 6320, as the four-packet case failed before. The same copy with the declaration and without a fault passes
 
+Faults for the interface cycle tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``rvr_tb_tests_iface.svh`` take the cycle of a pin value to be
+the cycle in which it is on the pin, as the link model does for a fall, and
+the cycle of a register access to be the one of Registers in the interface.
+They were also run on one throwaway copy of the testbench in which the
+expectation of each test was moved by one cycle, or by one credit for
+``excess_exact``. These are test bugs made on purpose to show that the checks
+can fail. They are not part of the project. The copy was built at RADIX 4
+without coverage (``make BUILD=<copy>/build COVERAGE=0
+<copy>/build/top/r4/Vrvr_tb_top``) and each test ran on seed 1.
+
+.. list-table:: Deliberate test bugs, all in one copy of the testbench
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - expectation in the copy
+     - test
+     - outcome
+   * - a credit message allowed up to f, not f + 1
+     - ``link_fall_credit``
+     - fails with 12 errors, one for each fall whose last message was in f + 1, the first at the fall in cycle 1720
+   * - a flit allowed up to f - 1, not f
+     - ``link_fall_flit``
+     - stops at the error limit, the first error at the fall in cycle 1295, whose last flit left in f
+   * - the excess bound 4 cycles, not 5
+     - ``excess_irq``
+     - stops at the error limit, the first error on the message in cycle 1251, with ``rvr_irq_error`` high from 1256
+   * - the shared limit of the pin count one below the size in ``PORT_DS_POOL``
+     - ``excess_exact``
+     - fails with 2 errors: the advertisement brings 12 of the 13 counters to their limit, and one message goes above it
+   * - 18 cycles for each further port of a walk, not 19
+     - ``remap_walk``
+     - fails with 15 errors, the first on the walk over ports 0 and 1, which took 25 cycles against 6 for one port
+
 Measured figures
 ----------------
 
@@ -1121,6 +1174,22 @@ Measured figures
      - 5 flits in 7 cycles and 9 in 15 (Credit loops)
      - 0.714 flits per cycle at RADIX 4 with one-flit packets and 0.600 with 9-flit packets, as stated, against the one flit per cycle of the README (known issue); one-flit packets beside the other row's held packets 1.000
      - ``make test-top`` (column_held): 3,000-cycle window after 200 cycles, credit delay 0 on the streaming output
+   * - last credit message of an input after its link falls
+     - none after f + 1 (interface, Link channels)
+     - in f + 1 at 12 of 18 falls, in f at 5, none from f at 1, met
+     - ``top-run-r4-link_fall_credit``: terminal input 0 receiving and holding 34 to 66 flits at the fall, swept over 9 cycles after a header
+   * - last flit of an output after its link falls
+     - none after f (interface, Link channels)
+     - in f at 26 of 27 falls and earlier at 1, met
+     - ``top-run-r4-link_fall_flit``: local port 1 sending 9-flit packets, swept over 9 cycles after a header
+   * - credit excess to ``rvr_irq_error``, ``CRD_EXCESS0`` and ``IRQ_STATUS`` bit 5
+     - no later than 5 cycles after the message (interface, Interrupts)
+     - 5 cycles at all 64 messages, the registers reading 0 up to c + 4 and set from c + 5, met
+     - ``top-run-r4-excess_irq``: reserved and shared messages of 1 credit and of a whole pool on every port
+   * - remap walk on an idle router
+     - 19 cycles a port (interface, VC remap under traffic)
+     - 19 cycles for each port beyond the first at RADIX 4 and 16, met; one port 6 cycles from the command to ``rvr_irq_reconfig``, which the interface does not state, and all 16 ports 291 cycles
+     - ``top-run-r4-remap_walk``, 23 walks over 1 to 4 ports, and ``top-run-r16-remap_walk`` (outside CI, in ``make test-top-r16``), 71 walks over 1 to 16 ports
 
 Results
 -------
@@ -1135,6 +1204,8 @@ shows.
 
    * - run
      - result
+   * - On the interface cycle tests of ``dv/top/rvr_tb_tests_iface.svh``: ``make top-run-r4-<test>`` for ``link_fall_credit``, ``link_fall_flit``, ``excess_irq``, ``excess_exact`` and ``remap_walk`` on the instrumented RADIX 4 build, ``make top-run-r16-remap_walk`` on the instrumented RADIX 16 build, and ``crd_excess``, ``peer_cmd_map``, ``reset_link_up`` and ``column_held`` at RADIX 4 for the changed dispatch, each build at ``TOP_JOBS=1 VL_JOBS=1``
+     - pass. The RADIX 4 build took 8.0 minutes of wall time and 417 s of user processor time, its largest process 1.3 GB, and the RADIX 16 build 9.8 minutes, 498 s and 1.8 GB, both beside other jobs. ``link_fall_credit`` 19.8 s: last credit message in f + 1 at 12 of 18 falls, in f at 5, none from f at 1, with 34 to 66 flits held at f. ``link_fall_flit`` 13.4 s: last flit in f at 26 of 27 falls. ``excess_irq`` 12.0 s: ``rvr_irq_error`` in c + 5 at all 64 messages, ``CRD_EXCESS0`` and ``IRQ_STATUS`` read 0 up to c + 4 and set from c + 5. ``excess_exact`` 7.7 s: 19 messages, each to its limit exactly, no ``CRD_EXCESS``. ``remap_walk`` 8.2 s at RADIX 4 (one port 6 cycles, four ports 63) and 61.8 s at RADIX 16 (16 ports 291 cycles). Each run held under 0.2 GB. The deliberate test bugs of Faults for the interface cycle tests fail each test. ``make test-top`` as a whole and the other tests of ``make test-top-r16`` were not run
    * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
      - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
    * - On the VC state split out of the output VC allocator: ``make test-outport``, ``make -j4 test-top`` (RADIX 4, with ``TOP_XFAIL`` as shipped), ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_outport``, ``make elab-r4``, ``make elab-r64-rvr_outport``, ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove`` and ``-quiesce-cover``, and ``make mutant-M<nnn>`` for M019 to M024
