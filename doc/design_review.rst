@@ -1018,8 +1018,8 @@ microarchitecture, with the cases worked by hand against the RTL.
    * - L1
      - The proposed checker asserted that a body flit of a (VC, column) belongs to the open packet, but the row bus carries no packet identity. A body flit of a class 0 packet with a class 1 packet of the same VC and column open would pass it.
      - low
-     - ``rvr_inport_lane_chk`` keeps the open packet's output row, class and level per VC and column, and checks every body flit against them, besides no header while a packet is open and no body flit while none is. The inport's formal run does not carry these properties.
-     - ``make test-top`` (every test with the checker bound), ``make test-inport``
+     - ``rvr_inport_lane_chk`` keeps the open packet's output row, class and level per VC and column, and checks every body flit against them, besides no header while a packet is open and no body flit while none is. ``make formal-inport_lane-prove`` proves the same properties on the list manager's read register.
+     - ``make test-top`` (every test with the checker bound), ``make test-inport``, ``make formal-inport_lane-prove``
    * - L2
      - The progress argument said that the flits of a lane's holder are at the head of its queue. While the holder's sender pauses mid-packet they are still in its input or on its link, and the queue is empty.
      - low

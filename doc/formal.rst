@@ -74,6 +74,17 @@ and pool proofs were added. Those two were timed alone.
        pool, and the sender holds no credit while the link is down
      - unbounded, k-induction depth 3
      - smtbmc yices, 30 to 90 s
+   * - ``formal-inport_lane-prove``
+     - ``rvr_inport_lists`` with its 36 lists, remap fences and arbiter, RADIX 4
+       (two tile columns, 12 VCs), BUF_FLITS 16
+     - of the flits that leave the read register for the row bus, a header
+       goes only to an input VC and tile column with no packet open, and a body
+       flit only to one with a packet open and with that packet's output row,
+       level and class. Among the lists, the class 1-3 list of a VC and column
+       and the class 0 list of that VC never both hold a packet open toward the
+       column
+     - unbounded, k-induction depth 2
+     - smtbmc yices, 20 to 25 s
    * - ``formal-reconf-prove``
      - ``rvr_reconf``, RADIX 4, every input free (register writes, bound, maps, busy queues, fences)
      - no output is held for more than 256 consecutive cycles, which is the quiesce bound, at most
@@ -142,7 +153,7 @@ and pool proofs were added. Those two were timed alone.
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
-``formal-inport_credit-cover``, ``formal-reconf-cover``,
+``formal-inport_credit-cover``, ``formal-inport_lane-cover``, ``formal-reconf-cover``,
 ``formal-quiesce-cover``, ``formal-pool-cover``, ``formal-pool-cover_pop``) that must reach a
 few states deep enough to show that the assumptions leave the interesting behaviour possible, for
 example a grant to a VC in the cycle its tail is picked, a grant from the
@@ -150,6 +161,11 @@ shared pool, two packets in a row on one link VC, a rising link_up while
 flits are still allocated, a hold of 20 cycles, an abort and a finished
 remap walk, a swap while another queue of the output holds a VC, and a full
 pool whose marked flit leaves last.
+``formal-inport_lane-cover`` reaches a header held on the row lane gate in a
+class 0 list and in a class 1-3 list (step 3), a body flit of the holding
+packet leaving on the lane of a held header, and a held header of either kind
+granted for the row lane, not as a discard, in the cycle after the holding
+packet's tail was granted (step 4). It takes about 2 minutes.
 ``formal-column-age`` has three covers. Two reach the longest wait that its
 bound allows, a request that waits 8 cycles on ``rvr_arb`` alone at N = 4
 (task ``arbcover4``, step 23, 37 s) and a column request of the tile that
@@ -198,6 +214,11 @@ vector. No bounded search was made for it.
    * - ``rvr_inport_credit``: the advertisement at a rising link_up ignores allocated flits
      - ``inport_credit-prove``
      - cycle 7, credits exceed the pool size
+   * - ``rvr_inport_lists``: both ``list_lane`` assigns tied to 1'b1, so there is no row lane gate
+     - ``inport_lane-prove``
+     - cycle 4, a one-flit class 0 header of VC 8 for column 0 leaves while the
+       class 1-3 list of VC 8 and column 0 has its packet open (bounded run
+       without the helper invariants, whose gate invariant fails in the same cycle)
    * - ``rvr_arb``: the oldest age class needs a wait above AGE_T3
      - ``arb-n4``
      - cycle 17, a helper invariant of the age classes
@@ -385,6 +406,46 @@ Input credits
    credits is outside this proof. The ingress drops a header that does not
    fit, but it sees the free space, not the sender's credits.
 
+Row lane gate
+   The proof runs on the list manager, because the row bus pins of
+   ``rvr_inport`` sit behind the SRAM buffer and the route lookup. A flit
+   leaves the read register (``lst_out_*_s5``) in a cycle in which it is valid
+   and ``lst_rd_hold`` is low, and a held flit blocks every grant. The output
+   stage of ``rvr_inport`` passes the flits that leave to ``inp_row_*_s6`` in
+   that order with the same lane fields, so the wrapper follows the flits as
+   they leave the read register. That last step is read from the RTL and is
+   not part of the proof. ``rvr_inport_lane_chk`` checks the same properties
+   at ``inp_row_*_s6`` in simulation. The ghost keeps per lane (input VC and
+   tile column) an open bit, set by a header that is not a tail and cleared by
+   a tail, and the output row, level and class of the header.
+
+   Every input is free except for the contract of the re-route engine and the
+   tracker, which the wrapper assumes:
+
+   * a mark names the candidate that the lists offer in that cycle, as
+     ``rvr_inport_reroute`` marks only ``lst_rr_cand_list`` and only while
+     ``lst_rr_cand_valid`` is set,
+   * a pop names a class 1-3 list whose head is marked, because the engine
+     pops only the head it has marked,
+   * an in-place update names a class 0 list whose head is marked, because the
+     tracker updates in place only the re-route result of a class 0 head,
+   * an append names one of the 36 lists and finds fewer than 16 packets in
+     it, because every packet holds at least one buffer slot. Without this the
+     packet count would wrap and a started list would look empty.
+
+   Descriptors, sideband lookups, link and cut events, row credits, fences,
+   session state, the live mask and the hold inputs are all free, so the proof
+   covers any packet length, CRC outcome, cut, discard and credit state. The
+   induction needs helper invariants, proved in the same run: a started list
+   holds a packet, a marked head has not started, the flit in the read register
+   is on one of the 24 lanes, and for every lane the ghost as it will be once
+   that flit has left equals the lists' open packet with its row, level and
+   class, where a tail in the read register leaves no list of its lane open.
+   The run needs 0.17 GB. VCS is a constant of ``rvr_defs.vh``, so the lists
+   cannot be made fewer than 36. RADIX 4 is the smallest size with two tile
+   columns, and the 16-flit buffer narrows only the slot fields, which the gate
+   does not read.
+
 Quiesce with the output connected
    The controller and the VC allocator of output 1 run together, with the
    allocator's ``out_ql_active`` on the controller's activity input for that port
@@ -438,8 +499,8 @@ Bound checkers in simulation
 ----------------------------
 
 ``make formal-sva`` builds the output port testbench at radix 4 and 16 and the
-input port testbench with ``rvr_fv_arb_chk``, ``rvr_fv_outport_chk`` and
-``rvr_fv_inport_credit_chk`` bound in, and runs the tests of those
+input port testbench with ``rvr_fv_arb_chk``, ``rvr_fv_outport_chk``,
+``rvr_fv_inport_credit_chk`` and ``rvr_fv_inport_lane_chk`` bound in, and runs the tests of those
 testbenches. In simulation the input contracts of the input credit proof are
 assertions, so the simulation also checks that the ingress and the read side
 keep them. The arbiter checker binds to every ``rvr_arb`` in those
@@ -452,6 +513,12 @@ and tile testbenches (``make formal-sva-pool`` runs ``test-outport`` and
 ``test-switch``). The quiesce properties that involve the allocator have no
 bound checker yet, and only the bound itself (``a_quiesce_bound`` in
 ``rvr_reconf_chk``) runs in simulation.
+
+``rvr_fv_inport_lane_chk`` binds to ``rvr_inport_lists`` and states the
+properties of ``formal-inport_lane-prove`` on the read register and the gate
+over the lists' open flags, in every run of ``make test-inport``. On a copy of
+the RTL without the gate, the ``vc_mix`` case stops on ``a_fv_lane_header``
+at 2,643 ns.
 
 ``rvr_arb_age_chk`` states the column arbiter properties of
 ``formal-column-age`` (ranks, pointer, wait limit per rank, classes and their
@@ -474,9 +541,14 @@ Not covered
 * The whole-packet property of the output port assumes that the column pools
   keep their contract. The pool is proved on its own at 4 slots and 2 queues,
   not at the sizes of the router (64 slots and 12 queues in a column pool).
-* The input port is proved only in its credit-return part. Allocation and
-  freeing are free inputs under the contract above, and the ingress, the
-  lists and the read side are not in the proof.
+* Of the input port only the credit return and the row lane gate of the list
+  manager are proved. In the credit proof, allocation and freeing are free
+  inputs under its contract. The ingress, the buffer, the re-route engine and
+  the output stage between the read register and the row bus are in neither
+  proof.
+* The row lane gate is proved for safety only. That a header held on the gate
+  is granted within AGE_T3 + NLISTS - 1 packets of the holding list is an
+  argument from the arbiter, not a proof.
 * The input credit proof runs with BUF_FLITS 128, the smallest power of two
   that holds the default reserved set of 12 VCs of 9 flits.
 * Class 0 ordering and the route-version fence are not proved here.

@@ -60,7 +60,7 @@ Unmet targets and checks
    * - one unexplained checker firing
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 1,140 radix-4 runs of ``make sweep-top`` over seeds 22 to 211 on this tree (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
    * - formal scope
-     - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Only the credit part of the input port is proved.
+     - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Of the input port only the credit return and the list manager's row lane gate are proved.
    * - ordering model size
      - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap or the session fence.
 
@@ -162,7 +162,7 @@ Weaknesses
    * - weakness
      - state
    * - row lane gate
-     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list (51 at radix 4) comes from the arbiter's age classes. ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait over 617 headers held at radix 4, so in that case every held header was granted before the holding list started another packet. The case does not make the held list lose at the arbiter, so no run comes near the bound or shows that it holds in the worst case. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, the input port testbench's stand-in tile checks it from the row bus as well, and the input port's formal run does not carry it. The effect on the input port's radix-64 timing is given in ``doc/timing.rst`` only where ``make synth-rvr_inport`` was run on this tree.
+     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list (51 at radix 4) comes from the arbiter's age classes. ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait over 617 headers held at radix 4, so in that case every held header was granted before the holding list started another packet. The case does not make the held list lose at the arbiter, so no run comes near the bound or shows that it holds in the worst case. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, the input port testbench's stand-in tile checks it from the row bus as well, and ``make formal-inport_lane-prove`` proves it unbounded on the list manager at radix 4 with a 16-flit buffer, on the flits as they leave the read register (``doc/formal.rst``, Row lane gate). The step from the read register to the row bus pins and the bound on the wait are not proved. The effect on the input port's radix-64 timing is given in ``doc/timing.rst`` only where ``make synth-rvr_inport`` was run on this tree.
    * - credit hold in a test
      - A test declares a credit hold with ``hold_credits(port, 1, 1)``. ``rvr_router_chk`` then leaves the held port out of ``a_out_credits_back`` and, while any hold is declared, leaves out of ``a_credits_back`` every input whose VC-empty vector shows a packet of its own inside, because the pins do not show which inputs hold packets for the held port. A credit lost at such an input or at the held port during the hold is caught only at the first quiet spell of 2,048 cycles after the hold ends. Only ``version_wrap4`` declares its hold, and a test that holds credits without declaring it still fails the checker when no flit moves for 2,048 cycles.
    * - header copy and the body behind it

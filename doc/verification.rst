@@ -1368,6 +1368,8 @@ shows.
      - pass, 16 runs (the ten of before, ``hint_values`` and the five role tests), 13 minutes of wall time for the build and the runs. ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``
    * - a link that stays up through a reset counted as down until it has been low: ``make test-inport``, ``test-ctrl-r4``, ``test-reconf``, ``test-outport``, ``lint-format``, ``lint-r4``, ``lint-r16``, the sby runs of ``outport``, ``outport_link``, ``inport_credit``, ``reconf`` and ``quiesce`` (prove and cover), the mutant rows on the changed files, and ``make -j2 test-top`` with ``reset_link_up`` and ``misroute_dest``
      - pass. ``test-inport`` 26 runs with the new ``reset_up``, ``test-ctrl-r4`` 9,345 checks with ``test_link_reset_up``, ``test-reconf`` with ``test_peer_at_reset`` changed to the new rule, ``test-outport`` 50 runs. The three new unit cases fail on the RTL before the change (``a_flit_after_down`` of ``rvr_inport_chk`` in ``reset_up``, link status, events and enables in ``test_link_reset_up``, bit 28 on the old session in ``test_peer_at_reset``). Every proof proved and every cover reached. M005, M006, M022 to M024, M031, M032, M042, M044 and M049 killed, M019, M021, M034 and M043 proved equivalent. ``test-top`` 64 runs and the link model self-test, throughput 0.9632, latency 12 cycles. ``lint-r64`` and the RADIX 16 and 64 top-level sets were not run
+   * - the row lane gate proof: ``make formal-inport_lane-prove``, ``make formal-inport_lane-cover`` and ``make test-inport`` with ``rvr_fv_inport_lane_chk`` bound in
+     - pass. The proof closed by k-induction at depth 2 in 20 s of wall clock, the five covers were reached at steps 3 and 4 in 106 s, both at 0.17 GB, and ``test-inport`` passed its 27 runs (build and runs 105 s of wall clock, 2.6 GB peak in the build). On a copy of ``rvr_inport_lists.v`` with both ``list_lane`` assigns tied to 1'b1, the induction failed, a bounded run of 12 cycles found a row bus header on an open lane at step 4, and ``vc_mix`` stopped on ``a_fv_lane_header``. No RTL file changed, so lint, ``elab``, the top-level tests and the rest of ``make formal`` were not run
 
 Coverage
 --------
@@ -1730,7 +1732,9 @@ elaborates both units at RADIX 64, and the route lookup and adaptive
 selection keep their RADIX 64 unit tests in CI.
 
 ``make formal`` runs ``formal-column-age``, the proofs and covers of the
-column arbiter age classes, in 62 s of one core on this tree.
+column arbiter age classes, in 62 s of one core on this tree. The row lane
+gate of the input lists (``formal-inport_lane-prove`` and ``-cover``) adds
+about 2 minutes of one core and 0.17 GB, so it runs in CI.
 
 The input port testbench is compiled at ``-O0``. Its test process becomes one
 coroutine of about 300,000 lines of C++, which g++ compiled in 761 s of

@@ -9,7 +9,8 @@ SBY ?= sby
 # sby file and task of every run: proofs, bounded checks and reachability covers
 FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_link-prove \
   outport_link-cover inport_credit-prove inport_credit-cover reconf-prove reconf-cover \
-  quiesce-prove quiesce-cover pool-prove pool-cover pool-prove_pop pool-cover_pop
+  quiesce-prove quiesce-cover pool-prove pool-cover pool-prove_pop pool-cover_pop \
+  inport_lane-prove inport_lane-cover
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
