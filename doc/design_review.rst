@@ -346,7 +346,7 @@ the turns fix.
      - Software reading the epoch flags one router at a time can miss a packet of the old epoch moving from an unread router to one already read, and reopen the bank under it.
      - medium
      - Bank reuse reads ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` on every router in two passes, the second more than the longest link delay plus 16 cycles after the first.
-     - software rule in the interface, no test
+     - software rule in the interface. ``bank_reuse`` in ``make test-top`` runs it under traffic with modelled neighbour routers and ``bank_reuse_early`` breaks it, both known failures on class 0 order (``doc/known_issues.rst``)
    * - P6
      - Three meetings had no stated outcome: the drain ending in the cycle of the time-out, a role write in the commit cycle, and ``ROLE_STATUS`` while a change is pending.
      - low

@@ -4,8 +4,9 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built. No top-level test of CI is a known failure. This tree is not a
-release: timing at 450 MHz is not closed at radix 64 (the input port misses
+built. Two top-level tests of CI, ``bank_reuse`` and ``bank_reuse_early``,
+are known failures on class 0 order (Known failing tests), which is a data
+fault that a release must not have. This tree is not a release: timing at 450 MHz is not closed at radix 64 (the input port misses
 by 323 ps on this tree, and the output port by 89 ps and the tile by 43 ps
 at best on the RTL of commit 76dc019 under the earlier port constraints),
 no gate-level check has been run on a netlist of this tree, and at radix 16
@@ -52,7 +53,7 @@ Unmet targets and checks
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
      - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
-     - The two-pass bank reuse rule of the interface (design review P5) is a software rule with no test. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). ``role_again``, ``role_bound`` and ``crd_round`` now cover the role write to the port of a change that has just ended, the bound of E and the first route cycle that sees the new role, and the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10). They take E from ``rvr_irq_reconfig`` as well. The interface does not say whether a header whose first route cycle is E + 1 or E + 2 sees the port, so ``role_bound`` accepts either outcome there. ``crd_round`` cannot see which pool's turn a freed credit meets, so in its sweep it checks only that every pool with space at the fall sends once, with at least that space, before any pool repeats.
+     - The two-pass bank reuse rule of the interface (design review P5) is run by ``bank_reuse`` under traffic at RADIX 4, with the link models of the local and global ports standing for the neighbour routers, whose epoch flags the testbench keeps, and ``bank_reuse_early`` breaks it (``doc/verification.rst``). What remains: the fabric is one router and modelled neighbours, whose flags follow the interface by construction, so only this router's ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` are under test. The longest link delay is the link model's one cycle, so the waits of the rule are 2 and 18 cycles and a long cable is not tried. The tests do not run at RADIX 16. The interface does not say in which route cycle a header samples the bank states, so both states are accepted for a header on the pins from the call of a bank command to its response (on seed 1 a header on the pins in the cycle in which a commit, open or close was taken went by the new state). ``bank_reuse`` does not hold a packet inside this router for longer than the rule's passes, so ``EPOCH_PRESENT`` shows a late packet only while it crosses the router. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). ``role_again``, ``role_bound`` and ``crd_round`` now cover the role write to the port of a change that has just ended, the bound of E and the first route cycle that sees the new role, and the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10). They take E from ``rvr_irq_reconfig`` as well. The interface does not say whether a header whose first route cycle is E + 1 or E + 2 sees the port, so ``role_bound`` accepts either outcome there. ``crd_round`` cannot see which pool's turn a freed credit meets, so in its sweep it checks only that every pool with space at the fall sends once, with at least that space, before any pool repeats.
    * - 64-bit counter reads
      - No counter reaches 2^32 in a top-level test, so a torn read across a carry into the high word is exercised only in ``make test-ctrl``.
    * - interrupt lines
@@ -67,7 +68,32 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-No test is a known failure. ``reset_link_up`` failed until a port counted a
+``bank_reuse`` and ``bank_reuse_early`` fail on the scoreboard's class 0
+order check, and on nothing else. An input tags class 0 decisions with a
+segment that moves on only when this router's ``ROUTE_VERSION`` steps
+(interface, Class 0 order). The headers that a neighbour sends after its own
+commit name the new bank, and those it sent before name the old one, so two
+class 0 packets of one input VC and destination can be routed with different
+banks, and so to different ports, in one segment, and the younger one can
+leave first. The interface states the order without that exception. For
+example, on seed 3 of ``bank_reuse`` (``make TOP_SEED=3
+top-run-r4-bank_reuse``), which follows the reuse rule, bank 0 is closed with
+new entries in cycle 7257 and our commit is taken in 7294, and neighbour 2
+stamps bank 1 until cycle 7374. Packet 4473 (class 0, input 2, VC 0,
+terminal 0 of our router, epoch 1) is on the input pins in 7325 and is routed
+with bank 1 to port 3. Packet 4516, same input, VC and destination with epoch
+0, is on the pins in 7385 and is routed with bank 0 to port 0. It leaves in
+7400, and 4473 leaves in 7423. No command or port change comes between the
+two headers. Stepping the segment also when a class 0 decision uses another
+bank than the previous one of its VC, or when a header is re-stamped, would
+order them. In ``bank_reuse_early`` (seed 1, cycles 5191 to 5521) the same
+happens between a header of the rewritten bank 1 and a later one of bank 0.
+``bank_reuse`` fails on seeds 3, 5 and 6 and passes on seeds 1, 2 and 4,
+``bank_reuse_early`` fails on seeds 1 and 4 and passes on 2, 3, 5 and 6, and
+both stay in ``TOP_XFAIL``, so a later fault of their other checks would not
+stop ``make test-top`` either.
+
+``reset_link_up`` failed until a port counted a
 link that is still up as reset ends as down until it had been low (interface,
 Reset). Before that, with the link taken low 12 cycles after ``rvr_link_en``
 falls and a one-cycle reset, every input advertised its whole buffer from the
@@ -98,9 +124,11 @@ pnr). ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d,
 and ``make gates-top`` passed on the netlist of commit d87da08 and has not
 been run on a later one.
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
-passes at RADIX 4 on this tree (``make test-top`` in the eight-core CI run of
-commit 8e2925b, 66 runs and the link model self-test). ``vc_class_mix``,
+``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``bank_reuse`` and
+``bank_reuse_early``, and every other top-level test of CI passed at RADIX 4
+(``make test-top`` in the eight-core CI run of commit 8e2925b, 66 runs and the
+link model self-test, before the five tests of ``rvr_tb_tests_events.svh``
+were added). ``make test-top`` has not been run whole with them. ``vc_class_mix``,
 ``reset_link_up`` and ``misroute_dest`` failed on the tree before their
 mends and pass, and ``column_held`` checks the column loop figures that the
 microarchitecture states. On an
@@ -202,7 +230,7 @@ Weaknesses
    * - shared credit wait without a bound
      - A VC with no reserved space downstream has no allocation bound. A packet that needs shared credits waits as long as grants to other VCs keep the shared pool below its length (``doc/architecture.rst``, Three sources of grants). The arbiters' bounds hold, but they do not bound that wait.
    * - event queue depth
-     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it. The ingress queue passes its events on lowest code first, so a ``FRAMING`` event, and with it ``IRQ_STATUS`` bit 1, waits as long as the input keeps reporting ``DROP_OVERFLOW``, ``STOMP_ARRIVED`` or ``STOMP_FILL`` events, for example under a stream of stomped one-flit packets at line rate (interface, Interrupts). No test makes that case.
+     - The input's event queues saturate at 255 pending events per code. A sender that breaks the credit protocol on every flit can reach that limit. An assertion flags it. The ingress queue passes its events on lowest code first, so a ``FRAMING`` event, and with it ``IRQ_STATUS`` bit 1, waits as long as the input keeps reporting ``DROP_OVERFLOW``, ``STOMP_ARRIVED`` or ``STOMP_FILL`` events, for example under a stream of stomped one-flit packets at line rate (interface, Interrupts). ``framing_stream``, ``framing_cut`` and ``framing_idle`` (``make test-top``) make it and check the bound of the Interrupts section at the pins. Such a stream brings one lower-code event per cycle and the queue passes one per cycle, so a stray flit, which brings none, leaves a cycle for its ``FRAMING``: on seed 1 bit 1 rose 5 cycles after the stray flit with 300 stomped tails still behind it. The wait happens when lower-code events come faster than one per cycle. A stomped header that cuts a packet brings ``STOMP_FILL`` and ``STOMP_ARRIVED`` with its ``FRAMING``, and in the same stream (``framing_cut``) bit 1 rose 307 cycles after the fault, 7 after the last stomped tail and exactly at the bound, while ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` read 0 throughout, so ``STOMP_FILL`` waits as well. Every event was counted once at the end. The delay stays unbounded under such a stream, as the interface states, and no test sends a stream of ``DROP_OVERFLOW`` events.
    * - hint sample point
      - Valiant candidates read the hint vectors in the first route cycle and minimal candidates in the second, so one decision can see hints one cycle apart.
    * - radix-64 link models

@@ -29,6 +29,8 @@ without reading the RTL.
      - role writes at the end of a role change, the bound of its end, the credit advertisement round and the peer checks of a remap walk
    * - ``dv/top/rvr_tb_tests_switch.svh``
      - classes that share an input VC in one switch row, and the column credit loop with the shared column space held
+   * - ``dv/top/rvr_tb_tests_events.svh``
+     - bank reuse under traffic with the neighbour routers' epoch flags, and the order of the ingress events against ``IRQ_STATUS`` bit 1
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -829,6 +831,21 @@ legal.
    * - ``remap_first_hold``
      - design review H8. A one-flit and then a nine-flit class 1 packet from a terminal input to an idle local port X, with a remap of class 1 level 0 at X between VCs 3 and 6 and ``QUIESCE_BOUND`` 4, one trial per cycle, with the header arriving from 24 cycles before to 16 cycles after the cycle w in which the command is taken. A remap with no packet, with ``PORT_VC_MAP0`` read back to back, gives the cycles in which the map reads the old and the new entry. A packet on the new VC needs ``DONE`` and may leave 0 to 3 cycles later than the 12 of zero load, a packet on the old VC must leave on time, and an ``ABORT`` leaves the map and ``RCF_DONE0`` alone and its packet on the old VC. Every held header must leave in the same cycle P after w. The header due at P - 4 was granted in the controller's first held cycle, and it must leave on the old VC with the remap aborted. The header due at P - 3 must leave on the new VC 3 cycles late. Every swap with its packet on the old VC must have the tail out before the tail of any aborted trial
      - header at an empty output pool in the controller's first held cycle, quiesce bound 4, swap and abort against the tail on the old VC
+   * - ``bank_reuse``
+     - design review P5. The link models of the local and global ports stand for neighbour routers: each stamps its packets with its own active bank and keeps the seen and present flags that software would read there (a packet is present while it waits in the neighbour, and the seen flag is set by the packets it stamps and the headers it receives). Both banks get generation 0 of a set of terminal, router and group entries before traffic, and every generation moves each entry to another port. Under 50% offered load of random classes and lengths from every input, software then does four rounds: it waits for the standby bank by the two-pass rule, opens it, writes the next generation entry by entry 10 to 40 cycles apart, closes it and commits on every router, one at a time in a random order 20 to 200 cycles apart. One neighbour keeps a packet of the old bank for 400 to 1,200 cycles after each fabric-wide commit. The rule clears ``EPOCH_SEEN`` of the bank on every router, waits 2 cycles (the link model delivers a flit one cycle after it drives it), reads ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` of every router one at a time, waits 18 cycles after its last read and reads them all again, and starts over when a read shows the bank. Every header is judged at the pins against the exits that the closed banks gave when it came in (a header from a terminal port takes the active bank, one from a neighbour its epoch's bank or, if that bank is open, the active bank re-stamped), and both states of a bank command are accepted for a header on the pins from the call of the command to its response. The test fails when an exit matches none of them, when the rule passes at its first try after round 0, when a packet of the bank is still in the router or a neighbour once the rule has passed, when any header is re-stamped or ``RESTAMP`` grows, when a packet is routed with other entries of its bank than the ones its neighbour stamped it for, when a packet does not leave or any drop is counted, and when no read of our flags showed the bank. Prints the commits, the headers routed with each bank, the tries of the rule and the longest wait
+     - bank reuse by the two-pass rule under traffic, a packet of the old bank held in a neighbour, writes to a bank under traffic, commits meeting headers
+   * - ``bank_reuse_early``
+     - the same traffic and neighbours, with the rule broken. After the standby bank is written and committed, the neighbours commit 1,500 cycles late, and software opens the bank that has just gone standby at once, writes its next generation entry by entry 40 cycles apart and closes it before they commit. The same follows after the commit back. The headers that the neighbours stamp with the open bank must leave re-stamped with the active bank's exits (interface, Containment), those that they stamp after its close must leave with its new entries (interface, Epochs and table banks), and at least one of each must occur in each round. ``RESTAMP`` and each neighbour port's ``CNT_EVT[RESTAMP]`` must grow by exactly the headers that left re-stamped, and no packet may be lost or dropped. The interface states no other outcome for a reopen that breaks the rule
+     - a bank opened under headers of its epoch, late headers routed by a rewritten bank, ``RESTAMP`` per header
+   * - ``framing_stream``
+     - one-flit stomped class 1 packets at line rate on VC 3 of terminal input 0 to the last terminal port, 300 of them, then a stray flit on VC 5 of the same input, then 300 more. ``IRQ_STATUS`` bit 1 is enabled alone, so ``rvr_irq_error`` shows it in its own cycle. Each flit on the input pins is logged with the lower-code ingress events it brings (a stomped tail, a packet cut by a header). The input must not idle from the first stomped flit to the last, bit 1 must not rise before the fault and must rise no later than 5 cycles after it plus one for each lower-code event from the flit before the fault to the last one (interface, Interrupts), and ``ERR_CAPTURE`` must name the input and ``FRAMING``. ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` are read in turn every 20 cycles during the stream and printed. At the end the input's ``CNT_EVT[STOMP_ARRIVED]`` must equal the stomped tails, ``CNT_EVT[FRAMING]`` must be 1 and ``CNT_EVT[STOMP_FILL]`` 0, besides the end-of-test counter check
+     - a framing fault in a line-rate stream of one lower-code event per flit
+   * - ``framing_cut``
+     - as ``framing_stream``, with the fault a stomped one-flit header on VC 6 that cuts a 9-flit packet sent four flits long before it, so the fault brings ``STOMP_FILL`` and ``STOMP_ARRIVED`` beside ``FRAMING``. Lower-code events then come faster than one per cycle, so by the order of the Interrupts section ``FRAMING`` cannot pass while the stream goes on. Bit 1 must not rise up to the last stomped flit and must rise within the same bound, no read of ``CNT_EVT[FRAMING]`` whose data handshake came before the last stomped flit may return 1, and at the end ``STOMP_ARRIVED`` must equal the stomped tails, ``FRAMING`` 1 and ``STOMP_FILL`` 1
+     - a ``FRAMING`` event held by lower-code events, released when the stream stops
+   * - ``framing_idle``
+     - three cases on an idle terminal input with the same checks and bound: a stray flit alone (bit 1 within 5 cycles), a stray flit on VC 3 right behind 20 stomped one-flit packets on it (within 6), and the cut of ``framing_cut`` alone (within 7)
+     - the stated delay of bit 1 with no, one and two lower-code events ahead
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -1029,6 +1046,40 @@ follow from bit 8 staying set. The copy's RTL was opened only to plant the fault
      - ``peer_miss[p] = |(used_after & ~out_rsv_seen_q[p*VCS+:VCS]);``
      - ``peer_cmd_map`` (``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` set by a command refused with ``PEER``). ``peer_walk`` and ``peer_map_up`` pass on it
 
+Faults for the event tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``rvr_tb_tests_events.svh`` were each run on a throwaway copy of
+the testbench with one deliberate fault in its expectation, chosen by
+``+EXPECT_FAULT=n`` in the copy only. These are test bugs made on purpose to
+show that each test can fail, and they are not in the project. The copy was
+built at RADIX 4 without coverage (``make BUILD=<copy>/build COVERAGE=0
+<copy>/build/top/r4/Vrvr_tb_top``, 6.5 minutes of wall time) and run on seed 1.
+The same copy without a fault passes every test but ``bank_reuse_early``.
+
+.. list-table:: Deliberate faults in a copy of the testbench
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - test
+     - fault in the expectation
+     - outcome
+   * - ``bank_reuse``
+     - a neighbour's header of a standby bank is expected with the active bank
+     - fails at the first neighbour header of the old bank after a commit (packet 457, header in at 1995, left port 0 where port 3 was expected)
+   * - ``bank_reuse_early``
+     - a header of an open bank is expected with that bank, not re-stamped
+     - fails at the first re-stamped header to leave (packet 406, header in at 1980, 5 cycles after the open was taken)
+   * - ``framing_stream``
+     - the stray flit's ``FRAMING`` is expected to wait for the whole stream, as the known issue first said
+     - fails, bit 1 at 1539 with stomped tails up to 1835
+   * - ``framing_cut``
+     - the bound counts only the fault's own lower-code events, not those of the stream behind it
+     - fails, bit 1 at 1846 against 1546
+   * - ``framing_idle``
+     - the delay of bit 1 is taken as 4 cycles
+     - fails in the stray case (bit 1 5 cycles after the fault) and the cut case (7 against 6)
+
 Faults for the link-down and credit-hold checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1135,6 +1186,8 @@ shows.
 
    * - run
      - result
+   * - The five tests of ``rvr_tb_tests_events.svh`` (``top-run-r4-<test>`` on the RADIX 4 build of this tree, 8 minutes of wall time at one job, with ``TOP_XFAIL`` as shipped and each verdict read from its log), seed 1, and ``bank_reuse`` and ``bank_reuse_early`` on seeds 2 to 6 (``make TOP_SEED=<n> top-run-r4-<test>``). The dispatch change was checked with ``epoch_seen``, ``epoch_late``, ``epoch_present``, ``errors``, ``column_held``, ``role_again`` and ``reset_link_up`` on the same build, which pass. No other test was run and ``make test-top`` was not run whole
+     - ``framing_stream``, ``framing_cut`` and ``framing_idle`` pass, about 7 s of wall time each and 50 MB. ``framing_stream``: bit 1 5 cycles after the stray flit, while 300 stomped tails still followed it, and ``CNT_EVT[FRAMING]`` read 1 during the stream. ``framing_cut``: bit 1 307 cycles after the fault and 7 after the last stomped tail, exactly the bound, with ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` at 0 in every read during the stream. ``framing_idle``: 5, 5 and 7 cycles against bounds of 5, 6 and 7. ``bank_reuse`` passes on seeds 1, 2 and 4 (16 s on seed 1: 4,457 headers, 34 of them in a command window, 43 tries of the rule, longest wait 1,221 cycles, no re-stamp and no stale route) and fails on seeds 3, 5 and 6. ``bank_reuse_early`` passes on seeds 2, 3, 5 and 6 (on seed 2: 271 headers re-stamped, 893 routed with the new entries of their bank after its close, ``RESTAMP`` 271) and fails on seeds 1 and 4. Every failure is the scoreboard's class 0 order check alone (``doc/known_issues.rst``, Known failing tests), and the bank checks pass on all twelve runs
    * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
      - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
    * - On the VC state split out of the output VC allocator: ``make test-outport``, ``make -j4 test-top`` (RADIX 4, with ``TOP_XFAIL`` as shipped), ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_outport``, ``make elab-r4``, ``make elab-r64-rvr_outport``, ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove`` and ``-quiesce-cover``, and ``make mutant-M<nnn>`` for M019 to M024

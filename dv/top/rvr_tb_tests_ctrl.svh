@@ -3012,7 +3012,7 @@ function automatic bit ctrl_test_known(string test);
                       "c0_session", "peer_check", "fence_wrap", "session_flap", "role_commit",
                       "linkdown_pick", "peer_reset", "drop_disabled", "crc_cut", "remap_first_hold",
                       "version_wrap4", "linkdrop_window"} || role_test_known(test) ||
-      reset_test_known(test) || switch_test_known(test);
+      reset_test_known(test) || switch_test_known(test) || events_test_known(test);
 endfunction
 
 // tests that bring the router up themselves
@@ -3065,7 +3065,8 @@ function automatic int ctrl_test_id(string test);
     "linkdrop_window": return 44;
     default:
     return reset_test_known(test) ? reset_test_id(test) :
-        switch_test_known(test) ? switch_test_id(test) : role_test_id(test);
+        switch_test_known(test) ? switch_test_id(test) :
+        events_test_known(test) ? events_test_id(test) : role_test_id(test);
   endcase
 endfunction
 

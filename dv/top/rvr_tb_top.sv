@@ -211,6 +211,7 @@ module rvr_tb_top;
   `include "rvr_tb_tests_role.svh"
   `include "rvr_tb_tests_reset.svh"
   `include "rvr_tb_tests_switch.svh"
+  `include "rvr_tb_tests_events.svh"
 
 endmodule
 

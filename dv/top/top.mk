@@ -15,7 +15,7 @@ TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm
   dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh \
   dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh dv/top/rvr_tb_tests_reset.svh \
-  dv/top/rvr_tb_tests_switch.svh
+  dv/top/rvr_tb_tests_switch.svh dv/top/rvr_tb_tests_events.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
   dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
@@ -94,14 +94,17 @@ TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_
 TOP_ROLE_TESTS := role_again role_bound crd_round peer_walk peer_map_up peer_cmd_map
 # tests of rvr_tb_tests_switch.svh
 TOP_SWITCH_TESTS := vc_class_mix column_held
+# tests of rvr_tb_tests_events.svh
+TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
-  misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS)
+  misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS) \
+  $(TOP_EVENT_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL :=
+TOP_XFAIL := bank_reuse bank_reuse_early
 # CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds, and the
 # throughput figure over the same 20,000-cycle window. The RADIX 16 build takes about
 # 14 minutes of processor time and its runs 15 more, which a two-core CI cannot give,
