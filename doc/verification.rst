@@ -31,6 +31,8 @@ without reading the RTL.
      - classes that share an input VC in one switch row, and the column credit loop with the shared column space held
    * - ``dv/top/rvr_tb_tests_iface.svh``
      - cycle figures of the interface at the pins: what a port sends after its link falls, the delay of a credit excess to its interrupt, exact credit returns and the time of a remap walk
+   * - ``dv/top/rvr_tb_tests_events.svh``
+     - bank reuse under traffic with the neighbour routers' epoch flags, and the order of the ingress events against ``IRQ_STATUS`` bit 1
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -846,6 +848,21 @@ legal.
    * - ``remap_walk``
      - VC remap under traffic, the walk time on an idle router. Every port of the build takes part (the disabled last port at RADIX 16 has its link enabled for the test). Class 1 level 0 moves from VC 3 to VC 6 and back over every single port, the first n ports for every n from 2 up, the last two, all but port 0, and the even and the odd ports, and then onto the VC it already uses over every port. The time of a walk runs from the cycle in which ``RCF_CMD`` is taken to the rise of ``rvr_irq_reconfig`` with ``IRQ_STATUS`` bit 4 alone enabled. Every walk must end ``DONE`` with its last port, ``RCF_DONE0`` must list the ports and their maps must read the new VC. Every one-port walk must take the same time T1, and a walk over n ports must take T1 + 19 (n - 1) cycles exactly. The interface does not give T1, so it is printed and not checked. Runs at RADIX 4 in CI and at RADIX 16 outside it, where the last walks cover all 16 ports
      - walk time over every port count, a walk that leaves the entry in place
+   * - ``bank_reuse``
+     - design review P5. The link models of the local and global ports stand for neighbour routers: each stamps its packets with its own active bank and keeps the seen and present flags that software would read there (a packet is present while it waits in the neighbour, and the seen flag is set by the packets it stamps and the headers it receives). Both banks get generation 0 of a set of terminal, router and group entries before traffic, and every generation moves each entry to another port. Under 50% offered load of random classes and lengths from every input, software then does four rounds: it waits for the standby bank by the two-pass rule, opens it, writes the next generation entry by entry 10 to 40 cycles apart, closes it and commits on every router, one at a time in a random order 20 to 200 cycles apart. One neighbour keeps a packet of the old bank for 400 to 1,200 cycles after each fabric-wide commit. The rule clears ``EPOCH_SEEN`` of the bank on every router, waits 2 cycles (the link model delivers a flit one cycle after it drives it), reads ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` of every router one at a time, waits 18 cycles after its last read and reads them all again, and starts over when a read shows the bank. Every header is judged at the pins against the exits that the closed banks gave when it came in (a header from a terminal port takes the active bank, one from a neighbour its epoch's bank or, if that bank is open, the active bank re-stamped), and both states of a bank command are accepted for a header on the pins from the call of the command to its response. The test fails when an exit matches none of them, when the rule passes at its first try after round 0, when a packet of the bank is still in the router or a neighbour once the rule has passed, when any header is re-stamped or ``RESTAMP`` grows, when a packet is routed with other entries of its bank than the ones its neighbour stamped it for, when a packet does not leave or any drop is counted, and when no read of our flags showed the bank. Prints the commits, the headers routed with each bank, the tries of the rule and the longest wait
+     - bank reuse by the two-pass rule under traffic, a packet of the old bank held in a neighbour, writes to a bank under traffic, commits meeting headers
+   * - ``bank_reuse_early``
+     - the same traffic and neighbours, with the rule broken. After the standby bank is written and committed, the neighbours commit 1,500 cycles late, and software opens the bank that has just gone standby at once, writes its next generation entry by entry 40 cycles apart and closes it before they commit. The same follows after the commit back. The headers that the neighbours stamp with the open bank must leave re-stamped with the active bank's exits (interface, Containment), those that they stamp after its close must leave with its new entries (interface, Epochs and table banks), and at least one of each must occur in each round. ``RESTAMP`` and each neighbour port's ``CNT_EVT[RESTAMP]`` must grow by exactly the headers that left re-stamped, and no packet may be lost or dropped. The interface states no other outcome for a reopen that breaks the rule
+     - a bank opened under headers of its epoch, late headers routed by a rewritten bank, ``RESTAMP`` per header
+   * - ``framing_stream``
+     - one-flit stomped class 1 packets at line rate on VC 3 of terminal input 0 to the last terminal port, 300 of them, then a stray flit on VC 5 of the same input, then 300 more. ``IRQ_STATUS`` bit 1 is enabled alone, so ``rvr_irq_error`` shows it in its own cycle. Each flit on the input pins is logged with the lower-code ingress events it brings (a stomped tail, a packet cut by a header). The input must not idle from the first stomped flit to the last, bit 1 must not rise before the fault and must rise no later than 5 cycles after it plus one for each lower-code event from the flit before the fault to the last one (interface, Interrupts), and ``ERR_CAPTURE`` must name the input and ``FRAMING``. ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` are read in turn every 20 cycles during the stream and printed. At the end the input's ``CNT_EVT[STOMP_ARRIVED]`` must equal the stomped tails, ``CNT_EVT[FRAMING]`` must be 1 and ``CNT_EVT[STOMP_FILL]`` 0, besides the end-of-test counter check
+     - a framing fault in a line-rate stream of one lower-code event per flit
+   * - ``framing_cut``
+     - as ``framing_stream``, with the fault a stomped one-flit header on VC 6 that cuts a 9-flit packet sent four flits long before it, so the fault brings ``STOMP_FILL`` and ``STOMP_ARRIVED`` beside ``FRAMING``. Lower-code events then come faster than one per cycle, so by the order of the Interrupts section ``FRAMING`` cannot pass while the stream goes on. Bit 1 must not rise up to the last stomped flit and must rise within the same bound, no read of ``CNT_EVT[FRAMING]`` whose data handshake came before the last stomped flit may return 1, and at the end ``STOMP_ARRIVED`` must equal the stomped tails, ``FRAMING`` 1 and ``STOMP_FILL`` 1
+     - a ``FRAMING`` event held by lower-code events, released when the stream stops
+   * - ``framing_idle``
+     - three cases on an idle terminal input with the same checks and bound: a stray flit alone (bit 1 within 5 cycles), a stray flit on VC 3 right behind 20 stomped one-flit packets on it (within 6), and the cut of ``framing_cut`` alone (within 7)
+     - the stated delay of bit 1 with no, one and two lower-code events ahead
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -1135,6 +1152,40 @@ follow from bit 8 staying set. The copy's RTL was opened only to plant the fault
      - ``peer_miss[p] = |(used_after & ~out_rsv_seen_q[p*VCS+:VCS]);``
      - ``peer_cmd_map`` (``IRQ_STATUS`` bit 8 and ``rvr_irq_link`` set by a command refused with ``PEER``). ``peer_walk`` and ``peer_map_up`` pass on it
 
+Faults for the event tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``rvr_tb_tests_events.svh`` were each run on a throwaway copy of
+the testbench with one deliberate fault in its expectation, chosen by
+``+EXPECT_FAULT=n`` in the copy only. These are test bugs made on purpose to
+show that each test can fail, and they are not in the project. The copy was
+built at RADIX 4 without coverage (``make BUILD=<copy>/build COVERAGE=0
+<copy>/build/top/r4/Vrvr_tb_top``, 6.5 minutes of wall time) and run on seed 1.
+The same copy without a fault passes every test but ``bank_reuse_early``.
+
+.. list-table:: Deliberate faults in a copy of the testbench
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - test
+     - fault in the expectation
+     - outcome
+   * - ``bank_reuse``
+     - a neighbour's header of a standby bank is expected with the active bank
+     - fails at the first neighbour header of the old bank after a commit (packet 457, header in at 1995, left port 0 where port 3 was expected)
+   * - ``bank_reuse_early``
+     - a header of an open bank is expected with that bank, not re-stamped
+     - fails at the first re-stamped header to leave (packet 406, header in at 1980, 5 cycles after the open was taken)
+   * - ``framing_stream``
+     - the stray flit's ``FRAMING`` is expected to wait for the whole stream, as the known issue first said
+     - fails, bit 1 at 1539 with stomped tails up to 1835
+   * - ``framing_cut``
+     - the bound counts only the fault's own lower-code events, not those of the stream behind it
+     - fails, bit 1 at 1846 against 1546
+   * - ``framing_idle``
+     - the delay of bit 1 is taken as 4 cycles
+     - fails in the stray case (bit 1 5 cycles after the fault) and the cut case (7 against 6)
+
 Faults for the link-down and credit-hold checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1321,6 +1372,8 @@ shows.
      - pass, 27 runs. The 26 earlier runs print the same lines with the same figures and cycle counts as before, and their logs differ only in the simulator's run-time lines and the line of ``$finish``. ``vc_mix``: 617 headers held on the gate (158, 156, 156 and 147 in its four phases), at most 1 packet of the holding list per wait against the bound of 51, longest wait 38 cycles, 800 packets in 9,601 cycles. Seeds 2 to 8 give 612 to 617 headers held, 1 packet and 38 cycles. Build and runs took 1.9 minutes of wall time before (104 s of user processor time) and 2.0 minutes after (110 s) on a loaded machine, with a peak of 2.5 GB in the C++ compile, and the 27 runs 22 s of simulation (20 s for the 26 before). On the copy without the gate ``vc_mix``, ``random`` (three seeds) and ``overflow`` fail
    * - On the interface cycle tests of ``dv/top/rvr_tb_tests_iface.svh``: ``make top-run-r4-<test>`` for ``link_fall_credit``, ``link_fall_flit``, ``excess_irq``, ``excess_exact`` and ``remap_walk`` on the instrumented RADIX 4 build, ``make top-run-r16-remap_walk`` on the instrumented RADIX 16 build, and ``crd_excess``, ``peer_cmd_map``, ``reset_link_up`` and ``column_held`` at RADIX 4 for the changed dispatch, each build at ``TOP_JOBS=1 VL_JOBS=1``
      - pass. The RADIX 4 build took 8.0 minutes of wall time and 417 s of user processor time, its largest process 1.3 GB, and the RADIX 16 build 9.8 minutes, 498 s and 1.8 GB, both beside other jobs. ``link_fall_credit`` 19.8 s: last credit message in f + 1 at 12 of 18 falls, in f at 5, none from f at 1, with 34 to 66 flits held at f. ``link_fall_flit`` 13.4 s: last flit in f at 26 of 27 falls. ``excess_irq`` 12.0 s: ``rvr_irq_error`` in c + 5 at all 64 messages, ``CRD_EXCESS0`` and ``IRQ_STATUS`` read 0 up to c + 4 and set from c + 5. ``excess_exact`` 7.7 s: 19 messages, each to its limit exactly, no ``CRD_EXCESS``. ``remap_walk`` 8.2 s at RADIX 4 (one port 6 cycles, four ports 63) and 61.8 s at RADIX 16 (16 ports 291 cycles). Each run held under 0.2 GB. The deliberate test bugs of Faults for the interface cycle tests fail each test. ``make test-top`` as a whole and the other tests of ``make test-top-r16`` were not run
+   * - The five tests of ``rvr_tb_tests_events.svh`` (``top-run-r4-<test>`` on the RADIX 4 build of this tree, 8 minutes of wall time at one job, with ``TOP_XFAIL`` as shipped and each verdict read from its log), seed 1, and ``bank_reuse`` and ``bank_reuse_early`` on seeds 2 to 6 (``make TOP_SEED=<n> top-run-r4-<test>``). The dispatch change was checked with ``epoch_seen``, ``epoch_late``, ``epoch_present``, ``errors``, ``column_held``, ``role_again`` and ``reset_link_up`` on the same build, which pass. No other test was run and ``make test-top`` was not run whole
+     - ``framing_stream``, ``framing_cut`` and ``framing_idle`` pass, about 7 s of wall time each and 50 MB. ``framing_stream``: bit 1 5 cycles after the stray flit, while 300 stomped tails still followed it, and ``CNT_EVT[FRAMING]`` read 1 during the stream. ``framing_cut``: bit 1 307 cycles after the fault and 7 after the last stomped tail, exactly the bound, with ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` at 0 in every read during the stream. ``framing_idle``: 5, 5 and 7 cycles against bounds of 5, 6 and 7. ``bank_reuse`` passes on seeds 1, 2 and 4 (16 s on seed 1: 4,457 headers, 34 of them in a command window, 43 tries of the rule, longest wait 1,221 cycles, no re-stamp and no stale route) and fails on seeds 3, 5 and 6. ``bank_reuse_early`` passes on seeds 2, 3, 5 and 6 (on seed 2: 271 headers re-stamped, 893 routed with the new entries of their bank after its close, ``RESTAMP`` 271) and fails on seeds 1 and 4. Every failure is the scoreboard's class 0 order check alone (``doc/known_issues.rst``, Known failing tests), and the bank checks pass on all twelve runs
    * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
      - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
    * - On the VC state split out of the output VC allocator: ``make test-outport``, ``make -j4 test-top`` (RADIX 4, with ``TOP_XFAIL`` as shipped), ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make lint-r64-rvr_outport``, ``make elab-r4``, ``make elab-r64-rvr_outport``, ``make formal-outport-alloc``, ``-outport-cover``, ``-outport_link-prove``, ``-outport_link-cover``, ``-quiesce-prove`` and ``-quiesce-cover``, and ``make mutant-M<nnn>`` for M019 to M024
