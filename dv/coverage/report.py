@@ -102,8 +102,14 @@ def read_info(path, files):
 
 
 def read_points(path):
-    """User points of the merged data: hits summed by name over the instances."""
+    """User points of the merged data: hits summed by name over the instances.
+
+    A point of a cover checker (rvr_cover_*) goes by its bare name. A point of any
+    other checker goes by checker.point, because the unit checkers reuse names. The
+    second result holds the names of the cover properties, without the arbiter site.
+    """
     points = {}
+    properties = set()
     for number, line in enumerate(open(path, encoding="latin-1"), 1):
         line = line.rstrip("\n")
         if number == 1 and line.startswith("# SystemC::Coverage"):
@@ -115,11 +121,21 @@ def read_points(path):
         for item in match.group(1).split("\x01")[1:]:
             key, _, value = item.partition("\x02")
             fields[key] = value
-        # only the cover checkers of the test plan, whose names other checkers may reuse
-        if fields.get("t") != "user" or not fields.get("page", "").startswith("v_user/rvr_cover_"):
+        page = fields.get("page", "")
+        if fields.get("t") != "user":
             continue
+        if not page.startswith("v_user/"):
+            fail(f"{path}:{number}: user point without a checker page")
+        # Verilator adds the parameters to the name of a specialized module
+        checker = page[len("v_user/"):].split("__")[0]
         hier = fields.get("h", "").split(".")
         name = hier[-1]
+        if not checker.startswith("rvr_cover_"):
+            name = f"{checker}.{name}"
+            properties.add(name)
+            points[name] = points.get(name, 0) + int(match.group(2))
+            continue
+        properties.add(name)
         # An arbiter's point is named by its instance, and a plain u_arb by the unit
         # that holds it. Verilator can leave generate scopes and inlined parents out of
         # the hierarchy, so only these two names are relied on.
@@ -130,7 +146,7 @@ def read_points(path):
                 site = f"{scopes[-1] if scopes else '?'}.{site}"
             name = f"{name}@{site}"
         points[name] = points.get(name, 0) + int(match.group(2))
-    return points
+    return points, properties
 
 
 def main():
@@ -161,7 +177,7 @@ def main():
     files = read_flists(args.flist)
     exclusions, excluded_points = read_exclusions(args.exclude, files, args.root)
     lines, branches = read_info(info, files)
-    points = read_points(merged)
+    points, properties = read_points(merged)
 
     # every file of the shipped builds must have been seen, except a file excluded as a
     # whole because it holds no statement that carries a point
@@ -256,6 +272,14 @@ def main():
 
     for name in sorted(set(excluded_points) - listed):
         fail(f"{args.exclude}: {name} is not a cover point of {args.points}")
+
+    # Every cover property of the data must be listed. Verilator joins the sites of an
+    # arbiter's point in some builds (u_*_arb), so that point counts as listed when
+    # any of its sites is.
+    sites = {name.partition("@")[0] for name in listed}
+    for name in sorted(properties - sites):
+        report.append(f"cover {name:44} {'NOT LISTED':24} in the data, not in {args.points}")
+        errors += 1
 
     with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")
