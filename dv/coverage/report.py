@@ -260,6 +260,10 @@ def main():
         elif (count is None or count == 0) and name in known:
             state = "MISSED, known issue"
             known_missed += 1
+        elif name in known:
+            # the known issue says why these hits do not count
+            state = f"hit {count}, known miss"
+            known_missed += 1
         elif count is None:
             state = "MISSED (not in the data)"
             errors += 1
