@@ -1395,8 +1395,9 @@ every instance and build. A line counts as hit when any point on it was hit,
 and a branch is one arm of an ``if``, ``case`` or block as
 ``verilator_coverage`` reports it. The target fails when a data file is
 missing, when a line of the merged data or of the records cannot be parsed,
-when a file of the lists has no data, when lines or branches are under 90%, or
-when a cover point of ``dv/coverage/cover_points.tsv`` was not hit. It writes
+when a file of the lists has no data, when lines or branches are under 90%,
+when a cover point of ``dv/coverage/cover_points.tsv`` was not hit, or when the
+data holds a cover property that the list does not name. It writes
 ``build/coverage/report.txt`` with the figures per file and
 ``build/coverage/unhit.txt`` with every line and branch that no run reached.
 
@@ -1418,7 +1419,15 @@ points.
      - lines
      - branches
      - state
-   * - every run of ``make coverage`` (154 data files of the eight-core CI run on commit 8e2925b, the RTL and testbench of this tree)
+   * - every run of ``make coverage`` (155 data files of ``make test-inport``, ``test-outport``, ``test-reconf``, ``test-switch``, ``test-ctrl-r4``, ``test-route-r16``, ``test-wrappers`` and ``test-top`` at one job, read by ``dv/coverage/report.py`` with the arguments of ``make coverage``, on commit 14fcf3b, the RTL and testbench of this tree)
+     - 3,009 of 3,009 (100.0%)
+     - 4,798 of 4,865 (98.6%)
+     - one line excluded, and the whole files named in the known issues. All 75 cover points of the list (41 before) are hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded, and ``rvr_ctrl_cnt_chk.c_clear_and_read``, a known miss whose only hits are invalid counts of a top-level block (see below)
+   * - the 89 unit test data files of the same run alone
+     - 2,925 of 2,943 (99.4%)
+     - 4,467 of 4,581 (97.5%)
+     - measured with ``dv/coverage/report.py``, which fails it because ``rvr_reconf_count.v`` has data only in the top-level runs. Every point of the unit checkers is hit except ``rvr_ctrl_cnt_chk.c_clear_and_read``
+   * - every run of ``make coverage`` (154 data files of the eight-core CI run on commit 8e2925b, before the unit checker points were listed)
      - 3,009 of 3,009 (100.0%)
      - 4,798 of 4,865 (98.6%)
      - one line excluded, and the whole files named in the known issues. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded as before
@@ -1447,6 +1456,20 @@ points.
      - 7,544 of 7,638 (98.8%)
      - one line excluded, and ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` excluded as whole files because they hold no statement that carries a point. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which ``dv/coverage/known_missed.tsv`` lists
 
+The counts that the RADIX 4 top-level runs write for the hierarchical blocks
+are not valid for at least ``rvr_outport``, ``rvr_ctrl``, ``rvr_reconf``,
+``rvr_tile`` and ``rvr_depart``. They run far above the number of cycles. For
+example, ``regs`` ends at 5 us (2,250 cycles) and reports
+``rvr_reconf_chk.c_role_commit`` 838,891,172 times under ``make test-top``
+and 1,918,860,820 times when the same binary is started by hand with the same
+seed, and the lines of ``rvr_outport_vcalloc.v`` up to 124,979,599,581 times.
+The counts of the cover checkers bound at ``rvr_router`` itself are plausible
+(``c_drop_crc`` once per run that drops for its CRC). A small design with one
+block, built the same way, gave exact counts, so the cause has not been found.
+Any line, branch or point that only those blocks report in the top-level runs
+may therefore show as hit when it was not reached. The unit runs alone give
+the second row of the table, and the known issues list the fault.
+
 The paragraph below was written before the whole run. With the unit runs and
 those twelve top-level runs, every cover point of the list is hit except three. ``c_mode_min_adaptive`` and ``c_mode_ugal`` need
 ``adaptive`` or ``reconfig``, which were not among the runs. The tile column
@@ -1468,7 +1491,9 @@ checkers of their own, bound by ``dv/coverage/rvr_cover_bind.sv`` in every
 instrumented build that holds the unit. Verilator counts them with
 ``--coverage-user``, and the report reads the counts from the merged data by
 name. Each arbiter's point is named after the arbiter instance. A point that
-is missing from the data, or was never hit, fails ``make coverage``.
+is missing from the data, or was never hit, fails ``make coverage`` unless
+``dv/coverage/known_missed.tsv`` lists it with the known issue that gives its
+reason.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1620,6 +1645,175 @@ that comes with it and reads the end of the change on ``rvr_router``'s
 ``rcf_irq_role_done_q``. The report requires the point only when
 ``rvr_reconf_count.v`` is in the file lists, and otherwise lists it as not
 built.
+
+Unit checker points
+~~~~~~~~~~~~~~~~~~~
+
+The bound checkers of the units carry cover properties of their own beside
+their assertions. The list names each of them as checker.point
+(``rvr_inport_chk.c_rd_hold``), because several checkers use one name
+(``c_drop_noroute`` is a point of ``rvr_cover_router`` and of
+``rvr_route_chk``), and the report sums a point over every instance of its
+checker. A point is counted only in the builds that bind its checker. The
+checkers of the input port's read pipeline, buffer and ordering unit are bound
+in ``make test-inport`` alone, and ``rvr_route_chk`` and the hint checker in
+``make test-route-r16`` alone. The table gives the hits of each point in the run of the
+first row of the coverage table, by unit run and by RADIX 4 top-level run. The
+top-level counts of the control plane and the reconfiguration controller are
+not valid (see Coverage), so the table gives none for them.
+
+.. list-table:: Unit checker cover points and their hits
+   :header-rows: 1
+   :widths: 24 34 22 20
+
+   * - cover point
+     - event
+     - unit runs
+     - RADIX 4 top-level runs
+   * - ``rvr_inport_chk.c_rd_hold``
+     - The input's read register holds its flit for a cycle, because a write is forced into the bank that it reads (``lst_rd_hold``)
+     - ``forced.1`` 2, ``forced.2`` 4
+     - not bound
+   * - ``rvr_inport_chk.c_rd_early_copy``
+     - A header goes from the input's header copy straight into the row bus register, a cycle ahead of the SRAM
+     - ``smoke.1`` 2, ``random.1`` 280, ``random.2`` 257, ``random.3`` 212, ``bank.1`` 3, ``forced.1`` 6, ``forced.2`` 8, ``early_hdr.1`` 5, ``crc.1`` 102, ``crc.2`` 104, ``overflow.1`` 1, ``fill.1`` 1, ``link_flap.1`` 14, ``advert.1`` 3, ``localhop.1`` 1, ``reroute.1`` 3, ``reroute.2`` 3, ``reset.1`` 2, ``reset_up.1`` 2, ``rate.1`` 18, ``version_wrap.1`` 4, ``remap_fence.1`` 5, ``reroute_rate.1`` 14, ``session.1`` 1, ``session_full.1`` 3, ``fence_wrap.1`` 16, ``vc_mix.1`` 15
+     - not bound
+   * - ``rvr_inport_chk.c_rd_early_fill``
+     - A filler goes from the input's read register straight into the row bus register
+     - ``early_hdr.1`` 4, ``link_flap.1`` 87
+     - not bound
+   * - ``rvr_inport_chk.c_rd_late_fill``
+     - A filler goes through the input's output stage, behind a flit read from the SRAM
+     - ``early_hdr.1`` 18, ``fill.1`` 7, ``link_flap.1`` 179
+     - not bound
+   * - ``rvr_inport_buf_chk.c_keep_off``
+     - An input list is read while a bank is kept off for the forced write (``buf_keep_off``)
+     - ``forced.1`` 112, ``forced.2`` 123
+     - not bound
+   * - ``rvr_inport_order_chk.c_drop_waits``
+     - A class 0 discard at the input waits to count toward its VC's remap fence while class 0 packets of that VC are in the switch
+     - ``remap_fence.1`` 55
+     - not bound
+   * - ``rvr_inport_session_chk.c_two_pending``
+     - Two class 0 sessions or more are pending at an input
+     - ``session.1`` 105, ``session_full.1`` 250
+     - ``c0_session`` 483, ``session_flap`` 613
+   * - ``rvr_inport_session_chk.c_block``
+     - An input with four sessions pending and its link down keeps its link enable low (``ses_block_q``)
+     - ``session_full.1`` 128
+     - ``session_flap`` 246
+   * - ``rvr_inport_hint_chk.c_hint_held``
+     - A local input holds a hint from its neighbour that has not aged out
+     - ``tb_adapt`` 504
+     - not bound
+   * - ``rvr_route_chk.c_back_to_back``
+     - The route lookup answers in two cycles in a row
+     - ``tb_route`` 20,981, ``tb_adapt`` 1,143
+     - not bound
+   * - ``rvr_route_chk.c_restamp``
+     - The route lookup reports an event (``RESTAMP`` or ``NONMIN``)
+     - ``tb_route`` 2,363, ``tb_adapt`` 548
+     - not bound
+   * - ``rvr_route_chk.c_drop_noroute``
+     - The route lookup drops a packet with ``DROP_NOROUTE``
+     - ``tb_route`` 6,777, ``tb_adapt`` 16
+     - not bound
+   * - ``rvr_route_chk.c_drop_disabled``
+     - The route lookup drops a packet with ``DROP_DISABLED``
+     - ``tb_route`` 2,613, ``tb_adapt`` 1
+     - not bound
+   * - ``rvr_route_chk.c_drop_misroute``
+     - The route lookup drops a packet with ``DROP_MISROUTE``
+     - ``tb_route`` 1,413
+     - not bound
+   * - ``rvr_route_chk.c_drop_hoplimit``
+     - The route lookup drops a packet with ``DROP_HOPLIMIT``
+     - ``tb_route`` 1,861
+     - not bound
+   * - ``rvr_route_chk.c_global_hop``
+     - The route lookup forwards a packet to a global port
+     - ``tb_route`` 3,963, ``tb_adapt`` 1,697
+     - not bound
+   * - ``rvr_route_chk.c_local_hop``
+     - The route lookup forwards a packet to a local port
+     - ``tb_route`` 6,530, ``tb_adapt`` 1,573
+     - not bound
+   * - ``rvr_route_chk.c_terminal_hop``
+     - The route lookup forwards a packet to a terminal port
+     - ``tb_route`` 108
+     - not bound
+   * - ``rvr_route_chk.c_nonmin``
+     - The route lookup forwards a packet with the non-minimal bit set in its header
+     - ``tb_adapt`` 583
+     - not bound
+   * - ``rvr_route_adapt_chk.c_ugal_nonmin``
+     - A UGAL decision takes the Valiant candidate while a minimal candidate is legal
+     - ``tb_adapt`` 27
+     - ``adaptive`` 1,003
+   * - ``rvr_route_adapt_chk.c_ugal_minimal``
+     - A UGAL decision with a Valiant candidate found takes a minimal one
+     - ``tb_adapt`` 260
+     - ``reconfig`` 2, ``adaptive`` 1,051
+   * - ``rvr_route_adapt_chk.c_tie``
+     - A decision outside deterministic mode with two legal minimal candidates or more takes one other than the hash slot
+     - ``tb_adapt`` 1,039
+     - ``reconfig`` 180, ``mode_reroute`` 21
+   * - ``rvr_route_valiant_chk.c_pf_beside_lookup``
+     - The Valiant prefetch reads the group table in a cycle in which a lookup reads the active bank
+     - ``tb_route`` 10,846, ``tb_adapt`` 2,861
+     - 40 of the 66 runs, most in ``throughput`` (4,219)
+   * - ``rvr_route_valiant_chk.c_pf_cleared_by_commit``
+     - The prefetch entry is cleared in the cycle after its bank stops being active
+     - ``tb_route`` 86, ``tb_adapt`` 2
+     - ``reconfig`` 14, ``adaptive`` 2, ``order_disable`` 2, ``valiant_off`` 2, ``regmap`` 1, ``epoch_mid`` 5, ``disable_only_route`` 3, ``epoch_present`` 4
+   * - ``rvr_reconf_chk.c_role_commit``
+     - The reconfiguration controller commits a role change (``rcf_role_wr_valid_q``)
+     - ``test-reconf`` 4
+     - not valid (control plane and controller blocks)
+   * - ``rvr_reconf_chk.c_abort``
+     - The reconfiguration controller raises its abort interrupt
+     - ``test-reconf`` 6
+     - not valid (control plane and controller blocks)
+   * - ``rvr_reconf_chk.c_swap``
+     - A remap swaps a port's map entry and starts a fence at the output
+     - ``test-reconf`` 6
+     - not valid (control plane and controller blocks)
+   * - ``rvr_ctrl_cnt_chk.c_full_pre``
+     - The pre-counter of the flits sent by the first port of a counter bank holds more than 64 before it is drained
+     - ``test-ctrl-r4`` 2,906
+     - not valid (control plane and controller blocks)
+   * - ``rvr_ctrl_cnt_chk.c_clear_and_read``
+     - A software read of a counter bank in the cycle in which a port's counters are cleared
+     - none
+     - not valid (control plane and controller blocks)
+   * - ``rvr_rf_1r1w_chk.c_same_word``
+     - A register file reads the word that it writes in the same cycle
+     - flop build 1,927, ASAP7 build 2,039
+     - not bound
+   * - ``rvr_rf_1r1w_chk.c_write_then_read``
+     - A register file reads the word that it wrote in the cycle before
+     - flop build 1,944, ASAP7 build 1,988
+     - not bound
+   * - ``rvr_sram_sp_chk.c_write``
+     - An SRAM wrapper is written
+     - ``tb_route`` 11,471, ``tb_adapt`` 6,154, flop build 37,684, ASAP7 build 37,456
+     - not bound
+   * - ``rvr_sram_sp_chk.c_read_after_write``
+     - An SRAM wrapper is read in the cycle after a write
+     - ``tb_route`` 138, ``tb_adapt`` 1, flop build 14,018, ASAP7 build 14,055
+     - not bound
+   * - ``rvr_sram_sp_chk.c_read_burst``
+     - An SRAM wrapper is read in two cycles in a row
+     - ``tb_route`` 27,623, ``tb_adapt`` 8,067, flop build 13,932, ASAP7 build 14,097
+     - not bound
+
+``rvr_ctrl_cnt_chk.c_clear_and_read`` is not hit by any unit run, because the
+control plane test never issues a counter read in the cycle in which a
+``STATS_CTRL`` clear takes effect. The interface leaves the outcome of that
+meeting free (Requests that meet). The point is listed in
+``dv/coverage/known_missed.tsv``, so the report shows it as a known miss and
+does not fail. The hold of the read register, ``rvr_inport_chk.c_rd_hold``, is
+reached only by ``forced``, in six cycles over its two seeds.
 
 CI run time
 -----------
