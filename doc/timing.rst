@@ -251,43 +251,14 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-The input port on this tree's RTL, with the row lane gate and the link
-reset rule, misses setup by 323 ps and meets hold with 7 ps (``make
-synth-rvr_inport``, 538,875 cells, 15 minutes, 2.7 GB in Yosys). Its worst
-path now starts at the buffer's free-count register ``u_buf/fl_low_q``,
-whose bank keep-off flag drives every list's request through one gate
-(356 ps), and runs through the 108-list arbiter, the AND-OR of the granted
-list and the class 0 launch into the remap fence registers
-(``u_lists/g_fence[2].u_fence/hd_remap_vc_q``). The lane gate is off that
-path. The earlier worst path, from the tracker's slot register into the
-lists' bad flags, is no longer among the ten worst, because the unit timing
-now buffers the ports and repairs the design's fanout before it reports, as
-the layout does. The figure is therefore not comparable with the -978 ps and
--899 ps of the earlier runs, and it stays a miss after the attempts listed
-below. A copy of the keep-off flag per group of lists would take the first
-356 ps off the path, and it is not built.
-
-The rows of ``rvr_route_bcast`` and ``rvr_reconf_count`` come from the
-present scripts, with port buffers, broadcast loads and the models described
-above. Every other row, the top level's included, was measured before those
-changes, without port buffers or broadcast loads and with models that had no
-hold or reset arcs, so its slack is optimistic at the broadcast outputs and
-its hold between units was not checked. ``make synth`` has not been run on
-the whole tree since.
-
-The rows are the output of ``syn/report.sh`` for the runs of this tree's RTL,
-each unit run alone, one at a time, from a clone with this tree's RTL. The
-output port and the top level ran last, in one build tree that held the
-models of the other unit runs (see Top level with black boxes). The input port
-reads the RTL with the read register and header copy, each list as a module
-of its own and the list manager's remap fences split out. The tile reads the
-row allocator split into its pool and column modules. The route lookup and
-the row allocator alone were not run on this tree, and their rows are from
-the RTL before those splits (the route lookup's RTL is unchanged). The
-allocator met timing with 287 ps to spare and 227,184 cells on the RTL
-before the tile's second attempt, and with 54 ps and 262,316 cells on the
-RTL before its split, on a path from the arriving column credit to the pop,
-with the quarter-period delay at both ends.
+Every row comes from one run on this tree's RTL and scripts (commit 82f1578),
+each block alone and one at a time in one build tree, which then held the
+models of the units for the top level. The unit timing buffers every port and
+repairs the design before it reports, the broadcast outputs carry their
+loads, and the models have hold and reset arcs (see Constraints and Top level
+with black boxes). Figures of earlier trees had none of these, so they are not
+comparable with the rows below. The route lookup and the row allocator are
+parts, run alone with the quarter-period delay at all their ports.
 
 .. list-table::
    :header-rows: 1
@@ -301,53 +272,54 @@ with the quarter-period delay at both ends.
      - hierarchy
      - worst setup path
      - make target
+
    * - ``rvr_inport``
-     - 534,139
+     - 538,875
      - 52
-     - -978
+     - -323
      - +7
      - kept
-     - ``trk_slot_s3[0] to u_lists/g_list[100].u_list/hd_bad_q``
+     - ``u_buf/fl_low_q[1] to u_lists/g_fence[2].u_fence/hd_remap_vc_q[2]``
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 273,353
+     - 273,384
      - 64
-     - -123
-     - -6
+     - -100
+     - +13
      - kept
-     - ``u_vcalloc/out_map_hot_q[48] to u_vcalloc/u_hand_arb/age_q[73]``
+     - ``u_vcalloc/out_map_hot_q[28] to u_vcalloc/u_hand_arb/age_q[33]``
      - ``make synth-rvr_outport``
    * - ``rvr_tile``
      - 428,186
      - 64
-     - -43
-     - -6
+     - -163
+     - +13
      - kept
-     - ``out_ccrd_ql_q[18] to g_pool[5].u_row_pool/stored_second_side[84]``
+     - ``out_ccrd_ql_q[17] to g_pool[5].u_row_pool/stored_second_side[84]``
      - ``make synth-rvr_tile``
    * - ``rvr_depart``
      - 628,568
      - 0
-     - +134
-     - +62
+     - +526
+     - +14
      - kept
-     - ``out_dep_invc_q[53] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
+     - ``out_dep_invc_q[52] to g_inport[9].u_port/g_invc[8].part_c0_q[22]``
      - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
-     - 239,395
+     - 239,642
      - 16
-     - +661
+     - +610
      - +1
      - kept
      - ``u_axil.u_aw.read_ptr_q to cfg_role_start``
      - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
-     - 62,792
+     - 62,899
      - 0
-     - +291
-     - +33
+     - +292
+     - +14
      - flat
-     - ``cfg_bus_wr_data[16] to rcf_wr_resp[1]``
+     - ``cfg_bus_wr_data[18] to rcf_wr_resp[1]``
      - ``make synth-rvr_reconf``
    * - ``rvr_reconf_count``
      - 294,448
@@ -366,32 +338,75 @@ with the quarter-period delay at both ends.
      - ``rte_occ_bc_q[161] to rte_occ_bc_q[161]``
      - ``make synth-rvr_route_bcast``
    * - ``rvr_route``
-     - 64,913
+     - 63,800
      - 8
-     - +277
-     - +26
+     - +280
+     - +14
      - flat
-     - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[3]``
+     - ``cfg_port_id[0] to u_valiant.rte_val_role_s2[0]``
      - ``make synth-rvr_route``
    * - ``rvr_tile_alloc``
-     - 262,316
+     - 226,022
      - 0
-     - +54
-     - +37
+     - +11
+     - +29
      - flat
-     - ``out_ccrd_ql_q[25] to til_pop_valid[3]``
+     - ``out_ccrd_ql_q[20] to til_launch_cpool[5]``
      - ``make synth-rvr_tile_alloc``
    * - ``rvr_router``
+     - 786
      - 197
-     - 0
-     - +362
-     - +31
+     - +460
+     - -3
      - units as black boxes
-     - ``g_port[0].u_outport to g_tile[0].u_tile``
+     - ``u_reset_sync.g_copy[5].sync_q to g_port[0].u_inport``
      - ``make synth-rvr_router``
+
+The top-level run also prints the worst slack of each kind of check between
+units: setup +213 ps at ``WC``, hold +24 ps at ``BC``, recovery +460 ps and
+removal -3 ps (``syn/report.sh --top``).
+
+Three units miss setup. The input port misses by 323 ps and meets hold with
+7 ps (538,875 cells, 22 minutes, 2.9 GB). Its worst path starts at the
+buffer's free-count register ``u_buf/fl_low_q``, whose bank keep-off flag
+drives every list's request through one gate (356 ps), and runs through the
+108-list arbiter, the AND-OR of the granted list and the class 0 launch into
+the remap fence registers. The row lane gate is off that path. A copy of the
+keep-off flag per group of lists would take the first 356 ps off the path,
+and it is not built.
+
+The tile misses by 163 ps (428,186 cells, 13 minutes, 2.5 GB). Its worst path
+starts at the output's column credit register (``out_ccrd_ql_q``), which the
+unit sees with the quarter-period input delay, and runs through the credit
+compare, the column arbiter and the pop into a row pool's update. The row
+allocator alone, with the same delay at both ends, meets setup by 11 ps. In
+the top-level run that register launches from the output port's own model,
+and every path between units has at least 213 ps to spare, but the tile's own
+figure stays the miss until a layout shows it closed.
+
+The output port misses by 100 ps (273,384 cells, 18 minutes, 1.8 GB). Its
+worst path starts at the registered map (``u_vcalloc/out_map_hot_q``), goes
+through the VC state's per-queue view and back into request forming and the
+handoff arbiter, and ends at the arbiter's age register. Working out the
+handoff condition of the granted request inside the arbiter would shorten it,
+and it is not built, because it changes ``rvr_arb``, which every unit uses.
+
+The top level meets setup by 460 ps and misses hold by 3 ps (786 cells
+besides the 197 unit instances, 64 input ports, 64 output ports, 64 tiles and
+five single units). The hold miss is the removal check at a unit's ``rst_n``
+pin: a release flop of ``rvr_reset_sync`` (``u_reset_sync.g_copy[5].sync_q``)
+reaches the input port's pin 2.6 ps before the 44 ps after the edge that the
+unit assumes, because the flop's clock-to-output at the fast corner is that
+short and OpenSTA alone adds no wire. The router's own layout adds wire, or a
+hold buffer, on each of the 197 nets. The run took about an hour, nearly all
+of it OpenSTA's path search over the 197 models.
 
 Failing paths
 -------------
+
+The attempts below ran on earlier trees, under the port constraints of their
+day, without the port buffering, loads and model arcs of this tree, so their
+figures are the history of each path. Results at radix 64 gives this tree's.
 
 The first attempt at the output port (``make synth-rvr_outport`` on the tree
 before the changes below) missed setup by 4,562 ps. Its worst path ran from a
@@ -523,7 +538,7 @@ every unit uses. Folding the handoff condition into the request instead would
 change which requests are granted in some cycles. The two attempts are spent,
 so the miss stays in the known issues. Hold is -6 ps as before.
 
-The same RTL run again on this tree (``make synth-rvr_outport``, 9 minutes,
+The same RTL run again on commit 76dc019 (``make synth-rvr_outport``, 9 minutes,
 1.8 GB) misses by 89 ps with 276,585 cells, which is now its best figure. The
 RTL of the output port did not change between the two runs, and the flow
 settings of the other units did, so we take the 130 ps between them as the
@@ -545,7 +560,7 @@ and the handoff arbiter, and ends at the arbiter's age register
 hierarchy maps the two modules apart, so no logic is shared across that
 boundary. The 34 ps against the run before the split are within the 130 ps
 spread of the mapping, so -89 ps stays the output port's best figure, and
-this run is the figure of this tree. The top level was not run again, so its
+this run was the figure of commit 76dc019. The top level was not run again, so its
 figures below are on the output port's model from before the split.
 
 The top level (``make synth-rvr_router``, 21 minutes, 8.0 GB) now meets
@@ -768,7 +783,7 @@ lists and a bad flag worked out in each list from the CRC events are the
 next steps, and neither is built. Layout's buffering would shorten both nets
 as well, which this figure leaves out.
 
-The same pipeline run again on this tree, with the list manager's remap
+The same pipeline run again on commit 76dc019, with the list manager's remap
 fences and the ordering unit's VC parts split out as modules
 (``make synth-rvr_inport``, 534,139 cells), misses by 978 ps on the same
 path, from ``trk_slot_s3[0]`` into ``hd_bad_q`` of list 100. The split
@@ -973,7 +988,7 @@ register. A column pool of 128 flits with a reserve of six would take the
 arriving credit off the path altogether (``doc/architecture.rst``, Credit
 loops), at the area given there.
 
-The same RTL run again on this tree, with the row allocator split into its
+The same RTL run again on commit 76dc019, with the row allocator split into its
 pool and column modules (``make synth-rvr_tile``, 428,186 cells), misses by
 43 ps, its best figure. The worst path is of the same kind, from
 ``out_ccrd_ql_q[18]`` with the 555 ps input delay through the column arbiter
@@ -1003,7 +1018,7 @@ the worst bit of each bus and no wire parasitics (see Top level with black
 boxes), so these are figures before layout. The misses of the input port and
 the tile start and end at their own registers and do not show here.
 
-The run on this tree, with the models of this tree's unit runs, meets setup
+The run on commit 76dc019, with the models of that tree's unit runs, met setup
 with 362 ps to spare and hold with 31 ps (21 minutes, 8.0 GB). The VC map
 path is gone from its worst paths, and the worst now runs from an output port
 into a tile (``g_port[0].u_outport`` to ``g_tile[0].u_tile``).
@@ -1011,9 +1026,8 @@ into a tile (``g_port[0].u_outport`` to ``g_tile[0].u_tile``).
 Area
 ----
 
-The table gives each unit's cells and macros from its own run, the number of
-instances in the router and the product. A figure from an earlier tree is
-marked as such. The total is the router's standard cells and macros after
+The table gives each unit's cells and macros from its own run on this tree
+(Results at radix 64), the number of instances in the router and the product. The total is the router's standard cells and macros after
 synthesis at radix 64, before any buffering or hold repair of layout.
 
 .. list-table::
@@ -1028,26 +1042,26 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 534,139
+     - 538,875
      - 52
      - 64
-     - 34,184,896
-     - 3,328
-     - ``make synth-rvr_inport``, second attempt on the read pipeline, run again on this tree
+     - 34,488,000
+     - 3328
+     - ``make synth-rvr_inport``
    * - ``rvr_outport``
-     - 273,353
+     - 273,384
      - 64
      - 64
-     - 17,494,592
-     - 4,096
-     - ``make synth-rvr_outport``, on the split VC state
+     - 17,496,576
+     - 4096
+     - ``make synth-rvr_outport``
    * - ``rvr_tile``
      - 428,186
      - 64
      - 64
      - 27,403,904
-     - 4,096
-     - ``make synth-rvr_tile``, fourth attempt, run again on this tree
+     - 4096
+     - ``make synth-rvr_tile``
    * - ``rvr_depart``
      - 628,568
      - 0
@@ -1056,17 +1070,17 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 0
      - ``make synth-rvr_depart``
    * - ``rvr_ctrl``
-     - 239,395
+     - 239,642
      - 16
      - 1
-     - 239,395
+     - 239,642
      - 16
      - ``make synth-rvr_ctrl``
    * - ``rvr_reconf``
-     - 62,792
+     - 62,899
      - 0
      - 1
-     - 62,792
+     - 62,899
      - 0
      - ``make synth-rvr_reconf``
    * - ``rvr_reconf_count``
@@ -1084,17 +1098,17 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 0
      - ``make synth-rvr_route_bcast``
    * - top-level glue
-     - 197
+     - 786
      - 0
      - 1
-     - 197
+     - 786
      - 0
      - ``make synth-rvr_router``
    * - total
      - 
      - 
      - 
-     - 80,323,217
+     - 80,629,248
      - 11,536
      - 
 
@@ -2428,11 +2442,12 @@ killed at 9.3 GB in its first run (which still reads every unit), and Icarus
 held 16.7 GB while still compiling. Both checks therefore split the netlist at
 its units, the netlist modules that the top module instantiates
 (``dv/gates/split_units.awk``), so a change of hierarchy needs no list to be
-updated. On this tree there are 20 of them: four input ports (about 240,000
-cells each), four output ports (76,000), four tiles (50,000), the control
-plane (28,600), the reconfiguration controller (4,800), its counter (2,500),
-the broadcast unit (930) and the four ports of the departure network (620
-each). The top module keeps 149 cells of glue.
+updated. There are 20 of them: four input ports, four output ports, four
+tiles, the control plane, the reconfiguration controller, its counter, the
+broadcast unit and the four ports of the departure network. On this tree's
+netlist the top module keeps 181 cells of glue, among them the 18 flops of the
+reset synchronizer (one first stage and a release flop for each of the 17
+unit instances).
 
 For ``make gates-top`` each unit is verilated alone into a library of its own
 (``--lib-create``, the libraries that a hierarchical build makes for its
@@ -2461,35 +2476,28 @@ simulated whole, and both gave the same verdict with and without an unreset
 flop on a checked output. The unit pins that stay X after reset are written to
 ``x_pins.txt``.
 
-The netlist of commit 96d0f8d, whose RTL is this tree's before the output VC
-state split and the live remap check, came from ``make gates-synth`` in
-54.8 minutes with a largest process of 5.1 GB (GNU time, Yosys alone 4.3 GB,
-with other jobs on the machine). It has 1.50 million cell instances of 506
-types, every one with a model (``models.ok``), in 435 modules.
+The netlist of this tree (commit 82f1578, whose RTL is this tree's) came
+from ``make gates-synth`` in 45 minutes with a largest process of 5.3 GB (GNU
+time, beside layouts and other syntheses). It has 1.50 million cell
+instances (1,498,608) of 511 types, every one with a model (``models.ok``).
 
 ``make gates-reset`` passes on it: the unit traces settled after 6 rounds,
 every control output was known in the last cycle of reset and in each of the
 64 cycles after it, and no flop had an X reset or set pin at a clock edge in
-any run. At the top level the AXI4-Lite outputs, the interrupts and
-``rvr_link_en`` were known from round 1, the credit valids from round 2, the
-flit valids from round 3 and ``rvr_in_vc_empty`` from round 5. The unit pins
-that stay X (182 ports in ``x_pins.txt``) are data, address and select
-buses and the fields of flits and table requests, such as the table write
-port of the control plane and the row bus flits of the input ports. They
-were not each checked against their valids. The run took 58 minutes with
-``GATES_JOBS`` at 1 and a largest process of 3.2 GB (GNU time, with other
-jobs on the machine), not counting the smaller units and the top level,
-which were built before it by the same rules in 8 minutes. The builds took 7 minutes at 3.2 GB for each input
-port, 70 seconds at 1.0 GB for each output port, 40 seconds at 0.7 GB for
-each tile and 16 seconds at 0.4 GB for the control plane. A round took 260 to
-330 seconds, in which each input port ran for about 50 seconds at 1.3 GB.
+any run. The cycles with an unknown control output at the top level went from
+65 in round 0 to 53 in round 4 and none in round 5. The unit pins that stay X
+(182 ports in ``x_pins.txt``, as on earlier netlists) are data, address and
+select buses and the fields of flits and table requests, such as the table
+write port of the control plane and the row bus flits of the input ports.
+They were not each checked against their valids. The run took 66 minutes
+with ``GATES_JOBS`` at 1 and a largest process of 3.4 GB, and a round 196 to
+282 seconds.
 
-The basic test passed on the netlist of commit d87da08, whose RTL is this
-tree's before the layout splits (each proved cycle-equivalent): 96 packets in
-and 96 out in 5,015 cycles, with a zero-load latency of 12 cycles (``make
-gates-top``). Its unit libraries took 105 minutes one after another, with the
-largest process at 5.5 GB. The top-level build took 2 minutes at 2.1 GB and
-the run 36 seconds. ``make gates-top`` was not run on this tree's netlist.
+``make gates-top`` passes on the same netlist: the basic test sent 96
+packets in and 96 out in 5,015 cycles, with a zero-load latency of 12 cycles
+and every counter matching the scoreboard. Its unit libraries took 81
+minutes one after another with the largest process at 5.7 GB, the
+top-level build 128 seconds at 2.2 GB and the run 18 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -2499,11 +2507,11 @@ the run 36 seconds. ``make gates-top`` was not run on this tree's netlist.
      - result
      - make target
    * - cell models of the radix-4 netlist
-     - every one of 506 cell types has a model with a body (96d0f8d)
+     - every one of 511 cell types has a model with a body
      - ``make gates`` (``models.ok``)
    * - basic traffic with the scoreboard, radix-4 netlist, Verilator, unit libraries
-     - PASS, 96 of 96 packets in 5,015 cycles (d87da08), not run on 96d0f8d
+     - PASS, 96 of 96 packets in 5,015 cycles
      - ``make gates-top``
    * - reset from X, radix-4 netlist, Icarus, unit by unit
-     - PASS, settled after 6 rounds, every control output known (96d0f8d)
+     - PASS, settled after 6 rounds, every control output known
      - ``make gates-reset``

@@ -1368,6 +1368,14 @@ shows.
 
    * - run
      - result
+   * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
+     - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The build took 11.4 minutes of wall time (3.4 GB) and its first link failed on the departure network's block library, which the next make finished and linked (CI run time). The 15 runs took 59 minutes at five jobs on a machine loaded to about twice its cores
+   * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage
+     - pass. ``test-top-r16`` 16 runs in 20.4 minutes with the build (1.7 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``, all as on commit 9621a42. ``test-ctrl-r64`` 49,029 checks. The three unit sets took 16.5 minutes
+   * - ``make -j2 sweep-top`` (seeds 2 to 101), ``make sweep-keep`` and ``make -j2 sweep-top SWEEP_TESTS="vc_class_mix column_held reset_link_up misroute_dest version_wrap version_wrap4 linkdrop_window c0_session session_flap" SWEEP_SEEDS="$(seq 2 11)"`` on commit 82f1578, RADIX 4
+     - all 600, 8 and 90 runs pass, and no checker assertion fires. The first sweep took 53.5 minutes of wall time with its build, beside other jobs
+   * - ``make -j2 test-top`` on commit 9f950f0, with the tests of ``rvr_tb_tests_iface.svh`` and ``rvr_tb_tests_events.svh`` and ``TOP_XFAIL`` as shipped
+     - 76 runs and the link model self-test pass in 14.6 minutes with the build. ``bank_reuse`` and ``bank_reuse_early`` fail on seed 1 as listed in ``doc/known_issues.rst`` (class 0 order across a neighbour's commit)
    * - ``make test-inport`` before and after ``vc_mix`` and the stand-in tile's queues per column and VC, then ``vc_mix`` on seeds 2 to 8 and every input port run on the copy without the row lane gate (Fault for the row lane gate), ``VL_JOBS=1``
      - pass, 27 runs. The 26 earlier runs print the same lines with the same figures and cycle counts as before, and their logs differ only in the simulator's run-time lines and the line of ``$finish``. ``vc_mix``: 617 headers held on the gate (158, 156, 156 and 147 in its four phases), at most 1 packet of the holding list per wait against the bound of 51, longest wait 38 cycles, 800 packets in 9,601 cycles. Seeds 2 to 8 give 612 to 617 headers held, 1 packet and 38 cycles. Build and runs took 1.9 minutes of wall time before (104 s of user processor time) and 2.0 minutes after (110 s) on a loaded machine, with a peak of 2.5 GB in the C++ compile, and the 27 runs 22 s of simulation (20 s for the 26 before). On the copy without the gate ``vc_mix``, ``random`` (three seeds) and ``overflow`` fail
    * - On the interface cycle tests of ``dv/top/rvr_tb_tests_iface.svh``: ``make top-run-r4-<test>`` for ``link_fall_credit``, ``link_fall_flit``, ``excess_irq``, ``excess_exact`` and ``remap_walk`` on the instrumented RADIX 4 build, ``make top-run-r16-remap_walk`` on the instrumented RADIX 16 build, and ``crd_excess``, ``peer_cmd_map``, ``reset_link_up`` and ``column_held`` at RADIX 4 for the changed dispatch, each build at ``TOP_JOBS=1 VL_JOBS=1``
