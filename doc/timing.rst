@@ -398,8 +398,8 @@ pin: a release flop of ``rvr_reset_sync`` (``u_reset_sync.g_copy[5].sync_q``)
 reaches the input port's pin 2.6 ps before the 44 ps after the edge that the
 unit assumes, because the flop's clock-to-output at the fast corner is that
 short and OpenSTA alone adds no wire. The router's own layout adds wire, or a
-hold buffer, on each of the 197 nets. The run took about an hour, nearly all
-of it OpenSTA's path search over the 197 models.
+hold buffer, on each of the 197 nets. The run took 59 minutes and 8.0 GB,
+nearly all of it in OpenSTA over the 197 models.
 
 Failing paths
 -------------
