@@ -23,11 +23,11 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its 15 runs take 117 minutes of processor time. On this tree's RTL (commit 76dc019) the build took 27.8 minutes of wall time at four jobs and 2.8 GB, and the runs 38.6 minutes at five jobs, beside the two-core CI run and layouts, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, and ``make test-top-r16`` passes all 16 of its runs on commit 9621a42, before the output VC state split and the live remap check, and was not run again (13 minutes at six jobs, build included).
+     - The radix-64 top level runs only outside CI, because its 15 runs take about 117 minutes of processor time. On commit 82f1578, whose RTL is this tree's, the build took 11.4 minutes of wall time at 3.4 GB and the runs 59 minutes at five jobs beside layouts and syntheses, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The first link of the build failed on the departure network's block library, as it has once before (``doc/verification.rst``, CI run time), and the next make linked it. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, where ``make test-top-r16`` passes all 16 of its runs on the same commit.
    * - make synth
-     - Three units miss setup at radix 64 after their attempts, each listed with its best figure and its worst path (``doc/timing.rst``, Failing paths). The figures of this tree are from one run of each unit on its RTL. The input port misses by 978 ps on this tree and 899 ps at best (``make synth-rvr_inport``), after two attempts on its read pipeline (−2,519 and −899 ps), which picks in one cycle and reads the SRAM from the read register in the next, and three on the earlier microarchitecture (−2,335, −1,504 and −542 ps). The SRAM address and the grant paths are off the worst paths. Its worst path is the append of a routed packet: the tracker's slot register ``trk_slot_s3`` drives its whole fanout from the flop, then the CRC flag lookup of the header slot (``ap_bad``), whose one driving gate feeds all 108 per-list modules, into ``hd_bad_q`` of the lists. A copy of the slot register for the lists and a bad flag worked out in each list are the next steps, and neither is built. The tile misses by 43 ps (``make synth-rvr_tile``, 428,186 cells) after two attempts on the earlier microarchitecture (−543 and −301 ps) and two on the column copies and the registered pop (−146 and −112 ps), run again on this tree with the row allocator split. Its worst path starts at the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) and runs through the credit compare, the column arbiter and the pop into a row pool's update. In the top-level run that register launches for real and the path from an output port into a tile has 362 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 123 ps on this tree and 89 ps at best (``make synth-rvr_outport``, 273,353 and 276,585 cells) after three attempts on the rebuilt allocator (−736, −453 and −423 ps) and two on the registered map and hold (−218 and −219 ps). The −89 ps run was on the same RTL as the −219 ps run, so we count that difference as the spread of the mapping. Its worst path started at the link state register (``u_credit/out_link_up_q``) and ran through request forming, the handoff arbiter, the reduce of the handoff condition over the grant and the arbiter's accept into its pointer (``u_vcalloc/u_hand_arb/rr_mask_q[62]``). On this tree, with the VC state split out for layout, it starts at the registered map (``u_vcalloc/out_map_hot_q[48]``), goes through the VC state's per-queue view and back into request forming and the handoff arbiter, and ends at the arbiter's age register (``u_vcalloc/u_hand_arb/age_q[73]``). Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup on this tree: ``rvr_depart`` +134 ps, ``rvr_ctrl`` +661 ps, ``rvr_reconf`` +291 ps, ``rvr_route_bcast`` +1,235 ps and ``rvr_reconf_count`` +554 ps, and ``rvr_route`` +277 ps on its unchanged RTL. Only those two were run under the present scripts, with port buffers, broadcast loads and models with hold and reset arcs. Every other figure here is from the scripts before, so it is optimistic at the broadcast outputs, and the top level's hold between units and its reset release have not been timed on the radix-64 units. The top level with every unit as a black box (``make synth-rvr_router``, with the models of this tree's unit runs) meets setup with 362 ps to spare and hold with 31 ps, where it missed by 2.5 ps before the output port registered its VC map. Hold after synthesis (−6 ps on the output port and on the tile, a column channel or row bus input straight into a register-file macro) is left to layout. On this tree's RTL and constraints the input port misses by 323 ps and meets hold with 7 ps (``make synth-rvr_inport``, ``doc/timing.rst``, Results at radix 64), with its worst path from the buffer's keep-off flag through the list arbiter into the remap fence registers. The tile, the output port, the other units and the top level were not synthesized again on this tree.
+     - Not met. Three units miss setup at radix 64 on this tree, each from one run on commit 82f1578 under this tree's constraints, in which the unit timing buffers every port and repairs the design, the broadcast outputs carry their loads and the models have hold and reset arcs (``doc/timing.rst``, Results at radix 64). Earlier trees were timed without these, so their figures and best figures (Failing paths) are not comparable. The input port misses by 323 ps (``make synth-rvr_inport``, 538,875 cells), on a path from the buffer's keep-off flag ``u_buf/fl_low_q`` through the 108-list arbiter into the remap fence registers. It had two attempts on its read pipeline and three on the earlier microarchitecture. A copy of the keep-off flag per group of lists would take 356 ps off the path and is not built. The tile misses by 163 ps (``make synth-rvr_tile``, 428,186 cells), from the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) through the credit compare, the column arbiter and the pop into a row pool's update, after two attempts on the earlier microarchitecture and two on the column copies and registered pop. In the top-level run that register launches from the output port's model and every path between units has 213 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 100 ps (``make synth-rvr_outport``, 273,384 cells), from the registered map ``u_vcalloc/out_map_hot_q`` through the VC state's per-queue view, request forming and the handoff arbiter into its age register, after three attempts on the rebuilt allocator and two on the registered map and hold. Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +526 ps, ``rvr_ctrl`` +610 ps, ``rvr_reconf`` +292 ps, ``rvr_reconf_count`` +554 ps and ``rvr_route_bcast`` +1,235 ps, and the route lookup (+280 ps) and row allocator (+11 ps) alone. Hold is met in every unit, with 1 ps in the control plane. The top level with every unit as a black box (``make synth-rvr_router``) meets setup by 460 ps and misses hold by 3 ps at a unit reset pin (removal, see the next row).
    * - removal margin at the unit reset pins
-     - A release flop of ``rvr_reset_sync`` has a clock-to-output at the fast corner close to the 44 ps after the edge that a unit assumes for its ``rst_n`` (removal), and the top-level run has no wire delay. On the radix-4 stand-in of ``doc/timing.rst`` (Top level with black boxes) removal met by 1 ps. At radix 64 it has not been timed, and a pre-layout figure a few picoseconds below zero is possible until the router's own layout adds its wire or hold repair.
+     - Missed by 3 ps before layout. The top-level run (``make synth-rvr_router``) times removal at every one of the 197 unit ``rst_n`` pins, and the worst, from the release flop ``u_reset_sync.g_copy[5].sync_q`` into an input port, arrives 2.6 ps before the 44 ps after the edge that the unit assumes, because the flop's clock-to-output at the fast corner is that short and the run has no wire. It is the top level's only negative slack. The router's own layout adds wire or a hold buffer on each release net, and has not been made.
    * - row credit loop of the input's read pipeline
      - The read register added a cycle to the row credit loop, which is now six cycles for a flit read from the SRAM against a reserve of ``ROW_POOL_RSV`` = 5 (``doc/architecture.rst``, Credit loops). A VC whose row pool has no shared space left, because other VCs of its input hold it, sends 5 flits in 6 cycles instead of one per cycle. A reserve of 6 needs 72 flits for 12 VCs in a 64-flit pool. A single flow alone keeps one flit per cycle (``make test-inport`` rate, ``make test-top`` single_flow). ``row_shared_held`` in ``make test-top`` makes the held case at radix 4 (design review N3). Two VCs of input 0 back up toward port 1, whose credits are held, until they fill the row pool of that input in port 1's tile column, and VC 3 of the same input then streams 9-flit packets to port 3 in the same column. It measures 0.8333 flits per cycle over 3,000 cycles at port 3, which is the stated 5 in 6.
    * - column credit loop of a header
@@ -37,7 +37,7 @@ Unmet targets and checks
    * - make pnr
      - Not met. The port constraints changed on this tree (hold budgets that meet at 44 ps after the edge on both sides of a port, a drive and a 5 fF load on every port, heavier loads on the broadcast ports, ``doc/timing.rst``, Constraints), so only layouts made under them count as this tree's. Three are clean at both corners, each made once under the drive, load and hold rule of commit b7300f8 (the broadcast loads came later and touch none of their ports) on this tree's RTL of the part: the column pool (``make pnr-rvr_pool_column``, fourth attempt, the first with 6 um macro channels at 35% utilization, 27,605 cells, 8 macros, setup +379 ps at the slow corner, hold +20 ps at the fast corner, 38 minutes, 9.7 GB), the output port's allocator (``make pnr-rvr_outport_vcalloc``, 34,817 cells, +8 / +17 ps, 44 minutes) and the input buffer (``make pnr-rvr_inport_buf``, second attempt, 26,954 cells, 48 SRAM macros, +184 / +14 ps, 45 minutes, 9.8 GB). The layouts listed in ``doc/timing.rst`` (Layout results) as clean under the earlier port rule were not run again: the departure network whole and its glue, the route lookup, the broadcast unit, the control plane's three parts, the two kinds of input list, the remap fence, the input's credit return and ingress, the ordering unit's VC part, the row pool and the row allocator's two parts. The credit return, the ingress, the control plane's parts and the reconfiguration controller also changed their RTL for the link that stays up through a reset, and the list manager for the row lane gate. No layout has been made on this tree of the reconfiguration controller, the output port's VC state with the credit unit (``make pnr-rvr_outport_vcstate_credit``, 11,523 cells) or the glue of the control plane, output port, tile, input port and list manager. The control plane's glue is set up, but its counter bank, run as a macro with the block settings, routed with no violation and failed the power check of the final report (``PSM-0069``), because the block grid does not connect the power pins of its register-file macro, so a part that holds a macro cannot yet be a macro of a glue. The list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own glue with every unit as an abstract was not attempted, because no unit except the departure network has an abstract. ``syn/report.sh --pnr`` fails on a missing, stale or incomplete report and on a layout with negative slack, a DRC violation or an unrouted net.
    * - gate-level check
-     - ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d (synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence, and before the output VC state split and the live remap check of this tree): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
+     - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 82f1578, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 81 minutes to build.
    * - coverage
      - The report of ``make coverage`` over the 155 data files of this tree's unit and RADIX 4 top-level runs at one job (commit 14fcf3b) reaches 100.0% of lines (3,009 of 3,009) and 98.6% of branches (4,798 of 4,865), and the 89 unit data files alone give 99.4% (2,925 of 2,943) and 97.5% (4,467 of 4,581). The list now names the 34 cover properties of the unit checkers as well (75 points), and every one is hit in a unit run except ``rvr_ctrl_cnt_chk.c_clear_and_read``, a software counter read in the cycle of a ``STATS_CTRL`` clear. The control plane test never makes that meeting, and the top-level runs report the point only through the invalid block counts of the next row, so it is listed in ``dv/coverage/known_missed.tsv``. ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - coverage counts of the top-level blocks
@@ -53,7 +53,7 @@ Unmet targets and checks
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
-     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 83bbbc3. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
+     - They run outside CI (``make test-top-r16``, ``make test-switch-r16``, ``make test-ctrl-r64``), so that CI fits a two-core machine, and all three pass on commit 82f1578, whose RTL is this tree's. CI runs every top-level test and the throughput figure at RADIX 4, the tiles at RADIX 4 and in parts and the control plane at RADIX 4, and it lints and elaborates the RADIX 16 and 64 builds. A fault that shows only with 16 ports or 16 tiles is therefore not caught per landing.
    * - top-level gaps
      - The two-pass bank reuse rule of the interface (design review P5) is run by ``bank_reuse`` under traffic at RADIX 4, with the link models of the local and global ports standing for the neighbour routers, whose epoch flags the testbench keeps, and ``bank_reuse_early`` breaks it (``doc/verification.rst``). What remains: the fabric is one router and modelled neighbours, whose flags follow the interface by construction, so only this router's ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` are under test. The longest link delay is the link model's one cycle, so the waits of the rule are 2 and 18 cycles and a long cable is not tried. The tests do not run at RADIX 16. The interface does not say in which route cycle a header samples the bank states, so both states are accepted for a header on the pins from the call of a bank command to its response (on seed 1 a header on the pins in the cycle in which a commit, open or close was taken went by the new state). ``bank_reuse`` does not hold a packet inside this router for longer than the rule's passes, so ``EPOCH_PRESENT`` shows a late packet only while it crosses the router. ``linkdown_pick`` cannot see the internal pick cycle, so it sweeps the link fall over a window of cycles around it and judges each trial from the pins, and ``role_commit`` sweeps its write over the end of a change and takes the end cycle from the rise of ``rvr_irq_reconfig`` (``doc/verification.rst``). ``role_again``, ``role_bound`` and ``crd_round`` now cover the role write to the port of a change that has just ended, the bound of E and the first route cycle that sees the new role, and the advertisement round at ``rvr_in_crd_*`` (design review E1, E6 and E10). They take E from ``rvr_irq_reconfig`` as well. The interface does not say whether a header whose first route cycle is E + 1 or E + 2 sees the port, so ``role_bound`` accepts either outcome there. ``crd_round`` cannot see which pool's turn a freed credit meets, so in its sweep it checks only that every pool with space at the fall sends once, with at least that space, before any pool repeats.
    * - 64-bit counter reads
