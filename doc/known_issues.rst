@@ -113,24 +113,15 @@ second held cycle. The registered flag that it read before showed a grant two
 edges late, so an idle level swapped a cycle late and was held for 5 cycles
 instead of 4.
 
-The radix-64 synthesis of commit 76dc019 under the earlier port constraints
-gave the tile -43 ps (``make synth-rvr_tile``, 428,186 cells), the output
-port -123 ps on the split VC state and -89 ps before it (``make
-synth-rvr_outport``) and the top level +362 ps (``make synth-rvr_router``).
-On this tree the input port gives -323 ps (``make synth-rvr_inport``,
-538,875 cells). The output port's allocator with its credit unit
-(45,355 cells at radix 16) is split into two parts of 29,053 and 11,523
-cells, so no part of the output port is over 40,000 cells. The layouts that
-are clean at both corners are listed under Unmet targets and checks (make
-pnr). ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d,
-and ``make gates-top`` passed on the netlist of commit d87da08 and has not
-been run on a later one.
+The radix-64 synthesis, the layouts and the gate-level checks of this tree
+are given under Unmet targets and checks. The output port's allocator with its
+credit unit (45,355 cells at radix 16) is split into two parts of 29,053 and
+11,523 cells, so no part of the output port is over 40,000 cells.
 
 ``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``bank_reuse`` and
-``bank_reuse_early``, and every other top-level test of CI passed at RADIX 4
-(``make test-top`` in the eight-core CI run of commit 8e2925b, 66 runs and the
-link model self-test, before the tests of ``rvr_tb_tests_iface.svh`` and
-``rvr_tb_tests_events.svh`` were added, which pass on their own runs).
+``bank_reuse_early``, and every other top-level test of CI passes at RADIX 4
+(``make -j2 test-top`` on commit 9f950f0, 76 runs and the link model
+self-test).
 ``vc_class_mix``,
 ``reset_link_up`` and ``misroute_dest`` failed on the tree before their
 mends and pass, and ``column_held`` checks the column loop figures that the
@@ -174,14 +165,11 @@ queue limit and pass with their fixes. Six ``linkdrop`` seeds of the radix-4 swe
 expected a counted drop for a one-flit packet that the router sent whole in
 the cycle after its link fell. The model now allows for what leaves in the
 first two cycles after a fall (``doc/verification.rst``, Link model), and the
-six seeds pass and are kept in ``make sweep-keep``. Outside CI, every radix-64 run
-passes on commit 83bbbc3. The radix-16 set (``make test-top-r16``) and the
-seed sweep at radix 4 (``make sweep-top``, ``doc/verification.rst``, Checker
-seed sweep) pass on commit 772ece0, the sweep once a fault of the reference
-model, shown by two ``reconfig`` seeds, was fixed. Those seeds are kept as
-``make sweep-keep``. None of these was repeated after the input port's third
-timing attempt, the tile's second or the change of the peer grace and role
-status in ``rvr_reconf``, which ``make ci`` checks at radix 4.
+six seeds pass and are kept in ``make sweep-keep``. Outside CI, every radix-64 run, the
+radix-16 set (``make test-top-r16``) and the seed sweep at radix 4 (``make
+sweep-top``, ``doc/verification.rst``, Checker seed sweep) pass on commit
+82f1578, whose RTL is this tree's. Two ``reconfig`` seeds that once showed a
+fault of the reference model are kept as ``make sweep-keep``.
 
 Weaknesses
 ----------
