@@ -87,10 +87,8 @@ insertion at the slow corner and 185 to 238 ps at the fast one, so the fixed
 counted input setup 200 ps early and output setup 200 ps late. With the
 reference the same clock tree fails hold only at the fast corner, on 358
 macro inputs by at most 14 ps (re-timed after clock tree synthesis of
-``make pnr-rvr_pool_column``). Layouts under the earlier rule are marked in
-Layout results. Before clock tree synthesis both rules time the ports from
-the edge of the ideal clock, so the figures of ``make synth`` hold under
-either. ``make synth`` has not been run again under this rule.
+``make pnr-rvr_pool_column``). Every layout in Layout results is made under
+this rule.
 
 The timing after synthesis (``syn/timing.tcl``) first does what the layout
 does before placement: it puts a buffer on every port and repairs slew and
@@ -1894,23 +1892,23 @@ glue, with its three much larger parts, may not fit at all.
 Layout results
 ~~~~~~~~~~~~~~
 
-The tables are the output of ``syn/report.sh --rst --pnr`` for the units
-that reached the end of the flow. Cells are the standard cells of the
-finished layout, with the port and hold buffers and the tap and tie cells,
-and without fill. Slack is in picoseconds with the extracted parasitics,
-setup and hold at each corner. DRC is the detailed router's violation count,
-and unrouted is the count of signal nets with two or more pins and no wire.
+The table is the output of ``syn/report.sh --rst --pnr`` for the blocks that
+reached the end of the flow. Cells are the standard cells of the finished
+layout, with the port and hold buffers and the tap and tie cells, and without
+fill. Slack is in picoseconds with the extracted parasitics, setup and hold
+at each corner. DRC is the detailed router's violation count, and unrouted
+is the count of signal nets with two or more pins and no wire.
 
-Three layouts ran under this tree's port constraints, with the drive, the
-5 fF load and the hold budgets that meet at 44 ps after the edge (see
-Constraints), on the SDC of commit b7300f8. The broadcast loads came after
-them and name none of their ports, and the RTL of the three parts is this
-tree's. The column pool is its fourth attempt and the first with 6 um
-channels around its macros at 35% utilization, and it routed in 38 minutes
-at 9.7 GB. The input buffer is its second attempt and took 45 minutes at
-9.8 GB in detailed routing, where the first was stopped by the kernel for
-memory at 10.5 GB beside other jobs. The output port's allocator took 44
-minutes.
+Every layout below is of this tree's RTL under this tree's constraints, and
+every part of every unit is clean at both corners. The parts and the two
+units laid out whole ran on commit 82f1578, and the parts that a glue reads
+as macros (the departure network's port counters and the control plane's
+three parts) on commit 6816d15, which joins their own macros to the block
+grid (see Glue with its parts as macros). Both commits have this tree's RTL
+and constraints. The column pool, the output port's allocator and the input
+buffer ran before, on the constraints of commit b7300f8, which differ from
+this tree's only in the broadcast loads, and those name none of their ports.
+No ECO or metal change was made on any layout.
 
 .. list-table::
    :header-rows: 1
@@ -1928,7 +1926,210 @@ minutes.
      - DRC
      - unrouted
      - make target
-
+   * - ``rvr_inport_list_c123``
+     - 2,198
+     - 0
+     - 245
+     - 46%
+     - +690
+     - +57
+     - +918
+     - +23
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_list_c123``
+   * - ``rvr_inport_list_c0``
+     - 2,300
+     - 0
+     - 252
+     - 48%
+     - +707
+     - +26
+     - +928
+     - +20
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_list_c0``
+   * - ``rvr_inport_fence``
+     - 3,649
+     - 0
+     - 364
+     - 48%
+     - +1,068
+     - +30
+     - +1,437
+     - +30
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_fence``
+   * - ``rvr_inport_order_vc``
+     - 4,127
+     - 0
+     - 445
+     - 44%
+     - +457
+     - +42
+     - +1,116
+     - +25
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_order_vc``
+   * - ``rvr_inport_credit``
+     - 5,297
+     - 0
+     - 580
+     - 43%
+     - +302
+     - +38
+     - +1,078
+     - +17
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_credit``
+   * - ``rvr_depart_port``
+     - 4,148
+     - 0
+     - 494
+     - 46%
+     - +1,156
+     - +46
+     - +1,429
+     - +18
+     - 0
+     - 0
+     - ``make pnr-rvr_depart_port``
+   * - ``rvr_ctrl_cnt_bank``
+     - 8,406
+     - 1
+     - 1,277
+     - 44%
+     - +732
+     - +47
+     - +1,249
+     - +11
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_cnt_bank``
+   * - ``rvr_tile_alloc_columns``
+     - 10,174
+     - 0
+     - 1,079
+     - 45%
+     - +67
+     - +47
+     - +626
+     - +23
+     - 0
+     - 0
+     - ``make pnr-rvr_tile_alloc_columns``
+   * - ``rvr_outport_vcstate_credit``
+     - 14,293
+     - 0
+     - 1,628
+     - 44%
+     - +128
+     - +25
+     - +664
+     - +18
+     - 0
+     - 0
+     - ``make pnr-rvr_outport_vcstate_credit``
+   * - ``rvr_tile_alloc_pool``
+     - 13,895
+     - 0
+     - 1,321
+     - 43%
+     - +65
+     - +69
+     - +640
+     - +22
+     - 0
+     - 0
+     - ``make pnr-rvr_tile_alloc_pool``
+   * - ``rvr_inport_ingress``
+     - 17,780
+     - 0
+     - 2,487
+     - 42%
+     - +238
+     - +46
+     - +714
+     - +21
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_ingress``
+   * - ``rvr_ctrl_ports``
+     - 20,719
+     - 0
+     - 2,219
+     - 45%
+     - +28
+     - +98
+     - +567
+     - +30
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_ports``
+   * - ``rvr_pool_row``
+     - 23,801
+     - 8
+     - 4,745
+     - 38%
+     - +303
+     - +44
+     - +848
+     - +19
+     - 0
+     - 0
+     - ``make pnr-rvr_pool_row``
+   * - ``rvr_ctrl_stats``
+     - 24,509
+     - 0
+     - 2,859
+     - 43%
+     - +283
+     - +63
+     - +704
+     - +30
+     - 0
+     - 0
+     - ``make pnr-rvr_ctrl_stats``
+   * - ``rvr_route``
+     - 36,133
+     - 8
+     - 9,485
+     - 41%
+     - +77
+     - +57
+     - +944
+     - +30
+     - 0
+     - 0
+     - ``make pnr-rvr_route``
+   * - ``rvr_route_bcast``
+     - 6,113
+     - 0
+     - 699
+     - 55%
+     - +1,190
+     - +32
+     - +1,428
+     - +35
+     - 0
+     - 0
+     - ``make pnr-rvr_route_bcast``
+   * - ``rvr_reconf``
+     - 18,157
+     - 0
+     - 1,808
+     - 43%
+     - +77
+     - +38
+     - +602
+     - +20
+     - 0
+     - 0
+     - ``make pnr-rvr_reconf``
    * - ``rvr_pool_column``
      - 27,605
      - 8
@@ -1966,438 +2167,31 @@ minutes.
      - 0
      - ``make pnr-rvr_inport_buf``
 
-The layouts below ran under the earlier port constraints, which credited a
-44 ps hold margin on both sides of a port and gave the ports no drive or
-load, and on RTL before this tree's changes where the text says so. They
-were not run again. The statistics and
-the two kinds of list ran before global routing was allowed to pass overflow
-on, which changes nothing for a run whose global routing ends without any.
+The layouts of this tree ran from their make targets, three or four at a
+time on the shared machine, with two or three threads each
+(``PNR_THREADS``), beside syntheses, gate-level runs and simulations that
+kept the load at about twice the cores. Wall times were 5 to 10 minutes for
+the lists, the fence and the ordering unit's VC part, 14 to 19 minutes for the
+departure network's port counters, the credit return and the broadcast unit,
+25 to 48 minutes for the others, and 66 minutes for the output port's VC state
+with its credit unit. The largest processes held 1.4 to 8.4 GB, and the route
+lookup 12.0 GB in detailed routing with two threads. The kernel stopped the
+detailed routing of the route lookup twice (at 6.6 and 9.9 GB) and of the
+control plane's per-port registers once, each time for the machine's memory
+while other jobs ran, and each run went on from its global routing when the
+machine had room. The control plane's per-port registers have the least setup
+margin at the slow corner, +28 ps, and the route lookup and the
+reconfiguration controller come next with +77 ps each. The earlier runs of the column pool, the allocator and the
+input buffer took 38 to 45 minutes at up to 9.8 GB.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 7 6 7 6 7 7 7 7 5 7 18
-
-   * - unit
-     - cells
-     - macros
-     - area, um\ :sup:`2`
-     - util.
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - unrouted
-     - make target
-   * - ``rvr_depart_port``
-     - 4,108
-     - 0
-     - 491
-     - 46%
-     - +1,097
-     - +29
-     - +1,375
-     - +38
-     - 0
-     - 0
-     - ``make pnr-rvr_depart_port``
-   * - ``rvr_depart_glue``
-     - 12,830
-     - 16
-     - 20,096
-     - 41%
-     - +576
-     - +104
-     - +950
-     - +12
-     - 0
-     - 0
-     - ``make pnr-rvr_depart_glue``
-   * - ``rvr_ctrl_stats``
-     - 24,503
-     - 0
-     - 2,856
-     - 43%
-     - +361
-     - +70
-     - +747
-     - +38
-     - 0
-     - 0
-     - ``make pnr-rvr_ctrl_stats``
-   * - ``rvr_route``
-     - 36,136
-     - 8
-     - 9,485
-     - 41%
-     - +84
-     - +26
-     - +903
-     - +35
-     - 0
-     - 0
-     - ``make pnr-rvr_route``
-   * - ``rvr_route_bcast``
-     - 6,115
-     - 0
-     - 670
-     - 52%
-     - +1,110
-     - +26
-     - +1,401
-     - +33
-     - 0
-     - 0
-     - ``make pnr-rvr_route_bcast``
-   * - ``rvr_ctrl_cnt_bank``
-     - 8,416
-     - 1
-     - 1,276
-     - 44%
-     - +812
-     - +40
-     - +1,300
-     - +6
-     - 0
-     - 0
-     - ``make pnr-rvr_ctrl_cnt_bank``
-   * - ``rvr_ctrl_ports``
-     - 20,445
-     - 0
-     - 2,195
-     - 45%
-     - +48
-     - +41
-     - +573
-     - +45
-     - 0
-     - 0
-     - ``make pnr-rvr_ctrl_ports``
-   * - ``rvr_inport_list_c123``
-     - 2,190
-     - 0
-     - 246
-     - 46%
-     - +723
-     - +54
-     - +939
-     - +44
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_list_c123``
-   * - ``rvr_inport_list_c0``
-     - 2,282
-     - 0
-     - 249
-     - 48%
-     - +744
-     - +49
-     - +946
-     - +38
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_list_c0``
-   * - ``rvr_inport_order_vc``
-     - 4,127
-     - 0
-     - 445
-     - 44%
-     - +436
-     - +35
-     - +1,091
-     - +40
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_order_vc``
-   * - ``rvr_inport_credit``
-     - 5,294
-     - 0
-     - 580
-     - 43%
-     - +269
-     - +23
-     - +1,067
-     - +34
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_credit``
-   * - ``rvr_inport_ingress``
-     - 17,331
-     - 0
-     - 2,450
-     - 41%
-     - +229
-     - +43
-     - +708
-     - +37
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_ingress``
-   * - ``rvr_pool_row``
-     - 23,876
-     - 8
-     - 4,752
-     - 38%
-     - +172
-     - +38
-     - +823
-     - +15
-     - 0
-     - 0
-     - ``make pnr-rvr_pool_row``
-   * - ``rvr_inport_fence``
-     - 3,649
-     - 0
-     - 363
-     - 47%
-     - +952
-     - +23
-     - +1,435
-     - +32
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_fence``
-   * - ``rvr_tile_alloc_columns``
-     - 10,152
-     - 0
-     - 1,076
-     - 45%
-     - +71
-     - +39
-     - +635
-     - +39
-     - 0
-     - 0
-     - ``make pnr-rvr_tile_alloc_columns``
-   * - ``rvr_tile_alloc_pool``
-     - 13,880
-     - 0
-     - 1,321
-     - 42%
-     - +92
-     - +58
-     - +654
-     - +38
-     - 0
-     - 0
-     - ``make pnr-rvr_tile_alloc_pool``
-
-The route lookup, the counter bank and the per-port registers ran on the
-RTL of commit a1ebada with one thread per core, each alone from its make
-target while other builds shared the machine. The route lookup took 52
-minutes with 14.1 GB at its peak in detailed routing, the counter bank 32
-minutes (5.4 GB) and
-the per-port registers 38 minutes (7.6 GB). The statistics took 19 minutes
-at 8.5 GB. The route lookup has the least setup margin of these, +84 ps at
-the slow corner.
-The row of the departure network's port counters is their run with the block
-settings, which the earlier flow made as ``rvr_depart_port_macro`` and ``make
-pnr-rvr_depart_port`` now runs, and its glue with the 16 macros (see Glue with
-its parts as macros) has +576 ps of setup and +12 ps of hold at the fast
-corner. Since then ``rvr_ctrl_ports.v`` refuses a map write that moves a
-class 0 entry while the link is up, a one-condition change.
-
-The broadcast unit, the remap fence and the row allocator's two parts ran
-on this tree (commit e375294) from their make targets with four threads,
-two layouts at a time, and each was clean at its first attempt. The
-broadcast unit took 12.5 minutes with 2.9 GB at its peak and gave the same
-figures as its run on commit a1ebada (13 minutes and 3.7 GB with one thread
-per core). The fence took 12.9 minutes (3.7 GB), the column module 24.6
-minutes (3.7 GB) and the pool module 36.4 minutes (5.4 GB). Of these the
-column module has the least setup margin, +71 ps at the slow corner. Its
-ports and those of the pool module carry the quarter-period delays, so the
-combinational grant and head paths between the two (see Units at radix 16)
-are not timed whole by these runs.
-
-The control plane's counter bank ran on this tree as a macro for the glue
-(``make pnr-rvr_ctrl_cnt_bank``, with the block settings) and stopped in the
-final report. Detailed routing ended with no violation after seven passes,
-but the power check failed (``PSM-0069``), because the block grid does not
-reach the power pins of the bank's register-file macro. It took 37 minutes
-with 7.0 GB at its peak, four threads, one attempt. The departure network's
-port counters hold no macro, which is why their macro run did not show this.
-A part with a macro needs a block grid that also connects its macros before
-it can be a macro of a glue. The statistics ran as a macro too and were
-stopped at the start of detailed routing, 29 minutes in, because they could
-not finish before the end of the session. The per-port registers, and so
-the control plane's glue, were not started. Nor was the reconfiguration
-controller, because the machine's shared memory budget was taken by other
-layouts until too late for its 56 minutes, so it is still clean only under
-the earlier port rule (below).
-
-The two kinds of list ran again on this tree beside the row pool's layout,
-with one thread per core. The lists of classes 1 to 3 took 5.7 minutes and
-the lists of class 0 20.7 minutes, while other builds also shared
-the machine, and each held 2.7 GB at its peak.
-
-The ordering unit's VC part (``rvr_inport_order_vc``, 12 per input port) and
-the input port's credit return ran on this tree with four threads, the VC
-part in 7.7 minutes at 2.4 GB and the credit return in 36 minutes at 2.8 GB,
-while the machine ran about three times as many threads as it has cores.
-The input port's ingress ran on this tree with four threads in 28 minutes,
-with 6.2 GB at its peak in detailed routing.
-
-The row pool is clean on its fourth attempt, the first with 6 um channels
-around its macros at 35% utilization (``PNR_FLOW_rvr_pool_row`` in
-``syn/flow.mk``). It has 17,671 cells and 8 register-file macros after
-synthesis in a 114.1 um square die. Hold repair fixed 399 endpoints with 439
-buffers after clock tree synthesis and 144 with 191 after global routing,
-against 518 endpoints and 1,596 buffers in the third attempt, and global
-routing ended with no overflow and no congestion iteration (11% of the
-tracks used). Detailed routing went from 3,134 violations after its first pass to none
-after its seventh. The run took 56 minutes from RTL with four threads, 40 of
-them in detailed routing, which held 8.5 GB at its peak (8.7 GB maximum
-resident size for the whole make), while other layouts and a gate-level
-check shared the machine.
-
-These layouts ran under the earlier port rule, with the port delays against
-the virtual clock ``io_clock`` and its fixed 100 ps of source latency. They
-have not been run again under this tree's SDC.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 7 6 7 6 7 7 7 7 5 7 18
-
-   * - unit
-     - cells
-     - macros
-     - area, um\ :sup:`2`
-     - util.
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - unrouted
-     - make target
-   * - ``rvr_reconf``
-     - 18,956
-     - 0
-     - 1,871
-     - 43%
-     - +64
-     - +43
-     - +630
-     - +28
-     - 0
-     - 0
-     - ``make pnr-rvr_reconf``
-
-The broadcast unit and the reconfiguration controller were laid out whole on
-earlier trees, the controller before its change of the peer grace and the
-role status. The five parts below them are from this tree's RTL, each from
-``make pnr-<part>`` alone in 6 to 20 minutes and at most 7.1 GB: the counters
-of one input of the departure network (``rvr_depart_port``, 16 per unit at
-radix 16), the input port's credit return (``rvr_inport_credit``), one of
-the control plane's four counter banks (``rvr_ctrl_cnt_bank``, with its
-register-file macro), the input port's ingress with its CRC
-(``rvr_inport_ingress``) and the control plane's per-port configuration
-registers (``rvr_ctrl_ports``). All five are clean at both corners. The
-per-port registers have the least setup margin, +47 ps at the slow corner.
-
-The broadcast unit and the controller are clean. The broadcast unit has 3,640 cells after synthesis and
-took 17 minutes from RTL to the final report, with 3.8 GB at most in detailed
-routing. The reconfiguration controller has 16,863 cells after synthesis and
-took 56 minutes, of which 43 in detailed routing at 6.9 GB, where the
-violations went from 3,878 after the first pass to none after the seventh.
-
-The clock trees have three buffer levels, and the two ends of the worst skew
-pair see 124 and 146 ps of insertion delay on the broadcast unit and 118 and
-142 ps on the controller. The 100 ps source
-latency of ``io_clock`` therefore leaves an input that is registered at once
-25 to 45 ps short of hold before repair, and the broadcast unit registers all
-its inputs that way (``rte_hint_bc_q``, ``rte_occ_bc_q``). The flow inserted
-1,149 hold buffers there, 1,101 after clock tree synthesis and 48 after
-global routing, beside 1,409 port buffers, so that unit doubles in cells. In
-the router the launching register of the neighbouring unit hangs on the same
-tree, so most of these buffers would not be needed there. The first run of
-the broadcast unit, with the port delays against the bare clock, stopped in
-hold repair after clock tree synthesis at -106 ps, when the resizer reached
-its buffer limit.
-
-The controller's worst setup path is combinational from port to port. It
-runs from the register bus write data (``cfg_bus_wr_data[10]``) through the
-level, fence and peer checks of a remap command to the write response
-(``rcf_wr_resp[1]``), and so has 1,111 ps between the two quarter-period port
-delays, with 64 ps left. At radix 64 the checks cover four times the ports.
-Every path that ends in one of its registers has at least 543 ps to spare. The path that failed the
-earlier run, from the busy input ``out_ql_busy_q`` into the wait counter
-``rcf_wait_q`` at -545 ps, went through a loop over every port and map entry
-in which the last match wins, which synthesis kept as a chain of RADIX x 12
-two-way selects. The held queue's busy bit is now an AND-OR over one-hot port
-and entry selects (``b_queue_busy``), and the path no longer shows.
-
-The controller now reads the output's queue activity unregistered
-(``out_ql_active``), so the busy path starts at a flop of the output's
-allocator instead of a flop at the output's edge. We estimate it at radix 64
-from the RTL as follows, and no synthesis or top-level run has measured it. In
-the output, ``queue_active_q`` goes through an OR over the 8 tile rows, two
-gate levels after the flop, about 100 to 150 ps at the slow corner with the
-flop's clock to output. The unit constraint gives that side a quarter period
-(555 ps), which leaves about 400 ps for the wire across the top level. In the
-controller the path is the one of the earlier busy input: the AND-OR over the
-12 entries, the one-hot select of 64 ports (about seven gate levels in all)
-and the swap term into ``rcf_swapped_q``, ``rcf_map_wr_valid_q``, the 64 fence
-start bits and the enables of the swap's data and of the wait counter. The
-new compares of the wait against the bound read only registers, so they sit
-beside this path and not on it. The last run of ``make synth-rvr_reconf``
-(+291 ps, worst path on the register bus) left at least 543 ps on every path
-into a register, the busy path included, but that run was on the RTL before
-this change and was not repeated.
-
-
-The units below have not reached the end of the flow in this release, and
-the requirement of a clean layout is not met for them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 16 50 16
-
-   * - unit
-     - stage reached
-     - figures and state
-     - make target
-   * - ``rvr_inport_buf``
-     - detailed routing, stopped
-     - 20,125 cells and 48 SRAM macros after synthesis in a 121.9 um square die (40%). Hold repair after clock tree synthesis fixed 993 endpoints with 1,833 buffers, and global routing ended with no overflow. Detailed routing, at 10.5 GB and 3,807 violations after 80% of its first pass, was stopped while the CI run was measured and killed there by the kernel for lack of memory. One attempt, no result. It has not been run again on this tree.
-     - ``make pnr-rvr_inport_buf``
-   * - ``rvr_outport_vcalloc_credit`` (before the split)
-     - synthesis
-     - On the RTL before the map and hold registers, 39,677 cells after synthesis and a setup miss of 41 ps (total -200 ps) at the slow corner before placement, from the VC map input (``cfg_vc_map[0]``, with the quarter-period delay) into the winner's shared take (``u_vcalloc.out_win_shr_shift_q[0]``). With the map and hold registered in the allocator and the shared take selected from per-request terms, 42,985 cells, setup +291 ps and hold +26 ps before placement (the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make pnr-synth-rvr_outport_vcalloc_credit``), with the worst path from the winner register (``u_vcalloc.win_ql_q[8]``) through the pending VC, request forming and the handoff arbiter into the arbiter's pointer (``u_vcalloc.u_hand_arb.rr_mask_q[44]``). With the owner head bits selected after their reduce and the one-hot owner register, 43,669 cells, setup +420 ps and hold +26 ps by the same run, worst path from ``u_vcalloc.win_rsv_ql_q[9]`` to ``u_vcalloc.u_hand_arb.rr_mask_q[43]``. The part then grew past 40,000 cells and was split into ``rvr_outport_vcalloc`` and ``rvr_outport_vcstate_credit`` (see Units at radix 16), neither of which has been laid out.
-     - ``make pnr-rvr_outport_vcalloc_credit``
-   * - ``rvr_outport_vcalloc`` (alone, earlier allocator with its VC state inside)
-     - clock tree, in setup repair
-     - 29,488 cells after synthesis in a 92.1 um square die (40%). Setup at the slow corner -503 ps after placement. In the setup repair after clock tree synthesis the resizer reported -364 ps at the start and -268 ps after 60 iterations, on 549 endpoints. The run was stopped there. One attempt, replaced by the part with the credit unit.
-     - ``make pnr-rvr_outport_vcalloc``
-   * - ``rvr_pool_column``
-     - global routing, three attempts
-     - The first two attempts ran on an earlier tree under the earlier port rule, with the pool's default bypass (``BYPASS`` 1), which the output port's pools do not have. 26,467 cells and 8 register-file macros after synthesis, setup +355 and +354 ps after placement. First attempt (118.4 um square die, 41%): hold repair after clock tree synthesis found 1,828 endpoints failing by up to 177 ps and fixed them with 4,999 buffers, after which detailed placement could not legalize 14 of those buffers. Second attempt, at 30% utilization and a placement density of 0.45 (136.5 um square die): hold failed by up to 246 ps on 2,092 endpoints, and repair stopped at the resizer's buffer limit with 6,075 buffers and -66 ps left. Third attempt, on this tree as ``rvr_pool_column`` without the bypass and under this tree's port rule: 23,180 cells after synthesis in a 114.2 um square die (41%). Hold repair after clock tree synthesis fixed 525 endpoints with 1,114 buffers, and global routing ended with 82 overflows, which it passed on to the detailed router. The incremental global routing after the repair of the design then ran for over 30 minutes with no output and was stopped to close this release, so there is no result. A fourth attempt, with 6 um macro channels at 35% utilization as on the clean row pool, is set up and has not been run. Synthesis alone gives 21,523 cells on this tree (``make pnr-synth-rvr_pool_column``).
-     - ``make pnr-rvr_pool_column``
-
-The pools' hold misses came from the earlier port rule. Their write data goes
-from the input pins straight into the register-file macros, whose hold time
-is 50 ps, and the macros' clock arrives with the insertion delay of a tree
-of four or five levels (279 to 339 ps at the slow corner on the column
-pool), against the fixed 100 ps of ``io_clock``. In the unit the write data
-comes from registers on the same tree, and this tree's port rule sees it
-that way, so the column pool's clock tree fails hold only at the fast corner,
-on 358 macro inputs by at most 14 ps, and the row pool's hold repair
-finished. The second attempt of the row pool then stopped in global routing
-on a few overflowing gcells at the output pins. Global routing now hands such
-overflow on to the detailed router (``-allow_congestion`` in ``syn/config.mk``),
-and a layout still fails on any DRC violation or unrouted net.
-
-The row pool's earlier attempts, all with the macros 2 um from the die edge,
-went as follows. The first, under the earlier port rule, stopped in hold
-repair after clock tree synthesis at the resizer's buffer limit, with 840
-endpoints at the macros' write data (``wdata_in``) failing by up to 164 ps
-and -12 ps left after 4,193 buffers. The second, under this tree's port
-rule, repaired hold and stopped in global routing with 251 overflows at the
-output pins. The third, with the registered pop and one thread per core,
-cleared global routing in its extra iterations and left 4,970 violations
-after the first pass of detailed routing, after which the kernel killed the
-router at 9.1 GB while other builds filled the machine. The fourth, with
-6 um channels and four threads, is clean (Layout results).
+The column pool and the row pool keep 6 um channels around their macros at
+35% utilization (``PNR_FLOW_rvr_pool_column`` in ``syn/flow.mk``). The first
+attempts of both pools, with the macros 2 um from the die edge and partly
+under the earlier port rule, stopped in hold repair at the resizer's buffer
+limit, in legalization of the hold buffers, in global routing with overflow
+at the output pins or in detailed routing, and the input buffer's first
+attempt was stopped by the kernel for memory. Those attempts are the history of the
+settings, and the layouts above are the first of each part under them.
 
 Gate level
 ----------
