@@ -46,22 +46,17 @@ This tree is not a release: timing is not closed at radix 64 (on the RTL of comm
 
 ## Measured results
 
-Figures of this tree unless the row says otherwise. This tree adds to
-commit 76dc019 the row lane gate of the input port, the rule for a link that
-stays up through a reset, the misroute check in the destination group, a
-release flop of the reset per unit instance and new port constraints
-(`doc/timing.rst`, Constraints). A row marked 76dc019 was measured on the RTL
-of that commit. The radix-64 top-level runs, the radix-64 synthesis and the
-seed sweep were not made again on this tree, and `make test-top-r16` and
-`make latency` last ran on commit 9621a42.
+Figures of this tree. The radix-16 and radix-64 top-level figures were
+measured on commit 82f1578, the synthesis and gate-level figures on its RTL
+and scripts, and the layouts as `doc/timing.rst` (Layout results) gives.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 4 (`make test-top`, basic), radix 16 (240 packets, 9621a42) and radix 64 (252 packets, 76dc019) | `make latency`, `make latency-r64` |
-| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 97.84% (76dc019) | `make throughput` |
-| accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 94.25% (9621a42); radix 4: 96.32% | `make throughput-r16`, `make test-top` (throughput, in CI) |
-| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64 (76dc019): UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16 (9621a42): UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64 (76dc019): longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16 (9621a42): 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
+| zero-load latency, header in to header out | at most 12 cycles | 12 cycles at radix 4 (`make test-top`, basic), radix 16 (240 packets) and radix 64 (252 packets) | `make latency`, `make latency-r64` |
+| accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 97.84% | `make throughput` |
+| accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 94.25%; radix 4: 96.32% | `make throughput-r16`, `make test-top` (throughput, in CI) |
+| adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16: UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, and the top level measures 0.8333 at radix 4, the stated 5 flits in 6 cycles (known issue) | `make test-switch` (stream), `make test-top` (row_shared_held) |
 | one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | not met in the router (known issue): 5 flits in 7 cycles (0.714) for one-flit packets to a VC that holds fewer credits than a 9-flit packet, and 9 flits in 15 cycles (0.600) for 9-flit packets whose VC has only its 9 reserved credits at the next router, measured 0.714 and 0.600 at radix 4. The tile alone gives 1.000 at radix 4 and 16, because its testbench returns every column credit at a body flit's timing | `make test-top` (column_held), `make test-switch`, `make test-switch-r16` (column_stream, the tile alone) |
@@ -69,7 +64,7 @@ seed sweep were not made again on this tree, and `make test-top-r16` and
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,009 of 3,009), 98.6% of branches (4,798 of 4,865) over the 155 data files of this tree's unit and radix-4 top-level runs (commit 14fcf3b), and 99.4% and 97.5% over the unit runs alone, because the top-level counts of several blocks are not valid (known issue); every one of the 75 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss | `make coverage` |
-| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on the RTL of commit 76dc019 under the earlier port constraints: input port −978 / +7, −899 at best after two attempts on its read pipeline; output port −123 / −6, −89 / −6 at best after two attempts on the registered map and hold; tile −43 / −6 after two attempts on the column copies and registered pop; the other units and the top level met setup (`doc/timing.rst`, Results at radix 64). On this tree's RTL and constraints: input port −323 / +7 (missed; the unit timing now buffers the ports and repairs fanout before it reports, so the figure is not comparable with the earlier ones), per-output route counts +554 / +14 and broadcast unit +1,235 / +48; the other units and the top level were not run again | `make synth-<unit>`, `make synth-rvr_router` |
+| timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on this tree: input port −323 / +7, tile −163 / +13 and output port −100 / +13 (each after its attempts, `doc/known_issues.rst`); departure network +526 / +14, control plane +610 / +1, reconfiguration controller +292 / +14, per-output route counts +554 / +14, broadcast unit +1,235 / +48; top level with every unit as a black box +460 / −3, where the hold miss is the removal check of a reset release flop at a unit pin, before layout adds wire (`doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners under this tree's port constraints: the column pool (27,605 cells, 8 macros, setup +379 / hold +20 ps), the output port's allocator (34,817 cells, +8 / +17 ps) and the input buffer (26,954 cells, 48 SRAM macros, +184 / +14 ps). The layouts that were clean under the earlier constraints (the departure network and its glue, the route lookup, the broadcast unit and the parts listed in `doc/timing.rst`, Layout results) were not run again, and the reconfiguration controller, the output port's VC state and the glue of five units have none (see `doc/known_issues.rst`) | `make pnr-<part>`, `syn/report.sh --pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 14.1 minutes (commit 8e2925b); 2 cores (`taskset -c 0,1`): 29.3 minutes alone on the machine (commit 3352b99), and 56.3 minutes on commit 76dc019 with six other cores loaded | `.ci/run` |
