@@ -1972,8 +1972,10 @@ the same way on the departure network's library (its link missed the block's
 functions, and an ``ar`` temporary file was left beside the library). These
 builds now start Verilator without ``MAKEFLAGS`` (``TOP_SERIAL_<build>`` in
 ``dv/top/top.mk``), so its makes run one step at a time. The RADIX 64 build,
-outside CI, keeps ``TOP_JOBS_r64`` and has met the same fault once, which a
-rerun after deleting the broken library cleared. The longest RADIX 4 top-level runs come first in ``test-top``,
+outside CI, keeps ``TOP_JOBS_r64`` and has met the same fault twice. The
+first time a rerun after deleting the broken library cleared it, and on
+commit 82f1578 the departure network's library was still being written when
+the top level linked, so the next make finished it and linked. The longest RADIX 4 top-level runs come first in ``test-top``,
 so that they start as soon as the build is done.
 
 The RADIX 4 and 16 top-level models are built hierarchically with the blocks
