@@ -1358,9 +1358,9 @@ Measured figures
 Results
 -------
 
-The runs below used seed 1 on the RTL and testbench of this tree. The
-top-level runs were made with ``TOP_XFAIL`` empty, so that every failure
-shows.
+Each row names its commit or tree and its seeds, seed 1 where none is given.
+The rows down to the five event tests ran on this tree's RTL, and the rows
+below them on earlier trees, as each says.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -1369,13 +1369,13 @@ shows.
    * - run
      - result
    * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
-     - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The build took 11.4 minutes of wall time (3.4 GB) and its first link failed on the departure network's block library, which the next make finished and linked (CI run time). The 15 runs took 59 minutes at five jobs on a machine loaded to about twice its cores
+     - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage
      - pass. ``test-top-r16`` 16 runs in 20.4 minutes with the build (1.7 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``, all as on commit 9621a42. ``test-ctrl-r64`` 49,029 checks. The three unit sets took 16.5 minutes
    * - ``make -j2 sweep-top`` (seeds 2 to 101), ``make sweep-keep`` and ``make -j2 sweep-top SWEEP_TESTS="vc_class_mix column_held reset_link_up misroute_dest version_wrap version_wrap4 linkdrop_window c0_session session_flap" SWEEP_SEEDS="$(seq 2 11)"`` on commit 82f1578, RADIX 4
-     - all 600, 8 and 90 runs pass, and no checker assertion fires. The first sweep took 53.5 minutes of wall time with its build, beside other jobs
+     - all 600, 8 and 90 runs pass, and no checker assertion fires. The first sweep took 53.5 minutes of wall time with its build, beside other jobs, and 7.5 s of processor time per run. The first start of the 90 runs had a quoting slip that named a test ``vc_class_mix;``, which does not exist and failed, so ``vc_class_mix`` seed 2 was made again alone and passed (7,216 cycles)
    * - ``make -j2 test-top`` on commit 9f950f0, with the tests of ``rvr_tb_tests_iface.svh`` and ``rvr_tb_tests_events.svh`` and ``TOP_XFAIL`` as shipped
-     - 76 runs and the link model self-test pass in 14.6 minutes with the build. ``bank_reuse`` and ``bank_reuse_early`` fail on seed 1 as listed in ``doc/known_issues.rst`` (class 0 order across a neighbour's commit)
+     - 76 runs and the link model self-test in 14.6 minutes with the build. 75 pass, ``bank_reuse`` among them (it stays in ``TOP_XFAIL``), and ``bank_reuse_early`` fails on seed 1 as listed in ``doc/known_issues.rst`` (class 0 order across a neighbour's commit)
    * - ``make test-inport`` before and after ``vc_mix`` and the stand-in tile's queues per column and VC, then ``vc_mix`` on seeds 2 to 8 and every input port run on the copy without the row lane gate (Fault for the row lane gate), ``VL_JOBS=1``
      - pass, 27 runs. The 26 earlier runs print the same lines with the same figures and cycle counts as before, and their logs differ only in the simulator's run-time lines and the line of ``$finish``. ``vc_mix``: 617 headers held on the gate (158, 156, 156 and 147 in its four phases), at most 1 packet of the holding list per wait against the bound of 51, longest wait 38 cycles, 800 packets in 9,601 cycles. Seeds 2 to 8 give 612 to 617 headers held, 1 packet and 38 cycles. Build and runs took 1.9 minutes of wall time before (104 s of user processor time) and 2.0 minutes after (110 s) on a loaded machine, with a peak of 2.5 GB in the C++ compile, and the 27 runs 22 s of simulation (20 s for the 26 before). On the copy without the gate ``vc_mix``, ``random`` (three seeds) and ``overflow`` fail
    * - On the interface cycle tests of ``dv/top/rvr_tb_tests_iface.svh``: ``make top-run-r4-<test>`` for ``link_fall_credit``, ``link_fall_flit``, ``excess_irq``, ``excess_exact`` and ``remap_walk`` on the instrumented RADIX 4 build, ``make top-run-r16-remap_walk`` on the instrumented RADIX 16 build, and ``crd_excess``, ``peer_cmd_map``, ``reset_link_up`` and ``column_held`` at RADIX 4 for the changed dispatch, each build at ``TOP_JOBS=1 VL_JOBS=1``
@@ -1975,7 +1975,8 @@ builds now start Verilator without ``MAKEFLAGS`` (``TOP_SERIAL_<build>`` in
 outside CI, keeps ``TOP_JOBS_r64`` and has met the same fault twice. The
 first time a rerun after deleting the broken library cleared it, and on
 commit 82f1578 the departure network's library was still being written when
-the top level linked, so the next make finished it and linked. The longest RADIX 4 top-level runs come first in ``test-top``,
+the top level linked, and the next make built the whole model again (15.9
+minutes) and linked it. The longest RADIX 4 top-level runs come first in ``test-top``,
 so that they start as soon as the build is done.
 
 The RADIX 4 and 16 top-level models are built hierarchically with the blocks
@@ -2110,26 +2111,26 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
-     - pass on this tree: 10 runs, throughput 96.38%, latency 12 cycles (``make latency``), reconfiguration stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``. Earlier on commit 772ece0: 10 runs, throughput 96.38%, UGAL 101.2% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,510 packets and one counted as ``DROP_DISABLED`` (the figures of commit 83bbbc3)
+     - pass on commit 82f1578: 16 runs and ``make latency`` (12 cycles, 240 packets), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``
    * - ``make -j2 sweep-top``
      - seed sweep of the stressing top-level tests at RADIX 4 (Checker seed sweep)
-     - about 6 s of processor time per run, 11 s for ``reconfig``
+     - about 7.5 s of processor time per run, 11 s for ``reconfig``
      - see Checker seed sweep
    * - ``make test-switch-r16``
      - the tiles at RADIX 16, one seed. CI runs the parts and three seeds at RADIX 4
      - build about 14 minutes and run about 3 minutes of processor time
-     - pass on this tree (seed 1, longest row-pool head wait 32 cycles against the bound of 576, ``stream`` and ``column_stream`` at 1.000), build 33 minutes of wall clock on the loaded machine
+     - pass on commit 82f1578 (seed 1, longest row-pool head wait 32 cycles against the bound of 576, ``stream`` and ``column_stream`` at 1.000)
    * - ``make test-ctrl-r64``
      - the control plane at RADIX 64. CI runs it at RADIX 4 and lints and elaborates it at RADIX 64
      - about 5 minutes of processor time
-     - pass on this tree (seed 64, 45,098 checks)
+     - pass on commit 82f1578 (49,029 checks)
    * - ``make test-depart-r64``
      - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
      - build about 9 minutes
-     - no result recorded for this tree
+     - pass on commit 82f1578
    * - ``make top-r64`` and the RADIX 64 figures
-     - the RADIX 64 top level, whose build takes 71.5 minutes of processor time (see RADIX 64 testbench build)
-     - about 72 minutes of processor time for the build
+     - the RADIX 64 top level, whose build took 34.4 minutes of processor time on commit 82f1578 (see RADIX 64 testbench build)
+     - about 35 minutes of processor time for the build
      - see Results
    * - ``make lint-r64-full``
      - Verilator lint of the whole RADIX 64 build. CI lints its top level with slang and each unit with Verilator
@@ -2408,6 +2409,12 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_RECONFIG`` and
    * - tests
      - seeds
      - result
+   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 82f1578 (this tree's RTL)
+     - 2 to 101
+     - all 600 pass, and no checker assertion fires (``make -j2 sweep-top``, 53.5 minutes of wall time with the build beside other jobs). ``make sweep-keep`` passes its 8 seeds
+   * - ``vc_class_mix``, ``column_held``, ``reset_link_up``, ``misroute_dest``, ``version_wrap``, ``version_wrap4``, ``linkdrop_window``, ``c0_session``, ``session_flap``, the same build
+     - 2 to 11
+     - all 90 pass, no assertion fires
    * - ``linkdrop``, RADIX 4, RTL of commit d87da08, ``a_out_link_down`` and ``a_crd_link_down`` at the interface's bound and the declared credit hold
      - 2 to 41
      - all 40 pass, no assertion fires (``make -j2 sweep-top SWEEP_TESTS=linkdrop``, 4.0 minutes of wall time). Over the 160 link falls, 62 flits left in the first cycle after a fall and none in the second. ``make sweep-keep`` passes its 8 seeds on the same build

@@ -111,11 +111,11 @@ last result.
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on this tree (commit e375294) in 29 minutes beside other jobs |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests and `remap_walk` | 20 minutes of wall time for the build and the runs at four jobs, beside layouts | pass on commit 82f1578 (this tree's RTL): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED`. `remap_walk` joined the set later and passed alone at radix 16 |
-| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 6 s of processor time per run, 53 minutes of wall time for the 600 runs with the build beside other jobs | on commit 82f1578 (this tree's RTL): 600 of 600 runs pass, `make sweep-keep` passes, and `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (90 runs). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
+| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 7.5 s of processor time per run, 53 minutes of wall time for the 600 runs with the build beside other jobs | on commit 82f1578 (this tree's RTL): 600 of 600 runs pass, `make sweep-keep` passes, and `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (90 runs, `vc_class_mix` seed 2 made again alone after a quoting slip in the command named a test that does not exist). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 82f1578 |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 82f1578, 49,029 checks |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on commit 82f1578 |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 11.4 minutes of wall time (3.4 GB) and 15 runs 59 minutes at five jobs, beside layouts and syntheses | pass on commit 82f1578 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 15.9 minutes of wall time (3.4 GB), after a first build that failed at its link after 11.4 minutes; 14 runs 43 minutes at five jobs and `latency-r64` 9 minutes alone, 101 minutes of processor time for the 15, beside layouts and syntheses | pass on commit 82f1578 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | not run on this tree |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
@@ -131,7 +131,7 @@ million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. On this tree's netlist its basic test passes
 (`make gates-top`) and so does its start from X (`make gates-reset`). The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
-radix-64 build took 11.4 minutes on this tree on a shared machine (3.4 GB in
-its largest process), and its 15 runs take about 117 minutes of
+radix-64 build took 15.9 minutes on this tree on a shared machine (3.4 GB in
+its largest process), and its 15 runs take about 101 minutes of
 processor time, which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
