@@ -1110,31 +1110,28 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 11,536
      - 
 
-The output port is dominated by its eight pools. In the first output port run
-each ``rvr_pool`` was about 28,200 cells (86% of the unit), of which 3,200 are
-flops: the per-slot sideband, next pointers and next sidebands (64 x 28 bits),
-the free list, the list state of 12 queues and, where the pool has one, the
-512-bit bypass register. The rest is the 64-way write decode and read
-multiplexers of those arrays and the queue update. The tile is dominated
-by its row allocator. Of its 437,289 cells on the second attempt the
-allocator is 209,068 (48%), the eight row pools 147,632 (34%, about 18,450
-each without the bypass register), the tile's own logic 70,094 and the 16
-arbiters 10,418. The allocator had 64,322 cells on an earlier tree, before
-the lane turns, and 195,479 on the tile's first run. The input port is
-dominated by its list manager (``rvr_inport_lists``, 276,614 of 504,662 cells
-on the third attempt with its scheduler arbiter, before the read pipeline,
-whose second run has 535,523 cells in all and was not broken down by module), which holds the head and
+The module figures below are from the kept hierarchy of this tree's runs
+(``make synth-<unit>``). The output port is dominated by its eight pools,
+189,133 of its 273,384 cells (69%, 23,300 to 24,600 each). A pool holds about
+3,200 flops: the per-slot sideband, next pointers and next sidebands (64 x 28
+bits), the free list and the list state of 12 queues. The rest is the 64-way
+write decode and read multiplexers of those arrays and the queue update. The
+tile is dominated by its row allocator. Of its 428,186 cells the allocator is
+198,457 (46%), the eight row pools 149,258 (35%), the tile's own logic 70,081
+and the 16 arbiters 10,349. The input port is dominated by its list manager
+(``rvr_inport_lists``, 304,060 of 538,875 cells: the 108 lists 203,871, the
+12 remap fences 32,400 and the arbiter 8,746), which holds the head and
 second packet of 108 lists and the sideband of each list's read slot in
-registers. The buffer's free lists and slot sideband are 82,828, the ordering
-unit 40,816 and the route lookup 63,931. The per-output route counts
-(``rvr_reconf_count``, 294,448 cells at the top level) are 12,370 flops of
-counts per output and epoch and their adders. The control plane is dominated by its per-port
-counters. Of its 240,456 cells the 16 counter banks (``rvr_ctrl_cnt_bank``,
-four ports each) are 104,493 (43%), with the 1,216 pre-counters (64 ports by
-19 event codes) that take an increment every cycle and the split 64-bit add.
-The per-port configuration registers (``rvr_ctrl_ports``) are 64,770 (27%),
-the statistics 41,326, the counter front end (``rvr_ctrl_counters``) 22,657
-and the rest under 8,000.
+registers. The buffer is 84,085, the ordering unit 42,771 and the route
+lookup 64,452. The per-output route counts (``rvr_reconf_count``, 294,448
+cells in ``make synth-rvr_reconf_count``) are 12,370 flops of counts per
+output and epoch and their adders. The control plane is dominated by its
+per-port counters. Of its 239,642 cells the 16 counter banks
+(``rvr_ctrl_cnt_bank``, four ports each) are 104,754 (44%), with the 1,216
+pre-counters (64 ports by 19 event codes) that take an increment every cycle
+and the split 64-bit add. The per-port configuration registers
+(``rvr_ctrl_ports``) are 63,361 (26%), the statistics 41,164, the counter
+front end (``rvr_ctrl_counters``) 22,868 and the rest under 8,000.
 
 Of this, a tape-out team would not accept the bypass register of the tile's
 row pools, which no row pool can use, and it is removed (``BYPASS`` 0, 4,096
@@ -1369,7 +1366,7 @@ it.
      - 0
      - whole
    * - ``rvr_reconf``
-     - 16,863
+     - 16,143
      - 0
      - whole
    * - ``rvr_depart``
@@ -1408,13 +1405,13 @@ their runs are named ``rvr_pool_row`` and ``rvr_pool_column``.
 
 The cells and macros are the output of ``syn/report.sh --cells`` after
 ``make pnr-synth-parts``, grouped by unit, with the unit and the instance
-count added. They were taken on commit 772ece0, before the timing attempts
-of this tree on the input port's lists and buffer, the tile's row allocator
-and pools and the output port's VC allocator, so the counts of those parts
-and of their units' glue are those of the earlier RTL. The output port's
-allocator, VC state and glue, the tile's allocator parts and glue, the ordering
-unit's VC part, the input port's remap fence, list manager glue and glue are
-the exception, counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
+count added. Every part laid out in Layout results and the departure
+network's glue were counted on this tree (commits 82f1578 and 6816d15, from
+the synthesis of their layouts). The column pool, the output port's
+allocator and the input buffer were counted on commit 772ece0 or later
+commits before their RTL of this tree, and so were the glue of the control
+plane, output port, tile, input port and list manager, which were not
+synthesized again. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1450,7 +1447,7 @@ hierarchy.
    * - ``rvr_ctrl_ports``
      - ``rvr_ctrl``
      - 1
-     - 16,935
+     - 17,203
      - 0
      - ``make pnr-synth-rvr_ctrl_ports``
    * - ``rvr_ctrl_stats``
@@ -1474,7 +1471,7 @@ hierarchy.
    * - ``rvr_outport_vcstate_credit``
      - ``rvr_outport``
      - 1
-     - 11,523
+     - 12,096
      - 0
      - ``make pnr-synth-rvr_outport_vcstate_credit``
    * - ``rvr_outport_vcalloc``
@@ -1492,7 +1489,7 @@ hierarchy.
    * - ``rvr_pool_row``
      - ``rvr_tile``
      - 4
-     - 17,214
+     - 17,671
      - 8
      - ``make pnr-synth-rvr_pool_row``
    * - ``rvr_tile_alloc_columns``
@@ -1528,7 +1525,7 @@ hierarchy.
    * - ``rvr_inport_ingress``
      - ``rvr_inport``
      - 1
-     - 16,201
+     - 16,496
      - 0
      - ``make pnr-synth-rvr_inport_ingress``
    * - ``rvr_inport_buf``
@@ -1540,7 +1537,7 @@ hierarchy.
    * - ``rvr_route``
      - ``rvr_inport``
      - 1
-     - 31,971
+     - 31,967
      - 8
      - ``make pnr-synth-rvr_route``
    * - ``rvr_inport_order_vc``
@@ -1552,13 +1549,13 @@ hierarchy.
    * - ``rvr_inport_list_c0``
      - ``rvr_inport``
      - 12
-     - 1,768
+     - 1,739
      - 0
      - ``make pnr-synth-rvr_inport_list_c0``
    * - ``rvr_inport_list_c123``
      - ``rvr_inport``
      - 48
-     - 1,482
+     - 1,682
      - 0
      - ``make pnr-synth-rvr_inport_list_c123``
    * - ``rvr_inport_fence``
@@ -1604,7 +1601,7 @@ The glue of each unit holds these modules besides the unit's own logic.
 The counters of the control plane (``rvr_ctrl_counters``) have 38,363 cells
 and 4 macros as one block (``make pnr-synth-rvr_ctrl_counters``), which is
 too close to the limit, so its four banks are the part and its read path
-stays in the glue. The route lookup is one part of 31,971 cells, just over
+stays in the glue. The route lookup is one part of 31,967 cells, just over
 the aim of 30,000 but within the limit. Its tables, Valiant prefetch and
 adaptive selection are modules of their own and could be parts, but they
 have not been synthesized alone at radix 16.
@@ -1646,11 +1643,11 @@ optimizer may resolve them differently in the two copies. ABC's latch
 correspondence then matched all 19,616 flops of the miter in seven rounds.
 The same harness with the fence's release inverted in the new copy failed in
 its third cycle (ABC ``bmc3``), so the miter does see the fence.
-A list of class 0 synthesizes to 1,768 cells and a list of classes 1 to 3 to
-1,482 (``make pnr-synth-rvr_inport_list_c0`` and ``make
+A list of class 0 synthesizes to 1,739 cells and a list of classes 1 to 3 to
+1,682 (``make pnr-synth-rvr_inport_list_c0`` and ``make
 pnr-synth-rvr_inport_list_c123``, run with the same parameters on the
 command line before the parts were named in ``syn/flow.mk``), so the 60 lists
-come to 92,352 cells. The 12 fences come to 32,400 cells and the manager's
+come to 101,604 cells. The 12 fences come to 32,400 cells and the manager's
 glue to 26,158.
 
 The ordering unit of the input port (``rvr_inport_order``, 41,525 cells in
@@ -1746,8 +1743,8 @@ pending grant and the per-queue view that the requests read. It forms one
 part with the credit unit (``rvr_outport_vcstate_credit``). ``syn/part.tcl``
 cuts the two out of ``rvr_outport`` after elaboration, with the port's own
 wiring between them. Before the split the allocator and the credit
-unit were one part (``rvr_outport_vcalloc_credit``, 45,355 cells on this tree
-by ``make pnr-synth-rvr_outport_vcalloc_credit``), because alone the
+unit were one part (``rvr_outport_vcalloc_credit``, 45,355 cells on commit
+62f06df by ``make pnr-synth-rvr_outport_vcalloc_credit``), because alone the
 allocator saw the fit flags as ports with the quarter-period delay. The
 output port's glue keeps the allocator, the VC state and the credit unit as
 black boxes.
@@ -1755,9 +1752,11 @@ black boxes.
 The allocator sends the VC state only registers (winner, head view, map
 copies). The per-queue view comes back a few gate levels after registers of
 both parts and the credit unit's fit flags. Before placement, with the
-quarter-period delays on every port, both parts meet timing at both corners
-(the flow's ``run`` target with ``syn/timing.tcl`` on the netlist of ``make
-pnr-synth-<part>``).
+quarter-period delays on every port, both parts met timing at both corners on
+commit 62f06df, before the credit unit's link rule and the allocator's
+activity output of this tree (the flow's ``run`` target with
+``syn/timing.tcl`` on the netlist of ``make pnr-synth-<part>``). Both parts
+are laid out clean on this tree (Layout results).
 
 .. list-table::
    :header-rows: 1
@@ -1806,7 +1805,7 @@ The path from the registered map (``map_hot_q``) through the per-queue view
 into the requests and the handoff arbiter, which was within a picosecond of
 the output port's worst path, now leaves the allocator and comes back, and
 synthesis does not optimize across either boundary. ``make synth-rvr_outport``
-on this RTL has it as its worst path, at -123 ps (see Failing paths).
+on commit 82f1578 has it as its worst path, at -100 ps (see Results at radix 64).
 
 The split is cycle-equivalent to the allocator in one module. A Yosys proof
 compared the allocator before the split with the new allocator and VC state
@@ -1815,7 +1814,7 @@ wired as in ``rvr_outport``, at TILE_DIM 2 and 4, with reset a free input:
 ``equiv_induct`` proved every output and register equal. The harness reads
 both versions of the RTL, so it is not kept in this tree.
 
-The proof was run again on this tree, with the allocator of commit e375294 on
+The proof was run again on commit bf74f53, with the allocator of commit e375294 on
 one side and the split modules on the other, wired by the port's own
 instances. The instance names of the split side were stripped from its
 registers and nets before ``equiv_make``, and reset was a free input after
@@ -1826,7 +1825,8 @@ the old allocator is among those cells, and the rest of ``rvr_outport`` only
 renames the nets between the modules, so the port is cycle-equivalent at its
 pins. The same run on a copy of the VC state that writes a zero queue
 field on every grant left the 48 bits of ``out_vc_ql_q`` unproven at
-TILE_DIM 2, so the harness does fail on a changed register.
+TILE_DIM 2, so the harness does fail on a changed register. The allocator has gained its
+activity output (``out_ql_active``) since, and the proof was not run again.
 
 A unit's layout requirement is met when every one of its parts and its glue
 is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
@@ -1899,8 +1899,8 @@ fill. Slack is in picoseconds with the extracted parasitics, setup and hold
 at each corner. DRC is the detailed router's violation count, and unrouted
 is the count of signal nets with two or more pins and no wire.
 
-Every layout below is of this tree's RTL under this tree's constraints, and
-every part of every unit is clean at both corners. The parts and the two
+Every layout below is of this tree's RTL, and every part and both units laid
+out whole are clean at both corners. The parts and the two
 units laid out whole ran on commit 82f1578, and the parts that a glue reads
 as macros (the departure network's port counters and the control plane's
 three parts) on commit 6816d15, which joins their own macros to the block
@@ -2173,15 +2173,19 @@ time on the shared machine, with two or three threads each
 kept the load at about twice the cores. Wall times were 5 to 10 minutes for
 the lists, the fence and the ordering unit's VC part, 14 to 19 minutes for the
 departure network's port counters, the credit return and the broadcast unit,
-25 to 48 minutes for the others, and 66 minutes for the output port's VC state
+24 to 48 minutes for the others, 63 minutes for the route lookup's last run
+(after two runs of 28 and 10 minutes stopped for memory) and 66 minutes for
+the output port's VC state
 with its credit unit. The largest processes held 1.4 to 8.4 GB, and the route
 lookup 12.0 GB in detailed routing with two threads. The kernel stopped the
 detailed routing of the route lookup twice (at 6.6 and 9.9 GB) and of the
 control plane's per-port registers once, each time for the machine's memory
 while other jobs ran, and each run went on from its global routing when the
-machine had room. The control plane's per-port registers have the least setup
-margin at the slow corner, +28 ps, and the route lookup and the
-reconfiguration controller come next with +77 ps each. The earlier runs of the column pool, the allocator and the
+machine had room. Of the layouts on commits 82f1578 and 6816d15, the control
+plane's per-port registers have the least setup margin at the slow corner,
++28 ps, then the row allocator's pool and column parts (+65 and +67 ps) and
+the route lookup and the reconfiguration controller (+77 ps each). The output
+port's allocator, laid out under the constraints of b7300f8, has +8 ps. The earlier runs of the column pool, the allocator and the
 input buffer took 38 to 45 minutes at up to 9.8 GB.
 
 The column pool and the row pool keep 6 um channels around their macros at
