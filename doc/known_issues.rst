@@ -49,7 +49,7 @@ Unmet targets and checks
    * - Murphi model times
      - Every configuration has been measured whole with one verifier thread (``make model-...``, ``doc/models.rst``, Results): credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 100 s, remap-drain 103 s, remap-drain-flap 151 s, remap-first 70 s, remap-first-snapshot 79 s, remap-first-snapshot-flap 102 s, remap-until 84 s, remap-until-snapshot 75 s, remap-until-snapshot-flap 115 s and order-remap 151 s of processor time. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s), so link changes in that rejected design are not explored.
    * - Verilator lint of the whole radix-64 build
-     - It takes about 11 minutes and 5 GB, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
+     - It took about 11 minutes and 5 GB on an earlier tree and was not run on this one, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
@@ -61,7 +61,7 @@ Unmet targets and checks
    * - interrupt lines
      - The lines are compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at sampled points in ``regmap``, ``crd_excess`` and ``remap_abort`` and checked low in reset from the second edge of each reset. There is no cycle-by-cycle check, because the status bits are not visible at the pins.
    * - one unexplained checker firing
-     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 1,140 radix-4 runs of ``make sweep-top`` over seeds 22 to 211 on this tree (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
+     - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 1,140 radix-4 runs of ``make sweep-top`` over seeds 22 to 211 on commit a1ebada, nor in the 600 runs over seeds 2 to 101 on commit 82f1578 (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Of the input port only the credit return and the list manager's row lane gate are proved.
    * - ordering model size
@@ -181,11 +181,11 @@ Weaknesses
    * - weakness
      - state
    * - row lane gate
-     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list (51 at radix 4) comes from the arbiter's age classes. ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait over 617 headers held at radix 4, so in that case every held header was granted before the holding list started another packet. The case does not make the held list lose at the arbiter, so no run comes near the bound or shows that it holds in the worst case. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, the input port testbench's stand-in tile checks it from the row bus as well, and ``make formal-inport_lane-prove`` proves it unbounded on the list manager at radix 4 with a 16-flit buffer, on the flits as they leave the read register (``doc/formal.rst``, Row lane gate). The step from the read register to the row bus pins and the bound on the wait are not proved. The effect on the input port's radix-64 timing is given in ``doc/timing.rst`` only where ``make synth-rvr_inport`` was run on this tree.
+     - An input starts a header only while the other kind of list of its VC has no packet open toward the header's tile column (``doc/architecture.rst``, Input port). The class 0 list is ordered across columns, so a slow class 1-3 packet of VC v toward column c holds every class 0 packet of v queued behind a class 0 head for column c, including packets for idle columns. The bound of AGE_T3 + NLISTS - 1 packets of the holding list (51 at radix 4) comes from the arbiter's age classes. ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait over 617 headers held at radix 4, so in that case every held header was granted before the holding list started another packet. The case does not make the held list lose at the arbiter, so no run comes near the bound or shows that it holds in the worst case. ``rvr_inport_lane_chk`` checks the gate's outcome on the row lane in every top-level and input port run, the input port testbench's stand-in tile checks it from the row bus as well, and ``make formal-inport_lane-prove`` proves it unbounded on the list manager at radix 4 with a 16-flit buffer, on the flits as they leave the read register (``doc/formal.rst``, Row lane gate). The step from the read register to the row bus pins and the bound on the wait are not proved. ``make synth-rvr_inport`` on commit 82f1578 has the gate off its worst path (``doc/timing.rst``, Results at radix 64).
    * - credit hold in a test
      - A test declares a credit hold with ``hold_credits(port, 1, 1)``. ``rvr_router_chk`` then leaves the held port out of ``a_out_credits_back`` and, while any hold is declared, leaves out of ``a_credits_back`` every input whose VC-empty vector shows a packet of its own inside, because the pins do not show which inputs hold packets for the held port. A credit lost at such an input or at the held port during the hold is caught only at the first quiet spell of 2,048 cycles after the hold ends. Only ``version_wrap4`` declares its hold, and a test that holds credits without declaring it still fails the checker when no flit moves for 2,048 cycles.
    * - header copy and the body behind it
-     - A header sent from the input's header copy at an idle input leaves on the row bus a cycle ahead of the SRAM path, and the body flits behind it follow from the SRAM, so at zero load a packet's first body flit trails its header by one idle cycle. The 12-cycle latency is that of the header and holds (``make latency``). The radix-4 throughput of ``make test-top`` went from 96.44% to 95.51% on this tree, which also carries the tile's smaller shared column space.
+     - A header sent from the input's header copy at an idle input leaves on the row bus a cycle ahead of the SRAM path, and the body flits behind it follow from the SRAM, so at zero load a packet's first body flit trails its header by one idle cycle. The 12-cycle latency is that of the header and holds (``make latency``). The radix-4 throughput of ``make test-top`` went from 96.44% to 95.51% with the header copy and is 96.32% on this tree (``make -j2 test-top`` on commit 9f950f0), which also carries the tile's smaller shared column space.
    * - input request gate
      - The lists' request gate of the forced bank uses the ingress valid flag, because it must be early, so a stray flit in the ingress register while three banks are full can cost a pick (seen once in ``make test-inport`` forced, seed 2). The SRAM address of a bank is a two-way select of the read register and the write, whose select includes the hold, not a bare register output. The margins of the pick and advance paths are not reported, only the worst path.
    * - remap hold floor
@@ -195,21 +195,21 @@ Weaknesses
    * - remap held time at a lowered bound
      - A ``QUIESCE_BOUND`` written below the wait so far aborts the remap in the first cycle in which the controller sees it, so the port is held for the wait so far plus one, up to the old bound (interface, Requests that meet). ``a_output_held_time`` and the quiesce proofs therefore check the held time against the largest bound in force during the hold, not against the last one. ``make test-reconf`` runs one such case (bound 256 lowered to 10 in the twentieth held cycle, held 21 cycles).
    * - activity flag across the top level
-     - ``out_ql_active`` leaves each output port unregistered and ends at the controller's swap registers, so the path crosses the top level from a flop of the output's allocator through an OR over 8 tile rows and the controller's select of one port and entry (``doc/timing.rst``, Reconfiguration controller). Its figure is estimated and has not been measured in a top-level run.
+     - ``out_ql_active`` leaves each output port unregistered and ends at the controller's swap registers, so the path crosses the top level from a flop of the output's allocator through an OR over 8 tile rows and the controller's select of one port and entry (``doc/timing.rst``, Reconfiguration controller). ``make synth-rvr_router`` on commit 82f1578 times every path between units through the unit models, and the worst of them has 213 ps to spare, but the figure of this path alone was not taken from that run.
    * - remap fence width
-     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. The input port has been synthesized whole (492,427 cells, of which the ordering unit ``rvr_inport_order`` is 45,550), but the share of the fence width in it and the timing of the fence compare were not separated.
+     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. In ``make synth-rvr_inport`` on commit 82f1578 (538,875 cells) the 12 remap fences are 32,400 cells and the ordering unit 42,771, and the input port's worst path ends at the fence registers (see Unmet targets and checks), but the share of the 64-bit width in it was not separated.
    * - drops at the input and the remap fence
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending
      - While four class 0 sessions of an input are pending and its link is down, ``rvr_link_en`` of the port stays low until one opens, and the next router drops or re-routes what it holds for the port meanwhile. The deadlock that holding the credit advertisement instead would cause (design review Q1) needs five routers, and no test or model runs that loop. The ordering model has no configuration with the link hold.
    * - input list advance path
-     - The second attempt's worst path (``make synth-rvr_inport``, −1,504 ps). The third attempt removes the sideband lookup and the link state input from it and has no synthesis figure yet (see Unmet targets and checks).
+     - The second attempt's worst path (``make synth-rvr_inport``, −1,504 ps). The third attempt removes the sideband lookup and the link state input from it, and ``make synth-rvr_inport`` on commit 82f1578 has the path off its worst paths (see Unmet targets and checks).
    * - lane-turn select
-     - Measured in ``make synth-rvr_tile_alloc`` (+287 ps) and ``make synth-rvr_tile`` (-543 ps), both on the RTL before the tile's second attempt. The second check, which ``doc/timing.rst`` (Lane-turn select) expected to be tight, is not among the tile's worst endpoints, and the tile's miss was on the first check (see Unmet targets and checks). The second attempt adds a check of the row bus flit per pool, whose timing is estimated from the RTL only.
+     - Measured in ``make synth-rvr_tile_alloc`` (+287 ps) and ``make synth-rvr_tile`` (-543 ps), both on the RTL before the tile's second attempt. On that RTL the tile's miss was on the first check. On commit 82f1578 the row allocator alone meets setup by 11 ps (``make synth-rvr_tile_alloc``), and the tile misses by 163 ps (``make synth-rvr_tile``) on the second check's path, from the arriving column credit through the credit compare and the column arbiter into the pop (see Unmet targets and checks).
    * - Valiant refill under one-half traffic
      - The prefetch reads the half of the group table that the lookup is not using. Under back-to-back headers whose targets are all in one half, Valiant intermediate groups come only from the other half.
    * - hint broadcast width
-     - Kept at full width (``doc/architecture.rst``, Broadcast width). The 2,560 nets and their 163,840 sink pins are counted in the top-level netlist (``make synth-rvr_router``), but the wire length and repeater count are estimated from the unit areas, with no layout of the top level. Per-row replication of the broadcast register is not built.
+     - Kept at full width (``doc/architecture.rst``, Broadcast width). The 2,560 nets and their 163,840 sink pins follow from the broadcast widths and were not counted in this tree's top-level netlist, and the wire length and repeater count are estimated from the unit areas, with no layout of the top level. Per-row replication of the broadcast register is not built.
    * - link left up through a reset
      - After a reset a port counts a link that is still up as down until ``rvr_link_up`` has been low, and keeps ``rvr_link_en`` low until then (interface, Reset). A link layer that never takes the link down keeps the port out of service, and ``PORT_STATUS`` reads exactly as for a link that is down and training, so software cannot tell a stuck link layer from a slow one (design review LR-2). No register shows the pin itself. The interface makes the fall within a finite time a duty of the link layer.
    * - credit excess on the shared pool

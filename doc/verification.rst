@@ -1296,19 +1296,19 @@ Measured figures
      - ``make latency``: RADIX 16, ``basic`` test, every input to every output, one packet in the router at a time; the same 12 cycles at RADIX 4 (``top-run-r4-basic``). ``make latency-r64``: the same test on the RADIX 64 build, where every active input sends four packets to random outputs
    * - accepted throughput
      - at least 85% of port bandwidth
-     - 98.3% at RADIX 64; 96.5% at RADIX 16 and 96.2% at RADIX 4
+     - 97.84% at RADIX 64 and 94.25% at RADIX 16 on commit 82f1578, 96.32% at RADIX 4 on commit 9f950f0
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 1 cycle at RADIX 64, 16 and 4 on commit 83bbbc3 (``make reconfig-r64``, ``make test-top-r16``, ``make test-top``), met
+     - 1 cycle at RADIX 64 and 5 at RADIX 16 on commit 82f1578 (``make reconfig-r64``, ``make test-top-r16``), and 1 cycle at RADIX 4 on commit 9f950f0 (``make test-top``), met
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load as planned above, credit delays 0 to 12, the scripts in ``dv/tests/cases/``; ``+NO_SCRIPT`` for the figure without the script
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost uncounted on commit 83bbbc3: 2 of 57,663 packets not delivered at RADIX 64, 1 of 13,510 at RADIX 16 and 1 of 3,517 at RADIX 4, each counted as ``DROP_DISABLED``, met
+     - none lost uncounted: 3 of 57,172 packets not delivered at RADIX 64 and 3 of 13,483 at RADIX 16 on commit 82f1578, and 2 of 3,423 at RADIX 4 on commit 9f950f0, each counted as ``DROP_DISABLED``, met
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
-     - 99.4% with UGAL (49.8% of it non-minimal) and 50.0% in minimal adaptive mode at RADIX 64; 100.8% (50.8% non-minimal) and 50.1% at RADIX 16; 93.7% and 50.0% at RADIX 4 (``top-run-r4-adaptive``); all pass
+     - 99.4% with UGAL (49.5% of it non-minimal) and 50.1% in minimal adaptive mode at RADIX 64, 100.9% (51.2% non-minimal) and 50.0% at RADIX 16 (commit 82f1578), 94.4% (47.4% non-minimal) and 50.0% at RADIX 4 (``top-run-r4-adaptive``, commit 9f950f0); all pass
      - ``make adaptive`` (RADIX 16, in ``make test-top-r16``; RADIX 4 in ``make test-top``) and ``make adaptive-r64`` (RADIX 64, outside CI): ``+TEST=adaptive``, class 1, slow port's link model frees one flit every 4 cycles, 20,000-cycle window (10,000 at RADIX 64) after 2,000 cycles of warm-up, minimal adaptive phase then UGAL phase
    * - single-flow rate
      - one flit per cycle for every length from 1 to 9
@@ -2044,12 +2044,14 @@ target of its own and its last result in the table below.
 
 Every top-level test of ``TOP_TESTS`` runs once at RADIX 4, where a run takes
 a few seconds, and so does the throughput figure over its 20,000-cycle window
-(``top-run-r4-throughput``, 96.44% on a run of this tree, 37 s of processor
+(``top-run-r4-throughput``, 96.32% on commit 9f950f0, 37 s of processor
 time). ``adaptive`` and ``reconfig`` run at RADIX 4 at the lengths of their
 targets. The RADIX 16 set, ``TOP_R16_TESTS`` (the figure runs, ``random``,
 ``backpressure``, ``single_flow``, ``valiant_off``, ``contain``, ``linkdrop``
-and ``role_change_load``), runs outside CI with ``make test-top-r16``. In the
-profile below its build took 842 s of processor time and its ten runs 918 s,
+``role_change_load``, ``hint_values``, the five role tests and
+``remap_walk``), runs outside CI with ``make test-top-r16``. In the profile
+below, made when it had ten tests, its build took 842 s of processor time and
+its ten runs 918 s,
 while the whole RADIX 4 set of 49 runs took 462 s. No run was shortened.
 
 The unit tests keep one configuration in CI where a second one costs more
@@ -2107,7 +2109,7 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make formal-long``
      - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
      - 21 to 38 minutes of one core
-     - proved by abc pdr in 29 minutes of wall clock (1,745 s) on this tree (commit e375294, the row allocator in its layout parts), beside other jobs. It took 38 minutes on the RTL before the split and 41 on the tile's third attempt
+     - proved by abc pdr in 29 minutes of wall clock (1,745 s) on commit e375294, whose allocator RTL and harness are this tree's (the row allocator in its layout parts), beside other jobs. It took 38 minutes on the RTL before the split and 41 on the tile's third attempt
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
