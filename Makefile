@@ -64,10 +64,12 @@ UNIT_R64_OPT := -MAKEFLAGS OPT_FAST=-O0
 # are instrumented, so that one build per configuration serves both make test and make
 # coverage. Every run writes its data file beside its log, and the testbench code
 # itself is left uninstrumented. COVERAGE=0 builds without it, as the mutant copies do.
+# The end-of-run hooks of rvr_cov_exit.cpp replace the runtime's vl_fatal and
+# vl_finish, and the data file then also holds the run's simulated time.
 COVERAGE ?= 1
 COV_SRC = $(wildcard $(CURDIR)/dv/checkers/rvr_cover_*.sv) $(CURDIR)/dv/coverage/rvr_cover_bind.sv
 COV_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -I$(RTL_DIR)/include \
-  -CFLAGS -DVL_USER_FATAL $(CURDIR)/dv/coverage/rvr_cov_dv.vlt \
+  -CFLAGS -DVL_USER_FATAL -CFLAGS -DVL_USER_FINISH $(CURDIR)/dv/coverage/rvr_cov_dv.vlt \
   $(CURDIR)/dv/coverage/rvr_cov_exit.cpp $(COV_SRC))
 cov_file = +verilator+coverage+file+$(1)
 

@@ -9,6 +9,18 @@ import sys
 
 LIMIT = 90.0
 
+# Bounds on the counts of one run. Its cycles are taken as its simulated time over the
+# shortest clock period of any instrumented testbench, which can only overstate them.
+# A cover property of one instance (no '*' in its hierarchy) samples once a cycle, so
+# it never counts more than the cycles. Any other point is summed over the instances
+# of its module and counts every evaluation of its block, and a statement inside a
+# for loop counts every iteration, so it gets the loose COUNT_PER_CYCLE instead. The
+# highest valid figure seen is about 10^4 per cycle and the counts read from freed
+# memory ran from 10^5 to 10^8, so this bound catches a broken write, but not every
+# wrong count.
+SHORTEST_PERIOD = 2e-9
+COUNT_PER_CYCLE = 65536
+
 
 def fail(message):
     print(f"coverage: {message}")
@@ -101,15 +113,9 @@ def read_info(path, files):
     return lines, branches
 
 
-def read_points(path):
-    """User points of the merged data: hits summed by name over the instances.
-
-    A point of a cover checker (rvr_cover_*) goes by its bare name. A point of any
-    other checker goes by checker.point, because the unit checkers reuse names. The
-    second result holds the names of the cover properties, without the arbiter site.
-    """
-    points = {}
-    properties = set()
+def read_data(path):
+    """Points of one data file as (fields, count) pairs."""
+    points = []
     for number, line in enumerate(open(path, encoding="latin-1"), 1):
         line = line.rstrip("\n")
         if number == 1 and line.startswith("# SystemC::Coverage"):
@@ -121,11 +127,56 @@ def read_points(path):
         for item in match.group(1).split("\x01")[1:]:
             key, _, value = item.partition("\x02")
             fields[key] = value
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def check_counts(path):
+    """Cycles of one run, its highest count per cycle, and the counts over the bound.
+
+    The end-of-run hook of the testbench (dv/coverage/rvr_cov_exit.cpp) writes the
+    simulated time as the point of page v_run/time.
+    """
+    points = read_data(path)
+    times = [(fields, count) for fields, count in points if fields.get("page") == "v_run/time"]
+    if len(times) != 1 or not re.fullmatch(r"-?\d+", times[0][0].get("precision", "")):
+        fail(f"{path}: no run length in the data")
+    fields, time = times[0]
+    cycles = int(time * 10.0 ** int(fields["precision"]) / SHORTEST_PERIOD) + 1
+    worst = (0.0, "")
+    over = []
+    for fields, count in points:
+        if fields.get("page") == "v_run/time":
+            continue
+        name = f"{fields.get('f', '?')}:{fields.get('l', '?')} {fields.get('o', '')} " \
+            f"({fields.get('h', '')})"
+        if fields.get("t") == "user" and "*" not in fields.get("h", "*"):
+            limit = cycles
+        else:
+            limit = cycles * COUNT_PER_CYCLE
+            if count / cycles > worst[0]:
+                worst = (count / cycles, name)
+        if count > limit:
+            over.append(f"{path}: {name} counted {count}, limit {limit} for at most "
+                        f"{cycles} cycles")
+    return cycles, worst, over
+
+
+def read_points(path):
+    """User points of the merged data: hits summed by name over the instances.
+
+    A point of a cover checker (rvr_cover_*) goes by its bare name. A point of any
+    other checker goes by checker.point, because the unit checkers reuse names. The
+    second result holds the names of the cover properties, without the arbiter site.
+    """
+    points = {}
+    properties = set()
+    for fields, count in read_data(path):
         page = fields.get("page", "")
         if fields.get("t") != "user":
             continue
         if not page.startswith("v_user/"):
-            fail(f"{path}:{number}: user point without a checker page")
+            fail(f"{path}: user point {fields.get('h', '')} without a checker page")
         # Verilator adds the parameters to the name of a specialized module
         checker = page[len("v_user/"):].split("__")[0]
         hier = fields.get("h", "").split(".")
@@ -133,7 +184,7 @@ def read_points(path):
         if not checker.startswith("rvr_cover_"):
             name = f"{checker}.{name}"
             properties.add(name)
-            points[name] = points.get(name, 0) + int(match.group(2))
+            points[name] = points.get(name, 0) + count
             continue
         properties.add(name)
         # An arbiter's point is named by its instance, and a plain u_arb by the unit
@@ -145,7 +196,7 @@ def read_points(path):
                 scopes = [s for s in hier[:-3] if not s.startswith("g_")]
                 site = f"{scopes[-1] if scopes else '?'}.{site}"
             name = f"{name}@{site}"
-        points[name] = points.get(name, 0) + int(match.group(2))
+        points[name] = points.get(name, 0) + count
     return points, properties
 
 
@@ -165,6 +216,22 @@ def main():
         for name in missing:
             print(f"coverage: data file {name} is missing")
         fail(f"{len(missing)} of {len(args.data)} data files missing")
+
+    # Every count must be possible in its own run. A count past the bound comes from
+    # a counter read after its model was freed, or from some other broken write.
+    worst = (0.0, "", "")
+    impossible = []
+    for name in args.data:
+        cycles, (ratio, point), over = check_counts(name)
+        impossible += over
+        if ratio > worst[0]:
+            worst = (ratio, point, name)
+    for line in impossible[:20]:
+        print(f"coverage: {line}")
+    if impossible:
+        fail(f"{len(impossible)} counts more than their run can make, so the data is not valid")
+    print(f"coverage: every count within its run's bound, highest {worst[0]:.0f} per cycle "
+          f"({worst[1]} in {worst[2]}, limit {COUNT_PER_CYCLE})")
 
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")

@@ -79,8 +79,14 @@ TOP_TB_OPT_r16 = $(TOP_TB_OPT_r4)
 
 # The CI builds are instrumented for coverage, so that make coverage reads the runs of
 # make test. Each run writes its data file beside its log.
-TOP_COV_r4 = $(COV_FLAGS)
-TOP_COV_r16 = $(COV_FLAGS)
+# Every block of rvr_hier.vlt deletes its model, and the coverage counters in it, in
+# its final block, and the main that --binary generates writes the data after the
+# final blocks, from freed memory. The instrumented builds therefore take their main
+# from dv/coverage/rvr_cov_main.cpp, which writes the data before the final blocks
+# run (--cc --no-main after --binary keeps the build and the timing of --binary).
+TOP_COV_MAIN = $(if $(COV_FLAGS),--cc --no-main $(CURDIR)/dv/coverage/rvr_cov_main.cpp)
+TOP_COV_r4 = $(COV_FLAGS) $(TOP_COV_MAIN)
+TOP_COV_r16 = $(COV_FLAGS) $(TOP_COV_MAIN)
 
 # tests of rvr_tb_tests_ctrl.svh
 TOP_CTRL_TESTS := regmap stats_drops stats_atomic crd_excess crd_linkdown epoch_mid \
