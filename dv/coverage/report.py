@@ -9,8 +9,9 @@ import sys
 
 LIMIT = 90.0
 
-# Bounds on the counts of one run. Its cycles are taken as its simulated time over the
-# shortest clock period of any instrumented testbench, which can only overstate them.
+# Bounds on the counts of one run. Every instrumented testbench toggles its clock
+# every time unit of its own timescale or slower, so the run's simulated time in those
+# units over SHORTEST_PERIOD can only overstate its cycles.
 # A cover property of one instance (no '*' in its hierarchy) samples once a cycle, so
 # it never counts more than the cycles. Any other point is summed over the instances
 # of its module and counts every evaluation of its block, and a statement inside a
@@ -18,7 +19,7 @@ LIMIT = 90.0
 # highest valid figure seen is about 10^4 per cycle and the counts read from freed
 # memory ran from 10^5 to 10^8, so this bound catches a broken write, but not every
 # wrong count.
-SHORTEST_PERIOD = 2e-9
+SHORTEST_PERIOD = 2
 COUNT_PER_CYCLE = 65536
 
 
@@ -75,13 +76,9 @@ def read_exclusions(path, files, root):
 
 
 def read_info(path, files):
-    """DA and BRDA records of the RTL files, hit counts summed over instances."""
+    """DA records of the RTL files, hit counts summed over instances."""
     lines = {}
-    branches = {}
     current = None
-    # verilator_coverage gives every branch of a line the same block number, so a
-    # branch is told apart by its place among the branches of its line
-    seen = {}
     for number, line in enumerate(open(path, encoding="utf-8"), 1):
         line = line.rstrip("\n")
         if line.startswith("SF:"):
@@ -96,21 +93,34 @@ def read_info(path, files):
                 key = (current, int(match.group(1)))
                 lines[key] = lines.get(key, 0) + int(match.group(2))
         elif line.startswith("BRDA:"):
-            match = re.fullmatch(r"BRDA:(\d+),(\d+),([^,]+),(\d+|-)", line)
-            if not match:
+            if not re.fullmatch(r"BRDA:(\d+),(\d+),([^,]+),(\d+|-)", line):
                 fail(f"{path}:{number}: cannot parse '{line}'")
-            if current:
-                place = (current, int(match.group(1)))
-                seen[place] = seen.get(place, 0) + 1
-                key = (current, int(match.group(1)), seen[place], match.group(3))
-                count = 0 if match.group(4) == "-" else int(match.group(4))
-                branches[key] = branches.get(key, 0) + count
         elif line == "end_of_record":
             current = None
-            seen = {}
         elif not re.match(r"(TN|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):", line):
             fail(f"{path}:{number}: cannot parse '{line}'")
-    return lines, branches
+    return lines
+
+
+def read_branches(path, files):
+    """Branch arms of the RTL files in the merged data, hit counts summed over instances.
+
+    The BRDA records of --write-info are not used. They repeat every arm once for each
+    parameter set and hierarchy that the data holds it under, and they also carry the
+    line and cover points. An arm is told apart by its line, column and kind.
+    """
+    branches = {}
+    for fields, count in read_data(path):
+        if fields.get("t") != "branch":
+            continue
+        name = rtl_path(fields.get("f", ""))
+        if name not in files:
+            continue
+        if not fields.get("l", "").isdigit():
+            fail(f"{path}: branch point without a line in {name}")
+        key = (name, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+        branches[key] = branches.get(key, 0) + count
+    return branches
 
 
 def read_data(path):
@@ -139,10 +149,12 @@ def check_counts(path):
     """
     points = read_data(path)
     times = [(fields, count) for fields, count in points if fields.get("page") == "v_run/time"]
-    if len(times) != 1 or not re.fullmatch(r"-?\d+", times[0][0].get("precision", "")):
+    if len(times) != 1 or not all(re.fullmatch(r"-?\d+", times[0][0].get(key, ""))
+                                  for key in ("unit", "precision")):
         fail(f"{path}: no run length in the data")
     fields, time = times[0]
-    cycles = int(time * 10.0 ** int(fields["precision"]) / SHORTEST_PERIOD) + 1
+    scale = 10 ** (int(fields["unit"]) - int(fields["precision"]))
+    cycles = time // (scale * SHORTEST_PERIOD) + 1
     worst = (0.0, "")
     over = []
     for fields, count in points:
@@ -243,7 +255,8 @@ def main():
 
     files = read_flists(args.flist)
     exclusions, excluded_points = read_exclusions(args.exclude, files, args.root)
-    lines, branches = read_info(info, files)
+    lines = read_info(info, files)
+    branches = read_branches(merged, files)
     points, properties = read_points(merged)
 
     # every file of the shipped builds must have been seen, except a file excluded as a
@@ -287,7 +300,7 @@ def main():
     # lines and branches never reached, for the test writer
     unhit = [f"{n}:{l} line" for (n, l), c in sorted(lines.items())
              if c == 0 and "line" not in exclusions.get((n, l), ())]
-    unhit += [f"{n}:{l} branch {b}" for (n, l, _, b), c in sorted(branches.items())
+    unhit += [f"{n}:{l} branch {b} (column {col})" for (n, l, col, b), c in sorted(branches.items())
               if c == 0 and "branch" not in exclusions.get((n, l), ())]
     with open(os.path.join(args.out, "unhit.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(unhit) + "\n")

@@ -13,21 +13,24 @@ namespace {
 uint64_t run_time = 0;
 bool run_time_noted = false;
 bool coverage_written = false;
+std::string run_unit;
 std::string run_precision;
 
 }  // namespace
 
 // The data file holds the simulated time at the end of the run as a point of its own
-// (page v_run/time), so that dv/coverage/report.py can bound every count by the run's
-// cycles. Only the first end of the run counts, because final blocks can stop again.
+// (page v_run/time, in steps of the time precision, with the top's time unit), so
+// that dv/coverage/report.py can bound every count by the run's cycles. Only the
+// first end of the run counts, because final blocks can stop again.
 void rvr_cov_note_end() {
     if (run_time_noted) return;
     run_time_noted = true;
     VerilatedContext* contextp = Verilated::threadContextp();
+    run_unit = std::to_string(contextp->timeunit());
     run_precision = std::to_string(contextp->timeprecision());
     VL_COVER_INSERT(contextp->coveragep(), "run", &run_time, "filename", "run", "lineno", "0",
-                    "column", "0", "page", "v_run/time", "comment", "time", "precision",
-                    run_precision.c_str());
+                    "column", "0", "page", "v_run/time", "comment", "time", "unit",
+                    run_unit.c_str(), "precision", run_precision.c_str());
 
     // the insert clears the count
     run_time = contextp->time();
