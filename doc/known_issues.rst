@@ -39,9 +39,9 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates-reset`` passes on the radix-4 netlist of commit 96d0f8d (synthesized again after the layout splits of the row allocator, the ordering unit and the remap fence, and before the output VC state split and the live remap check of this tree): the unit traces settled after 6 rounds and every control output was known in reset and in the 64 cycles after it. The basic test (``make gates-top``) passed on the netlist of commit d87da08 and was not run on this tree's netlist, because its unit libraries take about 105 minutes one after another. The 182 unit ports left X after reset were not each checked against their valids (``doc/timing.rst``, Gate level).
    * - coverage
-     - The report of ``make coverage`` over the 155 data files of this tree's unit and RADIX 4 top-level runs at one job (commit 14fcf3b) reaches 100.0% of lines (3,009 of 3,009) and 98.6% of branches (4,798 of 4,865), and the 89 unit data files alone give 99.4% (2,925 of 2,943) and 97.5% (4,467 of 4,581). The list now names the 34 cover properties of the unit checkers as well (75 points), and every one is hit in a unit run except ``rvr_ctrl_cnt_chk.c_clear_and_read``, a software counter read in the cycle of a ``STATS_CTRL`` clear. The control plane test never makes that meeting, and the top-level runs report the point only through the invalid block counts of the next row, so it is listed in ``dv/coverage/known_missed.tsv``. ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
+     - The report of ``make coverage`` over the 165 data files of this tree's unit and RADIX 4 top-level runs at one job (commit d17096e) reaches 100.0% of lines (3,009 of 3,009) and 99.7% of branch arms (1,021 of 1,024), and the 89 unit data files alone give 99.4% (2,925 of 2,943) and 97.4% (980 of 1,006). No run reaches the ``if`` of line 50 or the ``?:`` of line 67 of ``rvr_inport_evtq.v``, or the ``?:`` of line 96 of ``rvr_inport_reroute.v``. ``rvr_reconf_count.v`` has data only from the top-level runs, because its own testbench (``tb_reconf_count``) is not instrumented. Every one of the 75 cover points of the list is hit except ``rvr_ctrl_cnt_chk.c_clear_and_read``, a software counter read in the cycle of a ``STATS_CTRL`` clear. Neither the control plane test nor any top-level run makes that meeting (its top-level hits before commit d17096e were read from freed memory), so it is listed in ``dv/coverage/known_missed.tsv``. ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - coverage counts of the top-level blocks
-     - The data files of the RADIX 4 top-level runs hold counts for the hierarchical blocks ``rvr_outport``, ``rvr_ctrl``, ``rvr_reconf``, ``rvr_tile`` and ``rvr_depart`` that are far above the number of cycles of the run and change between two starts of the same binary with the same seed (``regs``, 2,250 cycles: ``rvr_reconf_chk.c_role_commit`` 838,891,172 times under ``make test-top`` and 1,918,860,820 times by hand, the lines of ``rvr_outport_vcalloc.v`` up to 124,979,599,581 times). They are not valid, and a line, branch or cover point reported only by those blocks at the top level can show as hit without being reached. The cover points of the ``rvr_inport`` block give plausible counts, and its line counts were not checked. The counts of the cover checkers bound at ``rvr_router`` itself are plausible. A one-block design built the same way (Verilator 5.052, ``--hierarchical``, line and user coverage) counted exactly, so the cause is not known. ``make coverage`` still reads the top-level data, and the unit data alone meets the 90% of lines and branches (see the row above) but leaves ``rvr_reconf_count.v`` without data, because no unit test holds it.
+     - The top-level data is now written before the final blocks free the hierarchical blocks (``doc/verification.rst``, Coverage), and ``dv/coverage/report.py`` fails on a count that its run cannot make. That check bounds a cover property of one instance by the cycles of its run, but every other point only by 65,536 per cycle, because such a point sums the instances of its module and counts every evaluation and loop iteration, so a wrong count under that bound passes. The hierarchical top-level runs also read uninitialised memory. Valgrind finds 69,659 uses of uninitialised values in ``regs``, all from the objects that Verilator's block wrappers allocate, read in the first evaluations of the top level. With glibc's ``glibc.malloc.perturb`` tunable the same binary and seed print the same log and pass, but 77 RTL counts change, most by well under 1%, and the ``if`` points of lines 115 and 116 of ``rvr_reconf_count.v`` count 0 instead of 3. A point hit only in those first evaluations can therefore depend on memory contents. The use inside the wrappers has not been traced.
    * - mutant rows
      - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits

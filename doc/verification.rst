@@ -1507,9 +1507,39 @@ verilated once with ``--coverage-line --coverage-user``, and every run writes
 its own data file beside its log (``+verilator+coverage+file+``). The RADIX 64
 builds and the mutant copies are not instrumented (``COVERAGE=0``). The
 testbench code itself is left out of line coverage by
-``dv/coverage/rvr_cov_dv.vlt``, and a run that stops in ``$fatal`` still writes
-its data, through the ``vl_fatal`` of ``dv/coverage/rvr_cov_exit.cpp``. The
-runs of the known failures in ``TOP_XFAIL`` therefore count as well.
+``dv/coverage/rvr_cov_dv.vlt``. The end-of-run hooks of
+``dv/coverage/rvr_cov_exit.cpp`` take the place of the runtime's ``vl_fatal``
+and ``vl_finish``. A run that stops in ``$fatal`` still writes its data, so the
+runs of the known failures in ``TOP_XFAIL`` count as well, and every data file
+also holds the simulated time at the end of its run, as a point of page
+``v_run/time``.
+
+The top-level testbenches are verilated hierarchically, and every block of
+``dv/top/rvr_hier.vlt`` deletes its model, coverage counters included, in its
+final block. The main that ``--binary`` generates writes the data after the
+final blocks, so it reads those counters from freed memory. The instrumented
+top-level builds therefore take their main from
+``dv/coverage/rvr_cov_main.cpp``, which writes the data before the final
+blocks run (``TOP_COV_MAIN`` in ``dv/top/top.mk``).
+
+Up to commit 489e4e0 the data of the top-level runs held counts of the
+hierarchical blocks far above the cycles of their run, which changed between
+two starts of the same binary with the same seed. In ``regs`` (2,289 cycles)
+``rvr_reconf_chk.c_role_commit`` read 4,166,620,628 and 3,917,026,772 in two
+starts. Valgrind on that run finds 64,632 invalid reads, all in the coverage
+write of the generated main, of block models that the blocks' final blocks had
+deleted. Every block of ``rvr_hier.vlt`` deletes its model this way, so every
+block was affected. The counts of ``rvr_inport`` only looked plausible because
+its freed memory had not been reused yet, and a small design of one block in
+four instances, built the same way, also counted exactly until glibc's
+``glibc.malloc.perturb`` tunable overwrote freed memory. With the main of
+``rvr_cov_main.cpp`` two starts of ``regs`` write the same data, valgrind
+finds no invalid read, and ``c_role_commit`` reads 0 in that test. The main
+costs nothing measurable: the instrumented RADIX 4 build
+(``make VL_JOBS=1 TOP_JOBS=1 build/top/r4/Vrvr_tb_top``, without ccache) took
+8.0 minutes of wall time and 421 s of user processor time with it and 8.1
+minutes and 428 s with the generated one, both with a largest process of
+1.49 GB.
 
 ``make coverage`` hands the data files that those runs must have left
 (``COV_DATA`` in ``dv/coverage/coverage.mk``) to
@@ -1517,15 +1547,33 @@ runs of the known failures in ``TOP_XFAIL`` therefore count as well.
 turns the merged file into line and branch records with ``verilator_coverage
 --write-info``, and counts the lines and branches of the files in the shipped
 file lists ``rtl/rvr_router_r4.f`` and ``rtl/rvr_router_r16.f``, summed over
-every instance and build. A line counts as hit when any point on it was hit,
-and a branch is one arm of an ``if``, ``case`` or block as
-``verilator_coverage`` reports it. The target fails when a data file is
+every instance and build. A line counts as hit when any point on it was hit.
+A branch is one arm of an ``if`` or of a ``?:``, a point of type ``branch`` in
+the merged data, told apart by its file, line, column and arm, and counted
+once however many parameter sets and instances hold it. Case items and
+statement blocks are line points. The target fails when a data file is
 missing, when a line of the merged data or of the records cannot be parsed,
-when a file of the lists has no data, when lines or branches are under 90%,
-when a cover point of ``dv/coverage/cover_points.tsv`` was not hit, or when the
-data holds a cover property that the list does not name. It writes
-``build/coverage/report.txt`` with the figures per file and
+when a data file has no run length or holds a count that its run cannot make
+(below), when a file of the lists has no data, when lines or branches are
+under 90%, when a cover point of ``dv/coverage/cover_points.tsv`` was not hit,
+or when the data holds a cover property that the list does not name. It
+writes ``build/coverage/report.txt`` with the figures per file and
 ``build/coverage/unhit.txt`` with every line and branch that no run reached.
+
+Every count is checked against its own run before the merge. The run's cycles
+are taken as its simulated time over two time units of its testbench, because
+no instrumented testbench toggles its clock more often than once per time
+unit, so the figure can only be too high (2,544 for ``regs``, which runs 2,289
+cycles). A cover property of one instance, with no ``*`` in its hierarchy,
+samples once per cycle and may not count more than the cycles. Every other
+point adds up the instances of its module and counts each evaluation of its
+block, and a statement in a ``for`` loop counts each iteration, so it gets the
+loose bound of 65,536 per cycle (``COUNT_PER_CYCLE`` in
+``dv/coverage/report.py``). The highest valid count on this tree is 10,637 per
+cycle, line 418 of ``rvr_inport_lists.v`` in ``regs``. On the ``regs`` data
+written before that fix, the check fails 823 counts, up to 6 x 10^7 per
+cycle. It catches a broken write like that one, but a wrong count under its
+bound passes.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one line or branch
 per row with the text that must still be on that line and the reason. A row
@@ -1545,14 +1593,22 @@ points.
      - lines
      - branches
      - state
-   * - every run of ``make coverage`` (155 data files of ``make test-inport``, ``test-outport``, ``test-reconf``, ``test-switch``, ``test-ctrl-r4``, ``test-route-r16``, ``test-wrappers`` and ``test-top`` at one job, read by ``dv/coverage/report.py`` with the arguments of ``make coverage``, on commit 14fcf3b, the RTL and testbench of this tree)
+   * - every run of ``make coverage`` (165 data files of ``make test-inport``, ``test-outport``, ``test-reconf``, ``test-switch``, ``test-ctrl-r4``, ``test-route-r16``, ``test-wrappers`` and ``test-top`` at one job, on commit d17096e, whose top-level data is written before the final blocks and whose report counts each branch arm once)
      - 3,009 of 3,009 (100.0%)
-     - 4,798 of 4,865 (98.6%)
-     - one line excluded, and the whole files named in the known issues. All 75 cover points of the list (41 before) are hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded, and ``rvr_ctrl_cnt_chk.c_clear_and_read``, a known miss whose only hits are invalid counts of a top-level block (see below)
+     - 1,021 of 1,024 (99.7%)
+     - one line excluded, and the whole files named in the known issues. No run reaches the ``if`` of line 50 or the ``?:`` of line 67 of ``rvr_inport_evtq.v``, or the ``?:`` of line 96 of ``rvr_inport_reroute.v``. Every count is within its run's bound. All 75 cover points are hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded, and ``rvr_ctrl_cnt_chk.c_clear_and_read``, a known miss that no run reaches
+   * - the same 165 data files, read by ``dv/coverage/report.py`` of commit 489e4e0, which counts every BRDA record of ``verilator_coverage --write-info`` as a branch
+     - 3,009 of 3,009 (100.0%)
+     - 4,790 of 4,865 (98.5%)
+     - These records repeat each arm once for every parameter set and hierarchy that holds it, and they include the line and cover points, so the figure is not one of branches
    * - the 89 unit test data files of the same run alone
      - 2,925 of 2,943 (99.4%)
-     - 4,467 of 4,581 (97.5%)
-     - measured with ``dv/coverage/report.py``, which fails it because ``rvr_reconf_count.v`` has data only in the top-level runs. Every point of the unit checkers is hit except ``rvr_ctrl_cnt_chk.c_clear_and_read``
+     - 980 of 1,006 (97.4%)
+     - measured with a copy of ``dv/coverage/report.py`` that lets a file without data pass, because ``rvr_reconf_count.v`` has data only in the top-level runs (its own testbench, ``tb_reconf_count``, is not instrumented). The BRDA records give 4,467 of 4,581 (97.5%)
+   * - every run of ``make coverage`` (155 data files of ``make test-inport``, ``test-outport``, ``test-reconf``, ``test-switch``, ``test-ctrl-r4``, ``test-route-r16``, ``test-wrappers`` and ``test-top`` at one job, read by ``dv/coverage/report.py`` with the arguments of ``make coverage``, on commit 14fcf3b)
+     - 3,009 of 3,009 (100.0%)
+     - 4,798 of 4,865 (98.6%)
+     - one line excluded, and the whole files named in the known issues. All 75 cover points of the list (41 before) are hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded, and ``rvr_ctrl_cnt_chk.c_clear_and_read``, a known miss whose only hits were counts read from freed memory
    * - every run of ``make coverage`` (154 data files of the eight-core CI run on commit 8e2925b, before the unit checker points were listed)
      - 3,009 of 3,009 (100.0%)
      - 4,798 of 4,865 (98.6%)
@@ -1582,19 +1638,9 @@ points.
      - 7,544 of 7,638 (98.8%)
      - one line excluded, and ``rvr_router.v``, ``rvr_ctrl_axil.v`` and ``rvr_inport_crc.v`` excluded as whole files because they hold no statement that carries a point. Every cover point is hit except ``c_arb_oldest_wins@u_column_arb``, which ``dv/coverage/known_missed.tsv`` lists
 
-The counts that the RADIX 4 top-level runs write for the hierarchical blocks
-are not valid for at least ``rvr_outport``, ``rvr_ctrl``, ``rvr_reconf``,
-``rvr_tile`` and ``rvr_depart``. They run far above the number of cycles. For
-example, ``regs`` ends at 5 us (2,250 cycles) and reports
-``rvr_reconf_chk.c_role_commit`` 838,891,172 times under ``make test-top``
-and 1,918,860,820 times when the same binary is started by hand with the same
-seed, and the lines of ``rvr_outport_vcalloc.v`` up to 124,979,599,581 times.
-The counts of the cover checkers bound at ``rvr_router`` itself are plausible
-(``c_drop_crc`` once per run that drops for its CRC). A small design with one
-block, built the same way, gave exact counts, so the cause has not been found.
-Any line, branch or point that only those blocks report in the top-level runs
-may therefore show as hit when it was not reached. The unit runs alone give
-the second row of the table, and the known issues list the fault.
+Below the first three rows, branches are BRDA records. The rows of commits
+22d4f48 to 14fcf3b read RADIX 4 top-level runs of a hierarchical build, so
+they rest partly on counts read from freed memory.
 
 The paragraph below was written before the whole run. With the unit runs and
 those twelve top-level runs, every cover point of the list is hit except three. ``c_mode_min_adaptive`` and ``c_mode_ugal`` need

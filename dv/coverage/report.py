@@ -16,8 +16,8 @@ LIMIT = 90.0
 # it never counts more than the cycles. Any other point is summed over the instances
 # of its module and counts every evaluation of its block, and a statement inside a
 # for loop counts every iteration, so it gets the loose COUNT_PER_CYCLE instead. The
-# highest valid figure seen is about 10^4 per cycle and the counts read from freed
-# memory ran from 10^5 to 10^8, so this bound catches a broken write, but not every
+# highest valid figure seen is about 10^4 per cycle, and counts read from freed memory
+# reached 6 x 10^7, so this bound catches a broken write like that, but not every
 # wrong count.
 SHORTEST_PERIOD = 2
 COUNT_PER_CYCLE = 65536

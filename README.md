@@ -68,7 +68,7 @@ seed sweep were not made again on this tree, and `make test-top-r16` and
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
-| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,009 of 3,009), 98.6% of branches (4,798 of 4,865) over the 155 data files of this tree's unit and radix-4 top-level runs (commit 14fcf3b), and 99.4% and 97.5% over the unit runs alone, because the top-level counts of several blocks are not valid (known issue); every one of the 75 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss | `make coverage` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,009 of 3,009) and 99.7% of branch arms (1,021 of 1,024) over the 165 data files of this tree's unit and radix-4 top-level runs (commit d17096e), and 99.4% and 97.4% over the unit runs alone; every count checked against its run's length; every one of the 75 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on the RTL of commit 76dc019 under the earlier port constraints: input port −978 / +7, −899 at best after two attempts on its read pipeline; output port −123 / −6, −89 / −6 at best after two attempts on the registered map and hold; tile −43 / −6 after two attempts on the column copies and registered pop; the other units and the top level met setup (`doc/timing.rst`, Results at radix 64). On this tree's RTL and constraints: input port −323 / +7 (missed; the unit timing now buffers the ports and repairs fanout before it reports, so the figure is not comparable with the earlier ones), per-output route counts +554 / +14 and broadcast unit +1,235 / +48; the other units and the top level were not run again | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners under this tree's port constraints: the column pool (27,605 cells, 8 macros, setup +379 / hold +20 ps), the output port's allocator (34,817 cells, +8 / +17 ps) and the input buffer (26,954 cells, 48 SRAM macros, +184 / +14 ps). The layouts that were clean under the earlier constraints (the departure network and its glue, the route lookup, the broadcast unit and the parts listed in `doc/timing.rst`, Layout results) were not run again, and the reconfiguration controller, the output port's VC state and the glue of five units have none (see `doc/known_issues.rst`) | `make pnr-<part>`, `syn/report.sh --pnr` |
