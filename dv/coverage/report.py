@@ -9,6 +9,19 @@ import sys
 
 LIMIT = 90.0
 
+# Bounds on the counts of one run. Every instrumented testbench toggles its clock
+# every time unit of its own timescale or slower, so the run's simulated time in those
+# units over SHORTEST_PERIOD can only overstate its cycles.
+# A cover property of one instance (no '*' in its hierarchy) samples once a cycle, so
+# it never counts more than the cycles. Any other point is summed over the instances
+# of its module and counts every evaluation of its block, and a statement inside a
+# for loop counts every iteration, so it gets the loose COUNT_PER_CYCLE instead. The
+# highest valid figure seen is about 10^4 per cycle, and counts read from freed memory
+# reached 6 x 10^7, so this bound catches a broken write like that, but not every
+# wrong count.
+SHORTEST_PERIOD = 2
+COUNT_PER_CYCLE = 65536
+
 
 def fail(message):
     print(f"coverage: {message}")
@@ -63,13 +76,9 @@ def read_exclusions(path, files, root):
 
 
 def read_info(path, files):
-    """DA and BRDA records of the RTL files, hit counts summed over instances."""
+    """DA records of the RTL files, hit counts summed over instances."""
     lines = {}
-    branches = {}
     current = None
-    # verilator_coverage gives every branch of a line the same block number, so a
-    # branch is told apart by its place among the branches of its line
-    seen = {}
     for number, line in enumerate(open(path, encoding="utf-8"), 1):
         line = line.rstrip("\n")
         if line.startswith("SF:"):
@@ -84,32 +93,39 @@ def read_info(path, files):
                 key = (current, int(match.group(1)))
                 lines[key] = lines.get(key, 0) + int(match.group(2))
         elif line.startswith("BRDA:"):
-            match = re.fullmatch(r"BRDA:(\d+),(\d+),([^,]+),(\d+|-)", line)
-            if not match:
+            if not re.fullmatch(r"BRDA:(\d+),(\d+),([^,]+),(\d+|-)", line):
                 fail(f"{path}:{number}: cannot parse '{line}'")
-            if current:
-                place = (current, int(match.group(1)))
-                seen[place] = seen.get(place, 0) + 1
-                key = (current, int(match.group(1)), seen[place], match.group(3))
-                count = 0 if match.group(4) == "-" else int(match.group(4))
-                branches[key] = branches.get(key, 0) + count
         elif line == "end_of_record":
             current = None
-            seen = {}
         elif not re.match(r"(TN|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):", line):
             fail(f"{path}:{number}: cannot parse '{line}'")
-    return lines, branches
+    return lines
 
 
-def read_points(path):
-    """User points of the merged data: hits summed by name over the instances.
+def read_branches(path, files):
+    """Branch arms of the RTL files in the merged data, hit counts summed over instances.
 
-    A point of a cover checker (rvr_cover_*) goes by its bare name. A point of any
-    other checker goes by checker.point, because the unit checkers reuse names. The
-    second result holds the names of the cover properties, without the arbiter site.
+    The BRDA records of --write-info are not used. They repeat every arm once for each
+    parameter set and hierarchy that the data holds it under, and they also carry the
+    line and cover points. An arm is told apart by its line, column and kind.
     """
-    points = {}
-    properties = set()
+    branches = {}
+    for fields, count in read_data(path):
+        if fields.get("t") != "branch":
+            continue
+        name = rtl_path(fields.get("f", ""))
+        if name not in files:
+            continue
+        if not fields.get("l", "").isdigit():
+            fail(f"{path}: branch point without a line in {name}")
+        key = (name, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+        branches[key] = branches.get(key, 0) + count
+    return branches
+
+
+def read_data(path):
+    """Points of one data file as (fields, count) pairs."""
+    points = []
     for number, line in enumerate(open(path, encoding="latin-1"), 1):
         line = line.rstrip("\n")
         if number == 1 and line.startswith("# SystemC::Coverage"):
@@ -121,11 +137,58 @@ def read_points(path):
         for item in match.group(1).split("\x01")[1:]:
             key, _, value = item.partition("\x02")
             fields[key] = value
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def check_counts(path):
+    """Cycles of one run, its highest count per cycle, and the counts over the bound.
+
+    The end-of-run hook of the testbench (dv/coverage/rvr_cov_exit.cpp) writes the
+    simulated time as the point of page v_run/time.
+    """
+    points = read_data(path)
+    times = [(fields, count) for fields, count in points if fields.get("page") == "v_run/time"]
+    if len(times) != 1 or not all(re.fullmatch(r"-?\d+", times[0][0].get(key, ""))
+                                  for key in ("unit", "precision")):
+        fail(f"{path}: no run length in the data")
+    fields, time = times[0]
+    scale = 10 ** (int(fields["unit"]) - int(fields["precision"]))
+    cycles = time // (scale * SHORTEST_PERIOD) + 1
+    worst = (0.0, "")
+    over = []
+    for fields, count in points:
+        if fields.get("page") == "v_run/time":
+            continue
+        name = f"{fields.get('f', '?')}:{fields.get('l', '?')} {fields.get('o', '')} " \
+            f"({fields.get('h', '')})"
+        if fields.get("t") == "user" and "*" not in fields.get("h", "*"):
+            limit = cycles
+        else:
+            limit = cycles * COUNT_PER_CYCLE
+            if count / cycles > worst[0]:
+                worst = (count / cycles, name)
+        if count > limit:
+            over.append(f"{path}: {name} counted {count}, limit {limit} for at most "
+                        f"{cycles} cycles")
+    return cycles, worst, over
+
+
+def read_points(path):
+    """User points of the merged data: hits summed by name over the instances.
+
+    A point of a cover checker (rvr_cover_*) goes by its bare name. A point of any
+    other checker goes by checker.point, because the unit checkers reuse names. The
+    second result holds the names of the cover properties, without the arbiter site.
+    """
+    points = {}
+    properties = set()
+    for fields, count in read_data(path):
         page = fields.get("page", "")
         if fields.get("t") != "user":
             continue
         if not page.startswith("v_user/"):
-            fail(f"{path}:{number}: user point without a checker page")
+            fail(f"{path}: user point {fields.get('h', '')} without a checker page")
         # Verilator adds the parameters to the name of a specialized module
         checker = page[len("v_user/"):].split("__")[0]
         hier = fields.get("h", "").split(".")
@@ -133,7 +196,7 @@ def read_points(path):
         if not checker.startswith("rvr_cover_"):
             name = f"{checker}.{name}"
             properties.add(name)
-            points[name] = points.get(name, 0) + int(match.group(2))
+            points[name] = points.get(name, 0) + count
             continue
         properties.add(name)
         # An arbiter's point is named by its instance, and a plain u_arb by the unit
@@ -145,7 +208,7 @@ def read_points(path):
                 scopes = [s for s in hier[:-3] if not s.startswith("g_")]
                 site = f"{scopes[-1] if scopes else '?'}.{site}"
             name = f"{name}@{site}"
-        points[name] = points.get(name, 0) + int(match.group(2))
+        points[name] = points.get(name, 0) + count
     return points, properties
 
 
@@ -166,6 +229,22 @@ def main():
             print(f"coverage: data file {name} is missing")
         fail(f"{len(missing)} of {len(args.data)} data files missing")
 
+    # Every count must be possible in its own run. A count past the bound comes from
+    # a counter read after its model was freed, or from some other broken write.
+    worst = (0.0, "", "")
+    impossible = []
+    for name in args.data:
+        cycles, (ratio, point), over = check_counts(name)
+        impossible += over
+        if ratio > worst[0]:
+            worst = (ratio, point, name)
+    for line in impossible[:20]:
+        print(f"coverage: {line}")
+    if impossible:
+        fail(f"{len(impossible)} counts more than their run can make, so the data is not valid")
+    print(f"coverage: every count within its run's bound, highest {worst[0]:.0f} per cycle "
+          f"({worst[1]} in {worst[2]}, limit {COUNT_PER_CYCLE})")
+
     os.makedirs(args.out, exist_ok=True)
     merged = os.path.join(args.out, "merged.dat")
     info = os.path.join(args.out, "merged.info")
@@ -176,7 +255,8 @@ def main():
 
     files = read_flists(args.flist)
     exclusions, excluded_points = read_exclusions(args.exclude, files, args.root)
-    lines, branches = read_info(info, files)
+    lines = read_info(info, files)
+    branches = read_branches(merged, files)
     points, properties = read_points(merged)
 
     # every file of the shipped builds must have been seen, except a file excluded as a
@@ -220,7 +300,7 @@ def main():
     # lines and branches never reached, for the test writer
     unhit = [f"{n}:{l} line" for (n, l), c in sorted(lines.items())
              if c == 0 and "line" not in exclusions.get((n, l), ())]
-    unhit += [f"{n}:{l} branch {b}" for (n, l, _, b), c in sorted(branches.items())
+    unhit += [f"{n}:{l} branch {b} (column {col})" for (n, l, col, b), c in sorted(branches.items())
               if c == 0 and "branch" not in exclusions.get((n, l), ())]
     with open(os.path.join(args.out, "unhit.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(unhit) + "\n")
