@@ -1830,8 +1830,9 @@ activity output (``out_ql_active``) since, and the proof was not run again.
 
 A unit's layout requirement is met when every one of its parts and its glue
 is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
-until each of them has a finished layout. The departure network is the first
-unit for which this holds. The whole radix-16 router is far over 40,000
+until each of them has a finished layout. On this tree it holds for the
+departure network, and for the reconfiguration controller and the broadcast
+unit, which are laid out whole. The whole radix-16 router is far over 40,000
 cells. Its own logic is the reset synchronizer and the wiring between the
 units, and a layout of it with the units as macros needs an abstract of every
 unit in the same way, so it has not been attempted.
@@ -1883,11 +1884,15 @@ at two tracks apart, so the die is not pin-limited. The macros set its size:
 has no flop, and the port delays count from a macro's clock pin. The first
 attempt, with the 2 um halo of every other run, left 4 um channels between
 the macros, and global routing stopped with 288 overflows, most of them on
-M6. With 12 um channels global routing had none, and the layout is clean at
-both corners (Layout results). It took 26 minutes, but detailed routing of
-the 225 um die held 21.6 GB at its peak, nearly all of the machine, so a
-larger glue must run with nothing else on the machine, and the control plane's
-glue, with its three much larger parts, may not fit at all.
+M6. With 12 um channels global routing had none. On this tree the layout is
+clean at both corners (Layout results). It took 64 minutes with two threads,
+and detailed routing of the 225 um die held 22.0 GB at its peak, nearly all
+of the machine, as it did with one thread per core on an earlier tree
+(21.6 GB). The router's memory there does not follow the thread count, so a
+larger glue must run with nothing else on the machine, and the control
+plane's glue, with its three much larger parts, may not fit at all. It is set
+up, and all three of its parts are now clean as macros, but it has not been
+run.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1899,12 +1904,12 @@ fill. Slack is in picoseconds with the extracted parasitics, setup and hold
 at each corner. DRC is the detailed router's violation count, and unrouted
 is the count of signal nets with two or more pins and no wire.
 
-Every layout below is of this tree's RTL, and every part and both units laid
-out whole are clean at both corners. The parts and the two
+Every layout below is of this tree's RTL, and every part, both units laid
+out whole and the departure network's glue are clean at both corners. The parts and the two
 units laid out whole ran on commit 82f1578, and the parts that a glue reads
 as macros (the departure network's port counters and the control plane's
-three parts) on commit 6816d15, which joins their own macros to the block
-grid (see Glue with its parts as macros). Both commits have this tree's RTL
+three parts) and the departure network's glue on commit 6816d15, which joins
+the parts' own macros to the block grid (see Glue with its parts as macros). Both commits have this tree's RTL
 and constraints. The column pool, the output port's allocator and the input
 buffer ran before, on the constraints of commit b7300f8, which differ from
 this tree's only in the broadcast loads, and those name none of their ports.
@@ -2130,6 +2135,18 @@ No ECO or metal change was made on any layout.
      - 0
      - 0
      - ``make pnr-rvr_reconf``
+   * - ``rvr_depart_glue``
+     - 12,592
+     - 16
+     - 20,078
+     - 41%
+     - +605
+     - +132
+     - +903
+     - +32
+     - 0
+     - 0
+     - ``make pnr-rvr_depart_glue``
    * - ``rvr_pool_column``
      - 27,605
      - 8
@@ -2176,8 +2193,9 @@ departure network's port counters, the credit return and the broadcast unit,
 24 to 48 minutes for the others, 63 minutes for the route lookup's last run
 (after two runs of 28 and 10 minutes stopped for memory) and 66 minutes for
 the output port's VC state
-with its credit unit. The largest processes held 1.4 to 8.4 GB, and the route
-lookup 12.0 GB in detailed routing with two threads. The kernel stopped the
+with its credit unit. The largest processes held 1.4 to 8.4 GB, the route
+lookup 12.0 GB in detailed routing with two threads, and the departure
+network's glue 22.0 GB (64 minutes). The kernel stopped the
 detailed routing of the route lookup twice (at 6.6 and 9.9 GB) and of the
 control plane's per-port registers once, each time for the machine's memory
 while other jobs ran, and each run went on from its global routing when the
