@@ -6,12 +6,13 @@ line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
 built. Two top-level tests of CI, ``bank_reuse`` and ``bank_reuse_early``,
 are known failures on class 0 order (Known failing tests), which is a data
-fault that a release must not have. This tree is not a release: timing at 450 MHz is not closed at radix 64 (the input port misses
-by 323 ps on this tree, and the output port by 89 ps and the tile by 43 ps
-at best on the RTL of commit 76dc019 under the earlier port constraints),
-no gate-level check has been run on a netlist of this tree, and at radix 16
-only the column pool, the output port's allocator and the input buffer have
-a clean layout under this tree's port constraints.
+fault that a release must not have. This tree is not a release for that
+fault and because timing at 450 MHz is not closed: after synthesis at radix
+64 the input port misses setup by 323 ps, the tile by 163 ps and the output
+port by 100 ps, and the top level misses removal at a unit reset pin by 3 ps
+before layout. At radix 16 every part and the departure network's glue are
+laid out clean, and the glue of the other split units and the router itself
+have no layout. The gate-level checks pass on this tree's netlist.
 
 Unmet targets and checks
 ------------------------
@@ -35,7 +36,7 @@ Unmet targets and checks
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - Not met. The port constraints changed on this tree (hold budgets that meet at 44 ps after the edge on both sides of a port, a drive and a 5 fF load on every port, heavier loads on the broadcast ports, ``doc/timing.rst``, Constraints), so only layouts made under them count as this tree's. Three are clean at both corners, each made once under the drive, load and hold rule of commit b7300f8 (the broadcast loads came later and touch none of their ports) on this tree's RTL of the part: the column pool (``make pnr-rvr_pool_column``, fourth attempt, the first with 6 um macro channels at 35% utilization, 27,605 cells, 8 macros, setup +379 ps at the slow corner, hold +20 ps at the fast corner, 38 minutes, 9.7 GB), the output port's allocator (``make pnr-rvr_outport_vcalloc``, 34,817 cells, +8 / +17 ps, 44 minutes) and the input buffer (``make pnr-rvr_inport_buf``, second attempt, 26,954 cells, 48 SRAM macros, +184 / +14 ps, 45 minutes, 9.8 GB). The layouts listed in ``doc/timing.rst`` (Layout results) as clean under the earlier port rule were not run again: the departure network whole and its glue, the route lookup, the broadcast unit, the control plane's three parts, the two kinds of input list, the remap fence, the input's credit return and ingress, the ordering unit's VC part, the row pool and the row allocator's two parts. The credit return, the ingress, the control plane's parts and the reconfiguration controller also changed their RTL for the link that stays up through a reset, and the list manager for the row lane gate. No layout has been made on this tree of the reconfiguration controller, the output port's VC state with the credit unit (``make pnr-rvr_outport_vcstate_credit``, 11,523 cells) or the glue of the control plane, output port, tile, input port and list manager. The control plane's glue is set up, but its counter bank, run as a macro with the block settings, routed with no violation and failed the power check of the final report (``PSM-0069``), because the block grid does not connect the power pins of its register-file macro, so a part that holds a macro cannot yet be a macro of a glue. The list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own glue with every unit as an abstract was not attempted, because no unit except the departure network has an abstract. ``syn/report.sh --pnr`` fails on a missing, stale or incomplete report and on a layout with negative slack, a DRC violation or an unrouted net.
+     - Not met, because no split unit but the departure network has a glue layout. Every part of every unit and both units laid out whole are clean at both corners on this tree's RTL (``doc/timing.rst``, Layout results, ``syn/report.sh --pnr``): 13 parts and the reconfiguration controller and broadcast unit on commit 82f1578, the four parts that a glue reads as macros (the departure network's port counters and the control plane's counter bank, per-port registers and statistics) and the departure network's glue on commit 6816d15, and the column pool, the output port's allocator and the input buffer under the constraints of commit b7300f8, which differ only in broadcast loads that touch none of their ports. The least setup margin at the slow corner is +8 ps (``make pnr-rvr_outport_vcalloc``) and +28 ps on the later commits (``make pnr-rvr_ctrl_ports``), and the least hold margin +11 ps at the fast corner (``make pnr-rvr_ctrl_cnt_bank``). The departure network is clean as a unit, its glue with the 16 port counters as macros at +605 ps and +32 ps (``make pnr-rvr_depart_glue``, 64 minutes, 22.0 GB). The control plane's counter bank now joins its register-file macro to the block grid, which removed the power check failure (``PSM-0069``) of its earlier macro run, so the control plane's glue can be laid out, but it was not run. The departure network's glue alone held 22.0 GB of the machine's 24 GB, and the control plane's glue has three much larger parts, so its detailed routing may not fit. The glue of the output port, tile, input port and list manager is refused by ``make pnr-<unit>_glue`` until their parts are named as macros, and the list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own layout with every unit as an abstract was not attempted. The kernel stopped the detailed routing of the route lookup twice and of the per-port registers once for the machine's memory, and each went on to a clean result. No ECO or metal change was made.
    * - gate-level check
      - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 82f1578, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 81 minutes to build.
    * - coverage

@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared, and a link that stays up through a reset counted as down, with its link enable low, until it has gone down, so that it opens no session
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release: timing is not closed at radix 64 (on the RTL of commit 76dc019, after the attempts on their new read pipeline, cuts and registered inputs, the input port missed by 899 ps at best, the output port by 89 ps at best and the tile by 43 ps, and those units have not been synthesized again under this tree's port constraints), the gate-level checks have not been run on a netlist of this tree, and at radix 16 only the column pool, the output port's allocator and the input buffer have a clean layout under this tree's port constraints. `doc/known_issues.rst` lists every open point.
+This tree is not a release. Two top-level tests of class 0 order across a neighbour's bank commit fail (`bank_reuse`, `bank_reuse_early`, listed in `TOP_XFAIL`): a class 0 flow whose headers name the old bank and then the new one can be reordered, which is a data fault. Timing is not closed at radix 64: after synthesis the input port misses setup by 323 ps, the tile by 163 ps and the output port by 100 ps, and the top level misses removal at a unit reset pin by 3 ps before layout. At radix 16 every part and the departure network's glue are laid out clean, and the glue of the other split units and the router itself have no layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
@@ -67,7 +67,7 @@ as `doc/timing.rst` (Layout results) gives.
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,009 of 3,009) and 99.7% of branch arms (1,021 of 1,024) over the 165 data files of this tree's unit and radix-4 top-level runs (commit d17096e), and 99.4% and 97.4% over the unit runs alone; every count checked against its run's length; every one of the 75 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on this tree: input port −323 / +7, tile −163 / +13 and output port −100 / +13 (each after its attempts, `doc/known_issues.rst`); departure network +526 / +14, control plane +610 / +1, reconfiguration controller +292 / +14, per-output route counts +554 / +14, broadcast unit +1,235 / +48; top level with every unit as a black box +460 / −3, where the hold miss is the removal check of a reset release flop at a unit pin, before layout adds wire (`doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 53 rows, all run in CI on this tree: 39 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
-| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Clean at both corners under this tree's port constraints: the column pool (27,605 cells, 8 macros, setup +379 / hold +20 ps), the output port's allocator (34,817 cells, +8 / +17 ps) and the input buffer (26,954 cells, 48 SRAM macros, +184 / +14 ps). The layouts that were clean under the earlier constraints (the departure network and its glue, the route lookup, the broadcast unit and the parts listed in `doc/timing.rst`, Layout results) were not run again, and the reconfiguration controller, the output port's VC state and the glue of five units have none (see `doc/known_issues.rst`) | `make pnr-<part>`, `syn/report.sh --pnr` |
+| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Every part of every unit, the reconfiguration controller and the broadcast unit (laid out whole) and the departure network's glue with its 16 port counters as macros are clean at both corners on this tree's RTL, 21 layouts in all; the least setup margin is +8 ps (the output port's allocator) and the least hold margin +11 ps (the control plane's counter bank). The glue of the control plane, output port, tile, input port and list manager and the router itself have no layout (`doc/known_issues.rst`, `doc/timing.rst`, Layout results). No ECO or metal change was made | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `syn/report.sh --pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 14.1 minutes (commit 8e2925b); 2 cores (`taskset -c 0,1`): 29.3 minutes alone on the machine (commit 3352b99), and 56.3 minutes on commit 76dc019 with six other cores loaded | `.ci/run` |
 
 ## Contents
