@@ -1374,6 +1374,8 @@ below them on earlier trees, as each says.
      - pass. ``test-top-r16`` 16 runs in 20.4 minutes with the build (1.7 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``, all as on commit 9621a42. ``test-ctrl-r64`` 49,029 checks. The three unit sets took 16.5 minutes
    * - ``make -j2 sweep-top`` (seeds 2 to 101), ``make sweep-keep`` and ``make -j2 sweep-top SWEEP_TESTS="vc_class_mix column_held reset_link_up misroute_dest version_wrap version_wrap4 linkdrop_window c0_session session_flap" SWEEP_SEEDS="$(seq 2 11)"`` on commit 82f1578, RADIX 4
      - all 600, 8 and 90 runs pass, and no checker assertion fires. The first sweep took 53.5 minutes of wall time with its build, beside other jobs, and 7.5 s of processor time per run. The first start of the 90 runs had a quoting slip that named a test ``vc_class_mix;``, which does not exist and failed, so ``vc_class_mix`` seed 2 was made again alone and passed (7,216 cycles)
+   * - ``make single-vc`` and ``make single-vc-rsv1`` on commit 82f1578 (RADIX 4 with 512-flit buffers)
+     - pass, with the figures of the earlier tree: 0.789 of line rate with every VC reserved (0.789 expected for 45 whole 9-flit packets) and 0.955 with only the measured VC reserved (0.982 expected for 56 whole packets). Build and both runs 11.9 minutes, 3.8 GB
    * - ``make -j2 test-top`` on commit 9f950f0, with the tests of ``rvr_tb_tests_iface.svh`` and ``rvr_tb_tests_events.svh`` and ``TOP_XFAIL`` as shipped
      - 76 runs and the link model self-test in 14.6 minutes with the build. 75 pass, ``bank_reuse`` among them (it stays in ``TOP_XFAIL``), and ``bank_reuse_early`` fails on seed 1 as listed in ``doc/known_issues.rst`` (class 0 order across a neighbour's commit)
    * - ``make test-inport`` before and after ``vc_mix`` and the stand-in tile's queues per column and VC, then ``vc_mix`` on seeds 2 to 8 and every input port run on the copy without the row lane gate (Fault for the row lane gate), ``VL_JOBS=1``
