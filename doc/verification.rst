@@ -2369,14 +2369,17 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 29.3 minutes (1,756 s), met
-     - commit 3352b99 (this tree's RTL and tests), alone on the machine
+     - 32.7 minutes (1,963 s), met
+     - commit e1f93b5 (this tree's RTL and tests), alone on the machine, 64.9 minutes of processor time
    * - 8
      - under 25 minutes
      - 14.1 minutes (848 s), met
      - commit 8e2925b (this tree's RTL and tests), with ``make synth-rvr_inport`` on four other cores for its first minutes
 
-The two-core run alone took 29.3 minutes. The run of commit 76dc019 took
+The two-core run alone took 32.7 minutes, against 29.3 minutes on commit
+3352b99 before the ten interface and event tests, the row lane proof, the
+input port's ``vc_mix`` case and the coverage data written before the final
+blocks. The run of commit 76dc019 took
 56.3 minutes with the radix-64 build and runs, the gate-level reset check
 and three layouts pinned to the six other cores, and 110 minutes of
 processor time, so most of that figure was the load on the shared memory
