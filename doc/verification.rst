@@ -2373,8 +2373,8 @@ CI drops them as What CI runs describes.
      - commit e1f93b5 (this tree's RTL and tests), alone on the machine, 64.9 minutes of processor time
    * - 8
      - under 25 minutes
-     - 14.1 minutes (848 s), met
-     - commit 8e2925b (this tree's RTL and tests), with ``make synth-rvr_inport`` on four other cores for its first minutes
+     - 10.8 minutes (649 s), met
+     - commit af49619 (this tree's RTL and tests), alone on the machine, 74.4 minutes of processor time
 
 The two-core run alone took 32.7 minutes, against 29.3 minutes on commit
 3352b99 before the ten interface and event tests, the row lane proof, the
