@@ -36,7 +36,7 @@ Unmet targets and checks
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - Not met, because no split unit but the departure network has a glue layout. Every part of every unit and both units laid out whole are clean at both corners on this tree's RTL (``doc/timing.rst``, Layout results, ``syn/report.sh --pnr``): 13 parts and the reconfiguration controller and broadcast unit on commit 82f1578, the four parts that a glue reads as macros (the departure network's port counters and the control plane's counter bank, per-port registers and statistics) and the departure network's glue on commit 6816d15, and the column pool, the output port's allocator and the input buffer under the constraints of commit b7300f8, which differ only in broadcast loads that touch none of their ports. The least setup margin at the slow corner is +8 ps (``make pnr-rvr_outport_vcalloc``) and +28 ps on the later commits (``make pnr-rvr_ctrl_ports``), and the least hold margin +11 ps at the fast corner (``make pnr-rvr_ctrl_cnt_bank``). The departure network is clean as a unit, its glue with the 16 port counters as macros at +605 ps and +32 ps (``make pnr-rvr_depart_glue``, 64 minutes, 22.0 GB). The control plane's counter bank now joins its register-file macro to the block grid, which removed the power check failure (``PSM-0069``) of its earlier macro run, so the control plane's glue can be laid out, but it was not run. The departure network's glue alone held 22.0 GB of the machine's 24 GB, and the control plane's glue has three much larger parts, so its detailed routing may not fit. The glue of the output port, tile, input port and list manager is refused by ``make pnr-<unit>_glue`` until their parts are named as macros, and the list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own layout with every unit as an abstract was not attempted. The kernel stopped the detailed routing of the route lookup twice and of the per-port registers once for the machine's memory, and each went on to a clean result. No ECO or metal change was made.
+     - Not met, because no split unit but the departure network has a glue layout. Every part of every unit and both units laid out whole are clean at both corners on this tree's RTL (``doc/timing.rst``, Layout results, ``syn/report.sh --pnr``): 13 parts and the reconfiguration controller and broadcast unit on commit 82f1578, the four parts that a glue reads as macros (the departure network's port counters and the control plane's counter bank, per-port registers and statistics) and the departure network's glue on commit 6816d15, and the column pool, the output port's allocator and the input buffer under the constraints of commit b7300f8, which differ only in broadcast loads that touch none of their ports. The least setup margin at the slow corner is +8 ps (``make pnr-rvr_outport_vcalloc``) and +28 ps on the later commits (``make pnr-rvr_ctrl_ports``), and the least hold margin +11 ps at the fast corner (``make pnr-rvr_ctrl_cnt_bank``). The departure network is clean as a unit, its glue with the 16 port counters as macros at +605 ps and +32 ps (``make pnr-rvr_depart_glue``, 64 minutes, 22.0 GB). The control plane's counter bank now joins its register-file macro to the block grid, which removed the power check failure (``PSM-0069``) of its earlier macro run, so the control plane's glue can be laid out. Its one attempt (``make pnr-rvr_ctrl_glue``) ended global routing with 1,464 overflows, 961 of them on M6 over the macros, and was stopped after 30 minutes without output in the incremental global routing after the repair of the design, so it has no result (``doc/timing.rst``, Glue with its parts as macros). Wider macro channels are the next step, and its detailed routing may need more than the departure network's 22.0 GB of the machine's 24 GB. The glue of the output port, tile, input port and list manager is refused by ``make pnr-<unit>_glue`` until their parts are named as macros, and the list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own layout with every unit as an abstract was not attempted. The kernel stopped the detailed routing of the route lookup twice and of the per-port registers once for the machine's memory, and each went on to a clean result. No ECO or metal change was made.
    * - gate-level check
      - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 82f1578, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 81 minutes to build.
    * - coverage

@@ -1890,9 +1890,20 @@ and detailed routing of the 225 um die held 22.0 GB at its peak, nearly all
 of the machine, as it did with one thread per core on an earlier tree
 (21.6 GB). The router's memory there does not follow the thread count, so a
 larger glue must run with nothing else on the machine, and the control
-plane's glue, with its three much larger parts, may not fit at all. It is set
-up, and all three of its parts are now clean as macros, but it has not been
-run.
+plane's glue, with its three much larger parts, may not fit at all.
+
+The control plane's glue, with its six parts as macros (four counter banks,
+the per-port registers and the statistics, all clean as macros), had one
+attempt on this tree (``make pnr-rvr_ctrl_glue``, six threads, alone on the
+machine). It has 8,876 cells after synthesis in a 259.2 um square die at
+40%. Clock tree synthesis repaired hold on 166 endpoints with 255 buffers,
+and global routing ended with 1,464 overflows, 961 of them on M6 and 284 on
+M7, the layers on which the glue crosses the macros, and passed them on. The
+incremental global routing after the repair of the design then ran for 30
+minutes with no output and at 1.5 GB, as on the column pool's third attempt,
+and the run was stopped there after 51 minutes, so there is no result. Wider
+channels between the macros, as the departure network's glue needed, are the
+next step.
 
 Layout results
 ~~~~~~~~~~~~~~
