@@ -2641,19 +2641,62 @@ newer packet in another list, and the version fence would then either hang
 both or let the newer one pass.
 
 Every class 0 route decision is tagged with a segment number of its input VC
-(12 bits). The segment moves on by one at a decision whose route version
-differs from that of the VC's previous decision, or when the version has
-moved 128 or more since then, so equal tags mean an equal route state even
-after the 8-bit version has gone round. A head that is routed again takes
-the segment that a new decision would take in the same cycle.
+(12 bits). Equal tags must mean that the two decisions read the same route
+state, because then one destination gives one output and the output keeps
+the order. A class 0 decision reads the candidate sets, ``OWN_ID`` and one
+bank of the tables, so the segment moves on by one at a decision when any of
+the following holds since the VC's previous class 0 decision:
+
+* its route version differs from that of the previous decision, or the
+  version has moved 128 or more since then, so equal tags mean an equal
+  version even after the 8-bit version has gone round;
+* it is routed with the other bank than the previous decision;
+* a bank has changed state, or ``OWN_ID`` has changed value, between the
+  first route cycles of the two decisions.
+
+The second rule is needed because a header from another router keeps its
+epoch. While the fabric commits, the routers on either side of ours stamp
+different banks, both banks are active or standby here under the bank reuse
+rule, and one neighbour can forward packets of both epochs for one
+destination on one VC. Both are routed in one route version, with two banks
+whose entries can name different ports. For example, packet A of epoch 0 is
+routed with bank 0 to port 0 and waits there for credits, and packet B of
+the same VC and destination comes with epoch 1 and is routed with bank 1 to
+port 1. Without the step B would have A's tag and leave first. A header of
+an open bank is re-stamped and routed with the active bank, which the same
+rule covers.
+
+The third rule covers a bank that is opened, rewritten and closed between
+two decisions that both read it. Open and close do not step the route
+version, and a bank's entries change only while it is open, when no header
+reads it. ``OWN_ID`` chooses the table and allows the terminal hop, and a
+write to it steps no version either. The ordering unit compares the bank
+states and ``OWN_ID`` with their values one cycle earlier and delays the
+difference by the two cycles from a header's first route cycle to its
+result, so the change meets the result of the first header that read the new
+value. A change that meets no class 0 result of a VC sets the VC's guard
+bit, which the next decision of that VC reads as a new segment. A head that
+is routed again takes the segment that a new decision would take in the same
+cycle.
+
+The steps cost order only where the route state really moved. In steady
+traffic none of the three rules fires. While a neighbour's sources stamp
+both banks, each change of epoch between consecutive class 0 headers of a VC
+makes the later one wait until the older packets of that VC have left the
+switch. The remap fence counts, the session rule and the drop accounting do
+not read the segment, so the extra steps leave them as they are. The list
+manager's sticky bit, which closes a VC's fence once its segment has moved
+2,048 past the tag in flight, can close sooner, and that only makes a head
+wait for the in-flight count to reach zero.
 
 The ordering unit ``rvr_inport_order`` holds this state in one
-``rvr_inport_order_vc`` per input VC: the segment, the version of the last
-decision and the guard bit that marks half a turn of the version, and the
-three counts of the remap fence described under Next router. Each VC module
-steps its own segment from its own registers. The unit itself only decodes
-the VC of every event and selects the tag of the decision in hand from the
-registers of that VC, so the VC modules can be laid out as one repeated part.
+``rvr_inport_order_vc`` per input VC: the segment, the version and bank of
+the last decision, the guard bit, and the three counts of the remap fence
+described under Next router. Each VC module steps its own segment from its
+own registers. The unit itself decodes the VC of every event, watches the
+bank states and ``OWN_ID``, and selects the tag of the decision in hand from
+the registers of that VC, so the VC modules can be laid out as one repeated
+part.
 
 Each input VC keeps the tag of the last class 0 packet it sent into the
 switch and the number of those packets whose departure has not yet been

@@ -1,17 +1,22 @@
 // Class 0 order bookkeeping of the input port. A segment number tags every class 0
-// route decision and moves on whenever the route version has stepped since the VC's
-// last decision, so equal tags mean an equal route state however far the 8-bit version
-// has wrapped. Each VC keeps its segment and its fence counts in an rvr_inport_order_vc,
-// and this level decodes the VC of every event and picks the tag of the decision in hand.
+// route decision and moves on whenever the route state that the decision reads may
+// differ from that of the VC's last decision, so equal tags mean equal tables, OWN_ID
+// and candidate sets however far the 8-bit version has wrapped. Each VC keeps its
+// segment and its fence counts in an rvr_inport_order_vc, and this level decodes the
+// VC of every event, watches the bank states and OWN_ID, and picks the tag in hand.
 module rvr_inport_order #(
     parameter integer RADIX = 64
 ) (
     clk,
     rst_n,
     lnk_version,
+    cfg_bank_state,
+    cfg_own_group,
+    cfg_own_router,
     trk_c0_valid,
     trk_c0_vc,
     trk_c0_version,
+    trk_c0_bank,
     ord_tag,
     ord_segment_q,
     ing_c0_valid,
@@ -34,11 +39,15 @@ module rvr_inport_order #(
   input wire clk;
   input wire rst_n;
   input wire [VERSION_BITS-1:0] lnk_version;
+  input wire [BANKS*BANK_STATE_BITS-1:0] cfg_bank_state;
+  input wire [GROUP_IDX_BITS-1:0] cfg_own_group;
+  input wire [LOCAL_IDX_BITS-1:0] cfg_own_router;
 
   // class 0 route result, appended or updated in place
   input wire trk_c0_valid;
   input wire [VC_BITS-1:0] trk_c0_vc;
   input wire [VERSION_BITS-1:0] trk_c0_version;
+  input wire trk_c0_bank;
   output wire [SEG_BITS-1:0] ord_tag;
   output wire [VCS*SEG_BITS-1:0] ord_segment_q;
 
@@ -56,6 +65,28 @@ module rvr_inport_order #(
   input wire lst_c0_launch_s5;
   input wire [VC_BITS-1:0] lst_launch_vc_s5;
   output wire [VCS*FENCE_CNT_BITS-1:0] ord_gone_q;
+
+  // Bank states and OWN_ID, as the route unit reads them in a header's first cycle.
+  // Open and close step no route version, yet a bank is rewritten only while open, so
+  // a change is carried two cycles to meet the result of the first header that saw it.
+  localparam integer CFG_BITS = BANKS * BANK_STATE_BITS + GROUP_IDX_BITS + LOCAL_IDX_BITS;
+
+  wire [CFG_BITS-1:0] cfg_now = {cfg_bank_state, cfg_own_group, cfg_own_router};
+  reg [CFG_BITS-1:0] cfg_last_q;
+  reg cfg_changed_s2;
+  reg cfg_changed_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_last_q <= {CFG_BITS{1'b0}};
+      cfg_changed_s2 <= 1'b0;
+      cfg_changed_s3 <= 1'b0;
+    end else begin
+      cfg_last_q <= cfg_now;
+      cfg_changed_s2 <= (cfg_now != cfg_last_q);
+      cfg_changed_s3 <= cfg_changed_s2;
+    end
+  end
 
   // event decode
   integer v;
@@ -76,6 +107,7 @@ module rvr_inport_order #(
   // per-VC state
   wire [SEG_BITS-1:0] segment[0:VCS-1];
   wire [VERSION_BITS-1:0] version[0:VCS-1];
+  wire [VCS-1:0] bank;
   wire [VCS-1:0] guard;
 
   genvar g;
@@ -89,8 +121,11 @@ module rvr_inport_order #(
           .lnk_version(lnk_version),
           .trk_c0_valid(trk_hit[g]),
           .trk_c0_version(trk_c0_version),
+          .trk_c0_bank(trk_c0_bank),
+          .cfg_changed_s3(cfg_changed_s3),
           .ord_segment_q(segment[g]),
           .ord_version_q(version[g]),
+          .ord_bank_q(bank[g]),
           .ord_guard_q(guard[g]),
           .ing_c0_valid(ing_hit[g]),
           .ord_arrived_q(ord_arrived_q[g*FENCE_CNT_BITS+:FENCE_CNT_BITS]),
@@ -105,7 +140,8 @@ module rvr_inport_order #(
   endgenerate
 
   // tag of the decision in hand
-  wire trk_new = (trk_c0_version != version[trk_c0_vc]) || guard[trk_c0_vc];
+  wire trk_new = (trk_c0_version != version[trk_c0_vc]) || (trk_c0_bank != bank[trk_c0_vc]) ||
+      guard[trk_c0_vc] || cfg_changed_s3;
 
   assign ord_tag = segment[trk_c0_vc] + {{(SEG_BITS - 1) {1'b0}}, trk_new};
 

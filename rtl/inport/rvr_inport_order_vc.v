@@ -1,7 +1,8 @@
 // Class 0 order state of one input VC. The segment number steps whenever a class 0
-// decision of this VC sees another route version than the last one, and the arrival
-// and gone counts give the remap fence its target and tell when it opens. A drop at
-// the input joins the gone count only once the VC has no class 0 packet in the switch.
+// decision of this VC may read another route state than the last one: another route
+// version, the other table bank, or a bank state or OWN_ID change in between. The
+// arrival and gone counts give the remap fence its target and tell when it opens. A drop
+// at the input joins the gone count only once the VC has no class 0 packet in the switch.
 module rvr_inport_order_vc #(
     parameter integer RADIX = 64
 ) (
@@ -10,8 +11,11 @@ module rvr_inport_order_vc #(
     lnk_version,
     trk_c0_valid,
     trk_c0_version,
+    trk_c0_bank,
+    cfg_changed_s3,
     ord_segment_q,
     ord_version_q,
+    ord_bank_q,
     ord_guard_q,
     ing_c0_valid,
     ord_arrived_q,
@@ -39,8 +43,11 @@ module rvr_inport_order_vc #(
   // class 0 route result of this VC
   input wire trk_c0_valid;
   input wire [VERSION_BITS-1:0] trk_c0_version;
+  input wire trk_c0_bank;
+  input wire cfg_changed_s3;
   output wire [SEG_BITS-1:0] ord_segment_q;
   output wire [VERSION_BITS-1:0] ord_version_q;
+  output wire ord_bank_q;
   output wire ord_guard_q;
 
   // class 0 header accepted
@@ -57,6 +64,7 @@ module rvr_inport_order_vc #(
 
   reg [SEG_BITS-1:0] seg_q;
   reg [VERSION_BITS-1:0] seg_version_q;
+  reg seg_bank_q;
   reg seg_guard_q;
   reg [FENCE_CNT_BITS-1:0] arrived_q;
   reg [FENCE_CNT_BITS-1:0] gone_q;
@@ -65,17 +73,19 @@ module rvr_inport_order_vc #(
 
   assign ord_segment_q = seg_q;
   assign ord_version_q = seg_version_q;
+  assign ord_bank_q    = seg_bank_q;
   assign ord_guard_q   = seg_guard_q;
   assign ord_arrived_q = arrived_q;
   assign ord_gone_q    = gone_q;
 
   // next segment
-  wire seg_new = (trk_c0_version != seg_version_q) || seg_guard_q;
+  wire seg_new = (trk_c0_version != seg_version_q) || (trk_c0_bank != seg_bank_q) ||
+      seg_guard_q || cfg_changed_s3;
   wire [SEG_BITS-1:0] seg_next = seg_q + {{(SEG_BITS - 1) {1'b0}}, seg_new};
 
   // Equal 8-bit versions can hide a whole turn of the version, so the guard bit
   // forces a new segment once the version has moved half a turn past the last
-  // decision.
+  // decision. It also holds a bank state or OWN_ID change seen since then.
   wire [VERSION_BITS-1:0] distance = lnk_version - seg_version_q;
 
   // Drops at the input wait for the VC's switch traffic to drain. A later packet
@@ -101,6 +111,7 @@ module rvr_inport_order_vc #(
     if (!rst_n) begin
       seg_q <= {SEG_BITS{1'b0}};
       seg_version_q <= {VERSION_BITS{1'b0}};
+      seg_bank_q <= 1'b0;
       seg_guard_q <= 1'b0;
       arrived_q <= {FENCE_CNT_BITS{1'b0}};
       gone_q <= {FENCE_CNT_BITS{1'b0}};
@@ -110,8 +121,9 @@ module rvr_inport_order_vc #(
       if (trk_c0_valid) begin
         seg_q <= seg_next;
         seg_version_q <= trk_c0_version;
+        seg_bank_q <= trk_c0_bank;
         seg_guard_q <= 1'b0;
-      end else if (distance >= VERSION_HALF) begin
+      end else if (distance >= VERSION_HALF || cfg_changed_s3) begin
         seg_guard_q <= 1'b1;
       end
 
