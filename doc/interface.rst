@@ -1955,6 +1955,8 @@ Requests that meet
      - the flag stays set
    * - ``CLASS_MODE`` write against headers being routed
      - a header whose first route cycle is after the write's response uses the new mode; earlier headers use the old one
+   * - ``OWN_ID`` write against headers being routed
+     - a header whose first route cycle is after the write's response uses the new value; earlier headers use the old one. Class 0 order holds across the write (Class 0 order)
    * - ``PORT_CFG`` write that clears or sets ``enable``, or makes a role disabled or not disabled, against headers and re-routes being routed
      - a header or re-route whose first route cycle is after the write's response sees the new state, for its choice and for the rule of Containment. One whose first route cycle is at or before the response may see the old state or the new one
    * - fall or rise of ``rvr_link_up`` of an output against headers and re-routes being routed
