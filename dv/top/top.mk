@@ -8,7 +8,8 @@ TOP_SEED ?= 1
 TOP_UNIT_CHK := dv/checkers/rvr_ctrl_chk.sv dv/checkers/rvr_ctrl_cnt_chk.sv \
   dv/checkers/rvr_route_adapt_chk.sv dv/checkers/rvr_route_valiant_chk.sv \
   dv/checkers/rvr_reconf_chk.sv dv/checkers/rvr_reconf_count_chk.sv \
-  dv/checkers/rvr_inport_session_chk.sv dv/checkers/rvr_inport_lane_chk.sv
+  dv/checkers/rvr_inport_session_chk.sv dv/checkers/rvr_inport_lane_chk.sv \
+  dv/checkers/rvr_inport_segment_chk.sv
 TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm.sv \
   dv/bfm/rvr_upper_tester.sv dv/checkers/rvr_router_chk.sv dv/checkers/rvr_tile_chk.sv \
   $(TOP_UNIT_CHK) \

@@ -1044,3 +1044,168 @@ task automatic test_vc_mix();
   expect_modes();
   finish_test("vc_mix");
 endtask
+
+// Class 0 segment steps on the bank and the configuration. Class 0 headers of VC 6 at
+// this local input keep their epoch and are routed with its bank, all toward group 0
+// and so to port 2. In each phase X is in the switch, its departure notice held, when
+// Y is routed, and the two differ in epoch, bank state or OWN_ID or not at all. A
+// change is placed in Y's first route cycle, a cycle before or a cycle after it. The
+// notice of X is then let through alone, and Y2 follows Y.
+localparam int STEP_VC = 6;
+localparam int STEP_GROUP = 0;
+
+typedef enum int {
+  STEP_NONE,
+  STEP_BANKS,
+  STEP_OWN_ROUTER,
+  STEP_OWN_GROUP,
+  STEP_REOPEN
+} step_change_e;
+
+// Route state of each header of the VC in its first route cycle, the cycle after the
+// pins: the bank it is routed with and the bank state and OWN_ID changes so far.
+bit step_watch = 0;
+int step_changes = 0;
+bit [3:0] step_banks;
+bit [14:0] step_own;
+int step_s1_id = -1;
+int step_state[int];
+int step_held = 0;
+int step_beside = 0;
+
+function automatic int step_bank(int id, bit [3:0] banks);
+  bit epoch = pkts[id].hdr[32+14];
+  bit [1:0] state = epoch ? banks[3:2] : banks[1:0];
+  if (state == 2'd2) return (banks[3:2] == 2'd0) ? 1 : 0;
+  return epoch;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || !step_watch) begin
+    step_s1_id = -1;
+  end else begin
+    if (bank_state != step_banks || {own_group, own_router} != step_own) step_changes++;
+    if (step_s1_id >= 0) begin
+      if (!dut.inp_rte_valid_s1)
+        fail($sformatf("packet %0d: no route lookup in the cycle after its header", step_s1_id));
+      step_state[step_s1_id] = step_changes * 2 + step_bank(step_s1_id, bank_state);
+    end
+    step_s1_id = (in_valid && in_head && in_vc == 4'(STEP_VC)) ? int'(in_data[95:64]) : -1;
+  end
+  step_banks = bank_state;
+  step_own   = {own_group, own_router};
+end
+
+// an older packet of the VC in the switch that was routed in another state
+function automatic bit step_clash(int id);
+  foreach (step_state[j])
+    if (j < id && first_row_cycle.exists(j) && !dep_cycle.exists(j) &&
+        step_state[j] != step_state[id])
+      return 1;
+  return 0;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && step_watch && row_valid && row_head && row_class == 0 && row_vc == 4'(STEP_VC)) begin
+    automatic int id = row_data[95:64];
+    if (!step_state.exists(id)) fail($sformatf("packet %0d entered with no route state", id));
+    else if (step_clash(id))
+      fail($sformatf("class 0 packet %0d entered the switch beside an older one of another route state",
+                     id));
+  end
+end
+
+function automatic int step_packet(bit epoch);
+  bit [31:0] rw = '0;
+  rw[14] = epoch;
+  return new_packet(STEP_VC, 2, STEP_GROUP, 0, 1, 0, rw, MODE_NORMAL);
+endfunction
+
+// The packet must be in the switch exactly when no older packet there has another
+// route state, and that must be what the phase meant.
+task automatic step_expect(int id, bit waits, string what);
+  bit clash = step_clash(id);
+  if (!step_state.exists(id)) fail($sformatf("%s: packet %0d was not routed", what, id));
+  if (clash != waits)
+    fail($sformatf("%s: packet %0d %s an older packet of another route state in the switch", what,
+                   id, clash ? "has" : "has no"));
+  if (!clash && !first_row_cycle.exists(id))
+    fail($sformatf("%s: packet %0d held beside packets of its own route state", what, id));
+  if (clash && first_row_cycle.exists(id))
+    fail($sformatf("%s: packet %0d entered beside another route state", what, id));
+  if (clash) step_held++;
+  else step_beside++;
+endtask
+
+task automatic step_apply(step_change_e change);
+  case (change)
+    STEP_BANKS: bank_state = BANKS_OPEN1;
+    STEP_OWN_ROUTER: own_router = 5'(OWN_ROUTER + 1);
+    STEP_OWN_GROUP: own_group = 10'(OWN_GROUP + 1);
+    default: ;
+  endcase
+endtask
+
+task automatic step_phase(string what, bit x_epoch, bit y_epoch, step_change_e change, int offset,
+                          bit y_waits);
+  int x, y, y2;
+  dep_hold   = 1;
+  dep_budget = -1;
+  x = step_packet(x_epoch);
+  while (!pkts[x].delivered) wait_cycles(1);
+  if (change == STEP_REOPEN) begin
+    wait_cycles(4);
+    @(negedge clk) bank_state = BANKS_OPEN1;
+    wait_cycles(4);
+    @(negedge clk) bank_state = BANKS_RESET;
+  end
+
+  // Changes are made at a negative edge, so that the next edge samples them. The
+  // header is on the pins one cycle before its first route cycle.
+  y = step_packet(y_epoch);
+  if (change != STEP_NONE && change != STEP_REOPEN) begin
+    do @(negedge clk); while (!(in_valid && in_head && int'(in_data[95:64]) == y));
+    repeat (offset + 1) @(negedge clk);
+    step_apply(change);
+  end
+  wait_cycles(60);
+  step_expect(y, y_waits, what);
+
+  dep_budget = 1;
+  dep_hold   = 0;
+  while (!pkts[y].delivered) wait_cycles(1);
+  y2 = step_packet(y_epoch);
+  wait_cycles(60);
+  step_expect(y2, offset > 0, {what, ", second packet"});
+  dep_budget = -1;
+  drain(what);
+
+  @(negedge clk);
+  bank_state = BANKS_RESET;
+  own_group  = 10'(OWN_GROUP);
+  own_router = 5'(OWN_ROUTER);
+  wait_cycles(4);
+endtask
+
+task automatic test_c0_bank_step();
+  start();
+  step_watch = 1;
+  step_phase("equal route state", 0, 0, STEP_NONE, 0, 0);
+  step_phase("epoch 0 then 1", 0, 1, STEP_NONE, 0, 1);
+  step_phase("epoch 1 then 0", 1, 0, STEP_NONE, 0, 1);
+  step_phase("bank 1 opened in the first route cycle", 0, 0, STEP_BANKS, 0, 1);
+  step_phase("bank 1 opened a cycle before", 0, 0, STEP_BANKS, -1, 1);
+  step_phase("bank 1 opened a cycle after", 0, 0, STEP_BANKS, 1, 0);
+  step_phase("bank 1 opened and closed between", 0, 0, STEP_REOPEN, 0, 1);
+  step_phase("OWN_ID router in the first route cycle", 1, 1, STEP_OWN_ROUTER, 0, 1);
+  step_phase("OWN_ID group a cycle before", 0, 0, STEP_OWN_GROUP, -1, 1);
+
+  // epochs in pairs at full rate, with the notices running
+  for (int i = 0; i < 24; i++) void'(step_packet(1'((i / 2) % 2)));
+  drain("alternating epochs");
+
+  $display("class 0 step: %0d packets held behind another route state, %0d entered beside their own",
+           step_held, step_beside);
+  expect_modes();
+  finish_test("c0_bank_step");
+endtask

@@ -90,6 +90,8 @@ module tb_inport;
   localparam bit [3:0] BANKS_OPEN1 = 4'b1000;
   localparam bit [3:0] BANKS_OPEN0 = 4'b0010;
   logic [3:0] bank_state = BANKS_RESET;
+  logic [9:0] own_group = 10'(OWN_GROUP);
+  logic [4:0] own_router = 5'(OWN_ROUTER);
   int rte_evt_count = 0;
 
   always @(posedge clk) if (rst_n && rte_evt_valid) rte_evt_count <= rte_evt_count + 1;
@@ -131,8 +133,8 @@ module tb_inport;
       .til_rcrd_pool      (rcrd_pool),
       .dep_all            (dep_all),
       .dep_c0             (dep_c0),
-      .cfg_own_group      (10'(OWN_GROUP)),
-      .cfg_own_router     (5'(OWN_ROUTER)),
+      .cfg_own_group      (own_group),
+      .cfg_own_router     (own_router),
       .cfg_port_role      (port_role),
       .lnk_usable         (usable),
       .lnk_live           (usable),
@@ -1099,6 +1101,7 @@ module tb_inport;
       "reset": test_reset();
       "reset_up": test_reset_up();
       "vc_mix": test_vc_mix();
+      "c0_bank_step": test_c0_bank_step();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $finish;
