@@ -44,7 +44,7 @@ Unmet targets and checks
    * - coverage counts of the top-level blocks
      - The top-level data is now written before the final blocks free the hierarchical blocks (``doc/verification.rst``, Coverage), and ``dv/coverage/report.py`` fails on a count that its run cannot make. That check bounds a cover property of one instance by the cycles of its run, but every other point only by 65,536 per cycle, because such a point sums the instances of its module and counts every evaluation and loop iteration, so a wrong count under that bound passes. The hierarchical top-level runs also read uninitialised memory. Valgrind finds 69,659 uses of uninitialised values in ``regs``, all from the objects that Verilator's block wrappers allocate, read in the first evaluations of the top level. With glibc's ``glibc.malloc.perturb`` tunable the same binary and seed print the same log and pass, but 77 RTL counts change, most by well under 1%, and the ``if`` points of lines 115 and 116 of ``rvr_reconf_count.v`` count 0 instead of 3. A point hit only in those first evaluations can therefore depend on memory contents. The use inside the wrappers has not been traced.
    * - mutant rows
-     - No row survives. Of the 53 rows of the table, 39 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
+     - No row survives. Of the 57 rows of the table, 43 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M054 to M057 were added with the class 0 step rules and have so far been run one at a time (``make mutant-ID``), not in a whole ``make mutants-ci``. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.789 of line rate for one VC on this tree (0.785 on an earlier testbench), which is the figure for the 45 whole 9-flit packets that its 413 flits of space hold, against the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. ``make single-vc-rsv1`` runs the same stream with only the measured VC reserved at the next router and 503 shared flits, so the VC has 512 flits of space. The Credit protocol rule (space over the 513-cycle loop) gives 0.998, and 0.982 for the 56 whole 9-flit packets that the space holds. The run measures 0.955, which passes the test's rule of 97% of the whole-packet figure by a small margin. It is 2.7% below that figure, where the run with every VC reserved and the run of the same test at 128 flits (0.246 for 14 packets) meet theirs exactly. We have not found where the difference comes from. The test now prints the credits that the output holds and the flits that the input holds in the window, which tell the credit loop from the router, and that version has run only at 128 flits.
    * - Murphi model times

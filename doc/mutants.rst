@@ -588,6 +588,77 @@ M001``, 462 s of processor time), it failed its base case as before, on
 ``rd_nextv_q`` of the three lists of VC 11. ``make mutant-M007``, which runs M002 first, killed
 both again on the split RTL.
 
+Class 0 step lines
+------------------
+
+The ordering unit steps a class 0 segment on a bank change, a bank state
+change and an ``OWN_ID`` change as well (``doc/architecture.rst``, Class 0
+ordering inside the router). No row sat on ``rvr_inport_order.v`` or
+``rvr_inport_order_vc.v`` before that change, and it moved no line of a row.
+M006, the one row on ``rvr_inport.v``, now names line 423, where its text
+already was on the tree before the change.
+
+``draw.sh`` walks a whole directory and shuffles every candidate line in it,
+so a draw cannot be held to the new lines. M054 to M057 were therefore placed
+on them by hand, like M049 to M053, and each new text is the first operator of
+the list at its first place on the line. M054 and M055 are on lines that a
+draw can take, and their new text is what ``mutate.py`` gives. M056 and M057
+are the last lines of the ``seg_new`` and ``trk_new`` declarations, which a
+draw never takes because it leaves declarations out. The four rows were
+committed before they ran, and each runs the input port case
+``c0_bank_step`` alone (``mt-inport-c0_bank_step.1``). Each was run with
+``make mutant-ID``, one at a time, in 70 to 92 s of wall-clock time with a
+peak of 2.9 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 38 30
+
+   * - row
+     - place
+     - fault
+     - result
+   * - M054
+     - ``rvr_inport_order.v:86``
+     - change test of the bank states and ``OWN_ID``, ``!=`` to ``==``, so
+       the change flag is set in every cycle without a change and every
+       decision steps
+     - killed, build 85.1 s, run 0.2 s (``a_c0_same`` of
+       ``rvr_inport_segment_chk``)
+   * - M055
+     - ``rvr_inport_order_vc.v:126``
+     - guard condition, ``||`` to ``&&``, so a change that meets no result
+       of the VC sets no guard
+     - killed, build 86.3 s, run 0.3 s (``a_c0_step``)
+   * - M056
+     - ``rvr_inport_order_vc.v:83``
+     - ``seg_new``, ``||`` to ``&&``, so the guard or a change alone no
+       longer steps the VC's segment, while the tag still steps
+     - killed, build 102.1 s, run 0.3 s (``a_c0_same``)
+   * - M057
+     - ``rvr_inport_order.v:144``
+     - ``trk_new``, ``||`` to ``&&``, so the guard or a change alone no
+       longer steps the tag, while the segment still steps
+     - killed, build 103.7 s, run 0.3 s (``a_c0_same``)
+
+The checker stops the run at its first assertion. With the assertions let
+through (``+verilator+error+limit+1000``), the testbench's own checks fail on
+each of the four as well. M054 and M056 hold headers beside packets of their
+own route state, M055 lets a header in beside another state when bank 1 opens
+a cycle before the header's first route cycle, and M057 does both.
+
+Two faults that the change invites cannot be written as a row. The bank
+compare is the second compare on the first line of ``seg_new`` and of
+``trk_new``, and the first operator of the list changes the version compare
+ahead of it. The two-cycle delay of the change flag
+(``cfg_changed_s3 <= cfg_changed_s2;``) has no operator at all. We ran them
+as probes on copies of ``rtl/`` instead, outside the table: each bank
+compare replaced by ``1'b0`` on its own, and the delay cut to one cycle (the
+flag taken straight from the compare) or made three (one more register).
+``c0_bank_step`` failed on all four, on the checker and on the testbench's
+own checks. A delay of one cycle shows only in the phase whose change comes a
+cycle after the header's first route cycle.
+
 Rows
 ----
 
@@ -636,7 +707,7 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M006
      - inport
-     - ``rvr_inport.v:335``
+     - ``rvr_inport.v:423``
      - control
      - ``mt-inport-reset.1``
      - in CI, killed
@@ -922,6 +993,30 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - data
      - ``mt-switch-r4.1``
      - in CI, killed
+   * - M054
+     - inport
+     - ``rvr_inport_order.v:86``
+     - data
+     - ``mt-inport-c0_bank_step.1``
+     - in CI, killed
+   * - M055
+     - inport
+     - ``rvr_inport_order_vc.v:126``
+     - control
+     - ``mt-inport-c0_bank_step.1``
+     - in CI, killed
+   * - M056
+     - inport
+     - ``rvr_inport_order_vc.v:83``
+     - data
+     - ``mt-inport-c0_bank_step.1``
+     - in CI, killed
+   * - M057
+     - inport
+     - ``rvr_inport_order.v:144``
+     - data
+     - ``mt-inport-c0_bank_step.1``
+     - in CI, killed
 
 The rows were drawn in four groups, each committed before any of its rows ran:
 M001 to M030 over the first units, M031 to M042 over the reconfiguration
@@ -931,7 +1026,8 @@ test-ctrl``), and M043 to M048 over the units that the role change, the
 session fence and the lane turns changed (``draw.sh reconf rtl/reconf 2 7
 test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch rtl/switch
 2 7 test-switch``). M049 to M053 were not drawn: they are the five removed
-faults brought back. M043 survived ``test-reconf`` at first, because no peer
+faults brought back. M054 to M057 were not drawn either (see Class 0 step
+lines). M043 survived ``test-reconf`` at first, because no peer
 miss was present in the cycle reset ends. ``test_peer_at_reset`` of
 ``tb_reconf`` then held a peer that misses the map through reset and expected
 one interrupt, which killed it. Once bits 28 and 29 waited for the

@@ -568,10 +568,22 @@ The unit checkers of the control plane (``rvr_ctrl_chk``,
 ``rvr_ctrl_cnt_chk``), of adaptive selection (``rvr_route_adapt_chk``,
 ``rvr_route_valiant_chk``), of the reconfiguration controller
 (``rvr_reconf_chk``) and its route counts
-(``rvr_reconf_count_chk``) and of the input's session fence
-(``rvr_inport_session_chk``) are compiled into every top-level testbench build
+(``rvr_reconf_count_chk``), of the input's session fence
+(``rvr_inport_session_chk``) and of its class 0 segments
+(``rvr_inport_segment_chk``) are compiled into every top-level testbench build
 as well. Each carries its own ``bind`` into its unit, so their assertions run
 in every top-level test, on every instance of the unit.
+
+``rvr_inport_segment_chk`` checks the class 0 segment rule from outside the
+ordering unit. It takes the route version, the bank states and ``OWN_ID`` in a
+header's first route cycle and carries them to the result itself. It counts
+the changes of the bank states and of ``OWN_ID`` rather than keeping their
+values, so that a bank opened and closed again between two decisions still
+counts. A class 0 decision must take the tag one above the VC's last one
+(``a_c0_step``) when its version, its bank or one of the change counts
+differs from that decision's, or when the version has moved half a turn
+since, and the same tag otherwise (``a_c0_same``). The first decision of a
+VC after reset is not checked, because it has nothing to follow.
 
 ``a_output_held_time`` of ``rvr_reconf_chk`` measures a remap's held time at
 the output. The output registers the controller's hold once, so the output
@@ -1091,6 +1103,9 @@ queue even without ``rvr_inport_lane_chk``.
    * - ``vc_mix``
      - 1
      - classes 0 and 1 in turn on VC 4 toward tile column 1 at line rate, class 0 of 9 and class 1 of 5 flits and then 5 and 9, 160 packets, while the queue of VC 4 in column 1 is held for 5 to 30 cycles after every 10 to 40. The same follows with classes 0 and 2, with 0 and 3, and with 0 and 1 beside 160 packets of the other VCs toward column 0. Every packet must leave whole, class 0 in order per destination, and no queue may take a flit of a second open packet. In every phase the gate must hold at least one header, and no header may wait on the gate while more than AGE_T3 + NLISTS - 1 (51) packets of the other list finish. Prints the headers held, the most packets of the holding list in one wait (the one open when the wait starts included) and the longest wait
+   * - ``c0_bank_step``
+     - 1
+     - class 0 headers of VC 6 toward one output, in nine phases. In each, X is in the switch with its departure notice held when Y is routed, and Y must stay out exactly when the two differ in route state: epochs 0 and 1 in either order, bank 1 opened in Y's first route cycle, a cycle before it or a cycle after it (then Y goes in and the next header waits), bank 1 opened and closed again between them, and ``OWN_ID`` changed in Y's first route cycle or a cycle before it. X's notice is then let through alone and a second header must follow Y in Y's state. 24 headers with the epoch changing every second one close the case. The testbench takes a header's route state from the pins and the cycle after them, and checks on the row bus that no class 0 packet of the VC enters while an older one of another state is in the switch. Prints the headers held and the headers let in beside their own state
 
 Faults for the role tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1368,6 +1383,8 @@ below them on earlier trees, as each says.
 
    * - run
      - result
+   * - the class 0 segment checker (``rvr_inport_segment_chk``) and the input port case ``c0_bank_step`` on the bank, bank state and ``OWN_ID`` step rules: ``make test-inport``, ``make lint-r4``, ``make mutant-M054`` to ``make mutant-M057``, and ``top-run-r4-basic`` and ``top-run-r4-bank_reuse`` with ``TOP_SEED=3``
+     - pass. ``test-inport`` 28 runs in 28 s of wall time after a build of 74 s (2.9 GB), ``c0_bank_step`` 8 headers held behind another route state and 10 let in beside their own, in 3,067 cycles. On a copy of ``rtl/`` with the ordering unit and its wiring as they were before the step rules, ``c0_bank_step`` fails: ``a_c0_step`` fires 18 times, and the testbench sees a header enter beside another route state in every phase in which the two states differ. ``lint-r4`` has no warnings (no RTL file changed). M054 to M057 are killed (``doc/mutants.rst``, Class 0 step lines). ``basic`` passes with a latency of 12 cycles, after a build of 9.6 minutes (1.5 GB) beside other jobs, and ``bank_reuse`` passes (it stays in ``TOP_XFAIL``) with 3,994 headers, 2,149 of them routed with bank 0 and 1,845 with bank 1, and no assertion fires. The other top-level tests, RADIX 16 and 64, ``make coverage`` and the rest of ``make mutants-ci`` were not run
    * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage
@@ -1843,6 +1860,10 @@ in ``make test-inport`` alone, and ``rvr_route_chk`` and the hint checker in
 first row of the coverage table, by unit run and by RADIX 4 top-level run. The
 top-level counts of the control plane and the reconfiguration controller are
 not valid (see Coverage), so the table gives none for them.
+The hits of the ``rvr_inport_segment_chk`` points are from ``make
+test-inport`` and from ``top-run-r4-basic`` and ``top-run-r4-bank_reuse`` at
+``TOP_SEED=3`` on the tree that added the checker. No other top-level run has
+been made with it, so "none" in the last column covers those two runs alone.
 
 .. list-table:: Unit checker cover points and their hits
    :header-rows: 1
@@ -1884,6 +1905,30 @@ not valid (see Coverage), so the table gives none for them.
      - An input with four sessions pending and its link down keeps its link enable low (``ses_block_q``)
      - ``session_full.1`` 128
      - ``session_flap`` 246
+   * - ``rvr_inport_segment_chk.c_step_version``
+     - A class 0 decision takes a new segment only because its route version differs from the VC's last decision
+     - ``reroute.1`` 2, ``reroute.2`` 2, ``reroute_rate.1`` 12, ``version_wrap.1`` 1
+     - none
+   * - ``rvr_inport_segment_chk.c_step_half``
+     - A class 0 decision takes a new segment only because the route version has moved half a turn since the VC's last decision
+     - ``version_wrap.1`` 2
+     - none
+   * - ``rvr_inport_segment_chk.c_step_bank``
+     - A class 0 decision takes a new segment only because it is routed with the other bank than the VC's last decision
+     - ``c0_bank_step.1`` 14
+     - ``bank_reuse`` 6
+   * - ``rvr_inport_segment_chk.c_step_bank_state``
+     - A class 0 decision takes a new segment only because a bank has changed state since the VC's last decision
+     - ``c0_bank_step.1`` 7
+     - ``bank_reuse`` 80
+   * - ``rvr_inport_segment_chk.c_step_own_id``
+     - A class 0 decision takes a new segment only because ``OWN_ID`` has changed since the VC's last decision
+     - ``c0_bank_step.1`` 3
+     - none
+   * - ``rvr_inport_segment_chk.c_bank_state_back``
+     - A class 0 decision takes a new segment for a bank state change although the bank states are back where the VC's last decision read them
+     - ``c0_bank_step.1`` 1
+     - none
    * - ``rvr_inport_hint_chk.c_hint_held``
      - A local input holds a hint from its neighbour that has not aged out
      - ``tb_adapt`` 504
