@@ -605,7 +605,7 @@ may wait at any input, and the pins do not show which, so while any hold is
 declared ``a_credits_back`` also leaves out an input whose VC-empty vector
 shows a packet of its own still inside. ``hold_credits(port, 0)`` ends both
 the hold and the declaration, and the next quiet spell of 2,048 cycles checks
-the port again. Only ``version_wrap4``, ``row_shared_held`` and ``column_held`` declare their holds. Note that the check
+the port again. Only ``version_wrap4``, ``row_shared_held``, ``column_held`` and the three class 0 order tests (``bank_rewrite_order``, ``restamp_order`` and ``own_id_order``) declare their holds. Note that the check
 runs once per quiet spell, in the cycle in which the spell reaches 2,048
 cycles, so a loss on a held port is caught only at a later quiet spell.
 
@@ -863,6 +863,15 @@ legal.
    * - ``framing_idle``
      - three cases on an idle terminal input with the same checks and bound: a stray flit alone (bit 1 within 5 cycles), a stray flit on VC 3 right behind 20 stomped one-flit packets on it (within 6), and the cut of ``framing_cut`` alone (within 7)
      - the stated delay of bit 1 with no, one and two lower-code events ahead
+   * - ``bank_rewrite_order``
+     - Class 0 order across a change that leaves ``ROUTE_VERSION`` alone. Basic topology at any RADIX, ``OWN_ID`` group 5 and router 3, bank 0 active and bank 1 standby, terminal entry 7 on terminal port 0 in both banks. Port 0's link model keeps every flit and returns no credit. Terminal input 1 sends 1 + (``BUF_FLITS`` - 108) / 9 class 0 packets of 9 flits on VC 0 for terminal 7 (three at 128 flits), which take the 9 reserved credits of VC 0 and leave fewer than 9 shared ones, and the test checks that count at the pins. Local input 2 then sends class 0 packet A (9 flits, VC 0, endpoint (5, 3, 20), phase 0 with the local flag set, epoch 1). Terminal entry 20 is port 0 in bank 1 and port 1 in bank 0, so A is routed with bank 1 to port 0 and must still be inside 60 cycles after its header. Bank 1 is opened, entry 20 of it is written to port 1 and the bank is closed, with no header arriving meanwhile. B (4 flits, same VC, endpoint and epoch) follows and is routed with the new entry to port 1. Port 0 returns its credits 300 cycles after B's header. A must leave port 0 and B port 1 with B's header after A's, ``ROUTE_VERSION`` must read the same before and after the commands, and the scoreboard checks the order as in every test
+     - a bank rewritten between two class 0 decisions of one input VC that both read it
+   * - ``restamp_order``
+     - the stall and packet A of ``bank_rewrite_order``. Bank 1 is then opened and left open, and B of epoch 1 follows, so it is re-stamped and routed with bank 0 to port 1. The same checks, and the input's ``CNT_EVT[RESTAMP]`` must grow by exactly one
+     - a re-stamped header behind an older one of its VC that was routed with the bank just opened
+   * - ``own_id_order``
+     - the same stall, with terminal entry 20 on port 0 and the group entry of group 5 on global port 3 in both banks. A (epoch 0) goes by the terminal table to port 0 and waits. ``OWN_ID`` is then written to group 6 and router 3, which leaves ``ROUTE_VERSION`` alone, and B for the same endpoint goes by the group entry of group 5 to port 3, a global hop that phase 0 allows. The interface gives no cycle from which a header sees a new ``OWN_ID``, so B is sent 60 cycles after the write's response. The same checks as ``bank_rewrite_order``
+     - an ``OWN_ID`` change between two class 0 decisions of one input VC that moves the endpoint from the terminal table to the group table
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of

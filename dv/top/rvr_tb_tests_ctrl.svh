@@ -3013,7 +3013,7 @@ function automatic bit ctrl_test_known(string test);
                       "linkdown_pick", "peer_reset", "drop_disabled", "crc_cut", "remap_first_hold",
                       "version_wrap4", "linkdrop_window"} || role_test_known(test) ||
       reset_test_known(test) || switch_test_known(test) || iface_test_known(test) ||
-      events_test_known(test);
+      events_test_known(test) || order_test_known(test);
 endfunction
 
 // tests that bring the router up themselves
@@ -3068,7 +3068,8 @@ function automatic int ctrl_test_id(string test);
     return reset_test_known(test) ? reset_test_id(test) :
         switch_test_known(test) ? switch_test_id(test) :
         iface_test_known(test) ? iface_test_id(test) :
-        events_test_known(test) ? events_test_id(test) : role_test_id(test);
+        events_test_known(test) ? events_test_id(test) :
+        order_test_known(test) ? order_test_id(test) : role_test_id(test);
   endcase
 endfunction
 

@@ -8,8 +8,9 @@ endfunction
 
 // ---------------------------------------------------------------- port plans
 
-// vc_class_mix runs on the basic topology (terminal, terminal, local, global
-// in every group of four ports) and column_held on terminals alone.
+// vc_class_mix and the tests of rvr_tb_tests_order.svh run on the basic
+// topology (terminal, terminal, local, global in every group of four ports)
+// and column_held on terminals alone.
 function automatic void switch_role_plan(string test);
   role_plan.delete();
   for (int p = 0; p < RADIX; p++)

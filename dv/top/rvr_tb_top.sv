@@ -213,6 +213,7 @@ module rvr_tb_top;
   `include "rvr_tb_tests_switch.svh"
   `include "rvr_tb_tests_iface.svh"
   `include "rvr_tb_tests_events.svh"
+  `include "rvr_tb_tests_order.svh"
 
 endmodule
 

@@ -15,7 +15,8 @@ TOP_TB_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_axil_master.sv dv/bfm/rvr_link_bfm
   dv/checkers/rvr_link_order_chk.sv dv/top/rvr_tb_binds.sv dv/top/rvr_tb_top.sv
 TOP_TB_DEP := $(TOP_TB_SRC) dv/top/rvr_tb_tests.svh dv/top/rvr_tb_tests_route.svh dv/top/rvr_tb_tests_ctrl.svh \
   dv/top/rvr_tb_tests_edge.svh dv/top/rvr_tb_tests_role.svh dv/top/rvr_tb_tests_reset.svh \
-  dv/top/rvr_tb_tests_switch.svh dv/top/rvr_tb_tests_iface.svh dv/top/rvr_tb_tests_events.svh
+  dv/top/rvr_tb_tests_switch.svh dv/top/rvr_tb_tests_iface.svh dv/top/rvr_tb_tests_events.svh \
+  dv/top/rvr_tb_tests_order.svh
 TOP_LOOP_SRC := dv/top/rvr_tb_pkg.sv dv/bfm/rvr_link_bfm.sv dv/checkers/rvr_link_order_chk.sv \
   dv/top/rvr_tb_binds.sv dv/top/rvr_bfm_loop_tb.sv
 
@@ -104,10 +105,12 @@ TOP_SWITCH_TESTS := vc_class_mix column_held
 TOP_IFACE_TESTS := link_fall_credit link_fall_flit excess_irq excess_exact remap_walk
 # tests of rvr_tb_tests_events.svh
 TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle
+# tests of rvr_tb_tests_order.svh
+TOP_ORDER_TESTS := bank_rewrite_order restamp_order own_id_order
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
   misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS) \
-  $(TOP_IFACE_TESTS) $(TOP_EVENT_TESTS)
+  $(TOP_IFACE_TESTS) $(TOP_EVENT_TESTS) $(TOP_ORDER_TESTS)
 
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
@@ -118,12 +121,13 @@ TOP_XFAIL := bank_reuse bank_reuse_early
 # 14 minutes of processor time and its runs 15 more, which a two-core CI cannot give,
 # so the tests of TOP_R16_TESTS run at RADIX 16 outside CI (test-top-r16): the figure
 # runs, the random traffic and the tests whose outcome depends on the number of ports
-# or tiles. A test that cannot run at RADIX 4 goes in TOP_R16_ONLY too. The RADIX 64
-# testbench takes far longer to compile, so its smoke test and the throughput figure
-# run outside CI as well (top-r64, throughput).
+# or tiles. The class 0 order tests are among them, because their ports lie in two
+# switch rows at RADIX 4 and in one at RADIX 16. A test that cannot run at RADIX 4
+# goes in TOP_R16_ONLY too. The RADIX 64 testbench takes far longer to compile, so its
+# smoke test and the throughput figure run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
   linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up \
-  remap_walk
+  remap_walk $(TOP_ORDER_TESTS)
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
