@@ -1368,8 +1368,9 @@ Results
 -------
 
 Each row names its commit or tree and its seeds, seed 1 where none is given.
-The rows down to the five event tests ran on this tree's RTL, and the rows
-below them on earlier trees, as each says.
+The first row ran on this tree's RTL. The rows below it down to the five event
+tests ran on the RTL of commit e2fad78, before the class 0 segment stepped on
+bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -1377,7 +1378,9 @@ below them on earlier trees, as each says.
 
    * - run
      - result
-   * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
+   * - The three class 0 order tests (``bank_rewrite_order``, ``restamp_order``, ``own_id_order``) with ``make COVERAGE=0 TOP_SEED=<n> top-run-r4-<test>``, first on the RTL of commit e2fad78 (seed 1) and then on this tree's RTL (seeds 1 to 6), and ``top-run-r16-<test>`` on this tree's RTL (seed 1). The dispatch change was checked with ``vc_class_mix``, ``framing_idle`` and ``role_again`` on this tree's RADIX 4 build
+     - On commit e2fad78 all three fail with the reorder alone: B leaves 13 cycles after its header and before A (``bank_rewrite_order``: B out of port 1 in cycle 1456, A out of port 0 in cycle 1750), and the scoreboard's order check fails with it. On this tree all 21 runs pass, and B leaves 19 cycles after A at both RADIX values. The seed changes only the initial state, so every seed gives the same cycles. RADIX 4 builds 8.3 and 7.9 minutes of wall time (424 s and 390 s of user processor time, 1.6 GB), RADIX 16 build 11.5 minutes (561 s, 2.1 GB), all without coverage and beside other jobs. Runs take 5 to 12 s at RADIX 4 and 21 to 27 s at RADIX 16, under 35 MB. ``vc_class_mix``, ``framing_idle`` and ``role_again`` pass
+   * - the RADIX 64 set on commit 82f1578, whose RTL is that of commit e2fad78: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage
      - pass. ``test-top-r16`` 16 runs in 20.4 minutes with the build (1.7 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``, all as on commit 9621a42. ``test-ctrl-r64`` 49,029 checks. The three unit sets took 16.5 minutes
@@ -1391,7 +1394,7 @@ below them on earlier trees, as each says.
      - pass, 27 runs. The 26 earlier runs print the same lines with the same figures and cycle counts as before, and their logs differ only in the simulator's run-time lines and the line of ``$finish``. ``vc_mix``: 617 headers held on the gate (158, 156, 156 and 147 in its four phases), at most 1 packet of the holding list per wait against the bound of 51, longest wait 38 cycles, 800 packets in 9,601 cycles. Seeds 2 to 8 give 612 to 617 headers held, 1 packet and 38 cycles. Build and runs took 1.9 minutes of wall time before (104 s of user processor time) and 2.0 minutes after (110 s) on a loaded machine, with a peak of 2.5 GB in the C++ compile, and the 27 runs 22 s of simulation (20 s for the 26 before). On the copy without the gate ``vc_mix``, ``random`` (three seeds) and ``overflow`` fail
    * - On the interface cycle tests of ``dv/top/rvr_tb_tests_iface.svh``: ``make top-run-r4-<test>`` for ``link_fall_credit``, ``link_fall_flit``, ``excess_irq``, ``excess_exact`` and ``remap_walk`` on the instrumented RADIX 4 build, ``make top-run-r16-remap_walk`` on the instrumented RADIX 16 build, and ``crd_excess``, ``peer_cmd_map``, ``reset_link_up`` and ``column_held`` at RADIX 4 for the changed dispatch, each build at ``TOP_JOBS=1 VL_JOBS=1``
      - pass. The RADIX 4 build took 8.0 minutes of wall time and 417 s of user processor time, its largest process 1.3 GB, and the RADIX 16 build 9.8 minutes, 498 s and 1.8 GB, both beside other jobs. ``link_fall_credit`` 19.8 s: last credit message in f + 1 at 12 of 18 falls, in f at 5, none from f at 1, with 34 to 66 flits held at f. ``link_fall_flit`` 13.4 s: last flit in f at 26 of 27 falls. ``excess_irq`` 12.0 s: ``rvr_irq_error`` in c + 5 at all 64 messages, ``CRD_EXCESS0`` and ``IRQ_STATUS`` read 0 up to c + 4 and set from c + 5. ``excess_exact`` 7.7 s: 19 messages, each to its limit exactly, no ``CRD_EXCESS``. ``remap_walk`` 8.2 s at RADIX 4 (one port 6 cycles, four ports 63) and 61.8 s at RADIX 16 (16 ports 291 cycles). Each run held under 0.2 GB. The deliberate test bugs of Faults for the interface cycle tests fail each test. ``make test-top`` as a whole and the other tests of ``make test-top-r16`` were not run
-   * - The five tests of ``rvr_tb_tests_events.svh`` (``top-run-r4-<test>`` on the RADIX 4 build of this tree, 8 minutes of wall time at one job, with ``TOP_XFAIL`` as shipped and each verdict read from its log), seed 1, and ``bank_reuse`` and ``bank_reuse_early`` on seeds 2 to 6 (``make TOP_SEED=<n> top-run-r4-<test>``). The dispatch change was checked with ``epoch_seen``, ``epoch_late``, ``epoch_present``, ``errors``, ``column_held``, ``role_again`` and ``reset_link_up`` on the same build, which pass. No other test was run and ``make test-top`` was not run whole
+   * - The five tests of ``rvr_tb_tests_events.svh`` (``top-run-r4-<test>`` on the RADIX 4 build of commit e2fad78's RTL, 8 minutes of wall time at one job, with ``TOP_XFAIL`` as shipped and each verdict read from its log), seed 1, and ``bank_reuse`` and ``bank_reuse_early`` on seeds 2 to 6 (``make TOP_SEED=<n> top-run-r4-<test>``). The dispatch change was checked with ``epoch_seen``, ``epoch_late``, ``epoch_present``, ``errors``, ``column_held``, ``role_again`` and ``reset_link_up`` on the same build, which pass. No other test was run and ``make test-top`` was not run whole
      - ``framing_stream``, ``framing_cut`` and ``framing_idle`` pass, about 7 s of wall time each and 50 MB. ``framing_stream``: bit 1 5 cycles after the stray flit, while 300 stomped tails still followed it, and ``CNT_EVT[FRAMING]`` read 1 during the stream. ``framing_cut``: bit 1 307 cycles after the fault and 7 after the last stomped tail, exactly the bound, with ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` at 0 in every read during the stream. ``framing_idle``: 5, 5 and 7 cycles against bounds of 5, 6 and 7. ``bank_reuse`` passes on seeds 1, 2 and 4 (16 s on seed 1: 4,457 headers, 34 of them in a command window, 43 tries of the rule, longest wait 1,221 cycles, no re-stamp and no stale route) and fails on seeds 3, 5 and 6. ``bank_reuse_early`` passes on seeds 2, 3, 5 and 6 (on seed 2: 271 headers re-stamped, 893 routed with the new entries of their bank after its close, ``RESTAMP`` 271) and fails on seeds 1 and 4. Every failure is the scoreboard's class 0 order check alone (``doc/known_issues.rst``, Known failing tests), and the bank checks pass on all twelve runs
    * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
      - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
