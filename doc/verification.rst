@@ -617,7 +617,7 @@ may wait at any input, and the pins do not show which, so while any hold is
 declared ``a_credits_back`` also leaves out an input whose VC-empty vector
 shows a packet of its own still inside. ``hold_credits(port, 0)`` ends both
 the hold and the declaration, and the next quiet spell of 2,048 cycles checks
-the port again. Only ``version_wrap4``, ``row_shared_held`` and ``column_held`` declare their holds. Note that the check
+the port again. Only ``version_wrap4``, ``row_shared_held``, ``column_held`` and the three class 0 order tests (``bank_rewrite_order``, ``restamp_order`` and ``own_id_order``) declare their holds. Note that the check
 runs once per quiet spell, in the cycle in which the spell reaches 2,048
 cycles, so a loss on a held port is caught only at a later quiet spell.
 
@@ -875,6 +875,15 @@ legal.
    * - ``framing_idle``
      - three cases on an idle terminal input with the same checks and bound: a stray flit alone (bit 1 within 5 cycles), a stray flit on VC 3 right behind 20 stomped one-flit packets on it (within 6), and the cut of ``framing_cut`` alone (within 7)
      - the stated delay of bit 1 with no, one and two lower-code events ahead
+   * - ``bank_rewrite_order``
+     - Class 0 order across a change that leaves ``ROUTE_VERSION`` alone. Basic topology at any RADIX, ``OWN_ID`` group 5 and router 3, bank 0 active and bank 1 standby, terminal entry 7 on terminal port 0 in both banks. Port 0's link model keeps every flit and returns no credit. Terminal input 1 sends 1 + (``BUF_FLITS`` - 108) / 9 class 0 packets of 9 flits on VC 0 for terminal 7 (three at 128 flits), which take the 9 reserved credits of VC 0 and leave fewer than 9 shared ones, and the test checks that count at the pins. Local input 2 then sends class 0 packet A (9 flits, VC 0, endpoint (5, 3, 20), phase 0 with the local flag set, epoch 1). Terminal entry 20 is port 0 in bank 1 and port 1 in bank 0, so A is routed with bank 1 to port 0 and must still be inside 60 cycles after its header. Bank 1 is opened, entry 20 of it is written to port 1 and the bank is closed, with no header arriving meanwhile. B (4 flits, same VC, endpoint and epoch) follows and is routed with the new entry to port 1. Port 0 returns its credits 300 cycles after B's header. A must leave port 0 and B port 1 with B's header after A's, ``ROUTE_VERSION`` must read the same before and after the commands, and the scoreboard checks the order as in every test
+     - a bank rewritten between two class 0 decisions of one input VC that both read it
+   * - ``restamp_order``
+     - the stall and packet A of ``bank_rewrite_order``. Bank 1 is then opened and left open, and B of epoch 1 follows, so it is re-stamped and routed with bank 0 to port 1. The same checks, and the input's ``CNT_EVT[RESTAMP]`` must grow by exactly one
+     - a re-stamped header behind an older one of its VC that was routed with the bank just opened
+   * - ``own_id_order``
+     - the same stall, with terminal entry 20 on port 0 and the group entry of group 5 on global port 3 in both banks. A (epoch 0) goes by the terminal table to port 0 and waits. ``OWN_ID`` is then written to group 6 and router 3, which leaves ``ROUTE_VERSION`` alone, and B for the same endpoint goes by the group entry of group 5 to port 3, a global hop that phase 0 allows. The interface gives no cycle from which a header sees a new ``OWN_ID``, so B is sent 60 cycles after the write's response. The same checks as ``bank_rewrite_order``
+     - an ``OWN_ID`` change between two class 0 decisions of one input VC that moves the endpoint from the terminal table to the group table
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -1374,8 +1383,9 @@ Results
 -------
 
 Each row names its commit or tree and its seeds, seed 1 where none is given.
-The rows down to the five event tests ran on this tree's RTL, and the rows
-below them on earlier trees, as each says.
+The first row ran on this tree's RTL. The rows below it down to the five event
+tests ran on the RTL of commit e2fad78, before the class 0 segment stepped on
+bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -1385,7 +1395,9 @@ below them on earlier trees, as each says.
      - result
    * - the class 0 segment checker (``rvr_inport_segment_chk``) and the input port case ``c0_bank_step`` on the bank, bank state and ``OWN_ID`` step rules: ``make test-inport``, ``make lint-r4``, ``make mutant-M054`` to ``make mutant-M057``, and ``top-run-r4-basic`` and ``top-run-r4-bank_reuse`` with ``TOP_SEED=3``
      - pass. ``test-inport`` 28 runs in 28 s of wall time after a build of 74 s (2.9 GB), ``c0_bank_step`` 8 headers held behind another route state and 10 let in beside their own, in 3,067 cycles. On a copy of ``rtl/`` with the ordering unit and its wiring as they were before the step rules, ``c0_bank_step`` fails: ``a_c0_step`` fires 18 times, and the testbench sees a header enter beside another route state in every phase in which the two states differ. ``lint-r4`` has no warnings (no RTL file changed). M054 to M057 are killed (``doc/mutants.rst``, Class 0 step lines). ``basic`` passes with a latency of 12 cycles, after a build of 9.6 minutes (1.5 GB) beside other jobs, and ``bank_reuse`` passes (it stays in ``TOP_XFAIL``) with 3,994 headers, 2,149 of them routed with bank 0 and 1,845 with bank 1, and no assertion fires. The other top-level tests, RADIX 16 and 64, ``make coverage`` and the rest of ``make mutants-ci`` were not run
-   * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
+   * - The three class 0 order tests (``bank_rewrite_order``, ``restamp_order``, ``own_id_order``) with ``make COVERAGE=0 TOP_SEED=<n> top-run-r4-<test>``, first on the RTL of commit e2fad78 (seed 1) and then on this tree's RTL (seeds 1 to 6), and ``top-run-r16-<test>`` on this tree's RTL (seed 1). The dispatch change was checked with ``vc_class_mix``, ``framing_idle`` and ``role_again`` on this tree's RADIX 4 build
+     - On commit e2fad78 all three fail with the reorder alone: B leaves 13 cycles after its header and before A (``bank_rewrite_order``: B out of port 1 in cycle 1456, A out of port 0 in cycle 1750), and the scoreboard's order check fails with it. On this tree all 21 runs pass, and B leaves 19 cycles after A at both RADIX values. The seed changes only the initial state, so every seed gives the same cycles. RADIX 4 builds 8.3 and 7.9 minutes of wall time (424 s and 390 s of user processor time, 1.6 GB), RADIX 16 build 11.5 minutes (561 s, 2.1 GB), all without coverage and beside other jobs. Runs take 5 to 12 s at RADIX 4 and 21 to 27 s at RADIX 16, under 35 MB. ``vc_class_mix``, ``framing_idle`` and ``role_again`` pass
+   * - the RADIX 64 set on commit 82f1578, whose RTL is that of commit e2fad78: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage
      - pass. ``test-top-r16`` 16 runs in 20.4 minutes with the build (1.7 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``, all as on commit 9621a42. ``test-ctrl-r64`` 49,029 checks. The three unit sets took 16.5 minutes
@@ -1399,7 +1411,7 @@ below them on earlier trees, as each says.
      - pass, 27 runs. The 26 earlier runs print the same lines with the same figures and cycle counts as before, and their logs differ only in the simulator's run-time lines and the line of ``$finish``. ``vc_mix``: 617 headers held on the gate (158, 156, 156 and 147 in its four phases), at most 1 packet of the holding list per wait against the bound of 51, longest wait 38 cycles, 800 packets in 9,601 cycles. Seeds 2 to 8 give 612 to 617 headers held, 1 packet and 38 cycles. Build and runs took 1.9 minutes of wall time before (104 s of user processor time) and 2.0 minutes after (110 s) on a loaded machine, with a peak of 2.5 GB in the C++ compile, and the 27 runs 22 s of simulation (20 s for the 26 before). On the copy without the gate ``vc_mix``, ``random`` (three seeds) and ``overflow`` fail
    * - On the interface cycle tests of ``dv/top/rvr_tb_tests_iface.svh``: ``make top-run-r4-<test>`` for ``link_fall_credit``, ``link_fall_flit``, ``excess_irq``, ``excess_exact`` and ``remap_walk`` on the instrumented RADIX 4 build, ``make top-run-r16-remap_walk`` on the instrumented RADIX 16 build, and ``crd_excess``, ``peer_cmd_map``, ``reset_link_up`` and ``column_held`` at RADIX 4 for the changed dispatch, each build at ``TOP_JOBS=1 VL_JOBS=1``
      - pass. The RADIX 4 build took 8.0 minutes of wall time and 417 s of user processor time, its largest process 1.3 GB, and the RADIX 16 build 9.8 minutes, 498 s and 1.8 GB, both beside other jobs. ``link_fall_credit`` 19.8 s: last credit message in f + 1 at 12 of 18 falls, in f at 5, none from f at 1, with 34 to 66 flits held at f. ``link_fall_flit`` 13.4 s: last flit in f at 26 of 27 falls. ``excess_irq`` 12.0 s: ``rvr_irq_error`` in c + 5 at all 64 messages, ``CRD_EXCESS0`` and ``IRQ_STATUS`` read 0 up to c + 4 and set from c + 5. ``excess_exact`` 7.7 s: 19 messages, each to its limit exactly, no ``CRD_EXCESS``. ``remap_walk`` 8.2 s at RADIX 4 (one port 6 cycles, four ports 63) and 61.8 s at RADIX 16 (16 ports 291 cycles). Each run held under 0.2 GB. The deliberate test bugs of Faults for the interface cycle tests fail each test. ``make test-top`` as a whole and the other tests of ``make test-top-r16`` were not run
-   * - The five tests of ``rvr_tb_tests_events.svh`` (``top-run-r4-<test>`` on the RADIX 4 build of this tree, 8 minutes of wall time at one job, with ``TOP_XFAIL`` as shipped and each verdict read from its log), seed 1, and ``bank_reuse`` and ``bank_reuse_early`` on seeds 2 to 6 (``make TOP_SEED=<n> top-run-r4-<test>``). The dispatch change was checked with ``epoch_seen``, ``epoch_late``, ``epoch_present``, ``errors``, ``column_held``, ``role_again`` and ``reset_link_up`` on the same build, which pass. No other test was run and ``make test-top`` was not run whole
+   * - The five tests of ``rvr_tb_tests_events.svh`` (``top-run-r4-<test>`` on the RADIX 4 build of commit e2fad78's RTL, 8 minutes of wall time at one job, with ``TOP_XFAIL`` as shipped and each verdict read from its log), seed 1, and ``bank_reuse`` and ``bank_reuse_early`` on seeds 2 to 6 (``make TOP_SEED=<n> top-run-r4-<test>``). The dispatch change was checked with ``epoch_seen``, ``epoch_late``, ``epoch_present``, ``errors``, ``column_held``, ``role_again`` and ``reset_link_up`` on the same build, which pass. No other test was run and ``make test-top`` was not run whole
      - ``framing_stream``, ``framing_cut`` and ``framing_idle`` pass, about 7 s of wall time each and 50 MB. ``framing_stream``: bit 1 5 cycles after the stray flit, while 300 stomped tails still followed it, and ``CNT_EVT[FRAMING]`` read 1 during the stream. ``framing_cut``: bit 1 307 cycles after the fault and 7 after the last stomped tail, exactly the bound, with ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` at 0 in every read during the stream. ``framing_idle``: 5, 5 and 7 cycles against bounds of 5, 6 and 7. ``bank_reuse`` passes on seeds 1, 2 and 4 (16 s on seed 1: 4,457 headers, 34 of them in a command window, 43 tries of the rule, longest wait 1,221 cycles, no re-stamp and no stale route) and fails on seeds 3, 5 and 6. ``bank_reuse_early`` passes on seeds 2, 3, 5 and 6 (on seed 2: 271 headers re-stamped, 893 routed with the new entries of their bank after its close, ``RESTAMP`` 271) and fails on seeds 1 and 4. Every failure is the scoreboard's class 0 order check alone (``doc/known_issues.rst``, Known failing tests), and the bank checks pass on all twelve runs
    * - On the remap check from the output's live activity flag: ``make test-reconf``, ``make test-outport``, ``make -j4 test-top`` (RADIX 4, ``TOP_XFAIL`` empty), ``make formal-quiesce-prove``, ``-quiesce-cover``, ``-reconf-prove``, ``-reconf-cover``, ``make lint-format``, ``make lint-r4``, ``make lint-r16``, ``make elab-r4``, ``make elab-r16``, ``make lint-r64-rvr_outport``, ``make elab-r64-rvr_outport``, Verilator lint and Yosys elaboration of ``rvr_reconf`` at RADIX 64, and the mutant rows of ``rvr_reconf.v``
      - pass. ``test-top``: 61 runs and the link model self-test in 15.1 minutes at four jobs beside other work, peak 0.86 GB, and ``remap_first_hold`` passes with held headers leaving in w + 9. ``test-reconf`` passes its new cases at bounds 4, 5 and 6 and the lowered bound. The quiesce proof took 8 s and the controller's proof 1 s, both unbounded at depth 3. M031, M032, M044 and M049 are killed by ``test-reconf`` and M034 and M043 proved equivalent. ``make synth-rvr_reconf`` and ``make mutants-ci`` as a whole were not run, and ``make formal`` was run only for the two harnesses that read ``rvr_reconf``
