@@ -32,7 +32,7 @@ without reading the RTL.
    * - ``dv/top/rvr_tb_tests_iface.svh``
      - cycle figures of the interface at the pins: what a port sends after its link falls, the delay of a credit excess to its interrupt, exact credit returns and the time of a remap walk
    * - ``dv/top/rvr_tb_tests_events.svh``
-     - bank reuse under traffic with the neighbour routers' epoch flags, and the order of the ingress events against ``IRQ_STATUS`` bit 1
+     - bank reuse under traffic with the neighbour routers' epoch flags, class 0 order across the two banks, and the order of the ingress events against ``IRQ_STATUS`` bit 1
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -854,6 +854,9 @@ legal.
    * - ``bank_reuse_early``
      - the same traffic and neighbours, with the rule broken. After the standby bank is written and committed, the neighbours commit 1,500 cycles late, and software opens the bank that has just gone standby at once, writes its next generation entry by entry 40 cycles apart and closes it before they commit. The same follows after the commit back. The headers that the neighbours stamp with the open bank must leave re-stamped with the active bank's exits (interface, Containment), those that they stamp after its close must leave with its new entries (interface, Epochs and table banks), and at least one of each must occur in each round. ``RESTAMP`` and each neighbour port's ``CNT_EVT[RESTAMP]`` must grow by exactly the headers that left re-stamped, and no packet may be lost or dropped. The interface states no other outcome for a reopen that breaks the rule
      - a bank opened under headers of its epoch, late headers routed by a rewritten bank, ``RESTAMP`` per header
+   * - ``bank_epoch_order``
+     - Class 0 order when one input VC meets both banks in one route version. ``OWN_ID`` is group 5, router 3. At RADIX 4 ports 0 and 1 are terminal, port 2 local and port 3 global, and at RADIX 16 the test takes the first two terminal ports and the first local port of the usual layout. Terminal entry 20 names the first terminal port X in bank 0 and the second, Y, in bank 1, and entries 21 and 22 name X and Y in both banks. Bank 0 is active and bank 1 standby, both closed, and no register is written after that. The next router behind X keeps every credit, and 9-flit class 0 packets on VC 0 from terminal input Y to terminal 21 take the 9 reserved credits of VC 0 at X and then shared ones until a 9-flit packet fits in neither pool (three packets at 128 flits, which leave 2 shared credits). Packet A (class 0, 9 flits, terminal 20, routing word 0x00008004, epoch 0) then arrives on VC 0 of the local input, is routed with bank 0 to X and waits there. Packet B (one flit, routing word 0x0000C004, epoch 1) follows on the same VC 40 cycles later, and its bank names Y. The next router returns X's credits 300 cycles after B's header. B must leave after A, by the scoreboard's class 0 order check and by the cycles of the two headers at the output pins, and A must not leave while X's credits are kept. The case then runs again with the banks swapped, with A of epoch 1 waiting at Y and B of epoch 0 going to X. Prints the cycles in and out of A and B
+     - a class 0 packet routed with the other bank than an older one of its input VC that waits at a stalled output, epochs kept at a local input
    * - ``framing_stream``
      - one-flit stomped class 1 packets at line rate on VC 3 of terminal input 0 to the last terminal port, 300 of them, then a stray flit on VC 5 of the same input, then 300 more. ``IRQ_STATUS`` bit 1 is enabled alone, so ``rvr_irq_error`` shows it in its own cycle. Each flit on the input pins is logged with the lower-code ingress events it brings (a stomped tail, a packet cut by a header). The input must not idle from the first stomped flit to the last, bit 1 must not rise before the fault and must rise no later than 5 cycles after it plus one for each lower-code event from the flit before the fault to the last one (interface, Interrupts), and ``ERR_CAPTURE`` must name the input and ``FRAMING``. ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` are read in turn every 20 cycles during the stream and printed. At the end the input's ``CNT_EVT[STOMP_ARRIVED]`` must equal the stomped tails, ``CNT_EVT[FRAMING]`` must be 1 and ``CNT_EVT[STOMP_FILL]`` 0, besides the end-of-test counter check
      - a framing fault in a line-rate stream of one lower-code event per flit

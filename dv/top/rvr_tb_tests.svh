@@ -1321,6 +1321,7 @@ initial begin
   all_active = test == "throughput";
   order_flow = test inside {"order_disable", "order_held", "role_change_c0"};
   if (switch_test_known(test)) switch_role_plan(test);
+  if (events_test_known(test)) events_role_plan(test);
   rounds = test == "reset" ? 2 : 1;
   write_peer_pools = ctrl_test_known(test) || test == "reconfig" || route_test_single_tables(test);
   for (int round = 0; round < rounds; round++) begin

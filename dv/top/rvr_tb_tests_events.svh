@@ -1,4 +1,5 @@
-// Bank reuse under traffic and the ingress event order, included in rvr_tb_top
+// Bank reuse under traffic, class 0 order across the banks and the ingress
+// event order, included in rvr_tb_top
 
 // ---------------------------------------------------------------- bank reuse
 
@@ -970,11 +971,160 @@ task automatic test_framing_idle();
   frame_port = -1;
 endtask
 
+// ---------------------------------------------------------------- class 0 order across the banks
+
+// Terminal entry 20 names port x in bank 0 and port y in bank 1, entries 21
+// and 22 name x and y in both. A local input receives class 0 packet A for
+// terminal 20 on VC 0, routed with one bank to a port whose next router keeps
+// every credit, and then B for terminal 20 on VC 0, stamped with the other
+// bank. B must leave after A, although its own port is free.
+localparam integer EPOCH_GROUP = 5;
+localparam integer EPOCH_ROUTER = 3;
+localparam integer EPOCH_TERM_SPLIT = 20;
+localparam integer EPOCH_TERM_X = 21;
+localparam integer EPOCH_TERM_Y = 22;
+// A is routed within the 12 cycles of zero load and its tail is in 8 cycles
+// after its header, so B comes well after A waits at its output.
+localparam integer EPOCH_GAP = 40;
+localparam integer EPOCH_HOLD = 300;
+localparam integer EPOCH_WAIT = 2000;
+
+bit epoch_watch;
+longint unsigned epoch_in_cycle[int unsigned];
+
+always @(posedge clk) begin
+  if (epoch_watch)
+    for (int p = 0; p < RADIX; p++)
+      if (in_flit_valid[p] && in_flit_head[p] && link_up[p])
+        epoch_in_cycle[in_flit_data[p*FLIT_BITS+FLOW_ID_LSB+:32]] = cycle;
+end
+
+// At RADIX 4 ports 0 and 1 are terminal, 2 local and 3 global. Larger
+// builds keep the usual layout.
+function automatic void events_role_plan(string test);
+  role_plan.delete();
+  if (test == "bank_epoch_order" && RADIX == 4)
+    role_plan = '{ROLE_TERMINAL, ROLE_TERMINAL, ROLE_LOCAL, ROLE_GLOBAL};
+endfunction
+
+task automatic epoch_write_bank(int b, int x, int y);
+  int one[$];
+  ut.bank_cmd(BANK_CMD_OPEN, b);
+  one = '{b == 0 ? x : y};
+  ut.tbl_write(TBL_TERMINAL, b, EPOCH_TERM_SPLIT, router_entry(one));
+  one = '{x};
+  ut.tbl_write(TBL_TERMINAL, b, EPOCH_TERM_X, router_entry(one));
+  one = '{y};
+  ut.tbl_write(TBL_TERMINAL, b, EPOCH_TERM_Y, router_entry(one));
+  ut.bank_cmd(BANK_CMD_CLOSE, b);
+endtask
+
+function automatic rvr_packet epoch_packet(int src, int term, int len, bit [31:0] rw);
+  return sb.make(src, 0, 0, len, make_dest(EPOCH_GROUP, EPOCH_ROUTER, term), rw);
+endfunction
+
+// One case. Class 0 packets from terminal input fill_src to fill_term use up
+// the reserved credits of VC 0 at port x and enough shared ones that a
+// 9-flit packet fits in neither pool. A (epoch_a) then waits at x, and B
+// (the other epoch) follows it EPOCH_GAP cycles later. The next router behind
+// x returns its credits EPOCH_HOLD cycles after B's header.
+task automatic epoch_case(string what, int x, int y, int epoch_a, int fill_src, int fill_term,
+                          int src);
+  rvr_link_ctl held = port_ctl(x);
+  int shared = BUF_FLITS - VCS * MAX_PKT;
+  int fills = 1 + shared / MAX_PKT;
+  bit [31:0] rw_a = make_rw(PHASE_SOURCE, 1, 0, 0, epoch_a, 1);
+  bit [31:0] rw_b = make_rw(PHASE_SOURCE, 1, 0, 0, 1 - epoch_a, 1);
+  rvr_packet fill[$];
+  rvr_packet a;
+  rvr_packet b;
+  longint unsigned released;
+  bit b_left_held;
+  int b_port;
+
+  if (held.out_crd_rsv[0] != MAX_PKT || held.out_crd_shr != shared)
+    tb_error($sformatf("%s: port %0d holds %0d reserved credits of VC 0 and %0d shared before the case, %0d and %0d advertised",
+                       what, x, held.out_crd_rsv[0], held.out_crd_shr, MAX_PKT, shared));
+  hold_credits(x, 1);
+  for (int i = 0; i < fills; i++) begin
+    fill.push_back(epoch_packet(fill_src, fill_term, MAX_PKT, 32'h0));
+    port_ctl(fill_src).send(fill[$]);
+  end
+  for (int i = 0; i < EPOCH_WAIT && !fill[$].delivered; i++) @(posedge clk);
+  foreach (fill[i])
+    if (!fill[i].delivered || exit_port[fill[i].id] != x)
+      tb_error($sformatf("%s: filler %0d of %0d did not leave port %0d", what, i + 1, fills, x));
+  if (held.out_crd_rsv[0] >= MAX_PKT || held.out_crd_shr >= MAX_PKT)
+    tb_error($sformatf("%s: after %0d fillers port %0d still holds %0d reserved credits of VC 0 and %0d shared, A would fit",
+                       what, fills, x, held.out_crd_rsv[0], held.out_crd_shr));
+
+  a = epoch_packet(src, EPOCH_TERM_SPLIT, MAX_PKT, rw_a);
+  port_ctl(src).send(a);
+  for (int i = 0; i < EPOCH_WAIT && !a.injected; i++) @(posedge clk);
+  repeat (EPOCH_GAP) @(posedge clk);
+  b = epoch_packet(src, EPOCH_TERM_SPLIT, 1, rw_b);
+  port_ctl(src).send(b);
+  for (int i = 0; i < EPOCH_WAIT && !b.injected; i++) @(posedge clk);
+  repeat (EPOCH_HOLD) @(posedge clk);
+  if (a.head_seen)
+    tb_error($sformatf("%s: A (packet %0d) left port %0d while its next router kept every credit",
+                       what, a.id, exit_port[a.id]));
+  b_left_held = b.head_seen;
+  released = cycle;
+  hold_credits(x, 0);
+
+  for (int i = 0; i < EPOCH_WAIT && !(a.delivered && b.delivered); i++) @(posedge clk);
+  if (!a.delivered || !b.delivered) begin
+    tb_error($sformatf("%s: A (packet %0d) %s and B (packet %0d) %s %0d cycles after the credits of port %0d came back",
+                       what, a.id, a.delivered ? "left" : "did not leave", b.id,
+                       b.delivered ? "left" : "did not leave", EPOCH_WAIT, x));
+    return;
+  end
+  b_port = exit_port[b.id];
+  if (exit_port[a.id] != x)
+    tb_error($sformatf("%s: A (epoch %0d) left port %0d, its bank names port %0d", what, epoch_a,
+                       exit_port[a.id], x));
+  if (b_port != y)
+    tb_error($sformatf("%s: B (epoch %0d) left port %0d, its bank names port %0d", what,
+                       1 - epoch_a, b_port, y));
+  if (exit_cycle[b.id] <= exit_cycle[a.id])
+    tb_error($sformatf("%s: class 0 order, B (packet %0d, epoch %0d, header in %0d) left port %0d in %0d, %0d cycles after its header and %0s, before A (packet %0d, epoch %0d, header in %0d), which left port %0d in %0d after its credits came back in %0d",
+                       what, b.id, 1 - epoch_a, epoch_in_cycle[b.id], b_port, exit_cycle[b.id],
+                       exit_cycle[b.id] - epoch_in_cycle[b.id],
+                       b_left_held ? "while A waited" : "after the credits came back", a.id,
+                       epoch_a, epoch_in_cycle[a.id], exit_port[a.id], exit_cycle[a.id], released));
+  $display("bank_epoch_order: %s: A rw %h in %0d, out on port %0d in %0d; B rw %h in %0d, out on port %0d in %0d; credits of port %0d back from %0d",
+           what, rw_a, epoch_in_cycle[a.id], exit_port[a.id], exit_cycle[a.id], rw_b,
+           epoch_in_cycle[b.id], b_port, exit_cycle[b.id], x, released);
+  wait_idle();
+endtask
+
+// Both cases on one set of entries: bank 0 active and bank 1 standby, both
+// closed, and no register written once the first case starts.
+task automatic test_bank_epoch_order();
+  int x = term_ports[0];
+  int y = term_ports[1];
+  int fill_src = term_ports[1];
+  int src = local_ports[0];
+  calm_links();
+  ut.set_own(EPOCH_GROUP, EPOCH_ROUTER);
+  epoch_write_bank(1 - model.active_bank, x, y);
+  ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  epoch_write_bank(1 - model.active_bank, x, y);
+  if (model.active_bank != 0) ut.bank_cmd(BANK_CMD_COMMIT, 0);
+  ut.check_bank_status();
+  wait_idle();
+  epoch_watch = 1;
+  epoch_case("A bank 0, B bank 1", x, y, 0, fill_src, EPOCH_TERM_X, src);
+  epoch_case("A bank 1, B bank 0", y, x, 1, fill_src, EPOCH_TERM_Y, src);
+  epoch_watch = 0;
+endtask
+
 // ---------------------------------------------------------------- dispatch
 
 function automatic bit events_test_known(string test);
   return test inside {"bank_reuse", "bank_reuse_early", "framing_stream", "framing_cut",
-                      "framing_idle"};
+                      "framing_idle", "bank_epoch_order"};
 endfunction
 
 function automatic int events_test_id(string test);
@@ -984,6 +1134,7 @@ function automatic int events_test_id(string test);
     "framing_stream": return 55;
     "framing_cut": return 56;
     "framing_idle": return 57;
+    "bank_epoch_order": return 58;
     default: return 0;
   endcase
 endfunction
@@ -1015,5 +1166,11 @@ end
 initial begin
   wait (ctrl_request == 57);
   test_framing_idle();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 58);
+  test_bank_epoch_order();
   ctrl_finished++;
 end

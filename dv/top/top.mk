@@ -103,7 +103,8 @@ TOP_SWITCH_TESTS := vc_class_mix column_held
 # tests of rvr_tb_tests_iface.svh
 TOP_IFACE_TESTS := link_fall_credit link_fall_flit excess_irq excess_exact remap_walk
 # tests of rvr_tb_tests_events.svh
-TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle
+TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle \
+  bank_epoch_order
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
   misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS) \
@@ -123,7 +124,7 @@ TOP_XFAIL := bank_reuse bank_reuse_early
 # run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
   linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up \
-  remap_walk
+  remap_walk bank_epoch_order
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
