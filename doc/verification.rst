@@ -1371,6 +1371,8 @@ below them on earlier trees, as each says.
 
    * - run
      - result
+   * - ``make top-run-r4-bank_epoch_order`` and ``make top-run-r16-bank_epoch_order`` on commit 9bc0472, whose RTL is that of e2fad78, and again after the merge of the class 0 segment step on a bank change (commit 71649bb), at RADIX 4 on seeds 1 to 6 and at RADIX 16 on seed 1. On the merged tree also ``top-run-r4-bank_reuse`` and ``top-run-r4-bank_reuse_early`` on seeds 1 to 6. All builds without coverage (``COVERAGE=0``) at one job
+     - Before the merge ``bank_epoch_order`` fails at both radices in both cases with the reorder. At RADIX 4, A's header is in at cycle 1359 and B's at 1400, B leaves port 1 at 1412 while A waits, and A leaves port 0 at 1706, 6 cycles after the credits come back. After the merge it passes on every seed with the same cycles in each run, and B leaves 19 cycles after A at both radices. ``bank_reuse`` and ``bank_reuse_early`` pass on all six seeds (on seed 1, 4,158 and 3,198 headers), and both stay in ``TOP_XFAIL``. The RADIX 4 build took 8.1 and 8.4 minutes of wall time and 1.5 GB, the RADIX 16 build 10.4 and 11.5 minutes and 2.0 GB. A run takes 6 s at RADIX 4 and 29 s at RADIX 16
    * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage
