@@ -32,7 +32,7 @@ without reading the RTL.
    * - ``dv/top/rvr_tb_tests_iface.svh``
      - cycle figures of the interface at the pins: what a port sends after its link falls, the delay of a credit excess to its interrupt, exact credit returns and the time of a remap walk
    * - ``dv/top/rvr_tb_tests_events.svh``
-     - bank reuse under traffic with the neighbour routers' epoch flags, and the order of the ingress events against ``IRQ_STATUS`` bit 1
+     - bank reuse under traffic with the neighbour routers' epoch flags, class 0 order across the two banks, and the order of the ingress events against ``IRQ_STATUS`` bit 1
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -866,6 +866,9 @@ legal.
    * - ``bank_reuse_early``
      - the same traffic and neighbours, with the rule broken. After the standby bank is written and committed, the neighbours commit 1,500 cycles late, and software opens the bank that has just gone standby at once, writes its next generation entry by entry 40 cycles apart and closes it before they commit. The same follows after the commit back. The headers that the neighbours stamp with the open bank must leave re-stamped with the active bank's exits (interface, Containment), those that they stamp after its close must leave with its new entries (interface, Epochs and table banks), and at least one of each must occur in each round. ``RESTAMP`` and each neighbour port's ``CNT_EVT[RESTAMP]`` must grow by exactly the headers that left re-stamped, and no packet may be lost or dropped. The interface states no other outcome for a reopen that breaks the rule
      - a bank opened under headers of its epoch, late headers routed by a rewritten bank, ``RESTAMP`` per header
+   * - ``bank_epoch_order``
+     - Class 0 order when one input VC meets both banks in one route version. ``OWN_ID`` is group 5, router 3. At RADIX 4 ports 0 and 1 are terminal, port 2 local and port 3 global, and at RADIX 16 the test takes the first two terminal ports and the first local port of the usual layout. Terminal entry 20 names the first terminal port X in bank 0 and the second, Y, in bank 1, and entries 21 and 22 name X and Y in both banks. Bank 0 is active and bank 1 standby, both closed, and no register is written after that. The next router behind X keeps every credit, and 9-flit class 0 packets on VC 0 from terminal input Y to terminal 21 take the 9 reserved credits of VC 0 at X and then shared ones until a 9-flit packet fits in neither pool (three packets at 128 flits, which leave 2 shared credits). Packet A (class 0, 9 flits, terminal 20, routing word 0x00008004, epoch 0) then arrives on VC 0 of the local input, is routed with bank 0 to X and waits there. Packet B (one flit, routing word 0x0000C004, epoch 1) follows on the same VC 40 cycles later, and its bank names Y. The next router returns X's credits 300 cycles after B's header. B must leave after A, by the scoreboard's class 0 order check and by the cycles of the two headers at the output pins, and A must not leave while X's credits are kept. The case then runs again with the banks swapped, with A of epoch 1 waiting at Y and B of epoch 0 going to X. Prints the cycles in and out of A and B
+     - a class 0 packet routed with the other bank than an older one of its input VC that waits at a stalled output, epochs kept at a local input
    * - ``framing_stream``
      - one-flit stomped class 1 packets at line rate on VC 3 of terminal input 0 to the last terminal port, 300 of them, then a stray flit on VC 5 of the same input, then 300 more. ``IRQ_STATUS`` bit 1 is enabled alone, so ``rvr_irq_error`` shows it in its own cycle. Each flit on the input pins is logged with the lower-code ingress events it brings (a stomped tail, a packet cut by a header). The input must not idle from the first stomped flit to the last, bit 1 must not rise before the fault and must rise no later than 5 cycles after it plus one for each lower-code event from the flit before the fault to the last one (interface, Interrupts), and ``ERR_CAPTURE`` must name the input and ``FRAMING``. ``CNT_EVT[FRAMING]`` and ``CNT_EVT[STOMP_FILL]`` are read in turn every 20 cycles during the stream and printed. At the end the input's ``CNT_EVT[STOMP_ARRIVED]`` must equal the stomped tails, ``CNT_EVT[FRAMING]`` must be 1 and ``CNT_EVT[STOMP_FILL]`` 0, besides the end-of-test counter check
      - a framing fault in a line-rate stream of one lower-code event per flit
@@ -1397,6 +1400,8 @@ bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
      - pass. ``test-inport`` 28 runs in 28 s of wall time after a build of 74 s (2.9 GB), ``c0_bank_step`` 8 headers held behind another route state and 10 let in beside their own, in 3,067 cycles. On a copy of ``rtl/`` with the ordering unit and its wiring as they were before the step rules, ``c0_bank_step`` fails: ``a_c0_step`` fires 18 times, and the testbench sees a header enter beside another route state in every phase in which the two states differ. ``lint-r4`` has no warnings (no RTL file changed). M054 to M057 are killed (``doc/mutants.rst``, Class 0 step lines). ``basic`` passes with a latency of 12 cycles, after a build of 9.6 minutes (1.5 GB) beside other jobs, and ``bank_reuse`` passes (it stays in ``TOP_XFAIL``) with 3,994 headers, 2,149 of them routed with bank 0 and 1,845 with bank 1, and no assertion fires. The other top-level tests, RADIX 16 and 64, ``make coverage`` and the rest of ``make mutants-ci`` were not run
    * - The three class 0 order tests (``bank_rewrite_order``, ``restamp_order``, ``own_id_order``) with ``make COVERAGE=0 TOP_SEED=<n> top-run-r4-<test>``, first on the RTL of commit e2fad78 (seed 1) and then on this tree's RTL (seeds 1 to 6), and ``top-run-r16-<test>`` on this tree's RTL (seed 1). The dispatch change was checked with ``vc_class_mix``, ``framing_idle`` and ``role_again`` on this tree's RADIX 4 build
      - On commit e2fad78 all three fail with the reorder alone: B leaves 13 cycles after its header and before A (``bank_rewrite_order``: B out of port 1 in cycle 1456, A out of port 0 in cycle 1750), and the scoreboard's order check fails with it. On this tree all 21 runs pass, and B leaves 19 cycles after A at both RADIX values. The seed changes only the initial state, so every seed gives the same cycles. RADIX 4 builds 8.3 and 7.9 minutes of wall time (424 s and 390 s of user processor time, 1.6 GB), RADIX 16 build 11.5 minutes (561 s, 2.1 GB), all without coverage and beside other jobs. Runs take 5 to 12 s at RADIX 4 and 21 to 27 s at RADIX 16, under 35 MB. ``vc_class_mix``, ``framing_idle`` and ``role_again`` pass
+   * - ``make top-run-r4-bank_epoch_order`` and ``make top-run-r16-bank_epoch_order`` on commit 9bc0472, whose RTL is that of e2fad78, and again after the merge of the class 0 segment step on a bank change (commit 71649bb), at RADIX 4 on seeds 1 to 6 and at RADIX 16 on seed 1. On the merged tree also ``top-run-r4-bank_reuse`` and ``top-run-r4-bank_reuse_early`` on seeds 1 to 6. All builds without coverage (``COVERAGE=0``) at one job
+     - Before the merge ``bank_epoch_order`` fails at both radices in both cases with the reorder. At RADIX 4, A's header is in at cycle 1359 and B's at 1400, B leaves port 1 at 1412 while A waits, and A leaves port 0 at 1706, 6 cycles after the credits come back. After the merge it passes on every seed with the same cycles in each run, and B leaves 19 cycles after A at both radices. ``bank_reuse`` and ``bank_reuse_early`` pass on all six seeds (on seed 1, 4,158 and 3,198 headers), and both stay in ``TOP_XFAIL``. The RADIX 4 build took 8.1 and 8.4 minutes of wall time and 1.5 GB, the RADIX 16 build 10.4 and 11.5 minutes and 2.0 GB. A run takes 6 s at RADIX 4 and 29 s at RADIX 16
    * - the RADIX 64 set on commit 82f1578, whose RTL is that of commit e2fad78: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage

@@ -219,27 +219,27 @@ endfunction
 
 function automatic int order_test_id(string test);
   case (test)
-    "bank_rewrite_order": return 58;
-    "restamp_order": return 59;
-    "own_id_order": return 60;
+    "bank_rewrite_order": return 59;
+    "restamp_order": return 60;
+    "own_id_order": return 61;
     default: return 0;
   endcase
 endfunction
 
 initial begin
-  wait (ctrl_request == 58);
+  wait (ctrl_request == 59);
   test_bank_rewrite_order();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == 59);
+  wait (ctrl_request == 60);
   test_restamp_order();
   ctrl_finished++;
 end
 
 initial begin
-  wait (ctrl_request == 60);
+  wait (ctrl_request == 61);
   test_own_id_order();
   ctrl_finished++;
 end
