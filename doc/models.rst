@@ -169,6 +169,20 @@ of memory, with the same verifier.
      - 151
      - 1
      - 153
+   * - ``model-order-epoch-version``
+     - pass
+     - 44,417
+     - 2
+     - 76
+     - 1
+     - 78
+   * - ``model-order-epoch``
+     - pass
+     - 1,236,855
+     - 144
+     - 221
+     - 1
+     - 224
 
 The translation and compile of the ordering model take about 100 s of
 user time, and of the credit model about 10 s. ``model-order-columns-hang``
@@ -194,6 +208,18 @@ counterexample stops at the first error it finds, so its state count depends
 on the search order and differs from the run with two threads. For example,
 ``model-remap-first-snapshot-flap`` found its reorder after 389,899 states
 here and after 226,709 there.
+
+The last two configurations of the table came with header epochs and were
+measured in the same way, one at a time with one verifier thread, while the
+machine ran other jobs. ``model-order-epoch`` is the longest ordering
+configuration, with 221 s of user time whole and 144 s in its verifier
+(1,236,855 states), so it keeps the sizes of ``model-order`` and is not run
+with three packets of buffer. The largest process of either run was the C
+compiler, at 432 MB. With the extended model we also ran ``model-order``,
+``model-order-columns`` and ``model-order-columns-retag`` again. They reached
+the same state counts as in the table (161,351, 47,537 and 20,686), in 71 s,
+67 s and 77 s of user time whole, because without header epochs the new
+fields stay constant.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
@@ -279,6 +305,19 @@ here and after 226,709 there.
      - pass
      - 836,084
      - 43
+   * - ``model-order-epoch-version``
+     - ordered list, every header brings its own epoch, segment steps on a version change only
+     - reorder at the router
+     - 44,417
+     - 2
+   * - ``model-order-epoch``
+     - the same with the segment also stepped on a change of bank
+     - pass
+     - 1,236,855
+     - 144
+
+The two header-epoch rows give the figures of their later runs with one
+verifier thread.
 
 Credit model
 ------------
@@ -370,6 +409,14 @@ the destination hashes to ``X`` in bank 0 and to ``Y`` in bank 1, so an epoch
 commit moves the route. When one is usable the packet takes it, and when none
 is the packet is discarded as unroutable.
 
+By default the inputs face endpoints, so every header is routed with the
+active bank. With ``ALLOW_HDR_EPOCH`` 1 they face another router, and each
+class 0 header brings an epoch bit that the environment chooses freely for
+every packet. Both banks are then active or standby, so a header is routed
+with the bank of its epoch, at its first decision and whenever it is routed
+again. While both outputs are usable, epoch 0 goes to ``X`` and epoch 1 to
+``Y`` in one route version, and a commit only steps the version.
+
 .. list-table:: Ordering model pipeline
    :header-rows: 1
    :widths: 25 75
@@ -379,7 +426,7 @@ is the packet is discarded as unroutable.
    * - arrival
      - a header enters the route stage queue of its input if the buffer has room
    * - route stage
-     - one decision per input and cycle, with the mask, epoch and version of the last cycle. Re-routing the ordered list's head goes ahead of a new header. The packet is tagged with the current version and appended to its list
+     - one decision per input and cycle, with the mask, active bank and version of the last cycle, or with the header's own epoch in place of the active bank. Re-routing the ordered list's head goes ahead of a new header. The packet is tagged with its input's segment (below) and appended to its list
    * - read scheduler
      - one list head per input and cycle. A head whose output is unusable is marked for re-routing and routed again in place in the next cycle. Otherwise it is launched when the fence is open and its switch queue has room. The fence is open when ``inflight0``, the count of the VC's class 0 packets launched and not yet reported gone, is zero or the head's tag equals ``launched_version``, the tag of the last one launched. A launch adds one to ``inflight0`` and sets ``launched_version``
    * - switch
@@ -394,6 +441,19 @@ is the packet is discarded as unroutable.
 Usable-mask changes (port enable or link, for either output) and epoch commits
 each add one to the route version and take effect in the next cycle. A run
 allows two of them, so the version never wraps.
+
+Each input tags its class 0 decisions with a segment. With ``SEGMENT_RULE`` 1
+the segment steps when a decision has another route version than the input's
+previous class 0 decision or reads the other bank, as the architecture states.
+``SEGMENT_RULE`` 0 steps it on another version only. A re-route counts as a
+decision and takes the segment that a new header would take. The model holds a
+tag as the route version plus the number of steps that no version change
+caused. Two tags of an input are equal exactly when the design's segment
+numbers are. Tags are only compared for equality, so at the end of every cycle
+the model moves an input's live tags and that count down together, and the
+count stays small however often the epochs change. Without header epochs the
+bank changes only at a commit, which steps the version too, so the bank of the
+previous decision is kept only with them.
 
 Order is checked on pairs. The environment may mark any class 0 packet of
 input 0 as the first of a pair and a later one as the second. The run fails
@@ -488,6 +548,33 @@ marked packet, the number of departures of the fence VC so far plus the
 number of its packets present, and opens the fence when the departure count
 reaches that target.
 
+Headers that bring their own epoch break the segment that steps on the route
+version alone (``model-order-epoch-version``), with no event at all in this
+router. The trace takes five cycles on input 0, with cycle 1 the first
+after reset.
+
+.. list-table:: Trace of ``model-order-epoch-version``
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - events
+   * - 1
+     - A (first of the pair, epoch 0) arrives
+   * - 2
+     - A is routed with bank 0 to ``X``, in route version 0 with tag 0. B (second of the pair, epoch 1) arrives
+   * - 3
+     - A enters the switch toward ``X`` and stays there, because ``X`` takes nothing. B is routed with bank 1 to ``Y``, in route version 0, and gets tag 0 as well
+   * - 4
+     - the fence is open for B, because the last class 0 packet launched carries its tag, and B enters the switch toward ``Y``
+   * - 5
+     - ``Y`` takes B, which leaves the router while A is still in it
+
+With the bank step (``SEGMENT_RULE`` 1) B gets a new tag in cycle 3 and waits
+for A's departure notice. With that step the model keeps the order and
+drains with header epochs in any mix with mask changes, link changes and
+commits (``model-order-epoch``).
+
 Decisions
 ---------
 
@@ -526,6 +613,10 @@ the specification must state or a limit of the models.
      - The quiesce bound is an abort that the environment may choose at any time.
    * - O7
      - The next router may launch the heads of both VC lists in one cycle. This allows more orders than the RTL, never fewer.
+   * - O8
+     - With header epochs every class 0 header of an input brings an epoch chosen for each packet, and both banks are active or standby. A header is routed with the bank of its epoch, also when routed again, and a commit changes no header's bank.
+   * - O9
+     - A packet discarded as unroutable at the route stage makes no decision and leaves the segment as it is. Every other first decision and every re-route of the ordered list's head is a decision.
 
 What the models leave out
 -------------------------
@@ -551,6 +642,15 @@ What the models leave out
   once the version has moved 128 or more past ``launched_version``.
 * Times are not modelled. The quiesce bound and the round-trip figure above
   come from the architecture, not from a run.
+* The model has no open bank, table write or ``OWN_ID``. The re-stamp of a
+  header whose bank is open is therefore not run, and neither is the segment
+  step for a bank state or ``OWN_ID`` change between two decisions, nor the
+  two-cycle delay with which the ordering unit meets a route result with such
+  a change. ``model-order-epoch`` checks the version and bank steps only.
+* The header-epoch configurations keep the sizes of ``model-order``: two
+  packets of input buffer, one packet of space per VC at the next router, the
+  second input idle and no remap. Header epochs with three packets of buffer
+  or with remaps are not run.
 
 Directed tests
 --------------
@@ -582,3 +682,6 @@ Each counterexample is to become a directed test of the router.
    * - D6
      - Drop a link while the next router holds a shared-pool packet of VC v, bring it up, and request a remap of v's level.
      - The output's shared credit count never exceeds the shared size, and the drain test for v does not pass before every shared credit is home.
+   * - D7
+     - Bank 0 is active and bank 1 standby, and the entry of one destination names port X in bank 0 and port Y in bank 1. X's downstream VC returns no credits. An input from another router receives class 0 packet A with epoch 0 and then B with epoch 1, on one VC to that destination, with no bank command and no candidate change in between.
+     - B does not leave Y before A leaves X, and A leaves once X's credits return. ``ROUTE_VERSION`` does not change.

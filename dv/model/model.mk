@@ -12,7 +12,8 @@ MODEL_RUNS := model-credit model-order model-order-buf3 model-order-columns \
 	model-order-columns-retag model-order-columns-hang model-remap-drain \
 	model-remap-drain-flap model-remap-first model-remap-first-snapshot \
 	model-remap-first-snapshot-flap model-remap-until model-remap-until-snapshot \
-	model-remap-until-snapshot-flap model-order-remap
+	model-remap-until-snapshot-flap model-order-remap model-order-epoch-version \
+	model-order-epoch
 
 .PHONY: model $(MODEL_RUNS)
 
@@ -91,3 +92,15 @@ model-remap-until-snapshot-flap:
 model-order-remap:
 	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_remap pass \
 	  $(ORDER_BASE) REMAPS=1 CHANGES=2 REMAP_MODE=1 FENCE_MARK=1 SNAPSHOT=1
+
+# Input 0 faces another router, and every header brings its own epoch. With the
+# segment stepped on a version change alone, two headers of one version and two banks
+# share a tag.
+model-order-epoch-version:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_epoch_version \
+	  "class 0 order broken at the router" \
+	  $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 SEGMENT_RULE=0
+
+model-order-epoch:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_epoch pass \
+	  $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 SEGMENT_RULE=1

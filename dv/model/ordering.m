@@ -17,6 +17,9 @@ const
   -- traffic from input 1
   IN1_TRAFFIC : 1;
 
+  -- 0: headers take the active bank, 1: each header brings its epoch from another router
+  ALLOW_HDR_EPOCH : 0;
+
   -- enabled event kinds
   ALLOW_ENABLE : 1;
   ALLOW_LINK : 1;
@@ -32,8 +35,11 @@ const
   FENCE_MARK : 1;
   -- header fence: 0 waits for the old VC to be empty, 1 waits for a snapshot of it
   SNAPSHOT : 1;
+  -- class 0 segment steps on 0: another route version, 1: another version or bank
+  SEGMENT_RULE : 1;
 
   VMAX : CHANGES;
+  EXTRA_MAX : 2 * BUF + CHANGES;
   PICKS : 1 + IN1_TRAFFIC;
   AGE_MOD : 8;
   DRAIN_LIMIT : 48;
@@ -48,6 +54,8 @@ type
   pick_t : 0 .. PICKS;
   event_t : enum { EV_NONE, EV_ENABLE_X, EV_ENABLE_Y, EV_LINK_X, EV_LINK_Y, EV_EPOCH, EV_REMAP, EV_ABORT };
   ver_t : 0 .. VMAX;
+  bank_t : 0 .. 1;
+  tag_t : 0 .. VMAX + EXTRA_MAX;
   age_t : 0 .. AGE_MOD - 1;
   mark_t : enum { PLAIN, FIRST, SECOND };
   where_t : enum { IN_ROUTER, TO_NEXT, GONE };
@@ -56,9 +64,10 @@ type
   upkt_t : record
     mark : mark_t;
     port : port_t;
-    tag : ver_t;
+    tag : tag_t;
     reroute : boolean;
     age : age_t;
+    epoch : bank_t;
   end;
 
   ulist_t : record
@@ -70,6 +79,7 @@ type
     n : 0 .. BUF;
     e : array [0 .. BUF - 1] of mark_t;
     age : array [0 .. BUF - 1] of age_t;
+    epoch : array [0 .. BUF - 1] of bank_t;
   end;
 
   sw_t : record
@@ -105,9 +115,14 @@ type
     arrivals : array [in_t] of arrival_t;
     lists : array [in_t] of array [list_t] of ulist_t;
     inflight : array [in_t] of 0 .. BUF + 2 * SW_DEPTH;
-    launched : array [in_t] of ver_t;
+    launched : array [in_t] of tag_t;
     notice : array [in_t] of 0 .. 2;
     next_age : array [in_t] of age_t;
+
+    -- A tag is the route version plus the segment steps that no version step caused.
+    -- Two tags of an input are equal exactly when the design's segments are.
+    extra : array [in_t] of 0 .. EXTRA_MAX;
+    last_bank : array [in_t] of bank_t;
 
     -- switch toward each output
     sw : array [in_t] of array [port_t] of sw_t;
@@ -115,7 +130,7 @@ type
     -- usable mask, epoch and route version
     enabled : array [port_t] of boolean;
     link : array [port_t] of boolean;
-    epoch : 0 .. 1;
+    epoch : bank_t;
     version : ver_t;
     changes_left : 0 .. CHANGES;
 
@@ -173,10 +188,12 @@ begin
     if i + 1 < q.n then
       q.e[i] := q.e[i + 1];
       q.age[i] := q.age[i + 1];
+      q.epoch[i] := q.epoch[i + 1];
     end;
   end;
   undefine q.e[q.n - 1];
   undefine q.age[q.n - 1];
+  undefine q.epoch[q.n - 1];
   q.n := q.n - 1;
 end;
 
@@ -274,10 +291,10 @@ begin
 end;
 
 -- the destination hashes to X in bank 0 and to Y in bank 1 when both are usable
-function route_port() : port_t;
+function route_port(b : bank_t) : port_t;
 begin
   if usable(PORT_X) & usable(PORT_Y) then
-    return (s.epoch = 0) ? PORT_X : PORT_Y;
+    return (b = 0) ? PORT_X : PORT_Y;
   elsif usable(PORT_X) then
     return PORT_X;
   else
@@ -285,9 +302,34 @@ begin
   end;
 end;
 
+-- a header from another router keeps its epoch, one from an endpoint takes the active bank
+function route_bank(p : upkt_t) : bank_t;
+begin
+  return (ALLOW_HDR_EPOCH = 1) ? p.epoch : s.epoch;
+end;
+
+-- Without header epochs the bank moves only at a commit, which steps the version too,
+-- so the bank of the last decision is kept only with them.
+procedure segment_step(var n : state_t; i : in_t; b : bank_t);
+begin
+  if SEGMENT_RULE = 1 & ALLOW_HDR_EPOCH = 1 then
+    if !isundefined(n.last_bank[i]) then
+      if n.last_bank[i] != b then
+        n.extra[i] := n.extra[i] + 1;
+      end;
+    end;
+    n.last_bank[i] := b;
+  end;
+end;
+
 function list_total(i : in_t) : 0 .. 2 * BUF;
 begin
   return s.lists[i][0].n + s.lists[i][1].n;
+end;
+
+function list_total_of(var n : state_t; i : in_t) : 0 .. 2 * BUF;
+begin
+  return n.lists[i][0].n + n.lists[i][1].n;
 end;
 
 -- per-column lists: an older packet of the VC with another tag holds the head
@@ -345,13 +387,16 @@ end;
 
 -- one clock cycle
 
-procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t; pr : 0 .. 2)
+procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t;
+                px : pick_t; py : pick_t; pr : 0 .. 2)
   var n : state_t;
   var m : mark_t;
   var o : port_t;
   var p : upkt_t;
   var r : rpkt_t;
   var v : vc_t;
+  var b : bank_t;
+  var low : tag_t;
   var launched : boolean;
   var taken : boolean;
   var drained : array [vc_t] of boolean;
@@ -440,18 +485,21 @@ procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t
           if s.lists[i][l].e[0].reroute then
             taken := true;
             p := s.lists[i][l].e[0];
+            b := route_bank(p);
             if !any_usable() then
               ulist_pop(n.lists[i][l]);
               pair_dropped(n, p.mark);
             elsif LIST_DESIGN = 0 then
-              n.lists[i][l].e[0].port := route_port();
-              n.lists[i][l].e[0].tag := s.version;
+              segment_step(n, i, b);
+              n.lists[i][l].e[0].port := route_port(b);
+              n.lists[i][l].e[0].tag := s.version + n.extra[i];
               n.lists[i][l].e[0].reroute := false;
             else
               ulist_pop(n.lists[i][l]);
-              p.port := route_port();
+              p.port := route_port(b);
               if RETAG = 1 then
-                p.tag := s.version;
+                segment_step(n, i, b);
+                p.tag := s.version + n.extra[i];
               end;
               p.reroute := false;
               ulist_push(n.lists[i][p.port], p);
@@ -462,12 +510,19 @@ procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t
       if !taken & s.arrivals[i].n > 0 then
         p.mark := s.arrivals[i].e[0];
         p.age := s.arrivals[i].age[0];
+        if ALLOW_HDR_EPOCH = 1 then
+          p.epoch := s.arrivals[i].epoch[0];
+        else
+          undefine p.epoch;
+        end;
         arrival_pop(n.arrivals[i]);
         if !any_usable() then
           pair_dropped(n, p.mark);
         else
-          p.port := route_port();
-          p.tag := s.version;
+          b := route_bank(p);
+          segment_step(n, i, b);
+          p.port := route_port(b);
+          p.tag := s.version + n.extra[i];
           p.reroute := false;
           if LIST_DESIGN = 0 then
             ulist_push(n.lists[i][0], p);
@@ -484,6 +539,9 @@ procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t
       m := (a0 = 2) ? FIRST : ((a0 = 3 & n.marks = 1) ? SECOND : PLAIN);
       n.arrivals[0].e[n.arrivals[0].n] := m;
       n.arrivals[0].age[n.arrivals[0].n] := s.next_age[0];
+      if ALLOW_HDR_EPOCH = 1 then
+        n.arrivals[0].epoch[n.arrivals[0].n] := e0;
+      end;
       n.arrivals[0].n := n.arrivals[0].n + 1;
       if m = FIRST then
         n.marks := 1;
@@ -495,6 +553,9 @@ procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t
     if a1 != 0 then
       n.arrivals[1].e[n.arrivals[1].n] := PLAIN;
       n.arrivals[1].age[n.arrivals[1].n] := s.next_age[1];
+      if ALLOW_HDR_EPOCH = 1 then
+        n.arrivals[1].epoch[n.arrivals[1].n] := e1;
+      end;
       n.arrivals[1].n := n.arrivals[1].n + 1;
     end;
     if LIST_DESIGN = 1 then
@@ -637,6 +698,40 @@ procedure clock(a0 : 0 .. 3; a1 : 0 .. 1; ev : event_t; px : pick_t; py : pick_t
       end;
     end;
 
+    -- Tags are compared only for equality, so each input's live tags and its extra
+    -- steps move down together. That keeps the steps bounded under free epochs.
+    for i : in_t do
+      low := n.extra[i];
+      if n.inflight[i] > 0 & n.launched[i] < low then
+        low := n.launched[i];
+      end;
+      for l : list_t do
+        for k : 0 .. BUF - 1 do
+          if k < n.lists[i][l].n then
+            if n.lists[i][l].e[k].tag < low then
+              low := n.lists[i][l].e[k].tag;
+            end;
+          end;
+        end;
+      end;
+      if low > 0 then
+        n.extra[i] := n.extra[i] - low;
+        if n.inflight[i] > 0 then
+          n.launched[i] := n.launched[i] - low;
+        end;
+        for l : list_t do
+          for k : 0 .. BUF - 1 do
+            if k < n.lists[i][l].n then
+              n.lists[i][l].e[k].tag := n.lists[i][l].e[k].tag - low;
+            end;
+          end;
+        end;
+      end;
+      if n.inflight[i] = 0 & list_total_of(n, i) = 0 then
+        undefine n.last_bank[i];
+      end;
+    end;
+
     s := n;
   end;
 
@@ -661,7 +756,8 @@ begin
 end;
 
 -- environment choices of one cycle: arrivals, one event, output picks
-function choices_ok(a0 : 0 .. 3; a1 : 0 .. 1; px : pick_t; py : pick_t; pr : 0 .. 2) : boolean;
+function choices_ok(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t;
+                    px : pick_t; py : pick_t; pr : 0 .. 2) : boolean;
 begin
   return (px = 0 | s.sw[px - 1][PORT_X].n > 0)
          & (py = 0 | s.sw[py - 1][PORT_Y].n > 0)
@@ -669,52 +765,55 @@ begin
          & (a0 = 0 | s.arrivals[0].n + s.lists[0][0].n + s.lists[0][1].n < BUF)
          & (a0 != 2 | s.marks = 0)
          & (a0 != 3 | s.marks = 1)
-         & (a1 = 0 | s.arrivals[1].n + s.lists[1][0].n + s.lists[1][1].n < BUF);
+         & (a1 = 0 | s.arrivals[1].n + s.lists[1][0].n + s.lists[1][1].n < BUF)
+         & (a0 != 0 | e0 = 0)
+         & (a1 != 0 | e1 = 0);
 end;
 
-ruleset a0 : 0 .. 3; a1 : 0 .. IN1_TRAFFIC; px : pick_t; py : pick_t; pr : 0 .. 2 do
+ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
+        e1 : 0 .. ALLOW_HDR_EPOCH * IN1_TRAFFIC; px : pick_t; py : pick_t; pr : 0 .. 2 do
   rule "clock"
-    !s.drain & choices_ok(a0, a1, px, py, pr)
+    !s.drain & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, a1, EV_NONE, px, py, pr);
+    clock(a0, e0, a1, e1, EV_NONE, px, py, pr);
   end;
 
   ruleset o : port_t do
     rule "clock with a port enable change"
-      !s.drain & ALLOW_ENABLE = 1 & s.changes_left > 0 & choices_ok(a0, a1, px, py, pr)
+      !s.drain & ALLOW_ENABLE = 1 & s.changes_left > 0 & choices_ok(a0, e0, a1, e1, px, py, pr)
     ==>
     begin
-      clock(a0, a1, (o = PORT_X) ? EV_ENABLE_X : EV_ENABLE_Y, px, py, pr);
+      clock(a0, e0, a1, e1, (o = PORT_X) ? EV_ENABLE_X : EV_ENABLE_Y, px, py, pr);
     end;
 
     rule "clock with a link change"
-      !s.drain & ALLOW_LINK = 1 & s.changes_left > 0 & choices_ok(a0, a1, px, py, pr)
+      !s.drain & ALLOW_LINK = 1 & s.changes_left > 0 & choices_ok(a0, e0, a1, e1, px, py, pr)
     ==>
     begin
-      clock(a0, a1, (o = PORT_X) ? EV_LINK_X : EV_LINK_Y, px, py, pr);
+      clock(a0, e0, a1, e1, (o = PORT_X) ? EV_LINK_X : EV_LINK_Y, px, py, pr);
     end;
   end;
 
   rule "clock with an epoch commit"
-    !s.drain & ALLOW_EPOCH = 1 & s.changes_left > 0 & choices_ok(a0, a1, px, py, pr)
+    !s.drain & ALLOW_EPOCH = 1 & s.changes_left > 0 & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, a1, EV_EPOCH, px, py, pr);
+    clock(a0, e0, a1, e1, EV_EPOCH, px, py, pr);
   end;
 
   rule "clock with a remap request"
-    !s.drain & s.remaps_left > 0 & s.remap = REMAP_IDLE & choices_ok(a0, a1, px, py, pr)
+    !s.drain & s.remaps_left > 0 & s.remap = REMAP_IDLE & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, a1, EV_REMAP, px, py, pr);
+    clock(a0, e0, a1, e1, EV_REMAP, px, py, pr);
   end;
 
   rule "clock with a remap abort"
-    !s.drain & REMAP_MODE = 0 & s.remap = REMAP_QUIESCE & choices_ok(a0, a1, px, py, pr)
+    !s.drain & REMAP_MODE = 0 & s.remap = REMAP_QUIESCE & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, a1, EV_ABORT, px, py, pr);
+    clock(a0, e0, a1, e1, EV_ABORT, px, py, pr);
   end;
 end;
 
@@ -738,7 +837,7 @@ begin
   px := (s.sw[0][PORT_X].n > 0) ? 1 : ((IN1_TRAFFIC = 1 & s.sw[1][PORT_X].n > 0) ? 2 : 0);
   py := (s.sw[0][PORT_Y].n > 0) ? 1 : ((IN1_TRAFFIC = 1 & s.sw[1][PORT_Y].n > 0) ? 2 : 0);
   pr := (s.rpool[0].n > 0) ? 1 : ((s.rpool[1].n > 0) ? 2 : 0);
-  clock(0, 0, EV_NONE, px, py, pr);
+  clock(0, 0, 0, 0, EV_NONE, px, py, pr);
   s.drain_cycles := s.drain_cycles + 1;
 end;
 
@@ -748,6 +847,7 @@ begin
     s.arrivals[i].n := 0;
     undefine s.arrivals[i].e;
     undefine s.arrivals[i].age;
+    undefine s.arrivals[i].epoch;
     for l : list_t do
       s.lists[i][l].n := 0;
       undefine s.lists[i][l].e;
@@ -756,6 +856,8 @@ begin
     undefine s.launched[i];
     s.notice[i] := 0;
     s.next_age[i] := 0;
+    s.extra[i] := 0;
+    undefine s.last_bank[i];
     for o : port_t do
       s.sw[i][o].n := 0;
       undefine s.sw[i][o].e;
