@@ -48,7 +48,7 @@ Unmet targets and checks
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.789 of line rate for one VC on this tree (0.785 on an earlier testbench), which is the figure for the 45 whole 9-flit packets that its 413 flits of space hold, against the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. ``make single-vc-rsv1`` runs the same stream with only the measured VC reserved at the next router and 503 shared flits, so the VC has 512 flits of space. The Credit protocol rule (space over the 513-cycle loop) gives 0.998, and 0.982 for the 56 whole 9-flit packets that the space holds. The run measures 0.955, which passes the test's rule of 97% of the whole-packet figure by a small margin. It is 2.7% below that figure, where the run with every VC reserved and the run of the same test at 128 flits (0.246 for 14 packets) meet theirs exactly. We have not found where the difference comes from. The test now prints the credits that the output holds and the flits that the input holds in the window, which tell the credit loop from the router, and that version has run only at 128 flits.
    * - Murphi model times
-     - Every configuration has been measured whole with one verifier thread (``make model-...``, ``doc/models.rst``, Results): credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 100 s, remap-drain 103 s, remap-drain-flap 151 s, remap-first 70 s, remap-first-snapshot 79 s, remap-first-snapshot-flap 102 s, remap-until 84 s, remap-until-snapshot 75 s, remap-until-snapshot-flap 115 s and order-remap 151 s of processor time, and later order-epoch-version 76 s and order-epoch 221 s. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s), so link changes in that rejected design are not explored.
+     - Every configuration has been measured whole with one verifier thread (``make model-...``, ``doc/models.rst``, Results): credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 100 s, remap-drain 103 s, remap-drain-flap 151 s, remap-first 70 s, remap-first-snapshot 79 s, remap-first-snapshot-flap 102 s, remap-until 84 s, remap-until-snapshot 75 s, remap-until-snapshot-flap 115 s and order-remap 151 s of processor time, and later order-epoch-version 86 s, order-epoch 268 s, order-rewrite-bank 101 s and order-rewrite 215 s. ``model-order-rewrite`` took 333 s with link changes, so both bank command configurations run without them. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s), so link changes in that rejected design are not explored.
    * - Verilator lint of the whole radix-64 build
      - It took about 11 minutes and 5 GB on an earlier tree and was not run on this one, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
    * - RADIX 64 departure network simulation
@@ -66,7 +66,7 @@ Unmet targets and checks
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Of the input port only the credit return and the list manager's row lane gate are proved.
    * - ordering model size
-     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap or the session fence. The ordering model has no open bank, table write or ``OWN_ID``, so the segment step for a bank state or ``OWN_ID`` change between two class 0 decisions is not model-checked, and header epochs run only at the sizes of ``model-order``.
+     - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap or the session fence. The ordering model has no ``OWN_ID``, so the segment step for an ``OWN_ID`` change is not model-checked, and it takes a bank state change at the next decision rather than through the ordering unit's two-cycle delay. Header epochs and bank commands run only at the sizes of ``model-order``, and bank commands without link changes.
 
 Known failing tests
 -------------------

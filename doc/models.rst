@@ -173,16 +173,37 @@ of memory, with the same verifier.
      - pass
      - 44,417
      - 2
-     - 76
+     - 86
      - 1
-     - 78
+     - 88
    * - ``model-order-epoch``
      - pass
      - 1,236,855
-     - 144
-     - 221
+     - 179
+     - 268
      - 1
-     - 224
+     - 269
+   * - ``model-order-rewrite-bank``
+     - pass
+     - 64,319
+     - 5
+     - 101
+     - 1
+     - 103
+   * - ``model-order-rewrite`` (with link changes, before the cut)
+     - pass
+     - 1,742,909
+     - 244
+     - 333
+     - 1
+     - 408
+   * - ``model-order-rewrite`` (cut down, without link changes)
+     - pass
+     - 902,990
+     - 125
+     - 215
+     - 1
+     - 217
 
 The translation and compile of the ordering model take about 100 s of
 user time, and of the credit model about 10 s. ``model-order-columns-hang``
@@ -194,32 +215,39 @@ and a commit (see Findings). Cut down, it still reports the hang, after
 run was made outside the machine's job slots, at low priority, because no
 slot was free.
 
-The last seven configurations of the table were measured later in the same
-way, one at a time. Rumur has no option that caps the memory of a run, so each
-run's address space was limited to 1.5 GiB (``ulimit -v``). Every one gave
-its expected result well inside both limits. The longest is
-``model-order-remap``, with 151 s of user time whole and 73 s in its verifier
-(836,084 states), so none of them is cut down. The largest process of every
-run was the C compiler, at 335 MB. The verifier of ``model-order-remap``,
-run again alone, held at most 77 MB, and it took 92 s of user time that time,
-so its processor time moves by about a quarter with the load of the machine.
-A configuration that ends in a
-counterexample stops at the first error it finds, so its state count depends
-on the search order and differs from the run with two threads. For example,
-``model-remap-first-snapshot-flap`` found its reorder after 389,899 states
-here and after 226,709 there.
+The seven configurations from ``model-remap-first`` to ``model-order-remap``
+were measured later in the same way, one at a time. Rumur has no option that
+caps the memory of a run, so each run's address space was limited to 1.5 GiB
+(``ulimit -v``). Every one gave its expected result well inside both limits.
+The longest is ``model-order-remap``, with 151 s of user time whole and 73 s
+in its verifier (836,084 states), so none of them is cut down. The largest
+process of every run was the C compiler, at 335 MB. The verifier of ``model-
+order-remap``, run again alone, held at most 77 MB, and it took 92 s of user
+time that time, so its processor time moves by about a quarter with the load
+of the machine. A configuration that ends in a counterexample stops at the
+first error it finds, so its state count depends on the search order and
+differs from the run with two threads. For example, ``model-remap-first-
+snapshot-flap`` found its reorder after 389,899 states here and after 226,709
+there.
 
-The last two configurations of the table came with header epochs and were
-measured in the same way, one at a time with one verifier thread, while the
-machine ran other jobs. ``model-order-epoch`` is the longest ordering
-configuration, with 221 s of user time whole and 144 s in its verifier
-(1,236,855 states), so it keeps the sizes of ``model-order`` and is not run
-with three packets of buffer. The largest process of either run was the C
-compiler, at 432 MB. With the extended model we also ran ``model-order``,
-``model-order-columns`` and ``model-order-columns-retag`` again. They reached
-the same state counts as in the table (161,351, 47,537 and 20,686), in 71 s,
-67 s and 77 s of user time whole, because without header epochs the new
-fields stay constant.
+The header-epoch and bank command configurations at the end of the table were
+measured whole under ``/usr/bin/time``, one at a time with one verifier
+thread, without a memory limit, while other jobs kept the machine's load
+average between 8 and 11 on its 8 cores. ``model-order-epoch`` is the longest
+ordering configuration, with 268 s of user time whole and 179 s in its
+verifier (1,236,855 states). An earlier run of it with fewer bank fields in
+the model and less load took 221 s whole and 144 s in its verifier. It keeps
+the sizes of ``model-order`` and is not run with three packets of buffer.
+``model-order-rewrite`` took 333 s of user time whole with link changes, over
+the limit, so both bank command configurations run without them
+(``ALLOW_LINK=0``). The rule they check needs only a bank open and a close,
+and mask changes by ``enable`` still route packets again. Cut down, ``model-
+order-rewrite`` passes after 902,990 states in 215 s of user time whole. The
+largest process of every run was the C compiler, at 598 MB. With the final
+model we also ran ``model-order``, ``model-order-columns`` and ``model-order-
+columns-retag`` again. They reached the same state counts as in the table
+(161,351, 47,537 and 20,686), in 91 s, 85 s and 76 s of user time whole,
+because without header epochs and bank commands the new fields stay constant.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
@@ -314,10 +342,19 @@ fields stay constant.
      - the same with the segment also stepped on a change of bank
      - pass
      - 1,236,855
-     - 144
+     - 179
+   * - ``model-order-rewrite-bank``
+     - header epochs, standby bank opened, closed and rewritten, no link changes, segment steps on a version or bank change
+     - reorder at the router
+     - 64,319
+     - 5
+   * - ``model-order-rewrite``
+     - the same with the segment also stepped on a bank open or close
+     - pass
+     - 902,990
+     - 125
 
-The two header-epoch rows give the figures of their later runs with one
-verifier thread.
+The last four rows give the one-thread figures of the first table.
 
 Credit model
 ------------
@@ -412,10 +449,17 @@ is the packet is discarded as unroutable.
 By default the inputs face endpoints, so every header is routed with the
 active bank. With ``ALLOW_HDR_EPOCH`` 1 they face another router, and each
 class 0 header brings an epoch bit that the environment chooses freely for
-every packet. Both banks are then active or standby, so a header is routed
-with the bank of its epoch, at its first decision and whenever it is routed
+every packet. Without bank commands both banks are active or standby, so a
+header is routed with the bank of its epoch, at its first decision and whenever it is routed
 again. While both outputs are usable, epoch 0 goes to ``X`` and epoch 1 to
 ``Y`` in one route version, and a commit only steps the version.
+
+With ``ALLOW_BANK_CMD`` 1 the environment may also open the standby bank and
+close it again, and a close may leave the destination's entry in that bank
+rewritten to name the other output. Open and close each use one of the
+run's changes and step no route version. While the standby bank is open a
+commit is refused, and a header whose epoch names the open bank is routed
+with the active bank.
 
 .. list-table:: Ordering model pipeline
    :header-rows: 1
@@ -440,20 +484,25 @@ again. While both outputs are usable, epoch 0 goes to ``X`` and epoch 1 to
 
 Usable-mask changes (port enable or link, for either output) and epoch commits
 each add one to the route version and take effect in the next cycle. A run
-allows two of them, so the version never wraps.
+allows two changes in all, bank commands included, so the version never
+wraps.
 
-Each input tags its class 0 decisions with a segment. With ``SEGMENT_RULE`` 1
-the segment steps when a decision has another route version than the input's
-previous class 0 decision or reads the other bank, as the architecture states.
-``SEGMENT_RULE`` 0 steps it on another version only. A re-route counts as a
-decision and takes the segment that a new header would take. The model holds a
-tag as the route version plus the number of steps that no version change
-caused. Two tags of an input are equal exactly when the design's segment
-numbers are. Tags are only compared for equality, so at the end of every cycle
-the model moves an input's live tags and that count down together, and the
-count stays small however often the epochs change. Without header epochs the
-bank changes only at a commit, which steps the version too, so the bank of the
-previous decision is kept only with them.
+Each input tags its class 0 decisions with a segment. With ``SEGMENT_RULE`` 2,
+the default, the segment steps as the architecture states, when a decision has
+another route version than the input's previous class 0 decision, reads the
+other bank, or follows a bank open or close since that decision.
+``SEGMENT_RULE`` 1 leaves out the last of these, and ``SEGMENT_RULE`` 0 steps
+on another version only. A bank command sets a flag of every input, which the
+input's next decision reads and clears, so a decision in the cycle of the
+command does not see it and the next one does. A re-route counts as a decision
+and takes the segment that a new header would take. The model holds a tag as
+the route version plus the number of steps that no version change caused. Two
+tags of an input are equal exactly when the design's segment numbers are. Tags
+are only compared for equality, so at the end of every cycle the model moves
+an input's live tags and that count down together, and the count stays small
+however often the epochs change. Without header epochs the bank changes only
+at a commit, which steps the version too, so the bank of the previous decision
+is kept only with them.
 
 Order is checked on pairs. The environment may mark any class 0 packet of
 input 0 as the first of a pair and a later one as the second. The run fails
@@ -575,6 +624,34 @@ for A's departure notice. With that step the model keeps the order and
 drains with header epochs in any mix with mask changes, link changes and
 commits (``model-order-epoch``).
 
+The bank step is not enough once the standby bank can be rewritten
+(``model-order-rewrite-bank``). Both packets name bank 1 and are routed with
+it in one route version, but the bank's entry changes between the two
+decisions.
+
+.. list-table:: Trace of ``model-order-rewrite-bank``
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - events
+   * - 1
+     - A (first of the pair, epoch 1) arrives
+   * - 2
+     - A is routed with the standby bank 1 to ``Y``, in route version 0 with tag 0. Bank 1 is opened
+   * - 3
+     - A enters the switch toward ``Y`` and stays there, because ``Y`` takes nothing. Bank 1 is closed with the destination's entry rewritten to ``X``. B (second of the pair, epoch 1) arrives
+   * - 4
+     - B is routed with bank 1, now to ``X``, in route version 0 and with A's bank, so it gets tag 0
+   * - 5
+     - the fence is open for B, and B enters the switch toward ``X``
+   * - 6
+     - ``X`` takes B, which leaves the router while A is still in it
+
+With the step on a bank open or close (``SEGMENT_RULE`` 2) B gets a new tag
+in cycle 4, and the model keeps the order and drains with bank commands,
+header epochs, mask changes and commits (``model-order-rewrite``).
+
 Decisions
 ---------
 
@@ -614,9 +691,11 @@ the specification must state or a limit of the models.
    * - O7
      - The next router may launch the heads of both VC lists in one cycle. This allows more orders than the RTL, never fewer.
    * - O8
-     - With header epochs every class 0 header of an input brings an epoch chosen for each packet, and both banks are active or standby. A header is routed with the bank of its epoch, also when routed again, and a commit changes no header's bank.
+     - With header epochs every class 0 header of an input brings an epoch chosen for each packet. A header is routed with the bank of its epoch, also when routed again, unless that bank is open, and then with the active bank. A commit changes no header's bank.
    * - O9
      - A packet discarded as unroutable at the route stage makes no decision and leaves the segment as it is. Every other first decision and every re-route of the ordered list's head is a decision.
+   * - O10
+     - The writes of an open bank are folded into its close, which may swap the output that the destination's entry names. Open and close each take effect in the next cycle, like the other events, and set a flag of every input that the input's next class 0 decision takes. This stands for the ordering unit's comparison of the bank states, which meets the result of the first header that read the new state.
 
 What the models leave out
 -------------------------
@@ -642,15 +721,21 @@ What the models leave out
   once the version has moved 128 or more past ``launched_version``.
 * Times are not modelled. The quiesce bound and the round-trip figure above
   come from the architecture, not from a run.
-* The model has no open bank, table write or ``OWN_ID``. The re-stamp of a
-  header whose bank is open is therefore not run, and neither is the segment
-  step for a bank state or ``OWN_ID`` change between two decisions, nor the
-  two-cycle delay with which the ordering unit meets a route result with such
-  a change. ``model-order-epoch`` checks the version and bank steps only.
-* The header-epoch configurations keep the sizes of ``model-order``: two
-  packets of input buffer, one packet of space per VC at the next router, the
-  second input idle and no remap. Header epochs with three packets of buffer
-  or with remaps are not run.
+* The model has no ``OWN_ID``, so the segment step for an ``OWN_ID`` change
+  is not run. The bank state step is modelled as a flag taken by the next
+  decision (O10), so the two-cycle delay with which the ordering unit meets a
+  route result, and a change that meets no result of a VC, are left to the
+  unit's tests. The model rewrites one table entry and has no other writes,
+  and it opens only the standby bank, as the bank commands allow.
+* The bank command configurations run without link changes, because with
+  them ``model-order-rewrite`` took more than five minutes. Link drops
+  together with bank commands are not explored, and a run allows two changes
+  in all, so a rewrite followed by a commit of the rewritten bank is not
+  explored either.
+* The header-epoch and bank command configurations keep the sizes of
+  ``model-order``: two packets of input buffer, one packet of space per VC at
+  the next router, the second input idle and no remap. They are not run with
+  three packets of buffer or with remaps.
 
 Directed tests
 --------------
@@ -685,3 +770,6 @@ Each counterexample is to become a directed test of the router.
    * - D7
      - Bank 0 is active and bank 1 standby, and the entry of one destination names port X in bank 0 and port Y in bank 1. X's downstream VC returns no credits. An input from another router receives class 0 packet A with epoch 0 and then B with epoch 1, on one VC to that destination, with no bank command and no candidate change in between.
      - B does not leave Y before A leaves X, and A leaves once X's credits return. ``ROUTE_VERSION`` does not change.
+   * - D8
+     - Bank 0 is active and bank 1 standby, and the entry of one destination names port Y in bank 1. Y's downstream VC returns no credits. An input from another router receives class 0 packet A with epoch 1 for that destination. After A is routed to Y, bank 1 is opened, the entry is rewritten to name port X, and bank 1 is closed. Then B, with epoch 1, follows A on the same VC to the same destination.
+     - B is routed to X and does not leave before A leaves Y, and A leaves once Y's credits return. ``ROUTE_VERSION`` does not change.

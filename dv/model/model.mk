@@ -13,7 +13,7 @@ MODEL_RUNS := model-credit model-order model-order-buf3 model-order-columns \
 	model-remap-drain-flap model-remap-first model-remap-first-snapshot \
 	model-remap-first-snapshot-flap model-remap-until model-remap-until-snapshot \
 	model-remap-until-snapshot-flap model-order-remap model-order-epoch-version \
-	model-order-epoch
+	model-order-epoch model-order-rewrite-bank model-order-rewrite
 
 .PHONY: model $(MODEL_RUNS)
 
@@ -104,3 +104,17 @@ model-order-epoch-version:
 model-order-epoch:
 	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_epoch pass \
 	  $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 SEGMENT_RULE=1
+
+# The standby bank is also opened and closed, and may be rewritten while open. Link
+# changes are left out, because with them model-order-rewrite took more than five
+# minutes.
+REWRITE_BASE := $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 ALLOW_BANK_CMD=1 ALLOW_LINK=0
+
+model-order-rewrite-bank:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_rewrite_bank \
+	  "class 0 order broken at the router" \
+	  $(REWRITE_BASE) SEGMENT_RULE=1
+
+model-order-rewrite:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_rewrite pass \
+	  $(REWRITE_BASE) SEGMENT_RULE=2

@@ -24,6 +24,8 @@ const
   ALLOW_ENABLE : 1;
   ALLOW_LINK : 1;
   ALLOW_EPOCH : 1;
+  -- open and close of the standby bank, which may rewrite its entry
+  ALLOW_BANK_CMD : 0;
 
   -- 0: one ordered list per input VC, 1: lists per VC and target column
   LIST_DESIGN : 0;
@@ -35,8 +37,9 @@ const
   FENCE_MARK : 1;
   -- header fence: 0 waits for the old VC to be empty, 1 waits for a snapshot of it
   SNAPSHOT : 1;
-  -- class 0 segment steps on 0: another route version, 1: another version or bank
-  SEGMENT_RULE : 1;
+  -- class 0 segment steps on 0: another route version, 1: another version or bank,
+  -- 2: also a bank state change since the last decision
+  SEGMENT_RULE : 2;
 
   VMAX : CHANGES;
   EXTRA_MAX : 2 * BUF + CHANGES;
@@ -52,7 +55,8 @@ type
   vc_t : 0 .. 1;
   list_t : 0 .. 1;
   pick_t : 0 .. PICKS;
-  event_t : enum { EV_NONE, EV_ENABLE_X, EV_ENABLE_Y, EV_LINK_X, EV_LINK_Y, EV_EPOCH, EV_REMAP, EV_ABORT };
+  event_t : enum { EV_NONE, EV_ENABLE_X, EV_ENABLE_Y, EV_LINK_X, EV_LINK_Y, EV_EPOCH, EV_OPEN,
+                   EV_CLOSE, EV_CLOSE_NEW, EV_REMAP, EV_ABORT };
   ver_t : 0 .. VMAX;
   bank_t : 0 .. 1;
   tag_t : 0 .. VMAX + EXTRA_MAX;
@@ -123,14 +127,17 @@ type
     -- Two tags of an input are equal exactly when the design's segments are.
     extra : array [in_t] of 0 .. EXTRA_MAX;
     last_bank : array [in_t] of bank_t;
+    bank_moved : array [in_t] of boolean;
 
     -- switch toward each output
     sw : array [in_t] of array [port_t] of sw_t;
 
-    -- usable mask, epoch and route version
+    -- usable mask, banks and route version
     enabled : array [port_t] of boolean;
     link : array [port_t] of boolean;
     epoch : bank_t;
+    standby_open : boolean;
+    entry : array [bank_t] of port_t;
     version : ver_t;
     changes_left : 0 .. CHANGES;
 
@@ -290,11 +297,11 @@ begin
   return usable(PORT_X) | usable(PORT_Y);
 end;
 
--- the destination hashes to X in bank 0 and to Y in bank 1 when both are usable
+-- the destination's entry names X in bank 0 and Y in bank 1 until a bank is rewritten
 function route_port(b : bank_t) : port_t;
 begin
   if usable(PORT_X) & usable(PORT_Y) then
-    return (b = 0) ? PORT_X : PORT_Y;
+    return s.entry[b];
   elsif usable(PORT_X) then
     return PORT_X;
   else
@@ -302,23 +309,37 @@ begin
   end;
 end;
 
--- a header from another router keeps its epoch, one from an endpoint takes the active bank
+-- A header from another router keeps its epoch unless that bank is open, and one from
+-- an endpoint takes the active bank.
 function route_bank(p : upkt_t) : bank_t;
 begin
-  return (ALLOW_HDR_EPOCH = 1) ? p.epoch : s.epoch;
+  if ALLOW_HDR_EPOCH = 0 then
+    return s.epoch;
+  elsif s.standby_open & p.epoch != s.epoch then
+    return s.epoch;
+  else
+    return p.epoch;
+  end;
 end;
 
 -- Without header epochs the bank moves only at a commit, which steps the version too,
 -- so the bank of the last decision is kept only with them.
 procedure segment_step(var n : state_t; i : in_t; b : bank_t);
+  var step : boolean;
 begin
-  if SEGMENT_RULE = 1 & ALLOW_HDR_EPOCH = 1 then
+  step := false;
+  if SEGMENT_RULE >= 1 & ALLOW_HDR_EPOCH = 1 then
     if !isundefined(n.last_bank[i]) then
-      if n.last_bank[i] != b then
-        n.extra[i] := n.extra[i] + 1;
-      end;
+      step := n.last_bank[i] != b;
     end;
     n.last_bank[i] := b;
+  end;
+  if SEGMENT_RULE = 2 & n.bank_moved[i] then
+    step := true;
+    n.bank_moved[i] := false;
+  end;
+  if step then
+    n.extra[i] := n.extra[i] + 1;
   end;
 end;
 
@@ -679,6 +700,17 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
       n.epoch := 1 - s.epoch;
       n.version := s.version + 1;
       n.changes_left := s.changes_left - 1;
+    case EV_OPEN, EV_CLOSE, EV_CLOSE_NEW:
+      n.standby_open := ev = EV_OPEN;
+      if ev = EV_CLOSE_NEW then
+        n.entry[1 - s.epoch] := 1 - s.entry[1 - s.epoch];
+      end;
+      n.changes_left := s.changes_left - 1;
+      if SEGMENT_RULE = 2 then
+        for i : in_t do
+          n.bank_moved[i] := true;
+        end;
+      end;
     case EV_REMAP:
       n.remaps_left := s.remaps_left - 1;
       if REMAP_MODE = 0 then
@@ -729,6 +761,7 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
       end;
       if n.inflight[i] = 0 & list_total_of(n, i) = 0 then
         undefine n.last_bank[i];
+        n.bank_moved[i] := false;
       end;
     end;
 
@@ -796,10 +829,28 @@ ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
   end;
 
   rule "clock with an epoch commit"
-    !s.drain & ALLOW_EPOCH = 1 & s.changes_left > 0 & choices_ok(a0, e0, a1, e1, px, py, pr)
+    !s.drain & ALLOW_EPOCH = 1 & s.changes_left > 0 & !s.standby_open
+    & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
     clock(a0, e0, a1, e1, EV_EPOCH, px, py, pr);
+  end;
+
+  rule "clock with a bank open"
+    !s.drain & ALLOW_BANK_CMD = 1 & s.changes_left > 0 & !s.standby_open
+    & choices_ok(a0, e0, a1, e1, px, py, pr)
+  ==>
+  begin
+    clock(a0, e0, a1, e1, EV_OPEN, px, py, pr);
+  end;
+
+  ruleset rewrite : boolean do
+    rule "clock with a bank close"
+      !s.drain & s.changes_left > 0 & s.standby_open & choices_ok(a0, e0, a1, e1, px, py, pr)
+    ==>
+    begin
+      clock(a0, e0, a1, e1, rewrite ? EV_CLOSE_NEW : EV_CLOSE, px, py, pr);
+    end;
   end;
 
   rule "clock with a remap request"
@@ -858,6 +909,7 @@ begin
     s.next_age[i] := 0;
     s.extra[i] := 0;
     undefine s.last_bank[i];
+    s.bank_moved[i] := false;
     for o : port_t do
       s.sw[i][o].n := 0;
       undefine s.sw[i][o].e;
@@ -868,6 +920,9 @@ begin
     s.link[o] := true;
   end;
   s.epoch := 0;
+  s.standby_open := false;
+  s.entry[0] := PORT_X;
+  s.entry[1] := PORT_Y;
   s.version := 0;
   s.changes_left := CHANGES;
   s.map_vc := 0;
