@@ -117,7 +117,7 @@ TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconf
 # Known failing tests, each listed in doc/known_issues.rst. They still run to a verdict
 # and print their figures. Their failure is reported and does not stop the suite, but a
 # crash or a time-out still fails it.
-TOP_XFAIL := bank_reuse bank_reuse_early
+TOP_XFAIL :=
 # CI runs every test of TOP_TESTS once at RADIX 4, where a run takes seconds, and the
 # throughput figure over the same 20,000-cycle window. The RADIX 16 build takes about
 # 14 minutes of processor time and its runs 15 more, which a two-core CI cannot give,
