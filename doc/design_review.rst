@@ -346,7 +346,7 @@ the turns fix.
      - Software reading the epoch flags one router at a time can miss a packet of the old epoch moving from an unread router to one already read, and reopen the bank under it.
      - medium
      - Bank reuse reads ``EPOCH_SEEN`` and ``EPOCH_PRESENT`` on every router in two passes, the second more than the longest link delay plus 16 cycles after the first.
-     - software rule in the interface. ``bank_reuse`` in ``make test-top`` runs it under traffic with modelled neighbour routers and ``bank_reuse_early`` breaks it, both known failures on class 0 order (``doc/known_issues.rst``)
+     - software rule in the interface. ``bank_reuse`` in ``make test-top`` runs it under traffic with modelled neighbour routers and ``bank_reuse_early`` breaks it
    * - P6
      - Three meetings had no stated outcome: the drain ending in the cycle of the time-out, a role write in the commit cycle, and ``ROLE_STATUS`` while a change is pending.
      - low
@@ -1030,4 +1030,44 @@ microarchitecture, with the cases worked by hand against the RTL.
      - low
      - Stated as a cost, with the bound of AGE_T3 + NLISTS - 1 packets of the holding list.
      - ``vc_mix`` in ``make test-inport`` measures at most 1 packet of the holding list per wait against 51 at radix 4. No run comes near the bound
+
+Class 0 segment and table banks
+-------------------------------
+
+The segment rule of class 0 order was found short after the RTL was built:
+the segment moved on only with the route version, but a header from another
+router is routed with the bank of its epoch. The mend (``doc/architecture.rst``,
+Class 0 ordering inside the router) was reviewed against the requirements,
+the microarchitecture and its RTL, with the cases below worked by hand, and
+B1 and B2 were then run in the Murphi ordering model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1
+     - Terminal entry 20 names port 0 in bank 0 and port 1 in bank 1, both banks closed. Port 0 holds no credit of VC 0. Packet A (class 0, VC 0, epoch 0) from a local input is routed with bank 0 to port 0 and waits. Packet B, same input, VC and destination with epoch 1, is routed with bank 1 to port 1 under the same tag and leaves first.
+     - high
+     - The segment also moves on at a decision routed with the other bank than the VC's previous class 0 decision.
+     - ``bank_epoch_order`` (both epoch orders, RADIX 4 and 16) and ``bank_reuse``, ``bank_reuse_early`` and ``epoch_mix`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport``, ``make model-order-epoch`` (``model-order-epoch-version`` shows the reorder under the old rule)
+   * - B2
+     - A (epoch 1) is routed with standby bank 1 to port 0 and waits. Bank 1 is opened, entry 20 rewritten to port 1 and closed, and no class 0 header of the VC is routed meanwhile. B (epoch 1) reads the rewritten bank 1 in the same route version and bank as A and leaves first.
+     - high
+     - The segment also moves on when a bank state has changed between the first route cycles of the two decisions. A bank is rewritten only while open.
+     - ``bank_rewrite_order`` and ``restamp_order`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport`` (the change in, one cycle before and one cycle after a header's first route cycle), ``make model-order-rewrite`` (``model-order-rewrite-bank`` shows the reorder without the step)
+   * - B3
+     - A for group 5, router 3, terminal 20 goes by the terminal table to a port without credits. ``OWN_ID`` is written to group 6, and B for the same destination goes by the group table to a global port and leaves first. ``OWN_ID`` writes step no route version.
+     - medium
+     - The same step for a change of ``OWN_ID``. The interface now states when a write reaches the headers being routed (Requests that meet).
+     - ``own_id_order`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport``. Not in the Murphi model
+   * - B4
+     - One neighbour forwards class 0 headers of one VC with epochs 0, 1, 0, 1 during a fabric-wide commit, to outputs with credits, and both banks hold the same entries for the destinations. Every decision steps the segment, so each header waits until the VC's older class 0 packets have left the switch, although no route changed.
+     - medium
+     - None in this release. The cost is stated in the microarchitecture and measured. Reading the same entry in both banks and letting a decision whose two entries agree keep its segment would remove it, but needs a second lookup per class 0 header in the route unit.
+     - ``epoch_rate`` in ``make test-top`` (the rate with alternating epochs), listed in ``doc/known_issues.rst``
 

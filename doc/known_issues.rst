@@ -4,11 +4,9 @@ Known issues
 This is the one list of what is failing, unmet or weak in this tree. Each
 line gives the reason. A release needs every feature built, its targets met
 and no known data corruption or hang. Every feature of the requirements is
-built. Two top-level tests of CI, ``bank_reuse`` and ``bank_reuse_early``,
-are known failures on class 0 order (Known failing tests), which is a data
-fault that a release must not have. This tree is not a release for that
-fault and because timing at 450 MHz is not closed: after synthesis at radix
-64 the input port misses setup by 323 ps, the tile by 163 ps and the output
+built, and no top-level test is a known failure. This tree is not a release
+because timing at 450 MHz is not closed: after synthesis at radix 64 the
+input port misses setup by 323 ps, the tile by 163 ps and the output
 port by 100 ps, and the top level misses removal at a unit reset pin by 3 ps
 before layout. At radix 16 every part and the departure network's glue are
 laid out clean, and the glue of the other split units and the router itself
@@ -71,31 +69,6 @@ Unmet targets and checks
 Known failing tests
 -------------------
 
-``bank_reuse`` and ``bank_reuse_early`` fail on the scoreboard's class 0
-order check, and on nothing else. An input tags class 0 decisions with a
-segment that moves on only when this router's ``ROUTE_VERSION`` steps
-(interface, Class 0 order). The headers that a neighbour sends after its own
-commit name the new bank, and those it sent before name the old one, so two
-class 0 packets of one input VC and destination can be routed with different
-banks, and so to different ports, in one segment, and the younger one can
-leave first. The interface states the order without that exception. For
-example, on seed 3 of ``bank_reuse`` (``make TOP_SEED=3
-top-run-r4-bank_reuse``), which follows the reuse rule, bank 0 is closed with
-new entries in cycle 7257 and our commit is taken in 7294, and neighbour 2
-stamps bank 1 until cycle 7374. Packet 4473 (class 0, input 2, VC 0,
-terminal 0 of our router, epoch 1) is on the input pins in 7325 and is routed
-with bank 1 to port 3. Packet 4516, same input, VC and destination with epoch
-0, is on the pins in 7385 and is routed with bank 0 to port 0. It leaves in
-7400, and 4473 leaves in 7423. No command or port change comes between the
-two headers. Stepping the segment also when a class 0 decision uses another
-bank than the previous one of its VC, or when a header is re-stamped, would
-order them. In ``bank_reuse_early`` (seed 1, cycles 5191 to 5521) the same
-happens between a header of the rewritten bank 1 and a later one of bank 0.
-``bank_reuse`` fails on seeds 3, 5 and 6 and passes on seeds 1, 2 and 4,
-``bank_reuse_early`` fails on seeds 1 and 4 and passes on 2, 3, 5 and 6, and
-both stay in ``TOP_XFAIL``, so a later fault of their other checks would not
-stop ``make test-top`` either.
-
 ``reset_link_up`` failed until a port counted a
 link that is still up as reset ends as down until it had been low (interface,
 Reset). Before that, with the link taken low 12 cycles after ``rvr_link_en``
@@ -119,10 +92,8 @@ are given under Unmet targets and checks. The output port's allocator with its
 credit unit (45,355 cells at radix 16) is split into two parts of 29,053 and
 11,523 cells, so no part of the output port is over 40,000 cells.
 
-``TOP_XFAIL`` in ``dv/top/top.mk`` holds ``bank_reuse`` and
-``bank_reuse_early``, and every other top-level test of CI passes at RADIX 4
-(``make -j2 test-top`` on commit 9f950f0, 76 runs and the link model
-self-test).
+``TOP_XFAIL`` in ``dv/top/top.mk`` is empty, and every top-level test of CI
+passes at RADIX 4 (CI run time, ``doc/verification.rst``).
 ``vc_class_mix``,
 ``reset_link_up`` and ``misroute_dest`` failed on the tree before their
 mends and pass, and ``column_held`` checks the column loop figures that the

@@ -42,7 +42,7 @@ Built and tested in this release:
 - link-enable outputs held low in reset and until the group tables are cleared, and a link that stays up through a reset counted as down, with its link enable low, until it has gone down, so that it opens no session
 - coverage in CI: line and branch coverage of the RTL and the test plan's cover points, with a format check of every RTL file against Verible in `make lint`, read with `verilator_coverage` from the runs of `make test` (`make coverage`)
 
-This tree is not a release. Two top-level tests of class 0 order across a neighbour's bank commit fail (`bank_reuse`, `bank_reuse_early`, listed in `TOP_XFAIL`): a class 0 flow whose headers name the old bank and then the new one can be reordered, which is a data fault. Timing is not closed at radix 64: after synthesis the input port misses setup by 323 ps, the tile by 163 ps and the output port by 100 ps, and the top level misses removal at a unit reset pin by 3 ps before layout. At radix 16 every part and the departure network's glue are laid out clean, and the glue of the other split units and the router itself have no layout. `doc/known_issues.rst` lists every open point.
+This tree is not a release, because timing is not closed at radix 64: after synthesis the input port misses setup by 323 ps, the tile by 163 ps and the output port by 100 ps, and the top level misses removal at a unit reset pin by 3 ps before layout. At radix 16 every part and the departure network's glue are laid out clean, and the glue of the other split units and the router itself have no layout. `doc/known_issues.rst` lists every open point.
 
 ## Measured results
 
