@@ -32,7 +32,7 @@ without reading the RTL.
    * - ``dv/top/rvr_tb_tests_iface.svh``
      - cycle figures of the interface at the pins: what a port sends after its link falls, the delay of a credit excess to its interrupt, exact credit returns and the time of a remap walk
    * - ``dv/top/rvr_tb_tests_events.svh``
-     - bank reuse under traffic with the neighbour routers' epoch flags, and the order of the ingress events against ``IRQ_STATUS`` bit 1
+     - bank reuse under traffic with the neighbour routers' epoch flags, the class 0 rate across epoch changes, and the order of the ingress events against ``IRQ_STATUS`` bit 1
    * - ``dv/top/rvr_tb_pkg.sv``
      - packets and CRC-32, the reference model, the scoreboard and the per-port link controls
    * - ``dv/bfm/rvr_link_bfm.sv``
@@ -863,6 +863,9 @@ legal.
    * - ``framing_idle``
      - three cases on an idle terminal input with the same checks and bound: a stray flit alone (bit 1 within 5 cycles), a stray flit on VC 3 right behind 20 stomped one-flit packets on it (within 6), and the cut of ``framing_cut`` alone (within 7)
      - the stated delay of bit 1 with no, one and two lower-code events ahead
+   * - ``epoch_rate``
+     - the class 0 rate of one input VC across epoch changes (interface, Class 0 order). VC 0 of the first local port sends 192 class 0 packets back to back with a minimal routing word (phase 0, local flag set), as a router of our group forwards them, to the last terminal port, or in turn to the last and the first terminal port. Both banks are closed and hold the entries of the bring-up, so each destination has the same exit in both, and every link model returns credits at once. The headers carry epoch 0 throughout (pattern a), epochs 0 and 1 in turn (b), or an epoch that changes every 8 headers (c), each with 1-flit and with 9-flit packets, twelve streams in all. The rate is taken at the output pins from the header of packet 48 to the last header out, and the cycles that each epoch change adds to pattern a's time are printed. Every packet must leave with its epoch's bank in the routing word, class 0 in order per destination, and pattern a with one destination must run at one flit per cycle at both lengths (the single-flow rate, architecture, Read pipeline). The specification gives no rate for patterns b and c, so they are printed and not checked
+     - a class 0 segment step on every header and on every eighth, with identical banks
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -1155,8 +1158,9 @@ follow from bit 8 staying set. The copy's RTL was opened only to plant the fault
 Faults for the event tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests of ``rvr_tb_tests_events.svh`` were each run on a throwaway copy of
-the testbench with one deliberate fault in its expectation, chosen by
+The tests of ``rvr_tb_tests_events.svh`` other than ``epoch_rate``, which
+has had no such run, were each run on a throwaway copy of the testbench with
+one deliberate fault in its expectation, chosen by
 ``+EXPECT_FAULT=n`` in the copy only. These are test bugs made on purpose to
 show that each test can fail, and they are not in the project. The copy was
 built at RADIX 4 without coverage (``make BUILD=<copy>/build COVERAGE=0
@@ -1355,12 +1359,82 @@ Measured figures
      - 19 cycles for each port beyond the first at RADIX 4 and 16, met; one port 6 cycles from the command to ``rvr_irq_reconfig``, which the interface does not state, and all 16 ports 291 cycles
      - ``top-run-r4-remap_walk``, 23 walks over 1 to 4 ports, and ``top-run-r16-remap_walk`` (outside CI, in ``make test-top-r16``), 71 walks over 1 to 16 ports
 
+Class 0 rate across epoch changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A class 0 decision routed with the other bank than the VC's previous one
+starts a new segment, so its packet enters the switch only after the VC's
+older class 0 packets have left it. A neighbour that forwards packets of
+both epochs on one VC while the fabric commits therefore slows that VC, even
+when both banks hold the same entries. ``make top-run-r4-epoch_rate`` measures
+it at RADIX 4 with 128-flit buffers. The table gives flits per cycle at the
+output pins over 143 packets, before the segment step on a bank change
+(commit e2fad78) and with it (commit 380b58d), and the cycles that each epoch
+change adds. The two destinations are on different outputs.
+
+.. list-table:: Class 0 rate of one input VC across epoch changes
+   :header-rows: 1
+   :widths: 22 12 14 14 14 24
+
+   * - epochs of consecutive headers
+     - length
+     - destinations
+     - before
+     - after
+     - cycles per epoch change (after)
+   * - all 0 (a)
+     - 1 flit
+     - 1 or 2
+     - 1.000
+     - 1.000
+     - none
+   * - 0, 1, 0, 1 (b)
+     - 1 flit
+     - 1 or 2
+     - 1.000
+     - 0.084
+     - 11.0
+   * - changing every 8 (c)
+     - 1 flit
+     - 1 or 2
+     - 1.000
+     - 0.432
+     - 11.1
+   * - all 0 (a)
+     - 9 flits
+     - 1 or 2
+     - 1.000
+     - 1.000
+     - none
+   * - 0, 1, 0, 1 (b)
+     - 9 flits
+     - 1 or 2
+     - 1.000
+     - 0.450
+     - 11.0
+   * - changing every 8 (c)
+     - 9 flits
+     - 1 or 2
+     - 1.000
+     - 0.873
+     - 11.0
+
+One and two destinations give the same figures, and so do seeds 1 to 3.
+Each change costs about 11 cycles whatever the packet length. With a change
+at every header, 143 one-flit packets take 1,711 cycles instead of 143, and
+143 9-flit packets 2,861 instead of 1,287, so a stream that changes epoch
+every k headers of L flits runs at about kL / (kL + 11) flits per cycle.
+Only pattern a with one destination has a target, the single-flow rate of one
+flit per cycle, and it is met. The specification states no rate for patterns
+b and c.
+
 Results
 -------
 
 Each row names its commit or tree and its seeds, seed 1 where none is given.
-The rows down to the five event tests ran on this tree's RTL, and the rows
-below them on earlier trees, as each says.
+The first row ran on the RTL of commit 380b58d, the rows from there down to
+the five event tests on the RTL of commit e2fad78, and the rows below them on
+earlier trees, as each says.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -1368,6 +1442,8 @@ below them on earlier trees, as each says.
 
    * - run
      - result
+   * - ``make TOP_SEED=<n> top-run-r4-epoch_rate`` for seeds 1, 2 and 3 on the instrumented RADIX 4 build of commit 380b58d, and seed 1 on the same build of commit e2fad78 with this test added
+     - pass on both. The figures are those of Class 0 rate across epoch changes, the same on every seed. Each build took 9 to 17 minutes of wall time and 465 to 500 s of user processor time beside other jobs, with a peak of 1.5 GB, and each run 35 to 42 s and at most 53 MB. No other test was run on these builds
    * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage

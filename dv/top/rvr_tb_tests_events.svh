@@ -970,11 +970,118 @@ task automatic test_framing_idle();
   frame_port = -1;
 endtask
 
+// ---------------------------------------------------------------- class 0 rate across epochs
+
+// One class 0 stream on VC 0 of a local input, as a neighbour sends it while
+// the fabric commits: its headers carry epochs in a set pattern, both banks
+// are closed and hold the same entries for the destinations, and every next
+// router returns credits at once. Pattern 0 keeps epoch 0, pattern 1
+// alternates 0 and 1, pattern 2 changes every EPOCH_RUN headers.
+localparam integer EPOCH_PACKETS = 192;
+localparam integer EPOCH_RUN = 8;
+
+function automatic int epoch_of(int pattern, int i);
+  case (pattern)
+    0: return 0;
+    1: return i % 2;
+    default: return (i / EPOCH_RUN) % 2;
+  endcase
+endfunction
+
+// Sends one stream and measures it at the output pins from the header of
+// packet EPOCH_PACKETS / 4 to the last header out. Returns the flits whose
+// headers left in that window, its length in cycles and the epoch changes
+// between consecutive headers of the measured packets.
+task automatic epoch_stream(int src, int dests[$], int pattern, int len, output int flits,
+                            output longint unsigned cycles, output int changes);
+  rvr_packet stream[$];
+  int first = EPOCH_PACKETS / 4;
+  longint unsigned t0;
+  longint unsigned t1 = 0;
+  for (int i = 0; i < EPOCH_PACKETS; i++) begin
+    bit [31:0] rw = make_rw(0, 1, 0, 0, epoch_of(pattern, i), 1);
+    stream.push_back(sb.make(src, 0, 0, len, direct_dest[dests[i%dests.size()]], rw));
+    port_ctl(src).send(stream[i]);
+  end
+  foreach (stream[i]) wait_delivered(stream[i], 40 * EPOCH_PACKETS * MAX_PKT);
+  wait_idle();
+
+  flits = 0;
+  cycles = 0;
+  changes = 0;
+  foreach (stream[i])
+    if (!stream[i].delivered || !exit_cycle.exists(stream[i].id)) begin
+      tb_error($sformatf("epoch_rate: packet %0d (pattern %0d, length %0d) not delivered",
+                         stream[i].id, pattern, len));
+      return;
+    end
+  t0 = exit_cycle[stream[first].id];
+  foreach (stream[i]) if (exit_cycle[stream[i].id] > t1) t1 = exit_cycle[stream[i].id];
+  foreach (stream[i]) begin
+    longint unsigned t = exit_cycle[stream[i].id];
+    if (t >= t0 && t < t1) flits += len;
+    if (i > first && epoch_of(pattern, i) != epoch_of(pattern, i - 1)) changes++;
+  end
+  cycles = t1 - t0;
+endtask
+
+task automatic test_epoch_rate();
+  string names[3] = '{"a (epoch 0)", "b (0,1,0,1)", "c (every 8)"};
+  int lengths[2] = '{1, MAX_PKT};
+  int src = local_ports[0];
+  int far_term = term_ports[term_ports.size()-1];
+  int dests[$];
+  int flits;
+  longint unsigned cycles;
+  int changes;
+  real rate;
+  real base_per_flit;
+  real per_change;
+  string noun;
+  calm_links();
+
+  // both banks closed, with the same terminal entries
+  ut.check_bank_status();
+  for (int b = 0; b < BANKS; b++)
+    if (model.bank_state[b] == BANK_OPEN) tb_error($sformatf("epoch_rate: bank %0d is open", b));
+  foreach (term_ports[t])
+    if (model.term_tbl[0][t] != model.term_tbl[1][t])
+      tb_error($sformatf("epoch_rate: the banks differ in terminal entry %0d", t));
+
+  foreach (lengths[l])
+    for (int ndest = 1; ndest <= 2; ndest++) begin
+      dests.delete();
+      dests.push_back(far_term);
+      if (ndest == 2) dests.push_back(term_ports[0]);
+      noun = "destination";
+      if (ndest == 2) noun = "destinations";
+      base_per_flit = 0.0;
+      for (int pattern = 0; pattern < 3; pattern++) begin
+        epoch_stream(src, dests, pattern, lengths[l], flits, cycles, changes);
+        if (cycles == 0 || flits == 0) continue;
+        rate = real'(flits) / real'(cycles);
+        if (pattern == 0) base_per_flit = real'(cycles) / real'(flits);
+        per_change = changes == 0 ? 0.0 :
+            (real'(cycles) - base_per_flit * real'(flits)) / real'(changes);
+        $display("epoch_rate: pattern %s, %0d-flit, %0d %s: %0d flits in %0d cycles, %0.3f flits per cycle, %0d epoch changes, %0.1f cycles per change",
+                 names[pattern], lengths[l], ndest, noun, flits, cycles, rate, changes,
+                 per_change);
+
+        // the single-flow rate of the interface, one flit per cycle at every length
+        if (pattern == 0 && ndest == 1 && rate < 1.0)
+          tb_error($sformatf("epoch_rate: %0d-flit stream with every header of epoch 0 at %0.3f flits per cycle, one expected",
+                             lengths[l], rate));
+      end
+    end
+  $display("epoch_rate: input %0d VC 0 to port %0d and to ports %0d and %0d, %0d packets a run, measured from packet %0d",
+           src, far_term, far_term, term_ports[0], EPOCH_PACKETS, EPOCH_PACKETS / 4);
+endtask
+
 // ---------------------------------------------------------------- dispatch
 
 function automatic bit events_test_known(string test);
   return test inside {"bank_reuse", "bank_reuse_early", "framing_stream", "framing_cut",
-                      "framing_idle"};
+                      "framing_idle", "epoch_rate"};
 endfunction
 
 function automatic int events_test_id(string test);
@@ -984,6 +1091,7 @@ function automatic int events_test_id(string test);
     "framing_stream": return 55;
     "framing_cut": return 56;
     "framing_idle": return 57;
+    "epoch_rate": return 58;
     default: return 0;
   endcase
 endfunction
@@ -1015,5 +1123,11 @@ end
 initial begin
   wait (ctrl_request == 57);
   test_framing_idle();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 58);
+  test_epoch_rate();
   ctrl_finished++;
 end
