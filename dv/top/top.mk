@@ -106,7 +106,7 @@ TOP_SWITCH_TESTS := vc_class_mix column_held
 TOP_IFACE_TESTS := link_fall_credit link_fall_flit excess_irq excess_exact remap_walk
 # tests of rvr_tb_tests_events.svh
 TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle \
-  bank_epoch_order
+  bank_epoch_order epoch_rate
 # tests of rvr_tb_tests_order.svh
 TOP_ORDER_TESTS := bank_rewrite_order restamp_order own_id_order
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
