@@ -2679,11 +2679,20 @@ bit, which the next decision of that VC reads as a new segment. A head that
 is routed again takes the segment that a new decision would take in the same
 cycle.
 
-The steps cost order only where the route state really moved. In steady
-traffic none of the three rules fires. While a neighbour's sources stamp
-both banks, each change of epoch between consecutive class 0 headers of a VC
-makes the later one wait until the older packets of that VC have left the
-switch. The remap fence counts, the session rule and the drop accounting do
+In steady traffic none of the three rules fires. Each step makes the
+decision's packet wait until the older class 0 packets of its VC have left
+the switch, and the bank rule steps whether or not the two banks differ for
+the destination. While a neighbour forwards headers of both epochs on one VC,
+which lasts from the first to the last router's commit of a fabric-wide
+change plus the stragglers of the old epoch, every change of epoch between
+consecutive class 0 headers of the VC costs 11 cycles to idle outputs. An
+alternating stream of one-flit packets runs at 0.084 flits per cycle, and of
+9-flit packets at 0.450, and a stream that changes epoch every k headers of
+L flits at about kL / (kL + 11) (``epoch_rate`` in ``make test-top``). A
+bank command or an ``OWN_ID`` write costs one such wait per VC. Reading the
+entry of the other bank as well, and keeping the segment when the two agree,
+would remove most of the cost, but it needs a second lookup per class 0
+header and is not built. The remap fence counts, the session rule and the drop accounting do
 not read the segment, so the extra steps leave them as they are. The list
 manager's sticky bit, which closes a VC's fence once its segment has moved
 2,048 past the tag in flight, can close sooner, and that only makes a head

@@ -63,6 +63,8 @@ Unmet targets and checks
      - Early in development one radix-4 random run fired ``a_rsv_bound`` (more than 9 reserved credits returned on one VC). It did not come back in a sweep of ``random`` over seeds 1 to 600 at radix 4 and seeds 2 to 51 at radix 16 with every checker bound, nor in the 1,140 radix-4 runs of ``make sweep-top`` over seeds 22 to 211 on commit a1ebada, nor in the 600 runs over seeds 2 to 101 on commit 82f1578 (``doc/verification.rst``, Checker seed sweep), and it is not attributed.
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Of the input port only the credit return and the list manager's row lane gate are proved.
+   * - class 0 rate while headers of both epochs arrive
+     - An input steps a VC's class 0 segment at every decision that reads the other bank than the one before, so while a neighbour forwards class 0 headers of both epochs on one VC during a fabric-wide commit, each change of epoch waits for the VC's older class 0 packets to leave the switch, even where both banks name the same port. ``epoch_rate`` in ``make test-top`` measures 11 cycles per change to idle outputs, 0.084 flits per cycle for alternating one-flit packets and 0.450 for 9-flit packets, against 1.000 with one epoch. The specification sets no rate for this case. Reading both banks for a class 0 header would remove most of the cost and is not built (``doc/design_review.rst``, B4).
    * - ordering model size
      - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap or the session fence. The ordering model has no ``OWN_ID``, so the segment step for an ``OWN_ID`` change is not model-checked, and it takes a bank state change at the next decision rather than through the ordering unit's two-cycle delay. Header epochs and bank commands run only at the sizes of ``model-order``, and bank commands without link changes.
 
