@@ -970,11 +970,246 @@ task automatic test_framing_idle();
   frame_port = -1;
 endtask
 
+// ---------------------------------------------------------------- epoch mix
+
+// Both banks closed and holding other exits for a few destinations, and every
+// neighbour header of any class naming either bank at random, so consecutive
+// class 0 headers of one input VC and destination are often routed with
+// different banks while the older one still waits for its output. Software
+// also opens, rewrites, closes and commits the standby bank under traffic.
+localparam integer MIX_TERMS_MAX = 3;
+localparam integer MIX_ROUTERS = 3;
+localparam integer MIX_GROUPS = 3;
+localparam integer MIX_KINDS = 3;
+localparam integer MIX_C0_VCS = 2;
+localparam integer MIX_C0_PCT = 70;
+localparam integer MIX_LOAD = 60;
+localparam integer MIX_QUEUE = 3;
+localparam integer MIX_ROUNDS = 4;
+
+int mix_terms;
+int mix_port[BANKS][MIX_KINDS][MIX_TERMS_MAX];
+bit mix_stalls_on;
+bit mix_stalls_done;
+bit mix_watch;
+
+// consecutive class 0 headers of one neighbour input, VC and destination
+int unsigned mix_last[bit [39:0]];
+longint unsigned mix_c0_heads;
+longint unsigned mix_pairs_apart;
+longint unsigned mix_pairs_inside;
+longint unsigned mix_pairs_split;
+longint unsigned mix_held;
+longint unsigned mix_rewrites;
+
+function automatic int mix_count(int kind);
+  return kind == 0 ? mix_terms : (kind == 1 ? MIX_ROUTERS : MIX_GROUPS);
+endfunction
+
+// outputs an entry of the kind can name: terminal ports, or ports to other routers
+function automatic void mix_ports_of(int kind, ref int ports[$]);
+  ports.delete();
+  if (kind == 0) foreach (term_ports[k]) ports.push_back(term_ports[k]);
+  else begin
+    foreach (local_ports[k]) ports.push_back(local_ports[k]);
+    foreach (global_ports[k]) ports.push_back(global_ports[k]);
+  end
+endfunction
+
+function automatic bit [19:0] mix_dest_of(int kind, int i);
+  case (kind)
+    0: return make_dest(OWN_GROUP, OWN_ROUTER, i);
+    1: return make_dest(OWN_GROUP, router_of_local(i), i);
+    default: return make_dest(group_of_global(i), i, 0);
+  endcase
+endfunction
+
+task automatic mix_write(int b, int kind, int i);
+  int one[$] = '{mix_port[b][kind][i]};
+  case (kind)
+    0: ut.tbl_write(TBL_TERMINAL, b, i, router_entry(one));
+    1: ut.tbl_write(TBL_ROUTER, b, router_of_local(i), router_entry(one));
+    default: ut.tbl_write(TBL_GROUP, b, group_of_global(i), group_entry(one));
+  endcase
+endtask
+
+// Bank b takes port (i + b + kind) of the entry's list, so every entry
+// differs between the banks.
+task automatic mix_fill(int b);
+  int ports[$];
+  bank_step(BANK_CMD_OPEN, b);
+  for (int kind = 0; kind < MIX_KINDS; kind++) begin
+    mix_ports_of(kind, ports);
+    for (int i = 0; i < mix_count(kind); i++) begin
+      mix_port[b][kind][i] = ports[(i+b+kind)%ports.size()];
+      mix_write(b, kind, i);
+    end
+  end
+  bank_step(BANK_CMD_CLOSE, b);
+endtask
+
+// some entries of open bank b move to a port that the other bank does not give them
+task automatic mix_rewrite(int b, int entries, int gap_lo, int gap_hi);
+  int ports[$];
+  for (int n = 0; n < entries; n++) begin
+    int kind = $urandom_range(MIX_KINDS - 1);
+    int i = $urandom_range(mix_count(kind) - 1);
+    int choice[$];
+    mix_ports_of(kind, ports);
+    foreach (ports[k]) if (ports[k] != mix_port[1-b][kind][i]) choice.push_back(ports[k]);
+    mix_port[b][kind][i] = pick(choice);
+    mix_write(b, kind, i);
+    mix_rewrites++;
+    repeat ($urandom_range(gap_lo, gap_hi)) @(posedge clk);
+  end
+endtask
+
+function automatic rvr_packet mix_packet(int src);
+  int cls = $urandom_range(99) < MIX_C0_PCT ? 0 : $urandom_range(1, CLASSES - 1);
+  int vc = cls == 0 ? $urandom_range(MIX_C0_VCS - 1) : cls * LEVELS + $urandom_range(LEVELS - 1);
+  int kind = $urandom_range(MIX_KINDS - 1);
+  bit [31:0] rw = '0;
+  if (role_of[src] != ROLE_TERMINAL)
+    rw = make_rw(PHASE_ONE_GLOBAL, 0, 1, OWN_GROUP, $urandom_range(1), $urandom_range(1, 3));
+  return sb.make(src, vc, cls, $urandom_range(1, MAX_PKT),
+                 mix_dest_of(kind, $urandom_range(mix_count(kind) - 1)), rw);
+endfunction
+
+task automatic mix_traffic();
+  while (bank_traffic_on) begin
+    foreach (active_ports[k]) begin
+      rvr_link_ctl c = port_ctl(active_ports[k]);
+      if (c.up && c.queued() < MIX_QUEUE && $urandom_range(99) < MIX_LOAD)
+        c.send(mix_packet(active_ports[k]));
+    end
+    @(posedge clk);
+  end
+endtask
+
+// one output at a time returns no credits for a while, so its packets wait
+task automatic mix_stalls();
+  while (mix_stalls_on) begin
+    int p = pick(active_ports);
+    repeat ($urandom_range(50, 400)) @(posedge clk);
+    if (!mix_stalls_on) break;
+    hold_credits(p, 1, 1);
+    mix_held++;
+    repeat ($urandom_range(100, 600)) @(posedge clk);
+    hold_credits(p, 0);
+  end
+  mix_stalls_done = 1;
+endtask
+
+// The pair counts read the routes that bank_note_in keeps. The younger
+// header's own route is worked out here, because that monitor may take the
+// same edge after this one.
+function automatic void mix_note_in(int p, int vc, flit_t h);
+  bit [31:0] rw = hdr_rw(h);
+  int unsigned id = h[95:64];
+  bit [39:0] key = {p[7:0], vc[7:0], 4'h0, hdr_dest(h)};
+  if (hdr_class(h) != 0 || h[127:96] != ~h[95:64]) return;
+  mix_c0_heads++;
+  if (mix_last.exists(key) && bank_routes.exists(mix_last[key])) begin
+    bank_route_t older = bank_routes[mix_last[key]];
+    if (older.in_epoch != rw[RW_EPOCH_BIT]) begin
+      mix_pairs_apart++;
+      if (!older.exited) begin
+        rvr_route_pred pr = model.predict(h, p, 0, bank_use(p, rw, model.bank_state, model.active_bank));
+        mix_pairs_inside++;
+        for (int k = 0; k < pr.n; k++)
+          if (pr.win[pr.port[k]] && older.n == 1 && older.port0 != pr.port[k]) mix_pairs_split++;
+      end
+    end
+  end
+  mix_last[key] = id;
+endfunction
+
+always @(posedge clk) begin
+  if (mix_watch && rst_n)
+    for (int p = 0; p < RADIX; p++)
+      if (in_flit_valid[p] && in_flit_head[p] && link_up[p] && role_of[p] != ROLE_TERMINAL)
+        mix_note_in(p, int'(in_flit_vc[p*VC_BITS+:VC_BITS]), in_flit_data[p*FLIT_BITS+:FLIT_BITS]);
+end
+
+task automatic test_epoch_mix();
+  longint unsigned delta[EVT_CODES];
+  longint unsigned got;
+  int standby;
+  randomize_links(1);
+  mix_terms = term_ports.size() < MIX_TERMS_MAX ? term_ports.size() : MIX_TERMS_MAX;
+  nb_ports.delete();
+  foreach (active_ports[k]) if (role_of[active_ports[k]] != ROLE_TERMINAL) nb_ports.push_back(active_ports[k]);
+
+  // both banks before traffic, the second one left standby
+  mix_fill(1 - model.active_bank);
+  bank_step(BANK_CMD_COMMIT, 0);
+  mix_fill(1 - model.active_bank);
+
+  bank_routes.delete();
+  bank_c0_last.delete();
+  bank_stamp_gen.delete();
+  mix_last.delete();
+  for (int b = 0; b < BANKS; b++) bank_exits[b] = 0;
+  for (int p = 0; p < RADIX; p++) bank_restamped_port[p] = 0;
+  bank_restamped = 0;
+  bank_window_heads = 0;
+  ut.read_all_evt(bank_evt_start);
+  bank_watch = 1;
+  mix_watch = 1;
+  bank_traffic_on = 1;
+  mix_stalls_on = 1;
+  mix_stalls_done = 0;
+  fork
+    mix_traffic();
+    mix_stalls();
+  join_none
+
+  // standby bank opened, partly rewritten, closed and committed under traffic
+  for (int round = 0; round < MIX_ROUNDS; round++) begin
+    repeat ($urandom_range(1500, 2500)) @(posedge clk);
+    standby = 1 - model.active_bank;
+    bank_step(BANK_CMD_OPEN, standby);
+    mix_rewrite(standby, $urandom_range(2, 6), 20, 120);
+    repeat ($urandom_range(200, 600)) @(posedge clk);
+    bank_step(BANK_CMD_CLOSE, standby);
+    repeat ($urandom_range(100, 800)) @(posedge clk);
+    bank_step(BANK_CMD_COMMIT, 0);
+  end
+  repeat (2000) @(posedge clk);
+
+  mix_stalls_on = 0;
+  wait (mix_stalls_done);
+  bank_finish("epoch_mix", delta);
+  mix_watch = 0;
+
+  // a re-stamp shows as a neighbour header leaving with the other epoch
+  if (delta[EVT_RESTAMP] != bank_restamped)
+    tb_error($sformatf("epoch_mix: RESTAMP grew by %0d, %0d headers left re-stamped",
+                       delta[EVT_RESTAMP], bank_restamped));
+  foreach (nb_ports[i]) begin
+    ut.read_cnt(nb_ports[i], 8 * EVT_RESTAMP, got);
+    if (got != bank_restamped_port[nb_ports[i]])
+      tb_error($sformatf("epoch_mix: port %0d CNT_EVT[RESTAMP] %0d, %0d of its headers left re-stamped",
+                         nb_ports[i], got, bank_restamped_port[nb_ports[i]]));
+  end
+  restamp_exact = 0;
+
+  $display("epoch_mix: %0d headers (%0d in a command window), %0d routed with bank 0 and %0d with bank 1, %0d re-stamped, %0d commits, %0d entries rewritten under traffic, %0d output stalls",
+           bank_routes.size(), bank_window_heads, bank_exits[0], bank_exits[1], bank_restamped,
+           MIX_ROUNDS, mix_rewrites, mix_held);
+  $display("epoch_mix: %0d class 0 neighbour headers; pairs of one input, VC and destination that named different banks: %0d, with the older still inside: %0d, and of those routed to different ports: %0d",
+           mix_c0_heads, mix_pairs_apart, mix_pairs_inside, mix_pairs_split);
+  if (mix_pairs_inside == 0)
+    tb_error("epoch_mix: no class 0 pair of different banks was in the router together, the case was not made");
+  if (bank_restamped == 0) tb_error("epoch_mix: no header of an open bank arrived");
+  if (bank_exits[0] == 0 || bank_exits[1] == 0) tb_error("epoch_mix: a bank routed no packet");
+endtask
+
 // ---------------------------------------------------------------- dispatch
 
 function automatic bit events_test_known(string test);
   return test inside {"bank_reuse", "bank_reuse_early", "framing_stream", "framing_cut",
-                      "framing_idle"};
+                      "framing_idle", "epoch_mix"};
 endfunction
 
 function automatic int events_test_id(string test);
@@ -984,6 +1219,7 @@ function automatic int events_test_id(string test);
     "framing_stream": return 55;
     "framing_cut": return 56;
     "framing_idle": return 57;
+    "epoch_mix": return 58;
     default: return 0;
   endcase
 endfunction
@@ -1015,5 +1251,11 @@ end
 initial begin
   wait (ctrl_request == 57);
   test_framing_idle();
+  ctrl_finished++;
+end
+
+initial begin
+  wait (ctrl_request == 58);
+  test_epoch_mix();
   ctrl_finished++;
 end

@@ -103,7 +103,7 @@ TOP_SWITCH_TESTS := vc_class_mix column_held
 # tests of rvr_tb_tests_iface.svh
 TOP_IFACE_TESTS := link_fall_credit link_fall_flit excess_irq excess_exact remap_walk
 # tests of rvr_tb_tests_events.svh
-TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle
+TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle epoch_mix
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
   misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS) \
