@@ -863,6 +863,9 @@ legal.
    * - ``framing_idle``
      - three cases on an idle terminal input with the same checks and bound: a stray flit alone (bit 1 within 5 cycles), a stray flit on VC 3 right behind 20 stomped one-flit packets on it (within 6), and the cut of ``framing_cut`` alone (within 7)
      - the stated delay of bit 1 with no, one and two lower-code events ahead
+   * - ``epoch_mix``
+     - class 0 order with neighbour headers of either bank (interface, Epochs and table banks and Class 0 order). Both banks get entries for up to three terminals of our router, three routers of our group and three other groups, one candidate each, and every entry names another port in bank 0 than in bank 1. Every input offers 60% load to these destinations, 70% of it class 0 on VCs 0 and 1 and the rest classes 1 to 3, with credit delays from 0 to 64 cycles and random gaps. Every header from a local or global port names bank 0 or 1 at random, which is legal because both banks are closed. One output at a time returns no credits for 100 to 600 cycles, 50 to 400 cycles apart, so that packets wait for it. Eight times, 1,500 to 2,500 cycles apart, software opens the standby bank, moves 2 to 6 of its entries to a port that the active bank does not give them, 20 to 120 cycles apart, closes it and commits, so headers that name the open bank meanwhile are re-stamped. ``OWN_ID`` is left alone. Every header is judged at the pins as in ``bank_reuse`` and the scoreboard checks class 0 order. Every packet must leave, no drop may be counted, and ``RESTAMP`` and each neighbour port's ``CNT_EVT[RESTAMP]`` must grow by exactly the neighbour headers that left with the other epoch. The test prints how many consecutive class 0 headers of one neighbour input, VC and destination named different banks, how many of those found the older packet still in the router, and how many of these the banks sent to different ports. It fails when the second count is zero
+     - class 0 headers of one VC routed with both banks in one route version while the older one waits, a bank opened, rewritten, closed and committed between class 0 headers of a VC
 
 ``make test-top`` builds RADIX 4 and 16 once each and runs, on seed 1, every
 test above but ``throughput`` on the RADIX 4 build, the tests of
@@ -1368,6 +1371,8 @@ below them on earlier trees, as each says.
 
    * - run
      - result
+   * - ``epoch_mix`` on the instrumented RADIX 4 build, seeds 1 to 6 with the RTL of commit e2fad78 and seeds 1 to 10 with this tree's RTL, which steps the class 0 segment as in commit 380b58d, each run with the plusargs of ``make TOP_SEED=<n> top-run-r4-epoch_mix``, and ``make top-run-r16-epoch_mix`` with this tree's RTL
+     - With the RTL of commit e2fad78 all six seeds fail on the scoreboard's class 0 order check alone and stop at the error limit, the first error between cycles 1,577 and 2,217. On seed 1, class 0 packet 117 from global input 2 on VC 0 for group 39, router 1, terminal 0 names bank 1, is on the input pins in cycle 1671 and leaves port 1 in 2217, while packet 128 of the same input, VC and destination names bank 0, comes in at 1711 and leaves port 2 in 1774. Bank 0 sends that group to port 2 and bank 1 to port 1, and no bank command was near. With this tree's RTL all ten seeds pass in 48 to 64 s of wall time each, at most 56 MB, with 7,920 to 11,064 packets in 31,155 to 35,048 cycles. Consecutive class 0 headers of one input, VC and destination named different banks 1,261 to 1,725 times, 432 to 540 of them found the older packet still inside and 326 to 395 of these went to different ports, and 424 to 712 headers were re-stamped. RADIX 16 passes in 2.7 minutes at 195 MB with 23,276 packets, 4,266 pairs of different banks, 1,288 with the older packet inside, 1,008 to different ports and 1,165 re-stamped. The RADIX 4 build took 9.6 minutes of wall time at 1.6 GB and the RADIX 16 build 18.9 minutes at 2.1 GB, beside other jobs
    * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
      - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``make -j4 test-top-r16``, ``make latency``, ``make test-switch-r16``, ``make test-ctrl-r64`` and ``make test-depart-r64`` on commit 82f1578, without coverage

@@ -985,7 +985,7 @@ localparam integer MIX_C0_VCS = 2;
 localparam integer MIX_C0_PCT = 70;
 localparam integer MIX_LOAD = 60;
 localparam integer MIX_QUEUE = 3;
-localparam integer MIX_ROUNDS = 4;
+localparam integer MIX_ROUNDS = 8;
 
 int mix_terms;
 int mix_port[BANKS][MIX_KINDS][MIX_TERMS_MAX];

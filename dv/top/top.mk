@@ -123,7 +123,7 @@ TOP_XFAIL := bank_reuse bank_reuse_early
 # run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
   linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up \
-  remap_walk
+  remap_walk epoch_mix
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
