@@ -972,11 +972,11 @@ endtask
 
 // ---------------------------------------------------------------- epoch mix
 
-// Both banks closed and holding other exits for a few destinations, and every
-// neighbour header of any class naming either bank at random, so consecutive
-// class 0 headers of one input VC and destination are often routed with
-// different banks while the older one still waits for its output. Software
-// also opens, rewrites, closes and commits the standby bank under traffic.
+// Both banks are closed and give other exits for a few destinations, and every
+// neighbour header names either bank at random. Consecutive class 0 headers of
+// one input VC and destination are then often routed with different banks
+// while the older one still waits for its output. Software also opens,
+// rewrites, closes and commits the standby bank under traffic.
 localparam integer MIX_TERMS_MAX = 3;
 localparam integer MIX_ROUTERS = 3;
 localparam integer MIX_GROUPS = 3;
