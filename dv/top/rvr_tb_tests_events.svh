@@ -1118,6 +1118,7 @@ task automatic test_bank_epoch_order();
   epoch_case("A bank 0, B bank 1", x, y, 0, fill_src, EPOCH_TERM_X, src);
   epoch_case("A bank 1, B bank 0", y, x, 1, fill_src, EPOCH_TERM_Y, src);
   epoch_watch = 0;
+endtask
 
 // ---------------------------------------------------------------- class 0 rate across epochs
 
@@ -1224,6 +1225,7 @@ task automatic test_epoch_rate();
     end
   $display("epoch_rate: input %0d VC 0 to port %0d and to ports %0d and %0d, %0d packets a run, measured from packet %0d",
            src, far_term, far_term, term_ports[0], EPOCH_PACKETS, EPOCH_PACKETS / 4);
+endtask
 
 // ---------------------------------------------------------------- epoch mix
 
