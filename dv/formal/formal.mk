@@ -1,6 +1,7 @@
 # SymbiYosys proofs at radix 4 and the same properties as bound checkers in Verilator.
 # Not part of TEST_TARGETS; run with make formal. The row-pool head bound of the tile
-# allocator runs outside CI (formal-long in dv/unit/switch/switch.mk).
+# allocator (formal-long in dv/unit/switch/switch.mk) and the runs of FORMAL_SLOW take
+# minutes each and run outside CI.
 
 FORMAL_DIR := dv/formal
 FORMAL_OUT = $(abspath $(BUILD))/formal
@@ -10,17 +11,21 @@ SBY ?= sby
 FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_link-prove \
   outport_link-cover inport_credit-prove inport_credit-cover reconf-prove reconf-cover \
   quiesce-prove quiesce-cover pool-prove pool-cover pool-prove_pop pool-cover_pop \
-  inport_lane-prove inport_lane-cover
+  inport_lane-prove inport_lane-cover inport_order-prove inport_order-cover
 
-.PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
+# A whole turn of the route version is 259 steps deep, so its cover takes six to seven
+# minutes of one core.
+FORMAL_SLOW := inport_order-cover_turn
+
+.PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%) $(FORMAL_SLOW:%=formal-%)
 
 formal: formal-proofs formal-sva formal-tile formal-column-age
-	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs, the tile allocator proofs and the column arbiter age classes passed, bound checkers passed in simulation; the row-pool head bound is not run here (make formal-long)"
+	@echo "formal: $(words $(FORMAL_PROOFS)) sby runs, the tile allocator proofs and the column arbiter age classes passed, bound checkers passed in simulation; the row-pool head bound and $(FORMAL_SLOW) are not run here (make formal-long $(FORMAL_SLOW:%=formal-%))"
 
 formal-proofs: $(FORMAL_PROOFS:%=formal-%)
 
 # sby exits non-zero on a failed or undecided proof; the status file must also say PASS.
-$(FORMAL_PROOFS:%=formal-%): formal-%:
+$(FORMAL_PROOFS:%=formal-%) $(FORMAL_SLOW:%=formal-%): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@TMPDIR=/tmp $(SBY) -f -d $(FORMAL_OUT)/$* $(FORMAL_DIR)/$(firstword $(subst -, ,$*)).sby \
 	  $(lastword $(subst -, ,$*)) >$(FORMAL_OUT)/$*.log 2>&1 || \

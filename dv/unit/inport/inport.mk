@@ -5,7 +5,8 @@ INPORT_DIR := dv/unit/inport
 INPORT_BUILD = $(BUILD)/inport
 INPORT_TB = $(INPORT_DIR)/inport_tb_pkg.sv $(INPORT_DIR)/tb_inport.sv dv/checkers/rvr_inport_chk.sv dv/checkers/rvr_inport_lane_chk.sv \
   dv/checkers/rvr_inport_session_chk.sv dv/checkers/rvr_inport_segment_chk.sv \
-  dv/checkers/rvr_fv_arb_chk.sv dv/checkers/rvr_fv_inport_credit_chk.sv dv/checkers/rvr_fv_inport_lane_chk.sv
+  dv/checkers/rvr_fv_arb_chk.sv dv/checkers/rvr_fv_inport_credit_chk.sv dv/checkers/rvr_fv_inport_lane_chk.sv \
+  dv/checkers/rvr_fv_inport_order_chk.sv
 INPORT_RTL = $(wildcard $(RTL_DIR)/inport/*.v) $(wildcard $(RTL_DIR)/route/*.v) \
   $(RTL_DIR)/common/rvr_arb.v $(RTL_DIR)/common/rvr_sram_sp.v $(RTL_DIR)/common/rvr_rf_1r1w.v
 # The testbench's test process becomes one coroutine of about 300,000 lines, which
