@@ -15,7 +15,10 @@ Verilator.
 ``make formal`` runs every sby task and the checkers in simulation, and fails
 when a property fails, a proof is undecided, a cover is not reached or a
 simulation run fails. It writes under ``build/formal``. It is not part of
-``make test``.
+``make test``. Two runs take minutes each and are left out of it and of CI:
+``make formal-long`` (the row-pool head bound) and ``make
+formal-inport_order-cover_turn`` (a cover that needs a whole turn of the
+route version).
 
 Proofs
 ------
@@ -85,6 +88,16 @@ and pool proofs were added. Those two were timed alone.
        column
      - unbounded, k-induction depth 2
      - smtbmc yices, 20 to 25 s
+   * - ``formal-inport_order-prove``
+     - ``rvr_inport_order`` with its 12 ``rvr_inport_order_vc``, RADIX 4
+     - for every VC, a class 0 decision takes the tag of the VC's previous
+       decision exactly when, between the first route cycles of the two, the
+       route version has neither changed nor moved 128 or more, the bank is
+       the same and neither the bank states nor ``OWN_ID`` changed, and
+       otherwise that tag plus one. The segment steps by one at a decision
+       with a new tag and holds in every other cycle
+     - unbounded, k-induction depth 2
+     - smtbmc bitwuzla, 5 s (``make formal-inport_order-prove``)
    * - ``formal-reconf-prove``
      - ``rvr_reconf``, RADIX 4, every input free (register writes, bound, maps, busy queues, fences)
      - no output is held for more than 256 consecutive cycles, which is the quiesce bound, at most
@@ -153,7 +166,8 @@ and pool proofs were added. Those two were timed alone.
 
 Each sby file has a ``cover`` task (``formal-arb-cover``,
 ``formal-outport-cover``, ``formal-outport_link-cover``,
-``formal-inport_credit-cover``, ``formal-inport_lane-cover``, ``formal-reconf-cover``,
+``formal-inport_credit-cover``, ``formal-inport_lane-cover``, ``formal-inport_order-cover``,
+``formal-reconf-cover``,
 ``formal-quiesce-cover``, ``formal-pool-cover``, ``formal-pool-cover_pop``) that must reach a
 few states deep enough to show that the assumptions leave the interesting behaviour possible, for
 example a grant to a VC in the cycle its tail is picked, a grant from the
@@ -166,6 +180,16 @@ class 0 list and in a class 1-3 list (step 3), a body flit of the holding
 packet leaving on the lane of a held header, and a held header of either kind
 granted for the row lane, not as a discard, in the cycle after the holding
 packet's tail was granted (step 4). It takes about 2 minutes.
+``formal-inport_order-cover`` reaches, on every VC, a decision that keeps the
+tag of the VC's previous one and decisions whose tag moves on for one cause
+alone: another version, the other bank, a configuration change at the first
+route cycle of the decision (step 4) and one earlier in the window (step 5).
+On VC 11 it also reaches a change of the bank states alone, of the group of
+``OWN_ID`` alone and of its router alone. It takes 15 to 17 s. The version that has
+gone a whole turn and reads equal again needs 256 steps of the version, so
+its cover has a task of its own, ``formal-inport_order-cover_turn``, which
+checks steps 256 to 262 only and reaches it in step 259 in 6 to 7 minutes.
+That run is outside ``make formal``.
 ``formal-column-age`` has three covers. Two reach the longest wait that its
 bound allows, a request that waits 8 cycles on ``rvr_arb`` alone at N = 4
 (task ``arbcover4``, step 23, 37 s) and a column request of the tile that
@@ -185,7 +209,8 @@ bounded check in its place (smtbmc yices) passed, which shows only that the
 wrapper elaborates with its assertions on the split RTL.
 
 We checked that the runs can fail by repeating them on copies of the RTL with
-one-line faults. Each fault below made its proof fail or stay undecided, so
+one-line faults, and the class 0 tag proof also on the ordering unit as it was
+before its bank and configuration step rules. Each fault below made its proof fail or stay undecided, so
 ``make formal`` would fail, and a bounded run of the same wrapper found the
 counterexample at the cycle given, except for the quiesce fault, whose real
 counterexample lies 257 cycles deep and was not searched for. The faults in
@@ -219,6 +244,16 @@ vector. No bounded search was made for it.
      - cycle 4, a one-flit class 0 header of VC 8 for column 0 leaves while the
        class 1-3 list of VC 8 and column 0 has its packet open (bounded run
        without the helper invariants, whose gate invariant fails in the same cycle)
+   * - ``rvr_inport_order`` and ``rvr_inport_order_vc`` as they were before the
+       bank, bank state and ``OWN_ID`` step rules (the wrapper without the ports
+       and helper invariants that this RTL lacks)
+     - ``inport_order-prove``
+     - induction fails on the tag property, so the proof is undecided. A bounded
+       run of 12 cycles fails it at step 4: VC 8 decides in steps 3 and 4, both
+       with version 128 and bank 1, ``cfg_bank_state`` goes from 7 to 15
+       between their first route cycles, and the second decision keeps tag 1
+       where 2 is due. With the configuration held fixed it fails at step 4 on
+       the bank alone (bank 0, then bank 1)
    * - ``rvr_arb``: the oldest age class needs a wait above AGE_T3
      - ``arb-n4``
      - cycle 17, a helper invariant of the age classes
@@ -406,6 +441,50 @@ Input credits
    credits is outside this proof. The ingress drops a header that does not
    fit, but it sees the free space, not the sender's credits.
 
+Class 0 segment tags
+   The wrapper drives every input of ``rvr_inport_order`` freely. It keeps
+   the version and the configuration (the bank states and the two fields of
+   ``OWN_ID``) one, two and three cycles back, so that for a decision in
+   cycle n it knows what the route unit read in the first route cycle n - 2
+   and whether that differs from cycle n - 3. Per VC the ghost holds the tag,
+   version and bank of the previous decision, the number of version steps
+   since that decision's first route cycle (held at 128) and a bit for any
+   configuration change since then. A configuration that changes and changes
+   back counts as a change, because a bank can be opened, rewritten and
+   closed between two decisions. The first decision of a VC after reset has
+   no previous decision, so only the segment property is checked for it.
+
+   The input contract is the following:
+
+   * the route version steps by at most one in a cycle, as ``ROUTE_VERSION``
+     does (it grows by one in a cycle whatever meets in it),
+   * ``trk_c0_version`` equals ``lnk_version`` two cycles earlier, because the
+     route unit samples the version in the first route cycle and its pipeline
+     does not stall,
+   * a result comes only in the third cycle out of reset or later and names
+     one of the 12 VCs.
+
+   The first rule is what gives the 8-bit version its meaning. Because the
+   count steps by one, it passes 128 versions past a decision before it can
+   come back to the same value, and the guard bit of the unit fires there.
+   The wrapper therefore counts steps, and a version equal after a whole turn
+   must still take a new tag. A version that jumped by 128 or more at once
+   would break the rule of the specification as well as the unit. The two
+   other rules are checked in simulation (see below).
+
+   The induction needs helper invariants, proved in the same run: the unit's
+   copy of the configuration and its two change flags equal the wrapper's
+   delayed copies, the delayed versions step by at most one, and for every VC
+   with a previous decision the segment equals the ghost tag, the stored
+   version and bank equal the ghost's, the version three cycles back is the
+   stored version plus the step count while that count is below 128, and the
+   guard bit is set exactly when the configuration has changed in the window
+   or the count with the two latest steps reaches 128. The fence counts of the
+   unit drive no tag and are removed from the proof. RADIX only sizes the
+   departure inputs, and 4 is the size of the other proofs. The solver yices
+   had not finished the induction step after 30 minutes, and bitwuzla takes
+   5 s.
+
 Row lane gate
    The proof runs on the list manager, because the row bus pins of
    ``rvr_inport`` sit behind the SRAM buffer and the route lookup. A flit
@@ -500,7 +579,7 @@ Bound checkers in simulation
 
 ``make formal-sva`` builds the output port testbench at radix 4 and 16 and the
 input port testbench with ``rvr_fv_arb_chk``, ``rvr_fv_outport_chk``,
-``rvr_fv_inport_credit_chk`` and ``rvr_fv_inport_lane_chk`` bound in, and runs the tests of those
+``rvr_fv_inport_credit_chk``, ``rvr_fv_inport_lane_chk`` and ``rvr_fv_inport_order_chk`` bound in, and runs the tests of those
 testbenches. In simulation the input contracts of the input credit proof are
 assertions, so the simulation also checks that the ingress and the read side
 keep them. The arbiter checker binds to every ``rvr_arb`` in those
@@ -519,6 +598,20 @@ properties of ``formal-inport_lane-prove`` on the read register and the gate
 over the lists' open flags, in every run of ``make test-inport``. On a copy of
 the RTL without the gate, the ``vc_mix`` case stops on ``a_fv_lane_header``
 at 2,643 ns.
+
+``rvr_fv_inport_order_chk`` binds to ``rvr_inport_order`` and states the
+properties of ``formal-inport_order-prove`` with the same ghost, and the input
+contract of the proof as assertions (``a_fv_order_version_step``,
+``a_fv_order_result``), in every run of ``make test-inport``. The segment
+properties compare with registered copies of the cycle before rather than
+``$past``, because with ``$past`` Verilator 5.052 reported ``a_fv_order_hold``
+failing in the cycle after a decision on a correct unit. On a copy of
+``rvr_inport_order.v`` whose tag ignores the bank, the ``c0_bank_step`` case
+stops at 2,933 ns on ``a_c0_step`` of ``rvr_inport_segment_chk``, and run again
+with ``+verilator+error+limit+20`` it fails ``a_fv_order_same`` and
+``a_fv_order_tag`` in the same cycle. The 27 other cases pass on that copy. ``rvr_inport_segment_chk``
+states the same rule from outside the unit, with the route state of the first
+route cycle carried down the route pipeline instead of the contract.
 
 ``rvr_arb_age_chk`` states the column arbiter properties of
 ``formal-column-age`` (ranks, pointer, wait limit per rank, classes and their
@@ -551,7 +644,12 @@ Not covered
   argument from the arbiter, not a proof.
 * The input credit proof runs with BUF_FLITS 128, the smallest power of two
   that holds the default reserved set of 12 VCs of 9 flits.
-* Class 0 ordering and the route-version fence are not proved here.
+* Of class 0 ordering only the tag rule of the ordering unit is proved. The
+  route unit's use of the bank and ``OWN_ID`` in the first route cycle and its
+  two-cycle pipeline are the contract of that proof, not part of it. The
+  route-version fence in the list manager, which lets a packet into the
+  switch only beside packets of its own tag, and the order of the switch and
+  output are not proved.
 * A column request of the tile in class 2 at radix 16 (TILE_DIM 4) is allowed
   by the service-order bound, and the arbiter alone reaches it at N = 4, but no
   run has reached it in the tile. The highest class reached there is class 1

@@ -1633,6 +1633,8 @@ points.
    :header-rows: 1
    :widths: 30 14 14 42
 
+   * - the class 0 tag proof of the ordering unit: ``make formal-inport_order-prove``, ``make formal-inport_order-cover``, ``make formal-inport_order-cover_turn`` and ``make test-inport`` with ``rvr_fv_inport_order_chk`` bound in
+     - pass. The proof closed by k-induction at depth 2 in 6 s of wall clock, the 63 covers of ``-cover`` were reached by step 5 in 17 s, both at 0.05 GB, and the whole-turn cover in step 259 in 7 minutes. ``test-inport`` passed its 28 runs (build and runs 123 s of wall clock, 2.9 GB peak in the build). On the ordering unit as it was before the bank and configuration step rules the proof is undecided and a bounded run fails at step 4 (``doc/formal.rst``). On a copy whose tag ignores the bank, ``c0_bank_step`` stops on ``a_c0_step`` and ``a_fv_order_same`` at 2,933 ns. No RTL file changed, so lint, ``elab``, the top-level tests and the rest of ``make formal`` were not run
    * - runs read
      - lines
      - branches
@@ -2175,7 +2177,9 @@ selection keep their RADIX 64 unit tests in CI.
 ``make formal`` runs ``formal-column-age``, the proofs and covers of the
 column arbiter age classes, in 62 s of one core on this tree. The row lane
 gate of the input lists (``formal-inport_lane-prove`` and ``-cover``) adds
-about 2 minutes of one core and 0.17 GB, so it runs in CI.
+about 2 minutes of one core and 0.17 GB, so it runs in CI. The class 0 tag
+proof of the ordering unit (``formal-inport_order-prove`` and ``-cover``) adds
+about 25 s and runs in CI too, and its whole-turn cover runs outside it.
 
 The input port testbench is compiled at ``-O0``. Its test process becomes one
 coroutine of about 300,000 lines of C++, which g++ compiled in 761 s of
@@ -2220,6 +2224,10 @@ testbench's error limit, the others by an assertion of the unit checker).
      - row-pool head bound of the tile allocator at TILE_DIM 2 (task ``bound`` of ``fv_tile_alloc_bound.sby``, abc pdr). It is the longest proof by far, and the lane-turn properties and covers of the same wrapper stay in CI (``formal-tile``). ``make formal-switch`` runs both
      - 21 to 38 minutes of one core
      - proved by abc pdr in 29 minutes of wall clock (1,745 s) on commit e375294, whose allocator RTL and harness are this tree's (the row allocator in its layout parts), beside other jobs. It took 38 minutes on the RTL before the split and 41 on the tile's third attempt
+   * - ``make formal-inport_order-cover_turn``
+     - the cover of a class 0 decision whose route version has gone a whole turn and reads equal again. It needs 259 steps, and ``formal-inport_order-prove`` and ``-cover`` stay in CI
+     - 6 to 7 minutes of one core
+     - reached in step 259 on this tree's ordering unit and harness, in 7 minutes of wall clock beside a Verilator build (6 minutes alone), 0.24 GB
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
