@@ -1054,17 +1054,17 @@ B1 and B2 were then run in the Murphi ordering model.
      - Terminal entry 20 names port 0 in bank 0 and port 1 in bank 1, both banks closed. Port 0 holds no credit of VC 0. Packet A (class 0, VC 0, epoch 0) from a local input is routed with bank 0 to port 0 and waits. Packet B, same input, VC and destination with epoch 1, is routed with bank 1 to port 1 under the same tag and leaves first.
      - high
      - The segment also moves on at a decision routed with the other bank than the VC's previous class 0 decision.
-     - ``bank_epoch_order`` (both epoch orders, RADIX 4 and 16) and ``bank_reuse``, ``bank_reuse_early`` and ``epoch_mix`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport``, ``make model-order-epoch`` (``model-order-epoch-version`` shows the reorder under the old rule)
+     - ``bank_epoch_order`` (both epoch orders, RADIX 4 and 16) and ``bank_reuse``, ``bank_reuse_early`` and ``epoch_mix`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport``, ``make formal-inport_order-prove`` (the tag rule of the ordering unit, unbounded), ``make model-order-epoch`` (``model-order-epoch-version`` shows the reorder under the old rule)
    * - B2
      - A (epoch 1) is routed with standby bank 1 to port 0 and waits. Bank 1 is opened, entry 20 rewritten to port 1 and closed, and no class 0 header of the VC is routed meanwhile. B (epoch 1) reads the rewritten bank 1 in the same route version and bank as A and leaves first.
      - high
      - The segment also moves on when a bank state has changed between the first route cycles of the two decisions. A bank is rewritten only while open.
-     - ``bank_rewrite_order`` and ``restamp_order`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport`` (the change in, one cycle before and one cycle after a header's first route cycle), ``make model-order-rewrite`` (``model-order-rewrite-bank`` shows the reorder without the step)
+     - ``bank_rewrite_order`` and ``restamp_order`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport`` (the change in, one cycle before and one cycle after a header's first route cycle), ``make formal-inport_order-prove``, ``make model-order-rewrite`` (``model-order-rewrite-bank`` shows the reorder without the step)
    * - B3
      - A for group 5, router 3, terminal 20 goes by the terminal table to a port without credits. ``OWN_ID`` is written to group 6, and B for the same destination goes by the group table to a global port and leaves first. ``OWN_ID`` writes step no route version.
      - medium
      - The same step for a change of ``OWN_ID``. The interface now states when a write reaches the headers being routed (Requests that meet).
-     - ``own_id_order`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport``. Not in the Murphi model
+     - ``own_id_order`` in ``make test-top``, ``c0_bank_step`` in ``make test-inport``, ``make formal-inport_order-prove``. Not in the Murphi model
    * - B4
      - One neighbour forwards class 0 headers of one VC with epochs 0, 1, 0, 1 during a fabric-wide commit, to outputs with credits, and both banks hold the same entries for the destinations. Every decision steps the segment, so each header waits until the VC's older class 0 packets have left the switch, although no route changed.
      - medium
