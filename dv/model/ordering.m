@@ -195,7 +195,9 @@ begin
     if i + 1 < q.n then
       q.e[i] := q.e[i + 1];
       q.age[i] := q.age[i + 1];
-      q.epoch[i] := q.epoch[i + 1];
+      if ALLOW_HDR_EPOCH = 1 then
+        q.epoch[i] := q.epoch[i + 1];
+      end;
     end;
   end;
   undefine q.e[q.n - 1];
