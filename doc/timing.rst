@@ -1119,11 +1119,11 @@ write decode and read multiplexers of those arrays and the queue update. The
 tile is dominated by its row allocator. Of its 428,186 cells the allocator is
 198,457 (46%), the eight row pools 149,258 (35%), the tile's own logic 70,081
 and the 16 arbiters 10,349. The input port is dominated by its list manager
-(``rvr_inport_lists``, 304,060 of 538,875 cells: the 108 lists 203,871, the
+(``rvr_inport_lists``, 304,181 of 540,354 cells: the 108 lists 203,871, the
 12 remap fences 32,400 and the arbiter 8,746), which holds the head and
 second packet of 108 lists and the sideband of each list's read slot in
-registers. The buffer is 84,085, the ordering unit 42,771 and the route
-lookup 64,452. The per-output route counts (``rvr_reconf_count``, 294,448
+registers. The buffer is 83,945, the ordering unit 44,404 and the route
+lookup 64,458. The per-output route counts (``rvr_reconf_count``, 294,448
 cells in ``make synth-rvr_reconf_count``) are 12,370 flops of counts per
 output and epoch and their adders. The control plane is dominated by its
 per-port counters. Of its 239,642 cells the 16 counter banks
@@ -1543,7 +1543,7 @@ hierarchy.
    * - ``rvr_inport_order_vc``
      - ``rvr_inport``
      - 12
-     - 3,437
+     - 3,404
      - 0
      - ``make pnr-synth-rvr_inport_order_vc``
    * - ``rvr_inport_list_c0``
@@ -1651,13 +1651,14 @@ come to 101,604 cells. The 12 fences come to 32,400 cells and the manager's
 glue to 26,158.
 
 The ordering unit of the input port (``rvr_inport_order``, 41,525 cells in
-one piece) is split by VC. The segment, route version and guard bit of an
-input VC and its three 64-bit counts (arrived, gone and the drops that wait),
+one piece) is split by VC. The segment, the route version and bank of the
+last decision and the guard bit of an input VC and its three 64-bit counts (arrived, gone and the drops that wait),
 with their adders, are one module, ``rvr_inport_order_vc``, instanced 12
 times. Each VC module steps its own segment from its own registers, so every
 output of the part comes from a flop and no path runs from one of its inputs
 to one of its outputs. ``rvr_inport_order`` keeps only the decode of the VC
-of each event and the select of the tag for the decision in hand, and it is
+of each event, the watch of the bank states and ``OWN_ID`` and the select of
+the tag for the decision in hand, and it is
 now part of the input port's glue, which grew from 11,633 to 11,954 cells
 (``make pnr-synth-rvr_inport_glue`` before and after the split). The single
 module used the selected tag for its next segment, where each VC module
@@ -1917,11 +1918,12 @@ is the count of signal nets with two or more pins and no wire.
 
 Every layout below is of this tree's RTL, and every part, both units laid
 out whole and the departure network's glue are clean at both corners. The parts and the two
-units laid out whole ran on commit 82f1578, and the parts that a glue reads
+units laid out whole ran on commit 82f1578, except the ordering unit's VC
+part, which ran on commit 380b58d after its RTL changed, and the parts that a glue reads
 as macros (the departure network's port counters and the control plane's
 three parts) and the departure network's glue on commit 6816d15, which joins
-the parts' own macros to the block grid (see Glue with its parts as macros). Both commits have this tree's RTL
-and constraints. The column pool, the output port's allocator and the input
+the parts' own macros to the block grid (see Glue with its parts as macros). At each of these commits the RTL and
+constraints of the block laid out are this tree's. The column pool, the output port's allocator and the input
 buffer ran before, on the constraints of commit b7300f8, which differ from
 this tree's only in the broadcast loads, and those name none of their ports.
 No ECO or metal change was made on any layout.
@@ -1979,14 +1981,14 @@ No ECO or metal change was made on any layout.
      - 0
      - ``make pnr-rvr_inport_fence``
    * - ``rvr_inport_order_vc``
-     - 4,127
+     - 4,108
      - 0
-     - 445
+     - 442
      - 44%
-     - +457
-     - +42
-     - +1,116
-     - +25
+     - +369
+     - +38
+     - +1,070
+     - +21
      - 0
      - 0
      - ``make pnr-rvr_inport_order_vc``
@@ -2199,7 +2201,8 @@ The layouts of this tree ran from their make targets, three or four at a
 time on the shared machine, with two or three threads each
 (``PNR_THREADS``), beside syntheses, gate-level runs and simulations that
 kept the load at about twice the cores. Wall times were 5 to 10 minutes for
-the lists, the fence and the ordering unit's VC part, 14 to 19 minutes for the
+the lists and the fence, 14 minutes for the ordering unit's VC part on commit
+380b58d (1.9 GB), 14 to 19 minutes for the
 departure network's port counters, the credit return and the broadcast unit,
 24 to 48 minutes for the others, 63 minutes for the route lookup's last run
 (after two runs of 28 and 10 minutes stopped for memory) and 66 minutes for
