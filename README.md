@@ -128,7 +128,7 @@ at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` the parts of the larger ones (`doc/timing.rst`, Units at
 radix 16), all from `syn/config.mk` and `syn/constraint.sdc`. A unit's glue is
 laid out with its parts as macros (`make pnr-rvr_depart_glue`), so far for the
-departure network only. `make gates` synthesizes the radix-4 netlist (1.50
+departure network only. `make gates` synthesizes the radix-4 netlist (1.49
 million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. On this tree's netlist its basic test passes
 (`make gates-top`) and so does its start from X (`make gates-reset`). The radix-4, 16 and 64 testbenches are built hierarchically
