@@ -24,7 +24,7 @@ Unmet targets and checks
    * - radix-64 top-level simulation
      - The radix-64 top level runs only outside CI, because its 15 runs take about 101 minutes of processor time. On commit 82f1578, whose RTL is this tree's, the build took 15.9 minutes of wall time at 3.4 GB, after a first build whose link failed, and the runs 52 minutes beside layouts and syntheses, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The first link of the build failed on the departure network's block library, as it has once before (``doc/verification.rst``, CI run time), and the next make built the model again and linked it. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, where ``make test-top-r16`` passes all 16 of its runs on the same commit.
    * - make synth
-     - Not met. Three units miss setup at radix 64 on this tree, each from one run on commit 82f1578 under this tree's constraints, in which the unit timing buffers every port and repairs the design, the broadcast outputs carry their loads and the models have hold and reset arcs (``doc/timing.rst``, Results at radix 64). Earlier trees were timed without these, so their figures and best figures (Failing paths) are not comparable. The input port misses by 323 ps (``make synth-rvr_inport``, 538,875 cells), on a path from the buffer's keep-off flag ``u_buf/fl_low_q`` through the 108-list arbiter into the remap fence registers. It had two attempts on its read pipeline and three on the earlier microarchitecture. A copy of the keep-off flag per group of lists would take 356 ps off the path and is not built. The tile misses by 163 ps (``make synth-rvr_tile``, 428,186 cells), from the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) through the credit compare, the column arbiter and the pop into a row pool's update, after two attempts on the earlier microarchitecture and two on the column copies and registered pop. In the top-level run that register launches from the output port's model and every path between units has 213 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 100 ps (``make synth-rvr_outport``, 273,384 cells), from the registered map ``u_vcalloc/out_map_hot_q`` through the VC state's per-queue view, request forming and the handoff arbiter into its age register, after three attempts on the rebuilt allocator and two on the registered map and hold. Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +526 ps, ``rvr_ctrl`` +610 ps, ``rvr_reconf`` +292 ps, ``rvr_reconf_count`` +554 ps and ``rvr_route_bcast`` +1,235 ps, and the route lookup (+280 ps) and row allocator (+11 ps) alone. Hold is met in every unit, with 1 ps in the control plane. The top level with every unit as a black box (``make synth-rvr_router``) meets setup by 460 ps and misses hold by 3 ps at a unit reset pin (removal, see the next row).
+     - Not met. Three units miss setup at radix 64 on this tree, each from one run on commit 380b58d under this tree's constraints, in which the unit timing buffers every port and repairs the design, the broadcast outputs carry their loads and the models have hold and reset arcs (``doc/timing.rst``, Results at radix 64). Earlier trees were timed without these, so their figures and best figures (Failing paths) are not comparable. The input port misses by 323 ps (``make synth-rvr_inport``, 540,354 cells), on a path from the buffer's keep-off flag ``u_buf/fl_low_q`` through the 108-list arbiter into the remap fence registers. It had two attempts on its read pipeline and three on the earlier microarchitecture. A copy of the keep-off flag per group of lists would take 356 ps off the path and is not built. The tile misses by 163 ps (``make synth-rvr_tile``, 428,186 cells), from the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) through the credit compare, the column arbiter and the pop into a row pool's update, after two attempts on the earlier microarchitecture and two on the column copies and registered pop. In the top-level run that register launches from the output port's model and every path between units has 213 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 100 ps (``make synth-rvr_outport``, 273,384 cells), from the registered map ``u_vcalloc/out_map_hot_q`` through the VC state's per-queue view, request forming and the handoff arbiter into its age register, after three attempts on the rebuilt allocator and two on the registered map and hold. Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +526 ps, ``rvr_ctrl`` +610 ps, ``rvr_reconf`` +292 ps, ``rvr_reconf_count`` +554 ps and ``rvr_route_bcast`` +1,235 ps, and the route lookup (+280 ps) and row allocator (+11 ps) alone. Hold is met in every unit, with 1 ps in the control plane. The top level with every unit as a black box (``make synth-rvr_router``) meets setup by 460 ps and misses hold by 3 ps at a unit reset pin (removal, see the next row).
    * - removal margin at the unit reset pins
      - Missed by 3 ps before layout. The top-level run (``make synth-rvr_router``) times removal at every one of the 197 unit ``rst_n`` pins, and the worst, from the release flop ``u_reset_sync.g_copy[5].sync_q`` into an input port, arrives 2.6 ps before the 44 ps after the edge that the unit assumes, because the flop's clock-to-output at the fast corner is that short and the run has no wire. It is the top level's only negative slack. The router's own layout adds wire or a hold buffer on each release net, and has not been made.
    * - row credit loop of the input's read pipeline
@@ -171,7 +171,7 @@ Weaknesses
    * - activity flag across the top level
      - ``out_ql_active`` leaves each output port unregistered and ends at the controller's swap registers, so the path crosses the top level from a flop of the output's allocator through an OR over 8 tile rows and the controller's select of one port and entry (``doc/timing.rst``, Reconfiguration controller). ``make synth-rvr_router`` on commit 82f1578 times every path between units through the unit models, and the worst of them has 213 ps to spare, but the figure of this path alone was not taken from that run.
    * - remap fence width
-     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. In ``make synth-rvr_inport`` on commit 82f1578 (538,875 cells) the 12 remap fences are 32,400 cells and the ordering unit 42,771, and the input port's worst path ends at the fence registers (see Unmet targets and checks), but the share of the 64-bit width in it was not separated.
+     - The remap fence counts and targets are 64 bits (``doc/architecture.rst``, Next router), about 2,700 flops more per input and a 64-bit compare behind the fence VC select. In ``make synth-rvr_inport`` on commit 380b58d (540,354 cells) the 12 remap fences are 32,400 cells and the ordering unit 44,404, and the input port's worst path ends at the fence registers (see Unmet targets and checks), but the share of the 64-bit width in it was not separated.
    * - drops at the input and the remap fence
      - A class 0 packet dropped at the input counts toward the remap fence of its VC only once no class 0 packet of that VC is in the switch. A next router that breaks the remap rules and keeps a stream of later class 0 packets on that VC in the switch delays a fenced packet until the stream pauses. Under the remap rules those later packets wait behind the fenced one, so this does not arise.
    * - link down with four sessions pending

@@ -249,9 +249,11 @@ hierarchy kept (see the flow settings). The output port is port 63, the tile
 is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
-Every row comes from one run on this tree's RTL and scripts (commit 82f1578),
-each block alone and one at a time in one build tree, which then held the
-models of the units for the top level. The unit timing buffers every port and
+Every unit row and the top level come from one run on this tree's RTL and
+scripts (commit 380b58d), each block alone in one build tree, which then held
+the models of the units for the top level. The route lookup and the row
+allocator ran on commit 82f1578, whose RTL of those parts is this tree's.
+Every unit but the input port gave the same figures on both commits. The unit timing buffers every port and
 repairs the design before it reports, the broadcast outputs carry their
 loads, and the models have hold and reset arcs (see Constraints and Top level
 with black boxes). Figures of earlier trees had none of these, so they are not
@@ -272,7 +274,7 @@ parts, run alone with the quarter-period delay at all their ports.
      - make target
 
    * - ``rvr_inport``
-     - 538,875
+     - 540,354
      - 52
      - -323
      - +7
@@ -365,7 +367,7 @@ units: setup +213 ps at ``WC``, hold +24 ps at ``BC``, recovery +460 ps and
 removal -3 ps (``syn/report.sh --top``).
 
 Three units miss setup. The input port misses by 323 ps and meets hold with
-7 ps (538,875 cells, 22 minutes, 2.9 GB). Its worst path starts at the
+7 ps (540,354 cells, 27 minutes, 3.0 GB). Its worst path starts at the
 buffer's free-count register ``u_buf/fl_low_q``, whose bank keep-off flag
 drives every list's request through one gate (356 ps), and runs through the
 108-list arbiter, the AND-OR of the granted list and the class 0 launch into
@@ -373,7 +375,7 @@ the remap fence registers. The row lane gate is off that path. A copy of the
 keep-off flag per group of lists would take the first 356 ps off the path,
 and it is not built.
 
-The tile misses by 163 ps (428,186 cells, 13 minutes, 2.5 GB). Its worst path
+The tile misses by 163 ps (428,186 cells, 26 minutes, 2.4 GB). Its worst path
 starts at the output's column credit register (``out_ccrd_ql_q``), which the
 unit sees with the quarter-period input delay, and runs through the credit
 compare, the column arbiter and the pop into a row pool's update. The row
@@ -382,7 +384,7 @@ the top-level run that register launches from the output port's own model,
 and every path between units has at least 213 ps to spare, but the tile's own
 figure stays the miss until a layout shows it closed.
 
-The output port misses by 100 ps (273,384 cells, 18 minutes, 1.8 GB). Its
+The output port misses by 100 ps (273,384 cells, 12 minutes, 1.7 GB). Its
 worst path starts at the registered map (``u_vcalloc/out_map_hot_q``), goes
 through the VC state's per-queue view and back into request forming and the
 handoff arbiter, and ends at the arbiter's age register. Working out the
@@ -396,7 +398,7 @@ pin: a release flop of ``rvr_reset_sync`` (``u_reset_sync.g_copy[5].sync_q``)
 reaches the input port's pin 2.6 ps before the 44 ps after the edge that the
 unit assumes, because the flop's clock-to-output at the fast corner is that
 short and OpenSTA alone adds no wire. The router's own layout adds wire, or a
-hold buffer, on each of the 197 nets. The run took 59 minutes and 8.0 GB,
+hold buffer, on each of the 197 nets. The run took 69 minutes and 8.0 GB,
 nearly all of it in OpenSTA over the 197 models.
 
 Failing paths
@@ -1040,10 +1042,10 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - macros in router
      - source
    * - ``rvr_inport``
-     - 538,875
+     - 540,354
      - 52
      - 64
-     - 34,488,000
+     - 34,582,656
      - 3328
      - ``make synth-rvr_inport``
    * - ``rvr_outport``
@@ -1106,7 +1108,7 @@ synthesis at radix 64, before any buffering or hold repair of layout.
      - 
      - 
      - 
-     - 80,629,248
+     - 80,723,904
      - 11,536
      - 
 
