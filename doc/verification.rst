@@ -2312,7 +2312,7 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
-     - pass on commit 82f1578: 16 runs and ``make latency`` (12 cycles, 240 packets), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as ``DROP_DISABLED``
+     - pass on commit 668a366 (this tree's RTL): 22 runs and ``make latency`` (12 cycles, 240 packets), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``
    * - ``make -j2 sweep-top``
      - seed sweep of the stressing top-level tests at RADIX 4 (Checker seed sweep)
      - about 7.5 s of processor time per run, 11 s for ``reconfig``
@@ -2320,23 +2320,23 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make test-switch-r16``
      - the tiles at RADIX 16, one seed. CI runs the parts and three seeds at RADIX 4
      - build about 14 minutes and run about 3 minutes of processor time
-     - pass on commit 82f1578 (seed 1, longest row-pool head wait 32 cycles against the bound of 576, ``stream`` and ``column_stream`` at 1.000)
+     - pass on commit 82f1578, whose tile RTL is this tree's (seed 1, longest row-pool head wait 32 cycles against the bound of 576, ``stream`` and ``column_stream`` at 1.000)
    * - ``make test-ctrl-r64``
      - the control plane at RADIX 64. CI runs it at RADIX 4 and lints and elaborates it at RADIX 64
      - about 5 minutes of processor time
-     - pass on commit 82f1578 (49,029 checks)
+     - pass on commit 82f1578, whose control plane RTL is this tree's (49,029 checks)
    * - ``make test-depart-r64``
      - departure network at RADIX 64, whose build took about nine minutes. CI simulates it at RADIX 16 and lints and elaborates it at RADIX 64
      - build about 9 minutes
-     - pass on commit 82f1578
+     - pass on commit 82f1578, whose departure network RTL is this tree's
    * - ``make top-r64`` and the RADIX 64 figures
-     - the RADIX 64 top level, whose build took 34.4 minutes of processor time on commit 82f1578 (see RADIX 64 testbench build)
+     - the RADIX 64 top level, whose build took 34.4 minutes of processor time on commit 82f1578 and 28.0 minutes of wall time at 4.2 GB on commit 73ba00b beside other jobs (see RADIX 64 testbench build)
      - about 35 minutes of processor time for the build
      - see Results
    * - ``make lint-r64-full``
      - Verilator lint of the whole RADIX 64 build. CI lints its top level with slang and each unit with Verilator
-     - about 11 minutes
-     - no result recorded for this tree
+     - 28 minutes of wall time at 20.4 GB
+     - no warning on commit 668a366 (this tree's RTL), with a largest process of 20.4 GB
 
 The pieces below were measured alone with ``/usr/bin/time -v`` on a shared
 machine that was heavily loaded, so only processor time (user plus system) is
