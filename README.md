@@ -46,10 +46,12 @@ This tree is not a release, because timing is not closed at radix 64: after synt
 
 ## Measured results
 
-Figures of this tree. The radix-16 and radix-64 top-level figures were
-measured on commit 82f1578, the synthesis and gate-level figures on its RTL
-and scripts, the radix-4 figures on commit 9f950f0 (`make -j2 test-top`), and the layouts
-as `doc/timing.rst` (Layout results) gives.
+Figures of this tree. The radix-64 top-level figures were measured on
+commit 73ba00b and the radix-16 ones on commit 668a366, both with this
+tree's RTL, the synthesis and gate-level figures on the RTL and scripts of
+commit 380b58d, which are this tree's, the radix-4 figures in this tree's CI
+run (`doc/verification.rst`, CI run time), and the layouts as
+`doc/timing.rst` (Layout results) gives.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -57,7 +59,7 @@ as `doc/timing.rst` (Layout results) gives.
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 97.84% | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 94.25%; radix 4: 96.32% | `make throughput-r16`, `make test-top` (throughput, in CI) |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16: UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 5 cycles, 13,483 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,480 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, and the top level measures 0.8333 at radix 4, the stated 5 flits in 6 cycles (known issue) | `make test-switch` (stream), `make test-top` (row_shared_held) |
 | one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | not met in the router (known issue): 5 flits in 7 cycles (0.714) for one-flit packets to a VC that holds fewer credits than a 9-flit packet, and 9 flits in 15 cycles (0.600) for 9-flit packets whose VC has only its 9 reserved credits at the next router, measured 0.714 and 0.600 at radix 4. The tile alone gives 1.000 at radix 4 and 16, because its testbench returns every column credit at a body flit's timing | `make test-top` (column_held), `make test-switch`, `make test-switch-r16` (column_stream, the tile alone) |
@@ -112,13 +114,13 @@ last result.
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on commit e375294, whose allocator RTL and harness are this tree's, in 29 minutes beside other jobs |
 | `make formal-inport_order-cover_turn` | cover of a class 0 decision whose route version has gone a whole turn and reads equal again (259 steps) | 6 to 7 minutes of one core | reached in step 259 on this tree's ordering unit and harness, in 7 minutes of wall clock beside a Verilator build (6 minutes alone), 0.24 GB |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests and `remap_walk` | 20 minutes of wall time for the build and the runs at four jobs, beside layouts | pass on commit 82f1578 (this tree's RTL): 16 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 5 cycles with 13,483 packets and 3 counted as `DROP_DISABLED`. `remap_walk` joined the set later and passed alone at radix 16 |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests and `remap_walk` | 18 minutes of wall time for the build and the runs at four jobs, beside syntheses and gate-level runs | pass on commit 668a366 (this tree's RTL): 22 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED` |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 7.5 s of processor time per run, 53 minutes of wall time for the 600 runs with the build beside other jobs | on commit 82f1578 (this tree's RTL): 600 of 600 runs pass, `make sweep-keep` passes, and `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (90 runs, `vc_class_mix` seed 2 made again alone after a quoting slip in the command named a test that does not exist). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
-| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 82f1578 |
-| `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 82f1578, 49,029 checks |
-| `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on commit 82f1578 |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 15.9 minutes of wall time (3.4 GB), after a first build that failed at its link after 11.4 minutes; 14 runs 43 minutes at five jobs and `latency-r64` 9 minutes alone, 101 minutes of processor time for the 15, beside layouts and syntheses | pass on commit 82f1578 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
-| `make lint-r64-full` | Verilator lint of the whole radix-64 build | about 11 minutes | not run on this tree |
+| `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 82f1578, whose tile RTL is this tree's |
+| `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 82f1578, whose control plane RTL is this tree's, 49,029 checks |
+| `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on commit 82f1578, whose departure network RTL is this tree's |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 28.0 minutes of wall time (4.2 GB) with `basic`, 13 runs 31 minutes at four jobs and `latency-r64` after them, beside syntheses and gate-level runs | pass on commit 73ba00b (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
+| `make lint-r64-full` | Verilator lint of the whole radix-64 build | 28 minutes of wall time, with a largest process of 20.4 GB | no warning on commit 668a366 (this tree's RTL) |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make single-vc`, `make single-vc-rsv1`, `make synth`, `make pnr`
