@@ -22,7 +22,7 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its 15 runs take about 101 minutes of processor time. On commit 73ba00b, whose RTL is this tree's, the build took 28.0 minutes of wall time at 4.2 GB, the runs 31 minutes at four jobs and ``make latency-r64`` after them, beside syntheses and gate-level runs, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The figures are those of commit 82f1578, before the class 0 segment stepped on bank changes. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, where ``make test-top-r16`` passes all 22 of its runs on commit 668a366, whose RTL is this tree's.
+     - The radix-64 top level runs only outside CI, because its 15 runs take about 110 minutes of processor time. On commit 73ba00b, whose RTL is this tree's, the build took 28.0 minutes of wall time at 4.2 GB, the runs 31 minutes at four jobs and ``make latency-r64`` after them, beside syntheses and gate-level runs, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The figures are those of commit 82f1578, before the class 0 segment stepped on bank changes. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, where ``make test-top-r16`` passes all 22 of its runs on commit 668a366, whose RTL is this tree's.
    * - make synth
      - Not met. Three units miss setup at radix 64 on this tree, each from one run on commit 380b58d under this tree's constraints, in which the unit timing buffers every port and repairs the design, the broadcast outputs carry their loads and the models have hold and reset arcs (``doc/timing.rst``, Results at radix 64). Earlier trees were timed without these, so their figures and best figures (Failing paths) are not comparable. The input port misses by 323 ps (``make synth-rvr_inport``, 540,354 cells), on a path from the buffer's keep-off flag ``u_buf/fl_low_q`` through the 108-list arbiter into the remap fence registers. It had two attempts on its read pipeline and three on the earlier microarchitecture. A copy of the keep-off flag per group of lists would take 356 ps off the path and is not built. The tile misses by 163 ps (``make synth-rvr_tile``, 428,186 cells), from the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) through the credit compare, the column arbiter and the pop into a row pool's update, after two attempts on the earlier microarchitecture and two on the column copies and registered pop. In the top-level run that register launches from the output port's model and every path between units has 213 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 100 ps (``make synth-rvr_outport``, 273,384 cells), from the registered map ``u_vcalloc/out_map_hot_q`` through the VC state's per-queue view, request forming and the handoff arbiter into its age register, after three attempts on the rebuilt allocator and two on the registered map and hold. Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +526 ps, ``rvr_ctrl`` +610 ps, ``rvr_reconf`` +292 ps, ``rvr_reconf_count`` +554 ps and ``rvr_route_bcast`` +1,235 ps, and the route lookup (+280 ps) and row allocator (+11 ps) alone. Hold is met in every unit, with 1 ps in the control plane. The top level with every unit as a black box (``make synth-rvr_router``) meets setup by 460 ps and misses hold by 3 ps at a unit reset pin (removal, see the next row).
    * - removal margin at the unit reset pins

@@ -135,7 +135,7 @@ million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. On this tree's netlist its basic test passes
 (`make gates-top`) and so does its start from X (`make gates-reset`). The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
-radix-64 build took 15.9 minutes on this tree on a shared machine (3.4 GB in
-its largest process), and its 15 runs take about 101 minutes of
+radix-64 build took 28.0 minutes on this tree on a shared machine (4.2 GB in
+its largest process), and its 15 runs take about 110 minutes of
 processor time, which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
