@@ -141,8 +141,8 @@ the cycle after its link fell. The model now allows for what leaves in the
 first two cycles after a fall (``doc/verification.rst``, Link model), and the
 six seeds pass and are kept in ``make sweep-keep``. Outside CI, every radix-64 run, the
 radix-16 set (``make test-top-r16``) and the seed sweep at radix 4 (``make
-sweep-top``, ``doc/verification.rst``, Checker seed sweep) pass on commit
-82f1578, whose RTL is this tree's. Two ``reconfig`` seeds that once showed a
+sweep-top``, ``doc/verification.rst``, Checker seed sweep) pass on commits
+73ba00b and 668a366, whose RTL is this tree's. Two ``reconfig`` seeds that once showed a
 fault of the reference model are kept as ``make sweep-keep``.
 
 Weaknesses

@@ -2613,7 +2613,13 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_RECONFIG`` and
    * - tests
      - seeds
      - result
-   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 82f1578 (this tree's RTL)
+   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 668a366 (this tree's RTL)
+     - 2 to 101
+     - all 600 pass, and no checker assertion fires (``make -j2 sweep-top``, 60.0 minutes of wall time with the build beside syntheses and other runs, 1.7 GB). ``make sweep-keep`` passes its 8 seeds
+   * - ``epoch_mix``, ``bank_reuse``, ``bank_reuse_early``, ``vc_class_mix``, ``column_held``, ``reset_link_up``, ``misroute_dest``, ``version_wrap``, ``version_wrap4``, ``linkdrop_window``, ``c0_session``, ``session_flap``, the same build
+     - 2 to 11
+     - all 120 pass, no assertion fires (18.4 minutes of wall time at two jobs, 36.5 minutes of processor time)
+   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 82f1578 (RTL of commit e2fad78)
      - 2 to 101
      - all 600 pass, and no checker assertion fires (``make -j2 sweep-top``, 53.5 minutes of wall time with the build beside other jobs). ``make sweep-keep`` passes its 8 seeds
    * - ``vc_class_mix``, ``column_held``, ``reset_link_up``, ``misroute_dest``, ``version_wrap``, ``version_wrap4``, ``linkdrop_window``, ``c0_session``, ``session_flap``, the same build
