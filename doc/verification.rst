@@ -1462,7 +1462,7 @@ Results
 -------
 
 Each row names its commit or tree and its seeds, seed 1 where none is given.
-The first rows ran on this tree's RTL (commit 380b58d). The rows below them down to the five event
+The first rows ran on this tree's RTL (commits 380b58d to 3fe63da). The rows below them down to the five event
 tests ran on the RTL of commit e2fad78, before the class 0 segment stepped on
 bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
 
@@ -1472,6 +1472,14 @@ bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
 
    * - run
      - result
+   * - the RADIX 64 set on commit 73ba00b, this tree's RTL: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, four at a time beside syntheses and gate-level runs
+     - every run passes with the figures of commit 82f1578: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles. The build with ``basic`` took 28.0 minutes of wall time at 4.2 GB, the other 13 runs 31 minutes at four jobs and ``latency-r64`` 7.5 minutes, 110 minutes of processor time for the runs
+   * - ``make -j4 test-top-r16`` and ``make latency`` on commit 668a366, this tree's RTL, without coverage
+     - pass. ``test-top-r16`` 22 runs in 18.4 minutes with the build (2.3 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED`` (5 cycles and 13,483 packets on commit 82f1578). ``bank_epoch_order``, ``bank_rewrite_order``, ``restamp_order``, ``own_id_order`` and ``epoch_mix`` pass at RADIX 16
+   * - ``make -j2 -k model`` on commit 668a366, and ``make model-order-buf3`` and ``make model-order`` on commit 3fe63da
+     - on commit 668a366 every run gave its expected outcome but ``model-order-buf3``, which stopped on a read of the undefined epoch of a queued arrival: with header epochs off the arrival queue still copied the field. Commit 3fe63da copies it only with header epochs on, and there ``model-order-buf3`` passes after 505,422 states and ``model-order`` after 161,351, as in Results of ``doc/models.rst``. The other runs are not repeated on 3fe63da. The change alters nothing with header epochs on, and a run with them off that passed never reached the copy, which would have stopped it the same way
+   * - ``make lint-r64-full`` on commit 668a366
+     - no warning, 28 minutes of wall time with a largest process of 20.4 GB beside other jobs
    * - the class 0 segment checker (``rvr_inport_segment_chk``) and the input port case ``c0_bank_step`` on the bank, bank state and ``OWN_ID`` step rules: ``make test-inport``, ``make lint-r4``, ``make mutant-M054`` to ``make mutant-M057``, and ``top-run-r4-basic`` and ``top-run-r4-bank_reuse`` with ``TOP_SEED=3``
      - pass. ``test-inport`` 28 runs in 28 s of wall time after a build of 74 s (2.9 GB), ``c0_bank_step`` 8 headers held behind another route state and 10 let in beside their own, in 3,067 cycles. On a copy of ``rtl/`` with the ordering unit and its wiring as they were before the step rules, ``c0_bank_step`` fails: ``a_c0_step`` fires 18 times, and the testbench sees a header enter beside another route state in every phase in which the two states differ. ``lint-r4`` has no warnings (no RTL file changed). M054 to M057 are killed (``doc/mutants.rst``, Class 0 step lines). ``basic`` passes with a latency of 12 cycles, after a build of 9.6 minutes (1.5 GB) beside other jobs, and ``bank_reuse`` passes (it stays in ``TOP_XFAIL``) with 3,994 headers, 2,149 of them routed with bank 0 and 1,845 with bank 1, and no assertion fires. The other top-level tests, RADIX 16 and 64, ``make coverage`` and the rest of ``make mutants-ci`` were not run
    * - The three class 0 order tests (``bank_rewrite_order``, ``restamp_order``, ``own_id_order``) with ``make COVERAGE=0 TOP_SEED=<n> top-run-r4-<test>``, first on the RTL of commit e2fad78 (seed 1) and then on this tree's RTL (seeds 1 to 6), and ``top-run-r16-<test>`` on this tree's RTL (seed 1). The dispatch change was checked with ``vc_class_mix``, ``framing_idle`` and ``role_again`` on this tree's RADIX 4 build
