@@ -724,7 +724,8 @@ Class 0 order
 
 Class 0 packets that enter on one input port and VC and go to one destination
 leave the router in the order they arrived, through every change of the
-candidate sets and every commit. An endpoint must send its class 0 packets for
+candidate sets, every bank command and ``OWN_ID`` write, and whatever epochs
+their headers carry. An endpoint must send its class 0 packets for
 one destination on one VC, so the order holds from end to end for each source
 and destination. The route version is an 8-bit count of
 candidate-set changes and commits (register ``ROUTE_VERSION``). Each input VC tags every
