@@ -1480,6 +1480,8 @@ bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
      - on commit 668a366 every run gave its expected outcome but ``model-order-buf3``, which stopped on a read of the undefined epoch of a queued arrival: with header epochs off the arrival queue still copied the field. Commit 3fe63da copies it only with header epochs on, and there ``model-order-buf3`` passes after 505,422 states and ``model-order`` after 161,351, as in Results of ``doc/models.rst``. The other runs are not repeated on 3fe63da. The change alters nothing with header epochs on, and a run with them off that passed never reached the copy, which would have stopped it the same way
    * - ``make lint-r64-full`` on commit 668a366
      - no warning, 28 minutes of wall time with a largest process of 20.4 GB beside other jobs
+   * - ``make single-vc`` and ``make single-vc-rsv1`` on commit 668a366, this tree's RTL (RADIX 4 with 512-flit buffers)
+     - pass, with the figures of commit 82f1578: 0.789 of line rate with every VC reserved (0.789 expected for 45 whole 9-flit packets) and 0.955 with only the measured VC reserved (0.982 expected for 56 whole packets). Build and both runs 15.3 minutes, 4.4 GB
    * - the class 0 segment checker (``rvr_inport_segment_chk``) and the input port case ``c0_bank_step`` on the bank, bank state and ``OWN_ID`` step rules: ``make test-inport``, ``make lint-r4``, ``make mutant-M054`` to ``make mutant-M057``, and ``top-run-r4-basic`` and ``top-run-r4-bank_reuse`` with ``TOP_SEED=3``
      - pass. ``test-inport`` 28 runs in 28 s of wall time after a build of 74 s (2.9 GB), ``c0_bank_step`` 8 headers held behind another route state and 10 let in beside their own, in 3,067 cycles. On a copy of ``rtl/`` with the ordering unit and its wiring as they were before the step rules, ``c0_bank_step`` fails: ``a_c0_step`` fires 18 times, and the testbench sees a header enter beside another route state in every phase in which the two states differ. ``lint-r4`` has no warnings (no RTL file changed). M054 to M057 are killed (``doc/mutants.rst``, Class 0 step lines). ``basic`` passes with a latency of 12 cycles, after a build of 9.6 minutes (1.5 GB) beside other jobs, and ``bank_reuse`` passes (it stays in ``TOP_XFAIL``) with 3,994 headers, 2,149 of them routed with bank 0 and 1,845 with bank 1, and no assertion fires. The other top-level tests, RADIX 16 and 64, ``make coverage`` and the rest of ``make mutants-ci`` were not run
    * - The three class 0 order tests (``bank_rewrite_order``, ``restamp_order``, ``own_id_order``) with ``make COVERAGE=0 TOP_SEED=<n> top-run-r4-<test>``, first on the RTL of commit e2fad78 (seed 1) and then on this tree's RTL (seeds 1 to 6), and ``top-run-r16-<test>`` on this tree's RTL (seed 1). The dispatch change was checked with ``vc_class_mix``, ``framing_idle`` and ``role_again`` on this tree's RADIX 4 build
