@@ -1356,7 +1356,7 @@ package rvr_tb_pkg;
         key = {p.src_port[7:0], p.vc[7:0], 12'b0, p.dest()};
         if (last_seq.exists(key) && last_seq[key] > p.seq)
           tb_error($sformatf(
-                   "class 0 order: packet %0d (input %0d VC %0d dest %h) passes an older one",
+                   "class 0 order: packet %0d (input %0d VC %0d dest %h) leaves after a younger one",
                    p.id,
                    p.src_port,
                    p.vc,
