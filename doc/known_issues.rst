@@ -38,7 +38,7 @@ Unmet targets and checks
    * - gate-level check
      - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 380b58d, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 79 minutes to build.
    * - coverage
-     - The report of ``make coverage`` over the 165 data files of this tree's unit and RADIX 4 top-level runs at one job (commit d17096e) reaches 100.0% of lines (3,009 of 3,009) and 99.7% of branch arms (1,021 of 1,024), and the 89 unit data files alone give 99.4% (2,925 of 2,943) and 97.4% (980 of 1,006). No run reaches the ``if`` of line 50 or the ``?:`` of line 67 of ``rvr_inport_evtq.v``, or the ``?:`` of line 96 of ``rvr_inport_reroute.v``. ``rvr_reconf_count.v`` has data only from the top-level runs, because its own testbench (``tb_reconf_count``) is not instrumented. Every one of the 75 cover points of the list is hit except ``rvr_ctrl_cnt_chk.c_clear_and_read``, a software counter read in the cycle of a ``STATS_CTRL`` clear. Neither the control plane test nor any top-level run makes that meeting (its top-level hits before commit d17096e were read from freed memory), so it is listed in ``dv/coverage/known_missed.tsv``. ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
+     - The report of ``make coverage`` over the 172 data files of this tree's unit and RADIX 4 top-level runs (eight-core CI run of commit 9452cbf) reaches 100.0% of lines (3,020 of 3,020) and 99.7% of branch arms (1,023 of 1,026). On commit d17096e the 89 unit data files alone gave 99.4% (2,925 of 2,943) and 97.4% (980 of 1,006). No run reaches the ``if`` of line 50 or the ``?:`` of line 67 of ``rvr_inport_evtq.v``, or the ``?:`` of line 96 of ``rvr_inport_reroute.v``. ``rvr_reconf_count.v`` has data only from the top-level runs, because its own testbench (``tb_reconf_count``) is not instrumented. Every one of the 87 cover points of the list is hit except ``rvr_ctrl_cnt_chk.c_clear_and_read``, a software counter read in the cycle of a ``STATS_CTRL`` clear. Neither the control plane test nor any top-level run makes that meeting (its top-level hits before commit d17096e were read from freed memory), so it is listed in ``dv/coverage/known_missed.tsv``. ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - coverage counts of the top-level blocks
      - The top-level data is now written before the final blocks free the hierarchical blocks (``doc/verification.rst``, Coverage), and ``dv/coverage/report.py`` fails on a count that its run cannot make. That check bounds a cover property of one instance by the cycles of its run, but every other point only by 65,536 per cycle, because such a point sums the instances of its module and counts every evaluation and loop iteration, so a wrong count under that bound passes. The hierarchical top-level runs also read uninitialised memory. Valgrind finds 69,659 uses of uninitialised values in ``regs``, all from the objects that Verilator's block wrappers allocate, read in the first evaluations of the top level. With glibc's ``glibc.malloc.perturb`` tunable the same binary and seed print the same log and pass, but 77 RTL counts change, most by well under 1%, and the ``if`` points of lines 115 and 116 of ``rvr_reconf_count.v`` count 0 instead of 3. A point hit only in those first evaluations can therefore depend on memory contents. The use inside the wrappers has not been traced.
    * - mutant rows

@@ -1730,6 +1730,10 @@ points.
      - lines
      - branches
      - state
+   * - every run of ``make coverage`` in the eight-core CI run of commit 9452cbf (172 data files)
+     - 3,020 of 3,020 (100.0%)
+     - 1,023 of 1,026 (99.7%)
+     - one line excluded, and the whole files named in the known issues. The same three arms as below are not reached, and the two new arms of ``rvr_inport_order_vc.v`` and lines of the ordering unit are all reached. All 87 cover points are hit except ``c_arb_oldest_wins@u_column_arb``, which is excluded, and ``rvr_ctrl_cnt_chk.c_clear_and_read``, a known miss. The CI run of commit fa25661 failed here, because the six points of ``rvr_fv_inport_order_chk`` were in the data and not in the list
    * - every run of ``make coverage`` (165 data files of ``make test-inport``, ``test-outport``, ``test-reconf``, ``test-switch``, ``test-ctrl-r4``, ``test-route-r16``, ``test-wrappers`` and ``test-top`` at one job, on commit d17096e, whose top-level data is written before the final blocks and whose report counts each branch arm once)
      - 3,009 of 3,009 (100.0%)
      - 1,021 of 1,024 (99.7%)

@@ -66,9 +66,9 @@ run (`doc/verification.rst`, CI run time), and the layouts as
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
-| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,009 of 3,009) and 99.7% of branch arms (1,021 of 1,024) over the 165 data files of this tree's unit and radix-4 top-level runs (commit d17096e, and the same in both CI runs of this tree), and 99.4% and 97.4% over the unit runs alone; every count checked against its run's length; every one of the 75 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,020 of 3,020) and 99.7% of branch arms (1,023 of 1,026) over the 172 data files of this tree's unit and radix-4 top-level runs (eight-core CI run of commit 9452cbf); every count checked against its run's length; every one of the 87 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on this tree: input port −323 / +7, tile −163 / +13 and output port −100 / +13 (each after its attempts, `doc/known_issues.rst`); departure network +526 / +14, control plane +610 / +1, reconfiguration controller +292 / +14, per-output route counts +554 / +14, broadcast unit +1,235 / +48; top level with every unit as a black box +460 / −3, where the hold miss is the removal check of a reset release flop at a unit pin, before layout adds wire (`doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
-| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 57 rows: 43 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived. M054 to M057, on the class 0 step lines, were run one at a time and the others in CI on the tree before them | `make mutants-ci` (in CI), `make mutant-M054` to `make mutant-M057` |
+| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 57 rows, all run in CI on this tree: 43 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Every part of every unit, the reconfiguration controller and the broadcast unit (laid out whole) and the departure network's glue with its 16 port counters as macros are clean at both corners on this tree's RTL, 21 layouts in all; the least setup margin is +8 ps (the output port's allocator) and the least hold margin +11 ps (the control plane's counter bank). The control plane's glue was attempted once and stopped in global routing with overflow over its macros, and the glue of the output port, tile, input port and list manager and the router itself have no layout (`doc/known_issues.rst`, `doc/timing.rst`, Layout results). No ECO or metal change was made | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `syn/report.sh --pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 10.8 minutes (commit af49619); 2 cores (`taskset -c 0,1`): 32.7 minutes (commit e1f93b5), each alone on the machine | `.ci/run` |
 
