@@ -2255,8 +2255,9 @@ a few seconds, and so does the throughput figure over its 20,000-cycle window
 time). ``adaptive`` and ``reconfig`` run at RADIX 4 at the lengths of their
 targets. The RADIX 16 set, ``TOP_R16_TESTS`` (the figure runs, ``random``,
 ``backpressure``, ``single_flow``, ``valiant_off``, ``contain``, ``linkdrop``
-``role_change_load``, ``hint_values``, the five role tests and
-``remap_walk``), runs outside CI with ``make test-top-r16``. In the profile
+``role_change_load``, ``hint_values``, the five role tests, ``remap_walk``,
+``bank_epoch_order``, ``epoch_mix`` and the three tests of
+``rvr_tb_tests_order.svh``), runs outside CI with ``make test-top-r16``. In the profile
 below, made when it had ten tests, its build took 842 s of processor time and
 its ten runs 918 s,
 while the whole RADIX 4 set of 49 runs took 462 s. No run was shortened.

@@ -114,7 +114,7 @@ last result.
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on commit e375294, whose allocator RTL and harness are this tree's, in 29 minutes beside other jobs |
 | `make formal-inport_order-cover_turn` | cover of a class 0 decision whose route version has gone a whole turn and reads equal again (259 steps) | 6 to 7 minutes of one core | reached in step 259 on this tree's ordering unit and harness, in 7 minutes of wall clock beside a Verilator build (6 minutes alone), 0.24 GB |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests and `remap_walk` | 18 minutes of wall time for the build and the runs at four jobs, beside syntheses and gate-level runs | pass on commit 668a366 (this tree's RTL): 22 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED` |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests, `remap_walk` and the class 0 order tests across banks | 18 minutes of wall time for the build and the runs at four jobs, beside syntheses and gate-level runs | pass on commit 668a366 (this tree's RTL): 22 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED` |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 7.5 s of processor time per run, 60 minutes of wall time for the 600 runs with the build beside other jobs | on commit 668a366 (this tree's RTL): 600 of 600 runs pass, `make sweep-keep` passes, and `epoch_mix`, `bank_reuse`, `bank_reuse_early`, `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (120 runs). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 82f1578, whose tile RTL is this tree's |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 82f1578, whose control plane RTL is this tree's, 49,029 checks |
