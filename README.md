@@ -32,7 +32,7 @@ Built and tested in this release:
 - input port with CRC-32 and framing checks, whole-packet allocation, a four-bank 512-flit SRAM buffer with reserved and shared pools and a programmable reserved VC set, credit return and advertisement on link up, fillers and stomp for cut packets, and a read pipeline in which the list pick ends at a read register that addresses the SRAM in the next cycle, with a header copy that sends the header of an idle input on the short path, and a row lane gate that keeps one open packet per input VC and tile column on the row bus
 - route lookup from a 1,024-entry group table, a 32-entry router table and a terminal table, each in two epoch banks (active, standby, open), with re-stamping, an escalation filter ahead of the choice and containment (no route, misroute, hop limit, only route switched off)
 - adaptive selection per class (deterministic, minimal adaptive, UGAL, Valiant) inside the two route cycles, with a Valiant prefetch entry per input that keeps its bank and is refilled every cycle from the half of the group table that the lookup is not reading, output occupancy levels broadcast to every input and congestion hints carried in headers on local links
-- class 0 order per input VC and destination through port disables, link drops, commits and VC remaps (ordered list, a fence on per-VC segment tags that survives the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
+- class 0 order per input VC and destination through port disables, link drops, commits, bank commands, `OWN_ID` writes, headers of either epoch and VC remaps (ordered list, a fence on per-VC segment tags that step whenever a decision may read another route version, bank or `OWN_ID` and survive the 8-bit route version going round, the next router's remap fence with 64-bit counts that cannot wrap, and a session fence that holds class 0 packets of a new link session, or of the session after a reset, behind those of older sessions, with the link held down while four sessions are pending so that order holds for any number of link drops)
 - input lists that keep their second packet in registers, so that one VC streams back-to-back packets to one output at one flit per cycle, and a pipelined re-route engine
 - hierarchical switch of TILE_DIM x TILE_DIM tiles with 64-flit row and column pools (five flits reserved per VC in a row pool and per queue in a column pool, against a row credit loop of six cycles and a column loop of five cycles for a body flit and six for a header that waits for its output VC, see `doc/known_issues.rst`), a separable row allocator split over two cycles for 450 MHz with a copy of every pool's pick per column arbiter and a registered pop in the row pools, age-class arbiters and lane turns with a stated starvation bound (a row-pool head waits at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 by `make formal-long`) and a departure network
 - output port with VC allocation ahead of column arbitration from registered queue heads and credit fit flags, the VC map and remap hold registered on entry, with the grant ending at a winner register and the VC ownership and credit counters written from it in the next cycle, a follow-on grant so that one queue streams back-to-back packets at one flit per cycle, whole-packet downstream credit checks, credit counters that never wrap (excess credits are discarded, counted and raise the error interrupt) and link-down drop
