@@ -1334,11 +1334,11 @@ Measured figures
      - ``make throughput``: RADIX 64, 64 ports, uniform random destinations over every output, 1 to 9 flits, full offered load (each input keeps 16 packets queued), credit delay 0, 20,000-cycle window after 2,000 cycles of warm-up. The RADIX 16 figure is ``+TEST=throughput`` on the RADIX 16 binary with the same settings and 16 ports
    * - longest input stall in the reconfiguration script
      - at most 256 cycles
-     - 1 cycle at RADIX 64 and 5 at RADIX 16 on commit 82f1578 (``make reconfig-r64``, ``make test-top-r16``), and 1 cycle at RADIX 4 on commit 9f950f0 (``make test-top``), met
+     - 1 cycle at RADIX 64 on commit 73ba00b and 1 at RADIX 16 on commit 668a366 (``make reconfig-r64``, ``make test-top-r16``), and 12 cycles at RADIX 4 in the CI runs of commit 9452cbf (``make test-top``), met. The RADIX 4 stall was 1 cycle on commit 9f950f0, before the class 0 segment stepped on bank and bank state changes. A segment step after each commit of the script makes a class 0 head wait until its VC has drained (``doc/architecture.rst``, Class 0 ordering inside the router), which would account for it, but the stalled input was not traced
      - ``top-run-r16-reconfig``, ``top-run-r4-reconfig`` and ``make reconfig-r64``: 80% offered load as planned above, credit delays 0 to 12, the scripts in ``dv/tests/cases/``; ``+NO_SCRIPT`` for the figure without the script
    * - packets lost in the reconfiguration script
      - none but ``DROP_DISABLED``, each counted
-     - none lost uncounted: 3 of 57,172 packets not delivered at RADIX 64 and 3 of 13,483 at RADIX 16 on commit 82f1578, and 2 of 3,423 at RADIX 4 on commit 9f950f0, each counted as ``DROP_DISABLED``, met
+     - none lost uncounted: 3 of 57,172 packets not delivered at RADIX 64 on commit 73ba00b, 3 of 13,480 at RADIX 16 on commit 668a366, and 2 of 3,419 at RADIX 4 on commit 9452cbf, each counted as ``DROP_DISABLED``, met
      - as above; the run prints the discards per reason
    * - adaptive routing with one slow global port
      - UGAL delivers at least 75% of an offered 0.5 load; minimal figure printed beside it
@@ -2535,14 +2535,24 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 32.7 minutes (1,963 s), met
-     - commit e1f93b5 (this tree's RTL and tests), alone on the machine, 64.9 minutes of processor time
+     - 39.7 minutes (2,379 s), met
+     - commit 9452cbf (this tree's RTL and tests), alone on the machine, 78.7 minutes of processor time
    * - 8
      - under 25 minutes
-     - 10.8 minutes (649 s), met
-     - commit af49619 (this tree's RTL and tests), alone on the machine, 74.4 minutes of processor time
+     - 13.7 minutes (821 s), met
+     - commit 9452cbf (this tree's RTL and tests), alone on the machine, 88.3 minutes of processor time
 
-The two-core run alone took 32.7 minutes, against 29.3 minutes on commit
+Both runs pass 82 top-level runs at RADIX 4 and the link model self-test,
+with ``TOP_XFAIL`` empty, and every row of the mutant table. The two-core run
+grew from 32.7 minutes on commit e1f93b5 and the eight-core run from 10.8
+minutes on commit af49619 with the six class 0 order tests (``epoch_mix``
+about a minute and ``epoch_rate`` about 40 s of them), the input port's
+``c0_bank_step`` case, the four mutant rows of the ordering unit and the
+ordering unit's proof. An eight-core run of commit fa25661 failed in
+``coverage``, because six cover points of the ordering unit's checker were
+in the data and not in the test plan's list, and commit 9452cbf lists them.
+
+The two-core run of commit e1f93b5 took 32.7 minutes, against 29.3 minutes on commit
 3352b99 before the ten interface and event tests, the row lane proof, the
 input port's ``vc_mix`` case and the coverage data written before the final
 blocks. The run of commit 76dc019 took

@@ -59,7 +59,7 @@ run (`doc/verification.rst`, CI run time), and the layouts as
 | accepted throughput, 64 ports, uniform random 1 to 9 flits, 20,000 cycles | at least 85% | 97.84% | `make throughput` |
 | accepted throughput, same traffic at radix 16 (16 ports) and radix 4 | | radix 16: 94.25%; radix 4: 96.32% | `make throughput-r16`, `make test-top` (throughput, in CI) |
 | adaptive routing with one slow global port, 0.5 offered | UGAL at least 75%, minimal figure beside it | radix 64: UGAL 99.4% (49.5% of it non-minimal), minimal adaptive 50.1%; radix 16: UGAL 100.9% (51.2% of it non-minimal), minimal adaptive 50.0%; radix 4: UGAL 94.4% (47.4% of it non-minimal), minimal adaptive 50.0% | `make adaptive-r64`, `make adaptive` |
-| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,480 packets, 3 counted as `DROP_DISABLED`; radix 4: 1 cycle, 3,423 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
+| reconfiguration script at 0.8 load, 20 operations | no loss, no input stalled over 256 cycles | radix 64: longest stall 1 cycle, 57,172 packets, 3 not delivered, all counted as `DROP_DISABLED`; radix 16: 1 cycle, 13,480 packets, 3 counted as `DROP_DISABLED`; radix 4: 12 cycles, 3,419 packets, 2 counted as `DROP_DISABLED` | `make reconfig-r64`, `make test-top-r16` (reconfig), `make test-top` (reconfig) |
 | single flow, one input VC to one output, lengths 1 to 9 | one flit per cycle | 1.000 for every length, classes 0 and 1, radix 4 and 16 | `make test-top` (single_flow), `make test-inport` (rate) |
 | one VC on reserved row credits, others holding the shared row space | one flit per cycle | 1.000 at radix 4 and 16 in the tile's testbench, whose input model keeps the row credit timing before the read pipeline; with the read pipeline the row loop is six cycles against a reserve of five, and the top level measures 0.8333 at radix 4, the stated 5 flits in 6 cycles (known issue) | `make test-switch` (stream), `make test-top` (row_shared_held) |
 | one tile row queue on reserved column credits, others holding the shared column space | one flit per cycle | not met in the router (known issue): 5 flits in 7 cycles (0.714) for one-flit packets to a VC that holds fewer credits than a 9-flit packet, and 9 flits in 15 cycles (0.600) for 9-flit packets whose VC has only its 9 reserved credits at the next router, measured 0.714 and 0.600 at radix 4. The tile alone gives 1.000 at radix 4 and 16, because its testbench returns every column credit at a body flit's timing | `make test-top` (column_held), `make test-switch`, `make test-switch-r16` (column_stream, the tile alone) |
@@ -70,7 +70,7 @@ run (`doc/verification.rst`, CI run time), and the layouts as
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on this tree: input port −323 / +7, tile −163 / +13 and output port −100 / +13 (each after its attempts, `doc/known_issues.rst`); departure network +526 / +14, control plane +610 / +1, reconfiguration controller +292 / +14, per-output route counts +554 / +14, broadcast unit +1,235 / +48; top level with every unit as a black box +460 / −3, where the hold miss is the removal check of a reset release flop at a unit pin, before layout adds wire (`doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 57 rows, all run in CI on this tree: 43 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Every part of every unit, the reconfiguration controller and the broadcast unit (laid out whole) and the departure network's glue with its 16 port counters as macros are clean at both corners on this tree's RTL, 21 layouts in all; the least setup margin is +8 ps (the output port's allocator) and the least hold margin +11 ps (the control plane's counter bank). The control plane's glue was attempted once and stopped in global routing with overflow over its macros, and the glue of the output port, tile, input port and list manager and the router itself have no layout (`doc/known_issues.rst`, `doc/timing.rst`, Layout results). No ECO or metal change was made | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `syn/report.sh --pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 10.8 minutes (commit af49619); 2 cores (`taskset -c 0,1`): 32.7 minutes (commit e1f93b5), each alone on the machine | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 13.7 minutes; 2 cores (`taskset -c 0,1`): 39.7 minutes; both on commit 9452cbf, each alone on the machine | `.ci/run` |
 
 ## Contents
 
