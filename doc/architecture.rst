@@ -668,6 +668,10 @@ from the input port's.
      - out
      - VERSION_BITS
      - route version used by the decision
+   * - ``rte_res_same_s3``
+     - out
+     - 1
+     - the other bank would give this class 0 decision the same result (bank-free, see Bank check under Class 0 ordering inside the router)
    * - ``cfg_class_mode``, ``cfg_class_bias``, ``rte_occ_bc_q``, ``rte_hint_bc_q``
      - in
      - 
@@ -2641,18 +2645,31 @@ newer packet in another list, and the version fence would then either hang
 both or let the newer one pass.
 
 Every class 0 route decision is tagged with a segment number of its input VC
-(12 bits). Equal tags must mean that the two decisions read the same route
-state, because then one destination gives one output and the output keeps
-the order. A class 0 decision reads the candidate sets, ``OWN_ID`` and one
-bank of the tables, so the segment moves on by one at a decision when any of
-the following holds since the VC's previous class 0 decision:
+(12 bits). Equal tags must mean that two decisions for one destination give
+one output, because then the output keeps their order. A class 0 decision
+reads the candidate sets, ``OWN_ID`` and one bank of the tables. Within one
+segment the route version, the bank states and ``OWN_ID`` stay as they are,
+and so do the entries of both banks, because an entry changes only while its
+bank is open. The route lookup also works out whether the other bank would
+give the decision the same result (see Bank check below). A decision is
+bank-free when it would, and bank-bound when it would not or when the check
+is not made. A segment is bound to a bank from its first bank-bound decision
+on. The segment moves on by one at a decision when any of the following holds
+since the VC's previous class 0 decision:
 
 * its route version differs from that of the previous decision, or the
   version has moved 128 or more since then, so equal tags mean an equal
   version even after the 8-bit version has gone round;
-* it is routed with the other bank than the previous decision;
+* it is bank-bound, and the segment is bound to the other bank;
 * a bank has changed state, or ``OWN_ID`` has changed value, between the
   first route cycles of the two decisions.
+
+A segment that moves on starts unbound, and is bound to the decision's bank
+if that decision is bank-bound. Within one segment, therefore, every decision
+for a destination d gives the output that d has in the segment's bank: a
+bank-bound decision read that bank, and a bank-free one would have given the
+same output with either. An unbound segment holds only bank-free decisions,
+which give one output for d with either bank.
 
 The second rule is needed because a header from another router keeps its
 epoch. While the fabric commits, the routers on either side of ours stamp
@@ -2662,9 +2679,12 @@ destination on one VC. Both are routed in one route version, with two banks
 whose entries can name different ports. For example, packet A of epoch 0 is
 routed with bank 0 to port 0 and waits there for credits, and packet B of
 the same VC and destination comes with epoch 1 and is routed with bank 1 to
-port 1. Without the step B would have A's tag and leave first. A header of
-an open bank is re-stamped and routed with the active bank, which the same
-rule covers.
+port 1. Both decisions are bank-bound, and without the step B would have A's
+tag and leave first. A header of an open bank is re-stamped and routed with
+the active bank, and its decision is bank-bound because the open bank is not
+read. A commit changes the bank states and so steps the segment by the third
+rule. The level of a hop is the phase that the header brings, so two
+decisions that give one output also give one output queue.
 
 The third rule covers a bank that is opened, rewritten and closed between
 two decisions that both read it. Open and close do not step the route
@@ -2681,26 +2701,52 @@ cycle.
 
 In steady traffic none of the three rules fires. Each step makes the
 decision's packet wait until the older class 0 packets of its VC have left
-the switch, and the bank rule steps whether or not the two banks differ for
-the destination. While a neighbour forwards headers of both epochs on one VC,
-which lasts from the first to the last router's commit of a fabric-wide
-change plus the stragglers of the old epoch, every change of epoch between
-consecutive class 0 headers of the VC costs 11 cycles to idle outputs. An
-alternating stream of one-flit packets runs at 0.084 flits per cycle, and of
-9-flit packets at 0.450, and a stream that changes epoch every k headers of
-L flits at about kL / (kL + 11) (``epoch_rate`` in ``make test-top``). A
-bank command or an ``OWN_ID`` write costs one such wait per VC. Reading the
-entry of the other bank as well, and keeping the segment when the two agree,
-would remove most of the cost, but it needs a second lookup per class 0
-header and is not built. The remap fence counts, the session rule and the drop accounting do
-not read the segment, so the extra steps leave them as they are. The list
-manager's sticky bit, which closes a VC's fence once its segment has moved
-2,048 past the tag in flight, can close sooner, and that only makes a head
-wait for the in-flight count to reach zero.
+the switch, which costs 11 cycles to idle outputs. While a neighbour forwards
+headers of both epochs on one VC, which lasts from the first to the last
+router's commit of a fabric-wide change plus the stragglers of the old
+epoch, a step is taken only between a bank-bound decision and an earlier one
+of the other bank in the same segment. For a destination that both banks
+send to one output every decision is bank-free, so headers of either epoch
+stream as they do in one epoch (``epoch_rate`` in ``make test-top``). For a
+destination whose output the change moved, each change of epoch between its
+headers steps, and that step is what keeps them in order. The rule is kept
+per segment and not per destination, so a bank-bound decision for one
+destination also steps after a bank-bound decision of the other bank for
+another destination, where the order could not break. That costs the same 11
+cycles, and is listed in the known issues. A bank command or an ``OWN_ID``
+write costs one such wait per VC. The remap fence counts, the session rule
+and the drop accounting do not read the segment, so the steps leave them as
+they are. The list manager's sticky bit, which closes a VC's fence once its
+segment has moved 2,048 past the tag in flight, can close sooner, and that
+only makes a head wait for the in-flight count to reach zero.
+
+Bank check
+~~~~~~~~~~
+
+The route lookup of a class 0 header from a local or global input reads the
+entry of both banks when the other bank is not open: the group RAM of the
+other bank at the same address, which holds the same half of the groups, and
+the other bank's router or terminal entry from the flops. In the second route
+cycle the other bank's candidates go through the same legal-hop filter and
+the same deterministic choice from the hash slot, with the candidate sets
+and escalation bits of the decision. The decision is bank-free when both
+choices find a candidate and name the same port, or when neither finds one.
+The result register ``rte_res_same_s3`` carries the bit beside the route
+result. The check is not made for a header from a terminal input, which is
+always routed with the active bank, for a class 1 to 3 header, for a
+re-stamped header or when the other bank is open, and the decision is then
+bank-bound. It adds no cycle.
+
+The second group RAM read needs no port: a table command reads or writes only
+an open bank, and the check never reads an open bank. The Valiant prefetch
+reads the active bank's other half whenever a lookup or a check reads the
+active bank, as it does now for a lookup. The check costs one RAM read per
+class 0 header from another router, four candidate filters and one
+deterministic choice per input, and one flop of result.
 
 The ordering unit ``rvr_inport_order`` holds this state in one
-``rvr_inport_order_vc`` per input VC: the segment, the version and bank of
-the last decision, the guard bit, and the three counts of the remap fence
+``rvr_inport_order_vc`` per input VC: the segment, the version of the last
+decision, the bound bit and bank of the segment, the guard bit, and the three counts of the remap fence
 described under Next router. Each VC module steps its own segment from its
 own registers. The unit itself decodes the VC of every event, watches the
 bank states and ``OWN_ID``, and selects the tag of the decision in hand from
