@@ -488,6 +488,7 @@ module rvr_inport #(
   wire [EVT_BITS-1:0] rte_res_reason_s3;
   wire [HDR_RW_BITS-1:0] rte_res_rw_s3;
   wire [VERSION_BITS-1:0] rte_res_version_s3;
+  wire rte_res_same_s3;
 
   rvr_route #(
       .RADIX(RADIX)
@@ -505,6 +506,7 @@ module rvr_inport #(
       .rte_res_reason_s3 (rte_res_reason_s3),
       .rte_res_rw_s3     (rte_res_rw_s3),
       .rte_res_version_s3(rte_res_version_s3),
+      .rte_res_same_s3   (rte_res_same_s3),
       .cfg_own_group     (cfg_own_group),
       .cfg_own_router    (cfg_own_router),
       .cfg_port_role     (cfg_port_role),

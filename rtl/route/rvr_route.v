@@ -20,6 +20,7 @@ module rvr_route #(
     rte_res_reason_s3,
     rte_res_rw_s3,
     rte_res_version_s3,
+    rte_res_same_s3,
     cfg_own_group,
     cfg_own_router,
     cfg_port_role,
@@ -71,6 +72,7 @@ module rvr_route #(
   output reg [EVT_BITS-1:0] rte_res_reason_s3;
   output reg [HDR_RW_BITS-1:0] rte_res_rw_s3;
   output reg [VERSION_BITS-1:0] rte_res_version_s3;
+  output reg rte_res_same_s3;
 
   // configuration
   input wire [GROUP_IDX_BITS-1:0] cfg_own_group;
@@ -504,6 +506,7 @@ module rvr_route #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rte_res_valid_s3 <= 1'b0;
+      rte_res_same_s3  <= 1'b0;
       rte_evt_valid_q  <= 1'b0;
       rte_evt_code_q   <= EVT_NONE;
     end else begin
