@@ -2649,11 +2649,13 @@ Every class 0 route decision is tagged with a segment number of its input VC
 one output, because then the output keeps their order. A class 0 decision
 reads the candidate sets, ``OWN_ID`` and one bank of the tables. Within one
 segment the route version, the bank states and ``OWN_ID`` stay as they are,
-and so do the entries of both banks, because an entry changes only while its
-bank is open. The route lookup also works out whether the other bank would
-give the decision the same result (see Bank check below). A decision is
-bank-free when it would, and bank-bound when it would not or when the check
-is not made. A segment is bound to a bank from its first bank-bound decision
+and so do the entries of every bank that is not open, because an entry
+changes only while its bank is open. The route lookup also works out whether
+the other bank would send the packet elsewhere (see Bank check below). A
+decision is bank-bound when both banks find a candidate and name different
+ports, or when the check is not made and the packet is forwarded. It is
+bank-free when the other bank names the same port or finds no candidate, and
+whenever the packet is dropped. A segment is bound to a bank from its first bank-bound decision
 on. The segment moves on by one at a decision when any of the following holds
 since the VC's previous class 0 decision:
 
@@ -2665,11 +2667,14 @@ since the VC's previous class 0 decision:
   first route cycles of the two decisions.
 
 A segment that moves on starts unbound, and is bound to the decision's bank
-if that decision is bank-bound. Within one segment, therefore, every decision
-for a destination d gives the output that d has in the segment's bank: a
-bank-bound decision read that bank, and a bank-free one would have given the
-same output with either. An unbound segment holds only bank-free decisions,
-which give one output for d with either bank.
+if that decision is bank-bound. Within one segment, therefore, every packet
+for a destination d that enters the switch goes to one output. If both banks
+find a candidate for d, a bank-bound decision for d read the segment's bank,
+and a bank-free one names the port that both banks name. If one bank finds
+no candidate for d, every decision for d with that bank is a drop, because
+neither the entries nor the candidate sets change within the segment, and
+the other bank's decisions all name its one port. A drop never enters the
+switch and is not held by the fence.
 
 The second rule is needed because a header from another router keeps its
 epoch. While the fabric commits, the routers on either side of ours stamp
@@ -2709,11 +2714,15 @@ of the other bank in the same segment. For a destination that both banks
 send to one output every decision is bank-free, so headers of either epoch
 stream as they do in one epoch (``epoch_rate`` in ``make test-top``). For a
 destination whose output the change moved, each change of epoch between its
-headers steps, and that step is what keeps them in order. The rule is kept
-per segment and not per destination, so a bank-bound decision for one
-destination also steps after a bank-bound decision of the other bank for
-another destination, where the order could not break. That costs the same 11
-cycles, and is listed in the known issues. A bank command or an ``OWN_ID``
+headers steps, and that step is what keeps them in order. Every packet of the
+VC behind a stepped decision waits with it, since class 0 has one ordered
+list per VC, so while such headers arrive the others of the VC lose rate as
+well. The rule is kept per segment and not per destination, so a bank-bound
+decision for one destination also steps after a bank-bound decision of the
+other bank for another destination, where the order could not break. That
+costs the same 11 cycles. Both costs are listed in the known issues. Keeping
+the binding per hash slot of the destination instead of per segment would
+remove most of the second, for 8 flops per VC, and is not built. A bank command or an ``OWN_ID``
 write costs one such wait per VC. The remap fence counts, the session rule
 and the drop accounting do not read the segment, so the steps leave them as
 they are. The list manager's sticky bit, which closes a VC's fence once its
@@ -2727,22 +2736,30 @@ The route lookup of a class 0 header from a local or global input reads the
 entry of both banks when the other bank is not open: the group RAM of the
 other bank at the same address, which holds the same half of the groups, and
 the other bank's router or terminal entry from the flops. In the second route
-cycle the other bank's candidates go through the same legal-hop filter and
-the same deterministic choice from the hash slot, with the candidate sets
-and escalation bits of the decision. The decision is bank-free when both
-choices find a candidate and name the same port, or when neither finds one.
-The result register ``rte_res_same_s3`` carries the bit beside the route
-result. The check is not made for a header from a terminal input, which is
+cycle the candidates of both banks go through the same legal-hop filter and
+each through its own copy of the deterministic choice from the hash slot,
+with the candidate sets and escalation bits of the decision. The copies take
+no cost, as class 0 has none, so the compare sits beside the adaptive choice
+and not behind it. The decision is bank-bound when both copies find a
+candidate and name different ports. The result register ``rte_res_same_s3``
+carries the inverse beside the route result, and is also set for every
+drop. The check is not made for a header from a terminal input, which is
 always routed with the active bank, for a class 1 to 3 header, for a
-re-stamped header or when the other bank is open, and the decision is then
-bank-bound. It adds no cycle.
+re-stamped header or when the other bank is open, and a forwarded decision
+is then bank-bound. It adds no cycle.
 
 The second group RAM read needs no port: a table command reads or writes only
-an open bank, and the check never reads an open bank. The Valiant prefetch
-reads the active bank's other half whenever a lookup or a check reads the
-active bank, as it does now for a lookup. The check costs one RAM read per
-class 0 header from another router, four candidate filters and one
-deterministic choice per input, and one flop of result.
+an open bank, and the check never reads an open bank. The check's RAM read
+is gated like the lookup's, by the end of the table clear and by the group
+table being the one in use. The Valiant prefetch reads the active bank's
+other half whenever a lookup or a check reads the active bank, as it does
+for a lookup alone, and an assertion per RAM holds that at most one of the
+clear, a write, a read-back, a lookup, a check and the prefetch reaches it in
+a cycle. Per input the check costs one group RAM read per class 0 header
+from another router, a 44-bit select of the other bank's RAM output, the
+other bank's router and terminal entries registered for the second cycle
+(35 flops), four candidate extractions and legal-hop filters, two
+deterministic choices, a 6-bit compare and one result flop.
 
 The ordering unit ``rvr_inport_order`` holds this state in one
 ``rvr_inport_order_vc`` per input VC: the segment, the version of the last

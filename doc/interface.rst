@@ -732,12 +732,13 @@ candidate-set changes and commits (register ``ROUTE_VERSION``). Each input VC ta
 class 0 route decision with a segment number. The segment moves on when the
 route version has stepped since the VC's previous class 0 decision, however
 many steps that was, when a bank has changed state or ``OWN_ID`` has changed
-value since then, or when the two banks would give the decision different
+value since then, or when the two banks would send the packet to different
 outputs and the segment already holds such a decision routed with the other
 bank. A header from another router is routed with the bank of its epoch, so
 headers of one VC can be routed with both banks in one route version. Those
-for a destination that both banks send to one output stay in one segment and
-keep the VC's rate. An input lets a class 0 packet into the switch only when
+for a destination that both banks send to one output stay in one segment, so
+a VC whose class 0 decisions take no step keeps its rate with headers of
+either epoch. An input lets a class 0 packet into the switch only when
 every older class 0 packet of its VC that is still in the switch carries the
 same tag. A class 0 packet whose output left the live set while it waited
 (``enable`` cleared, role made disabled or link down, see Containment) is
