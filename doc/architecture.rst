@@ -2524,10 +2524,14 @@ read the same group in one cycle. The port number is folded in after the LFSR
 rather than into its seed so that the reset value stays a constant when an
 input port is synthesized alone.
 
-When a lookup reads the active bank in the same cycle and its group falls in
-the same half as the LFSR's group, the prefetch flips the lowest bit and
-reads the neighbouring group in the other half instead. A lookup reads one
-RAM only, so the prefetch always has the other one. The read is skipped when
+When a lookup or a bank check (see Class 0 ordering inside the router)
+reads the active bank in the same cycle and its group falls in the same half
+as the LFSR's group, the prefetch flips the lowest bit and reads the
+neighbouring group in the other half instead. A lookup and its check read
+the same half, one RAM in each bank, so the prefetch always has the active
+bank's other half. Checks are made only at inputs that are not terminal,
+which make no source decision, so they do not skew the choice at terminal
+inputs. The read is skipped when
 the group it would read is our own. The next cycle the entry is captured
 together with its group and its bank, provided it has at least one valid
 candidate, so a group the fabric does not use never replaces a good entry.
@@ -2732,7 +2736,7 @@ only makes a head wait for the in-flight count to reach zero.
 Bank check
 ~~~~~~~~~~
 
-The route lookup of a class 0 header from a local or global input reads the
+The route lookup of a class 0 header from an input that is not terminal reads the
 entry of both banks when the other bank is not open: the group RAM of the
 other bank at the same address, which holds the same half of the groups, and
 the other bank's router or terminal entry from the flops. In the second route
