@@ -2736,10 +2736,10 @@ only makes a head wait for the in-flight count to reach zero.
 Bank check
 ~~~~~~~~~~
 
-The route lookup of a class 0 header from an input that is not terminal reads the
-entry of both banks when the other bank is not open: the group RAM of the
-other bank at the same address, which holds the same half of the groups, and
-the other bank's router or terminal entry from the flops. In the second route
+The route lookup of a class 0 header from an input that is not terminal
+reads the entry of both banks when the other bank is not open: the group RAM
+of the other bank at the same address, which holds the same half of the
+groups, and the other bank's router or terminal entry from the flops. In the second route
 cycle the candidates of both banks go through the same legal-hop filter and
 each through its own copy of the deterministic choice from the hash slot,
 with the candidate sets and escalation bits of the decision. The copies take
