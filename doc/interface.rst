@@ -1934,7 +1934,7 @@ Requests that meet
    * - open of a bank against a header of that epoch in the route pipeline
      - a header routed before the open keeps its result; later headers are re-stamped
    * - open of the other bank against a class 0 header in the route pipeline
-     - the class 0 order rule compares the two banks as they stood in the header's first route cycle; a header whose first route cycle sees the other bank open is treated as routed differently by the two banks
+     - the class 0 order rule compares the two banks as they stood in the header's first route cycle; a forwarded header whose first route cycle sees the other bank open counts as routed differently by the two banks
    * - two requests for one output VC in one cycle
      - one is granted, by age class and then round robin; the order is free
    * - two outputs returning departures for one input in one cycle
