@@ -3,7 +3,10 @@
 // works out the hop-limit and misroute checks and which outputs a hop could legally
 // take, and costs the Valiant candidates of a source decision. In the second cycle the
 // table entry is filtered and costed, one candidate is chosen by the class mode and the
-// routing word is rewritten, so every header is answered exactly two cycles later.
+// routing word is rewritten, so every header is answered exactly two cycles later. A
+// class 0 header from another router also reads the other bank's entry when that bank
+// is not open, and rte_res_same_s3 tells whether the same deterministic choice on it
+// gives the same output.
 module rvr_route #(
     parameter integer RADIX = 64
 ) (
@@ -133,6 +136,10 @@ module rvr_route #(
   wire rte_bank = rte_use_active ? rte_active_bank : rte_epoch;
   wire rte_restamp = !rte_from_terminal && rte_epoch_open && !inp_rte_reroute_s1;
 
+  // bank check of a class 0 header from another router
+  wire rte_other_open = ((rte_bank ? rte_state0 : rte_state1) == BANK_OPEN);
+  wire rte_check = inp_rte_valid_s1 && (rte_class == 2'd0) && !rte_from_terminal && !rte_other_open;
+
   // target group and table
   wire rte_valiant_phase = rte_nonmin && (rte_phase == PHASE_SOURCE);
   wire [GROUP_IDX_BITS-1:0] rte_target_group = rte_valiant_phase ? rte_vgroup : rte_dest_group;
@@ -208,43 +215,51 @@ module rvr_route #(
   wire [GROUP_ENTRY_BITS-1:0] rte_group_entry_s2;
   wire [ROUTER_ENTRY_BITS-1:0] rte_router_entry_s2;
   wire [TERM_ENTRY_BITS-1:0] rte_term_entry_s2;
+  wire [GROUP_ENTRY_BITS-1:0] rte_other_group_entry_s2;
+  wire [ROUTER_ENTRY_BITS-1:0] rte_other_router_entry_s2;
+  wire [TERM_ENTRY_BITS-1:0] rte_other_term_entry_s2;
   wire rte_pf_read;
   wire rte_pf_bank;
   wire [GROUP_IDX_BITS-1:0] rte_pf_group;
   wire [GROUP_ENTRY_BITS-1:0] rte_pf_entry;
 
   rvr_route_tables u_tables (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rte_lkp_valid      (rte_lkp_valid),
-      .rte_lkp_group_valid(rte_lkp_group_valid),
-      .rte_lkp_bank       (rte_bank),
-      .rte_lkp_group      (rte_target_group),
-      .rte_lkp_router     (rte_dest_router),
-      .rte_lkp_terminal   (rte_dest_terminal),
-      .rte_group_entry_s2 (rte_group_entry_s2),
-      .rte_router_entry_s2(rte_router_entry_s2),
-      .rte_term_entry_s2  (rte_term_entry_s2),
-      .rte_pf_read        (rte_pf_read),
-      .rte_pf_bank        (rte_pf_bank),
-      .rte_pf_group       (rte_pf_group),
-      .rte_pf_entry       (rte_pf_entry),
-      .cfg_tbl_wr_valid   (cfg_tbl_wr_valid),
-      .cfg_tbl_wr_sel     (cfg_tbl_wr_sel),
-      .cfg_tbl_wr_bank    (cfg_tbl_wr_bank),
-      .cfg_tbl_wr_index   (cfg_tbl_wr_index),
-      .cfg_tbl_wr_data    (cfg_tbl_wr_data),
-      .cfg_tbl_rd_valid   (cfg_tbl_rd_valid),
-      .cfg_tbl_rd_sel     (cfg_tbl_rd_sel),
-      .cfg_tbl_rd_bank    (cfg_tbl_rd_bank),
-      .cfg_tbl_rd_index   (cfg_tbl_rd_index),
-      .rte_tbl_rd_valid_q (rte_tbl_rd_valid_q),
-      .rte_tbl_rd_data_q  (rte_tbl_rd_data_q),
-      .rte_init_done_q    (rte_init_done_q)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rte_lkp_valid            (rte_lkp_valid),
+      .rte_lkp_group_valid      (rte_lkp_group_valid),
+      .rte_lkp_bank             (rte_bank),
+      .rte_lkp_group            (rte_target_group),
+      .rte_lkp_router           (rte_dest_router),
+      .rte_lkp_terminal         (rte_dest_terminal),
+      .rte_lkp_both             (rte_check),
+      .rte_group_entry_s2       (rte_group_entry_s2),
+      .rte_router_entry_s2      (rte_router_entry_s2),
+      .rte_term_entry_s2        (rte_term_entry_s2),
+      .rte_other_group_entry_s2 (rte_other_group_entry_s2),
+      .rte_other_router_entry_s2(rte_other_router_entry_s2),
+      .rte_other_term_entry_s2  (rte_other_term_entry_s2),
+      .rte_pf_read              (rte_pf_read),
+      .rte_pf_bank              (rte_pf_bank),
+      .rte_pf_group             (rte_pf_group),
+      .rte_pf_entry             (rte_pf_entry),
+      .cfg_tbl_wr_valid         (cfg_tbl_wr_valid),
+      .cfg_tbl_wr_sel           (cfg_tbl_wr_sel),
+      .cfg_tbl_wr_bank          (cfg_tbl_wr_bank),
+      .cfg_tbl_wr_index         (cfg_tbl_wr_index),
+      .cfg_tbl_wr_data          (cfg_tbl_wr_data),
+      .cfg_tbl_rd_valid         (cfg_tbl_rd_valid),
+      .cfg_tbl_rd_sel           (cfg_tbl_rd_sel),
+      .cfg_tbl_rd_bank          (cfg_tbl_rd_bank),
+      .cfg_tbl_rd_index         (cfg_tbl_rd_index),
+      .rte_tbl_rd_valid_q       (rte_tbl_rd_valid_q),
+      .rte_tbl_rd_data_q        (rte_tbl_rd_data_q),
+      .rte_init_done_q          (rte_init_done_q)
   );
 
-  // Valiant candidates of a source decision
-  wire rte_lkp_active_busy = rte_lkp_group_valid && (rte_bank == rte_active_bank);
+  // Valiant candidates of a source decision. A check reads both banks, the active one
+  // included, so it keeps the prefetch off the lookup's half as well.
+  wire rte_lkp_active_busy = rte_lkp_group_valid && (rte_bank == rte_active_bank || rte_check);
   wire rte_val_found_s2;
   wire [CAND_IDX_BITS-1:0] rte_val_index_s2;
   wire [THRESH_BITS-1:0] rte_val_thresh_s2;
@@ -294,6 +309,7 @@ module rvr_route #(
   reg rte_decide_s2;
   reg [RADIX*OCC_BITS-1:0] rte_occ_s2;
   reg rte_restamp_s2;
+  reg rte_check_s2;
   reg rte_hop_fail_s2;
   reg rte_misroute_s2;
   reg rte_bank_s2;
@@ -330,6 +346,7 @@ module rvr_route #(
       rte_decide_s2 <= rte_decide;
       rte_occ_s2 <= rte_occ_class;
       rte_restamp_s2 <= rte_restamp;
+      rte_check_s2 <= rte_check;
       rte_hop_fail_s2 <= rte_hop_fail;
       rte_misroute_s2 <= rte_misroute;
       rte_bank_s2 <= rte_bank;
@@ -448,6 +465,61 @@ module rvr_route #(
   wire [ROLE_BITS-1:0] rte_sel_role = rte_sel_valiant ? rte_val_role_s2 :
       rte_cand_role[rte_sel_index*ROLE_BITS+:ROLE_BITS];
 
+  // Bank check: the other bank's candidates through the same legal filter and the
+  // deterministic choice from the hash slot. A class 0 decision is never costed or
+  // Valiant, so the choice above is the deterministic one of its own bank.
+  wire [CANDIDATES*PORT_BITS-1:0] rte_other_port;
+  wire [CANDIDATES-1:0] rte_other_legal;
+
+  generate
+    for (k = 0; k < CANDIDATES; k = k + 1) begin : g_other
+      reg [PORT_ID_BITS-1:0] rte_port;
+      reg rte_valid;
+      wire [31:0] rte_port_wide;
+
+      always @(*) begin
+        case (rte_table_s2)
+          TBL_GROUP: begin
+            rte_port  = rte_other_group_entry_s2[k*GCAND_BITS+GCAND_PORT_LSB+:PORT_ID_BITS];
+            rte_valid = rte_other_group_entry_s2[k*GCAND_BITS+GCAND_VALID_BIT];
+          end
+          TBL_ROUTER: begin
+            rte_port  = rte_other_router_entry_s2[k*RCAND_BITS+:PORT_ID_BITS];
+            rte_valid = rte_other_router_entry_s2[k*RCAND_BITS+RCAND_VALID_BIT];
+          end
+          default: begin
+            rte_port  = rte_other_term_entry_s2[PORT_ID_BITS-1:0];
+            rte_valid = (k == 0) && rte_other_term_entry_s2[RCAND_VALID_BIT];
+          end
+        endcase
+      end
+
+      assign rte_port_wide = {{(32 - PORT_ID_BITS) {1'b0}}, rte_port};
+      assign rte_other_port[k*PORT_BITS+:PORT_BITS] = rte_port[PORT_BITS-1:0];
+      assign rte_other_legal[k] = rte_ready_s2 && rte_valid && (rte_port_wide < RADIX) &&
+          rte_hop_ok_s2[rte_port[PORT_BITS-1:0]];
+    end
+  endgenerate
+
+  wire rte_other_found;
+  wire [CAND_IDX_BITS-1:0] rte_other_index;
+  wire [COST_BITS-1:0] rte_other_cost;
+
+  rvr_route_least u_other_least (
+      .rte_least_legal(rte_other_legal),
+      .rte_least_cost ({(CANDIDATES * COST_BITS) {1'b0}}),
+      .rte_least_hash (rte_hash_s2),
+      .rte_least_found(rte_other_found),
+      .rte_least_index(rte_other_index),
+      .rte_least_min  (rte_other_cost)
+  );
+
+  wire unused_other_cost = ^rte_other_cost;
+  wire [PORT_BITS-1:0] rte_other_sel_port = rte_other_port[rte_other_index*PORT_BITS+:PORT_BITS];
+  wire rte_same_port = rte_other_found && rte_sel_found && (rte_other_sel_port == rte_sel_port);
+  wire rte_same_none = !rte_other_found && !rte_sel_found;
+  wire rte_same = rte_check_s2 && !rte_sel_valiant && (rte_same_port || rte_same_none);
+
   // routing word for the next router
   reg [HDR_RW_BITS-1:0] rte_next_rw;
 
@@ -511,6 +583,7 @@ module rvr_route #(
       rte_evt_code_q   <= EVT_NONE;
     end else begin
       rte_res_valid_s3 <= rte_valid_s2;
+      rte_res_same_s3  <= rte_valid_s2 && rte_same;
       rte_evt_valid_q  <= rte_valid_s2 && (rte_restamp_s2 || rte_nonmin_evt);
       rte_evt_code_q   <= rte_valid_s2 ? rte_evt_code : EVT_NONE;
     end

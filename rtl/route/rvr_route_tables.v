@@ -1,8 +1,9 @@
 // Route tables of one input port. Each bank of the group table has its own single-port
 // RAMs, and the router and terminal tables are flops, so a table write into an open bank
-// never meets a lookup, which only reads active or standby banks. After reset the
-// group RAMs are cleared in parallel before init_done is set.
-// A read-back request is answered two cycles later.
+// never meets a lookup, which only reads active or standby banks. A lookup with the
+// bank check also reads the same entry of the other bank. After reset the group RAMs
+// are cleared in parallel before init_done is set, and a read-back is answered two
+// cycles after its request.
 module rvr_route_tables (
     clk,
     rst_n,
@@ -12,9 +13,13 @@ module rvr_route_tables (
     rte_lkp_group,
     rte_lkp_router,
     rte_lkp_terminal,
+    rte_lkp_both,
     rte_group_entry_s2,
     rte_router_entry_s2,
     rte_term_entry_s2,
+    rte_other_group_entry_s2,
+    rte_other_router_entry_s2,
+    rte_other_term_entry_s2,
     rte_pf_read,
     rte_pf_bank,
     rte_pf_group,
@@ -48,11 +53,17 @@ module rvr_route_tables (
   input wire [GROUP_IDX_BITS-1:0] rte_lkp_group;
   input wire [LOCAL_IDX_BITS-1:0] rte_lkp_router;
   input wire [LOCAL_IDX_BITS-1:0] rte_lkp_terminal;
+  input wire rte_lkp_both;
 
   // lookup entries, second cycle
   output wire [GROUP_ENTRY_BITS-1:0] rte_group_entry_s2;
   output reg [ROUTER_ENTRY_BITS-1:0] rte_router_entry_s2;
   output reg [TERM_ENTRY_BITS-1:0] rte_term_entry_s2;
+
+  // entries of the other bank for the bank check, second cycle
+  output wire [GROUP_ENTRY_BITS-1:0] rte_other_group_entry_s2;
+  output reg [ROUTER_ENTRY_BITS-1:0] rte_other_router_entry_s2;
+  output reg [TERM_ENTRY_BITS-1:0] rte_other_term_entry_s2;
 
   // Valiant prefetch read, answered the next cycle
   input wire rte_pf_read;
@@ -112,7 +123,7 @@ module rvr_route_tables (
 
       assign rte_wr_hit = cfg_tbl_wr_valid && (cfg_tbl_wr_sel == TBL_GROUP) &&
           (cfg_tbl_wr_bank == BANK_INDEX);
-      assign rte_lkp_hit = rte_lkp_group_valid && (rte_lkp_bank == BANK_INDEX);
+      assign rte_lkp_hit = rte_lkp_group_valid && (rte_lkp_bank == BANK_INDEX || rte_lkp_both);
       assign rte_rd_hit = cfg_tbl_rd_valid && (cfg_tbl_rd_sel == TBL_GROUP) &&
           (cfg_tbl_rd_bank == BANK_INDEX);
 
@@ -140,9 +151,10 @@ module rvr_route_tables (
         assign rte_ram_wdata = rte_init_done_q ? cfg_tbl_wr_data[GROUP_ENTRY_BITS-1:0] :
             {GROUP_ENTRY_BITS{1'b0}};
 
-        // Table commands run one at a time on an open bank, lookups never read an open
-        // bank and the prefetch reads the active bank's other half when a lookup reads
-        // it, so at most one of these hits a RAM in a cycle. The checkers assert it.
+        // Table commands run one at a time on an open bank, lookups and bank checks never
+        // read an open bank, and the prefetch reads the active bank's other half when a
+        // lookup or a check reads it. At most one of these hits a RAM in a cycle, which
+        // the route checker asserts.
         always @(*) begin
           if (!rte_init_done_q) rte_ram_addr = rte_clear_index_q[GROUP_IDX_BITS-1:1];
           else if (rte_wr_half) rte_ram_addr = cfg_tbl_wr_index[GROUP_IDX_BITS-1:1];
@@ -167,6 +179,7 @@ module rvr_route_tables (
   endgenerate
 
   assign rte_group_entry_s2 = rte_group_rdata[{rte_lkp_bank_s2, rte_lkp_half_s2}];
+  assign rte_other_group_entry_s2 = rte_group_rdata[{!rte_lkp_bank_s2, rte_lkp_half_s2}];
 
   reg rte_pf_bank_q;
   reg rte_pf_half_q;
@@ -222,6 +235,14 @@ module rvr_route_tables (
       rte_lkp_half_s2 <= rte_lkp_group[0];
       rte_router_entry_s2 <= rte_router_table[{rte_lkp_bank, rte_lkp_router}];
       rte_term_entry_s2 <= rte_term_table[{rte_lkp_bank, rte_lkp_terminal}];
+    end
+  end
+
+  // other bank, loaded only for a check
+  always @(posedge clk) begin
+    if (rte_lkp_valid && rte_lkp_both) begin
+      rte_other_router_entry_s2 <= rte_router_table[{!rte_lkp_bank, rte_lkp_router}];
+      rte_other_term_entry_s2   <= rte_term_table[{!rte_lkp_bank, rte_lkp_terminal}];
     end
   end
 

@@ -83,6 +83,7 @@ module tb_adapt #(
   wire [3:0] rte_res_reason_s3;
   wire [31:0] rte_res_rw_s3;
   wire [7:0] rte_res_version_s3;
+  wire rte_res_same_s3;
   logic [2*RADIX-1:0] cfg_port_role;
   logic [RADIX-1:0] lnk_usable;
   logic [RADIX-1:0] lnk_off;
@@ -118,6 +119,7 @@ module tb_adapt #(
       .rte_res_reason_s3 (rte_res_reason_s3),
       .rte_res_rw_s3     (rte_res_rw_s3),
       .rte_res_version_s3(rte_res_version_s3),
+      .rte_res_same_s3   (rte_res_same_s3),
       .cfg_own_group     (OWN_GROUP),
       .cfg_own_router    (OWN_ROUTER),
       .cfg_port_role     (cfg_port_role),

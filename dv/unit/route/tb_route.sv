@@ -56,6 +56,7 @@ module tb_route #(
   wire [3:0] rte_res_reason_s3;
   wire [31:0] rte_res_rw_s3;
   wire [7:0] rte_res_version_s3;
+  wire rte_res_same_s3;
   logic [9:0] cfg_own_group;
   logic [4:0] cfg_own_router;
   logic [2*RADIX-1:0] cfg_port_role;
@@ -95,6 +96,7 @@ module tb_route #(
       .rte_res_reason_s3 (rte_res_reason_s3),
       .rte_res_rw_s3     (rte_res_rw_s3),
       .rte_res_version_s3(rte_res_version_s3),
+      .rte_res_same_s3   (rte_res_same_s3),
       .cfg_own_group     (cfg_own_group),
       .cfg_own_router    (cfg_own_router),
       .cfg_port_role     (cfg_port_role),
@@ -164,6 +166,8 @@ module tb_route #(
     bit [7:0] version;
     bit restamp;
     bit [3:0] legal;
+    bit check;
+    bit same;
   } result_t;
 
   result_t expect_q[$];
@@ -176,6 +180,7 @@ module tb_route #(
     int port;
     int epoch;
     int restamp;
+    int same;
   } hand_t;
 
   hand_t hand;
@@ -189,6 +194,9 @@ module tb_route #(
   int forwarded;
   int dropped[16];
   int restamps;
+  int checks;
+  int checks_same;
+  int checks_same_found;
 
   function automatic bit model_init_done();
     return m_cycles_since_reset >= CLEAR_CYCLES;
@@ -202,6 +210,72 @@ module tb_route #(
     bit [1:0] h = 0;
     for (int i = 0; i < 20; i += 2) h ^= dest[i+:2];
     return h;
+  endfunction
+
+  // The candidates that a header reads in one bank
+  function automatic void model_candidates(bit [63:0] hdr, bit bank, output int cand_port[4],
+                                           output bit cand_valid[4]);
+    bit [31:0] rw = hdr[RW_LSB+:32];
+    bit [9:0] target = (rw[NONMIN_BIT] && rw[PHASE_LSB+:2] == 0) ? rw[VGROUP_LSB+:10] :
+        hdr[DEST_GROUP_LSB+:10];
+    bit [4:0] dest_router = hdr[DEST_ROUTER_LSB+:5];
+    bit [4:0] dest_term = hdr[DEST_TERM_LSB+:5];
+    for (int k = 0; k < 4; k++) begin
+      cand_port[k]  = 0;
+      cand_valid[k] = 0;
+    end
+    if (target != cfg_own_group) begin
+      for (int k = 0; k < 4; k++) begin
+        cand_port[k]  = int'(m_group[bank][target][11*k+:6]);
+        cand_valid[k] = m_group[bank][target][11*k+10];
+      end
+    end else if (dest_router != cfg_own_router) begin
+      for (int k = 0; k < 4; k++) begin
+        cand_port[k]  = int'(m_router[bank][dest_router][7*k+:6]);
+        cand_valid[k] = m_router[bank][dest_router][7*k+6];
+      end
+    end else begin
+      cand_port[0]  = int'(m_term[bank][dest_term][5:0]);
+      cand_valid[0] = m_term[bank][dest_term][6];
+    end
+    if (!model_init_done()) for (int k = 0; k < 4; k++) cand_valid[k] = 0;
+  endfunction
+
+  // Deterministic choice of the other bank for the bank check: the same legal rule and
+  // the same start at the hash slot as the decision itself.
+  function automatic void model_other_choice(bit [63:0] hdr, bit bank, output bit found,
+                                             output int port);
+    bit [31:0] rw = hdr[RW_LSB+:32];
+    bit [1:0] phase = rw[PHASE_LSB+:2];
+    bit dest_here = (hdr[DEST_GROUP_LSB+:10] == cfg_own_group) &&
+        (hdr[DEST_ROUTER_LSB+:5] == cfg_own_router);
+    int cand_port[4];
+    bit cand_valid[4];
+    bit legal[4];
+    bit [1:0] start = xor_fold(hdr[19:0]);
+    model_candidates(hdr, bank, cand_port, cand_valid);
+    for (int k = 0; k < 4; k++) begin
+      bit hop_ok = 0;
+      if (cand_valid[k] && cand_port[k] < RADIX) begin
+        case (cfg_port_role[2*cand_port[k]+:2])
+          LOCAL: hop_ok = !rw[LOCAL_BIT];
+          GLOBAL: hop_ok = phase < (rw[NONMIN_BIT] ? 2 : 1);
+          TERMINAL: hop_ok = dest_here;
+          default: hop_ok = 0;
+        endcase
+        hop_ok = hop_ok && lnk_usable[cand_port[k]];
+      end
+      legal[k] = hop_ok;
+    end
+    found = 0;
+    port  = 0;
+    for (int i = 3; i >= 0; i--) begin
+      int k = (int'(start) + i) % 4;
+      if (legal[k]) begin
+        found = 1;
+        port  = cand_port[k];
+      end
+    end
   endfunction
 
   // The routing rules of the interface specification, section Routing and Containment.
@@ -231,6 +305,8 @@ module tb_route #(
     int chosen = 0;
     bit any_off = 0;
     bit any_open = 0;
+    bit other_found;
+    int other_port;
 
     r = '{default: 0};
     r.issued = cycle();
@@ -248,25 +324,7 @@ module tb_route #(
 
     // candidates
     target = (nonmin && phase == 0) ? vgroup : dest_group;
-    for (int k = 0; k < 4; k++) begin
-      cand_port[k]  = 0;
-      cand_valid[k] = 0;
-    end
-    if (target != cfg_own_group) begin
-      for (int k = 0; k < 4; k++) begin
-        cand_port[k]  = int'(m_group[bank][target][11*k+:6]);
-        cand_valid[k] = m_group[bank][target][11*k+10];
-      end
-    end else if (dest_router != cfg_own_router) begin
-      for (int k = 0; k < 4; k++) begin
-        cand_port[k]  = int'(m_router[bank][dest_router][7*k+:6]);
-        cand_valid[k] = m_router[bank][dest_router][7*k+6];
-      end
-    end else begin
-      cand_port[0]  = int'(m_term[bank][dest_term][5:0]);
-      cand_valid[0] = m_term[bank][dest_term][6];
-    end
-    if (!model_init_done()) for (int k = 0; k < 4; k++) cand_valid[k] = 0;
+    model_candidates(hdr, bank, cand_port, cand_valid);
 
     // legality
     dest_here = (dest_group == cfg_own_group) && (dest_router == cfg_own_router);
@@ -297,6 +355,14 @@ module tb_route #(
         chosen = k;
       end
     end
+
+    // Bank check of a class 0 header from another router, when the other bank is not
+    // open. The decision is bank-free when both banks choose one port or neither finds
+    // one.
+    r.check = (hdr[21:20] == 0) && own_role != TERMINAL && state[!bank] != OPEN;
+    model_other_choice(hdr, !bank, other_found, other_port);
+    r.same = r.check && ((found && other_found && cand_port[chosen] == other_port) ||
+                         (!found && !other_found));
 
     // containment
     in_valiant = nonmin && phase == 1 && vgroup == cfg_own_group;
@@ -521,6 +587,11 @@ module tb_route #(
     if (rte_evt_valid_q !== r.restamp)
       error($sformatf("restamp event %b, model %b", rte_evt_valid_q, r.restamp));
     if (rte_evt_valid_q && rte_evt_code_q !== RESTAMP) error("route event code is not RESTAMP");
+    if (rte_res_same_s3 !== r.same)
+      error($sformatf("same bit %b, model %b (check %b)", rte_res_same_s3, r.same, r.check));
+    if (r.check) checks++;
+    if (r.same) checks_same++;
+    if (r.same && !r.drop) checks_same_found++;
     if (r.drop) dropped[r.reason]++;
     else forwarded++;
     if (r.restamp) restamps++;
@@ -555,7 +626,7 @@ module tb_route #(
   // with it, and the design is compared with the model. A negative drop, port, epoch
   // or restamp is not checked.
   task automatic expect_last(string name, int drop, bit [3:0] reason, int port = -1, int epoch = -1,
-                             int restamp = -1);
+                             int restamp = -1, int same = -1);
     hand_valid = 1;
     hand.name = name;
     hand.issued = cycle();
@@ -564,6 +635,7 @@ module tb_route #(
     hand.port = port;
     hand.epoch = epoch;
     hand.restamp = restamp;
+    hand.same = same;
   endtask
 
   task automatic check_hand_worked(result_t r);
@@ -572,15 +644,17 @@ module tb_route #(
     if ((hand.drop >= 0 && (r.drop != hand.drop[0] || r.reason != hand.reason)) ||
         (hand.port >= 0 && !r.drop && r.port != hand.port) ||
         (hand.epoch >= 0 && r.rw[EPOCH_BIT] != hand.epoch[0]) ||
-        (hand.restamp >= 0 && r.restamp != hand.restamp[0])) begin
+        (hand.restamp >= 0 && r.restamp != hand.restamp[0]) ||
+        (hand.same >= 0 && r.same != hand.same[0])) begin
       error($sformatf(
-            "%s: model gives drop %b reason %0d port %0d epoch %0d restamp %0d",
+            "%s: model gives drop %b reason %0d port %0d epoch %0d restamp %0d same %b",
             hand.name,
             r.drop,
             r.reason,
             r.port,
             r.rw[EPOCH_BIT],
-            r.restamp
+            r.restamp,
+            r.same
             ));
     end
   endtask
@@ -1162,6 +1236,245 @@ module tb_route #(
     drain();
   endtask
 
+  function automatic bit [63:0] with_class(bit [63:0] h, bit [1:0] traffic_class, bit epoch);
+    h[21:20] = traffic_class;
+    h[RW_LSB+EPOCH_BIT] = epoch;
+    return h;
+  endfunction
+
+  // The bank check on entries written by hand into both banks. Bank x is written first
+  // and committed, bank y is written second and stays standby. Each case runs with
+  // the header's epoch naming either bank, and the model's same bit must match the
+  // value worked out here.
+  task automatic test_bank_check();
+    bit x;
+    bit y;
+    bit [63:0] h;
+    $display("test bank check");
+    for (int p = 0; p < RADIX; p++) begin
+      m_role[p]   = LOCAL;
+      m_usable[p] = 1;
+      m_off[p]    = 0;
+    end
+    m_role[1] = TERMINAL;
+    m_role[3] = GLOBAL;
+    m_role[PORT_ID] = LOCAL;
+    for (int b = 0; b < 2; b++) if (m_bank_state[b] == OPEN) bank_close(b);
+
+    // groups[1] differs only in candidate 2, groups[2] has a candidate in bank x only,
+    // groups[3] has none in either bank, and the router and terminal entries are equal
+    x = !active_bank();
+    y = !x;
+    bank_open(x);
+    tick();
+    write_entry(SEL_GROUP, x, groups[1], {gcand(8, 1), gcand(7, 1), gcand(6, 1, 3), gcand(4, 1)});
+    tick();
+    write_entry(SEL_GROUP, x, groups[2], {gcand(0, 0), gcand(0, 0), gcand(0, 0), gcand(4, 1)});
+    tick();
+    write_entry(SEL_GROUP, x, groups[3], {gcand(4, 0), gcand(6, 0), gcand(7, 0), gcand(8, 0)});
+    tick();
+    write_entry(SEL_ROUTER, x, routers[0], {
+                16'd0, rcand(9, 1), rcand(8, 1), rcand(7, 1), rcand(6, 1)});
+    tick();
+    write_entry(SEL_TERMINAL, x, 7, {37'd0, rcand(1, 1)});
+    tick();
+    bank_close(x);
+    tick();
+    bank_commit();
+    tick();
+    bank_open(y);
+    tick();
+    write_entry(SEL_GROUP, y, groups[1], {gcand(8, 1), gcand(9, 1), gcand(6, 1, 7), gcand(4, 1)});
+    tick();
+    write_entry(SEL_GROUP, y, groups[2], {gcand(0, 0), gcand(0, 0), gcand(0, 0), gcand(4, 0)});
+    tick();
+    write_entry(SEL_GROUP, y, groups[3], {gcand(4, 0), gcand(6, 0), gcand(7, 0), gcand(8, 0)});
+    tick();
+    write_entry(SEL_ROUTER, y, routers[0], {
+                16'd0, rcand(9, 1), rcand(8, 1), rcand(7, 1), rcand(6, 1)});
+    tick();
+    write_entry(SEL_TERMINAL, y, 7, {37'd0, rcand(1, 1)});
+    tick();
+    bank_close(y);
+    tick();
+
+    // a local input, epoch x (active) and epoch y (standby), back to back
+    for (int i = 0; i < 2; i++) begin
+      bit epoch = (i == 0) ? x : y;
+      h = with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, epoch);
+      issue(h);
+      expect_last("group entries differing only in a candidate not chosen", 0, NONE, 4, epoch, 0, 1);
+      tick();
+      issue(h, 1);
+      expect_last("the same as a re-route", 0, NONE, 4, epoch, 0, 1);
+      tick();
+      issue(with_class(h, 1, epoch));
+      expect_last("class 1 is not checked", 0, NONE, 4, epoch, 0, 0);
+      tick();
+      issue(with_class(hdr_with_hash(groups[1], routers[1], 1, 0, 0, 1), 0, epoch));
+      expect_last("candidate 1 differs in its slot only", 0, NONE, 6, epoch, 0, 1);
+      tick();
+      issue(with_class(hdr_with_hash(groups[1], routers[1], 2, 0, 0, 1), 0, epoch));
+      expect_last("candidate 2 differs between the banks", 0, NONE, (epoch == x) ? 7 : 9, epoch, 0,
+                  0);
+      tick();
+      issue(with_class(hdr_with_hash(groups[2], routers[1], 3, 0, 0, 1), 0, epoch));
+      if (epoch == x) expect_last("only this bank finds a candidate", 0, NONE, 4, epoch, 0, 0);
+      else expect_last("only the other bank finds a candidate", 1, NOROUTE, -1, epoch, 0, 0);
+      tick();
+      issue(with_class(hdr_with_hash(groups[3], routers[1], 1, 0, 0, 1), 0, epoch));
+      expect_last("neither bank finds a candidate", 1, NOROUTE, -1, epoch, 0, 1);
+      tick();
+      issue(with_class(hdr_with_hash(own_group, routers[0], 2, 0, 0, 1), 0, epoch));
+      expect_last("equal router entries", 0, NONE, 8, epoch, 0, 1);
+      tick();
+      issue(with_class(make_hdr(own_group, own_router, 7, 0, 0, 0, 0, 0, 1), 0, epoch));
+      expect_last("equal terminal entries", 0, NONE, 1, epoch, 0, 1);
+      tick();
+    end
+
+    // the legal filter acts on both banks alike
+    m_usable[4] = 0;
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, y));
+    expect_last("hash slot down in both banks, next one equal", 0, NONE, 6, y, 0, 1);
+    tick();
+    m_usable[6] = 0;
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, x));
+    expect_last("two slots down, the choice falls on the one that differs", 0, NONE, 7, x, 0, 0);
+    tick();
+    m_usable[4] = 1;
+    m_usable[6] = 1;
+
+    // a global input, routed inside the group
+    m_role[PORT_ID] = GLOBAL;
+    issue(with_class(hdr_with_hash(own_group, routers[0], 1, 1, 0, 1), 0, y));
+    expect_last("global input, equal router entries", 0, NONE, 7, y, 0, 1);
+    tick();
+
+    // a terminal input is never checked
+    m_role[PORT_ID] = TERMINAL;
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, y));
+    expect_last("terminal input", 0, NONE, 4, x, 0, 0);
+    tick();
+    issue(with_class(hdr_with_hash(own_group, routers[0], 3, 0, 0, 1), 0, x));
+    expect_last("terminal input, equal router entries", 0, NONE, 9, x, 0, 0);
+    tick();
+
+    // the other bank open: no check, whether the epoch names the open bank or not
+    m_role[PORT_ID] = LOCAL;
+    bank_open(y);
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, x));
+    expect_last("other bank open", 0, NONE, 4, x, 0, 0);
+    tick();
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, y));
+    expect_last("re-stamped header", 0, NONE, 4, x, 1, 0);
+    tick();
+    bank_close(y);
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, y));
+    expect_last("bank closed in the cycle of the header", 0, NONE, 4, y, 0, 1);
+    tick();
+
+    // An alternating stream of epochs to one destination, with a commit in the middle.
+    // The check reads the active bank on every other header, so the prefetch must
+    // move away from the lookup's half.
+    for (int i = 0; i < 64; i++) begin
+      if (i == 32) bank_commit();
+      issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 1), 0, i % 2));
+      expect_last("alternating epochs", 0, NONE, 4, i % 2, 0, 1);
+      tick();
+    end
+    drain();
+  endtask
+
+  // an entry of the bank being written, related to the other bank's entry
+  function automatic bit [43:0] related_entry(bit [1:0] sel, bit [43:0] other);
+    int pick = $urandom_range(0, 2);
+    int k = $urandom_range(0, 3);
+    bit [43:0] e = other;
+    if (pick == 2) begin
+      case (sel)
+        SEL_GROUP: e = random_group_entry();
+        SEL_ROUTER: e = {16'd0, random_router_entry()};
+        default: e = {37'd0, rcand(random_port(), $urandom_range(0, 3) != 0)};
+      endcase
+    end else if (pick == 1) begin
+      case (sel)
+        SEL_GROUP: e[11*k+:11] = gcand(random_port(), $urandom_range(0, 3) != 0, k);
+        SEL_ROUTER: e[7*k+:7] = rcand(random_port(), $urandom_range(0, 3) != 0);
+        default: e[6:0] = rcand(random_port(), $urandom_range(0, 1));
+      endcase
+    end
+    return e;
+  endfunction
+
+  function automatic bit [43:0] model_entry(bit [1:0] sel, bit bank, int index);
+    case (sel)
+      SEL_GROUP: return m_group[bank][index];
+      SEL_ROUTER: return {16'd0, m_router[bank][index]};
+      default: return {37'd0, m_term[bank][index]};
+    endcase
+  endfunction
+
+  task automatic write_related(bit [1:0] sel, bit bank, int index);
+    write_entry(sel, bank, index, related_entry(sel, model_entry(sel, !bank, index)));
+  endtask
+
+  // Random traffic, mostly class 0 with either epoch, on banks whose entries are equal,
+  // differ in one candidate or are unrelated, each a third of the time. Rewrites of the
+  // open bank keep that mix.
+  task automatic test_random_banks(int cycles);
+    bit open_bank;
+    $display("test random on related banks, %0d cycles", cycles);
+    random_roles();
+    for (int b = 0; b < 2; b++) if (m_bank_state[b] == OPEN) bank_close(b);
+    for (int pass = 0; pass < 2; pass++) begin
+      open_bank = !active_bank();
+      bank_open(open_bank);
+      tick();
+      foreach (groups[g]) begin
+        write_related(SEL_GROUP, open_bank, groups[g]);
+        tick();
+      end
+      for (int r = 0; r < LOCAL_ENTRIES; r++) begin
+        write_related(SEL_ROUTER, open_bank, r);
+        tick();
+        write_related(SEL_TERMINAL, open_bank, r);
+        tick();
+      end
+      bank_close(open_bank);
+      tick();
+      if (pass == 0) bank_commit();
+      tick();
+    end
+    for (int c = 0; c < cycles; c++) begin
+      int pick = $urandom_range(0, 999);
+      if (pick < 10) begin
+        random_roles();
+      end else if (pick < 60) begin
+        int p = $urandom_range(0, RADIX - 1);
+        m_usable[p] = !m_usable[p];
+      end
+      if (m_bank_state[0] != OPEN && m_bank_state[1] != OPEN) begin
+        if (pick >= 995) bank_open(!active_bank());
+        else if (pick >= 990) bank_commit();
+      end else begin
+        int kind = $urandom_range(0, 9);
+        open_bank = (m_bank_state[1] == OPEN);
+        if (kind < 4) write_related(SEL_GROUP, open_bank, groups[$urandom_range(0, 7)]);
+        else if (kind < 6) write_related(SEL_ROUTER, open_bank, $urandom_range(0, 31));
+        else if (kind < 8) write_related(SEL_TERMINAL, open_bank, $urandom_range(0, 31));
+        else if ($urandom_range(0, 2) == 0) bank_close(open_bank);
+      end
+      if ($urandom_range(0, 9) != 0) begin
+        bit [63:0] h = random_hdr();
+        if ($urandom_range(0, 3) != 0) h[21:20] = 0;
+        issue(h, $urandom_range(0, 9) == 0);
+      end
+      tick();
+    end
+    drain();
+  endtask
+
   // everything at once, a header in almost every cycle
   task automatic test_random(int cycles);
     $display("test random, %0d cycles", cycles);
@@ -1261,6 +1574,8 @@ module tb_route #(
     test_reset();
     test_tables();
     test_random(5000);
+    test_bank_check();
+    test_random_banks(20000);
 
     $display(
         "results %0d: forwarded %0d, no route %0d, disabled %0d, misroute %0d, hop limit %0d",
@@ -1268,9 +1583,12 @@ module tb_route #(
         dropped[HOPLIMIT]);
     $display("restamps %0d, read-backs %0d, hand-worked results %0d", restamps, reads_checked,
              hand_checked);
+    $display("bank checks %0d: bank-free %0d, of which forwarded %0d", checks, checks_same,
+             checks_same_found);
     if (forwarded == 0 || dropped[NOROUTE] == 0 || dropped[DROP_DISABLED] == 0 ||
         dropped[MISROUTE] == 0 ||
-        dropped[HOPLIMIT] == 0 || restamps == 0 || reads_checked == 0) begin
+        dropped[HOPLIMIT] == 0 || restamps == 0 || reads_checked == 0 ||
+        checks_same_found == 0 || checks_same == checks) begin
       error("a result kind was never seen");
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
