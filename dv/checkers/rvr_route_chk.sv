@@ -327,15 +327,14 @@ module rvr_route_chk #(
     end
   end
 
-  // the bank check and the same bit it must give
+  // the bank check and the same bit it must give, set for every drop whatever its reason
   wire req_other = !req_bank;
   wire req_other_open =
       bank_state_h[1][req_other*BANK_STATE_BITS+:BANK_STATE_BITS] == BANK_OPEN;
   wire req_ordered = (req_class == 2'd0);
   wire req_check = req_ordered && req_own_role != ROLE_TERMINAL && !req_other_open;
-  wire req_agree = (req_found[0] && req_found[1] && req_port[0] == req_port[1]) ||
-      (!req_found[0] && !req_found[1]);
-  wire req_same = req_check && req_agree;
+  wire req_differ = req_found[0] && req_found[1] && req_port[0] != req_port[1];
+  wire req_same = rte_res_drop_s3 || (req_check && !req_differ);
 
   // one result exactly two cycles after each request, and none without one
   a_result_timing :
@@ -568,16 +567,19 @@ module rvr_route_chk #(
   c_differ_port :
   cover property (@(posedge clk) disable iff (!rst_n)
       res_checked && !rte_res_same_s3 && both_found && req_port[0] != req_port[1]);
-  c_differ_found :
+  c_same_one_found :
   cover property (@(posedge clk) disable iff (!rst_n)
-      res_checked && !rte_res_same_s3 && req_found[0] != req_found[1]);
+      res_checked && rte_res_same_s3 && !rte_res_drop_s3 && !req_found[!req_bank]);
+  c_same_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rte_res_valid_s3 && req_ordered && !req_check && rte_res_drop_s3 && rte_res_same_s3);
   c_other_open :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rte_res_valid_s3 && req_ordered && req_own_role != ROLE_TERMINAL && req_other_open &&
+      res_forward && req_ordered && req_own_role != ROLE_TERMINAL && req_other_open &&
       !rte_res_same_s3);
   c_terminal_input :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rte_res_valid_s3 && req_ordered && req_own_role == ROLE_TERMINAL && req_agree &&
+      res_forward && req_ordered && req_own_role == ROLE_TERMINAL && !req_differ &&
       !rte_res_same_s3);
 
 endmodule

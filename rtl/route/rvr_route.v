@@ -4,9 +4,9 @@
 // take, and costs the Valiant candidates of a source decision. In the second cycle the
 // table entry is filtered and costed, one candidate is chosen by the class mode and the
 // routing word is rewritten, so every header is answered exactly two cycles later. A
-// class 0 header from another router also reads the other bank's entry when that bank
-// is not open, and rte_res_same_s3 tells whether the same deterministic choice on it
-// gives the same output.
+// class 0 header from another router is also checked against the other bank when that
+// bank is not open, and rte_res_same_s3 is set for every drop and for every checked
+// decision whose two banks do not name different ports.
 module rvr_route #(
     parameter integer RADIX = 64
 ) (
@@ -465,9 +465,27 @@ module rvr_route #(
   wire [ROLE_BITS-1:0] rte_sel_role = rte_sel_valiant ? rte_val_role_s2 :
       rte_cand_role[rte_sel_index*ROLE_BITS+:ROLE_BITS];
 
-  // Bank check: the other bank's candidates through the same legal filter and the
-  // deterministic choice from the hash slot. A class 0 decision is never costed or
-  // Valiant, so the choice above is the deterministic one of its own bank.
+  // Bank check: each bank's candidates through the legal filter and a zero-cost copy of
+  // the deterministic choice from the hash slot. The main copy equals the choice above
+  // for class 0, which is never costed or Valiant, and keeps the compare beside the
+  // cost tree rather than behind it.
+  wire rte_main_found;
+  wire [CAND_IDX_BITS-1:0] rte_main_index;
+  wire [COST_BITS-1:0] rte_main_cost;
+
+  rvr_route_least u_main_least (
+      .rte_least_legal(rte_cand_legal),
+      .rte_least_cost ({(CANDIDATES * COST_BITS) {1'b0}}),
+      .rte_least_hash (rte_hash_s2),
+      .rte_least_found(rte_main_found),
+      .rte_least_index(rte_main_index),
+      .rte_least_min  (rte_main_cost)
+  );
+
+  wire unused_main_cost = ^rte_main_cost;
+  wire [PORT_BITS-1:0] rte_main_port = rte_cand_port[rte_main_index*PORT_BITS+:PORT_BITS];
+
+  // the other bank's copy
   wire [CANDIDATES*PORT_BITS-1:0] rte_other_port;
   wire [CANDIDATES-1:0] rte_other_legal;
 
@@ -516,9 +534,7 @@ module rvr_route #(
 
   wire unused_other_cost = ^rte_other_cost;
   wire [PORT_BITS-1:0] rte_other_sel_port = rte_other_port[rte_other_index*PORT_BITS+:PORT_BITS];
-  wire rte_same_port = rte_other_found && rte_sel_found && (rte_other_sel_port == rte_sel_port);
-  wire rte_same_none = !rte_other_found && !rte_sel_found;
-  wire rte_same = rte_check_s2 && !rte_sel_valiant && (rte_same_port || rte_same_none);
+  wire rte_ports_differ = rte_main_found && rte_other_found && (rte_main_port != rte_other_sel_port);
 
   // routing word for the next router
   reg [HDR_RW_BITS-1:0] rte_next_rw;
@@ -561,6 +577,9 @@ module rvr_route #(
       rte_reason = EVT_NONE;
     end
   end
+
+  // bank-free decision
+  wire rte_same = rte_drop || (rte_check_s2 && !rte_ports_differ);
 
   // A re-stamp needs an input that is not terminal and a source decision a terminal
   // one, so the two events never meet.

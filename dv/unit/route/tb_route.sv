@@ -197,6 +197,8 @@ module tb_route #(
   int checks;
   int checks_same;
   int checks_same_found;
+  int checks_bound;
+  int bound_forwarded;
 
   function automatic bit model_init_done();
     return m_cycles_since_reset >= CLEAR_CYCLES;
@@ -356,14 +358,6 @@ module tb_route #(
       end
     end
 
-    // Bank check of a class 0 header from another router, when the other bank is not
-    // open. The decision is bank-free when both banks choose one port or neither finds
-    // one.
-    r.check = (hdr[21:20] == 0) && own_role != TERMINAL && state[!bank] != OPEN;
-    model_other_choice(hdr, !bank, other_found, other_port);
-    r.same = r.check && ((found && other_found && cand_port[chosen] == other_port) ||
-                         (!found && !other_found));
-
     // containment
     in_valiant = nonmin && phase == 1 && vgroup == cfg_own_group;
     if (!reroute && hops > cfg_hop_limit) begin
@@ -378,6 +372,14 @@ module tb_route #(
     end else begin
       r.reason = NONE;
     end
+
+    // Bank check of a class 0 header from another router, when the other bank is not
+    // open. A drop is always bank-free, and a checked decision is bank-free unless both
+    // banks find a candidate and name different ports.
+    r.check = (hdr[21:20] == 0) && own_role != TERMINAL && state[!bank] != OPEN;
+    model_other_choice(hdr, !bank, other_found, other_port);
+    r.same = r.drop ||
+        (r.check && !(found && other_found && cand_port[chosen] != other_port));
 
     // result and routing word
     r.port = cand_port[chosen];
@@ -590,8 +592,10 @@ module tb_route #(
     if (rte_res_same_s3 !== r.same)
       error($sformatf("same bit %b, model %b (check %b)", rte_res_same_s3, r.same, r.check));
     if (r.check) checks++;
-    if (r.same) checks_same++;
-    if (r.same && !r.drop) checks_same_found++;
+    if (r.check && r.same) checks_same++;
+    if (r.check && r.same && !r.drop) checks_same_found++;
+    if (r.check && !r.same) checks_bound++;
+    if (!r.drop && !r.same) bound_forwarded++;
     if (r.drop) dropped[r.reason]++;
     else forwarded++;
     if (r.restamp) restamps++;
@@ -1250,6 +1254,7 @@ module tb_route #(
     bit x;
     bit y;
     bit [63:0] h;
+    bit [3:0] limit;
     $display("test bank check");
     for (int p = 0; p < RADIX; p++) begin
       m_role[p]   = LOCAL;
@@ -1319,11 +1324,14 @@ module tb_route #(
                   0);
       tick();
       issue(with_class(hdr_with_hash(groups[2], routers[1], 3, 0, 0, 1), 0, epoch));
-      if (epoch == x) expect_last("only this bank finds a candidate", 0, NONE, 4, epoch, 0, 0);
-      else expect_last("only the other bank finds a candidate", 1, NOROUTE, -1, epoch, 0, 0);
+      if (epoch == x) expect_last("only this bank finds a candidate", 0, NONE, 4, epoch, 0, 1);
+      else expect_last("only the other bank finds a candidate", 1, NOROUTE, -1, epoch, 0, 1);
       tick();
       issue(with_class(hdr_with_hash(groups[3], routers[1], 1, 0, 0, 1), 0, epoch));
       expect_last("neither bank finds a candidate", 1, NOROUTE, -1, epoch, 0, 1);
+      tick();
+      issue(with_class(hdr_with_hash(groups[3], routers[1], 1, 0, 0, 1), 1, epoch));
+      expect_last("a class 1 drop", 1, NOROUTE, -1, epoch, 0, 1);
       tick();
       issue(with_class(hdr_with_hash(own_group, routers[0], 2, 0, 0, 1), 0, epoch));
       expect_last("equal router entries", 0, NONE, 8, epoch, 0, 1);
@@ -1359,6 +1367,12 @@ module tb_route #(
     issue(with_class(hdr_with_hash(own_group, routers[0], 3, 0, 0, 1), 0, x));
     expect_last("terminal input, equal router entries", 0, NONE, 9, x, 0, 0);
     tick();
+    limit = cfg_hop_limit;
+    cfg_hop_limit = 4;
+    issue(with_class(hdr_with_hash(groups[1], routers[1], 0, 0, 0, 5), 0, y));
+    expect_last("hop limit drop from a terminal input", 1, HOPLIMIT, -1, -1, 0, 1);
+    tick();
+    cfg_hop_limit = limit;
 
     // the other bank open: no check, whether the epoch names the open bank or not
     m_role[PORT_ID] = LOCAL;
@@ -1583,12 +1597,13 @@ module tb_route #(
         dropped[HOPLIMIT]);
     $display("restamps %0d, read-backs %0d, hand-worked results %0d", restamps, reads_checked,
              hand_checked);
-    $display("bank checks %0d: bank-free %0d, of which forwarded %0d", checks, checks_same,
-             checks_same_found);
+    $display("bank checks %0d: bank-free %0d, of which forwarded %0d, bank-bound %0d", checks,
+             checks_same, checks_same_found, checks_bound);
+    $display("bank-bound forwards %0d, of which checked %0d", bound_forwarded, checks_bound);
     if (forwarded == 0 || dropped[NOROUTE] == 0 || dropped[DROP_DISABLED] == 0 ||
         dropped[MISROUTE] == 0 ||
         dropped[HOPLIMIT] == 0 || restamps == 0 || reads_checked == 0 ||
-        checks_same_found == 0 || checks_same == checks) begin
+        checks_same_found == 0 || checks_bound == 0 || bound_forwarded == checks_bound) begin
       error("a result kind was never seen");
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
