@@ -712,6 +712,7 @@ module rvr_inport #(
       .trk_c0_vc(trk_vc_s3),
       .trk_c0_version(rte_res_version_s3),
       .trk_c0_bank(rte_res_rw_s3[RW_EPOCH_BIT]),
+      .trk_c0_same(rte_res_same_s3),
       .ord_tag(ord_tag),
       .ord_segment_q(ord_segment_q),
       .ing_c0_valid(ing_c0_accept),

@@ -1,9 +1,10 @@
 // Class 0 order bookkeeping of the input port. A segment number tags every class 0
-// route decision and moves on whenever the route state that the decision reads may
-// differ from that of the VC's last decision, so equal tags mean equal tables, OWN_ID
-// and candidate sets however far the 8-bit version has wrapped. Each VC keeps its
-// segment and its fence counts in an rvr_inport_order_vc, and this level decodes the
-// VC of every event, watches the bank states and OWN_ID, and picks the tag in hand.
+// route decision, so that two decisions of one VC with equal tags give one destination
+// one output however far the 8-bit version has wrapped. A segment is bound to the bank
+// of its first bank-bound decision, and decisions that both banks route alike keep it.
+// Each VC keeps its segment and its fence counts in an rvr_inport_order_vc, and this
+// level decodes the VC of every event, watches the bank states and OWN_ID, and picks
+// the tag in hand.
 module rvr_inport_order #(
     parameter integer RADIX = 64
 ) (
@@ -17,6 +18,7 @@ module rvr_inport_order #(
     trk_c0_vc,
     trk_c0_version,
     trk_c0_bank,
+    trk_c0_same,
     ord_tag,
     ord_segment_q,
     ing_c0_valid,
@@ -48,6 +50,7 @@ module rvr_inport_order #(
   input wire [VC_BITS-1:0] trk_c0_vc;
   input wire [VERSION_BITS-1:0] trk_c0_version;
   input wire trk_c0_bank;
+  input wire trk_c0_same;
   output wire [SEG_BITS-1:0] ord_tag;
   output wire [VCS*SEG_BITS-1:0] ord_segment_q;
 
@@ -107,6 +110,7 @@ module rvr_inport_order #(
   // per-VC state
   wire [SEG_BITS-1:0] segment[0:VCS-1];
   wire [VERSION_BITS-1:0] version[0:VCS-1];
+  wire [VCS-1:0] bound;
   wire [VCS-1:0] bank;
   wire [VCS-1:0] guard;
 
@@ -122,9 +126,11 @@ module rvr_inport_order #(
           .trk_c0_valid(trk_hit[g]),
           .trk_c0_version(trk_c0_version),
           .trk_c0_bank(trk_c0_bank),
+          .trk_c0_same(trk_c0_same),
           .cfg_changed_s3(cfg_changed_s3),
           .ord_segment_q(segment[g]),
           .ord_version_q(version[g]),
+          .ord_bound_q(bound[g]),
           .ord_bank_q(bank[g]),
           .ord_guard_q(guard[g]),
           .ing_c0_valid(ing_hit[g]),
@@ -140,7 +146,8 @@ module rvr_inport_order #(
   endgenerate
 
   // tag of the decision in hand
-  wire trk_new = (trk_c0_version != version[trk_c0_vc]) || (trk_c0_bank != bank[trk_c0_vc]) ||
+  wire trk_bank_other = !trk_c0_same && bound[trk_c0_vc] && (trk_c0_bank != bank[trk_c0_vc]);
+  wire trk_new = (trk_c0_version != version[trk_c0_vc]) || trk_bank_other ||
       guard[trk_c0_vc] || cfg_changed_s3;
 
   assign ord_tag = segment[trk_c0_vc] + {{(SEG_BITS - 1) {1'b0}}, trk_new};

@@ -1,8 +1,8 @@
-// Class 0 order state of one input VC. The segment number steps whenever a class 0
-// decision of this VC may read another route state than the last one: another route
-// version, the other table bank, or a bank state or OWN_ID change in between. The
-// arrival and gone counts give the remap fence its target and tell when it opens. A drop
-// at the input joins the gone count only once the VC has no class 0 packet in the switch.
+// Class 0 order state of one input VC. The segment number steps when a class 0 decision
+// of this VC follows another route version, a bank state or OWN_ID change, or is
+// bank-bound while the segment is bound to the other bank. The arrival and gone counts
+// give the remap fence its target and tell when it opens. A drop at the input joins the
+// gone count only once the VC has no class 0 packet in the switch.
 module rvr_inport_order_vc #(
     parameter integer RADIX = 64
 ) (
@@ -12,9 +12,11 @@ module rvr_inport_order_vc #(
     trk_c0_valid,
     trk_c0_version,
     trk_c0_bank,
+    trk_c0_same,
     cfg_changed_s3,
     ord_segment_q,
     ord_version_q,
+    ord_bound_q,
     ord_bank_q,
     ord_guard_q,
     ing_c0_valid,
@@ -44,9 +46,11 @@ module rvr_inport_order_vc #(
   input wire trk_c0_valid;
   input wire [VERSION_BITS-1:0] trk_c0_version;
   input wire trk_c0_bank;
+  input wire trk_c0_same;
   input wire cfg_changed_s3;
   output wire [SEG_BITS-1:0] ord_segment_q;
   output wire [VERSION_BITS-1:0] ord_version_q;
+  output wire ord_bound_q;
   output wire ord_bank_q;
   output wire ord_guard_q;
 
@@ -64,6 +68,7 @@ module rvr_inport_order_vc #(
 
   reg [SEG_BITS-1:0] seg_q;
   reg [VERSION_BITS-1:0] seg_version_q;
+  reg seg_bound_q;
   reg seg_bank_q;
   reg seg_guard_q;
   reg [FENCE_CNT_BITS-1:0] arrived_q;
@@ -73,13 +78,15 @@ module rvr_inport_order_vc #(
 
   assign ord_segment_q = seg_q;
   assign ord_version_q = seg_version_q;
+  assign ord_bound_q   = seg_bound_q;
   assign ord_bank_q    = seg_bank_q;
   assign ord_guard_q   = seg_guard_q;
   assign ord_arrived_q = arrived_q;
   assign ord_gone_q    = gone_q;
 
   // next segment
-  wire seg_new = (trk_c0_version != seg_version_q) || (trk_c0_bank != seg_bank_q) ||
+  wire seg_bank_other = !trk_c0_same && seg_bound_q && (trk_c0_bank != seg_bank_q);
+  wire seg_new = (trk_c0_version != seg_version_q) || seg_bank_other ||
       seg_guard_q || cfg_changed_s3;
   wire [SEG_BITS-1:0] seg_next = seg_q + {{(SEG_BITS - 1) {1'b0}}, seg_new};
 
@@ -111,6 +118,7 @@ module rvr_inport_order_vc #(
     if (!rst_n) begin
       seg_q <= {SEG_BITS{1'b0}};
       seg_version_q <= {VERSION_BITS{1'b0}};
+      seg_bound_q <= 1'b0;
       seg_bank_q <= 1'b0;
       seg_guard_q <= 1'b0;
       arrived_q <= {FENCE_CNT_BITS{1'b0}};
@@ -121,8 +129,13 @@ module rvr_inport_order_vc #(
       if (trk_c0_valid) begin
         seg_q <= seg_next;
         seg_version_q <= trk_c0_version;
-        seg_bank_q <= trk_c0_bank;
         seg_guard_q <= 1'b0;
+
+        // A new segment starts unbound, and a bank-free decision leaves the binding.
+        if (seg_new || !trk_c0_same) begin
+          seg_bound_q <= !trk_c0_same;
+          seg_bank_q  <= trk_c0_bank;
+        end
       end else if (distance >= VERSION_HALF || cfg_changed_s3) begin
         seg_guard_q <= 1'b1;
       end
