@@ -16,6 +16,7 @@ module rvr_inport_segment_chk #(
     input logic c0_done_s3,
     input logic [VC_BITS-1:0] trk_vc_s3,
     input logic res_bank_s3,
+    input logic res_same_s3,
     input logic [SEG_BITS-1:0] ord_tag
 );
 
@@ -79,25 +80,34 @@ module rvr_inport_segment_chk #(
     end
   end
 
-  // last class 0 decision of each VC
+  // Last class 0 decision of each VC, and the bank that its segment is bound to. A
+  // segment is bound by its first bank-bound decision, and one that steps starts
+  // unbound. The first decision after reset starts a segment too.
   logic [VCS-1:0] seen_q;
   logic [VCS-1:0] half_q;
-  logic [VCS-1:0] last_bank_q;
+  logic [VCS-1:0] bound_q;
+  logic [VCS-1:0] bound_bank_q;
   logic [SEG_BITS-1:0] last_tag_q[VCS];
   route_state_t last_q[VCS];
 
+  wire fresh;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_q <= '0;
-      half_q <= '0;
+      seen_q  <= '0;
+      half_q  <= '0;
+      bound_q <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
         if (c0_done_s3 && trk_vc_s3 == VC_BITS'(v)) begin
           seen_q[v] <= 1'b1;
           half_q[v] <= 1'b0;
-          last_bank_q[v] <= res_bank_s3;
           last_tag_q[v] <= ord_tag;
           last_q[v] <= state_s3;
+          if (fresh || !res_same_s3) begin
+            bound_q[v] <= !res_same_s3;
+            bound_bank_q[v] <= res_bank_s3;
+          end
         end else if (seen_q[v] && VERSION_BITS'(lnk_version - last_q[v].version) >= VERSION_HALF) begin
           half_q[v] <= 1'b1;
         end
@@ -110,12 +120,16 @@ module rvr_inport_segment_chk #(
   route_state_t last;
   assign last = last_q[trk_vc_s3];
   wire [SEG_BITS-1:0] last_tag = last_tag_q[trk_vc_s3];
+  wire bound = bound_q[trk_vc_s3];
+  wire bound_bank = bound_bank_q[trk_vc_s3];
   wire version_moved = state_s3.version != last.version;
-  wire bank_other = res_bank_s3 != last_bank_q[trk_vc_s3];
+  wire bank_other = !res_same_s3 && bound && res_bank_s3 != bound_bank;
   wire banks_moved = state_s3.bank_moves != last.bank_moves;
   wire own_moved = state_s3.own_moves != last.own_moves;
   wire half_turn = half_q[trk_vc_s3];
-  wire state_moved = version_moved || bank_other || banks_moved || own_moved || half_turn;
+  wire other_rule = version_moved || banks_moved || own_moved || half_turn;
+  wire state_moved = other_rule || bank_other;
+  assign fresh = !seen_q[trk_vc_s3] || state_moved;
 
   a_c0_snapshot :
   assert property (c0_done_s3 |-> state_s3.valid);
@@ -142,6 +156,22 @@ module rvr_inport_segment_chk #(
   c_bank_state_back :
   cover property (check && banks_moved && state_s3.bank_state == last.bank_state);
 
+  // bank-free decisions that keep the segment
+  c_free_kept :
+  cover property (check && !other_rule && res_same_s3 && bound && res_bank_s3 != bound_bank);
+  c_free_unbound :
+  cover property (check && !other_rule && res_same_s3 && !bound);
+
+  // a bank-bound decision that binds a running segment
+  c_bind :
+  cover property (check && !other_rule && !res_same_s3 && !bound);
+
+  // the binding of a segment stepped by another rule
+  c_step_unbound :
+  cover property (check && other_rule && res_same_s3);
+  c_step_bound :
+  cover property (check && other_rule && !res_same_s3);
+
 endmodule
 
 bind rvr_inport rvr_inport_segment_chk #(
@@ -161,5 +191,6 @@ bind rvr_inport rvr_inport_segment_chk #(
     .c0_done_s3      (trk_done && trk_class0),
     .trk_vc_s3       (trk_vc_s3),
     .res_bank_s3     (rte_res_rw_s3[RW_EPOCH_BIT]),
+    .res_same_s3     (rte_res_same_s3),
     .ord_tag         (ord_tag)
 );

@@ -20,7 +20,7 @@ INPORT_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(V
 # test name and seed
 INPORT_RUNS := smoke:1 random:1 random:2 random:3 bank:1 forced:1 forced:2 early_hdr:1 crc:1 crc:2 overflow:1 \
   fill:1 link_flap:1 advert:1 localhop:1 reroute:1 reroute:2 reset:1 reset_up:1 rate:1 version_wrap:1 remap_fence:1 reroute_rate:1 session:1 \
-  session_full:1 fence_wrap:1 vc_mix:1 c0_bank_step:1
+  session_full:1 fence_wrap:1 vc_mix:1 c0_bank_step:1 c0_bank_free:1
 
 .PHONY: test-inport test-inport-build
 test-inport-build: $(INPORT_BUILD)/Vtb_inport
@@ -37,5 +37,5 @@ test-inport: test-inport-build
 	    $(call cov_file,$(INPORT_BUILD)/$$name.$$seed.dat) \
 	    >$(INPORT_BUILD)/$$name.$$seed.log 2>&1 || { tail -30 $(INPORT_BUILD)/$$name.$$seed.log; \
 	    echo "test-inport: $$name seed $$seed failed"; exit 1; }; \
-	  grep -h "^PASS\|bank conflict\|forced bank\|zero-load\|CRC outcome\|single flow\|version wrap\|remap fence\|session fence\|session queue full\|re-route rate\|lane gate\|class 0 step" $(INPORT_BUILD)/$$name.$$seed.log; \
+	  grep -h "^PASS\|bank conflict\|forced bank\|zero-load\|CRC outcome\|single flow\|version wrap\|remap fence\|session fence\|session queue full\|re-route rate\|lane gate\|class 0 step\|bank-free" $(INPORT_BUILD)/$$name.$$seed.log; \
 	done

@@ -509,7 +509,7 @@ function automatic void expect_modes_from(int first);
   foreach (pkts[i]) begin
     int reason;
     if (i < first) continue;
-    void'(legal_ports(pkts[i].hdr, '1, reason));
+    void'(legal_ports(pkts[i].hdr, '1, reason, bank_of(i)));
     if (reason != 0) expect_evt[reason]++;
   end
 endfunction
@@ -1046,13 +1046,14 @@ task automatic test_vc_mix();
 endtask
 
 // Class 0 segment steps on the bank and the configuration. Class 0 headers of VC 6 at
-// this local input keep their epoch and are routed with its bank, all toward group 0
-// and so to port 2. In each phase X is in the switch, its departure notice held, when
-// Y is routed, and the two differ in epoch, bank state or OWN_ID or not at all. A
-// change is placed in Y's first route cycle, a cycle before or a cycle after it. The
-// notice of X is then let through alone, and Y2 follows Y.
+// this local input keep their epoch and are routed with its bank, all toward group 4,
+// which bank 0 sends to port 2 and bank 1 to port 3, so every decision is bank-bound.
+// In each phase X is in the switch, its departure notice held, when Y is routed, and
+// the two differ in epoch, bank state or OWN_ID or not at all. A change is placed in
+// Y's first route cycle, a cycle before or a cycle after it. The notice of X is then
+// let through alone, and Y2 follows Y.
 localparam int STEP_VC = 6;
-localparam int STEP_GROUP = 0;
+localparam int STEP_GROUP = 4;
 
 typedef enum int {
   STEP_NONE,
@@ -1073,13 +1074,6 @@ int step_state[int];
 int step_held = 0;
 int step_beside = 0;
 
-function automatic int step_bank(int id, bit [3:0] banks);
-  bit epoch = pkts[id].hdr[32+14];
-  bit [1:0] state = epoch ? banks[3:2] : banks[1:0];
-  if (state == 2'd2) return (banks[3:2] == 2'd0) ? 1 : 0;
-  return epoch;
-endfunction
-
 always @(posedge clk) begin
   if (!rst_n || !step_watch) begin
     step_s1_id = -1;
@@ -1088,7 +1082,7 @@ always @(posedge clk) begin
     if (step_s1_id >= 0) begin
       if (!dut.inp_rte_valid_s1)
         fail($sformatf("packet %0d: no route lookup in the cycle after its header", step_s1_id));
-      step_state[step_s1_id] = step_changes * 2 + step_bank(step_s1_id, bank_state);
+      step_state[step_s1_id] = step_changes * 2 + route_bank(pkts[step_s1_id].hdr, bank_state);
     end
     step_s1_id = (in_valid && in_head && in_vc == 4'(STEP_VC)) ? int'(in_data[95:64]) : -1;
   end
@@ -1189,6 +1183,7 @@ endtask
 
 task automatic test_c0_bank_step();
   start();
+  tbl_write_bank(0, 1, STEP_GROUP, gcand(0, 3));
   step_watch = 1;
   step_phase("equal route state", 0, 0, STEP_NONE, 0, 0);
   step_phase("epoch 0 then 1", 0, 1, STEP_NONE, 0, 1);
@@ -1208,4 +1203,166 @@ task automatic test_c0_bank_step();
            step_held, step_beside);
   expect_modes();
   finish_test("c0_bank_step");
+endtask
+
+// Bank-free class 0 decisions. Group 0 has port 2 in both banks, and group 4 has port 2
+// in bank 0 and port 3 in bank 1. Headers of VC 7 at this local input keep their epoch.
+// A stream to group 0 with alternating epochs must keep one tag and the VC's full rate,
+// while group 4 packets of the two epochs must still be held behind one another.
+localparam int FREE_VC = 7;
+localparam int FREE_GROUP = 0;
+localparam int MOVED_GROUP = 4;
+localparam int FREE_PACKETS = 40;
+
+// tag, bank check bit and bank of every decision of the VC, in header order
+bit free_watch = 0;
+int free_ids[$];
+int free_tag[int];
+bit free_same[int];
+int free_bank[int];
+
+always @(posedge clk) begin
+  if (rst_n && free_watch && dut.trk_done && dut.trk_class0 && dut.trk_vc_s3 == 4'(FREE_VC)) begin
+    if (free_ids.size() == 0) begin
+      fail("class 0 decision on the bank-free VC with no packet sent");
+    end else begin
+      automatic int id = free_ids.pop_front();
+      free_tag[id]  = int'(dut.ord_tag);
+      free_same[id] = dut.rte_res_same_s3;
+      free_bank[id] = int'(dut.rte_res_rw_s3[14]);
+    end
+  end
+end
+
+function automatic int free_packet(int group, bit epoch, int len);
+  bit [31:0] rw = '0;
+  int id;
+  rw[14] = epoch;
+  id = new_packet(FREE_VC, len, group, 0, 1, 0, rw, MODE_NORMAL);
+  free_ids.push_back(id);
+  return id;
+endfunction
+
+task automatic free_expect(string what, int id, int tag, bit same, int bank);
+  if (!free_tag.exists(id)) begin
+    fail($sformatf("%s: packet %0d was not routed", what, id));
+    return;
+  end
+  if (free_tag[id] != tag)
+    fail($sformatf("%s: packet %0d has tag %0d, expected %0d", what, id, free_tag[id], tag));
+  if (free_same[id] != same)
+    fail($sformatf("%s: packet %0d is bank-%s", what, id, free_same[id] ? "free" : "bound"));
+  if (free_bank[id] != bank)
+    fail($sformatf("%s: packet %0d routed with bank %0d", what, id, free_bank[id]));
+endtask
+
+task automatic free_entered(string what, int id, bit entered);
+  wait_cycles(60);
+  if (first_row_cycle.exists(id) != entered)
+    fail($sformatf("%s: packet %0d %s the switch", what, id, entered ? "did not enter" : "entered"));
+endtask
+
+task automatic test_c0_bank_free();
+  int ids[$];
+  int flits, cycles, tag, saved_crd, saved_row, restamps;
+  int a, b, x, f, y, z, g, r1, r2;
+  start();
+  tbl_write_bank(0, 1, MOVED_GROUP, gcand(0, 3));
+  free_watch = 1;
+
+  // alternating epochs toward group 0 at full rate
+  saved_crd = crd_delay;
+  saved_row = row_delay;
+  crd_delay = 0;
+  row_delay = 0;
+  for (int len = 1; len <= MAX_PKT; len += MAX_PKT - 1) begin
+    ids.delete();
+    for (int i = 0; i < FREE_PACKETS; i++) ids.push_back(free_packet(FREE_GROUP, 1'(i % 2), len));
+    drain("bank-free stream");
+    flits  = (FREE_PACKETS - RATE_SKIP) * len;
+    cycles = last_row_cycle[ids[FREE_PACKETS-1]] - first_row_cycle[ids[RATE_SKIP]] + 1;
+    $display("bank-free stream: length %0d, epochs alternating, %0d flits in %0d cycles (%0.3f per cycle)",
+             len, flits, cycles, real'(flits) / cycles);
+    if (cycles != flits)
+      fail($sformatf("bank-free stream of length %0d left gaps on the row lane", len));
+    tag = free_tag.exists(ids[0]) ? free_tag[ids[0]] : -1;
+    foreach (ids[i]) free_expect("bank-free stream", ids[i], tag, 1'b1, i % 2);
+  end
+  crd_delay = saved_crd;
+  row_delay = saved_row;
+
+  // A of bank 0 binds the segment, and B of bank 1 waits until A has left
+  dep_hold = 1;
+  a = free_packet(MOVED_GROUP, 0, 2);
+  while (!pkts[a].delivered) wait_cycles(1);
+  b = free_packet(MOVED_GROUP, 1, 2);
+  free_entered("moved destination, bank 1 behind bank 0", b, 0);
+  free_expect("moved destination, first", a, tag, 1'b0, 0);
+  free_expect("moved destination, second", b, tag + 1, 1'b0, 1);
+  dep_hold = 0;
+  drain("moved destination");
+  if (!pkts[b].delivered || first_row_cycle[b] <= dep_cycle[a])
+    fail("moved destination: B did not wait for the departure of A");
+  if (pkts[a].delivered_port != 2 || pkts[b].delivered_port != 3)
+    fail($sformatf("moved destination left on ports %0d and %0d", pkts[a].delivered_port,
+                   pkts[b].delivered_port));
+
+  // a bank-free decision of bank 0 between two of bank 1 keeps the segment
+  dep_hold = 1;
+  x = free_packet(MOVED_GROUP, 1, 2);
+  while (!pkts[x].delivered) wait_cycles(1);
+  f = free_packet(FREE_GROUP, 0, 2);
+  y = free_packet(MOVED_GROUP, 1, 2);
+  free_entered("bank-free between bound, free one", f, 1);
+  free_entered("bank-free between bound, second bound one", y, 1);
+  free_expect("bank-free between bound, first bound one", x, tag + 1, 1'b0, 1);
+  free_expect("bank-free between bound, free one", f, tag + 1, 1'b1, 0);
+  free_expect("bank-free between bound, second bound one", y, tag + 1, 1'b0, 1);
+  z = free_packet(MOVED_GROUP, 0, 2);
+  free_entered("bank 0 after a segment bound to bank 1", z, 0);
+  free_expect("bank 0 after a segment bound to bank 1", z, tag + 2, 1'b0, 0);
+  dep_hold = 0;
+  drain("bank-free between bound");
+  if (!pkts[z].delivered || first_row_cycle[z] <= dep_cycle[x] || first_row_cycle[z] <= dep_cycle[y])
+    fail("bank 0 after a segment bound to bank 1: Z did not wait for X and Y");
+
+  // a version step starts an unbound segment, which a later bank-bound decision binds
+  dep_hold = 1;
+  x = free_packet(MOVED_GROUP, 0, 2);
+  while (!pkts[x].delivered) wait_cycles(1);
+  step_version(1);
+  f = free_packet(FREE_GROUP, 0, 2);
+  g = free_packet(MOVED_GROUP, 1, 2);
+  free_entered("version step, free one", f, 0);
+  free_expect("version step, bound one before", x, tag + 2, 1'b0, 0);
+  free_expect("version step, free one", f, tag + 3, 1'b1, 0);
+  free_expect("version step, bound one after", g, tag + 3, 1'b0, 1);
+  dep_budget = 1;
+  dep_hold   = 0;
+  while (!dep_cycle.exists(x)) wait_cycles(1);
+  free_entered("version step, bound one after", g, 1);
+  dep_budget = -1;
+  drain("version step");
+
+  // with bank 1 open, a header of epoch 1 is re-stamped to bank 0 and is bank-bound
+  @(negedge clk) bank_state = BANKS_OPEN1;
+  wait_cycles(4);
+  restamps = rte_evt_count;
+  dep_hold = 1;
+  r1 = free_packet(FREE_GROUP, 1, 2);
+  while (!pkts[r1].delivered) wait_cycles(1);
+  r2 = free_packet(FREE_GROUP, 0, 2);
+  free_entered("bank 1 open, second", r2, 1);
+  free_expect("bank 1 open, re-stamped", r1, tag + 4, 1'b0, 0);
+  free_expect("bank 1 open, second", r2, tag + 4, 1'b0, 0);
+  if (rte_evt_count != restamps + 1)
+    fail($sformatf("bank 1 open: %0d route events, expected one re-stamp", rte_evt_count - restamps));
+  dep_hold = 0;
+  drain("bank 1 open");
+  @(negedge clk) bank_state = BANKS_RESET;
+  wait_cycles(4);
+
+  $display("class 0 bank-free: %0d decisions, last tag %0d", free_tag.size(), tag + 4);
+  expect_modes();
+  finish_test("c0_bank_free");
 endtask

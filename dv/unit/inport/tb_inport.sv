@@ -212,25 +212,27 @@ module tb_inport;
   // ---------------------------------------------------------------------------
   // route tables as the testbench knows them
 
-  bit [43:0] grp_tbl[1024];
-  bit [43:0] rtr_tbl[32];
-  bit [43:0] term_tbl[32];
+  bit [43:0] grp_tbl[2][1024];
+  bit [43:0] rtr_tbl[2][32];
+  bit [43:0] term_tbl[2][32];
   int role[RADIX];
 
-  task automatic tbl_write(int sel, int index, bit [43:0] data);
-    for (int bank = 0; bank < 2; bank++) begin
-      @(posedge clk);
-      tbl_wr_valid <= 1'b1;
-      tbl_wr_sel   <= 2'(sel);
-      tbl_wr_bank  <= 1'(bank);
-      tbl_wr_index <= 10'(index);
-      tbl_wr_data  <= data;
-    end
+  task automatic tbl_write_bank(int sel, int bank, int index, bit [43:0] data);
+    @(posedge clk);
+    tbl_wr_valid <= 1'b1;
+    tbl_wr_sel   <= 2'(sel);
+    tbl_wr_bank  <= 1'(bank);
+    tbl_wr_index <= 10'(index);
+    tbl_wr_data  <= data;
     @(posedge clk);
     tbl_wr_valid <= 1'b0;
-    if (sel == 0) grp_tbl[index] = data;
-    else if (sel == 1) rtr_tbl[index] = data;
-    else term_tbl[index] = data;
+    if (sel == 0) grp_tbl[bank][index] = data;
+    else if (sel == 1) rtr_tbl[bank][index] = data;
+    else term_tbl[bank][index] = data;
+  endtask
+
+  task automatic tbl_write(int sel, int index, bit [43:0] data);
+    for (int bank = 0; bank < 2; bank++) tbl_write_bank(sel, bank, index, data);
   endtask
 
   function automatic bit [43:0] gcand(int k, int port);
@@ -266,8 +268,36 @@ module tb_inport;
     for (int t = 0; t < 32; t++) tbl_write(2, t, 44'(7'h40 | 0));
   endtask
 
+  // Bank that routes a header at this local input: its epoch, or the active bank when
+  // the epoch's bank is open (re-stamp).
+  function automatic int route_bank(bit [63:0] hdr, bit [3:0] banks);
+    bit epoch = hdr[32+14];
+    bit [1:0] state = epoch ? banks[3:2] : banks[1:0];
+    if (state == 2'd2) return (banks[3:2] == 2'd0) ? 1 : 0;
+    return epoch;
+  endfunction
+
+  // bank of each header, taken in its first route cycle, the cycle after the pins
+  int hdr_bank[int];
+  int hdr_s1_id = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_s1_id = -1;
+    end else begin
+      if (hdr_s1_id >= 0 && hdr_s1_id < pkts.size())
+        hdr_bank[hdr_s1_id] = route_bank(pkts[hdr_s1_id].hdr, bank_state);
+      hdr_s1_id = (in_valid && in_head) ? int'(in_data[95:64]) : -1;
+    end
+  end
+
+  function automatic int bank_of(int id);
+    return hdr_bank.exists(id) ? hdr_bank[id] : route_bank(pkts[id].hdr, bank_state);
+  endfunction
+
   // legal outputs of a header under a usable mask; reason 0 when routable
-  function automatic int legal_ports(bit [63:0] hdr, bit [RADIX-1:0] mask, output int reason);
+  function automatic int legal_ports(bit [63:0] hdr, bit [RADIX-1:0] mask, output int reason,
+                                     input int bank = -1);
     bit [31:0] rw = hdr[63:32];
     int phase = rw[1:0];
     bit local_flag = rw[2];
@@ -278,6 +308,7 @@ module tb_inport;
     int drouter = hdr[9:5];
     int dterm = hdr[4:0];
     int target = (nonmin && phase == 0) ? vgroup : dgroup;
+    int b = (bank < 0) ? route_bank(hdr, bank_state) : bank;
     int legal = 0;
     int port;
     bit valid;
@@ -289,15 +320,15 @@ module tb_inport;
     end
     for (int k = 0; k < 4; k++) begin
       if (target != OWN_GROUP) begin
-        e = grp_tbl[target];
+        e = grp_tbl[b][target];
         port = e[11*k+:6];
         valid = e[11*k+10];
       end else if (drouter != OWN_ROUTER) begin
-        e = rtr_tbl[drouter];
+        e = rtr_tbl[b][drouter];
         port = e[7*k+:6];
         valid = e[7*k+6];
       end else begin
-        e = term_tbl[dterm];
+        e = term_tbl[b][dterm];
         port = e[5:0];
         valid = (k == 0) && e[6];
       end
@@ -341,11 +372,11 @@ module tb_inport;
     usable_hist[0] <= usable;
   end
 
-  function automatic int legal_recent(bit [63:0] hdr, output int reason);
+  function automatic int legal_recent(bit [63:0] hdr, output int reason, input int bank);
     int any = 0;
     int r;
     for (int i = 0; i < 16; i++) begin
-      any |= legal_ports(hdr, usable_hist[i], r);
+      any |= legal_ports(hdr, usable_hist[i], r, bank);
       if (i == 0) reason = r;
     end
     return any;
@@ -635,7 +666,7 @@ module tb_inport;
           fail($sformatf("unknown packet id %0d on the row lane", id));
         end else begin
           automatic pkt_t p = pkts[id];
-          legal = legal_recent(p.hdr, reason);
+          legal = legal_recent(p.hdr, reason, bank_of(id));
           if (!legal[port])
             fail($sformatf("packet %0d left on port %0d, legal set %b", id, port, legal[RADIX-1:0]
                  ));
@@ -643,6 +674,7 @@ module tb_inport;
           if (row_level != p.hdr[33:32]) fail($sformatf("packet %0d level %0d", id, row_level));
           expect_flit = link_flit(p, 0);
           expect_flit[63:32] = next_rw(p.hdr[63:32], port);
+          expect_flit[32+14] = 1'(bank_of(id));
           if (row_data != expect_flit) fail($sformatf("packet %0d header data differs", id));
           if (p.hdr[21:20] == 0) begin
             automatic int okey = p.vc * 4096 + p.hdr[19:0];
@@ -988,7 +1020,7 @@ module tb_inport;
     for (int i = 0; i < pkts.size(); i++) begin
       pkt_t p = pkts[i];
       int   reason;
-      int   legal = legal_ports(p.hdr, '1, reason);
+      int   legal = legal_ports(p.hdr, '1, reason, bank_of(i));
       if (p.inject_cycle < 0) continue;
       if (p.deliveries > 1) fail($sformatf("packet %0d delivered %0d times", i, p.deliveries));
       case (p.mode)
@@ -1056,7 +1088,7 @@ module tb_inport;
   function automatic void expect_modes();
     foreach (pkts[i]) begin
       int reason;
-      void'(legal_ports(pkts[i].hdr, '1, reason));
+      void'(legal_ports(pkts[i].hdr, '1, reason, bank_of(i)));
       case (pkts[i].mode)
         MODE_STOMP: expect_evt[EVT_STOMP_ARRIVED]++;
         MODE_CUT, MODE_EARLY_TAIL, MODE_NOTAIL: begin
@@ -1102,6 +1134,7 @@ module tb_inport;
       "reset_up": test_reset_up();
       "vc_mix": test_vc_mix();
       "c0_bank_step": test_c0_bank_step();
+      "c0_bank_free": test_c0_bank_free();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $finish;
