@@ -671,7 +671,7 @@ from the input port's.
    * - ``rte_res_same_s3``
      - out
      - 1
-     - the other bank would give this class 0 decision the same result (bank-free, see Bank check under Class 0 ordering inside the router)
+     - the decision is bank-free: a drop, or a checked class 0 decision for which the two banks do not find candidates on different ports; 0 for a forwarded decision that is not checked (see Bank check under Class 0 ordering inside the router)
    * - ``cfg_class_mode``, ``cfg_class_bias``, ``rte_occ_bc_q``, ``rte_hint_bc_q``
      - in
      - 
@@ -2678,7 +2678,12 @@ and a bank-free one names the port that both banks name. If one bank finds
 no candidate for d, every decision for d with that bank is a drop, because
 neither the entries nor the candidate sets change within the segment, and
 the other bank's decisions all name its one port. A drop never enters the
-switch and is not held by the fence.
+switch and is not held by the fence. The escalation filter reads the hop
+state of the header (phase and local flag) beside the entry, and all class 0
+packets of one input VC carry one hop state: the previous router's map gives
+each VC one level (interface, Routing), that level is the phase there, and
+the role of the link fixes the phase and local flag here. A class 0 packet
+never takes the non-minimal flag.
 
 The second rule is needed because a header from another router keeps its
 epoch. While the fabric commits, the routers on either side of ours stamp
