@@ -1129,6 +1129,10 @@ endtask
 // alternates 0 and 1, pattern 2 changes every EPOCH_RUN headers.
 localparam integer EPOCH_PACKETS = 192;
 localparam integer EPOCH_RUN = 8;
+// Both destinations are bank-free in every pattern, so patterns b and c must
+// take pattern a's time. The window ends on headers of two outputs, and we
+// allow a cycle at each end for where the output arbiters put them.
+localparam integer EPOCH_EDGE = 2;
 
 function automatic int epoch_of(int pattern, int i);
   case (pattern)
@@ -1138,19 +1142,22 @@ function automatic int epoch_of(int pattern, int i);
   endcase
 endfunction
 
-// Sends one stream and measures it at the output pins from the header of
-// packet EPOCH_PACKETS / 4 to the last header out. Returns the flits whose
-// headers left in that window, its length in cycles and the epoch changes
-// between consecutive headers of the measured packets.
-task automatic epoch_stream(int src, int dests[$], int pattern, int len, output int flits,
+// Sends one stream, packet i to dests[i % size] with rw_base and the epoch of
+// the pattern, and measures it at the output pins from the header of packet
+// EPOCH_PACKETS / 4 to the last header out. Returns the flits whose headers
+// left in that window, its length in cycles and the epoch changes between
+// consecutive headers of the measured packets.
+task automatic epoch_stream(string what, int src, bit [19:0] dests[$], bit [31:0] rw_base,
+                            int pattern, int len, ref rvr_packet stream[$], output int flits,
                             output longint unsigned cycles, output int changes);
-  rvr_packet stream[$];
   int first = EPOCH_PACKETS / 4;
   longint unsigned t0;
   longint unsigned t1 = 0;
+  stream.delete();
   for (int i = 0; i < EPOCH_PACKETS; i++) begin
-    bit [31:0] rw = make_rw(0, 1, 0, 0, epoch_of(pattern, i), 1);
-    stream.push_back(sb.make(src, 0, 0, len, direct_dest[dests[i%dests.size()]], rw));
+    bit [31:0] rw = rw_base;
+    rw[RW_EPOCH_BIT] = epoch_of(pattern, i);
+    stream.push_back(sb.make(src, 0, 0, len, dests[i%dests.size()], rw));
     port_ctl(src).send(stream[i]);
   end
   foreach (stream[i]) wait_delivered(stream[i], 40 * EPOCH_PACKETS * MAX_PKT);
@@ -1161,7 +1168,7 @@ task automatic epoch_stream(int src, int dests[$], int pattern, int len, output 
   changes = 0;
   foreach (stream[i])
     if (!stream[i].delivered || !exit_cycle.exists(stream[i].id)) begin
-      tb_error($sformatf("epoch_rate: packet %0d (pattern %0d, length %0d) not delivered",
+      tb_error($sformatf("%s: packet %0d (pattern %0d, length %0d) not delivered", what,
                          stream[i].id, pattern, len));
       return;
     end
@@ -1173,16 +1180,35 @@ task automatic epoch_stream(int src, int dests[$], int pattern, int len, output 
     if (i > first && epoch_of(pattern, i) != epoch_of(pattern, i - 1)) changes++;
   end
   cycles = t1 - t0;
+
+  // per destination in order at the pins
+  begin
+    longint unsigned last[bit [19:0]];
+    foreach (stream[i]) begin
+      bit [19:0] d = stream[i].dest();
+      if (last.exists(d) && exit_cycle[stream[i].id] <= last[d])
+        tb_error($sformatf("%s: packet %0d for %h left in %0d, not after the one before it (%0d)",
+                           what, stream[i].id, d, exit_cycle[stream[i].id], last[d]));
+      last[d] = exit_cycle[stream[i].id];
+    end
+  end
 endtask
+
+function automatic real epoch_rate_of(int flits, longint unsigned cycles);
+  return cycles == 0 ? 0.0 : real'(flits) / real'(cycles);
+endfunction
 
 task automatic test_epoch_rate();
   string names[3] = '{"a (epoch 0)", "b (0,1,0,1)", "c (every 8)"};
   int lengths[2] = '{1, MAX_PKT};
   int src = local_ports[0];
   int far_term = term_ports[term_ports.size()-1];
-  int dests[$];
+  bit [31:0] rw_base = make_rw(0, 1, 0, 0, 0, 1);
+  bit [19:0] dests[$];
+  rvr_packet stream[$];
   int flits;
   longint unsigned cycles;
+  longint unsigned base_cycles;
   int changes;
   real rate;
   real base_per_flit;
@@ -1201,26 +1227,38 @@ task automatic test_epoch_rate();
   foreach (lengths[l])
     for (int ndest = 1; ndest <= 2; ndest++) begin
       dests.delete();
-      dests.push_back(far_term);
-      if (ndest == 2) dests.push_back(term_ports[0]);
-      noun = "destination";
-      if (ndest == 2) noun = "destinations";
+      dests.push_back(direct_dest[far_term]);
+      if (ndest == 2) dests.push_back(direct_dest[term_ports[0]]);
+      noun = ndest == 2 ? "destinations" : "destination";
       base_per_flit = 0.0;
+      base_cycles = 0;
       for (int pattern = 0; pattern < 3; pattern++) begin
-        epoch_stream(src, dests, pattern, lengths[l], flits, cycles, changes);
-        if (cycles == 0 || flits == 0) continue;
-        rate = real'(flits) / real'(cycles);
-        if (pattern == 0) base_per_flit = real'(cycles) / real'(flits);
+        epoch_stream("epoch_rate", src, dests, rw_base, pattern, lengths[l], stream, flits, cycles,
+                     changes);
+        if (cycles == 0 || flits == 0) begin
+          tb_error($sformatf("epoch_rate: pattern %s, %0d-flit, %0d %s: no window measured",
+                             names[pattern], lengths[l], ndest, noun));
+          continue;
+        end
+        rate = epoch_rate_of(flits, cycles);
+        if (pattern == 0) begin
+          base_per_flit = real'(cycles) / real'(flits);
+          base_cycles = cycles;
+        end
         per_change = changes == 0 ? 0.0 :
             (real'(cycles) - base_per_flit * real'(flits)) / real'(changes);
         $display("epoch_rate: pattern %s, %0d-flit, %0d %s: %0d flits in %0d cycles, %0.3f flits per cycle, %0d epoch changes, %0.1f cycles per change",
                  names[pattern], lengths[l], ndest, noun, flits, cycles, rate, changes,
                  per_change);
 
-        // the single-flow rate of the interface, one flit per cycle at every length
-        if (pattern == 0 && ndest == 1 && rate < 1.0)
-          tb_error($sformatf("epoch_rate: %0d-flit stream with every header of epoch 0 at %0.3f flits per cycle, one expected",
-                             lengths[l], rate));
+        // One destination is the single-flow case, one flit per cycle at
+        // every length. Two destinations on two outputs must take pattern a's time.
+        if (ndest == 1 && rate < 1.0)
+          tb_error($sformatf("epoch_rate: pattern %s, %0d-flit, 1 destination at %0.3f flits per cycle, one expected",
+                             names[pattern], lengths[l], rate));
+        if (ndest == 2 && pattern != 0 && base_cycles != 0 && cycles > base_cycles + EPOCH_EDGE)
+          tb_error($sformatf("epoch_rate: pattern %s, %0d-flit, 2 destinations in %0d cycles, pattern a took %0d and at most %0d more are allowed",
+                             names[pattern], lengths[l], cycles, base_cycles, EPOCH_EDGE));
       end
     end
   $display("epoch_rate: input %0d VC 0 to port %0d and to ports %0d and %0d, %0d packets a run, measured from packet %0d",

@@ -108,7 +108,8 @@ TOP_IFACE_TESTS := link_fall_credit link_fall_flit excess_irq excess_exact remap
 TOP_EVENT_TESTS := bank_reuse bank_reuse_early framing_stream framing_cut framing_idle \
   bank_epoch_order epoch_rate epoch_mix
 # tests of rvr_tb_tests_order.svh
-TOP_ORDER_TESTS := bank_rewrite_order restamp_order own_id_order
+TOP_ORDER_TESTS := bank_rewrite_order restamp_order own_id_order epoch_moved epoch_candidates \
+  epoch_pair_rate
 TOP_TESTS := regs basic random backpressure errors linkdrop reset contain reconfig \
   order_disable order_held single_flow single_vc row_shared_held adaptive valiant_off hint_values \
   misroute_dest reset_link_up $(TOP_CTRL_TESTS) $(TOP_ROLE_TESTS) $(TOP_SWITCH_TESTS) \
@@ -129,7 +130,7 @@ TOP_XFAIL :=
 # smoke test and the throughput figure run outside CI as well (top-r64, throughput).
 TOP_R16_TESTS := adaptive reconfig random backpressure single_flow valiant_off contain \
   linkdrop role_change_load hint_values role_again role_bound crd_round peer_walk peer_map_up \
-  remap_walk bank_epoch_order epoch_mix $(TOP_ORDER_TESTS)
+  remap_walk bank_epoch_order epoch_rate epoch_mix $(TOP_ORDER_TESTS)
 TOP_R16_ONLY :=
 TOP_R4_TESTS = $(filter-out $(TOP_R16_ONLY),$(TOP_TESTS))
 $(if $(filter-out $(TOP_TESTS),$(TOP_R16_TESTS) $(TOP_R16_ONLY)), \
