@@ -1068,6 +1068,56 @@ B1 and B2 were then run in the Murphi ordering model.
    * - B4
      - One neighbour forwards class 0 headers of one VC with epochs 0, 1, 0, 1 during a fabric-wide commit, to outputs with credits, and both banks hold the same entries for the destinations. Every decision steps the segment, so each header waits until the VC's older class 0 packets have left the switch, although no route changed.
      - medium
-     - None in this release. The cost is stated in the microarchitecture and measured. Reading the same entry in both banks and letting a decision whose two entries agree keep its segment would remove it, but needs a second lookup per class 0 header in the route unit.
-     - ``epoch_rate`` in ``make test-top`` (the rate with alternating epochs), listed in ``doc/known_issues.rst``
+     - The route lookup checks the other bank for every class 0 header from another router, and a decision that both banks send to one output keeps the segment (G1 below).
+     - ``epoch_rate`` in ``make test-top`` (one flit per cycle with alternating epochs)
+
+Class 0 bank check
+------------------
+
+The segment rule of B1 stepped at every decision routed with the other bank
+than the one before, whether or not the banks differed for the destination
+(B4). The bank check of ``doc/architecture.rst`` (Class 0 ordering inside the
+router, Bank check) replaces it. Its first draft was reviewed against the
+requirements and the microarchitecture before its RTL, with the cases below
+and the ones that held worked by hand. Nothing was run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - One local input, VC 0, destination X whose terminal entry names port 1 in both banks, headers of epochs 0, 1, 0, 1, both banks closed. Under B1's rule every header steps the segment and waits about 11 cycles: 0.084 flits per cycle for one-flit packets against the one flit per cycle of the single-flow figure.
+     - medium
+     - The route lookup reads the other bank too and runs the same filter and deterministic choice on it. A decision that both banks send to one output is bank-free, and the segment is bound to the bank of its first bank-bound decision, so bank-free decisions of either epoch keep it.
+     - ``epoch_rate``, ``epoch_moved`` and ``epoch_candidates`` in ``make test-top`` (one flit per cycle, failing under B1's rule), ``c0_bank_free`` in ``make test-inport``, ``test-route`` (``bank_check``, ``random_banks``) with ``a_same_bit`` of the route checker, ``make formal-inport_order-prove`` (equal tags give one destination one entry)
+   * - G2
+     - The draft called a decision bank-bound when one bank finds no candidate or the packet is dropped. A (destination d1, epoch 0) is dropped at the hop limit and binds the segment to bank 0, and B (d3, epoch 1) then steps and waits for the switch, though A never entered it. A destination with no candidate in bank 1 steps at every change of epoch.
+     - low
+     - A drop never enters the switch and is not held by the fence, and within a segment a bank that finds no candidate for a destination drops every decision of it. Every drop is bank-free, and so is a checked decision unless both banks find a candidate on different ports.
+     - ``test-route`` (hand cases for a one-sided miss and a hop-limit drop, ``c_same_one_found`` and ``c_same_drop``), mutant M070, ``make formal-inport_order-prove`` (entries with a no-candidate value)
+   * - G3
+     - A class 0 header of the standby epoch whose group falls in half h: the check reads the active bank's half h, and the Valiant prefetch, moved only for a lookup of the active bank, reads the same RAM in the same cycle. The address mux gives one of the two reads the wrong word.
+     - high
+     - The prefetch counts the active bank busy when a lookup or a check reads it. The route checker asserts that at most one of the clear, a write, a read-back, a lookup, a check and the prefetch reaches a group RAM in a cycle, from its own model of each access.
+     - ``a_ram_one_access`` in ``rvr_route_chk`` under ``test-route`` and every top-level test, mutants M061 to M063
+   * - G4
+     - A(d1, epoch 0) and B(d1, epoch 0) with C(d3, epoch 1) between, where d1 and d3 both moved: tags S, S + 1, S + 2. Two waits of 11 cycles, though A and B read the same bank and C has another destination.
+     - low
+     - None in this release. The cost is stated in the microarchitecture and listed in the known issues. A binding per hash slot of the destination (4 x 2 bits per VC) would keep the invariant and remove most of it.
+     - ``epoch_pair_rate`` in ``make test-top`` (prints 0.084 and 0.450 flits per cycle), listed in ``doc/known_issues.rst``
+   * - G5
+     - The draft compared the other bank's choice with the port of the adaptive choice, after the cost compare, which is the long path of the second route cycle with +280 ps at radix 64.
+     - medium
+     - Two copies of the zero-cost deterministic choice, one per bank, are compared, beside the adaptive choice. The cost of the check is stated.
+     - ``make synth-rvr_route`` and ``make synth`` (``doc/timing.rst``)
+   * - G6
+     - The interface promised that headers of a destination that both banks send to one output keep the VC's rate. A moved destination's step holds every packet of the VC behind it in the one ordered list, so those headers lose rate too.
+     - low
+     - The interface keeps the rate only while no class 0 decision of the VC steps, and the architecture states the cost.
+     - Not measured: the wording is in ``doc/interface.rst`` (Class 0 order) and the cost in the known issues
 

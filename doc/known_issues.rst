@@ -64,7 +64,7 @@ Unmet targets and checks
    * - formal scope
      - The pool and the quiesce bound with the output's VC allocator connected are proved (``doc/formal.rst``). The quiesce properties that involve the allocator have no bound checker in simulation. Of the input port only the credit return and the list manager's row lane gate are proved.
    * - class 0 rate while headers of both epochs arrive
-     - An input steps a VC's class 0 segment at every decision that reads the other bank than the one before, so while a neighbour forwards class 0 headers of both epochs on one VC during a fabric-wide commit, each change of epoch waits for the VC's older class 0 packets to leave the switch, even where both banks name the same port. ``epoch_rate`` in ``make test-top`` measures 11 cycles per change to idle outputs, 0.084 flits per cycle for alternating one-flit packets and 0.450 for 9-flit packets, against 1.000 with one epoch. The specification sets no rate for this case. Reading both banks for a class 0 header would remove most of the cost and is not built (``doc/design_review.rst``, B4).
+     - A class 0 decision that both banks send to one output keeps its VC's segment, so headers of both epochs for such destinations stream at one flit per cycle (``epoch_rate``, ``epoch_moved`` and ``epoch_candidates`` in ``make test-top``). Two costs remain while a neighbour forwards headers of both epochs on one VC. For a destination whose exit the change moved, each change of epoch between its headers waits about 11 cycles for the VC's older class 0 packets to leave the switch (0.084 flits per cycle for alternating one-flit packets and 0.450 for 9-flit ones, ``epoch_candidates``), and every class 0 packet of the VC behind such a header waits with it, which is not measured. The step is what keeps that destination in order. The binding is kept per segment, not per destination, so two moved destinations whose headers come with different epochs step at every header although their order could not break: ``epoch_pair_rate`` in ``make test-top`` prints 0.084 and 0.450 flits per cycle for them at radix 4 and 16. Binding per hash slot of the destination would remove most of the second cost and is not built (``doc/architecture.rst``, Class 0 ordering inside the router; ``doc/design_review.rst``, G4).
    * - ordering model size
      - The credit model runs with one VC and the ordering model with the second input idle, because larger runs did not finish in five minutes. Neither model covers the route-version wrap or the session fence. The ordering model has no ``OWN_ID``, so the segment step for an ``OWN_ID`` change is not model-checked, and it takes a bank state change at the next decision rather than through the ordering unit's two-cycle delay. Header epochs and bank commands run only at the sizes of ``model-order``, and bank commands without link changes.
 
