@@ -1,10 +1,12 @@
-// Proved class 0 segment tags of the ordering unit, restated for simulation
+// Proved class 0 segment properties of the ordering unit, restated for simulation
 module rvr_fv_inport_order_chk #(
     parameter int VCS = 12,
     parameter int VC_BITS = 4,
     parameter int SEG_BITS = 12,
     parameter int VERSION_BITS = 8,
-    parameter int CFG_BITS = 19
+    parameter int CFG_BITS = 19,
+    parameter int DEST_BITS = 20,
+    parameter int PORT_BITS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +16,10 @@ module rvr_fv_inport_order_chk #(
     input logic [VC_BITS-1:0] trk_c0_vc,
     input logic [VERSION_BITS-1:0] trk_c0_version,
     input logic trk_c0_bank,
+    input logic trk_c0_same,
+    input logic [DEST_BITS-1:0] trk_c0_dest,
+    input logic trk_c0_drop,
+    input logic [PORT_BITS-1:0] trk_c0_port,
     input logic [SEG_BITS-1:0] ord_tag,
     input logic [VCS*SEG_BITS-1:0] ord_segment_q
 );
@@ -60,13 +66,17 @@ module rvr_fv_inport_order_chk #(
   a_fv_order_result :
   assert property (trk_c0_valid |-> up_q >= 2'd2 && trk_c0_vc < VCS && trk_c0_version == ver_d2);
 
-  // previous decision of each VC, and what moved since its first route cycle
+  // Previous decision of each VC, the binding of its segment, and what moved since
+  // that decision's first route cycle. A new or unbound segment takes the binding of
+  // the decision.
   logic [VCS-1:0] seen_q;
+  logic [VCS-1:0] bound_q;
   logic [VCS-1:0] bank_q;
   logic [VCS-1:0] cfg_q;
   logic [SEG_BITS-1:0] tag_q[VCS];
   logic [VERSION_BITS-1:0] version_q[VCS];
   logic [VERSION_BITS-1:0] moved_q[VCS];
+  wire cause;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,9 +87,12 @@ module rvr_fv_inport_order_chk #(
           seen_q[v] <= 1'b1;
           tag_q[v] <= ord_tag;
           version_q[v] <= trk_c0_version;
-          bank_q[v] <= trk_c0_bank;
           moved_q[v] <= '0;
           cfg_q[v] <= 1'b0;
+          if (!seen_q[v] || cause || !bound_q[v]) begin
+            bound_q[v] <= !trk_c0_same;
+            bank_q[v]  <= trk_c0_bank;
+          end
         end else begin
           moved_q[v] <= (moved_q[v] + VERSION_BITS'(ver_step_s1) >= VERSION_HALF) ? VERSION_HALF :
               moved_q[v] + VERSION_BITS'(ver_step_s1);
@@ -94,9 +107,9 @@ module rvr_fv_inport_order_chk #(
   wire [VERSION_BITS-1:0] moved = moved_q[trk_c0_vc] + VERSION_BITS'(ver_step_s1);
   wire new_version = trk_c0_version != version_q[trk_c0_vc];
   wire new_turn = moved >= VERSION_HALF;
-  wire new_bank = trk_c0_bank != bank_q[trk_c0_vc];
+  wire new_bank = !trk_c0_same && bound_q[trk_c0_vc] && trk_c0_bank != bank_q[trk_c0_vc];
   wire new_cfg = cfg_q[trk_c0_vc] || cfg_step_s1;
-  wire cause = new_version || new_turn || new_bank || new_cfg;
+  assign cause = new_version || new_turn || new_bank || new_cfg;
   wire [SEG_BITS-1:0] last_tag = tag_q[trk_c0_vc];
 
   a_fv_order_same :
@@ -130,6 +143,55 @@ module rvr_fv_inport_order_chk #(
     end
   endgenerate
 
+  // Last routed decision for each VC and destination, with the number of tag changes
+  // of its VC so far. Two decisions pair up when their tags are equal and the VC took
+  // no other tag between them, so a tag that comes back after a whole turn of the
+  // segment does not pair. Drops are left out, because a hop limit or misroute drop
+  // depends on the header, not only on the tables.
+  typedef struct packed {
+    int unsigned changes;
+    logic [SEG_BITS-1:0] tag;
+    logic [PORT_BITS-1:0] port;
+  } routed_t;
+
+  routed_t routed_q[logic [VC_BITS+DEST_BITS-1:0]];
+  int unsigned changes_q[VCS];
+
+  wire [VC_BITS+DEST_BITS-1:0] key = {trk_c0_vc, trk_c0_dest};
+  wire new_tag = trk_c0_valid && seen_q[trk_c0_vc] && ord_tag != last_tag;
+
+  // The pair is registered and checked one cycle later. The table is written with
+  // blocking assignments because Verilator takes no nonblocking one to an associative
+  // array.
+  routed_t earlier;
+  logic pair_q;
+  routed_t earlier_q;
+  logic [PORT_BITS-1:0] port_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      routed_q.delete();
+      for (int v = 0; v < VCS; v++) changes_q[v] <= 0;
+      pair_q <= 1'b0;
+    end else begin
+      pair_q <= 1'b0;
+      if (trk_c0_valid && trk_c0_vc < VCS && !trk_c0_drop) begin
+        if (routed_q.exists(key)) begin
+          earlier = routed_q[key];
+          pair_q <= earlier.changes == changes_q[trk_c0_vc] && !new_tag && earlier.tag == ord_tag;
+          earlier_q <= earlier;
+          port_d1 <= trk_c0_port;
+        end
+        routed_q[key] = '{changes_q[trk_c0_vc] + 32'(new_tag), ord_tag, trk_c0_port};
+      end
+      if (new_tag) changes_q[trk_c0_vc] <= changes_q[trk_c0_vc] + 1;
+    end
+  end
+
+  // one destination, one segment, one output
+  a_fv_order_pair :
+  assert property (pair_q |-> port_d1 == earlier_q.port);
+
   // each cause alone
   c_fv_order_same :
   cover property (check && !cause);
@@ -148,21 +210,27 @@ module rvr_fv_inport_order_chk #(
 
 endmodule
 
-bind rvr_inport_order rvr_fv_inport_order_chk #(
+bind rvr_inport rvr_fv_inport_order_chk #(
     .VCS         (VCS),
     .VC_BITS     (VC_BITS),
     .SEG_BITS    (SEG_BITS),
     .VERSION_BITS(VERSION_BITS),
-    .CFG_BITS    (CFG_BITS)
+    .CFG_BITS    (BANKS * BANK_STATE_BITS + GROUP_IDX_BITS + LOCAL_IDX_BITS),
+    .DEST_BITS   (HDR_DEST_BITS),
+    .PORT_BITS   (PORT_BITS)
 ) u_fv_order_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .lnk_version   (lnk_version),
     .cfg           ({cfg_bank_state, cfg_own_group, cfg_own_router}),
-    .trk_c0_valid  (trk_c0_valid),
-    .trk_c0_vc     (trk_c0_vc),
-    .trk_c0_version(trk_c0_version),
-    .trk_c0_bank   (trk_c0_bank),
+    .trk_c0_valid  (trk_done && trk_class0),
+    .trk_c0_vc     (trk_vc_s3),
+    .trk_c0_version(rte_res_version_s3),
+    .trk_c0_bank   (rte_res_rw_s3[RW_EPOCH_BIT]),
+    .trk_c0_same   (rte_res_same_s3),
+    .trk_c0_dest   (trk_hdr_s3[HDR_DEST_LSB+:HDR_DEST_BITS]),
+    .trk_c0_drop   (rte_res_drop_s3),
+    .trk_c0_port   (rte_res_port_s3),
     .ord_tag       (ord_tag),
     .ord_segment_q (ord_segment_q)
 );

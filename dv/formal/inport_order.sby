@@ -1,6 +1,9 @@
-# Class 0 segment tags of the input port's ordering unit at radix 4: for every VC a
-# new tag exactly when the route state can have moved since the previous decision,
-# unbounded. The whole-turn cover needs 259 steps and runs outside CI.
+# Class 0 segment tags of the input port's ordering unit at radix 4, unbounded: for
+# every VC a new tag exactly when the segment rule asks for one, and over free abstract
+# tables one entry for each destination within a segment. The whole-turn cover needs
+# 259 steps and runs outside CI. The covers use yices, which reaches them in half the
+# time of bitwuzla. The proof keeps bitwuzla, because its induction step ran for 30
+# minutes under yices without a result.
 [tasks]
 prove
 cover
@@ -16,7 +19,9 @@ cover_turn: depth 262
 cover_turn: skip 256
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+cover_turn: smtbmc bitwuzla
 
 [script]
 ~cover_turn: read_slang --top rvr_fv_inport_order -G RADIX=4 rvr_inport_order_vc.v rvr_inport_order.v rvr_fv_inport_order.sv

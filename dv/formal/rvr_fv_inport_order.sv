@@ -13,6 +13,9 @@ module rvr_fv_inport_order #(
     trk_c0_vc,
     trk_c0_version,
     trk_c0_bank,
+    trk_c0_same,
+    trk_c0_dest,
+    entries_s1,
     ing_c0_valid,
     ing_c0_vc,
     dep_c0,
@@ -30,6 +33,12 @@ module rvr_fv_inport_order #(
   localparam integer CFG_BITS = BANKS * BANK_STATE_BITS + GROUP_IDX_BITS + LOCAL_IDX_BITS;
   localparam [VERSION_BITS-1:0] VERSION_HALF = 1 << (VERSION_BITS - 1);
 
+  // abstract destinations and route table
+  localparam integer DEST_BITS = 2;
+  localparam integer DESTS = 1 << DEST_BITS;
+  localparam integer ENTRY_BITS = 2;
+  localparam integer ENTRIES_BITS = BANKS * DESTS * ENTRY_BITS;
+
   input wire clk;
   input wire rst_n;
   input wire [VERSION_BITS-1:0] lnk_version;
@@ -40,6 +49,9 @@ module rvr_fv_inport_order #(
   input wire [VC_BITS-1:0] trk_c0_vc;
   input wire [VERSION_BITS-1:0] trk_c0_version;
   input wire trk_c0_bank;
+  input wire trk_c0_same;
+  input wire [DEST_BITS-1:0] trk_c0_dest;
+  input wire [ENTRIES_BITS-1:0] entries_s1;
   input wire ing_c0_valid;
   input wire [VC_BITS-1:0] ing_c0_vc;
   input wire [VCS*DEP_BITS-1:0] dep_c0;
@@ -64,6 +76,7 @@ module rvr_fv_inport_order #(
       .trk_c0_vc          (trk_c0_vc),
       .trk_c0_version     (trk_c0_version),
       .trk_c0_bank        (trk_c0_bank),
+      .trk_c0_same        (trk_c0_same),
       .ord_tag            (ord_tag),
       .ord_segment_q      (ord_segment_q),
       .ing_c0_valid       (ing_c0_valid),
@@ -76,6 +89,11 @@ module rvr_fv_inport_order #(
       .lst_launch_vc_s5   (lst_launch_vc_s5),
       .ord_gone_q         ()
   );
+
+  function automatic [ENTRY_BITS-1:0] entry_of(input [ENTRIES_BITS-1:0] entries, input bank,
+                                               input [DEST_BITS-1:0] dest);
+    entry_of = entries[({bank, dest}*ENTRY_BITS)+:ENTRY_BITS];
+  endfunction
 
   // start in reset
   reg started_q = 1'b0;
@@ -98,7 +116,7 @@ module rvr_fv_inport_order #(
 
   // Version and configuration one, two and three cycles back. A decision in cycle n
   // read them in its first route cycle n - 2, and a change "at s1" is one between
-  // cycle n - 3 and cycle n - 2.
+  // cycle n - 3 and cycle n - 2. The entries come already in that timing.
   wire [CFG_BITS-1:0] cfg_now = {cfg_bank_state, cfg_own_group, cfg_own_router};
   reg [CFG_BITS-1:0] cfg_d1;
   reg [CFG_BITS-1:0] cfg_d2;
@@ -106,6 +124,7 @@ module rvr_fv_inport_order #(
   reg [VERSION_BITS-1:0] ver_d1;
   reg [VERSION_BITS-1:0] ver_d2;
   reg [VERSION_BITS-1:0] ver_d3;
+  reg [ENTRIES_BITS-1:0] entries_d1;
 
   always @(posedge clk) begin
     cfg_d1 <= cfg_now;
@@ -114,6 +133,7 @@ module rvr_fv_inport_order #(
     ver_d1 <= lnk_version;
     ver_d2 <= ver_d1;
     ver_d3 <= ver_d2;
+    entries_d1 <= entries_s1;
   end
 
   wire cfg_step_s1 = (cfg_d2 != cfg_d3);
@@ -135,6 +155,19 @@ module rvr_fv_inport_order #(
     end
   end
 
+  // Abstract tables. The entry of a destination is the output the deterministic choice
+  // gives with that bank. An entry is rewritten only while its bank is open, which no
+  // decision reads, so it can move only where the version or the configuration moves.
+  // The bank check may be skipped, but it never calls two different entries the same.
+  always @(*) begin
+    if (!ver_step_s1 && !cfg_step_s1) assume (entries_s1 == entries_d1);
+    if (rst_n && trk_c0_valid && trk_c0_same) begin
+      assume (entry_of(entries_s1, 1'b0, trk_c0_dest) == entry_of(entries_s1, 1'b1, trk_c0_dest));
+    end
+  end
+
+  wire [ENTRY_BITS-1:0] entry_used = entry_of(entries_s1, trk_c0_bank, trk_c0_dest);
+
   // Helper invariants. Out of reset the unit's configuration pipe fills with the
   // delayed copies, and the delayed versions keep the contract.
   always @(*) begin
@@ -149,9 +182,11 @@ module rvr_fv_inport_order #(
     end
   end
 
-  // Ghost per VC: the tag, version and bank of the previous decision, and from its
-  // first route cycle on, the version steps (held at 128) and any configuration change.
+  // Ghost per VC: the tag and version of the previous decision, the bank the segment
+  // is bound to, and from the previous decision's first route cycle on, the version
+  // steps (held at 128) and any configuration change.
   genvar g;
+  genvar d;
   generate
     for (g = 0; g < VCS; g = g + 1) begin : g_vc
       wire decide = rst_n && trk_c0_valid && trk_c0_vc == g;
@@ -159,6 +194,7 @@ module rvr_fv_inport_order #(
       reg seen_q;
       reg [SEG_BITS-1:0] tag_q;
       reg [VERSION_BITS-1:0] version_q;
+      reg bound_q;
       reg bank_q;
       reg [VERSION_BITS-1:0] moved_q;
       reg cfg_q;
@@ -166,7 +202,7 @@ module rvr_fv_inport_order #(
       wire [VERSION_BITS-1:0] moved = moved_q + {{(VERSION_BITS - 1) {1'b0}}, ver_step_s1};
       wire new_version = (trk_c0_version != version_q);
       wire new_turn = (moved >= VERSION_HALF);
-      wire new_bank = (trk_c0_bank != bank_q);
+      wire new_bank = !trk_c0_same && bound_q && trk_c0_bank != bank_q;
       wire new_cfg = cfg_q || cfg_step_s1;
       wire cause = new_version || new_turn || new_bank || new_cfg;
 
@@ -179,12 +215,19 @@ module rvr_fv_inport_order #(
         if (decide) begin
           tag_q <= ord_tag;
           version_q <= trk_c0_version;
-          bank_q <= trk_c0_bank;
           moved_q <= {VERSION_BITS{1'b0}};
           cfg_q <= 1'b0;
         end else begin
           moved_q <= new_turn ? VERSION_HALF : moved;
           cfg_q   <= new_cfg;
+        end
+      end
+
+      // a new or unbound segment takes the binding of the decision
+      always @(posedge clk) begin
+        if (decide && (!seen_q || cause || !bound_q)) begin
+          bound_q <= !trk_c0_same;
+          bank_q  <= trk_c0_bank;
         end
       end
 
@@ -220,16 +263,20 @@ module rvr_fv_inport_order #(
       end
 
       // Helper invariants. The guard holds a change from the window so far, or a
-      // version that has moved half a turn by the cycle before this one.
+      // version that has moved half a turn by the cycle before this one. The unit's
+      // binding is the ghost's, and a VC starts unbound out of reset.
       always @(*) begin
+        if (rst_n && up_q != 2'd0 && !seen_q) assert (!dut.g_vc[g].u_vc.ord_bound_q);
         if (rst_n && seen_q) begin
           assert (up_q == 2'd3);
           assert (segment == tag_q);
-          assert (dut.version[g] == version_q);
-          assert (dut.bank[g] == bank_q);
+          assert (dut.g_vc[g].u_vc.ord_version_q == version_q);
+          assert (dut.g_vc[g].u_vc.ord_bound_q == bound_q);
+          if (bound_q) assert (dut.g_vc[g].u_vc.ord_bank_q == bank_q);
           assert (moved_q <= VERSION_HALF);
           if (moved_q != VERSION_HALF) assert (ver_d3 - version_q == moved_q);
-          assert (dut.guard[g] == (cfg_q || moved_q + ver_step_s1 + ver_step_s2 >= VERSION_HALF));
+          assert (dut.g_vc[g].u_vc.ord_guard_q ==
+                  (cfg_q || moved_q + ver_step_s1 + ver_step_s2 >= VERSION_HALF));
         end
       end
 
@@ -244,6 +291,87 @@ module rvr_fv_inport_order #(
           cover (alone && new_bank && !new_version && !new_turn && !new_cfg);
           cover (alone && cfg_step_s1 && !cfg_q && !new_version && !new_turn && !new_bank);
           cover (alone && cfg_q && !cfg_step_s1 && !new_version && !new_turn && !new_bank);
+        end
+      end
+
+      // Ghost per VC and destination: the tag, bank, check result and entry of the
+      // last decision for it, and whether the VC has since made a decision with
+      // another tag. A tag comes round again after 4,096 steps, and the list
+      // manager's sticky bit never lets packets that far apart share the switch, so
+      // a tag that comes back after other tags does not count as the same segment.
+      for (d = 0; d < DESTS; d = d + 1) begin : g_dest
+        wire decide_here = decide && trk_c0_dest == d;
+        reg dest_seen_q;
+        reg [SEG_BITS-1:0] dest_tag_q;
+        reg dest_bank_q;
+        reg dest_same_q;
+        reg [ENTRY_BITS-1:0] dest_entry_q;
+        reg dest_other_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) dest_seen_q <= 1'b0;
+          else if (decide_here) dest_seen_q <= 1'b1;
+        end
+
+        always @(posedge clk) begin
+          if (decide_here) begin
+            dest_tag_q   <= ord_tag;
+            dest_bank_q  <= trk_c0_bank;
+            dest_same_q  <= trk_c0_same;
+            dest_entry_q <= entry_used;
+            dest_other_q <= 1'b0;
+          end else if (decide && ord_tag != dest_tag_q) begin
+            dest_other_q <= 1'b1;
+          end
+        end
+
+        // two decisions for one destination in one segment read one entry
+        wire pair = decide_here && dest_seen_q && !dest_other_q && ord_tag == dest_tag_q;
+
+        always @(*) begin
+          if (pair) assert (entry_used == dest_entry_q);
+        end
+
+        // Helper invariants. Until the route state moves, the entry of the last
+        // decision is that of the bank the segment is bound to, or of both banks
+        // while it is unbound.
+        always @(*) begin
+          if (rst_n && dest_seen_q && !dest_other_q) begin
+            assert (seen_q);
+            assert (segment == dest_tag_q);
+            if (moved_q == 0 && !cfg_q) begin
+              if (bound_q) begin
+                assert (dest_entry_q == entry_of(entries_d1, bank_q, d));
+              end else begin
+                assert (dest_entry_q == entry_of(entries_d1, 1'b0, d));
+                assert (dest_entry_q == entry_of(entries_d1, 1'b1, d));
+              end
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Pairs of one destination across both banks in one segment, bank-free then
+  // bank-bound and the other way round, and the step that keeps apart two decisions
+  // whose entries differ. They are covered on VC 0 for destination 0 and on VC 11 for
+  // destination 3, because every VC has the same logic and each cover costs seconds.
+  generate
+    for (g = 0; g < VCS; g = g + VCS - 1) begin : g_pair
+      localparam integer DEST = (g == 0) ? 0 : DESTS - 1;
+      wire first_same = g_vc[g].g_dest[DEST].dest_same_q;
+      wire across = g_vc[g].g_dest[DEST].decide_here && g_vc[g].g_dest[DEST].dest_seen_q &&
+          !g_vc[g].g_dest[DEST].dest_other_q && trk_c0_bank != g_vc[g].g_dest[DEST].dest_bank_q;
+
+      always @(*) begin
+        if (rst_n && TURN_COVER == 0) begin
+          cover (g_vc[g].g_dest[DEST].pair && trk_c0_bank != g_vc[g].g_dest[DEST].dest_bank_q &&
+                 first_same && !trk_c0_same);
+          cover (g_vc[g].g_dest[DEST].pair && trk_c0_bank != g_vc[g].g_dest[DEST].dest_bank_q &&
+                 !first_same && trk_c0_same);
+          cover (across && entry_used != g_vc[g].g_dest[DEST].dest_entry_q &&
+                 !g_vc[g].new_version && !g_vc[g].new_turn && !g_vc[g].new_cfg);
         end
       end
     end
