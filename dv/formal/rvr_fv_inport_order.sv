@@ -15,6 +15,7 @@ module rvr_fv_inport_order #(
     trk_c0_bank,
     trk_c0_same,
     trk_c0_dest,
+    trk_c0_drop,
     entries_s1,
     ing_c0_valid,
     ing_c0_vc,
@@ -38,6 +39,7 @@ module rvr_fv_inport_order #(
   localparam integer DESTS = 1 << DEST_BITS;
   localparam integer ENTRY_BITS = 2;
   localparam integer ENTRIES_BITS = BANKS * DESTS * ENTRY_BITS;
+  localparam [ENTRY_BITS-1:0] NO_CANDIDATE = 0;
 
   input wire clk;
   input wire rst_n;
@@ -51,6 +53,7 @@ module rvr_fv_inport_order #(
   input wire trk_c0_bank;
   input wire trk_c0_same;
   input wire [DEST_BITS-1:0] trk_c0_dest;
+  input wire trk_c0_drop;
   input wire [ENTRIES_BITS-1:0] entries_s1;
   input wire ing_c0_valid;
   input wire [VC_BITS-1:0] ing_c0_vc;
@@ -155,18 +158,23 @@ module rvr_fv_inport_order #(
     end
   end
 
-  // Abstract tables. The entry of a destination is the output the deterministic choice
-  // gives with that bank. An entry is rewritten only while its bank is open, which no
-  // decision reads, so it can move only where the version or the configuration moves.
-  // The bank check may be skipped, but it never calls two different entries the same.
+  // Abstract tables. The entry of a destination is the port the deterministic choice
+  // gives with that bank, or NO_CANDIDATE, which makes the decision a drop. Other
+  // drops come from the header and may fall anywhere. An entry is rewritten only
+  // while its bank is open, which no decision reads, so it can move only where the
+  // version or the configuration moves. The bank check may be skipped, and it calls
+  // a forwarded decision bank-free only where the other bank names the same port or
+  // finds no candidate.
+  wire [ENTRY_BITS-1:0] entry_used = entry_of(entries_s1, trk_c0_bank, trk_c0_dest);
+  wire [ENTRY_BITS-1:0] entry_other = entry_of(entries_s1, !trk_c0_bank, trk_c0_dest);
+
   always @(*) begin
     if (!ver_step_s1 && !cfg_step_s1) assume (entries_s1 == entries_d1);
-    if (rst_n && trk_c0_valid && trk_c0_same) begin
-      assume (entry_of(entries_s1, 1'b0, trk_c0_dest) == entry_of(entries_s1, 1'b1, trk_c0_dest));
+    if (rst_n && trk_c0_valid && entry_used == NO_CANDIDATE) assume (trk_c0_drop);
+    if (rst_n && trk_c0_valid && trk_c0_same && !trk_c0_drop) begin
+      assume (entry_other == entry_used || entry_other == NO_CANDIDATE);
     end
   end
-
-  wire [ENTRY_BITS-1:0] entry_used = entry_of(entries_s1, trk_c0_bank, trk_c0_dest);
 
   // Helper invariants. Out of reset the unit's configuration pipe fills with the
   // delayed copies, and the delayed versions keep the contract.
@@ -295,12 +303,13 @@ module rvr_fv_inport_order #(
       end
 
       // Ghost per VC and destination: the tag, bank, check result and entry of the
-      // last decision for it, and whether the VC has since made a decision with
-      // another tag. A tag comes round again after 4,096 steps, and the list
+      // last forwarded decision for it, and whether the VC has since made a decision
+      // with another tag. A tag comes round again after 4,096 steps, and the list
       // manager's sticky bit never lets packets that far apart share the switch, so
       // a tag that comes back after other tags does not count as the same segment.
       for (d = 0; d < DESTS; d = d + 1) begin : g_dest
         wire decide_here = decide && trk_c0_dest == d;
+        wire forward_here = decide_here && !trk_c0_drop;
         reg dest_seen_q;
         reg [SEG_BITS-1:0] dest_tag_q;
         reg dest_bank_q;
@@ -310,11 +319,11 @@ module rvr_fv_inport_order #(
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) dest_seen_q <= 1'b0;
-          else if (decide_here) dest_seen_q <= 1'b1;
+          else if (forward_here) dest_seen_q <= 1'b1;
         end
 
         always @(posedge clk) begin
-          if (decide_here) begin
+          if (forward_here) begin
             dest_tag_q   <= ord_tag;
             dest_bank_q  <= trk_c0_bank;
             dest_same_q  <= trk_c0_same;
@@ -325,27 +334,30 @@ module rvr_fv_inport_order #(
           end
         end
 
-        // two decisions for one destination in one segment read one entry
-        wire pair = decide_here && dest_seen_q && !dest_other_q && ord_tag == dest_tag_q;
+        // two forwarded decisions for one destination in one segment read one entry
+        wire pair = forward_here && dest_seen_q && !dest_other_q && ord_tag == dest_tag_q;
 
         always @(*) begin
           if (pair) assert (entry_used == dest_entry_q);
         end
 
-        // Helper invariants. Until the route state moves, the entry of the last
-        // decision is that of the bank the segment is bound to, or of both banks
-        // while it is unbound.
+        // Helper invariants. Until the route state moves, the bank of the last
+        // forwarded decision still holds its entry. The other bank holds the same
+        // port or none, unless that decision bound the segment to its own bank.
+        wire other_bank_kept = entry_of(
+            entries_d1, !dest_bank_q, d
+        ) == dest_entry_q || entry_of(
+            entries_d1, !dest_bank_q, d
+        ) == NO_CANDIDATE;
+
         always @(*) begin
           if (rst_n && dest_seen_q && !dest_other_q) begin
             assert (seen_q);
             assert (segment == dest_tag_q);
+            assert (dest_entry_q != NO_CANDIDATE);
             if (moved_q == 0 && !cfg_q) begin
-              if (bound_q) begin
-                assert (dest_entry_q == entry_of(entries_d1, bank_q, d));
-              end else begin
-                assert (dest_entry_q == entry_of(entries_d1, 1'b0, d));
-                assert (dest_entry_q == entry_of(entries_d1, 1'b1, d));
-              end
+              assert (entry_of(entries_d1, dest_bank_q, d) == dest_entry_q);
+              assert (other_bank_kept || (bound_q && bank_q == dest_bank_q));
             end
           end
         end
@@ -354,15 +366,17 @@ module rvr_fv_inport_order #(
   endgenerate
 
   // Pairs of one destination across both banks in one segment, bank-free then
-  // bank-bound and the other way round, and the step that keeps apart two decisions
-  // whose entries differ. They are covered on VC 0 for destination 0 and on VC 11 for
-  // destination 3, because every VC has the same logic and each cover costs seconds.
+  // bank-bound and the other way round, a drop for a bank without a candidate that
+  // keeps the segment, and the step that keeps apart two decisions whose entries
+  // differ. They are covered on VC 0 for destination 0 and on VC 11 for destination
+  // 3, because every VC has the same logic and each cover costs seconds.
   generate
     for (g = 0; g < VCS; g = g + VCS - 1) begin : g_pair
       localparam integer DEST = (g == 0) ? 0 : DESTS - 1;
       wire first_same = g_vc[g].g_dest[DEST].dest_same_q;
-      wire across = g_vc[g].g_dest[DEST].decide_here && g_vc[g].g_dest[DEST].dest_seen_q &&
-          !g_vc[g].g_dest[DEST].dest_other_q && trk_c0_bank != g_vc[g].g_dest[DEST].dest_bank_q;
+      wire later = g_vc[g].g_dest[DEST].dest_seen_q && !g_vc[g].g_dest[DEST].dest_other_q;
+      wire across = g_vc[g].g_dest[DEST].decide_here && later &&
+          trk_c0_bank != g_vc[g].g_dest[DEST].dest_bank_q;
 
       always @(*) begin
         if (rst_n && TURN_COVER == 0) begin
@@ -370,7 +384,9 @@ module rvr_fv_inport_order #(
                  first_same && !trk_c0_same);
           cover (g_vc[g].g_dest[DEST].pair && trk_c0_bank != g_vc[g].g_dest[DEST].dest_bank_q &&
                  !first_same && trk_c0_same);
-          cover (across && entry_used != g_vc[g].g_dest[DEST].dest_entry_q &&
+          cover (across && entry_used == NO_CANDIDATE && trk_c0_same &&
+                 ord_tag == g_vc[g].g_dest[DEST].dest_tag_q);
+          cover (across && !trk_c0_drop && entry_used != g_vc[g].g_dest[DEST].dest_entry_q &&
                  !g_vc[g].new_version && !g_vc[g].new_turn && !g_vc[g].new_cfg);
         end
       end
