@@ -13,7 +13,7 @@ FORMAL_PROOFS := arb-n4 arb-n8 arb-cover outport-alloc outport-cover outport_lin
   quiesce-prove quiesce-cover pool-prove pool-cover pool-prove_pop pool-cover_pop \
   inport_lane-prove inport_lane-cover inport_order-prove inport_order-cover
 
-# A whole turn of the route version is 259 steps deep, so its cover takes nine to ten
+# A whole turn of the route version is 259 steps deep, so its cover takes seven to ten
 # minutes of one core.
 FORMAL_SLOW := inport_order-cover_turn
 
