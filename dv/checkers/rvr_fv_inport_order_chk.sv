@@ -152,6 +152,7 @@ module rvr_fv_inport_order_chk #(
     int unsigned changes;
     logic [SEG_BITS-1:0] tag;
     logic [PORT_BITS-1:0] port;
+    logic bank;
   } routed_t;
 
   routed_t routed_q[logic [VC_BITS+DEST_BITS-1:0]];
@@ -167,6 +168,7 @@ module rvr_fv_inport_order_chk #(
   logic pair_q;
   routed_t earlier_q;
   logic [PORT_BITS-1:0] port_d1;
+  logic bank_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,8 +183,9 @@ module rvr_fv_inport_order_chk #(
           pair_q <= earlier.changes == changes_q[trk_c0_vc] && !new_tag && earlier.tag == ord_tag;
           earlier_q <= earlier;
           port_d1 <= trk_c0_port;
+          bank_d1 <= trk_c0_bank;
         end
-        routed_q[key] = '{changes_q[trk_c0_vc] + 32'(new_tag), ord_tag, trk_c0_port};
+        routed_q[key] = '{changes_q[trk_c0_vc] + 32'(new_tag), ord_tag, trk_c0_port, trk_c0_bank};
       end
       if (new_tag) changes_q[trk_c0_vc] <= changes_q[trk_c0_vc] + 1;
     end
@@ -191,6 +194,9 @@ module rvr_fv_inport_order_chk #(
   // one destination, one segment, one output
   a_fv_order_pair :
   assert property (pair_q |-> port_d1 == earlier_q.port);
+
+  c_fv_order_pair_across :
+  cover property (pair_q && bank_d1 != earlier_q.bank);
 
   // each cause alone
   c_fv_order_same :
