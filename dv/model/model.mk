@@ -13,7 +13,8 @@ MODEL_RUNS := model-credit model-order model-order-buf3 model-order-columns \
 	model-remap-drain-flap model-remap-first model-remap-first-snapshot \
 	model-remap-first-snapshot-flap model-remap-until model-remap-until-snapshot \
 	model-remap-until-snapshot-flap model-order-remap model-order-epoch-version \
-	model-order-epoch model-order-rewrite-bank model-order-rewrite
+	model-order-epoch model-order-rewrite-bank model-order-rewrite model-order-bank-free \
+	model-order-bank-free-last model-order-bank-free-rewrite
 
 .PHONY: model $(MODEL_RUNS)
 
@@ -103,7 +104,7 @@ model-order-epoch-version:
 
 model-order-epoch:
 	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_epoch pass \
-	  $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 SEGMENT_RULE=1
+	  $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 SEGMENT_RULE=3
 
 # The standby bank is also opened and closed, and may be rewritten while open. Link
 # changes are left out, because with them model-order-rewrite took more than five
@@ -117,4 +118,27 @@ model-order-rewrite-bank:
 
 model-order-rewrite:
 	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_rewrite pass \
-	  $(REWRITE_BASE) SEGMENT_RULE=2
+	  $(REWRITE_BASE) SEGMENT_RULE=3
+
+# A second destination, which both banks send to Y, puts bank-free decisions between
+# those of destination 0. Link changes are left out and a run allows one change. With
+# two changes model-order-bank-free passed, but its verifier took 229 s, too close to
+# the five-minute limit on a loaded machine.
+FREE_BASE := $(ORDER_BASE) REMAPS=0 ALLOW_HDR_EPOCH=1 ALLOW_LINK=0 DESTS=2
+
+model-order-bank-free:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_bank_free pass \
+	  $(FREE_BASE) CHANGES=1 SEGMENT_RULE=3
+
+# A bank-free decision that moves the bank the next decision is judged against lets a
+# packet of the other bank take the tag of an older packet that is still waiting.
+model-order-bank-free-last:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_bank_free_last \
+	  "class 0 order broken at the router" \
+	  $(FREE_BASE) CHANGES=1 SEGMENT_RULE=4
+
+# Bank commands use both changes, and mask changes and commits are left out, because
+# with them the run took more than five minutes.
+model-order-bank-free-rewrite:
+	@$(MODEL_RUN) $(MODEL_DIR)/ordering.m $(MODEL_BUILD) order_bank_free_rewrite pass \
+	  $(FREE_BASE) ALLOW_BANK_CMD=1 ALLOW_ENABLE=0 ALLOW_EPOCH=0 SEGMENT_RULE=3

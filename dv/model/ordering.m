@@ -38,8 +38,12 @@ const
   -- header fence: 0 waits for the old VC to be empty, 1 waits for a snapshot of it
   SNAPSHOT : 1;
   -- class 0 segment steps on 0: another route version, 1: another version or bank,
-  -- 2: also a bank state change since the last decision
-  SEGMENT_RULE : 2;
+  -- 2: also a bank state change since the last decision, 3: as 2, but the bank step
+  -- only at a bank-bound decision of the other bank than the segment is bound to,
+  -- 4: as 3, but against the bank of the last decision, bank-free or not
+  SEGMENT_RULE : 3;
+  -- 2 adds a destination that both banks send to Y, for unmarked packets of input 0
+  DESTS : 1;
 
   VMAX : CHANGES;
   EXTRA_MAX : 2 * BUF + CHANGES;
@@ -59,6 +63,11 @@ type
                    EV_CLOSE, EV_CLOSE_NEW, EV_REMAP, EV_ABORT };
   ver_t : 0 .. VMAX;
   bank_t : 0 .. 1;
+  dest_t : 0 .. DESTS - 1;
+  -- arrivals at input 0: none, unmarked, first of the pair, second of the pair, unmarked
+  -- to destination 1, and at input 1: none or unmarked to destination a1 - 1
+  arrive0_t : 0 .. 2 + DESTS;
+  arrive1_t : 0 .. DESTS;
   tag_t : 0 .. VMAX + EXTRA_MAX;
   age_t : 0 .. AGE_MOD - 1;
   mark_t : enum { PLAIN, FIRST, SECOND };
@@ -72,6 +81,7 @@ type
     reroute : boolean;
     age : age_t;
     epoch : bank_t;
+    dest : dest_t;
   end;
 
   ulist_t : record
@@ -84,6 +94,7 @@ type
     e : array [0 .. BUF - 1] of mark_t;
     age : array [0 .. BUF - 1] of age_t;
     epoch : array [0 .. BUF - 1] of bank_t;
+    dest : array [0 .. BUF - 1] of dest_t;
   end;
 
   sw_t : record
@@ -124,7 +135,8 @@ type
     next_age : array [in_t] of age_t;
 
     -- A tag is the route version plus the segment steps that no version step caused.
-    -- Two tags of an input are equal exactly when the design's segments are.
+    -- Two tags of an input are equal exactly when the design's segments are. The bank
+    -- is that of the last decision, or with SEGMENT_RULE 3 the segment's binding.
     extra : array [in_t] of 0 .. EXTRA_MAX;
     last_bank : array [in_t] of bank_t;
     bank_moved : array [in_t] of boolean;
@@ -137,7 +149,7 @@ type
     link : array [port_t] of boolean;
     epoch : bank_t;
     standby_open : boolean;
-    entry : array [bank_t] of port_t;
+    entry : array [bank_t] of array [dest_t] of port_t;
     version : ver_t;
     changes_left : 0 .. CHANGES;
 
@@ -198,11 +210,13 @@ begin
       if ALLOW_HDR_EPOCH = 1 then
         q.epoch[i] := q.epoch[i + 1];
       end;
+      q.dest[i] := q.dest[i + 1];
     end;
   end;
   undefine q.e[q.n - 1];
   undefine q.age[q.n - 1];
   undefine q.epoch[q.n - 1];
+  undefine q.dest[q.n - 1];
   q.n := q.n - 1;
 end;
 
@@ -299,11 +313,11 @@ begin
   return usable(PORT_X) | usable(PORT_Y);
 end;
 
--- the destination's entry names X in bank 0 and Y in bank 1 until a bank is rewritten
-function route_port(b : bank_t) : port_t;
+-- Destination 0 names X in bank 0 and Y in bank 1 until a bank is rewritten.
+function route_port(b : bank_t; d : dest_t) : port_t;
 begin
   if usable(PORT_X) & usable(PORT_Y) then
-    return s.entry[b];
+    return s.entry[b][d];
   elsif usable(PORT_X) then
     return PORT_X;
   else
@@ -324,22 +338,43 @@ begin
   end;
 end;
 
+-- The bank check: the other bank, unless it is open, gives the decision the same
+-- output. A header from an endpoint gets no check.
+function bank_free(b : bank_t; d : dest_t) : boolean;
+begin
+  return ALLOW_HDR_EPOCH = 1 & !s.standby_open & route_port(1 - b, d) = route_port(b, d);
+end;
+
 -- Without header epochs the bank moves only at a commit, which steps the version too,
--- so the bank of the last decision is kept only with them.
-procedure segment_step(var n : state_t; i : in_t; b : bank_t);
+-- so the bank is kept only with them.
+procedure segment_step(var n : state_t; i : in_t; b : bank_t; free : boolean);
   var step : boolean;
 begin
   step := false;
-  if SEGMENT_RULE >= 1 & ALLOW_HDR_EPOCH = 1 then
-    if !isundefined(n.last_bank[i]) then
-      step := n.last_bank[i] != b;
-    end;
-    n.last_bank[i] := b;
-  end;
-  if SEGMENT_RULE = 2 & n.bank_moved[i] then
+
+  -- bank state change
+  if SEGMENT_RULE >= 2 & n.bank_moved[i] then
     step := true;
     n.bank_moved[i] := false;
+    if SEGMENT_RULE = 3 then
+      undefine n.last_bank[i];
+    end;
   end;
+
+  -- bank of the decision
+  if ALLOW_HDR_EPOCH = 1 & SEGMENT_RULE >= 1 then
+    if SEGMENT_RULE <= 2 | !free then
+      if !isundefined(n.last_bank[i]) then
+        if n.last_bank[i] != b then
+          step := true;
+        end;
+      end;
+      n.last_bank[i] := b;
+    elsif SEGMENT_RULE = 4 then
+      n.last_bank[i] := b;
+    end;
+  end;
+
   if step then
     n.extra[i] := n.extra[i] + 1;
   end;
@@ -408,10 +443,23 @@ begin
   end;
 end;
 
+-- A segment that moves on with the route version starts unbound. The next decision
+-- sees the new version, so the binding can be dropped in the cycle of the event.
+procedure version_step(var n : state_t);
+begin
+  n.version := s.version + 1;
+  n.changes_left := s.changes_left - 1;
+  if SEGMENT_RULE = 3 then
+    for i : in_t do
+      undefine n.last_bank[i];
+    end;
+  end;
+end;
+
 -- one clock cycle
 
-procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t;
-                px : pick_t; py : pick_t; pr : 0 .. 2)
+procedure clock(a0 : arrive0_t; e0 : bank_t; a1 : arrive1_t; e1 : bank_t; ev : event_t;
+                wd : dest_t; px : pick_t; py : pick_t; pr : 0 .. 2)
   var n : state_t;
   var m : mark_t;
   var o : port_t;
@@ -513,15 +561,15 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
               ulist_pop(n.lists[i][l]);
               pair_dropped(n, p.mark);
             elsif LIST_DESIGN = 0 then
-              segment_step(n, i, b);
-              n.lists[i][l].e[0].port := route_port(b);
+              segment_step(n, i, b, bank_free(b, p.dest));
+              n.lists[i][l].e[0].port := route_port(b, p.dest);
               n.lists[i][l].e[0].tag := s.version + n.extra[i];
               n.lists[i][l].e[0].reroute := false;
             else
               ulist_pop(n.lists[i][l]);
-              p.port := route_port(b);
+              p.port := route_port(b, p.dest);
               if RETAG = 1 then
-                segment_step(n, i, b);
+                segment_step(n, i, b, bank_free(b, p.dest));
                 p.tag := s.version + n.extra[i];
               end;
               p.reroute := false;
@@ -538,13 +586,14 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
         else
           undefine p.epoch;
         end;
+        p.dest := s.arrivals[i].dest[0];
         arrival_pop(n.arrivals[i]);
         if !any_usable() then
           pair_dropped(n, p.mark);
         else
           b := route_bank(p);
-          segment_step(n, i, b);
-          p.port := route_port(b);
+          segment_step(n, i, b, bank_free(b, p.dest));
+          p.port := route_port(b, p.dest);
           p.tag := s.version + n.extra[i];
           p.reroute := false;
           if LIST_DESIGN = 0 then
@@ -565,6 +614,7 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
       if ALLOW_HDR_EPOCH = 1 then
         n.arrivals[0].epoch[n.arrivals[0].n] := e0;
       end;
+      n.arrivals[0].dest[n.arrivals[0].n] := (a0 = 4) ? 1 : 0;
       n.arrivals[0].n := n.arrivals[0].n + 1;
       if m = FIRST then
         n.marks := 1;
@@ -579,6 +629,7 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
       if ALLOW_HDR_EPOCH = 1 then
         n.arrivals[1].epoch[n.arrivals[1].n] := e1;
       end;
+      n.arrivals[1].dest[n.arrivals[1].n] := a1 - 1;
       n.arrivals[1].n := n.arrivals[1].n + 1;
     end;
     if LIST_DESIGN = 1 then
@@ -671,13 +722,11 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
     case EV_ENABLE_X, EV_ENABLE_Y:
       o := (ev = EV_ENABLE_X) ? PORT_X : PORT_Y;
       n.enabled[o] := !s.enabled[o];
-      n.version := s.version + 1;
-      n.changes_left := s.changes_left - 1;
+      version_step(n);
     case EV_LINK_X, EV_LINK_Y:
       o := (ev = EV_LINK_X) ? PORT_X : PORT_Y;
       n.link[o] := !s.link[o];
-      n.version := s.version + 1;
-      n.changes_left := s.changes_left - 1;
+      version_step(n);
       if o = PORT_X then
         if s.link[PORT_X] then
           for w : vc_t do
@@ -700,15 +749,14 @@ procedure clock(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t; ev : event_t
       end;
     case EV_EPOCH:
       n.epoch := 1 - s.epoch;
-      n.version := s.version + 1;
-      n.changes_left := s.changes_left - 1;
+      version_step(n);
     case EV_OPEN, EV_CLOSE, EV_CLOSE_NEW:
       n.standby_open := ev = EV_OPEN;
       if ev = EV_CLOSE_NEW then
-        n.entry[1 - s.epoch] := 1 - s.entry[1 - s.epoch];
+        n.entry[1 - s.epoch][wd] := 1 - s.entry[1 - s.epoch][wd];
       end;
       n.changes_left := s.changes_left - 1;
-      if SEGMENT_RULE = 2 then
+      if SEGMENT_RULE >= 2 then
         for i : in_t do
           n.bank_moved[i] := true;
         end;
@@ -790,8 +838,10 @@ begin
   return !s.wire.valid;
 end;
 
--- environment choices of one cycle: arrivals, one event, output picks
-function choices_ok(a0 : 0 .. 3; e0 : bank_t; a1 : 0 .. 1; e1 : bank_t;
+-- Environment choices of one cycle: arrivals, one event, output picks. Without bank
+-- commands every decision for destination 1 is bank-free, and under SEGMENT_RULE 3 its
+-- epoch then changes nothing, so we keep it at 0 to save states.
+function choices_ok(a0 : arrive0_t; e0 : bank_t; a1 : arrive1_t; e1 : bank_t;
                     px : pick_t; py : pick_t; pr : 0 .. 2) : boolean;
 begin
   return (px = 0 | s.sw[px - 1][PORT_X].n > 0)
@@ -800,18 +850,19 @@ begin
          & (a0 = 0 | s.arrivals[0].n + s.lists[0][0].n + s.lists[0][1].n < BUF)
          & (a0 != 2 | s.marks = 0)
          & (a0 != 3 | s.marks = 1)
+         & (a0 != 4 | e0 = 0 | ALLOW_BANK_CMD = 1 | SEGMENT_RULE != 3)
          & (a1 = 0 | s.arrivals[1].n + s.lists[1][0].n + s.lists[1][1].n < BUF)
          & (a0 != 0 | e0 = 0)
          & (a1 != 0 | e1 = 0);
 end;
 
-ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
+ruleset a0 : arrive0_t; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC * DESTS;
         e1 : 0 .. ALLOW_HDR_EPOCH * IN1_TRAFFIC; px : pick_t; py : pick_t; pr : 0 .. 2 do
   rule "clock"
     !s.drain & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, e0, a1, e1, EV_NONE, px, py, pr);
+    clock(a0, e0, a1, e1, EV_NONE, 0, px, py, pr);
   end;
 
   ruleset o : port_t do
@@ -819,14 +870,14 @@ ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
       !s.drain & ALLOW_ENABLE = 1 & s.changes_left > 0 & choices_ok(a0, e0, a1, e1, px, py, pr)
     ==>
     begin
-      clock(a0, e0, a1, e1, (o = PORT_X) ? EV_ENABLE_X : EV_ENABLE_Y, px, py, pr);
+      clock(a0, e0, a1, e1, (o = PORT_X) ? EV_ENABLE_X : EV_ENABLE_Y, 0, px, py, pr);
     end;
 
     rule "clock with a link change"
       !s.drain & ALLOW_LINK = 1 & s.changes_left > 0 & choices_ok(a0, e0, a1, e1, px, py, pr)
     ==>
     begin
-      clock(a0, e0, a1, e1, (o = PORT_X) ? EV_LINK_X : EV_LINK_Y, px, py, pr);
+      clock(a0, e0, a1, e1, (o = PORT_X) ? EV_LINK_X : EV_LINK_Y, 0, px, py, pr);
     end;
   end;
 
@@ -835,7 +886,7 @@ ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
     & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, e0, a1, e1, EV_EPOCH, px, py, pr);
+    clock(a0, e0, a1, e1, EV_EPOCH, 0, px, py, pr);
   end;
 
   rule "clock with a bank open"
@@ -843,15 +894,17 @@ ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
     & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, e0, a1, e1, EV_OPEN, px, py, pr);
+    clock(a0, e0, a1, e1, EV_OPEN, 0, px, py, pr);
   end;
 
-  ruleset rewrite : boolean do
+  -- a close that rewrites the entry of destination rewrite - 1
+  ruleset rewrite : 0 .. DESTS do
     rule "clock with a bank close"
       !s.drain & s.changes_left > 0 & s.standby_open & choices_ok(a0, e0, a1, e1, px, py, pr)
     ==>
     begin
-      clock(a0, e0, a1, e1, rewrite ? EV_CLOSE_NEW : EV_CLOSE, px, py, pr);
+      clock(a0, e0, a1, e1, (rewrite = 0) ? EV_CLOSE : EV_CLOSE_NEW,
+            (rewrite = 0) ? 0 : rewrite - 1, px, py, pr);
     end;
   end;
 
@@ -859,14 +912,14 @@ ruleset a0 : 0 .. 3; e0 : 0 .. ALLOW_HDR_EPOCH; a1 : 0 .. IN1_TRAFFIC;
     !s.drain & s.remaps_left > 0 & s.remap = REMAP_IDLE & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, e0, a1, e1, EV_REMAP, px, py, pr);
+    clock(a0, e0, a1, e1, EV_REMAP, 0, px, py, pr);
   end;
 
   rule "clock with a remap abort"
     !s.drain & REMAP_MODE = 0 & s.remap = REMAP_QUIESCE & choices_ok(a0, e0, a1, e1, px, py, pr)
   ==>
   begin
-    clock(a0, e0, a1, e1, EV_ABORT, px, py, pr);
+    clock(a0, e0, a1, e1, EV_ABORT, 0, px, py, pr);
   end;
 end;
 
@@ -890,7 +943,7 @@ begin
   px := (s.sw[0][PORT_X].n > 0) ? 1 : ((IN1_TRAFFIC = 1 & s.sw[1][PORT_X].n > 0) ? 2 : 0);
   py := (s.sw[0][PORT_Y].n > 0) ? 1 : ((IN1_TRAFFIC = 1 & s.sw[1][PORT_Y].n > 0) ? 2 : 0);
   pr := (s.rpool[0].n > 0) ? 1 : ((s.rpool[1].n > 0) ? 2 : 0);
-  clock(0, 0, 0, 0, EV_NONE, px, py, pr);
+  clock(0, 0, 0, 0, EV_NONE, 0, px, py, pr);
   s.drain_cycles := s.drain_cycles + 1;
 end;
 
@@ -901,6 +954,7 @@ begin
     undefine s.arrivals[i].e;
     undefine s.arrivals[i].age;
     undefine s.arrivals[i].epoch;
+    undefine s.arrivals[i].dest;
     for l : list_t do
       s.lists[i][l].n := 0;
       undefine s.lists[i][l].e;
@@ -923,8 +977,12 @@ begin
   end;
   s.epoch := 0;
   s.standby_open := false;
-  s.entry[0] := PORT_X;
-  s.entry[1] := PORT_Y;
+  s.entry[0][0] := PORT_X;
+  s.entry[1][0] := PORT_Y;
+  if DESTS = 2 then
+    s.entry[0][DESTS - 1] := PORT_Y;
+    s.entry[1][DESTS - 1] := PORT_Y;
+  end;
   s.version := 0;
   s.changes_left := CHANGES;
   s.map_vc := 0;
