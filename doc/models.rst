@@ -31,330 +31,183 @@ Results
 -------
 
 Every configuration gave its expected result in one ``make model`` run on the
-project machine, made before the runs were limited by CPU time, with two
-verifier threads and one run at a time. The states and seconds in the table
-below are that run's, for the verifier alone. That run took 29 minutes in all,
-most of it translating and compiling the generated C.
-
-A configuration's own time is mostly the translation and the C compile, which
-the ordering configurations share in size because they differ only in
-constants. We measured every configuration whole, translation, compile and
-verifier together, one at a time with one verifier thread, each as ``make
-model-...`` under ``/usr/bin/time``. The machine was shared and heavily
-loaded, so the elapsed time is given only for reference. We compare the user
-time with the five-minute limit. The system time is about 1 s in a quiet run,
-and it grew to 150 s in ``model-remap-drain-flap`` while the machine was short
-of memory, with the same verifier.
-
-.. list-table:: Whole configurations, one at a time, ``/usr/bin/time``
-   :header-rows: 1
-   :widths: 34 12 12 10 10 10 12
-
-   * - make target
-     - result
-     - states
-     - verifier (s)
-     - user (s)
-     - system (s)
-     - elapsed (s)
-   * - ``model-credit``
-     - pass
-     - 804,452
-     - 13
-     - 22
-     - 1
-     - 23
-   * - ``model-order``
-     - pass
-     - 161,351
-     - 12
-     - 116
-     - 1
-     - 117
-   * - ``model-order-buf3``
-     - pass
-     - 505,422
-     - 43
-     - 145
-     - 1
-     - 165
-   * - ``model-order-columns``
-     - pass
-     - 47,537
-     - 1
-     - 100
-     - 1
-     - 119
-   * - ``model-order-columns-retag``
-     - pass
-     - 20,686
-     - 0
-     - 100
-     - 1
-     - 131
-   * - ``model-order-columns-hang`` (with link changes, before the cut)
-     - pass
-     - 2,271,013
-     - 202
-     - 310
-     - 2
-     - 820
-   * - ``model-order-columns-hang`` (cut down, without link changes)
-     - pass
-     - 1,016,046
-     - 84
-     - 185
-     - 2
-     - 391
-   * - ``model-remap-drain``
-     - pass
-     - 11,583
-     - 0
-     - 103
-     - 1
-     - 554
-   * - ``model-remap-drain-flap``
-     - pass
-     - 307,372
-     - 30
-     - 151
-     - 150
-     - 1350
-   * - ``model-remap-first``
-     - pass
-     - 21,726
-     - 1
-     - 70
-     - 1
-     - 72
-   * - ``model-remap-first-snapshot``
-     - pass
-     - 19,450
-     - 2
-     - 79
-     - 1
-     - 79
-   * - ``model-remap-first-snapshot-flap``
-     - pass
-     - 389,899
-     - 31
-     - 102
-     - 1
-     - 103
-   * - ``model-remap-until``
-     - pass
-     - 22,102
-     - 1
-     - 84
-     - 1
-     - 86
-   * - ``model-remap-until-snapshot``
-     - pass
-     - 19,826
-     - 1
-     - 75
-     - 1
-     - 76
-   * - ``model-remap-until-snapshot-flap``
-     - pass
-     - 563,144
-     - 46
-     - 115
-     - 1
-     - 116
-   * - ``model-order-remap``
-     - pass
-     - 836,084
-     - 73
-     - 151
-     - 1
-     - 153
-   * - ``model-order-epoch-version``
-     - pass
-     - 44,417
-     - 2
-     - 86
-     - 1
-     - 88
-   * - ``model-order-epoch``
-     - pass
-     - 1,236,855
-     - 179
-     - 268
-     - 1
-     - 269
-   * - ``model-order-rewrite-bank``
-     - pass
-     - 64,319
-     - 5
-     - 101
-     - 1
-     - 103
-   * - ``model-order-rewrite`` (with link changes, before the cut)
-     - pass
-     - 1,742,909
-     - 244
-     - 333
-     - 1
-     - 408
-   * - ``model-order-rewrite`` (cut down, without link changes)
-     - pass
-     - 902,990
-     - 125
-     - 215
-     - 1
-     - 217
-
-The translation and compile of the ordering model take about 100 s of
-user time, and of the credit model about 10 s. ``model-order-columns-hang``
-took 310 s of user time whole, over the limit, with 202 s in its verifier
-(2,271,013 states). It is therefore cut down: it runs without link changes
-(``ALLOW_LINK=0``), because the hang it must show needs only a mask change
-and a commit (see Findings). Cut down, it still reports the hang, after
-1,016,046 states, in 185 s of user time whole (84 s in its verifier). That
-run was made outside the machine's job slots, at low priority, because no
-slot was free.
-
-The seven configurations from ``model-remap-first`` to ``model-order-remap``
-were measured later in the same way, one at a time. Rumur has no option that
-caps the memory of a run, so each run's address space was limited to 1.5 GiB
-(``ulimit -v``). Every one gave its expected result well inside both limits.
-The longest is ``model-order-remap``, with 151 s of user time whole and 73 s
-in its verifier (836,084 states), so none of them is cut down. The largest
-process of every run was the C compiler, at 335 MB. The verifier of ``model-
-order-remap``, run again alone, held at most 77 MB, and it took 92 s of user
-time that time, so its processor time moves by about a quarter with the load
-of the machine. A configuration that ends in a counterexample stops at the
-first error it finds, so its state count depends on the search order and
-differs from the run with two threads. For example, ``model-remap-first-
-snapshot-flap`` found its reorder after 389,899 states here and after 226,709
-there.
-
-The header-epoch and bank command configurations at the end of the table were
-measured whole under ``/usr/bin/time``, one at a time with one verifier
-thread, without a memory limit, while other jobs kept the machine's load
-average between 8 and 11 on its 8 cores. ``model-order-epoch`` is the longest
-ordering configuration, with 268 s of user time whole and 179 s in its
-verifier (1,236,855 states). An earlier run of it with fewer bank fields in
-the model and less load took 221 s whole and 144 s in its verifier. It keeps
-the sizes of ``model-order`` and is not run with three packets of buffer.
-``model-order-rewrite`` took 333 s of user time whole with link changes, over
-the limit, so both bank command configurations run without them
-(``ALLOW_LINK=0``). The rule they check needs only a bank open and a close,
-and mask changes by ``enable`` still route packets again. Cut down, ``model-
-order-rewrite`` passes after 902,990 states in 215 s of user time whole. The
-largest process of every run was the C compiler, at 598 MB. With the final
-model we also ran ``model-order``, ``model-order-columns`` and ``model-order-
-columns-retag`` again. They reached the same state counts as in the table
-(161,351, 47,537 and 20,686), in 91 s, 85 s and 76 s of user time whole,
-because without header epochs and bank commands the new fields stay constant.
+project machine, with ``MODEL_JOBS=4`` and one verifier thread per run, on
+the tree with the bank check. Other jobs kept the load average of its 8 cores
+between 8 and 12. The run took 17 minutes 40 seconds in all and 50 minutes of
+user time, most of it translating and compiling the generated C. The table
+gives each configuration's states, the processor time of its verifier, which
+the five-minute limit of ``dv/model/run.sh`` applies to, and its elapsed time
+whole. A configuration that ends in a counterexample stops at the first error
+it finds, so its state count depends on the search order. The processor time
+of one verifier moves by about a quarter with the load of the machine.
 
 .. list-table:: ``make model`` configurations
    :header-rows: 1
-   :widths: 27 39 18 9 7
+   :widths: 26 38 14 10 6 6
 
    * - target
      - what it checks
      - expected and seen
      - states
-     - s
+     - verifier (s)
+     - whole (s)
    * - ``model-credit``
      - credit protocol, one reserved VC, MAX_PKT 2, 2 reserved and 2 shared flits
      - pass
      - 804,452
-     - 10
+     - 11
+     - 20
    * - ``model-order``
      - ordered lists with mask and epoch changes, two changes, two packets of buffer
      - pass
      - 161,351
-     - 7
+     - 14
+     - 177
    * - ``model-order-buf3``
      - the same with three packets of buffer
      - pass
      - 505,422
-     - 24
+     - 45
+     - 208
    * - ``model-order-columns``
      - lists per column, a re-routed packet keeps its tag
      - reorder at the router
-     - 5,567
-     - 0
+     - 47,537
+     - 2
+     - 159
    * - ``model-order-columns-retag``
      - lists per column, a re-routed packet is re-tagged
      - reorder at the router
-     - 34,489
-     - 1
+     - 20,686
+     - 0
+     - 153
    * - ``model-order-columns-hang``
-     - lists per column, tag kept, order check off
+     - lists per column, tag kept, order check off, no link changes
      - hang
-     - 678,601
-     - 28
+     - 1,016,046
+     - 92
+     - 258
    * - ``model-remap-drain``
      - remap that waits for the old VC to drain, two remaps
      - pass
      - 11,583
-     - 1
+     - 0
+     - 133
    * - ``model-remap-drain-flap``
      - the same with two link changes on either output
      - pass
      - 307,372
-     - 16
+     - 30
+     - 157
    * - ``model-remap-first``
      - header fence on the first packet, next router waits for an empty old VC
      - hang
-     - 17,101
+     - 21,726
      - 1
+     - 130
    * - ``model-remap-first-snapshot``
      - header fence on the first packet, next router waits for a snapshot
      - pass
      - 19,450
      - 1
+     - 135
    * - ``model-remap-first-snapshot-flap``
      - the same with two link changes
      - reorder at the next router
-     - 226,709
-     - 10
+     - 389,899
+     - 32
+     - 177
    * - ``model-remap-until``
      - header fence until the old VC drains, next router waits for an empty old VC
      - hang
-     - 16,626
+     - 22,102
      - 1
+     - 130
    * - ``model-remap-until-snapshot``
      - header fence until the old VC drains, snapshot
      - pass
      - 19,826
      - 1
+     - 141
    * - ``model-remap-until-snapshot-flap``
      - the same with two link changes
      - pass
      - 563,144
-     - 27
+     - 51
+     - 191
    * - ``model-order-remap``
      - ordered lists and header fence with snapshot together, every event kind, two changes and one remap
      - pass
      - 836,084
-     - 43
+     - 79
+     - 224
    * - ``model-order-epoch-version``
      - ordered list, every header brings its own epoch, segment steps on a version change only
      - reorder at the router
      - 44,417
      - 2
+     - 124
    * - ``model-order-epoch``
-     - the same with the segment also stepped on a change of bank
+     - the same with the segment rule of the design (``SEGMENT_RULE`` 3), one destination
      - pass
-     - 1,236,855
-     - 179
+     - 946,113
+     - 136
+     - 275
    * - ``model-order-rewrite-bank``
      - header epochs, standby bank opened, closed and rewritten, no link changes, segment steps on a version or bank change
      - reorder at the router
      - 64,319
-     - 5
+     - 4
+     - 109
    * - ``model-order-rewrite``
-     - the same with the segment also stepped on a bank open or close
+     - the same with the segment rule of the design, one destination
      - pass
-     - 902,990
-     - 125
+     - 753,773
+     - 105
+     - 242
+   * - ``model-order-bank-free``
+     - header epochs and a second destination that both banks send to ``Y``, no link changes, one change, segment rule of the design
+     - pass
+     - 248,900
+     - 42
+     - 166
+   * - ``model-order-bank-free-last``
+     - the same with a bank-bound decision judged against the bank of the last decision
+     - reorder at the router
+     - 95,623
+     - 10
+     - 134
+   * - ``model-order-bank-free-rewrite``
+     - two destinations, bank commands only, a close may rewrite either destination's entry
+     - pass
+     - 621,073
+     - 122
+     - 226
 
-The last four rows give the one-thread figures of the first table.
+The translation and compile take about 100 s of user time for the ordering
+model and about 10 s for the credit model. In earlier runs of one
+configuration at a time, the largest process of every run was the C compiler,
+at up to 598 MB. ``model-order-epoch`` and ``model-order-rewrite`` explore
+fewer states than under the rules they ran with before (1,236,855 with
+``SEGMENT_RULE`` 1 and 902,990 with ``SEGMENT_RULE`` 2).
+
+Some configurations are cut down because they ran past the limit or came too
+close to it.
+
+* ``model-order-columns-hang`` runs without link changes. With them it took
+  310 s of user time whole and 202 s in its verifier (2,271,013 states). The
+  hang it must show needs only a mask change and a commit (see Findings).
+* ``model-order-rewrite`` and ``model-order-rewrite-bank`` run without link
+  changes. With them, under ``SEGMENT_RULE`` 2, ``model-order-rewrite`` took
+  333 s of user time whole and 244 s in its verifier (1,742,909 states). It
+  has not been run with link changes under ``SEGMENT_RULE`` 3.
+* ``model-order-bank-free`` runs without link changes and allows one change.
+  With two changes it passed after 1,226,713 states, but its verifier took
+  229 s on the loaded machine, too close to the limit for a run that must
+  pass every time.
+* ``model-order-bank-free-rewrite`` allows bank commands only, which use both
+  changes. With mask changes and commits as well it was stopped at 299 s of
+  verifier time, with 1,790,000 states explored and 420,406 still queued.
 
 Credit model
 ------------
@@ -441,10 +294,12 @@ the next router behind ``X``, stepped one clock at a time. Each step reads the
 registered state of the last cycle and writes the next one, and the
 environment chooses in every cycle the arrivals, at most one reconfiguration
 event and which packet each output takes, if any. Every class 0 packet goes to
-one destination, which both outputs reach minimally. When both are usable
-the destination hashes to ``X`` in bank 0 and to ``Y`` in bank 1, so an epoch
+destination 0, which both outputs reach minimally. When both are usable the
+destination hashes to ``X`` in bank 0 and to ``Y`` in bank 1, so an epoch
 commit moves the route. When one is usable the packet takes it, and when none
-is the packet is discarded as unroutable.
+is the packet is discarded as unroutable. With ``DESTS`` 2 unmarked packets of
+input 0 may also go to destination 1, which both banks send to ``Y``. Their
+decisions then fall between those of destination 0, whose order is checked.
 
 By default the inputs face endpoints, so every header is routed with the
 active bank. With ``ALLOW_HDR_EPOCH`` 1 they face another router, and each
@@ -455,7 +310,7 @@ again. While both outputs are usable, epoch 0 goes to ``X`` and epoch 1 to
 ``Y`` in one route version, and a commit only steps the version.
 
 With ``ALLOW_BANK_CMD`` 1 the environment may also open the standby bank and
-close it again, and a close may leave the destination's entry in that bank
+close it again, and a close may leave the entry of one destination in that bank
 rewritten to name the other output. Open and close each use one of the
 run's changes and step no route version. While the standby bank is open a
 commit is refused, and a header whose epoch names the open bank is routed
@@ -487,15 +342,30 @@ each add one to the route version and take effect in the next cycle. A run
 allows two changes in all, bank commands included, so the version never
 wraps.
 
-Each input tags its class 0 decisions with a segment. With ``SEGMENT_RULE`` 2,
-the default, the segment steps as the architecture states, when a decision has
-another route version than the input's previous class 0 decision, reads the
-other bank, or follows a bank open or close since that decision.
-``SEGMENT_RULE`` 1 leaves out the last of these, and ``SEGMENT_RULE`` 0 steps
-on another version only. A bank command sets a flag of every input, which the
-input's next decision reads and clears, so a decision in the cycle of the
-command does not see it and the next one does. A re-route counts as a decision
-and takes the segment that a new header would take. The model holds a tag as
+Each input tags its class 0 decisions with a segment. With ``SEGMENT_RULE`` 3,
+the default, the segment steps as the architecture states. The route stage
+also routes each decision with the other bank, with the same usable mask, and
+the decision is bank-free when both banks give one output. The check is made
+only for headers that bring their epoch and only while the standby bank is
+closed, and every other decision is bank-bound. A segment is bound to the
+bank of its first bank-bound decision. It steps when a decision has another
+route version than the input's previous class 0 decision, follows a bank open
+or close since that decision, or is bank-bound with the other bank than the
+segment's. A segment that steps starts unbound, and is bound to the
+decision's bank if that decision is bank-bound. ``SEGMENT_RULE`` 2, the rule
+before the bank check, steps at every decision that reads the other bank
+than the previous one. ``SEGMENT_RULE`` 1 leaves out the bank open or close,
+and ``SEGMENT_RULE`` 0 steps on another version only. ``SEGMENT_RULE`` 4 is a
+wrong form of rule 3, kept for its counterexample: it judges a bank-bound
+decision against the bank of the previous decision, bank-free or not, which
+is the same as letting a bank-free decision rebind the segment.
+
+A bank command sets a flag of every input, which the input's next decision
+reads and clears, so a decision in the cycle of the command does not see it
+and the next one does. A version step drops every input's binding in the
+cycle of the event, because the next decision is the first to see the new
+version. A re-route counts as a decision and takes the segment that a new
+header would take. The model holds a tag as
 the route version plus the number of steps that no version change caused. Two
 tags of an input are equal exactly when the design's segment numbers are. Tags
 are only compared for equality, so at the end of every cycle the model moves
@@ -619,10 +489,10 @@ after reset.
    * - 5
      - ``Y`` takes B, which leaves the router while A is still in it
 
-With the bank step (``SEGMENT_RULE`` 1) B gets a new tag in cycle 3 and waits
-for A's departure notice. With that step the model keeps the order and
-drains with header epochs in any mix with mask changes, link changes and
-commits (``model-order-epoch``).
+With the bank step (``SEGMENT_RULE`` 1 and later) B gets a new tag in cycle 3
+and waits for A's departure notice. With the rule of the design the model
+keeps the order and drains with header epochs in any mix with mask changes,
+link changes and commits (``model-order-epoch``).
 
 The bank step is not enough once the standby bank can be rewritten
 (``model-order-rewrite-bank``). Both packets name bank 1 and are routed with
@@ -648,9 +518,50 @@ decisions.
    * - 6
      - ``X`` takes B, which leaves the router while A is still in it
 
-With the step on a bank open or close (``SEGMENT_RULE`` 2) B gets a new tag
-in cycle 4, and the model keeps the order and drains with bank commands,
-header epochs, mask changes and commits (``model-order-rewrite``).
+With the step on a bank open or close (``SEGMENT_RULE`` 2 and 3) B gets a new
+tag in cycle 4. With the rule of the design the model keeps the order and
+drains with bank commands, header epochs, mask changes and commits
+(``model-order-rewrite``).
+
+Both bank steps of ``SEGMENT_RULE`` 2 cost a stream its rate when a neighbour
+alternates epochs for a destination that both banks send to one output,
+because every change of epoch steps the segment. With the bank check such a
+decision is bank-free and steps nothing. The model keeps the order and drains
+when bank-free decisions of a second destination fall between those of the
+first, with header epochs, a mask change or a commit
+(``model-order-bank-free``), and with bank commands that rewrite either
+destination's entry (``model-order-bank-free-rewrite``).
+
+The segment must stay bound to the bank of its first bank-bound decision. If
+a bank-bound decision is judged against the bank of the previous decision
+instead, a bank-free decision between two bank-bound ones of different banks
+hides the change of bank (``model-order-bank-free-last``). Destination 0 names
+``X`` in bank 0 and ``Y`` in bank 1, and destination 1 names ``Y`` in both.
+
+.. list-table:: Trace of ``model-order-bank-free-last``
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - events
+   * - 1
+     - A (first of the pair, destination 0, epoch 0) arrives
+   * - 2
+     - A is routed with bank 0 to ``X`` with tag 0. Bank 1 would give ``Y``, so the decision is bank-bound. B (unmarked, destination 1, epoch 1) arrives
+   * - 3
+     - A enters the switch toward ``X`` and stays there, because ``X`` takes nothing. B is routed with bank 1 to ``Y`` with tag 0. Bank 0 gives ``Y`` too, so the decision is bank-free, and the bank of the last decision is now 1
+   * - 4
+     - the fence is open for B, and B enters the switch toward ``Y``. C (second of the pair, destination 0, epoch 1) arrives
+   * - 5
+     - ``Y`` takes B. C is routed with bank 1 to ``Y``. The decision is bank-bound with the bank of the last decision, so C gets tag 0 as well
+   * - 6
+     - the fence is open for C, and C enters the switch toward ``Y``
+   * - 7
+     - ``Y`` takes C, which leaves the router while A is still in it
+
+With the binding the segment is still bound to bank 0 in cycle 5, so C gets a
+new tag and waits for A. The two rules differ only at bank-free decisions, so
+the trace also shows that the bank-free configurations reach them.
 
 Decisions
 ---------
@@ -695,7 +606,11 @@ the specification must state or a limit of the models.
    * - O9
      - A packet discarded as unroutable at the route stage makes no decision and leaves the segment as it is. Every other first decision and every re-route of the ordered list's head is a decision.
    * - O10
-     - The writes of an open bank are folded into its close, which may swap the output that the destination's entry names. Open and close each take effect in the next cycle, like the other events, and set a flag of every input that the input's next class 0 decision takes. This stands for the ordering unit's comparison of the bank states, which meets the result of the first header that read the new state.
+     - The writes of an open bank are folded into its close, which may swap the output that one destination's entry names. Open and close each take effect in the next cycle, like the other events, and set a flag of every input that the input's next class 0 decision takes. This stands for the ordering unit's comparison of the bank states, which meets the result of the first header that read the new state.
+   * - O11
+     - The bank check compares the outputs that the two banks give under the usable mask of the decision. It is made only for headers that bring their epoch, and only while the standby bank is closed. Both destinations can use both outputs in both banks, so the two banks find a port or none together. A version step drops every input's binding in the cycle of the event. A bank open or close drops it at the decision that takes the flag of O10.
+   * - O12
+     - With ``DESTS`` 2 only unmarked packets go to destination 1, so the order is checked for destination 0. Without bank commands every decision for destination 1 is bank-free, and under ``SEGMENT_RULE`` 3 its epoch changes nothing, so those headers bring epoch 0 only.
 
 What the models leave out
 -------------------------
@@ -725,7 +640,7 @@ What the models leave out
   is not run. The bank state step is modelled as a flag taken by the next
   decision (O10), so the two-cycle delay with which the ordering unit meets a
   route result, and a change that meets no result of a VC, are left to the
-  unit's tests. The model rewrites one table entry and has no other writes,
+  unit's tests. A close rewrites at most one table entry, and there are no other writes,
   and it opens only the standby bank, as the bank commands allow.
 * The bank command configurations run without link changes, because with
   them ``model-order-rewrite`` took more than five minutes. Link drops
@@ -736,6 +651,22 @@ What the models leave out
   ``model-order``: two packets of input buffer, one packet of space per VC at
   the next router, the second input idle and no remap. They are not run with
   three packets of buffer or with remaps.
+* The bank-free configurations run without link changes.
+  ``model-order-bank-free`` allows one change, and
+  ``model-order-bank-free-rewrite`` only bank commands. A mask change or
+  commit together with a rewrite is therefore not explored with two
+  destinations, and two changes without bank commands are not in ``make
+  model`` (see Results).
+* A destination that one bank can route and the other cannot is not
+  modelled. Such a decision is bank-free, and that case is left to the route
+  lookup's tests and the proof of ``make formal-inport_order-prove``, whose
+  abstract entries have a no-candidate value.
+* The second destination goes to ``Y`` in both banks. One that both banks
+  send to ``X`` is not run. The router treats ``X`` and ``Y`` alike, apart
+  from the next router behind ``X``.
+* The model checks order, not rate. The wait that a bank-bound decision
+  causes after one of the other bank for another destination, which the
+  segment rule allows, is not shown by it.
 
 Directed tests
 --------------
@@ -773,3 +704,6 @@ Each counterexample is to become a directed test of the router.
    * - D8
      - Bank 0 is active and bank 1 standby, and the entry of one destination names port Y in bank 1. Y's downstream VC returns no credits. An input from another router receives class 0 packet A with epoch 1 for that destination. After A is routed to Y, bank 1 is opened, the entry is rewritten to name port X, and bank 1 is closed. Then B, with epoch 1, follows A on the same VC to the same destination.
      - B is routed to X and does not leave before A leaves Y, and A leaves once Y's credits return. ``ROUTE_VERSION`` does not change.
+   * - D9
+     - Bank 0 is active and bank 1 standby. Destination d names port X in bank 0 and port Y in bank 1, and destination e names port Y in both banks. X's downstream VC returns no credits. An input from another router receives, on one class 0 VC, packet A for d with epoch 0, then B for e with epoch 1, then C for d with epoch 1.
+     - B leaves through Y without waiting for A. C does not leave Y before A leaves X, and A leaves once X's credits return. ``ROUTE_VERSION`` does not change. Run as part (a) and (b) of ``epoch_moved`` in ``make test-top``.
