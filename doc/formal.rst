@@ -89,15 +89,19 @@ and pool proofs were added. Those two were timed alone.
      - unbounded, k-induction depth 2
      - smtbmc yices, 20 to 25 s
    * - ``formal-inport_order-prove``
-     - ``rvr_inport_order`` with its 12 ``rvr_inport_order_vc``, RADIX 4
+     - ``rvr_inport_order`` with its 12 ``rvr_inport_order_vc``, RADIX 4, and
+       abstract tables of 4 destinations with 2-bit entries in two banks
      - for every VC, a class 0 decision takes the tag of the VC's previous
        decision exactly when, between the first route cycles of the two, the
-       route version has neither changed nor moved 128 or more, the bank is
-       the same and neither the bank states nor ``OWN_ID`` changed, and
+       route version has neither changed nor moved 128 or more, neither the
+       bank states nor ``OWN_ID`` changed, and the decision is bank-free, the
+       segment is unbound or the segment is bound to the decision's bank, and
        otherwise that tag plus one. The segment steps by one at a decision
-       with a new tag and holds in every other cycle
+       with a new tag and holds in every other cycle. Over the abstract
+       tables, two forwarded decisions of one VC for one destination that
+       carry one tag, with no other tag of the VC between them, read one entry
      - unbounded, k-induction depth 2
-     - smtbmc bitwuzla, 5 s (``make formal-inport_order-prove``)
+     - smtbmc bitwuzla, 12 to 26 s (``make formal-inport_order-prove``)
    * - ``formal-reconf-prove``
      - ``rvr_reconf``, RADIX 4, every input free (register writes, bound, maps, busy queues, fences)
      - no output is held for more than 256 consecutive cycles, which is the quiesce bound, at most
@@ -182,13 +186,19 @@ granted for the row lane, not as a discard, in the cycle after the holding
 packet's tail was granted (step 4). It takes about 2 minutes.
 ``formal-inport_order-cover`` reaches, on every VC, a decision that keeps the
 tag of the VC's previous one and decisions whose tag moves on for one cause
-alone: another version, the other bank, a configuration change at the first
-route cycle of the decision (step 4) and one earlier in the window (step 5).
-On VC 11 it also reaches a change of the bank states alone, of the group of
-``OWN_ID`` alone and of its router alone. It takes 15 to 17 s. The version that has
+alone: another version, a bank-bound decision in a segment bound to the
+other bank, a configuration change at the first route cycle of the decision
+(step 4) and one earlier in the window (step 5). On VC 11 it also reaches a
+change of the bank states alone, of the group of ``OWN_ID`` alone and of its
+router alone. On VC 0 (destination 0) and VC 11 (destination 3) it reaches,
+in step 4, two forwarded decisions for one destination with one tag and
+different banks, bank-free then bank-bound and the other way round, a drop
+with a bank that has no candidate, which keeps the segment, and a decision of
+the other bank whose entry differs, which must step. The covers run on yices
+and take 20 to 24 s. The version that has
 gone a whole turn and reads equal again needs 256 steps of the version, so
 its cover has a task of its own, ``formal-inport_order-cover_turn``, which
-checks steps 256 to 262 only and reaches it in step 259 in 6 to 7 minutes.
+checks steps 256 to 262 only and reaches it in step 259 in 7 to 10 minutes.
 That run is outside ``make formal``.
 ``formal-column-age`` has three covers. Two reach the longest wait that its
 bound allows, a request that waits 8 cycles on ``rvr_arb`` alone at N = 4
@@ -253,7 +263,19 @@ vector. No bounded search was made for it.
        with version 128 and bank 1, ``cfg_bank_state`` goes from 7 to 15
        between their first route cycles, and the second decision keeps tag 1
        where 2 is due. With the configuration held fixed it fails at step 4 on
-       the bank alone (bank 0, then bank 1)
+       the bank alone (bank 0, then bank 1). This run was made on the harness
+       before the bank check
+   * - ``rvr_inport_order_vc``: the binding taken from every decision (``if (1'b1)`` for ``if (seg_new || !trk_c0_same)``)
+     - ``inport_order-prove``
+     - induction fails, undecided. A bounded run of the one-entry property
+       fails at step 5: VC 11 forwards destination 3 with bank 0 (bank-bound,
+       tag 0) and drops it, then forwards it with bank 1 to another port with
+       tag 0 where 1 is due
+   * - ``rvr_inport_order_vc``: a stepped segment left unbound by its own decision (``seg_bound_q <= !trk_c0_same && !seg_new``)
+     - ``inport_order-prove``
+     - induction fails. A bounded run fails at step 4: VC 11 steps at a
+       version change with bank 0, then forwards the same destination with
+       bank 1 to another port with tag 1
    * - ``rvr_arb``: the oldest age class needs a wait above AGE_T3
      - ``arb-n4``
      - cycle 17, a helper invariant of the age classes
@@ -446,13 +468,31 @@ Class 0 segment tags
    the version and the configuration (the bank states and the two fields of
    ``OWN_ID``) one, two and three cycles back, so that for a decision in
    cycle n it knows what the route unit read in the first route cycle n - 2
-   and whether that differs from cycle n - 3. Per VC the ghost holds the tag,
-   version and bank of the previous decision, the number of version steps
+   and whether that differs from cycle n - 3. Per VC the ghost holds the tag
+   and version of the previous decision, the bank that the segment is bound
+   to (a segment is bound by its first bank-bound decision, and one that
+   steps starts unbound), the number of version steps
    since that decision's first route cycle (held at 128) and a bit for any
    configuration change since then. A configuration that changes and changes
    back counts as a change, because a bank can be opened, rewritten and
    closed between two decisions. The first decision of a VC after reset has
    no previous decision, so only the segment property is checked for it.
+
+   For the one-entry property the wrapper adds an abstract destination, a
+   drop bit and a table ``entries_s1`` of 4 destinations in two banks, given
+   in the timing of the first route cycle. An entry names a port or no
+   candidate. We assume that the table changes only where the version or the
+   configuration changes at s1, because an entry is rewritten only while its
+   bank is open and no decision reads an open bank. We also assume that a
+   decision whose entry has no candidate is a drop, and that ``trk_c0_same``
+   is set on a forwarded decision only where the other bank names the same
+   port or none. Per VC and destination the ghost keeps the tag, bank and
+   entry of the last forwarded decision, and a bit that is set when the VC
+   takes another tag. A tag comes round again after 4,096 steps, so we compare
+   only within one run of a tag, and the list manager's sticky bit covers the
+   rest. The helper invariant says that, until the route state moves, the bank
+   of that decision still holds its entry, and the other bank holds the same
+   port or none, unless the segment is bound to the decision's bank.
 
    The input contract is the following:
 
@@ -599,10 +639,13 @@ over the lists' open flags, in every run of ``make test-inport``. On a copy of
 the RTL without the gate, the ``vc_mix`` case stops on ``a_fv_lane_header``
 at 2,643 ns.
 
-``rvr_fv_inport_order_chk`` binds to ``rvr_inport_order`` and states the
-properties of ``formal-inport_order-prove`` with the same ghost, and the input
-contract of the proof as assertions (``a_fv_order_version_step``,
-``a_fv_order_result``), in every run of ``make test-inport``. The segment
+``rvr_fv_inport_order_chk`` binds to ``rvr_inport``, where the destination and
+the route result are seen, and states the tag and binding properties of
+``formal-inport_order-prove`` with the same ghost, and the input contract of
+the proof as assertions (``a_fv_order_version_step``, ``a_fv_order_result``),
+in every run of ``make test-inport``. It also checks ``a_fv_order_pair``: two
+forwarded class 0 decisions of one VC and destination with one tag and no
+other tag between them name one port, on the testbench's real tables. The segment
 properties compare with registered copies of the cycle before rather than
 ``$past``, because with ``$past`` Verilator 5.052 reported ``a_fv_order_hold``
 failing in the cycle after a decision on a correct unit. On a copy of
@@ -644,9 +687,13 @@ Not covered
   argument from the arbiter, not a proof.
 * The input credit proof runs with BUF_FLITS 128, the smallest power of two
   that holds the default reserved set of 12 VCs of 9 flits.
-* Of class 0 ordering only the tag rule of the ordering unit is proved. The
-  route unit's use of the bank and ``OWN_ID`` in the first route cycle and its
-  two-cycle pipeline are the contract of that proof, not part of it. The
+* Of class 0 ordering, the ordering unit's tag rule and the one-entry
+  property over abstract tables are proved. The route unit's first-cycle
+  timing and two-cycle pipeline, the rule that the bank check never calls two
+  different ports bank-free, and the single hop state per input VC are the
+  contract of that proof, not part of it. Of these, simulation checks the
+  bank check against the route checker's own model of both banks
+  (``a_same_bit``) and the pairing at the input port (``a_fv_order_pair``). The
   route-version fence in the list manager, which lets a packet into the
   switch only beside packets of its own tag, and the order of the switch and
   output are not proved.
