@@ -887,9 +887,18 @@ legal.
    * - ``own_id_order``
      - the same stall, with terminal entry 20 on port 0 and the group entry of group 5 on global port 3 in both banks. A (epoch 0) goes by the terminal table to port 0 and waits. ``OWN_ID`` is then written to group 6 and router 3, which leaves ``ROUTE_VERSION`` alone, and B for the same endpoint goes by the group entry of group 5 to port 3, a global hop that phase 0 allows. The interface gives no cycle from which a header sees a new ``OWN_ID``, so B is sent 60 cycles after the write's response. The same checks as ``bank_rewrite_order``
      - an ``OWN_ID`` change between two class 0 decisions of one input VC that moves the endpoint from the terminal table to the group table
+   * - ``epoch_moved``
+     - the stall of ``bank_rewrite_order``. Terminal entry 20 (Y) is port 0 in bank 0 and port 1 in bank 1, terminal 22 (X) is port 1 in both, and the group entry of group 9 (W) is the first global port in both. A (Y, 9 flits, epoch 0) from the local input waits at port 0. Sixteen X and W packets of 1 to 4 flits, epochs 0 and 1 in turn, follow on VC 0, then B (Y, 4 flits, epoch 1). Every X and W packet must leave by its port within 200 cycles while A waits, because its decision is bank-free and keeps A's tag (architecture, Class 0 ordering inside the router). B must leave port 1 after A, by the scoreboard and by pin cycles. Then, with nothing held, X and W streams of 192 packets with alternating epochs must run at one flit per cycle at 1 and 9 flits. This is case D9 of ``doc/models.rst``
+     - bank-free packets of both epochs passing a held bank-bound one of their VC, a moved destination kept in order, the bank check on the terminal flops and the group RAM
+   * - ``epoch_candidates``
+     - group entries with several candidates, read from the local input with phase 0 and the local flag clear. P is the first global port and Q the second local port, or the input itself at RADIX 4. Swap: bank 0 holds [P, Q] and bank 1 holds [Q, P], and the hash slot is 2. Streams with alternating epochs leave by P and Q in turn, in order, and the rate is printed. Tail: the banks differ only in the candidate after the one chosen (slot 0). Skip: the banks differ only in a candidate that escalation (a terminal port) or the port range (port RADIX) removes (slot 1). Both must run at one flit per cycle. P's ``enable`` is then cleared, and the swap stream must leave by Q alone at one flit per cycle. The expected port is worked out from the hash slot and checked at every exit
+     - the other bank's candidates through the same filter and deterministic choice, agreement once a candidate is switched off, the rate of a destination whose exit the banks give differently
+   * - ``epoch_pair_rate``
+     - terminal 20 (Y) is port 0 in bank 0 and port 1 in bank 1, and terminal 23 (Z) the other way round. Y always comes with epoch 0 and Z with epoch 1, in turn on one VC, so both leave by port 0 and every decision steps the segment. The rate at 1 and 9 flits is printed and not checked (known issues)
+     - the cost of binding per segment rather than per destination
    * - ``epoch_rate``
-     - the class 0 rate of one input VC across epoch changes (interface, Class 0 order). VC 0 of the first local port sends 192 class 0 packets back to back with a minimal routing word (phase 0, local flag set), as a router of our group forwards them, to the last terminal port, or in turn to the last and the first terminal port. Both banks are closed and hold the entries of the bring-up, so each destination has the same exit in both, and every link model returns credits at once. The headers carry epoch 0 throughout (pattern a), epochs 0 and 1 in turn (b), or an epoch that changes every 8 headers (c), each with 1-flit and with 9-flit packets, twelve streams in all. The rate is taken at the output pins from the header of packet 48 to the last header out, and the cycles that each epoch change adds to pattern a's time are printed. Every packet must leave with its epoch's bank in the routing word, class 0 in order per destination, and pattern a with one destination must run at one flit per cycle at both lengths (the single-flow rate, architecture, Read pipeline). The specification gives no rate for patterns b and c, so they are printed and not checked
-     - a class 0 segment step on every header and on every eighth, with identical banks
+     - the class 0 rate of one input VC across epoch changes (interface, Class 0 order). VC 0 of the first local port sends 192 class 0 packets back to back with a minimal routing word (phase 0, local flag set), to the last terminal port or in turn to the last and the first terminal port. Both banks are closed and hold the entries of the bring-up, so every decision is bank-free, and every link model returns credits at once. The headers carry epoch 0 throughout (pattern a), epochs 0 and 1 in turn (b), or an epoch that changes every 8 headers (c), each with 1-flit and 9-flit packets. The rate is taken at the output pins from the header of packet 48 to the last header out, and the cycles that each epoch change adds are printed. Every packet must leave with its epoch's bank and in order per destination. With one destination every pattern must run at one flit per cycle at both lengths. With two destinations, patterns b and c may take at most 2 cycles more than pattern a, because a bank-free decision never steps the segment and the window ends on headers of two outputs. Runs at RADIX 4 in CI and at RADIX 16 outside it
+     - headers of both epochs for destinations that both banks send to one output, at the rate of one epoch
    * - ``epoch_mix``
      - class 0 order with neighbour headers of either bank (interface, Epochs and table banks and Class 0 order). Both banks get entries for up to three terminals of our router, three routers of our group and three other groups, one candidate each, and every entry names another port in bank 0 than in bank 1. Every input offers 60% load to these destinations, 70% of it class 0 on VCs 0 and 1 and the rest classes 1 to 3, with credit delays from 0 to 64 cycles and random gaps. Every header from a local or global port names bank 0 or 1 at random, which is legal because both banks are closed. One output at a time returns no credits for 100 to 600 cycles, 50 to 400 cycles apart, so that packets wait for it. Eight times, 1,500 to 2,500 cycles apart, software opens the standby bank, moves 2 to 6 of its entries to a port that the active bank does not give them, 20 to 120 cycles apart, closes it and commits, so headers that name the open bank meanwhile are re-stamped. ``OWN_ID`` is left alone. Every header is judged at the pins as in ``bank_reuse`` and the scoreboard checks class 0 order. Every packet must leave, no drop may be counted, and ``RESTAMP`` and each neighbour port's ``CNT_EVT[RESTAMP]`` must grow by exactly the neighbour headers that left with the other epoch. The test prints how many consecutive class 0 headers of one neighbour input, VC and destination named different banks, how many of those found the older packet still in the router, and how many of these the banks sent to different ports. It fails when the second count is zero
      - class 0 headers of one VC routed with both banks in one route version while the older one waits, a bank opened, rewritten, closed and committed between class 0 headers of a VC
@@ -1392,71 +1401,75 @@ Measured figures
 Class 0 rate across epoch changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A class 0 decision routed with the other bank than the VC's previous one
-starts a new segment, so its packet enters the switch only after the VC's
-older class 0 packets have left it. A neighbour that forwards packets of
-both epochs on one VC while the fabric commits therefore slows that VC, even
-when both banks hold the same entries. ``make top-run-r4-epoch_rate`` measures
-it at RADIX 4 with 128-flit buffers. The table gives flits per cycle at the
-output pins over 143 packets, before the segment step on a bank change
-(commit e2fad78) and with it (commit 380b58d), and the cycles that each epoch
-change adds. The two destinations are on different outputs.
+A neighbour that forwards packets of both epochs on one VC while the fabric
+commits makes the VC's class 0 decisions read both banks. With the bank
+check a decision that both banks send to one output keeps the segment, so
+the VC keeps its rate (architecture, Class 0 ordering inside the router).
+``make top-run-r4-epoch_rate`` measures it at RADIX 4 with 128-flit buffers,
+with both banks holding the entries of the bring-up. The table gives flits
+per cycle at the output pins over 143 packets, for one destination: before
+the segment stepped on the bank (commit e2fad78), with the step at every
+change of bank (commit 380b58d), and with the bank check (this tree), and
+the cycles that each epoch change adds with the bank check.
 
 .. list-table:: Class 0 rate of one input VC across epoch changes
    :header-rows: 1
-   :widths: 22 12 14 14 14 24
+   :widths: 22 10 14 14 14 26
 
    * - epochs of consecutive headers
      - length
-     - destinations
-     - before
-     - after
-     - cycles per epoch change (after)
+     - before the bank step
+     - bank step
+     - bank check
+     - cycles per epoch change (bank check)
    * - all 0 (a)
      - 1 flit
-     - 1 or 2
+     - 1.000
      - 1.000
      - 1.000
      - none
    * - 0, 1, 0, 1 (b)
      - 1 flit
-     - 1 or 2
      - 1.000
      - 0.084
-     - 11.0
+     - 1.000
+     - none
    * - changing every 8 (c)
      - 1 flit
-     - 1 or 2
      - 1.000
      - 0.432
-     - 11.1
+     - 1.000
+     - none
    * - all 0 (a)
      - 9 flits
-     - 1 or 2
+     - 1.000
      - 1.000
      - 1.000
      - none
    * - 0, 1, 0, 1 (b)
      - 9 flits
-     - 1 or 2
      - 1.000
      - 0.450
-     - 11.0
+     - 1.000
+     - none
    * - changing every 8 (c)
      - 9 flits
-     - 1 or 2
      - 1.000
      - 0.873
-     - 11.0
+     - 1.000
+     - none
 
-One and two destinations give the same figures, and so do seeds 1 to 3.
-Each change costs about 11 cycles whatever the packet length. With a change
-at every header, 143 one-flit packets take 1,711 cycles instead of 143, and
-143 9-flit packets 2,861 instead of 1,287, so a stream that changes epoch
-every k headers of L flits runs at about kL / (kL + 11) flits per cycle.
-Only pattern a with one destination has a target, the single-flow rate of one
-flit per cycle, and it is met. The specification states no rate for patterns
-b and c.
+Seeds 1 to 3 give the same figures, and RADIX 16 the same on seed 1. With the
+step at every change, each change cost about 11 cycles whatever the packet
+length, so a stream that changed epoch every k headers of L flits ran at
+about kL / (kL + 11) flits per cycle. With two destinations on different
+outputs, patterns b and c now take the cycles of pattern a over the same
+packets, where the test allows 2 more for the ends of its window. The test
+checks one flit per cycle for every pattern with one destination. The cost
+that remains is for a destination whose exit the banks give differently:
+``epoch_candidates`` measures 0.084 and 0.450 flits per cycle for alternating
+one-flit and 9-flit packets there, and ``epoch_pair_rate`` the same for two
+such destinations whose headers come with different epochs (known issues).
 
 Results
 -------
