@@ -1205,13 +1205,15 @@ task automatic test_c0_bank_step();
   finish_test("c0_bank_step");
 endtask
 
-// Bank-free class 0 decisions. Group 0 has port 2 in both banks, and group 4 has port 2
-// in bank 0 and port 3 in bank 1. Headers of VC 7 at this local input keep their epoch.
-// A stream to group 0 with alternating epochs must keep one tag and the VC's full rate,
-// while group 4 packets of the two epochs must still be held behind one another.
+// Bank-free class 0 decisions. Group 0 has port 2 in both banks, group 4 has port 2 in
+// bank 0 and port 3 in bank 1, and group 2 has no candidate in either, so its packets
+// are dropped. Headers of VC 7 at this local input keep their epoch. A stream to group
+// 0 with alternating epochs must keep one tag and the VC's full rate, while group 4
+// packets of the two epochs must still be held behind one another.
 localparam int FREE_VC = 7;
 localparam int FREE_GROUP = 0;
 localparam int MOVED_GROUP = 4;
+localparam int DROP_GROUP = 2;
 localparam int FREE_PACKETS = 40;
 
 // tag, bank check bit and bank of every decision of the VC, in header order
@@ -1265,7 +1267,7 @@ endtask
 task automatic test_c0_bank_free();
   int ids[$];
   int flits, cycles, tag, saved_crd, saved_row, restamps;
-  int a, b, x, f, y, z, g, r1, r2;
+  int a, b, x, f, d, y, z, g, r1, r2;
   start();
   tbl_write_bank(0, 1, MOVED_GROUP, gcand(0, 3));
   free_watch = 1;
@@ -1307,16 +1309,19 @@ task automatic test_c0_bank_free();
     fail($sformatf("moved destination left on ports %0d and %0d", pkts[a].delivered_port,
                    pkts[b].delivered_port));
 
-  // a bank-free decision of bank 0 between two of bank 1 keeps the segment
+  // a bank-free decision and a drop of bank 0 between two of bank 1 keep the segment
   dep_hold = 1;
   x = free_packet(MOVED_GROUP, 1, 2);
   while (!pkts[x].delivered) wait_cycles(1);
   f = free_packet(FREE_GROUP, 0, 2);
+  d = free_packet(DROP_GROUP, 0, 2);
   y = free_packet(MOVED_GROUP, 1, 2);
   free_entered("bank-free between bound, free one", f, 1);
+  free_entered("bank-free between bound, dropped one", d, 0);
   free_entered("bank-free between bound, second bound one", y, 1);
   free_expect("bank-free between bound, first bound one", x, tag + 1, 1'b0, 1);
   free_expect("bank-free between bound, free one", f, tag + 1, 1'b1, 0);
+  free_expect("bank-free between bound, dropped one", d, tag + 1, 1'b1, 0);
   free_expect("bank-free between bound, second bound one", y, tag + 1, 1'b0, 1);
   z = free_packet(MOVED_GROUP, 0, 2);
   free_entered("bank 0 after a segment bound to bank 1", z, 0);
