@@ -619,24 +619,24 @@ peak of 2.9 GB.
      - fault
      - result
    * - M054
-     - ``rvr_inport_order.v:86``
+     - ``rvr_inport_order.v:89``
      - change test of the bank states and ``OWN_ID``, ``!=`` to ``==``, so
        the change flag is set in every cycle without a change and every
        decision steps
      - killed, build 85.1 s, run 0.2 s (``a_c0_same`` of
        ``rvr_inport_segment_chk``)
    * - M055
-     - ``rvr_inport_order_vc.v:126``
+     - ``rvr_inport_order_vc.v:139``
      - guard condition, ``||`` to ``&&``, so a change that meets no result
        of the VC sets no guard
      - killed, build 86.3 s, run 0.3 s (``a_c0_step``)
    * - M056
-     - ``rvr_inport_order_vc.v:83``
+     - ``rvr_inport_order_vc.v:90``
      - ``seg_new``, ``||`` to ``&&``, so the guard or a change alone no
        longer steps the VC's segment, while the tag still steps
      - killed, build 102.1 s, run 0.3 s (``a_c0_same``)
    * - M057
-     - ``rvr_inport_order.v:144``
+     - ``rvr_inport_order.v:151``
      - ``trk_new``, ``||`` to ``&&``, so the guard or a change alone no
        longer steps the tag, while the segment still steps
      - killed, build 103.7 s, run 0.3 s (``a_c0_same``)
@@ -647,10 +647,12 @@ each of the four as well. M054 and M056 hold headers beside packets of their
 own route state, M055 lets a header in beside another state when bank 1 opens
 a cycle before the header's first route cycle, and M057 does both.
 
-Two faults that the change invites cannot be written as a row. The bank
-compare is the second compare on the first line of ``seg_new`` and of
-``trk_new``, and the first operator of the list changes the version compare
-ahead of it. The two-cycle delay of the change flag
+The lines above are those of this tree, where the bank check moved them
+(their old text is unchanged, and the build, run and result are those of the
+runs on the step rules). Two faults that the step rules invited could not be
+written as a row then: the bank compare was the second compare on the first
+line of ``seg_new`` and of ``trk_new``, behind the version compare. With the
+bank check it has a line of its own, which M066 and M069 below change. The two-cycle delay of the change flag
 (``cfg_changed_s3 <= cfg_changed_s2;``) has no operator at all. We ran them
 as probes on copies of ``rtl/`` instead, outside the table: each bank
 compare replaced by ``1'b0`` on its own, and the delay cut to one cycle (the
@@ -658,6 +660,93 @@ flag taken straight from the compare) or made three (one more register).
 ``c0_bank_step`` failed on all four, on the checker and on the testbench's
 own checks. A delay of one cycle shows only in the phase whose change comes a
 cycle after the header's first route cycle.
+
+Bank check lines
+----------------
+
+The bank check (``doc/architecture.rst``, Class 0 ordering inside the router,
+Bank check) added lines to the route lookup and changed the ordering unit's
+step rule. M058 to M072 were placed on those lines by hand, for the reason
+given under Class 0 step lines, each with the first operator of the list
+that changes its line, except where the note says otherwise. Each row was
+committed before it ran. The route rows run the RADIX 16 route testbench
+(``mt-route16``), whose checker models both banks from the table writes, and
+the ordering rows the input port case ``c0_bank_free``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 38 30
+
+   * - row
+     - place
+     - fault
+     - result
+   * - M058
+     - ``rvr_route_tables.v:182``
+     - the check's group entry taken from the lookup's own bank
+     - killed (``a_same_bit``)
+   * - M059
+     - ``rvr_route_tables.v:244``
+     - the check's router entry taken from the lookup's own bank
+     - killed (``a_same_bit``)
+   * - M060
+     - ``rvr_route.v:520`` on the first form of the check
+     - the neither-found compare of the first form, ``&&`` to ``||``
+     - removed: the line went with the revision that makes drops bank-free, and M070 carries the fault
+   * - M061
+     - ``rvr_route.v:141``
+     - the check made at terminal inputs only (the terminal test inverted, by hand)
+     - killed (``a_ram_one_access``; ``a_same_bit`` as well with the errors let through)
+   * - M062
+     - ``rvr_route.v:262``
+     - the Valiant prefetch's busy term, ``||`` to ``&&`` (by hand, on the second operator), so a check of the active bank does not move the prefetch
+     - killed (``a_ram_one_access``)
+   * - M063
+     - ``rvr_route.v:140``
+     - the open test of the other bank inverted, so the check reads an open bank and skips a closed one
+     - killed (``a_ram_one_access``)
+   * - M064
+     - ``rvr_inport_order_vc.v:135``
+     - the binding's update, ``||`` to ``&&``, so a bank-bound decision binds only at a step
+     - killed (``c0_bank_free``)
+   * - M065
+     - ``rvr_inport_order_vc.v:136``
+     - the bound bit set from a bank-free decision instead of a bank-bound one
+     - killed (``c0_bank_free``)
+   * - M066
+     - ``rvr_inport_order_vc.v:88``
+     - the bank compare of the step, ``!=`` to ``==``
+     - killed (``c0_bank_free``)
+   * - M067
+     - ``rvr_inport_order_vc.v:88``
+     - the bank-free test of the step inverted
+     - killed (``c0_bank_free``)
+   * - M068
+     - ``rvr_inport_order.v:149``
+     - the bank-free test of the tag in hand inverted
+     - killed (``c0_bank_free``)
+   * - M069
+     - ``rvr_inport_order.v:149``
+     - the bank compare of the tag in hand, ``!=`` to ``==``
+     - killed (``c0_bank_free``)
+   * - M070
+     - ``rvr_route.v:582``
+     - the drop term of the same bit, ``||`` to ``&&``, so a drop is bank-free only when checked and not bank-bound
+     - killed (``a_same_bit``, a drop before the tables are cleared)
+   * - M071
+     - ``rvr_inport_order_vc.v:135``
+     - the binding taken from every decision (condition made ``1'b1``), so a bank-free decision unbinds the segment
+     - RESULT71
+   * - M072
+     - ``rvr_inport_order_vc.v:136``
+     - a segment stepped by a bank-bound decision left unbound (``&& !seg_new`` added)
+     - RESULT72
+
+M071 and M072 are the two faults with which ``make formal-inport_order-prove``
+fails (``doc/formal.rst``). They passed ``c0_bank_free`` as it was first
+written, which sent no bank-bound decision of one bank after a bank-free one
+of the other, nor after a step taken by a bank-bound decision. The case then
+gained a phase for each.
 
 Rows
 ----
@@ -995,29 +1084,119 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - in CI, killed
    * - M054
      - inport
-     - ``rvr_inport_order.v:86``
+     - ``rvr_inport_order.v:89``
      - data
      - ``mt-inport-c0_bank_step.1``
      - in CI, killed
    * - M055
      - inport
-     - ``rvr_inport_order_vc.v:126``
+     - ``rvr_inport_order_vc.v:139``
      - control
      - ``mt-inport-c0_bank_step.1``
      - in CI, killed
    * - M056
      - inport
-     - ``rvr_inport_order_vc.v:83``
+     - ``rvr_inport_order_vc.v:90``
      - data
      - ``mt-inport-c0_bank_step.1``
      - in CI, killed
    * - M057
      - inport
-     - ``rvr_inport_order.v:144``
+     - ``rvr_inport_order.v:151``
      - data
      - ``mt-inport-c0_bank_step.1``
      - in CI, killed
 
+   * - M058
+     - route
+     - ``rvr_route_tables.v:182``
+     - data
+     - ``mt-route16``
+     - in CI, killed
+   * - M059
+     - route
+     - ``rvr_route_tables.v:244``
+     - data
+     - ``mt-route16``
+     - in CI, killed
+   * - M060
+     - route
+     - ``rvr_route.v:520``
+     - data
+     - ``mt-route16``
+     - removed, line gone
+   * - M061
+     - route
+     - ``rvr_route.v:141``
+     - data
+     - ``mt-route16``
+     - in CI, killed
+   * - M062
+     - route
+     - ``rvr_route.v:262``
+     - control
+     - ``mt-route16``
+     - in CI, killed
+   * - M063
+     - route
+     - ``rvr_route.v:140``
+     - data
+     - ``mt-route16``
+     - in CI, killed
+   * - M064
+     - inport
+     - ``rvr_inport_order_vc.v:135``
+     - control
+     - ``mt-inport-c0_bank_free.1``
+     - in CI, killed
+   * - M065
+     - inport
+     - ``rvr_inport_order_vc.v:136``
+     - data
+     - ``mt-inport-c0_bank_free.1``
+     - in CI, killed
+   * - M066
+     - inport
+     - ``rvr_inport_order_vc.v:88``
+     - data
+     - ``mt-inport-c0_bank_free.1``
+     - in CI, killed
+   * - M067
+     - inport
+     - ``rvr_inport_order_vc.v:88``
+     - data
+     - ``mt-inport-c0_bank_free.1``
+     - in CI, killed
+   * - M068
+     - inport
+     - ``rvr_inport_order.v:149``
+     - data
+     - ``mt-inport-c0_bank_free.1``
+     - in CI, killed
+   * - M069
+     - inport
+     - ``rvr_inport_order.v:149``
+     - data
+     - ``mt-inport-c0_bank_free.1``
+     - in CI, killed
+   * - M070
+     - route
+     - ``rvr_route.v:582``
+     - data
+     - ``mt-route16``
+     - in CI, killed
+   * - M071
+     - inport
+     - ``rvr_inport_order_vc.v:135``
+     - control
+     - ``mt-inport-c0_bank_free.1``
+     - RESULTROW71
+   * - M072
+     - inport
+     - ``rvr_inport_order_vc.v:136``
+     - data
+     - ``mt-inport-c0_bank_free.1``
+     - RESULTROW72
 The rows were drawn in four groups, each committed before any of its rows ran:
 M001 to M030 over the first units, M031 to M042 over the reconfiguration
 controller, route lookup and counters (``draw.sh reconf rtl/reconf 4 1
@@ -1026,8 +1205,8 @@ test-ctrl``), and M043 to M048 over the units that the role change, the
 session fence and the lane turns changed (``draw.sh reconf rtl/reconf 2 7
 test-reconf``, ``inport rtl/inport 2 7 test-inport`` and ``switch rtl/switch
 2 7 test-switch``). M049 to M053 were not drawn: they are the five removed
-faults brought back. M054 to M057 were not drawn either (see Class 0 step
-lines). M043 survived ``test-reconf`` at first, because no peer
+faults brought back. M054 to M072 were not drawn either (see Class 0 step
+lines and Bank check lines). M043 survived ``test-reconf`` at first, because no peer
 miss was present in the cycle reset ends. ``test_peer_at_reset`` of
 ``tb_reconf`` then held a peer that misses the map through reset and expected
 one interrupt, which killed it. Once bits 28 and 29 waited for the

@@ -1367,7 +1367,40 @@ task automatic test_c0_bank_free();
   @(negedge clk) bank_state = BANKS_RESET;
   wait_cycles(4);
 
-  $display("class 0 bank-free: %0d decisions, last tag %0d", free_tag.size(), tag + 4);
+  // A bank-free decision of bank 1 leaves the binding to bank 0 in place, so a
+  // bank-bound decision of bank 1 after it steps and waits. The bank state change just
+  // made steps the segment at X.
+  dep_hold = 1;
+  x = free_packet(MOVED_GROUP, 0, 2);
+  while (!pkts[x].delivered) wait_cycles(1);
+  f = free_packet(FREE_GROUP, 1, 2);
+  y = free_packet(MOVED_GROUP, 1, 2);
+  free_entered("bank-free between banks, free one", f, 1);
+  free_entered("bank-free between banks, bank 1 after bank 0", y, 0);
+  free_expect("bank-free between banks, bank 0", x, tag + 5, 1'b0, 0);
+  free_expect("bank-free between banks, free one", f, tag + 5, 1'b1, 1);
+  free_expect("bank-free between banks, bank 1 after bank 0", y, tag + 6, 1'b0, 1);
+  dep_hold = 0;
+  drain("bank-free between banks");
+  if (!pkts[y].delivered || first_row_cycle[y] <= dep_cycle[x])
+    fail("bank-free between banks: Y did not wait for the departure of X");
+
+  // A bank-bound decision that steps the segment for another cause binds the new
+  // segment, so a bank-bound decision of the other bank after it steps again.
+  dep_hold = 1;
+  step_version(1);
+  g = free_packet(MOVED_GROUP, 1, 2);
+  while (!pkts[g].delivered) wait_cycles(1);
+  z = free_packet(MOVED_GROUP, 0, 2);
+  free_entered("bound by a version step, bank 0 after bank 1", z, 0);
+  free_expect("bound by a version step, bank 1", g, tag + 7, 1'b0, 1);
+  free_expect("bound by a version step, bank 0 after bank 1", z, tag + 8, 1'b0, 0);
+  dep_hold = 0;
+  drain("bound by a version step");
+  if (!pkts[z].delivered || first_row_cycle[z] <= dep_cycle[g])
+    fail("bound by a version step: Z did not wait for the departure of G");
+
+  $display("class 0 bank-free: %0d decisions, last tag %0d", free_tag.size(), tag + 8);
   expect_modes();
   finish_test("c0_bank_free");
 endtask
