@@ -736,11 +736,11 @@ the ordering rows the input port case ``c0_bank_free``.
    * - M071
      - ``rvr_inport_order_vc.v:135``
      - the binding taken from every decision (condition made ``1'b1``), so a bank-free decision unbinds the segment
-     - RESULT71
+     - killed (``a_fv_order_same`` of ``rvr_fv_inport_order_chk``, in the first phase that the case gained)
    * - M072
      - ``rvr_inport_order_vc.v:136``
      - a segment stepped by a bank-bound decision left unbound (``&& !seg_new`` added)
-     - RESULT72
+     - killed (``a_fv_order_same``, in the same phase: the step there is taken by a bank-bound decision)
 
 M071 and M072 are the two faults with which ``make formal-inport_order-prove``
 fails (``doc/formal.rst``). They passed ``c0_bank_free`` as it was first
@@ -1190,13 +1190,13 @@ text nearest to that line, which ``make mutant-ID`` prints.
      - ``rvr_inport_order_vc.v:135``
      - control
      - ``mt-inport-c0_bank_free.1``
-     - RESULTROW71
+     - in CI, killed
    * - M072
      - inport
      - ``rvr_inport_order_vc.v:136``
      - data
      - ``mt-inport-c0_bank_free.1``
-     - RESULTROW72
+     - in CI, killed
 The rows were drawn in four groups, each committed before any of its rows ran:
 M001 to M030 over the first units, M031 to M042 over the reconfiguration
 controller, route lookup and counters (``draw.sh reconf rtl/reconf 4 1
