@@ -736,11 +736,11 @@ the ordering rows the input port case ``c0_bank_free``.
    * - M071
      - ``rvr_inport_order_vc.v:135``
      - the binding taken from every decision (condition made ``1'b1``), so a bank-free decision unbinds the segment
-     - killed (``a_fv_order_same`` of ``rvr_fv_inport_order_chk``, in the first phase that the case gained)
+     - killed, build 110.5 s, run 0.5 s (``a_fv_order_same`` of ``rvr_fv_inport_order_chk`` at 5,095 ns)
    * - M072
      - ``rvr_inport_order_vc.v:136``
      - a segment stepped by a bank-bound decision left unbound (``&& !seg_new`` added)
-     - killed (``a_fv_order_same``, in the same phase: the step there is taken by a bank-bound decision)
+     - killed, build 112.8 s, run 0.7 s (``a_fv_order_same`` at 5,095 ns)
 
 M071 and M072 are the two faults with which ``make formal-inport_order-prove``
 fails (``doc/formal.rst``). They passed ``c0_bank_free`` as it was first
