@@ -338,12 +338,12 @@ parts, run alone with the quarter-period delay at all their ports.
      - ``rte_occ_bc_q[161] to rte_occ_bc_q[161]``
      - ``make synth-rvr_route_bcast``
    * - ``rvr_route``
-     - 63,800
+     - 64,773
      - 8
-     - +280
+     - +234
      - +14
      - flat
-     - ``cfg_port_id[0] to u_valiant.rte_val_role_s2[0]``
+     - ``cfg_port_id[0] to u_valiant.rte_val_port_s2[5]``
      - ``make synth-rvr_route``
    * - ``rvr_tile_alloc``
      - 226,022
@@ -577,6 +577,17 @@ has +1,323 ps. Hold after synthesis misses by 6 ps on the output port, from a
 column channel input with its 44 ps minimum delay straight into a pool's
 register-file macro, as on the tile before. With ideal clocks and no hold
 buffering these are left to the hold repair of layout.
+
+The class 0 bank check (``doc/architecture.rst``, Bank check) adds the other
+bank's entries, two zero-cost deterministic choices and a compare beside the
+adaptive choice of the second route cycle. On commit 2c3a0b8 the route lookup
+alone (``make synth-rvr_route``, 3.1 minutes, 0.9 GB) has 64,773 cells, 973
+more than before, and +234 ps of setup slack at the slow corner, against
++280 ps on commit 82f1578. Its worst path is the same Valiant path from
+``cfg_port_id``, which the check does not touch, and the 46 ps are within the
+130 ps spread of the mapping. The run reports the worst path only, so the
+slack of the check's own path to ``rte_res_same_s3`` is known only to be no
+worse than +234 ps.
 
 The input port (``make synth-rvr_inport``, port 63 with its route lookup)
 missed setup by 2,335 ps on its first run. The worst path starts at a link
@@ -1983,14 +1994,14 @@ No ECO or metal change was made on any layout.
      - 0
      - ``make pnr-rvr_inport_fence``
    * - ``rvr_inport_order_vc``
-     - 4,108
+     - 4,298
      - 0
-     - 442
+     - 462
      - 44%
-     - +369
-     - +38
-     - +1,070
-     - +21
+     - +509
+     - +47
+     - +1,107
+     - +20
      - 0
      - 0
      - ``make pnr-rvr_inport_order_vc``
@@ -2203,8 +2214,8 @@ The layouts of this tree ran from their make targets, three or four at a
 time on the shared machine, with two or three threads each
 (``PNR_THREADS``), beside syntheses, gate-level runs and simulations that
 kept the load at about twice the cores. Wall times were 5 to 10 minutes for
-the lists and the fence, 14 minutes for the ordering unit's VC part on commit
-380b58d (1.9 GB), 14 to 19 minutes for the
+the lists and the fence, 8.4 minutes for the ordering unit's VC part on
+commit 2c3a0b8 (1.9 GB), 14 to 19 minutes for the
 departure network's port counters, the credit return and the broadcast unit,
 24 to 48 minutes for the others, 63 minutes for the route lookup's last run
 (after two runs of 28 and 10 minutes stopped for memory) and 66 minutes for
