@@ -250,10 +250,13 @@ is row 7, column 7, the control plane includes the per-port counters, and the
 input port (port 63) includes its route lookup with adaptive selection.
 
 Every unit row and the top level come from one run on this tree's RTL and
-scripts (commit 380b58d), each block alone in one build tree, which then held
-the models of the units for the top level. The route lookup and the row
-allocator ran on commit 82f1578, whose RTL of those parts is this tree's.
-Every unit but the input port gave the same figures on both commits. The unit timing buffers every port and
+scripts (commit 2c3a0b8, ``make -j4 synth``), each block alone in one build
+tree, which then held the models of the units for the top level. The route
+lookup ran on the same commit and the row allocator on commit 82f1578, whose
+RTL of that part is this tree's. Every unit but the input port gave the same
+figures on commits 82f1578, 380b58d and 2c3a0b8. The input port, whose route
+lookup and ordering unit the bank check changed, has the same worst path and
+slack as on commit 380b58d, with 1,329 fewer cells. The unit timing buffers every port and
 repairs the design before it reports, the broadcast outputs carry their
 loads, and the models have hold and reset arcs (see Constraints and Top level
 with black boxes). Figures of earlier trees had none of these, so they are not
@@ -274,7 +277,7 @@ parts, run alone with the quarter-period delay at all their ports.
      - make target
 
    * - ``rvr_inport``
-     - 540,354
+     - 539,025
      - 52
      - -323
      - +7
@@ -367,7 +370,7 @@ units: setup +213 ps at ``WC``, hold +24 ps at ``BC``, recovery +460 ps and
 removal -3 ps (``syn/report.sh --top``).
 
 Three units miss setup. The input port misses by 323 ps and meets hold with
-7 ps (540,354 cells, 27 minutes, 3.0 GB). Its worst path starts at the
+7 ps (539,025 cells, 20 minutes of synthesis at 2.7 GB). Its worst path starts at the
 buffer's free-count register ``u_buf/fl_low_q``, whose bank keep-off flag
 drives every list's request through one gate (356 ps), and runs through the
 108-list arbiter, the AND-OR of the granted list and the class 0 launch into
@@ -398,8 +401,16 @@ pin: a release flop of ``rvr_reset_sync`` (``u_reset_sync.g_copy[5].sync_q``)
 reaches the input port's pin 2.6 ps before the 44 ps after the edge that the
 unit assumes, because the flop's clock-to-output at the fast corner is that
 short and OpenSTA alone adds no wire. The router's own layout adds wire, or a
-hold buffer, on each of the 197 nets. The run took 69 minutes and 8.0 GB,
-nearly all of it in OpenSTA over the 197 models.
+hold buffer, on each of the 197 nets. Its timing took 40 minutes in
+OpenSTA over the 197 models, and its synthesis step held 8.1 GB.
+
+The whole ``make -j4 synth`` took 110 minutes of wall time on the shared
+machine. Under ``-j4`` the flow ran the synthesis of the per-output route
+counts twice at once, in two Yosys processes of 7.1 GB each that wrote the
+same files, and the machine's memory then ran out and stopped a gate-level
+build beside it. The route counts gave the figures of the earlier runs, but
+``make synth`` is best run without ``-j``, as the earlier run of 69 minutes
+at 8.0 GB was.
 
 Failing paths
 -------------
