@@ -409,8 +409,8 @@ machine. Under ``-j4`` the flow ran the synthesis of the per-output route
 counts twice at once, in two Yosys processes of 7.1 GB each that wrote the
 same files, and the machine's memory then ran out and stopped a gate-level
 build beside it. The route counts gave the figures of the earlier runs, but
-``make synth`` is best run without ``-j``, as the earlier run of 69 minutes
-at 8.0 GB was.
+``make synth`` is best run without ``-j`` or alone on the machine. The run on
+commit 380b58d took 69 minutes and 8.0 GB.
 
 Failing paths
 -------------
