@@ -1475,9 +1475,12 @@ Results
 -------
 
 Each row names its commit or tree and its seeds, seed 1 where none is given.
-The first rows ran on this tree's RTL (commits 380b58d to 3fe63da). The rows below them down to the five event
-tests ran on the RTL of commit e2fad78, before the class 0 segment stepped on
-bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
+The first rows ran on this tree's RTL, with the class 0 bank check (commit
+2c3a0b8 and later, whose RTL is the same). The rows below them down to the
+radix-64 set of commit 73ba00b ran on commits 380b58d to 3fe63da, before the
+bank check, those below them down to the five event tests on the RTL of
+commit e2fad78, before the class 0 segment stepped on bank and ``OWN_ID``
+changes, and the rest on earlier trees, as each says.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -1485,6 +1488,28 @@ bank and ``OWN_ID`` changes, and the rest on earlier trees, as each says.
 
    * - run
      - result
+   * - ``make -j3 COVERAGE=0 test-top-r16 latency`` on commit abfc5e1, this tree's RTL
+     - pass, 26 runs in 20.8 minutes with the build (2.3 GB) beside syntheses, layouts and gate-level runs: ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal), ``reconfig`` longest stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``, ``role_change_load`` 4,687 packets with 81 counted as ``DROP_DISABLED`` and a longest stall of 61 cycles, ``epoch_mix`` 23,276 headers (12,673 routed with bank 0, 10,603 with bank 1, 1,165 re-stamped, 8 commits). ``epoch_rate`` runs all 12 streams at 1.000 flits per cycle; ``epoch_moved`` lets 16 of 16 bank-free packets out while A waits (A out at 2200, B at 2219) and runs X and W at 1.000; ``epoch_candidates`` gives 0.084 and 0.450 for the swapped entries and 1.000 for tail, skip and the swap with port 3 off; ``epoch_pair_rate`` prints 0.084 and 0.450
+   * - the new top-level checks on the RTL before the bank check (route result tied to bank-bound), ``make COVERAGE=0 top-run-r4-<test>``
+     - fail as they must: ``epoch_rate`` with 8 errors (pattern b 0.084 at 1 flit and 0.450 at 9, pattern c 0.432 and 0.873, and two destinations 1,711 cycles against 143), ``epoch_moved`` with 14 of 16 bank-free packets still in while A waits, and ``epoch_candidates`` at 0.084 and 0.450 in the tail, skip and port-off streams. The order of A and B held
+   * - ``make COVERAGE=0 TOP_SEED=<n> top-run-r4-<test>`` for seeds 1 to 3 of ``bank_epoch_order``, ``epoch_rate``, ``epoch_mix``, ``bank_rewrite_order``, ``restamp_order``, ``own_id_order``, ``bank_reuse``, ``bank_reuse_early``, ``epoch_moved``, ``epoch_candidates`` and ``epoch_pair_rate`` on the merged tests and RTL
+     - all 33 runs pass with no assertion message, and the new tests print the same figures on every seed: at RADIX 4 ``epoch_moved`` A out at 1804 and B at 1823, the rest as at RADIX 16
+   * - ``make test-inport`` on commit 8a1de24 (29 cases)
+     - pass. ``c0_bank_free``: the alternating stream 36 flits in 36 cycles at 1 flit and 324 in 324 at 9, 97 decisions, last tag 9, 2,861 cycles. ``c0_bank_step`` 8 packets held behind another route state and 10 let in beside their own. With the route result tied to bank-bound, ``c0_bank_free`` fails at 0.103 flits per cycle and the other cases pass
+   * - ``make test-route`` (RADIX 4 and 16) on commit dc1fadb
+     - pass. At RADIX 16, 41,433 results, 263 worked by hand, 15,786 bank checks: 13,584 bank-free (4,542 of them forwarded) and 2,202 bank-bound; 13,830 bank-bound forwards, 2,202 of them checked. All ten bank check cover points hit. RADIX 64 was not run
+   * - ``dv/mutants/run.sh`` on M058 to M072, row by row
+     - 14 killed and M060 removed (``doc/mutants.rst``, Bank check lines). M071 and M072 survived ``c0_bank_free`` as first written, which then gained a phase for each
+   * - ``make formal-inport_order-prove``, ``-cover`` and ``-cover_turn`` on the harness of commit c16ec79
+     - proved by k-induction at depth 2 in 12 to 26 s, 71 covers reached in 20 to 24 s (yices), and the whole-turn cover in step 259 in 7 to 10 minutes, beside other jobs. With M071 or M072 applied the induction fails and a bounded run finds the reorder (``doc/formal.rst``)
+   * - ``make MODEL_JOBS=4 model`` on commit 366ee99
+     - every one of the 22 runs gives its expected result, in 17.7 minutes (``doc/models.rst``, Results). The wrong binding rule (``model-order-bank-free-last``) reports the reorder
+   * - ``make -j4 synth`` and ``make synth-rvr_route`` on commit 2c3a0b8
+     - the input port -323 / +7 ps (539,025 cells), every other unit and the top level as on commit 380b58d, the route lookup alone +234 / +14 ps (64,773 cells) (``doc/timing.rst``)
+   * - ``make gates-synth`` and ``make gates-reset`` on commit 2c3a0b8
+     - the radix-4 netlist of 1,482,065 instances of 511 types, each with a model, in 38 minutes at 5.3 GB; ``gates-reset`` PASS after 6 rounds, every control output known in reset and 64 cycles after, in 46 minutes at 3.3 GB
+   * - ``make pnr-rvr_inport_order_vc`` on commit 2c3a0b8
+     - clean: 4,298 cells, setup +509 / hold +47 ps at the slow corner and +1,107 / +20 ps at the fast one, no DRC, no unrouted net, 8.4 minutes at 1.9 GB
    * - the RADIX 64 set on commit 73ba00b, this tree's RTL: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, four at a time beside syntheses and gate-level runs
      - every run passes with the figures of commit 82f1578: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles. The build with ``basic`` took 28.0 minutes of wall time at 4.2 GB, the other 13 runs 31 minutes at four jobs and ``latency-r64`` 7.5 minutes, 110 minutes of processor time for the runs
    * - ``make -j4 test-top-r16`` and ``make latency`` on commit 668a366, this tree's RTL, without coverage
