@@ -2330,10 +2330,10 @@ simulated whole, and both gave the same verdict with and without an unreset
 flop on a checked output. The unit pins that stay X after reset are written to
 ``x_pins.txt``.
 
-The netlist of this tree (commit 380b58d, whose RTL is this tree's) came
-from ``make gates-synth`` in 45 minutes with a largest process of 5.3 GB (GNU
-time, beside layouts and other syntheses). It has 1.49 million cell
-instances (1,488,041) of 510 types, every one with a model (``models.ok``).
+The netlist of this tree (commit 2c3a0b8, whose RTL is this tree's) came
+from ``make gates-synth`` in 38 minutes with a largest process of 5.3 GB (GNU
+time, beside layouts and other syntheses). It has 1.48 million cell
+instances (1,482,065) of 511 types, every one with a model (``models.ok``).
 
 ``make gates-reset`` passes on it: the unit traces settled after 6 rounds,
 every control output was known in the last cycle of reset and in each of the
@@ -2343,18 +2343,19 @@ any run. The cycles with an unknown control output at the top level went from
 (182 ports in ``x_pins.txt``, as on earlier netlists) are data, address and
 select buses and the fields of flits and table requests, such as the table
 write port of the control plane and the row bus flits of the input ports.
-They were not each checked against their valids. The run took 47 minutes
-with ``GATES_JOBS`` at 1 and a largest process of 3.3 GB, and a round 155 to
-178 seconds.
+They were not each checked against their valids. The run took 46 minutes
+with ``GATES_JOBS`` at 1 and a largest process of 3.3 GB, and a round 160 to
+179 seconds.
 
 ``make gates-top`` passes on the same netlist: the basic test sent 96
 packets in and 96 out in 5,015 cycles, with a zero-load latency of 12 cycles
-and every counter matching the scoreboard. Its unit libraries took 79
-minutes one after another with the largest process at 5.6 GB, the
-top-level build 212 seconds at 2.6 GB and the run 47 seconds, beside the
-top-level synthesis and simulations. A first start of it beside the
-radix-64 testbench build was stopped by the kernel for memory in its first
-unit library, and it was started again alone.
+and every counter matching the scoreboard. Its unit libraries took 95
+minutes one after another with the largest process at 5.5 GB, the
+top-level build 207 seconds at 2.6 GB and the run 32 seconds, beside
+syntheses, a layout and the radix-64 testbench build. A first start of it
+was stopped by the kernel for memory in an early unit library, while a
+``make -j4 synth`` ran the route counts' synthesis twice at once, and it was
+started again.
 
 .. list-table::
    :header-rows: 1
@@ -2364,7 +2365,7 @@ unit library, and it was started again alone.
      - result
      - make target
    * - cell models of the radix-4 netlist
-     - every one of 510 cell types has a model with a body
+     - every one of 511 cell types has a model with a body
      - ``make gates`` (``models.ok``)
    * - basic traffic with the scoreboard, radix-4 netlist, Verilator, unit libraries
      - PASS, 96 of 96 packets in 5,015 cycles
