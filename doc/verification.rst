@@ -2066,7 +2066,7 @@ been made with it, so "none" in the last column covers those two runs alone.
      - ``version_wrap.1`` 2
      - none
    * - ``rvr_inport_segment_chk.c_step_bank``
-     - A class 0 decision takes a new segment only because it is routed with the other bank than the VC's last decision
+     - A class 0 decision takes a new segment only because it is routed with the other bank than the VC's last decision (before the bank check; the point now counts a bank-bound decision in a segment bound to the other bank, see the table of the bank check below)
      - ``c0_bank_step.1`` 14
      - ``bank_reuse`` 6
    * - ``rvr_inport_segment_chk.c_step_bank_state``
@@ -2185,6 +2185,75 @@ been made with it, so "none" in the last column covers those two runs alone.
      - An SRAM wrapper is read in two cycles in a row
      - ``tb_route`` 27,623, ``tb_adapt`` 8,067, flop build 13,932, ASAP7 build 14,097
      - not bound
+
+The points of the bank check, and those whose meaning it changed, were
+counted in the two-core CI run of commit 8a1de24 as a sum over every run of
+``make test`` that binds their checker, not by run. The segment checker is
+bound in ``make test-inport`` and in every top-level build, the ordering
+unit's bound checker in ``make test-inport`` alone, and the route checker in
+``make test-route`` alone.
+
+.. list-table:: Cover points of the class 0 bank check, hits in the CI run of commit 8a1de24
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - cover point
+     - event
+     - hits
+   * - ``rvr_inport_segment_chk.c_step_bank``
+     - A bank-bound class 0 decision takes a new segment because its segment is bound to the other bank, and for no other reason
+     - 1,723
+   * - ``rvr_inport_segment_chk.c_free_kept``
+     - A bank-free class 0 decision routed with the other bank than its segment is bound to keeps the segment
+     - 779
+   * - ``rvr_inport_segment_chk.c_free_unbound``
+     - A bank-free class 0 decision keeps a segment that no bank-bound decision has bound yet
+     - 11,773
+   * - ``rvr_inport_segment_chk.c_bind``
+     - A bank-bound class 0 decision binds an unbound segment to its bank without a step
+     - 28
+   * - ``rvr_inport_segment_chk.c_step_unbound``
+     - A bank-free class 0 decision takes a new segment for a version, half-turn, bank state or OWN_ID change, and the new segment starts unbound
+     - 152
+   * - ``rvr_inport_segment_chk.c_step_bound``
+     - A bank-bound class 0 decision takes a new segment for a version, half-turn, bank state or OWN_ID change, and the new segment is bound to its bank
+     - 581
+   * - ``rvr_fv_inport_order_chk.c_fv_order_bank``
+     - A bank-bound class 0 decision takes a new tag because its segment is bound to the other bank, alone
+     - 18
+   * - ``rvr_fv_inport_order_chk.c_fv_order_pair_across``
+     - Two forwarded class 0 decisions of one VC and destination with one tag, routed with different banks
+     - 79
+   * - ``rvr_route_chk.c_same_unchosen``
+     - A class 0 decision is bank-free while the entries of the two banks differ in a candidate that neither choice takes
+     - 1,351
+   * - ``rvr_route_chk.c_same_group``
+     - A class 0 decision from a group table entry is bank-free, with a candidate found in both banks
+     - 3,598
+   * - ``rvr_route_chk.c_same_router``
+     - A class 0 decision from a router table entry is bank-free, with a candidate found in both banks
+     - 966
+   * - ``rvr_route_chk.c_same_terminal``
+     - A class 0 decision from a terminal table entry is bank-free, with a candidate found in both banks
+     - 128
+   * - ``rvr_route_chk.c_same_none_found``
+     - A checked class 0 decision is dropped and bank-free because neither bank has a legal candidate
+     - 6,104
+   * - ``rvr_route_chk.c_differ_port``
+     - A checked class 0 decision is bank-bound because the two banks choose different ports
+     - 2,221
+   * - ``rvr_route_chk.c_same_one_found``
+     - A checked class 0 decision is forwarded and bank-free because the other bank has no legal candidate
+     - 1,199
+   * - ``rvr_route_chk.c_same_drop``
+     - A dropped class 0 decision without the bank check is bank-free
+     - 2,494
+   * - ``rvr_route_chk.c_other_open``
+     - A forwarded class 0 decision from a local or global input is bank-bound because the other bank is open
+     - 1,077
+   * - ``rvr_route_chk.c_terminal_input``
+     - A forwarded class 0 decision from a terminal input is bank-bound although the two banks do not choose different ports
+     - 1,207
 
 ``rvr_ctrl_cnt_chk.c_clear_and_read`` is not hit by any unit run, because the
 control plane test never issues a counter read in the cycle in which a
