@@ -1942,8 +1942,9 @@ is the count of signal nets with two or more pins and no wire.
 
 Every layout below is of this tree's RTL, and every part, both units laid
 out whole and the departure network's glue are clean at both corners. The parts and the two
-units laid out whole ran on commit 82f1578, except the ordering unit's VC
-part, which ran on commit 380b58d after its RTL changed, and the parts that a glue reads
+units laid out whole ran on commit 82f1578, except the route lookup and the
+ordering unit's VC part, which ran on commit 2c3a0b8 after the bank check
+changed their RTL, and the parts that a glue reads
 as macros (the departure network's port counters and the control plane's
 three parts) and the departure network's glue on commit 6816d15, which joins
 the parts' own macros to the block grid (see Glue with its parts as macros). At each of these commits the RTL and
@@ -2137,14 +2138,14 @@ No ECO or metal change was made on any layout.
      - 0
      - ``make pnr-rvr_ctrl_stats``
    * - ``rvr_route``
-     - 36,133
+     - 36,920
      - 8
-     - 9,485
+     - 9,546
      - 41%
-     - +77
-     - +57
-     - +944
-     - +30
+     - +60
+     - +60
+     - +921
+     - +17
      - 0
      - 0
      - ``make pnr-rvr_route``
@@ -2228,8 +2229,11 @@ kept the load at about twice the cores. Wall times were 5 to 10 minutes for
 the lists and the fence, 8.4 minutes for the ordering unit's VC part on
 commit 2c3a0b8 (1.9 GB), 14 to 19 minutes for the
 departure network's port counters, the credit return and the broadcast unit,
-24 to 48 minutes for the others, 63 minutes for the route lookup's last run
-(after two runs of 28 and 10 minutes stopped for memory) and 66 minutes for
+24 to 48 minutes for the others, 63 minutes for the route lookup's run on
+commit 82f1578 (after two runs of 28 and 10 minutes stopped for memory), 68
+minutes at 12.2 GB for its run on commit 2c3a0b8, which went on from its
+global routing after a first run was stopped for memory in detailed routing
+beside a synthesis and the radix-64 testbench build, and 66 minutes for
 the output port's VC state
 with its credit unit. The largest processes held 1.4 to 8.4 GB, the route
 lookup 12.0 GB in detailed routing with two threads, and the departure
@@ -2240,7 +2244,8 @@ while other jobs ran, and each run went on from its global routing when the
 machine had room. Of the layouts on commits 82f1578 and 6816d15, the control
 plane's per-port registers have the least setup margin at the slow corner,
 +28 ps, then the row allocator's pool and column parts (+65 and +67 ps) and
-the route lookup and the reconfiguration controller (+77 ps each). The output
+the reconfiguration controller (+77 ps). The route lookup, laid out again on
+commit 2c3a0b8 with the bank check, has +60 ps (+77 ps before). The output
 port's allocator, laid out under the constraints of b7300f8, has +8 ps. The earlier runs of the column pool, the allocator and the
 input buffer took 38 to 45 minutes at up to 9.8 GB.
 

@@ -47,9 +47,9 @@ This tree is not a release, because timing is not closed at radix 64: after synt
 ## Measured results
 
 Figures of this tree. The radix-64 top-level figures were measured on
-commit 73ba00b and the radix-16 ones on commit 668a366, both with this
+commit R64COMMIT and the radix-16 ones on commit abfc5e1, both with this
 tree's RTL, the synthesis and gate-level figures on the RTL and scripts of
-commit 380b58d, which are this tree's, the radix-4 figures in this tree's CI
+commit 2c3a0b8, which are this tree's, the radix-4 figures in this tree's CI
 run (`doc/verification.rst`, CI run time), and the layouts as
 `doc/timing.rst` (Layout results) gives.
 
@@ -114,13 +114,13 @@ last result.
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on commit e375294, whose allocator RTL and harness are this tree's, in 29 minutes beside other jobs |
 | `make formal-inport_order-cover_turn` | cover of a class 0 decision whose route version has gone a whole turn and reads equal again (259 steps) | 6 to 7 minutes of one core | reached in step 259 on this tree's ordering unit and harness, in 7 minutes of wall clock beside a Verilator build (6 minutes alone), 0.24 GB |
-| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests, `remap_walk` and the class 0 order tests across banks | 18 minutes of wall time for the build and the runs at four jobs, beside syntheses and gate-level runs | pass on commit 668a366 (this tree's RTL): 22 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED` |
-| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 7.5 s of processor time per run, 60 minutes of wall time for the 600 runs with the build beside other jobs | on commit 668a366 (this tree's RTL): 600 of 600 runs pass, `make sweep-keep` passes, and `epoch_mix`, `bank_reuse`, `bank_reuse_early`, `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (120 runs). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
+| `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests, `remap_walk` and the class 0 order and epoch rate tests across banks | 21 minutes of wall time for the build and the runs at three jobs, beside syntheses, a layout and gate-level runs | pass on commit abfc5e1 (this tree's RTL): 26 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED`, `epoch_rate` 1.000 in all 12 streams |
+| `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 7.5 s of processor time per run, 60 minutes of wall time for the 600 runs with the build beside other jobs | not run on this tree's RTL: its one start on commit abfc5e1 lost its build to the kernel's memory limit beside a layout and the radix-64 build, and was not repeated. On commit 668a366, before the bank check: 600 of 600 runs pass, `make sweep-keep` passes, and `epoch_mix`, `bank_reuse`, `bank_reuse_early`, `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (120 runs). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 82f1578, whose tile RTL is this tree's |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 82f1578, whose control plane RTL is this tree's, 49,029 checks |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on commit 82f1578, whose departure network RTL is this tree's |
 | `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 28.0 minutes of wall time (4.2 GB) with `basic`, 13 runs 31 minutes at four jobs and `latency-r64` after them, beside syntheses and gate-level runs | pass on commit 73ba00b (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
-| `make lint-r64-full` | Verilator lint of the whole radix-64 build | 28 minutes of wall time, with a largest process of 20.4 GB | no warning on commit 668a366 (this tree's RTL) |
+| `make lint-r64-full` | Verilator lint of the whole radix-64 build | 28 minutes of wall time, with a largest process of 20.4 GB | no warning on commit 668a366, before the bank check; not run on this tree's RTL, because at 20.4 GB it cannot share the machine (`make lint-r64` runs every radix-64 unit alone in CI) |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make single-vc`, `make single-vc-rsv1`, `make synth`, `make pnr`
@@ -130,7 +130,7 @@ at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
 `make pnr-parts` the parts of the larger ones (`doc/timing.rst`, Units at
 radix 16), all from `syn/config.mk` and `syn/constraint.sdc`. A unit's glue is
 laid out with its parts as macros (`make pnr-rvr_depart_glue`), so far for the
-departure network only. `make gates` synthesizes the radix-4 netlist (1.49
+departure network only. `make gates` synthesizes the radix-4 netlist (1.48
 million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. On this tree's netlist its basic test passes
 (`make gates-top`) and so does its start from X (`make gates-reset`). The radix-4, 16 and 64 testbenches are built hierarchically
