@@ -22,9 +22,9 @@ Unmet targets and checks
    * - check
      - state
    * - radix-64 top-level simulation
-     - The radix-64 top level runs only outside CI, because its 15 runs take about 110 minutes of processor time. On commit 73ba00b, whose RTL is this tree's, the build took 28.0 minutes of wall time at 4.2 GB, the runs 31 minutes at four jobs and ``make latency-r64`` after them, beside syntheses and gate-level runs, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, and ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``. The figures are those of commit 82f1578, before the class 0 segment stepped on bank changes. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, where ``make test-top-r16`` passes all 22 of its runs on commit 668a366, whose RTL is this tree's.
+     - The radix-64 top level runs only outside CI, because its 15 runs take about 110 minutes of processor time. On commit abfc5e1, whose RTL is this tree's, the build took about 38 minutes of wall time, the 15 runs and ``make throughput`` about 70 minutes at two jobs and ``make latency-r64`` after them, beside syntheses, a layout and CI runs, and every radix-64 run passes: ``make latency-r64`` 12 cycles over 252 packets, ``make throughput`` 97.84%, ``make adaptive-r64`` UGAL 99.4% and minimal adaptive 50.1%, ``make reconfig-r64`` with a longest stall of 1 cycle and 3 of 57,172 packets not delivered, all counted as ``DROP_DISABLED``, ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, and ``epoch_rate`` with all 12 streams at one flit per cycle. The role tests and ``hint_values`` do not run at radix 64. They run at radix 16 outside CI, where ``make test-top-r16`` passes all 26 of its runs on commit abfc5e1, whose RTL is this tree's.
    * - make synth
-     - Not met. Three units miss setup at radix 64 on this tree, each from one run on commit 380b58d under this tree's constraints, in which the unit timing buffers every port and repairs the design, the broadcast outputs carry their loads and the models have hold and reset arcs (``doc/timing.rst``, Results at radix 64). Earlier trees were timed without these, so their figures and best figures (Failing paths) are not comparable. The input port misses by 323 ps (``make synth-rvr_inport``, 540,354 cells), on a path from the buffer's keep-off flag ``u_buf/fl_low_q`` through the 108-list arbiter into the remap fence registers. It had two attempts on its read pipeline and three on the earlier microarchitecture. A copy of the keep-off flag per group of lists would take 356 ps off the path and is not built. The tile misses by 163 ps (``make synth-rvr_tile``, 428,186 cells), from the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) through the credit compare, the column arbiter and the pop into a row pool's update, after two attempts on the earlier microarchitecture and two on the column copies and registered pop. In the top-level run that register launches from the output port's model and every path between units has 213 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 100 ps (``make synth-rvr_outport``, 273,384 cells), from the registered map ``u_vcalloc/out_map_hot_q`` through the VC state's per-queue view, request forming and the handoff arbiter into its age register, after three attempts on the rebuilt allocator and two on the registered map and hold. Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +526 ps, ``rvr_ctrl`` +610 ps, ``rvr_reconf`` +292 ps, ``rvr_reconf_count`` +554 ps and ``rvr_route_bcast`` +1,235 ps, and the route lookup (+280 ps) and row allocator (+11 ps) alone. Hold is met in every unit, with 1 ps in the control plane. The top level with every unit as a black box (``make synth-rvr_router``) meets setup by 460 ps and misses hold by 3 ps at a unit reset pin (removal, see the next row).
+     - Not met. Three units miss setup at radix 64 on this tree, each from one run on commit 2c3a0b8 under this tree's constraints, in which the unit timing buffers every port and repairs the design, the broadcast outputs carry their loads and the models have hold and reset arcs (``doc/timing.rst``, Results at radix 64). Earlier trees were timed without these, so their figures and best figures (Failing paths) are not comparable. The input port misses by 323 ps (``make synth-rvr_inport``, 539,025 cells), on a path from the buffer's keep-off flag ``u_buf/fl_low_q`` through the 108-list arbiter into the remap fence registers. It had two attempts on its read pipeline and three on the earlier microarchitecture. A copy of the keep-off flag per group of lists would take 356 ps off the path and is not built. The tile misses by 163 ps (``make synth-rvr_tile``, 428,186 cells), from the output's column credit register (``out_ccrd_ql_q``, with the quarter-period input delay) through the credit compare, the column arbiter and the pop into a row pool's update, after two attempts on the earlier microarchitecture and two on the column copies and registered pop. In the top-level run that register launches from the output port's model and every path between units has 213 ps to spare, but the tile's own figure stays the miss until a layout shows it closed. The output port misses by 100 ps (``make synth-rvr_outport``, 273,384 cells), from the registered map ``u_vcalloc/out_map_hot_q`` through the VC state's per-queue view, request forming and the handoff arbiter into its age register, after three attempts on the rebuilt allocator and two on the registered map and hold. Working out the handoff condition of the granted request inside the arbiter would shorten it, and it is not built, because it changes ``rvr_arb``, which every unit uses. The other units meet setup: ``rvr_depart`` +526 ps, ``rvr_ctrl`` +610 ps, ``rvr_reconf`` +292 ps, ``rvr_reconf_count`` +554 ps and ``rvr_route_bcast`` +1,235 ps, and the route lookup (+280 ps) and row allocator (+11 ps) alone. Hold is met in every unit, with 1 ps in the control plane. The top level with every unit as a black box (``make synth-rvr_router``) meets setup by 460 ps and misses hold by 3 ps at a unit reset pin (removal, see the next row).
    * - removal margin at the unit reset pins
      - Missed by 3 ps before layout. The top-level run (``make synth-rvr_router``) times removal at every one of the 197 unit ``rst_n`` pins, and the worst, from the release flop ``u_reset_sync.g_copy[5].sync_q`` into an input port, arrives 2.6 ps before the 44 ps after the edge that the unit assumes, because the flop's clock-to-output at the fast corner is that short and the run has no wire. It is the top level's only negative slack. The router's own layout adds wire or a hold buffer on each release net, and has not been made.
    * - row credit loop of the input's read pipeline
@@ -34,21 +34,21 @@ Unmet targets and checks
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - Not met, because no split unit but the departure network has a glue layout. Every part of every unit and both units laid out whole are clean at both corners on this tree's RTL (``doc/timing.rst``, Layout results, ``syn/report.sh --pnr``): 12 parts and the reconfiguration controller and broadcast unit on commit 82f1578, the ordering unit's VC part on commit 380b58d, the four parts that a glue reads as macros (the departure network's port counters and the control plane's counter bank, per-port registers and statistics) and the departure network's glue on commit 6816d15, and the column pool, the output port's allocator and the input buffer under the constraints of commit b7300f8, which differ only in broadcast loads that touch none of their ports. The least setup margin at the slow corner is +8 ps (``make pnr-rvr_outport_vcalloc``) and +28 ps on the later commits (``make pnr-rvr_ctrl_ports``), and the least hold margin +11 ps at the fast corner (``make pnr-rvr_ctrl_cnt_bank``). The departure network is clean as a unit, its glue with the 16 port counters as macros at +605 ps and +32 ps (``make pnr-rvr_depart_glue``, 64 minutes, 22.0 GB). The control plane's counter bank now joins its register-file macro to the block grid, which removed the power check failure (``PSM-0069``) of its earlier macro run, so the control plane's glue can be laid out. Its one attempt (``make pnr-rvr_ctrl_glue``) ended global routing with 1,464 overflows, 961 of them on M6 over the macros, and was stopped after 30 minutes without output in the incremental global routing after the repair of the design, so it has no result (``doc/timing.rst``, Glue with its parts as macros). Wider macro channels are the next step, and its detailed routing may need more than the departure network's 22.0 GB of the machine's 24 GB. The glue of the output port, tile, input port and list manager is refused by ``make pnr-<unit>_glue`` until their parts are named as macros, and the list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own layout with every unit as an abstract was not attempted. The kernel stopped the detailed routing of the route lookup twice and of the per-port registers once for the machine's memory, and each went on to a clean result. No ECO or metal change was made.
+     - Not met, because no split unit but the departure network has a glue layout. Every part of every unit and both units laid out whole are clean at both corners on this tree's RTL (``doc/timing.rst``, Layout results, ``syn/report.sh --pnr``): 11 parts and the reconfiguration controller and broadcast unit on commit 82f1578, the route lookup and the ordering unit's VC part on commit 2c3a0b8, the four parts that a glue reads as macros (the departure network's port counters and the control plane's counter bank, per-port registers and statistics) and the departure network's glue on commit 6816d15, and the column pool, the output port's allocator and the input buffer under the constraints of commit b7300f8, which differ only in broadcast loads that touch none of their ports. The least setup margin at the slow corner is +8 ps (``make pnr-rvr_outport_vcalloc``) and +28 ps on the later commits (``make pnr-rvr_ctrl_ports``), and the least hold margin +11 ps at the fast corner (``make pnr-rvr_ctrl_cnt_bank``). The departure network is clean as a unit, its glue with the 16 port counters as macros at +605 ps and +32 ps (``make pnr-rvr_depart_glue``, 64 minutes, 22.0 GB). The control plane's counter bank now joins its register-file macro to the block grid, which removed the power check failure (``PSM-0069``) of its earlier macro run, so the control plane's glue can be laid out. Its one attempt (``make pnr-rvr_ctrl_glue``) ended global routing with 1,464 overflows, 961 of them on M6 over the macros, and was stopped after 30 minutes without output in the incremental global routing after the repair of the design, so it has no result (``doc/timing.rst``, Glue with its parts as macros). Wider macro channels are the next step, and its detailed routing may need more than the departure network's 22.0 GB of the machine's 24 GB. The glue of the output port, tile, input port and list manager is refused by ``make pnr-<unit>_glue`` until their parts are named as macros, and the list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own layout with every unit as an abstract was not attempted. The kernel stopped the detailed routing of the route lookup twice and of the per-port registers once for the machine's memory, and each went on to a clean result. No ECO or metal change was made.
    * - gate-level check
-     - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 380b58d, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 79 minutes to build.
+     - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 2c3a0b8, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 79 minutes to build.
    * - coverage
      - The report of ``make coverage`` over the 172 data files of this tree's unit and RADIX 4 top-level runs (eight-core CI run of commit 9452cbf) reaches 100.0% of lines (3,020 of 3,020) and 99.7% of branch arms (1,023 of 1,026). On commit d17096e the 89 unit data files alone gave 99.4% (2,925 of 2,943) and 97.4% (980 of 1,006). No run reaches the ``if`` of line 50 or the ``?:`` of line 67 of ``rvr_inport_evtq.v``, or the ``?:`` of line 96 of ``rvr_inport_reroute.v``. ``rvr_reconf_count.v`` has data only from the top-level runs, because its own testbench (``tb_reconf_count``) is not instrumented. Every one of the 87 cover points of the list is hit except ``rvr_ctrl_cnt_chk.c_clear_and_read``, a software counter read in the cycle of a ``STATS_CTRL`` clear. Neither the control plane test nor any top-level run makes that meeting (its top-level hits before commit d17096e were read from freed memory), so it is listed in ``dv/coverage/known_missed.tsv``. ``rvr_router.v``, ``rvr_ctrl_axil.v``, ``rvr_inport_crc.v`` and ``rvr_depart.v`` are excluded as whole files, because they hold no statement that carries a point. ``c_arb_oldest_wins@u_column_arb`` (the column arbiter of a tile) is no longer a known miss. ``make formal-column-age`` proves by k-induction that a column request waits at most 1 cycle at radix 4 and 8 cycles at radix 16, so it never reaches the oldest class in a build that coverage reads (``doc/formal.rst``, Column arbiter age classes). The point stays in the list and is excluded in ``dv/coverage/exclusions.tsv`` with that proof as its reason, and the report fails if a run hits it. The reason given here before, that a request loses at most TILE_DIM - 1 times between two of its own grants, holds only while the request stays up, because a dropped pick keeps its pool's wait count. At radix 16 the bound allows class 2, the formal harness reaches class 1 (task ``cover4``), and no run has reached class 2, so the highest class reached at radix 16 is not settled. At radix 64 the bound allows the oldest class, and whether a column request reaches it there is not shown.
    * - coverage counts of the top-level blocks
      - The top-level data is now written before the final blocks free the hierarchical blocks (``doc/verification.rst``, Coverage), and ``dv/coverage/report.py`` fails on a count that its run cannot make. That check bounds a cover property of one instance by the cycles of its run, but every other point only by 65,536 per cycle, because such a point sums the instances of its module and counts every evaluation and loop iteration, so a wrong count under that bound passes. The hierarchical top-level runs also read uninitialised memory. Valgrind finds 69,659 uses of uninitialised values in ``regs``, all from the objects that Verilator's block wrappers allocate, read in the first evaluations of the top level. With glibc's ``glibc.malloc.perturb`` tunable the same binary and seed print the same log and pass, but 77 RTL counts change, most by well under 1%, and the ``if`` points of lines 115 and 116 of ``rvr_reconf_count.v`` count 0 instead of 3. A point hit only in those first evaluations can therefore depend on memory contents. The use inside the wrappers has not been traced.
    * - mutant rows
-     - No row survives. Of the 57 rows of the table, 43 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 5 are removed because their line is gone, with their faults carried by M049 to M053. M054 to M057 were added with the class 0 step rules and have so far been run one at a time (``make mutant-ID``), not in a whole ``make mutants-ci``. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
+     - No row survives. Of the 72 rows of the table, 57 are killed by their tests and 8 are proved equivalent, all in CI (``make mutants-ci``), and 6 are removed because their line is gone, five with their faults carried by M049 to M053 and M060 by M070. M001 is waived, one of the two rows allowed. Its argument (``doc/mutants.rst``, Waived row) is written as a k-induction miter whose base case fails after the reset cycle, where the miter leaves the inputs of the input lists free (a link event in the reset cycle wakes the empty lists of one VC in the mutant), so it is not a proof, and the run took 369 s of processor time. The proofs from reset (M020, M021, M034, M043) start storage without a reset at zero in both copies, and the structural proofs (M014, M019, M027, M039) hold from equal state in both copies, so neither kind covers a power-up state in which the copies differ.
    * - single-VC reach at 512 flits
      - ``make single-vc`` (radix 4 with 512-flit buffers, every VC reserved, 513-cycle credit delay) measures 0.789 of line rate for one VC on this tree (0.785 on an earlier testbench), which is the figure for the 45 whole 9-flit packets that its 413 flits of space hold, against the "about 81%" that the Credit protocol section states. So a single VC does not reach line rate on a 100 m cable while all 12 VCs are reserved, as the specification states. ``make single-vc-rsv1`` runs the same stream with only the measured VC reserved at the next router and 503 shared flits, so the VC has 512 flits of space. The Credit protocol rule (space over the 513-cycle loop) gives 0.998, and 0.982 for the 56 whole 9-flit packets that the space holds. The run measures 0.955, which passes the test's rule of 97% of the whole-packet figure by a small margin. It is 2.7% below that figure, where the run with every VC reserved and the run of the same test at 128 flits (0.246 for 14 packets) meet theirs exactly. We have not found where the difference comes from. The test now prints the credits that the output holds and the flits that the input holds in the window, which tell the credit loop from the router, and that version has run only at 128 flits.
    * - Murphi model times
      - Every configuration has been measured whole with one verifier thread (``make model-...``, ``doc/models.rst``, Results): credit 22 s, order 116 s, order-buf3 145 s, columns 100 s, retag 100 s, remap-drain 103 s, remap-drain-flap 151 s, remap-first 70 s, remap-first-snapshot 79 s, remap-first-snapshot-flap 102 s, remap-until 84 s, remap-until-snapshot 75 s, remap-until-snapshot-flap 115 s and order-remap 151 s of processor time, and later order-epoch-version 86 s, order-epoch 268 s, order-rewrite-bank 101 s and order-rewrite 215 s. ``model-order-rewrite`` took 333 s with link changes, so both bank command configurations run without them. ``model-order-columns-hang`` took 310 s and is cut down to run without link changes (185 s), so link changes in that rejected design are not explored.
    * - Verilator lint of the whole radix-64 build
-     - On commit 668a366, whose RTL is this tree's, it passes with no warning in 28 minutes of wall time with a largest process of 20.4 GB, most of the machine, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI.
+     - On commit 668a366, before the class 0 bank check, it passed with no warning in 28 minutes of wall time with a largest process of 20.4 GB, most of the machine, so CI lints each radix-64 unit alone with Verilator and the whole radix-64 build with slang. ``make lint-r64-full`` runs the whole-build Verilator lint outside CI, and it has not been run on this tree's RTL, which CI lints unit by unit.
    * - RADIX 64 departure network simulation
      - It runs outside CI as ``make test-depart-r64``. CI simulates the same RTL at RADIX 16 and lints and elaborates it at RADIX 64.
    * - radix-16 top-level set, radix-16 tiles, radix-64 control plane
@@ -139,10 +139,12 @@ queue limit and pass with their fixes. Six ``linkdrop`` seeds of the radix-4 swe
 expected a counted drop for a one-flit packet that the router sent whole in
 the cycle after its link fell. The model now allows for what leaves in the
 first two cycles after a fall (``doc/verification.rst``, Link model), and the
-six seeds pass and are kept in ``make sweep-keep``. Outside CI, every radix-64 run, the
-radix-16 set (``make test-top-r16``) and the seed sweep at radix 4 (``make
-sweep-top``, ``doc/verification.rst``, Checker seed sweep) pass on commits
-73ba00b and 668a366, whose RTL is this tree's. Two ``reconfig`` seeds that once showed a
+six seeds pass and are kept in ``make sweep-keep``. Outside CI, every radix-64 run and the
+radix-16 set (``make test-top-r16``) pass on commit abfc5e1, whose RTL is this
+tree's. The seed sweep at radix 4 (``make sweep-top``, ``doc/verification.rst``,
+Checker seed sweep) passed on commit 668a366, before the class 0 bank check,
+and has not been run on this tree's RTL: its one start lost its build to the
+machine's memory beside a layout and was not repeated. Two ``reconfig`` seeds that once showed a
 fault of the reference model are kept as ``make sweep-keep``.
 
 Weaknesses
