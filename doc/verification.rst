@@ -2642,15 +2642,23 @@ CI drops them as What CI runs describes.
      - run
    * - 2 (``taskset -c 0,1``)
      - under 60 minutes
-     - 39.7 minutes (2,379 s), met
-     - commit 9452cbf (this tree's RTL and tests), alone on the machine, 78.7 minutes of processor time
+     - 51.4 minutes (3,085 s), met
+     - commit 8a1de24 (this tree's RTL and tests), with a layout, the gate-level basic test and the radix-64 testbench held to the other six cores (``taskset -c 2-7``) and sharing the memory; processor time not measured
    * - 8
      - under 25 minutes
-     - 13.7 minutes (821 s), met
-     - commit 9452cbf (this tree's RTL and tests), alone on the machine, 88.3 minutes of processor time
+     - 15.4 minutes (925 s), met
+     - commit ab72d2f (this tree's RTL and tests; later commits change documents only), alone on the machine but for the last radix-64 run in its first minutes, 114 minutes of processor time and a largest process of 8.3 GB
 
-Both runs pass 82 top-level runs at RADIX 4 and the link model self-test,
-with ``TOP_XFAIL`` empty, and every row of the mutant table. The two-core run
+Both runs pass 85 top-level runs at RADIX 4 and the link model self-test,
+with ``TOP_XFAIL`` empty, and every row of the mutant table (57 killed, 8
+proved equivalent, 1 waived, 6 removed), and ``make coverage`` passes with
+100.0% of lines (3,042) and 99.7% of branch arms (1,027 of 1,030) over 176
+data files. The two-core run grew from 39.7 minutes and the eight-core run
+from 13.7 minutes on commit 9452cbf, both alone on the machine, with the
+bank check's 15 mutant rows (about 22 minutes of processor time), its three
+top-level tests and its longer proof. The two-core run is within 9 minutes
+of its limit. The RADIX 4 reconfiguration stall stays at 12 cycles (limit
+256). The two-core run
 grew from 32.7 minutes on commit e1f93b5 and the eight-core run from 10.8
 minutes on commit af49619 with the six class 0 order tests (``epoch_mix``
 about a minute and ``epoch_rate`` about 40 s of them), the input port's

@@ -47,7 +47,7 @@ This tree is not a release, because timing is not closed at radix 64: after synt
 ## Measured results
 
 Figures of this tree. The radix-64 top-level figures were measured on
-commit R64COMMIT and the radix-16 ones on commit abfc5e1, both with this
+commit abfc5e1 and the radix-16 ones on commit abfc5e1, both with this
 tree's RTL, the synthesis and gate-level figures on the RTL and scripts of
 commit 2c3a0b8, which are this tree's, the radix-4 figures in this tree's CI
 run (`doc/verification.rst`, CI run time), and the layouts as
@@ -66,11 +66,11 @@ run (`doc/verification.rst`, CI run time), and the layouts as
 | single VC at the 100 m credit round trip | the reach the interface states (about 81%) | 0.789 of line rate at 512 flits (the figure for whole 9-flit packets); 0.053 at 128 flits | `make single-vc`, `make test-top` (single_vc) |
 | single VC at the 100 m round trip, only that VC reserved at the next router | 512 flits over the 513-cycle loop (0.998), 0.982 for whole 9-flit packets | 0.955 at 512 flits (known issue) | `make single-vc-rsv1` |
 | switch starvation bound | stated | row-pool head at most 524, 576 and 680 cycles ready to go at radix 4, 16 and 64, proved at TILE_DIM 2 on this tree's allocator RTL; a column request waits at most 1 cycle at radix 4 and 8 at radix 16 (k-induction) | `make formal-long`, `make formal-column-age`, `make test-switch` |
-| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,020 of 3,020) and 99.7% of branch arms (1,023 of 1,026) over the 172 data files of this tree's unit and radix-4 top-level runs (eight-core CI run of commit 9452cbf); every count checked against its run's length; every one of the 87 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
+| coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,042 of 3,042) and 99.7% of branch arms (1,027 of 1,030) over the 176 data files of this tree's unit and radix-4 top-level runs (two-core CI run of commit 8a1de24); every count checked against its run's length; every one of the 103 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on this tree: input port −323 / +7, tile −163 / +13 and output port −100 / +13 (each after its attempts, `doc/known_issues.rst`); departure network +526 / +14, control plane +610 / +1, reconfiguration controller +292 / +14, per-output route counts +554 / +14, broadcast unit +1,235 / +48; top level with every unit as a black box +460 / −3, where the hold miss is the removal check of a reset release flop at a unit pin, before layout adds wire (`doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
-| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 57 rows, all run in CI on this tree: 43 killed by their tests, 8 proved equivalent, 1 waived (M001), 5 removed with their faults carried by M049 to M053, none survived | `make mutants-ci` (in CI) |
+| mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 72 rows, all run in CI on this tree: 57 killed by their tests, 8 proved equivalent, 1 waived (M001), 6 removed with their faults carried by M049 to M053 and M070, none survived | `make mutants-ci` (in CI) |
 | layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. Every part of every unit, the reconfiguration controller and the broadcast unit (laid out whole) and the departure network's glue with its 16 port counters as macros are clean at both corners on this tree's RTL, 21 layouts in all; the least setup margin is +8 ps (the output port's allocator) and the least hold margin +11 ps (the control plane's counter bank). The control plane's glue was attempted once and stopped in global routing with overflow over its macros, and the glue of the output port, tile, input port and list manager and the router itself have no layout (`doc/known_issues.rst`, `doc/timing.rst`, Layout results). No ECO or metal change was made | `make pnr-<part>`, `make pnr-rvr_depart_glue`, `syn/report.sh --pnr` |
-| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 13.7 minutes; 2 cores (`taskset -c 0,1`): 39.7 minutes; both on commit 9452cbf, each alone on the machine | `.ci/run` |
+| `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 15.4 minutes on commit ab72d2f, alone but for one radix-64 simulation in its first minutes; 2 cores (`taskset -c 0,1`): 51.4 minutes on commit 8a1de24, beside other jobs held to the other six cores | `.ci/run` |
 
 ## Contents
 
@@ -113,13 +113,13 @@ last result.
 | target | what | time | last result |
 |---|---|---|---|
 | `make formal-long` | row-pool head bound of the tile allocator (abc pdr, TILE_DIM 2) | 21 to 38 minutes of one core | proved on commit e375294, whose allocator RTL and harness are this tree's, in 29 minutes beside other jobs |
-| `make formal-inport_order-cover_turn` | cover of a class 0 decision whose route version has gone a whole turn and reads equal again (259 steps) | 6 to 7 minutes of one core | reached in step 259 on this tree's ordering unit and harness, in 7 minutes of wall clock beside a Verilator build (6 minutes alone), 0.24 GB |
+| `make formal-inport_order-cover_turn` | cover of a class 0 decision whose route version has gone a whole turn and reads equal again (259 steps) | 7 to 10 minutes of one core | reached in step 259 on this tree's ordering unit and harness (commit c16ec79), in 7 minutes 10 s of wall clock beside other jobs |
 | `make test-top-r16` | the radix-16 top-level set: the figure runs, random traffic, the port-count tests, the role tests, `remap_walk` and the class 0 order and epoch rate tests across banks | 21 minutes of wall time for the build and the runs at three jobs, beside syntheses, a layout and gate-level runs | pass on commit abfc5e1 (this tree's RTL): 26 runs and `make latency` (12 cycles), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as `DROP_DISABLED`, `epoch_rate` 1.000 in all 12 streams |
 | `make -j2 sweep-top` | seed sweep at radix 4 of `random`, `backpressure`, `linkdrop`, `reconfig`, `role_change_load` and `drop_disabled` (`SWEEP_TESTS`, `SWEEP_SEEDS`, seeds 2 to 101 unless given); `make sweep-keep` repeats the seeds that once failed | about 7.5 s of processor time per run, 60 minutes of wall time for the 600 runs with the build beside other jobs | not run on this tree's RTL: its one start on commit abfc5e1 lost its build to the kernel's memory limit beside a layout and the radix-64 build, and was not repeated. On commit 668a366, before the bank check: 600 of 600 runs pass, `make sweep-keep` passes, and `epoch_mix`, `bank_reuse`, `bank_reuse_early`, `vc_class_mix`, `column_held`, `reset_link_up`, `misroute_dest`, `version_wrap`, `version_wrap4`, `linkdrop_window`, `c0_session` and `session_flap` pass on seeds 2 to 11 (120 runs). `make -j3 sweep-keep sweep-top` built the sweep binary twice at once and one build failed, so the two are run one after the other |
 | `make test-switch-r16` | the tiles at radix 16 | build about 14 minutes and run about 3 minutes of processor time | pass on commit 82f1578, whose tile RTL is this tree's |
 | `make test-ctrl-r64` | the control plane at radix 64 | about 5 minutes of processor time | pass on commit 82f1578, whose control plane RTL is this tree's, 49,029 checks |
 | `make test-depart-r64` | departure network at radix 64 | build about 9 minutes | pass on commit 82f1578, whose departure network RTL is this tree's |
-| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build 28.0 minutes of wall time (4.2 GB) with `basic`, 13 runs 31 minutes at four jobs and `latency-r64` after them, beside syntheses and gate-level runs | pass on commit 73ba00b (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check` and `drop_disabled` |
+| `make top-r64`, `latency-r64`, `throughput`, `adaptive-r64`, `reconfig-r64` | radix-64 top level | build about 38 minutes of wall time, 15 runs about 70 minutes at two jobs and `latency-r64` after them, beside syntheses, a layout and CI runs (28.0 minutes at 4.2 GB and 31 minutes at four jobs on commit 73ba00b) | pass on commit abfc5e1 (this tree's RTL): the figures above and `basic`, `random`, `backpressure`, `errors`, `linkdrop`, `reset`, `role_change_load`, `c0_session`, `epoch_present`, `peer_check`, `drop_disabled` and `epoch_rate` (all 12 streams at one flit per cycle) |
 | `make lint-r64-full` | Verilator lint of the whole radix-64 build | 28 minutes of wall time, with a largest process of 20.4 GB | no warning on commit 668a366, before the bank check; not run on this tree's RTL, because at 20.4 GB it cannot share the machine (`make lint-r64` runs every radix-64 unit alone in CI) |
 
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
@@ -135,7 +135,7 @@ million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. On this tree's netlist its basic test passes
 (`make gates-top`) and so does its start from X (`make gates-reset`). The radix-4, 16 and 64 testbenches are built hierarchically
 (`dv/top/rvr_hier.vlt`), with each port and tile module compiled once. The
-radix-64 build took 28.0 minutes on this tree on a shared machine (4.2 GB in
+radix-64 build took 28.0 minutes on commit 73ba00b on a shared machine (4.2 GB in
 its largest process), and its 15 runs take about 110 minutes of
 processor time, which does not fit in CI. The test plan and results are in
 `doc/verification.rst`, and `doc/known_issues.rst` lists what is open.
