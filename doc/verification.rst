@@ -1508,6 +1508,14 @@ changes, and the rest on earlier trees, as each says.
      - the input port -323 / +7 ps (539,025 cells), every other unit and the top level as on commit 380b58d, the route lookup alone +234 / +14 ps (64,773 cells) (``doc/timing.rst``)
    * - ``make gates-synth`` and ``make gates-reset`` on commit 2c3a0b8
      - the radix-4 netlist of 1,482,065 instances of 511 types, each with a model, in 38 minutes at 5.3 GB; ``gates-reset`` PASS after 6 rounds, every control output known in reset and 64 cycles after, in 46 minutes at 3.3 GB
+   * - the RADIX 64 set on commit abfc5e1, this tree's RTL: ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check``, ``drop_disabled``, ``reconfig``, ``adaptive`` and ``epoch_rate``, ``make throughput`` and ``make latency-r64``, without coverage
+     - every run passes with the figures of commit 73ba00b: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest stall 1 cycle with 57,172 packets and 3 counted as ``DROP_DISABLED``. ``epoch_rate`` runs all 12 streams at one flit per cycle. The build took about 38 minutes and the runs about 70 at two jobs, beside a layout, the gate-level basic test and a CI run; one start of the runs lost its job wrapper to the machine's memory and the build went on
+   * - ``make gates-top`` on the netlist of commit 2c3a0b8
+     - PASS, 96 of 96 packets in 5,015 cycles, zero-load latency 12 cycles; unit libraries 95 minutes at 5.5 GB, top-level build 207 s at 2.6 GB, run 32 s. Its first start was stopped by the kernel for memory and it was started again
+   * - ``make pnr-rvr_route`` on commit 2c3a0b8
+     - clean: 36,920 cells and 8 macros, setup +60 / hold +60 ps at the slow corner and +921 / +17 ps at the fast one, no DRC, no unrouted net. The first run was stopped by the kernel in detailed routing, and the second went on from global routing in 68 minutes at 12.2 GB
+   * - ``make -j3 sweep-top`` on commit abfc5e1
+     - not run to a result: the kernel stopped its build for memory beside a layout and the radix-64 build, and the sweep was not started again. The sweep figures of this document are those of commit 668a366, before the bank check
    * - ``make pnr-rvr_inport_order_vc`` on commit 2c3a0b8
      - clean: 4,298 cells, setup +509 / hold +47 ps at the slow corner and +1,107 / +20 ps at the fast one, no DRC, no unrouted net, 8.4 minutes at 1.9 GB
    * - the RADIX 64 set on commit 73ba00b, this tree's RTL: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, four at a time beside syntheses and gate-level runs
