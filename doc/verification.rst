@@ -1518,15 +1518,15 @@ changes, and the rest on earlier trees, as each says.
      - not run to a result: the kernel stopped its build for memory beside a layout and the radix-64 build, and the sweep was not started again. The sweep figures of this document are those of commit 668a366, before the bank check
    * - ``make pnr-rvr_inport_order_vc`` on commit 2c3a0b8
      - clean: 4,298 cells, setup +509 / hold +47 ps at the slow corner and +1,107 / +20 ps at the fast one, no DRC, no unrouted net, 8.4 minutes at 1.9 GB
-   * - the RADIX 64 set on commit 73ba00b, this tree's RTL: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, four at a time beside syntheses and gate-level runs
+   * - the RADIX 64 set on commit 73ba00b, before the bank check: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, four at a time beside syntheses and gate-level runs
      - every run passes with the figures of commit 82f1578: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles. The build with ``basic`` took 28.0 minutes of wall time at 4.2 GB, the other 13 runs 31 minutes at four jobs and ``latency-r64`` 7.5 minutes, 110 minutes of processor time for the runs
-   * - ``make -j4 test-top-r16`` and ``make latency`` on commit 668a366, this tree's RTL, without coverage
+   * - ``make -j4 test-top-r16`` and ``make latency`` on commit 668a366, before the bank check, without coverage
      - pass. ``test-top-r16`` 22 runs in 18.4 minutes with the build (2.3 GB), ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal) and minimal adaptive 50.0%, ``reconfig`` longest stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED`` (5 cycles and 13,483 packets on commit 82f1578). ``bank_epoch_order``, ``bank_rewrite_order``, ``restamp_order``, ``own_id_order`` and ``epoch_mix`` pass at RADIX 16
    * - ``make -j2 -k model`` on commit 668a366, and ``make model-order-buf3`` and ``make model-order`` on commit 3fe63da
      - on commit 668a366 every run gave its expected outcome but ``model-order-buf3``, which stopped on a read of the undefined epoch of a queued arrival: with header epochs off the arrival queue still copied the field. Commit 3fe63da copies it only with header epochs on, and there ``model-order-buf3`` passes after 505,422 states and ``model-order`` after 161,351, as in Results of ``doc/models.rst``. The other runs are not repeated on 3fe63da. The change alters nothing with header epochs on, and a run with them off that passed never reached the copy, which would have stopped it the same way
    * - ``make lint-r64-full`` on commit 668a366
      - no warning, 28 minutes of wall time with a largest process of 20.4 GB beside other jobs
-   * - ``make single-vc`` and ``make single-vc-rsv1`` on commit 668a366, this tree's RTL (RADIX 4 with 512-flit buffers)
+   * - ``make single-vc`` and ``make single-vc-rsv1`` on commit 668a366, before the bank check (RADIX 4 with 512-flit buffers)
      - pass, with the figures of commit 82f1578: 0.789 of line rate with every VC reserved (0.789 expected for 45 whole 9-flit packets) and 0.955 with only the measured VC reserved (0.982 expected for 56 whole packets). Build and both runs 15.3 minutes, 4.4 GB
    * - the class 0 segment checker (``rvr_inport_segment_chk``) and the input port case ``c0_bank_step`` on the bank, bank state and ``OWN_ID`` step rules: ``make test-inport``, ``make lint-r4``, ``make mutant-M054`` to ``make mutant-M057``, and ``top-run-r4-basic`` and ``top-run-r4-bank_reuse`` with ``TOP_SEED=3``
      - pass. ``test-inport`` 28 runs in 28 s of wall time after a build of 74 s (2.9 GB), ``c0_bank_step`` 8 headers held behind another route state and 10 let in beside their own, in 3,067 cycles. On a copy of ``rtl/`` with the ordering unit and its wiring as they were before the step rules, ``c0_bank_step`` fails: ``a_c0_step`` fires 18 times, and the testbench sees a header enter beside another route state in every phase in which the two states differ. ``lint-r4`` has no warnings (no RTL file changed). M054 to M057 are killed (``doc/mutants.rst``, Class 0 step lines). ``basic`` passes with a latency of 12 cycles, after a build of 9.6 minutes (1.5 GB) beside other jobs, and ``bank_reuse`` passes (it stays in ``TOP_XFAIL``) with 3,994 headers, 2,149 of them routed with bank 0 and 1,845 with bank 1, and no assertion fires. The other top-level tests, RADIX 16 and 64, ``make coverage`` and the rest of ``make mutants-ci`` were not run
@@ -2437,12 +2437,12 @@ testbench's error limit, the others by an assertion of the unit checker).
      - proved by abc pdr in 29 minutes of wall clock (1,745 s) on commit e375294, whose allocator RTL and harness are this tree's (the row allocator in its layout parts), beside other jobs. It took 38 minutes on the RTL before the split and 41 on the tile's third attempt
    * - ``make formal-inport_order-cover_turn``
      - the cover of a class 0 decision whose route version has gone a whole turn and reads equal again. It needs 259 steps, and ``formal-inport_order-prove`` and ``-cover`` stay in CI
-     - 6 to 7 minutes of one core
-     - reached in step 259 on this tree's ordering unit and harness, in 7 minutes of wall clock beside a Verilator build (6 minutes alone), 0.24 GB
+     - 7 to 10 minutes of one core
+     - reached in step 259 on this tree's ordering unit and harness (commit c16ec79), in 7 minutes 10 s of wall clock beside other jobs
    * - ``make test-top-r16``
      - the RADIX 16 top-level set (``TOP_R16_TESTS`` and the throughput figure). Every one of these tests runs at RADIX 4 in CI
      - build about 14 minutes and runs about 15 minutes of processor time
-     - pass on commit 668a366 (this tree's RTL): 22 runs and ``make latency`` (12 cycles, 240 packets), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``
+     - pass on commit abfc5e1 (this tree's RTL): 26 runs and ``make latency`` (12 cycles, 240 packets), throughput 94.25%, UGAL 100.9% with minimal adaptive 50.0%, reconfiguration stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``, the class 0 epoch tests as in Results
    * - ``make -j2 sweep-top``
      - seed sweep of the stressing top-level tests at RADIX 4 (Checker seed sweep)
      - about 7.5 s of processor time per run, 11 s for ``reconfig``
@@ -2466,7 +2466,7 @@ testbench's error limit, the others by an assertion of the unit checker).
    * - ``make lint-r64-full``
      - Verilator lint of the whole RADIX 64 build. CI lints its top level with slang and each unit with Verilator
      - 28 minutes of wall time at 20.4 GB
-     - no warning on commit 668a366 (this tree's RTL), with a largest process of 20.4 GB
+     - no warning on commit 668a366, before the bank check, not run on this tree, with a largest process of 20.4 GB
 
 The pieces below were measured alone with ``/usr/bin/time -v`` on a shared
 machine that was heavily loaded, so only processor time (user plus system) is
@@ -2761,7 +2761,7 @@ sweep-keep`` repeats the seeds that once failed (``SWEEP_KEEP_RECONFIG`` and
    * - tests
      - seeds
      - result
-   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 668a366 (this tree's RTL)
+   * - ``random``, ``backpressure``, ``linkdrop``, ``reconfig``, ``role_change_load``, ``drop_disabled``, RADIX 4, commit 668a366, before the bank check
      - 2 to 101
      - all 600 pass, and no checker assertion fires (``make -j2 sweep-top``, 60.0 minutes of wall time with the build beside syntheses and other runs, 1.7 GB). ``make sweep-keep`` passes its 8 seeds
    * - ``epoch_mix``, ``bank_reuse``, ``bank_reuse_early``, ``vc_class_mix``, ``column_held``, ``reset_link_up``, ``misroute_dest``, ``version_wrap``, ``version_wrap4``, ``linkdrop_window``, ``c0_session``, ``session_flap``, the same build
