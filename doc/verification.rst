@@ -1161,6 +1161,9 @@ follow from bit 8 staying set. The copy's RTL was opened only to plant the fault
    :header-rows: 1
    :widths: 16 30 30 24
 
+   * - ``c0_bank_free``
+     - 1
+     - class 0 headers of one VC from a local input with the real route lookup's bank check. Group 0 has the same exit in both banks and a moved group another port in bank 1. Alternating epochs to group 0 must keep one tag and fill the row lane at one flit per cycle at 1 and 9 flits. A moved packet of bank 1 must wait for the departure of one of bank 0. A bank-free decision and a drop of bank 0 between two bank-bound decisions of bank 1 keep the segment, and a bank-bound one of bank 0 after them steps and waits. A bank-free decision of bank 1 after a bank-bound one of bank 0 keeps the binding, so a bank-bound one of bank 1 steps and waits. A version step starts an unbound segment that the next bank-bound decision binds, and a segment stepped by a bank-bound decision is bound by it. With bank 1 open a header of epoch 1 is re-stamped and bank-bound. Each decision's tag, bank and same bit are checked
    * - file
      - line in the design
      - line in the copy
