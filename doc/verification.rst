@@ -1133,6 +1133,9 @@ queue even without ``rvr_inport_lane_chk``.
    * - ``c0_bank_step``
      - 1
      - class 0 headers of VC 6 toward one output, in nine phases. In each, X is in the switch with its departure notice held when Y is routed, and Y must stay out exactly when the two differ in route state: epochs 0 and 1 in either order, bank 1 opened in Y's first route cycle, a cycle before it or a cycle after it (then Y goes in and the next header waits), bank 1 opened and closed again between them, and ``OWN_ID`` changed in Y's first route cycle or a cycle before it. X's notice is then let through alone and a second header must follow Y in Y's state. 24 headers with the epoch changing every second one close the case. The testbench takes a header's route state from the pins and the cycle after them, and checks on the row bus that no class 0 packet of the VC enters while an older one of another state is in the switch. Prints the headers held and the headers let in beside their own state
+   * - ``c0_bank_free``
+     - 1
+     - class 0 headers of one VC from a local input with the real route lookup's bank check. Group 0 has the same exit in both banks and a moved group another port in bank 1. Alternating epochs to group 0 must keep one tag and fill the row lane at one flit per cycle at 1 and 9 flits. A moved packet of bank 1 must wait for the departure of one of bank 0. A bank-free decision and a drop of bank 0 between two bank-bound decisions of bank 1 keep the segment, and a bank-bound one of bank 0 after them steps and waits. A bank-free decision of bank 1 after a bank-bound one of bank 0 keeps the binding, so a bank-bound one of bank 1 steps and waits. A version step starts an unbound segment that the next bank-bound decision binds, and a segment stepped by a bank-bound decision is bound by it. With bank 1 open a header of epoch 1 is re-stamped and bank-bound. Each decision's tag, bank and same bit are checked
 
 Faults for the role tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1161,9 +1164,6 @@ follow from bit 8 staying set. The copy's RTL was opened only to plant the fault
    :header-rows: 1
    :widths: 16 30 30 24
 
-   * - ``c0_bank_free``
-     - 1
-     - class 0 headers of one VC from a local input with the real route lookup's bank check. Group 0 has the same exit in both banks and a moved group another port in bank 1. Alternating epochs to group 0 must keep one tag and fill the row lane at one flit per cycle at 1 and 9 flits. A moved packet of bank 1 must wait for the departure of one of bank 0. A bank-free decision and a drop of bank 0 between two bank-bound decisions of bank 1 keep the segment, and a bank-bound one of bank 0 after them steps and waits. A bank-free decision of bank 1 after a bank-bound one of bank 0 keeps the binding, so a bank-bound one of bank 1 steps and waits. A version step starts an unbound segment that the next bank-bound decision binds, and a segment stepped by a bank-bound decision is bound by it. With bank 1 open a header of epoch 1 is re-stamped and bank-bound. Each decision's tag, bank and same bit are checked
    * - file
      - line in the design
      - line in the copy
