@@ -2,8 +2,8 @@
 # synthesis run, so make synth takes each unit of SYNTH_UNITS alone at the product
 # sizes (radix 64, 512-flit buffers) and then the top level with those units as black
 # boxes, timed against the Liberty models that the unit runs write. make synth-parts
-# runs the sub-blocks of SYNTH_PARTS alone. make pnr lays out each block of PNR_UNITS
-# at radix 16 with 128-flit buffers. All read syn/config.mk and syn/constraint.sdc, and
+# runs the sub-blocks of SYNTH_PARTS alone. make pnr lays out every unit at radix 16
+# with 128-flit buffers, whole or as parts and glue. All read syn/config.mk and syn/constraint.sdc, and
 # results go to $(BUILD)/syn/<variant>.
 
 SYN_WORK = $(abspath $(BUILD))/syn
@@ -45,8 +45,12 @@ SYN_FLOW_rvr_router := SYNTH_BLACKBOXES="$(SYNTH_UNITS)"
 SYN_MODELS = $(foreach u,$(SYNTH_UNITS),$(SYN_WORK)/results/asap7/$(u)/r64/$(u)_$(1).lib)
 
 
-# Smallest first, as the layouts run one at a time.
-PNR_UNITS ?= rvr_reconf rvr_route_bcast rvr_depart rvr_outport rvr_ctrl rvr_inport rvr_tile
+# make pnr lays out the units of at most 40,000 cells whole (PNR_WHOLE), and each larger
+# unit (PNR_SPLIT_UNITS) as its parts, each laid out as a macro, and its glue, which is
+# the rest of the unit laid out with those macros placed in it. Smallest first, as the
+# layouts run one at a time.
+PNR_WHOLE ?= rvr_route_bcast rvr_reconf
+PNR_SPLIT_UNITS ?= rvr_depart rvr_ctrl rvr_tile rvr_outport rvr_inport
 PNR_PARAMS_rvr_router = RADIX 16 BUF_FLITS 128
 PNR_PARAMS_rvr_inport = RADIX 16 BUF_FLITS 128
 PNR_PARAMS_rvr_ctrl = RADIX 16 BUF_FLITS 128
@@ -58,8 +62,8 @@ $(foreach u,rvr_tile rvr_outport rvr_depart rvr_route_bcast rvr_reconf,\
 # gives the module. The tile's row pools and the output port's column pools are both
 # rvr_pool, with the sideband of each unit and no bypass in either.
 PNR_PARTS ?= rvr_inport_list_c123 rvr_inport_list_c0 rvr_inport_fence rvr_depart_port \
-  rvr_inport_order_vc rvr_inport_credit rvr_ctrl_cnt_bank rvr_tile_alloc_columns \
-  rvr_outport_vcstate_credit rvr_tile_alloc_pool rvr_inport_ingress rvr_ctrl_ports \
+  rvr_inport_order_vc rvr_inport_credit rvr_outport_credit rvr_outport_vcstate rvr_ctrl_cnt_bank \
+  rvr_tile_alloc_columns rvr_tile_alloc_pool rvr_inport_ingress rvr_ctrl_ports \
   rvr_pool_row rvr_inport_buf rvr_ctrl_stats rvr_pool_column rvr_outport_vcalloc rvr_route
 PNR_DESIGN_rvr_pool_row = rvr_pool
 PNR_DESIGN_rvr_pool_column = rvr_pool
@@ -95,13 +99,10 @@ PNR_DESIGN_rvr_inport_list_c123 = rvr_inport_list
 PNR_PARAMS_rvr_inport_list_c0 = RADIX 16 BUF_FLITS 128 ORDERED 1
 PNR_PARAMS_rvr_inport_list_c123 = RADIX 16 BUF_FLITS 128 ORDERED 0
 
-# The output port's VC state and credit unit form one part, cut out of rvr_outport with
-# the port's own wiring (syn/part.tcl), and the VC allocator is a part of its own. The
-# allocator sends them registers only, and takes back the per-queue view, a few gate
-# levels after registers.
-PNR_DESIGN_rvr_outport_vcstate_credit = rvr_outport
-PNR_PARAMS_rvr_outport_vcstate_credit = RADIX 16
-PNR_FLOW_rvr_outport_vcstate_credit = SYNTH_HIERARCHICAL=0 RVR_PART_CELLS="u_vcstate u_credit"
+# The output port's VC state and credit unit are parts of their own. The credit unit
+# has no parameter.
+PNR_PARAMS_rvr_outport_vcstate = TILE_DIM 4
+PNR_PARAMS_rvr_outport_credit =
 
 # Parts that are over 40,000 cells even alone. Their RTL must be split before they
 # can be laid out, so make pnr-<part> refuses them and make pnr-parts fails on them.
@@ -139,6 +140,9 @@ pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 # glue's command-line settings (SYNTH_BLACKBOXES among them) on to the block's run.
 PNR_MACROS_rvr_depart_glue = rvr_depart_port
 PNR_MACROS_rvr_ctrl_glue = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
+PNR_MACROS_rvr_tile_glue = rvr_pool_row rvr_tile_alloc_pool rvr_tile_alloc_columns
+PNR_MACROS_rvr_outport_glue = rvr_pool_column rvr_outport_vcalloc rvr_outport_vcstate \
+  rvr_outport_credit
 PNR_HIER := $(foreach g,$(PNR_GLUE),$(if $(PNR_MACROS_$(g)),$(g)))
 PNR_MACRO_RUNS := $(sort $(foreach g,$(PNR_HIER),$(PNR_MACROS_$(g))))
 $(foreach m,$(PNR_MACRO_RUNS),$(eval PNR_FLOW_$(m) += RVR_LAYOUT=macro))
@@ -210,8 +214,12 @@ synth-$(SYNTH_TOP): flow-home
 	  RUN_LOG_NAME_STEM=1_3_timing RVR_UNITS="$(SYNTH_UNITS)" \
 	  RVR_MODELS_WC="$(call SYN_MODELS,WC)" RVR_MODELS_BC="$(call SYN_MODELS,BC)"
 
-pnr: $(PNR_UNITS:%=pnr-%)
-	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_UNITS)
+# Every layout is attempted, and the report then fails on any that is missing or not
+# clean, as does make when a run fails.
+PNR_RUNS = $(PNR_WHOLE) $(foreach u,$(PNR_SPLIT_UNITS),$(PNR_MACROS_$(u)_glue) $(u)_glue)
+pnr: flow-home
+	status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS:%=pnr-%) || status=1; \
+	  syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_RUNS) || status=1; exit $$status
 
 # The report covers every part and glue, so it fails until each has a layout.
 pnr-parts: $(addprefix pnr-,$(filter-out $(PNR_SPLIT),$(PNR_PARTS)) $(PNR_HIER))
@@ -228,7 +236,7 @@ pnr-synth-parts: $(PNR_PARTS:%=pnr-synth-%) $(PNR_GLUE:%=pnr-synth-%)
 # Two pattern rules with one recipe, because a grouped pattern rule would give
 # pnr-synth-<glue> the macro runs that only the layout of the glue depends on.
 define pnr_recipe
-@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
+@test "$(origin PNR_PARAMS_$*)" != undefined || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
 @test "$@" != "pnr-$*" -o -z "$(filter-out $(PNR_HIER),$(filter $*,$(PNR_GLUE)))" || \
 	  { echo "pnr: $* keeps its parts as black boxes, and has no layout until PNR_MACROS_$* names their macro runs"; exit 1; }
 @test "$@" != "pnr-$*" -o -z "$(filter $*,$(PNR_SPLIT))" || \
