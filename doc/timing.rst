@@ -1434,8 +1434,8 @@ network's glue were counted on this tree (commits 82f1578 and 6816d15, from
 the synthesis of their layouts). The column pool, the output port's
 allocator and the input buffer were counted on commit 772ece0 or later
 commits before their RTL of this tree, and so were the glue of the control
-plane, output port, tile, input port and list manager, which were not
-synthesized again. Cells are the standard cells of the flat Yosys netlist, without
+plane, output port and tile, which were not synthesized again. The input
+port's glue was counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1588,16 +1588,10 @@ hierarchy.
      - 2,700
      - 0
      - ``make pnr-synth-rvr_inport_fence``
-   * - ``rvr_inport_lists_glue``
-     - ``rvr_inport``
-     - 1
-     - 26,158
-     - 0
-     - ``make pnr-synth-rvr_inport_lists_glue``
    * - ``rvr_inport_glue``
      - ``rvr_inport``
      - 1
-     - 11,954
+     - 37,313
      - 3
      - ``make pnr-synth-rvr_inport_glue``
 
@@ -1618,9 +1612,7 @@ The glue of each unit holds these modules besides the unit's own logic.
    * - ``rvr_tile_glue``
      - ``rvr_tile_alloc``, which only wires its parts, and the row bus match and sideband, the row credit and launch registers and the column channel registers with their flit selects, all in ``rvr_tile``
    * - ``rvr_inport_glue``
-     - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq``, ``rvr_inport_order`` without its 12 VC modules and the descriptor store (``rvr_rf_1r1w``, 3 macros)
-   * - ``rvr_inport_lists_glue``
-     - the arbiter (``rvr_arb``), besides the list manager's own selects, links, descriptor read, class 0 and session fences and row credits
+     - ``rvr_inport_session``, ``rvr_inport_hint``, ``rvr_inport_reroute``, the two ``rvr_inport_evtq``, ``rvr_inport_order`` without its 12 VC modules, ``rvr_inport_lists`` without its 60 lists and 12 fences, with its arbiter (``rvr_arb``), and the descriptor store (``rvr_rf_1r1w``, 3 macros)
 
 The counters of the control plane (``rvr_ctrl_counters``) have 38,363 cells
 and 4 macros as one block (``make pnr-synth-rvr_ctrl_counters``), which is
@@ -1636,17 +1628,34 @@ and the remap fence of each class 0 list (the fence flag, fence VC and 64-bit
 target of its head and second packet, and the compare with the gone count) is
 an instance of ``rvr_inport_fence``. The manager keeps the arbiter, the
 one-hot selects of the granted list, the packet links, the descriptor read,
-the class 0 and session fences and the row credits. Because it contains its
-lists and fences, it is a glue of its own (``rvr_inport_lists_glue``, with
-both modules as black boxes), and the input port's glue keeps
-``rvr_inport_lists`` as one black box. The lists, the fences, the manager's
-glue and the input port's glue together are therefore the whole input port.
+the class 0 and session fences and the row credits. This logic is
+synthesized into the input port's glue, whose boxes are the lists and fences
+themselves, so the parts and that one glue are the whole input port. A glue
+of the manager's own, placed as a macro inside the input port's glue, would
+need more routing layers than the two that a glue has over its macros.
 
-The two kinds of list are one module with two parameter sets, which
-``syn/blackbox.tcl`` refuses for a black box, because one model or abstract
-would stand for both. The manager's glue run names ``rvr_inport_list`` in
-``RVR_BOX_KINDS``, which lets its boxes differ. Its cell count holds, but a
-layout of it needs the two kinds under names of their own first.
+The two kinds of list are one module with two parameter sets, but each is a
+macro with its own LEF master and timing models, so each needs a module name
+of its own. Their runs (``rvr_inport_list_c0``, ``rvr_inport_list_c123``)
+read a stub of that name, ``syn/rvr_inport_list_c0.v`` or
+``syn/rvr_inport_list_c123.v``, which holds one list of its kind and no
+ports. After elaboration, ``syn/kind.tcl`` gives the list's module the stub's
+name and makes it the top, so the netlist, the layout and the abstract carry
+the kind's name.
+
+The input port's glue cannot take the lists as slang black boxes. slang gives
+a black box the ports of the first instance it meets and cuts the ports of
+every other instance to those widths. A class 0 list takes all 16 link
+states and the credit flags of all 4 columns (16, 4 and 4 bits), where a list
+of classes 1 to 3 takes those of its own column (4, 1 and 1 bits), so the
+class 0 lists lost their upper bits. The earlier glue of the manager on its
+own was synthesized that way. The glue run therefore elaborates the lists in
+full, and ``syn/blackbox.tcl`` reads the design a second time with the list
+module boxed, only to learn each instance's ``ORDERED``. Each elaborated list
+then becomes a box of its kind, named as in ``RVR_BOX_KINDS``, with the ports
+of its own instance and no parameters. The run stops on a list whose
+``ORDERED`` names no kind. Every other box still stops the run when its
+instances differ.
 
 A fence has no path from an input to an output. Its inputs end at its own
 registers and its one output is the registered hold flag, so no path
@@ -1669,10 +1678,12 @@ The same harness with the fence's release inverted in the new copy failed in
 its third cycle (ABC ``bmc3``), so the miter does see the fence.
 A list of class 0 synthesizes to 1,739 cells and a list of classes 1 to 3 to
 1,682 (``make pnr-synth-rvr_inport_list_c0`` and ``make
-pnr-synth-rvr_inport_list_c123``, run with the same parameters on the
-command line before the parts were named in ``syn/flow.mk``), so the 60 lists
-come to 101,604 cells. The 12 fences come to 32,400 cells and the manager's
-glue to 26,158.
+pnr-synth-rvr_inport_list_c123``), so the 60 lists come to 101,604 cells.
+The 12 fences come to 32,400 cells. On this tree the input port's glue with
+the lists and fences as boxes has 37,313 cells. The earlier pair of glues had
+12,084 (the input port's) and 26,497 (the manager's, with the cut ports),
+38,581 together (``make pnr-synth-rvr_inport_glue`` and ``make
+pnr-synth-rvr_inport_lists_glue`` on commit 12896ed).
 
 The ordering unit of the input port (``rvr_inport_order``, 41,525 cells in
 one piece) is split by VC. The segment, the route version and bank of the
@@ -1756,9 +1767,9 @@ them.
    ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
    ``rvr_route``. Layout results gives the state of each.
 #. The glue of each unit, with its parts placed as macros (see Glue with its
-   parts as macros), the list manager's glue before the input port's. The
-   glue of the departure network and of the control plane are set up, and
-   ``make pnr-<unit>_glue`` refuses the others.
+   parts as macros). The glue of the departure network, the control plane
+   and the input port are set up, and ``make pnr-<unit>_glue`` refuses the
+   others.
 
 The output port's VC allocation is laid out in two parts. The allocator
 (``rvr_outport_vcalloc``) holds the requests, the arbiters, the winner

@@ -89,11 +89,12 @@ $(foreach p,rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_lists
 
 # The list manager's lists are parts of their own, one run for the 12 ordered lists of
 # class 0 and one for the 48 lists of classes 1 to 3, and so are its 12 remap fences.
-# The rest of the manager is a glue of its own (rvr_inport_lists_glue).
-PNR_DESIGN_rvr_inport_list_c0 = rvr_inport_list
-PNR_DESIGN_rvr_inport_list_c123 = rvr_inport_list
-PNR_PARAMS_rvr_inport_list_c0 = RADIX 16 BUF_FLITS 128 ORDERED 1
-PNR_PARAMS_rvr_inport_list_c123 = RADIX 16 BUF_FLITS 128 ORDERED 0
+# The two kinds are one module, but each is a macro with its own LEF master and models,
+# so each run reads a stub of its kind's name with one list of that kind
+# (syn/rvr_inport_list_<kind>.v), and the list takes the stub's name (syn/kind.tcl).
+$(foreach k,c0 c123,\
+  $(eval PNR_PARAMS_rvr_inport_list_$(k) = RADIX 16 BUF_FLITS 128)\
+  $(eval PNR_FLOW_rvr_inport_list_$(k) = RVR_STUB=$(abspath syn/rvr_inport_list_$(k).v)))
 
 # The output port's VC state and credit unit form one part, cut out of rvr_outport with
 # the port's own wiring (syn/part.tcl), and the VC allocator is a part of its own. The
@@ -111,23 +112,22 @@ PNR_SPLIT ?=
 # the glue together are the unit. It is synthesized flat, because the flow cannot weigh
 # a black box when it decides which hierarchy to keep. A layout of it needs an abstract
 # of every part, so only a glue that names its part runs in PNR_MACROS_<glue> has one.
-PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inport_glue \
-  rvr_inport_lists_glue
+PNR_GLUE ?= rvr_depart_glue rvr_ctrl_glue rvr_outport_glue rvr_tile_glue rvr_inport_glue
 PNR_BOXES_rvr_depart = rvr_depart_port
 PNR_BOXES_rvr_ctrl = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
 PNR_BOXES_rvr_outport = rvr_pool rvr_outport_vcalloc rvr_outport_vcstate rvr_outport_credit
 PNR_BOXES_rvr_tile = rvr_pool rvr_tile_alloc_pool rvr_tile_alloc_columns
 PNR_BOXES_rvr_inport = rvr_inport_buf rvr_inport_ingress rvr_inport_credit rvr_inport_order_vc \
-  rvr_route rvr_inport_lists
-PNR_BOXES_rvr_inport_lists = rvr_inport_list rvr_inport_fence
-$(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport rvr_inport_lists,\
+  rvr_route rvr_inport_fence
+$(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport,\
   $(eval PNR_DESIGN_$(u)_glue = $(u))\
   $(eval PNR_PARAMS_$(u)_glue = $(PNR_PARAMS_$(u)))\
   $(eval PNR_FLOW_$(u)_glue = SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="$(PNR_BOXES_$(u))"))
-# The two kinds of list are one module, so the manager's glue lets its boxes differ
-# (syn/blackbox.tcl). Its cell count holds, but a layout would need one abstract per
-# kind under names of their own.
-PNR_FLOW_rvr_inport_lists_glue += RVR_BOX_KINDS=rvr_inport_list
+# The input port's glue takes in the list manager's own logic, as a glue within a glue
+# would need more than the two layers over the macros. Its lists are boxed by their
+# ORDERED parameter, each as the part run of its kind (syn/blackbox.tcl).
+PNR_FLOW_rvr_inport_glue += RVR_BOX_KINDS="rvr_inport_list ORDERED 1 rvr_inport_list_c0 \
+  0 rvr_inport_list_c123"
 pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 
 # Hierarchical layout. A part that a glue names in PNR_MACROS_<glue> is laid out once,
@@ -139,6 +139,8 @@ pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 # glue's command-line settings (SYNTH_BLACKBOXES among them) on to the block's run.
 PNR_MACROS_rvr_depart_glue = rvr_depart_port
 PNR_MACROS_rvr_ctrl_glue = rvr_ctrl_cnt_bank rvr_ctrl_stats rvr_ctrl_ports
+PNR_MACROS_rvr_inport_glue = rvr_inport_buf rvr_inport_ingress rvr_inport_credit \
+  rvr_inport_order_vc rvr_route rvr_inport_list_c0 rvr_inport_list_c123 rvr_inport_fence
 PNR_HIER := $(foreach g,$(PNR_GLUE),$(if $(PNR_MACROS_$(g)),$(g)))
 PNR_MACRO_RUNS := $(sort $(foreach g,$(PNR_HIER),$(PNR_MACROS_$(g))))
 $(foreach m,$(PNR_MACRO_RUNS),$(eval PNR_FLOW_$(m) += RVR_LAYOUT=macro))
