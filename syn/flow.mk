@@ -130,6 +130,12 @@ $(foreach u,rvr_depart rvr_ctrl rvr_outport rvr_tile rvr_inport,\
 PNR_FLOW_rvr_inport_glue += RVR_BOX_KINDS="rvr_inport_list ORDERED 1 rvr_inport_list_c0 \
   0 rvr_inport_list_c123"
 pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
+# The control plane's glue, with 12 um channels between its macros at 40%, ended global
+# routing with 1,464 overflows on M6 and M7 over the macros, where every net between a
+# part and the far die edge must cross. The glues whose parts carry wide buses to the
+# die edge therefore take 20 um channels and a 30% core.
+$(foreach g,rvr_ctrl_glue rvr_tile_glue rvr_outport_glue rvr_inport_glue,\
+  $(eval PNR_FLOW_$(g) += MACRO_PLACE_HALO="10 10" CORE_UTILIZATION=30))
 
 # Hierarchical layout. A part that a glue names in PNR_MACROS_<glue> is laid out once,
 # with the block settings of RVR_LAYOUT=macro in syn/config.mk, and that run is both its
