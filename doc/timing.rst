@@ -1322,15 +1322,31 @@ decode, so we expect this path to improve in layout rather than worsen.
 Layout at radix 16
 ------------------
 
-``make pnr`` lays out the units of the radix-16 router (128-flit buffers) one
-at a time with the stock OpenROAD flow, from the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as synthesis. Each run starts from the RTL and goes
-through synthesis, floorplan, placement, clock tree, routing and the final
-report. ``make pnr-<unit>`` runs one unit, ``make pnr-synth-<unit>`` stops
-after synthesis, and ``make pnr-parts`` lays out the parts listed below.
-``make pnr-synth-parts`` synthesizes every part and glue and prints their
-cells with ``syn/report.sh --cells``, which fails on a run without
-statistics or with statistics older than the start of its synthesis.
+``make pnr`` lays out every unit of the radix-16 router (128-flit buffers)
+with the stock OpenROAD flow, from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as synthesis. A unit of at most 40,000 cells after
+synthesis is laid out whole. That holds for the broadcast unit and the
+reconfiguration controller (``PNR_WHOLE``). Every larger unit
+(``PNR_SPLIT_UNITS``: the departure network, the control plane, the tile,
+the output port and the input port) is laid out unit by unit in two steps.
+Each of its parts is laid out as a macro, and its glue, the rest of the unit,
+is then laid out with those macros placed in it, so the glue's layout is the
+whole unit (see Units at radix 16 and Glue with its parts as macros). Each
+run starts from the RTL and goes through synthesis, floorplan, placement,
+clock tree, routing and the final report.
+
+``make pnr`` attempts every layout, one at a time and smallest first, and
+goes on past a run that fails (``make -k``). It then prints one row per
+layout with ``syn/report.sh --pnr`` and fails if any run failed or any
+layout is missing or not clean. ``make pnr-<block>`` runs one layout, where
+a glue first runs its parts, and ``make pnr-synth-<block>`` stops after
+synthesis. ``make pnr-parts`` lays out every part, and ``make
+pnr-synth-parts`` synthesizes every part and glue and prints their cells
+with ``syn/report.sh --cells``, which fails on a run without statistics or
+with statistics older than the start of its synthesis. The router's own
+level, the reset synchronizer and the wiring between the units, has no
+layout (see Layout results).
+
 ``syn/report.sh --pnr`` prints one line per run from the final report, the
 routing metrics and the lines that ``syn/layout.tcl`` adds to the final log:
 the worst setup and hold slack at each corner with the extracted
@@ -1492,12 +1508,18 @@ hierarchy.
      - 23,050
      - 8
      - ``make pnr-synth-rvr_pool_column``
-   * - ``rvr_outport_vcstate_credit``
+   * - ``rvr_outport_vcstate``
      - ``rvr_outport``
      - 1
-     - 12,096
+     - 10,576
      - 0
-     - ``make pnr-synth-rvr_outport_vcstate_credit``
+     - ``make pnr-synth-rvr_outport_vcstate``
+   * - ``rvr_outport_credit``
+     - ``rvr_outport``
+     - 1
+     - 3,661
+     - 0
+     - ``make pnr-synth-rvr_outport_credit``
    * - ``rvr_outport_vcalloc``
      - ``rvr_outport``
      - 1
@@ -1751,34 +1773,22 @@ and after the split.
 
 The blocks that were over 40,000 cells alone are split: the row allocator,
 the ordering unit, the list manager and the output port's allocator with its
-credit unit. ``PNR_SPLIT``, with which ``make pnr-<part>`` refuses a part
-that must be split first, is therefore empty.
+credit unit. Every part is now below 40,000 cells.
 
-A repeated part is laid out once. The layouts run one at a time and
-smallest first, in the order of ``PNR_PARTS``, as ``make pnr-parts`` runs
-them.
-
-#. The parts that can be laid out now: the two kinds of list of the list
-   manager, its remap fence ``rvr_inport_fence``, ``rvr_depart_port``,
-   ``rvr_inport_order_vc``, ``rvr_inport_credit``, ``rvr_ctrl_cnt_bank``, the
-   row allocator's ``rvr_tile_alloc_columns``, ``rvr_outport_vcstate_credit``,
-   the row allocator's ``rvr_tile_alloc_pool``, ``rvr_inport_ingress``,
-   ``rvr_ctrl_ports``, ``rvr_pool_row``, ``rvr_inport_buf``,
-   ``rvr_ctrl_stats``, ``rvr_pool_column``, ``rvr_outport_vcalloc`` and
-   ``rvr_route``. Layout results gives the state of each.
-#. The glue of each unit, with its parts placed as macros (see Glue with its
-   parts as macros). The glue of the departure network, the control plane
-   and the input port are set up, and ``make pnr-<unit>_glue`` refuses the
-   others.
+A repeated part is laid out once, as a macro of its glue (``PNR_MACROS_<glue>``
+in ``syn/flow.mk``). ``make pnr`` takes the units smallest first and, within
+a unit, its parts before its glue. Layout results gives the state of each.
 
 The output port's VC allocation is laid out in two parts. The allocator
 (``rvr_outport_vcalloc``) holds the requests, the arbiters, the winner
 register, the head view and the map copies. The VC state
 (``rvr_outport_vcstate``) holds the VC ownership registers and works out the
-pending grant and the per-queue view that the requests read. It forms one
-part with the credit unit (``rvr_outport_vcstate_credit``). ``syn/part.tcl``
-cuts the two out of ``rvr_outport`` after elaboration, with the port's own
-wiring between them. Before the split the allocator and the credit
+pending grant and the per-queue view that the requests read. The VC state
+and the credit unit (``rvr_outport_credit``) are parts of their own, because
+the output port's glue keeps each as a black box and a macro stands for one
+module. Earlier trees laid the two out as one part
+(``rvr_outport_vcstate_credit``), cut out of ``rvr_outport`` with the port's
+own wiring between them, which no glue could read as a macro. Before the split the allocator and the credit
 unit were one part (``rvr_outport_vcalloc_credit``, 45,355 cells on commit
 62f06df by ``make pnr-synth-rvr_outport_vcalloc_credit``), because alone the
 allocator saw the fit flags as ports with the quarter-period delay. The
@@ -1830,8 +1840,8 @@ ownership and handoff condition. Both are the same logic as in the port, and
 the column grant already came from the glue into the part before the split.
 To time them whole, the three units were cut out together once more and
 synthesized as one part at radix 16, with the flow called as
-``syn/flow.mk`` calls it and ``RVR_PART_CELLS="u_vcalloc u_vcstate
-u_credit"``, a run that is not kept as a target. It has 44,754
+``syn/flow.mk`` calls it and a script of earlier trees that cut the three
+instances out of ``rvr_outport``, a run that is not kept. It has 44,754
 cells and meets setup with +468 ps. The worst path from the column grant
 input, with its quarter-period delay, has +984 ps (+1,016 ps before the
 split), and the worst from the shift register +506 ps (+517 ps before).
@@ -1865,13 +1875,12 @@ TILE_DIM 2, so the harness does fail on a changed register. The allocator has ga
 activity output (``out_ql_active``) since, and the proof was not run again.
 
 A unit's layout requirement is met when every one of its parts and its glue
-is clean. ``make pnr-parts`` reports on all parts and glue runs, so it fails
-until each of them has a finished layout. On this tree it holds for the
-departure network, and for the reconfiguration controller and the broadcast
-unit, which are laid out whole. The whole radix-16 router is far over 40,000
-cells. Its own logic is the reset synchronizer and the wiring between the
-units, and a layout of it with the units as macros needs an abstract of every
-unit in the same way, so it has not been attempted.
+is clean, and ``make pnr`` fails until that holds for every unit. The whole
+radix-16 router is far over 40,000 cells. Its own logic is the reset
+synchronizer and the wiring between the units, which ``make synth-rvr_router``
+times at radix 64 through the unit models. A layout of it with the units as
+macros would need every unit's glue layout as an abstract, and it has not
+been attempted.
 
 Glue with its parts as macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -32,12 +32,11 @@ export SYNTH_ARGS = -noabc -noshare
 export ABC_AREA = 1
 # rvr_depart loops over every input and VC at once, past slang's default unroll limit
 export SYNTH_SLANG_ARGS = --unroll-limit 1000000
-# Black-box cells lose their parameters, which OpenSTA cannot read in a netlist. A part
-# made of several instances of its unit (RVR_PART_CELLS) is cut out of the unit here,
-# and a kind of a module is elaborated from its stub (RVR_STUB) and renamed.
+# Black-box cells lose their parameters, which OpenSTA cannot read in a netlist. A kind
+# of a module is elaborated from its stub (RVR_STUB) and renamed.
 RVR_STUB ?=
 export VERILOG_FILES += $(RVR_STUB)
-export SYNTH_CANONICALIZE_TCL = $(RVR_ROOT)/syn/$(if $(RVR_PART_CELLS),part,$(if $(RVR_STUB),kind,blackbox)).tcl
+export SYNTH_CANONICALIZE_TCL = $(RVR_ROOT)/syn/$(if $(RVR_STUB),kind,blackbox).tcl
 
 # macros used by rvr_sram_sp and rvr_rf_1r1w
 RVR_MACROS = fakeram_32x46 fakeram7_128x64 fakeram_256x64 \

@@ -105,10 +105,6 @@ $(foreach k,c0 c123,\
 PNR_PARAMS_rvr_outport_vcstate = TILE_DIM 4
 PNR_PARAMS_rvr_outport_credit =
 
-# Parts that are over 40,000 cells even alone. Their RTL must be split before they
-# can be laid out, so make pnr-<part> refuses them and make pnr-parts fails on them.
-PNR_SPLIT ?=
-
 # The glue of a unit is the unit with its parts as black boxes, so that the parts and
 # the glue together are the unit. It is synthesized flat, because the flow cannot weigh
 # a black box when it decides which hierarchy to keep. A layout of it needs an abstract
@@ -229,9 +225,8 @@ pnr: flow-home
 	status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS:%=pnr-%) || status=1; \
 	  syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_RUNS) || status=1; exit $$status
 
-# The report covers every part and glue, so it fails until each has a layout.
-pnr-parts: $(addprefix pnr-,$(filter-out $(PNR_SPLIT),$(PNR_PARTS)) $(PNR_HIER))
-	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_PARTS) $(PNR_MACRO_RUNS) $(PNR_GLUE)
+pnr-parts: $(PNR_PARTS:%=pnr-%)
+	syn/report.sh --pnr $(SYN_WORK) r16 $(PNR_PARTS)
 
 # cells and macros after synthesis of every part and glue
 pnr-synth-parts: $(PNR_PARTS:%=pnr-synth-%) $(PNR_GLUE:%=pnr-synth-%)
@@ -247,8 +242,6 @@ define pnr_recipe
 @test "$(origin PNR_PARAMS_$*)" != undefined || { echo "pnr: no PNR_PARAMS_$* in syn/flow.mk"; exit 1; }
 @test "$@" != "pnr-$*" -o -z "$(filter-out $(PNR_HIER),$(filter $*,$(PNR_GLUE)))" || \
 	  { echo "pnr: $* keeps its parts as black boxes, and has no layout until PNR_MACROS_$* names their macro runs"; exit 1; }
-@test "$@" != "pnr-$*" -o -z "$(filter $*,$(PNR_SPLIT))" || \
-	  { echo "pnr: $* is over 40,000 cells alone and must be split before layout"; exit 1; }
 $(call orfs,r16,$(call pnr_design,$*),$(PNR_PARAMS_$*)) DESIGN_NICKNAME=$* $(PNR_FLOW_$*) \
 	  NUM_CORES=$(PNR_THREADS) $(if $(findstring pnr-synth-,$@),$(call pnr_synth_goal,$*),finish)
 $(if $(findstring pnr-synth-,$@),,syn/report.sh --pnr $(SYN_WORK) r16 $*)
