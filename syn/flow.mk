@@ -85,6 +85,9 @@ PNR_PARAMS_rvr_tile_alloc = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BIT
 PNR_PARAMS_rvr_tile_alloc_columns = $(PNR_PARAMS_rvr_tile_alloc)
 PNR_PARAMS_rvr_tile_alloc_pool = TILE_DIM 4 TILE_BITS 2 QUEUES 12 QUEUE_BITS 4 QL_BITS 4
 PNR_PARAMS_rvr_outport_vcalloc = TILE_DIM 4
+# As a macro, routed up to M5, the allocator met the 20 ps margin after the clock tree
+# and lost 27 ps to the routes, ending at -7 ps, so its repair aims further past zero.
+PNR_FLOW_rvr_outport_vcalloc = SETUP_SLACK_MARGIN=60
 PNR_PARAMS_rvr_ctrl_cnt_bank = BANK_PORTS 4 SLOTS 19 SLOT_BITS 5 PRE_BITS 9 INC_BITS 3
 $(foreach p,rvr_depart_port rvr_ctrl_counters rvr_ctrl_stats rvr_ctrl_ports rvr_inport_order_vc \
   rvr_route,$(eval PNR_PARAMS_$(p) = RADIX 16))
