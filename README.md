@@ -125,12 +125,15 @@ last result.
 Also outside CI: `make model` (Murphi models, `doc/models.rst`; needs the Debian
 package rumur), `make latency`, `make single-vc`, `make single-vc-rsv1`, `make synth`, `make pnr`
 and `make gates`. `make synth` takes each radix-64 unit alone with the OpenROAD
-flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out each radix-16 unit of
-at most 40,000 cells whole (`rvr_route_bcast`, `rvr_reconf`) and
-`make pnr-parts` the parts of the larger ones (`doc/timing.rst`, Units at
-radix 16), all from `syn/config.mk` and `syn/constraint.sdc`. A unit's glue is
-laid out with its parts as macros (`make pnr-rvr_depart_glue`), so far for the
-departure network only. `make gates` synthesizes the radix-4 netlist (1.48
+flow and ASAP7 (`doc/timing.rst`). `make pnr` lays out every unit of the
+radix-16 router from `syn/config.mk` and `syn/constraint.sdc`. The units of
+at most 40,000 cells (`rvr_route_bcast`, `rvr_reconf`) are laid out whole.
+Each larger unit is laid out unit by unit: every part of it is laid out as a
+macro, and then its glue, the rest of the unit, with those macros placed in
+it, so that the glue's layout is the whole unit (`doc/timing.rst`, Units at
+radix 16). `make pnr` attempts every layout, prints one row per layout and
+fails if any is missing or not clean. `make pnr-<block>` runs one of them.
+`make gates` synthesizes the radix-4 netlist (1.48
 million cells), which does not fit in 24 GB whole in Verilator or Icarus, so
 it is split at its units. On this tree's netlist its basic test passes
 (`make gates-top`) and so does its start from X (`make gates-reset`). The radix-4, 16 and 64 testbenches are built hierarchically
