@@ -67,7 +67,7 @@ export PLACE_DENSITY ?= 0.60
 # A part laid out as a macro for its glue (RVR_LAYOUT=macro) routes up to M5 and takes
 # the platform's block grid, whose M5 straps are its power pins, with the M4 power pins
 # of the part's own macros joined to those straps (syn/macro_pdn.tcl). The glue takes the
-# platform's grid for blocks, which runs M6 straps over the macros and joins them
+# platform's grid for blocks with sparser M1 to M2 vias (syn/glue_pdn.tcl), which runs M6 straps over the macros and joins them
 # there, and its own signals cross the macros on M6 and M7. That grid's core ring
 # reaches 1.7 um past the core, hence the wider margin. A part has pins on all four
 # sides and the macros block M1 to M5, so the glue keeps 12 um channels between them,
@@ -78,7 +78,7 @@ export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(RVR_ROOT)/syn/macro_pdn.tcl
 endif
 ifneq ($(RVR_ABSTRACTS),)
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export PDN_TCL = $(RVR_ROOT)/syn/glue_pdn.tcl
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 6 6
 endif

@@ -135,6 +135,10 @@ pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 # die edge therefore take 20 um channels and a 30% core.
 $(foreach g,rvr_ctrl_glue rvr_tile_glue rvr_outport_glue rvr_inport_glue,\
   $(eval PNR_FLOW_$(g) += MACRO_PLACE_HALO="10 10" CORE_UTILIZATION=30))
+# Its second attempt, with 20 um channels and a 30% core, still had 58 overflows at
+# the corner where the per-port registers meet the die edge, beside 1,900 of its 2,648
+# pins, so the control plane's pins are spread further along the edges.
+PNR_FLOW_rvr_ctrl_glue += PLACE_PINS_ARGS="-min_distance 0.4"
 
 # Hierarchical layout. A part that a glue names in PNR_MACROS_<glue> is laid out once,
 # with the block settings of RVR_LAYOUT=macro in syn/config.mk, and that run is both its
