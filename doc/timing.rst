@@ -1885,8 +1885,9 @@ been attempted.
 Glue with its parts as macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-rvr_depart_glue`` lays out the departure network as its glue,
-with its 16 port counters as macros. It first runs ``make
+``make pnr-<unit>_glue`` lays out a unit as its glue with its parts as
+macros. For the departure network (``make pnr-rvr_depart_glue``) these are its
+16 port counters. It first runs ``make
 pnr-rvr_depart_port``, which lays out the part with the block settings below,
 after which the flow writes its abstract: a LEF and one timing model per
 corner. The glue run reads these, places the 16 instances as macros and goes
@@ -1918,10 +1919,14 @@ command-line settings (``SYNTH_BLACKBOXES`` among them) on to the block's run.
      - its M5 straps become the abstract's power pins
    * - macro run: a via rule from the M4 power pins of the part's own macros to the M5 straps (``syn/macro_pdn.tcl``)
      - the block grid alone leaves those pins unconnected, and the power check fails (``PSM-0069``)
-   * - glue run: ``BLOCKS_grid_strategy.tcl``, ``CORE_MARGIN = 2``
-     - the grid joins its M6 straps to the macros' M5 pins, and its ring reaches 1.7 um past the core
+   * - glue run: the platform's grid for blocks with macros, with the M1 to M2 vias of the followpins spaced at 0.54 um (``syn/glue_pdn.tcl``), ``CORE_MARGIN = 2``
+     - the grid joins its M6 straps to the macros' M5 pins, and its ring reaches 1.7 um past the core. At the minimum cut pitch the followpin vias came to 2.5 million cuts on the departure network's glue, whose detailed routing held 13.4 GB at 30% of its first pass and stopped on the 15 GB memory limit of that run (22.0 GB on an earlier tree). With the spaced cuts it held 6.3 GB at the same point and 17.3 GB at its peak
    * - glue run: ``MACRO_PLACE_HALO = 6 6``
      - a part has pins on all four sides and blocks M1 to M5, so the macros need routing channels between them
+   * - control plane, tile, output port and input port glue: ``MACRO_PLACE_HALO = 10 10``, ``CORE_UTILIZATION = 30``
+     - their parts carry wide buses to the die edge, and the control plane's glue ended global routing with 1,464 overflows over its macros with 12 um channels at 40%
+   * - control plane glue: ``PLACE_PINS_ARGS = -min_distance 0.4``
+     - with 20 um channels, 58 overflows were left where the per-port registers meet the die edge beside 1,900 of its 2,648 pins
 
 The unit has 2,082 pins (162 in, 1,920 out), which need only 200 um of edge
 at two tracks apart, so the die is not pin-limited. The macros set its size:
@@ -1930,25 +1935,49 @@ has no flop, and the port delays count from a macro's clock pin. The first
 attempt, with the 2 um halo of every other run, left 4 um channels between
 the macros, and global routing stopped with 288 overflows, most of them on
 M6. With 12 um channels global routing had none. On this tree the layout is
-clean at both corners (Layout results). It took 64 minutes with two threads,
-and detailed routing of the 225 um die held 22.0 GB at its peak, nearly all
-of the machine, as it did with one thread per core on an earlier tree
-(21.6 GB). The router's memory there does not follow the thread count, so a
-larger glue must run with nothing else on the machine, and the control
-plane's glue, with its three much larger parts, may not fit at all.
+clean at both corners (Layout results). It took 74 minutes with three
+threads, beside other layouts. Detailed routing held 17.3 GB at its peak, on
+an earlier tree 22.0 GB with the platform's own grid, and its memory does not
+follow the thread count. The router held 1.2 GB when it started and built
+up the rest while routing. The control plane's glue has a 299 um die and the
+tile's a 483 um die, and how that memory grows with the die was not
+measured, so a larger glue must run with little else on the machine.
 
-The control plane's glue, with its six parts as macros (four counter banks,
-the per-port registers and the statistics, all clean as macros), had one
-attempt on this tree (``make pnr-rvr_ctrl_glue``, six threads, alone on the
-machine). It has 8,876 cells after synthesis in a 259.2 um square die at
-40%. Clock tree synthesis repaired hold on 166 endpoints with 255 buffers,
-and global routing ended with 1,464 overflows, 961 of them on M6 and 284 on
-M7, the layers on which the glue crosses the macros, and passed them on. The
+The control plane's glue has its six parts as macros: four counter banks,
+the per-port registers and the statistics. Its first attempt, with 12 um
+channels at 40%, ended global routing with 1,464 overflows, 961 of them on
+M6 and 284 on M7, the layers on which the glue crosses the macros. The
 incremental global routing after the repair of the design then ran for 30
-minutes with no output and at 1.5 GB, as on the column pool's third attempt,
-and the run was stopped there after 51 minutes, so there is no result. Wider
-channels between the macros, as the departure network's glue needed, are the
-next step.
+minutes with no output, and the run was stopped. That step routes without
+the flow's leave to pass overflow on, so it goes on trying to clear it. The
+second attempt, with 20 um channels and a 30% core (a 299 um die), left 58
+overflows, all where the per-port registers sit in the corner of the die
+beside 1,900 of the unit's 2,648 pins, and its incremental routing was
+stopped after 41 minutes in the same way. With the pins at least 0.4 um
+apart (``PLACE_PINS_ARGS``) they spread further along the edges, and global
+routing of the third attempt ended with no overflow. CTRL_RESULT
+
+The tile's glue has its four row pools, four pool allocators and the column
+allocator as macros. Its one attempt, with 20 um channels and a 30% core,
+has a 483 um die (233,631 um\ :sup:`2` of core). Setup missed by 1,727 ps
+after global placement and by 1,116 ps after the placement repair, and the
+repair during clock tree synthesis was still at -904 ps, on paths that end at
+the pop request (``pop_valid``) of a row pool, when the run was stopped after
+25 minutes in that repair. The column allocator drives those requests from
+its column arbiters a few gate levels after its credit inputs, and each side
+of such a path was timed in its part's run against a quarter period, so
+their sum across the die is checked only here. A floorplan that places the
+column allocator among the pools, in a smaller core, is the next step, and
+it was not tried.
+
+OUTPORT_RESULT
+
+The input port's glue has 88 parts as macros besides its own three
+register files: the buffer, the ingress, the credit return, the route lookup,
+12 ordering VC parts, 60 lists and 12 fences. It was not attempted. Of its
+parts, the lists, the fences, the ordering VC part and the credit return are
+laid out as macros on this tree, and the ingress, the buffer and the route
+lookup are not (Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~

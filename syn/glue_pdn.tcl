@@ -3,8 +3,8 @@
 # This is the platform's grid for blocks with macros (BLOCKS_grid_strategy.tcl), with
 # one change. There the M1 and M2 followpins are joined by via arrays at the minimum
 # cut pitch along every rail, 2.5 million cuts on the departure network's 225 um die,
-# and the detailed router kept them in every region it routed, up to 22 GB. A glue's
-# core is mostly channels between macros, so we space those cuts at 0.54 um.
+# which doubled the detailed router's memory there. A glue's core is mostly channels
+# between macros, so we space those cuts at 0.54 um.
 source $::env(SCRIPTS_DIR)/util.tcl
 
 add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
