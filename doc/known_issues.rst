@@ -8,9 +8,9 @@ built, and no top-level test is a known failure. This tree is not a release
 because timing at 450 MHz is not closed: after synthesis at radix 64 the
 input port misses setup by 323 ps, the tile by 163 ps and the output
 port by 100 ps, and the top level misses removal at a unit reset pin by 3 ps
-before layout. At radix 16 every part and the departure network's glue are
-laid out clean, and the glue of the other split units and the router itself
-have no layout. The gate-level checks pass on this tree's netlist.
+before layout. At radix 16 ``make pnr`` fails, because the glue layouts of
+the control plane, tile, output port and input port are not clean or not
+made. The gate-level checks pass on this tree's netlist.
 
 Unmet targets and checks
 ------------------------
@@ -34,7 +34,7 @@ Unmet targets and checks
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - Not met, because no split unit but the departure network has a glue layout. Every part of every unit and both units laid out whole are clean at both corners on this tree's RTL (``doc/timing.rst``, Layout results, ``syn/report.sh --pnr``): 11 parts and the reconfiguration controller and broadcast unit on commit 82f1578, the route lookup and the ordering unit's VC part on commit 2c3a0b8, the four parts that a glue reads as macros (the departure network's port counters and the control plane's counter bank, per-port registers and statistics) and the departure network's glue on commit 6816d15, and the column pool, the output port's allocator and the input buffer under the constraints of commit b7300f8, which differ only in broadcast loads that touch none of their ports. The least setup margin at the slow corner is +8 ps (``make pnr-rvr_outport_vcalloc``) and +28 ps on the later commits (``make pnr-rvr_ctrl_ports``), and the least hold margin +11 ps at the fast corner (``make pnr-rvr_ctrl_cnt_bank``). The departure network is clean as a unit, its glue with the 16 port counters as macros at +605 ps and +32 ps (``make pnr-rvr_depart_glue``, 64 minutes, 22.0 GB). The control plane's counter bank now joins its register-file macro to the block grid, which removed the power check failure (``PSM-0069``) of its earlier macro run, so the control plane's glue can be laid out. Its one attempt (``make pnr-rvr_ctrl_glue``) ended global routing with 1,464 overflows, 961 of them on M6 over the macros, and was stopped after 30 minutes without output in the incremental global routing after the repair of the design, so it has no result (``doc/timing.rst``, Glue with its parts as macros). Wider macro channels are the next step, and its detailed routing may need more than the departure network's 22.0 GB of the machine's 24 GB. The glue of the output port, tile, input port and list manager is refused by ``make pnr-<unit>_glue`` until their parts are named as macros, and the list manager's glue needs the two kinds of list under names of their own, because they are one module with two parameter sets. The router's own layout with every unit as an abstract was not attempted. The kernel stopped the detailed routing of the route lookup twice and of the per-port registers once for the machine's memory, and each went on to a clean result. No ECO or metal change was made.
+     - Not met. ``make pnr`` lays out every unit, the two small ones whole and each larger one as its parts, laid out as macros, and a glue with those macros placed in it (``doc/timing.rst``, Layout at radix 16). It fails on this tree, because only the departure network's glue has a clean layout. Every part and unit laid out on this tree is clean at both corners (``doc/timing.rst``, Layout results). The output port's allocator missed setup by 7 ps as a macro, routed up to M5, and is clean at +32 ps with its repair aimed 60 ps past zero. The control plane's glue had three attempts. CTRL_STATE The tile's glue had one attempt, stopped during clock tree synthesis at -904 ps, on paths from the column allocator across a 483 um die into the pools' pop requests. The output port's glue had one attempt, stopped during clock tree synthesis at -1,386 ps on paths into the allocator's head inputs across a 490 um die. In both, a path between two macros has a quarter period of budget at each end in the part runs, and the two budgets do not add up across such a die, so the budget or the floorplan of these units must change first. The input port's glue, with 88 parts as macros, was not attempted, and three of its parts (the ingress, the buffer and the route lookup) have no layout as macros on this tree, although each is clean as an ordinary part on the earlier runs listed there. The reconfiguration controller was not laid out again, because its RTL and settings are those of its clean run on commit 82f1578. The detailed routing of a glue takes far more memory than its size suggests (17.3 GB for the departure network's glue), which limits a glue of a larger die on this 24 GB machine. The router's own layout with every unit as an abstract was not attempted. No ECO or metal change was made.
    * - gate-level check
      - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 2c3a0b8, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 79 minutes to build.
    * - coverage

@@ -1445,13 +1445,13 @@ their runs are named ``rvr_pool_row`` and ``rvr_pool_column``.
 
 The cells and macros are the output of ``syn/report.sh --cells`` after
 ``make pnr-synth-parts``, grouped by unit, with the unit and the instance
-count added. Every part laid out in Layout results and the departure
-network's glue were counted on this tree (commits 82f1578 and 6816d15, from
-the synthesis of their layouts). The column pool, the output port's
-allocator and the input buffer were counted on commit 772ece0 or later
-commits before their RTL of this tree, and so were the glue of the control
-plane, output port and tile, which were not synthesized again. The input
-port's glue was counted on this tree. Cells are the standard cells of the flat Yosys netlist, without
+count added. Every part laid out on this tree (Layout results) and the glue
+of the departure network, control plane, tile and output port were counted
+on this tree, from the synthesis of their layouts, and the input port's glue
+by ``make pnr-synth-rvr_inport_glue``. The ingress and the route lookup were
+counted on earlier commits whose RTL of them is this tree's (82f1578 and
+2c3a0b8), and the input buffer on commit 772ece0 or later, before its RTL of
+this tree. Cells are the standard cells of the flat Yosys netlist, without
 macros and without the black boxes of a glue run. Every part and glue here is synthesized flat, so
 the counts do not add up exactly to the unit counts above, which keep the
 hierarchy.
@@ -1499,13 +1499,13 @@ hierarchy.
    * - ``rvr_ctrl_glue``
      - ``rvr_ctrl``
      - 1
-     - 8,805
+     - 8,870
      - 0
      - ``make pnr-synth-rvr_ctrl_glue``
    * - ``rvr_pool_column``
      - ``rvr_outport``
      - 4
-     - 23,050
+     - 21,523
      - 8
      - ``make pnr-synth-rvr_pool_column``
    * - ``rvr_outport_vcstate``
@@ -1523,7 +1523,7 @@ hierarchy.
    * - ``rvr_outport_vcalloc``
      - ``rvr_outport``
      - 1
-     - 29,053
+     - 29,232
      - 0
      - ``make pnr-synth-rvr_outport_vcalloc``
    * - ``rvr_outport_glue``
@@ -1589,7 +1589,7 @@ hierarchy.
    * - ``rvr_inport_order_vc``
      - ``rvr_inport``
      - 12
-     - 3,404
+     - 3,594
      - 0
      - ``make pnr-synth-rvr_inport_order_vc``
    * - ``rvr_inport_list_c0``
@@ -1970,7 +1970,18 @@ their sum across the die is checked only here. A floorplan that places the
 column allocator among the pools, in a smaller core, is the next step, and
 it was not tried.
 
-OUTPORT_RESULT
+The output port's glue has its four column pools, the allocator, the VC
+state and the credit unit as macros. Its one attempt, with the same channels
+and core, has a 490 um die (239,990 um\ :sup:`2` of core). Setup missed by
+1,919 ps after global placement and by 1,816 ps after the placement repair,
+and the repair during clock tree synthesis was at -1,386 ps, on paths that
+end at the allocator's head inputs (``out_head_valid``), when the run was stopped after 8 minutes in that repair, to leave the
+machine to the control plane's glue. Those inputs come from other macros
+across the die, and each side of such a path was timed in its own run
+against a quarter period. The two glues show that a part's quarter-period
+budget at its pins does not add up across a glue of this size, and the
+budget or the floorplan of these units must change before their glue can
+close.
 
 The input port's glue has 88 parts as macros besides its own three
 register files: the buffer, the ingress, the credit return, the route lookup,
