@@ -1955,7 +1955,12 @@ overflows, all where the per-port registers sit in the corner of the die
 beside 1,900 of the unit's 2,648 pins, and its incremental routing was
 stopped after 41 minutes in the same way. With the pins at least 0.4 um
 apart (``PLACE_PINS_ARGS``) they spread further along the edges, and global
-routing of the third attempt ended with no overflow. CTRL_RESULT
+routing of the third attempt ended with no overflow (a 299 um die, +27 ps of
+setup after its repair on the global routes). Its detailed routing finished
+the first pass with 4,878 violations at 11.6 GB, and was stopped in the
+second pass by the memory watch of the shared machine, when a CI run beside it
+left less than 1.2 GB free, so the control plane's glue has no finished
+layout.
 
 The tile's glue has its four row pools, four pool allocators and the column
 allocator as macros. Its one attempt, with 20 um channels and a 30% core,
@@ -1993,31 +1998,21 @@ lookup are not (Layout results).
 Layout results
 ~~~~~~~~~~~~~~
 
-The table is the output of ``syn/report.sh --rst --pnr`` for the blocks that
-reached the end of the flow. Cells are the standard cells of the finished
-layout, with the port and hold buffers and the tap and tie cells, and without
-fill. Slack is in picoseconds with the extracted parasitics, setup and hold
-at each corner. DRC is the detailed router's violation count, and unrouted
-is the count of signal nets with two or more pins and no wire.
+The first table is the output of ``syn/report.sh --rst --pnr`` for the
+layouts made on this tree, in the order of ``make pnr``. Cells are the
+standard cells of the finished layout, with the port and hold buffers and the
+tap and tie cells, and without fill. Slack is in picoseconds with the
+extracted parasitics, setup and hold at each corner. DRC is the detailed
+router's violation count, and unrouted is the count of signal nets with two
+or more pins and no wire. A glue's macros are its parts. Every part is laid
+out with the block settings of a macro (Glue with its parts as macros). No
+ECO or metal change was made on any layout.
 
-Every layout below is of this tree's RTL, and every part, both units laid
-out whole and the departure network's glue are clean at both corners. The parts and the two
-units laid out whole ran on commit 82f1578, except the route lookup and the
-ordering unit's VC part, which ran on commit 2c3a0b8 after the bank check
-changed their RTL, and the parts that a glue reads
-as macros (the departure network's port counters and the control plane's
-three parts) and the departure network's glue on commit 6816d15, which joins
-the parts' own macros to the block grid (see Glue with its parts as macros). At each of these commits the RTL and
-constraints of the block laid out are this tree's. The column pool, the output port's allocator and the input
-buffer ran before, on the constraints of commit b7300f8, which differ from
-this tree's only in the broadcast loads, and those name none of their ports.
-No ECO or metal change was made on any layout.
-
-.. list-table::
+.. list-table:: Layouts of this tree
    :header-rows: 1
    :widths: 16 7 6 7 6 7 7 7 7 5 7 18
 
-   * - unit
+   * - block
      - cells
      - macros
      - area, um\ :sup:`2`
@@ -2029,66 +2024,18 @@ No ECO or metal change was made on any layout.
      - DRC
      - unrouted
      - make target
-   * - ``rvr_inport_list_c123``
-     - 2,198
+   * - ``rvr_route_bcast``
+     - 6,113
      - 0
-     - 245
-     - 46%
-     - +690
-     - +57
-     - +918
-     - +23
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_list_c123``
-   * - ``rvr_inport_list_c0``
-     - 2,300
-     - 0
-     - 252
-     - 48%
-     - +707
-     - +26
-     - +928
-     - +20
+     - 699
+     - 55%
+     - +1,190
+     - +32
+     - +1,428
+     - +35
      - 0
      - 0
-     - ``make pnr-rvr_inport_list_c0``
-   * - ``rvr_inport_fence``
-     - 3,649
-     - 0
-     - 364
-     - 48%
-     - +1,068
-     - +30
-     - +1,437
-     - +30
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_fence``
-   * - ``rvr_inport_order_vc``
-     - 4,298
-     - 0
-     - 462
-     - 44%
-     - +509
-     - +47
-     - +1,107
-     - +20
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_order_vc``
-   * - ``rvr_inport_credit``
-     - 5,297
-     - 0
-     - 580
-     - 43%
-     - +302
-     - +38
-     - +1,078
-     - +17
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_credit``
+     - ``make pnr-rvr_route_bcast``
    * - ``rvr_depart_port``
      - 4,148
      - 0
@@ -2101,6 +2048,18 @@ No ECO or metal change was made on any layout.
      - 0
      - 0
      - ``make pnr-rvr_depart_port``
+   * - ``rvr_depart_glue``
+     - 12,592
+     - 16
+     - 20,078
+     - 41%
+     - +605
+     - +132
+     - +903
+     - +31
+     - 0
+     - 0
+     - ``make pnr-rvr_depart_glue``
    * - ``rvr_ctrl_cnt_bank``
      - 8,406
      - 1
@@ -2113,54 +2072,18 @@ No ECO or metal change was made on any layout.
      - 0
      - 0
      - ``make pnr-rvr_ctrl_cnt_bank``
-   * - ``rvr_tile_alloc_columns``
-     - 10,174
+   * - ``rvr_ctrl_stats``
+     - 24,509
      - 0
-     - 1,079
-     - 45%
-     - +67
-     - +47
-     - +626
-     - +23
-     - 0
-     - 0
-     - ``make pnr-rvr_tile_alloc_columns``
-   * - ``rvr_outport_vcstate_credit``
-     - 14,293
-     - 0
-     - 1,628
-     - 44%
-     - +128
-     - +25
-     - +664
-     - +18
-     - 0
-     - 0
-     - ``make pnr-rvr_outport_vcstate_credit``
-   * - ``rvr_tile_alloc_pool``
-     - 13,895
-     - 0
-     - 1,321
+     - 2,859
      - 43%
-     - +65
-     - +69
-     - +640
-     - +22
+     - +283
+     - +63
+     - +704
+     - +30
      - 0
      - 0
-     - ``make pnr-rvr_tile_alloc_pool``
-   * - ``rvr_inport_ingress``
-     - 17,780
-     - 0
-     - 2,487
-     - 42%
-     - +238
-     - +46
-     - +714
-     - +21
-     - 0
-     - 0
-     - ``make pnr-rvr_inport_ingress``
+     - ``make pnr-rvr_ctrl_stats``
    * - ``rvr_ctrl_ports``
      - 20,719
      - 0
@@ -2174,53 +2097,191 @@ No ECO or metal change was made on any layout.
      - 0
      - ``make pnr-rvr_ctrl_ports``
    * - ``rvr_pool_row``
-     - 23,801
+     - 23,632
      - 8
-     - 4,745
+     - 4,733
      - 38%
-     - +303
-     - +44
-     - +848
-     - +19
+     - +405
+     - +51
+     - +825
+     - +20
      - 0
      - 0
      - ``make pnr-rvr_pool_row``
-   * - ``rvr_ctrl_stats``
-     - 24,509
+   * - ``rvr_tile_alloc_pool``
+     - 13,897
      - 0
-     - 2,859
+     - 1,322
      - 43%
-     - +283
+     - +64
      - +63
-     - +704
-     - +30
+     - +639
+     - +22
      - 0
      - 0
-     - ``make pnr-rvr_ctrl_stats``
-   * - ``rvr_route``
-     - 36,920
+     - ``make pnr-rvr_tile_alloc_pool``
+   * - ``rvr_tile_alloc_columns``
+     - 10,164
+     - 0
+     - 1,077
+     - 45%
+     - +60
+     - +48
+     - +621
+     - +26
+     - 0
+     - 0
+     - ``make pnr-rvr_tile_alloc_columns``
+   * - ``rvr_pool_column``
+     - 27,675
      - 8
-     - 9,546
-     - 41%
-     - +60
-     - +60
-     - +921
+     - 5,280
+     - 38%
+     - +310
+     - +51
+     - +855
+     - +21
+     - 0
+     - 0
+     - ``make pnr-rvr_pool_column``
+   * - ``rvr_outport_vcalloc``
+     - 35,253
+     - 0
+     - 3,614
+     - 45%
+     - +32
+     - +32
+     - +839
      - +17
      - 0
      - 0
-     - ``make pnr-rvr_route``
-   * - ``rvr_route_bcast``
-     - 6,113
+     - ``make pnr-rvr_outport_vcalloc``
+   * - ``rvr_outport_vcstate``
+     - 12,664
      - 0
-     - 699
-     - 55%
-     - +1,190
+     - 1,414
+     - 44%
+     - +145
+     - +52
+     - +656
+     - +34
+     - 0
+     - 0
+     - ``make pnr-rvr_outport_vcstate``
+   * - ``rvr_outport_credit``
+     - 4,639
+     - 0
+     - 492
+     - 45%
+     - +333
+     - +36
+     - +754
+     - +19
+     - 0
+     - 0
+     - ``make pnr-rvr_outport_credit``
+   * - ``rvr_inport_credit``
+     - 5,292
+     - 0
+     - 580
+     - 43%
+     - +291
+     - +36
+     - +1,078
+     - +18
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_credit``
+   * - ``rvr_inport_order_vc``
+     - 4,298
+     - 0
+     - 462
+     - 44%
+     - +519
+     - +43
+     - +1,131
+     - +21
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_order_vc``
+   * - ``rvr_inport_list_c0``
+     - 2,299
+     - 0
+     - 251
+     - 47%
+     - +707
      - +32
-     - +1,428
-     - +35
+     - +927
+     - +20
      - 0
      - 0
-     - ``make pnr-rvr_route_bcast``
+     - ``make pnr-rvr_inport_list_c0``
+   * - ``rvr_inport_list_c123``
+     - 2,198
+     - 0
+     - 246
+     - 47%
+     - +686
+     - +57
+     - +918
+     - +22
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_list_c123``
+   * - ``rvr_inport_fence``
+     - 3,649
+     - 0
+     - 363
+     - 47%
+     - +937
+     - +31
+     - +1,431
+     - +27
+     - 0
+     - 0
+     - ``make pnr-rvr_inport_fence``
+
+The layouts ran from their make targets in one build tree, three or four at a time with two to four threads each
+(``PNR_THREADS``), on the eight cores and 24 GB of the machine, and a run
+that the memory could not hold was stopped and went on from its last
+finished stage later. Wall times were 7 to 15 minutes for the lists, the
+fence, the ordering VC part, the credit parts, the port counters and the
+broadcast unit, 21 to 60 minutes for the other parts, and 74 minutes for
+the departure network's glue. The largest processes held 1.3 to 9.7 GB for
+the parts and 17.3 GB for the departure network's glue, all in detailed
+routing. The output port's allocator has the least setup margin at the slow
+corner, +32 ps, after its repair margin was raised to 60 ps (+8 ps as an
+ordinary part on an earlier run, -7 ps as a macro with the margin of 20 ps),
+then the per-port registers (+28 ps) and the row allocator's parts (+60 and
++64 ps). The least hold margin is +11 ps at the fast corner, in the counter
+bank.
+
+These earlier runs are of this tree's RTL and were not made again as
+macros. The reconfiguration controller and the ingress ran on commit
+82f1578 and the route lookup on commit 2c3a0b8, and the input buffer under
+the constraints of commit b7300f8, which differ from this tree's only in
+broadcast loads that name none of its ports. The three input port parts were
+laid out as ordinary parts, routed up to M7 with the platform's grid, so
+they are not the macros that the input port's glue reads. The
+reconfiguration controller is laid out whole, and its run had this tree's
+RTL and constraints.
+
+.. list-table:: Earlier layouts of this tree's RTL
+   :header-rows: 1
+   :widths: 16 7 6 7 6 7 7 7 7 5 7 18
+
+   * - block
+     - cells
+     - macros
+     - area, um\ :sup:`2`
+     - util.
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - make target
    * - ``rvr_reconf``
      - 18,157
      - 0
@@ -2233,42 +2294,18 @@ No ECO or metal change was made on any layout.
      - 0
      - 0
      - ``make pnr-rvr_reconf``
-   * - ``rvr_depart_glue``
-     - 12,592
-     - 16
-     - 20,078
-     - 41%
-     - +605
-     - +132
-     - +903
-     - +32
+   * - ``rvr_inport_ingress``
+     - 17,780
+     - 0
+     - 2,487
+     - 42%
+     - +238
+     - +46
+     - +714
+     - +21
      - 0
      - 0
-     - ``make pnr-rvr_depart_glue``
-   * - ``rvr_pool_column``
-     - 27,605
-     - 8
-     - 5,274
-     - 38%
-     - +379
-     - +49
-     - +844
-     - +20
-     - 0
-     - 0
-     - ``make pnr-rvr_pool_column``
-   * - ``rvr_outport_vcalloc``
-     - 34,817
-     - 0
-     - 3,562
-     - 45%
-     - +8
-     - +37
-     - +818
-     - +17
-     - 0
-     - 0
-     - ``make pnr-rvr_outport_vcalloc``
+     - ``make pnr-rvr_inport_ingress``
    * - ``rvr_inport_buf``
      - 26,954
      - 48
@@ -2281,33 +2318,18 @@ No ECO or metal change was made on any layout.
      - 0
      - 0
      - ``make pnr-rvr_inport_buf``
-
-The layouts of this tree ran from their make targets, three or four at a
-time on the shared machine, with two or three threads each
-(``PNR_THREADS``), beside syntheses, gate-level runs and simulations that
-kept the load at about twice the cores. Wall times were 5 to 10 minutes for
-the lists and the fence, 8.4 minutes for the ordering unit's VC part on
-commit 2c3a0b8 (1.9 GB), 14 to 19 minutes for the
-departure network's port counters, the credit return and the broadcast unit,
-24 to 48 minutes for the others, 63 minutes for the route lookup's run on
-commit 82f1578 (after two runs of 28 and 10 minutes stopped for memory), 68
-minutes at 12.2 GB for its run on commit 2c3a0b8, which went on from its
-global routing after a first run was stopped for memory in detailed routing
-beside a synthesis and the radix-64 testbench build, and 66 minutes for
-the output port's VC state
-with its credit unit. The largest processes held 1.4 to 8.4 GB, the route
-lookup 12.0 GB in detailed routing with two threads, and the departure
-network's glue 22.0 GB (64 minutes). The kernel stopped the
-detailed routing of the route lookup twice (at 6.6 and 9.9 GB) and of the
-control plane's per-port registers once, each time for the machine's memory
-while other jobs ran, and each run went on from its global routing when the
-machine had room. Of the layouts on commits 82f1578 and 6816d15, the control
-plane's per-port registers have the least setup margin at the slow corner,
-+28 ps, then the row allocator's pool and column parts (+65 and +67 ps) and
-the reconfiguration controller (+77 ps). The route lookup, laid out again on
-commit 2c3a0b8 with the bank check, has +60 ps (+77 ps before). The output
-port's allocator, laid out under the constraints of b7300f8, has +8 ps. The earlier runs of the column pool, the allocator and the
-input buffer took 38 to 45 minutes at up to 9.8 GB.
+   * - ``rvr_route``
+     - 36,920
+     - 8
+     - 9,546
+     - 41%
+     - +60
+     - +60
+     - +921
+     - +17
+     - 0
+     - 0
+     - ``make pnr-rvr_route``
 
 The column pool and the row pool keep 6 um channels around their macros at
 35% utilization (``PNR_FLOW_rvr_pool_column`` in ``syn/flow.mk``). The first

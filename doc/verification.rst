@@ -1491,6 +1491,10 @@ changes, and the rest on earlier trees, as each says.
 
    * - run
      - result
+   * - the layouts of ``make pnr`` on this tree, each by ``make pnr-<block>``, three or four at a time
+     - 18 layouts clean at both corners: the broadcast unit, every part of the departure network, control plane, tile and output port, five of the eight parts of the input port, and the departure network's glue (``doc/timing.rst``, Layout results). The output port's allocator first ended at -7 ps as a macro and is clean at +32 ps with its repair margin raised. The glue of the tile and of the output port were stopped during clock tree synthesis at -904 and -1,386 ps. The control plane's glue ended its first pass of detailed routing with 4,878 violations and was stopped in the second for memory, beside a CI run
+   * - ``make pnr-synth-rvr_inport_glue`` with the lists boxed by kind, and the glue of commit 12896ed for comparison
+     - 37,313 cells with 88 boxes and 3 macros, each list box named after its kind with the ports of its own instance. The earlier list manager's glue (26,497 cells on commit 12896ed) had cut the class 0 lists' ports to the widths of a class 1 to 3 list, because slang gives one black box the ports of the first instance it meets
    * - ``make -j3 COVERAGE=0 test-top-r16 latency`` on commit abfc5e1, this tree's RTL
      - pass, 26 runs in 20.8 minutes with the build (2.3 GB) beside syntheses, layouts and gate-level runs: ``latency`` 12 cycles (240 packets), ``throughput`` 0.9425 out, ``adaptive`` UGAL 100.9% (51.2% of it non-minimal), ``reconfig`` longest stall 1 cycle with 13,480 packets and 3 counted as ``DROP_DISABLED``, ``role_change_load`` 4,687 packets with 81 counted as ``DROP_DISABLED`` and a longest stall of 61 cycles, ``epoch_mix`` 23,276 headers (12,673 routed with bank 0, 10,603 with bank 1, 1,165 re-stamped, 8 commits). ``epoch_rate`` runs all 12 streams at 1.000 flits per cycle; ``epoch_moved`` lets 16 of 16 bank-free packets out while A waits (A out at 2200, B at 2219) and runs X and W at 1.000; ``epoch_candidates`` gives 0.084 and 0.450 for the swapped entries and 1.000 for tail, skip and the swap with port 3 off; ``epoch_pair_rate`` prints 0.084 and 0.450
    * - the new top-level checks on the RTL before the bank check (route result tied to bank-bound), ``make COVERAGE=0 top-run-r4-<test>``
@@ -1505,6 +1509,8 @@ changes, and the rest on earlier trees, as each says.
      - 14 killed and M060 removed (``doc/mutants.rst``, Bank check lines). M071 and M072 survived ``c0_bank_free`` as first written, which then gained a phase for each
    * - ``make formal-inport_order-prove``, ``-cover`` and ``-cover_turn`` on the harness of commit c16ec79
      - proved by k-induction at depth 2 in 12 to 26 s, 71 covers reached in 20 to 24 s (yices), and the whole-turn cover in step 259 in 7 to 10 minutes, beside other jobs. With M071 or M072 applied the induction fails and a bounded run finds the reorder (``doc/formal.rst``)
+   * - the class 0 tag proof of the ordering unit: ``make formal-inport_order-prove``, ``make formal-inport_order-cover``, ``make formal-inport_order-cover_turn`` and ``make test-inport`` with ``rvr_fv_inport_order_chk`` bound in
+     - pass. The proof closed by k-induction at depth 2 in 6 s of wall clock, the 63 covers of ``-cover`` were reached by step 5 in 17 s, both at 0.05 GB, and the whole-turn cover in step 259 in 7 minutes. ``test-inport`` passed its 28 runs (build and runs 123 s of wall clock, 2.9 GB peak in the build). On the ordering unit as it was before the bank and configuration step rules the proof is undecided and a bounded run fails at step 4 (``doc/formal.rst``). On a copy whose tag ignores the bank, ``c0_bank_step`` stops on ``a_c0_step`` and ``a_fv_order_same`` at 2,933 ns. No RTL file changed, so lint, ``elab``, the top-level tests and the rest of ``make formal`` were not run
    * - ``make MODEL_JOBS=4 model`` on commit 366ee99
      - every one of the 22 runs gives its expected result, in 17.7 minutes (``doc/models.rst``, Results). The wrong binding rule (``model-order-bank-free-last``) reports the reorder
    * - ``make -j4 synth`` and ``make synth-rvr_route`` on commit 2c3a0b8
@@ -1540,6 +1546,7 @@ changes, and the rest on earlier trees, as each says.
    * - ``make TOP_SEED=<n> top-run-r4-epoch_rate`` for seeds 1, 2 and 3 on the instrumented RADIX 4 build of commit 380b58d, and seed 1 on the same build of commit e2fad78 with this test added
      - pass on both. The figures are those of Class 0 rate across epoch changes, the same on every seed. Each build took 9 to 17 minutes of wall time and 465 to 500 s of user processor time beside other jobs, with a peak of 1.5 GB, and each run 35 to 42 s and at most 53 MB. No other test was run on these builds
    * - the RADIX 64 set on commit 82f1578, whose RTL is that of commit e2fad78: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
+     - every run passes with the figures of commit 76dc019: latency 12 cycles (252 packets), throughput 0.9784 of port bandwidth out and 0.9974 in, UGAL 99.4% of 0.5 (49.5% of it non-minimal) and minimal adaptive 50.1%, ``reconfig`` longest input stall 1 cycle, 3 remaps done and none aborted, 57,172 packets with 3 counted as ``DROP_DISABLED``, ``role_change_load`` 20,537 packets with 91 ``DROP_DISABLED`` and a longest stall of 20 cycles, ``drop_disabled`` 26,948 packets routed again and counted at the switch-off. The first build took 11.4 minutes of wall time and failed at its link on the departure network's block library (CI run time). The next make built the model again in 15.9 minutes (3.4 GB, 34.4 minutes of processor time) and linked it. 14 runs took 43 minutes at five jobs and ``latency-r64`` 9 minutes alone, 101 minutes of processor time for the 15, on a machine loaded to about twice its cores
    * - ``epoch_mix`` on the instrumented RADIX 4 build, seeds 1 to 6 with the RTL of commit e2fad78 and seeds 1 to 10 with this tree's RTL, which steps the class 0 segment as in commit 380b58d, each run with the plusargs of ``make TOP_SEED=<n> top-run-r4-epoch_mix``, and ``make top-run-r16-epoch_mix`` with this tree's RTL
      - With the RTL of commit e2fad78 all six seeds fail on the scoreboard's class 0 order check alone and stop at the error limit, the first error between cycles 1,577 and 2,217. On seed 1, class 0 packet 117 from global input 2 on VC 0 for group 39, router 1, terminal 0 names bank 1, is on the input pins in cycle 1671 and leaves port 1 in 2217, while packet 128 of the same input, VC and destination names bank 0, comes in at 1711 and leaves port 2 in 1774. Bank 0 sends that group to port 2 and bank 1 to port 1, and no bank command was near. With this tree's RTL all ten seeds pass in 48 to 64 s of wall time each, at most 56 MB, with 7,920 to 11,064 packets in 31,155 to 35,048 cycles. Consecutive class 0 headers of one input, VC and destination named different banks 1,261 to 1,725 times, 432 to 540 of them found the older packet still inside and 326 to 395 of these went to different ports, and 424 to 712 headers were re-stamped. RADIX 16 passes in 2.7 minutes at 195 MB with 23,276 packets, 4,266 pairs of different banks, 1,288 with the older packet inside, 1,008 to different ports and 1,165 re-stamped. The RADIX 4 build took 9.6 minutes of wall time at 1.6 GB and the RADIX 16 build 18.9 minutes at 2.1 GB, beside other jobs
    * - the RADIX 64 set on commit 82f1578, whose RTL is this tree's: ``make latency-r64``, ``make throughput``, ``make adaptive-r64``, ``make reconfig-r64`` and ``top-run-r64-<test>`` for ``basic``, ``random``, ``backpressure``, ``errors``, ``linkdrop``, ``reset``, ``role_change_load``, ``c0_session``, ``epoch_present``, ``peer_check`` and ``drop_disabled``, without coverage, five at a time beside layouts and syntheses
@@ -1773,8 +1780,6 @@ points.
    :header-rows: 1
    :widths: 30 14 14 42
 
-   * - the class 0 tag proof of the ordering unit: ``make formal-inport_order-prove``, ``make formal-inport_order-cover``, ``make formal-inport_order-cover_turn`` and ``make test-inport`` with ``rvr_fv_inport_order_chk`` bound in
-     - pass. The proof closed by k-induction at depth 2 in 6 s of wall clock, the 63 covers of ``-cover`` were reached by step 5 in 17 s, both at 0.05 GB, and the whole-turn cover in step 259 in 7 minutes. ``test-inport`` passed its 28 runs (build and runs 123 s of wall clock, 2.9 GB peak in the build). On the ordering unit as it was before the bank and configuration step rules the proof is undecided and a bounded run fails at step 4 (``doc/formal.rst``). On a copy whose tag ignores the bank, ``c0_bank_step`` stops on ``a_c0_step`` and ``a_fv_order_same`` at 2,933 ns. No RTL file changed, so lint, ``elab``, the top-level tests and the rest of ``make formal`` were not run
    * - runs read
      - lines
      - branches

@@ -69,7 +69,7 @@ run (`doc/verification.rst`, CI run time), and the layouts as
 | coverage of the RTL over `make test` | 90% of lines and branches, every cover point | 100.0% of lines (3,042 of 3,042) and 99.7% of branch arms (1,027 of 1,030) over the 176 data files of this tree's unit and radix-4 top-level runs (two-core CI run of commit 8a1de24); every count checked against its run's length; every one of the 103 cover points hit except the tile column arbiter's oldest-wins point, which is excluded because `make formal-column-age` proves it unreachable at radix 4 and 16, and the counter bank's clear-and-read point, a known miss that no run reaches | `make coverage` |
 | timing at 450 MHz, radix 64, after synthesis, slow corner | no negative slack | not met. Setup / hold in ps on this tree: input port −323 / +7, tile −163 / +13 and output port −100 / +13 (each after its attempts, `doc/known_issues.rst`); departure network +526 / +14, control plane +610 / +1, reconfiguration controller +292 / +14, per-output route counts +554 / +14, broadcast unit +1,235 / +48; top level with every unit as a black box +460 / −3, where the hold miss is the removal check of a reset release flop at a unit pin, before layout adds wire (`doc/timing.rst`, Results at radix 64) | `make synth-<unit>`, `make synth-rvr_router` |
 | mutant table, one-line RTL faults | every survivor killed by a test or proved equivalent, at most two waived | 72 rows, all run in CI on this tree: 57 killed by their tests, 8 proved equivalent, 1 waived (M001), 6 removed with their faults carried by M049 to M053 and M070, none survived | `make mutants-ci` (in CI) |
-| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. `make pnr` lays out every unit, whole or as its parts (laid out as macros) and its glue with those macros placed in it. Every part laid out on this tree, the broadcast unit and the departure network's glue with its 16 port counters are clean at both corners, PNR_SUMMARY (`doc/known_issues.rst`, `doc/timing.rst`, Layout results). No ECO or metal change was made | `make pnr`, `make pnr-<block>`, `syn/report.sh --pnr` |
+| layout at radix 16, 450 MHz | every net routed, no DRC, no negative slack | not met. `make pnr` lays out every unit, whole or as its parts (laid out as macros) and its glue with those macros placed in it. Every part laid out on this tree, the broadcast unit and the departure network's glue with its 16 port counters are clean at both corners, and 18 layouts in all are clean. The glue of the control plane has no finished layout (its detailed routing was stopped for memory), the glue of the tile and output port miss setup by about 0.9 and 1.4 ns before routing, on paths between their macros, and the input port's glue was not attempted (`doc/known_issues.rst`, `doc/timing.rst`, Layout results). No ECO or metal change was made | `make pnr`, `make pnr-<block>`, `syn/report.sh --pnr` |
 | `bash .ci/run` | under 25 minutes on 8 cores, under 60 on 2 | 8 cores: 15.4 minutes on commit ab72d2f, alone but for one radix-64 simulation in its first minutes; 2 cores (`taskset -c 0,1`): 51.4 minutes on commit 8a1de24, beside other jobs held to the other six cores | `.ci/run` |
 
 ## Contents
