@@ -67,8 +67,9 @@ export PLACE_DENSITY ?= 0.60
 # A part laid out as a macro for its glue (RVR_LAYOUT=macro) routes up to M5 and takes
 # the platform's block grid, whose M5 straps are its power pins, with the M4 power pins
 # of the part's own macros joined to those straps (syn/macro_pdn.tcl). The glue takes the
-# platform's grid for blocks with sparser M1 to M2 vias (syn/glue_pdn.tcl), which runs M6 straps over the macros and joins them
-# there, and its own signals cross the macros on M6 and M7. That grid's core ring
+# platform's grid for blocks with sparser M1 to M2 vias (syn/glue_pdn.tcl), which runs
+# M6 straps over the macros and joins them there, and its own signals cross the macros
+# on M6 and M7. That grid's core ring
 # reaches 1.7 um past the core, hence the wider margin. A part has pins on all four
 # sides and the macros block M1 to M5, so the glue keeps 12 um channels between them,
 # where a 4 um channel left global routing with 288 overflows.

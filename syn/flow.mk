@@ -3,8 +3,8 @@
 # sizes (radix 64, 512-flit buffers) and then the top level with those units as black
 # boxes, timed against the Liberty models that the unit runs write. make synth-parts
 # runs the sub-blocks of SYNTH_PARTS alone. make pnr lays out every unit at radix 16
-# with 128-flit buffers, whole or as parts and glue. All read syn/config.mk and syn/constraint.sdc, and
-# results go to $(BUILD)/syn/<variant>.
+# with 128-flit buffers, whole or as parts and glue. All read syn/config.mk and
+# syn/constraint.sdc, and results go to $(BUILD)/syn/<variant>.
 
 SYN_WORK = $(abspath $(BUILD))/syn
 # The per-output route counts sit at the top level, but they are a unit here, because
@@ -130,9 +130,8 @@ PNR_FLOW_rvr_inport_glue += RVR_BOX_KINDS="rvr_inport_list ORDERED 1 rvr_inport_
   0 rvr_inport_list_c123"
 pnr_design = $(or $(PNR_DESIGN_$(1)),$(1))
 # The control plane's glue, with 12 um channels between its macros at 40%, ended global
-# routing with 1,464 overflows on M6 and M7 over the macros, where every net between a
-# part and the far die edge must cross. The glues whose parts carry wide buses to the
-# die edge therefore take 20 um channels and a 30% core.
+# routing with 1,464 overflows, most on M6 and M7 over the macros. The glues whose parts
+# carry wide buses to the die edge therefore take 20 um channels and a 30% core.
 $(foreach g,rvr_ctrl_glue rvr_tile_glue rvr_outport_glue rvr_inport_glue,\
   $(eval PNR_FLOW_$(g) += MACRO_PLACE_HALO="10 10" CORE_UTILIZATION=30))
 # Its second attempt, with 20 um channels and a 30% core, still had 58 overflows at
