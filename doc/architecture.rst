@@ -2117,9 +2117,9 @@ selects from the merged view, on a path that was not among the worst of the
 earlier runs. The held credits gain the take select in front of the
 occupancy unit's pair sums, which are registered.
 
-At radix 16 the allocator is laid out as a part of its own
-(``rvr_outport_vcalloc``), and the VC state with the credit unit as another
-(``rvr_outport_vcstate_credit``). Every port between them is a register
+At radix 16 the allocator, the VC state and the credit unit are laid out
+as parts of their own (``rvr_outport_vcalloc``, ``rvr_outport_vcstate``,
+``rvr_outport_credit``). Every port between the allocator and the other two is a register
 output or the per-queue view, which the VC state works out from registers in
 a few gate levels, so no part port sits in the middle of the grant cycle's
 arbitration. The timing of both parts is in ``doc/timing.rst`` (Units at
