@@ -2665,6 +2665,13 @@ CI drops them as What CI runs describes.
      - 15.4 minutes (925 s), met
      - commit ab72d2f (this tree's RTL and tests; later commits change documents only), alone on the machine but for the last radix-64 run in its first minutes, 114 minutes of processor time and a largest process of 8.3 GB
 
+The tree since commit 12896ed changes only the flow scripts under ``syn/`` and
+the documents, which CI does not read, so the figures above stand for its CI.
+Its own eight-core run (commit d77ebd4) passed in 32.8 minutes (1,967 s),
+beside the control plane glue's detailed routing with four threads and up
+to 11 GB, with the same results as below. The two-core run was not repeated
+on it.
+
 Both runs pass 85 top-level runs at RADIX 4 and the link model self-test,
 with ``TOP_XFAIL`` empty, and every row of the mutant table (57 killed, 8
 proved equivalent, 1 waived, 6 removed), and ``make coverage`` passes with
