@@ -1968,7 +1968,7 @@ has a 483 um die (233,631 um\ :sup:`2` of core). Setup missed by 1,727 ps
 after global placement and by 1,116 ps after the placement repair, and the
 repair during clock tree synthesis was still at -904 ps, on paths that end at
 the pop request (``pop_valid``) of a row pool, when the run was stopped after
-25 minutes in that repair. The column allocator drives those requests from
+25 minutes in that repair to leave the machine to the other glues. The column allocator drives those requests from
 its column arbiters a few gate levels after its credit inputs, and each side
 of such a path was timed in its part's run against a quarter period, so
 their sum across the die is checked only here. A floorplan that places the
@@ -1980,8 +1980,9 @@ state and the credit unit as macros. Its one attempt, with the same channels
 and core, has a 490 um die (239,990 um\ :sup:`2` of core). Setup missed by
 1,919 ps after global placement and by 1,816 ps after the placement repair,
 and the repair during clock tree synthesis was at -1,386 ps, on paths that
-end at the allocator's head inputs (``out_head_valid``), when the run was stopped after 8 minutes in that repair, to leave the
-machine to the control plane's glue. Those inputs come from other macros
+end at the allocator's head inputs (``out_head_valid``), when the run was
+stopped after 8 minutes in that repair to leave the machine to the control
+plane's glue. Those inputs come from other macros
 across the die, and each side of such a path was timed in its own run
 against a quarter period. The two glues show that a part's quarter-period
 budget at its pins does not add up across a glue of this size, and the
