@@ -34,7 +34,7 @@ Unmet targets and checks
    * - forced-bank hold of the input's read register
      - A read of the last open bank that meets the first write of a burst holds the read register, and no list of the input is picked while the burst goes on, up to the free slots of that bank (a quarter of the buffer at most). The keep-off of the lists prevents it whenever a write was done in the cycle before, so it needs a pick after a cycle without a write (``make test-inport`` forced: 2 and 4 cycles held on seeds 1 and 2, the longest 1). The test's sender cannot keep a burst going long enough to show a long hold, so no run measures the bound.
    * - make pnr
-     - Not met. ``make pnr`` lays out every unit, the two small ones whole and each larger one as its parts, laid out as macros, and a glue with those macros placed in it (``doc/timing.rst``, Layout at radix 16). It fails on this tree, because only the departure network's glue has a clean layout. Every part and unit laid out on this tree is clean at both corners (``doc/timing.rst``, Layout results). The output port's allocator missed setup by 7 ps as a macro, routed up to M5, and is clean at +32 ps with its repair aimed 60 ps past zero. The control plane's glue had three attempts. The first two ended global routing with overflow (1,464 and 58), after which the flow's incremental global routing did not finish. The third, with its pins spread along the die edges, routed globally with no overflow and +27 ps of setup, and its detailed routing was stopped for memory in the second pass beside a CI run, so it has no finished layout. The tile's glue had one attempt, stopped during clock tree synthesis at -904 ps, on paths from the column allocator across a 483 um die into the pools' pop requests. The output port's glue had one attempt, stopped during clock tree synthesis at -1,386 ps on paths into the allocator's head inputs across a 490 um die. In both, a path between two macros has a quarter period of budget at each end in the part runs, and the two budgets do not add up across such a die, so the budget or the floorplan of these units must change first. The input port's glue, with 88 parts as macros, was not attempted, and three of its parts (the ingress, the buffer and the route lookup) have no layout as macros on this tree, although each is clean as an ordinary part on the earlier runs listed there. The reconfiguration controller was not laid out again, because its RTL and constraints are those of its clean run on commit 82f1578. ``make pnr`` itself was not run from end to end on this tree. Each layout ran by its own ``make pnr-<block>`` in one build tree, three or four at a time. The detailed routing of a glue takes far more memory than its size suggests (17.3 GB for the departure network's glue), which limits a glue of a larger die on this 24 GB machine. The router's own layout with every unit as an abstract was not attempted. No ECO or metal change was made.
+     - Not met. ``make pnr`` lays out every unit, the two small ones whole and each larger one as its parts, laid out as macros, and a glue with those macros placed in it (``doc/timing.rst``, Layout at radix 16). It fails on this tree, because only the departure network's glue has a clean layout. Every part and unit laid out on this tree is clean at both corners (``doc/timing.rst``, Layout results). The output port's allocator missed setup by 7 ps as a macro, routed up to M5, and is clean at +32 ps with its repair aimed 60 ps past zero. The control plane's glue had three attempts. The first two ended global routing with overflow (1,464 and 58), after which the flow's incremental global routing did not finish. The third, with its pins spread along the die edges, routed globally with no overflow and +27 ps of setup, and its detailed routing was stopped for memory in the second pass beside a CI run. A second start of it was stopped at 90% of its first pass, at 11.2 GB, for lack of time, so it has no finished layout. The tile's glue had one attempt, stopped during clock tree synthesis at -904 ps, on paths from the column allocator across a 483 um die into the pools' pop requests. The output port's glue had one attempt, stopped during clock tree synthesis at -1,386 ps on paths into the allocator's head inputs across a 490 um die. In both, a path between two macros has a quarter period of budget at each end in the part runs, and the two budgets do not add up across such a die, so the budget or the floorplan of these units must change first. The input port's glue, with 88 parts as macros, was not attempted, and three of its parts (the ingress, the buffer and the route lookup) have no layout as macros on this tree, although each is clean as an ordinary part on the earlier runs listed there. The reconfiguration controller was not laid out again, because its RTL and constraints are those of its clean run on commit 82f1578. ``make pnr`` itself was not run from end to end on this tree. Each layout ran by its own ``make pnr-<block>`` in one build tree, three or four at a time. The detailed routing of a glue takes far more memory than its size suggests (17.3 GB for the departure network's glue), which limits a glue of a larger die on this 24 GB machine. The router's own layout with every unit as an abstract was not attempted. No ECO or metal change was made.
    * - gate-level check
      - ``make gates-reset`` and ``make gates-top`` pass on the radix-4 netlist of commit 2c3a0b8, whose RTL is this tree's (``doc/timing.rst``, Gate level). The 182 unit ports left X after reset were not each checked against their valids. Only the basic test runs on the netlist, because its unit libraries take 79 minutes to build.
    * - coverage

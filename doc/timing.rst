@@ -1959,7 +1959,9 @@ routing of the third attempt ended with no overflow (a 299 um die, +27 ps of
 setup after its repair on the global routes). Its detailed routing finished
 the first pass with 4,878 violations at 11.6 GB, and was stopped in the
 second pass by the memory watch of the shared machine, when a CI run beside it
-left less than 1.2 GB free, so the control plane's glue has no finished
+left less than 1.2 GB free. Its detailed routing was started again alone and
+was at 90% of its first pass, at 11.2 GB after 33 minutes, when it was
+stopped for the end of the work, so the control plane's glue has no finished
 layout.
 
 The tile's glue has its four row pools, four pool allocators and the column

@@ -1492,7 +1492,7 @@ changes, and the rest on earlier trees, as each says.
    * - run
      - result
    * - the layouts of ``make pnr`` on this tree, each by ``make pnr-<block>``, three or four at a time
-     - 18 layouts clean at both corners: the broadcast unit, every part of the departure network, control plane, tile and output port, five of the eight parts of the input port, and the departure network's glue (``doc/timing.rst``, Layout results). The output port's allocator first ended at -7 ps as a macro and is clean at +32 ps with its repair margin raised. The glue of the tile and of the output port were stopped during clock tree synthesis at -904 and -1,386 ps. The control plane's glue ended its first pass of detailed routing with 4,878 violations and was stopped in the second for memory, beside a CI run
+     - 18 layouts clean at both corners: the broadcast unit, every part of the departure network, control plane, tile and output port, five of the eight parts of the input port, and the departure network's glue (``doc/timing.rst``, Layout results). The output port's allocator first ended at -7 ps as a macro and is clean at +32 ps with its repair margin raised. The glue of the tile and of the output port were stopped during clock tree synthesis at -904 and -1,386 ps. The control plane's glue ended its first pass of detailed routing with 4,878 violations and was stopped in the second for memory, beside a CI run, and a second start was stopped at 90% of its first pass for lack of time
    * - ``make pnr-synth-rvr_inport_glue`` with the lists boxed by kind, and the glue of commit 12896ed for comparison
      - 37,313 cells with 88 boxes and 3 macros, each list box named after its kind with the ports of its own instance. The earlier list manager's glue (26,497 cells on commit 12896ed) had cut the class 0 lists' ports to the widths of a class 1 to 3 list, because slang gives one black box the ports of the first instance it meets
    * - ``make -j3 COVERAGE=0 test-top-r16 latency`` on commit abfc5e1, this tree's RTL
